@@ -1,0 +1,136 @@
+Microarchitecture
+=================
+
+This document describes the channels between the units of Fomalhaut-KVC. The
+types are declared in ``rtl/fk_pkg.sv`` and the port lists are those of the
+unit modules. What is seen at the block's own ports is specified in
+``doc/interface.rst``.
+
+Conventions
+-----------
+
+A channel with a ``_ready`` signal is a valid/ready handshake. The payload is
+held stable while valid is high and ready is low, and valid is never withdrawn
+before the transfer. The receiving module asserts this. A channel without a
+ready signal is always accepted, and its sender keeps within the rate that the
+table below gives. Responses come back in request order unless the table says
+otherwise.
+
+Every unit is parameterized by ``Build`` only and derives its sizes from the
+functions in ``fk_pkg``. Identifier fields are sized for the large build.
+
+Ownership
+---------
+
+======== ========================================================================
+unit     owns
+======== ========================================================================
+fk_csr   registers, shadow and active settings, error counters, teardown trigger
+fk_cmdq  ring pointers, host AXI manager, completion interrupts, command ids
+fk_sched q_in parsing, job slots and query buffer, write fences, deficits
+fk_btc   block-table line cache, the only reader and writer of block tables
+fk_kvdma every HBM port, page buffer, write-port arbitration
+fk_qk    Q of the array contexts, scores
+fk_smx   running reference and probabilities of the array contexts
+fk_pv    running output sums, normalization, att_out
+fk_pgm   sequence table, page records, free list, usage and pins, speculation
+fk_lru   prev and next RAMs, head and tail
+fk_rtree node table, lookup contexts, fingerprints
+======== ========================================================================
+
+Commands and lookups
+--------------------
+
+================= =============== ==============================================
+channel           direction       meaning
+================= =============== ==============================================
+ring_reg          csr to cmdq     APB access to a tenant's ring window (offset
+                                  0x40 and up); one access at a time, answered
+                                  by ``ring_reg_rsp_valid`` a cycle or more later
+cmd               cmdq to pgm     one command, with an id that cmdq keeps until
+                                  its completion; cmdq has already reserved
+                                  completion-ring space and serialized commands
+                                  on the same sequence
+cpl               pgm to cmdq     completion of a command id, any order
+lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
+                                  blocks, after pgm has checked the sequence and
+                                  reserved the charges; a partial last block is
+                                  allocated and never inserted
+lookup_done       rtree to pgm    hits, blocks mapped, anchor and status of a walk
+tok_fetch         rtree to cmdq   fetch the 64 bytes of token IDs of one block
+step              rtree to pgm    a node step on the page records, at most one a
+                                  cycle, answered exactly ``PgmStepLat`` cycles
+                                  later; ACQUIRE takes a reference only if the
+                                  page's generation equals the node's, removes
+                                  the page from the LRU list and maps the block;
+                                  ALLOC takes a page from the lookup reserve and
+                                  maps the block; INSERT marks a page as a tree
+                                  node and raises its parent's child count
+node_cmd          pgm to rtree    remove the node of an evicted page, or set the
+                                  filled bit of a node; ``loc`` comes from the
+                                  page record and the entry is changed only if it
+                                  still holds that page
+================= =============== ==============================================
+
+Page state
+----------
+
+================= =============== ==============================================
+channel           direction       meaning
+================= =============== ==============================================
+lru_req           pgm to lru      INSERT at the tail, UNLINK, or POP the head;
+                                  one a cycle; a POP is answered ``LruPopLat``
+                                  cycles later; ``empty_o`` counts every request
+                                  accepted before the current cycle
+map_req           pgm to btc      READ or WRITE one block-table entry; answered in
+                                  order; a WRITE is answered once every later
+                                  translation will see it, before HBM
+                                  acknowledges the line write
+check             sched to pgm    packet check against the sequence table;
+                                  answers status, anchor and, for an append or a
+                                  FILL, the target page
+fence             pgm to sched    is a sequence held by a job slot or by an
+                                  outstanding write; answered the next cycle
+fill_done         sched to pgm    every write of a FILL is acknowledged; pgm sets
+                                  the node's filled bit
+copy              pgm to kvdma    copy H page-head blocks and the header from one
+                                  page to another; done once every write is
+                                  acknowledged
+================= =============== ==============================================
+
+Decode path
+-----------
+
+================= =============== ==============================================
+channel           direction       meaning
+================= =============== ==============================================
+admit             sched to array  context ``ctx`` starts the job in job slot
+                                  ``slot``; qk, smx and pv clear its state
+qload             sched to qk     the 32 Q beats of an admitted context
+hint              sched to btc    block-table lines a context will need
+group             sched to btc    one burst group of a page task, with the member
+                                  contexts and each member's valid token count;
+                                  in the large build every task is one group
+task              btc to kvdma    the same group with its page
+append            sched to kvdma  write an appended token (page from the check)
+fill              sched to kvdma  the beats of a FILL packet
+wr_done           kvdma to sched  an append or a FILL's writes of one sequence
+                                  and head are acknowledged
+qbuf_rd           kvdma to sched  read beat 0 to 3 of a job slot's appended K/V
+slot              kvdma to qk     a page-buffer slot whose groups have all
+                                  landed, in completion order
+kread, vread      qk, pv to kvdma page-buffer read of one token (large build) or
+                                  one chunk (small build), data ``PbufRdLat``
+                                  cycles later
+score             qk to smx       eight scores of one token of one member
+prob              smx to pv       eight probabilities of one token; at the first
+                                  token of a page it carries each head's rescale
+                                  shift of the running sums, or a clear
+slot_free         pv to kvdma     the slot's last member has been read
+task_done         pv to sched     one member's pass over a page task is merged
+finish            sched to pv     a context has issued all its groups and has no
+                                  task outstanding; pv normalizes and sends the
+                                  result packet with the given header
+result_done       pv to sched     the context's result packet has left att_out
+err_result        sched to pv     a header-only result packet
+================= =============== ==============================================
