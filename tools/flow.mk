@@ -1,0 +1,19 @@
+# Commands of the simulator, synthesis and equivalence tools, included by the Makefile.
+
+SIM ?= poppy
+SIM_RUN = $(SIM) sim
+SYNTH ?= gatesyn
+EQUIV ?= eqcheck
+ROUTER ?= laypnr
+
+# $(call sim_test,FILELIST,C_SOURCES,TOP,SEED,EXTRA)
+sim_test = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) $(5)
+
+# $(call sim_test_random_state,FILELIST,C_SOURCES,TOP,SEED,DUT_MODULE,EXTRA)
+sim_test_random_state = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) --two-state=random:$(4) --two-state-module $(5) $(6)
+
+# $(call elab_check,FILELIST,TOP)
+elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
+
+SIM_VERSION_CMD = $(SIM) --version
+SYNTH_VERSION_CMD = $(SYNTH) --version

@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Synthesize one module at the slow ASAP7 corner and print its slack line.
+# usage: tools/synth.sh TOP FILELIST OUTDIR [extra synthesis options]
+set -euo pipefail
+top=$1
+filelist=$2
+outdir=$3
+shift 3
+
+: "${FLOW_HOME:?FLOW_HOME must name the flow folder of OpenROAD-flow-scripts}"
+libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=()
+for lib in \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  [ -f "$libdir/$lib" ] || { echo "synth: missing library $libdir/$lib" >&2; exit 1; }
+  libs+=(--lib "$libdir/$lib")
+done
+
+mkdir -p "$outdir"
+export TMPDIR=/tmp
+gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" --same-polarity \
+  --sdc syn/fk.sdc -D SYNTHESIS=1 -o "$outdir/$top.v" --stat "$outdir/$top.stat" "$@" -f "$filelist" \
+  >"$outdir/$top.log" 2>&1 || { tail -n 30 "$outdir/$top.log" >&2; exit 1; }
+
+grep -E "FLOW-04[0-2]" "$outdir/$top.log" || { echo "synth: no slack note in $outdir/$top.log" >&2; exit 1; }
