@@ -1,0 +1,39 @@
+# Fomalhaut-KVC build and test entry points.
+
+SHELL := /bin/bash
+BUILD_DIR ?= build
+BUILDS := large small
+TOPS := fk_top
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+include tools/flow.mk
+
+TESTS :=
+-include $(sort $(wildcard dv/*/tests.mk))
+
+.PHONY: all lint test elab model clean $(TESTS)
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME -f rtl/fk_$*.f --top-module fk_top rtl/fk_lint_waivers.vlt
+	$(SLANG) -f rtl/fk_$*.f --top fk_top --error-limit 50
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_check,rtl/fk_$*.f,fk_top)
+
+test: $(TESTS)
+	@echo "make test: $(words $(TESTS)) targets passed"
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,14 @@
+# 400 MHz, one clock for the whole engine
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 100 [get_clocks clk]
+
+# ports are timed against registers of the neighbours: half the period on each side
+set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max [expr {$clk_period * 0.5}] -clock clk $non_clock_inputs
+set_input_delay -min 50 -clock clk $non_clock_inputs
+set_output_delay -max [expr {$clk_period * 0.5}] -clock clk [all_outputs]
+set_output_delay -min 50 -clock clk [all_outputs]
+
+# the asynchronous reset is not timed before placement
+set_false_path -from [get_ports rst_ni]
