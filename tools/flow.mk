@@ -17,3 +17,6 @@ elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
 
 SIM_VERSION_CMD = $(SIM) --version
 SYNTH_VERSION_CMD = $(SYNTH) --version
+
+check-tools:
+	@for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; done
