@@ -14,7 +14,7 @@ include tools/flow.mk
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab model clean $(TESTS)
+.PHONY: all lint test list-tests elab model clean check-tools $(TESTS)
 
 all: lint test elab
 
@@ -29,8 +29,12 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(call elab_check,rtl/fk_$*.f,fk_top)
 
-test: $(TESTS)
-	@echo "make test: $(words $(TESTS)) targets passed"
+test:
+	@test -n "$(strip $(TESTS))" || { echo "make test: no test is registered"; exit 1; }
+	$(PYTHON) dv/run_tests.py $(TESTS)
+
+list-tests:
+	@echo $(TESTS)
 
 model:
 	$(MAKE) -C model

@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""Run every registered test target in parallel and print one summary line."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    entries = {}
+    if not path.exists():
+        return entries
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        entries[name] = reason.strip()
+    return entries
+
+
+def run_one(target, log_dir, timeout):
+    log = log_dir / f"{target}.log"
+    start = time.monotonic()
+    with log.open("w") as out:
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", target], stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+            status = "pass" if proc.returncode == 0 else "fail"
+        except subprocess.TimeoutExpired:
+            out.write(f"\nrun_tests: time-out after {timeout} s\n")
+            status = "fail"
+    return target, status, time.monotonic() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("targets", nargs="+")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--logs", default="build/logs")
+    args = parser.parse_args()
+
+    known = read_list(pathlib.Path(args.known))
+    log_dir = pathlib.Path(args.logs)
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, log_dir, args.timeout) for t in args.targets]
+        for future in concurrent.futures.as_completed(futures):
+            target, status, seconds, log = future.result()
+            tag = status.upper()
+            if target in known:
+                tag = "XFAIL" if status == "fail" else "XPASS"
+            print(f"{tag:5} {target} ({seconds:.0f} s, {log})", flush=True)
+            results.append((target, status))
+
+    for target in known:
+        if target not in args.targets:
+            print(f"run_tests: listed known failure {target} is not a registered test", file=sys.stderr)
+            return 2
+
+    passed = sum(1 for t, s in results if s == "pass")
+    failed = [t for t, s in results if s == "fail" and t not in known]
+    expected = [t for t, s in results if s == "fail" and t in known]
+    for target in failed:
+        print(f"--- {target} ---")
+        print("\n".join((log_dir / f"{target}.log").read_text().splitlines()[-25:]))
+    if expected:
+        print(f"known issues: {len(expected)} listed tests failed as listed in {args.known}")
+    print(f"test: {passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
