@@ -1,0 +1,269 @@
+Design Review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults that they could show. A second review of the plan added six more
+cases. Every finding below held for the plan, and the plan was changed as the
+fix column says. The specification (``doc/interface.rst``) states the
+resulting rules.
+
+The last column names the test or run that covers each finding. A test marked
+"not yet written" is planned and does not exist in the repository yet, so the
+finding is not yet covered by any run.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - A draft token's write was issued only when its page task reached the
+       array, so the job for the next position passed the write fence and read
+       the page's old data for the previous draft.
+     - high
+     - Writes count against their sequence and head from packet acceptance.
+       The appended write is issued as soon as its beats are in the job slot,
+       and page requests wait on outstanding writes of their sequence and
+       head.
+     - top-level test of eight drafts decoded back to back, each against the
+       model (not yet written)
+   * - R2
+     - Two tenants look up the same new prompt. The second finds the first's
+       node unfilled, cannot insert block 0 but inserts block 1 under its own
+       page, which then has a child without being a node and fits no page
+       state.
+     - high
+     - Once one block of a miss chain is not inserted, no later block is.
+     - top-level test of two identical prompts at once, with conservation and
+       child-count checks (not yet written)
+   * - R3
+     - Tenant B at its quota hits tenant A's large system prompt. A frees its
+       sequences but stays charged for the pages that B holds, and A's next
+       allocation fails.
+     - high
+     - Every mapping is charged to the tenant that makes it. Case 4 of the
+       second review refines the unit of charge to the distinct page.
+     - top-level quota test, B at quota after sharing cannot make A's
+       allocation fail (not yet written)
+   * - R4
+     - In a batch, a heavily weighted member issued its private page before
+       the shared pages of the leader's turns. A last-task flag then
+       finished the context early, and later shared tasks updated a context
+       that another job held.
+     - high
+     - A member issues no private request until the batch's last shared
+       request is issued. A context is initialized at admission and finishes
+       when all its requests are issued and its outstanding tasks reach zero.
+     - top-level batching test with mixed weights and context lengths (not
+       yet written)
+   * - R5
+     - APPEND reserves token slots in a private page, FORK shares the page,
+       and DECODE appends of both sequences write the same slot. The second
+       write wins for both.
+     - high
+     - A DECODE append into a page with more than one reference is refused
+       with SHARED_PAGE. APPEND, n = 0 included, copies a shared partly
+       filled last page.
+     - top-level test of FORK after APPEND, both appends, then APPEND 0 and a
+       retry (not yet written)
+
+Limits and errors
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - L1
+     - A page is evicted but its node is not yet removed. A lookup matches
+       the node, the old header still matches the tokens, and the page is
+       acquired from the free list.
+     - high
+     - The node stores the page's generation at insertion, and the acquire
+       compares it with the page record.
+     - top-level test that evicts and reallocates a page between match and
+       verify read and expects a miss (not yet written)
+   * - L2
+     - PIN of two blocks and UNPIN of one leaves the child pinned and the
+       parent unpinned. After FREE the parent is on the LRU list with a
+       child and reaches the head.
+     - high
+     - A pinned length per sequence. Pins always cover a prefix and are
+       removed deepest first.
+     - top-level pin test with a partial unpin, then eviction to exhaustion
+       (not yet written)
+   * - L3
+     - A DECODE append to a page is still in flight when FORK copies it, or
+       COMMIT(0) frees a draft page whose write is outstanding and the page is
+       reallocated.
+     - high
+     - FORK, FREE, COMMIT, a copying APPEND and teardown wait until the
+       sequence has no job slot and no outstanding write. A page becomes free
+       only with no write outstanding.
+     - top-level tests of FORK and COMMIT(0) with writes held back by the
+       write channel (not yet written)
+   * - L4
+     - At 8 pages, tenant B frees a prompt, allocates to its quota, then hits
+       the prompt and revives four pages with no check. Tenant A, below its
+       reserve, gets NO_SPACE.
+     - high
+     - Usage is charged per mapping as in R3 and case 4. A command reserves
+       its worst-case charge at start, and a refused command changes
+       nothing.
+     - formal proof of conservation at 8 pages and 2 tenants, and top-level
+       quota test (neither yet written)
+   * - L5
+     - Other tenants' misses drain the free list in one run and not in
+       another. Tenant T's misses then evict inline and its node steps cost
+       three table cycles instead of two.
+     - high
+     - Node steps run on a fixed schedule with reserved cycles. Misses take
+       pages from a lookup reserve that background eviction keeps full, and
+       node removal uses only cycles that lookups leave.
+     - top-level isolation test comparing per-node latency over two runs
+       with different other-tenant trees (not yet written)
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - B1
+     - Verify reads queue behind scale-beat and block-table reads whose
+       timing follows other tenants' batching and hits, so lookup latency
+       depends on other tenants.
+     - high
+     - Verify reads take a reserved AR slot, and their data is used a fixed
+       ``VERIFY_WAIT`` cycles after issue.
+     - the L5 isolation test with decode traffic running (not yet written)
+   * - B2
+     - A query and keys chosen so that one 32-element group sum is
+       1,835,008 + 2^-5. Rounding it to FP32 before adding the other groups
+       loses the 2^-5, and an exact output of zero comes out 5.7 times the
+       2^-12 bound away.
+     - high
+     - Group sums are combined exactly on one grid per head, and the score is
+       reduced by the running reference with at least 32 significant bits
+       before one rounding.
+     - directed accuracy case from this finding and large-score cases (not
+       yet written)
+   * - B3
+     - Each lane writes one beat a cycle while fk_qk and fk_pv read two
+       different tasks from the same words. A single-port macro cannot serve
+       one write and two reads.
+     - high
+     - Beats are split into K and V halves in separate arrays per lane, each
+       with one writer and one reader.
+     - synthesis of fk_kvdma with macros and the full-rate decode test (not
+       yet run)
+   * - B4
+     - One hash into 4-way sets with one entry per page leaves about 13% of
+       sets full at half load. A 32-block shared prompt is then fully entered
+       with a probability of about 1%.
+     - high
+     - Two banks with independent hashes, both read in the step's read
+       cycle, and an insert into the emptier set.
+     - rtree unit test of insert success at 50% and 75% load (not yet
+       written)
+   * - B5
+     - In the small build, the weight-1 tenant is owed about 21 pages over
+       50,000 cycles, and 3% of that is less than one page, the scheduling
+       unit.
+     - medium
+     - The scheduling unit is one burst on every lane, 1 KB in the small
+       build.
+     - fairness test on both builds (not yet written)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - Two sequences with a 512-token common anchor are batched, one with a
+       4,096-token context and one with 100. The page task has one valid
+       token count, so the short job attends over all 512 shared tokens, and
+       a zero-length context returns nonzero values.
+     - high
+     - Every member of a page task carries its own valid token count from its
+       own context length. A member with count 0 is skipped, and shared
+       blocks are issued up to the longest member's need.
+     - top-level batching test with unequal context lengths, including 0
+       (not yet written)
+   * - 2
+     - Small build, eight tenants weighted 1 to 8. Partly issued page tasks
+       take all 12 page-buffer slots, slots are released only in task order,
+       and the oldest task waits for picks that are queued behind a blocked
+       pick. The pipeline hangs.
+     - high
+     - Complete slots go to the array in completion order. A context has at
+       most one partly issued page task, so at most eight slots are
+       incomplete.
+     - small-build fairness test with weights 1 to 8 and a cycle watchdog
+       (not yet written)
+   * - 3
+     - A filled prompt page with one reference takes a DECODE append at a
+       position inside it. The node stays filled with the old scales and
+       header, so later hits in the domain use wrong K/V. FILL had no shared
+       check at all.
+     - high
+     - A DECODE append or FILL whose page is a filled tree page or has more
+       than one reference is refused with SHARED_PAGE and writes nothing.
+     - top-level test of an append and a FILL into hit pages, expecting
+       SHARED_PAGE and unchanged HBM (not yet written)
+   * - 4
+     - 1,024 sequences share a 3,840-token prefix and need a quarter of the
+       pool. Charging every block-table entry uses the whole allowance after
+       256 sequences, and the next one is refused with most pages free.
+     - high
+     - A tenant is charged once per distinct page that its sequences map,
+       through a charge table of tenant and page pairs with a mapping count
+       each. The last mapping's release credits the tenant. A new pair with
+       no free way ends the command with NO_SPACE.
+     - top-level quota test with many sequences sharing one prefix (not yet
+       written)
+   * - 5
+     - Batches led by one tenant carry members of other tenants, who are
+       charged nothing for the shared fetches and advance at the leader's
+       rate, so weighted shares do not hold.
+     - high
+     - Batches are formed only from jobs of one tenant, so a shared fetch is
+       charged to the one tenant it serves.
+     - fairness test with a prefix shared in one domain (not yet written)
+   * - 6
+     - FORK copies the pinned length without adding pins, so an UNPIN of the
+       copy removes the source's pins. Copy-on-write leaves the pin on the old
+       page, and a later UNPIN decrements the new page below zero.
+     - high
+     - FORK sets the destination's pinned length to zero. When copy-on-write
+       or its rollback remaps a pinned block, the pin moves to the newly
+       mapped page.
+     - top-level pin test with FORK, UNPIN of the copy, and APPEND that
+       copies a pinned page (not yet written)

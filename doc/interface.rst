@@ -1,0 +1,1414 @@
+Fomalhaut-KVC Interface Specification
+=====================================
+
+Fomalhaut-KVC keeps the paged K/V cache of the live sequences of many tenants
+and runs decode attention over it. A sequence maps its logical 16-token blocks
+to physical pages through a block table in HBM. Pages that hold complete prompt
+blocks are entered into a radix tree, so a later prompt with the same prefix in
+the same sharing domain maps the same pages. The matmul cluster sends queries
+and prefill data over the q_in stream and receives one result packet for every
+packet it sends. The host drives sequences through per-tenant command rings in
+host memory and configures the block over APB.
+
+This document specifies everything that is seen at the block's ports and
+registers. It is the reference for the transaction-level model and for the
+tests. Where the RTL and this document disagree, this document decides.
+
+Builds
+------
+
+Both builds come from one top level, ``fk_top``, selected by its ``Build``
+parameter (the file lists ``rtl/fk_large.f`` and ``rtl/fk_small.f``).
+
+=============================== =========== ===========
+parameter                       large       small
+=============================== =========== ===========
+tenants (T)                     64          16
+sequences (S)                   1,024       256
+physical pages (P)              65,536      16,384
+HBM read ports, lanes (R)       4           1
+multiply-accumulates            2,048       512
+job slots                       32          16
+array contexts                  8           8
+page-buffer slots               40          12
+=============================== =========== ===========
+
+Both builds have 16 tokens per page, head dimension 128, eight query heads per
+KV head, one to eight KV heads per page (H, register ``HEADS``), at most 1,024
+blocks (16,384 tokens) per sequence, at most eight draft tokens per sequence,
+16 lookups in flight and batches of up to four queries.
+
+Identifiers are numbered from zero: tenants 0 to T-1, sequences 0 to S-1 and
+pages 0 to P-1. Sequence numbers are global, and a sequence belongs to the
+tenant that opened it.
+
+Ports
+-----
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``. Every port is synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 14 52
+
+   * - port group
+     - protocol
+     - data width
+     - use
+   * - ``clk_i``, ``rst_ni``
+     -
+     -
+     - clock (400 MHz), asynchronous reset, active low
+   * - ``p*`` (APB)
+     - APB4 completer
+     - 32, address 16
+     - registers and doorbells
+   * - ``host_*``
+     - AXI4 manager
+     - 128, address 64, ID 4
+     - descriptors, completions and token blocks in host memory
+   * - ``hbm_rd_*[R]``
+     - AXI4 manager, AR and R only
+     - 512, address 40, ID 6
+     - K/V, page headers and block tables
+   * - ``hbm_wr_*``
+     - AXI4 manager, AW, W and B only
+     - 512, address 40, ID 6
+     - appended and filled K/V, page headers, block tables, page copies
+   * - ``q_in_*``
+     - AXI4-Stream subordinate
+     - 512, TKEEP, TLAST
+     - DECODE and FILL packets from the matmul cluster
+   * - ``q_credit_o[T]``
+     - level
+     -
+     - tenant t may start a packet on q_in
+   * - ``att_out_*``
+     - AXI4-Stream manager
+     - 512, TKEEP, TLAST
+     - one result packet for every q_in packet
+   * - ``irq_o[T]``
+     - level
+     -
+     - tenant completion interrupt
+   * - ``err_irq_o``
+     - level
+     -
+     - engine error interrupt
+
+APB
+~~~
+
+============== ========= ===== ==========================================
+signal         direction width meaning
+============== ========= ===== ==========================================
+``psel_i``     in        1     completer selected
+``penable_i``  in        1     access phase
+``pwrite_i``   in        1     write access
+``paddr_i``    in        16    byte address
+``pwdata_i``   in        32    write data
+``pstrb_i``    in        4     write strobes
+``pprot_i``    in        3     protection, ignored
+``pready_o``   out       1     transfer complete
+``prdata_o``   out       32    read data, valid with ``pready_o``
+``pslverr_o``  out       1     error, valid with ``pready_o``
+============== ========= ===== ==========================================
+
+AXI4 managers
+~~~~~~~~~~~~~
+
+The host port carries the signals ``host_aw*``, ``host_w*``, ``host_b*``,
+``host_ar*`` and ``host_r*`` with ID, address, LEN, SIZE, BURST, DATA, STRB,
+RESP and LAST. The HBM read ports carry ``hbm_rd_ar*`` and ``hbm_rd_r*`` as
+arrays of R, and the write port ``hbm_wr_aw*``, ``hbm_wr_w*`` and
+``hbm_wr_b*``. Signals that AXI4 defines and that are not listed (lock, cache,
+QoS, region, user) are not present and are taken as their defaults.
+
+Every transfer is an INCR burst of full-width beats (SIZE 4 on the host port,
+SIZE 6 on the HBM ports), aligned to its size, and no burst crosses a 4 KB
+boundary. Bursts are at most 16 beats. The managers use IDs as they choose. A
+subordinate may return read data of different IDs out of order and
+interleaved, and the engine accepts that. RREADY and BREADY of the HBM ports
+are high whenever the port is out of reset, because an HBM read is issued only
+when its data has a place. A response other than OKAY is an error and is
+handled as described under `Errors`_.
+
+Streams
+~~~~~~~
+
+==================== ========= ===== ===============================
+signal               direction width meaning
+==================== ========= ===== ===============================
+``q_in_tvalid_i``    in        1     beat valid
+``q_in_tready_o``    out       1     beat accepted
+``q_in_tdata_i``     in        512   beat, byte 0 in bits 7:0
+``q_in_tkeep_i``     in        64    ignored, every beat is 64 bytes
+``q_in_tlast_i``     in        1     last beat of a packet
+``q_credit_o``       out       T     per-tenant credit
+``att_out_tvalid_o`` out       1     beat valid
+``att_out_tready_i`` in        1     beat accepted
+``att_out_tdata_o``  out       512   beat, byte 0 in bits 7:0
+``att_out_tkeep_o``  out       64    all ones
+``att_out_tlast_o``  out       1     last beat of a packet
+==================== ========= ===== ===============================
+
+Multi-byte fields in every packet, descriptor, completion entry and memory
+structure are little-endian, and byte n of a 512-bit beat occupies bits
+8n+7:8n.
+
+Stream packets
+--------------
+
+Every q_in packet starts with a header beat, and every q_in packet produces
+exactly one att_out packet. The result packet echoes the header fields and
+adds a status.
+
+Header beat
+~~~~~~~~~~~
+
+===== ======= ============ ==============================================
+bytes bits    field        meaning
+===== ======= ============ ==============================================
+0     7:0     ``type``     packet type: 0x01 DECODE, 0x02 FILL
+1     15:8    ``flags``    bit 0 APPEND (DECODE only), other bits ignored
+2     23:16   ``tenant``   tenant
+3     31:24   ``head``     KV head, 0 to H-1 (DECODE only)
+4-5   47:32   ``seq``      sequence
+6-7   63:48   ``position`` token position (DECODE only)
+8-9   79:64   ``ctx_len``  context length in tokens (DECODE only)
+10-11 95:80   ``block``    logical block (FILL only)
+12-13 111:96  ``tag``      opaque, echoed
+14-15 127:112 ``k_scale``  BF16 K scale of the appended token's page
+16-17 143:128 ``v_scale``  BF16 V scale of the appended token's page
+18-63 511:144 reserved     ignored
+===== ======= ============ ==============================================
+
+Fields that a packet type does not use are ignored and echoed.
+
+DECODE packet
+~~~~~~~~~~~~~
+
+A DECODE packet asks for the attention output of eight query heads (one KV
+head's group) over tokens 0 to ``ctx_len`` - 1 of the sequence.
+
+==================== ===========================================================
+beat                 contents
+==================== ===========================================================
+0                    header
+1 to 32              Q, 1,024 BF16 elements
+33 to 36 (APPEND)    K/V of the token at ``position``, chunk c in beat 33 + c
+==================== ===========================================================
+
+Q element e (e = 128 j + d for query head j and dimension d) is in beat
+1 + e / 32, bits 16 (e mod 32) + 15 : 16 (e mod 32). Query head j of KV head
+``head`` is query head 8 ``head`` + j of the model.
+
+Chunk c of a token holds the K dimensions 32c to 32c + 31 in bytes 0 to 31 and
+the V dimensions 32c to 32c + 31 in bytes 32 to 63, one FP8 E4M3 value per
+byte, dimension 32c + i in byte i (K) and byte 32 + i (V).
+
+A DECODE without APPEND has 33 beats. With APPEND it has 37 beats, and the
+token at ``position`` is written to HBM (see `HBM layout`_) and used directly
+by this packet. ``ctx_len`` must then equal ``position`` + 1. The packet's
+``k_scale`` and ``v_scale`` are used, and written to the page header, only
+when ``position`` is a multiple of 16, because the token then starts its page.
+For any other position they are ignored and the page's scales from HBM apply.
+
+A ``ctx_len`` of 0 is a fully masked row. Its result is OK with every output
+element +0.0.
+
+FILL packet
+~~~~~~~~~~~
+
+A FILL packet writes the K/V of all H heads and the scales of one page, the
+page that block ``block`` of the sequence maps.
+
+================================ ===============================================
+beat                             contents
+================================ ===============================================
+0                                header
+1                                scale beat, stored as the page header's beat 1
+2 + 64 h to 65 + 64 h            page-head block of head h, in HBM layout order
+================================ ===============================================
+
+The packet has 2 + 64 H beats. Beat i of head h's block is written to
+``KV_BASE`` + (page x H + h) x 4096 + 64 i, so its contents follow the build's
+K/V layout. The scale beat holds the K scale of head h as BF16 at bytes 4h and
+4h + 1 and the V scale at bytes 4h + 2 and 4h + 3, and it is written whole.
+
+When every write of a FILL has been acknowledged and the page is a tree node,
+the node becomes filled and later lookups can hit it (see `Radix tree`_).
+
+Result packet
+~~~~~~~~~~~~~
+
+=========== ======== ============ ============================================
+bytes       bits     field        meaning
+=========== ======== ============ ============================================
+0           7:0      ``type``     echoed
+1           15:8     ``status``   status code (see `Status codes`_)
+2           23:16    ``tenant``   echoed
+3           31:24    ``head``     echoed
+4-5         47:32    ``seq``      echoed
+6-7         63:48    ``position`` echoed
+8-9         79:64    ``ctx_len``  echoed
+10-11       95:80    ``block``    echoed
+12-13       111:96   ``tag``      echoed
+14-63       511:112  reserved     zero
+=========== ======== ============ ============================================
+
+A DECODE with status OK returns the header and 32 beats of BF16 output, 33
+beats in all. Output element e (query head j, dimension d, e = 128 j + d) is
+in beat 1 + e / 32 at bits 16 (e mod 32) + 15 : 16 (e mod 32), the same
+arrangement as Q. Every other result (an error, or any FILL) is the header
+beat alone, with TLAST set. TKEEP is all ones. The result of a packet is sent
+only after its last beat has been accepted.
+
+Results leave att_out in any order. The source matches them to its packets by
+``tag`` and the echoed fields.
+
+Credit and acceptance
+~~~~~~~~~~~~~~~~~~~~~
+
+``q_credit_o[t]`` is high while a job slot is free, tenant t holds fewer
+unfinished packets than its ``JOB_LIMIT``, tenant t is not being torn down,
+and the node-table sweep after reset has ended. The header beat of a packet is
+accepted only while its tenant's credit is high. A source may present a header
+without credit, and the header then waits with ``q_in_tready_o`` low, which
+holds back the whole stream. Credit can fall in the cycle after a header is
+accepted, so a source must check it again before each packet.
+
+Two kinds of packet are taken without credit and refused at once: a packet
+whose ``tenant`` is not below T (BAD_ARG), and a packet of a tenant that is
+being torn down (TORN_DOWN). Both are drained to TLAST and answered by a
+header-only result.
+
+The body of an accepted packet is taken at full rate while the engine has
+room. ``q_in_tready_o`` can be low inside a packet for a bounded time.
+
+Packet checks
+~~~~~~~~~~~~~
+
+A packet is checked against the sequence table when its header is accepted.
+A packet that fails a check has no side effect (nothing is written and nothing
+is charged), its remaining beats are drained to TLAST, and its result is the
+header with the status of the first failing check in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 76
+
+   * - order
+     - status
+     - condition
+   * - 1
+     - BAD_TYPE
+     - ``type`` is neither DECODE nor FILL
+   * - 2
+     - BAD_LENGTH
+     - TLAST is not on the packet's last beat (33 or 37 beats for DECODE,
+       2 + 64 H for FILL); the packet ends at the first TLAST
+   * - 3
+     - BAD_ARG
+     - ``tenant`` is not below T, or a DECODE's ``head`` is not below H
+   * - 4
+     - TORN_DOWN
+     - the tenant is being torn down
+   * - 5
+     - BAD_SEQ
+     - ``seq`` is not below S, or the sequence is not open, or it belongs to
+       another tenant
+   * - 6
+     - BAD_POSITION
+     - APPEND and ``position`` is not below the sequence's speculative
+       length; FILL and ``block`` is not below ceil(speculative length / 16)
+   * - 7
+     - BAD_LENGTH
+     - DECODE without APPEND and ``ctx_len`` exceeds the speculative length;
+       DECODE with APPEND and ``ctx_len`` is not ``position`` + 1
+   * - 8
+     - SHARED_PAGE
+     - APPEND or FILL, and the target page has more than one reference or is
+       a filled tree page
+   * - 9
+     - MEM_ERROR
+     - an HBM read for the job (K/V, header or block table) returned an error
+       response; reported for an accepted packet and counted
+
+Note that a FILL whose beats have already been written when an early TLAST
+ends it returns BAD_LENGTH with the page's K/V partly written. The node's
+filled bit is not set in that case. An APPEND whose length check fails writes
+nothing, because its write starts only after its last beat.
+
+A FILL of a page that is not a tree node (a private page, or the partial last
+block of a prompt) is allowed and only writes the page. A FILL of an unfilled
+tree node with one reference writes the page and then fills the node.
+
+HBM layout
+----------
+
+Base addresses and H are registers. Addresses are byte addresses on the 40-bit
+HBM bus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - region
+     - address
+     - contents
+   * - K/V
+     - ``KV_BASE`` + (page x H + head) x 4096
+     - one page-head block: 16 tokens of one KV head
+   * - header
+     - ``HDR_BASE`` + page x 128
+     - beat 0: token IDs; beat 1: scales
+   * - block table
+     - ``BT_BASE`` + seq x 2048 + block x 2
+     - 16-bit page number of each logical block
+
+Page-head block
+~~~~~~~~~~~~~~~
+
+A token of one KV head is four 64-byte chunks (see `DECODE packet`_ for the
+chunk format). The 4,096-byte block is divided into R sub-blocks of 4096 / R
+bytes. Sub-block l holds, in token order and then in chunk order, the chunks c
+of tokens 0 to 15 with c mod R = l. Chunk c of token t is therefore at byte
+offset::
+
+    (c mod R) x 4096 / R + (t x 4 / R + c / R) x 64
+
+=============== ============================ ==================================
+build           offset of chunk c, token t   read as
+=============== ============================ ==================================
+large (R = 4)   1024 c + 64 t                one 16-beat burst on every lane
+small (R = 1)   256 t + 64 c                 four 16-beat bursts on lane 0
+=============== ============================ ==================================
+
+Only the engine and FILL packets write K/V, so the layout belongs to the
+build. A test that preloads K/V into the HBM model uses the layout of the
+build under test.
+
+Page header
+~~~~~~~~~~~
+
+Beat 0 (bytes 0 to 63) holds the 16 token IDs of the page's block as 32-bit
+values, token i at bytes 4i to 4i + 3. It is written when a PREFIX allocates
+the page and is read by the verify step of a lookup. Token IDs after the end
+of a partial last block are written as zero. A page allocated by APPEND never
+has its beat 0 written.
+
+Beat 1 (bytes 64 to 127) holds the scales: the K scale of head h as BF16 at
+byte 64 + 4h and the V scale at byte 64 + 4h + 2. An appended token that
+starts its page writes its head's four bytes with a strobe. A FILL writes the
+whole beat. A page copy copies both beats.
+
+Block table
+~~~~~~~~~~~
+
+Sequence s has 2,048 bytes at ``BT_BASE`` + 2048 s, a 16-bit page number for
+each of its 1,024 blocks. Entries 0 to ceil(speculative length / 16) - 1 are
+valid once the command that mapped them has completed. Other entries hold
+stale values. The engine is the only writer of block tables, and a testbench
+reads them to learn which page holds a block.
+
+Writes
+~~~~~~
+
+The engine writes HBM for these reasons only:
+
+* an appended token: its four chunks at their places in the page, and its
+  head's scales in header beat 1 when the token starts the page;
+* a FILL: H page-head blocks and header beat 1;
+* a PREFIX: header beat 0 of every page that it allocates;
+* copy-on-write: every page-head block and both header beats of the source
+  page, copied to the new page;
+* block-table entries of every mapping that a command makes or restores.
+
+Command rings
+-------------
+
+Every tenant has a submission ring (SQ) of 64-byte descriptors and a
+completion ring (CQ) of 16-byte entries in host memory. Both rings have the
+same number of entries, N = 2^``RING_SIZE``, and are addressed by indices 0 to
+N - 1. Descriptor i is at ``SQ_BASE`` + 64 i and completion entry i at
+``CQ_BASE`` + 16 i.
+
+Software writes descriptors at ``SQ_TAIL`` and then writes the new tail index
+to ``SQ_TAIL`` (the doorbell). The engine fetches descriptors from ``SQ_HEAD``
+up to the tail, and ``SQ_HEAD`` advances once a descriptor has been read, so
+the slots before ``SQ_HEAD`` may be reused. The SQ is empty when the two
+indices are equal, so it holds at most N - 1 descriptors.
+
+The engine writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL``
+once the write has been acknowledged. Software consumes entries from
+``CQ_HEAD`` and writes the index after the last consumed entry to
+``CQ_HEAD``. The engine keeps the unconsumed entries plus the commands in
+flight at no more than N - 1. A command therefore takes completion space
+before it starts, and a full CQ stalls that tenant's ring only.
+
+The phase bit of a completion entry is 1 during the first pass over the CQ
+after ``RING_SIZE`` is written, and it inverts at every wrap of ``CQ_TAIL`` to
+index 0. Software can find new entries either by the phase bit or by reading
+``CQ_TAIL``.
+
+``irq_o[t]`` is high while ``IRQ.ENABLE`` of tenant t is set and its
+``CQ_HEAD`` differs from ``CQ_TAIL``.
+
+Command descriptor
+~~~~~~~~~~~~~~~~~~
+
+========= ========= ================ ==========================================
+bytes     bits      field            meaning
+========= ========= ================ ==========================================
+0         7:0       ``opcode``       command (table below)
+1         15:8      ``flags``        bit 0 SPECULATIVE (APPEND only)
+2-3       31:16     ``seq``          sequence (FORK: source)
+4-5       47:32     ``seq_dst``      FORK destination
+6-7       63:48     reserved         ignored
+8-11      95:64     ``count``        token count, meaning by opcode
+12-15     127:96    reserved         ignored
+16-23     191:128   ``address``      PREFIX token IDs in host memory
+24-31     255:192   ``user_tag``     opaque, echoed in the completion
+32-63     511:256   reserved         ignored
+========= ========= ================ ==========================================
+
+======== ========== =========================================================
+opcode   command    fields used
+======== ========== =========================================================
+0x01     OPEN       ``seq``
+0x02     PREFIX     ``seq``, ``count`` (prompt tokens), ``address``
+0x03     APPEND     ``seq``, ``count`` (tokens), SPECULATIVE
+0x04     COMMIT     ``seq``, ``count`` (accepted drafts)
+0x05     FORK       ``seq`` (source), ``seq_dst``
+0x06     FREE       ``seq``
+0x07     PIN        ``seq``, ``count`` (new pinned length in tokens)
+0x08     UNPIN      ``seq``, ``count`` (new pinned length in tokens)
+======== ========== =========================================================
+
+The token IDs of a PREFIX are 32-bit values, token i at ``address`` + 4 i, and
+``address`` must be a multiple of 64. Block b of the prompt is the 64 bytes at
+``address`` + 64 b.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+========= ========= ================ ==========================================
+bytes     bits      field            meaning
+========= ========= ================ ==========================================
+0-1       15:0      ``ring_index``   SQ index of the descriptor
+2         23:16     ``status``       status code
+3         24        ``phase``        phase bit
+3         31:25     reserved         zero
+4-5       47:32     ``hits``         PREFIX: blocks that hit; otherwise 0
+6-7       63:48     ``anchor``       PREFIX: deepest page reached by hits, or
+                                     0xFFFF; otherwise 0xFFFF
+8-15      127:64    ``user_tag``     echoed from the descriptor
+========= ========= ================ ==========================================
+
+Status codes
+------------
+
+Result packets and completion entries share one set of codes. The packet
+checks above say when a packet gets each code. A command is checked in the
+order of the table in `Command checks`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - code
+     - name
+     - returned when
+   * - 0x00
+     - OK
+     - the packet or command completed
+   * - 0x01
+     - BAD_OPCODE
+     - the descriptor's opcode is not 0x01 to 0x08
+   * - 0x02
+     - BAD_SEQ
+     - the sequence (or FORK's destination) is not below S, or is not open,
+       or belongs to another tenant (OPEN: only the range is checked)
+   * - 0x03
+     - BAD_STATE
+     - OPEN of an open sequence; PREFIX on a sequence that is not empty;
+       FORK to a destination that is not empty
+   * - 0x04
+     - BAD_POSITION
+     - packet only, see `Packet checks`_
+   * - 0x05
+     - BAD_LENGTH
+     - a packet's length or ``ctx_len`` is wrong; a command would take the
+       sequence past 16,384 tokens or past eight drafts, or PIN asks for more
+       than the committed length
+   * - 0x06
+     - SHARED_PAGE
+     - a DECODE append or a FILL targets a page with more than one reference
+       or a filled tree page
+   * - 0x07
+     - QUOTA
+     - the command's worst-case charge would take the tenant's usage past its
+       quota
+   * - 0x08
+     - PIN_BUDGET
+     - PIN would take the tenant's pinned count past its pin budget
+   * - 0x09
+     - NO_SPACE
+     - the worst-case charge does not fit the shared pool, no free or
+       evictable page is left, or the charge table has no free way
+   * - 0x0A
+     - MEM_ERROR
+     - an AXI read the packet or command depends on returned an error
+   * - 0x0B
+     - ABORTED
+     - a PREFIX was stopped by teardown of its tenant
+   * - 0x0C
+     - TORN_DOWN
+     - a packet or command of a tenant that is being torn down
+   * - 0x0D
+     - BAD_TYPE
+     - the packet type is not DECODE or FILL
+   * - 0x0E
+     - DRAFTS_PENDING
+     - non-speculative APPEND, FORK or PREFIX while the sequence has drafts
+   * - 0x0F
+     - BAD_ARG
+     - a field is out of its range: packet tenant or head, COMMIT count above
+       the drafts, PIN below or UNPIN above the pinned length, PREFIX count 0
+       or address not a multiple of 64, FORK with source equal to destination
+
+A command that ends with any status other than OK leaves the sequence table,
+the page states, the charges and the block tables as they were before it
+started. Pages that a failed PREFIX inserted into the tree stay in the tree as
+unfilled nodes.
+
+Registers
+---------
+
+The registers are 32 bits wide at word-aligned byte addresses on the APB.
+The global registers start at 0x0000 and tenant t's registers at
+0x2000 + 0x80 t, up to 0x3FFF in the large build and 0x27FF in the small
+build.
+
+APB access
+~~~~~~~~~~
+
+Every register outside the ring window completes with no wait state: PREADY is
+high in the first cycle of the access phase. An access to the ring window
+(tenant offsets 0x40 to 0x68) is passed to the ring logic and takes at least
+one wait state. The APB is available from the first cycle after reset.
+
+An access completes with PSLVERR high, and changes nothing, when:
+
+* the address is not a defined register, including every address past the
+  last tenant of the build and every address with bits 1:0 not zero;
+* it writes a read-only register;
+* it writes with PSTRB other than 4'b1111;
+* it writes a value that the register's description refuses.
+
+A read with PSLVERR returns zero. Reserved bits read as zero and ignore
+writes. PPROT is ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 16 42
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x464B0100
+     - block identifier
+   * - 0x0004
+     - BUILD
+     - RO
+     - 0x0A041040 (large), 0x88010E10 (small)
+     - 7:0 tenants, 15:8 log2 pages, 19:16 lanes, 27:24 log2 sequences,
+       31 small build
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - 0 SWEEP_DONE, 1 APPLY_PENDING, 2 TEARDOWN_BUSY
+   * - 0x000C
+     - APPLY
+     - RW1S
+     - 0
+     - 0 PENDING: write 1 to request an apply, reads 1 until it is done
+   * - 0x0010
+     - KV_BASE_LO
+     - RW
+     - 0
+     - 31:12 K/V base bits 31:12 (11:0 read as zero)
+   * - 0x0014
+     - KV_BASE_HI
+     - RW
+     - 0
+     - 7:0 K/V base bits 39:32
+   * - 0x0018
+     - HDR_BASE_LO
+     - RW
+     - 0
+     - 31:7 header base bits 31:7
+   * - 0x001C
+     - HDR_BASE_HI
+     - RW
+     - 0
+     - 7:0 header base bits 39:32
+   * - 0x0020
+     - BT_BASE_LO
+     - RW
+     - 0
+     - 31:11 block-table base bits 31:11
+   * - 0x0024
+     - BT_BASE_HI
+     - RW
+     - 0
+     - 7:0 block-table base bits 39:32
+   * - 0x0028
+     - HEADS
+     - RW
+     - 1
+     - 3:0 H, KV heads per page, 1 to 8 (other values refused)
+   * - 0x002C
+     - LOW_WATERMARK
+     - RW
+     - 64
+     - 16:0 free pages below which background eviction starts
+   * - 0x0030
+     - HIGH_WATERMARK
+     - RW
+     - 128
+     - 16:0 free pages at which background eviction stops
+   * - 0x0034
+     - VERIFY_WAIT
+     - RW
+     - 256
+     - 9:0 cycles from a verify read's issue to the use of its data
+   * - 0x0038
+     - LOOKUP_RESERVE
+     - RW
+     - 16
+     - 4:0 free pages held for lookup misses
+   * - 0x003C
+     - TEARDOWN
+     - RW
+     - 0
+     - 5:0 TENANT, 8 START (write) / BUSY (read)
+   * - 0x0040
+     - ERR_STATUS
+     - W1C
+     - 0
+     - 0 MEM_READ, 1 MEM_WRITE, 2 RING_FAULT, 3 PACKET, 4 TEARDOWN_DONE
+   * - 0x0044
+     - ERR_ENABLE
+     - RW
+     - 0
+     - same bits as ERR_STATUS
+   * - 0x0048
+     - MEM_ERR_COUNT
+     - RO, write clears
+     - 0
+     - 31:0 read responses with an error (HBM and host)
+   * - 0x004C
+     - WR_ERR_COUNT
+     - RO, write clears
+     - 0
+     - 31:0 write responses with an error (HBM and host)
+   * - 0x0050
+     - RING_FAULT_COUNT
+     - RO, write clears
+     - 0
+     - 31:0 ring faults
+   * - 0x0054
+     - PKT_ERR_COUNT
+     - RO, write clears
+     - 0
+     - 31:0 q_in packets refused by checks 1 to 8 of `Packet checks`_
+   * - 0x0060
+     - PAGES_FREE
+     - RO
+     - P
+     - 16:0 pages in state FREE
+   * - 0x0064
+     - PAGES_REFERENCED
+     - RO
+     - 0
+     - 16:0 pages in state REFERENCED
+   * - 0x0068
+     - PAGES_EVICTABLE
+     - RO
+     - 0
+     - 16:0 pages in state EVICTABLE
+   * - 0x006C
+     - PAGES_PINNED
+     - RO
+     - 0
+     - 16:0 pages in state PINNED
+
+The global settings (bases, HEADS, watermarks, VERIFY_WAIT and
+LOOKUP_RESERVE) act as soon as they are written. Software must write the
+bases and HEADS only while no packet or command is in flight, because every
+address the engine forms uses them. The watermarks, VERIFY_WAIT and
+LOOKUP_RESERVE may be changed at any time.
+
+The four error counters saturate at 0xFFFFFFFF. Each counts the events of all
+units, so it can advance by more than one in a cycle. A write of any value
+clears the counter, and an event in the same cycle as the clearing write is
+counted after the clear. An ERR_STATUS bit is set by its event and cleared by
+writing 1 to it. When an event and a clearing write meet in one cycle, the bit
+stays set. ``err_irq_o`` is high while any ERR_STATUS bit is set together with
+its ERR_ENABLE bit.
+
+A page copy or FILL that fails on the write port counts in WR_ERR_COUNT and
+sets MEM_WRITE. A DECODE or command that fails on a read counts in
+MEM_ERR_COUNT and sets MEM_READ. The four page counts always add up to P.
+
+Per-tenant registers
+~~~~~~~~~~~~~~~~~~~~
+
+Tenant t's registers are at 0x2000 + 0x80 t + offset. The six settings are
+shadowed. A write goes to the shadow copy and a read returns the shadow copy.
+The engine uses the active copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 10 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - WEIGHT
+     - RW, shadowed
+     - 1
+     - 7:0 scheduling weight, 1 to 255 (0 refused)
+   * - 0x04
+     - QUOTA
+     - RW, shadowed
+     - 0
+     - 16:0 maximum usage in pages
+   * - 0x08
+     - RESERVE
+     - RW, shadowed
+     - 0
+     - 16:0 usage guaranteed to the tenant
+   * - 0x0C
+     - DOMAIN
+     - RW, shadowed
+     - t
+     - 5:0 sharing domain
+   * - 0x10
+     - PIN_BUDGET
+     - RW, shadowed
+     - 0
+     - 16:0 maximum pinned count
+   * - 0x14
+     - JOB_LIMIT
+     - RW, shadowed
+     - 0
+     - 5:0 unfinished packets allowed, 0 to the build's job slots (larger
+       values refused)
+   * - 0x18
+     - USAGE
+     - RO
+     - 0
+     - 16:0 pages charged to the tenant
+   * - 0x1C
+     - PINNED
+     - RO
+     - 0
+     - 16:0 pinned blocks of the tenant's sequences
+   * - 0x40
+     - SQ_BASE_LO
+     - RW, ring
+     - 0
+     - 31:6 SQ address bits 31:6
+   * - 0x44
+     - SQ_BASE_HI
+     - RW, ring
+     - 0
+     - 31:0 SQ address bits 63:32
+   * - 0x48
+     - CQ_BASE_LO
+     - RW, ring
+     - 0
+     - 31:6 CQ address bits 31:6
+   * - 0x4C
+     - CQ_BASE_HI
+     - RW, ring
+     - 0
+     - 31:0 CQ address bits 63:32
+   * - 0x50
+     - RING_SIZE
+     - RW, ring
+     - 2
+     - 3:0 log2 of the ring entries, 2 to 12
+   * - 0x54
+     - SQ_TAIL
+     - RW, ring
+     - 0
+     - 15:0 doorbell, next SQ index software will write
+   * - 0x58
+     - SQ_HEAD
+     - RO, ring
+     - 0
+     - 15:0 next SQ index the engine will fetch
+   * - 0x5C
+     - CQ_HEAD
+     - RW, ring
+     - 0
+     - 15:0 next CQ index software will consume
+   * - 0x60
+     - CQ_TAIL
+     - RO, ring
+     - 0
+     - 15:0 next CQ index the engine will write
+   * - 0x64
+     - IRQ
+     - RW, ring
+     - 0
+     - 0 ENABLE
+   * - 0x68
+     - RING_STATUS
+     - RO, ring
+     - 1
+     - 0 IDLE, 1 FAULT, 2 TEARDOWN
+
+Offsets 0x20 to 0x3C and 0x6C to 0x7C are undefined.
+
+Shadow and apply
+~~~~~~~~~~~~~~~~
+
+Writing 1 to ``APPLY.PENDING`` requests that the shadow settings of every
+tenant be copied to the active copies. The copy is made at once, for all
+tenants in one cycle, at the next point where the scheduler is between page
+tasks, and ``APPLY.PENDING`` (and ``STATUS.APPLY_PENDING``) then reads 0. A
+shadow write made while an apply is pending is taken by that apply if it
+completes before the copy. Writing 1 while an apply is pending has no further
+effect. Commands and packets that start after the copy see the new settings.
+A quota or reserve lowered below a tenant's usage refuses that tenant's new
+charges and never takes pages away.
+
+After reset every tenant has a ``QUOTA`` and a ``JOB_LIMIT`` of 0, so it can
+neither map a page nor send a packet until software has written its settings
+and applied them.
+
+Ring window
+~~~~~~~~~~~
+
+The ring registers are kept by the command-ring logic and are reached
+through the ring window, tenant offsets 0x40 to 0x68. They are not shadowed.
+
+* ``SQ_BASE``, ``CQ_BASE`` and ``RING_SIZE`` can be written only while
+  ``RING_STATUS.IDLE`` is 1, and a write at another time is refused. A write
+  of ``RING_SIZE`` outside 2 to 12 is refused.
+* A write of ``RING_SIZE`` (even of the same value) sets ``SQ_HEAD``,
+  ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, sets the next phase to 1,
+  discards unconsumed completions and clears ``RING_STATUS.FAULT``.
+* ``SQ_TAIL`` accepts an index below N that moves the tail forward or leaves
+  it, that is (new - ``SQ_HEAD``) mod N is at least (old - ``SQ_HEAD``) mod
+  N. Other values are refused.
+* ``CQ_HEAD`` accepts an index below N that lies from the current
+  ``CQ_HEAD`` to ``CQ_TAIL``, that is (new - old) mod N is at most
+  (``CQ_TAIL`` - old) mod N. Other values are refused.
+* ``RING_STATUS.IDLE`` is 1 when ``SQ_HEAD`` equals ``SQ_TAIL`` and no command
+  of the tenant is in flight. ``FAULT`` is set by a ring fault, and the ring
+  fetches nothing more until ``RING_SIZE`` is written. ``TEARDOWN`` is 1 while
+  the tenant is being torn down.
+
+Teardown register
+~~~~~~~~~~~~~~~~~
+
+Writing ``TEARDOWN`` with START set starts teardown of tenant ``TENANT``.
+The write is refused while ``TEARDOWN.BUSY`` is 1 or when ``TENANT`` is not
+below T. A write with START clear does nothing. ``TEARDOWN.TENANT`` reads the
+tenant of the current or last teardown. ``BUSY`` reads 1 from the write until
+the teardown has ended, and the end also sets ``ERR_STATUS.TEARDOWN_DONE``.
+Only one teardown runs at a time. What teardown does is described in
+`Teardown`_.
+
+Sequences and commands
+----------------------
+
+The engine keeps a record for every sequence: open, owner tenant, committed
+length, speculative length, pinned length, anchor and a speculative record of
+at most two entries. Lengths are in tokens. The committed length C counts the
+tokens that are final, and the speculative length L counts them plus the
+outstanding draft tokens, so the sequence has D = L - C drafts (0 to 8). A
+sequence maps blocks 0 to ceil(L / 16) - 1. The pinned length is at most C,
+and blocks 0 to ceil(pinned length / 16) - 1 are pinned by the sequence.
+
+A reference is one block-table entry of an open sequence that maps the page,
+or a superseded page held in a speculative record. A pin is one pinned block
+of an open sequence.
+
+Command checks
+~~~~~~~~~~~~~~
+
+A command is checked when it starts, and the first failing check in this
+table gives its status. Checks that do not apply to the opcode are skipped.
+
+===== ================ =========================================================
+order status           condition
+===== ================ =========================================================
+1     BAD_OPCODE       opcode not 0x01 to 0x08
+2     TORN_DOWN        the tenant is being torn down
+3     BAD_SEQ          sequence range, open and owner (FORK: both sequences)
+4     BAD_STATE        OPEN of an open sequence; PREFIX with L > 0; FORK to a
+                       destination with L > 0
+5     BAD_ARG          see `Status codes`_
+6     DRAFTS_PENDING   PREFIX, non-speculative APPEND or FORK (source) with
+                       D > 0
+7     BAD_LENGTH       the new length would exceed 16,384, the drafts would
+                       exceed eight, or PIN beyond C
+8     PIN_BUDGET       PIN over the tenant's pin budget
+9     QUOTA            worst-case charge over the quota
+10    NO_SPACE         worst-case charge outside the reserve and the shared pool
+===== ================ =========================================================
+
+A command that passes these checks can still end with NO_SPACE (no page or no
+charge-table way), MEM_ERROR or ABORTED. It then changes nothing, as stated
+under `Status codes`_.
+
+Command effects
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - command
+     - effect
+   * - OPEN
+     - The sequence becomes open and owned by the tenant, with C = L = 0,
+       pinned length 0, no anchor and an empty speculative record.
+   * - PREFIX(n)
+     - Walks the radix tree with the n tokens at ``address`` (see
+       `Radix tree`_), maps ceil(n / 16) blocks, and sets C = L = n and the
+       anchor. The completion carries the hit count and the anchor.
+   * - APPEND(n)
+     - Maps new pages for blocks ceil(L / 16) to ceil((L + n) / 16) - 1 and
+       sets C = L = L + n. When L is not a multiple of 16 and the page of
+       block L / 16 has more than one reference, that page is first copied
+       to a new page (copy-on-write: every head's page-head block and both
+       header beats) and the block is remapped to the copy, for n = 0 too.
+       The sequence's reference to the old page is released, and its pin
+       moves to the copy if the block is pinned.
+   * - APPEND(n), SPECULATIVE
+     - As APPEND, but only L grows, so the n tokens become drafts. Every
+       block that it maps or remaps is recorded in the speculative record
+       with the page it superseded (if any), and a superseded page keeps the
+       sequence's reference until COMMIT.
+   * - COMMIT(k)
+     - Keeps the first k drafts: C = C + k and L = C. A recorded block that
+       holds at least one kept token keeps its new page, and its superseded
+       page, if any, is released. A recorded block that holds no kept token
+       is unmapped and its new page released, and a superseded page is mapped
+       back (restoring its block-table entry) with the pin moved back to it
+       if the block is pinned. The record is then empty. COMMIT(0) rolls
+       every draft back.
+   * - FORK(src, dst)
+     - Copies the source's block-table entries 0 to ceil(L / 16) - 1 to the
+       destination and adds a reference to each page. The destination gets
+       the source's C, L and anchor, pinned length 0 and an empty record.
+   * - FREE
+     - Rolls back the drafts as COMMIT(0) does, removes every pin, releases
+       the pages from the last block to the first and closes the sequence.
+   * - PIN(n)
+     - Sets the pinned length to n (n at least the current pinned length and
+       at most C). Blocks ceil(p / 16) to ceil(n / 16) - 1, for the old
+       pinned length p, gain a pin.
+   * - UNPIN(n)
+     - Sets the pinned length to n (n at most the current pinned length).
+       Blocks ceil(n / 16) to ceil(p / 16) - 1 lose their pin, the deepest
+       first.
+
+The speculative record has room for every case, because eight drafts touch
+at most two blocks.
+
+The tenant's pinned count (register ``PINNED``) is the number of pinned
+blocks of its open sequences. PIN is refused with PIN_BUDGET when the count
+plus the new pinned blocks would exceed ``PIN_BUDGET``.
+
+Page management
+---------------
+
+Page states
+~~~~~~~~~~~
+
+Every page is in exactly one of four states in every cycle, and the counts
+of the four states are the registers ``PAGES_FREE``, ``PAGES_REFERENCED``,
+``PAGES_EVICTABLE`` and ``PAGES_PINNED``.
+
+============= ================================================================
+state         condition
+============= ================================================================
+FREE          no reference, no pin, not a tree node
+REFERENCED    one or more references, no pin
+EVICTABLE     no reference, no pin, a tree node, on the LRU list
+PINNED        one or more pins
+============= ================================================================
+
+A page is allocated only from FREE. A released page with no reference and no
+pin goes to FREE if it is not a tree node and to the tail of the LRU list
+(EVICTABLE) if it is. A pinned page always has a reference, because pins
+cover blocks the sequence maps. A page becomes FREE only with no reference,
+no pin, no child node and no write outstanding to it.
+
+Which free page an allocation returns is not specified. Software and
+testbenches learn it from the block table.
+
+Usage and charges
+~~~~~~~~~~~~~~~~~
+
+A tenant is charged once for every distinct page that its open sequences
+reference. Its usage U (register ``USAGE``) is the number of such pages. A
+mapping that gives the tenant its first reference to a page raises U by one,
+and the release of its last reference lowers U by one, whichever sequence of
+the tenant made them. Two tenants that reference one page are each charged
+for it.
+
+The pairs of tenant and page are held in a charge table of P entries in two
+banks of 4-way sets. A first reference whose pair finds no free way in either
+candidate set ends the command with NO_SPACE.
+
+Every command reserves its worst-case charge c when it starts:
+
+============================ ==================================================
+command                      c
+============================ ==================================================
+PREFIX(n)                    ceil(n / 16)
+APPEND(n)                    ceil((L + n) / 16) - ceil(L / 16), plus one if the
+                             last page will be copied
+other commands               0
+============================ ==================================================
+
+Let U'_s be tenant s's usage plus the charges reserved by its commands in
+flight, Q_s its quota and V_s its reserve. The command of tenant t is
+accepted when, with c added to U'_t,
+
+* U'_t is at most Q_t (otherwise QUOTA), and
+* the sum over all tenants of max(0, U'_s - V_s) is at most P minus the sum
+  of all V_s (otherwise NO_SPACE).
+
+The reservation is returned when the command completes, and the charges it
+actually made remain in U. A tenant at its quota therefore cannot make the
+allocation of a tenant within its reserve fail.
+
+Allocation and eviction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps up to ``LOOKUP_RESERVE`` free pages aside for lookup misses.
+They are in state FREE. An allocation by a command takes a free page outside
+the lookup reserve. When there is none, it evicts the head of the LRU list and
+takes that page. When the LRU list is empty too, the command ends with
+NO_SPACE and never waits. A lookup miss takes a page from the lookup reserve,
+and a miss that finds the reserve empty ends its PREFIX with NO_SPACE.
+
+The LRU list holds the EVICTABLE pages in the exact order in which they
+became evictable, the oldest at the head. A page leaves the list when a lookup
+hits it (it becomes REFERENCED) or when it is evicted. Eviction always takes
+the head. FREE releases the last block first, and a parent node always has
+as many references as its children or more, so the head is always a leaf.
+
+When the number of FREE pages falls below ``LOW_WATERMARK``, background
+eviction evicts from the head until it reaches ``HIGH_WATERMARK`` or the list
+is empty. It also refills the lookup reserve. An eviction removes the page's
+node from the tree, lowers the parent node's child count, and returns the page
+to FREE. The page's generation advances, so a lookup that matched the old node
+can no longer hit the page.
+
+Radix tree
+----------
+
+Pages that hold full prompt blocks are nodes of a radix tree. A node is
+keyed by the sharing domain, the parent node's page (or the root, for block
+0) and the fingerprint of the block's 16 token IDs.
+
+Fingerprint
+~~~~~~~~~~~
+
+The fingerprint is the CRC-64 of the block's 64 bytes of token IDs, in host
+memory order (byte 0 is the low byte of token 0, each token little-endian),
+with these parameters:
+
+=================== ==================
+parameter           value
+=================== ==================
+width               64
+polynomial          0x42F0E1EBA9EA3693
+initial value       0
+input reflected     no
+output reflected    no
+final XOR           0
+check ("123456789") 0x6C40DF5F0B497347
+=================== ==================
+
+The CRC processes byte 0 first and each byte most significant bit first. A
+block of sixteen zero tokens has fingerprint 0, and a block of tokens 0 to 15
+has fingerprint 0xCF331AD13929DFF8.
+
+Node table
+~~~~~~~~~~
+
+The node table has two banks of P / 8 sets of four ways, P entries in all.
+A node's key is {``domain`` (6 bits), ``root`` (1 bit), ``parent`` (16 bits)},
+23 bits with ``domain`` highest, where ``root`` is 1 and ``parent`` is 0 for
+block 0. With F the fingerprint and k this key, the candidate sets are
+
+* bank 0: fold(F[31:0] XOR k)
+* bank 1: fold(F[63:32] XOR (k << 9))
+
+where fold(x) is the XOR of the consecutive slices of x of log2(P / 8) bits
+(13 in the large build, 11 in the small build), starting at bit 0, the last
+slice zero-extended. A lookup reads both candidate sets. An insert goes to the
+set with more free ways, bank 0 on a tie, and to the lowest free way of it.
+
+Lookup
+~~~~~~
+
+A PREFIX of n tokens has F = floor(n / 16) full blocks and, when n is not a
+multiple of 16, a partial last block. The full blocks are looked up in order
+while every earlier block has hit. Block b hits when all of these hold:
+
+* a node with its key (the tenant's domain, the page of block b - 1 or the
+  root, the block's fingerprint) is in the table;
+* the node is filled;
+* the page's header beat 0, read from HBM by the verify read, equals the
+  block's token IDs;
+* the page has not been evicted since the node was inserted.
+
+A hit maps block b to the node's page and takes a reference. The page leaves
+the LRU list if it was on it.
+
+Every other outcome is a miss. From the first miss m on, every block
+(including the partial one) is mapped to a newly allocated page, and the
+page's header beat 0 is written with the block's token IDs. Full blocks m
+onward are inserted as unfilled nodes while each one's key is new in both
+candidate sets and a candidate set has a free way. Once one block is not
+inserted, no later block is, so every node's parent is a node. The partial
+block is never inserted. An inserted page is a tree node from then on, and
+its parent's child count rises by one.
+
+The completion of a PREFIX carries the number of hits m and the anchor, the
+page of block m - 1 (0xFFFF when m is 0). The sequence's anchor is set to the
+same page.
+
+A node becomes filled when a FILL of its page has had all of its writes
+acknowledged without error. Until then it causes misses.
+
+Lookup timing
+~~~~~~~~~~~~~
+
+Each block of a lookup is one node step: two node-table cycles and one verify
+read, whether it hits or misses. A miss reads the new page's header and
+discards the data, so it costs the same as a hit. The step uses the verify
+data ``VERIFY_WAIT`` cycles after it issues the read, or later if the memory
+is slower than that. Up to 16 lookups are in flight.
+
+Provided every verify read returns within ``VERIFY_WAIT`` cycles, the cycles
+from a lookup's first node step to its completion depend only on its number of
+blocks. They do not depend on other tenants' tree contents, on other lookups,
+on decode traffic or on eviction.
+
+Decode and scheduling
+---------------------
+
+An accepted DECODE or FILL occupies a job slot until its result has been
+sent. DECODE jobs enter one of the eight array contexts, and the array reads
+the K/V pages of blocks 0 to ceil(``ctx_len`` / 16) - 1 once, scaled by each
+page's scales.
+
+K/V reads are scheduled by weighted deficit round robin over tenants in
+bytes of K/V, in burst groups of one 16-beat burst on every lane (4 KB in the
+large build, 1 KB in the small build). Over 50,000 cycles, a backlogged
+tenant's share of the fetched K/V bytes is within 3% of its weight's share of
+the weights of all backlogged tenants.
+
+DECODE jobs of one tenant on the same KV head whose sequences have the same
+anchor can be batched, so a shared page is fetched once for up to four jobs.
+Batching never crosses tenants and never changes a result.
+
+Ordering
+--------
+
+Requests that meet on one address, page, sequence or resource are ordered
+as follows. Where the table says the order is free, every order can occur,
+and a test must accept each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - case
+     - outcome
+   * - commands of one tenant
+     - They start in ring order. Commands on one sequence (FORK: either
+       sequence) run one at a time in ring order. Commands on different
+       sequences may overlap and complete in any order. Completion entries
+       are written in completion order, and ``ring_index`` names the
+       descriptor.
+   * - commands of different tenants
+     - Free, apart from the charge rule, which is checked in the order the
+       commands start.
+   * - packet and command on one sequence
+     - The packet is checked against the sequence record at its header. FORK
+       (source), FREE, COMMIT and a copying APPEND wait until no job slot
+       holds the sequence and none of its writes is outstanding, and they
+       also wait for a packet that is accepted while they wait. Which of the
+       two takes effect first is free unless software waits for the result
+       or the completion.
+   * - two packets of one sequence and head
+     - The appended token of the earlier accepted packet is written to HBM
+       before the later packet reads it, so a DECODE accepted after an
+       APPEND of position p, with ``ctx_len`` above p, uses that token. Writes
+       of two packets to one page (two appends to one position, or an append
+       and a FILL) are made in acceptance order, so the later packet's data
+       remains.
+   * - packets of one sequence, different heads
+     - Independent.
+   * - FILL and a DECODE of the same sequence
+     - A DECODE accepted after the FILL reads the FILL's data. One accepted
+       before it may read either, token by token.
+   * - results
+     - Free. att_out packets leave in any order.
+   * - two lookups with the same new key
+     - Free which one inserts. The other misses at that block, its page is
+       not inserted, and none of its later blocks are.
+   * - lookup and FILL of the node's page
+     - The lookup hits only if the FILL's writes were all acknowledged before
+       the node step read the node.
+   * - lookup and eviction of the node's page
+     - If the page is evicted before the lookup's acquire, the block misses,
+       even if the page has been reallocated and holds the same tokens.
+   * - lookup and release of the node's page
+     - Either order. A hit on an EVICTABLE page takes it off the LRU list.
+   * - charges of two tenants on one page
+     - Each tenant is charged and credited on its own.
+   * - APPLY and running work
+     - The settings change for all tenants at once between page tasks.
+       Commands that already reserved their charges are not checked again.
+   * - APB and the rings
+     - A doorbell is seen by the ring logic when its APB access completes.
+       ``CQ_TAIL`` advances only after the completion write is acknowledged,
+       and the interrupt follows ``CQ_TAIL``.
+
+Teardown
+--------
+
+Teardown of tenant t, started through the ``TEARDOWN`` register, removes all
+of t's state:
+
+#. ``q_credit_o[t]`` falls, and packets of t that start from then on are
+   refused with TORN_DOWN.
+#. Packets of t that were accepted but have not entered an array context are
+   answered with TORN_DOWN. Packets in an array context finish normally.
+#. Descriptors of t fetched from then on complete with TORN_DOWN. The ring
+   keeps being served, so every descriptor gets its completion. A PREFIX in
+   flight stops at its next node step with ABORTED and changes nothing.
+   Other commands in flight complete normally.
+#. Every open sequence of t is freed as by FREE.
+#. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
+
+Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
+settings and ring registers are unchanged, so the tenant can be used again.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - outcome
+   * - read error on K/V, header or block table for a DECODE
+     - the packet's result is MEM_ERROR; MEM_READ
+   * - read error for a command (block table, verify read, token block)
+     - the command ends with MEM_ERROR and changes nothing; MEM_READ
+   * - write error of a FILL
+     - the result is MEM_ERROR and the node is not filled; MEM_WRITE
+   * - write error of a page copy
+     - the APPEND ends with MEM_ERROR and changes nothing; MEM_WRITE
+   * - other write error (appended token, header, block table)
+     - counted; MEM_WRITE; the data in HBM is undefined
+   * - error on a descriptor fetch or a completion write
+     - ring fault: RING_FAULT, and the ring stops until ``RING_SIZE`` is
+       written
+   * - packet refused by packet checks 1 to 8
+     - PACKET
+   * - undefined APB access
+     - PSLVERR
+
+Each error event sets its ``ERR_STATUS`` bit and adds one to its counter, one
+event for every failed burst or packet. A FILL result is sent after all of its
+writes have been acknowledged.
+
+Numerics
+--------
+
+Q and the scales are BF16. K and V are FP8 E4M3: bias 7, subnormals, no
+infinity, maximum 448, and S.1111.111 is NaN. The output is BF16 rounded to
+nearest even.
+
+For query head j of a DECODE over L = ``ctx_len`` tokens, with K head
+``head``, let k_t and v_t be token t's decoded K and V vectors, and ks_t and
+vs_t the scales of the page that holds token t. The result is
+
+    s_t = (q_j . k_t) x ks_t / sqrt(128)
+
+    o_j = sum_t exp(s_t - M) x vs_t x v_t / sum_t exp(s_t - M)
+
+over t = 0 to L - 1, with M the largest s_t. The reference computes this in
+float64 from the same quantized inputs.
+
+Every output element y must satisfy::
+
+    abs(y - o) <= max(2 ulp(o), 2^-12 x Vmax)
+
+where ulp(o) is the BF16 spacing at o, 2^(e - 7) for 2^e <= abs(o) <
+2^(e + 1), and Vmax is the largest magnitude of vs_t x v_t[d] over all tokens
+t < L and all dimensions d of the row. A row with L = 0 returns +0.0 in every element.
+
+The engine computes scores in the base-2 domain (s_t x log2(e)) with a
+running integer reference, so a page whose scores lie far above the earlier
+ones rescales the earlier sums by a power of two, which can underflow to zero.
+This stays within the bound. Q elements smaller in magnitude than 2^-24 of
+their head's largest element are treated as zero. The inputs must be finite. For a NaN or
+infinite input, the result's values are not specified, but its status is OK
+and it is sent.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, and it is the block's only reset. While it
+is low, no port accepts or starts a transfer: ``pready_o``,
+``q_in_tready_o``, every AXI valid and ready output, ``att_out_tvalid_o``,
+``q_credit_o``, ``irq_o`` and ``err_irq_o`` are low.
+
+After ``rst_ni`` rises:
+
+* every register holds its reset value, no sequence is open, every page is
+  FREE, the LRU list is empty and every ring is idle with its indices at 0;
+* the APB accepts accesses from the first cycle;
+* the node table is swept clear, which ends within P / 4 cycles;
+  ``STATUS.SWEEP_DONE`` reads 1 from then on;
+* until the sweep ends, ``q_in_tready_o`` and ``q_credit_o`` stay low and no
+  ring is fetched. Doorbells written in that time are kept and served after
+  the sweep.
+
+The engine assumes nothing about the contents of HBM or host memory after a
+reset. A reset during traffic abandons every outstanding AXI transaction, so
+the memories and the stream neighbours must be reset with the block.
