@@ -1,0 +1,5 @@
++incdir+rtl
++define+FK_BUILD_SMALL
+rtl/fk_pkg.sv
+rtl/fk_csr.sv
+dv/csr/tb_csr.sv
