@@ -501,9 +501,10 @@ bytes     bits      field            meaning
 2         23:16     ``status``       status code
 3         24        ``phase``        phase bit
 3         31:25     reserved         zero
-4-5       47:32     ``hits``         PREFIX: blocks that hit; otherwise 0
-6-7       63:48     ``anchor``       PREFIX: deepest page reached by hits, or
-                                     0xFFFF; otherwise 0xFFFF
+4-5       47:32     ``hits``         PREFIX with OK: blocks that hit;
+                                     otherwise 0
+6-7       63:48     ``anchor``       PREFIX with OK: deepest page reached by
+                                     hits, or 0xFFFF; otherwise 0xFFFF
 8-15      127:64    ``user_tag``     echoed from the descriptor
 ========= ========= ================ ==========================================
 
@@ -556,8 +557,9 @@ order of the table in `Command checks`_.
      - PIN would take the tenant's pinned count past its pin budget
    * - 0x09
      - NO_SPACE
-     - the worst-case charge does not fit the shared pool, no free or
-       evictable page is left, or the charge table has no free way
+     - the worst-case charge does not fit the shared pool, an APPEND finds
+       too few free and evictable pages, a lookup miss finds no free page,
+       or the charge table has no free way
    * - 0x0A
      - MEM_ERROR
      - an AXI read the packet or command depends on returned an error
@@ -579,10 +581,8 @@ order of the table in `Command checks`_.
        the drafts, PIN below or UNPIN above the pinned length, PREFIX count 0
        or address not a multiple of 64, FORK with source equal to destination
 
-A command that ends with any status other than OK leaves the sequence table,
-the page states, the charges and the block tables as they were before it
-started. Pages that a failed PREFIX inserted into the tree stay in the tree as
-unfilled nodes.
+What a command that does not end with OK leaves behind is given under
+`Command checks`_.
 
 Registers
 ---------
@@ -698,7 +698,7 @@ Global registers
      - LOOKUP_RESERVE
      - RW
      - 16
-     - 4:0 free pages held for lookup misses
+     - 4:0 free pages that background eviction keeps for lookup misses
    * - 0x003C
      - TEARDOWN
      - RW
@@ -965,7 +965,9 @@ order status           condition
 ===== ================ =========================================================
 1     BAD_OPCODE       opcode not 0x01 to 0x08
 2     TORN_DOWN        the tenant is being torn down
-3     BAD_SEQ          sequence range, open and owner (FORK: both sequences)
+3     BAD_SEQ          sequence range, open and owner; FORK checks both
+                       sequences, so the destination must be open and owned
+                       by the same tenant
 4     BAD_STATE        OPEN of an open sequence; PREFIX with L > 0; FORK to a
                        destination with L > 0
 5     BAD_ARG          see `Status codes`_
@@ -975,12 +977,25 @@ order status           condition
                        exceed eight, or PIN beyond C
 8     PIN_BUDGET       PIN over the tenant's pin budget
 9     QUOTA            worst-case charge over the quota
-10    NO_SPACE         worst-case charge outside the reserve and the shared pool
+10    NO_SPACE         worst-case charge outside the reserve and the shared
+                       pool; APPEND with fewer FREE and EVICTABLE pages than c
 ===== ================ =========================================================
 
-A command that passes these checks can still end with NO_SPACE (no page or no
-charge-table way), MEM_ERROR or ABORTED. It then changes nothing, as stated
-under `Status codes`_.
+A command refused by these checks changes nothing. A command that passes them
+can still fail while it runs:
+
+* MEM_ERROR, on a read error (block table, token block or verify read) or a
+  write error of a page copy;
+* NO_SPACE, when a lookup miss finds no free page or a new charge pair finds
+  no way (PREFIX and APPEND only);
+* ABORTED, when teardown stops a PREFIX.
+
+Its completion then carries 0 hits and anchor 0xFFFF, and it changes nothing,
+with one exception. A PREFIX that fails after it has begun mapping releases
+every block it has mapped, from the last block to the first, exactly as FREE
+does, and the sequence stays open and empty. The nodes it inserted stay in the
+tree, unfilled, and become EVICTABLE once nothing references them. A page that
+it hit returns to the tail of the LRU list when nothing else references it.
 
 Command effects
 ~~~~~~~~~~~~~~~
@@ -1018,14 +1033,16 @@ Command effects
        is unmapped and its new page released, and a superseded page is mapped
        back (restoring its block-table entry) with the pin moved back to it
        if the block is pinned. The record is then empty. COMMIT(0) rolls
-       every draft back.
+       every draft back and so undoes a speculative copy-on-write.
    * - FORK(src, dst)
      - Copies the source's block-table entries 0 to ceil(L / 16) - 1 to the
-       destination and adds a reference to each page. The destination gets
-       the source's C, L and anchor, pinned length 0 and an empty record.
+       destination, which is open, of the same tenant and empty, and adds a
+       reference to each page. The destination gets the source's C, L and
+       anchor, pinned length 0 and an empty record.
    * - FREE
-     - Rolls back the drafts as COMMIT(0) does, removes every pin, releases
-       the pages from the last block to the first and closes the sequence.
+     - Drops every pin of the sequence (its pinned length becomes 0), rolls
+       back the drafts as COMMIT(0) does, then releases the pages from the
+       last block to the first and closes the sequence.
    * - PIN(n)
      - Sets the pinned length to n (n at least the current pinned length and
        at most C). Blocks ceil(p / 16) to ceil(n / 16) - 1, for the old
@@ -1082,7 +1099,13 @@ for it.
 
 The pairs of tenant and page are held in a charge table of P entries in two
 banks of 4-way sets. A first reference whose pair finds no free way in either
-candidate set ends the command with NO_SPACE.
+of its two candidate sets ends the command with NO_SPACE. Only APPEND and
+PREFIX make new pairs. The hash that selects the candidate sets is not part of
+this specification, so which pairs collide, and whether a full set ever occurs,
+is implementation-defined. A test must not depend on either. Tests keep the
+number of distinct pairs below P / 4 and there expect no such NO_SPACE. The
+reference model never predicts it, and above P / 4 a testbench accepts OK or
+NO_SPACE from an APPEND or PREFIX.
 
 Every command reserves its worst-case charge c when it starts:
 
@@ -1110,12 +1133,28 @@ allocation of a tenant within its reserve fail.
 Allocation and eviction
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine keeps up to ``LOOKUP_RESERVE`` free pages aside for lookup misses.
-They are in state FREE. An allocation by a command takes a free page outside
-the lookup reserve. When there is none, it evicts the head of the LRU list and
-takes that page. When the LRU list is empty too, the command ends with
-NO_SPACE and never waits. A lookup miss takes a page from the lookup reserve,
-and a miss that finds the reserve empty ends its PREFIX with NO_SPACE.
+The lookup reserve is a level of ``LOOKUP_RESERVE`` free pages that background
+eviction keeps available for lookup misses. It is a level only, and no page
+is set aside for it. A ``LOOKUP_RESERVE`` of 0 is legal and means that
+background eviction keeps no extra pages.
+
+A lookup miss (see `Lookup`_) takes a free page whenever the free list is not
+empty. It never evicts, and a miss that finds the free list empty ends its
+PREFIX with NO_SPACE.
+
+Every other allocation is made by a command: the new blocks of an APPEND and
+the page of a copy-on-write. A command allocation takes the first of these
+that exists:
+
+#. a free page, while more than ``LOOKUP_RESERVE`` pages are free;
+#. the head of the LRU list, which it evicts;
+#. a free page from the lookup reserve, once the LRU list is empty.
+
+An APPEND checks at its start that the FREE and EVICTABLE pages together are
+at least its charge c, and otherwise ends with NO_SPACE. A refused APPEND
+therefore changes nothing, and NO_SPACE never waits. Because pages in use never
+exceed the charges, an APPEND of a tenant within its reserve always finds its
+pages.
 
 The LRU list holds the EVICTABLE pages in the exact order in which they
 became evictable, the oldest at the head. A page leaves the list when a lookup
@@ -1123,12 +1162,15 @@ hits it (it becomes REFERENCED) or when it is evicted. Eviction always takes
 the head. FREE releases the last block first, and a parent node always has
 as many references as its children or more, so the head is always a leaf.
 
-When the number of FREE pages falls below ``LOW_WATERMARK``, background
-eviction evicts from the head until it reaches ``HIGH_WATERMARK`` or the list
-is empty. It also refills the lookup reserve. An eviction removes the page's
-node from the tree, lowers the parent node's child count, and returns the page
-to FREE. The page's generation advances, so a lookup that matched the old node
-can no longer hit the page.
+Background eviction evicts from the head while the list is not empty and
+either fewer than ``LOOKUP_RESERVE`` pages are FREE, or the FREE count has
+fallen below ``LOW_WATERMARK`` and not yet reached ``HIGH_WATERMARK`` again.
+It uses the cycles that lookups leave, so a run of misses can empty the free
+list before it catches up.
+
+An eviction removes the page's node from the tree, lowers the parent node's
+child count, and returns the page to FREE. The page's generation advances, so
+a lookup that matched the old node can no longer hit the page.
 
 Radix tree
 ----------
@@ -1194,13 +1236,13 @@ A hit maps block b to the node's page and takes a reference. The page leaves
 the LRU list if it was on it.
 
 Every other outcome is a miss. From the first miss m on, every block
-(including the partial one) is mapped to a newly allocated page, and the
-page's header beat 0 is written with the block's token IDs. Full blocks m
-onward are inserted as unfilled nodes while each one's key is new in both
-candidate sets and a candidate set has a free way. Once one block is not
-inserted, no later block is, so every node's parent is a node. The partial
-block is never inserted. An inserted page is a tree node from then on, and
-its parent's child count rises by one.
+(including the partial one) is mapped to a page taken as a lookup miss (see
+`Allocation and eviction`_), and the page's header beat 0 is written with the
+block's token IDs. Full blocks m onward are inserted as unfilled nodes while
+each one's key is new in both candidate sets and a candidate set has a free
+way. Once one block is not inserted, no later block is, so every node's parent
+is a node. The partial block is never inserted. An inserted page is a tree
+node from then on, and its parent's child count rises by one.
 
 The completion of a PREFIX carries the number of hits m and the anchor, the
 page of block m - 1 (0xFFFF when m is 0). The sequence's anchor is set to the
@@ -1317,9 +1359,11 @@ of t's state:
    answered with TORN_DOWN. Packets in an array context finish normally.
 #. Descriptors of t fetched from then on complete with TORN_DOWN. The ring
    keeps being served, so every descriptor gets its completion. A PREFIX in
-   flight stops at its next node step with ABORTED and changes nothing.
-   Other commands in flight complete normally.
-#. Every open sequence of t is freed as by FREE.
+   flight stops at its next node step and ends with ABORTED, releasing what
+   it mapped (see `Command checks`_). Other commands in flight complete
+   normally.
+#. Every open sequence of t is freed as by FREE, in ascending sequence
+   number.
 #. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
 
 Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
@@ -1337,11 +1381,11 @@ Errors
    * - read error on K/V, header or block table for a DECODE
      - the packet's result is MEM_ERROR; MEM_READ
    * - read error for a command (block table, verify read, token block)
-     - the command ends with MEM_ERROR and changes nothing; MEM_READ
+     - the command ends with MEM_ERROR (see `Command checks`_); MEM_READ
    * - write error of a FILL
      - the result is MEM_ERROR and the node is not filled; MEM_WRITE
    * - write error of a page copy
-     - the APPEND ends with MEM_ERROR and changes nothing; MEM_WRITE
+     - the APPEND ends with MEM_ERROR; MEM_WRITE
    * - other write error (appended token, header, block table)
      - counted; MEM_WRITE; the data in HBM is undefined
    * - error on a descriptor fetch or a completion write

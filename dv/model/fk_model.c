@@ -109,6 +109,8 @@ static int g_hints;
 
 /* last command */
 static long long g_cmd_address;
+static int g_stop_block = NIL;
+static int g_stop_status = FK_ST_OK;
 static int g_cpl_status;
 static int g_cpl_hits;
 static int g_cpl_anchor;
@@ -844,11 +846,15 @@ static void evict_head(void) {
   free_push(page);
 }
 
+/* the watermarks give hysteresis; the lookup reserve is a floor kept at all times */
 static void background_evict(void) {
-  if (g_free_len < g_low_watermark) {
-    while (g_free_len < g_high_watermark && g_lru_len > 0) {
-      evict_head();
-    }
+  int target = g_free_len < g_low_watermark ? g_high_watermark : 0;
+
+  if (target < g_lookup_reserve) {
+    target = g_lookup_reserve;
+  }
+  while (g_free_len < target && g_lru_len > 0) {
+    evict_head();
   }
 }
 
@@ -864,15 +870,8 @@ static int hint_for(int seq, int block) {
   return NIL;
 }
 
-/* commands take pages outside the lookup reserve, or evict; lookups take them from the reserve */
-static int command_pages(void) {
-  int outside = g_free_len - g_lookup_reserve;
-  return (outside > 0 ? outside : 0) + g_lru_len;
-}
-
-static int lookup_page_ready(void) {
-  return g_lookup_reserve > 0 && (g_free_len > 0 || (g_low_watermark > 0 && g_lru_len > 0));
-}
+/* pages a command can still obtain, by taking or by evicting */
+static int command_pages(void) { return g_free_len + g_lru_len; }
 
 static int take_page(int page, int tenant) {
   page_rec_t *rec = &g_page[page];
@@ -896,7 +895,7 @@ static int take_page(int page, int tenant) {
 static int alloc_page(int tenant, int seq, int block, int lookup) {
   int hint = hint_for(seq, block);
 
-  if (lookup ? !lookup_page_ready() : command_pages() == 0) {
+  if (lookup ? g_free_len == 0 : command_pages() == 0) {
     return NIL;
   }
   if (hint >= 0 && hint < g_pages) {
@@ -915,7 +914,8 @@ static int alloc_page(int tenant, int seq, int block, int lookup) {
     }
     internal_error("engine allocated a page that is not free in the model", hint, g_state[hint]);
   }
-  if (lookup ? g_free_len == 0 : g_free_len <= g_lookup_reserve) {
+  /* a command leaves the lookup reserve alone while it can evict */
+  if (!lookup && g_free_len <= g_lookup_reserve && g_lru_len > 0) {
     evict_head();
   }
   if (g_free_len == 0) {
@@ -1096,6 +1096,8 @@ int fk_model_init(int build) {
   }
   g_hints = 0;
   g_cmd_address = 0;
+  g_stop_block = NIL;
+  g_stop_status = FK_ST_OK;
   g_cpl_status = FK_ST_OK;
   g_cpl_hits = 0;
   g_cpl_anchor = FK_NO_PAGE;
@@ -1235,19 +1237,18 @@ static void cmd_commit(seq_rec_t *seq, int count) {
   seq->spec_len = new_len;
 }
 
-/* release every page from the last block to the first; the sequence stays open */
+/* drop the pins, roll back the drafts, then release from the last block to the first; the sequence stays open */
 static void release_blocks(seq_rec_t *seq) {
-  int pins = pinned_blocks(seq);
   int block;
   int page;
 
-  cmd_commit(seq, 0);
-  for (block = pins - 1; block >= 0; block--) {
+  for (block = pinned_blocks(seq) - 1; block >= 0; block--) {
     g_page[seq->bt[block]].pins--;
     g_tenant_pins[seq->owner]--;
     restate(seq->bt[block]);
   }
   seq->pinned_len = 0;
+  cmd_commit(seq, 0);
   for (block = blocks_of(seq->spec_len) - 1; block >= 0; block--) {
     page = seq->bt[block];
     if (page == NIL) {
@@ -1324,25 +1325,29 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
 
   /* hits up to the first miss */
   for (block = 0; block < full; block++) {
+    if (block == g_stop_block) {
+      release_blocks(seq);
+      return g_stop_status;
+    }
     page = node_find(domain, parent, (uint64_t)fk_tok_fingerprint(block));
     if (page == NIL || !g_page[page].filled || !header_matches(page, block)) {
       break;
     }
     page_ref(page);
     map_block(seq, block, page);
+    seq->len = block * FK_PAGE_TOKENS + FK_PAGE_TOKENS;
+    seq->spec_len = seq->len;
     parent = page;
     hits++;
   }
   seq->anchor = hits > 0 ? parent : FK_NO_PAGE;
-  seq->len = hits * FK_PAGE_TOKENS;
-  seq->spec_len = seq->len;
 
   /* misses allocate, and insert until the first block that cannot be */
   for (block = hits; block < total; block++) {
-    page = alloc_page(tenant, seq_index, block, 1);
+    page = block == g_stop_block ? NIL : alloc_page(tenant, seq_index, block, 1);
     if (page == NIL) {
       release_blocks(seq);
-      return FK_ST_NO_SPACE;
+      return block == g_stop_block ? g_stop_status : FK_ST_NO_SPACE;
     }
     for (i = 0; i < FK_PAGE_TOKENS; i++) {
       int index = block * FK_PAGE_TOKENS + i;
@@ -1482,10 +1487,16 @@ int fk_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long long co
   background_evict();
   g_hints = 0;
   g_cmd_address = 0;
+  g_stop_block = NIL;
   return g_cpl_status;
 }
 
 void fk_cmd_set_address(long long address) { g_cmd_address = address; }
+
+void fk_prefix_stop(int block, int status) {
+  g_stop_block = block >= 0 ? block : NIL;
+  g_stop_status = status;
+}
 
 int fk_hint_page(int seq, int block, int dut_page) {
   if (g_hints >= MAX_HINTS) {
@@ -1671,6 +1682,16 @@ int fk_seq_page(int seq, int block) {
 int fk_tenant_usage(int tenant) { return tenant >= 0 && tenant < g_tenants ? g_usage[tenant] : -1; }
 
 int fk_tenant_pinned(int tenant) { return tenant >= 0 && tenant < g_tenants ? g_tenant_pins[tenant] : -1; }
+
+int fk_charge_pairs(void) {
+  int pairs = 0;
+  int t;
+
+  for (t = 0; t < g_tenants; t++) {
+    pairs += g_usage[t];
+  }
+  return pairs;
+}
 
 int fk_lru_len(void) { return g_lru_len; }
 

@@ -142,6 +142,7 @@ int fk_cpl_hits(void);
 int fk_cpl_anchor(void);
 int fk_cmd_check(int status, int hits, int dut_anchor);
 void fk_cmd_set_address(long long address);
+void fk_prefix_stop(int block, int status);
 int fk_hint_page(int seq, int block, int dut_page);
 void fk_hint_clear(void);
 void fk_teardown_start(int tenant);
@@ -163,6 +164,13 @@ int fk_teardown(int tenant);
  * is neither FREE nor the LRU head in the model counts in fk_model_errors.
  * Hints are dropped after every fk_cmd.
  *
+ * fk_prefix_stop makes the next command, if it is a PREFIX, end with the
+ * given status at its node step for the given block, before that block is
+ * mapped, as a verify or token read error (MEM_ERROR) or teardown
+ * (ABORTED) would. The PREFIX then releases the blocks it mapped, last
+ * first, as FREE does, and its inserted nodes stay in the tree. The stop is
+ * dropped after every fk_cmd.
+ *
  * fk_teardown_start marks the tenant as being torn down (packets and
  * commands get TORN_DOWN), and fk_teardown frees its open sequences in
  * ascending sequence order and ends the teardown.
@@ -172,8 +180,13 @@ int fk_teardown(int tenant);
  * Background eviction runs to completion after every command and after
  * every lookup miss, so page counts and the LRU list are compared when the
  * engine is idle. Commands are applied one at a time, so the charges that
- * overlapping commands reserve, and a charge-table set with no free way,
- * are not modelled.
+ * overlapping commands reserve are not modelled.
+ *
+ * A charge-table set with no free way is never predicted, because the
+ * table's hash is the engine's own. fk_charge_pairs returns the number of
+ * distinct (tenant, page) pairs charged. While it stays below a quarter of
+ * the pool the model's status is expected exactly; beyond that a testbench
+ * accepts NO_SPACE from an APPEND or PREFIX as well.
  */
 
 /* packets */
@@ -206,6 +219,7 @@ int fk_seq_anchor(int seq);
 int fk_seq_page(int seq, int block);
 int fk_tenant_usage(int tenant);
 int fk_tenant_pinned(int tenant);
+int fk_charge_pairs(void);
 int fk_lru_len(void);
 int fk_lru_at(int index);
 int fk_tree_nodes(void);

@@ -439,15 +439,16 @@ static void test_lru_and_eviction(void) {
 static void test_command_eviction(void) {
   int seq;
 
-  /* a command evicts the LRU head when only the lookup reserve is free */
-  setup("command eviction", FK_BUILD_SMALL);
+  /* a command takes free pages above the lookup reserve, then evicts, then takes the reserve */
+  setup("command allocation", FK_BUILD_SMALL);
   fk_cfg_global(1, 0, 0, 16);
+  fk_cfg_tenant(0, 1, fk_num_pages() + 10, 0, 0, 0);
   stage_prompt(3, 64);
   CHECK_EQ(OPEN(0, 0), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 0, 64), FK_ST_OK);
   fill_all(0, 0);
   CHECK_EQ(FREE(0, 0), FK_ST_OK);
-  for (seq = 1; seq <= 16; seq++) {
+  for (seq = 1; seq <= 17; seq++) {
     CHECK_EQ(OPEN(0, seq), FK_ST_OK);
   }
   for (seq = 1; seq < 16; seq++) {
@@ -461,17 +462,64 @@ static void test_command_eviction(void) {
   CHECK_EQ(APPEND(0, 16, 32), FK_ST_OK);
   CHECK_EQ(fk_evictions(), 2);
   CHECK_EQ(fk_lru_len(), 2);
-  CHECK_EQ(APPEND(0, 16, 48), FK_ST_NO_SPACE);
-  CHECK_EQ(fk_evictions(), 2);
-  CHECK_EQ(APPEND(0, 16, 32), FK_ST_OK);
-  CHECK_EQ(APPEND(0, 16, 1), FK_ST_NO_SPACE);
   CHECK_EQ(fk_pages(FK_PS_FREE), 16);
+  CHECK_EQ(APPEND(0, 16, 48), FK_ST_OK);
+  CHECK_EQ(fk_evictions(), 4);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 15);
+  CHECK_EQ(APPEND(0, 16, 15 * 16), FK_ST_OK);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
+  CHECK_EQ(fk_tenant_usage(0), fk_num_pages());
 
-  /* a lookup miss can still use the reserve */
+  /* nothing left: refused at the start, and nothing changes */
+  CHECK_EQ(APPEND(0, 17, 1), FK_ST_NO_SPACE);
+  CHECK_EQ(fk_seq_spec_len(17), 0);
+  CHECK_EQ(fk_tenant_usage(0), fk_num_pages());
   stage_prompt(4, 16);
+  CHECK_EQ(PREFIX(0, 17, 16), FK_ST_NO_SPACE);
+  CHECK_EQ(FREE(0, 1), FK_ST_OK);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
+}
+
+static void test_lookup_reserve_zero(void) {
+  int seq;
+  int node;
+
+  /* misses take any free page and never evict; background eviction is off here */
+  setup("lookup reserve 0", FK_BUILD_SMALL);
+  fk_cfg_global(1, 0, 0, 0);
+  stage_prompt(4, 64);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 0, 64), FK_ST_OK);
+  fill_all(0, 0);
+  CHECK_EQ(FREE(0, 0), FK_ST_OK);
+  for (seq = 1; seq <= 16; seq++) {
+    CHECK_EQ(OPEN(0, seq), FK_ST_OK);
+    CHECK_EQ(APPEND(0, seq, seq < 16 ? 16384 : 1018 * 16), FK_ST_OK);
+  }
+  CHECK_EQ(fk_pages(FK_PS_FREE), 2);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 4);
+  stage_prompt(5, 16);
   CHECK_EQ(OPEN(0, 17), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 17, 16), FK_ST_OK);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 15);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 1);
+  CHECK_EQ(fk_evictions(), 0);
+
+  /* the second miss finds the free list empty; the inserted first block stays as an unfilled node */
+  stage_prompt(6, 48);
+  CHECK_EQ(OPEN(0, 18), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 18, 48), FK_ST_NO_SPACE);
+  CHECK_EQ(fk_seq_spec_len(18), 0);
+  CHECK_EQ(fk_evictions(), 0);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 5);
+  node = fk_tree_find(0, FK_NO_PAGE, fk_tok_fingerprint(0));
+  CHECK(node >= 0);
+  CHECK_EQ(fk_page_filled(node), 0);
+  CHECK_EQ(fk_lru_at(4), node);
+
+  /* a command evicts where a miss could not */
+  CHECK_EQ(APPEND(0, 18, 16), FK_ST_OK);
+  CHECK_EQ(fk_evictions(), 1);
 }
 
 static void test_pool_exhaustion_pinned(void) {
@@ -722,6 +770,7 @@ static void test_quota_isolation(void) {
   CHECK_EQ(PREFIX(1, 1, 128), FK_ST_OK);
   CHECK_EQ(fk_cpl_hits(), 8);
   CHECK_EQ(fk_tenant_usage(1), 8);
+  CHECK_EQ(fk_charge_pairs(), 16);
   CHECK_EQ(APPEND(1, 1, 1), FK_ST_QUOTA);
   CHECK_EQ(FREE(0, 0), FK_ST_OK);
   CHECK_EQ(fk_tenant_usage(0), 0);
@@ -756,10 +805,17 @@ static void test_quota_isolation(void) {
   CHECK_EQ(OPEN(0, 25), FK_ST_OK);
   CHECK_EQ(APPEND(0, 25, (pages - 384 - 15 * 1024 - 16) * 16), FK_ST_OK);
 
-  /* the last 16 pages of A's reserve sit in the lookup reserve, which commands never take */
+  /* with nothing evictable A takes the lookup reserve, up to its own reserve exactly */
   CHECK_EQ(fk_pages(FK_PS_FREE), 16);
+  CHECK_EQ(fk_lru_len(), 0);
   CHECK_EQ(fk_tenant_usage(0), pages - 384 - 16);
-  CHECK_EQ(APPEND(0, 25, 16), FK_ST_NO_SPACE);
+  CHECK_EQ(APPEND(0, 25, 16 * 16), FK_ST_OK);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
+  CHECK_EQ(fk_tenant_usage(0), pages - 384);
+  CHECK_EQ(OPEN(0, 26), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 26, 1), FK_ST_NO_SPACE);
+  CHECK_EQ(fk_tenant_usage(0), pages - 384);
+  CHECK_EQ(fk_charge_pairs(), pages);
 }
 
 static void test_prefix_failure(void) {
@@ -768,7 +824,7 @@ static void test_prefix_failure(void) {
 
   /* a PREFIX that runs out of pages releases what it mapped; its nodes stay */
   setup("prefix failure", FK_BUILD_SMALL);
-  fk_cfg_global(1, 0, 0, 16);
+  fk_cfg_global(1, 0, 0, 0);
   stage_prompt(14, 40 * 16);
   CHECK_EQ(OPEN(0, 0), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 0, 40 * 16), FK_ST_OK);
@@ -799,6 +855,216 @@ static void test_prefix_failure(void) {
   CHECK_EQ(OPEN(0, 20), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 20, 30 * 16), FK_ST_OK);
   CHECK_EQ(fk_cpl_hits(), 0);
+}
+
+static void test_prefix_stop(void) {
+  int pages[4];
+  int node3;
+  int node4;
+  int block;
+
+  /* a PREFIX stopped by a read error or teardown releases last block first, as FREE does */
+  setup("prefix stopped", FK_BUILD_SMALL);
+  stage_prompt(15, 64);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 0, 64), FK_ST_OK);
+  fill_all(0, 0);
+  for (block = 0; block < 4; block++) {
+    pages[block] = fk_seq_page(0, block);
+  }
+  CHECK_EQ(FREE(0, 0), FK_ST_OK);
+  stage_prompt(15, 96);
+  fk_tok_set(48, 7);
+  CHECK_EQ(OPEN(0, 1), FK_ST_OK);
+  fk_prefix_stop(5, FK_ST_MEM_ERROR);
+  CHECK_EQ(PREFIX(0, 1, 96), FK_ST_MEM_ERROR);
+  CHECK_EQ(fk_cmd_check(FK_ST_MEM_ERROR, 0, FK_NO_PAGE), 0);
+  CHECK_EQ(fk_seq_open(1), 1);
+  CHECK_EQ(fk_seq_spec_len(1), 0);
+  CHECK_EQ(fk_seq_anchor(1), FK_NO_PAGE);
+  CHECK_EQ(fk_tenant_usage(0), 0);
+  CHECK_EQ(fk_tree_nodes(), 6);
+  node3 = fk_tree_find(0, pages[2], fk_tok_fingerprint(3));
+  node4 = fk_tree_find(0, node3, fk_tok_fingerprint(4));
+  CHECK(node3 >= 0 && node4 >= 0);
+  CHECK_EQ(fk_page_filled(node4), 0);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 6);
+  CHECK_EQ(fk_lru_at(0), pages[3]);
+  CHECK_EQ(fk_lru_at(1), node4);
+  CHECK_EQ(fk_lru_at(2), node3);
+  CHECK_EQ(fk_lru_at(3), pages[2]);
+  CHECK_EQ(fk_lru_at(5), pages[0]);
+
+  /* stopped among the hits, and before the first block */
+  fk_prefix_stop(2, FK_ST_ABORTED);
+  CHECK_EQ(PREFIX(0, 1, 96), FK_ST_ABORTED);
+  CHECK_EQ(fk_lru_at(3), pages[2]);
+  CHECK_EQ(fk_lru_at(4), pages[1]);
+  CHECK_EQ(fk_lru_at(5), pages[0]);
+  fk_prefix_stop(0, FK_ST_ABORTED);
+  CHECK_EQ(PREFIX(0, 1, 96), FK_ST_ABORTED);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 6);
+
+  /* the stop is dropped after a command that is not a PREFIX */
+  fk_prefix_stop(0, FK_ST_ABORTED);
+  CHECK_EQ(OPEN(0, 2), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 2, 96), FK_ST_OK);
+  CHECK_EQ(fk_cpl_hits(), 3);
+  CHECK_EQ(fk_tree_nodes(), 6);
+}
+
+static void test_commit(void) {
+  int p1;
+  int copy;
+  int shared;
+
+  /* COMMIT(k) keeps the first k drafts, block by block */
+  setup("commit", FK_BUILD_SMALL);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 0, 28), FK_ST_OK);
+  CHECK_EQ(OPEN(0, 1), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 1), FK_ST_OK);
+  p1 = fk_seq_page(0, 1);
+  CHECK_EQ(DRAFT(0, 0, 8), FK_ST_OK);
+  copy = fk_seq_page(0, 1);
+  CHECK(copy != p1);
+  CHECK(fk_seq_page(0, 2) >= 0);
+  CHECK_EQ(fk_tenant_usage(0), 4);
+  CHECK_EQ(COMMIT(0, 0, 3), FK_ST_OK);
+  CHECK_EQ(fk_seq_len(0), 31);
+  CHECK_EQ(fk_seq_spec_len(0), 31);
+  CHECK_EQ(fk_seq_page(0, 1), copy);
+  CHECK_EQ(fk_seq_page(0, 2), -1);
+  CHECK_EQ(fk_page_refs(p1), 1);
+  CHECK_EQ(fk_tenant_usage(0), 3);
+  CHECK_EQ(DRAFT(0, 0, 5), FK_ST_OK);
+  CHECK_EQ(COMMIT(0, 0, 5), FK_ST_OK);
+  CHECK_EQ(fk_seq_len(0), 36);
+  CHECK_EQ(fk_tenant_usage(0), 4);
+
+  /* COMMIT(0) undoes a speculative copy-on-write */
+  CHECK_EQ(OPEN(0, 2), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 2), FK_ST_OK);
+  shared = fk_seq_page(0, 2);
+  CHECK_EQ(DRAFT(0, 0, 4), FK_ST_OK);
+  copy = fk_seq_page(0, 2);
+  CHECK(copy != shared);
+  CHECK_EQ(fk_tenant_usage(0), 5);
+  CHECK_EQ(COMMIT(0, 0, 0), FK_ST_OK);
+  CHECK_EQ(fk_seq_page(0, 2), shared);
+  CHECK_EQ(fk_page_refs(shared), 2);
+  CHECK_EQ(fk_page_state(copy), FK_PS_FREE);
+  CHECK_EQ(fk_seq_len(0), 36);
+  CHECK_EQ(fk_tenant_usage(0), 4);
+}
+
+static void test_free_with_pins(void) {
+  int pages[3];
+  int old;
+  int block;
+  int len;
+
+  /* FREE drops the pins first; a page another sequence maps stays referenced */
+  setup("free with pins", FK_BUILD_SMALL);
+  stage_prompt(16, 48);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 0, 48), FK_ST_OK);
+  fill_all(0, 0);
+  for (block = 0; block < 3; block++) {
+    pages[block] = fk_seq_page(0, block);
+  }
+  CHECK_EQ(PIN(0, 0, 48), FK_ST_OK);
+  CHECK_EQ(OPEN(0, 1), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 1), FK_ST_OK);
+  CHECK_EQ(FREE(0, 0), FK_ST_OK);
+  CHECK_EQ(fk_seq_pinned_len(0), 0);
+  CHECK_EQ(fk_tenant_pinned(0), 0);
+  CHECK_EQ(fk_pages(FK_PS_PINNED), 0);
+  CHECK_EQ(fk_pages(FK_PS_REFERENCED), 3);
+  CHECK_EQ(FREE(0, 1), FK_ST_OK);
+  CHECK_EQ(fk_lru_at(0), pages[2]);
+  CHECK_EQ(fk_lru_at(2), pages[0]);
+
+  /* the only holder: pinned pages reach the LRU list last block first */
+  CHECK_EQ(OPEN(0, 2), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 2, 48), FK_ST_OK);
+  CHECK_EQ(fk_cpl_hits(), 3);
+  CHECK_EQ(PIN(0, 2, 40), FK_ST_OK);
+  CHECK_EQ(FREE(0, 2), FK_ST_OK);
+  CHECK_EQ(fk_lru_at(0), pages[2]);
+  CHECK_EQ(fk_lru_at(1), pages[1]);
+  CHECK_EQ(fk_lru_at(2), pages[0]);
+
+  /* a pinned block under a speculative copy */
+  CHECK_EQ(OPEN(0, 3), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 3, 20), FK_ST_OK);
+  old = fk_seq_page(3, 1);
+  CHECK_EQ(PIN(0, 3, 20), FK_ST_OK);
+  CHECK_EQ(OPEN(0, 4), FK_ST_OK);
+  CHECK_EQ(FORK(0, 3, 4), FK_ST_OK);
+  CHECK_EQ(DRAFT(0, 3, 8), FK_ST_OK);
+  CHECK_EQ(fk_page_pins(fk_seq_page(3, 1)), 1);
+  len = fk_lru_len();
+  CHECK_EQ(FREE(0, 3), FK_ST_OK);
+  CHECK_EQ(fk_pages(FK_PS_PINNED), 0);
+  CHECK_EQ(fk_page_pins(old), 0);
+  CHECK_EQ(fk_page_refs(old), 1);
+  CHECK_EQ(fk_tenant_pinned(0), 0);
+  CHECK_EQ(fk_lru_len(), len);
+  CHECK_EQ(fk_tenant_usage(0), 2);
+}
+
+static void test_fork_destination(void) {
+  /* the destination must be open, of the same tenant and empty */
+  setup("fork destination", FK_BUILD_SMALL);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 0, 20), FK_ST_OK);
+  CHECK_EQ(PIN(0, 0, 20), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 1), FK_ST_BAD_SEQ);
+  CHECK_EQ(OPEN(1, 1), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 1), FK_ST_BAD_SEQ);
+  CHECK_EQ(FORK(0, 0, 256), FK_ST_BAD_SEQ);
+  CHECK_EQ(OPEN(0, 2), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 2, 1), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 2), FK_ST_BAD_STATE);
+
+  /* empty again after its drafts rolled back */
+  CHECK_EQ(OPEN(0, 3), FK_ST_OK);
+  CHECK_EQ(DRAFT(0, 3, 4), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 3), FK_ST_BAD_STATE);
+  CHECK_EQ(COMMIT(0, 3, 0), FK_ST_OK);
+  CHECK_EQ(FORK(0, 0, 3), FK_ST_OK);
+  CHECK_EQ(fk_seq_len(3), 20);
+  CHECK_EQ(fk_seq_pinned_len(3), 0);
+  CHECK_EQ(fk_tenant_pinned(0), 2);
+  CHECK_EQ(FORK(0, 3, 0), FK_ST_BAD_STATE);
+}
+
+static void test_teardown_order(void) {
+  int seqs[3] = {9, 4, 6};
+  int pages[3];
+  int i;
+
+  /* teardown frees in ascending sequence number, each as FREE */
+  setup("teardown order", FK_BUILD_SMALL);
+  for (i = 0; i < 3; i++) {
+    stage_prompt(20 + i, 16);
+    CHECK_EQ(OPEN(0, seqs[i]), FK_ST_OK);
+    CHECK_EQ(PREFIX(0, seqs[i], 16), FK_ST_OK);
+    fill_all(0, seqs[i]);
+    pages[i] = fk_seq_page(seqs[i], 0);
+  }
+  CHECK_EQ(PIN(0, 4, 16), FK_ST_OK);
+  fk_teardown_start(0);
+  CHECK_EQ(fk_teardown(0), 3);
+  invariants(__LINE__);
+  CHECK_EQ(fk_lru_at(0), pages[1]);
+  CHECK_EQ(fk_lru_at(1), pages[2]);
+  CHECK_EQ(fk_lru_at(2), pages[0]);
+  CHECK_EQ(fk_tenant_usage(0), 0);
+  CHECK_EQ(fk_tenant_pinned(0), 0);
+  CHECK_EQ(fk_pages(FK_PS_PINNED), 0);
+  CHECK_EQ(fk_seq_open(4), 0);
 }
 
 static void test_binding(void) {
@@ -903,6 +1169,9 @@ static void test_random(void) {
         }
         tokens = 1 + draw(10 * 16);
         stage_random_prompt(draw(8), tokens);
+        if (draw(8) == 0) {
+          fk_prefix_stop(draw(12), draw(2) ? FK_ST_MEM_ERROR : FK_ST_ABORTED);
+        }
         if (PREFIX(tenant, seq, tokens) == FK_ST_OK && draw(2)) {
           fill_all(tenant, seq);
         }
@@ -959,6 +1228,7 @@ int main(void) {
   test_concurrent_prompts();
   test_lru_and_eviction();
   test_command_eviction();
+  test_lookup_reserve_zero();
   test_pool_exhaustion_pinned();
   test_pins();
   test_pins_follow();
@@ -967,6 +1237,11 @@ int main(void) {
   test_charges();
   test_quota_isolation();
   test_prefix_failure();
+  test_prefix_stop();
+  test_commit();
+  test_free_with_pins();
+  test_fork_destination();
+  test_teardown_order();
   test_binding();
   test_shares();
   test_random();
