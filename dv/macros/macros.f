@@ -1,0 +1,11 @@
+dv/macros/fk_macro_tally.sv
+dv/macros/fk_macro_ram_model.sv
+dv/macros/fk_macro_file_model.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram_256x64.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_32x46.sv

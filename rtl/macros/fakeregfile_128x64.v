@@ -1,0 +1,12 @@
+module fakeregfile_128x64 (
+    input wclk,
+    input rclk,
+    input wen_in,
+    input ren_in,
+    input [6:0] waddr_in,
+    input [6:0] raddr_in,
+    input [63:0] wdata_in,
+    input [63:0] wmask_in,
+    output [63:0] rdata_out
+);
+endmodule

@@ -1,0 +1,12 @@
+module fakeregfile_32x46 (
+    input wclk,
+    input rclk,
+    input wen_in,
+    input ren_in,
+    input [4:0] waddr_in,
+    input [4:0] raddr_in,
+    input [45:0] wdata_in,
+    input [45:0] wmask_in,
+    output [45:0] rdata_out
+);
+endmodule
