@@ -12,8 +12,12 @@ sim_test = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) $(5)
 # $(call sim_test_random_state,FILELIST,C_SOURCES,TOP,SEED,DUT_MODULE,EXTRA)
 sim_test_random_state = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) --two-state=random:$(4) --two-state-module $(5) $(6)
 
+# port stubs of the platform's RAM macros, which stay black boxes
+MACRO_STUBS := $(sort $(wildcard rtl/macros/*.v))
+MACRO_BOXES = $(foreach stub,$(MACRO_STUBS),--ours $(stub) --blackbox $(basename $(notdir $(stub))))
+
 # $(call elab_check,FILELIST,TOP)
-elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
+elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches $(MACRO_BOXES) -f $(1)
 
 SIM_VERSION_CMD = $(SIM) --version
 SYNTH_VERSION_CMD = $(SYNTH) --version

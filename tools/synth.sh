@@ -20,10 +20,22 @@ for lib in \
   libs+=(--lib "$libdir/$lib")
 done
 
+# RAM macros: the Liberty files go last, as the first library sets the units, and each port
+# stub stands for its library cell
+macrolibdir=$FLOW_HOME/platforms/asap7/lib/NLDM
+stubs=()
+for stub in rtl/macros/*.v; do
+  macro=$(basename "$stub" .v)
+  [ -f "$macrolibdir/$macro.lib" ] || { echo "synth: missing library $macrolibdir/$macro.lib" >&2; exit 1; }
+  libs+=(--lib "$macrolibdir/$macro.lib")
+  stubs+=("$stub")
+done
+
 mkdir -p "$outdir"
 export TMPDIR=/tmp
 gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" --same-polarity \
-  --sdc syn/fk.sdc -D SYNTHESIS=1 -o "$outdir/$top.v" --stat "$outdir/$top.stat" "$@" -f "$filelist" \
+  --sdc syn/fk.sdc -D SYNTHESIS=1 -o "$outdir/$top.v" --stat "$outdir/$top.stat" "$@" \
+  "${stubs[@]}" -f "$filelist" \
   >"$outdir/$top.log" 2>&1 || { tail -n 30 "$outdir/$top.log" >&2; exit 1; }
 
 grep -E "FLOW-04[0-2]" "$outdir/$top.log" || { echo "synth: no slack note in $outdir/$top.log" >&2; exit 1; }
