@@ -41,3 +41,17 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# synthesis at the slow corner: one unit of either build, or the whole large build
+SYNTH_DIR = $(BUILD_DIR)/synth
+SYNTH_BUILD = $(or $(BUILD),large)
+
+.PHONY: synth synth-unit
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name the unit, as in UNIT=fk_lru"; exit 1; }
+	@test -f rtl/fk_$(SYNTH_BUILD).f || { echo "synth-unit: BUILD is large or small"; exit 1; }
+	tools/synth.sh $(UNIT) rtl/fk_$(SYNTH_BUILD).f $(SYNTH_DIR)/$(SYNTH_BUILD)/$(UNIT)
+
+synth:
+	tools/synth.sh fk_top rtl/fk_large.f $(SYNTH_DIR)/large/fk_top

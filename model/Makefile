@@ -1,7 +1,7 @@
 # Murphi models of the page lifecycle and of fk_pgm's record pipeline, checked with Rumur.
 # Each run must end within five minutes; a run that does not is a failure.
 
-BUILD ?= ../build/model
+BUILD ?= ../build/murphi
 RUMUR ?= rumur
 CC ?= gcc
 CFLAGS ?= -O2 -mcx16
