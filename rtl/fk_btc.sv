@@ -3,12 +3,18 @@
 module fk_btc
   import fk_pkg::*;
 #(
+    // the cache is the same in both builds
+    /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BUILD_LARGE
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
 
+    // only the block-table base is used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input global_cfg_t global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // prefetch hints for admitted contexts
     input logic      hint_valid_i,
@@ -39,7 +45,508 @@ module fk_btc
     input  logic       line_wr_ready_i,
     output md_wr_req_t line_wr_o,
     input  logic       line_wr_rsp_valid_i,
+    // a failed write is counted by fk_kvdma
+    /* verilator lint_off UNUSEDSIGNAL */
     input  md_wr_rsp_t line_wr_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned LineIdxW = $clog2(BtcLines);
+  localparam int unsigned LineOfBlockW = BlockW - $clog2(BtLineEntries);
+  localparam int unsigned EntryW = $clog2(BtLineEntries);
+  localparam int unsigned NumTrackers = 16;
+  localparam int unsigned TrackerW = $clog2(NumTrackers);
+  localparam int unsigned WrCountW = TrackerW + 1;
+  localparam int unsigned ScanW = $clog2(2 * NumContexts);
+  localparam int unsigned EntryBits = PageW;
+  localparam int unsigned ContextIdxW = $clog2(NumContexts);
+
+  typedef logic [LineIdxW-1:0] line_idx_t;
+  typedef logic [LineOfBlockW-1:0] bt_line_t;
+
+  typedef enum logic [1:0] {
+    LINE_FREE,
+    LINE_FILL,
+    LINE_VALID
+  } line_state_e;
+
+  typedef enum logic [2:0] {
+    MS_IDLE,
+    MS_LOOK,
+    MS_READ,
+    MS_DATA,
+    MS_WRITE
+  } map_state_e;
+
+  // line tags
+  line_state_e line_state_q[BtcLines];
+  seq_t line_seq_q[BtcLines];
+  bt_line_t line_tag_q[BtcLines];
+  logic line_err_q[BtcLines];
+  logic [WrCountW-1:0] line_pend_q[BtcLines];
+  logic [NumContexts-1:0] line_pin_q[BtcLines];
+  line_idx_t victim_ptr_q;
+
+  // outstanding line reads and writes by tag
+  logic [NumTrackers-1:0] rd_trk_valid_q;
+  line_idx_t rd_trk_line_q[NumTrackers];
+  logic [NumTrackers-1:0] wr_trk_valid_q;
+  line_idx_t wr_trk_line_q[NumTrackers];
+
+  // context windows
+  logic [NumContexts-1:0] win_valid_q;
+  seq_t win_seq_q[NumContexts];
+  bt_line_t win_cur_q[NumContexts];
+  block_t win_last_q[NumContexts];
+  logic [ScanW-1:0] scan_q;
+
+  // translation
+  logic tr_valid_q;
+  group_req_t tr_q;
+  logic rd_valid_q;
+  group_req_t rd_q;
+  logic rd_err_q;
+  logic task_valid_q;
+  group_task_t task_q;
+
+  // map port
+  map_state_e map_state_q;
+  map_req_t map_q;
+  line_idx_t map_line_q;
+  logic [HbmDataW-1:0] map_data_q;
+  logic map_rsp_valid_q;
+  map_rsp_t map_rsp_q;
+
+  // HBM requests
+  logic line_rd_valid_q;
+  md_rd_req_t line_rd_q;
+  logic line_wr_valid_q;
+  md_wr_req_t line_wr_q;
+
+  // line RAM
+  logic ram_req;
+  logic ram_we;
+  line_idx_t ram_addr;
+  logic [HbmDataW-1:0] ram_wdata;
+  logic [HbmDataW-1:0] ram_rdata;
+
+  fk_ram_1rw #(
+      .Width(HbmDataW),
+      .Depth(BtcLines)
+  ) u_lines (
+      .clk_i,
+      .req_i(ram_req),
+      .we_i(ram_we),
+      .addr_i(ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // a block splits into its line and its entry in the line
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bt_line_t line_of(block_t block);
+    return block[BlockW-1-:LineOfBlockW];
+  endfunction
+
+  function automatic logic [EntryW-1:0] entry_of(block_t block);
+    return block[EntryW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // tag matches
+  logic [BtcLines-1:0] tr_match;
+  logic [BtcLines-1:0] map_match;
+  logic [BtcLines-1:0] scan_match;
+  logic [BtcLines-1:0] line_valid;
+  logic [BtcLines-1:0] line_free;
+  logic [BtcLines-1:0] evictable;
+  logic [ContextIdxW-1:0] scan_ctx;
+  bt_line_t scan_line;
+  logic scan_want;
+
+  assign scan_ctx = scan_q[ScanW-1:1];
+  assign scan_line = win_cur_q[scan_ctx] + bt_line_t'(scan_q[0]);
+  assign scan_want = win_valid_q[scan_ctx] && (!scan_q[0] || (win_cur_q[scan_ctx] < line_of(
+      win_last_q[scan_ctx]
+  )));
+
+  always_comb begin
+    for (int l = 0; l < BtcLines; l++) begin
+      line_valid[l] = line_state_q[l] == LINE_VALID;
+      line_free[l] = line_state_q[l] == LINE_FREE;
+      tr_match[l] = !line_free[l] && (line_seq_q[l] == tr_q.seq) &&
+          (line_tag_q[l] == line_of(tr_q.block));
+      map_match[l] = !line_free[l] && (line_seq_q[l] == map_q.seq) &&
+          (line_tag_q[l] == line_of(map_q.block));
+      scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
+          (line_tag_q[l] == scan_line);
+      evictable[l] = line_valid[l] && (line_pend_q[l] == '0) && (line_pin_q[l] == '0) &&
+          !(tr_valid_q && tr_match[l]) && !((map_state_q != MS_IDLE) && map_match[l]);
+    end
+  end
+
+  // a free line is taken first, else the next evictable line after the pointer
+  logic [2*BtcLines-1:0] evict_twice;
+  logic [BtcLines-1:0] evict_rot;
+  logic victim_valid;
+  line_idx_t victim;
+  line_idx_t free_line;
+  line_idx_t evict_offset;
+
+  assign evict_twice = {evictable, evictable};
+  assign evict_rot   = BtcLines'(evict_twice >> victim_ptr_q);
+
+  always_comb begin
+    free_line = '0;
+    evict_offset = '0;
+    for (int l = BtcLines - 1; l >= 0; l--) begin
+      if (line_free[l]) free_line = line_idx_t'(l);
+      if (evict_rot[l]) evict_offset = line_idx_t'(l);
+    end
+    victim_valid = (|line_free) || (|evictable);
+    victim = (|line_free) ? free_line : victim_ptr_q + evict_offset;
+  end
+
+  // free tracker tags
+  logic rd_tag_valid;
+  logic [TrackerW-1:0] rd_tag;
+  logic wr_tag_valid;
+  logic [TrackerW-1:0] wr_tag;
+
+  always_comb begin
+    rd_tag = '0;
+    wr_tag = '0;
+    for (int k = NumTrackers - 1; k >= 0; k--) begin
+      if (!rd_trk_valid_q[k]) rd_tag = TrackerW'(k);
+      if (!wr_trk_valid_q[k]) wr_tag = TrackerW'(k);
+    end
+    rd_tag_valid = !(&rd_trk_valid_q);
+    wr_tag_valid = !(&wr_trk_valid_q);
+  end
+
+  // line allocation, one a cycle: translation miss, then map miss, then prefetch
+  logic alloc_ok;
+  logic alloc_tr;
+  logic alloc_map;
+  logic alloc_scan;
+  logic alloc_fire;
+  seq_t alloc_seq;
+  bt_line_t alloc_line;
+  logic [NumContexts-1:0] alloc_pin;
+
+  assign alloc_ok   = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i);
+  assign alloc_tr   = tr_valid_q && !(|tr_match);
+  assign alloc_map  = (map_state_q == MS_LOOK) && !(|map_match);
+  assign alloc_scan = scan_want && !(|scan_match);
+  assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_scan);
+
+  always_comb begin
+    alloc_pin = '0;
+    if (alloc_tr) begin
+      alloc_seq = tr_q.seq;
+      alloc_line = line_of(tr_q.block);
+      alloc_pin[tr_q.members[0].ctx] = 1'b1;
+    end else if (alloc_map) begin
+      alloc_seq  = map_q.seq;
+      alloc_line = line_of(map_q.block);
+    end else begin
+      alloc_seq = win_seq_q[scan_ctx];
+      alloc_line = scan_line;
+      alloc_pin[scan_ctx] = 1'b1;
+    end
+  end
+
+  // line RAM port: fills, then map writes, then translations, then map reads
+  logic fill_write;
+  line_idx_t fill_line;
+  logic map_wr_ok;
+  logic map_write;
+  logic tr_hit;
+  line_idx_t tr_line;
+  line_idx_t map_hit_line;
+  logic tr_read;
+  logic map_read;
+
+  assign fill_write = line_rd_rsp_valid_i;
+  assign fill_line = rd_trk_line_q[line_rd_rsp_i.tag];
+  assign map_wr_ok = (map_state_q == MS_WRITE) && wr_tag_valid &&
+      (!line_wr_valid_q || line_wr_ready_i);
+  assign map_write = map_wr_ok && !fill_write;
+  assign tr_hit = tr_valid_q && (|(tr_match & line_valid));
+  assign tr_read = tr_hit && !fill_write && !map_write && !rd_valid_q &&
+      (!task_valid_q || task_ready_i);
+  assign map_read = (map_state_q == MS_READ) && !fill_write && !map_write && !tr_read;
+
+  always_comb begin
+    tr_line = '0;
+    map_hit_line = '0;
+    for (int l = BtcLines - 1; l >= 0; l--) begin
+      if (tr_match[l]) tr_line = line_idx_t'(l);
+      if (map_match[l]) map_hit_line = line_idx_t'(l);
+    end
+  end
+
+  always_comb begin
+    ram_req = fill_write || map_write || tr_read || map_read;
+    ram_we = fill_write || map_write;
+    ram_wdata = fill_write ? line_rd_rsp_i.data : map_data_q;
+    if (fill_write) begin
+      ram_addr = fill_line;
+    end else if (map_write || map_read) begin
+      ram_addr = map_line_q;
+    end else begin
+      ram_addr = tr_line;
+    end
+  end
+
+  // window movement from translated groups
+  ctx_t tr_ctx;
+  logic win_move;
+  logic win_end;
+
+  assign tr_ctx   = tr_q.members[0].ctx;
+  assign win_move = tr_read && win_valid_q[tr_ctx] && (line_of(tr_q.block) != win_cur_q[tr_ctx]);
+  assign win_end  = tr_read && tr_q.last_group && (tr_q.block == win_last_q[tr_ctx]);
+
+  logic [NumContexts-1:0] pin_clear;
+  logic [NumContexts-1:0] scan_pin;
+
+  always_comb begin
+    pin_clear = '0;
+    if (win_move || win_end) pin_clear[tr_ctx] = 1'b1;
+    if (hint_valid_i) pin_clear[hint_i.ctx] = 1'b1;
+    scan_pin = '0;
+    scan_pin[scan_ctx] = scan_want && !(hint_valid_i && (hint_i.ctx == ctx_t'(scan_ctx)));
+  end
+
+  assign group_ready_o = !tr_valid_q;
+
+  // map write data
+  logic [HbmDataW-1:0] map_merged;
+  always_comb begin
+    map_merged = ram_rdata;
+    map_merged[32'(entry_of(map_q.block))*EntryBits+:EntryBits] = map_q.page;
+  end
+
+  // state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < BtcLines; l++) begin
+        line_state_q[l] <= LINE_FREE;
+        line_seq_q[l]   <= '0;
+        line_tag_q[l]   <= '0;
+        line_err_q[l]   <= 1'b0;
+        line_pend_q[l]  <= '0;
+        line_pin_q[l]   <= '0;
+      end
+      for (int k = 0; k < NumTrackers; k++) begin
+        rd_trk_line_q[k] <= '0;
+        wr_trk_line_q[k] <= '0;
+      end
+      for (int c = 0; c < NumContexts; c++) begin
+        win_seq_q[c]  <= '0;
+        win_cur_q[c]  <= '0;
+        win_last_q[c] <= '0;
+      end
+      rd_trk_valid_q <= '0;
+      wr_trk_valid_q <= '0;
+      win_valid_q <= '0;
+      victim_ptr_q <= '0;
+      scan_q <= '0;
+      tr_valid_q <= 1'b0;
+      tr_q <= '0;
+      rd_valid_q <= 1'b0;
+      rd_q <= '0;
+      rd_err_q <= 1'b0;
+      task_valid_q <= 1'b0;
+      task_q <= '0;
+      map_state_q <= MS_IDLE;
+      map_q <= '0;
+      map_line_q <= '0;
+      map_data_q <= '0;
+      map_rsp_valid_q <= 1'b0;
+      map_rsp_q <= '0;
+      line_rd_valid_q <= 1'b0;
+      line_rd_q <= '0;
+      line_wr_valid_q <= 1'b0;
+      line_wr_q <= '0;
+    end else begin
+      scan_q <= scan_q + 1'b1;
+      map_rsp_valid_q <= 1'b0;
+
+      // pins held by context windows
+      for (int l = 0; l < BtcLines; l++) begin
+        for (int c = 0; c < NumContexts; c++) begin
+          if (pin_clear[c]) begin
+            line_pin_q[l][c] <= 1'b0;
+          end else if (scan_pin[c] && scan_match[l]) begin
+            line_pin_q[l][c] <= 1'b1;
+          end
+        end
+      end
+
+      // windows
+      if (win_end) begin
+        win_valid_q[tr_ctx] <= 1'b0;
+      end else if (win_move) begin
+        win_cur_q[tr_ctx] <= line_of(tr_q.block);
+      end
+      if (hint_valid_i) begin
+        win_valid_q[hint_i.ctx] <= 1'b1;
+        win_seq_q[hint_i.ctx]   <= hint_i.seq;
+        win_cur_q[hint_i.ctx]   <= line_of(hint_i.first_block);
+        win_last_q[hint_i.ctx]  <= hint_i.last_block;
+      end
+
+      // allocation and line read
+      if (line_rd_valid_q && line_rd_ready_i) begin
+        line_rd_valid_q <= 1'b0;
+      end
+      if (alloc_fire) begin
+        line_state_q[victim] <= LINE_FILL;
+        line_seq_q[victim] <= alloc_seq;
+        line_tag_q[victim] <= alloc_line;
+        line_err_q[victim] <= 1'b0;
+        line_pin_q[victim] <= alloc_pin & ~pin_clear;
+        rd_trk_valid_q[rd_tag] <= 1'b1;
+        rd_trk_line_q[rd_tag] <= victim;
+        line_rd_valid_q <= 1'b1;
+        line_rd_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({alloc_seq, alloc_line, 6'b0});
+        line_rd_q.tag <= 4'(rd_tag);
+        if (!(|line_free)) begin
+          victim_ptr_q <= victim + 1'b1;
+        end
+      end
+
+      // line fill
+      if (fill_write) begin
+        rd_trk_valid_q[line_rd_rsp_i.tag] <= 1'b0;
+        line_state_q[fill_line] <= LINE_VALID;
+        line_err_q[fill_line] <= line_rd_rsp_i.error;
+      end
+
+      // translation
+      if (group_valid_i && group_ready_o) begin
+        tr_valid_q <= 1'b1;
+        tr_q <= group_i;
+      end else if (tr_read) begin
+        tr_valid_q <= 1'b0;
+      end
+      rd_valid_q <= tr_read;
+      if (tr_read) begin
+        rd_q <= tr_q;
+        rd_err_q <= line_err_q[tr_line];
+        // a failed line is read again by the next group instead of failing every later one
+        if (line_err_q[tr_line] && (line_pend_q[tr_line] == '0) &&
+            !((map_state_q != MS_IDLE) && map_match[tr_line])) begin
+          line_state_q[tr_line] <= LINE_FREE;
+        end
+      end
+      if (rd_valid_q) begin
+        task_valid_q <= 1'b1;
+        task_q.req   <= rd_q;
+        task_q.error <= rd_err_q;
+        task_q.page  <= rd_err_q ? '0 : ram_rdata[32'(entry_of(rd_q.block))*EntryBits+:EntryBits];
+      end else if (task_ready_i) begin
+        task_valid_q <= 1'b0;
+      end
+
+      // write acknowledgements
+      if (line_wr_rsp_valid_i) begin
+        wr_trk_valid_q[line_wr_rsp_i.tag] <= 1'b0;
+      end
+      for (int l = 0; l < BtcLines; l++) begin
+        line_pend_q[l] <= line_pend_q[l] +
+            WrCountW'(map_write && (map_line_q == line_idx_t'(l))) -
+            WrCountW'(line_wr_rsp_valid_i && (wr_trk_line_q[line_wr_rsp_i.tag] == line_idx_t'(l)));
+      end
+      if (line_wr_valid_q && line_wr_ready_i) begin
+        line_wr_valid_q <= 1'b0;
+      end
+
+      // map requests, in order
+      unique case (map_state_q)
+        MS_IDLE: begin
+          if (map_req_valid_i) begin
+            map_q <= map_req_i;
+            map_state_q <= MS_LOOK;
+          end
+        end
+        MS_LOOK: begin
+          if (|(map_match & line_valid)) begin
+            map_line_q  <= map_hit_line;
+            map_state_q <= MS_READ;
+          end
+        end
+        MS_READ: begin
+          if (map_read) begin
+            map_state_q <= MS_DATA;
+          end
+        end
+        MS_DATA: begin
+          map_data_q <= map_merged;
+          if (line_err_q[map_line_q] || (map_q.op == MAP_READ)) begin
+            map_rsp_valid_q <= 1'b1;
+            map_rsp_q.error <= line_err_q[map_line_q];
+            map_rsp_q.page <= ram_rdata[32'(entry_of(map_q.block))*EntryBits+:EntryBits];
+            map_state_q <= MS_IDLE;
+            // a failed line is dropped so the next access reads it again
+            if (line_err_q[map_line_q] && (line_pend_q[map_line_q] == '0) &&
+                !(tr_valid_q && tr_match[map_line_q])) begin
+              line_state_q[map_line_q] <= LINE_FREE;
+            end
+          end else begin
+            map_state_q <= MS_WRITE;
+          end
+        end
+        MS_WRITE: begin
+          if (map_write) begin
+            wr_trk_valid_q[wr_tag] <= 1'b1;
+            wr_trk_line_q[wr_tag] <= map_line_q;
+            line_wr_valid_q <= 1'b1;
+            line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({map_q.seq, line_of(
+                map_q.block
+            ), 6'b0});
+            line_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(map_q.block)));
+            line_wr_q.data <= map_data_q;
+            line_wr_q.tag <= 4'(wr_tag);
+            map_rsp_valid_q <= 1'b1;
+            map_rsp_q.error <= 1'b0;
+            map_rsp_q.page <= map_q.page;
+            map_state_q <= MS_IDLE;
+          end
+        end
+        default: map_state_q <= MS_IDLE;
+      endcase
+    end
+  end
+
+  assign map_req_ready_o = map_state_q == MS_IDLE;
+  assign map_rsp_valid_o = map_rsp_valid_q;
+  assign map_rsp_o = map_rsp_q;
+  assign task_valid_o = task_valid_q;
+  assign task_o = task_q;
+  assign line_rd_valid_o = line_rd_valid_q;
+  assign line_rd_o = line_rd_q;
+  assign line_wr_valid_o = line_wr_valid_q;
+  assign line_wr_o = line_wr_q;
+
+  `FK_ASSERT_HANDSHAKE(group_hs, group_valid_i, group_ready_o, group_i)
+  `FK_ASSERT_HANDSHAKE(map_req_hs, map_req_valid_i, map_req_ready_o, map_req_i)
+  `FK_ASSERT_HANDSHAKE(task_hs, task_valid_o, task_ready_i, task_o)
+  `FK_ASSERT_HANDSHAKE(line_rd_hs, line_rd_valid_o, line_rd_ready_i, line_rd_o)
+  `FK_ASSERT_HANDSHAKE(line_wr_hs, line_wr_valid_o, line_wr_ready_i, line_wr_o)
+  `FK_ASSERT(
+      line_rd_rsp_expected,
+      line_rd_rsp_valid_i |-> rd_trk_valid_q[line_rd_rsp_i.tag] && (line_state_q[rd_trk_line_q[line_rd_rsp_i.tag]] == LINE_FILL))
+  `FK_ASSERT(line_wr_rsp_expected, line_wr_rsp_valid_i |-> wr_trk_valid_q[line_wr_rsp_i.tag])
+  `FK_ASSERT(tr_single_match, $onehot0(tr_match))
+  `FK_ASSERT(map_single_match, $onehot0(map_match))
+  `FK_ASSERT(victim_not_busy,
+             alloc_fire |-> (line_pend_q[victim] == '0) && (line_state_q[victim] != LINE_FILL))
+  `FK_ASSERT(group_member_leads, group_valid_i |-> group_i.members[0].valid)
+  `FK_ASSERT_KNOWN(line_rd_rsp_valid_known, line_rd_rsp_valid_i)
+  `FK_ASSERT_KNOWN(line_wr_rsp_valid_known, line_wr_rsp_valid_i)
+  `FK_ASSERT_KNOWN(map_req_valid_known, map_req_valid_i)
 
 endmodule

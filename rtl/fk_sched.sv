@@ -2,6 +2,7 @@
 
 module fk_sched
   import fk_pkg::*;
+  import fk_sched_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
@@ -12,7 +13,10 @@ module fk_sched
     input logic rst_ni,
 
     input  tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
+    // only the weight, the job limit and the head count are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t                  global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NumTenants-1:0] teardown_mask_i,
     input  logic                         sweep_done_i,
     output logic                         apply_allow_o,
@@ -57,20 +61,20 @@ module fk_sched
     output fill_done_t fill_done_o,
 
     // job-slot reads by fk_kvdma, answered in order
-    input  logic                  qbuf_rd_valid_i,
-    output logic                  qbuf_rd_ready_o,
-    input  qbuf_rd_t              qbuf_rd_i,
-    output logic                  qbuf_data_valid_o,
-    output logic [HbmDataW-1:0]   qbuf_data_o,
+    input  logic                    qbuf_rd_valid_i,
+    output logic                    qbuf_rd_ready_o,
+    input  qbuf_rd_t                qbuf_rd_i,
+    output logic                    qbuf_data_valid_o,
+    output logic     [HbmDataW-1:0] qbuf_data_o,
 
     // admission and Q loading
-    output logic                   admit_valid_o,
-    output admit_t                 admit_o,
-    output logic                   qload_valid_o,
-    input  logic                   qload_ready_i,
-    output ctx_t                   qload_ctx_o,
-    output logic [            4:0] qload_beat_o,
-    output logic [StreamDataW-1:0] qload_data_o,
+    output logic                     admit_valid_o,
+    output admit_t                   admit_o,
+    output logic                     qload_valid_o,
+    input  logic                     qload_ready_i,
+    output ctx_t                     qload_ctx_o,
+    output logic   [            4:0] qload_beat_o,
+    output logic   [StreamDataW-1:0] qload_data_o,
 
     // context progress from fk_pv
     input  logic       task_done_valid_i,
@@ -88,5 +92,670 @@ module fk_sched
 
     output err_events_t err_o
 );
+
+  localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
+  localparam int unsigned TenantIdxW = $clog2(NumTenants);
+  localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
+  localparam int unsigned CountW = JobSlotW + 1;
+
+  // ingress and query buffer
+  logic ing_alloc_valid;
+  job_slot_t ing_alloc_slot;
+  job_hdr_t ing_alloc_hdr;
+  logic ing_done_valid;
+  ingress_done_t ing_done;
+  logic ing_err_valid;
+  logic ing_err_ready;
+  res_hdr_t ing_err;
+  logic ing_packet_error;
+  logic qbuf_wr_valid;
+  logic qbuf_wr_ready;
+  job_slot_t qbuf_wr_slot;
+  logic [5:0] qbuf_wr_beat;
+  logic [StreamDataW-1:0] qbuf_wr_data;
+  logic load_done_valid;
+  ctx_t load_done_ctx;
+
+  logic free_slot_valid;
+  job_slot_t free_slot;
+  logic [NumTenants-1:0] credit_q;
+
+  fk_sched_ingress #(
+      .Build(Build)
+  ) u_ingress (
+      .clk_i,
+      .rst_ni,
+      .sweep_done_i,
+      .heads_i(global_cfg_i.heads),
+      .credit_i(credit_q),
+      .teardown_mask_i,
+      .free_slot_valid_i(free_slot_valid),
+      .free_slot_i(free_slot),
+      .q_in_tvalid_i,
+      .q_in_tready_o,
+      .q_in_tdata_i,
+      .q_in_tkeep_i,
+      .q_in_tlast_i,
+      .check_valid_o,
+      .check_ready_i,
+      .check_o,
+      .check_rsp_valid_i,
+      .check_rsp_i,
+      .alloc_valid_o(ing_alloc_valid),
+      .alloc_slot_o(ing_alloc_slot),
+      .alloc_hdr_o(ing_alloc_hdr),
+      .done_valid_o(ing_done_valid),
+      .done_o(ing_done),
+      .qbuf_wr_valid_o(qbuf_wr_valid),
+      .qbuf_wr_ready_i(qbuf_wr_ready),
+      .qbuf_wr_slot_o(qbuf_wr_slot),
+      .qbuf_wr_beat_o(qbuf_wr_beat),
+      .qbuf_wr_data_o(qbuf_wr_data),
+      .append_valid_o,
+      .append_ready_i,
+      .append_o,
+      .fill_valid_o,
+      .fill_ready_i,
+      .fill_o,
+      .err_valid_o(ing_err_valid),
+      .err_ready_i(ing_err_ready),
+      .err_o(ing_err),
+      .packet_error_o(ing_packet_error)
+  );
+
+  fk_sched_qbuf #(
+      .Build(Build)
+  ) u_qbuf (
+      .clk_i,
+      .rst_ni,
+      .wr_valid_i(qbuf_wr_valid),
+      .wr_ready_o(qbuf_wr_ready),
+      .wr_slot_i(qbuf_wr_slot),
+      .wr_beat_i(qbuf_wr_beat),
+      .wr_data_i(qbuf_wr_data),
+      .load_req_valid_i(admit_valid_o),
+      .load_req_ctx_i(admit_o.ctx),
+      .load_req_slot_i(admit_o.slot),
+      .qload_valid_o,
+      .qload_ready_i,
+      .qload_ctx_o,
+      .qload_beat_o,
+      .qload_data_o,
+      .load_done_valid_o(load_done_valid),
+      .load_done_ctx_o(load_done_ctx),
+      .qbuf_rd_valid_i,
+      .qbuf_rd_ready_o,
+      .qbuf_rd_i,
+      .qbuf_data_valid_o,
+      .qbuf_data_o
+  );
+
+  // job slots
+  slot_state_e slot_state_q[NumJobSlots];
+  job_hdr_t slot_hdr_q[NumJobSlots];
+  // writes outstanding per head, where head 0 of a FILL also counts its scale beat
+  logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
+  logic [MaxHeads-1:0][1:0] alloc_pend;
+  status_e slot_status_q[NumJobSlots];
+  page_t slot_page_q[NumJobSlots];
+  logic slot_wr_err_q[NumJobSlots];
+  logic [NumJobSlots-1:0] older_q[NumJobSlots];
+  logic [CountW-1:0] job_count_q[NumTenants];
+
+  // array contexts and deficits
+  ctx_rec_t ctx_q[NumContexts];
+  logic [NumContexts-1:0] fenced_q;
+  logic [TenantIdxW-1:0] cur_tenant;
+  logic [NumTenants-1:0] ready_vec_q;
+  logic [NumTenants-1:0] torn_q;
+
+  // registered outputs
+  logic group_valid_q;
+  group_req_t group_q;
+  logic admit_valid_q;
+  admit_t admit_q;
+  logic hint_valid_q;
+  btc_hint_t hint_q;
+  logic finish_valid_q;
+  finish_t finish_q;
+  logic err_valid_q;
+  res_hdr_t err_q;
+  logic fill_done_valid_q;
+  fill_done_t fill_done_q;
+  logic fence_busy_q;
+  logic apply_allow_q;
+  logic wr_done_valid_q;
+  wr_done_t wr_done_q;
+  logic packet_error_q;
+
+  function automatic logic [NumJobSlots-1:0] oldest_of(logic [NumJobSlots-1:0] cand,
+                                                       logic [NumJobSlots-1:0] older[NumJobSlots]);
+    logic [NumJobSlots-1:0] sel;
+    for (int i = 0; i < NumJobSlots; i++) begin
+      sel[i] = cand[i] && !(|(cand & older[i]));
+    end
+    return sel;
+  endfunction
+
+  // slot vectors
+  logic [NumJobSlots-1:0] slot_used;
+  logic [NumJobSlots-1:0] done_vec;
+  logic [NumJobSlots-1:0] fill_vec;
+  logic [NumJobSlots-1:0] result_vec;
+  logic [NumJobSlots-1:0] ready_cur_vec;
+  logic [NumJobSlots-1:0] wr_cand;
+  logic [NumJobSlots-1:0] wr_sel;
+  logic [NumJobSlots-1:0] admit_sel;
+  logic [NumJobSlots-1:0] fence_hit;
+  logic [ NumTenants-1:0] ready_vec_d;
+
+  always_comb begin
+    ready_vec_d = '0;
+    for (int i = 0; i < NumJobSlots; i++) begin
+      slot_used[i] = slot_state_q[i] != SLOT_FREE;
+      done_vec[i] = (slot_state_q[i] == SLOT_DONE) && (slot_pend_q[i] == '0);
+      fill_vec[i] = (slot_state_q[i] == SLOT_FILL_WAIT) && (slot_pend_q[i] == '0);
+      result_vec[i] = slot_state_q[i] == SLOT_RESULT;
+      ready_cur_vec[i] = (slot_state_q[i] == SLOT_READY) &&
+          (slot_hdr_q[i].tenant == tenant_t'(cur_tenant)) && !torn_q[cur_tenant];
+      wr_cand[i] = slot_used[i] && (slot_hdr_q[i].seq == wr_done_q.seq) &&
+          (slot_pend_q[i][wr_done_q.head] != '0) && wr_done_valid_q;
+      fence_hit[i] = slot_used[i] && (slot_hdr_q[i].seq == fence_seq_i);
+      if ((slot_state_q[i] == SLOT_READY) && !torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]]) begin
+        ready_vec_d[slot_hdr_q[i].tenant[TenantIdxW-1:0]] = 1'b1;
+      end
+    end
+    wr_sel = oldest_of(wr_cand, older_q);
+    admit_sel = oldest_of(ready_cur_vec, older_q);
+  end
+
+  // lowest set index of each selection vector
+  logic [SlotIdxW-1:0] free_idx;
+  logic [SlotIdxW-1:0] done_idx;
+  logic [SlotIdxW-1:0] fill_idx;
+  logic [SlotIdxW-1:0] result_idx;
+  logic [SlotIdxW-1:0] admit_idx;
+
+  always_comb begin
+    free_slot_valid = !(&slot_used);
+    free_idx = '0;
+    done_idx = '0;
+    fill_idx = '0;
+    result_idx = '0;
+    admit_idx = '0;
+    for (int i = NumJobSlots - 1; i >= 0; i--) begin
+      if (!slot_used[i]) free_idx = SlotIdxW'(i);
+      if (done_vec[i]) done_idx = SlotIdxW'(i);
+      if (fill_vec[i]) fill_idx = SlotIdxW'(i);
+      if (result_vec[i]) result_idx = SlotIdxW'(i);
+      if (admit_sel[i]) admit_idx = SlotIdxW'(i);
+    end
+    free_slot = job_slot_t'(free_idx);
+  end
+
+  // context vectors
+  logic [NumContexts-1:0] ctx_free;
+  logic [NumContexts-1:0] ctx_remaining;
+  logic [NumContexts-1:0] ctx_cur;
+  logic [NumContexts-1:0] ctx_cand;
+  logic [NumContexts-1:0] ctx_settling;
+  logic [NumContexts-1:0] ctx_finish;
+  logic [NumContexts-1:0] fenced_d;
+  logic [NumTenants-1:0] work_vec;
+  logic [CtxW-1:0] free_ctx;
+  logic [CtxW-1:0] issue_ctx;
+  logic [CtxW-1:0] finish_ctx;
+
+  always_comb begin
+    work_vec   = '0;
+    free_ctx   = '0;
+    issue_ctx  = '0;
+    finish_ctx = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_free[c] = ctx_q[c].state == CTX_FREE;
+      ctx_remaining[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
+      ctx_cur[c] = ctx_q[c].tenant == tenant_t'(cur_tenant);
+      ctx_settling[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle != '0);
+      ctx_cand[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle == '0) && !fenced_q[c];
+      ctx_finish[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block == ctx_q[c].blocks) &&
+          (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
+      if (ctx_remaining[c]) begin
+        work_vec[ctx_q[c].tenant[TenantIdxW-1:0]] = 1'b1;
+      end
+
+      // a context waits for writes of older jobs on its sequence and head
+      fenced_d[c] = 1'b0;
+      for (int j = 0; j < NumJobSlots; j++) begin
+        if (slot_used[j] && (job_slot_t'(j) != ctx_q[c].slot) &&
+            (slot_hdr_q[j].seq == ctx_q[c].seq) && (slot_pend_q[j][ctx_q[c].head] != '0)) begin
+          fenced_d[c] = 1'b1;
+        end
+      end
+    end
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      if (ctx_free[c]) free_ctx = CtxW'(c);
+      if (ctx_cand[c]) issue_ctx = CtxW'(c);
+      if (ctx_finish[c]) finish_ctx = CtxW'(c);
+    end
+  end
+
+  // weighted deficit round robin
+  logic [NumTenants-1:0] backlogged;
+  logic [NumTenants-1:0][WeightW-1:0] weights;
+  logic deficit_pos;
+  logic issue_ok;
+  logic out_free;
+  logic do_issue;
+  logic do_admit;
+  logic do_advance;
+
+  assign backlogged = ready_vec_q | work_vec;
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      weights[t] = tenant_cfg_i[t].weight;
+    end
+  end
+
+  fk_sched_wdrr #(
+      .Build(Build)
+  ) u_wdrr (
+      .clk_i,
+      .rst_ni,
+      .weight_i(weights),
+      .backlogged_i(backlogged),
+      .charge_i(do_issue),
+      .advance_i(do_advance),
+      .cur_o(cur_tenant),
+      .credit_o(deficit_pos)
+  );
+
+  assign out_free   = !group_valid_q || group_ready_i;
+  assign issue_ok   = deficit_pos && (|ctx_cand);
+  assign do_issue   = issue_ok && out_free;
+  assign do_admit   = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free);
+  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling);
+
+  // group of the picked context
+  group_req_t group_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_rec_t   pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    pick = ctx_q[issue_ctx];
+    group_d = '0;
+    group_d.seq = pick.seq;
+    group_d.head = pick.head;
+    group_d.block = pick.next_block[BlockW-1:0];
+    group_d.group = pick.next_group;
+    group_d.first_group = pick.next_group == '0;
+    group_d.last_group = pick.next_group == 2'(GroupsPerTask - 1);
+    group_d.members[0].valid = 1'b1;
+    group_d.members[0].ctx = issue_ctx;
+    group_d.members[0].tokens = (pick.next_block == pick.blocks - 1'b1) ? pick.last_tokens :
+        (TokW + 1)'(PageTokens);
+    group_d.append = pick.append && (pick.next_block[BlockW-1:0] == pick.append_block);
+    group_d.append_slot = pick.slot;
+    group_d.append_token = pick.append_token;
+    group_d.scale_from_packet = group_d.append && (pick.append_token == '0);
+    group_d.k_scale = pick.k_scale;
+    group_d.v_scale = pick.v_scale;
+  end
+
+  // admission record
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_hdr_t admit_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_rec_t admit_ctx;
+
+  always_comb begin
+    admit_hdr = slot_hdr_q[admit_idx];
+    admit_ctx = '0;
+    admit_ctx.state = CTX_RUN;
+    admit_ctx.slot = job_slot_t'(admit_idx);
+    admit_ctx.tenant = admit_hdr.tenant;
+    admit_ctx.seq = admit_hdr.seq;
+    admit_ctx.head = admit_hdr.head;
+    admit_ctx.blocks = num_blocks_t'((32'(admit_hdr.ctx_len) + PageTokens - 1) >> TokW);
+    admit_ctx.last_tokens = (admit_hdr.ctx_len[TokW-1:0] == '0) ? (TokW + 1)'(PageTokens) :
+        {1'b0, admit_hdr.ctx_len[TokW-1:0]};
+    admit_ctx.settle = 2'b11;
+    admit_ctx.append = admit_hdr.append;
+    admit_ctx.append_block = block_t'(admit_hdr.position >> TokW);
+    admit_ctx.append_token = admit_hdr.position[TokW-1:0];
+    admit_ctx.k_scale = admit_hdr.k_scale;
+    admit_ctx.v_scale = admit_hdr.v_scale;
+  end
+
+  // result headers
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_hdr_t finish_hdr;
+  job_hdr_t result_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  res_hdr_t finish_res;
+  res_hdr_t slot_res;
+
+  always_comb begin
+    finish_hdr = slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]];
+    finish_res = '0;
+    finish_res.pkt_type = PKT_DECODE;
+    finish_res.status = ctx_q[finish_ctx].error ? ST_MEM_ERROR : ST_OK;
+    finish_res.tenant = 8'(finish_hdr.tenant);
+    finish_res.head = 8'(finish_hdr.head);
+    finish_res.seq = 16'(finish_hdr.seq);
+    finish_res.position = 16'(finish_hdr.position);
+    finish_res.ctx_len = 16'(finish_hdr.ctx_len);
+    finish_res.block = 16'(finish_hdr.block);
+    finish_res.tag = finish_hdr.tag;
+
+    result_hdr = slot_hdr_q[result_idx];
+    slot_res = '0;
+    slot_res.pkt_type = result_hdr.fill ? PKT_FILL : PKT_DECODE;
+    slot_res.status = slot_status_q[result_idx];
+    slot_res.tenant = 8'(result_hdr.tenant);
+    slot_res.head = 8'(result_hdr.head);
+    slot_res.seq = 16'(result_hdr.seq);
+    slot_res.position = 16'(result_hdr.position);
+    slot_res.ctx_len = 16'(result_hdr.ctx_len);
+    slot_res.block = 16'(result_hdr.block);
+    slot_res.tag = result_hdr.tag;
+  end
+
+  logic finish_load;
+  logic finish_fire;
+  logic err_free;
+  logic result_load;
+  logic fill_sel;
+  logic free_sel;
+  status_e fill_status;
+
+  assign finish_fire = finish_valid_q && finish_ready_i;
+  assign finish_load = (!finish_valid_q || finish_ready_i) && (|ctx_finish);
+  assign err_free = !err_valid_q || err_result_ready_i;
+  assign ing_err_ready = err_free;
+  assign result_load = err_free && !ing_err_valid && (|result_vec);
+  assign fill_sel = |fill_vec;
+  assign free_sel = |done_vec;
+
+  always_comb begin
+    fill_status = slot_status_q[fill_idx];
+    if ((fill_status == ST_OK) && slot_wr_err_q[fill_idx]) begin
+      fill_status = ST_MEM_ERROR;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < MaxHeads; h++) begin
+      alloc_pend[h] = {1'b0, ing_alloc_hdr.writes[h]};
+    end
+    if (ing_alloc_hdr.fill) begin
+      alloc_pend[0] = 2'd2;
+    end
+  end
+
+  // slot table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumJobSlots; i++) begin
+        slot_state_q[i] <= SLOT_FREE;
+        slot_hdr_q[i] <= '0;
+        slot_pend_q[i] <= '0;
+        slot_status_q[i] <= ST_OK;
+        slot_page_q[i] <= '0;
+        slot_wr_err_q[i] <= 1'b0;
+        older_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumJobSlots; i++) begin
+        if (wr_sel[i]) begin
+          slot_pend_q[i][wr_done_q.head] <= slot_pend_q[i][wr_done_q.head] - 1'b1;
+          slot_wr_err_q[i] <= slot_wr_err_q[i] || wr_done_q.error;
+        end
+
+        if (ing_alloc_valid && (ing_alloc_slot == job_slot_t'(i))) begin
+          slot_state_q[i] <= SLOT_INGRESS;
+          slot_hdr_q[i] <= ing_alloc_hdr;
+          slot_pend_q[i] <= alloc_pend;
+          slot_status_q[i] <= ST_OK;
+          slot_wr_err_q[i] <= 1'b0;
+          older_q[i] <= slot_used;
+        end else if (ing_alloc_valid) begin
+          older_q[i][ing_alloc_slot[SlotIdxW-1:0]] <= 1'b0;
+        end
+
+        unique case (slot_state_q[i])
+          SLOT_INGRESS: begin
+            if (ing_done_valid && (ing_done.slot == job_slot_t'(i))) begin
+              slot_page_q[i]   <= ing_done.page;
+              slot_status_q[i] <= ing_done.status;
+              if (ing_done.release_slot) begin
+                slot_pend_q[i]  <= '0;
+                slot_state_q[i] <= SLOT_DONE;
+              end else if (slot_hdr_q[i].fill) begin
+                slot_state_q[i] <= SLOT_FILL_WAIT;
+              end else begin
+                slot_state_q[i] <= SLOT_READY;
+              end
+            end
+          end
+          SLOT_READY: begin
+            if (do_admit && (admit_idx == SlotIdxW'(i))) begin
+              slot_state_q[i] <= SLOT_ACTIVE;
+            end else if (torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]]) begin
+              slot_status_q[i] <= ST_TORN_DOWN;
+              slot_state_q[i]  <= SLOT_RESULT;
+            end
+          end
+          SLOT_ACTIVE: begin
+            if (result_done_valid_i && (ctx_q[result_done_ctx_i].slot == job_slot_t'(i)) &&
+                (ctx_q[result_done_ctx_i].state == CTX_RESULT)) begin
+              slot_state_q[i] <= SLOT_DONE;
+            end
+          end
+          SLOT_FILL_WAIT: begin
+            if (fill_sel && (fill_idx == SlotIdxW'(i))) begin
+              slot_status_q[i] <= fill_status;
+              slot_state_q[i]  <= SLOT_RESULT;
+            end
+          end
+          SLOT_RESULT: begin
+            if (result_load && (result_idx == SlotIdxW'(i))) begin
+              slot_state_q[i] <= SLOT_DONE;
+            end
+          end
+          SLOT_DONE: begin
+            if (free_sel && (done_idx == SlotIdxW'(i))) begin
+              slot_state_q[i] <= SLOT_FREE;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // resident jobs and credits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTenants; t++) begin
+        job_count_q[t] <= '0;
+      end
+      credit_q <= '0;
+      ready_vec_q <= '0;
+      torn_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTenants; t++) begin
+        job_count_q[t] <= job_count_q[t] +
+            CountW'(ing_alloc_valid && (ing_alloc_hdr.tenant == tenant_t'(t))) -
+            CountW'(free_sel && (slot_hdr_q[done_idx].tenant == tenant_t'(t)));
+        credit_q[t] <= sweep_done_i && free_slot_valid && !teardown_mask_i[t] &&
+            (job_count_q[t] < tenant_cfg_i[t].job_limit);
+      end
+      ready_vec_q <= ready_vec_d;
+      torn_q <= teardown_mask_i;
+    end
+  end
+
+  assign q_credit_o = credit_q;
+
+  // contexts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        ctx_q[c] <= '0;
+      end
+      fenced_q <= '0;
+    end else begin
+      fenced_q <= fenced_d;
+      for (int c = 0; c < NumContexts; c++) begin
+        ctx_q[c].settle <= ctx_q[c].settle >> 1;
+
+        if (load_done_valid && (load_done_ctx == ctx_t'(c))) begin
+          ctx_q[c].qloaded <= 1'b1;
+        end
+
+        if (do_issue && (issue_ctx == CtxW'(c))) begin
+          if (ctx_q[c].next_group == 2'(GroupsPerTask - 1)) begin
+            ctx_q[c].next_group <= '0;
+            ctx_q[c].next_block <= ctx_q[c].next_block + 1'b1;
+          end else begin
+            ctx_q[c].next_group <= ctx_q[c].next_group + 1'b1;
+          end
+        end
+
+        if (task_done_valid_i && (task_done_i.ctx == ctx_t'(c))) begin
+          ctx_q[c].error <= ctx_q[c].error || task_done_i.error;
+        end
+        ctx_q[c].outstanding <= ctx_q[c].outstanding +
+            TaskCountW'(do_issue && (issue_ctx == CtxW'(c)) && (ctx_q[c].next_group == '0)) -
+            TaskCountW'(task_done_valid_i && (task_done_i.ctx == ctx_t'(c)));
+
+        if (finish_fire && (finish_q.ctx == ctx_t'(c))) begin
+          ctx_q[c].state <= CTX_RESULT;
+        end
+        if (finish_load && (finish_ctx == CtxW'(c))) begin
+          ctx_q[c].state <= CTX_FINISH;
+        end
+        if (result_done_valid_i && (result_done_ctx_i == ctx_t'(c))) begin
+          ctx_q[c].state <= CTX_FREE;
+        end
+
+        if (do_admit && (free_ctx == CtxW'(c))) begin
+          ctx_q[c] <= admit_ctx;
+        end
+      end
+    end
+  end
+
+  // output registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q <= 1'b0;
+      group_q <= '0;
+      admit_valid_q <= 1'b0;
+      admit_q <= '0;
+      hint_valid_q <= 1'b0;
+      hint_q <= '0;
+      finish_valid_q <= 1'b0;
+      finish_q <= '0;
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      fill_done_valid_q <= 1'b0;
+      fill_done_q <= '0;
+      fence_busy_q <= 1'b0;
+      apply_allow_q <= 1'b0;
+      wr_done_valid_q <= 1'b0;
+      wr_done_q <= '0;
+      packet_error_q <= 1'b0;
+    end else begin
+      if (do_issue) begin
+        group_valid_q <= 1'b1;
+        group_q <= group_d;
+      end else if (group_ready_i) begin
+        group_valid_q <= 1'b0;
+      end
+
+      admit_valid_q <= do_admit;
+      hint_valid_q  <= do_admit && (admit_ctx.blocks != '0);
+      if (do_admit) begin
+        admit_q.ctx <= free_ctx;
+        admit_q.slot <= job_slot_t'(admit_idx);
+        hint_q.ctx <= free_ctx;
+        hint_q.seq <= admit_ctx.seq;
+        hint_q.first_block <= '0;
+        hint_q.last_block <= block_t'(admit_ctx.blocks - 1'b1);
+      end
+
+      if (finish_load) begin
+        finish_valid_q <= 1'b1;
+        finish_q.ctx   <= finish_ctx;
+        finish_q.hdr   <= finish_res;
+      end else if (finish_ready_i) begin
+        finish_valid_q <= 1'b0;
+      end
+
+      if (err_free && ing_err_valid) begin
+        err_valid_q <= 1'b1;
+        err_q <= ing_err;
+      end else if (result_load) begin
+        err_valid_q <= 1'b1;
+        err_q <= slot_res;
+      end else if (err_result_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+
+      fill_done_valid_q <= fill_sel;
+      if (fill_sel) begin
+        fill_done_q.page  <= slot_page_q[fill_idx];
+        fill_done_q.error <= fill_status != ST_OK;
+      end
+
+      fence_busy_q <= fence_valid_i && (|fence_hit);
+      apply_allow_q <= !do_issue && !do_admit;
+      wr_done_valid_q <= wr_done_valid_i;
+      wr_done_q <= wr_done_i;
+      packet_error_q <= ing_packet_error;
+    end
+  end
+
+  assign group_valid_o = group_valid_q;
+  assign group_o = group_q;
+  assign admit_valid_o = admit_valid_q;
+  assign admit_o = admit_q;
+  assign hint_valid_o = hint_valid_q;
+  assign hint_o = hint_q;
+  assign finish_valid_o = finish_valid_q;
+  assign finish_o = finish_q;
+  assign err_result_valid_o = err_valid_q;
+  assign err_result_o = err_q;
+  assign fill_done_valid_o = fill_done_valid_q;
+  assign fill_done_o = fill_done_q;
+  assign fence_busy_o = fence_busy_q;
+  assign apply_allow_o = apply_allow_q;
+
+  always_comb begin
+    err_o = '0;
+    err_o.packet_error = packet_error_q;
+  end
+
+  // handshakes and invariants
+  `FK_ASSERT_HANDSHAKE(group_hs, group_valid_o, group_ready_i, group_o)
+  `FK_ASSERT_HANDSHAKE(finish_hs, finish_valid_o, finish_ready_i, finish_o)
+  `FK_ASSERT_HANDSHAKE(err_result_hs, err_result_valid_o, err_result_ready_i, err_result_o)
+  `FK_ASSERT(
+      task_done_expected,
+      task_done_valid_i |-> (ctx_q[task_done_i.ctx].state == CTX_RUN) && (ctx_q[task_done_i.ctx].outstanding != '0))
+  `FK_ASSERT(result_done_expected,
+             result_done_valid_i |-> ctx_q[result_done_ctx_i].state == CTX_RESULT)
+  `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
+  `FK_ASSERT(wr_done_single, $onehot0(wr_sel))
+  `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
+  `FK_ASSERT(alloc_slot_free, ing_alloc_valid |-> !slot_used[ing_alloc_slot[SlotIdxW-1:0]])
+  `FK_ASSERT(one_issuing_context, $onehot0(ctx_remaining & ctx_cur))
+  `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
+  `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
+  `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)
+  `FK_ASSERT_KNOWN(fence_valid_known, fence_valid_i)
 
 endmodule

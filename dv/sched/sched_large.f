@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/fk_pkg.sv
+rtl/fk_ram_1rw.sv
+rtl/fk_sched_pkg.sv
+rtl/fk_sched_ingress.sv
+rtl/fk_sched_qbuf.sv
+rtl/fk_sched_wdrr.sv
+rtl/fk_sched.sv
+rtl/fk_btc.sv
+dv/sched/tb_sched.sv
