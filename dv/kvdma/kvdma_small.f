@@ -1,0 +1,15 @@
++define+FK_BUILD_SMALL
++incdir+rtl
+rtl/fk_pkg.sv
+rtl/fk_ram_1rw.sv
+rtl/fk_ram_1r1w.sv
+rtl/fk_kvdma_fifo.sv
+rtl/fk_kvdma_add.sv
+rtl/fk_kvdma_block.sv
+rtl/fk_kvdma_wq.sv
+rtl/fk_kvdma_copy.sv
+rtl/fk_kvdma_fill.sv
+rtl/fk_kvdma_lane.sv
+rtl/fk_kvdma_wr.sv
+rtl/fk_kvdma.sv
+dv/kvdma/tb_kvdma.sv

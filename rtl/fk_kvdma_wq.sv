@@ -1,0 +1,109 @@
+`include "fk_assert.svh"
+
+module fk_kvdma_wq
+  import fk_pkg::*;
+#(
+    parameter  int unsigned AddrW  = 9,
+    parameter  int unsigned Depth  = 18,
+    localparam int unsigned IndexW = $clog2(Depth),
+    localparam int unsigned PartW  = HalfChunkW / 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        push_i,
+    input logic                        push_bank_i,
+    input logic       [     AddrW-1:0] push_addr_i,
+    input pbuf_slot_t                  push_slot_i,
+    input logic       [HalfChunkW-1:0] push_data_i,
+
+    input  logic       [1:0]                 bank_read_i,
+    output logic       [1:0]                 wr_valid_o,
+    output logic       [1:0][     AddrW-1:0] wr_addr_o,
+    output pbuf_slot_t [1:0]                 wr_slot_o,
+    output logic       [1:0][HalfChunkW-1:0] wr_data_o
+);
+
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    pbuf_slot_t slot;
+  } meta_t;
+
+  // Both banks share the entries, because a run of beats of one parity fills one bank's order
+  // while the other bank's drains. The data is kept in two halves, so neither array passes the
+  // size allowed for a register array.
+  logic [PartW-1:0] low_q[Depth];
+  logic [PartW-1:0] high_q[Depth];
+  meta_t meta_q[Depth];
+  logic [Depth-1:0] used_q;
+  logic free_found;
+  logic [IndexW-1:0] free_index;
+  logic [1:0][IndexW-1:0] head_index;
+  logic [1:0] order_empty;
+  logic [1:0] order_full;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_index = '0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (!used_q[i]) begin
+        free_found = 1'b1;
+        free_index = IndexW'(i);
+      end
+    end
+  end
+
+  // storage
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      low_q[free_index]  <= push_data_i[PartW-1:0];
+      high_q[free_index] <= push_data_i[HalfChunkW-1:PartW];
+      meta_q[free_index] <= '{addr: push_addr_i, slot: push_slot_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (wr_valid_o[b]) begin
+          used_q[head_index[b]] <= 1'b0;
+        end
+      end
+      if (push_i) begin
+        used_q[free_index] <= 1'b1;
+      end
+    end
+  end
+
+  // order of each bank
+  for (genvar b = 0; b < 2; b++) begin : g_order
+    logic [$clog2(Depth+1)-1:0] count_unused;
+
+    fk_kvdma_fifo #(
+        .Width(IndexW),
+        .Depth(Depth)
+    ) u_order (
+        .clk_i,
+        .rst_ni,
+        .push_i (push_i && (push_bank_i == 1'(b))),
+        .data_i (free_index),
+        .pop_i  (wr_valid_o[b]),
+        .data_o (head_index[b]),
+        .empty_o(order_empty[b]),
+        .full_o (order_full[b]),
+        .count_o(count_unused)
+    );
+
+    assign wr_valid_o[b] = !order_empty[b] && !bank_read_i[b];
+    assign wr_addr_o[b]  = meta_q[head_index[b]].addr;
+    assign wr_slot_o[b]  = meta_q[head_index[b]].slot;
+    assign wr_data_o[b]  = {high_q[head_index[b]], low_q[head_index[b]]};
+  end
+
+  // a landing beat cannot wait, so running out of entries would lose it
+  `FK_ASSERT(entry_free, push_i |-> free_found)
+  `FK_ASSERT(order_room, push_i |-> !order_full[push_bank_i])
+
+endmodule
