@@ -10,7 +10,10 @@ module fk_rtree
     input logic clk_i,
     input logic rst_ni,
 
+    // only the header base and the verify wait are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  global_cfg_t                  global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NumTenants-1:0] teardown_mask_i,
     output logic                         sweep_done_o,
 
@@ -52,7 +55,1009 @@ module fk_rtree
     input  logic       hdr_wr_ready_i,
     output md_wr_req_t hdr_wr_o,
     input  logic       hdr_wr_rsp_valid_i,
+    // header write errors are counted by fk_kvdma, the lookup only waits for the response
+    /* verilator lint_off UNUSEDSIGNAL */
     input  md_wr_rsp_t hdr_wr_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned NumSets = NumPages / 8;
+  localparam int unsigned SetIdxW = $clog2(NumSets);
+  localparam int unsigned NumWays = 4;
+  localparam int unsigned CountW = BlockW + 1;
+  localparam int unsigned WheelW = $clog2(2 * NumLookups);
+  localparam int unsigned TokenW = 32;
+  localparam int unsigned HdrOutW = 5;
+  localparam int unsigned TenantIdxW = $clog2(NumTenants);
+
+  typedef logic [SetIdxW-1:0] set_idx_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [WheelW-1:0] wheel_t;
+
+  typedef struct packed {
+    domain_t domain;
+    logic root;
+    page_t parent;
+  } node_key_t;
+
+  typedef struct packed {
+    logic valid;
+    logic filled;
+    node_key_t key;
+    fingerprint_t fp;
+    page_t page;
+    gen_t gen;
+  } node_entry_t;
+
+  localparam int unsigned EntryW = $bits(node_entry_t);
+
+  typedef enum logic [3:0] {
+    CtxIdle,
+    CtxWait,
+    CtxRead,
+    CtxCompare,
+    CtxAlloc,
+    CtxAllocWait,
+    CtxVerify,
+    CtxVerifyWait,
+    CtxInsert,
+    CtxRetry,
+    CtxRetryWait
+  } ctx_state_e;
+
+  typedef enum logic [1:0] {
+    NcIdle,
+    NcRead,
+    NcCompare,
+    NcWrite
+  } nc_state_e;
+
+  typedef struct packed {
+    cmd_id_t cmd;
+    tenant_t tenant;
+    domain_t domain;
+    seq_t seq;
+    count_t blocks;
+    count_t full_blocks;
+    logic [TokW-1:0] tail_tokens;
+  } ctx_info_t;
+
+  // candidate sets of a key, as the node table is specified
+  function automatic set_idx_t fold(logic [31:0] value);
+    set_idx_t folded;
+    folded = '0;
+    for (int i = 0; i < 32; i++) begin
+      folded[i%SetIdxW] ^= value[i];
+    end
+    return folded;
+  endfunction
+
+  function automatic set_idx_t bank0_set(node_key_t key, logic [31:0] fp_low);
+    return fold(fp_low ^ 32'(key));
+  endfunction
+
+  function automatic set_idx_t bank1_set(node_key_t key, logic [31:0] fp_high);
+    return fold(fp_high ^ (32'(key) << 9));
+  endfunction
+
+  function automatic logic [2:0] count_free(logic [NumWays-1:0] valid);
+    logic [2:0] free;
+    free = '0;
+    for (int w = 0; w < NumWays; w++) begin
+      free += 3'(!valid[w]);
+    end
+    return free;
+  endfunction
+
+  function automatic logic [1:0] first_free(logic [NumWays-1:0] valid);
+    logic [1:0] way;
+    way = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      if (!valid[w]) begin
+        way = 2'(w);
+      end
+    end
+    return way;
+  endfunction
+
+  // slot wheel: lookup c reads the table at 2c, writes at 2c+31, uses the step port at 2c+3
+  // (allocate and retry) and 2c+30 (acquire), and issues its verify read at 2c+9
+  wheel_t wheel_q;
+  wheel_t wheel_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wheel_q <= '0;
+    end else begin
+      wheel_q <= wheel_next;
+    end
+  end
+
+  assign wheel_next = wheel_q + 1'b1;
+
+  function automatic logic at_slot(wheel_t now, int unsigned ctx, int unsigned offset);
+    return now == wheel_t'(2 * ctx + offset);
+  endfunction
+
+  // node table
+  logic table_sweep_done;
+  logic rd_en_q;
+  set_idx_t [1:0] rd_set_q;
+  logic wr_en_q;
+  logic wr_bank_q;
+  logic [1:0] wr_way_q;
+  set_idx_t wr_set_q;
+  node_entry_t wr_entry_q;
+  node_entry_t [1:0][NumWays-1:0] rd_entry;
+
+  fk_rtree_table #(
+      .NumSets(NumSets),
+      .EntryW (EntryW)
+  ) u_table (
+      .clk_i,
+      .rst_ni,
+      .sweep_done_o(table_sweep_done),
+      .rd_en_i     (rd_en_q),
+      .rd_set_i    (rd_set_q),
+      .wr_en_i     (wr_en_q),
+      .wr_bank_i   (wr_bank_q),
+      .wr_way_i    (wr_way_q),
+      .wr_set_i    (wr_set_q),
+      .wr_entry_i  (wr_entry_q),
+      .rd_entry_o  (rd_entry)
+  );
+
+  assign sweep_done_o = table_sweep_done;
+
+  // lookup contexts
+  ctx_state_e state_q[NumLookups];
+  ctx_info_t info_q[NumLookups];
+  count_t blk_q[NumLookups];
+  count_t fetch_blk_q[NumLookups];
+  host_addr_t fetch_addr_q[NumLookups];
+  logic [1:0] fetch_out_q[NumLookups];
+  logic [1:0] slot_busy_q[NumLookups];
+  logic [1:0] tok_ready_q[NumLookups];
+  fingerprint_t fp_q[NumLookups][2];
+  status_e status_q[NumLookups];
+  count_t hits_q[NumLookups];
+  count_t mapped_q[NumLookups];
+  page_t anchor_q[NumLookups];
+  logic root_q[NumLookups];
+  page_t parent_q[NumLookups];
+  logic miss_q[NumLookups];
+  logic stop_q[NumLookups];
+  logic hdr_queued_q[NumLookups];
+  logic hdr_slot_q[NumLookups];
+  logic [HdrOutW-1:0] hdr_out_q[NumLookups];
+
+  // one node step
+  logic cand_q[NumLookups];
+  page_t match_page_q[NumLookups];
+  gen_t match_gen_q[NumLookups];
+  set_idx_t set0_q[NumLookups];
+  set_idx_t set1_q[NumLookups];
+  logic [NumWays-1:0] valid0_q[NumLookups];
+  logic [NumWays-1:0] valid1_q[NumLookups];
+  logic key_exists_q[NumLookups];
+  page_t alloc_page_q[NumLookups];
+  gen_t alloc_gen_q[NumLookups];
+  logic pend_alloc_q[NumLookups];
+  logic pend_acquire_q[NumLookups];
+  logic acquired_q[NumLookups];
+  logic inserted_q[NumLookups];
+  logic ins_bank_q[NumLookups];
+  logic [1:0] ins_way_q[NumLookups];
+  logic [VerifyWaitW:0] vcount_q[NumLookups];
+  logic vissued_q[NumLookups];
+  logic varrived_q[NumLookups];
+  logic vmatch_q[NumLookups];
+  logic verror_q[NumLookups];
+
+  // per-context decisions of this cycle
+  logic [NumLookups-1:0] ctx_start;
+  logic [NumLookups-1:0] ctx_finish;
+  logic [NumLookups-1:0] ctx_alloc_step;
+  logic [NumLookups-1:0] ctx_p2_step;
+  logic [NumLookups-1:0] ctx_p3_step;
+  logic [NumLookups-1:0] ctx_insert;
+  logic [NumLookups-1:0] ctx_verify_req;
+  logic [NumLookups-1:0] ctx_fetch_req;
+  logic [NumLookups-1:0] ctx_full_block;
+  logic [NumLookups-1:0] ctx_verify_ready;
+  logic [NumLookups-1:0] ctx_hit;
+  node_key_t ctx_key[NumLookups];
+  fingerprint_t ctx_fp[NumLookups];
+
+  for (genvar c = 0; c < NumLookups; c++) begin : g_ctx_comb
+    logic cur;
+    logic quiet;
+    logic want_finish;
+
+    assign cur = blk_q[c][0];
+    assign ctx_key[c] = '{domain: info_q[c].domain, root: root_q[c], parent: parent_q[c]};
+    assign ctx_fp[c] = fp_q[c][cur];
+    assign ctx_full_block[c] = blk_q[c] < info_q[c].full_blocks;
+    assign quiet = (fetch_out_q[c] == '0) && !hdr_queued_q[c];
+    assign want_finish = (status_q[c] != ST_OK) || (blk_q[c] == info_q[c].blocks) ||
+        teardown_mask_i[TenantIdxW'(info_q[c].tenant)];
+
+    // decisions taken the cycle before the lookup's read slot
+    assign ctx_finish[c] = (state_q[c] == CtxWait) && at_slot(
+        wheel_q, c, 31
+    ) && want_finish && quiet;
+    assign ctx_start[c] = (state_q[c] == CtxWait) && at_slot(
+        wheel_q, c, 31
+    ) && !want_finish && tok_ready_q[c][cur] && !hdr_queued_q[c] && !(&hdr_out_q[c]);
+
+    assign ctx_alloc_step[c] = (state_q[c] == CtxAlloc) && !cand_q[c];
+    assign ctx_verify_ready[c] = vissued_q[c] && varrived_q[c] &&
+        (vcount_q[c] >= {1'b0, global_cfg_i.verify_wait});
+    assign ctx_p2_step[c] = (state_q[c] == CtxVerifyWait) && ctx_verify_ready[c] && at_slot(
+        wheel_q, c, 29
+    ) && cand_q[c] && !verror_q[c];
+    assign ctx_hit[c] = vmatch_q[c] && !verror_q[c];
+
+    assign ctx_insert[c] = (state_q[c] == CtxInsert) && !cand_q[c] && ctx_full_block[c] &&
+        !stop_q[c] && !key_exists_q[c] && (status_q[c] == ST_OK) && !verror_q[c] &&
+        (!(&valid0_q[c]) || !(&valid1_q[c]));
+
+    assign ctx_p3_step[c] = (state_q[c] == CtxRetry) && at_slot(
+        wheel_q, c, 2
+    ) && (inserted_q[c] || (pend_acquire_q[c] && step_rsp_valid_i &&
+                            (step_rsp_i.lookup == lookup_t'(c)) && !step_rsp_i.hit));
+
+    assign ctx_verify_req[c] = state_q[c] == CtxVerify;
+
+    // a slot whose tokens wait in the header queue is not refilled
+    assign ctx_fetch_req[c] = (state_q[c] != CtxIdle) && (status_q[c] == ST_OK) &&
+        !teardown_mask_i[TenantIdxW'(info_q[c].tenant)] && (fetch_blk_q[c] < info_q[c].blocks) &&
+        !slot_busy_q[c][fetch_blk_q[c][0]] &&
+        !(hdr_queued_q[c] && (hdr_slot_q[c] == fetch_blk_q[c][0]));
+  end
+
+  // table read, for a lookup or a node command
+  nc_state_e nc_state_q;
+  node_cmd_t nc_q;
+  node_entry_t nc_entry_q;
+  logic nc_read;
+  logic nc_write;
+
+  node_key_t cmp_key_q;
+  fingerprint_t cmp_fp_q;
+  set_idx_t [1:0] cmp_set_q;
+  logic cmp_nc_q;
+
+  lookup_t start_ctx;
+  lookup_t insert_ctx;
+
+  always_comb begin
+    start_ctx  = '0;
+    insert_ctx = '0;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (ctx_start[c]) begin
+        start_ctx = lookup_t'(c);
+      end
+      if (ctx_insert[c]) begin
+        insert_ctx = lookup_t'(c);
+      end
+    end
+  end
+
+  assign nc_read  = (nc_state_q == NcRead) && !wheel_next[0] && !(|ctx_start);
+  assign nc_write = (nc_state_q == NcWrite) && wheel_next[0] && !(|ctx_insert);
+
+  logic rd_nc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q  <= 1'b0;
+      rd_nc_q  <= 1'b0;
+      cmp_nc_q <= 1'b0;
+    end else begin
+      rd_en_q  <= (|ctx_start) || nc_read;
+      rd_nc_q  <= nc_read;
+      cmp_nc_q <= rd_nc_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|ctx_start) begin
+      rd_set_q[0] <= bank0_set(ctx_key[start_ctx], ctx_fp[start_ctx][31:0]);
+      rd_set_q[1] <= bank1_set(ctx_key[start_ctx], ctx_fp[start_ctx][63:32]);
+      cmp_key_q <= ctx_key[start_ctx];
+      cmp_fp_q <= ctx_fp[start_ctx];
+    end else if (nc_read) begin
+      rd_set_q[0] <= set_idx_t'(nc_q.loc.set);
+      rd_set_q[1] <= set_idx_t'(nc_q.loc.set);
+    end
+    if (rd_en_q) begin
+      cmp_set_q <= rd_set_q;
+    end
+  end
+
+  // compare both candidate sets
+  logic [1:0][NumWays-1:0] way_valid;
+  logic [1:0][NumWays-1:0] way_match;
+  logic match_filled;
+  page_t match_page;
+  gen_t match_gen;
+
+  always_comb begin
+    match_filled = 1'b0;
+    match_page = '0;
+    match_gen = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        way_valid[b][w] = rd_entry[b][w].valid;
+        way_match[b][w] = rd_entry[b][w].valid && (rd_entry[b][w].key == cmp_key_q) &&
+            (rd_entry[b][w].fp == cmp_fp_q);
+        if (way_match[b][w]) begin
+          match_filled = rd_entry[b][w].filled;
+          match_page = rd_entry[b][w].page;
+          match_gen = rd_entry[b][w].gen;
+        end
+      end
+    end
+  end
+
+  // node commands
+  node_entry_t nc_read_entry;
+  assign nc_read_entry = rd_entry[nc_q.loc.bank][nc_q.loc.way];
+  assign node_cmd_ready_o = (nc_state_q == NcIdle) && table_sweep_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nc_state_q <= NcIdle;
+    end else begin
+      unique case (nc_state_q)
+        NcIdle: begin
+          if (node_cmd_valid_i && node_cmd_ready_o) begin
+            nc_state_q <= NcRead;
+          end
+        end
+        NcRead: begin
+          if (nc_read) begin
+            nc_state_q <= NcCompare;
+          end
+        end
+        NcCompare: begin
+          if (cmp_nc_q) begin
+            nc_state_q <= (nc_read_entry.valid && (nc_read_entry.page == nc_q.page)) ?
+                NcWrite : NcIdle;
+          end
+        end
+        NcWrite: begin
+          if (nc_write) begin
+            nc_state_q <= NcIdle;
+          end
+        end
+        default: nc_state_q <= NcIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_cmd_valid_i && node_cmd_ready_o) begin
+      nc_q <= node_cmd_i;
+    end
+    if ((nc_state_q == NcCompare) && cmp_nc_q) begin
+      nc_entry_q <= nc_read_entry;
+      if (nc_q.op == NODE_REMOVE) begin
+        nc_entry_q.valid <= 1'b0;
+      end else begin
+        nc_entry_q.filled <= 1'b1;
+      end
+    end
+  end
+
+  // table write, an insert or a node command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= (|ctx_insert) || nc_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|ctx_insert) begin
+      wr_bank_q <= ins_bank_d(insert_ctx);
+      wr_way_q <= ins_way_d(insert_ctx);
+      wr_set_q <= ins_bank_d(insert_ctx) ? set1_q[insert_ctx] : set0_q[insert_ctx];
+      wr_entry_q <= '{
+          valid: 1'b1,
+          filled: 1'b0,
+          key: ctx_key[insert_ctx],
+          fp: ctx_fp[insert_ctx],
+          page: alloc_page_q[insert_ctx],
+          gen: alloc_gen_q[insert_ctx]
+      };
+    end else if (nc_write) begin
+      wr_bank_q  <= nc_q.loc.bank;
+      wr_way_q   <= nc_q.loc.way;
+      wr_set_q   <= set_idx_t'(nc_q.loc.set);
+      wr_entry_q <= nc_entry_q;
+    end
+  end
+
+  // an insert goes to the set with more free ways, bank 0 on a tie, lowest free way
+  function automatic logic ins_bank_d(lookup_t c);
+    return count_free(valid1_q[c]) > count_free(valid0_q[c]);
+  endfunction
+
+  function automatic logic [1:0] ins_way_d(lookup_t c);
+    return ins_bank_d(c) ? first_free(valid1_q[c]) : first_free(valid0_q[c]);
+  endfunction
+
+  // step port
+  logic step_valid_q;
+  step_req_t step_q;
+  lookup_t step_ctx;
+  step_op_e step_op;
+
+  always_comb begin
+    step_ctx = '0;
+    step_op  = STEP_ALLOC;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (ctx_alloc_step[c]) begin
+        step_ctx = lookup_t'(c);
+        step_op  = STEP_ALLOC;
+      end
+      if (ctx_p2_step[c]) begin
+        step_ctx = lookup_t'(c);
+        step_op  = ctx_hit[c] ? STEP_ACQUIRE : STEP_ALLOC;
+      end
+      if (ctx_p3_step[c]) begin
+        step_ctx = lookup_t'(c);
+        step_op  = inserted_q[c] ? STEP_INSERT : STEP_ALLOC;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= |{ctx_alloc_step, ctx_p2_step, ctx_p3_step};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|{ctx_alloc_step, ctx_p2_step, ctx_p3_step}) begin
+      step_q.op <= step_op;
+      step_q.lookup <= step_ctx;
+      step_q.tenant <= info_q[step_ctx].tenant;
+      step_q.seq <= info_q[step_ctx].seq;
+      step_q.block <= block_t'(blk_q[step_ctx]);
+      step_q.page <= (step_op == STEP_ACQUIRE) ? match_page_q[step_ctx] : alloc_page_q[step_ctx];
+      step_q.gen <= (step_op == STEP_ACQUIRE) ? match_gen_q[step_ctx] : alloc_gen_q[step_ctx];
+      step_q.has_parent <= !root_q[step_ctx];
+      step_q.parent <= parent_q[step_ctx];
+      step_q.loc.bank <= ins_bank_q[step_ctx];
+      step_q.loc.set <= SetW'(ins_bank_q[step_ctx] ? set1_q[step_ctx] : set0_q[step_ctx]);
+      step_q.loc.way <= ins_way_q[step_ctx];
+    end
+  end
+
+  assign step_valid_o = step_valid_q;
+  assign step_o = step_q;
+
+  // verify reads: a lookup issues in its own slot, later only if the port is busy
+  logic verify_valid_q;
+  md_rd_req_t verify_q;
+  logic verify_load;
+  lookup_t verify_ctx;
+  page_t verify_page;
+
+  always_comb begin
+    verify_ctx = '0;
+    for (int c = NumLookups - 1; c >= 0; c--) begin
+      if (ctx_verify_req[c]) begin
+        verify_ctx = lookup_t'(c);
+      end
+    end
+    for (int c = 0; c < NumLookups; c++) begin
+      if (ctx_verify_req[c] && at_slot(wheel_q, c, 8)) begin
+        verify_ctx = lookup_t'(c);
+      end
+    end
+  end
+
+  assign verify_load = (|ctx_verify_req) && (!verify_valid_q || verify_ready_i);
+  assign verify_page = cand_q[verify_ctx] ? match_page_q[verify_ctx] : alloc_page_q[verify_ctx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_valid_q <= 1'b0;
+    end else if (verify_load) begin
+      verify_valid_q <= 1'b1;
+    end else if (verify_ready_i) begin
+      verify_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verify_load) begin
+      verify_q.addr <= global_cfg_i.hdr_base + HbmAddrW'({verify_page, 7'b0});
+      verify_q.tag  <= verify_ctx;
+    end
+  end
+
+  assign verify_valid_o = verify_valid_q;
+  assign verify_o = verify_q;
+
+  // verify data against the block's tokens
+  logic vrsp_valid_q;
+  lookup_t vrsp_ctx_q;
+  logic vrsp_error_q;
+  hbm_data_t vrsp_data_q;
+  logic vrsp_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vrsp_valid_q <= 1'b0;
+    end else begin
+      vrsp_valid_q <= verify_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verify_rsp_valid_i) begin
+      vrsp_ctx_q   <= lookup_t'(verify_rsp_i.tag);
+      vrsp_error_q <= verify_rsp_i.error;
+      vrsp_data_q  <= verify_rsp_i.data;
+    end
+  end
+
+  // tokens past the end of a partial last block are zero
+  hbm_data_t tok_masked;
+  lookup_t   tok_ctx;
+
+  assign tok_ctx = tok_data_i.lookup;
+
+  always_comb begin
+    tok_masked = tok_data_i.tokens;
+    if ((count_t'(tok_data_i.block) == info_q[tok_ctx].full_blocks) &&
+        (info_q[tok_ctx].tail_tokens != '0)) begin
+      for (int i = 0; i < PageTokens; i++) begin
+        if (i >= int'(info_q[tok_ctx].tail_tokens)) begin
+          tok_masked[TokenW*i+:TokenW] = '0;
+        end
+      end
+    end
+  end
+
+  // token blocks for verify compares, with a second copy in fk_rtree_hdr for header writes
+  hbm_data_t tok_verify;
+
+  fk_ram_1r1w #(
+      .Width(HbmDataW),
+      .Depth(2 * NumLookups)
+  ) u_tok_verify (
+      .clk_i,
+      .we_i   (tok_data_valid_i),
+      .waddr_i({tok_ctx, tok_data_i.block[0]}),
+      .wdata_i(tok_masked),
+      .re_i   (verify_rsp_valid_i),
+      .raddr_i({lookup_t'(verify_rsp_i.tag), blk_q[lookup_t'(verify_rsp_i.tag)][0]}),
+      .rdata_o(tok_verify)
+  );
+
+  assign vrsp_match = vrsp_data_q == tok_verify;
+
+  // token fetch, round robin over lookups
+  logic fetch_valid_q;
+  tok_fetch_req_t fetch_q;
+  logic fetch_load;
+  lookup_t fetch_ctx;
+  lookup_t fetch_last_q;
+
+  always_comb begin
+    lookup_t candidate;
+    logic found;
+    fetch_ctx = '0;
+    found = 1'b0;
+    for (int i = 1; i <= NumLookups; i++) begin
+      candidate = fetch_last_q + lookup_t'(i);
+      if (ctx_fetch_req[candidate] && !found) begin
+        fetch_ctx = candidate;
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign fetch_load = (|ctx_fetch_req) && (!fetch_valid_q || tok_fetch_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_last_q  <= '0;
+    end else if (fetch_load) begin
+      fetch_valid_q <= 1'b1;
+      fetch_last_q  <= fetch_ctx;
+    end else if (tok_fetch_ready_i) begin
+      fetch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_load) begin
+      fetch_q.lookup  <= fetch_ctx;
+      fetch_q.block   <= block_t'(fetch_blk_q[fetch_ctx]);
+      fetch_q.address <= fetch_addr_q[fetch_ctx];
+    end
+  end
+
+  assign tok_fetch_valid_o = fetch_valid_q;
+  assign tok_fetch_o = fetch_q;
+  assign tok_data_ready_o = 1'b1;
+
+  logic crc_valid;
+  logic [LookupW:0] crc_tag;
+  fingerprint_t crc_fp;
+
+  fk_rtree_crc #(
+      .LabelW(LookupW + 1)
+  ) u_crc (
+      .clk_i,
+      .rst_ni,
+      .valid_i(tok_data_valid_i),
+      .label_i({tok_ctx, tok_data_i.block[0]}),
+      .data_i (tok_masked),
+      .valid_o(crc_valid),
+      .label_o(crc_tag),
+      .fp_o   (crc_fp)
+  );
+
+  // header token beats
+  logic hq_push;
+  lookup_t hq_push_ctx;
+  logic hq_pop;
+  lookup_t hq_pop_ctx;
+
+  assign hq_push_ctx = step_rsp_i.lookup;
+  assign hq_push = step_rsp_valid_i && pend_alloc_q[hq_push_ctx] && !step_rsp_i.no_space;
+
+  fk_rtree_hdr u_hdr (
+      .clk_i,
+      .rst_ni,
+      .hdr_base_i (global_cfg_i.hdr_base),
+      .tok_we_i   (tok_data_valid_i),
+      .tok_waddr_i({tok_ctx, tok_data_i.block[0]}),
+      .tok_wdata_i(tok_masked),
+      .push_i     (hq_push),
+      .push_ctx_i (hq_push_ctx),
+      .push_slot_i(blk_q[hq_push_ctx][0]),
+      .push_page_i(step_rsp_i.page),
+      .pop_o      (hq_pop),
+      .pop_ctx_o  (hq_pop_ctx),
+      .hdr_wr_valid_o,
+      .hdr_wr_ready_i,
+      .hdr_wr_o
+  );
+
+  // lookup completion
+  logic done_valid_q;
+  lookup_rsp_t done_q;
+  lookup_t finish_ctx;
+  status_e finish_status;
+
+  always_comb begin
+    finish_ctx = '0;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (ctx_finish[c]) begin
+        finish_ctx = lookup_t'(c);
+      end
+    end
+    if (status_q[finish_ctx] != ST_OK) begin
+      finish_status = status_q[finish_ctx];
+    end else if (blk_q[finish_ctx] == info_q[finish_ctx].blocks) begin
+      finish_status = ST_OK;
+    end else begin
+      finish_status = ST_ABORTED;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= |ctx_finish;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|ctx_finish) begin
+      done_q.lookup <= finish_ctx;
+      done_q.cmd <= info_q[finish_ctx].cmd;
+      done_q.status <= finish_status;
+      done_q.hits <= block_t'(hits_q[finish_ctx]);
+      done_q.mapped <= block_t'(mapped_q[finish_ctx]);
+      done_q.anchor <= anchor_q[finish_ctx];
+    end
+  end
+
+  assign lookup_done_valid_o = done_valid_q;
+  assign lookup_done_o = done_q;
+
+  assign lookup_ready_o = table_sweep_done && (state_q[lookup_i.lookup] == CtxIdle) &&
+      (hdr_out_q[lookup_i.lookup] == '0) && !hdr_queued_q[lookup_i.lookup];
+
+  // context registers
+  for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
+    logic accept;
+    logic rsp_here;
+    logic cur;
+    logic write_snoop;
+    logic snooping;
+    logic fetch_here;
+    logic tok_here;
+    logic crc_here;
+    logic vrsp_here;
+    logic hdr_done_here;
+    logic hdr_issue_here;
+    logic p2_issue;
+
+    assign cur = blk_q[c][0];
+    assign accept = lookup_valid_i && lookup_ready_o && (lookup_i.lookup == lookup_t'(c));
+    assign rsp_here = step_rsp_valid_i && (step_rsp_i.lookup == lookup_t'(c));
+    assign fetch_here = fetch_load && (fetch_ctx == lookup_t'(c));
+    assign tok_here = tok_data_valid_i && (tok_ctx == lookup_t'(c));
+    assign crc_here = crc_valid && (crc_tag[LookupW:1] == lookup_t'(c));
+    assign vrsp_here = vrsp_valid_q && (vrsp_ctx_q == lookup_t'(c));
+    assign hdr_issue_here = hq_push && (hq_push_ctx == lookup_t'(c));
+    assign hdr_done_here = hdr_wr_rsp_valid_i && (hdr_wr_rsp_i.tag == 4'(c));
+    assign p2_issue = (state_q[c] == CtxVerifyWait) && ctx_verify_ready[c] && at_slot(
+        wheel_q, c, 29
+    );
+    assign snooping = (state_q[c] == CtxAlloc) || (state_q[c] == CtxAllocWait) ||
+        (state_q[c] == CtxVerify) || (state_q[c] == CtxVerifyWait);
+    assign write_snoop = wr_en_q && snooping;
+
+    // state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[c] <= CtxIdle;
+      end else begin
+        unique case (state_q[c])
+          CtxIdle: if (accept) state_q[c] <= CtxWait;
+          CtxWait: begin
+            if (ctx_finish[c]) begin
+              state_q[c] <= CtxIdle;
+            end else if (ctx_start[c]) begin
+              state_q[c] <= CtxRead;
+            end
+          end
+          CtxRead: state_q[c] <= CtxCompare;
+          CtxCompare: state_q[c] <= CtxAlloc;
+          CtxAlloc: state_q[c] <= CtxAllocWait;
+          CtxAllocWait: if (at_slot(wheel_q, c, 7)) state_q[c] <= CtxVerify;
+          CtxVerify: if (verify_load && (verify_ctx == lookup_t'(c))) state_q[c] <= CtxVerifyWait;
+          CtxVerifyWait: if (p2_issue) state_q[c] <= CtxInsert;
+          CtxInsert: state_q[c] <= CtxRetry;
+          CtxRetry: if (at_slot(wheel_q, c, 2)) state_q[c] <= CtxRetryWait;
+          CtxRetryWait: if (at_slot(wheel_q, c, 7)) state_q[c] <= CtxWait;
+          default: state_q[c] <= CtxIdle;
+        endcase
+      end
+    end
+
+    // walk progress
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        blk_q[c] <= '0;
+        fetch_blk_q[c] <= '0;
+        fetch_out_q[c] <= '0;
+        slot_busy_q[c] <= '0;
+        tok_ready_q[c] <= '0;
+        status_q[c] <= ST_OK;
+        hits_q[c] <= '0;
+        mapped_q[c] <= '0;
+        anchor_q[c] <= '1;
+        root_q[c] <= 1'b1;
+        parent_q[c] <= '0;
+        miss_q[c] <= 1'b0;
+        stop_q[c] <= 1'b0;
+        hdr_queued_q[c] <= 1'b0;
+        hdr_slot_q[c] <= 1'b0;
+        hdr_out_q[c] <= '0;
+      end else begin
+        if (accept) begin
+          blk_q[c] <= '0;
+          fetch_blk_q[c] <= '0;
+          slot_busy_q[c] <= '0;
+          tok_ready_q[c] <= '0;
+          status_q[c] <= ST_OK;
+          hits_q[c] <= '0;
+          mapped_q[c] <= '0;
+          anchor_q[c] <= '1;
+          root_q[c] <= 1'b1;
+          parent_q[c] <= '0;
+          miss_q[c] <= 1'b0;
+          stop_q[c] <= 1'b0;
+        end
+
+        // token blocks
+        if (fetch_here) begin
+          fetch_blk_q[c] <= fetch_blk_q[c] + 1'b1;
+          slot_busy_q[c][fetch_blk_q[c][0]] <= 1'b1;
+        end
+        fetch_out_q[c] <= fetch_out_q[c] + 2'(fetch_here) - 2'(tok_here);
+        if (tok_here && tok_data_i.error) begin
+          status_q[c] <= ST_MEM_ERROR;
+        end
+        if (crc_here) begin
+          tok_ready_q[c][crc_tag[0]] <= 1'b1;
+        end
+
+        // header writes
+        if (hdr_issue_here) begin
+          hdr_queued_q[c] <= 1'b1;
+          hdr_slot_q[c]   <= cur;
+        end else if (hq_pop && (hq_pop_ctx == lookup_t'(c))) begin
+          hdr_queued_q[c] <= 1'b0;
+        end
+        hdr_out_q[c] <= hdr_out_q[c] + HdrOutW'(hdr_issue_here) - HdrOutW'(hdr_done_here);
+
+        // step outcome
+        if (rsp_here && pend_alloc_q[c] && step_rsp_i.no_space) begin
+          status_q[c] <= ST_NO_SPACE;
+        end
+        if ((state_q[c] == CtxVerifyWait) && p2_issue && verror_q[c]) begin
+          status_q[c] <= ST_MEM_ERROR;
+        end
+        if ((state_q[c] == CtxRetryWait) && at_slot(wheel_q, c, 7)) begin
+          blk_q[c] <= blk_q[c] + 1'b1;
+          slot_busy_q[c][cur] <= 1'b0;
+          tok_ready_q[c][cur] <= 1'b0;
+          root_q[c] <= 1'b0;
+          if (cand_q[c] && ctx_hit[c] && acquired_q[c]) begin
+            hits_q[c]   <= hits_q[c] + 1'b1;
+            mapped_q[c] <= mapped_q[c] + 1'b1;
+            anchor_q[c] <= match_page_q[c];
+            parent_q[c] <= match_page_q[c];
+          end else begin
+            if (!(rsp_here && pend_alloc_q[c] && step_rsp_i.no_space) &&
+                (status_q[c] == ST_OK)) begin
+              mapped_q[c] <= mapped_q[c] + 1'b1;
+            end
+            parent_q[c] <= (rsp_here && pend_alloc_q[c]) ? step_rsp_i.page : alloc_page_q[c];
+            miss_q[c]   <= 1'b1;
+            if (!inserted_q[c]) begin
+              stop_q[c] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // node step
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_alloc_q[c] <= 1'b0;
+        pend_acquire_q[c] <= 1'b0;
+        acquired_q[c] <= 1'b0;
+        inserted_q[c] <= 1'b0;
+        vissued_q[c] <= 1'b0;
+        varrived_q[c] <= 1'b0;
+        vcount_q[c] <= '0;
+        cand_q[c] <= 1'b0;
+      end else begin
+        if (ctx_start[c]) begin
+          acquired_q[c] <= 1'b0;
+          inserted_q[c] <= 1'b0;
+        end
+
+        // compare result, with the write of the same cycle already applied
+        if (state_q[c] == CtxCompare) begin
+          cand_q[c] <= !miss_q[c] && ctx_full_block[c] && (|way_match) && match_filled;
+        end
+
+        if (ctx_alloc_step[c] || (ctx_p2_step[c] && !ctx_hit[c]) ||
+            (ctx_p3_step[c] && !inserted_q[c])) begin
+          pend_alloc_q[c] <= 1'b1;
+        end else if (rsp_here) begin
+          pend_alloc_q[c] <= 1'b0;
+        end
+        if (ctx_p2_step[c] && ctx_hit[c]) begin
+          pend_acquire_q[c] <= 1'b1;
+        end else if (rsp_here) begin
+          pend_acquire_q[c] <= 1'b0;
+        end
+        if (rsp_here && pend_acquire_q[c]) begin
+          acquired_q[c] <= step_rsp_i.hit;
+        end
+        if (ctx_insert[c]) begin
+          inserted_q[c] <= 1'b1;
+        end
+
+        if (state_q[c] == CtxAllocWait) begin
+          vissued_q[c]  <= 1'b0;
+          varrived_q[c] <= 1'b0;
+        end
+        if (verify_valid_q && verify_ready_i && (verify_q.tag == 4'(c))) begin
+          vissued_q[c] <= 1'b1;
+          vcount_q[c]  <= '0;
+        end else if (vissued_q[c] && !(&vcount_q[c])) begin
+          vcount_q[c] <= vcount_q[c] + 1'b1;
+        end
+        if (vrsp_here) begin
+          varrived_q[c] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        info_q[c].cmd <= lookup_i.cmd;
+        info_q[c].tenant <= lookup_i.tenant;
+        info_q[c].domain <= lookup_i.domain;
+        info_q[c].seq <= lookup_i.seq;
+        info_q[c].blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]) + count_t'(|lookup_i.tokens[TokW-1:0]);
+        info_q[c].full_blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]);
+        info_q[c].tail_tokens <= lookup_i.tokens[TokW-1:0];
+        fetch_addr_q[c] <= lookup_i.address;
+      end else if (fetch_here) begin
+        fetch_addr_q[c] <= fetch_addr_q[c] + host_addr_t'(PageTokens * TokenW / 8);
+      end
+
+      if (crc_here) begin
+        fp_q[c][crc_tag[0]] <= crc_fp;
+      end
+
+      if (state_q[c] == CtxCompare) begin
+        match_page_q[c] <= match_page;
+        match_gen_q[c] <= match_gen;
+        set0_q[c] <= cmp_set_q[0];
+        set1_q[c] <= cmp_set_q[1];
+        valid0_q[c] <= way_valid[0];
+        valid1_q[c] <= way_valid[1];
+        key_exists_q[c] <= |way_match;
+      end else if (write_snoop) begin
+        if (!wr_bank_q && (wr_set_q == set0_q[c])) begin
+          valid0_q[c][wr_way_q] <= wr_entry_q.valid;
+        end
+        if (wr_bank_q && (wr_set_q == set1_q[c])) begin
+          valid1_q[c][wr_way_q] <= wr_entry_q.valid;
+        end
+        if (wr_entry_q.valid && (wr_entry_q.key == ctx_key[c]) && (wr_entry_q.fp == ctx_fp[c])) begin
+          key_exists_q[c] <= 1'b1;
+        end
+      end
+
+      if (ctx_insert[c]) begin
+        ins_bank_q[c] <= ins_bank_d(lookup_t'(c));
+        ins_way_q[c]  <= ins_way_d(lookup_t'(c));
+      end
+
+      if (rsp_here && pend_alloc_q[c]) begin
+        alloc_page_q[c] <= step_rsp_i.page;
+        alloc_gen_q[c]  <= step_rsp_i.gen;
+      end
+
+      if (vrsp_here) begin
+        vmatch_q[c] <= vrsp_match;
+        verror_q[c] <= vrsp_error_q;
+      end
+    end
+
+    `FK_ASSERT(rsp_expected,
+               rsp_here |-> pend_alloc_q[c] || pend_acquire_q[c] || (state_q[c] == CtxRetryWait))
+    `FK_ASSERT(verify_rsp_expected, vrsp_here |-> state_q[c] == CtxVerifyWait)
+    `FK_ASSERT(tok_expected, tok_here |-> fetch_out_q[c] != '0)
+    `FK_ASSERT(accept_idle, accept |-> state_q[c] == CtxIdle)
+  end
+
+  `FK_ASSERT_HANDSHAKE(lookup_hs, lookup_valid_i, lookup_ready_o, lookup_i)
+  `FK_ASSERT_HANDSHAKE(node_cmd_hs, node_cmd_valid_i, node_cmd_ready_o, node_cmd_i)
+  `FK_ASSERT_HANDSHAKE(tok_data_hs, tok_data_valid_i, tok_data_ready_o, tok_data_i)
+  `FK_ASSERT_KNOWN(step_valid_known, step_valid_o)
+  `FK_ASSERT(one_step, $onehot0({ctx_alloc_step, ctx_p2_step, ctx_p3_step}))
+  `FK_ASSERT(one_read, $onehot0({ctx_start, nc_read}))
+  `FK_ASSERT(one_write, $onehot0({ctx_insert, nc_write}))
+  `FK_ASSERT(reads_on_even, rd_en_q |-> !wheel_q[0])
+  `FK_ASSERT(writes_on_odd, wr_en_q |-> wheel_q[0])
+  `FK_ASSERT(one_finish, $onehot0(ctx_finish))
 
 endmodule

@@ -1,0 +1,919 @@
+module tb;
+  import fk_pkg::*;
+
+  localparam build_e Build = DefaultBuild;
+  localparam int unsigned NumTenants = num_tenants(Build);
+  localparam int unsigned NumPages = num_pages(Build);
+  localparam int unsigned NumSets = NumPages / 8;
+  localparam int unsigned SetBits = $clog2(NumSets);
+  localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
+  localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
+  localparam int unsigned VerifyWait = 16;
+  localparam int unsigned StepCycles = 64;
+  localparam int unsigned StepLat = PgmStepLat;
+  localparam longint unsigned MaxCycles = 4_000_000;
+
+  typedef logic [86:0] key_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $error("cycle watchdog expired");
+      $finish;
+    end
+  end
+
+  // dut
+  global_cfg_t global_cfg;
+  logic [NumTenants-1:0] teardown_mask;
+  logic sweep_done;
+  logic lookup_valid;
+  logic lookup_ready;
+  lookup_req_t lookup;
+  logic lookup_done_valid;
+  lookup_rsp_t lookup_done;
+  logic step_valid;
+  step_req_t step;
+  logic step_rsp_valid;
+  step_rsp_t step_rsp;
+  logic node_cmd_valid;
+  logic node_cmd_ready;
+  node_cmd_t node_cmd;
+  logic tok_fetch_valid;
+  logic tok_fetch_ready;
+  tok_fetch_req_t tok_fetch;
+  logic tok_data_valid;
+  logic tok_data_ready;
+  tok_fetch_rsp_t tok_data;
+  logic verify_valid;
+  logic verify_ready;
+  md_rd_req_t verify;
+  logic verify_rsp_valid;
+  md_rd_rsp_t verify_rsp;
+  logic hdr_wr_valid;
+  logic hdr_wr_ready;
+  md_wr_req_t hdr_wr;
+  logic hdr_wr_rsp_valid;
+  md_wr_rsp_t hdr_wr_rsp;
+
+  fk_rtree #(
+      .Build(Build)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .global_cfg_i(global_cfg),
+      .teardown_mask_i(teardown_mask),
+      .sweep_done_o(sweep_done),
+      .lookup_valid_i(lookup_valid),
+      .lookup_ready_o(lookup_ready),
+      .lookup_i(lookup),
+      .lookup_done_valid_o(lookup_done_valid),
+      .lookup_done_o(lookup_done),
+      .step_valid_o(step_valid),
+      .step_o(step),
+      .step_rsp_valid_i(step_rsp_valid),
+      .step_rsp_i(step_rsp),
+      .node_cmd_valid_i(node_cmd_valid),
+      .node_cmd_ready_o(node_cmd_ready),
+      .node_cmd_i(node_cmd),
+      .tok_fetch_valid_o(tok_fetch_valid),
+      .tok_fetch_ready_i(tok_fetch_ready),
+      .tok_fetch_o(tok_fetch),
+      .tok_data_valid_i(tok_data_valid),
+      .tok_data_ready_o(tok_data_ready),
+      .tok_data_i(tok_data),
+      .verify_valid_o(verify_valid),
+      .verify_ready_i(verify_ready),
+      .verify_o(verify),
+      .verify_rsp_valid_i(verify_rsp_valid),
+      .verify_rsp_i(verify_rsp),
+      .hdr_wr_valid_o(hdr_wr_valid),
+      .hdr_wr_ready_i(hdr_wr_ready),
+      .hdr_wr_o(hdr_wr),
+      .hdr_wr_rsp_valid_i(hdr_wr_rsp_valid),
+      .hdr_wr_rsp_i(hdr_wr_rsp)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  // reference fingerprint: CRC-64, polynomial 0x42F0E1EBA9EA3693, init 0, MSB first, no final xor
+  function automatic logic [63:0] crc64_bytes(logic [7:0] bytes[$]);
+    logic [63:0] crc = '0;
+    foreach (bytes[i]) begin
+      for (int k = 7; k >= 0; k--) begin
+        logic top = crc[63] ^ bytes[i][k];
+        crc = {crc[62:0], 1'b0};
+        if (top) crc ^= Poly;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [63:0] fingerprint(hbm_data_t tokens);
+    logic [7:0] bytes[$];
+    for (int i = 0; i < 64; i++) bytes.push_back(tokens[8*i+:8]);
+    return crc64_bytes(bytes);
+  endfunction
+
+  function automatic logic [SetBits-1:0] fold(logic [31:0] value);
+    logic [SetBits-1:0] h = '0;
+    for (int i = 0; i < 32; i++) h[i%SetBits] ^= value[i];
+    return h;
+  endfunction
+
+  function automatic key_t make_key(int domain, bit root, int parent, logic [63:0] fp);
+    return {6'(domain), root, 16'(parent), fp};
+  endfunction
+
+  function automatic int cand_set(int bank, key_t key);
+    logic [22:0] k = key[86:64];
+    logic [63:0] fp = key[63:0];
+    if (bank == 0) return int'(fold(fp[31:0] ^ 32'(k)));
+    return int'(fold(fp[63:32] ^ (32'(k) << 9)));
+  endfunction
+
+  // prompts in host memory: prompt p, block b at (p << 24) + 64 b
+  hbm_data_t prompt_blk[int][$];
+
+  function automatic hbm_data_t random_block();
+    hbm_data_t b;
+    for (int i = 0; i < 16; i++) b[32*i+:32] = $urandom();
+    return b;
+  endfunction
+
+  function automatic hbm_data_t masked(hbm_data_t b, int valid_tokens);
+    for (int i = valid_tokens; i < 16; i++) b[32*i+:32] = '0;
+    return b;
+  endfunction
+
+  // model of the node table
+  typedef struct {
+    int page;
+    int gen;
+    bit filled;
+    int bank;
+    int set;
+    int way;
+  } node_t;
+
+  node_t tree[key_t];
+  logic [3:0] occ[int];
+  hbm_data_t hdr_mem[int];
+  int gen_of[int];
+  int free_q[$];
+  bit no_space_knob = 0;
+  bit verify_error_knob = 0;
+  bit tok_error_knob = 0;
+  int evict_on_acquire = -1;
+
+  function automatic logic [3:0] occupancy(int bank, int set);
+    int idx = bank * NumSets + set;
+    return occ.exists(idx) ? occ[idx] : 4'b0;
+  endfunction
+
+  function automatic int free_ways(logic [3:0] m);
+    return 4 - $countones(m);
+  endfunction
+
+  // where the model would insert a key: bank, set, way, or -1 when both sets are full
+  function automatic void insert_loc(key_t key, output int bank, output int set, output int way);
+    int s0 = cand_set(0, key);
+    int s1 = cand_set(1, key);
+    logic [3:0] m0 = occupancy(0, s0);
+    logic [3:0] m1 = occupancy(1, s1);
+    logic [3:0] m;
+    bank = (free_ways(m1) > free_ways(m0)) ? 1 : 0;
+    set = bank ? s1 : s0;
+    m = bank ? m1 : m0;
+    way = -1;
+    for (int w = 3; w >= 0; w--) if (!m[w]) way = w;
+  endfunction
+
+  // lookups as the testbench sees them
+  typedef struct {
+    bit active;
+    int prompt;
+    int tenant;
+    int domain;
+    int tokens;
+    int blocks;
+    int full_blocks;
+    int page_of[int];
+    bit hit_of[int];
+    bit inserted_of[int];
+    int allocs;
+    int acquires;
+    longint unsigned verify_at[$];
+    bit done;
+    lookup_rsp_t rsp;
+    longint unsigned done_at;
+    int first_miss;
+  } track_t;
+
+  track_t trk[NumLookups];
+  int page_owner[int];
+  int page_block[int];
+  int insert_attempts = 0;
+  int allocs_ok = 0;
+  int header_writes = 0;
+  int insert_fails = 0;
+  bit check_timing = 0;
+
+  function automatic key_t block_key(int c, int b);
+    bit root = (b == 0);
+    int parent = root ? 0 : trk[c].page_of[b-1];
+    return make_key(trk[c].domain, root, parent, fingerprint(prompt_blk[trk[c].prompt][b]));
+  endfunction
+
+  // pgm step responder: exactly PgmStepLat cycles later
+  step_rsp_t rsp_pipe[StepLat];
+  logic rsp_pipe_valid[StepLat];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < StepLat; i++) rsp_pipe_valid[i] <= 1'b0;
+    end else begin
+      step_rsp_t r;
+      r = '0;
+      if (step_valid) begin
+        r = handle_step(step);
+      end
+      rsp_pipe_valid[0] <= step_valid;
+      rsp_pipe[0] <= r;
+      for (int i = 1; i < StepLat; i++) begin
+        rsp_pipe_valid[i] <= rsp_pipe_valid[i-1];
+        rsp_pipe[i] <= rsp_pipe[i-1];
+      end
+    end
+  end
+
+  assign step_rsp_valid = rsp_pipe_valid[StepLat-1];
+  assign step_rsp = rsp_pipe[StepLat-1];
+
+  function automatic step_rsp_t handle_step(step_req_t s);
+    step_rsp_t r = '0;
+    int c = s.lookup;
+    int b = s.block;
+    r.lookup = s.lookup;
+    if (!trk[c].active) begin
+      fail($sformatf("step for idle lookup %0d", c));
+      return r;
+    end
+    unique case (s.op)
+      STEP_ACQUIRE: begin
+        key_t key = block_key(c, b);
+        trk[c].acquires++;
+        if (!tree.exists(key)) fail($sformatf("lookup %0d block %0d acquires with no node", c, b));
+        else begin
+          if (!tree[key].filled)
+            fail($sformatf("lookup %0d block %0d acquires an unfilled node", c, b));
+          if (tree[key].page != int'(s.page) || tree[key].gen != int'(s.gen))
+            fail($sformatf(
+                 "lookup %0d block %0d acquires page %0d gen %0d, node has %0d %0d",
+                 c,
+                 b,
+                 s.page,
+                 s.gen,
+                 tree[key].page,
+                 tree[key].gen
+                 ));
+        end
+        if (!hdr_mem.exists(s.page) || hdr_mem[s.page] != prompt_blk[trk[c].prompt][b])
+          fail($sformatf("lookup %0d block %0d acquires without a matching header", c, b));
+        if (evict_on_acquire == int'(s.page)) begin
+          gen_of[s.page] = gen_of[s.page] + 1;
+        end
+        r.hit  = gen_of.exists(s.page) && (gen_of[s.page] == int'(s.gen));
+        r.page = s.page;
+        r.gen  = s.gen;
+        if (r.hit) begin
+          trk[c].page_of[b] = s.page;
+          trk[c].hit_of[b]  = 1;
+        end
+      end
+      STEP_ALLOC: begin
+        trk[c].allocs++;
+        if (trk[c].first_miss < 0) trk[c].first_miss = b;
+        if (no_space_knob || free_q.size() == 0) begin
+          r.no_space = 1'b1;
+        end else begin
+          int p = free_q.pop_front();
+          if (!gen_of.exists(p)) gen_of[p] = $urandom_range(0, 255);
+          r.page = page_t'(p);
+          r.gen = gen_t'(gen_of[p]);
+          trk[c].page_of[b] = p;
+          allocs_ok++;
+          page_owner[p] = c;
+          page_block[p] = b;
+        end
+      end
+      STEP_INSERT: begin
+        key_t key = block_key(c, b);
+        int bank, set, way;
+        insert_loc(key, bank, set, way);
+        if (b >= trk[c].full_blocks) fail($sformatf("lookup %0d inserts partial block %0d", c, b));
+        if (b > 0 && !trk[c].inserted_of.exists(b - 1) && !trk[c].hit_of.exists(b - 1))
+          fail($sformatf("lookup %0d inserts block %0d under a parent that is not a node", c, b));
+        if (tree.exists(key))
+          fail($sformatf("lookup %0d inserts block %0d whose key exists", c, b));
+        if (int'(s.page) != trk[c].page_of[b]) fail("insert of a page that was not allocated");
+        if (s.has_parent != (b > 0) || (b > 0 && int'(s.parent) != trk[c].page_of[b-1]))
+          fail($sformatf("lookup %0d block %0d inserts with a wrong parent", c, b));
+        if (way < 0 || int'(s.loc.bank) != bank || int'(s.loc.set) != set || int'(s.loc.way) != way)
+          fail($sformatf(
+               "lookup %0d block %0d inserts at %0d/%0d/%0d, model %0d/%0d/%0d (sets %0d %0d, ways %b %b)",
+               c,
+               b,
+               s.loc.bank,
+               s.loc.set,
+               s.loc.way,
+               bank,
+               set,
+               way,
+               cand_set(
+                   0, key
+               ),
+               cand_set(
+                   1, key
+               ),
+               occupancy(
+                   0, cand_set(0, key)
+               ),
+               occupancy(
+                   1, cand_set(1, key)
+               )
+               ));
+        tree[key] = '{
+            page: s.page,
+            gen: s.gen,
+            filled: 0,
+            bank: s.loc.bank,
+            set: s.loc.set,
+            way: s.loc.way
+        };
+        begin
+          int idx = int'(s.loc.bank) * NumSets + int'(s.loc.set);
+          if (!occ.exists(idx)) occ[idx] = 4'b0;
+          occ[idx][s.loc.way] = 1'b1;
+        end
+        trk[c].inserted_of[b] = 1;
+      end
+      default: fail("unknown step op");
+    endcase
+    return r;
+  endfunction
+
+  // host memory for token blocks
+  typedef struct {
+    longint unsigned due;
+    tok_fetch_rsp_t  rsp;
+  } tok_item_t;
+
+  tok_item_t tok_q[$];
+  int tok_ready_pct = 100;
+  int tok_lat = 6;
+
+  always @(posedge clk) tok_fetch_ready <= rst_n && ($urandom_range(1, 100) <= tok_ready_pct);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_q.delete();
+      tok_data_valid <= 1'b0;
+    end else begin
+      if (tok_fetch_valid && tok_fetch_ready) begin
+        tok_item_t it;
+        automatic int p = int'(tok_fetch.address >> 24);
+        automatic int b = int'((tok_fetch.address & 64'hFF_FFFF) >> 6);
+        if (tok_fetch.address[5:0] != 0) fail("token fetch not 64-byte aligned");
+        if (b != int'(tok_fetch.block)) fail("token fetch address and block disagree");
+        if (!trk[tok_fetch.lookup].active || trk[tok_fetch.lookup].prompt != p)
+          fail("token fetch for the wrong prompt");
+        if (b >= trk[tok_fetch.lookup].blocks)
+          fail($sformatf("token fetch past the prompt: lookup %0d block %0d", tok_fetch.lookup, b));
+        it.due = cycle + tok_lat;
+        it.rsp.lookup = tok_fetch.lookup;
+        it.rsp.block = tok_fetch.block;
+        it.rsp.error = tok_error_knob;
+        it.rsp.tokens = prompt_blk.exists(p) && b < prompt_blk[p].size() ? prompt_blk[p][b] : '1;
+        tok_q.push_back(it);
+      end
+      tok_data_valid <= 1'b0;
+      if (tok_q.size() != 0 && tok_q[0].due <= cycle) begin
+        tok_data_valid <= 1'b1;
+        tok_data <= tok_q[0].rsp;
+        void'(tok_q.pop_front());
+      end
+      if (tok_data_valid && !tok_data_ready) fail("token data refused");
+    end
+  end
+
+  // HBM header beats: verify reads and token beat writes
+  typedef struct {
+    longint unsigned due;
+    md_rd_rsp_t rsp;
+  } vrsp_item_t;
+
+  vrsp_item_t vrsp_q[$];
+  md_wr_rsp_t wrsp_q[$];
+  longint unsigned wrsp_due[$];
+  int verify_ready_pct = 100;
+  int hdr_ready_pct = 100;
+  int verify_lat = VerifyWait - 4;
+
+  always @(posedge clk) begin
+    verify_ready <= rst_n && ($urandom_range(1, 100) <= verify_ready_pct);
+    hdr_wr_ready <= rst_n && ($urandom_range(1, 100) <= hdr_ready_pct);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrsp_q.delete();
+      wrsp_q.delete();
+      wrsp_due.delete();
+      verify_rsp_valid <= 1'b0;
+      hdr_wr_rsp_valid <= 1'b0;
+    end else begin
+      if (verify_valid && verify_ready) begin
+        vrsp_item_t   it;
+        automatic int p = int'((verify.addr - HdrBase) >> 7);
+        automatic int c = verify.tag;
+        if (verify.addr[6:0] != 0 || verify.addr < HdrBase) fail("verify read off a header");
+        if (!trk[c].active) fail("verify read of an idle lookup");
+        trk[c].verify_at.push_back(cycle);
+        it.due = cycle + verify_lat;
+        it.rsp.tag = verify.tag;
+        it.rsp.error = verify_error_knob;
+        it.rsp.data = hdr_mem.exists(p) ? hdr_mem[p] : {16{32'hdead_beef}};
+        vrsp_q.push_back(it);
+      end
+      verify_rsp_valid <= 1'b0;
+      if (vrsp_q.size() != 0 && vrsp_q[0].due <= cycle) begin
+        verify_rsp_valid <= 1'b1;
+        verify_rsp <= vrsp_q[0].rsp;
+        void'(vrsp_q.pop_front());
+      end
+
+      if (hdr_wr_valid && hdr_wr_ready) begin
+        automatic int p = int'((hdr_wr.addr - HdrBase) >> 7);
+        md_wr_rsp_t   w;
+        if (hdr_wr.addr[6:0] != 0) fail("header write not on beat 0");
+        if (!page_owner.exists(p))
+          fail($sformatf("header write of page %0d that no lookup allocated", p));
+        else begin
+          automatic int c = page_owner[p];
+          automatic int b = page_block[p];
+          automatic int valid = (b < trk[c].full_blocks) ? 16 : trk[c].tokens % 16;
+          if (hdr_wr.data != masked(prompt_blk[trk[c].prompt][b], valid))
+            fail($sformatf("header write of page %0d has the wrong tokens", p));
+          if (int'(hdr_wr.tag) != c) fail("header write tag");
+        end
+        if (hdr_wr.strb != '1) fail("header write strobes");
+        hdr_mem[p] = hdr_wr.data;
+        header_writes++;
+        w.tag   = hdr_wr.tag;
+        w.error = 1'b0;
+        wrsp_q.push_back(w);
+        wrsp_due.push_back(cycle + 8);
+      end
+      hdr_wr_rsp_valid <= 1'b0;
+      if (wrsp_q.size() != 0 && wrsp_due[0] <= cycle) begin
+        hdr_wr_rsp_valid <= 1'b1;
+        hdr_wr_rsp <= wrsp_q.pop_front();
+        void'(wrsp_due.pop_front());
+      end
+    end
+  end
+
+  // completions
+  always @(posedge clk) begin
+    if (rst_n && lookup_done_valid) begin
+      automatic int c = lookup_done.lookup;
+      if (!trk[c].active || trk[c].done) fail($sformatf("completion of idle lookup %0d", c));
+      trk[c].done = 1;
+      trk[c].rsp = lookup_done;
+      trk[c].done_at = cycle;
+    end
+  end
+
+  // lookup driver
+  function automatic void clear_track(int c);
+    trk[c].active = 0;
+    trk[c].page_of.delete();
+    trk[c].hit_of.delete();
+    trk[c].inserted_of.delete();
+    trk[c].allocs   = 0;
+    trk[c].acquires = 0;
+    trk[c].verify_at.delete();
+    trk[c].done = 0;
+    trk[c].rsp = '0;
+    trk[c].done_at = 0;
+  endfunction
+
+  task automatic start_lookup(int c, int prompt, int tenant, int domain, int tokens);
+    clear_track(c);
+    trk[c].active = 1;
+    trk[c].prompt = prompt;
+    trk[c].tenant = tenant;
+    trk[c].domain = domain;
+    trk[c].tokens = tokens;
+    trk[c].blocks = (tokens + 15) / 16;
+    trk[c].full_blocks = tokens / 16;
+    trk[c].first_miss = -1;
+    @(negedge clk);
+    lookup_valid = 1'b1;
+    lookup.lookup = lookup_t'(c);
+    lookup.cmd = cmd_id_t'(c + 32);
+    lookup.tenant = tenant_t'(tenant);
+    lookup.domain = domain_t'(domain);
+    lookup.seq = seq_t'(c + 100);
+    lookup.tokens = len_t'(tokens);
+    lookup.address = host_addr_t'(prompt) << 24;
+    @(posedge clk);
+    while (!lookup_ready) @(posedge clk);
+    @(negedge clk);
+    lookup_valid = 1'b0;
+    lookup = '0;
+  endtask
+
+  task automatic wait_done(int c);
+    while (!trk[c].done) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // the response must agree with what the steps did
+  task automatic check_done(int c, status_e exp_status, int exp_hits, int exp_inserted);
+    int hits = 0;
+    int mapped = 0;
+    int inserted = 0;
+    int anchor = 16'hffff;
+    lookup_rsp_t r = trk[c].rsp;
+    for (int b = 0; b < trk[c].blocks; b++) begin
+      if (trk[c].hit_of.exists(b)) begin
+        hits++;
+        anchor = trk[c].page_of[b];
+      end
+      if (trk[c].inserted_of.exists(b)) inserted++;
+    end
+    mapped = trk[c].page_of.num();
+    if (r.status != exp_status)
+      fail($sformatf("lookup %0d status %s, expected %s", c, r.status.name(), exp_status.name()));
+    if (int'(r.hits) != exp_hits || hits != exp_hits)
+      fail($sformatf("lookup %0d hits %0d (steps %0d), expected %0d", c, r.hits, hits, exp_hits));
+    if (exp_inserted >= 0 && inserted != exp_inserted)
+      fail($sformatf("lookup %0d inserted %0d, expected %0d", c, inserted, exp_inserted));
+    if (exp_status == ST_OK && int'(r.mapped) != trk[c].blocks) fail("mapped blocks");
+    if (exp_status == ST_OK && mapped != trk[c].blocks) fail("blocks without a page");
+    if (int'(r.anchor) != anchor)
+      fail($sformatf("lookup %0d anchor %0d, expected %0d", c, r.anchor, anchor));
+    if (r.cmd != cmd_id_t'(c + 32)) fail("completion command id");
+    // inserted blocks run from the first miss without a gap
+    if (inserted != 0) begin
+      for (int b = trk[c].first_miss; b < trk[c].first_miss + inserted; b++)
+      if (!trk[c].inserted_of.exists(b))
+        fail($sformatf("lookup %0d insert chain has a gap at %0d", c, b));
+    end
+    if (check_timing) begin
+      for (int i = 1; i < trk[c].verify_at.size(); i++)
+      if (trk[c].verify_at[i] - trk[c].verify_at[i-1] != StepCycles)
+        fail($sformatf(
+             "lookup %0d node step %0d took %0d cycles",
+             c,
+             i,
+             trk[c].verify_at[i] - trk[c].verify_at[i-1]
+             ));
+    end
+  endtask
+
+  task automatic fill_nodes(int c);
+    for (int b = 0; b < trk[c].blocks; b++) begin
+      if (trk[c].inserted_of.exists(b)) begin
+        key_t key = block_key(c, b);
+        @(negedge clk);
+        node_cmd_valid = 1'b1;
+        node_cmd.op = NODE_SET_FILLED;
+        node_cmd.page = page_t'(tree[key].page);
+        node_cmd.loc.bank = tree[key].bank[0];
+        node_cmd.loc.set = SetW'(tree[key].set);
+        node_cmd.loc.way = WayW'(tree[key].way);
+        @(posedge clk);
+        while (!node_cmd_ready) @(posedge clk);
+        @(negedge clk);
+        node_cmd_valid   = 1'b0;
+        tree[key].filled = 1;
+      end
+    end
+    repeat (80) @(posedge clk);
+  endtask
+
+  task automatic remove_node(key_t key, int page);
+    @(negedge clk);
+    node_cmd_valid = 1'b1;
+    node_cmd.op = NODE_REMOVE;
+    node_cmd.page = page_t'(page);
+    node_cmd.loc.bank = tree[key].bank[0];
+    node_cmd.loc.set = SetW'(tree[key].set);
+    node_cmd.loc.way = WayW'(tree[key].way);
+    @(posedge clk);
+    while (!node_cmd_ready) @(posedge clk);
+    @(negedge clk);
+    node_cmd_valid = 1'b0;
+    if (tree[key].page == page) begin
+      occ[tree[key].bank*NumSets+tree[key].set][tree[key].way] = 1'b0;
+      tree.delete(key);
+    end
+    repeat (80) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    longint unsigned t0;
+    rst_n = 1'b0;
+    lookup_valid = 1'b0;
+    node_cmd_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    tree.delete();
+    occ.delete();
+    hdr_mem.delete();
+    page_owner.delete();
+    page_block.delete();
+    free_q.delete();
+    for (int p = 0; p < NumPages; p++) free_q.push_back(p);
+    allocs_ok = 0;
+    header_writes = 0;
+    for (int c = 0; c < NumLookups; c++) clear_track(c);
+    @(negedge clk);
+    rst_n = 1'b1;
+    t0 = cycle;
+    @(posedge clk);
+    while (!sweep_done) begin
+      if (lookup_ready || node_cmd_ready) fail("ready before the sweep ended");
+      @(posedge clk);
+    end
+    if (cycle - t0 > NumPages / 4) fail($sformatf("sweep took %0d cycles", cycle - t0));
+  endtask
+
+  function automatic int new_prompt(int id, int blocks);
+    prompt_blk[id] = {};
+    for (int b = 0; b < blocks; b++) prompt_blk[id].push_back(random_block());
+    return id;
+  endfunction
+
+  initial begin
+    logic [7:0] check_bytes[$];
+    hbm_data_t seq_tokens;
+    int p;
+
+    global_cfg = '0;
+    global_cfg.hdr_base = HdrBase;
+    global_cfg.verify_wait = VerifyWait;
+    teardown_mask = '0;
+    lookup_valid = 1'b0;
+    lookup = '0;
+    node_cmd_valid = 1'b0;
+    node_cmd = '0;
+
+    // reference fingerprint against the published check values
+    for (int i = 1; i <= 9; i++) check_bytes.push_back(8'h30 + 8'(i));
+    if (crc64_bytes(check_bytes) != 64'h6C40DF5F0B497347) fail("reference CRC check value");
+    for (int i = 0; i < 16; i++) seq_tokens[32*i+:32] = i;
+    if (fingerprint(seq_tokens) != 64'hCF331AD13929DFF8)
+      fail("reference fingerprint of tokens 0 to 15");
+    if (fingerprint('0) != 0) fail("reference fingerprint of zero tokens");
+
+    do_reset();
+    check_timing = 1;
+
+    // misses, then fill, then hits; partial last block never inserted
+    $display("rtree: miss, fill, hit");
+    p = new_prompt(1, 6);
+    start_lookup(0, 1, 3, 3, 5 * 16 + 7);
+    wait_done(0);
+    check_done(0, ST_OK, 0, 5);
+    fill_nodes(0);
+    start_lookup(1, 1, 4, 3, 5 * 16 + 7);
+    wait_done(1);
+    check_done(1, ST_OK, 5, 0);
+    if (trk[1].rsp.anchor != page_t'(trk[0].page_of[4]))
+      fail("anchor is not the page of the last hit");
+
+    // another domain never matches
+    start_lookup(2, 1, 5, 9, 80);
+    wait_done(2);
+    check_done(2, ST_OK, 0, 5);
+
+    // partial prefix hit, new blocks inserted under the last hit
+    prompt_blk[2] = {
+      prompt_blk[1][0], prompt_blk[1][1], prompt_blk[1][2], random_block(), random_block()
+    };
+    start_lookup(3, 2, 3, 3, 80);
+    wait_done(3);
+    check_done(3, ST_OK, 3, 2);
+
+    // unfilled node: miss, key exists, so nothing of the chain is inserted
+    start_lookup(4, 2, 3, 3, 80);
+    wait_done(4);
+    check_done(4, ST_OK, 3, 0);
+
+    // L1: the page is evicted and reallocated between match and acquire
+    $display("rtree: generation mismatch and token mismatch");
+    evict_on_acquire = trk[0].page_of[2];
+    start_lookup(5, 1, 3, 3, 80);
+    wait_done(5);
+    check_done(5, ST_OK, 2, 0);
+    evict_on_acquire = -1;
+
+    // header holds other tokens: miss
+    hdr_mem[trk[0].page_of[1]] = random_block();
+    start_lookup(6, 1, 3, 3, 80);
+    wait_done(6);
+    check_done(6, ST_OK, 1, 0);
+
+    // removal: the key can be inserted again
+    begin
+      key_t k0;
+      trk[7] = trk[0];
+      k0 = block_key(0, 0);
+      remove_node(k0, tree[k0].page);
+      start_lookup(7, 1, 3, 3, 32);
+      wait_done(7);
+      check_done(7, ST_OK, 0, 2);
+    end
+
+    // errors
+    $display("rtree: errors");
+    p = new_prompt(3, 4);
+    no_space_knob = 1;
+    start_lookup(8, 3, 3, 3, 64);
+    wait_done(8);
+    check_done(8, ST_NO_SPACE, 0, -1);
+    no_space_knob = 0;
+    verify_error_knob = 1;
+    start_lookup(9, 3, 3, 3, 64);
+    wait_done(9);
+    check_done(9, ST_MEM_ERROR, 0, -1);
+    verify_error_knob = 0;
+    tok_error_knob = 1;
+    start_lookup(10, 3, 3, 3, 64);
+    wait_done(10);
+    check_done(10, ST_MEM_ERROR, 0, -1);
+    tok_error_knob = 0;
+
+    // R2: two identical new prompts at once
+    $display("rtree: identical prompts in flight together");
+    p = new_prompt(4, 8);
+    start_lookup(11, 4, 7, 7, 128);
+    start_lookup(12, 4, 8, 7, 128);
+    wait_done(11);
+    wait_done(12);
+    begin
+      automatic int ins11 = trk[11].inserted_of.num();
+      automatic int ins12 = trk[12].inserted_of.num();
+      if (ins11 + ins12 != 8 || !(ins11 == 8 || ins12 == 8))
+        fail($sformatf("identical prompts inserted %0d and %0d blocks", ins11, ins12));
+      check_done(11, ST_OK, 0, -1);
+      check_done(12, ST_OK, 0, -1);
+    end
+
+    // teardown stops a lookup at its next node step
+    $display("rtree: teardown");
+    p = new_prompt(5, 30);
+    start_lookup(13, 5, 9, 9, 30 * 16);
+    repeat (10 * StepCycles) @(posedge clk);
+    teardown_mask[9] = 1'b1;
+    wait_done(13);
+    teardown_mask[9] = 1'b0;
+    if (trk[13].rsp.status != ST_ABORTED) fail("teardown did not abort the lookup");
+    if (trk[13].rsp.mapped >= 30 || trk[13].rsp.mapped < 9) fail("aborted lookup mapped count");
+
+    // isolation: one tenant's per-node latency with other tenants' trees empty or full
+    $display("rtree: isolation");
+    isolation_run(0);
+    isolation_run(1);
+
+    // reset in mid-traffic, then a lookup right after the sweep
+    $display("rtree: reset in traffic");
+    p = new_prompt(20, 40);
+    for (int c = 0; c < 4; c++) start_lookup(c, 20, c, c, 40 * 16);
+    repeat (500) @(posedge clk);
+    do_reset();
+    start_lookup(0, 1, 3, 3, 40);
+    wait_done(0);
+    check_done(0, ST_OK, 0, 2);
+
+    // B4: insert success at half and three-quarter load
+    check_timing = 0;
+    tok_ready_pct = 70;
+    hdr_ready_pct = 60;
+    verify_ready_pct = 80;
+    load_run(50);
+    load_run(75);
+
+    // every allocated page got its token beat, reset runs aside
+    $display("rtree: %0d pages allocated, %0d header writes since the last reset", allocs_ok,
+             header_writes);
+    if (allocs_ok != header_writes) fail("allocated pages and header writes differ");
+
+    if (errors == 0) $display("rtree: PASS (%0d cycles)", cycle);
+    else $error("rtree: %0d errors", errors);
+    $finish;
+  end
+
+  // tenant 0's lookup alongside lookups of tenants 1 to 7, whose own prompts either miss
+  // or hit; its step times must be the same in both runs
+  longint unsigned iso_steps[2] [$];
+  longint unsigned iso_total[2];
+
+  task automatic isolation_run(int full);
+    do_reset();
+    void'(new_prompt(30, 8));
+    for (int t = 1; t < 8; t++) void'(new_prompt(30 + t, 12));
+    if (full) begin
+      for (int t = 1; t < 8; t++) begin
+        start_lookup(t, 30 + t, t, t, 12 * 16);
+        wait_done(t);
+        fill_nodes(t);
+      end
+    end
+    start_lookup(0, 30, 0, 0, 8 * 16);
+    for (int t = 1; t < 8; t++) start_lookup(t + 8, 30 + t, t, t, 12 * 16);
+    wait_done(0);
+    for (int t = 1; t < 8; t++) wait_done(t + 8);
+    check_done(0, ST_OK, 0, 8);
+    for (int t = 1; t < 8; t++) check_done(t + 8, ST_OK, full ? 12 : 0, full ? 0 : 12);
+    iso_steps[full] = {};
+    for (int i = 1; i < trk[0].verify_at.size(); i++)
+      iso_steps[full].push_back(trk[0].verify_at[i] - trk[0].verify_at[i-1]);
+    iso_total[full] = trk[0].done_at - trk[0].verify_at[0];
+    if (full) begin
+      if (iso_steps[0] != iso_steps[1] || iso_total[0] != iso_total[1])
+        fail($sformatf(
+             "tenant 0 latency %0d with empty trees, %0d with full ones", iso_total[0], iso_total[1]
+             ));
+      $display("rtree: tenant 0 takes %0d cycles from its first node step in both runs",
+               iso_total[1]);
+    end
+  endtask
+
+  // random distinct prompts until the table holds the given share of its entries
+  task automatic load_run(int percent);
+    int target = NumPages * percent / 100;
+    int prompt = 1000 + percent * 1000;
+    int c = 0;
+    int fails_before = insert_fails;
+    int attempts_before = insert_attempts;
+    while (tree.num() < target) begin
+      int blocks = $urandom_range(8, 32);
+      void'(new_prompt(prompt, blocks));
+      // wait for a free lookup context, account the one that finished
+      while (trk[c].active && !trk[c].done) begin
+        @(posedge clk);
+      end
+      if (trk[c].active) account_load(c);
+      start_lookup(c, prompt, c, c % 64, blocks * 16);
+      prompt++;
+      c = (c + 1) % NumLookups;
+    end
+    for (int i = 0; i < NumLookups; i++) begin
+      if (trk[i].active) begin
+        wait_done(i);
+        account_load(i);
+        trk[i].active = 0;
+      end
+    end
+    $display("rtree: at %0d%% load %0d of %0d insert attempts failed (%0d entries)", percent,
+             insert_fails - fails_before, insert_attempts - attempts_before, tree.num());
+    // at half load a 32-block prompt must enter whole with 99% probability, so at most one
+    // insert in 3,200 may fail; at three-quarter load the bound is a loose 5%
+    if (percent <= 50 && (insert_fails - fails_before) * 3200 > (insert_attempts - attempts_before))
+      fail($sformatf("more than 1 in 3200 inserts failed at %0d%% load", percent));
+    if (percent > 50 && (insert_fails - fails_before) * 20 > (insert_attempts - attempts_before))
+      fail($sformatf("more than 5%% of inserts failed at %0d%% load", percent));
+  endtask
+
+  task automatic account_load(int c);
+    int ins = trk[c].inserted_of.num();
+    check_done(c, ST_OK, 0, -1);
+    insert_attempts += ins;
+    if (ins < trk[c].full_blocks) begin
+      key_t key = block_key(c, ins);
+      int   s0 = cand_set(0, key);
+      int   s1 = cand_set(1, key);
+      insert_attempts++;
+      insert_fails++;
+      if (occupancy(0, s0) != 4'hf || occupancy(1, s1) != 4'hf)
+        fail($sformatf("lookup %0d stopped inserting at block %0d with a free way", c, ins));
+    end
+    trk[c].active = 0;
+  endtask
+
+endmodule

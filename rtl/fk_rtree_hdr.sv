@@ -1,0 +1,112 @@
+`include "fk_assert.svh"
+
+module fk_rtree_hdr
+  import fk_pkg::*;
+#(
+    localparam int unsigned Depth = NumLookups,
+    localparam int unsigned PtrW  = $clog2(Depth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input hbm_addr_t hdr_base_i,
+
+    // copy of the lookups' token blocks, by lookup and slot
+    input logic                  tok_we_i,
+    input logic      [LookupW:0] tok_waddr_i,
+    input hbm_data_t             tok_wdata_i,
+
+    // a page allocated for the block in a lookup's slot
+    input logic    push_i,
+    input lookup_t push_ctx_i,
+    input logic    push_slot_i,
+    input page_t   push_page_i,
+
+    // the entry has left the queue and its slot may be refilled
+    output logic    pop_o,
+    output lookup_t pop_ctx_o,
+
+    output logic       hdr_wr_valid_o,
+    input  logic       hdr_wr_ready_i,
+    output md_wr_req_t hdr_wr_o
+);
+
+  typedef struct packed {
+    lookup_t ctx;
+    logic slot;
+    page_t page;
+  } hdr_item_t;
+
+  hdr_item_t mem_q[Depth];
+  logic [PtrW:0] wr_q;
+  logic [PtrW:0] rd_q;
+  hdr_item_t head;
+  logic pop_q;
+  page_t page_q;
+  lookup_t ctx_q;
+  logic valid_q;
+  md_wr_req_t hdr_q;
+  hbm_data_t tokens;
+
+  assign head = mem_q[rd_q[PtrW-1:0]];
+  assign pop_o = (wr_q != rd_q) && !pop_q && (!valid_q || hdr_wr_ready_i);
+  assign pop_ctx_o = head.ctx;
+
+  fk_ram_1r1w #(
+      .Width(HbmDataW),
+      .Depth(2 * NumLookups)
+  ) u_tokens (
+      .clk_i,
+      .we_i   (tok_we_i),
+      .waddr_i(tok_waddr_i),
+      .wdata_i(tok_wdata_i),
+      .re_i   (pop_o),
+      .raddr_i({head.ctx, head.slot}),
+      .rdata_o(tokens)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      mem_q[wr_q[PtrW-1:0]] <= '{ctx: push_ctx_i, slot: push_slot_i, page: push_page_i};
+    end
+    if (pop_o) begin
+      page_q <= head.page;
+      ctx_q  <= head.ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+      rd_q <= '0;
+      pop_q <= 1'b0;
+      valid_q <= 1'b0;
+    end else begin
+      wr_q  <= wr_q + (PtrW + 1)'(push_i);
+      rd_q  <= rd_q + (PtrW + 1)'(pop_o);
+      pop_q <= pop_o;
+      if (pop_q) begin
+        valid_q <= 1'b1;
+      end else if (hdr_wr_ready_i) begin
+        valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // beat 0 of the page header, all 64 bytes
+  always_ff @(posedge clk_i) begin
+    if (pop_q) begin
+      hdr_q.addr <= hdr_base_i + HbmAddrW'({page_q, 7'b0});
+      hdr_q.strb <= '1;
+      hdr_q.data <= tokens;
+      hdr_q.tag  <= ctx_q;
+    end
+  end
+
+  assign hdr_wr_valid_o = valid_q;
+  assign hdr_wr_o = hdr_q;
+
+  `FK_ASSERT(queue_room, push_i |-> (wr_q - rd_q) != (PtrW + 1)'(Depth))
+  `FK_ASSERT_HANDSHAKE(hdr_wr_hold, hdr_wr_valid_o, hdr_wr_ready_i, hdr_wr_o)
+
+endmodule
