@@ -24,7 +24,10 @@ module fk_cmdq
     output logic                 host_wlast_o,
     input  logic                 host_bvalid_i,
     output logic                 host_bready_o,
+    // one write ID is used, so responses return in issue order
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  HostIdW-1:0] host_bid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [          1:0] host_bresp_i,
     output logic                 host_arvalid_o,
     input  logic                 host_arready_i,
@@ -41,11 +44,11 @@ module fk_cmdq
     input  logic                 host_rlast_i,
 
     // ring registers and interrupts
-    input  logic                  ring_reg_valid_i,
-    input  ring_reg_req_t         ring_reg_i,
-    output logic                  ring_reg_rsp_valid_o,
-    output ring_reg_rsp_t         ring_reg_rsp_o,
-    output logic [NumTenants-1:0] irq_o,
+    input  logic                           ring_reg_valid_i,
+    input  ring_reg_req_t                  ring_reg_i,
+    output logic                           ring_reg_rsp_valid_o,
+    output ring_reg_rsp_t                  ring_reg_rsp_o,
+    output logic          [NumTenants-1:0] irq_o,
 
     input logic                  enable_i,
     input logic [NumTenants-1:0] teardown_mask_i,
@@ -67,5 +70,762 @@ module fk_cmdq
 
     output err_events_t err_o
 );
+
+  localparam int unsigned NumSeqs = num_seqs(Build);
+  localparam int unsigned IdxW = 12;
+  localparam int unsigned TenantIdxW = $clog2(NumTenants);
+  localparam int unsigned SeqIdxW = $clog2(NumSeqs);
+  localparam int unsigned UsedW = IdxW + 1;
+  localparam int unsigned BaseW = HostAddrW - 6;
+  localparam int unsigned NumIds = 2 ** CmdIdW;
+  localparam int unsigned OutstandingW = 3;
+  localparam logic [3:0] MinRingLog2 = 4'd2;
+  localparam logic [3:0] MaxRingLog2 = 4'd12;
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [UsedW-1:0] used_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [SeqIdxW-1:0] seq_idx_t;
+
+  // descriptor fields kept while a command waits to start
+  typedef struct packed {
+    idx_t ring_index;
+    logic [63:0] user_tag;
+    logic [63:0] address;
+    logic [31:0] count;
+    logic [15:0] seq_dst;
+    logic [15:0] seq;
+    logic [7:0] flags;
+    logic [7:0] opcode;
+  } pending_t;
+
+  typedef struct packed {
+    idx_t ring_index;
+    logic [63:0] user_tag;
+  } id_tag_t;
+
+  typedef struct packed {
+    cmd_id_t id;
+    status_e status;
+    logic [15:0] hits;
+    page_t anchor;
+  } cpl_item_t;
+
+  function automatic idx_t ring_mask(logic [3:0] size_log2);
+    return ~(idx_t'('1) << size_log2);
+  endfunction
+
+  // ring registers
+  logic [BaseW-1:0] sq_base_q[NumTenants];
+  logic [BaseW-1:0] cq_base_q[NumTenants];
+  logic [3:0] size_q[NumTenants];
+  idx_t sq_tail_q[NumTenants];
+  idx_t sq_head_q[NumTenants];
+  idx_t cq_head_q[NumTenants];
+  idx_t cq_tail_q[NumTenants];
+  idx_t cq_alloc_q[NumTenants];
+  logic phase_q[NumTenants];
+  logic irq_en_q[NumTenants];
+  logic [NumTenants-1:0] fault_q;
+  used_t used_q[NumTenants];
+  used_t inflight_q[NumTenants];
+  logic [NumTenants-1:0] fetching_q;
+  logic [NumTenants-1:0] pending_q;
+  logic [NumTenants-1:0] blocked_q;
+  logic [NumTenants-1:0] idle;
+  logic [NumTenants-1:0] base_writable;
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_status
+    assign idle[t] = (sq_head_q[t] == sq_tail_q[t]) && (inflight_q[t] == '0);
+    // a faulted ring never becomes idle on its own, so it may be set up again once quiet
+    assign base_writable[t] = idle[t] || (fault_q[t] && (inflight_q[t] == '0));
+  end
+
+  // events on the per-tenant counters, at most one tenant each
+  logic fetch_issue;
+  tenant_idx_t fetch_tenant;
+  logic land_ok;
+  logic land_fault;
+  tenant_idx_t land_tenant;
+  logic cpl_drop;
+  logic disp_done;
+  tenant_idx_t disp_tenant_q;
+  logic cpl_alloc;
+  tenant_idx_t cpl_tenant;
+  logic b_done;
+  logic b_error;
+  tenant_idx_t b_tenant;
+
+  // ring register access
+  logic reg_write;
+  tenant_idx_t reg_tenant;
+  logic reg_error;
+  logic [ApbDataW-1:0] reg_rdata;
+  logic size_write;
+  logic cq_head_write;
+  idx_t cq_head_delta;
+  idx_t reg_mask;
+  idx_t new_index;
+  logic [3:0] new_size;
+
+  assign reg_write  = ring_reg_valid_i && ring_reg_i.write;
+  assign reg_tenant = tenant_idx_t'(ring_reg_i.tenant);
+  assign reg_mask   = ring_mask(size_q[reg_tenant]);
+  assign new_index  = idx_t'(ring_reg_i.wdata);
+  assign new_size   = ring_reg_i.wdata[3:0];
+
+  always_comb begin
+    reg_error = 1'b0;
+    reg_rdata = '0;
+    size_write = 1'b0;
+    cq_head_write = 1'b0;
+    cq_head_delta = (new_index - cq_head_q[reg_tenant]) & reg_mask;
+    unique case (ring_reg_i.offset)
+      TenSqBaseLo: begin
+        reg_rdata = {sq_base_q[reg_tenant][25:0], 6'b0};
+        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
+      end
+      TenSqBaseHi: begin
+        reg_rdata = sq_base_q[reg_tenant][BaseW-1:26];
+        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
+      end
+      TenCqBaseLo: begin
+        reg_rdata = {cq_base_q[reg_tenant][25:0], 6'b0};
+        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
+      end
+      TenCqBaseHi: begin
+        reg_rdata = cq_base_q[reg_tenant][BaseW-1:26];
+        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
+      end
+      TenRingSize: begin
+        reg_rdata = ApbDataW'(size_q[reg_tenant]);
+        reg_error = ring_reg_i.write && (!base_writable[reg_tenant] ||
+            (new_size < MinRingLog2) || (new_size > MaxRingLog2));
+        size_write = reg_write && !reg_error;
+      end
+      TenSqTail: begin
+        reg_rdata = ApbDataW'(sq_tail_q[reg_tenant]);
+        reg_error = ring_reg_i.write && ((ring_reg_i.wdata[15:0] > 16'(reg_mask)) ||
+            (((new_index - sq_head_q[reg_tenant]) & reg_mask) <
+             ((sq_tail_q[reg_tenant] - sq_head_q[reg_tenant]) & reg_mask)));
+      end
+      TenSqHead: begin
+        reg_rdata = ApbDataW'(sq_head_q[reg_tenant]);
+        reg_error = ring_reg_i.write;
+      end
+      TenCqHead: begin
+        reg_rdata = ApbDataW'(cq_head_q[reg_tenant]);
+        reg_error = ring_reg_i.write && ((ring_reg_i.wdata[15:0] > 16'(reg_mask)) ||
+            (cq_head_delta > ((cq_tail_q[reg_tenant] - cq_head_q[reg_tenant]) & reg_mask)));
+        cq_head_write = reg_write && !reg_error;
+      end
+      TenCqTail: begin
+        reg_rdata = ApbDataW'(cq_tail_q[reg_tenant]);
+        reg_error = ring_reg_i.write;
+      end
+      TenIrq: begin
+        reg_rdata = ApbDataW'(irq_en_q[reg_tenant]);
+      end
+      TenRingStatus: begin
+        reg_rdata = ApbDataW'({teardown_mask_i[reg_tenant], fault_q[reg_tenant], idle[reg_tenant]});
+        reg_error = ring_reg_i.write;
+      end
+      default: begin
+        reg_error = 1'b1;
+      end
+    endcase
+    if (reg_error) begin
+      reg_rdata = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_reg_rsp_valid_o <= 1'b0;
+      ring_reg_rsp_o <= '0;
+    end else begin
+      ring_reg_rsp_valid_o <= ring_reg_valid_i;
+      if (ring_reg_valid_i) begin
+        ring_reg_rsp_o.rdata <= reg_rdata;
+        ring_reg_rsp_o.error <= reg_error;
+      end
+    end
+  end
+
+  // per-tenant ring state
+  for (genvar t = 0; t < NumTenants; t++) begin : g_ring
+    logic here;
+    logic fetch_here;
+    logic land_here;
+    logic fault_here;
+    logic drop_here;
+    logic b_here;
+    logic berr_here;
+    logic alloc_here;
+    logic start_here;
+
+    assign here = reg_write && !reg_error && (reg_tenant == tenant_idx_t'(t));
+    assign fetch_here = fetch_issue && (fetch_tenant == tenant_idx_t'(t));
+    assign land_here = land_ok && (land_tenant == tenant_idx_t'(t));
+    assign fault_here = land_fault && (land_tenant == tenant_idx_t'(t));
+    assign drop_here = cpl_drop && (cpl_tenant == tenant_idx_t'(t));
+    assign alloc_here = cpl_alloc && (cpl_tenant == tenant_idx_t'(t));
+    assign b_here = b_done && (b_tenant == tenant_idx_t'(t));
+    assign berr_here = b_here && b_error;
+    assign start_here = disp_done && (disp_tenant_q == tenant_idx_t'(t));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sq_base_q[t] <= '0;
+        cq_base_q[t] <= '0;
+        size_q[t] <= MinRingLog2;
+        sq_tail_q[t] <= '0;
+        sq_head_q[t] <= '0;
+        cq_head_q[t] <= '0;
+        cq_tail_q[t] <= '0;
+        cq_alloc_q[t] <= '0;
+        phase_q[t] <= 1'b1;
+        irq_en_q[t] <= 1'b0;
+        fault_q[t] <= 1'b0;
+        used_q[t] <= '0;
+        inflight_q[t] <= '0;
+        fetching_q[t] <= 1'b0;
+        pending_q[t] <= 1'b0;
+      end else begin
+        // software
+        if (here) begin
+          unique case (ring_reg_i.offset)
+            TenSqBaseLo: sq_base_q[t][25:0] <= ring_reg_i.wdata[31:6];
+            TenSqBaseHi: sq_base_q[t][BaseW-1:26] <= ring_reg_i.wdata;
+            TenCqBaseLo: cq_base_q[t][25:0] <= ring_reg_i.wdata[31:6];
+            TenCqBaseHi: cq_base_q[t][BaseW-1:26] <= ring_reg_i.wdata;
+            TenSqTail: sq_tail_q[t] <= new_index;
+            TenCqHead: cq_head_q[t] <= new_index;
+            TenIrq: irq_en_q[t] <= ring_reg_i.wdata[0];
+            default: ;
+          endcase
+        end
+
+        // descriptors
+        if (fetch_here) begin
+          fetching_q[t] <= 1'b1;
+        end
+        if (land_here) begin
+          pending_q[t] <= 1'b1;
+          sq_head_q[t] <= (sq_head_q[t] + 1'b1) & ring_mask(size_q[t]);
+        end
+        if (fault_here) begin
+          fetching_q[t] <= 1'b0;
+          fault_q[t] <= 1'b1;
+        end
+        if (start_here) begin
+          pending_q[t]  <= 1'b0;
+          fetching_q[t] <= 1'b0;
+        end
+
+        // completions
+        if (alloc_here) begin
+          cq_alloc_q[t] <= (cq_alloc_q[t] + 1'b1) & ring_mask(size_q[t]);
+          if (cq_alloc_q[t] == ring_mask(size_q[t])) begin
+            phase_q[t] <= !phase_q[t];
+          end
+        end
+        if (b_here && !berr_here && !fault_q[t]) begin
+          cq_tail_q[t] <= (cq_tail_q[t] + 1'b1) & ring_mask(size_q[t]);
+        end
+        if (berr_here) begin
+          fault_q[t] <= 1'b1;
+        end
+
+        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here) - used_t'(drop_here) -
+            used_t'(berr_here || (b_here && fault_q[t])) -
+            ((here && cq_head_write) ? used_t'(cq_head_delta) : '0);
+        inflight_q[t] <= inflight_q[t] + used_t'(fetch_here) - used_t'(fault_here) -
+            used_t'(drop_here) - used_t'(b_here);
+
+        // a new ring size starts both rings afresh
+        if (here && size_write) begin
+          size_q[t] <= new_size;
+          sq_tail_q[t] <= '0;
+          sq_head_q[t] <= '0;
+          cq_head_q[t] <= '0;
+          cq_tail_q[t] <= '0;
+          cq_alloc_q[t] <= '0;
+          phase_q[t] <= 1'b1;
+          fault_q[t] <= 1'b0;
+          used_q[t] <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        irq_o[t] <= 1'b0;
+      end else begin
+        irq_o[t] <= irq_en_q[t] && (cq_tail_q[t] != cq_head_q[t]);
+      end
+    end
+
+    `FK_ASSERT(used_covers_inflight, used_q[t] >= inflight_q[t])
+    `FK_ASSERT(used_below_ring, used_q[t] < (UsedW)'(1 << size_q[t]))
+  end
+
+  // descriptor fetch, round robin over tenants
+  logic [NumTenants-1:0] fetch_ok;
+  tenant_idx_t fetch_last_q;
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_fetch_ok
+    assign fetch_ok[t] = enable_i && !fault_q[t] && !fetching_q[t] &&
+        (sq_head_q[t] != sq_tail_q[t]) && (used_q[t] < used_t'(ring_mask(
+        size_q[t]
+    )));
+  end
+
+  always_comb begin
+    tenant_idx_t candidate;
+    logic found;
+    fetch_tenant = '0;
+    found = 1'b0;
+    for (int i = 1; i <= NumTenants; i++) begin
+      candidate = fetch_last_q + tenant_idx_t'(i);
+      if (fetch_ok[candidate] && !found) begin
+        fetch_tenant = candidate;
+        found = 1'b1;
+      end
+    end
+  end
+
+  // host reads: descriptors and token blocks
+  logic desc_ready;
+  logic land_valid;
+  logic land_error;
+  logic tok_error;
+  idx_t land_index;
+  // reserved descriptor fields are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_desc_t land_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fetch_issue = (|fetch_ok) && desc_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_last_q <= '0;
+    end else if (fetch_issue) begin
+      fetch_last_q <= fetch_tenant;
+    end
+  end
+
+  fk_cmdq_rd #(
+      .Build(Build)
+  ) u_rd (
+      .clk_i,
+      .rst_ni,
+      .host_arvalid_o,
+      .host_arready_i,
+      .host_arid_o,
+      .host_araddr_o,
+      .host_arlen_o,
+      .host_arsize_o,
+      .host_arburst_o,
+      .host_rvalid_i,
+      .host_rready_o,
+      .host_rid_i,
+      .host_rdata_i,
+      .host_rresp_i,
+      .host_rlast_i,
+      .enable_i,
+      .desc_ready_o (desc_ready),
+      .desc_issue_i (fetch_issue),
+      .desc_tenant_i(fetch_tenant),
+      .desc_index_i (sq_head_q[fetch_tenant]),
+      .desc_base_i  ({sq_base_q[fetch_tenant], 6'b0}),
+      .tok_fetch_valid_i,
+      .tok_fetch_ready_o,
+      .tok_fetch_i,
+      .tok_data_valid_o,
+      .tok_data_ready_i,
+      .tok_data_o,
+      .land_valid_o (land_valid),
+      .land_error_o (land_error),
+      .land_tenant_o(land_tenant),
+      .land_index_o (land_index),
+      .land_desc_o  (land_desc),
+      .tok_error_o  (tok_error)
+  );
+
+  assign land_ok = land_valid && !land_error;
+  assign land_fault = land_valid && land_error;
+
+  // landed descriptors wait here for their start
+  pending_t land_pending;
+  pending_t disp_pending;
+  logic disp_read;
+  tenant_idx_t disp_pick;
+
+  always_comb begin
+    land_pending = '{
+        ring_index: land_index,
+        user_tag: land_desc.user_tag,
+        address: land_desc.address,
+        count: land_desc.count,
+        seq_dst: land_desc.seq_dst,
+        seq: land_desc.seq,
+        flags: land_desc.flags,
+        opcode: land_desc.opcode
+    };
+  end
+
+  fk_ram_1r1w #(
+      .Width($bits(pending_t)),
+      .Depth(NumTenants)
+  ) u_pending (
+      .clk_i,
+      .we_i   (land_ok),
+      .waddr_i(land_tenant),
+      .wdata_i(land_pending),
+      .re_i   (disp_read),
+      .raddr_i(disp_pick),
+      .rdata_o(disp_pending)
+  );
+
+  // start: one tenant at a time, checked the cycle after its descriptor is read
+  logic [NumTenants-1:0] disp_ok;
+  tenant_idx_t disp_last_q;
+  logic disp_busy_q;
+  logic disp_eval_q;
+  logic [NumIds-1:0] id_free_q;
+  cmd_id_t free_id;
+  logic [NumSeqs-1:0] seq_busy_q;
+
+  assign disp_ok = pending_q & ~blocked_q;
+
+  always_comb begin
+    tenant_idx_t candidate;
+    logic found;
+    disp_pick = '0;
+    found = 1'b0;
+    for (int i = 1; i <= NumTenants; i++) begin
+      candidate = disp_last_q + tenant_idx_t'(i);
+      if (disp_ok[candidate] && !found) begin
+        disp_pick = candidate;
+        found = 1'b1;
+      end
+    end
+    free_id = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (id_free_q[i]) begin
+        free_id = cmd_id_t'(i);
+      end
+    end
+  end
+
+  assign disp_read = (|disp_ok) && !disp_busy_q;
+
+  // checks made here, ahead of fk_pgm's, registered before the decision
+  logic fork_op;
+  logic known_op;
+  logic seq_in_range;
+  logic seq_wait;
+  logic check_q;
+  logic fork_q;
+  logic local_q;
+  logic wait_q;
+  status_e local_status_q;
+  logic cmd_free;
+  logic cpl_push_free;
+  logic cpl_recent_q;
+  logic disp_blocked;
+
+  assign known_op = (disp_pending.opcode >= OP_OPEN) && (disp_pending.opcode <= OP_UNPIN);
+  assign fork_op = disp_pending.opcode == OP_FORK;
+  assign seq_in_range = (disp_pending.seq < 16'(NumSeqs)) &&
+      (!fork_op || (disp_pending.seq_dst < 16'(NumSeqs)));
+  assign seq_wait = seq_busy_q[seq_idx_t'(disp_pending.seq)] ||
+      (fork_op && seq_busy_q[seq_idx_t'(disp_pending.seq_dst)]);
+
+  always_ff @(posedge clk_i) begin
+    if (disp_eval_q && !check_q) begin
+      fork_q <= fork_op;
+      local_q <= !known_op || teardown_mask_i[disp_tenant_q] || !seq_in_range;
+      wait_q <= seq_wait;
+      local_status_q <= !known_op ? ST_BAD_OPCODE :
+          (teardown_mask_i[disp_tenant_q] ? ST_TORN_DOWN : ST_BAD_SEQ);
+    end
+  end
+
+  assign cmd_free = !cmd_valid_o || cmd_ready_i;
+  assign cpl_push_free = !cpl_valid_i;
+  assign disp_blocked = check_q && !local_q && wait_q;
+  assign disp_done = check_q && !disp_blocked && (|id_free_q) &&
+      (local_q ? cpl_push_free : cmd_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_last_q <= '0;
+      disp_busy_q <= 1'b0;
+      disp_eval_q <= 1'b0;
+      disp_tenant_q <= '0;
+      blocked_q <= '0;
+      check_q <= 1'b0;
+      cpl_recent_q <= 1'b0;
+    end else begin
+      if (disp_read) begin
+        disp_busy_q   <= 1'b1;
+        disp_last_q   <= disp_pick;
+        disp_tenant_q <= disp_pick;
+      end
+      disp_eval_q <= disp_read;
+      check_q <= disp_eval_q || (check_q && !disp_done && !disp_blocked);
+      if (disp_done || disp_blocked) begin
+        disp_busy_q <= 1'b0;
+      end
+      // a blocked tenant retries after any completion from fk_pgm, also one that came while the
+      // check was registered counts too, or the retry could wait for a completion never sent
+      cpl_recent_q <= cpl_valid_i;
+      if (cpl_valid_i) begin
+        blocked_q <= '0;
+      end else if (disp_blocked && !cpl_recent_q) begin
+        blocked_q[disp_tenant_q] <= 1'b1;
+      end
+    end
+  end
+
+  // commands to fk_pgm
+  logic cmd_valid_q;
+  cmd_req_t cmd_q;
+  logic cmd_send;
+
+  assign cmd_send = disp_done && !local_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_send) begin
+      cmd_valid_q <= 1'b1;
+    end else if (cmd_ready_i) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_send) begin
+      cmd_q.id <= free_id;
+      cmd_q.opcode <= opcode_e'(disp_pending.opcode);
+      cmd_q.speculative <= disp_pending.flags[CmdFlagSpeculative];
+      cmd_q.tenant <= tenant_t'(disp_tenant_q);
+      cmd_q.seq <= SeqW'(disp_pending.seq);
+      cmd_q.seq_dst <= SeqW'(disp_pending.seq_dst);
+      cmd_q.count <= disp_pending.count;
+      cmd_q.address <= disp_pending.address;
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+
+  // command ids and busy sequences
+  tenant_idx_t id_tenant_q[NumIds];
+  seq_idx_t id_seq_q[NumIds];
+  seq_idx_t id_seq_dst_q[NumIds];
+  logic id_fork_q[NumIds];
+  logic id_release;
+  cmd_id_t id_release_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_free_q  <= '1;
+      seq_busy_q <= '0;
+    end else begin
+      if (disp_done) begin
+        id_free_q[free_id] <= 1'b0;
+      end
+      if (id_release) begin
+        id_free_q[id_release_id] <= 1'b1;
+      end
+      if (cpl_valid_i) begin
+        seq_busy_q[id_seq_q[cpl_i.id]] <= 1'b0;
+        if (id_fork_q[cpl_i.id]) begin
+          seq_busy_q[id_seq_dst_q[cpl_i.id]] <= 1'b0;
+        end
+      end
+      if (cmd_send) begin
+        seq_busy_q[seq_idx_t'(disp_pending.seq)] <= 1'b1;
+        if (fork_q) begin
+          seq_busy_q[seq_idx_t'(disp_pending.seq_dst)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_done) begin
+      id_tenant_q[free_id] <= disp_tenant_q;
+      id_seq_q[free_id] <= seq_idx_t'(disp_pending.seq);
+      id_seq_dst_q[free_id] <= seq_idx_t'(disp_pending.seq_dst);
+      id_fork_q[free_id] <= fork_q;
+    end
+  end
+
+  id_tag_t cpl_tag;
+  cmd_id_t tag_raddr;
+  logic tag_read;
+
+  fk_ram_1r1w #(
+      .Width($bits(id_tag_t)),
+      .Depth(NumIds)
+  ) u_id_tags (
+      .clk_i,
+      .we_i   (disp_done),
+      .waddr_i(free_id),
+      .wdata_i({disp_pending.ring_index, disp_pending.user_tag}),
+      .re_i   (tag_read),
+      .raddr_i(tag_raddr),
+      .rdata_o(cpl_tag)
+  );
+
+  // completions, from fk_pgm or from the checks here, queued by id
+  logic cpl_fifo_empty;
+  logic cpl_fifo_full;
+  logic cpl_pop;
+  cpl_item_t cpl_push_item;
+  cpl_item_t cpl_head;
+
+  always_comb begin
+    if (cpl_valid_i) begin
+      cpl_push_item = '{
+          id: cpl_i.id,
+          status: cpl_i.status,
+          hits: cpl_i.hits,
+          anchor: cpl_i.anchor
+      };
+    end else begin
+      cpl_push_item = '{id: free_id, status: local_status_q, hits: '0, anchor: '1};
+    end
+  end
+
+  fk_cmdq_fifo #(
+      .Width($bits(cpl_item_t)),
+      .Depth(NumIds)
+  ) u_cpl_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i (cpl_valid_i || (disp_done && local_q)),
+      .data_i (cpl_push_item),
+      .full_o (cpl_fifo_full),
+      .pop_i  (cpl_pop),
+      .data_o (cpl_head),
+      .empty_o(cpl_fifo_empty)
+  );
+
+  // completion writes: read the id's tag, then issue AW and W together
+  logic wr_stage_q;
+  cpl_item_t wr_item_q;
+  logic aw_valid_q;
+  logic w_valid_q;
+  host_addr_t aw_addr_q;
+  cpl_entry_t w_entry_q;
+  logic b_meta_full;
+  logic b_meta_empty;
+  tenant_idx_t b_meta;
+  tenant_idx_t wr_tenant;
+  logic wr_go;
+
+  assign cpl_pop = !cpl_fifo_empty && !wr_stage_q;
+  assign tag_read = cpl_pop;
+  assign tag_raddr = cpl_head.id;
+  assign wr_tenant = id_tenant_q[wr_item_q.id];
+  assign wr_go = wr_stage_q && (fault_q[wr_tenant] || (!aw_valid_q && !w_valid_q && !b_meta_full));
+  assign cpl_drop = wr_go && fault_q[wr_tenant];
+  assign cpl_alloc = wr_go && !fault_q[wr_tenant];
+  assign cpl_tenant = wr_tenant;
+  assign id_release = wr_go;
+  assign id_release_id = wr_item_q.id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_stage_q <= 1'b0;
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+    end else begin
+      if (cpl_pop) begin
+        wr_stage_q <= 1'b1;
+      end else if (wr_go) begin
+        wr_stage_q <= 1'b0;
+      end
+      if (cpl_alloc) begin
+        aw_valid_q <= 1'b1;
+        w_valid_q  <= 1'b1;
+      end else begin
+        if (host_awready_i) aw_valid_q <= 1'b0;
+        if (host_wready_i) w_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_pop) begin
+      wr_item_q <= cpl_head;
+    end
+    if (cpl_alloc) begin
+      aw_addr_q <= {cq_base_q[wr_tenant], 6'b0} + host_addr_t'({cq_alloc_q[wr_tenant], 4'b0});
+      w_entry_q <= '{
+          user_tag: cpl_tag.user_tag,
+          anchor: wr_item_q.anchor,
+          hits: wr_item_q.hits,
+          reserved: '0,
+          phase: phase_q[wr_tenant],
+          status: wr_item_q.status,
+          ring_index: 16'(cpl_tag.ring_index)
+      };
+    end
+  end
+
+  assign host_awvalid_o = aw_valid_q;
+  assign host_awid_o = '0;
+  assign host_awaddr_o = aw_addr_q;
+  assign host_awlen_o = '0;
+  assign host_awsize_o = 3'($clog2(HostDataW / 8));
+  assign host_awburst_o = 2'b01;
+  assign host_wvalid_o = w_valid_q;
+  assign host_wdata_o = w_entry_q;
+  assign host_wstrb_o = '1;
+  assign host_wlast_o = 1'b1;
+
+  fk_cmdq_fifo #(
+      .Width(TenantIdxW),
+      .Depth(2 ** OutstandingW)
+  ) u_b_meta (
+      .clk_i,
+      .rst_ni,
+      .push_i (cpl_alloc),
+      .data_i (wr_tenant),
+      .full_o (b_meta_full),
+      .pop_i  (b_done),
+      .data_o (b_meta),
+      .empty_o(b_meta_empty)
+  );
+
+  assign host_bready_o = !b_meta_empty;
+  assign b_done = host_bvalid_i && host_bready_o;
+  assign b_error = |host_bresp_i;
+  assign b_tenant = b_meta;
+
+  // errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.mem_read_error <= tok_error || land_fault;
+      err_o.mem_write_error <= b_done && b_error;
+      err_o.ring_fault <= land_fault || (b_done && b_error);
+      err_o.packet_error <= 1'b0;
+    end
+  end
+
+  `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
+  `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
+  `FK_ASSERT(cpl_fifo_room, cpl_valid_i |-> !cpl_fifo_full)
+  `FK_ASSERT(b_expected, host_bvalid_i |-> !b_meta_empty)
 
 endmodule

@@ -1,0 +1,725 @@
+module tb;
+  import fk_pkg::*;
+
+  localparam build_e Build = DefaultBuild;
+  localparam int unsigned NumTenants = num_tenants(Build);
+  localparam int unsigned NumSeqs = num_seqs(Build);
+  localparam longint unsigned MaxCycles = 400_000;
+  localparam logic [6:0] OffSqBaseLo = 7'h40;
+  localparam logic [6:0] OffSqBaseHi = 7'h44;
+  localparam logic [6:0] OffCqBaseLo = 7'h48;
+  localparam logic [6:0] OffCqBaseHi = 7'h4c;
+  localparam logic [6:0] OffRingSize = 7'h50;
+  localparam logic [6:0] OffSqTail = 7'h54;
+  localparam logic [6:0] OffSqHead = 7'h58;
+  localparam logic [6:0] OffCqHead = 7'h5c;
+  localparam logic [6:0] OffCqTail = 7'h60;
+  localparam logic [6:0] OffIrq = 7'h64;
+  localparam logic [6:0] OffRingStatus = 7'h68;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $error("cycle watchdog expired");
+      $finish;
+    end
+  end
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  // dut
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready;
+  logic rvalid, rready, rlast;
+  logic [HostIdW-1:0] awid, bid, arid, rid;
+  logic [HostAddrW-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [HostDataW-1:0] wdata, rdata;
+  logic [HostStrbW-1:0] wstrb;
+  logic ring_valid;
+  ring_reg_req_t ring_req;
+  logic ring_rsp_valid;
+  ring_reg_rsp_t ring_rsp;
+  logic [NumTenants-1:0] irq;
+  logic enable;
+  logic [NumTenants-1:0] teardown_mask;
+  logic cmd_valid, cmd_ready;
+  cmd_req_t cmd;
+  logic cpl_valid;
+  cmd_rsp_t cpl;
+  logic tok_fetch_valid, tok_fetch_ready;
+  tok_fetch_req_t tok_fetch;
+  logic tok_data_valid, tok_data_ready;
+  tok_fetch_rsp_t tok_data;
+  err_events_t err;
+
+  fk_cmdq #(
+      .Build(Build)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .host_awvalid_o(awvalid),
+      .host_awready_i(awready),
+      .host_awid_o(awid),
+      .host_awaddr_o(awaddr),
+      .host_awlen_o(awlen),
+      .host_awsize_o(awsize),
+      .host_awburst_o(awburst),
+      .host_wvalid_o(wvalid),
+      .host_wready_i(wready),
+      .host_wdata_o(wdata),
+      .host_wstrb_o(wstrb),
+      .host_wlast_o(wlast),
+      .host_bvalid_i(bvalid),
+      .host_bready_o(bready),
+      .host_bid_i(bid),
+      .host_bresp_i(bresp),
+      .host_arvalid_o(arvalid),
+      .host_arready_i(arready),
+      .host_arid_o(arid),
+      .host_araddr_o(araddr),
+      .host_arlen_o(arlen),
+      .host_arsize_o(arsize),
+      .host_arburst_o(arburst),
+      .host_rvalid_i(rvalid),
+      .host_rready_o(rready),
+      .host_rid_i(rid),
+      .host_rdata_i(rdata),
+      .host_rresp_i(rresp),
+      .host_rlast_i(rlast),
+      .ring_reg_valid_i(ring_valid),
+      .ring_reg_i(ring_req),
+      .ring_reg_rsp_valid_o(ring_rsp_valid),
+      .ring_reg_rsp_o(ring_rsp),
+      .irq_o(irq),
+      .enable_i(enable),
+      .teardown_mask_i(teardown_mask),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o(cmd),
+      .cpl_valid_i(cpl_valid),
+      .cpl_i(cpl),
+      .tok_fetch_valid_i(tok_fetch_valid),
+      .tok_fetch_ready_o(tok_fetch_ready),
+      .tok_fetch_i(tok_fetch),
+      .tok_data_valid_o(tok_data_valid),
+      .tok_data_ready_i(tok_data_ready),
+      .tok_data_o(tok_data),
+      .err_o(err)
+  );
+
+  // host memory, 16-byte words
+  logic [127:0] mem[longint unsigned];
+  bit bad_read[longint unsigned];
+  bit bad_write[longint unsigned];
+  int ready_pct = 70;
+
+  function automatic logic [127:0] mem_word(longint unsigned addr);
+    return mem.exists(addr >> 4) ? mem[addr>>4] : {4{32'h5a5a_a5a5}};
+  endfunction
+
+  // read subordinate: bursts of one ID in order, IDs interleaved at random
+  typedef struct {
+    longint unsigned due;
+    logic [HostIdW-1:0] id;
+    longint unsigned addr;
+    int beats;
+    int beat;
+  } rd_burst_t;
+
+  rd_burst_t rd_q[$];
+
+  always @(posedge clk) begin
+    arready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
+    awready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
+    wready  <= rst_n && ($urandom_range(1, 100) <= ready_pct);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q.delete();
+      rvalid <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        automatic rd_burst_t b;
+        if (arsize != 3'd4 || arburst != 2'b01 || arlen != 8'd3) fail("read burst shape");
+        if (araddr[5:0] != 0) fail("read not 64-byte aligned");
+        b.due = cycle + $urandom_range(4, 40);
+        b.id = arid;
+        b.addr = araddr;
+        b.beats = arlen + 1;
+        b.beat = 0;
+        rd_q.push_back(b);
+      end
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+      end
+      if (!rvalid || rready) begin
+        automatic int pick = -1;
+        rvalid <= 1'b0;
+        // the oldest burst of a random ID that is due
+        if ($urandom_range(0, 3) != 0) begin
+          for (int i = 0; i < rd_q.size(); i++) begin
+            automatic bit older_same_id = 0;
+            for (int j = 0; j < i; j++) if (rd_q[j].id == rd_q[i].id) older_same_id = 1;
+            if (!older_same_id && rd_q[i].due <= cycle && (pick < 0 || $urandom_range(0, 1)))
+              pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          automatic longint unsigned a = rd_q[pick].addr + 16 * rd_q[pick].beat;
+          rvalid <= 1'b1;
+          rid <= rd_q[pick].id;
+          rdata <= mem_word(a);
+          rresp <= bad_read.exists(rd_q[pick].addr >> 6) ? 2'b10 : 2'b00;
+          rlast <= rd_q[pick].beat == rd_q[pick].beats - 1;
+          rd_q[pick].beat++;
+          if (rd_q[pick].beat == rd_q[pick].beats) rd_q.delete(pick);
+        end
+      end
+    end
+  end
+
+  // write subordinate: single beats, responses in order
+  longint unsigned aw_q[$];
+  logic [127:0] w_q[$];
+  longint unsigned b_due[$];
+  logic [1:0] b_resp[$];
+  longint unsigned b_addr[$];
+  logic [127:0] b_data[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_q.delete();
+      w_q.delete();
+      b_due.delete();
+      b_resp.delete();
+      b_addr.delete();
+      b_data.delete();
+      bvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        if (awlen != 0 || awsize != 3'd4 || awburst != 2'b01 || awaddr[3:0] != 0)
+          fail("write burst shape");
+        aw_q.push_back(awaddr);
+      end
+      if (wvalid && wready) begin
+        if (!wlast || wstrb != '1) fail("write beat shape");
+        w_q.push_back(wdata);
+      end
+      while (aw_q.size() != 0 && w_q.size() != 0) begin
+        automatic longint unsigned a = aw_q.pop_front();
+        automatic logic [127:0] d = w_q.pop_front();
+        b_resp.push_back(bad_write.exists(a >> 4) ? 2'b10 : 2'b00);
+        b_addr.push_back(a);
+        b_data.push_back(d);
+        b_due.push_back(cycle + $urandom_range(2, 20));
+      end
+      if (bvalid && bready) bvalid <= 1'b0;
+      if ((!bvalid || bready) && b_due.size() != 0 && b_due[0] <= cycle) begin
+        bvalid <= 1'b1;
+        bid <= '0;
+        bresp <= b_resp[0];
+        // the data becomes visible with its response
+        if (b_resp[0] == 2'b00) mem[b_addr[0]>>4] = b_data[0];
+        void'(b_resp.pop_front());
+        void'(b_addr.pop_front());
+        void'(b_data.pop_front());
+        void'(b_due.pop_front());
+      end
+    end
+  end
+
+  // fk_pgm stand-in: checks per-sequence serialization and ring order, completes at random
+  typedef struct {
+    int tenant;
+    int index;
+    int serial;
+    logic [7:0] opcode;
+    int seq;
+    int seq_dst;
+    status_e status;
+    logic [15:0] hits;
+    logic [15:0] anchor;
+    bit reached_pgm;
+    bit completed;
+  } desc_t;
+
+  desc_t descs[int];
+  int next_serial = 1;
+  int seq_busy[int];
+  int last_started[int];
+  cmd_rsp_t pending_cpl[$];
+  longint unsigned pending_due[$];
+  int cpl_seq[$];
+  int cpl_dst[$];
+  bit pgm_hold = 0;
+
+  always @(posedge clk) cmd_ready <= rst_n && !pgm_hold && ($urandom_range(1, 100) <= ready_pct);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      pending_cpl.delete();
+      pending_due.delete();
+      cpl_seq.delete();
+      cpl_dst.delete();
+      seq_busy.delete();
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        automatic int serial = int'(cmd.count);
+        automatic cmd_rsp_t r;
+        if (!descs.exists(serial)) fail("command with an unknown descriptor");
+        else begin
+          if (descs[serial].reached_pgm) fail("descriptor reached fk_pgm twice");
+          descs[serial].reached_pgm = 1;
+          if (descs[serial].tenant != int'(cmd.tenant)) fail("command tenant");
+          if (descs[serial].opcode != cmd.opcode || descs[serial].seq != int'(cmd.seq))
+            fail("command fields");
+          if (last_started.exists(
+                  descs[serial].tenant
+              ) && last_started[descs[serial].tenant] >= serial)
+            fail("commands of one tenant started out of ring order");
+          last_started[descs[serial].tenant] = serial;
+          if (seq_busy.exists(cmd.seq) || (cmd.opcode == OP_FORK && seq_busy.exists(cmd.seq_dst)))
+            fail($sformatf("command on busy sequence %0d", cmd.seq));
+          seq_busy[cmd.seq] = 1;
+          if (cmd.opcode == OP_FORK) seq_busy[cmd.seq_dst] = 1;
+          r.id = cmd.id;
+          r.status = status_e'($urandom_range(0, 3) == 0 ? ST_BAD_STATE : ST_OK);
+          r.hits = 16'($urandom());
+          r.anchor = page_t'($urandom());
+          descs[serial].status = r.status;
+          descs[serial].hits = r.hits;
+          descs[serial].anchor = r.anchor;
+          pending_cpl.push_back(r);
+          pending_due.push_back(cycle + $urandom_range(3, 60));
+          cpl_seq.push_back(cmd.seq);
+          cpl_dst.push_back(cmd.opcode == OP_FORK ? int'(cmd.seq_dst) : -1);
+        end
+      end
+      cpl_valid <= 1'b0;
+      for (int i = 0; i < pending_cpl.size(); i++) begin
+        if (pending_due[i] <= cycle) begin
+          cpl_valid <= 1'b1;
+          cpl <= pending_cpl[i];
+          seq_busy.delete(cpl_seq[i]);
+          if (cpl_dst[i] >= 0) seq_busy.delete(cpl_dst[i]);
+          pending_cpl.delete(i);
+          pending_due.delete(i);
+          cpl_seq.delete(i);
+          cpl_dst.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // ring register access, as fk_csr forwards it
+  task automatic reg_access(int tenant, logic [6:0] offset, bit write, logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    ring_valid = 1'b1;
+    ring_req.tenant = tenant_t'(tenant);
+    ring_req.offset = offset;
+    ring_req.write = write;
+    ring_req.wdata = wdata;
+    @(negedge clk);
+    ring_valid = 1'b0;
+    while (!ring_rsp_valid) @(negedge clk);
+    rdata = ring_rsp.rdata;
+    error = ring_rsp.error;
+  endtask
+
+  task automatic reg_write(int tenant, logic [6:0] offset, logic [31:0] wdata, bit exp_error = 0);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(tenant, offset, 1, wdata, rdata, error);
+    if (error != exp_error)
+      fail($sformatf(
+           "tenant %0d write of %h to offset %h: error %0d, expected %0d",
+           tenant,
+           wdata,
+           offset,
+           error,
+           exp_error
+           ));
+  endtask
+
+  function automatic logic [31:0] dummy();
+    return 0;
+  endfunction
+
+  task automatic reg_read(int tenant, logic [6:0] offset, output logic [31:0] rdata);
+    bit error;
+    reg_access(tenant, offset, 0, 0, rdata, error);
+    if (error) fail($sformatf("read of offset %h refused", offset));
+  endtask
+
+  // software side of each tenant's rings
+  longint unsigned sq_base[int];
+  longint unsigned cq_base[int];
+  int ring_n[int];
+  int sq_tail[int];
+  int cq_head[int];
+  int exp_phase[int];
+  int expect_index[int][$];
+  int completions_seen = 0;
+
+  task automatic setup_ring(int t, int size_log2);
+    sq_base[t] = 64'h1_0000_0000 + 64'(t) * 64'h10_0000;
+    cq_base[t] = 64'h2_0000_0000 + 64'(t) * 64'h10_0000;
+    ring_n[t] = 1 << size_log2;
+    sq_tail[t] = 0;
+    cq_head[t] = 0;
+    exp_phase[t] = 1;
+    expect_index[t] = {};
+    reg_write(t, OffSqBaseLo, sq_base[t][31:0]);
+    reg_write(t, OffSqBaseHi, sq_base[t][63:32]);
+    reg_write(t, OffCqBaseLo, cq_base[t][31:0]);
+    reg_write(t, OffCqBaseHi, cq_base[t][63:32]);
+    reg_write(t, OffRingSize, size_log2);
+    reg_write(t, OffIrq, 1);
+    for (int i = 0; i < ring_n[t]; i++) mem[(cq_base[t]>>4)+i] = '0;
+  endtask
+
+  // writes a descriptor at the tail; the doorbell is rung separately
+  function automatic int put_desc(int t, logic [7:0] opcode, int seq, int seq_dst = 0);
+    cmd_desc_t d = '0;
+    int serial = next_serial++;
+    longint unsigned a = sq_base[t] + 64 * sq_tail[t];
+    d.opcode = opcode;
+    d.flags = 8'($urandom_range(0, 1));
+    d.seq = 16'(seq);
+    d.seq_dst = 16'(seq_dst);
+    d.count = 32'(serial);
+    d.address = 64'($urandom()) << 6;
+    d.user_tag = {32'(t), 32'(serial)};
+    for (int i = 0; i < 4; i++) mem[(a>>4)+i] = d[128*i+:128];
+    descs[serial] = '{
+        tenant: t,
+        index: sq_tail[t],
+        serial: serial,
+        opcode: opcode,
+        seq: seq,
+        seq_dst: seq_dst,
+        status: ST_OK,
+        hits: 0,
+        anchor: 16'hffff,
+        reached_pgm: 0,
+        completed: 0
+    };
+    if (opcode < OP_OPEN || opcode > OP_UNPIN) descs[serial].status = ST_BAD_OPCODE;
+    else if (teardown_mask[t]) descs[serial].status = ST_TORN_DOWN;
+    else if (seq >= NumSeqs || (opcode == OP_FORK && seq_dst >= NumSeqs))
+      descs[serial].status = ST_BAD_SEQ;
+    sq_tail[t] = (sq_tail[t] + 1) % ring_n[t];
+    return serial;
+  endfunction
+
+  task automatic doorbell(int t);
+    reg_write(t, OffSqTail, sq_tail[t]);
+  endtask
+
+  // consume every new completion of tenant t, check it, free the entries
+  task automatic drain(int t, bit free_entries = 1);
+    int consumed = 0;
+    forever begin
+      logic [127:0] w = mem[(cq_base[t]>>4)+cq_head[t]];
+      cpl_entry_t e = cpl_entry_t'(w);
+      int serial;
+      if (int'(e.phase) != exp_phase[t]) break;
+      serial = int'(e.user_tag[31:0]);
+      if (!descs.exists(serial) || descs[serial].tenant != t)
+        fail("completion with an unknown tag");
+      else begin
+        desc_t d = descs[serial];
+        if (d.completed) fail("descriptor completed twice");
+        descs[serial].completed = 1;
+        completions_seen++;
+        if (int'(e.ring_index) != d.index) fail("completion ring index");
+        if (e.status != d.status)
+          fail($sformatf("serial %0d status %h, expected %h", serial, e.status, d.status));
+        if ((d.status inside {ST_BAD_OPCODE, ST_TORN_DOWN, ST_BAD_SEQ}) && d.reached_pgm)
+          fail("a command refused here reached fk_pgm");
+        if (d.reached_pgm && (e.hits != d.hits || e.anchor != d.anchor))
+          fail("completion hits or anchor");
+        if (!d.reached_pgm && (e.hits != 0 || e.anchor != 16'hffff))
+          fail("local completion hits or anchor");
+        if (e.user_tag[63:32] != 32'(t)) fail("completion user tag");
+      end
+      cq_head[t] = (cq_head[t] + 1) % ring_n[t];
+      if (cq_head[t] == 0) exp_phase[t] = !exp_phase[t];
+      consumed++;
+    end
+    if (free_entries && consumed != 0) reg_write(t, OffCqHead, cq_head[t]);
+  endtask
+
+  task automatic wait_all_done(int timeout_cycles);
+    longint unsigned t0 = cycle;
+    bit all;
+    do begin
+      repeat (20) @(posedge clk);
+      all = 1;
+      foreach (descs[s]) if (!descs[s].completed) all = 0;
+      foreach (sq_base[t]) drain(t);
+    end while (!all && cycle - t0 < timeout_cycles);
+    foreach (descs[s])
+      if (!descs[s].completed)
+        fail($sformatf("descriptor %0d of tenant %0d never completed", s, descs[s].tenant));
+  endtask
+
+  // error events
+  int ring_faults = 0;
+  int read_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err.ring_fault) ring_faults++;
+    if (rst_n && err.mem_read_error) read_errors++;
+  end
+
+  // token fetches for fk_rtree
+  task automatic token_fetches(int count, bit with_error);
+    for (int i = 0; i < count; i++) begin
+      longint unsigned a = 64'h3_0000_0000 + 64 * $urandom_range(0, 1000);
+      hbm_data_t exp;
+      for (int k = 0; k < 4; k++) begin
+        mem[(a>>4)+k]   = {$urandom(), $urandom(), $urandom(), $urandom()};
+        exp[128*k+:128] = mem[(a>>4)+k];
+      end
+      if (with_error) bad_read[a>>6] = 1;
+      @(negedge clk);
+      tok_fetch_valid   = 1'b1;
+      tok_fetch.lookup  = lookup_t'(i);
+      tok_fetch.block   = block_t'(i * 3);
+      tok_fetch.address = a;
+      @(posedge clk);
+      while (!tok_fetch_ready) @(posedge clk);
+      @(negedge clk);
+      tok_fetch_valid = 1'b0;
+      while (!(tok_data_valid && tok_data_ready)) @(posedge clk);
+      if (tok_data.lookup != lookup_t'(i) || tok_data.block != block_t'(i * 3))
+        fail("token data labels");
+      if (tok_data.error != with_error) fail("token data error flag");
+      if (!with_error && tok_data.tokens != exp) fail("token data");
+      if (with_error) bad_read.delete(a >> 6);
+    end
+  endtask
+
+  always @(posedge clk) tok_data_ready <= $urandom_range(0, 2) != 0;
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ring_valid = 1'b0;
+    tok_fetch_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    descs.delete();
+    last_started.delete();
+    sq_base.delete();
+    cq_base.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    logic [31:0] v;
+    int s;
+    int last2;
+
+    ring_valid = 1'b0;
+    ring_req = '0;
+    tok_fetch_valid = 1'b0;
+    tok_fetch = '0;
+    teardown_mask = '0;
+    enable = 1'b0;
+    do_reset();
+
+    // register access in the first cycle after reset
+    reg_read(3, OffRingStatus, v);
+    if (v != 32'h1) fail("RING_STATUS after reset");
+    reg_read(3, OffRingSize, v);
+    if (v != 32'd2) fail("RING_SIZE after reset");
+
+    // nothing is fetched before the sweep ends
+    $display("cmdq: doorbells before enable");
+    setup_ring(0, 3);
+    s = put_desc(0, OP_OPEN, 1);
+    doorbell(0);
+    repeat (200) @(posedge clk);
+    if (descs[s].reached_pgm || completions_seen != 0) fail("fetched before enable");
+    reg_read(0, OffSqHead, v);
+    if (v != 0) fail("SQ_HEAD moved before enable");
+    enable = 1'b1;
+    wait_all_done(5000);
+
+    // mixed commands on two tenants, wrapping their rings
+    $display("cmdq: traffic on several tenants");
+    setup_ring(5, 3);
+    setup_ring(NumTenants - 1, 4);
+    for (int round = 0; round < 12; round++) begin
+      foreach (sq_base[t]) begin
+        automatic int n = $urandom_range(1, ring_n[t] / 2);
+        for (int i = 0; i < n; i++) begin
+          automatic int op = $urandom_range(0, 9);
+          automatic int seq = $urandom_range(0, 5);
+          if (op == 9) seq = NumSeqs + $urandom_range(0, 5);
+          void'(put_desc(t, 8'(op), seq, $urandom_range(6, 8)));
+        end
+        doorbell(t);
+      end
+      wait_all_done(20000);
+    end
+    if (irq != '0) fail("interrupt with every completion consumed");
+
+    // a full CQ stalls its own tenant only
+    $display("cmdq: full completion ring");
+    setup_ring(1, 2);
+    setup_ring(2, 3);
+    for (int i = 0; i < 3; i++) void'(put_desc(1, OP_OPEN, 10 + i));
+    doorbell(1);
+    repeat (400) @(posedge clk);
+    if (!irq[1]) fail("no interrupt with completions waiting");
+    reg_read(1, OffCqTail, v);
+    if (v != 3) fail("CQ_TAIL after three completions");
+    for (int i = 0; i < 2; i++) s = put_desc(1, OP_OPEN, 20 + i);
+    doorbell(1);
+    for (int i = 0; i < 5; i++) last2 = put_desc(2, OP_FREE, 30 + i);
+    doorbell(2);
+    repeat (600) @(posedge clk);
+    drain(2);
+    reg_read(1, OffSqHead, v);
+    if (v != 3) fail($sformatf("tenant 1 fetched with a full CQ (SQ_HEAD %0d)", v));
+    for (int i = 0; i < 5; i++) begin
+      if (!descs[last2-i].completed) fail("tenant 2 stalled by tenant 1's full CQ");
+    end
+    if (descs[s].reached_pgm) fail("tenant 1 started a command with a full CQ");
+    reg_write(1, OffIrq, 0);
+    @(posedge clk);
+    @(posedge clk);
+    if (irq[1]) fail("interrupt while disabled");
+    reg_write(1, OffIrq, 1);
+    wait_all_done(5000);
+
+    // register checks
+    $display("cmdq: register checks");
+    reg_write(2, OffSqHead, 1, 1);
+    reg_write(2, OffCqTail, 1, 1);
+    reg_write(2, OffRingStatus, 1, 1);
+    reg_write(2, OffRingSize, 1, 1);
+    reg_write(2, OffRingSize, 13, 1);
+    reg_write(2, OffSqTail, 8, 1);
+    reg_write(2, 7'h6c, 0, 1);
+    reg_read(2, OffSqTail, v);
+    reg_write(2, OffCqHead, (v + 1) % 8, 1);
+    pgm_hold = 1;
+    void'(put_desc(2, OP_OPEN, 40));
+    doorbell(2);
+    repeat (100) @(posedge clk);
+    reg_write(2, OffRingSize, 3, 1);
+    reg_write(2, OffSqBaseLo, 0, 1);
+    reg_read(2, OffRingStatus, v);
+    if (v[0]) fail("RING_STATUS.IDLE with a command in flight");
+    pgm_hold = 0;
+    wait_all_done(5000);
+
+    // teardown and sequence range, answered here
+    $display("cmdq: teardown and local checks");
+    teardown_mask[5] = 1'b1;
+    for (int i = 0; i < 4; i++) void'(put_desc(5, OP_APPEND, i));
+    doorbell(5);
+    wait_all_done(5000);
+    teardown_mask[5] = 1'b0;
+    reg_read(5, OffRingStatus, v);
+    if (v[2]) fail("RING_STATUS.TEARDOWN after teardown");
+
+    // ring fault on a descriptor read
+    $display("cmdq: ring fault");
+    begin
+      automatic int faults = ring_faults;
+      automatic int reads = read_errors;
+      s = put_desc(0, OP_OPEN, 50);
+      bad_read[(sq_base[0]+64*descs[s].index)>>6] = 1;
+      void'(put_desc(0, OP_OPEN, 51));
+      doorbell(0);
+      void'(put_desc(5, OP_OPEN, 52));
+      doorbell(5);
+      repeat (400) @(posedge clk);
+      drain(5);
+      reg_read(0, OffRingStatus, v);
+      if (!v[1]) fail("no ring fault");
+      if (ring_faults != faults + 1) fail("ring fault event");
+      if (read_errors != reads + 1) fail("descriptor read error not counted as a read error");
+      reg_read(0, OffSqHead, v);
+      if (v != descs[s].index) fail("SQ_HEAD after a fault");
+      if (!descs[s+2].completed) fail("another tenant stopped by a ring fault");
+      descs.delete(s);
+      descs.delete(s + 1);
+      bad_read.delete();
+      setup_ring(0, 3);
+      reg_read(0, OffRingStatus, v);
+      if (v != 32'h1) fail("ring fault not cleared by RING_SIZE");
+      void'(put_desc(0, OP_OPEN, 53));
+      doorbell(0);
+      wait_all_done(5000);
+    end
+
+    // completion write error
+    begin
+      automatic int faults = ring_faults;
+      bad_write[(cq_base[0]>>4)+cq_head[0]] = 1;
+      s = put_desc(0, OP_FREE, 54);
+      doorbell(0);
+      repeat (400) @(posedge clk);
+      reg_read(0, OffRingStatus, v);
+      if (!v[1] || ring_faults != faults + 1)
+        fail($sformatf(
+             "no ring fault on a completion write error (status %h, %0d events)",
+             v,
+             ring_faults - faults
+             ));
+      descs.delete(s);
+      bad_write.delete();
+      setup_ring(0, 3);
+    end
+
+    // token blocks
+    $display("cmdq: token fetches");
+    token_fetches(20, 0);
+    begin
+      automatic int errors_before = read_errors;
+      token_fetches(2, 1);
+      repeat (3) @(posedge clk);
+      if (read_errors != errors_before + 2) fail("token fetch errors not reported");
+    end
+
+    // reset in traffic, then traffic again
+    $display("cmdq: reset in traffic");
+    for (int i = 0; i < 6; i++) void'(put_desc(5, OP_OPEN, i));
+    doorbell(5);
+    repeat (30) @(posedge clk);
+    do_reset();
+    reg_read(5, OffSqTail, v);
+    if (v != 0) fail("SQ_TAIL after reset");
+    setup_ring(5, 3);
+    for (int i = 0; i < 6; i++) void'(put_desc(5, 8'($urandom_range(1, 9)), i));
+    doorbell(5);
+    wait_all_done(10000);
+
+    if (errors == 0) $display("cmdq: PASS (%0d completions, %0d cycles)", completions_seen, cycle);
+    else $error("cmdq: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+`include "fk_assert.svh"
+
+module fk_cmdq_rd
+  import fk_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE,
+    localparam int unsigned NumTenants = num_tenants(Build),
+    localparam int unsigned TenantIdxW = $clog2(NumTenants),
+    localparam int unsigned IdxW = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // host AXI4 read channels
+    output logic                 host_arvalid_o,
+    input  logic                 host_arready_i,
+    output logic [  HostIdW-1:0] host_arid_o,
+    output logic [HostAddrW-1:0] host_araddr_o,
+    output logic [          7:0] host_arlen_o,
+    output logic [          2:0] host_arsize_o,
+    output logic [          1:0] host_arburst_o,
+    input  logic                 host_rvalid_i,
+    output logic                 host_rready_o,
+    input  logic [  HostIdW-1:0] host_rid_i,
+    input  logic [HostDataW-1:0] host_rdata_i,
+    input  logic [          1:0] host_rresp_i,
+    input  logic                 host_rlast_i,
+
+    input logic enable_i,
+
+    // descriptor reads
+    output logic                        desc_ready_o,
+    input  logic                        desc_issue_i,
+    input  logic       [TenantIdxW-1:0] desc_tenant_i,
+    input  logic       [      IdxW-1:0] desc_index_i,
+    input  host_addr_t                  desc_base_i,
+
+    // token blocks for fk_rtree
+    input  logic           tok_fetch_valid_i,
+    output logic           tok_fetch_ready_o,
+    input  tok_fetch_req_t tok_fetch_i,
+    output logic           tok_data_valid_o,
+    input  logic           tok_data_ready_i,
+    output tok_fetch_rsp_t tok_data_o,
+
+    // a descriptor has landed, with the error of any of its beats
+    output logic                       land_valid_o,
+    output logic                       land_error_o,
+    output logic      [TenantIdxW-1:0] land_tenant_o,
+    output logic      [      IdxW-1:0] land_index_o,
+    output cmd_desc_t                  land_desc_o,
+    output logic                       tok_error_o
+);
+
+  localparam int unsigned DescBeats = DescBytes / (HostDataW / 8);
+  localparam logic [HostIdW-1:0] DescId = HostIdW'(0);
+  localparam logic [HostIdW-1:0] TokId = HostIdW'(1);
+
+  // read addresses, token fetches first
+  logic ar_valid_q;
+  logic [HostIdW-1:0] ar_id_q;
+  host_addr_t ar_base_q;
+  logic [IdxW+5:0] ar_offset_q;
+  logic ar_free;
+  logic desc_meta_full;
+  logic tok_meta_full;
+  logic tok_issue;
+
+  assign ar_free = !ar_valid_q || host_arready_i;
+  assign tok_issue = tok_fetch_valid_i && tok_fetch_ready_o;
+  assign tok_fetch_ready_o = enable_i && ar_free && !tok_meta_full;
+  assign desc_ready_o = ar_free && !desc_meta_full && !tok_fetch_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (tok_issue || desc_issue_i) begin
+      ar_valid_q <= 1'b1;
+    end else if (host_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_issue) begin
+      ar_id_q <= TokId;
+      ar_base_q <= tok_fetch_i.address;
+      ar_offset_q <= '0;
+    end else if (desc_issue_i) begin
+      ar_id_q <= DescId;
+      ar_base_q <= desc_base_i;
+      ar_offset_q <= {desc_index_i, 6'b0};
+    end
+  end
+
+  assign host_arvalid_o = ar_valid_q;
+  assign host_arid_o = ar_id_q;
+  // the descriptor offset is added after the register, away from the tenant arbitration
+  assign host_araddr_o = ar_base_q + host_addr_t'(ar_offset_q);
+  assign host_arlen_o = 8'(DescBeats - 1);
+  assign host_arsize_o = 3'($clog2(HostDataW / 8));
+  assign host_arburst_o = 2'b01;
+
+  // read metadata, in issue order per ID
+  logic desc_meta_pop;
+  logic desc_meta_empty;
+  logic tok_meta_empty;
+  logic [TenantIdxW+IdxW-1:0] desc_meta;
+  logic tok_meta_pop;
+  logic [LookupW+BlockW-1:0] tok_meta;
+
+  fk_cmdq_fifo #(
+      .Width(TenantIdxW + IdxW),
+      .Depth(4)
+  ) u_desc_meta (
+      .clk_i,
+      .rst_ni,
+      .push_i (desc_issue_i),
+      .data_i ({desc_tenant_i, desc_index_i}),
+      .full_o (desc_meta_full),
+      .pop_i  (desc_meta_pop),
+      .data_o (desc_meta),
+      .empty_o(desc_meta_empty)
+  );
+
+  fk_cmdq_fifo #(
+      .Width(LookupW + BlockW),
+      .Depth(4)
+  ) u_tok_meta (
+      .clk_i,
+      .rst_ni,
+      .push_i (tok_issue),
+      .data_i ({tok_fetch_i.lookup, tok_fetch_i.block}),
+      .full_o (tok_meta_full),
+      .pop_i  (tok_meta_pop),
+      .data_o (tok_meta),
+      .empty_o(tok_meta_empty)
+  );
+
+  // read data
+  logic [DescBeats-2:0][HostDataW-1:0] desc_buf_q;
+  logic [1:0] desc_beat_q;
+  logic desc_err_q;
+  logic [DescBeats-1:0][HostDataW-1:0] tok_buf_q;
+  logic [1:0] tok_beat_q;
+  logic tok_err_q;
+  logic tok_out_q;
+  logic r_desc;
+  logic r_tok;
+  logic r_error;
+
+  assign host_rready_o = !((host_rid_i == TokId) && tok_out_q);
+  assign r_desc = host_rvalid_i && host_rready_o && (host_rid_i == DescId);
+  assign r_tok = host_rvalid_i && host_rready_o && (host_rid_i == TokId);
+  assign r_error = |host_rresp_i;
+  assign desc_meta_pop = r_desc && host_rlast_i;
+  assign tok_meta_pop = r_tok && host_rlast_i;
+  assign land_valid_o = desc_meta_pop;
+  assign land_error_o = desc_err_q || r_error;
+  assign land_tenant_o = desc_meta[IdxW+:TenantIdxW];
+  assign land_index_o = desc_meta[IdxW-1:0];
+  assign land_desc_o = cmd_desc_t'({host_rdata_i, desc_buf_q});
+  assign tok_error_o = tok_meta_pop && (tok_err_q || r_error);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beat_q <= '0;
+      desc_err_q  <= 1'b0;
+      tok_beat_q  <= '0;
+      tok_err_q   <= 1'b0;
+      tok_out_q   <= 1'b0;
+    end else begin
+      if (r_desc) begin
+        desc_beat_q <= host_rlast_i ? '0 : desc_beat_q + 1'b1;
+        desc_err_q  <= !host_rlast_i && (desc_err_q || r_error);
+      end
+      if (r_tok) begin
+        tok_beat_q <= host_rlast_i ? '0 : tok_beat_q + 1'b1;
+        tok_err_q  <= !host_rlast_i && (tok_err_q || r_error);
+      end
+      if (tok_meta_pop) begin
+        tok_out_q <= 1'b1;
+      end else if (tok_data_ready_i) begin
+        tok_out_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_desc && !host_rlast_i) begin
+      desc_buf_q[desc_beat_q] <= host_rdata_i;
+    end
+    if (r_tok) begin
+      tok_buf_q[tok_beat_q] <= host_rdata_i;
+    end
+    if (tok_meta_pop) begin
+      tok_data_o.lookup <= tok_meta[BlockW+:LookupW];
+      tok_data_o.block  <= tok_meta[BlockW-1:0];
+      tok_data_o.error  <= tok_err_q || r_error;
+    end
+  end
+
+  assign tok_data_valid_o  = tok_out_q;
+  assign tok_data_o.tokens = tok_buf_q;
+
+  `FK_ASSERT_HANDSHAKE(tok_fetch_hs, tok_fetch_valid_i, tok_fetch_ready_o, tok_fetch_i)
+  `FK_ASSERT(r_expected, host_rvalid_i |-> (host_rid_i == DescId) || (host_rid_i == TokId))
+  `FK_ASSERT(desc_expected, r_desc |-> !desc_meta_empty)
+  `FK_ASSERT(tok_expected, r_tok |-> !tok_meta_empty)
+  `FK_ASSERT(ar_held, host_arvalid_o && !host_arready_i |=> host_arvalid_o && $stable(host_araddr_o
+                                                                                         ))
+  `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
+
+endmodule
