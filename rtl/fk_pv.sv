@@ -17,11 +17,11 @@ module fk_pv
     input prob_beat_t prob_i,
 
     // V halves
-    output logic                                vread_valid_o,
-    output pbuf_rd_t                            vread_o,
-    input  logic [NumLanes-1:0][HalfChunkW-1:0] vdata_i,
-    output logic                                slot_free_valid_o,
-    output pbuf_slot_t                          slot_free_o,
+    output logic                                      vread_valid_o,
+    output pbuf_rd_t                                  vread_o,
+    input  logic       [NumLanes-1:0][HalfChunkW-1:0] vdata_i,
+    output logic                                      slot_free_valid_o,
+    output pbuf_slot_t                                slot_free_o,
 
     // context progress
     output logic       task_done_valid_o,
@@ -44,5 +44,481 @@ module fk_pv
     output logic [StreamKeepW-1:0] att_out_tkeep_o,
     output logic                   att_out_tlast_o
 );
+
+  localparam int unsigned TokenCycles = ChunksPerToken / NumLanes;
+  localparam logic [1:0] LastChunk = (NumLanes == 1) ? 2'd3 : 2'd0;
+  localparam int unsigned DimsPerCycle = ChunkDims * NumLanes;
+  localparam int unsigned PageSumW = 40;
+  localparam int unsigned TermW = 35;
+  localparam int unsigned LSumW = 22;
+  localparam int unsigned MergeLanes = 16 * NumLanes;
+  localparam int unsigned MergeRows = QHeadsPerKv * HeadDim / MergeLanes;
+  localparam int unsigned RowsPerChunk = MergeRows / ChunksPerToken;
+  localparam int unsigned RowW = $clog2(MergeRows);
+  localparam int unsigned NumBanks = 2 * NumContexts;
+  localparam int unsigned BankDepth = MergeRows / 2;
+  localparam int unsigned BankAddrW = RowW - 1;
+  localparam int unsigned BankW = MergeLanes * 32;
+  localparam int unsigned LaneLatency = 8;
+  localparam int unsigned WriteDelay = LaneLatency + 1;
+  localparam int unsigned ElemsPerBeat = StreamDataW / 16;
+  // l of a pass is in units of 2^-17; as a page sum in units of 2^-26 it takes a scale of 512
+  localparam bf16_t LScale = 16'h4400;
+
+  `FK_ASSERT_INIT(write_delay_odd, WriteDelay % 2 == 1)
+  `FK_ASSERT_INIT(merge_fits_pass, WriteDelay < MergeRows)
+
+  typedef struct packed {
+    logic valid;
+    logic [1:0] chunk;
+    array_tag_t tag;
+    prob_t [QHeadsPerKv-1:0] prob;
+  } vtag_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic error;
+    bf16_t v_scale;
+    logic [QHeadsPerKv-1:0][ShiftW-1:0] old_shift;
+    logic [QHeadsPerKv-1:0] old_clear;
+    logic [QHeadsPerKv-1:0][ShiftW-1:0] page_shift;
+    logic [QHeadsPerKv-1:0] page_clear;
+  } pass_info_t;
+
+  // V reads: the small build reads a token's four chunks on consecutive cycles
+  array_tag_t beat_tag_q;
+  prob_t [QHeadsPerKv-1:0] beat_prob_q;
+  logic [1:0] chunk_q;
+  logic chunk_busy_q;
+  vtag_t read_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_q <= '0;
+      chunk_busy_q <= 1'b0;
+    end else if (prob_valid_i && NumLanes == 1) begin
+      chunk_q <= 2'd1;
+      chunk_busy_q <= 1'b1;
+    end else if (chunk_busy_q) begin
+      chunk_q <= chunk_q + 1'b1;
+      chunk_busy_q <= chunk_q != LastChunk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prob_valid_i) begin
+      beat_tag_q  <= prob_i.tag;
+      beat_prob_q <= prob_i.prob;
+    end
+  end
+
+  always_comb begin
+    read_d = '0;
+    if (prob_valid_i) begin
+      read_d = '{valid: 1'b1, chunk: 2'd0, tag: prob_i.tag, prob: prob_i.prob};
+    end else if (chunk_busy_q) begin
+      read_d = '{valid: 1'b1, chunk: chunk_q, tag: beat_tag_q, prob: beat_prob_q};
+    end
+  end
+
+  assign vread_valid_o = read_d.valid;
+  assign vread_o = '{slot: read_d.tag.slot, token: read_d.tag.token, chunk: read_d.chunk};
+
+  vtag_t [PbufRdLat-1:0] read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else begin
+      read_q[0] <= read_d;
+      for (int i = 1; i < PbufRdLat; i++) begin
+        read_q[i] <= read_q[i-1];
+      end
+    end
+  end
+
+  // pass rescales: the first beat's shift is held until the last beat
+  logic [QHeadsPerKv-1:0][ShiftW-1:0] open_shift_q;
+  logic [QHeadsPerKv-1:0] open_clear_q;
+  pass_info_t closing_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prob_valid_i && prob_i.tag.first) begin
+      open_shift_q <= prob_i.shift;
+      open_clear_q <= prob_i.clear;
+    end
+    if (prob_valid_i && prob_i.tag.last) begin
+      closing_q <= '{
+          ctx: prob_i.tag.ctx,
+          error: prob_i.tag.error,
+          v_scale: prob_i.tag.v_scale,
+          old_shift: open_shift_q,
+          old_clear: open_clear_q,
+          page_shift: prob_i.shift,
+          page_clear: prob_i.clear
+      };
+    end
+  end
+
+  // V data: products of p and v
+  vtag_t data;
+  logic [QHeadsPerKv-1:0][DimsPerCycle-1:0][TermW-1:0] term_q;
+  logic [QHeadsPerKv-1:0][DimsPerCycle-1:0] term_neg_q;
+  vtag_t term_tag_q;
+
+  assign data = read_q[PbufRdLat-1];
+  assign slot_free_valid_o = data.valid && data.tag.last && data.tag.last_member
+      && data.chunk == LastChunk;
+  assign slot_free_o = data.tag.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_tag_q <= '0;
+    end else begin
+      term_tag_q <= data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < QHeadsPerKv; h++) begin
+      for (int i = 0; i < DimsPerCycle; i++) begin
+        fp8_t v;
+        logic [3:0] v_int;
+        logic [3:0] v_exp;
+        v = vdata_i[i/ChunkDims][8*(i%ChunkDims)+:8];
+        v_int = {v[6:3] != 4'd0, v[2:0]};
+        v_exp = (v[6:3] == 4'd0) ? 4'd1 : v[6:3];
+        term_q[h][i] <= TermW'(TermW'(data.prob[h]) * TermW'(v_int)) << (v_exp - 4'd1);
+        term_neg_q[h][i] <= v[7];
+      end
+    end
+  end
+
+  // pass sums in fixed point; the last token also fills the snapshot for the merge
+  logic [QHeadsPerKv-1:0][HeadDim-1:0][PageSumW-1:0] acc_q, snap_q;
+  logic [QHeadsPerKv-1:0][LSumW-1:0] l_acc_q, l_snap_q;
+  logic pass_end;
+  pass_info_t pass_info_q;
+
+  assign pass_end = term_tag_q.valid && term_tag_q.tag.last && term_tag_q.chunk == LastChunk;
+
+  always_ff @(posedge clk_i) begin
+    if (term_tag_q.valid) begin
+      for (int h = 0; h < QHeadsPerKv; h++) begin
+        for (int i = 0; i < DimsPerCycle; i++) begin
+          logic [PageSumW-1:0] base;
+          logic [PageSumW-1:0] sum;
+          int dim;
+          dim  = (NumLanes == 1) ? ChunkDims * int'(term_tag_q.chunk) + i : i;
+          base = term_tag_q.tag.first ? '0 : acc_q[h][dim];
+          sum  = term_neg_q[h][i] ? base - PageSumW'(term_q[h][i]) : base + PageSumW'(term_q[h][i]);
+          acc_q[h][dim] <= sum;
+          if (term_tag_q.tag.last) begin
+            snap_q[h][dim] <= sum;
+          end
+        end
+        if (term_tag_q.chunk == LastChunk) begin
+          logic [LSumW-1:0] l_base;
+          logic [LSumW-1:0] l_sum;
+          l_base = term_tag_q.tag.first ? '0 : l_acc_q[h];
+          l_sum  = l_base + LSumW'(term_tag_q.prob[h]);
+          l_acc_q[h] <= l_sum;
+          if (term_tag_q.tag.last) begin
+            l_snap_q[h] <= l_sum;
+          end
+        end
+      end
+    end
+    if (pass_end) begin
+      pass_info_q <= closing_q;
+    end
+  end
+
+  // merge into the FP32 running sums over the next pass time
+  logic merge_active_q;
+  logic [RowW-1:0] merge_row_q;
+  logic merge_row_last;
+
+  assign merge_row_last = merge_row_q == RowW'(MergeRows - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_active_q <= 1'b0;
+      merge_row_q <= '0;
+    end else if (pass_end) begin
+      merge_active_q <= 1'b1;
+      merge_row_q <= '0;
+    end else if (merge_active_q) begin
+      merge_row_q <= merge_row_q + 1'b1;
+      merge_active_q <= !merge_row_last;
+    end
+  end
+
+  // rows run chunk by chunk, in the order the snapshot is written
+  function automatic int row_head(input int row, input int lane);
+    return ((row % RowsPerChunk) * MergeLanes + lane) / ChunkDims;
+  endfunction
+
+  function automatic int row_dim(input int row, input int lane);
+    return (row / RowsPerChunk) * ChunkDims + ((row % RowsPerChunk) * MergeLanes + lane) % ChunkDims;
+  endfunction
+
+  typedef struct packed {
+    logic valid;
+    logic error;
+    ctx_t ctx;
+    logic [RowW-1:0] row;
+  } wtag_t;
+
+  wtag_t merge_tag;
+  wtag_t [WriteDelay-1:0] wtag_q;
+  logic [MergeLanes-1:0][PageSumW-1:0] page_row_q;
+  pass_info_t row_info_q;
+  logic [RowW-1:0] row_q;
+  logic [MergeLanes-1:0][PageSumW-1:0] page_row;
+
+  assign merge_tag = '{
+          valid: merge_active_q,
+          error: pass_info_q.error,
+          ctx: pass_info_q.ctx,
+          row: merge_row_q
+      };
+
+  // the snapshot seen as merge rows, by wiring only
+  logic [MergeRows-1:0][MergeLanes-1:0][PageSumW-1:0] snap_rows;
+
+  for (genvar r = 0; r < MergeRows; r++) begin : gen_snap_row
+    for (genvar k = 0; k < MergeLanes; k++) begin : gen_snap_lane
+      assign snap_rows[r][k] = snap_q[row_head(r, k)][row_dim(r, k)];
+    end
+  end
+
+  assign page_row = snap_rows[merge_row_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wtag_q <= '0;
+    end else begin
+      wtag_q <= {wtag_q[WriteDelay-2:0], merge_tag};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    page_row_q <= page_row;
+    row_info_q <= pass_info_q;
+    row_q <= merge_row_q;
+  end
+
+  // Output sums are banked by context and row parity. A merge reads one row and writes the
+  // row WriteDelay back, which is odd, so the two never meet in a bank, and the banks of a
+  // finished context are left to its result packet.
+  logic [NumBanks-1:0] bank_req, bank_we;
+  logic [NumBanks-1:0][BankAddrW-1:0] bank_addr;
+  logic [NumBanks-1:0][BankW-1:0] bank_rdata;
+  logic [BankW-1:0] merge_wdata;
+  wtag_t write_tag;
+  logic out_rd_valid;
+  ctx_t out_rd_ctx;
+  logic [4:0] out_rd_beat;
+  logic [RowW-1:0] out_row;
+
+  assign write_tag = wtag_q[WriteDelay-1];
+  assign out_row = RowW'((int'(out_rd_beat) % ChunksPerToken) * RowsPerChunk
+      + (int'(out_rd_beat) / ChunksPerToken) * ChunkDims / MergeLanes);
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_req[b]  = 1'b0;
+      bank_we[b]   = 1'b0;
+      bank_addr[b] = '0;
+      if (merge_active_q && b == 2 * int'(pass_info_q.ctx) + int'(merge_row_q[0])) begin
+        bank_req[b]  = 1'b1;
+        bank_addr[b] = merge_row_q[RowW-1:1];
+      end
+      if (write_tag.valid && !write_tag.error
+          && b == 2 * int'(write_tag.ctx) + int'(write_tag.row[0])) begin
+        bank_req[b]  = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = write_tag.row[RowW-1:1];
+      end
+      if (out_rd_valid && b / 2 == int'(out_rd_ctx)
+          && (MergeLanes < ElemsPerBeat || b % 2 == int'(out_row[0]))) begin
+        bank_req[b]  = 1'b1;
+        bank_addr[b] = out_row[RowW-1:1];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    fk_ram_1rw #(
+        .Width(BankW),
+        .Depth(BankDepth)
+    ) u_bank (
+        .clk_i,
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(merge_wdata),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // merge lanes, plus one for l on the first eight rows
+  logic [BankW-1:0] old_row;
+  fp32_t [MergeLanes-1:0] lane_sum;
+  fp32_t l_sum;
+  fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_q;
+  head_t l_head_q;
+
+  assign old_row  = bank_rdata[2*int'(row_info_q.ctx)+int'(row_q[0])];
+  assign l_head_q = head_t'(row_q);
+
+  for (genvar k = 0; k < MergeLanes; k++) begin : gen_lane
+    head_t lane_head;
+
+    assign lane_head = head_t'(row_head(int'(row_q), k));
+
+    fk_pv_lane #(
+        .Latency(LaneLatency)
+    ) u_lane (
+        .clk_i,
+        .page_i      (page_row_q[k]),
+        .scale_i     (row_info_q.v_scale),
+        .page_shift_i(row_info_q.page_shift[lane_head]),
+        .page_clear_i(row_info_q.page_clear[lane_head]),
+        .old_i       (old_row[32*k+:32]),
+        .old_shift_i (row_info_q.old_shift[lane_head]),
+        .old_clear_i (row_info_q.old_clear[lane_head]),
+        .sum_o       (lane_sum[k])
+    );
+  end
+
+  fk_pv_lane #(
+      .Latency(LaneLatency)
+  ) u_l_lane (
+      .clk_i,
+      .page_i      (PageSumW'(l_snap_q[l_head_q])),
+      .scale_i     (LScale),
+      .page_shift_i(row_info_q.page_shift[l_head_q]),
+      .page_clear_i(row_info_q.page_clear[l_head_q]),
+      .old_i       (l_q[row_info_q.ctx][l_head_q]),
+      .old_shift_i (row_info_q.old_shift[l_head_q]),
+      .old_clear_i (row_info_q.old_clear[l_head_q]),
+      .sum_o       (l_sum)
+  );
+
+  assign merge_wdata = lane_sum;
+
+  // context state
+  logic [NumContexts-1:0] ctx_data_q, ctx_error_q;
+  logic merge_done;
+
+  assign merge_done = write_tag.valid && write_tag.row == RowW'(MergeRows - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_data_q <= '0;
+      ctx_error_q <= '0;
+      l_q <= '0;
+    end else begin
+      if (write_tag.valid && !write_tag.error && write_tag.row < RowW'(QHeadsPerKv)) begin
+        l_q[write_tag.ctx][head_t'(write_tag.row)] <= l_sum;
+      end
+      if (merge_done) begin
+        if (write_tag.error) begin
+          ctx_error_q[write_tag.ctx] <= 1'b1;
+        end else begin
+          ctx_data_q[write_tag.ctx] <= 1'b1;
+        end
+      end
+      if (admit_valid_i) begin
+        ctx_data_q[admit_i.ctx]  <= 1'b0;
+        ctx_error_q[admit_i.ctx] <= 1'b0;
+      end
+    end
+  end
+
+  assign task_done_valid_o = merge_done;
+  assign task_done_o = '{ctx: write_tag.ctx, error: write_tag.error};
+
+  // result packets
+  fp32_t [ElemsPerBeat-1:0] out_data;
+  ctx_t out_ctx_q;
+  logic [4:0] out_beat_q;
+  logic [RowW-1:0] out_row_q;
+  logic unused_out;
+
+  assign unused_out = ^{out_beat_q, out_row_q};
+
+  always_ff @(posedge clk_i) begin
+    out_ctx_q  <= out_rd_ctx;
+    out_beat_q <= out_rd_beat;
+    out_row_q  <= out_row;
+  end
+
+  // both banks of the finished context; a beat is half a row (large) or two rows (small)
+  logic [1:0][BankW-1:0] ctx_rows;
+
+  assign ctx_rows = {bank_rdata[{out_ctx_q, 1'b1}], bank_rdata[{out_ctx_q, 1'b0}]};
+
+  if (MergeLanes > ElemsPerBeat) begin : gen_half_row
+    logic [BankW-1:0] row_word;
+    logic high_half;
+
+    assign row_word  = ctx_rows[out_row_q[0]];
+    assign high_half = out_beat_q[2];
+
+    for (genvar i = 0; i < ElemsPerBeat; i++) begin : gen_elem
+      assign out_data[i] = row_word[32*(ElemsPerBeat*high_half+i)+:32];
+    end
+  end else begin : gen_two_rows
+    for (genvar i = 0; i < ElemsPerBeat; i++) begin : gen_elem
+      assign out_data[i] = ctx_rows[i/MergeLanes][32*(i%MergeLanes)+:32];
+    end
+  end
+
+  fk_pv_out u_out (
+      .clk_i,
+      .rst_ni,
+      .finish_valid_i,
+      .finish_ready_o,
+      .finish_i,
+      .err_result_valid_i,
+      .err_result_ready_o,
+      .err_result_i,
+      .ctx_error_i(ctx_error_q),
+      .ctx_data_i (ctx_data_q),
+      .l_i        (l_q),
+      .rd_valid_o (out_rd_valid),
+      .rd_ctx_o   (out_rd_ctx),
+      .rd_beat_o  (out_rd_beat),
+      .rd_data_i  (out_data),
+      .att_out_tvalid_o,
+      .att_out_tready_i,
+      .att_out_tdata_o,
+      .att_out_tkeep_o,
+      .att_out_tlast_o,
+      .result_done_valid_o,
+      .result_done_ctx_o
+  );
+
+  logic unused_bits;
+
+  assign unused_bits = ^{admit_i.slot, row_info_q.error};
+
+  // checks
+  `FK_ASSERT_KNOWN(prob_valid_known, prob_valid_i)
+  `FK_ASSERT_KNOWN(admit_valid_known, admit_valid_i)
+  `FK_ASSERT(prob_tokens_in_order, prob_valid_i && !prob_i.tag.first |-> prob_i.tag.token == $past
+                                   (prob_i.tag.token, TokenCycles) + 1'b1)
+  `FK_ASSERT(prob_at_token_rate, prob_valid_i |-> !chunk_busy_q)
+  `FK_ASSERT(merge_not_overrun, pass_end |-> !merge_active_q || merge_row_last)
+  `FK_ASSERT(bank_single_access, $onehot0(bank_we) && (bank_req & bank_we) == bank_we)
+  `FK_ASSERT(
+      bank_no_conflict,
+      !(merge_active_q && write_tag.valid && !write_tag.error && pass_info_q.ctx == write_tag.ctx && merge_row_q[0] == write_tag.row[0]))
+  `FK_ASSERT(
+      output_not_on_merge,
+      out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx) && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
 
 endmodule

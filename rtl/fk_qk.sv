@@ -10,13 +10,13 @@ module fk_qk
     input logic rst_ni,
 
     // admission and Q
-    input  logic                   admit_valid_i,
-    input  admit_t                 admit_i,
-    input  logic                   qload_valid_i,
-    output logic                   qload_ready_o,
-    input  ctx_t                   qload_ctx_i,
-    input  logic [            4:0] qload_beat_i,
-    input  logic [StreamDataW-1:0] qload_data_i,
+    input  logic                     admit_valid_i,
+    input  admit_t                   admit_i,
+    input  logic                     qload_valid_i,
+    output logic                     qload_ready_o,
+    input  ctx_t                     qload_ctx_i,
+    input  logic   [            4:0] qload_beat_i,
+    input  logic   [StreamDataW-1:0] qload_data_i,
 
     // complete slots
     input  logic        slot_valid_i,
@@ -24,13 +24,555 @@ module fk_qk
     input  slot_ready_t slot_i,
 
     // K halves
-    output logic                                kread_valid_o,
-    output pbuf_rd_t                            kread_o,
-    input  logic [NumLanes-1:0][HalfChunkW-1:0] kdata_i,
+    output logic                                    kread_valid_o,
+    output pbuf_rd_t                                kread_o,
+    input  logic     [NumLanes-1:0][HalfChunkW-1:0] kdata_i,
 
     // scores
     output logic        score_valid_o,
     output score_beat_t score_o
 );
+
+  localparam int unsigned NumGroups = NumLanes;
+  localparam int unsigned TermsPerHead = NumGroups * ChunkDims;
+  localparam int unsigned QElemW = 14;
+  localparam int unsigned QRowW = HeadDim * QElemW;
+  localparam int unsigned QRows = NumContexts * QHeadsPerKv;
+  localparam int unsigned QRowAddrW = $clog2(QRows);
+  localparam int unsigned ElemsPerBeat = StreamDataW / 16;
+  localparam int unsigned BeatsPerHead = HeadDim / ElemsPerBeat;
+  localparam int unsigned MultW = 40;
+  localparam int unsigned RShiftW = 10;
+  localparam int unsigned HeadLatency = 11;
+  localparam logic [1:0] LastChunk = (NumLanes == 1) ? 2'd3 : 2'd0;
+  // log2(e) / sqrt(128) x 2^34, from dv/array/gen_array_tables.py
+  localparam logic [31:0] ScoreConst = 32'd2190732780;
+  // 167 + 134 + 34 - 16 + 39: grid of the dot product, k_scale, constant and score
+  localparam int RShiftBase = 358;
+
+  typedef logic [QElemW-1:0] q_elem_t;
+  typedef q_elem_t [HeadDim-1:0] q_row_t;
+
+  // pass of one member over one slot
+  typedef struct packed {
+    pbuf_slot_t slot;
+    ctx_t ctx;
+    logic [TokW:0] tokens;
+    logic last_member;
+    logic error;
+    bf16_t v_scale;
+    logic [7:0] scale_int;
+    logic negate;
+  } pass_t;
+
+  typedef struct packed {
+    logic valid;
+    logic buffer;
+    logic [1:0] chunk;
+    logic last_beat;
+    array_tag_t tag;
+  } issue_t;
+
+  typedef enum logic [2:0] {
+    LoadIdle,
+    LoadLast,
+    LoadLastMax,
+    LoadMax,
+    LoadWrite
+  } load_phase_e;
+
+  // q load: one head is staged, then written aligned
+  logic [BeatsPerHead-1:0][StreamDataW-1:0] stage_q;
+  logic [BeatsPerHead-1:0][7:0] beat_max_q;
+  logic [7:0] beat_max;
+  logic qload_fire;
+  load_phase_e load_phase_q;
+  ctx_t load_ctx_q;
+  head_t load_head_q;
+  logic [7:0] load_emax_q;
+  logic [NumContexts-1:0] q_loaded_q;
+  logic [NumContexts-1:0][QHeadsPerKv-1:0][7:0] emax_q;
+
+  localparam int unsigned MaxGroups = 4;
+
+  // each beat's largest exponent is taken over the two cycles after the beat
+  logic max_pending_q, max_group_q;
+  logic [1:0] max_part_q, max_group_part_q;
+  logic [ElemsPerBeat-1:0][7:0] exponents;
+  logic [MaxGroups-1:0][7:0] group_max_d, group_max_q;
+
+  // no transfer is taken before the first cycle out of reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign qload_ready_o = alive_q && load_phase_q == LoadIdle;
+  assign qload_fire = qload_valid_i && qload_ready_o;
+
+  always_comb begin
+    for (int i = 0; i < ElemsPerBeat; i++) begin
+      exponents[i] = stage_q[max_part_q][16*i+7+:8];
+    end
+    for (int width = ElemsPerBeat / 2; width >= MaxGroups; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        exponents[i] = (exponents[2*i] > exponents[2*i+1]) ? exponents[2*i] : exponents[2*i+1];
+      end
+    end
+    group_max_d = exponents[MaxGroups-1:0];
+  end
+
+  always_comb begin
+    logic [1:0][7:0] pair;
+    for (int i = 0; i < 2; i++) begin
+      pair[i] = (group_max_q[2*i] > group_max_q[2*i+1]) ? group_max_q[2*i] : group_max_q[2*i+1];
+    end
+    beat_max = (pair[0] > pair[1]) ? pair[0] : pair[1];
+    if (beat_max == 8'd0) begin
+      beat_max = 8'd1;
+    end
+  end
+
+  // aligned row: sign, 8-bit significand, shift above the flush level
+  q_row_t aligned_row;
+
+  always_comb begin
+    for (int i = 0; i < HeadDim; i++) begin
+      logic [15:0] element;
+      logic [ 7:0] exponent;
+      logic [ 4:0] level;
+      element = stage_q[i/ElemsPerBeat][16*(i%ElemsPerBeat)+:16];
+      exponent = (element[14:7] == 8'd0) ? 8'd1 : element[14:7];
+      level = 5'(exponent + 8'd24 - load_emax_q);
+      if (9'(exponent) + 9'd24 < 9'(load_emax_q)) begin
+        aligned_row[i] = '0;
+      end else begin
+        aligned_row[i] = {element[15], element[14:7] != 8'd0, element[6:0], level};
+      end
+    end
+  end
+
+  logic [7:0] head_max;
+
+  always_comb begin
+    head_max = beat_max_q[0];
+    for (int b = 1; b < BeatsPerHead; b++) begin
+      if (beat_max_q[b] > head_max) begin
+        head_max = beat_max_q[b];
+      end
+    end
+  end
+
+  // q RAM port: preload reads first
+  logic q_ram_req, q_ram_we;
+  logic [QRowAddrW-1:0] q_ram_addr;
+  q_row_t q_ram_rdata;
+  logic preload_read;
+  logic [QRowAddrW-1:0] preload_addr;
+  logic load_write;
+
+  assign load_write = (load_phase_q == LoadWrite) && !preload_read;
+  assign q_ram_req  = preload_read || load_write;
+  assign q_ram_we   = !preload_read;
+  assign q_ram_addr = preload_read ? preload_addr : {load_ctx_q, load_head_q};
+
+  fk_ram_1rw #(
+      .Width(QRowW),
+      .Depth(QRows)
+  ) u_q_ram (
+      .clk_i,
+      .req_i  (q_ram_req),
+      .we_i   (q_ram_we),
+      .addr_i (q_ram_addr),
+      .wdata_i(aligned_row),
+      .rdata_o(q_ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_phase_q <= LoadIdle;
+      load_ctx_q <= '0;
+      load_head_q <= '0;
+      load_emax_q <= '0;
+      q_loaded_q <= '0;
+      emax_q <= '0;
+    end else begin
+      if (admit_valid_i) begin
+        q_loaded_q[admit_i.ctx] <= 1'b0;
+      end
+      unique case (load_phase_q)
+        LoadIdle: begin
+          if (qload_fire && qload_beat_i[1:0] == 2'(BeatsPerHead - 1)) begin
+            load_phase_q <= LoadLast;
+            load_ctx_q   <= qload_ctx_i;
+            load_head_q  <= qload_beat_i[4:2];
+          end
+        end
+        LoadLast: begin
+          load_phase_q <= LoadLastMax;
+        end
+        LoadLastMax: begin
+          load_phase_q <= LoadMax;
+        end
+        LoadMax: begin
+          load_emax_q <= head_max;
+          emax_q[load_ctx_q][load_head_q] <= head_max;
+          load_phase_q <= LoadWrite;
+        end
+        LoadWrite: begin
+          if (load_write) begin
+            load_phase_q <= LoadIdle;
+            if (load_head_q == head_t'(QHeadsPerKv - 1)) begin
+              q_loaded_q[load_ctx_q] <= 1'b1;
+            end
+          end
+        end
+        default: load_phase_q <= LoadIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_pending_q <= 1'b0;
+      max_part_q <= '0;
+      max_group_q <= 1'b0;
+      max_group_part_q <= '0;
+    end else begin
+      max_pending_q <= qload_fire;
+      if (qload_fire) begin
+        max_part_q <= qload_beat_i[1:0];
+      end
+      max_group_q <= max_pending_q;
+      max_group_part_q <= max_part_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (qload_fire) begin
+      stage_q[qload_beat_i[1:0]] <= qload_data_i;
+    end
+    group_max_q <= group_max_d;
+    if (max_group_q) begin
+      beat_max_q[max_group_part_q] <= beat_max;
+    end
+  end
+
+  // slot queue
+  slot_ready_t [1:0] slots_q;
+  logic slot_wr_q, slot_rd_q;
+  logic [1:0] slot_count_q;
+  logic slot_fire, slot_pop;
+  slot_ready_t head_slot;
+  logic head_valid;
+
+  assign slot_ready_o = alive_q && slot_count_q != 2'd2;
+  assign slot_fire = slot_valid_i && slot_ready_o;
+  assign head_valid = slot_count_q != 2'd0;
+  assign head_slot = slots_q[slot_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wr_q <= 1'b0;
+      slot_rd_q <= 1'b0;
+      slot_count_q <= '0;
+    end else begin
+      if (slot_fire) begin
+        slot_wr_q <= !slot_wr_q;
+      end
+      if (slot_pop) begin
+        slot_rd_q <= !slot_rd_q;
+      end
+      slot_count_q <= slot_count_q + 2'(slot_fire) - 2'(slot_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_fire) begin
+      slots_q[slot_wr_q] <= slot_i;
+    end
+  end
+
+  // next member with tokens
+  logic [MemberW-1:0] member_idx_q;
+  logic [MaxMembers-1:0] member_live;
+  logic member_found, member_last;
+  logic [MemberW-1:0] member_sel;
+
+  always_comb begin
+    member_found = 1'b0;
+    member_sel   = '0;
+    member_last  = 1'b1;
+    for (int m = 0; m < MaxMembers; m++) begin
+      member_live[m] = head_slot.members[m].valid && head_slot.members[m].tokens != '0;
+    end
+    for (int m = MaxMembers - 1; m >= 0; m--) begin
+      if (member_live[m] && MemberW'(m) >= member_idx_q) begin
+        if (member_found) begin
+          member_last = 1'b0;
+        end
+        member_found = 1'b1;
+        member_sel   = MemberW'(m);
+      end
+    end
+  end
+
+  // q buffers
+  logic [1:0] buf_busy_q, buf_ready_q;
+  q_row_t [1:0][QHeadsPerKv-1:0] qbuf_q;
+  pass_t [1:0] pass_q;
+  logic [1:0][QHeadsPerKv-1:0][RShiftW-1:0] rshift_q;
+  logic preload_buf_q;
+  logic preload_active_q;
+  logic [HeadW:0] preload_row_q;
+  logic preload_data_q;
+  head_t preload_data_row_q;
+  logic preload_start;
+  member_t start_member;
+
+  assign start_member = head_slot.members[member_sel];
+  assign preload_start = head_valid && member_found && !preload_active_q
+      && !buf_busy_q[preload_buf_q] && q_loaded_q[start_member.ctx];
+  assign slot_pop = (preload_start && member_last) || (head_valid && !member_found);
+  assign preload_read = preload_active_q && !preload_row_q[HeadW];
+  assign preload_addr = {pass_q[preload_buf_q].ctx, preload_row_q[HeadW-1:0]};
+
+  logic buffer_release;
+  logic release_buf;
+  logic issue_done;
+  logic issue_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_idx_q <= '0;
+      buf_busy_q <= '0;
+      buf_ready_q <= '0;
+      preload_buf_q <= 1'b0;
+      preload_active_q <= 1'b0;
+      preload_row_q <= '0;
+      preload_data_q <= 1'b0;
+      preload_data_row_q <= '0;
+    end else begin
+      preload_data_q <= preload_read;
+      preload_data_row_q <= preload_row_q[HeadW-1:0];
+      if (slot_pop) begin
+        member_idx_q <= '0;
+      end else if (preload_start) begin
+        member_idx_q <= member_sel + MemberW'(1);
+      end
+      if (preload_start) begin
+        preload_active_q <= 1'b1;
+        preload_row_q <= '0;
+        buf_busy_q[preload_buf_q] <= 1'b1;
+      end else if (preload_read) begin
+        preload_row_q <= preload_row_q + 1'b1;
+      end else if (preload_active_q && !preload_data_q) begin
+        preload_active_q <= 1'b0;
+        buf_ready_q[preload_buf_q] <= 1'b1;
+        preload_buf_q <= !preload_buf_q;
+      end
+      if (issue_done) begin
+        buf_ready_q[issue_buf_q] <= 1'b0;
+      end
+      if (buffer_release) begin
+        buf_busy_q[release_buf] <= 1'b0;
+      end
+    end
+  end
+
+  logic [7:0] scale_int;
+  logic [7:0] scale_exp;
+
+  assign scale_int = {head_slot.k_scale[14:7] != 8'd0, head_slot.k_scale[6:0]};
+  assign scale_exp = (head_slot.k_scale[14:7] == 8'd0) ? 8'd1 : head_slot.k_scale[14:7];
+
+  always_ff @(posedge clk_i) begin
+    if (preload_start) begin
+      pass_q[preload_buf_q] <= '{
+          slot: head_slot.slot,
+          ctx: start_member.ctx,
+          tokens: start_member.tokens,
+          last_member: member_last,
+          error: head_slot.error,
+          v_scale: head_slot.v_scale,
+          scale_int: scale_int,
+          negate: head_slot.k_scale[15]
+      };
+      for (int h = 0; h < QHeadsPerKv; h++) begin
+        rshift_q[preload_buf_q][h] <= RShiftW'(RShiftBase - int'(emax_q[start_member.ctx][h])
+            - int'(scale_exp));
+      end
+    end
+    if (preload_data_q) begin
+      qbuf_q[preload_buf_q][preload_data_row_q] <= q_ram_rdata;
+    end
+  end
+
+  // the score multiplier is formed in the cycle after the pass is taken, well before its data
+  logic [1:0][MultW-1:0] mult_q;
+
+  always_ff @(posedge clk_i) begin
+    if (preload_active_q && preload_row_q == '0) begin
+      mult_q[preload_buf_q] <= MultW'(pass_q[preload_buf_q].scale_int) * MultW'(ScoreConst);
+    end
+  end
+
+  // issue: one token (large) or one chunk (small) a cycle
+  logic [TokW-1:0] issue_token_q;
+  logic [1:0] issue_chunk_q;
+  logic issue_active;
+  pass_t issue_pass;
+
+  assign issue_active = buf_ready_q[issue_buf_q];
+  assign issue_pass = pass_q[issue_buf_q];
+  assign issue_done = issue_active && issue_token_q == TokW'(PageTokens - 1)
+      && issue_chunk_q == LastChunk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_buf_q   <= 1'b0;
+      issue_token_q <= '0;
+      issue_chunk_q <= '0;
+    end else if (issue_active) begin
+      if (issue_chunk_q == LastChunk) begin
+        issue_chunk_q <= '0;
+        issue_token_q <= issue_token_q + 1'b1;
+      end else begin
+        issue_chunk_q <= issue_chunk_q + 1'b1;
+      end
+      if (issue_done) begin
+        issue_buf_q <= !issue_buf_q;
+      end
+    end
+  end
+
+  assign kread_valid_o = issue_active;
+  assign kread_o = '{slot: issue_pass.slot, token: issue_token_q, chunk: issue_chunk_q};
+
+  issue_t issue_d;
+  issue_t [PbufRdLat-1:0] issue_q;
+
+  assign issue_d = '{
+          valid: issue_active,
+          buffer: issue_buf_q,
+          chunk: issue_chunk_q,
+          last_beat: issue_done,
+          tag: '{
+              ctx: issue_pass.ctx,
+              slot: issue_pass.slot,
+              token: issue_token_q,
+              token_valid: {1'b0, issue_token_q} < issue_pass.tokens,
+              first: issue_token_q == '0,
+              last: issue_token_q == TokW'(PageTokens - 1),
+              last_member: issue_pass.last_member,
+              error: issue_pass.error,
+              v_scale: issue_pass.v_scale
+          }
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else begin
+      issue_q[0] <= issue_d;
+      for (int i = 1; i < PbufRdLat; i++) begin
+        issue_q[i] <= issue_q[i-1];
+      end
+    end
+  end
+
+  // K data arrives with the oldest issue entry
+  issue_t data;
+
+  assign data = issue_q[PbufRdLat-1];
+  assign buffer_release = data.valid && data.last_beat;
+  assign release_buf = data.buffer;
+
+  logic   [ QHeadsPerKv-1:0] head_valid_out;
+  score_t [ QHeadsPerKv-1:0] head_score;
+  fp8_t   [TermsPerHead-1:0] k_terms;
+
+  always_comb begin
+    for (int i = 0; i < TermsPerHead; i++) begin
+      k_terms[i] = kdata_i[i/ChunkDims][8*(i%ChunkDims)+:8];
+    end
+  end
+
+  for (genvar h = 0; h < QHeadsPerKv; h++) begin : gen_head
+    q_elem_t [TermsPerHead-1:0] q_terms;
+
+    always_comb begin
+      for (int i = 0; i < TermsPerHead; i++) begin
+        if (NumGroups == 1) begin
+          q_terms[i] = qbuf_q[data.buffer][h][ChunkDims*data.chunk+i];
+        end else begin
+          q_terms[i] = qbuf_q[data.buffer][h][i];
+        end
+      end
+    end
+
+    fk_qk_head #(
+        .NumGroups(NumGroups),
+        .Latency  (HeadLatency)
+    ) u_head (
+        .clk_i,
+        .rst_ni,
+        .valid_i (data.valid),
+        .chunk_i (data.chunk),
+        .q_i     (q_terms),
+        .k_i     (k_terms),
+        .mult_i  (mult_q[data.buffer]),
+        .rshift_i(rshift_q[data.buffer][h]),
+        .negate_i(pass_q[data.buffer].negate),
+        .valid_o (head_valid_out[h]),
+        .score_o (head_score[h])
+    );
+  end
+
+  // tags follow the heads
+  logic [HeadLatency-1:0] score_valid_q;
+  array_tag_t [HeadLatency-1:0] score_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      score_valid_q <= '0;
+    end else begin
+      score_valid_q <= {score_valid_q[HeadLatency-2:0], data.valid && data.chunk == LastChunk};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    score_tag_q <= {score_tag_q[HeadLatency-2:0], data.tag};
+  end
+
+  assign score_valid_o = score_valid_q[HeadLatency-1];
+  assign score_o = '{tag: score_tag_q[HeadLatency-1], score: head_score};
+
+  logic unused_bits;
+
+  assign unused_bits = ^{admit_i.slot, head_slot.head, start_member.valid, issue_pass.scale_int,
+                         issue_pass.negate, head_valid_out[QHeadsPerKv-1:1]};
+
+  // checks
+  `FK_ASSERT_HANDSHAKE(slot_handshake, slot_valid_i, slot_ready_o, slot_i)
+  `FK_ASSERT_HANDSHAKE(qload_handshake, qload_valid_i, qload_ready_o, {qload_ctx_i, qload_beat_i,
+                                                                       qload_data_i})
+  `FK_ASSERT_KNOWN(slot_valid_known, slot_valid_i)
+  `FK_ASSERT_KNOWN(qload_valid_known, qload_valid_i)
+  `FK_ASSERT_KNOWN(admit_valid_known, admit_valid_i)
+  `FK_ASSERT(slot_has_member, head_valid |-> |member_live)
+  `FK_ASSERT(
+      member_tokens_in_range,
+      slot_fire |-> (slot_i.members[0].tokens <= 5'(PageTokens) && slot_i.members[1].tokens <= 5'(PageTokens) && slot_i.members[2].tokens <= 5'(PageTokens) && slot_i.members[3].tokens <= 5'(PageTokens)))
+  `FK_ASSERT(qload_beats_in_order, qload_fire && qload_beat_i[1:0] != 2'd0 |-> qload_ctx_i == $past
+                                   (qload_ctx_i) || !$past(qload_fire))
+  `FK_ASSERT(head_valid_matches, score_valid_q[HeadLatency-1] |-> head_valid_out[0])
+  `FK_ASSERT(buffer_busy_on_issue, issue_active |-> buf_busy_q[issue_buf_q])
+  `FK_ASSERT(release_only_busy, buffer_release |-> buf_busy_q[release_buf])
 
 endmodule

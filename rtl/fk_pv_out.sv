@@ -1,0 +1,373 @@
+`include "fk_assert.svh"
+
+// Result packets: normalization by 1 / l, BF16 rounding and att_out. The output
+// sums of a finished context stay in fk_pv's RAM until its packet has left, so
+// backpressure on att_out never reaches the array.
+module fk_pv_out
+  import fk_pkg::*;
+#(
+    localparam int unsigned ElemsPerBeat = StreamDataW / 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // packets to send
+    input  logic     finish_valid_i,
+    output logic     finish_ready_o,
+    input  finish_t  finish_i,
+    input  logic     err_result_valid_i,
+    output logic     err_result_ready_o,
+    input  res_hdr_t err_result_i,
+
+    // context state
+    input logic  [NumContexts-1:0]                  ctx_error_i,
+    input logic  [NumContexts-1:0]                  ctx_data_i,
+    input fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_i,
+
+    // output sums, data one cycle after the request
+    output logic                     rd_valid_o,
+    output ctx_t                     rd_ctx_o,
+    output logic  [             4:0] rd_beat_o,
+    input  fp32_t [ElemsPerBeat-1:0] rd_data_i,
+
+    // att_out
+    output logic                   att_out_tvalid_o,
+    input  logic                   att_out_tready_i,
+    output logic [StreamDataW-1:0] att_out_tdata_o,
+    output logic [StreamKeepW-1:0] att_out_tkeep_o,
+    output logic                   att_out_tlast_o,
+    output logic                   result_done_valid_o,
+    output ctx_t                   result_done_ctx_o
+);
+
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned CountW = $clog2(FifoDepth + 1);
+  localparam int unsigned RecipLatency = 8;
+  localparam int unsigned BeatsPerHead = HeadDim / ElemsPerBeat;
+
+  typedef enum logic [2:0] {
+    OutIdle,
+    OutRecip,
+    OutStream
+  } out_state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic header;
+    logic zero;
+    logic last;
+    logic done;
+    ctx_t ctx;
+    logic [4:0] beat;
+    res_hdr_t hdr;
+  } item_t;
+
+  typedef struct packed {
+    logic [StreamDataW-1:0] data;
+    logic last;
+    logic done;
+    ctx_t ctx;
+  } entry_t;
+
+  // held requests
+  logic fin_valid_q, err_valid_q;
+  finish_t  fin_q;
+  res_hdr_t err_q;
+  logic fin_taken, err_taken;
+
+  // no transfer is taken before the first cycle out of reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign finish_ready_o = alive_q && !fin_valid_q;
+  assign err_result_ready_o = alive_q && !err_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      if (finish_valid_i && finish_ready_o) begin
+        fin_valid_q <= 1'b1;
+      end else if (fin_taken) begin
+        fin_valid_q <= 1'b0;
+      end
+      if (err_result_valid_i && err_result_ready_o) begin
+        err_valid_q <= 1'b1;
+      end else if (err_taken) begin
+        err_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (finish_valid_i && finish_ready_o) begin
+      fin_q <= finish_i;
+    end
+    if (err_result_valid_i && err_result_ready_o) begin
+      err_q <= err_result_i;
+    end
+  end
+
+  // packet sequencer
+  out_state_e state_q;
+  logic prefer_err_q;
+  logic [HeadW:0] recip_sent_q, recip_got_q;
+  logic [5:0] beat_q;
+  logic stream_zero_q;
+  logic [CountW-1:0] fifo_count_q;
+  logic [1:0] inflight;
+  logic credit;
+  item_t issue;
+  logic pick_fin, pick_err;
+
+  assign credit   = 32'(fifo_count_q) + 32'(inflight) < FifoDepth;
+  assign pick_fin = state_q == OutIdle && fin_valid_q && (!err_valid_q || !prefer_err_q);
+  assign pick_err = state_q == OutIdle && err_valid_q && !pick_fin;
+
+  logic recip_valid_out;
+  head_t recip_tag_out;
+  logic [16:0] recip_out;
+  logic [7:0] recip_exp_out;
+  logic [QHeadsPerKv-1:0][16:0] recip_q;
+  logic [QHeadsPerKv-1:0][7:0] recip_exp_q;
+
+  always_comb begin
+    issue = '0;
+    issue.ctx = fin_q.ctx;
+    issue.done = 1'b1;
+    fin_taken = 1'b0;
+    err_taken = 1'b0;
+    if (pick_err && credit) begin
+      issue.valid = 1'b1;
+      issue.header = 1'b1;
+      issue.last = 1'b1;
+      issue.done = 1'b0;
+      issue.hdr = err_q;
+      err_taken = 1'b1;
+    end else if (pick_fin && ctx_error_i[fin_q.ctx] && credit) begin
+      issue.valid = 1'b1;
+      issue.header = 1'b1;
+      issue.last = 1'b1;
+      issue.hdr = fin_q.hdr;
+      issue.hdr.status = ST_MEM_ERROR;
+      fin_taken = 1'b1;
+    end else if (state_q == OutStream && credit) begin
+      issue.valid = 1'b1;
+      issue.header = beat_q == '0;
+      issue.zero = stream_zero_q;
+      issue.beat = 5'(beat_q - 1'b1);
+      issue.last = beat_q == 6'(QBeats);
+      issue.hdr = fin_q.hdr;
+      fin_taken = issue.last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= OutIdle;
+      prefer_err_q <= 1'b0;
+      recip_sent_q <= '0;
+      recip_got_q <= '0;
+      beat_q <= '0;
+      stream_zero_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        OutIdle: begin
+          if (err_taken) begin
+            prefer_err_q <= 1'b0;
+          end else if (fin_taken) begin
+            prefer_err_q <= 1'b1;
+          end else if (pick_fin && !ctx_error_i[fin_q.ctx]) begin
+            recip_sent_q <= '0;
+            recip_got_q <= '0;
+            beat_q <= '0;
+            stream_zero_q <= !ctx_data_i[fin_q.ctx];
+            state_q <= ctx_data_i[fin_q.ctx] ? OutRecip : OutStream;
+          end
+        end
+        OutRecip: begin
+          if (!recip_sent_q[HeadW]) begin
+            recip_sent_q <= recip_sent_q + 1'b1;
+          end
+          if (recip_valid_out) begin
+            recip_got_q <= recip_got_q + 1'b1;
+            if (recip_got_q == (HeadW + 1)'(QHeadsPerKv - 1)) begin
+              state_q <= OutStream;
+            end
+          end
+        end
+        OutStream: begin
+          if (issue.valid) begin
+            beat_q <= beat_q + 1'b1;
+            if (issue.last) begin
+              state_q <= OutIdle;
+              prefer_err_q <= 1'b1;
+            end
+          end
+        end
+        default: state_q <= OutIdle;
+      endcase
+    end
+  end
+
+  // reciprocals of l, one head a cycle
+  fk_pv_recip #(
+      .ItemW  (HeadW),
+      .Latency(RecipLatency)
+  ) u_recip (
+      .clk_i,
+      .rst_ni,
+      .valid_i   (state_q == OutRecip && !recip_sent_q[HeadW]),
+      .tag_i     (recip_sent_q[HeadW-1:0]),
+      .value_i   (l_i[fin_q.ctx][recip_sent_q[HeadW-1:0]]),
+      .valid_o   (recip_valid_out),
+      .tag_o     (recip_tag_out),
+      .recip_o   (recip_out),
+      .exponent_o(recip_exp_out)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (recip_valid_out) begin
+      recip_q[recip_tag_out] <= recip_out;
+      recip_exp_q[recip_tag_out] <= recip_exp_out;
+    end
+  end
+
+  assign rd_valid_o = issue.valid && !issue.header && !issue.zero;
+  assign rd_ctx_o   = fin_q.ctx;
+  assign rd_beat_o  = issue.beat;
+
+  // stage 1: products with 1 / l
+  item_t item_1_q, item_2_q;
+  logic [ElemsPerBeat-1:0][32:0] prod_q;
+  logic [ElemsPerBeat-1:0][ 9:0] exp_1_q;
+  logic [ElemsPerBeat-1:0] sign_1_q, zero_1_q;
+  head_t beat_head;
+
+  assign beat_head = head_t'(item_1_q.beat / 5'(BeatsPerHead));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_1_q <= '0;
+      item_2_q <= '0;
+    end else begin
+      item_1_q <= issue;
+      item_2_q <= item_1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ElemsPerBeat; i++) begin
+      prod_q[i]   <= 33'({1'b1, rd_data_i[i][22:8]}) * 33'(recip_q[beat_head]);
+      exp_1_q[i]  <= 10'(rd_data_i[i][30:23]) - 10'(recip_exp_q[beat_head]) + 10'd127;
+      sign_1_q[i] <= rd_data_i[i][31] && !item_1_q.zero;
+      zero_1_q[i] <= item_1_q.zero || rd_data_i[i][30:23] == 8'd0;
+    end
+  end
+
+  // stage 2: round to BF16, nearest even
+  logic [StreamDataW-1:0] beat_data;
+
+  always_comb begin
+    for (int i = 0; i < ElemsPerBeat; i++) begin
+      logic [8:0] mant;
+      logic guard, sticky;
+      logic signed [9:0] exponent;
+      if (prod_q[i][31]) begin
+        mant = {1'b0, prod_q[i][31:24]};
+        guard = prod_q[i][23];
+        sticky = |prod_q[i][22:0];
+        exponent = $signed(exp_1_q[i]);
+      end else begin
+        mant = {1'b0, prod_q[i][30:23]};
+        guard = prod_q[i][22];
+        sticky = |prod_q[i][21:0];
+        exponent = $signed(exp_1_q[i]) - 10'sd1;
+      end
+      mant = mant + 9'(guard && (sticky || mant[0]));
+      if (mant[8]) begin
+        mant = mant >> 1;
+        exponent = exponent + 10'sd1;
+      end
+      if (zero_1_q[i] || exponent <= 0) begin
+        beat_data[16*i+:16] = 16'h0000;
+      end else if (exponent >= 10'sd255) begin
+        beat_data[16*i+:16] = {sign_1_q[i], 8'hff, 7'd0};
+      end else begin
+        beat_data[16*i+:16] = {sign_1_q[i], exponent[7:0], mant[6:0]};
+      end
+    end
+  end
+
+  logic [StreamDataW-1:0] push_data;
+
+  assign push_data = item_2_q.header ? StreamDataW'(item_2_q.hdr) : beat_data;
+
+  assign inflight  = 2'(item_1_q.valid) + 2'(item_2_q.valid);
+
+  // output queue
+  entry_t [FifoDepth-1:0] fifo_q;
+  logic [$clog2(FifoDepth)-1:0] fifo_wr_q, fifo_rd_q;
+  logic fifo_push, fifo_pop;
+
+  assign fifo_push = item_2_q.valid;
+  assign fifo_pop  = att_out_tvalid_o && att_out_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_wr_q <= '0;
+      fifo_rd_q <= '0;
+      fifo_count_q <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_q <= fifo_wr_q + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_rd_q <= fifo_rd_q + 1'b1;
+      end
+      fifo_count_q <= fifo_count_q + CountW'(fifo_push) - CountW'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_push) begin
+      fifo_q[fifo_wr_q] <= '{
+          data: push_data,
+          last: item_2_q.last,
+          done: item_2_q.done,
+          ctx: item_2_q.ctx
+      };
+    end
+  end
+
+  assign att_out_tvalid_o = fifo_count_q != '0;
+  assign att_out_tdata_o = fifo_q[fifo_rd_q].data;
+  assign att_out_tkeep_o = '1;
+  assign att_out_tlast_o = fifo_q[fifo_rd_q].last;
+  assign result_done_valid_o = fifo_pop && fifo_q[fifo_rd_q].last && fifo_q[fifo_rd_q].done;
+  assign result_done_ctx_o = fifo_q[fifo_rd_q].ctx;
+
+  logic unused_bits;
+
+  assign unused_bits = ^{item_2_q.beat, item_2_q.zero};
+
+  // checks
+  `FK_ASSERT_HANDSHAKE(finish_handshake, finish_valid_i, finish_ready_o, finish_i)
+  `FK_ASSERT_HANDSHAKE(err_result_handshake, err_result_valid_i, err_result_ready_o, err_result_i)
+  `FK_ASSERT_KNOWN(finish_valid_known, finish_valid_i)
+  `FK_ASSERT_KNOWN(err_result_valid_known, err_result_valid_i)
+  `FK_ASSERT_KNOWN(att_out_tready_known, att_out_tready_i)
+  `FK_ASSERT(fifo_no_overflow, fifo_push |-> fifo_count_q != CountW'(FifoDepth) || fifo_pop)
+  `FK_ASSERT(att_out_held, att_out_tvalid_o && !att_out_tready_i |=> att_out_tvalid_o && $stable
+                           (att_out_tdata_o) && $stable(att_out_tlast_o))
+  `FK_ASSERT(finished_context_has_l, state_q == OutRecip |-> ctx_data_i[fin_q.ctx])
+
+endmodule
