@@ -79,8 +79,6 @@ module fk_cmdq
   localparam int unsigned BaseW = HostAddrW - 6;
   localparam int unsigned NumIds = 2 ** CmdIdW;
   localparam int unsigned OutstandingW = 3;
-  localparam logic [3:0] MinRingLog2 = 4'd2;
-  localparam logic [3:0] MaxRingLog2 = 4'd12;
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [UsedW-1:0] used_t;
@@ -115,33 +113,20 @@ module fk_cmdq
     return ~(idx_t'('1) << size_log2);
   endfunction
 
-  // ring registers
-  logic [BaseW-1:0] sq_base_q[NumTenants];
-  logic [BaseW-1:0] cq_base_q[NumTenants];
-  logic [3:0] size_q[NumTenants];
-  idx_t sq_tail_q[NumTenants];
-  idx_t sq_head_q[NumTenants];
-  idx_t cq_head_q[NumTenants];
-  idx_t cq_tail_q[NumTenants];
-  idx_t cq_alloc_q[NumTenants];
-  logic phase_q[NumTenants];
-  logic irq_en_q[NumTenants];
+  // ring registers and counters
+  logic [NumTenants-1:0][BaseW-1:0] sq_base_q;
+  logic [NumTenants-1:0][BaseW-1:0] cq_base_q;
+  logic [NumTenants-1:0][3:0] size_q;
+  idx_t [NumTenants-1:0] sq_tail_q;
+  idx_t [NumTenants-1:0] sq_head_q;
+  idx_t [NumTenants-1:0] cq_alloc_q;
+  logic [NumTenants-1:0] phase_q;
   logic [NumTenants-1:0] fault_q;
-  used_t used_q[NumTenants];
-  used_t inflight_q[NumTenants];
+  used_t [NumTenants-1:0] used_q;
   logic [NumTenants-1:0] fetching_q;
   logic [NumTenants-1:0] pending_q;
   logic [NumTenants-1:0] blocked_q;
-  logic [NumTenants-1:0] idle;
-  logic [NumTenants-1:0] base_writable;
 
-  for (genvar t = 0; t < NumTenants; t++) begin : g_status
-    assign idle[t] = (sq_head_q[t] == sq_tail_q[t]) && (inflight_q[t] == '0);
-    // a faulted ring never becomes idle on its own, so it may be set up again once quiet
-    assign base_writable[t] = idle[t] || (fault_q[t] && (inflight_q[t] == '0));
-  end
-
-  // events on the per-tenant counters, at most one tenant each
   logic fetch_issue;
   tenant_idx_t fetch_tenant;
   logic land_ok;
@@ -156,219 +141,43 @@ module fk_cmdq
   logic b_error;
   tenant_idx_t b_tenant;
 
-  // ring register access
-  logic reg_write;
-  tenant_idx_t reg_tenant;
-  logic reg_error;
-  logic [ApbDataW-1:0] reg_rdata;
-  logic size_write;
-  logic cq_head_write;
-  idx_t cq_head_delta;
-  idx_t reg_mask;
-  idx_t new_index;
-  logic [3:0] new_size;
-
-  assign reg_write  = ring_reg_valid_i && ring_reg_i.write;
-  assign reg_tenant = tenant_idx_t'(ring_reg_i.tenant);
-  assign reg_mask   = ring_mask(size_q[reg_tenant]);
-  assign new_index  = idx_t'(ring_reg_i.wdata);
-  assign new_size   = ring_reg_i.wdata[3:0];
-
-  always_comb begin
-    reg_error = 1'b0;
-    reg_rdata = '0;
-    size_write = 1'b0;
-    cq_head_write = 1'b0;
-    cq_head_delta = (new_index - cq_head_q[reg_tenant]) & reg_mask;
-    unique case (ring_reg_i.offset)
-      TenSqBaseLo: begin
-        reg_rdata = {sq_base_q[reg_tenant][25:0], 6'b0};
-        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
-      end
-      TenSqBaseHi: begin
-        reg_rdata = sq_base_q[reg_tenant][BaseW-1:26];
-        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
-      end
-      TenCqBaseLo: begin
-        reg_rdata = {cq_base_q[reg_tenant][25:0], 6'b0};
-        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
-      end
-      TenCqBaseHi: begin
-        reg_rdata = cq_base_q[reg_tenant][BaseW-1:26];
-        reg_error = ring_reg_i.write && !base_writable[reg_tenant];
-      end
-      TenRingSize: begin
-        reg_rdata = ApbDataW'(size_q[reg_tenant]);
-        reg_error = ring_reg_i.write && (!base_writable[reg_tenant] ||
-            (new_size < MinRingLog2) || (new_size > MaxRingLog2));
-        size_write = reg_write && !reg_error;
-      end
-      TenSqTail: begin
-        reg_rdata = ApbDataW'(sq_tail_q[reg_tenant]);
-        reg_error = ring_reg_i.write && ((ring_reg_i.wdata[15:0] > 16'(reg_mask)) ||
-            (((new_index - sq_head_q[reg_tenant]) & reg_mask) <
-             ((sq_tail_q[reg_tenant] - sq_head_q[reg_tenant]) & reg_mask)));
-      end
-      TenSqHead: begin
-        reg_rdata = ApbDataW'(sq_head_q[reg_tenant]);
-        reg_error = ring_reg_i.write;
-      end
-      TenCqHead: begin
-        reg_rdata = ApbDataW'(cq_head_q[reg_tenant]);
-        reg_error = ring_reg_i.write && ((ring_reg_i.wdata[15:0] > 16'(reg_mask)) ||
-            (cq_head_delta > ((cq_tail_q[reg_tenant] - cq_head_q[reg_tenant]) & reg_mask)));
-        cq_head_write = reg_write && !reg_error;
-      end
-      TenCqTail: begin
-        reg_rdata = ApbDataW'(cq_tail_q[reg_tenant]);
-        reg_error = ring_reg_i.write;
-      end
-      TenIrq: begin
-        reg_rdata = ApbDataW'(irq_en_q[reg_tenant]);
-      end
-      TenRingStatus: begin
-        reg_rdata = ApbDataW'({teardown_mask_i[reg_tenant], fault_q[reg_tenant], idle[reg_tenant]});
-        reg_error = ring_reg_i.write;
-      end
-      default: begin
-        reg_error = 1'b1;
-      end
-    endcase
-    if (reg_error) begin
-      reg_rdata = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_reg_rsp_valid_o <= 1'b0;
-      ring_reg_rsp_o <= '0;
-    end else begin
-      ring_reg_rsp_valid_o <= ring_reg_valid_i;
-      if (ring_reg_valid_i) begin
-        ring_reg_rsp_o.rdata <= reg_rdata;
-        ring_reg_rsp_o.error <= reg_error;
-      end
-    end
-  end
-
-  // per-tenant ring state
-  for (genvar t = 0; t < NumTenants; t++) begin : g_ring
-    logic here;
-    logic fetch_here;
-    logic land_here;
-    logic fault_here;
-    logic drop_here;
-    logic b_here;
-    logic berr_here;
-    logic alloc_here;
-    logic start_here;
-
-    assign here = reg_write && !reg_error && (reg_tenant == tenant_idx_t'(t));
-    assign fetch_here = fetch_issue && (fetch_tenant == tenant_idx_t'(t));
-    assign land_here = land_ok && (land_tenant == tenant_idx_t'(t));
-    assign fault_here = land_fault && (land_tenant == tenant_idx_t'(t));
-    assign drop_here = cpl_drop && (cpl_tenant == tenant_idx_t'(t));
-    assign alloc_here = cpl_alloc && (cpl_tenant == tenant_idx_t'(t));
-    assign b_here = b_done && (b_tenant == tenant_idx_t'(t));
-    assign berr_here = b_here && b_error;
-    assign start_here = disp_done && (disp_tenant_q == tenant_idx_t'(t));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sq_base_q[t] <= '0;
-        cq_base_q[t] <= '0;
-        size_q[t] <= MinRingLog2;
-        sq_tail_q[t] <= '0;
-        sq_head_q[t] <= '0;
-        cq_head_q[t] <= '0;
-        cq_tail_q[t] <= '0;
-        cq_alloc_q[t] <= '0;
-        phase_q[t] <= 1'b1;
-        irq_en_q[t] <= 1'b0;
-        fault_q[t] <= 1'b0;
-        used_q[t] <= '0;
-        inflight_q[t] <= '0;
-        fetching_q[t] <= 1'b0;
-        pending_q[t] <= 1'b0;
-      end else begin
-        // software
-        if (here) begin
-          unique case (ring_reg_i.offset)
-            TenSqBaseLo: sq_base_q[t][25:0] <= ring_reg_i.wdata[31:6];
-            TenSqBaseHi: sq_base_q[t][BaseW-1:26] <= ring_reg_i.wdata;
-            TenCqBaseLo: cq_base_q[t][25:0] <= ring_reg_i.wdata[31:6];
-            TenCqBaseHi: cq_base_q[t][BaseW-1:26] <= ring_reg_i.wdata;
-            TenSqTail: sq_tail_q[t] <= new_index;
-            TenCqHead: cq_head_q[t] <= new_index;
-            TenIrq: irq_en_q[t] <= ring_reg_i.wdata[0];
-            default: ;
-          endcase
-        end
-
-        // descriptors
-        if (fetch_here) begin
-          fetching_q[t] <= 1'b1;
-        end
-        if (land_here) begin
-          pending_q[t] <= 1'b1;
-          sq_head_q[t] <= (sq_head_q[t] + 1'b1) & ring_mask(size_q[t]);
-        end
-        if (fault_here) begin
-          fetching_q[t] <= 1'b0;
-          fault_q[t] <= 1'b1;
-        end
-        if (start_here) begin
-          pending_q[t]  <= 1'b0;
-          fetching_q[t] <= 1'b0;
-        end
-
-        // completions
-        if (alloc_here) begin
-          cq_alloc_q[t] <= (cq_alloc_q[t] + 1'b1) & ring_mask(size_q[t]);
-          if (cq_alloc_q[t] == ring_mask(size_q[t])) begin
-            phase_q[t] <= !phase_q[t];
-          end
-        end
-        if (b_here && !berr_here && !fault_q[t]) begin
-          cq_tail_q[t] <= (cq_tail_q[t] + 1'b1) & ring_mask(size_q[t]);
-        end
-        if (berr_here) begin
-          fault_q[t] <= 1'b1;
-        end
-
-        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here) - used_t'(drop_here) -
-            used_t'(berr_here || (b_here && fault_q[t])) -
-            ((here && cq_head_write) ? used_t'(cq_head_delta) : '0);
-        inflight_q[t] <= inflight_q[t] + used_t'(fetch_here) - used_t'(fault_here) -
-            used_t'(drop_here) - used_t'(b_here);
-
-        // a new ring size starts both rings afresh
-        if (here && size_write) begin
-          size_q[t] <= new_size;
-          sq_tail_q[t] <= '0;
-          sq_head_q[t] <= '0;
-          cq_head_q[t] <= '0;
-          cq_tail_q[t] <= '0;
-          cq_alloc_q[t] <= '0;
-          phase_q[t] <= 1'b1;
-          fault_q[t] <= 1'b0;
-          used_q[t] <= '0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        irq_o[t] <= 1'b0;
-      end else begin
-        irq_o[t] <= irq_en_q[t] && (cq_tail_q[t] != cq_head_q[t]);
-      end
-    end
-
-    `FK_ASSERT(used_covers_inflight, used_q[t] >= inflight_q[t])
-    `FK_ASSERT(used_below_ring, used_q[t] < (UsedW)'(1 << size_q[t]))
-  end
+  fk_cmdq_ring #(
+      .Build(Build),
+      .IdxW (IdxW)
+  ) u_ring (
+      .clk_i,
+      .rst_ni,
+      .ring_reg_valid_i,
+      .ring_reg_i,
+      .ring_reg_rsp_valid_o,
+      .ring_reg_rsp_o,
+      .irq_o,
+      .teardown_mask_i,
+      .fetch_issue_i (fetch_issue),
+      .fetch_tenant_i(fetch_tenant),
+      .land_ok_i     (land_ok),
+      .land_fault_i  (land_fault),
+      .land_tenant_i (land_tenant),
+      .disp_done_i   (disp_done),
+      .disp_tenant_i (disp_tenant_q),
+      .cpl_drop_i    (cpl_drop),
+      .cpl_alloc_i   (cpl_alloc),
+      .cpl_tenant_i  (cpl_tenant),
+      .b_done_i      (b_done),
+      .b_error_i     (b_error),
+      .b_tenant_i    (b_tenant),
+      .sq_base_o     (sq_base_q),
+      .cq_base_o     (cq_base_q),
+      .size_o        (size_q),
+      .sq_tail_o     (sq_tail_q),
+      .sq_head_o     (sq_head_q),
+      .cq_alloc_o    (cq_alloc_q),
+      .phase_o       (phase_q),
+      .fault_o       (fault_q),
+      .used_o        (used_q),
+      .fetching_o    (fetching_q),
+      .pending_o     (pending_q)
+  );
 
   // descriptor fetch, round robin over tenants
   logic [NumTenants-1:0] fetch_ok;
@@ -685,8 +494,9 @@ module fk_cmdq
   );
 
   // completions, from fk_pgm or from the checks here, queued by id
-  logic cpl_fifo_empty;
-  logic cpl_fifo_full;
+  logic cpl_fifo_valid;
+  logic cpl_fifo_ready;
+  logic [CmdIdW:0] cpl_fifo_count_unused;
   logic cpl_pop;
   cpl_item_t cpl_push_item;
   cpl_item_t cpl_head;
@@ -704,18 +514,20 @@ module fk_cmdq
     end
   end
 
-  fk_cmdq_fifo #(
+  fk_fifo #(
       .Width($bits(cpl_item_t)),
-      .Depth(NumIds)
+      .Depth(NumIds),
+      .AcceptOnPop(1'b0)
   ) u_cpl_fifo (
       .clk_i,
       .rst_ni,
-      .push_i (cpl_valid_i || (disp_done && local_q)),
-      .data_i (cpl_push_item),
-      .full_o (cpl_fifo_full),
-      .pop_i  (cpl_pop),
-      .data_o (cpl_head),
-      .empty_o(cpl_fifo_empty)
+      .in_valid_i (cpl_valid_i || (disp_done && local_q)),
+      .in_ready_o (cpl_fifo_ready),
+      .in_data_i  (cpl_push_item),
+      .out_valid_o(cpl_fifo_valid),
+      .out_ready_i(cpl_pop),
+      .out_data_o (cpl_head),
+      .count_o    (cpl_fifo_count_unused)
   );
 
   // completion writes: read the id's tag, then issue AW and W together
@@ -725,17 +537,18 @@ module fk_cmdq
   logic w_valid_q;
   host_addr_t aw_addr_q;
   cpl_entry_t w_entry_q;
-  logic b_meta_full;
-  logic b_meta_empty;
+  logic b_meta_ready;
+  logic b_meta_valid;
+  logic [OutstandingW:0] b_meta_count_unused;
   tenant_idx_t b_meta;
   tenant_idx_t wr_tenant;
   logic wr_go;
 
-  assign cpl_pop = !cpl_fifo_empty && !wr_stage_q;
+  assign cpl_pop = cpl_fifo_valid && !wr_stage_q;
   assign tag_read = cpl_pop;
   assign tag_raddr = cpl_head.id;
   assign wr_tenant = id_tenant_q[wr_item_q.id];
-  assign wr_go = wr_stage_q && (fault_q[wr_tenant] || (!aw_valid_q && !w_valid_q && !b_meta_full));
+  assign wr_go = wr_stage_q && (fault_q[wr_tenant] || (!aw_valid_q && !w_valid_q && b_meta_ready));
   assign cpl_drop = wr_go && fault_q[wr_tenant];
   assign cpl_alloc = wr_go && !fault_q[wr_tenant];
   assign cpl_tenant = wr_tenant;
@@ -792,21 +605,23 @@ module fk_cmdq
   assign host_wstrb_o = '1;
   assign host_wlast_o = 1'b1;
 
-  fk_cmdq_fifo #(
+  fk_fifo #(
       .Width(TenantIdxW),
-      .Depth(2 ** OutstandingW)
+      .Depth(2 ** OutstandingW),
+      .AcceptOnPop(1'b0)
   ) u_b_meta (
       .clk_i,
       .rst_ni,
-      .push_i (cpl_alloc),
-      .data_i (wr_tenant),
-      .full_o (b_meta_full),
-      .pop_i  (b_done),
-      .data_o (b_meta),
-      .empty_o(b_meta_empty)
+      .in_valid_i (cpl_alloc),
+      .in_ready_o (b_meta_ready),
+      .in_data_i  (wr_tenant),
+      .out_valid_o(b_meta_valid),
+      .out_ready_i(b_done),
+      .out_data_o (b_meta),
+      .count_o    (b_meta_count_unused)
   );
 
-  assign host_bready_o = !b_meta_empty;
+  assign host_bready_o = b_meta_valid;
   assign b_done = host_bvalid_i && host_bready_o;
   assign b_error = |host_bresp_i;
   assign b_tenant = b_meta;
@@ -825,7 +640,7 @@ module fk_cmdq
 
   `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
   `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
-  `FK_ASSERT(cpl_fifo_room, cpl_valid_i |-> !cpl_fifo_full)
-  `FK_ASSERT(b_expected, host_bvalid_i |-> !b_meta_empty)
+  `FK_ASSERT(cpl_fifo_room, cpl_valid_i |-> cpl_fifo_ready)
+  `FK_ASSERT(b_expected, host_bvalid_i |-> b_meta_valid)
 
 endmodule

@@ -62,14 +62,14 @@ module fk_cmdq_rd
   host_addr_t ar_base_q;
   logic [IdxW+5:0] ar_offset_q;
   logic ar_free;
-  logic desc_meta_full;
-  logic tok_meta_full;
+  logic desc_meta_ready;
+  logic tok_meta_ready;
   logic tok_issue;
 
   assign ar_free = !ar_valid_q || host_arready_i;
   assign tok_issue = tok_fetch_valid_i && tok_fetch_ready_o;
-  assign tok_fetch_ready_o = enable_i && ar_free && !tok_meta_full;
-  assign desc_ready_o = ar_free && !desc_meta_full && !tok_fetch_valid_i;
+  assign tok_fetch_ready_o = enable_i && ar_free && tok_meta_ready;
+  assign desc_ready_o = ar_free && desc_meta_ready && !tok_fetch_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,38 +103,44 @@ module fk_cmdq_rd
 
   // read metadata, in issue order per ID
   logic desc_meta_pop;
-  logic desc_meta_empty;
-  logic tok_meta_empty;
+  logic desc_meta_valid;
+  logic tok_meta_valid;
+  logic [2:0] desc_meta_count_unused;
+  logic [2:0] tok_meta_count_unused;
   logic [TenantIdxW+IdxW-1:0] desc_meta;
   logic tok_meta_pop;
   logic [LookupW+BlockW-1:0] tok_meta;
 
-  fk_cmdq_fifo #(
+  fk_fifo #(
       .Width(TenantIdxW + IdxW),
-      .Depth(4)
+      .Depth(4),
+      .AcceptOnPop(1'b0)
   ) u_desc_meta (
       .clk_i,
       .rst_ni,
-      .push_i (desc_issue_i),
-      .data_i ({desc_tenant_i, desc_index_i}),
-      .full_o (desc_meta_full),
-      .pop_i  (desc_meta_pop),
-      .data_o (desc_meta),
-      .empty_o(desc_meta_empty)
+      .in_valid_i (desc_issue_i),
+      .in_ready_o (desc_meta_ready),
+      .in_data_i  ({desc_tenant_i, desc_index_i}),
+      .out_valid_o(desc_meta_valid),
+      .out_ready_i(desc_meta_pop),
+      .out_data_o (desc_meta),
+      .count_o    (desc_meta_count_unused)
   );
 
-  fk_cmdq_fifo #(
+  fk_fifo #(
       .Width(LookupW + BlockW),
-      .Depth(4)
+      .Depth(4),
+      .AcceptOnPop(1'b0)
   ) u_tok_meta (
       .clk_i,
       .rst_ni,
-      .push_i (tok_issue),
-      .data_i ({tok_fetch_i.lookup, tok_fetch_i.block}),
-      .full_o (tok_meta_full),
-      .pop_i  (tok_meta_pop),
-      .data_o (tok_meta),
-      .empty_o(tok_meta_empty)
+      .in_valid_i (tok_issue),
+      .in_ready_o (tok_meta_ready),
+      .in_data_i  ({tok_fetch_i.lookup, tok_fetch_i.block}),
+      .out_valid_o(tok_meta_valid),
+      .out_ready_i(tok_meta_pop),
+      .out_data_o (tok_meta),
+      .count_o    (tok_meta_count_unused)
   );
 
   // read data
@@ -205,8 +211,8 @@ module fk_cmdq_rd
 
   `FK_ASSERT_HANDSHAKE(tok_fetch_hs, tok_fetch_valid_i, tok_fetch_ready_o, tok_fetch_i)
   `FK_ASSERT(r_expected, host_rvalid_i |-> (host_rid_i == DescId) || (host_rid_i == TokId))
-  `FK_ASSERT(desc_expected, r_desc |-> !desc_meta_empty)
-  `FK_ASSERT(tok_expected, r_tok |-> !tok_meta_empty)
+  `FK_ASSERT(desc_expected, r_desc |-> desc_meta_valid)
+  `FK_ASSERT(tok_expected, r_tok |-> tok_meta_valid)
   `FK_ASSERT(ar_held, host_arvalid_o && !host_arready_i |=> host_arvalid_o && $stable(host_araddr_o
                                                                                          ))
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))

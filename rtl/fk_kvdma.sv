@@ -404,7 +404,7 @@ module fk_kvdma
   pbuf_slot_t complete_slot;
   pbuf_slot_t ready_slot;
   logic ready_pop;
-  logic ready_empty;
+  logic ready_valid;
 
   always_comb begin
     for (int s = 0; s < NumPbufSlots; s++) begin
@@ -482,8 +482,8 @@ module fk_kvdma
 
   // job-slot reads of overrides and append writes, answered in order
   logic qb_load;
-  logic qb_dest_full;
-  logic qb_dest_empty;
+  logic qb_dest_ready;
+  logic qb_dest_valid;
   logic qb_dest_head;
   logic wr_qbuf_valid;
   logic wr_qbuf_ready;
@@ -493,47 +493,47 @@ module fk_kvdma
 
   // requests wait in two entries, so queueing one never waits on qbuf_rd_ready_i
   qbuf_rd_t qb_in;
-  logic qb_full;
-  logic qb_empty;
+  logic qb_ready;
+  logic qb_valid;
   logic [1:0] qb_count_unused;
 
-  assign qb_load = !qb_full && !qb_dest_full;
+  assign qb_load = qb_ready && qb_dest_ready;
   assign ovr_req_ready = qb_load;
   assign wr_qbuf_ready = qb_load && !ovr_req_valid;
   assign qb_in = ovr_req_valid ?
       '{slot: t2_q.req.append_slot, beat: 5'(ovr_req_beat_q)}
       : wr_qbuf;
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width($bits(qbuf_rd_t)),
       .Depth(2)
   ) u_qbuf_req (
       .clk_i,
       .rst_ni,
-      .push_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
-      .data_i (qb_in),
-      .pop_i  (qbuf_rd_valid_o && qbuf_rd_ready_i),
-      .data_o (qbuf_rd_o),
-      .empty_o(qb_empty),
-      .full_o (qb_full),
-      .count_o(qb_count_unused)
+      .in_valid_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
+      .in_ready_o (qb_ready),
+      .in_data_i  (qb_in),
+      .out_valid_o(qb_valid),
+      .out_ready_i(qbuf_rd_valid_o && qbuf_rd_ready_i),
+      .out_data_o (qbuf_rd_o),
+      .count_o    (qb_count_unused)
   );
 
-  assign qbuf_rd_valid_o = !qb_empty;
+  assign qbuf_rd_valid_o = qb_valid;
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(1),
       .Depth(QbufDestDepth)
   ) u_qbuf_dest (
       .clk_i,
       .rst_ni,
-      .push_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
-      .data_i (!ovr_req_valid),
-      .pop_i  (qbuf_data_valid_i),
-      .data_o (qb_dest_head),
-      .empty_o(qb_dest_empty),
-      .full_o (qb_dest_full),
-      .count_o(qb_dest_count_unused)
+      .in_valid_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
+      .in_ready_o (qb_dest_ready),
+      .in_data_i  (!ovr_req_valid),
+      .out_valid_o(qb_dest_valid),
+      .out_ready_i(qbuf_data_valid_i),
+      .out_data_o (qb_dest_head),
+      .count_o    (qb_dest_count_unused)
   );
 
   assign ovr_data_valid = qbuf_data_valid_i && !qb_dest_head;
@@ -640,32 +640,32 @@ module fk_kvdma
     end
   end
 
-  logic ready_full_unused;
+  logic ready_queue_ready_unused;
   logic [$clog2(NumPbufSlots+1)-1:0] ready_count_unused;
 
   // complete slots to the array
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(PbufSlotW),
       .Depth(NumPbufSlots)
   ) u_ready (
       .clk_i,
       .rst_ni,
-      .push_i (complete_found),
-      .data_i (complete_slot),
-      .pop_i  (ready_pop),
-      .data_o (ready_slot),
-      .empty_o(ready_empty),
-      .full_o (ready_full_unused),
-      .count_o(ready_count_unused)
+      .in_valid_i (complete_found),
+      .in_ready_o (ready_queue_ready_unused),
+      .in_data_i  (complete_slot),
+      .out_valid_o(ready_valid),
+      .out_ready_i(ready_pop),
+      .out_data_o (ready_slot),
+      .count_o    (ready_count_unused)
   );
 
   // two-entry output queue in front of the array, so slot_ready_i only moves its pointer
   slot_ready_t slot_out_in;
-  logic slot_out_full;
-  logic slot_out_empty;
+  logic slot_out_ready;
+  logic slot_out_valid;
   logic [1:0] slot_out_count_unused;
 
-  assign ready_pop = !ready_empty && !slot_out_full;
+  assign ready_pop = ready_valid && slot_out_ready;
   assign slot_out_in = '{
           slot: ready_slot,
           head: slot_head_q[slot_index(ready_slot)],
@@ -675,22 +675,22 @@ module fk_kvdma
           error: slot_error_q[slot_index(ready_slot)]
       };
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width($bits(slot_ready_t)),
       .Depth(2)
   ) u_slot_out (
       .clk_i,
       .rst_ni,
-      .push_i (ready_pop),
-      .data_i (slot_out_in),
-      .pop_i  (slot_valid_o && slot_ready_i),
-      .data_o (slot_o),
-      .empty_o(slot_out_empty),
-      .full_o (slot_out_full),
-      .count_o(slot_out_count_unused)
+      .in_valid_i (ready_pop),
+      .in_ready_o (slot_out_ready),
+      .in_data_i  (slot_out_in),
+      .out_valid_o(slot_out_valid),
+      .out_ready_i(slot_valid_o && slot_ready_i),
+      .out_data_o (slot_o),
+      .count_o    (slot_out_count_unused)
   );
 
-  assign slot_valid_o = !slot_out_empty;
+  assign slot_valid_o = slot_out_valid;
 
   // page-buffer reads
   if (NumLanes > 1) begin : g_large_read
@@ -706,8 +706,8 @@ module fk_kvdma
   // metadata reads on lane 0
   logic [3:0] verify_tag_head;
   logic [3:0] line_tag_head;
-  logic verify_tag_full;
-  logic line_tag_full;
+  logic verify_tag_ready;
+  logic line_tag_ready;
   logic copy_rd_valid;
   logic copy_rd_ready;
   hbm_addr_t copy_rd_addr;
@@ -716,8 +716,8 @@ module fk_kvdma
   logic meta_verify_beat;
   logic meta_line_beat;
   logic meta_copy_beat;
-  logic verify_tags_empty_unused;
-  logic line_tags_empty_unused;
+  logic verify_tags_valid_unused;
+  logic line_tags_valid_unused;
   logic [$clog2(MdTagDepth+1)-1:0] verify_tags_count_unused;
   logic [$clog2(MdTagDepth+1)-1:0] line_tags_count_unused;
   logic unused_lanes;
@@ -736,7 +736,7 @@ module fk_kvdma
   logic vfy_valid_q;
   hbm_addr_t vfy_addr_q;
 
-  assign verify_ready_o = !vfy_valid_q && !verify_tag_full;
+  assign verify_ready_o = !vfy_valid_q && verify_tag_ready;
   assign vfy_valid[0]   = vfy_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -744,7 +744,7 @@ module fk_kvdma
       vfy_valid_q <= 1'b0;
       vfy_addr_q  <= '0;
     end else if (!vfy_valid_q) begin
-      vfy_valid_q <= verify_valid_i && !verify_tag_full;
+      vfy_valid_q <= verify_valid_i && verify_tag_ready;
       vfy_addr_q  <= verify_i.addr;
     end else if (vfy_ready[0]) begin
       vfy_valid_q <= 1'b0;
@@ -757,8 +757,8 @@ module fk_kvdma
   hbm_addr_t md_addr_q;
   logic [7:0] md_len_q;
 
-  assign line_rd_go = line_rd_valid_i && !line_tag_full;
-  assign line_rd_ready_o = !md_valid_q && !line_tag_full;
+  assign line_rd_go = line_rd_valid_i && line_tag_ready;
+  assign line_rd_ready_o = !md_valid_q && line_tag_ready;
   assign copy_rd_ready = !md_valid_q && !line_rd_go;
   assign md_valid[0] = md_valid_q;
 
@@ -783,34 +783,34 @@ module fk_kvdma
     assign md_valid[l]  = 1'b0;
   end
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(4),
       .Depth(MdTagDepth)
   ) u_verify_tags (
       .clk_i,
       .rst_ni,
-      .push_i (verify_valid_i && verify_ready_o),
-      .data_i (verify_i.tag),
-      .pop_i  (meta_verify_beat),
-      .data_o (verify_tag_head),
-      .empty_o(verify_tags_empty_unused),
-      .full_o (verify_tag_full),
-      .count_o(verify_tags_count_unused)
+      .in_valid_i (verify_valid_i && verify_ready_o),
+      .in_ready_o (verify_tag_ready),
+      .in_data_i  (verify_i.tag),
+      .out_valid_o(verify_tags_valid_unused),
+      .out_ready_i(meta_verify_beat),
+      .out_data_o (verify_tag_head),
+      .count_o    (verify_tags_count_unused)
   );
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(4),
       .Depth(MdTagDepth)
   ) u_line_tags (
       .clk_i,
       .rst_ni,
-      .push_i (line_rd_valid_i && line_rd_ready_o),
-      .data_i (line_rd_i.tag),
-      .pop_i  (meta_line_beat),
-      .data_o (line_tag_head),
-      .empty_o(line_tags_empty_unused),
-      .full_o (line_tag_full),
-      .count_o(line_tags_count_unused)
+      .in_valid_i (line_rd_valid_i && line_rd_ready_o),
+      .in_ready_o (line_tag_ready),
+      .in_data_i  (line_rd_i.tag),
+      .out_valid_o(line_tags_valid_unused),
+      .out_ready_i(meta_line_beat),
+      .out_data_o (line_tag_head),
+      .count_o    (line_tags_count_unused)
   );
 
   assign meta_verify_beat = md_beat_valid[0] && (md_beat_id[0] == VerifyId);
@@ -992,7 +992,7 @@ module fk_kvdma
                                )] && slot_handed_q[slot_index(slot_free_i)])
   `FK_ASSERT(kread_complete, kread_valid_i |-> slot_handed_q[slot_index(kread_i.slot)])
   `FK_ASSERT(vread_complete, vread_valid_i |-> slot_handed_q[slot_index(vread_i.slot)])
-  `FK_ASSERT(qbuf_data_expected, qbuf_data_valid_i |-> !qb_dest_empty)
+  `FK_ASSERT(qbuf_data_expected, qbuf_data_valid_i |-> qb_dest_valid)
   if (NumLanes > 1) begin : g_meta_check
     `FK_ASSERT(meta_on_lane0, !(|md_beat_valid[NumLanes-1:1]))
   end

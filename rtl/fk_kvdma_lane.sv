@@ -159,13 +159,13 @@ module fk_kvdma_lane
   // request queues
   kv_req_t kv_queue_in;
   kv_req_t kv_queue_head;
-  logic kv_queue_empty;
-  logic kv_queue_full;
+  logic kv_queue_valid;
+  logic kv_queue_ready;
   logic kv_queue_pop;
   scale_req_t scale_queue_in;
   scale_req_t scale_queue_head;
-  logic scale_queue_empty;
-  logic scale_queue_full;
+  logic scale_queue_valid;
+  logic scale_queue_ready;
   logic scale_queue_pop;
 
   logic [$clog2(KvQueueDepth+1)-1:0] kv_queue_count_unused;
@@ -175,37 +175,37 @@ module fk_kvdma_lane
   assign unused_rresp = rresp_i[0];
   assign kv_queue_in = '{tag: kv_tag_free, addr: kv_addr_i};
   assign scale_queue_in = '{tag: scale_tag_free, addr: scale_addr_i};
-  assign kv_room_o = kv_tag_found && !kv_queue_full;
-  assign scale_room_o = scale_tag_found && !scale_queue_full;
+  assign kv_room_o = kv_tag_found && kv_queue_ready;
+  assign scale_room_o = scale_tag_found && scale_queue_ready;
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width($bits(kv_req_t)),
       .Depth(KvQueueDepth)
   ) u_kv_queue (
       .clk_i,
       .rst_ni,
-      .push_i (kv_push_i),
-      .data_i (kv_queue_in),
-      .pop_i  (kv_queue_pop),
-      .data_o (kv_queue_head),
-      .empty_o(kv_queue_empty),
-      .full_o (kv_queue_full),
-      .count_o(kv_queue_count_unused)
+      .in_valid_i (kv_push_i),
+      .in_ready_o (kv_queue_ready),
+      .in_data_i  (kv_queue_in),
+      .out_valid_o(kv_queue_valid),
+      .out_ready_i(kv_queue_pop),
+      .out_data_o (kv_queue_head),
+      .count_o    (kv_queue_count_unused)
   );
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width($bits(scale_req_t)),
       .Depth(ScaleQueueDepth)
   ) u_scale_queue (
       .clk_i,
       .rst_ni,
-      .push_i (scale_push_i),
-      .data_i (scale_queue_in),
-      .pop_i  (scale_queue_pop),
-      .data_o (scale_queue_head),
-      .empty_o(scale_queue_empty),
-      .full_o (scale_queue_full),
-      .count_o(scale_queue_count_unused)
+      .in_valid_i (scale_push_i),
+      .in_ready_o (scale_queue_ready),
+      .in_data_i  (scale_queue_in),
+      .out_valid_o(scale_queue_valid),
+      .out_ready_i(scale_queue_pop),
+      .out_data_o (scale_queue_head),
+      .count_o    (scale_queue_count_unused)
   );
 
   // address channel, verify first
@@ -219,9 +219,9 @@ module fk_kvdma_lane
   assign ar_load = !ar_valid_q;
   assign vfy_ready_o = ar_load;
   assign md_ready_o = ar_load && !vfy_valid_i;
-  assign scale_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && !scale_queue_empty;
-  assign kv_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && scale_queue_empty &&
-      !kv_queue_empty;
+  assign scale_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && scale_queue_valid;
+  assign kv_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && !scale_queue_valid &&
+      kv_queue_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,7 +234,7 @@ module fk_kvdma_lane
         ar_valid_q <= 1'b0;
       end
     end else begin
-      ar_valid_q <= vfy_valid_i || md_valid_i || !scale_queue_empty || !kv_queue_empty;
+      ar_valid_q <= vfy_valid_i || md_valid_i || scale_queue_valid || kv_queue_valid;
       if (vfy_valid_i) begin
         ar_id_q   <= VerifyId;
         ar_addr_q <= vfy_addr_i;
@@ -243,7 +243,7 @@ module fk_kvdma_lane
         ar_id_q   <= md_id_i;
         ar_addr_q <= md_addr_i;
         ar_len_q  <= md_len_i;
-      end else if (!scale_queue_empty) begin
+      end else if (scale_queue_valid) begin
         ar_id_q   <= ScaleIdBase + HbmIdW'(scale_queue_head.tag);
         ar_addr_q <= scale_queue_head.addr;
         ar_len_q  <= '0;

@@ -39,8 +39,8 @@ module fk_kvdma_wq
   logic free_found;
   logic [IndexW-1:0] free_index;
   logic [1:0][IndexW-1:0] head_index;
-  logic [1:0] order_empty;
-  logic [1:0] order_full;
+  logic [1:0] order_valid;
+  logic [1:0] order_ready;
 
   always_comb begin
     free_found = 1'b0;
@@ -81,22 +81,22 @@ module fk_kvdma_wq
   for (genvar b = 0; b < 2; b++) begin : g_order
     logic [$clog2(Depth+1)-1:0] count_unused;
 
-    fk_kvdma_fifo #(
+    fk_fifo #(
         .Width(IndexW),
         .Depth(Depth)
     ) u_order (
         .clk_i,
         .rst_ni,
-        .push_i (push_i && (push_bank_i == 1'(b))),
-        .data_i (free_index),
-        .pop_i  (wr_valid_o[b]),
-        .data_o (head_index[b]),
-        .empty_o(order_empty[b]),
-        .full_o (order_full[b]),
-        .count_o(count_unused)
+        .in_valid_i (push_i && (push_bank_i == 1'(b))),
+        .in_ready_o (order_ready[b]),
+        .in_data_i  (free_index),
+        .out_valid_o(order_valid[b]),
+        .out_ready_i(wr_valid_o[b]),
+        .out_data_o (head_index[b]),
+        .count_o    (count_unused)
     );
 
-    assign wr_valid_o[b] = !order_empty[b] && !bank_read_i[b];
+    assign wr_valid_o[b] = order_valid[b] && !bank_read_i[b];
     assign wr_addr_o[b]  = meta_q[head_index[b]].addr;
     assign wr_slot_o[b]  = meta_q[head_index[b]].slot;
     assign wr_data_o[b]  = {high_q[head_index[b]], low_q[head_index[b]]};
@@ -104,6 +104,6 @@ module fk_kvdma_wq
 
   // a landing beat cannot wait, so running out of entries would lose it
   `FK_ASSERT(entry_free, push_i |-> free_found)
-  `FK_ASSERT(order_room, push_i |-> !order_full[push_bank_i])
+  `FK_ASSERT(order_room, push_i |-> order_ready[push_bank_i])
 
 endmodule

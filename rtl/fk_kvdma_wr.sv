@@ -117,8 +117,8 @@ module fk_kvdma_wr
   logic pick_valid;
   logic w_fire;
   logic w_last;
-  logic w_buf_full;
-  logic w_buf_empty;
+  logic w_buf_ready;
+  logic w_buf_valid;
   w_beat_t w_buf_in;
   w_beat_t w_buf_head;
   logic [1:0] w_buf_count_unused;
@@ -143,7 +143,7 @@ module fk_kvdma_wr
 
   assign w_last = (w_beat_q == aw_len_q);
   // beats pass through a two-entry buffer, so no source waits on wready_i in the same cycle
-  assign w_fire = w_active_q && w_valid[owner_q] && !w_buf_full;
+  assign w_fire = w_active_q && w_valid[owner_q] && w_buf_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,22 +199,22 @@ module fk_kvdma_wr
   assign awburst_o = 2'b01;
   assign w_buf_in = '{data: w_data[owner_q], strb: w_strb[owner_q], last: w_last};
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width($bits(w_beat_t)),
       .Depth(2)
   ) u_w_buf (
       .clk_i,
       .rst_ni,
-      .push_i (w_fire),
-      .data_i (w_buf_in),
-      .pop_i  (wvalid_o && wready_i),
-      .data_o (w_buf_head),
-      .empty_o(w_buf_empty),
-      .full_o (w_buf_full),
-      .count_o(w_buf_count_unused)
+      .in_valid_i (w_fire),
+      .in_ready_o (w_buf_ready),
+      .in_data_i  (w_buf_in),
+      .out_valid_o(w_buf_valid),
+      .out_ready_i(wvalid_o && wready_i),
+      .out_data_o (w_buf_head),
+      .count_o    (w_buf_count_unused)
   );
 
-  assign wvalid_o = !w_buf_empty;
+  assign wvalid_o = w_buf_valid;
   assign wdata_o  = w_buf_head.data;
   assign wstrb_o  = w_buf_head.strb;
   assign wlast_o  = w_buf_head.last;
@@ -485,7 +485,7 @@ module fk_kvdma_wr
       .grant_i     (grant[WR_FILL]),
       .w_valid_o   (w_valid[WR_FILL]),
       .w_data_o    (w_data[WR_FILL]),
-      .w_ready_i   (w_active_q && (owner_q == 3'(WR_FILL)) && !w_buf_full),
+      .w_ready_i   (w_active_q && (owner_q == 3'(WR_FILL)) && w_buf_ready),
       .w_take_i    (w_take[WR_FILL]),
       .w_last_i    (w_last),
       .w_beat_i    (w_beat_q[3:0]),
@@ -504,11 +504,11 @@ module fk_kvdma_wr
   md_wr_req_t line_q;
   logic [3:0] hdr_tag_head;
   logic [3:0] line_tag_head;
-  logic hdr_tag_full;
-  logic line_tag_full;
+  logic hdr_tag_ready;
+  logic line_tag_ready;
 
-  assign hdr_wr_ready_o  = !hdr_valid_q && !hdr_tag_full;
-  assign line_wr_ready_o = !line_valid_q && !line_tag_full;
+  assign hdr_wr_ready_o  = !hdr_valid_q && hdr_tag_ready;
+  assign line_wr_ready_o = !line_valid_q && line_tag_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,40 +568,40 @@ module fk_kvdma_wr
   assign w_data[WR_BTLINE] = line_q.data;
   assign w_strb[WR_BTLINE] = line_q.strb;
 
-  logic hdr_tags_empty_unused;
-  logic line_tags_empty_unused;
+  logic hdr_tags_valid_unused;
+  logic line_tags_valid_unused;
   logic [$clog2(MdTagDepth+1)-1:0] hdr_tags_count_unused;
   logic [$clog2(MdTagDepth+1)-1:0] line_tags_count_unused;
 
   // tags wait for their responses, which come back in order on one ID
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(4),
       .Depth(MdTagDepth)
   ) u_hdr_tags (
       .clk_i,
       .rst_ni,
-      .push_i (hdr_wr_valid_i && hdr_wr_ready_o),
-      .data_i (hdr_wr_i.tag),
-      .pop_i  (b_fire && b_source == 3'(WR_HEADER)),
-      .data_o (hdr_tag_head),
-      .empty_o(hdr_tags_empty_unused),
-      .full_o (hdr_tag_full),
-      .count_o(hdr_tags_count_unused)
+      .in_valid_i (hdr_wr_valid_i && hdr_wr_ready_o),
+      .in_ready_o (hdr_tag_ready),
+      .in_data_i  (hdr_wr_i.tag),
+      .out_valid_o(hdr_tags_valid_unused),
+      .out_ready_i(b_fire && b_source == 3'(WR_HEADER)),
+      .out_data_o (hdr_tag_head),
+      .count_o    (hdr_tags_count_unused)
   );
 
-  fk_kvdma_fifo #(
+  fk_fifo #(
       .Width(4),
       .Depth(MdTagDepth)
   ) u_line_tags (
       .clk_i,
       .rst_ni,
-      .push_i (line_wr_valid_i && line_wr_ready_o),
-      .data_i (line_wr_i.tag),
-      .pop_i  (b_fire && b_source == 3'(WR_BTLINE)),
-      .data_o (line_tag_head),
-      .empty_o(line_tags_empty_unused),
-      .full_o (line_tag_full),
-      .count_o(line_tags_count_unused)
+      .in_valid_i (line_wr_valid_i && line_wr_ready_o),
+      .in_ready_o (line_tag_ready),
+      .in_data_i  (line_wr_i.tag),
+      .out_valid_o(line_tags_valid_unused),
+      .out_ready_i(b_fire && b_source == 3'(WR_BTLINE)),
+      .out_data_o (line_tag_head),
+      .count_o    (line_tags_count_unused)
   );
 
   // page copies

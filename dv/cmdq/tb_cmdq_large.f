@@ -1,7 +1,8 @@
 +incdir+rtl
 rtl/fk_pkg.sv
 rtl/fk_ram_1r1w.sv
-rtl/fk_cmdq_fifo.sv
+rtl/fk_fifo.sv
 rtl/fk_cmdq_rd.sv
+rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
 dv/cmdq/tb_cmdq.sv
