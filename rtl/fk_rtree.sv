@@ -2,6 +2,7 @@
 
 module fk_rtree
   import fk_pkg::*;
+  import fk_rtree_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
@@ -63,47 +64,9 @@ module fk_rtree
 
   localparam int unsigned NumSets = NumPages / 8;
   localparam int unsigned SetIdxW = $clog2(NumSets);
-  localparam int unsigned NumWays = 4;
-  localparam int unsigned CountW = BlockW + 1;
-  localparam int unsigned WheelW = $clog2(2 * NumLookups);
-  localparam int unsigned TokenW = 32;
-  localparam int unsigned HdrOutW = 5;
-  localparam int unsigned TenantIdxW = $clog2(NumTenants);
-
-  typedef logic [SetIdxW-1:0] set_idx_t;
-  typedef logic [CountW-1:0] count_t;
-  typedef logic [WheelW-1:0] wheel_t;
-
-  typedef struct packed {
-    domain_t domain;
-    logic root;
-    page_t parent;
-  } node_key_t;
-
-  typedef struct packed {
-    logic valid;
-    logic filled;
-    node_key_t key;
-    fingerprint_t fp;
-    page_t page;
-    gen_t gen;
-  } node_entry_t;
-
   localparam int unsigned EntryW = $bits(node_entry_t);
 
-  typedef enum logic [3:0] {
-    CtxIdle,
-    CtxWait,
-    CtxRead,
-    CtxCompare,
-    CtxAlloc,
-    CtxAllocWait,
-    CtxVerify,
-    CtxVerifyWait,
-    CtxInsert,
-    CtxRetry,
-    CtxRetryWait
-  } ctx_state_e;
+  typedef logic [SetIdxW-1:0] set_idx_t;
 
   typedef enum logic [1:0] {
     NcIdle,
@@ -111,16 +74,6 @@ module fk_rtree
     NcCompare,
     NcWrite
   } nc_state_e;
-
-  typedef struct packed {
-    cmd_id_t cmd;
-    tenant_t tenant;
-    domain_t domain;
-    seq_t seq;
-    count_t blocks;
-    count_t full_blocks;
-    logic [TokW-1:0] tail_tokens;
-  } ctx_info_t;
 
   // candidate sets of a key, as the node table is specified
   function automatic set_idx_t fold(logic [31:0] value);
@@ -139,29 +92,7 @@ module fk_rtree
   function automatic set_idx_t bank1_set(node_key_t key, logic [31:0] fp_high);
     return fold(fp_high ^ (32'(key) << 9));
   endfunction
-
-  function automatic logic [2:0] count_free(logic [NumWays-1:0] valid);
-    logic [2:0] free;
-    free = '0;
-    for (int w = 0; w < NumWays; w++) begin
-      free += 3'(!valid[w]);
-    end
-    return free;
-  endfunction
-
-  function automatic logic [1:0] first_free(logic [NumWays-1:0] valid);
-    logic [1:0] way;
-    way = '0;
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      if (!valid[w]) begin
-        way = 2'(w);
-      end
-    end
-    return way;
-  endfunction
-
-  // slot wheel: lookup c reads the table at 2c, writes at 2c+31, uses the step port at 2c+3
-  // (allocate and retry) and 2c+30 (acquire), and issues its verify read at 2c+9
+  // slot wheel
   wheel_t wheel_q;
   wheel_t wheel_next;
 
@@ -175,9 +106,6 @@ module fk_rtree
 
   assign wheel_next = wheel_q + 1'b1;
 
-  function automatic logic at_slot(wheel_t now, int unsigned ctx, int unsigned offset);
-    return now == wheel_t'(2 * ctx + offset);
-  endfunction
 
   // node table
   logic table_sweep_done;
@@ -210,51 +138,7 @@ module fk_rtree
   assign sweep_done_o = table_sweep_done;
 
   // lookup contexts
-  ctx_state_e state_q[NumLookups];
-  ctx_info_t info_q[NumLookups];
-  count_t blk_q[NumLookups];
-  count_t fetch_blk_q[NumLookups];
-  host_addr_t fetch_addr_q[NumLookups];
-  logic [1:0] fetch_out_q[NumLookups];
-  logic [1:0] slot_busy_q[NumLookups];
-  logic [1:0] tok_ready_q[NumLookups];
-  fingerprint_t fp_q[NumLookups][2];
-  status_e status_q[NumLookups];
-  count_t hits_q[NumLookups];
-  count_t mapped_q[NumLookups];
-  page_t anchor_q[NumLookups];
-  logic root_q[NumLookups];
-  page_t parent_q[NumLookups];
-  logic miss_q[NumLookups];
-  logic stop_q[NumLookups];
-  logic hdr_queued_q[NumLookups];
-  logic hdr_slot_q[NumLookups];
-  logic [HdrOutW-1:0] hdr_out_q[NumLookups];
-
-  // one node step
-  logic cand_q[NumLookups];
-  page_t match_page_q[NumLookups];
-  gen_t match_gen_q[NumLookups];
-  set_idx_t set0_q[NumLookups];
-  set_idx_t set1_q[NumLookups];
-  logic [NumWays-1:0] valid0_q[NumLookups];
-  logic [NumWays-1:0] valid1_q[NumLookups];
-  logic key_exists_q[NumLookups];
-  page_t alloc_page_q[NumLookups];
-  gen_t alloc_gen_q[NumLookups];
-  logic pend_alloc_q[NumLookups];
-  logic pend_acquire_q[NumLookups];
-  logic acquired_q[NumLookups];
-  logic inserted_q[NumLookups];
-  logic ins_bank_q[NumLookups];
-  logic [1:0] ins_way_q[NumLookups];
-  logic [VerifyWaitW:0] vcount_q[NumLookups];
-  logic vissued_q[NumLookups];
-  logic varrived_q[NumLookups];
-  logic vmatch_q[NumLookups];
-  logic verror_q[NumLookups];
-
-  // per-context decisions of this cycle
+  logic [NumLookups-1:0] ctx_idle;
   logic [NumLookups-1:0] ctx_start;
   logic [NumLookups-1:0] ctx_finish;
   logic [NumLookups-1:0] ctx_alloc_step;
@@ -263,58 +147,34 @@ module fk_rtree
   logic [NumLookups-1:0] ctx_insert;
   logic [NumLookups-1:0] ctx_verify_req;
   logic [NumLookups-1:0] ctx_fetch_req;
-  logic [NumLookups-1:0] ctx_full_block;
-  logic [NumLookups-1:0] ctx_verify_ready;
   logic [NumLookups-1:0] ctx_hit;
   node_key_t ctx_key[NumLookups];
   fingerprint_t ctx_fp[NumLookups];
-
-  for (genvar c = 0; c < NumLookups; c++) begin : g_ctx_comb
-    logic cur;
-    logic quiet;
-    logic want_finish;
-
-    assign cur = blk_q[c][0];
-    assign ctx_key[c] = '{domain: info_q[c].domain, root: root_q[c], parent: parent_q[c]};
-    assign ctx_fp[c] = fp_q[c][cur];
-    assign ctx_full_block[c] = blk_q[c] < info_q[c].full_blocks;
-    assign quiet = (fetch_out_q[c] == '0) && !hdr_queued_q[c];
-    assign want_finish = (status_q[c] != ST_OK) || (blk_q[c] == info_q[c].blocks) ||
-        teardown_mask_i[TenantIdxW'(info_q[c].tenant)];
-
-    // decisions taken the cycle before the lookup's read slot
-    assign ctx_finish[c] = (state_q[c] == CtxWait) && at_slot(
-        wheel_q, c, 31
-    ) && want_finish && quiet;
-    assign ctx_start[c] = (state_q[c] == CtxWait) && at_slot(
-        wheel_q, c, 31
-    ) && !want_finish && tok_ready_q[c][cur] && !hdr_queued_q[c] && !(&hdr_out_q[c]);
-
-    assign ctx_alloc_step[c] = (state_q[c] == CtxAlloc) && !cand_q[c];
-    assign ctx_verify_ready[c] = vissued_q[c] && varrived_q[c] &&
-        (vcount_q[c] >= {1'b0, global_cfg_i.verify_wait});
-    assign ctx_p2_step[c] = (state_q[c] == CtxVerifyWait) && ctx_verify_ready[c] && at_slot(
-        wheel_q, c, 29
-    ) && cand_q[c] && !verror_q[c];
-    assign ctx_hit[c] = vmatch_q[c] && !verror_q[c];
-
-    assign ctx_insert[c] = (state_q[c] == CtxInsert) && !cand_q[c] && ctx_full_block[c] &&
-        !stop_q[c] && !key_exists_q[c] && (status_q[c] == ST_OK) && !verror_q[c] &&
-        (!(&valid0_q[c]) || !(&valid1_q[c]));
-
-    assign ctx_p3_step[c] = (state_q[c] == CtxRetry) && at_slot(
-        wheel_q, c, 2
-    ) && (inserted_q[c] || (pend_acquire_q[c] && step_rsp_valid_i &&
-                            (step_rsp_i.lookup == lookup_t'(c)) && !step_rsp_i.hit));
-
-    assign ctx_verify_req[c] = state_q[c] == CtxVerify;
-
-    // a slot whose tokens wait in the header queue is not refilled
-    assign ctx_fetch_req[c] = (state_q[c] != CtxIdle) && (status_q[c] == ST_OK) &&
-        !teardown_mask_i[TenantIdxW'(info_q[c].tenant)] && (fetch_blk_q[c] < info_q[c].blocks) &&
-        !slot_busy_q[c][fetch_blk_q[c][0]] &&
-        !(hdr_queued_q[c] && (hdr_slot_q[c] == fetch_blk_q[c][0]));
-  end
+  ctx_info_t info_q[NumLookups];
+  count_t blk_q[NumLookups];
+  count_t fetch_blk_q[NumLookups];
+  host_addr_t fetch_addr_q[NumLookups];
+  status_e status_q[NumLookups];
+  count_t hits_q[NumLookups];
+  count_t mapped_q[NumLookups];
+  page_t anchor_q[NumLookups];
+  logic root_q[NumLookups];
+  page_t parent_q[NumLookups];
+  logic hdr_queued_q[NumLookups];
+  logic [HdrOutW-1:0] hdr_out_q[NumLookups];
+  logic cand_q[NumLookups];
+  page_t match_page_q[NumLookups];
+  gen_t match_gen_q[NumLookups];
+  set_idx_t set0_q[NumLookups];
+  set_idx_t set1_q[NumLookups];
+  logic [NumWays-1:0] valid0_q[NumLookups];
+  logic [NumWays-1:0] valid1_q[NumLookups];
+  page_t alloc_page_q[NumLookups];
+  gen_t alloc_gen_q[NumLookups];
+  logic pend_alloc_q[NumLookups];
+  logic inserted_q[NumLookups];
+  logic ins_bank_q[NumLookups];
+  logic [1:0] ins_way_q[NumLookups];
 
   // table read, for a lookup or a node command
   nc_state_e nc_state_q;
@@ -781,272 +641,98 @@ module fk_rtree
   assign lookup_done_valid_o = done_valid_q;
   assign lookup_done_o = done_q;
 
-  assign lookup_ready_o = table_sweep_done && (state_q[lookup_i.lookup] == CtxIdle) &&
+  assign lookup_ready_o = table_sweep_done && ctx_idle[lookup_i.lookup] &&
       (hdr_out_q[lookup_i.lookup] == '0) && !hdr_queued_q[lookup_i.lookup];
-
   // context registers
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
-    logic accept;
-    logic rsp_here;
-    logic cur;
-    logic write_snoop;
-    logic snooping;
-    logic fetch_here;
-    logic tok_here;
-    logic crc_here;
-    logic vrsp_here;
-    logic hdr_done_here;
-    logic hdr_issue_here;
-    logic p2_issue;
-
-    assign cur = blk_q[c][0];
-    assign accept = lookup_valid_i && lookup_ready_o && (lookup_i.lookup == lookup_t'(c));
-    assign rsp_here = step_rsp_valid_i && (step_rsp_i.lookup == lookup_t'(c));
-    assign fetch_here = fetch_load && (fetch_ctx == lookup_t'(c));
-    assign tok_here = tok_data_valid_i && (tok_ctx == lookup_t'(c));
-    assign crc_here = crc_valid && (crc_tag[LookupW:1] == lookup_t'(c));
-    assign vrsp_here = vrsp_valid_q && (vrsp_ctx_q == lookup_t'(c));
-    assign hdr_issue_here = hq_push && (hq_push_ctx == lookup_t'(c));
-    assign hdr_done_here = hdr_wr_rsp_valid_i && (hdr_wr_rsp_i.tag == 4'(c));
-    assign p2_issue = (state_q[c] == CtxVerifyWait) && ctx_verify_ready[c] && at_slot(
-        wheel_q, c, 29
+    fk_rtree_ctx #(
+        .Build(Build),
+        .Index(c)
+    ) u_ctx (
+        .clk_i,
+        .rst_ni,
+        .wheel_i         (wheel_q),
+        .teardown_mask_i,
+        .verify_wait_i   (global_cfg_i.verify_wait),
+        .lookup_valid_i,
+        .lookup_ready_i  (lookup_ready_o),
+        .lookup_i,
+        .step_rsp_valid_i,
+        .step_rsp_i,
+        .fetch_load_i    (fetch_load),
+        .fetch_ctx_i     (fetch_ctx),
+        .tok_data_valid_i,
+        .tok_ctx_i       (tok_ctx),
+        .tok_error_i     (tok_data_i.error),
+        .crc_valid_i     (crc_valid),
+        .crc_tag_i       (crc_tag),
+        .crc_fp_i        (crc_fp),
+        .verify_load_i   (verify_load),
+        .verify_ctx_i    (verify_ctx),
+        .verify_valid_i  (verify_valid_q),
+        .verify_ready_i,
+        .verify_tag_i    (verify_q.tag),
+        .vrsp_valid_i    (vrsp_valid_q),
+        .vrsp_ctx_i      (vrsp_ctx_q),
+        .vrsp_match_i    (vrsp_match),
+        .vrsp_error_i    (vrsp_error_q),
+        .hq_push_i       (hq_push),
+        .hq_push_ctx_i   (hq_push_ctx),
+        .hq_pop_i        (hq_pop),
+        .hq_pop_ctx_i    (hq_pop_ctx),
+        .hdr_wr_rsp_valid_i,
+        .hdr_wr_rsp_tag_i(hdr_wr_rsp_i.tag),
+        .way_valid_i     (way_valid),
+        .way_match_i     (way_match),
+        .match_filled_i  (match_filled),
+        .match_page_i    (match_page),
+        .match_gen_i     (match_gen),
+        .cmp_set_i       (cmp_set_q),
+        .wr_en_i         (wr_en_q),
+        .wr_bank_i       (wr_bank_q),
+        .wr_way_i        (wr_way_q),
+        .wr_set_i        (wr_set_q),
+        .wr_valid_i      (wr_entry_q.valid),
+        .wr_key_i        (wr_entry_q.key),
+        .wr_fp_i         (wr_entry_q.fp),
+        .idle_o          (ctx_idle[c]),
+        .start_o         (ctx_start[c]),
+        .finish_o        (ctx_finish[c]),
+        .alloc_step_o    (ctx_alloc_step[c]),
+        .p2_step_o       (ctx_p2_step[c]),
+        .p3_step_o       (ctx_p3_step[c]),
+        .insert_o        (ctx_insert[c]),
+        .verify_req_o    (ctx_verify_req[c]),
+        .fetch_req_o     (ctx_fetch_req[c]),
+        .hit_o           (ctx_hit[c]),
+        .key_o           (ctx_key[c]),
+        .fp_o            (ctx_fp[c]),
+        .info_o          (info_q[c]),
+        .blk_o           (blk_q[c]),
+        .fetch_blk_o     (fetch_blk_q[c]),
+        .fetch_addr_o    (fetch_addr_q[c]),
+        .status_o        (status_q[c]),
+        .hits_o          (hits_q[c]),
+        .mapped_o        (mapped_q[c]),
+        .anchor_o        (anchor_q[c]),
+        .root_o          (root_q[c]),
+        .parent_o        (parent_q[c]),
+        .hdr_queued_o    (hdr_queued_q[c]),
+        .hdr_out_o       (hdr_out_q[c]),
+        .cand_o          (cand_q[c]),
+        .match_page_o    (match_page_q[c]),
+        .match_gen_o     (match_gen_q[c]),
+        .set0_o          (set0_q[c]),
+        .set1_o          (set1_q[c]),
+        .valid0_o        (valid0_q[c]),
+        .valid1_o        (valid1_q[c]),
+        .alloc_page_o    (alloc_page_q[c]),
+        .alloc_gen_o     (alloc_gen_q[c]),
+        .pend_alloc_o    (pend_alloc_q[c]),
+        .inserted_o      (inserted_q[c]),
+        .ins_bank_o      (ins_bank_q[c]),
+        .ins_way_o       (ins_way_q[c])
     );
-    assign snooping = (state_q[c] == CtxAlloc) || (state_q[c] == CtxAllocWait) ||
-        (state_q[c] == CtxVerify) || (state_q[c] == CtxVerifyWait);
-    assign write_snoop = wr_en_q && snooping;
-
-    // state
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[c] <= CtxIdle;
-      end else begin
-        unique case (state_q[c])
-          CtxIdle: if (accept) state_q[c] <= CtxWait;
-          CtxWait: begin
-            if (ctx_finish[c]) begin
-              state_q[c] <= CtxIdle;
-            end else if (ctx_start[c]) begin
-              state_q[c] <= CtxRead;
-            end
-          end
-          CtxRead: state_q[c] <= CtxCompare;
-          CtxCompare: state_q[c] <= CtxAlloc;
-          CtxAlloc: state_q[c] <= CtxAllocWait;
-          CtxAllocWait: if (at_slot(wheel_q, c, 7)) state_q[c] <= CtxVerify;
-          CtxVerify: if (verify_load && (verify_ctx == lookup_t'(c))) state_q[c] <= CtxVerifyWait;
-          CtxVerifyWait: if (p2_issue) state_q[c] <= CtxInsert;
-          CtxInsert: state_q[c] <= CtxRetry;
-          CtxRetry: if (at_slot(wheel_q, c, 2)) state_q[c] <= CtxRetryWait;
-          CtxRetryWait: if (at_slot(wheel_q, c, 7)) state_q[c] <= CtxWait;
-          default: state_q[c] <= CtxIdle;
-        endcase
-      end
-    end
-
-    // walk progress
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        blk_q[c] <= '0;
-        fetch_blk_q[c] <= '0;
-        fetch_out_q[c] <= '0;
-        slot_busy_q[c] <= '0;
-        tok_ready_q[c] <= '0;
-        status_q[c] <= ST_OK;
-        hits_q[c] <= '0;
-        mapped_q[c] <= '0;
-        anchor_q[c] <= '1;
-        root_q[c] <= 1'b1;
-        parent_q[c] <= '0;
-        miss_q[c] <= 1'b0;
-        stop_q[c] <= 1'b0;
-        hdr_queued_q[c] <= 1'b0;
-        hdr_slot_q[c] <= 1'b0;
-        hdr_out_q[c] <= '0;
-      end else begin
-        if (accept) begin
-          blk_q[c] <= '0;
-          fetch_blk_q[c] <= '0;
-          slot_busy_q[c] <= '0;
-          tok_ready_q[c] <= '0;
-          status_q[c] <= ST_OK;
-          hits_q[c] <= '0;
-          mapped_q[c] <= '0;
-          anchor_q[c] <= '1;
-          root_q[c] <= 1'b1;
-          parent_q[c] <= '0;
-          miss_q[c] <= 1'b0;
-          stop_q[c] <= 1'b0;
-        end
-
-        // token blocks
-        if (fetch_here) begin
-          fetch_blk_q[c] <= fetch_blk_q[c] + 1'b1;
-          slot_busy_q[c][fetch_blk_q[c][0]] <= 1'b1;
-        end
-        fetch_out_q[c] <= fetch_out_q[c] + 2'(fetch_here) - 2'(tok_here);
-        if (tok_here && tok_data_i.error) begin
-          status_q[c] <= ST_MEM_ERROR;
-        end
-        if (crc_here) begin
-          tok_ready_q[c][crc_tag[0]] <= 1'b1;
-        end
-
-        // header writes
-        if (hdr_issue_here) begin
-          hdr_queued_q[c] <= 1'b1;
-          hdr_slot_q[c]   <= cur;
-        end else if (hq_pop && (hq_pop_ctx == lookup_t'(c))) begin
-          hdr_queued_q[c] <= 1'b0;
-        end
-        hdr_out_q[c] <= hdr_out_q[c] + HdrOutW'(hdr_issue_here) - HdrOutW'(hdr_done_here);
-
-        // step outcome
-        if (rsp_here && pend_alloc_q[c] && step_rsp_i.no_space) begin
-          status_q[c] <= ST_NO_SPACE;
-        end
-        if ((state_q[c] == CtxVerifyWait) && p2_issue && verror_q[c]) begin
-          status_q[c] <= ST_MEM_ERROR;
-        end
-        if ((state_q[c] == CtxRetryWait) && at_slot(wheel_q, c, 7)) begin
-          blk_q[c] <= blk_q[c] + 1'b1;
-          slot_busy_q[c][cur] <= 1'b0;
-          tok_ready_q[c][cur] <= 1'b0;
-          root_q[c] <= 1'b0;
-          if (cand_q[c] && ctx_hit[c] && acquired_q[c]) begin
-            hits_q[c]   <= hits_q[c] + 1'b1;
-            mapped_q[c] <= mapped_q[c] + 1'b1;
-            anchor_q[c] <= match_page_q[c];
-            parent_q[c] <= match_page_q[c];
-          end else begin
-            if (!(rsp_here && pend_alloc_q[c] && step_rsp_i.no_space) &&
-                (status_q[c] == ST_OK)) begin
-              mapped_q[c] <= mapped_q[c] + 1'b1;
-            end
-            parent_q[c] <= (rsp_here && pend_alloc_q[c]) ? step_rsp_i.page : alloc_page_q[c];
-            miss_q[c]   <= 1'b1;
-            if (!inserted_q[c]) begin
-              stop_q[c] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    // node step
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pend_alloc_q[c] <= 1'b0;
-        pend_acquire_q[c] <= 1'b0;
-        acquired_q[c] <= 1'b0;
-        inserted_q[c] <= 1'b0;
-        vissued_q[c] <= 1'b0;
-        varrived_q[c] <= 1'b0;
-        vcount_q[c] <= '0;
-        cand_q[c] <= 1'b0;
-      end else begin
-        if (ctx_start[c]) begin
-          acquired_q[c] <= 1'b0;
-          inserted_q[c] <= 1'b0;
-        end
-
-        // compare result, with the write of the same cycle already applied
-        if (state_q[c] == CtxCompare) begin
-          cand_q[c] <= !miss_q[c] && ctx_full_block[c] && (|way_match) && match_filled;
-        end
-
-        if (ctx_alloc_step[c] || (ctx_p2_step[c] && !ctx_hit[c]) ||
-            (ctx_p3_step[c] && !inserted_q[c])) begin
-          pend_alloc_q[c] <= 1'b1;
-        end else if (rsp_here) begin
-          pend_alloc_q[c] <= 1'b0;
-        end
-        if (ctx_p2_step[c] && ctx_hit[c]) begin
-          pend_acquire_q[c] <= 1'b1;
-        end else if (rsp_here) begin
-          pend_acquire_q[c] <= 1'b0;
-        end
-        if (rsp_here && pend_acquire_q[c]) begin
-          acquired_q[c] <= step_rsp_i.hit;
-        end
-        if (ctx_insert[c]) begin
-          inserted_q[c] <= 1'b1;
-        end
-
-        if (state_q[c] == CtxAllocWait) begin
-          vissued_q[c]  <= 1'b0;
-          varrived_q[c] <= 1'b0;
-        end
-        if (verify_valid_q && verify_ready_i && (verify_q.tag == 4'(c))) begin
-          vissued_q[c] <= 1'b1;
-          vcount_q[c]  <= '0;
-        end else if (vissued_q[c] && !(&vcount_q[c])) begin
-          vcount_q[c] <= vcount_q[c] + 1'b1;
-        end
-        if (vrsp_here) begin
-          varrived_q[c] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (accept) begin
-        info_q[c].cmd <= lookup_i.cmd;
-        info_q[c].tenant <= lookup_i.tenant;
-        info_q[c].domain <= lookup_i.domain;
-        info_q[c].seq <= lookup_i.seq;
-        info_q[c].blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]) + count_t'(|lookup_i.tokens[TokW-1:0]);
-        info_q[c].full_blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]);
-        info_q[c].tail_tokens <= lookup_i.tokens[TokW-1:0];
-        fetch_addr_q[c] <= lookup_i.address;
-      end else if (fetch_here) begin
-        fetch_addr_q[c] <= fetch_addr_q[c] + host_addr_t'(PageTokens * TokenW / 8);
-      end
-
-      if (crc_here) begin
-        fp_q[c][crc_tag[0]] <= crc_fp;
-      end
-
-      if (state_q[c] == CtxCompare) begin
-        match_page_q[c] <= match_page;
-        match_gen_q[c] <= match_gen;
-        set0_q[c] <= cmp_set_q[0];
-        set1_q[c] <= cmp_set_q[1];
-        valid0_q[c] <= way_valid[0];
-        valid1_q[c] <= way_valid[1];
-        key_exists_q[c] <= |way_match;
-      end else if (write_snoop) begin
-        if (!wr_bank_q && (wr_set_q == set0_q[c])) begin
-          valid0_q[c][wr_way_q] <= wr_entry_q.valid;
-        end
-        if (wr_bank_q && (wr_set_q == set1_q[c])) begin
-          valid1_q[c][wr_way_q] <= wr_entry_q.valid;
-        end
-        if (wr_entry_q.valid && (wr_entry_q.key == ctx_key[c]) && (wr_entry_q.fp == ctx_fp[c])) begin
-          key_exists_q[c] <= 1'b1;
-        end
-      end
-
-      if (ctx_insert[c]) begin
-        ins_bank_q[c] <= ins_bank_d(lookup_t'(c));
-        ins_way_q[c]  <= ins_way_d(lookup_t'(c));
-      end
-
-      if (rsp_here && pend_alloc_q[c]) begin
-        alloc_page_q[c] <= step_rsp_i.page;
-        alloc_gen_q[c]  <= step_rsp_i.gen;
-      end
-
-      if (vrsp_here) begin
-        vmatch_q[c] <= vrsp_match;
-        verror_q[c] <= vrsp_error_q;
-      end
-    end
-
-    `FK_ASSERT(rsp_expected,
-               rsp_here |-> pend_alloc_q[c] || pend_acquire_q[c] || (state_q[c] == CtxRetryWait))
-    `FK_ASSERT(verify_rsp_expected, vrsp_here |-> state_q[c] == CtxVerifyWait)
-    `FK_ASSERT(tok_expected, tok_here |-> fetch_out_q[c] != '0)
-    `FK_ASSERT(accept_idle, accept |-> state_q[c] == CtxIdle)
   end
 
   `FK_ASSERT_HANDSHAKE(lookup_hs, lookup_valid_i, lookup_ready_o, lookup_i)

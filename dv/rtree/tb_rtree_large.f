@@ -2,8 +2,10 @@
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
+rtl/fk_rtree_pkg.sv
 rtl/fk_rtree_crc.sv
 rtl/fk_rtree_table.sv
 rtl/fk_rtree_hdr.sv
+rtl/fk_rtree_ctx.sv
 rtl/fk_rtree.sv
 dv/rtree/tb_rtree.sv
