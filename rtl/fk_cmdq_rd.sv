@@ -155,7 +155,17 @@ module fk_cmdq_rd
   logic r_tok;
   logic r_error;
 
-  assign host_rready_o = !((host_rid_i == TokId) && tok_out_q);
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign host_rready_o = run_q && !((host_rid_i == TokId) && tok_out_q);
   assign r_desc = host_rvalid_i && host_rready_o && (host_rid_i == DescId);
   assign r_tok = host_rvalid_i && host_rready_o && (host_rid_i == TokId);
   assign r_error = |host_rresp_i;

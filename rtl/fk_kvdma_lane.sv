@@ -262,8 +262,18 @@ module fk_kvdma_lane
   assign arsize_o  = 3'd6;
   assign arburst_o = 2'b01;
 
-  // every read has its landing place, so data is always taken
-  assign rready_o  = 1'b1;
+  // every read has its landing place, so data is always taken once out of reset
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign rready_o  = run_q;
 
   // landing stage
   logic r_valid_q;
@@ -281,9 +291,9 @@ module fk_kvdma_lane
       r_error_q <= 1'b0;
       r_last_q <= 1'b0;
     end else begin
-      r_valid_q <= rvalid_i;
+      r_valid_q <= rvalid_i && rready_o;
       r_id_q <= rid_i;
-      r_tag_hot_q <= (rvalid_i && rid_i < ScaleIdBase) ? NumKvTags'(1) << rid_i[KvTagW-1:0] : '0;
+      r_tag_hot_q <= (rvalid_i && rready_o && rid_i < ScaleIdBase) ? NumKvTags'(1) << rid_i[KvTagW-1:0] : '0;
       r_error_q <= rresp_i[1];
       r_last_q <= rlast_i;
     end

@@ -225,8 +225,18 @@ module fk_kvdma_wr
   logic [2:0] b_index;
   logic b_error;
 
-  assign bready_o = 1'b1;
-  assign b_fire   = bvalid_i;
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign bready_o = run_q;
+  assign b_fire   = bvalid_i && run_q;
   assign b_source = bid_i[5:3];
   assign b_index  = bid_i[2:0];
   assign b_error  = bresp_i[1];
