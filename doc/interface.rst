@@ -130,8 +130,8 @@ SIZE 6 on the HBM ports), aligned to its size, and no burst crosses a 4 KB
 boundary. Bursts are at most 16 beats. The managers use IDs as they choose. A
 subordinate may return read data of different IDs out of order and
 interleaved, and the engine accepts that. RREADY and BREADY of the HBM ports
-are high whenever the port is out of reset, because an HBM read is issued only
-when its data has a place. A response other than OKAY is an error and is
+are low in reset and high from the first clock edge after reset on, because an
+HBM read is issued only when its data has a place. A response other than OKAY is an error and is
 handled as described under `Errors`_.
 
 Streams
@@ -769,9 +769,10 @@ writing 1 to it. When an event and a clearing write meet in one cycle, the bit
 stays set. ``err_irq_o`` is high while any ERR_STATUS bit is set together with
 its ERR_ENABLE bit.
 
-A page copy or FILL that fails on the write port counts in WR_ERR_COUNT and
-sets MEM_WRITE. A DECODE or command that fails on a read counts in
-MEM_ERR_COUNT and sets MEM_READ. The four page counts always add up to P.
+Every HBM write burst answered with an error counts once in WR_ERR_COUNT and
+sets MEM_WRITE. Every HBM read burst with an error response on any of its
+beats counts once in MEM_ERR_COUNT and sets MEM_READ, so a DECODE or command
+that fails on a read counts at least once. The four page counts always add up to P.
 
 Per-tenant registers
 ~~~~~~~~~~~~~~~~~~~~

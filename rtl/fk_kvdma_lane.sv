@@ -470,7 +470,19 @@ module fk_kvdma_lane
   assign burst_done_group_o = l_group_q;
   assign rerr_valid_o = l_valid_q && l_error_q;
   assign rerr_slot_o = l_slot_q;
-  assign read_error_o = r_valid_q && r_error_q;
+
+  // an error is counted once per burst, on its last beat
+  logic [(1<<HbmIdW)-1:0] burst_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_error_q <= '0;
+    end else if (r_valid_q) begin
+      burst_error_q[r_id_q] <= !r_last_q && (burst_error_q[r_id_q] || r_error_q);
+    end
+  end
+
+  assign read_error_o = r_valid_q && r_last_q && (r_error_q || burst_error_q[r_id_q]);
 
   // array reads take their bank first; landed entries wait in the write queues
   logic krd_valid_q;
