@@ -1,0 +1,29 @@
+# Top-level tests of fk_top, one make target per test and build (test-top-NAME-BUILD). Every run
+# starts the engine from a random two-state initial state, with assertions on and a fixed seed.
+
+TOP_TESTS_LARGE := smoke ring decode accuracy drafts prefix l1 quota perf fairness reset axierr
+TOP_TESTS_SMALL := smoke ring decode drafts prefix perf fairness reset
+
+TOP_SEED_smoke := 101
+TOP_SEED_ring := 102
+TOP_SEED_decode := 103
+TOP_SEED_accuracy := 104
+TOP_SEED_drafts := 105
+TOP_SEED_prefix := 106
+TOP_SEED_l1 := 107
+TOP_SEED_quota := 108
+TOP_SEED_perf := 109
+TOP_SEED_fairness := 110
+TOP_SEED_reset := 111
+TOP_SEED_axierr := 112
+
+# $(call top_test,NAME,BUILD,SEED)
+define top_test
+TESTS += test-top-$(1)-$(2)
+.PHONY: test-top-$(1)-$(2)
+test-top-$(1)-$(2):
+	$$(call sim_test_random_state,dv/top/tb_$(2).f,dv/model/fk_model.c,tb,$(3),fk_top,+test=$(1))
+endef
+
+$(foreach name,$(TOP_TESTS_LARGE),$(eval $(call top_test,$(name),large,$(TOP_SEED_$(name)))))
+$(foreach name,$(TOP_TESTS_SMALL),$(eval $(call top_test,$(name),small,2$(TOP_SEED_$(name)))))
