@@ -2,6 +2,7 @@
 
 module fk_pgm
   import fk_pkg::*;
+  import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
@@ -16,11 +17,11 @@ module fk_pgm
     input logic                         sweep_done_i,
 
     // teardown
-    input  logic                  teardown_valid_i,
-    output logic                  teardown_ready_o,
-    input  tenant_t               teardown_tenant_i,
-    output logic                  teardown_done_o,
-    input  logic [NumTenants-1:0] teardown_mask_i,
+    input  logic                     teardown_valid_i,
+    output logic                     teardown_ready_o,
+    input  tenant_t                  teardown_tenant_i,
+    output logic                     teardown_done_o,
+    input  logic    [NumTenants-1:0] teardown_mask_i,
 
     // commands from fk_cmdq
     input  logic     cmd_valid_i,
@@ -89,5 +90,724 @@ module fk_pgm
     output logic         [NumTenants-1:0][PageCountW-1:0] tenant_usage_o,
     output logic         [NumTenants-1:0][PageCountW-1:0] tenant_pinned_o
 );
+
+  localparam int unsigned TenantIdxW = $clog2(NumTenants);
+  localparam int unsigned NumGroups = NumTenants / 8;
+  localparam int unsigned SumW = PageCountW + 7;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned NodeDepth = 8;
+
+  typedef logic [SumW-1:0] sum_t;
+
+  typedef enum logic [1:0] {
+    MAP_FROM_STEP  = 2'd0,
+    MAP_FROM_CHECK = 2'd1,
+    MAP_FROM_CMD   = 2'd2
+  } map_src_e;
+
+  // pipeline
+  logic uop_valid;
+  uop_t uop;
+  logic pipe_rsp_valid;
+  uop_rsp_t pipe_rsp;
+  logic free_push;
+  page_t free_page;
+  logic node_push;
+  node_cmd_t node_push_data;
+  logic child_push;
+  logic child_inc;
+  page_t child_page;
+  logic step_map_push;
+  map_req_t step_map;
+  logic evict_done;
+  logic usage_inc;
+  logic usage_dec;
+  logic pinned_inc;
+  logic pinned_dec;
+  tenant_t account_tenant;
+  logic lookup_charged;
+  lookup_t lookup_charged_id;
+  page_counts_t counts;
+  logic sweeping;
+  logic sweep_done_q;
+  logic engine_cmd_ready;
+  logic engine_teardown_ready;
+  logic checker_ready;
+
+  // allocator
+  logic reserve_pop;
+  logic reserve_valid;
+  page_t reserve_page;
+  logic reserve_fresh;
+  logic reserve_short;
+  logic spare_take;
+  logic spare_valid;
+  page_t spare_page;
+  logic spare_fresh;
+  logic source_empty;
+  page_count_t source_count;
+
+  // command engine
+  logic cmd_uop_valid;
+  logic cmd_uop_ready;
+  uop_t cmd_uop;
+  logic cmd_map_valid;
+  logic cmd_map_ready;
+  map_req_t cmd_map;
+  logic cmd_map_rsp_valid;
+  logic evict_request;
+  logic no_page;
+  tenant_t acct_tenant;
+  logic acct_valid;
+  tenant_t acct_delta_tenant;
+  page_count_t acct_delta;
+  logic acct_settled;
+  logic [NumSeqs-1:0] seq_valid;
+  tenant_t [NumSeqs-1:0] seq_owner;
+  len_t [NumSeqs-1:0] seq_spec_len;
+  logic anchor_we;
+  seq_t anchor_seq;
+  page_t anchor;
+  logic busy_valid;
+  seq_t busy_seq;
+  logic lookup_done_full;
+  logic fill_full;
+  logic child_full;
+  logic node_full;
+  logic step_map_full;
+  logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
+  logic [$clog2(QueueDepth+1)-1:0] child_count_unused;
+  logic [$clog2(8+1)-1:0] fill_count_unused;
+  logic [$clog2(QueueDepth+1)-1:0] step_map_count_unused;
+  logic [$clog2(QueueDepth+1)-1:0] tag_count_unused;
+  logic lookup_done_pop;
+  logic lookup_done_empty;
+  lookup_rsp_t lookup_done_head;
+
+  // packet checks
+  logic check_uop_valid;
+  logic check_uop_ready;
+  uop_t check_uop;
+  logic check_map_valid;
+  logic check_map_ready;
+  map_req_t check_map;
+  logic check_map_rsp_valid;
+
+  // accounting
+  page_count_t [NumTenants-1:0] used_q;
+  page_count_t [NumTenants-1:0] usage_q;
+  page_count_t [NumTenants-1:0] pinned_q;
+  sum_t [NumGroups-1:0] excess_group_q;
+  sum_t [NumGroups-1:0] reserve_group_q;
+  sum_t excess_sum_q;
+  sum_t reserve_sum_q;
+  sum_t pool;
+  logic [1:0] settle_q;
+
+  // eviction
+  logic evict_mode_q;
+  logic evict_busy_q;
+  logic evict_pending_q;
+  page_t evict_page_q;
+  logic want_evict;
+
+  // queues
+  logic child_pop;
+  logic child_empty;
+  logic [PageW:0] child_head;
+  logic fill_pop;
+  logic fill_empty;
+  fill_done_t fill_head;
+  logic node_empty;
+  logic [$clog2(NodeDepth+1)-1:0] node_count;
+  logic step_map_pop;
+  logic step_map_empty;
+  map_req_t step_map_head;
+  logic tag_push;
+  logic tag_pop;
+  logic tag_full;
+  logic tag_empty;
+  map_src_e tag_head;
+  logic [1:0] tag_head_bits;
+  map_src_e map_grant;
+
+  // step answer line
+  logic [1:0] step_line_valid_q;
+  lookup_t [1:0] step_line_lookup_q;
+  logic [1:0] step_line_no_page_q;
+  logic [1:0] step_line_alloc_q;
+  logic [1:0] step_out_valid_q;
+  step_rsp_t [1:0] step_out_q;
+  step_rsp_t step_answer;
+
+  fk_pgm_pipe #(
+      .Build(Build)
+  ) u_pipe (
+      .clk_i,
+      .rst_ni,
+      .uop_valid_i        (uop_valid),
+      .uop_i              (uop),
+      .rsp_valid_o        (pipe_rsp_valid),
+      .rsp_o              (pipe_rsp),
+      .lru_req_valid_o,
+      .lru_req_o,
+      .lru_rsp_valid_i,
+      .lru_rsp_i,
+      .free_push_o        (free_push),
+      .free_page_o        (free_page),
+      .node_cmd_push_o    (node_push),
+      .node_cmd_o         (node_push_data),
+      .child_push_o       (child_push),
+      .child_inc_o        (child_inc),
+      .child_page_o       (child_page),
+      .step_map_push_o    (step_map_push),
+      .step_map_o         (step_map),
+      .evict_done_o       (evict_done),
+      .usage_inc_o        (usage_inc),
+      .usage_dec_o        (usage_dec),
+      .pinned_inc_o       (pinned_inc),
+      .pinned_dec_o       (pinned_dec),
+      .account_tenant_o   (account_tenant),
+      .lookup_charged_o   (lookup_charged),
+      .lookup_charged_id_o(lookup_charged_id),
+      .page_counts_o      (counts),
+      .sweeping_o         (sweeping)
+  );
+
+  fk_pgm_alloc #(
+      .Build(Build)
+  ) u_alloc (
+      .clk_i,
+      .rst_ni,
+      .reserve_target_i(global_cfg_i.lookup_reserve),
+      .push_valid_i    (free_push),
+      .push_page_i     (free_page),
+      .reserve_pop_i   (reserve_pop),
+      .reserve_valid_o (reserve_valid),
+      .reserve_page_o  (reserve_page),
+      .reserve_fresh_o (reserve_fresh),
+      .reserve_short_o (reserve_short),
+      .spare_take_i    (spare_take),
+      .spare_valid_o   (spare_valid),
+      .spare_page_o    (spare_page),
+      .spare_fresh_o   (spare_fresh),
+      .source_empty_o  (source_empty),
+      .source_count_o  (source_count)
+  );
+
+  fk_pgm_fifo #(
+      .Width($bits(lookup_rsp_t)),
+      .Depth(NumLookups)
+  ) u_lookup_done_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (lookup_done_valid_i),
+      .push_data_i(lookup_done_i),
+      .pop_i      (lookup_done_pop),
+      .pop_data_o (lookup_done_head),
+      .empty_o    (lookup_done_empty),
+      .full_o     (lookup_done_full),
+      .count_o    (lookup_done_count_unused)
+  );
+
+  fk_pgm_cmd #(
+      .Build(Build)
+  ) u_cmd (
+      .clk_i,
+      .rst_ni,
+      .tenant_cfg_i,
+      .teardown_mask_i,
+      .cmd_valid_i        (cmd_valid_i && !sweeping),
+      .cmd_ready_o        (engine_cmd_ready),
+      .cmd_i,
+      .cpl_valid_o,
+      .cpl_o,
+      .teardown_valid_i   (teardown_valid_i && !sweeping),
+      .teardown_ready_o   (engine_teardown_ready),
+      .teardown_tenant_i,
+      .teardown_done_o,
+      .lookup_valid_o,
+      .lookup_ready_i,
+      .lookup_o,
+      .lookup_done_valid_i(!lookup_done_empty),
+      .lookup_done_i      (lookup_done_head),
+      .lookup_done_pop_o  (lookup_done_pop),
+      .lookup_charged_i   (lookup_charged),
+      .lookup_charged_id_i(lookup_charged_id),
+      .uop_valid_o        (cmd_uop_valid),
+      .uop_ready_i        (cmd_uop_ready),
+      .uop_o              (cmd_uop),
+      .uop_rsp_valid_i    (pipe_rsp_valid && pipe_rsp.src == SRC_CMD),
+      .uop_rsp_i          (pipe_rsp),
+      .map_valid_o        (cmd_map_valid),
+      .map_ready_i        (cmd_map_ready),
+      .map_o              (cmd_map),
+      .map_rsp_valid_i    (cmd_map_rsp_valid),
+      .map_rsp_i,
+      .fence_valid_o,
+      .fence_seq_o,
+      .fence_busy_i,
+      .copy_valid_o,
+      .copy_ready_i,
+      .copy_o,
+      .copy_done_valid_i,
+      .copy_done_error_i,
+      .spare_valid_i      (spare_valid),
+      .spare_page_i       (spare_page),
+      .spare_fresh_i      (spare_fresh),
+      .spare_take_o       (spare_take),
+      .evict_req_o        (evict_request),
+      .no_page_i          (no_page),
+      .acct_tenant_o      (acct_tenant),
+      .acct_used_i        (used_q[acct_tenant[TenantIdxW-1:0]]),
+      .acct_pinned_i      (pinned_q[acct_tenant[TenantIdxW-1:0]]),
+      .acct_settled_i     (acct_settled),
+      .excess_sum_i       (excess_sum_q),
+      .pool_i             (pool),
+      .pages_available_i  (source_count + counts.evictable),
+      .acct_valid_o       (acct_valid),
+      .acct_delta_tenant_o(acct_delta_tenant),
+      .acct_delta_o       (acct_delta),
+      .seq_valid_o        (seq_valid),
+      .seq_owner_o        (seq_owner),
+      .seq_spec_len_o     (seq_spec_len),
+      .anchor_we_o        (anchor_we),
+      .anchor_seq_o       (anchor_seq),
+      .anchor_o           (anchor),
+      .busy_valid_o       (busy_valid),
+      .busy_seq_o         (busy_seq)
+  );
+
+  fk_pgm_check #(
+      .Build(Build)
+  ) u_check (
+      .clk_i,
+      .rst_ni,
+      .teardown_mask_i,
+      .check_valid_i  (check_valid_i && !sweeping),
+      .check_ready_o  (checker_ready),
+      .check_i,
+      .check_rsp_valid_o,
+      .check_rsp_o,
+      .seq_valid_i    (seq_valid),
+      .seq_owner_i    (seq_owner),
+      .seq_spec_len_i (seq_spec_len),
+      .busy_valid_i   (busy_valid),
+      .busy_seq_i     (busy_seq),
+      .anchor_we_i    (anchor_we),
+      .anchor_seq_i   (anchor_seq),
+      .anchor_i       (anchor),
+      .map_valid_o    (check_map_valid),
+      .map_ready_i    (check_map_ready),
+      .map_o          (check_map),
+      .map_rsp_valid_i(check_map_rsp_valid),
+      .map_rsp_i,
+      .uop_valid_o    (check_uop_valid),
+      .uop_ready_i    (check_uop_ready),
+      .uop_o          (check_uop),
+      .uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_CHECK),
+      .uop_rsp_i      (pipe_rsp)
+  );
+
+  // secondary queues
+  fk_pgm_fifo #(
+      .Width(PageW + 1),
+      .Depth(QueueDepth)
+  ) u_child_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (child_push),
+      .push_data_i({child_inc, child_page}),
+      .pop_i      (child_pop),
+      .pop_data_o (child_head),
+      .empty_o    (child_empty),
+      .full_o     (child_full),
+      .count_o    (child_count_unused)
+  );
+
+  fk_pgm_fifo #(
+      .Width($bits(fill_done_t)),
+      .Depth(8)
+  ) u_fill_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (fill_done_valid_i),
+      .push_data_i(fill_done_i),
+      .pop_i      (fill_pop),
+      .pop_data_o (fill_head),
+      .empty_o    (fill_empty),
+      .full_o     (fill_full),
+      .count_o    (fill_count_unused)
+  );
+
+  fk_pgm_fifo #(
+      .Width($bits(node_cmd_t)),
+      .Depth(NodeDepth)
+  ) u_node_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (node_push),
+      .push_data_i(node_push_data),
+      .pop_i      (node_cmd_valid_o && node_cmd_ready_i),
+      .pop_data_o (node_cmd_o),
+      .empty_o    (node_empty),
+      .full_o     (node_full),
+      .count_o    (node_count)
+  );
+
+  fk_pgm_fifo #(
+      .Width($bits(map_req_t)),
+      .Depth(QueueDepth)
+  ) u_step_map_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (step_map_push),
+      .push_data_i(step_map),
+      .pop_i      (step_map_pop),
+      .pop_data_o (step_map_head),
+      .empty_o    (step_map_empty),
+      .full_o     (step_map_full),
+      .count_o    (step_map_count_unused)
+  );
+
+  // commands, teardown and checks wait for the charge table sweep
+  assign cmd_ready_o = engine_cmd_ready && !sweeping;
+  assign teardown_ready_o = engine_teardown_ready && !sweeping;
+  assign check_ready_o = checker_ready && !sweeping;
+
+  // node removal waits for the table sweep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_done_q <= 1'b0;
+    end else begin
+      sweep_done_q <= sweep_done_i;
+    end
+  end
+
+  assign node_cmd_valid_o = !node_empty && sweep_done_q;
+
+  // record pipeline arbitration; a step always takes its own cycle
+  logic node_room;
+  logic issue_child;
+  logic issue_evict;
+  logic issue_fill;
+  logic issue_check;
+  logic issue_cmd;
+  logic issue_pop;
+
+  assign node_room = 32'(node_count) + 3 <= NodeDepth;
+  assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
+      (evict_request && source_empty);
+
+  always_comb begin
+    issue_child = 1'b0;
+    issue_evict = 1'b0;
+    issue_fill  = 1'b0;
+    issue_check = 1'b0;
+    issue_cmd   = 1'b0;
+    issue_pop   = 1'b0;
+    if (!step_valid_i) begin
+      if (!child_empty) begin
+        issue_child = 1'b1;
+      end else if (evict_pending_q && node_room) begin
+        issue_evict = 1'b1;
+      end else if (!fill_empty && node_room) begin
+        issue_fill = 1'b1;
+      end else if (check_uop_valid) begin
+        issue_check = 1'b1;
+      end else if (cmd_uop_valid) begin
+        issue_cmd = 1'b1;
+      end else if (want_evict && !evict_busy_q && !lru_empty_i && node_room) begin
+        issue_pop = 1'b1;
+      end
+    end
+  end
+
+  assign child_pop = issue_child;
+  assign fill_pop = issue_fill;
+  assign check_uop_ready = issue_check;
+  assign cmd_uop_ready = issue_cmd;
+  assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
+
+  always_comb begin
+    uop_valid = 1'b0;
+    uop = '0;
+    if (step_valid_i) begin
+      uop.src = SRC_STEP;
+      uop.lookup = step_i.lookup;
+      uop.tenant = step_i.tenant;
+      uop.gen = step_i.gen;
+      uop.seq = step_i.seq;
+      uop.block = step_i.block;
+      unique case (step_i.op)
+        STEP_ACQUIRE: begin
+          uop_valid = 1'b1;
+          uop.page = step_i.page;
+          uop.acquire = 1'b1;
+          uop.ref_inc = 1'b1;
+          uop.charge_inc = 1'b1;
+        end
+        STEP_ALLOC: begin
+          uop_valid = reserve_valid;
+          uop.page = reserve_page;
+          uop.alloc = 1'b1;
+          uop.fresh = reserve_fresh;
+          uop.ref_inc = 1'b1;
+          uop.charge_inc = 1'b1;
+        end
+        default: begin
+          uop_valid = 1'b1;
+          uop.page = step_i.page;
+          uop.insert = 1'b1;
+          uop.loc = step_i.loc;
+          uop.has_parent = step_i.has_parent;
+          uop.parent = step_i.parent;
+        end
+      endcase
+    end else if (issue_child) begin
+      uop_valid = 1'b1;
+      uop.page = child_head[PageW-1:0];
+      uop.child_inc = child_head[PageW];
+      uop.child_dec = !child_head[PageW];
+    end else if (issue_evict) begin
+      uop_valid = 1'b1;
+      uop.page  = evict_page_q;
+      uop.evict = 1'b1;
+    end else if (issue_fill) begin
+      uop_valid = !fill_head.error;
+      uop.page = fill_head.page;
+      uop.set_filled = 1'b1;
+    end else if (issue_check) begin
+      uop_valid = 1'b1;
+      uop = check_uop;
+    end else if (issue_cmd) begin
+      uop_valid = 1'b1;
+      uop = cmd_uop;
+    end else if (issue_pop) begin
+      uop_valid = 1'b1;
+      uop.pop   = 1'b1;
+    end
+  end
+
+  // eviction between the watermarks
+  assign no_page = source_empty && lru_empty_i && !evict_busy_q && !evict_pending_q && !spare_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_mode_q <= 1'b0;
+      evict_busy_q <= 1'b0;
+      evict_pending_q <= 1'b0;
+      evict_page_q <= '0;
+    end else begin
+      if (counts.free_pages < global_cfg_i.low_watermark) begin
+        evict_mode_q <= 1'b1;
+      end else if (counts.free_pages >= global_cfg_i.high_watermark) begin
+        evict_mode_q <= 1'b0;
+      end
+      if (issue_pop) begin
+        evict_busy_q <= 1'b1;
+      end else if (evict_done || (lru_rsp_valid_i && lru_rsp_i.empty)) begin
+        evict_busy_q <= 1'b0;
+      end
+      if (lru_rsp_valid_i && !lru_rsp_i.empty) begin
+        evict_pending_q <= 1'b1;
+        evict_page_q <= lru_rsp_i.page;
+      end else if (issue_evict) begin
+        evict_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // block-table port: step writes first, then checks, then commands
+  always_comb begin
+    map_grant = MAP_FROM_CMD;
+    map_req_valid_o = 1'b0;
+    map_req_o = cmd_map;
+    if (!tag_full) begin
+      if (!step_map_empty) begin
+        map_grant = MAP_FROM_STEP;
+        map_req_valid_o = 1'b1;
+        map_req_o = step_map_head;
+      end else if (check_map_valid) begin
+        map_grant = MAP_FROM_CHECK;
+        map_req_valid_o = 1'b1;
+        map_req_o = check_map;
+      end else if (cmd_map_valid) begin
+        map_req_valid_o = 1'b1;
+      end
+    end
+  end
+
+  assign tag_push = map_req_valid_o && map_req_ready_i;
+  assign step_map_pop = tag_push && map_grant == MAP_FROM_STEP;
+  assign check_map_ready = tag_push && map_grant == MAP_FROM_CHECK;
+  assign cmd_map_ready = tag_push && map_grant == MAP_FROM_CMD;
+  assign tag_pop = map_rsp_valid_i;
+  assign check_map_rsp_valid = map_rsp_valid_i && tag_head == MAP_FROM_CHECK;
+  assign cmd_map_rsp_valid = map_rsp_valid_i && tag_head == MAP_FROM_CMD;
+
+  assign tag_head = map_src_e'(tag_head_bits);
+
+  fk_pgm_fifo #(
+      .Width($bits(map_src_e)),
+      .Depth(QueueDepth)
+  ) u_map_tag_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_i     (tag_push),
+      .push_data_i(map_grant),
+      .pop_i      (tag_pop),
+      .pop_data_o (tag_head_bits),
+      .empty_o    (tag_empty),
+      .full_o     (tag_full),
+      .count_o    (tag_count_unused)
+  );
+
+  // step answers, PgmStepLat cycles after the step
+  always_comb begin
+    step_answer.lookup = step_line_lookup_q[1];
+    step_answer.hit = pipe_rsp_valid && pipe_rsp.ok && !step_line_alloc_q[1];
+    step_answer.no_space = step_line_no_page_q[1] ||
+        (step_line_alloc_q[1] && pipe_rsp_valid && !pipe_rsp.ok);
+    step_answer.page = pipe_rsp.page;
+    step_answer.gen = pipe_rsp.rec.gen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_line_valid_q <= '0;
+      step_line_lookup_q <= '0;
+      step_line_no_page_q <= '0;
+      step_line_alloc_q <= '0;
+      step_out_valid_q <= '0;
+      step_out_q <= '0;
+    end else begin
+      step_line_valid_q <= {step_line_valid_q[0], step_valid_i};
+      step_line_lookup_q <= {step_line_lookup_q[0], step_i.lookup};
+      step_line_no_page_q <= {
+        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid
+      };
+      step_line_alloc_q <= {step_line_alloc_q[0], step_valid_i && step_i.op == STEP_ALLOC};
+      step_out_valid_q <= {step_out_valid_q[0], step_line_valid_q[1]};
+      step_out_q <= {step_out_q[0], step_answer};
+      if (step_line_no_page_q[1]) begin
+        step_out_q[0].hit  <= 1'b0;
+        step_out_q[0].page <= '0;
+      end
+    end
+  end
+
+  assign step_rsp_valid_o = step_out_valid_q[1];
+  assign step_rsp_o = step_out_q[1];
+
+  // usage, reservations and pins per tenant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q   <= '0;
+      usage_q  <= '0;
+      pinned_q <= '0;
+      settle_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTenants; t++) begin
+        page_count_t used_next;
+        used_next = used_q[t];
+        if (acct_valid && acct_delta_tenant[TenantIdxW-1:0] == TenantIdxW'(t)) begin
+          used_next = used_next + page_count_t'(acct_delta);
+        end
+        if (usage_dec && account_tenant[TenantIdxW-1:0] == TenantIdxW'(t)) begin
+          used_next = used_next - page_count_t'(1);
+        end
+        used_q[t] <= used_next;
+        if (account_tenant[TenantIdxW-1:0] == TenantIdxW'(t)) begin
+          if (usage_inc) begin
+            usage_q[t] <= usage_q[t] + page_count_t'(1);
+          end else if (usage_dec) begin
+            usage_q[t] <= usage_q[t] - page_count_t'(1);
+          end
+          if (pinned_inc) begin
+            pinned_q[t] <= pinned_q[t] + page_count_t'(1);
+          end else if (pinned_dec) begin
+            pinned_q[t] <= pinned_q[t] - page_count_t'(1);
+          end
+        end
+      end
+      // sums below trail the counters by two cycles
+      if (acct_valid || usage_dec) begin
+        settle_q <= 2'd3;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+    end
+  end
+
+  assign acct_settled = (settle_q == '0) && !acct_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excess_group_q <= '0;
+      reserve_group_q <= '0;
+      excess_sum_q <= '0;
+      reserve_sum_q <= '0;
+    end else begin
+      for (int g = 0; g < NumGroups; g++) begin
+        sum_t excess;
+        sum_t reserves;
+        excess   = '0;
+        reserves = '0;
+        for (int i = 0; i < 8; i++) begin
+          if (used_q[g*8+i] > tenant_cfg_i[g*8+i].reserve) begin
+            excess = excess + sum_t'(page_count_t'(used_q[g*8+i] - tenant_cfg_i[g*8+i].reserve));
+          end
+          reserves = reserves + sum_t'(tenant_cfg_i[g*8+i].reserve);
+        end
+        excess_group_q[g]  <= excess;
+        reserve_group_q[g] <= reserves;
+      end
+      begin
+        sum_t excess_total;
+        sum_t reserve_total;
+        excess_total  = '0;
+        reserve_total = '0;
+        for (int g = 0; g < NumGroups; g++) begin
+          excess_total  = excess_total + excess_group_q[g];
+          reserve_total = reserve_total + reserve_group_q[g];
+        end
+        excess_sum_q  <= excess_total;
+        reserve_sum_q <= reserve_total;
+      end
+    end
+  end
+
+  assign pool = (reserve_sum_q >= sum_t'(NumPages)) ? '0 : sum_t'(NumPages) - reserve_sum_q;
+
+  assign page_counts_o = counts;
+
+  // fields used by other units, and tenant bits above the small build's range
+  logic inputs_unused;
+  assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
+                           global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
+                           acct_tenant, acct_delta_tenant};
+  assign tenant_usage_o = usage_q;
+  assign tenant_pinned_o = pinned_q;
+
+  `FK_ASSERT_KNOWN(step_valid_known, step_valid_i)
+  `FK_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
+  `FK_ASSERT_KNOWN(check_valid_known, check_valid_i)
+  `FK_ASSERT_HANDSHAKE(map_handshake, map_req_valid_o, map_req_ready_i, map_req_o)
+  `FK_ASSERT_HANDSHAKE(node_handshake, node_cmd_valid_o, node_cmd_ready_i, node_cmd_o)
+  `FK_ASSERT_HANDSHAKE(lookup_handshake, lookup_valid_o, lookup_ready_i, lookup_o)
+  `FK_ASSERT_HANDSHAKE(copy_handshake, copy_valid_o, copy_ready_i, copy_o)
+  `FK_ASSERT(
+      step_answer_aligned,
+      step_line_valid_q[1] && !step_line_no_page_q[1] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
+  `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
+  `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
+  `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
+  `FK_ASSERT(fill_done_no_overflow, fill_done_valid_i |-> !fill_full)
+  `FK_ASSERT(child_no_overflow, child_push |-> !child_full)
+  `FK_ASSERT(step_map_no_overflow, step_map_push |-> !step_map_full)
+  `FK_ASSERT(node_no_overflow, node_push |-> !node_full)
+  `FK_ASSERT(usage_within_used,
+             1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])
 
 endmodule

@@ -1,0 +1,1374 @@
+module tb;
+  import fk_pkg::*;
+
+  localparam build_e Build = DefaultBuild;
+  localparam int unsigned NumTenants = num_tenants(Build);
+  localparam int unsigned NumSeqs = num_seqs(Build);
+  localparam int unsigned NumPages = num_pages(Build);
+  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned TestSeqs = 12;
+  localparam int unsigned TestTenants = 3;
+  localparam page_t NoPage = 16'hffff;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  // dut ports
+  tenant_cfg_t [NumTenants-1:0] tenant_cfg;
+  global_cfg_t global_cfg;
+  logic sweep_done;
+  logic teardown_valid;
+  logic teardown_ready;
+  tenant_t teardown_tenant;
+  logic teardown_done;
+  logic [NumTenants-1:0] teardown_mask;
+  logic cmd_valid;
+  logic cmd_ready;
+  cmd_req_t cmd;
+  logic cpl_valid;
+  cmd_rsp_t cpl;
+  logic lookup_valid;
+  logic lookup_ready;
+  lookup_req_t lookup;
+  logic lookup_done_valid;
+  lookup_rsp_t lookup_done;
+  logic step_valid;
+  step_req_t step;
+  logic step_rsp_valid;
+  step_rsp_t step_rsp;
+  logic node_cmd_valid;
+  logic node_cmd_ready;
+  node_cmd_t node_cmd;
+  logic lru_req_valid;
+  lru_req_t lru_req;
+  logic lru_rsp_valid;
+  lru_rsp_t lru_rsp;
+  logic lru_empty;
+  logic map_req_valid;
+  logic map_req_ready;
+  map_req_t map_req;
+  logic map_rsp_valid;
+  map_rsp_t map_rsp;
+  logic check_valid;
+  logic check_ready;
+  check_req_t check;
+  logic check_rsp_valid;
+  check_rsp_t check_rsp;
+  logic fence_valid;
+  seq_t fence_seq;
+  logic fence_busy;
+  logic fill_done_valid;
+  fill_done_t fill_done;
+  logic copy_valid;
+  logic copy_ready;
+  copy_req_t copy;
+  logic copy_done_valid;
+  logic copy_done_error;
+  page_counts_t page_counts;
+  logic [NumTenants-1:0][PageCountW-1:0] tenant_usage;
+  logic [NumTenants-1:0][PageCountW-1:0] tenant_pinned;
+
+  fk_pgm #(
+      .Build(Build)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .tenant_cfg_i(tenant_cfg),
+      .global_cfg_i(global_cfg),
+      .sweep_done_i(sweep_done),
+      .teardown_valid_i(teardown_valid),
+      .teardown_ready_o(teardown_ready),
+      .teardown_tenant_i(teardown_tenant),
+      .teardown_done_o(teardown_done),
+      .teardown_mask_i(teardown_mask),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_i(cmd),
+      .cpl_valid_o(cpl_valid),
+      .cpl_o(cpl),
+      .lookup_valid_o(lookup_valid),
+      .lookup_ready_i(lookup_ready),
+      .lookup_o(lookup),
+      .lookup_done_valid_i(lookup_done_valid),
+      .lookup_done_i(lookup_done),
+      .step_valid_i(step_valid),
+      .step_i(step),
+      .step_rsp_valid_o(step_rsp_valid),
+      .step_rsp_o(step_rsp),
+      .node_cmd_valid_o(node_cmd_valid),
+      .node_cmd_ready_i(node_cmd_ready),
+      .node_cmd_o(node_cmd),
+      .lru_req_valid_o(lru_req_valid),
+      .lru_req_o(lru_req),
+      .lru_rsp_valid_i(lru_rsp_valid),
+      .lru_rsp_i(lru_rsp),
+      .lru_empty_i(lru_empty),
+      .map_req_valid_o(map_req_valid),
+      .map_req_ready_i(map_req_ready),
+      .map_req_o(map_req),
+      .map_rsp_valid_i(map_rsp_valid),
+      .map_rsp_i(map_rsp),
+      .check_valid_i(check_valid),
+      .check_ready_o(check_ready),
+      .check_i(check),
+      .check_rsp_valid_o(check_rsp_valid),
+      .check_rsp_o(check_rsp),
+      .fence_valid_o(fence_valid),
+      .fence_seq_o(fence_seq),
+      .fence_busy_i(fence_busy),
+      .fill_done_valid_i(fill_done_valid),
+      .fill_done_i(fill_done),
+      .copy_valid_o(copy_valid),
+      .copy_ready_i(copy_ready),
+      .copy_o(copy),
+      .copy_done_valid_i(copy_done_valid),
+      .copy_done_error_i(copy_done_error),
+      .page_counts_o(page_counts),
+      .tenant_usage_o(tenant_usage),
+      .tenant_pinned_o(tenant_pinned)
+  );
+
+  fk_lru #(
+      .Build(Build)
+  ) u_lru (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_valid_i(lru_req_valid),
+      .req_i(lru_req),
+      .rsp_valid_o(lru_rsp_valid),
+      .rsp_o(lru_rsp),
+      .empty_o(lru_empty)
+  );
+
+  // clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $error("watchdog: no end after %0d cycles", MaxCycles);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // block tables, as fk_btc would hold them
+  page_t bt[int];
+  int unsigned backpressure;
+
+  function automatic int bt_key(seq_t seq, int block);
+    return int'(seq) * 2048 + block;
+  endfunction
+
+  typedef struct {
+    map_req_t req;
+    int unsigned due;
+  } map_pending_t;
+  map_pending_t map_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_queue.delete();
+    end else begin
+      if (map_req_valid && map_req_ready) begin
+        map_pending_t pending;
+        pending.req = map_req;
+        pending.due = cycle + 1 + ($urandom % 4);
+        if (map_req.op == MAP_WRITE) begin
+          bt[bt_key(map_req.seq, int'(map_req.block))] = map_req.page;
+        end
+        map_queue.push_back(pending);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    map_req_ready <= ($urandom % 100) >= backpressure;
+    map_rsp_valid <= 1'b0;
+    map_rsp <= '0;
+    if (rst_n && map_queue.size() > 0 && map_queue[0].due <= cycle) begin
+      map_rsp_valid <= 1'b1;
+      if (map_queue[0].req.op == MAP_READ) begin
+        int key;
+        key = bt_key(map_queue[0].req.seq, int'(map_queue[0].req.block));
+        if (bt.exists(key)) begin
+          map_rsp.page <= bt[key];
+        end else begin
+          fail($sformatf(
+               "map read of unwritten entry seq %0d block %0d",
+               map_queue[0].req.seq,
+               map_queue[0].req.block
+               ));
+          map_rsp.page <= '0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && map_rsp_valid) begin
+      void'(map_queue.pop_front());
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // page copies and fences, as fk_kvdma and fk_sched answer them
+  int copy_countdown;
+  bit copy_fail_next;
+  int copies;
+
+  always @(negedge clk) begin
+    copy_ready <= ($urandom % 100) >= backpressure;
+    fence_busy <= ($urandom % 100) < 30;
+    copy_done_valid <= 1'b0;
+    copy_done_error <= 1'b0;
+    if (copy_countdown == 1) begin
+      copy_done_valid <= 1'b1;
+      copy_done_error <= copy_fail_next;
+      copy_fail_next = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_countdown <= 0;
+    end else if (copy_valid && copy_ready) begin
+      copy_countdown <= 4 + ($urandom % 12);
+      copies++;
+    end else if (copy_countdown > 0) begin
+      copy_countdown <= copy_countdown - 1;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // radix tree model: nodes keyed by domain, parent and block fingerprint
+  typedef struct {
+    page_t page;
+    gen_t gen;
+    bit filled;
+    node_loc_t loc;
+  } node_t;
+  node_t nodes[longint];
+  int unsigned node_serial;
+  int unsigned removals;
+
+  function automatic longint node_key(domain_t domain, page_t parent, longint fingerprint);
+    return {10'd0, domain, parent, fingerprint[31:0]};
+  endfunction
+
+  function automatic bit page_is_node(page_t page);
+    foreach (nodes[key]) begin
+      if (nodes[key].page == page) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    node_cmd_ready <= ($urandom % 100) >= backpressure;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && node_cmd_valid && node_cmd_ready) begin
+      longint found;
+      bit matched;
+      found   = 0;
+      matched = 0;
+      foreach (nodes[key]) begin
+        if (nodes[key].page == node_cmd.page && nodes[key].loc == node_cmd.loc) begin
+          found   = key;
+          matched = 1;
+        end
+      end
+      if (node_cmd.op == NODE_REMOVE) begin
+        removals++;
+        if (matched) begin
+          nodes.delete(found);
+        end
+      end else if (matched) begin
+        nodes[found].filled = 1;
+      end
+    end
+  end
+
+  // node steps, one a cycle, answered PgmStepLat cycles later in order
+  step_req_t step_queue[$];
+  int step_owner_queue[$];
+  int step_wait_owner[$];
+  int unsigned step_issue_cycle[$];
+  step_rsp_t step_answers[int];
+  int step_serial;
+
+  always @(negedge clk) begin
+    step_valid <= 1'b0;
+    if (rst_n && step_queue.size() > 0) begin
+      step_valid <= 1'b1;
+      step <= step_queue.pop_front();
+      step_wait_owner.push_back(step_owner_queue.pop_front());
+      step_issue_cycle.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && step_rsp_valid) begin
+      int owner;
+      int unsigned issued;
+      owner  = step_wait_owner.pop_front();
+      issued = step_issue_cycle.pop_front();
+      if (cycle - issued != PgmStepLat) begin
+        fail($sformatf("step answered after %0d cycles", cycle - issued));
+      end
+      step_answers[owner] = step_rsp;
+    end
+  end
+
+  task automatic do_step(input step_req_t request, output step_rsp_t answer);
+    int ticket;
+    ticket = step_serial++;
+    step_queue.push_back(request);
+    step_owner_queue.push_back(ticket);
+    while (!step_answers.exists(ticket)) @(posedge clk);
+    answer = step_answers[ticket];
+    step_answers.delete(ticket);
+  endtask
+
+  // one prefix walk, run for every lookup the dut hands over
+  lookup_rsp_t done_queue[$];
+  int walks_active;
+
+  task automatic walk(lookup_req_t request);
+    int blocks;
+    int full_blocks;
+    bit missed;
+    bit inserting;
+    page_t parent;
+    bit has_parent;
+    lookup_rsp_t result;
+    blocks = (int'(request.tokens) + 15) / 16;
+    full_blocks = int'(request.tokens) / 16;
+    missed = 0;
+    inserting = 1;
+    has_parent = 0;
+    parent = '0;
+    result = '0;
+    result.lookup = request.lookup;
+    result.cmd = request.cmd;
+    result.status = ST_OK;
+    result.anchor = NoPage;
+    for (int i = 0; i < blocks; i++) begin
+      longint key;
+      step_req_t request_step;
+      step_rsp_t answer;
+      bit full;
+      repeat (1) @(posedge clk);
+      if (teardown_mask[request.tenant]) begin
+        result.status = ST_ABORTED;
+        break;
+      end
+      full = (i < full_blocks);
+      key = node_key(request.domain, has_parent ? parent : NoPage, longint'(request.address) + i);
+      request_step = '0;
+      request_step.lookup = request.lookup;
+      request_step.tenant = request.tenant;
+      request_step.seq = request.seq;
+      request_step.block = block_t'(i);
+      if (!missed && full && nodes.exists(key) && nodes[key].filled) begin
+        request_step.op   = STEP_ACQUIRE;
+        request_step.page = nodes[key].page;
+        request_step.gen  = nodes[key].gen;
+        do_step(request_step, answer);
+        if (answer.hit) begin
+          result.hits++;
+          result.mapped++;
+          result.anchor = nodes[key].page;
+          parent = nodes[key].page;
+          has_parent = 1;
+          continue;
+        end
+      end
+      missed = 1;
+      request_step.op = STEP_ALLOC;
+      do_step(request_step, answer);
+      if (answer.no_space) begin
+        result.status = ST_NO_SPACE;
+        break;
+      end
+      result.mapped++;
+      if (full && inserting) begin
+        if (nodes.exists(key)) begin
+          inserting = 0;
+        end else begin
+          node_t node;
+          step_rsp_t ignored;
+          node.page = answer.page;
+          node.gen = answer.gen;
+          node.filled = 0;
+          node.loc = node_loc_t'(node_serial++);
+          request_step.op = STEP_INSERT;
+          request_step.page = answer.page;
+          request_step.has_parent = has_parent;
+          request_step.parent = parent;
+          request_step.loc = node.loc;
+          // the key is taken before the step, as the table write would take it
+          nodes[key] = node;
+          do_step(request_step, ignored);
+        end
+      end else begin
+        inserting = 0;
+      end
+      parent = answer.page;
+      has_parent = 1;
+    end
+    done_queue.push_back(result);
+    walks_active--;
+  endtask
+
+  always @(negedge clk) begin
+    lookup_ready <= ($urandom % 100) >= backpressure;
+    lookup_done_valid <= 1'b0;
+    if (rst_n && done_queue.size() > 0) begin
+      lookup_done_valid <= 1'b1;
+      lookup_done <= done_queue.pop_front();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && lookup_valid && lookup_ready) begin
+      lookup_req_t request;
+      request = lookup;
+      walks_active++;
+      fork
+        walk(request);
+      join_none
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // reference model of sequences and charges
+  typedef struct {
+    bit valid;
+    tenant_t owner;
+    int committed;
+    int spec;
+    int pinned;
+    int old_block[$];
+    page_t old_page[$];
+  } seq_model_t;
+  seq_model_t model[TestSeqs];
+
+  function automatic int blocks_of(int len);
+    return (len + 15) / 16;
+  endfunction
+
+  function automatic page_t bt_page(int seq, int block);
+    int key;
+    key = bt_key(seq_t'(seq), block);
+    return bt.exists(key) ? bt[key] : NoPage;
+  endfunction
+
+  function automatic void model_reset();
+    for (int s = 0; s < TestSeqs; s++) begin
+      model[s].valid = 0;
+      model[s].committed = 0;
+      model[s].spec = 0;
+      model[s].pinned = 0;
+      model[s].old_block.delete();
+      model[s].old_page.delete();
+    end
+    bt.delete();
+    nodes.delete();
+  endfunction
+
+  // references and pins of every page, from the block tables and the model lengths
+  int model_refs[int];
+  int model_pins[int];
+
+  function automatic void model_pages();
+    model_refs.delete();
+    model_pins.delete();
+    for (int s = 0; s < TestSeqs; s++) begin
+      if (model[s].valid) begin
+        for (int b = 0; b < blocks_of(model[s].spec); b++) begin
+          page_t page;
+          page = bt_page(s, b);
+          model_refs[page] = model_refs.exists(page) ? model_refs[page] + 1 : 1;
+          if (b < blocks_of(model[s].pinned)) begin
+            model_pins[page] = model_pins.exists(page) ? model_pins[page] + 1 : 1;
+          end
+        end
+        foreach (model[s].old_page[i]) begin
+          page_t page;
+          page = model[s].old_page[i];
+          model_refs[page] = model_refs.exists(page) ? model_refs[page] + 1 : 1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int model_refs_of(page_t page);
+    return model_refs.exists(page) ? model_refs[page] : 0;
+  endfunction
+
+  // compare counts, usage and pins with the model
+  task automatic compare_state(string where);
+    int pinned;
+    int referenced;
+    int evictable;
+    int usage[NumTenants];
+    int pins[NumTenants];
+    model_pages();
+    pinned = 0;
+    referenced = 0;
+    evictable = 0;
+    foreach (model_refs[page]) begin
+      if (model_pins.exists(page)) begin
+        pinned++;
+      end else begin
+        referenced++;
+      end
+    end
+    foreach (nodes[key]) begin
+      if (!model_refs.exists(nodes[key].page)) begin
+        evictable++;
+      end
+    end
+    for (int t = 0; t < NumTenants; t++) begin
+      usage[t] = 0;
+      pins[t]  = 0;
+    end
+    for (int t = 0; t < TestTenants; t++) begin
+      bit seen[int];
+      for (int s = 0; s < TestSeqs; s++) begin
+        if (model[s].valid && model[s].owner == tenant_t'(t)) begin
+          for (int b = 0; b < blocks_of(model[s].spec); b++) begin
+            seen[bt_page(s, b)] = 1;
+          end
+          foreach (model[s].old_page[i]) begin
+            seen[model[s].old_page[i]] = 1;
+          end
+          pins[t] += blocks_of(model[s].pinned);
+        end
+      end
+      usage[t] = seen.num();
+    end
+    if (int'(page_counts.pinned) != pinned || int'(page_counts.referenced) != referenced ||
+        int'(page_counts.evictable) != evictable) begin
+      fail($sformatf(
+           "%s: counts pinned %0d referenced %0d evictable %0d, model %0d %0d %0d",
+           where,
+           page_counts.pinned,
+           page_counts.referenced,
+           page_counts.evictable,
+           pinned,
+           referenced,
+           evictable
+           ));
+    end
+    for (int t = 0; t < TestTenants; t++) begin
+      if (int'(tenant_usage[t]) != usage[t]) begin
+        fail($sformatf("%s: tenant %0d usage %0d, model %0d", where, t, tenant_usage[t], usage[t]));
+      end
+      if (int'(tenant_pinned[t]) != pins[t]) begin
+        fail($sformatf("%s: tenant %0d pinned %0d, model %0d", where, t, tenant_pinned[t], pins[t]
+             ));
+      end
+    end
+  endtask
+
+  // conservation on every cycle
+  always @(posedge clk) begin
+    if (rst_n && (32'(page_counts.free_pages) + 32'(page_counts.referenced) +
+                  32'(page_counts.evictable) + 32'(page_counts.pinned) != NumPages)) begin
+      fail("page counts do not sum to the pool");
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // command and check drivers
+  cmd_rsp_t completions[int];
+  cmd_id_t  next_id;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid) begin
+      if (completions.exists(int'(cpl.id))) begin
+        fail($sformatf("second completion of id %0d", cpl.id));
+      end
+      completions[int'(cpl.id)] = cpl;
+    end
+  end
+
+  task automatic send(input opcode_e opcode, input int tenant, input int seq, input int count,
+                      input bit speculative, input int seq_dst, input longint address,
+                      output cmd_id_t id);
+    @(negedge clk);
+    id = next_id++;
+    completions.delete(int'(id));
+    cmd_valid <= 1'b1;
+    cmd.id <= id;
+    cmd.opcode <= opcode;
+    cmd.speculative <= speculative;
+    cmd.tenant <= tenant_t'(tenant);
+    cmd.seq <= seq_t'(seq);
+    cmd.seq_dst <= seq_t'(seq_dst);
+    cmd.count <= count;
+    cmd.address <= address;
+    @(posedge clk);
+    while (!cmd_ready) @(posedge clk);
+    @(negedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_completion(input cmd_id_t id, output cmd_rsp_t response);
+    while (!completions.exists(int'(id))) @(posedge clk);
+    response = completions[int'(id)];
+  endtask
+
+  task automatic run(input opcode_e opcode, input int tenant, input int seq, input int count,
+                     input bit speculative, input int seq_dst, output cmd_rsp_t response);
+    cmd_id_t id;
+    send(opcode, tenant, seq, count, speculative, seq_dst, 0, id);
+    wait_completion(id, response);
+    if ($test$plusargs("verbose")) begin
+      $display("%0d: %s t%0d s%0d n%0d spec%0d dst%0d -> %s", cycle, opcode.name(), tenant, seq,
+               count, speculative, seq_dst, response.status.name());
+    end
+  endtask
+
+  task automatic do_check(input check_kind_e kind, input int tenant, input int seq,
+                          input int position, input int ctx_len, input int block,
+                          output check_rsp_t response);
+    @(negedge clk);
+    check_valid <= 1'b1;
+    check.kind <= kind;
+    check.tenant <= tenant_t'(tenant);
+    check.seq <= seq_t'(seq);
+    check.position <= pos_t'(position);
+    check.ctx_len <= len_t'(ctx_len);
+    check.block <= block_t'(block);
+    @(posedge clk);
+    while (!check_ready) @(posedge clk);
+    @(negedge clk);
+    check_valid <= 1'b0;
+    while (!check_rsp_valid) @(posedge clk);
+    response = check_rsp;
+  endtask
+
+  task automatic settle();
+    repeat (40) @(posedge clk);
+    while (walks_active != 0 || done_queue.size() != 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+  endtask
+
+  task automatic expect_status(string what, cmd_rsp_t response, status_e expected);
+    if (response.status != expected) begin
+      fail($sformatf("%s: status %s, expected %s", what, response.status.name(), expected.name()));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // commands applied to dut and model together
+  task automatic model_open(int tenant, int seq);
+    cmd_rsp_t response;
+    status_e  expected;
+    run(OP_OPEN, tenant, seq, 0, 0, 0, response);
+    expected = model[seq].valid ? ST_BAD_STATE : ST_OK;
+    expect_status($sformatf("OPEN %0d", seq), response, expected);
+    if (expected == ST_OK) begin
+      model[seq].valid = 1;
+      model[seq].owner = tenant_t'(tenant);
+      model[seq].committed = 0;
+      model[seq].spec = 0;
+      model[seq].pinned = 0;
+    end
+  endtask
+
+  function automatic bit owned(int tenant, int seq);
+    return model[seq].valid && model[seq].owner == tenant_t'(tenant);
+  endfunction
+
+  task automatic model_append(int tenant, int seq, int count, bit speculative);
+    cmd_rsp_t response;
+    status_e expected;
+    int len;
+    int last_block;
+    page_t last_page;
+    bit copy_expected;
+    len = model[seq].spec;
+    expected = ST_OK;
+    if (!owned(tenant, seq)) begin
+      expected = ST_BAD_SEQ;
+    end else if (!speculative && model[seq].spec != model[seq].committed) begin
+      expected = ST_DRAFTS_PENDING;
+    end else if (speculative && model[seq].spec - model[seq].committed + count > MaxDrafts) begin
+      expected = ST_BAD_LENGTH;
+    end
+    last_block = len / 16;
+    last_page  = (len % 16 != 0) ? bt_page(seq, last_block) : NoPage;
+    model_pages();
+    copy_expected = 0;
+    if (expected == ST_OK && len % 16 != 0) begin
+      bit recorded;
+      recorded = 0;
+      foreach (model[seq].old_block[i]) begin
+        if (model[seq].old_block[i] == last_block) recorded = 1;
+      end
+      copy_expected = !recorded && (model_refs_of(last_page) > 1);
+    end
+    run(OP_APPEND, tenant, seq, count, speculative, 0, response);
+    expect_status($sformatf("APPEND %0d %0d", seq, count), response, expected);
+    if (response.status == ST_OK) begin
+      if (copy_expected == (bt_page(seq, last_block) == last_page) && len % 16 != 0) begin
+        fail($sformatf("APPEND %0d: copy-on-write %s", seq, copy_expected ? "missing" : "unexpected"
+             ));
+      end
+      if (copy_expected && speculative) begin
+        model[seq].old_block.push_back(last_block);
+        model[seq].old_page.push_back(last_page);
+      end
+      model[seq].spec = len + count;
+      if (!speculative) begin
+        model[seq].committed = len + count;
+      end
+      // new pages must be private
+      model_pages();
+      for (int b = blocks_of(len); b < blocks_of(len + count); b++) begin
+        if (model_refs_of(bt_page(seq, b)) != 1) begin
+          fail($sformatf("APPEND %0d: page %0d of block %0d is shared", seq, bt_page(seq, b), b));
+        end
+      end
+    end
+  endtask
+
+  task automatic model_commit(int tenant, int seq, int count);
+    cmd_rsp_t response;
+    status_e expected;
+    int new_len;
+    expected = ST_OK;
+    if (!owned(tenant, seq)) begin
+      expected = ST_BAD_SEQ;
+    end else if (count > model[seq].spec - model[seq].committed) begin
+      expected = ST_BAD_ARG;
+    end
+    run(OP_COMMIT, tenant, seq, count, 0, 0, response);
+    expect_status($sformatf("COMMIT %0d %0d", seq, count), response, expected);
+    if (response.status == ST_OK) begin
+      new_len = model[seq].committed + count;
+      foreach (model[seq].old_block[i]) begin
+        int start;
+        start = model[seq].old_block[i] * 16;
+        if (model[seq].committed > start) start = model[seq].committed;
+        if (!(new_len > start) && bt_page(
+                seq, model[seq].old_block[i]
+            ) != model[seq].old_page[i]) begin
+          fail($sformatf("COMMIT %0d: block %0d not restored", seq, model[seq].old_block[i]));
+        end
+      end
+      model[seq].old_block.delete();
+      model[seq].old_page.delete();
+      model[seq].committed = new_len;
+      model[seq].spec = new_len;
+    end
+  endtask
+
+  task automatic model_fork(int tenant, int seq, int seq_dst);
+    cmd_rsp_t response;
+    status_e  expected;
+    expected = ST_OK;
+    if (!owned(tenant, seq) || !owned(tenant, seq_dst)) begin
+      expected = ST_BAD_SEQ;
+    end else if (seq == seq_dst || model[seq_dst].spec != 0) begin
+      expected = ST_BAD_STATE;
+    end else if (model[seq].spec != model[seq].committed) begin
+      expected = ST_DRAFTS_PENDING;
+    end
+    run(OP_FORK, tenant, seq, 0, 0, seq_dst, response);
+    expect_status($sformatf("FORK %0d %0d", seq, seq_dst), response, expected);
+    if (response.status == ST_OK) begin
+      model[seq_dst].committed = model[seq].committed;
+      model[seq_dst].spec = model[seq].spec;
+      model[seq_dst].pinned = 0;
+      for (int b = 0; b < blocks_of(model[seq].spec); b++) begin
+        if (bt_page(seq_dst, b) != bt_page(seq, b)) begin
+          fail($sformatf("FORK: block %0d differs", b));
+        end
+      end
+    end
+  endtask
+
+  task automatic model_free(int tenant, int seq);
+    cmd_rsp_t response;
+    status_e  expected;
+    expected = owned(tenant, seq) ? ST_OK : ST_BAD_SEQ;
+    run(OP_FREE, tenant, seq, 0, 0, 0, response);
+    expect_status($sformatf("FREE %0d", seq), response, expected);
+    if (response.status == ST_OK) begin
+      model[seq].valid = 0;
+      model[seq].committed = 0;
+      model[seq].spec = 0;
+      model[seq].pinned = 0;
+      model[seq].old_block.delete();
+      model[seq].old_page.delete();
+    end
+  endtask
+
+  task automatic model_pin(int tenant, int seq, int count, bit unpin);
+    cmd_rsp_t response;
+    status_e  expected;
+    expected = ST_OK;
+    if (!owned(tenant, seq)) begin
+      expected = ST_BAD_SEQ;
+    end else if (unpin ? count > model[seq].pinned : count < model[seq].pinned) begin
+      expected = ST_BAD_ARG;
+    end else if (!unpin && count > model[seq].committed) begin
+      expected = ST_BAD_LENGTH;
+    end
+    run(unpin ? OP_UNPIN : OP_PIN, tenant, seq, count, 0, 0, response);
+    expect_status($sformatf("%s %0d %0d", unpin ? "UNPIN" : "PIN", seq, count), response, expected);
+    if (response.status == ST_OK) begin
+      model[seq].pinned = count;
+    end
+  endtask
+
+  task automatic model_prefix(int tenant, int seq, int count, longint address, output cmd_id_t id);
+    send(OP_PREFIX, tenant, seq, count, 0, 0, address, id);
+  endtask
+
+  task automatic model_prefix_done(int tenant, int seq, int count, cmd_id_t id,
+                                   output cmd_rsp_t response);
+    status_e expected;
+    expected = ST_OK;
+    if (!owned(tenant, seq)) begin
+      expected = ST_BAD_SEQ;
+    end else if (model[seq].spec != 0) begin
+      expected = ST_BAD_STATE;
+    end
+    wait_completion(id, response);
+    if ($test$plusargs("verbose")) begin
+      $display("%0d: OP_PREFIX t%0d s%0d n%0d -> %s hits %0d", cycle, tenant, seq, count,
+               response.status.name(), response.hits);
+    end
+    expect_status($sformatf("PREFIX %0d", seq), response, expected);
+    if (response.status == ST_OK) begin
+      model[seq].committed = count;
+      model[seq].spec = count;
+    end
+  endtask
+
+  task automatic run_prefix(int tenant, int seq, int count, longint address,
+                            output cmd_rsp_t response);
+    cmd_id_t id;
+    model_prefix(tenant, seq, count, address, id);
+    model_prefix_done(tenant, seq, count, id, response);
+  endtask
+
+  task automatic fill(page_t page);
+    @(negedge clk);
+    fill_done_valid <= 1'b1;
+    fill_done.page  <= page;
+    fill_done.error <= 1'b0;
+    @(negedge clk);
+    fill_done_valid <= 1'b0;
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    #1;
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------
+  // directed cases
+  task automatic case_basic();
+    cmd_rsp_t   response;
+    check_rsp_t check_answer;
+    model_open(0, 0);
+    model_open(0, 0);
+    model_append(0, 0, 40, 0);
+    settle();
+    compare_state("basic append");
+    do_check(CHECK_DECODE, 0, 0, 0, 40, 0, check_answer);
+    if (check_answer.status != ST_OK) fail("decode check of a full context refused");
+    do_check(CHECK_DECODE, 0, 0, 0, 41, 0, check_answer);
+    if (check_answer.status != ST_BAD_LENGTH) fail("decode check beyond the length accepted");
+    do_check(CHECK_APPEND, 0, 0, 39, 40, 0, check_answer);
+    if (check_answer.status != ST_OK || check_answer.page != bt_page(0, 2)) begin
+      fail("append check did not return the target page");
+    end
+    do_check(CHECK_APPEND, 1, 0, 39, 40, 0, check_answer);
+    if (check_answer.status != ST_BAD_SEQ) fail("check by another tenant accepted");
+    run(OP_APPEND, 1, 0, 1, 0, 0, response);
+    expect_status("append by another tenant", response, ST_BAD_SEQ);
+    model_free(0, 0);
+    settle();
+    compare_state("basic free");
+  endtask
+
+  // shared page refusal and copy-on-write (D3, R5)
+  task automatic case_shared_page();
+    check_rsp_t check_answer;
+    model_open(0, 1);
+    model_open(0, 2);
+    model_append(0, 1, 12, 0);
+    model_fork(0, 1, 2);
+    settle();
+    compare_state("fork after append");
+    do_check(CHECK_APPEND, 0, 1, 11, 12, 0, check_answer);
+    if (check_answer.status != ST_SHARED_PAGE) fail("append into a shared page accepted");
+    model_append(0, 1, 0, 0);
+    do_check(CHECK_APPEND, 0, 1, 11, 12, 0, check_answer);
+    if (check_answer.status != ST_OK) fail("append after the copy refused");
+    do_check(CHECK_APPEND, 0, 2, 11, 12, 0, check_answer);
+    if (check_answer.status != ST_OK) fail("append into the now private page refused");
+    settle();
+    compare_state("copy on write");
+    model_free(0, 1);
+    model_free(0, 2);
+    settle();
+    compare_state("shared free");
+  endtask
+
+  // pins follow FORK and copy-on-write (D6, L2)
+  task automatic case_pins();
+    model_open(0, 3);
+    model_open(0, 4);
+    model_append(0, 3, 20, 0);
+    model_pin(0, 3, 20, 0);
+    model_fork(0, 3, 4);
+    settle();
+    compare_state("pin then fork");
+    model_pin(0, 4, 0, 1);
+    settle();
+    compare_state("unpin of the fork");
+    model_append(0, 3, 1, 0);
+    settle();
+    compare_state("copy of a pinned page");
+    model_pin(0, 3, 0, 1);
+    model_free(0, 3);
+    model_free(0, 4);
+    settle();
+    compare_state("pins dropped");
+    model_open(0, 3);
+    model_append(0, 3, 40, 0);
+    model_pin(0, 3, 33, 0);
+    model_pin(0, 3, 16, 1);
+    settle();
+    compare_state("partial unpin");
+    model_free(0, 3);
+    settle();
+    compare_state("free of a pinned sequence");
+  endtask
+
+  // speculative drafts with rollback across a page boundary
+  task automatic case_speculation();
+    model_open(1, 5);
+    model_open(1, 6);
+    model_append(1, 5, 14, 0);
+    model_fork(1, 5, 6);
+    model_append(1, 5, 5, 1);
+    settle();
+    compare_state("drafts with copy");
+    model_fork(1, 5, 7);
+    model_append(1, 5, 3, 1);
+    model_append(1, 5, 1, 1);
+    settle();
+    compare_state("eight drafts");
+    model_commit(1, 5, 0);
+    settle();
+    compare_state("rollback");
+    model_append(1, 5, 8, 1);
+    model_commit(1, 5, 3);
+    settle();
+    compare_state("commit across the boundary");
+    model_append(1, 5, 2, 0);
+    model_free(1, 5);
+    model_free(1, 6);
+    settle();
+    compare_state("speculation free");
+  endtask
+
+  // prefix lookups, fill, hits, eviction and a stale generation (issue 4, L1)
+  task automatic case_prefix();
+    cmd_rsp_t response;
+    step_req_t request;
+    step_rsp_t answer;
+    page_t pages[4];
+    gen_t gens[4];
+    model_open(0, 0);
+    run_prefix(0, 0, 64, 1000, response);
+    if (response.hits != 0) fail("first prefix hit");
+    settle();
+    compare_state("prefix misses");
+    for (int b = 0; b < 4; b++) begin
+      pages[b] = bt_page(0, b);
+      fill(pages[b]);
+    end
+    settle();
+    foreach (nodes[key]) begin
+      if (!nodes[key].filled) fail("node not filled after FILL");
+    end
+    model_open(1, 1);
+    run_prefix(1, 1, 72, 1000, response);
+    if (response.hits != 4) fail($sformatf("second prefix hit %0d blocks", response.hits));
+    if (response.anchor != pages[3]) fail("anchor is not the deepest hit");
+    settle();
+    compare_state("prefix hits");
+    begin
+      check_rsp_t check_answer;
+      do_check(CHECK_FILL, 1, 1, 0, 0, 3, check_answer);
+      if (check_answer.status != ST_SHARED_PAGE) fail("FILL of a filled tree page accepted");
+      do_check(CHECK_APPEND, 1, 1, 63, 72, 0, check_answer);
+      if (check_answer.status != ST_SHARED_PAGE) fail("append into a cached prefix page accepted");
+    end
+    model_free(0, 0);
+    model_free(1, 1);
+    settle();
+    compare_state("prefix released");
+    if (page_counts.evictable != 4) fail("released tree pages are not evictable");
+    foreach (nodes[key]) gens[0] = nodes[key].gen;
+    // evict everything, then acquire with the old generation
+    for (int b = 0; b < 4; b++) begin
+      foreach (nodes[key]) if (nodes[key].page == pages[b]) gens[b] = nodes[key].gen;
+    end
+    global_cfg.low_watermark  = page_count_t'(NumPages);
+    global_cfg.high_watermark = page_count_t'(NumPages);
+    settle();
+    if (page_counts.evictable != 0) fail("eviction left evictable pages");
+    if (nodes.num() != 0) fail("eviction left nodes in the tree");
+    compare_state("evicted");
+    global_cfg.low_watermark  = '0;
+    global_cfg.high_watermark = '0;
+    model_open(0, 0);
+    model_append(0, 0, 16, 0);
+    request = '0;
+    request.op = STEP_ACQUIRE;
+    request.tenant = 0;
+    request.seq = 0;
+    request.block = 5;
+    for (int b = 0; b < 4; b++) begin
+      request.page = pages[b];
+      request.gen  = gens[b];
+      do_step(request, answer);
+      if (answer.hit) fail("acquire with a stale generation hit");
+    end
+    model_free(0, 0);
+    settle();
+    compare_state("stale acquire");
+  endtask
+
+  // quotas and reserves: a tenant at quota cannot make another fail (R3, L4, D4)
+  task automatic case_quota();
+    cmd_rsp_t response;
+    tenant_cfg[0].quota = 8;
+    tenant_cfg[1].quota = 8;
+    model_open(0, 0);
+    run_prefix(0, 0, 64, 77, response);
+    for (int b = 0; b < 4; b++) fill(bt_page(0, b));
+    settle();
+    run(OP_APPEND, 0, 0, 100, 0, 0, response);
+    expect_status("append past the quota", response, ST_QUOTA);
+    model_open(1, 1);
+    run_prefix(1, 1, 64, 77, response);
+    if (response.hits != 4) fail("second tenant did not share the prompt");
+    model_append(1, 1, 64, 0);
+    run(OP_APPEND, 1, 1, 1, 0, 0, response);
+    expect_status("second tenant past its quota", response, ST_QUOTA);
+    // a fork charges nothing new, the pages are already the tenant's
+    model_open(1, 2);
+    model_fork(1, 1, 2);
+    settle();
+    compare_state("quota with sharing");
+    model_free(0, 0);
+    model_open(0, 3);
+    model_append(0, 3, 128, 0);
+    run(OP_APPEND, 0, 3, 1, 0, 0, response);
+    expect_status("first tenant at its own quota", response, ST_QUOTA);
+    begin
+      check_rsp_t check_answer;
+      do_check(CHECK_DECODE, 0, 3, 0, 128, 0, check_answer);
+      if (check_answer.status != ST_OK) fail("length lost after a refused append");
+      do_check(CHECK_DECODE, 0, 3, 0, 129, 0, check_answer);
+      if (check_answer.status != ST_BAD_LENGTH) fail("length grew after a refused append");
+    end
+    settle();
+    compare_state("first tenant unaffected");
+    model_free(0, 3);
+    model_free(1, 1);
+    model_free(1, 2);
+    settle();
+    compare_state("quota released");
+    tenant_cfg[0].quota = page_count_t'(NumPages);
+    tenant_cfg[1].quota = page_count_t'(NumPages);
+  endtask
+
+  // random commands
+  task automatic case_random(int operations);
+    cmd_rsp_t response;
+    for (int i = 0; i < operations; i++) begin
+      int tenant;
+      int seq;
+      int choice;
+      seq = $urandom % TestSeqs;
+      tenant = model[seq].valid && ($urandom % 8 != 0) ? int'(model[seq].owner) :
+          $urandom % TestTenants;
+      choice = $urandom % 100;
+      if (choice < 12) begin
+        model_open(tenant, seq);
+      end else if (choice < 35) begin
+        model_append(tenant, seq, $urandom % 40, 0);
+      end else if (choice < 55) begin
+        model_append(tenant, seq, $urandom % 5, 1);
+      end else if (choice < 65) begin
+        model_commit(tenant, seq, $urandom % 5);
+      end else if (choice < 72) begin
+        int destination;
+        destination = $urandom % TestSeqs;
+        for (int s = 0; s < TestSeqs; s++) begin
+          if (s != seq && owned(tenant, s) && model[s].spec == 0) destination = s;
+        end
+        model_fork(tenant, seq, destination);
+      end else if (choice < 80) begin
+        model_free(tenant, seq);
+      end else if (choice < 86) begin
+        model_pin(tenant, seq, $urandom % (model[seq].committed + 1), 0);
+      end else if (choice < 90) begin
+        model_pin(tenant, seq, $urandom % (model[seq].pinned + 1), 1);
+      end else if (choice < 93) begin
+        cmd_id_t ids[TestSeqs];
+        int tokens[TestSeqs];
+        bit started[TestSeqs];
+        cmd_rsp_t answers[TestSeqs];
+        for (int s = 0; s < TestSeqs; s++) begin
+          started[s] = 0;
+          if (model[s].valid && model[s].spec == 0 && ($urandom % 2)) begin
+            tokens[s] = 16 + $urandom % 60;
+            model_prefix(int'(model[s].owner), s, tokens[s], 2000 + 16 * ($urandom % 3), ids[s]);
+            started[s] = 1;
+          end
+        end
+        for (int s = 0; s < TestSeqs; s++) begin
+          if (started[s]) begin
+            model_prefix_done(int'(model[s].owner), s, tokens[s], ids[s], answers[s]);
+            if ($urandom % 2) fill(bt_page(s, 0));
+          end
+        end
+      end else if (choice < 96) begin
+        if (owned(tenant, seq) && model[seq].spec == 0) begin
+          run_prefix(tenant, seq, 1 + $urandom % 70, 2000 + 16 * ($urandom % 4), response);
+          for (int b = 0; b < blocks_of(model[seq].spec) && b < 4; b++) begin
+            if ($urandom % 2) fill(bt_page(seq, b));
+          end
+        end
+      end else begin
+        check_rsp_t check_answer;
+        if (owned(tenant, seq) && model[seq].spec > 0) begin
+          int position;
+          page_t page;
+          status_e expected;
+          do_check(CHECK_DECODE, tenant, seq, 0, model[seq].spec, 0, check_answer);
+          if (check_answer.status != ST_OK) fail("random decode check refused");
+          position = $urandom % model[seq].spec;
+          page = bt_page(seq, position / 16);
+          model_pages();
+          expected = ST_OK;
+          if (model_refs_of(page) > 1) expected = ST_SHARED_PAGE;
+          foreach (nodes[key]) begin
+            if (nodes[key].page == page && nodes[key].filled) expected = ST_SHARED_PAGE;
+          end
+          do_check(CHECK_APPEND, tenant, seq, position, model[seq].spec, 0, check_answer);
+          if (check_answer.status != expected || (expected == ST_OK && check_answer.page != page)) begin
+            fail($sformatf(
+                 "append check seq %0d position %0d: %s page %0d, expected %s page %0d",
+                 seq,
+                 position,
+                 check_answer.status.name(),
+                 check_answer.page,
+                 expected.name(),
+                 page
+                 ));
+          end
+        end
+      end
+      if (i % 8 == 7) begin
+        settle();
+        compare_state($sformatf("random operation %0d", i));
+      end
+    end
+  endtask
+
+  task automatic free_all();
+    for (int s = 0; s < TestSeqs; s++) begin
+      if (model[s].valid) begin
+        if (model[s].spec != model[s].committed) model_commit(int'(model[s].owner), s, 0);
+        model_free(int'(model[s].owner), s);
+      end
+    end
+    settle();
+    compare_state("all freed");
+  endtask
+
+  // teardown frees a tenant's sequences and pins
+  task automatic case_teardown();
+    cmd_id_t prefix_id;
+    cmd_rsp_t prefix_answer;
+    model_open(2, 8);
+    model_open(2, 9);
+    model_append(2, 8, 30, 0);
+    model_pin(2, 8, 17, 0);
+    model_append(2, 9, 3, 0);
+    model_append(2, 9, 4, 1);
+    // a long lookup of the tenant is still walking when teardown starts
+    model_open(2, 10);
+    model_prefix(2, 10, 600, 9000, prefix_id);
+    repeat (12) @(posedge clk);
+    @(negedge clk);
+    teardown_valid   <= 1'b1;
+    teardown_tenant  <= 2;
+    teardown_mask[2] <= 1'b1;
+    @(posedge clk);
+    while (!teardown_ready) @(posedge clk);
+    @(negedge clk);
+    teardown_valid <= 1'b0;
+    while (!teardown_done) @(posedge clk);
+    wait_completion(prefix_id, prefix_answer);
+    expect_status("lookup during teardown", prefix_answer, ST_ABORTED);
+    model[10].valid = 0;
+    model[8].valid = 0;
+    model[9].valid = 0;
+    model[9].old_page.delete();
+    model[9].old_block.delete();
+    settle();
+    compare_state("teardown");
+    begin
+      cmd_rsp_t response;
+      run(OP_OPEN, 2, 8, 0, 0, 0, response);
+      expect_status("open by a torn-down tenant", response, ST_TORN_DOWN);
+    end
+    @(negedge clk);
+    teardown_mask[2] <= 1'b0;
+  endtask
+
+  // a failed copy leaves the sequence and its pages as they were
+  task automatic case_copy_error();
+    cmd_rsp_t response;
+    model_open(0, 0);
+    model_open(0, 1);
+    model_append(0, 0, 20, 0);
+    model_fork(0, 0, 1);
+    copy_fail_next = 1;
+    run(OP_APPEND, 0, 0, 1, 0, 0, response);
+    expect_status("append with a failed copy", response, ST_MEM_ERROR);
+    settle();
+    compare_state("failed copy");
+    model_append(0, 0, 1, 0);
+    settle();
+    compare_state("copy retried");
+    model_free(0, 0);
+    model_free(0, 1);
+    settle();
+    compare_state("copy error released");
+  endtask
+
+  // reset in the middle of a long command
+  task automatic case_reset();
+    cmd_id_t id;
+    model_open(0, 0);
+    model_append(0, 0, 300, 0);
+    send(OP_FREE, 0, 0, 0, 0, 0, 0, id);
+    repeat (20 + $urandom % 40) @(posedge clk);
+    do_reset();
+    if (page_counts.free_pages != page_count_t'(NumPages)) fail("reset left pages in use");
+    // first cycle after reset
+    model_open(1, 0);
+    model_append(1, 0, 20, 0);
+    settle();
+    compare_state("after reset");
+    model_free(1, 0);
+    settle();
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    next_id = '0;
+    backpressure = 30;
+    copy_fail_next = 0;
+    copy_countdown = 0;
+    walks_active = 0;
+    step_serial = 0;
+    for (int t = 0; t < NumTenants; t++) begin
+      tenant_cfg[t] = '0;
+      tenant_cfg[t].weight = 1;
+      tenant_cfg[t].quota = page_count_t'(NumPages);
+      tenant_cfg[t].reserve = '0;
+      tenant_cfg[t].domain = '0;
+      tenant_cfg[t].pin_budget = page_count_t'(NumPages);
+      tenant_cfg[t].job_limit = 4;
+    end
+    global_cfg = '0;
+    global_cfg.lookup_reserve = 4;
+    teardown_valid = 1'b0;
+    teardown_tenant = '0;
+    teardown_mask = '0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    check_valid = 1'b0;
+    check = '0;
+    fill_done_valid = 1'b0;
+    fill_done = '0;
+    step_valid = 1'b0;
+    step = '0;
+    lookup_done_valid = 1'b0;
+    lookup_done = '0;
+    sweep_done = 1'b1;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case_basic();
+    case_shared_page();
+    case_pins();
+    case_speculation();
+    case_prefix();
+    case_quota();
+    case_teardown();
+    case_copy_error();
+    case_random(200);
+    free_all();
+    backpressure = 0;
+    case_random(100);
+    free_all();
+    backpressure = 30;
+    global_cfg.low_watermark = page_count_t'(NumPages);
+    global_cfg.high_watermark = page_count_t'(NumPages);
+    case_random(120);
+    free_all();
+    global_cfg.low_watermark  = '0;
+    global_cfg.high_watermark = '0;
+    case_reset();
+
+    if (errors == 0) begin
+      $display("tb_pgm: PASS, %0d cycles, %0d copies, %0d removals", cycle, copies, removals);
+    end else begin
+      $error("tb_pgm: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

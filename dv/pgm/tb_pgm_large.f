@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/fk_pkg.sv
+rtl/fk_ram_1rw.sv
+rtl/fk_ram_1r1w.sv
+rtl/fk_pgm_pkg.sv
+rtl/fk_pgm_fifo.sv
+rtl/fk_pgm_alloc.sv
+rtl/fk_pgm_pipe.sv
+rtl/fk_pgm_check.sv
+rtl/fk_pgm_cmd.sv
+rtl/fk_pgm.sv
+rtl/fk_lru.sv
+dv/pgm/tb_pgm.sv

@@ -1,0 +1,9 @@
+TESTS += test-pgm
+
+test-pgm:
+	$(call sim_test,dv/pgm/tb_pgm_large.f,,tb,1,)
+	$(call sim_test,dv/pgm/tb_pgm_large.f,,tb,2,)
+	$(call sim_test,dv/pgm/tb_pgm_small.f,,tb,3,)
+	$(call sim_test,dv/pgm/tb_pgm_small.f,,tb,4,)
+	$(call sim_test_random_state,dv/pgm/tb_pgm_small.f,,tb,5,fk_pgm,)
+	$(call sim_test_random_state,dv/pgm/tb_pgm_large.f,,tb,6,fk_lru,)

@@ -1,0 +1,1195 @@
+`include "fk_assert.svh"
+
+module fk_pgm_cmd
+  import fk_pkg::*;
+  import fk_pgm_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE,
+    localparam int unsigned NumTenants = num_tenants(Build),
+    localparam int unsigned NumSeqs = num_seqs(Build)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
+    input logic        [NumTenants-1:0] teardown_mask_i,
+
+    // commands and completions
+    input  logic     cmd_valid_i,
+    output logic     cmd_ready_o,
+    input  cmd_req_t cmd_i,
+    output logic     cpl_valid_o,
+    output cmd_rsp_t cpl_o,
+
+    // teardown
+    input  logic    teardown_valid_i,
+    output logic    teardown_ready_o,
+    input  tenant_t teardown_tenant_i,
+    output logic    teardown_done_o,
+
+    // lookups
+    output logic        lookup_valid_o,
+    input  logic        lookup_ready_i,
+    output lookup_req_t lookup_o,
+    input  logic        lookup_done_valid_i,
+    input  lookup_rsp_t lookup_done_i,
+    output logic        lookup_done_pop_o,
+    input  logic        lookup_charged_i,
+    input  lookup_t     lookup_charged_id_i,
+
+    // record pipeline
+    output logic     uop_valid_o,
+    input  logic     uop_ready_i,
+    output uop_t     uop_o,
+    input  logic     uop_rsp_valid_i,
+    input  uop_rsp_t uop_rsp_i,
+
+    // block-table map port
+    output logic     map_valid_o,
+    input  logic     map_ready_i,
+    output map_req_t map_o,
+    input  logic     map_rsp_valid_i,
+    input  map_rsp_t map_rsp_i,
+
+    // fence
+    output logic fence_valid_o,
+    output seq_t fence_seq_o,
+    input  logic fence_busy_i,
+
+    // page copy
+    output logic      copy_valid_o,
+    input  logic      copy_ready_i,
+    output copy_req_t copy_o,
+    input  logic      copy_done_valid_i,
+    input  logic      copy_done_error_i,
+
+    // pages for commands
+    input  logic  spare_valid_i,
+    input  page_t spare_page_i,
+    input  logic  spare_fresh_i,
+    output logic  spare_take_o,
+    output logic  evict_req_o,
+    input  logic  no_page_i,
+
+    // charges and pins
+    output tenant_t                      acct_tenant_o,
+    input  page_count_t                  acct_used_i,
+    input  page_count_t                  acct_pinned_i,
+    input  logic                         acct_settled_i,
+    input  logic        [PageCountW+6:0] excess_sum_i,
+    input  logic        [PageCountW+6:0] pool_i,
+    input  page_count_t                  pages_available_i,
+    output logic                         acct_valid_o,
+    output tenant_t                      acct_delta_tenant_o,
+    output page_count_t                  acct_delta_o,
+
+    // sequence table seen by the packet checks
+    output logic    [NumSeqs-1:0] seq_valid_o,
+    output tenant_t [NumSeqs-1:0] seq_owner_o,
+    output len_t    [NumSeqs-1:0] seq_spec_len_o,
+    output logic                  anchor_we_o,
+    output seq_t                  anchor_seq_o,
+    output page_t                 anchor_o,
+    output logic                  busy_valid_o,
+    output seq_t                  busy_seq_o
+);
+
+  localparam int unsigned BlockCountW = BlockW + 1;
+  localparam int unsigned SeqIdxW = $clog2(NumSeqs);
+  localparam int unsigned TenantIdxW = $clog2(NumTenants);
+  localparam len_t MaxLen = len_t'(MaxBlocks * PageTokens);
+
+  typedef logic [BlockCountW-1:0] block_count_t;
+
+  typedef enum logic [5:0] {
+    S_IDLE,
+    S_DECODE,
+    S_DECODE_TEARDOWN,
+    S_RESERVE,
+    S_RESERVE_CHECK,
+    S_PREFIX_ISSUE,
+    S_LOOKUP_DONE,
+    S_APPEND_LAST,
+    S_APPEND_LAST_READ,
+    S_APPEND_COW_DECIDE,
+    S_APPEND_COW_ALLOC,
+    S_APPEND_COW_COPY,
+    S_APPEND_COW_WAIT,
+    S_APPEND_COW_MAP,
+    S_APPEND_COW_RELEASE,
+    S_APPEND_COW_UNDO,
+    S_APPEND_BLOCK,
+    S_APPEND_BLOCK_ALLOC,
+    S_APPEND_BLOCK_MAP,
+    S_COMMIT_ENTRY,
+    S_COMMIT_RESTORE,
+    S_COMMIT_REPIN,
+    S_FORK_BLOCK,
+    S_FORK_REF,
+    S_FORK_MAP,
+    S_WALK_BLOCK,
+    S_WALK_UOP,
+    S_FREE_OLD,
+    S_FENCE,
+    S_FENCE_WAIT,
+    S_MAP_REQ,
+    S_MAP_WAIT,
+    S_UOP_REQ,
+    S_UOP_WAIT,
+    S_SPARE,
+    S_FINISH,
+    S_TD_WAIT,
+    S_TD_SCAN,
+    S_TD_DONE
+  } state_e;
+
+  // sequence table
+  logic    [NumSeqs-1:0] seq_valid_q;
+  tenant_t [NumSeqs-1:0] seq_owner_q;
+  len_t    [NumSeqs-1:0] seq_committed_q;
+  len_t    [NumSeqs-1:0] seq_spec_q;
+  len_t    [NumSeqs-1:0] seq_pinned_q;
+  logic    [NumSeqs-1:0][SpecEntries-1:0] seq_entry_valid_q;
+
+  // lookups in flight
+  logic [NumLookups-1:0] lookup_busy_q;
+  seq_t [NumLookups-1:0] lookup_seq_q;
+  tenant_t [NumLookups-1:0] lookup_tenant_q;
+  len_t [NumLookups-1:0] lookup_tokens_q;
+  block_count_t [NumLookups-1:0] lookup_resv_q;
+
+  state_e state_q;
+  state_e ret_q;
+  state_e fence_ret_q;
+  cmd_req_t cmd_q;
+  status_e status_q;
+  logic teardown_q;
+  tenant_t teardown_tenant_q;
+  seq_t scan_q;
+
+  // working values
+  len_t len_q;
+  len_t committed_q;
+  len_t pinned_q;
+  len_t new_len_q;
+  block_count_t block_q;
+  block_count_t block_end_q;
+  block_count_t need_q;
+  block_count_t resv_q;
+  page_t page_q;
+  page_t new_page_q;
+  logic rec_shared_q;
+  logic uop_ok_q;
+  logic map_error_q;
+  logic started_q;
+  logic td_pending_q;
+  domain_t domain_q;
+  tenant_t td_pending_tenant_q;
+  logic reserve_take;
+  logic entry_q;
+  spec_entry_t [SpecEntries-1:0] spec_q;
+  logic [SpecEntries-1:0] spec_valid_q;
+  page_t anchor_q;
+  logic cow_pinned_q;
+  logic [NumTenants-1:0] tenant_lookup_busy;
+  logic [TenantIdxW-1:0] tenant_index;
+
+  // sub-step requests
+  map_req_t map_q;
+  uop_t uop_q;
+  logic map_sent_q;
+  logic uop_sent_q;
+  logic copy_sent_q;
+
+  // seq payload rams: anchor and speculative record
+  logic spec_ram_req;
+  logic spec_ram_we;
+  logic [SeqIdxW-1:0] spec_ram_addr;
+  spec_entry_t [SpecEntries-1:0] spec_ram_wdata;
+  spec_entry_t [SpecEntries-1:0] spec_ram_rdata;
+  logic anchor_we;
+  seq_t anchor_waddr;
+  page_t anchor_wdata;
+  logic anchor_re;
+  logic [SeqIdxW-1:0] anchor_raddr;
+  page_t anchor_rdata;
+
+  fk_ram_1rw #(
+      .Width($bits(spec_entry_t) * SpecEntries),
+      .Depth(NumSeqs)
+  ) u_spec_ram (
+      .clk_i,
+      .req_i  (spec_ram_req),
+      .we_i   (spec_ram_we),
+      .addr_i (spec_ram_addr),
+      .wdata_i(spec_ram_wdata),
+      .rdata_o(spec_ram_rdata)
+  );
+
+  fk_ram_1r1w #(
+      .Width(PageW),
+      .Depth(NumSeqs)
+  ) u_anchor_ram (
+      .clk_i,
+      .we_i   (anchor_we),
+      .waddr_i(anchor_waddr[$clog2(NumSeqs)-1:0]),
+      .wdata_i(anchor_wdata),
+      .re_i   (anchor_re),
+      .raddr_i(anchor_raddr),
+      .rdata_o(anchor_rdata)
+  );
+
+  // decode of the accepted command
+  logic seq_ok;
+  logic dst_ok;
+  logic [SeqIdxW-1:0] seq_index;
+  logic [SeqIdxW-1:0] dst_index;
+  len_t count_len;
+  logic count_too_long;
+  lookup_t free_lookup;
+  logic lookup_free;
+
+  assign seq_index = cmd_q.seq[SeqIdxW-1:0];
+  assign dst_index = cmd_q.seq_dst[SeqIdxW-1:0];
+  assign seq_ok = (32'(cmd_q.seq) < NumSeqs) && seq_valid_q[seq_index] &&
+      seq_owner_q[seq_index] == cmd_q.tenant;
+  assign dst_ok = (32'(cmd_q.seq_dst) < NumSeqs) && seq_valid_q[dst_index] &&
+      seq_owner_q[dst_index] == cmd_q.tenant;
+  assign count_too_long = (cmd_q.count > 32'(MaxLen));
+  assign count_len = len_t'(cmd_q.count);
+
+  always_comb begin
+    free_lookup = '0;
+    lookup_free = 1'b0;
+    for (int i = NumLookups - 1; i >= 0; i--) begin
+      if (!lookup_busy_q[i]) begin
+        free_lookup = lookup_t'(i);
+        lookup_free = 1'b1;
+      end
+    end
+  end
+
+  assign tenant_index = cmd_q.tenant[TenantIdxW-1:0];
+
+  always_comb begin
+    tenant_lookup_busy = '0;
+    for (int i = 0; i < NumLookups; i++) begin
+      if (lookup_busy_q[i]) begin
+        tenant_lookup_busy[lookup_tenant_q[i][TenantIdxW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // quota and pool check
+  page_count_t quota_q;
+  page_count_t reserve_q;
+  page_count_t used_q;
+  logic reserve_fits;
+  always_comb begin
+    logic [PageCountW+6:0] used_after;
+    logic [PageCountW+6:0] excess_before;
+    logic [PageCountW+6:0] excess_after;
+    logic [PageCountW+6:0] excess_total;
+    used_after = (PageCountW + 7)'(used_q) + (PageCountW + 7)'(need_q);
+    excess_before = (used_q > reserve_q) ? (PageCountW + 7)'(used_q - reserve_q) : '0;
+    excess_after = (used_after > (PageCountW + 7)'(reserve_q)) ?
+        used_after - (PageCountW + 7)'(reserve_q) : '0;
+    excess_total = excess_sum_i - excess_before + excess_after;
+    reserve_fits = (used_after <= (PageCountW + 7)'(quota_q)) &&
+        ((used_after <= (PageCountW + 7)'(reserve_q)) || (excess_total <= pool_i));
+  end
+
+  logic quota_ok;
+  assign quota_ok = ((PageCountW + 7)'(used_q) + (PageCountW + 7)'(need_q)) <=
+      (PageCountW + 7)'(quota_q);
+  assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
+      reserve_fits && (pages_available_i >= page_count_t'(need_q));
+
+  // kept or rejected speculative entry
+  logic entry_kept;
+  logic entry_pinned;
+  len_t entry_start;
+  always_comb begin
+    len_t block_start;
+    block_start  = len_t'({spec_q[entry_q].block, 4'b0000});
+    entry_start  = (committed_q > block_start) ? committed_q : block_start;
+    entry_kept   = new_len_q > entry_start;
+    entry_pinned = block_count_t'(spec_q[entry_q].block) < blocks_of(pinned_q);
+  end
+
+  // outputs
+  // a teardown request is parked in a register, so no ready depends on another valid
+  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q;
+  assign teardown_ready_o = !td_pending_q && !teardown_q;
+  assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
+  assign spare_take_o = (state_q == S_SPARE) && spare_valid_i;
+  assign evict_req_o = (state_q == S_SPARE) && !spare_valid_i;
+
+  assign map_valid_o = (state_q == S_MAP_REQ) && !map_sent_q;
+  assign map_o = map_q;
+  assign uop_valid_o = (state_q == S_UOP_REQ) && !uop_sent_q;
+  assign uop_o = uop_q;
+  assign fence_valid_o = (state_q == S_FENCE);
+  assign fence_seq_o = cmd_q.seq;
+  assign copy_valid_o = (state_q == S_APPEND_COW_COPY) && !copy_sent_q && uop_ok_q;
+  assign copy_o.src = page_q;
+  assign copy_o.dst = new_page_q;
+
+  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free;
+  always_comb begin
+    lookup_o.lookup = free_lookup;
+    lookup_o.cmd = cmd_q.id;
+    lookup_o.tenant = cmd_q.tenant;
+    lookup_o.domain = domain_q;
+    lookup_o.seq = cmd_q.seq;
+    lookup_o.tokens = count_len;
+    lookup_o.address = cmd_q.address;
+  end
+
+  assign acct_tenant_o = cmd_q.tenant;
+  assign seq_valid_o = seq_valid_q;
+  assign seq_owner_o = seq_owner_q;
+  assign seq_spec_len_o = seq_spec_q;
+  assign busy_valid_o = (state_q != S_IDLE) && (state_q != S_TD_WAIT) && (state_q != S_LOOKUP_DONE);
+  assign busy_seq_o = cmd_q.seq;
+  assign anchor_we_o = anchor_we;
+  assign anchor_seq_o = anchor_waddr;
+  assign anchor_o = anchor_wdata;
+
+  // payload ram ports
+  always_comb begin
+    spec_ram_req = 1'b0;
+    spec_ram_we = 1'b0;
+    spec_ram_addr = cmd_i.seq[SeqIdxW-1:0];
+    spec_ram_wdata = spec_q;
+    anchor_re = 1'b0;
+    anchor_raddr = cmd_i.seq[SeqIdxW-1:0];
+    if (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) begin
+      spec_ram_req = 1'b1;
+      anchor_re = 1'b1;
+    end
+    if (state_q == S_DECODE_TEARDOWN) begin
+      spec_ram_req  = 1'b1;
+      spec_ram_addr = seq_index;
+    end
+    if (state_q == S_FINISH && status_q == ST_OK &&
+        (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)) begin
+      spec_ram_req  = 1'b1;
+      spec_ram_we   = 1'b1;
+      spec_ram_addr = seq_index;
+    end
+  end
+
+  always_comb begin
+    anchor_we = 1'b0;
+    anchor_waddr = cmd_q.seq;
+    anchor_wdata = anchor_q;
+    if (state_q == S_FINISH && status_q == ST_OK) begin
+      if (cmd_q.opcode == OP_OPEN) begin
+        anchor_we = 1'b1;
+        anchor_wdata = '1;
+      end else if (cmd_q.opcode == OP_FORK) begin
+        anchor_we = 1'b1;
+        anchor_waddr = cmd_q.seq_dst;
+      end
+    end
+    if (state_q == S_LOOKUP_DONE) begin
+      anchor_we = 1'b1;
+      anchor_waddr = lookup_seq_q[lookup_done_i.lookup];
+      anchor_wdata = lookup_done_i.anchor;
+    end
+  end
+
+  // reservation changes: taken at the check, returned at the finish
+  always_comb begin
+    acct_valid_o = 1'b0;
+    acct_delta_tenant_o = cmd_q.tenant;
+    acct_delta_o = '0;
+    if (reserve_take) begin
+      acct_valid_o = (need_q != '0);
+      acct_delta_o = page_count_t'(need_q);
+    end
+    if (state_q == S_FINISH && resv_q != '0) begin
+      acct_valid_o = 1'b1;
+      acct_delta_o = -page_count_t'(resv_q);
+    end
+    if (state_q == S_LOOKUP_DONE) begin
+      acct_valid_o = (lookup_resv_q[lookup_done_i.lookup] != '0);
+      acct_delta_tenant_o = lookup_tenant_q[lookup_done_i.lookup];
+      acct_delta_o = -page_count_t'(lookup_resv_q[lookup_done_i.lookup]);
+    end
+  end
+
+  // completion
+  always_comb begin
+    cpl_valid_o = 1'b0;
+    cpl_o.id = cmd_q.id;
+    cpl_o.status = status_q;
+    cpl_o.hits = '0;
+    cpl_o.anchor = '1;
+    if (state_q == S_FINISH && !teardown_q) begin
+      cpl_valid_o = 1'b1;
+    end
+    if (state_q == S_LOOKUP_DONE) begin
+      cpl_valid_o = 1'b1;
+      cpl_o.id = lookup_done_i.cmd;
+      cpl_o.status = lookup_done_i.status;
+      cpl_o.hits = 16'(lookup_done_i.hits);
+      cpl_o.anchor = lookup_done_i.anchor;
+    end
+  end
+
+  function automatic uop_t cmd_uop(page_t page, tenant_t tenant);
+    uop_t uop;
+    uop = '0;
+    uop.src = SRC_CMD;
+    uop.page = page;
+    uop.tenant = tenant;
+    return uop;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSeqs; s++) begin
+        seq_valid_q[s] <= 1'b0;
+        seq_owner_q[s] <= '0;
+        seq_committed_q[s] <= '0;
+        seq_spec_q[s] <= '0;
+        seq_pinned_q[s] <= '0;
+        seq_entry_valid_q[s] <= '0;
+      end
+      lookup_busy_q <= '0;
+      lookup_seq_q <= '0;
+      lookup_tenant_q <= '0;
+      lookup_tokens_q <= '0;
+      lookup_resv_q <= '0;
+      state_q <= S_IDLE;
+      ret_q <= S_IDLE;
+      fence_ret_q <= S_IDLE;
+      cmd_q <= '0;
+      status_q <= ST_OK;
+      teardown_q <= 1'b0;
+      teardown_tenant_q <= '0;
+      scan_q <= '0;
+      len_q <= '0;
+      committed_q <= '0;
+      pinned_q <= '0;
+      new_len_q <= '0;
+      block_q <= '0;
+      block_end_q <= '0;
+      need_q <= '0;
+      resv_q <= '0;
+      page_q <= '0;
+      new_page_q <= '0;
+      rec_shared_q <= 1'b0;
+      uop_ok_q <= 1'b0;
+      map_error_q <= 1'b0;
+      started_q <= 1'b0;
+      td_pending_q <= 1'b0;
+      td_pending_tenant_q <= '0;
+      domain_q <= '0;
+      entry_q <= 1'b0;
+      spec_q <= '0;
+      spec_valid_q <= '0;
+      anchor_q <= '0;
+      cow_pinned_q <= 1'b0;
+      map_q <= '0;
+      uop_q <= '0;
+      map_sent_q <= 1'b0;
+      uop_sent_q <= 1'b0;
+      copy_sent_q <= 1'b0;
+      quota_q <= '0;
+      reserve_q <= '0;
+      used_q <= '0;
+    end else begin
+      // charges made by lookup steps consume that lookup's reservation
+      if (lookup_charged_i) begin
+        lookup_resv_q[lookup_charged_id_i] <= lookup_resv_q[lookup_charged_id_i] -
+            block_count_t'(1);
+      end
+      if (uop_rsp_valid_i && uop_rsp_i.new_pair && resv_q != '0) begin
+        resv_q <= resv_q - block_count_t'(1);
+      end
+
+      if (teardown_valid_i && teardown_ready_o) begin
+        td_pending_q <= 1'b1;
+        td_pending_tenant_q <= teardown_tenant_i;
+      end
+
+      unique case (state_q)
+        S_IDLE: begin
+          if (lookup_done_valid_i) begin
+            state_q <= S_LOOKUP_DONE;
+          end else if (td_pending_q) begin
+            td_pending_q <= 1'b0;
+            teardown_q <= 1'b1;
+            teardown_tenant_q <= td_pending_tenant_q;
+            scan_q <= '0;
+            state_q <= S_TD_WAIT;
+          end else if (cmd_valid_i) begin
+            cmd_q <= cmd_i;
+            status_q <= ST_OK;
+            started_q <= 1'b0;
+            map_error_q <= 1'b0;
+            resv_q <= '0;
+            need_q <= '0;
+            state_q <= S_DECODE;
+          end
+        end
+
+        S_DECODE_TEARDOWN: begin
+          state_q <= S_DECODE;
+        end
+
+        S_DECODE: begin
+          // lengths of the sequence and its payload, read at acceptance
+          len_q <= seq_spec_q[seq_index];
+          committed_q <= seq_committed_q[seq_index];
+          pinned_q <= seq_pinned_q[seq_index];
+          spec_q <= spec_ram_rdata;
+          spec_valid_q <= seq_entry_valid_q[seq_index];
+          anchor_q <= anchor_rdata;
+          state_q <= S_FINISH;
+          if (32'(cmd_q.tenant) >= NumTenants || (teardown_mask_i[tenant_index] && !teardown_q)) begin
+            status_q <= ST_TORN_DOWN;
+          end else if (32'(cmd_q.seq) >= NumSeqs) begin
+            status_q <= ST_BAD_SEQ;
+          end else begin
+            unique case (cmd_q.opcode)
+              OP_OPEN: begin
+                if (seq_valid_q[seq_index]) begin
+                  status_q <= ST_BAD_STATE;
+                end
+              end
+              OP_PREFIX: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (seq_spec_q[seq_index] != '0) begin
+                  status_q <= ST_BAD_STATE;
+                end else if (cmd_q.count == '0 || count_too_long) begin
+                  status_q <= ST_BAD_LENGTH;
+                end else begin
+                  need_q  <= blocks_of(count_len);
+                  ret_q   <= S_PREFIX_ISSUE;
+                  state_q <= S_RESERVE;
+                end
+              end
+              OP_APPEND: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (!cmd_q.speculative &&
+                             seq_spec_q[seq_index] != seq_committed_q[seq_index]) begin
+                  status_q <= ST_DRAFTS_PENDING;
+                end else if (count_too_long ||
+                             (32'(seq_spec_q[seq_index]) + cmd_q.count) > 32'(MaxLen) ||
+                             (cmd_q.speculative &&
+                              (32'(seq_spec_q[seq_index] - seq_committed_q[seq_index]) +
+                               cmd_q.count) > MaxDrafts)) begin
+                  status_q <= ST_BAD_LENGTH;
+                end else begin
+                  new_len_q <= seq_spec_q[seq_index] + count_len;
+                  block_q <= blocks_of(seq_spec_q[seq_index]);
+                  need_q <= blocks_of(
+                      seq_spec_q[seq_index] + count_len
+                  ) - blocks_of(
+                      seq_spec_q[seq_index]
+                  ) + block_count_t'(seq_spec_q[seq_index][3:0] != '0);
+                  ret_q <= S_APPEND_LAST;
+                  state_q <= S_RESERVE;
+                end
+              end
+              OP_COMMIT: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (cmd_q.count >
+                             32'(seq_spec_q[seq_index] - seq_committed_q[seq_index])) begin
+                  status_q <= ST_BAD_ARG;
+                end else if (seq_spec_q[seq_index] == seq_committed_q[seq_index]) begin
+                  new_len_q <= seq_committed_q[seq_index];
+                end else begin
+                  new_len_q <= seq_committed_q[seq_index] + count_len;
+                  entry_q <= 1'b1;
+                  fence_ret_q <= S_COMMIT_ENTRY;
+                  state_q <= S_FENCE;
+                end
+              end
+              OP_FORK: begin
+                if (!seq_ok || !dst_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (cmd_q.seq == cmd_q.seq_dst || seq_spec_q[dst_index] != '0) begin
+                  status_q <= ST_BAD_STATE;
+                end else if (seq_spec_q[seq_index] != seq_committed_q[seq_index]) begin
+                  status_q <= ST_DRAFTS_PENDING;
+                end else begin
+                  block_q <= '0;
+                  block_end_q <= blocks_of(seq_spec_q[seq_index]);
+                  fence_ret_q <= S_FORK_BLOCK;
+                  state_q <= S_FENCE;
+                end
+              end
+              OP_FREE: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else begin
+                  block_q <= blocks_of(seq_spec_q[seq_index]);
+                  block_end_q <= '0;
+                  fence_ret_q <= S_WALK_BLOCK;
+                  state_q <= S_FENCE;
+                end
+              end
+              OP_PIN: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (count_too_long || count_len < seq_pinned_q[seq_index]) begin
+                  status_q <= ST_BAD_ARG;
+                end else if (count_len > seq_committed_q[seq_index]) begin
+                  status_q <= ST_BAD_LENGTH;
+                end else begin
+                  block_q <= blocks_of(seq_pinned_q[seq_index]);
+                  block_end_q <= blocks_of(count_len);
+                  need_q <= blocks_of(count_len) - blocks_of(seq_pinned_q[seq_index]);
+                  new_len_q <= count_len;
+                  ret_q <= S_WALK_BLOCK;
+                  state_q <= S_RESERVE;
+                end
+              end
+              OP_UNPIN: begin
+                if (!seq_ok) begin
+                  status_q <= ST_BAD_SEQ;
+                end else if (count_too_long || count_len > seq_pinned_q[seq_index]) begin
+                  status_q <= ST_BAD_ARG;
+                end else begin
+                  block_q <= blocks_of(seq_pinned_q[seq_index]);
+                  block_end_q <= blocks_of(count_len);
+                  new_len_q <= count_len;
+                  state_q <= S_WALK_BLOCK;
+                end
+              end
+              default: status_q <= ST_BAD_OPCODE;
+            endcase
+          end
+        end
+
+        // settled counters, then one check for the whole command
+        S_RESERVE: begin
+          domain_q <= tenant_cfg_i[tenant_index].domain;
+          started_q <= 1'b1;
+          quota_q <= tenant_cfg_i[tenant_index].quota;
+          reserve_q <= tenant_cfg_i[tenant_index].reserve;
+          used_q <= acct_used_i;
+          if (cmd_q.opcode == OP_PIN) begin
+            quota_q <= tenant_cfg_i[tenant_index].pin_budget;
+            used_q  <= acct_pinned_i;
+          end
+          if (acct_settled_i) begin
+            state_q <= S_RESERVE_CHECK;
+          end
+        end
+
+        S_RESERVE_CHECK: begin
+          if (cmd_q.opcode == OP_PIN) begin
+            if (quota_ok) begin
+              state_q <= ret_q;
+            end else begin
+              status_q <= ST_PIN_BUDGET;
+              state_q  <= S_FINISH;
+            end
+          end else if (!quota_ok) begin
+            status_q <= ST_QUOTA;
+            state_q  <= S_FINISH;
+          end else if (!reserve_take) begin
+            status_q <= ST_NO_SPACE;
+            state_q  <= S_FINISH;
+          end else begin
+            resv_q  <= need_q;
+            state_q <= ret_q;
+          end
+        end
+
+        // prefix walk is handed to the tree
+        S_PREFIX_ISSUE: begin
+          if (lookup_ready_i && lookup_free) begin
+            lookup_busy_q[free_lookup] <= 1'b1;
+            lookup_seq_q[free_lookup] <= cmd_q.seq;
+            lookup_tenant_q[free_lookup] <= cmd_q.tenant;
+            lookup_tokens_q[free_lookup] <= count_len;
+            lookup_resv_q[free_lookup] <= resv_q;
+            resv_q <= '0;
+            state_q <= S_IDLE;
+          end
+        end
+
+        S_LOOKUP_DONE: begin
+          begin
+            lookup_t id;
+            seq_t seq;
+            len_t mapped_len;
+            id = lookup_done_i.lookup;
+            seq = lookup_seq_q[id];
+            mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
+            if (lookup_done_i.status == ST_OK || mapped_len > lookup_tokens_q[id]) begin
+              mapped_len = lookup_tokens_q[id];
+            end
+            seq_committed_q[seq] <= mapped_len;
+            seq_spec_q[seq] <= mapped_len;
+            lookup_busy_q[id] <= 1'b0;
+            lookup_resv_q[id] <= '0;
+          end
+          state_q <= teardown_q ? S_TD_WAIT : S_IDLE;
+        end
+
+        // append: the partly filled last page may need a copy
+        S_APPEND_LAST: begin
+          block_q <= blocks_of(len_q);
+          block_end_q <= blocks_of(new_len_q);
+          if (len_q[3:0] == '0 ||
+              (spec_valid_q[0] && spec_q[0].block == block_t'(len_q >> 4)) ||
+              (spec_valid_q[1] && spec_q[1].block == block_t'(len_q >> 4))) begin
+            state_q <= S_APPEND_BLOCK;
+          end else begin
+            map_q.op <= MAP_READ;
+            map_q.seq <= cmd_q.seq;
+            map_q.block <= block_t'(len_q >> 4);
+            ret_q <= S_APPEND_LAST_READ;
+            state_q <= S_MAP_REQ;
+          end
+        end
+
+        S_APPEND_LAST_READ: begin
+          uop_q   <= cmd_uop(page_q, cmd_q.tenant);
+          ret_q   <= S_APPEND_COW_DECIDE;
+          state_q <= S_UOP_REQ;
+        end
+
+        S_APPEND_COW_DECIDE: begin
+          cow_pinned_q <= (len_q >> 4) < (len_t'(blocks_of(pinned_q)));
+          if (rec_shared_q) begin
+            fence_ret_q <= S_APPEND_COW_ALLOC;
+            state_q <= S_FENCE;
+          end else begin
+            state_q <= S_APPEND_BLOCK;
+          end
+        end
+
+        S_APPEND_COW_ALLOC: begin
+          ret_q   <= S_APPEND_COW_COPY;
+          state_q <= S_SPARE;
+        end
+
+        S_APPEND_COW_COPY: begin
+          if (!uop_ok_q) begin
+            status_q <= ST_NO_SPACE;
+            state_q  <= S_FINISH;
+          end else if (copy_ready_i && !copy_sent_q) begin
+            copy_sent_q <= 1'b1;
+          end
+          if (copy_sent_q) begin
+            state_q <= S_APPEND_COW_WAIT;
+          end
+        end
+
+        S_APPEND_COW_WAIT: begin
+          copy_sent_q <= 1'b0;
+          if (copy_done_valid_i) begin
+            if (copy_done_error_i) begin
+              status_q <= ST_MEM_ERROR;
+              uop_q <= cmd_uop(new_page_q, cmd_q.tenant);
+              uop_q.ref_dec <= 1'b1;
+              uop_q.charge_dec <= 1'b1;
+              uop_q.pin_dec <= cow_pinned_q;
+              ret_q <= S_FINISH;
+              state_q <= S_UOP_REQ;
+            end else begin
+              map_q.op <= MAP_WRITE;
+              map_q.seq <= cmd_q.seq;
+              map_q.block <= block_t'(len_q >> 4);
+              map_q.page <= new_page_q;
+              ret_q <= S_APPEND_COW_RELEASE;
+              state_q <= S_MAP_REQ;
+            end
+          end
+        end
+
+        S_APPEND_COW_RELEASE: begin
+          // a draft copy keeps the superseded page referenced, only its pin moves
+          uop_q <= cmd_uop(page_q, cmd_q.tenant);
+          uop_q.ref_dec <= !cmd_q.speculative;
+          uop_q.charge_dec <= !cmd_q.speculative;
+          uop_q.pin_dec <= cow_pinned_q;
+          if (cmd_q.speculative) begin
+            spec_q[spec_valid_q[0]] <= '{
+                valid: 1'b1,
+                block: block_t'(len_q >> 4),
+                new_page: new_page_q,
+                old_page: page_q,
+                old_valid: 1'b1
+            };
+            spec_valid_q[spec_valid_q[0]] <= 1'b1;
+          end
+          ret_q   <= S_APPEND_BLOCK;
+          state_q <= (cmd_q.speculative && !cow_pinned_q) ? S_APPEND_BLOCK : S_UOP_REQ;
+        end
+
+        // new blocks
+        S_APPEND_BLOCK: begin
+          if (map_error_q || status_q != ST_OK) begin
+            state_q <= S_FINISH;
+          end else if (block_q >= block_end_q) begin
+            state_q <= S_FINISH;
+          end else begin
+            ret_q   <= S_APPEND_BLOCK_ALLOC;
+            state_q <= S_SPARE;
+          end
+        end
+
+        S_APPEND_BLOCK_ALLOC: begin
+          if (!uop_ok_q) begin
+            status_q <= ST_NO_SPACE;
+            state_q  <= S_FINISH;
+          end else begin
+            map_q.op <= MAP_WRITE;
+            map_q.seq <= cmd_q.seq;
+            map_q.block <= block_t'(block_q);
+            map_q.page <= new_page_q;
+            ret_q <= S_APPEND_BLOCK_MAP;
+            state_q <= S_MAP_REQ;
+          end
+        end
+
+        S_APPEND_BLOCK_MAP: begin
+          if (cmd_q.speculative) begin
+            // entries stay in block order, the lower one in slot zero
+            if (!spec_valid_q[0]) begin
+              spec_valid_q[0] <= 1'b1;
+              spec_q[0] <= '{
+                  valid: 1'b1,
+                  block: block_t'(block_q),
+                  new_page: new_page_q,
+                  old_page: '0,
+                  old_valid: 1'b0
+              };
+            end else begin
+              spec_valid_q[1] <= 1'b1;
+              spec_q[1] <= '{
+                  valid: 1'b1,
+                  block: block_t'(block_q),
+                  new_page: new_page_q,
+                  old_page: '0,
+                  old_valid: 1'b0
+              };
+            end
+          end
+          block_q <= block_q + block_count_t'(1);
+          state_q <= S_APPEND_BLOCK;
+        end
+
+        // commit: the later entry first
+        S_COMMIT_ENTRY: begin
+          if (!spec_valid_q[entry_q]) begin
+            if (entry_q) begin
+              entry_q <= 1'b0;
+            end else begin
+              state_q <= S_FINISH;
+            end
+          end else if (entry_kept) begin
+            uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
+            uop_q.ref_dec <= 1'b1;
+            uop_q.charge_dec <= 1'b1;
+            spec_valid_q[entry_q] <= 1'b0;
+            ret_q <= S_COMMIT_ENTRY;
+            state_q <= spec_q[entry_q].old_valid ? S_UOP_REQ : S_COMMIT_ENTRY;
+          end else begin
+            uop_q <= cmd_uop(spec_q[entry_q].new_page, cmd_q.tenant);
+            uop_q.ref_dec <= 1'b1;
+            uop_q.charge_dec <= 1'b1;
+            uop_q.pin_dec <= spec_q[entry_q].old_valid && entry_pinned;
+            ret_q <= spec_q[entry_q].old_valid ? S_COMMIT_RESTORE : S_COMMIT_ENTRY;
+            if (!spec_q[entry_q].old_valid) begin
+              spec_valid_q[entry_q] <= 1'b0;
+            end
+            state_q <= S_UOP_REQ;
+          end
+        end
+
+        S_COMMIT_RESTORE: begin
+          map_q.op <= MAP_WRITE;
+          map_q.seq <= cmd_q.seq;
+          map_q.block <= spec_q[entry_q].block;
+          map_q.page <= spec_q[entry_q].old_page;
+          ret_q <= S_COMMIT_REPIN;
+          state_q <= S_MAP_REQ;
+        end
+
+        S_COMMIT_REPIN: begin
+          uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
+          uop_q.pin_inc <= 1'b1;
+          spec_valid_q[entry_q] <= 1'b0;
+          ret_q <= S_COMMIT_ENTRY;
+          state_q <= entry_pinned ? S_UOP_REQ : S_COMMIT_ENTRY;
+        end
+
+        // fork: share every block of the source
+        S_FORK_BLOCK: begin
+          if (map_error_q) begin
+            state_q <= S_FINISH;
+          end else if (block_q >= block_end_q) begin
+            state_q <= S_FINISH;
+          end else begin
+            map_q.op <= MAP_READ;
+            map_q.seq <= cmd_q.seq;
+            map_q.block <= block_t'(block_q);
+            ret_q <= S_FORK_REF;
+            state_q <= S_MAP_REQ;
+          end
+        end
+
+        S_FORK_REF: begin
+          uop_q <= cmd_uop(page_q, cmd_q.tenant);
+          uop_q.ref_inc <= 1'b1;
+          uop_q.charge_inc <= 1'b1;
+          ret_q <= S_FORK_MAP;
+          state_q <= map_error_q ? S_FINISH : S_UOP_REQ;
+        end
+
+        S_FORK_MAP: begin
+          map_q.op <= MAP_WRITE;
+          map_q.seq <= cmd_q.seq_dst;
+          map_q.page <= page_q;
+          block_q <= block_q + block_count_t'(1);
+          ret_q <= S_FORK_BLOCK;
+          state_q <= S_MAP_REQ;
+        end
+
+        // block walk for FREE (release), PIN and UNPIN
+        S_WALK_BLOCK: begin
+          started_q <= 1'b1;
+          if (map_error_q) begin
+            state_q <= S_FINISH;
+          end else if (cmd_q.opcode == OP_PIN ? (block_q >= block_end_q) :
+                       (block_q <= block_end_q)) begin
+            state_q <= (cmd_q.opcode == OP_FREE || teardown_q) ? S_FREE_OLD : S_FINISH;
+            entry_q <= 1'b0;
+          end else begin
+            map_q.op <= MAP_READ;
+            map_q.seq <= cmd_q.seq;
+            map_q.block <= (cmd_q.opcode == OP_PIN) ? block_t'(block_q) :
+                block_t'(block_q - block_count_t'(1));
+            ret_q <= S_WALK_UOP;
+            state_q <= S_MAP_REQ;
+          end
+        end
+
+        S_WALK_UOP: begin
+          uop_q <= cmd_uop(page_q, cmd_q.tenant);
+          if (cmd_q.opcode == OP_PIN) begin
+            uop_q.pin_inc <= 1'b1;
+            block_q <= block_q + block_count_t'(1);
+          end else if (cmd_q.opcode == OP_UNPIN) begin
+            uop_q.pin_dec <= 1'b1;
+            block_q <= block_q - block_count_t'(1);
+          end else begin
+            uop_q.ref_dec <= 1'b1;
+            uop_q.charge_dec <= 1'b1;
+            uop_q.pin_dec <= (block_q - block_count_t'(1)) < blocks_of(pinned_q);
+            block_q <= block_q - block_count_t'(1);
+          end
+          ret_q   <= S_WALK_BLOCK;
+          state_q <= map_error_q ? S_FINISH : S_UOP_REQ;
+        end
+
+        // superseded pages of a freed sequence
+        S_FREE_OLD: begin
+          if (spec_valid_q[entry_q] && spec_q[entry_q].old_valid) begin
+            uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
+            uop_q.ref_dec <= 1'b1;
+            uop_q.charge_dec <= 1'b1;
+            spec_valid_q[entry_q] <= 1'b0;
+            ret_q <= S_FREE_OLD;
+            state_q <= S_UOP_REQ;
+          end else if (!entry_q) begin
+            entry_q <= 1'b1;
+          end else begin
+            state_q <= S_FINISH;
+          end
+        end
+
+        // fence: no job slot and no write outstanding on the sequence
+        S_FENCE: begin
+          started_q <= 1'b1;
+          state_q   <= S_FENCE_WAIT;
+        end
+
+        S_FENCE_WAIT: begin
+          state_q <= fence_busy_i ? S_FENCE : fence_ret_q;
+        end
+
+        S_MAP_REQ: begin
+          if (map_ready_i && !map_sent_q) begin
+            map_sent_q <= 1'b1;
+          end
+          if (map_sent_q && map_rsp_valid_i) begin
+            map_sent_q <= 1'b0;
+            if (map_q.op == MAP_READ) begin
+              page_q <= map_rsp_i.page;
+            end
+            if (map_rsp_i.error) begin
+              map_error_q <= 1'b1;
+              status_q <= ST_MEM_ERROR;
+            end
+            state_q <= ret_q;
+          end
+        end
+
+        S_UOP_REQ: begin
+          if (uop_ready_i && !uop_sent_q) begin
+            uop_sent_q <= 1'b1;
+          end
+          if (uop_sent_q && uop_rsp_valid_i) begin
+            uop_sent_q <= 1'b0;
+            rec_shared_q <= uop_rsp_i.rec.refs > RefW'(1) ||
+                (uop_rsp_i.rec.tree && uop_rsp_i.rec.filled);
+            uop_ok_q <= uop_rsp_i.ok;
+            state_q <= ret_q;
+          end
+        end
+
+        // take a page, evicting if the free list is dry
+        S_SPARE: begin
+          if (spare_valid_i) begin
+            new_page_q <= spare_page_i;
+            uop_q <= cmd_uop(spare_page_i, cmd_q.tenant);
+            uop_q.alloc <= 1'b1;
+            uop_q.fresh <= spare_fresh_i;
+            uop_q.ref_inc <= 1'b1;
+            uop_q.charge_inc <= 1'b1;
+            uop_q.pin_inc <= (ret_q == S_APPEND_COW_COPY) && cow_pinned_q;
+            state_q <= S_UOP_REQ;
+          end else if (no_page_i) begin
+            status_q <= ST_NO_SPACE;
+            state_q  <= S_FINISH;
+          end
+        end
+
+        S_FINISH: begin
+          resv_q  <= '0;
+          state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
+          if (teardown_q) begin
+            scan_q <= scan_q + seq_t'(1);
+          end
+          if (status_q == ST_OK || started_q) begin
+            unique case (cmd_q.opcode)
+              OP_OPEN: begin
+                seq_valid_q[seq_index] <= 1'b1;
+                seq_owner_q[seq_index] <= cmd_q.tenant;
+                seq_committed_q[seq_index] <= '0;
+                seq_spec_q[seq_index] <= '0;
+                seq_pinned_q[seq_index] <= '0;
+                seq_entry_valid_q[seq_index] <= '0;
+              end
+              OP_APPEND: begin
+                // a failed append keeps what it mapped, so the release walk finds it
+                if (status_q == ST_OK) begin
+                  seq_spec_q[seq_index] <= new_len_q;
+                  if (!cmd_q.speculative) begin
+                    seq_committed_q[seq_index] <= new_len_q;
+                  end
+                end else if (block_q > blocks_of(len_q)) begin
+                  seq_spec_q[seq_index] <= len_t'({block_q, 4'b0000});
+                  if (!cmd_q.speculative) begin
+                    seq_committed_q[seq_index] <= len_t'({block_q, 4'b0000});
+                  end
+                end
+                seq_entry_valid_q[seq_index] <= spec_valid_q;
+              end
+              OP_COMMIT: begin
+                seq_committed_q[seq_index] <= new_len_q;
+                seq_spec_q[seq_index] <= new_len_q;
+                seq_entry_valid_q[seq_index] <= '0;
+              end
+              OP_FORK: begin
+                // a fork cut short by a map error keeps the blocks it shared
+                if (status_q == ST_OK) begin
+                  seq_committed_q[dst_index] <= len_q;
+                  seq_spec_q[dst_index] <= len_q;
+                end else begin
+                  seq_committed_q[dst_index] <= len_t'({block_q, 4'b0000});
+                  seq_spec_q[dst_index] <= len_t'({block_q, 4'b0000});
+                end
+                seq_pinned_q[dst_index] <= '0;
+                seq_entry_valid_q[dst_index] <= '0;
+              end
+              OP_FREE: begin
+                seq_valid_q[seq_index] <= 1'b0;
+                seq_committed_q[seq_index] <= '0;
+                seq_spec_q[seq_index] <= '0;
+                seq_pinned_q[seq_index] <= '0;
+                seq_entry_valid_q[seq_index] <= '0;
+              end
+              OP_PIN, OP_UNPIN: begin
+                if (status_q == ST_OK) begin
+                  seq_pinned_q[seq_index] <= new_len_q;
+                end
+              end
+              default: ;
+            endcase
+          end
+        end
+
+        // teardown: wait for the tenant's lookups, then free its sequences
+        S_TD_WAIT: begin
+          if (lookup_done_valid_i) begin
+            state_q <= S_LOOKUP_DONE;
+          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]]) begin
+            state_q <= S_TD_SCAN;
+          end
+        end
+
+        S_TD_SCAN: begin
+          if (32'(scan_q) >= NumSeqs) begin
+            state_q <= S_TD_DONE;
+          end else if (seq_valid_q[scan_q[SeqIdxW-1:0]] &&
+                       seq_owner_q[scan_q[SeqIdxW-1:0]] == teardown_tenant_q) begin
+            cmd_q <= '0;
+            cmd_q.opcode <= OP_FREE;
+            cmd_q.seq <= scan_q;
+            cmd_q.tenant <= teardown_tenant_q;
+            status_q <= ST_OK;
+            started_q <= 1'b0;
+            map_error_q <= 1'b0;
+            state_q <= S_DECODE_TEARDOWN;
+          end else begin
+            scan_q <= scan_q + seq_t'(1);
+            if (32'(scan_q) == NumSeqs - 1) begin
+              state_q <= S_TD_DONE;
+            end
+          end
+        end
+
+        S_TD_DONE: begin
+          teardown_q <= 1'b0;
+          state_q <= S_IDLE;
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign teardown_done_o = (state_q == S_TD_DONE);
+
+  logic rsp_fields_unused;
+  assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page,
+                               uop_rsp_i.charge_full, uop_rsp_i.rec.pins,
+                               uop_rsp_i.rec.children, uop_rsp_i.rec.owner, uop_rsp_i.rec.gen,
+                               uop_rsp_i.rec.loc};
+
+  `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)
+  `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
+  `FK_ASSERT(lookup_done_known, lookup_done_valid_i |-> lookup_busy_q[lookup_done_i.lookup])
+  `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> lookup_resv_q[lookup_charged_id_i] != '0)
+  `FK_ASSERT(command_charge_reserved,
+             uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
+  `FK_ASSERT(copy_done_expected,
+             copy_done_valid_i |-> state_q == S_APPEND_COW_WAIT || state_q == S_APPEND_COW_COPY)
+
+endmodule

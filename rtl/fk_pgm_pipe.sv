@@ -1,0 +1,609 @@
+`include "fk_assert.svh"
+
+module fk_pgm_pipe
+  import fk_pkg::*;
+  import fk_pgm_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE,
+    localparam int unsigned NumPages = num_pages(Build)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic uop_valid_i,
+    input uop_t uop_i,
+
+    // results, two cycles after issue
+    output logic     rsp_valid_o,
+    output uop_rsp_t rsp_o,
+
+    // side effects of the write stage
+    output logic     lru_req_valid_o,
+    output lru_req_t lru_req_o,
+    input  logic     lru_rsp_valid_i,
+    input  lru_rsp_t lru_rsp_i,
+
+    output logic  free_push_o,
+    output page_t free_page_o,
+
+    output logic      node_cmd_push_o,
+    output node_cmd_t node_cmd_o,
+
+    output logic  child_push_o,
+    output logic  child_inc_o,
+    output page_t child_page_o,
+
+    output logic     step_map_push_o,
+    output map_req_t step_map_o,
+
+    output logic evict_done_o,
+
+    output logic    usage_inc_o,
+    output logic    usage_dec_o,
+    output logic    pinned_inc_o,
+    output logic    pinned_dec_o,
+    output tenant_t account_tenant_o,
+    output logic    lookup_charged_o,
+    output lookup_t lookup_charged_id_o,
+
+    output page_counts_t page_counts_o,
+    output logic         sweeping_o
+);
+
+  localparam int unsigned NumSets = NumPages / 8;
+  localparam int unsigned SetAddrW = $clog2(NumSets);
+  localparam int unsigned PageAddrW = $clog2(NumPages);
+
+  typedef logic [SetAddrW-1:0] set_addr_t;
+
+  // two independent set hashes of the tenant and page pair
+  function automatic set_addr_t hash0(tenant_t tenant, page_t page);
+    logic [31:0] key;
+    key = {10'd0, tenant, page};
+    return set_addr_t'(key) ^ set_addr_t'(key >> SetAddrW) ^ set_addr_t'(key >> (2 * SetAddrW));
+  endfunction
+
+  function automatic set_addr_t hash1(tenant_t tenant, page_t page);
+    logic [15:0] key;
+    set_addr_t reversed;
+    key = {page[7:0], page[15:8]} ^ {tenant, 10'd0} ^ {10'd0, tenant};
+    for (int i = 0; i < SetAddrW; i++) begin
+      reversed[i] = key[SetAddrW-1-i];
+    end
+    return reversed ^ set_addr_t'(key >> SetAddrW);
+  endfunction
+
+  // stage one registers
+  logic s1_valid_q;
+  uop_t s1_q;
+  set_addr_t s1_set0_q;
+  set_addr_t s1_set1_q;
+
+  // stage two registers
+  logic s2_valid_q;
+  uop_t s2_q;
+  logic s2_write_rec_q;
+  pgm_rec_t s2_rec_q;
+  logic s2_write_set0_q;
+  logic s2_write_set1_q;
+  set_addr_t s2_set0_q;
+  set_addr_t s2_set1_q;
+  charge_set_t s2_charge0_q;
+  charge_set_t s2_charge1_q;
+  logic s2_ok_q;
+  logic s2_charge_full_q;
+  logic s2_new_pair_q;
+  logic s2_credit_q;
+  logic s2_transition_q;
+  page_state_e s2_old_state_q;
+  page_state_e s2_new_state_q;
+  logic s2_free_push_q;
+  logic s2_lru_insert_q;
+  logic s2_lru_unlink_q;
+  logic s2_evicted_q;
+  logic s2_evict_has_parent_q;
+  page_t s2_evict_parent_q;
+
+  // last written words
+  logic w_rec_valid_q;
+  page_t w_rec_page_q;
+  pgm_rec_t w_rec_q;
+  logic w_set0_valid_q;
+  set_addr_t w_set0_q;
+  charge_set_t w_charge0_q;
+  logic w_set1_valid_q;
+  set_addr_t w_set1_q;
+  charge_set_t w_charge1_q;
+
+  // page taken off the lru list and not yet evicted
+  logic popped_valid_q;
+  page_t popped_page_q;
+
+  page_counts_t counts_q;
+
+  // charge entries hold their valid bits in ram, so the sets are cleared after reset
+  logic sweeping_q;
+  set_addr_t sweep_addr_q;
+
+  pgm_rec_t rec_rdata;
+  charge_set_t charge0_rdata;
+  charge_set_t charge1_rdata;
+  logic rec_re;
+  logic charge_re;
+
+  // stage one results
+  pgm_rec_t old_rec;
+  charge_set_t old_charge0;
+  charge_set_t old_charge1;
+  pgm_rec_t new_rec;
+  charge_set_t new_charge0;
+  charge_set_t new_charge1;
+  page_state_e old_state;
+  page_state_e new_state;
+  logic acquire_hit;
+  logic evict_ok;
+  logic charge_hit;
+  logic charge_full;
+  logic new_pair;
+  logic credit;
+  logic apply;
+  logic write_set0;
+  logic write_set1;
+  logic still_popped;
+  pgm_rec_t base_rec;
+
+  // ram reads in stage zero
+  assign rec_re = uop_valid_i && !uop_i.pop;
+  assign charge_re = uop_valid_i && (uop_i.charge_inc || uop_i.charge_dec);
+
+  fk_ram_1r1w #(
+      .Width($bits(pgm_rec_t)),
+      .Depth(NumPages)
+  ) u_rec_ram (
+      .clk_i,
+      .we_i   (s2_valid_q && s2_write_rec_q),
+      .waddr_i(PageAddrW'(s2_q.page)),
+      .wdata_i(s2_rec_q),
+      .re_i   (rec_re),
+      .raddr_i(PageAddrW'(uop_i.page)),
+      .rdata_o(rec_rdata)
+  );
+
+  fk_ram_1r1w #(
+      .Width($bits(charge_set_t)),
+      .Depth(NumSets)
+  ) u_charge0_ram (
+      .clk_i,
+      .we_i   (sweeping_q || (s2_valid_q && s2_write_set0_q)),
+      .waddr_i(sweeping_q ? sweep_addr_q : s2_set0_q),
+      .wdata_i(sweeping_q ? '0 : s2_charge0_q),
+      .re_i   (charge_re),
+      .raddr_i(hash0(uop_i.tenant, uop_i.page)),
+      .rdata_o(charge0_rdata)
+  );
+
+  fk_ram_1r1w #(
+      .Width($bits(charge_set_t)),
+      .Depth(NumSets)
+  ) u_charge1_ram (
+      .clk_i,
+      .we_i   (sweeping_q || (s2_valid_q && s2_write_set1_q)),
+      .waddr_i(sweeping_q ? sweep_addr_q : s2_set1_q),
+      .wdata_i(sweeping_q ? '0 : s2_charge1_q),
+      .re_i   (charge_re),
+      .raddr_i(hash1(uop_i.tenant, uop_i.page)),
+      .rdata_o(charge1_rdata)
+  );
+
+  // forwarding from the write stage and the word written a cycle ago
+  always_comb begin
+    old_rec = rec_rdata;
+    if (w_rec_valid_q && w_rec_page_q == s1_q.page) begin
+      old_rec = w_rec_q;
+    end
+    if (s2_valid_q && s2_write_rec_q && s2_q.page == s1_q.page) begin
+      old_rec = s2_rec_q;
+    end
+
+    old_charge0 = charge0_rdata;
+    if (w_set0_valid_q && w_set0_q == s1_set0_q) begin
+      old_charge0 = w_charge0_q;
+    end
+    if (s2_valid_q && s2_write_set0_q && s2_set0_q == s1_set0_q) begin
+      old_charge0 = s2_charge0_q;
+    end
+
+    old_charge1 = charge1_rdata;
+    if (w_set1_valid_q && w_set1_q == s1_set1_q) begin
+      old_charge1 = w_charge1_q;
+    end
+    if (s2_valid_q && s2_write_set1_q && s2_set1_q == s1_set1_q) begin
+      old_charge1 = s2_charge1_q;
+    end
+  end
+
+  // stage one: charge pair
+  always_comb begin
+    logic [2:0] free0;
+    logic [2:0] free1;
+    logic use_bank1;
+    logic placed;
+
+    new_charge0 = old_charge0;
+    new_charge1 = old_charge1;
+    charge_hit = 1'b0;
+    charge_full = 1'b0;
+    new_pair = 1'b0;
+    credit = 1'b0;
+    write_set0 = 1'b0;
+    write_set1 = 1'b0;
+    free0 = '0;
+    free1 = '0;
+    placed = 1'b0;
+
+    for (int way = 0; way < ChargeWays; way++) begin
+      if (!old_charge0[way].valid) begin
+        free0 = free0 + 3'd1;
+      end
+      if (!old_charge1[way].valid) begin
+        free1 = free1 + 3'd1;
+      end
+    end
+    use_bank1 = (free1 > free0);
+
+    for (int way = 0; way < ChargeWays; way++) begin
+      if (old_charge0[way].valid && old_charge0[way].tenant == s1_q.tenant &&
+          old_charge0[way].page == s1_q.page) begin
+        charge_hit = 1'b1;
+        write_set0 = 1'b1;
+        if (s1_q.charge_inc) begin
+          new_charge0[way].count = old_charge0[way].count + ChargeCountW'(1);
+        end else begin
+          new_charge0[way].count = old_charge0[way].count - ChargeCountW'(1);
+          if (old_charge0[way].count == ChargeCountW'(1)) begin
+            new_charge0[way].valid = 1'b0;
+            credit = 1'b1;
+          end
+        end
+      end
+      if (old_charge1[way].valid && old_charge1[way].tenant == s1_q.tenant &&
+          old_charge1[way].page == s1_q.page) begin
+        charge_hit = 1'b1;
+        write_set1 = 1'b1;
+        if (s1_q.charge_inc) begin
+          new_charge1[way].count = old_charge1[way].count + ChargeCountW'(1);
+        end else begin
+          new_charge1[way].count = old_charge1[way].count - ChargeCountW'(1);
+          if (old_charge1[way].count == ChargeCountW'(1)) begin
+            new_charge1[way].valid = 1'b0;
+            credit = 1'b1;
+          end
+        end
+      end
+    end
+
+    if (s1_q.charge_inc && !charge_hit) begin
+      for (int way = 0; way < ChargeWays; way++) begin
+        if (!placed && !use_bank1 && !old_charge0[way].valid) begin
+          new_charge0[way].valid = 1'b1;
+          new_charge0[way].tenant = s1_q.tenant;
+          new_charge0[way].page = s1_q.page;
+          new_charge0[way].count = ChargeCountW'(1);
+          write_set0 = 1'b1;
+          placed = 1'b1;
+        end
+        if (!placed && use_bank1 && !old_charge1[way].valid) begin
+          new_charge1[way].valid = 1'b1;
+          new_charge1[way].tenant = s1_q.tenant;
+          new_charge1[way].page = s1_q.page;
+          new_charge1[way].count = ChargeCountW'(1);
+          write_set1 = 1'b1;
+          placed = 1'b1;
+        end
+      end
+      new_pair = placed;
+      charge_full = !placed;
+    end
+
+    if (!(s1_q.charge_inc || s1_q.charge_dec)) begin
+      write_set0 = 1'b0;
+      write_set1 = 1'b0;
+      new_pair = 1'b0;
+      credit = 1'b0;
+      charge_full = 1'b0;
+    end
+  end
+
+  // stage one: page record
+  always_comb begin
+    pgm_rec_t base;
+
+    base = old_rec;
+    if (s1_q.alloc) begin
+      base = '0;
+      base.rec.owner = s1_q.tenant;
+      base.rec.gen = s1_q.fresh ? '0 : old_rec.rec.gen;
+    end
+    base_rec = base;
+    old_state = s1_q.alloc ? PS_FREE :
+        state_of(old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree);
+
+    acquire_hit = (old_state != PS_FREE) && old_rec.rec.tree && old_rec.rec.filled &&
+        (old_rec.rec.gen == s1_q.gen);
+
+    still_popped = popped_valid_q && (popped_page_q == s1_q.page) &&
+        !(s2_valid_q && s2_lru_insert_q && s2_q.page == s1_q.page);
+    evict_ok = (old_state == PS_EVICTABLE) && still_popped;
+
+    apply = s1_valid_q && !s1_q.pop && !charge_full && (!s1_q.acquire || acquire_hit) &&
+        (!s1_q.evict || evict_ok);
+
+    new_rec = base;
+    if (s1_q.ref_inc) begin
+      new_rec.rec.refs = base.rec.refs + RefW'(1);
+    end
+    if (s1_q.ref_dec) begin
+      new_rec.rec.refs = base.rec.refs - RefW'(1);
+    end
+    if (s1_q.pin_inc) begin
+      new_rec.rec.pins = base.rec.pins + PinW'(1);
+    end
+    if (s1_q.pin_dec) begin
+      new_rec.rec.pins = base.rec.pins - PinW'(1);
+    end
+    if (s1_q.child_inc) begin
+      new_rec.rec.children = base.rec.children + ChildW'(1);
+    end
+    if (s1_q.child_dec) begin
+      new_rec.rec.children = base.rec.children - ChildW'(1);
+    end
+    if (s1_q.insert) begin
+      new_rec.rec.tree = 1'b1;
+      new_rec.rec.loc = s1_q.loc;
+      new_rec.has_parent = s1_q.has_parent;
+      new_rec.parent = s1_q.parent;
+    end
+    if (s1_q.set_filled) begin
+      new_rec.rec.filled = 1'b1;
+    end
+    if (s1_q.evict) begin
+      new_rec.rec.tree = 1'b0;
+    end
+    if (s1_q.acquire || s1_q.alloc) begin
+      new_rec.rec.owner = s1_q.tenant;
+    end
+
+    new_state = state_of(new_rec.rec.pins != '0, new_rec.rec.refs != '0, new_rec.rec.tree);
+
+    // a page leaving for the free list gets a new generation
+    if (new_state == PS_FREE && old_state != PS_FREE) begin
+      new_rec.rec.gen = base.rec.gen + GenW'(1);
+      new_rec.rec.tree = 1'b0;
+      new_rec.rec.filled = 1'b0;
+      new_rec.has_parent = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweeping_q   <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweeping_q) begin
+      sweep_addr_q <= sweep_addr_q + set_addr_t'(1);
+      if (32'(sweep_addr_q) == NumSets - 1) begin
+        sweeping_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sweeping_o = sweeping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_q <= '0;
+      s1_set0_q <= '0;
+      s1_set1_q <= '0;
+      s2_valid_q <= 1'b0;
+      s2_q <= '0;
+      s2_write_rec_q <= 1'b0;
+      s2_rec_q <= '0;
+      s2_write_set0_q <= 1'b0;
+      s2_write_set1_q <= 1'b0;
+      s2_set0_q <= '0;
+      s2_set1_q <= '0;
+      s2_charge0_q <= '0;
+      s2_charge1_q <= '0;
+      s2_ok_q <= 1'b0;
+      s2_charge_full_q <= 1'b0;
+      s2_new_pair_q <= 1'b0;
+      s2_credit_q <= 1'b0;
+      s2_transition_q <= 1'b0;
+      s2_old_state_q <= PS_FREE;
+      s2_new_state_q <= PS_FREE;
+      s2_free_push_q <= 1'b0;
+      s2_lru_insert_q <= 1'b0;
+      s2_lru_unlink_q <= 1'b0;
+      s2_evicted_q <= 1'b0;
+      s2_evict_has_parent_q <= 1'b0;
+      s2_evict_parent_q <= '0;
+      w_rec_valid_q <= 1'b0;
+      w_rec_page_q <= '0;
+      w_rec_q <= '0;
+      w_set0_valid_q <= 1'b0;
+      w_set0_q <= '0;
+      w_charge0_q <= '0;
+      w_set1_valid_q <= 1'b0;
+      w_set1_q <= '0;
+      w_charge1_q <= '0;
+      popped_valid_q <= 1'b0;
+      popped_page_q <= '0;
+      counts_q.free_pages <= page_count_t'(NumPages);
+      counts_q.referenced <= '0;
+      counts_q.evictable <= '0;
+      counts_q.pinned <= '0;
+    end else begin
+      // stage zero to one
+      s1_valid_q <= uop_valid_i;
+      if (uop_valid_i) begin
+        s1_q <= uop_i;
+        s1_set0_q <= hash0(uop_i.tenant, uop_i.page);
+        s1_set1_q <= hash1(uop_i.tenant, uop_i.page);
+      end
+
+      // stage one to two
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_q <= s1_q;
+        // a refused allocation still writes a clean free record, as a fresh page has none
+        s2_write_rec_q <= apply || s1_q.alloc;
+        s2_rec_q <= apply ? new_rec : base_rec;
+        s2_write_set0_q <= apply && write_set0;
+        s2_write_set1_q <= apply && write_set1;
+        s2_set0_q <= s1_set0_q;
+        s2_set1_q <= s1_set1_q;
+        s2_charge0_q <= new_charge0;
+        s2_charge1_q <= new_charge1;
+        s2_ok_q <= apply;
+        s2_charge_full_q <= charge_full;
+        s2_new_pair_q <= apply && new_pair;
+        s2_credit_q <= apply && credit;
+        s2_transition_q <= apply && (old_state != new_state);
+        s2_old_state_q <= old_state;
+        s2_new_state_q <= new_state;
+        // an allocation refused for want of a charge entry returns its page
+        s2_free_push_q <= (apply && new_state == PS_FREE && old_state != PS_FREE) ||
+            (!apply && s1_q.alloc);
+        s2_lru_insert_q <= apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE;
+        s2_lru_unlink_q <= apply && old_state == PS_EVICTABLE && new_state != PS_EVICTABLE &&
+            !s1_q.evict;
+        s2_evicted_q <= apply && s1_q.evict;
+        s2_evict_has_parent_q <= old_rec.has_parent;
+        s2_evict_parent_q <= old_rec.parent;
+      end
+
+      // written words
+      w_rec_valid_q <= s2_valid_q && s2_write_rec_q;
+      w_rec_page_q <= s2_q.page;
+      w_rec_q <= s2_rec_q;
+      w_set0_valid_q <= s2_valid_q && s2_write_set0_q;
+      w_set0_q <= s2_set0_q;
+      w_charge0_q <= s2_charge0_q;
+      w_set1_valid_q <= s2_valid_q && s2_write_set1_q;
+      w_set1_q <= s2_set1_q;
+      w_charge1_q <= s2_charge1_q;
+
+      // popped page
+      if (lru_rsp_valid_i && !lru_rsp_i.empty) begin
+        popped_valid_q <= 1'b1;
+        popped_page_q  <= lru_rsp_i.page;
+      end else if (s2_valid_q && s2_q.evict) begin
+        popped_valid_q <= 1'b0;
+      end else if (s2_valid_q && s2_lru_insert_q && s2_q.page == popped_page_q) begin
+        popped_valid_q <= 1'b0;
+      end
+
+      // per-state counts move in the cycle of the transition
+      if (s2_valid_q && s2_transition_q) begin
+        counts_q <= move_count(counts_q, s2_old_state_q, s2_new_state_q);
+      end
+    end
+  end
+
+  function automatic page_counts_t move_count(page_counts_t counts, page_state_e from,
+                                              page_state_e to);
+    page_counts_t result;
+    result = counts;
+    unique case (from)
+      PS_FREE: result.free_pages = counts.free_pages - page_count_t'(1);
+      PS_REFERENCED: result.referenced = counts.referenced - page_count_t'(1);
+      PS_EVICTABLE: result.evictable = counts.evictable - page_count_t'(1);
+      default: result.pinned = counts.pinned - page_count_t'(1);
+    endcase
+    unique case (to)
+      PS_FREE: result.free_pages = result.free_pages + page_count_t'(1);
+      PS_REFERENCED: result.referenced = result.referenced + page_count_t'(1);
+      PS_EVICTABLE: result.evictable = result.evictable + page_count_t'(1);
+      default: result.pinned = result.pinned + page_count_t'(1);
+    endcase
+    return result;
+  endfunction
+
+  // write stage outputs
+  always_comb begin
+    logic unlink_hidden;
+
+    unlink_hidden = popped_valid_q && popped_page_q == s2_q.page;
+    lru_req_valid_o = s2_valid_q && (s2_q.pop || s2_lru_insert_q ||
+        (s2_lru_unlink_q && !unlink_hidden));
+    lru_req_o.op = s2_q.pop ? LRU_POP : (s2_lru_insert_q ? LRU_INSERT : LRU_UNLINK);
+    lru_req_o.page = s2_q.page;
+
+    free_push_o = s2_valid_q && s2_free_push_q;
+    free_page_o = s2_q.page;
+
+    node_cmd_push_o = s2_valid_q && s2_ok_q &&
+        (s2_q.evict || (s2_q.set_filled && s2_rec_q.rec.tree));
+    node_cmd_o.op = s2_q.evict ? NODE_REMOVE : NODE_SET_FILLED;
+    node_cmd_o.page = s2_q.page;
+    node_cmd_o.loc = s2_rec_q.rec.loc;
+
+    child_push_o = s2_valid_q && s2_ok_q &&
+        ((s2_q.insert && s2_q.has_parent) || (s2_evicted_q && s2_evict_has_parent_q));
+    child_inc_o = s2_q.insert;
+    child_page_o = s2_q.insert ? s2_q.parent : s2_evict_parent_q;
+
+    step_map_push_o = s2_valid_q && s2_ok_q && (s2_q.src == SRC_STEP) &&
+        (s2_q.acquire || s2_q.alloc);
+    step_map_o.op = MAP_WRITE;
+    step_map_o.seq = s2_q.seq;
+    step_map_o.block = s2_q.block;
+    step_map_o.page = s2_q.page;
+
+    evict_done_o = s2_valid_q && s2_q.evict;
+
+    usage_inc_o = s2_valid_q && s2_new_pair_q;
+    usage_dec_o = s2_valid_q && s2_credit_q;
+    pinned_inc_o = s2_valid_q && s2_ok_q && s2_q.pin_inc;
+    pinned_dec_o = s2_valid_q && s2_ok_q && s2_q.pin_dec;
+    account_tenant_o = s2_q.tenant;
+    lookup_charged_o = s2_valid_q && s2_new_pair_q && (s2_q.src == SRC_STEP);
+    lookup_charged_id_o = s2_q.lookup;
+
+    rsp_valid_o = s2_valid_q && (s2_q.src != SRC_NONE);
+    rsp_o.src = s2_q.src;
+    rsp_o.lookup = s2_q.lookup;
+    rsp_o.page = s2_q.page;
+    rsp_o.ok = s2_ok_q;
+    rsp_o.charge_full = s2_charge_full_q;
+    rsp_o.new_pair = s2_new_pair_q;
+    rsp_o.rec = s2_rec_q.rec;
+  end
+
+  assign page_counts_o = counts_q;
+
+  logic s2_fields_unused;
+  assign s2_fields_unused = ^{s2_q.gen, s2_q.alloc, s2_q.fresh, s2_q.ref_inc, s2_q.ref_dec,
+                              s2_q.charge_inc, s2_q.charge_dec, s2_q.child_inc, s2_q.child_dec,
+                              s2_q.loc, s2_q.has_parent, s2_q.acquire};
+
+  `FK_ASSERT_KNOWN(uop_valid_known, uop_valid_i)
+  `FK_ASSERT(no_charge_while_sweeping, sweeping_q |-> !charge_re)
+  `FK_ASSERT(
+      counts_conserved,
+      32'(counts_q.free_pages) + 32'(counts_q.referenced) + 32'(counts_q.evictable) + 32'(counts_q.pinned) == NumPages)
+  `FK_ASSERT(evict_only_leaf, s1_valid_q && s1_q.evict && evict_ok |-> old_rec.rec.children == '0)
+  `FK_ASSERT(
+      free_only_without_children,
+      s1_valid_q && apply && new_state == PS_FREE && old_state != PS_FREE |-> old_rec.rec.children == '0)
+  `FK_ASSERT(no_ref_underflow, s1_valid_q && apply && s1_q.ref_dec |-> old_rec.rec.refs != '0)
+  `FK_ASSERT(no_pin_underflow, s1_valid_q && apply && s1_q.pin_dec |-> old_rec.rec.pins != '0)
+  `FK_ASSERT(no_child_underflow,
+             s1_valid_q && apply && s1_q.child_dec |-> old_rec.rec.children != '0)
+  `FK_ASSERT(release_has_charge, s1_valid_q && s1_q.charge_dec |-> charge_hit)
+  `FK_ASSERT(alloc_only_free, s1_valid_q && s1_q.alloc |-> s1_q.fresh || state_of(
+                              old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree
+                              ) == PS_FREE)
+  `FK_ASSERT(one_lru_side_effect, s2_valid_q |-> !(s2_lru_insert_q && s2_lru_unlink_q))
+
+endmodule
