@@ -632,8 +632,8 @@ module fk_rtree
       done_q.lookup <= finish_ctx;
       done_q.cmd <= info_q[finish_ctx].cmd;
       done_q.status <= finish_status;
-      done_q.hits <= block_t'(hits_q[finish_ctx]);
-      done_q.mapped <= block_t'(mapped_q[finish_ctx]);
+      done_q.hits <= (BlockW + 1)'(hits_q[finish_ctx]);
+      done_q.mapped <= (BlockW + 1)'(mapped_q[finish_ctx]);
       done_q.anchor <= anchor_q[finish_ctx];
     end
   end
