@@ -345,13 +345,39 @@ module fk_qk
   logic buffer_release;
   logic release_buf;
   logic issue_done;
-  logic issue_buf_q;
+  logic issue_buf_d, issue_buf_q;
+  logic preload_finish;
+  logic [1:0] buf_ready_d;
+  logic kread_valid_q;
+
+  assign preload_finish = preload_active_q && !preload_read && !preload_data_q;
+  assign issue_buf_d = issue_buf_q ^ issue_done;
+
+  always_comb begin
+    buf_ready_d = buf_ready_q;
+    if (preload_finish) begin
+      buf_ready_d[preload_buf_q] = 1'b1;
+    end
+    if (issue_done) begin
+      buf_ready_d[issue_buf_q] = 1'b0;
+    end
+  end
+
+  // the read request is driven from a register of its own to keep the port path short
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_ready_q   <= '0;
+      kread_valid_q <= 1'b0;
+    end else begin
+      buf_ready_q   <= buf_ready_d;
+      kread_valid_q <= buf_ready_d[issue_buf_d];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       member_idx_q <= '0;
       buf_busy_q <= '0;
-      buf_ready_q <= '0;
       preload_buf_q <= 1'b0;
       preload_active_q <= 1'b0;
       preload_row_q <= '0;
@@ -371,13 +397,9 @@ module fk_qk
         buf_busy_q[preload_buf_q] <= 1'b1;
       end else if (preload_read) begin
         preload_row_q <= preload_row_q + 1'b1;
-      end else if (preload_active_q && !preload_data_q) begin
+      end else if (preload_finish) begin
         preload_active_q <= 1'b0;
-        buf_ready_q[preload_buf_q] <= 1'b1;
         preload_buf_q <= !preload_buf_q;
-      end
-      if (issue_done) begin
-        buf_ready_q[issue_buf_q] <= 1'b0;
       end
       if (buffer_release) begin
         buf_busy_q[release_buf] <= 1'b0;
@@ -413,12 +435,22 @@ module fk_qk
     end
   end
 
-  // the score multiplier is formed in the cycle after the pass is taken, well before its data
+  // the score multiplier is formed over the two cycles after the pass is taken, well
+  // before its data: halves of the scale times the constant, then their sum
+  localparam int unsigned ScalePartW = 36;
+
+  logic [1:0][ScalePartW-1:0] scale_part_q;
   logic [1:0][MultW-1:0] mult_q;
 
   always_ff @(posedge clk_i) begin
     if (preload_active_q && preload_row_q == '0) begin
-      mult_q[preload_buf_q] <= MultW'(pass_q[preload_buf_q].scale_int) * MultW'(ScoreConst);
+      for (int i = 0; i < 2; i++) begin
+        scale_part_q[i] <= ScalePartW'(pass_q[preload_buf_q].scale_int[4*i+:4])
+            * ScalePartW'(ScoreConst);
+      end
+    end
+    if (preload_active_q && preload_row_q == (HeadW + 1)'(1)) begin
+      mult_q[preload_buf_q] <= MultW'(scale_part_q[0]) + (MultW'(scale_part_q[1]) << 4);
     end
   end
 
@@ -445,17 +477,15 @@ module fk_qk
       end else begin
         issue_chunk_q <= issue_chunk_q + 1'b1;
       end
-      if (issue_done) begin
-        issue_buf_q <= !issue_buf_q;
-      end
+      issue_buf_q <= issue_buf_d;
     end
   end
 
-  assign kread_valid_o = issue_active;
+  assign kread_valid_o = kread_valid_q;
   assign kread_o = '{slot: issue_pass.slot, token: issue_token_q, chunk: issue_chunk_q};
 
   issue_t issue_d;
-  issue_t [PbufRdLat-1:0] issue_q;
+  issue_t [PbufRdLat:0] issue_q;
 
   assign issue_d = '{
           valid: issue_active,
@@ -480,16 +510,22 @@ module fk_qk
       issue_q <= '0;
     end else begin
       issue_q[0] <= issue_d;
-      for (int i = 1; i < PbufRdLat; i++) begin
+      for (int i = 1; i <= PbufRdLat; i++) begin
         issue_q[i] <= issue_q[i-1];
       end
     end
   end
 
-  // K data arrives with the oldest issue entry
+  // K data is registered as it arrives, because it comes straight from the page-buffer
+  // RAMs; the oldest issue entry goes with it
   issue_t data;
+  logic [NumLanes-1:0][HalfChunkW-1:0] kdata_q;
 
-  assign data = issue_q[PbufRdLat-1];
+  assign data = issue_q[PbufRdLat];
+
+  always_ff @(posedge clk_i) begin
+    kdata_q <= kdata_i;
+  end
   assign buffer_release = data.valid && data.last_beat;
   assign release_buf = data.buffer;
 
@@ -499,22 +535,38 @@ module fk_qk
 
   always_comb begin
     for (int i = 0; i < TermsPerHead; i++) begin
-      k_terms[i] = kdata_i[i/ChunkDims][8*(i%ChunkDims)+:8];
+      k_terms[i] = kdata_q[i/ChunkDims][8*(i%ChunkDims)+:8];
     end
   end
 
   for (genvar h = 0; h < QHeadsPerKv; h++) begin : gen_head
     q_elem_t [TermsPerHead-1:0] q_terms;
+    logic q_buffer_q;
+    logic [1:0] q_chunk_q;
+
+    // each head selects its Q terms with a copy of the buffer and chunk of its own, to
+    // keep the select's fanout small
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        q_buffer_q <= 1'b0;
+        q_chunk_q  <= '0;
+      end else begin
+        q_buffer_q <= issue_q[PbufRdLat-1].buffer;
+        q_chunk_q  <= issue_q[PbufRdLat-1].chunk;
+      end
+    end
 
     always_comb begin
       for (int i = 0; i < TermsPerHead; i++) begin
         if (NumGroups == 1) begin
-          q_terms[i] = qbuf_q[data.buffer][h][ChunkDims*data.chunk+i];
+          q_terms[i] = qbuf_q[q_buffer_q][h][ChunkDims*q_chunk_q+i];
         end else begin
-          q_terms[i] = qbuf_q[data.buffer][h][i];
+          q_terms[i] = qbuf_q[q_buffer_q][h][i];
         end
       end
     end
+
+    `FK_ASSERT(q_select_matches, q_buffer_q == data.buffer && q_chunk_q == data.chunk)
 
     fk_qk_head #(
         .NumGroups(NumGroups),
@@ -572,6 +624,7 @@ module fk_qk
   `FK_ASSERT(qload_beats_in_order, qload_fire && qload_beat_i[1:0] != 2'd0 |-> qload_ctx_i == $past
                                    (qload_ctx_i) || !$past(qload_fire))
   `FK_ASSERT(head_valid_matches, score_valid_q[HeadLatency-1] |-> head_valid_out[0])
+  `FK_ASSERT(kread_valid_matches, kread_valid_q == issue_active)
   `FK_ASSERT(buffer_busy_on_issue, issue_active |-> buf_busy_q[issue_buf_q])
   `FK_ASSERT(release_only_busy, buffer_release |-> buf_busy_q[release_buf])
 

@@ -31,23 +31,13 @@ module fk_qk_head
 
   localparam int unsigned TermW = 51;
   localparam int unsigned DotW = 58;
-  localparam int unsigned LowW = 26;
-  localparam int unsigned LowAW = LowW + 2;
-  localparam int unsigned LowBW = LowAW + 2;
-  localparam int unsigned LowCW = LowBW + 2;
-  localparam int unsigned LowDW = LowCW + 2;
-  localparam int unsigned HighAW = TermW - LowW + 1;
-  localparam int unsigned HighBW = HighAW + 2;
-  localparam int unsigned HighCW = HighBW + 2;
-  localparam int unsigned HighDW = HighCW + 2;
   localparam int unsigned MagW = DotW - 1;
-  localparam int unsigned PartW = 19;
-  localparam int unsigned MultPartW = MultW / 2;
-  localparam int unsigned PartProdW = PartW + MultPartW;
-  localparam int unsigned ProdW = 3 * PartW + MultW;
+  localparam int unsigned ProdW = MagW + MultW;
+  localparam int unsigned AddBlockW = 20;
   localparam int unsigned WideW = ProdW + ScoreW - 1;
-  localparam int unsigned NumA = NumTerms / 2;
-  localparam int unsigned NumB = NumA / 4;
+  localparam int unsigned TermsPerA = 8;
+  localparam int unsigned NumA = NumTerms / TermsPerA;
+  localparam int unsigned APerGroup = NumA / NumGroups;
   localparam logic [ScoreW-2:0] MaxMag = '1;
 
   `FK_ASSERT_INIT(latency_matches, Latency == 11)
@@ -83,8 +73,9 @@ module fk_qk_head
 
   assign valid_o = ctl_q[Latency-1].valid;
 
-  // products on the head's grid
-  logic [NumTerms-1:0][TermW-1:0] term_d, term_q;
+  // products, and their shifts onto the head's grid
+  logic [NumTerms-1:0][11:0] product_d, product_q;
+  logic [NumTerms-1:0][5:0] shift_d, shift_q;
   logic [NumTerms-1:0] term_neg_d, term_neg_q;
 
   always_comb begin
@@ -93,125 +84,155 @@ module fk_qk_head
       logic [4:0] q_rel;
       logic [3:0] k_int;
       logic [3:0] k_exp;
-      logic [5:0] shift;
-      logic [11:0] product;
-      logic [TermW-1:0] magnitude;
       q_int = q_i[i][12:5];
       q_rel = q_i[i][4:0];
       k_int = {k_i[i][6:3] != 4'd0, k_i[i][2:0]};
       k_exp = (k_i[i][6:3] == 4'd0) ? 4'd1 : k_i[i][6:3];
-      shift = 6'(q_rel) + 6'(k_exp) - 6'd1;
-      product = 12'(q_int) * 12'(k_int);
-      magnitude = TermW'(product) << shift;
+      shift_d[i] = 6'(q_rel) + 6'(k_exp) - 6'd1;
+      product_d[i] = 12'(q_int) * 12'(k_int);
       term_neg_d[i] = q_i[i][13] ^ k_i[i][7];
-      term_d[i] = term_neg_d[i] ? ~magnitude : magnitude;
-    end
-  end
-
-  // Sums are kept as a signed high part and an unsigned low part of LowW bits, so every
-  // adder is about 30 bits wide; the parts are joined once, after the last add.
-  // pairs first, nearest the products; negative terms are one's complement and their +1
-  // joins this add
-  logic [NumA-1:0][LowAW-1:0] low_a_d, low_a_q;
-  logic [NumA-1:0][HighAW-1:0] high_a_d, high_a_q;
-
-  always_comb begin
-    for (int i = 0; i < NumA; i++) begin
-      low_a_d[i] = LowAW'(term_q[2*i][LowW-1:0]) + LowAW'(term_q[2*i+1][LowW-1:0])
-          + LowAW'(term_neg_q[2*i]) + LowAW'(term_neg_q[2*i+1]);
-      high_a_d[i] = HighAW'($signed(term_q[2*i][TermW-1:LowW])) +
-          HighAW'($signed(term_q[2*i+1][TermW-1:LowW]));
-    end
-  end
-
-  logic [NumB-1:0][LowBW-1:0] low_b_d, low_b_q;
-  logic [NumB-1:0][HighBW-1:0] high_b_d, high_b_q;
-
-  always_comb begin
-    for (int i = 0; i < NumB; i++) begin
-      low_b_d[i]  = '0;
-      high_b_d[i] = '0;
-      for (int j = 4 * i; j < 4 * i + 4; j++) begin
-        low_b_d[i]  = low_b_d[i] + LowBW'(low_a_q[j]);
-        high_b_d[i] = high_b_d[i] + HighBW'($signed(high_a_q[j]));
-      end
-    end
-  end
-
-  // exact group sums
-  logic [NumGroups-1:0][LowCW-1:0] low_c_d, low_c_q;
-  logic [NumGroups-1:0][HighCW-1:0] high_c_d, high_c_q;
-
-  always_comb begin
-    for (int g = 0; g < NumGroups; g++) begin
-      low_c_d[g]  = '0;
-      high_c_d[g] = '0;
-      for (int j = 4 * g; j < 4 * g + 4; j++) begin
-        low_c_d[g]  = low_c_d[g] + LowCW'(low_b_q[j]);
-        high_c_d[g] = high_c_d[g] + HighCW'($signed(high_b_q[j]));
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    term_q <= term_d;
+    product_q  <= product_d;
+    shift_q    <= shift_d;
     term_neg_q <= term_neg_d;
-    low_a_q <= low_a_d;
-    high_a_q <= high_a_d;
-    low_b_q <= low_b_d;
-    high_b_q <= high_b_d;
-    low_c_q <= low_c_d;
-    high_c_q <= high_c_d;
+  end
+
+  // terms on the grid with the sign bit inverted: each term then counts as unsigned,
+  // and the 128 biases of 2^(TermW-1) add up to 2^(DotW-1), which is taken off by
+  // inverting the top bit of the dot product
+  logic [NumTerms-1:0][TermW-1:0] term;
+
+  always_comb begin
+    for (int i = 0; i < NumTerms; i++) begin
+      logic [TermW-1:0] magnitude;
+      magnitude = TermW'(product_q[i]) << shift_q[i];
+      term[i]   = (term_neg_q[i] ? ~magnitude : magnitude) ^ {1'b1, (TermW - 1)'(0)};
+    end
+  end
+
+  // Sums stay in carry-save form (a sum and a carry word) up to the last stage, so no
+  // stage holds more than one carry-propagate add. Words are kept modulo 2^DotW, which
+  // is exact because the dot product fits that grid.
+  // eight terms and their negation carries to two words
+  logic [NumA-1:0][DotW-1:0] sum_a_d, sum_a_q, carry_a_d, carry_a_q;
+
+  for (genvar i = 0; i < NumA; i++) begin : gen_stage_a
+    logic [2*TermsPerA-1:0][DotW-1:0] operands;
+
+    always_comb begin
+      for (int j = 0; j < TermsPerA; j++) begin
+        operands[j] = DotW'(term[TermsPerA*i+j]);
+        operands[TermsPerA+j] = DotW'(term_neg_q[TermsPerA*i+j]);
+      end
+    end
+
+    fk_qk_csa #(
+        .NumIn(2 * TermsPerA),
+        .Width(DotW)
+    ) u_csa (
+        .operands_i(operands),
+        .sum_o     (sum_a_d[i]),
+        .carry_o   (carry_a_d[i])
+    );
+  end
+
+  // exact group sums, in two words each, combined in the same cycle
+  logic [NumGroups-1:0][DotW-1:0] sum_b, carry_b;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_stage_b
+    logic [2*APerGroup-1:0][DotW-1:0] operands;
+
+    always_comb begin
+      for (int j = 0; j < APerGroup; j++) begin
+        operands[2*j]   = sum_a_q[APerGroup*g+j];
+        operands[2*j+1] = carry_a_q[APerGroup*g+j];
+      end
+    end
+
+    fk_qk_csa #(
+        .NumIn(2 * APerGroup),
+        .Width(DotW)
+    ) u_csa (
+        .operands_i(operands),
+        .sum_o     (sum_b[g]),
+        .carry_o   (carry_b[g])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_a_q   <= sum_a_d;
+    carry_a_q <= carry_a_d;
   end
 
   // groups combined on one grid
-  logic [3:0][ LowCW-1:0] low_groups;
-  logic [3:0][HighCW-1:0] high_groups;
-  logic [LowDW-1:0] low_d_d, low_d_q;
-  logic [HighDW-1:0] high_d_d, high_d_q;
+  logic [3:0][DotW-1:0] sum_groups, carry_groups;
 
   if (NumGroups == 4) begin : gen_parallel_groups
-    assign low_groups  = low_c_q;
-    assign high_groups = high_c_q;
+    assign sum_groups   = sum_b;
+    assign carry_groups = carry_b;
   end else begin : gen_serial_groups
     // chunks 0 to 2 are held until chunk 3 arrives
-    logic [2:0][ LowCW-1:0] held_low_q;
-    logic [2:0][HighCW-1:0] held_high_q;
+    logic [2:0][DotW-1:0] held_sum_q, held_carry_q;
 
     always_ff @(posedge clk_i) begin
-      if (ctl_q[3].valid && ctl_q[3].chunk != 2'd3) begin
-        held_low_q[ctl_q[3].chunk]  <= low_c_q[0];
-        held_high_q[ctl_q[3].chunk] <= high_c_q[0];
+      if (ctl_q[1].valid && ctl_q[1].chunk != 2'd3) begin
+        held_sum_q[ctl_q[1].chunk]   <= sum_b[0];
+        held_carry_q[ctl_q[1].chunk] <= carry_b[0];
       end
     end
 
-    assign low_groups  = {low_c_q[0], held_low_q};
-    assign high_groups = {high_c_q[0], held_high_q};
+    assign sum_groups   = {sum_b[0], held_sum_q};
+    assign carry_groups = {carry_b[0], held_carry_q};
   end
 
+  logic [7:0][DotW-1:0] group_words;
+  logic [DotW-1:0] sum_c_d, sum_c_q, carry_c_d, carry_c_q;
+
   always_comb begin
-    low_d_d  = '0;
-    high_d_d = '0;
     for (int g = 0; g < 4; g++) begin
-      low_d_d  = low_d_d + LowDW'(low_groups[g]);
-      high_d_d = high_d_d + HighDW'($signed(high_groups[g]));
+      group_words[2*g]   = sum_groups[g];
+      group_words[2*g+1] = carry_groups[g];
     end
   end
 
+  fk_qk_csa #(
+      .NumIn(8),
+      .Width(DotW)
+  ) u_csa_c (
+      .operands_i(group_words),
+      .sum_o     (sum_c_d),
+      .carry_o   (carry_c_d)
+  );
+
   always_ff @(posedge clk_i) begin
-    low_d_q  <= low_d_d;
-    high_d_q <= high_d_d;
+    sum_c_q   <= sum_c_d;
+    carry_c_q <= carry_c_d;
   end
 
-  // join the parts; magnitude in one's complement, the missing 1 x mult joins the partial products
-  logic [DotW-LowW-1:0] dot_high;
+  // carry-propagate add over two cycles
+  logic [DotW-1:0] dot_sum;
+
+  fk_qk_add #(
+      .Width (DotW),
+      .BlockW(AddBlockW)
+  ) u_add_dot (
+      .clk_i,
+      .a_i  (sum_c_q),
+      .b_i  (carry_c_q),
+      .sum_o(dot_sum)
+  );
+
+  // take off the bias; magnitude in one's complement, the missing 1 x mult joins the
+  // product rows
   logic [DotW-1:0] dot;
   logic [MagW-1:0] mag_d, mag_q;
-  logic sign_d, sign_q, mag_low_q, mag_low_p_q;
+  logic sign_d, sign_q, mag_low_q;
 
-  assign dot_high = high_d_q + (DotW - LowW)'(low_d_q[LowDW-1:LowW]);
-  assign dot = {dot_high, low_d_q[LowW-1:0]};
-  assign sign_d = dot[DotW-1] ^ ctl_q[4].negate;
+  assign dot = {~dot_sum[DotW-1], dot_sum[DotW-2:0]};
+  assign sign_d = dot[DotW-1] ^ ctl_q[3].negate;
   assign mag_d = MagW'(dot ^ {DotW{dot[DotW-1]}});
 
   always_ff @(posedge clk_i) begin
@@ -220,58 +241,113 @@ module fk_qk_head
     mag_low_q <= dot[DotW-1];
   end
 
-  // scale by k_scale x log2(e) / sqrt(128), exact
-  logic [2:0][1:0][PartProdW-1:0] part_d, part_q;
+  // scale by k_scale x log2(e) / sqrt(128), exact: one row per multiplier bit, reduced
+  // to two words
+  logic [MultW:0][ProdW-1:0] rows;
+  logic [ProdW-1:0] prod_sum_d, prod_sum_q, prod_carry_d, prod_carry_q;
   logic sign_p_q;
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      for (int k = 0; k < 2; k++) begin
-        part_d[i][k] = PartProdW'(mag_q[PartW*i+:PartW])
-            * PartProdW'(ctl_q[5].mult[MultPartW*k+:MultPartW]);
-      end
+    for (int k = 0; k < MultW; k++) begin
+      rows[k] = ctl_q[4].mult[k] ? (ProdW'(mag_q) << k) : '0;
     end
+    rows[MultW] = mag_low_q ? ProdW'(ctl_q[4].mult) : '0;
   end
 
+  fk_qk_csa #(
+      .NumIn(MultW + 1),
+      .Width(ProdW)
+  ) u_csa_prod (
+      .operands_i(rows),
+      .sum_o     (prod_sum_d),
+      .carry_o   (prod_carry_d)
+  );
+
+  // carry-propagate add of the two words, low half first
+  // carry-propagate add over two cycles
   logic [ProdW-1:0] prod_d, prod_q;
-  logic sign_s_q;
+  logic sign_l_q, sign_s_q;
+
+  fk_qk_add #(
+      .Width (ProdW),
+      .BlockW(AddBlockW)
+  ) u_add_prod (
+      .clk_i,
+      .a_i  (prod_sum_q),
+      .b_i  (prod_carry_q),
+      .sum_o(prod_d)
+  );
 
   // shift decode ahead of the shifter
-  logic signed [RShiftW-1:0] right;
+  logic signed [RShiftW-1:0] right_q;
   logic shift_under_q, shift_over_q;
   logic [7:0] right_amount_q;
-  logic [ProdW-1:0] sticky_mask_d, sticky_mask_q, over_mask_d, over_mask_q;
 
-  assign right = ctl_q[6].rshift - RShiftW'(signed'(1));
+  // Product bits that fall below the guard bit (j < rshift - ScoreW) or above the score
+  // (j >= rshift) are found by two comparisons of the bit index with a bound. Each is
+  // decoded a cycle ahead into parts on the upper and lower index bits, so the masks
+  // cost one gate per bit next to the product.
+  localparam int unsigned IndexW = $clog2(ProdW);
+  localparam int unsigned IndexLowW = 4;
+  localparam int unsigned IndexHighN = (ProdW + (1 << IndexLowW) - 1) >> IndexLowW;
 
-  // product bits that fall below the guard bit, or above the score
-  always_comb begin
+  typedef struct packed {
+    logic [IndexHighN-1:0] high_less;
+    logic [IndexHighN-1:0] high_equal;
+    logic [(1<<IndexLowW)-1:0] low_less;
+  } bound_t;
+
+  function automatic bound_t decode_bound(logic signed [RShiftW:0] bound);
+    logic [IndexW-1:0] clamped;
+    if (bound < 0) begin
+      clamped = '0;
+    end else if (bound > (RShiftW + 1)'((1 << IndexW) - 1)) begin
+      clamped = '1;
+    end else begin
+      clamped = bound[IndexW-1:0];
+    end
+    for (int h = 0; h < IndexHighN; h++) begin
+      decode_bound.high_less[h]  = (IndexW - IndexLowW)'(h) < clamped[IndexW-1:IndexLowW];
+      decode_bound.high_equal[h] = (IndexW - IndexLowW)'(h) == clamped[IndexW-1:IndexLowW];
+    end
+    for (int l = 0; l < (1 << IndexLowW); l++) begin
+      decode_bound.low_less[l] = IndexLowW'(l) < clamped[IndexLowW-1:0];
+    end
+  endfunction
+
+  function automatic logic [ProdW-1:0] bound_mask(bound_t bound);
     for (int j = 0; j < ProdW; j++) begin
-      sticky_mask_d[j] = 11'(signed'(j + ScoreW - 1)) < 11'(right);
-      over_mask_d[j]   = 11'(signed'(j)) > 11'(right);
+      bound_mask[j] = bound.high_less[j>>IndexLowW]
+          | (bound.high_equal[j>>IndexLowW] & bound.low_less[j%(1<<IndexLowW)]);
     end
-  end
+  endfunction
 
-  always_comb begin
-    prod_d = mag_low_p_q ? ProdW'(ctl_q[6].mult) : '0;
-    for (int i = 0; i < 3; i++) begin
-      for (int k = 0; k < 2; k++) begin
-        prod_d = prod_d + (ProdW'(part_q[i][k]) << (PartW * i + MultPartW * k));
-      end
-    end
-  end
+  bound_t sticky_bound_d, sticky_bound_q, sticky_bound_p_q;
+  bound_t over_bound_d, over_bound_q, over_bound_p_q;
+
+  logic signed [RShiftW-1:0] right_d;
+
+  assign right_d = ctl_q[5].rshift - RShiftW'(signed'(1));
+  assign sticky_bound_d = decode_bound(
+      (RShiftW + 1)'(right_d) - (RShiftW + 1)'(signed'(ScoreW - 1))
+  );
+  assign over_bound_d = decode_bound((RShiftW + 1)'(right_d) + (RShiftW + 1)'(signed'(1)));
 
   always_ff @(posedge clk_i) begin
-    part_q <= part_d;
+    prod_sum_q <= prod_sum_d;
+    prod_carry_q <= prod_carry_d;
     sign_p_q <= sign_q;
-    mag_low_p_q <= mag_low_q;
+    sign_l_q <= sign_p_q;
+    right_q <= right_d;
     prod_q <= prod_d;
-    sign_s_q <= sign_p_q;
-    shift_under_q <= right < 0;
-    shift_over_q <= right >= RShiftW'(signed'(WideW));
-    right_amount_q <= (right < 0 || right >= RShiftW'(signed'(WideW))) ? 8'd0 : right[7:0];
-    sticky_mask_q <= sticky_mask_d;
-    over_mask_q <= over_mask_d;
+    sign_s_q <= sign_l_q;
+    shift_under_q <= right_q < 0;
+    shift_over_q <= right_q >= RShiftW'(signed'(WideW));
+    right_amount_q <= (right_q < 0 || right_q >= RShiftW'(signed'(WideW))) ? 8'd0 : right_q[7:0];
+    sticky_bound_q <= sticky_bound_d;
+    over_bound_q <= over_bound_d;
+    sticky_bound_p_q <= sticky_bound_q;
+    over_bound_p_q <= over_bound_q;
   end
 
   // align to the score grid; bit 0 of the aligned value is the guard bit
@@ -285,8 +361,8 @@ module fk_qk_head
 
   always_comb begin
     keep_d = aligned;
-    sticky_d = |(prod_q & sticky_mask_q);
-    overflow_d = |(prod_q & over_mask_q);
+    sticky_d = |(prod_q & bound_mask(sticky_bound_p_q));
+    overflow_d = |(prod_q & ~bound_mask(over_bound_p_q));
     if (shift_over_q || shift_under_q) begin
       keep_d = '0;
     end
@@ -336,6 +412,6 @@ module fk_qk_head
 
   assign score_o = score_q;
 
-  `FK_ASSERT(rshift_known, ctl_q[6].valid |-> !$isunknown(ctl_q[6].rshift))
+  `FK_ASSERT(rshift_known, ctl_q[5].valid |-> !$isunknown(ctl_q[5].rshift))
 
 endmodule

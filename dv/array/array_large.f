@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
+rtl/fk_qk_add.sv
+rtl/fk_qk_csa.sv
 rtl/fk_qk_head.sv
 rtl/fk_qk.sv
 rtl/fk_smx_exp2.sv

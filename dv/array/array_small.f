@@ -2,6 +2,8 @@
 +define+FK_BUILD_SMALL
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
+rtl/fk_qk_add.sv
+rtl/fk_qk_csa.sv
 rtl/fk_qk_head.sv
 rtl/fk_qk.sv
 rtl/fk_smx_exp2.sv
