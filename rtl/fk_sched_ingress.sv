@@ -178,11 +178,12 @@ module fk_sched_ingress
       return ST_BAD_ARG;
     end else if (is_fill && (32'(hdr.block) >= MaxBlocks)) begin
       return ST_BAD_POSITION;
-    end else if (!is_fill && ((32'(hdr.ctx_len) > MaxBlocks * PageTokens) ||
-                              (32'(hdr.position) >= MaxBlocks * PageTokens))) begin
+    end else if (!is_fill && (32'(hdr.position) >= MaxBlocks * PageTokens)) begin
       return ST_BAD_POSITION;
+    end else if (!is_fill && (32'(hdr.ctx_len) > MaxBlocks * PageTokens)) begin
+      return ST_BAD_LENGTH;
     end else if (append && (32'(hdr.ctx_len) != 32'(hdr.position) + 1)) begin
-      return ST_BAD_POSITION;
+      return ST_BAD_LENGTH;
     end
     return ST_OK;
   endfunction

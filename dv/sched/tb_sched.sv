@@ -434,9 +434,18 @@ module tb;
         p.exp_status = ST_BAD_SEQ;
       end
       3: begin
-        p.ctx_len = seq_len[s] + 1;
-        p.position = p.ctx_len;
-        p.exp_status = ST_BAD_POSITION;
+        if ($urandom_range(0, 1) == 0) begin
+          p.ctx_len = seq_len[s] + 1;
+          p.position = p.ctx_len;
+          p.exp_status = ST_BAD_LENGTH;
+        end else begin
+          p.append = 1'b1;
+          p.position = seq_len[s];
+          p.ctx_len = p.position + 1;
+          nbeats = 1 + QBeats + KvTokenBeats;
+          p.exp_status = ST_BAD_POSITION;
+          p.needs_slot = 1'b0;
+        end
       end
       4: begin
         nbeats = $urandom_range(1, nbeats - 1);
@@ -470,7 +479,7 @@ module tb;
           p.position = 5;
           p.ctx_len = 9;
           nbeats = 1 + QBeats + KvTokenBeats;
-          p.exp_status = ST_BAD_POSITION;
+          p.exp_status = ST_BAD_LENGTH;
           p.needs_slot = 1'b0;
         end
       end
@@ -538,7 +547,7 @@ module tb;
       else if (seq_shared[s]) rsp.status = ST_SHARED_PAGE;
       else rsp.page = page_t'(page_of(s, int'(req.position) / 16));
     end else begin
-      if (int'(req.ctx_len) > seq_len[s]) rsp.status = ST_BAD_POSITION;
+      if (int'(req.ctx_len) > seq_len[s]) rsp.status = ST_BAD_LENGTH;
     end
     return rsp;
   endfunction
