@@ -238,8 +238,23 @@ module fk_pv
   logic merge_active_q;
   logic [RowW-1:0] merge_row_q;
   logic merge_row_last;
+  logic bank_phase_q;
+  logic [RowW-1:0] merge_row;
 
   assign merge_row_last = merge_row_q == RowW'(MergeRows - 1);
+
+  // Rows are merged in pairs, and the row of a pair taken in a cycle is the one whose parity
+  // matches the cycle's. Merge reads then always use one parity of bank and the writes, an
+  // odd delay later, the other, also where two passes of one context end a few cycles apart.
+  assign merge_row = {merge_row_q[RowW-1:1], bank_phase_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_phase_q <= 1'b0;
+    end else begin
+      bank_phase_q <= !bank_phase_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,6 +281,7 @@ module fk_pv
   typedef struct packed {
     logic valid;
     logic error;
+    logic last;
     ctx_t ctx;
     logic [RowW-1:0] row;
   } wtag_t;
@@ -280,8 +296,9 @@ module fk_pv
   assign merge_tag = '{
           valid: merge_active_q,
           error: pass_info_q.error,
+          last: merge_row_last,
           ctx: pass_info_q.ctx,
-          row: merge_row_q
+          row: merge_row
       };
 
   // the snapshot seen as merge rows, by wiring only
@@ -293,7 +310,7 @@ module fk_pv
     end
   end
 
-  assign page_row = snap_rows[merge_row_q];
+  assign page_row = snap_rows[merge_row];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,12 +323,10 @@ module fk_pv
   always_ff @(posedge clk_i) begin
     page_row_q <= page_row;
     row_info_q <= pass_info_q;
-    row_q <= merge_row_q;
+    row_q <= merge_row;
   end
 
-  // Output sums are banked by context and row parity. A merge reads one row and writes the
-  // row WriteDelay back, which is odd, so the two never meet in a bank, and the banks of a
-  // finished context are left to its result packet.
+  // output sums banked by context and row parity
   logic [NumBanks-1:0] bank_req, bank_we;
   logic [NumBanks-1:0][BankAddrW-1:0] bank_addr;
   logic [NumBanks-1:0][BankW-1:0] bank_rdata;
@@ -331,9 +346,9 @@ module fk_pv
       bank_req[b]  = 1'b0;
       bank_we[b]   = 1'b0;
       bank_addr[b] = '0;
-      if (merge_active_q && b == 2 * int'(pass_info_q.ctx) + int'(merge_row_q[0])) begin
+      if (merge_active_q && b == 2 * int'(pass_info_q.ctx) + int'(merge_row[0])) begin
         bank_req[b]  = 1'b1;
-        bank_addr[b] = merge_row_q[RowW-1:1];
+        bank_addr[b] = merge_row[RowW-1:1];
       end
       if (write_tag.valid && !write_tag.error
           && b == 2 * int'(write_tag.ctx) + int'(write_tag.row[0])) begin
@@ -413,7 +428,7 @@ module fk_pv
   logic [NumContexts-1:0] ctx_data_q, ctx_error_q;
   logic merge_done;
 
-  assign merge_done = write_tag.valid && write_tag.row == RowW'(MergeRows - 1);
+  assign merge_done = write_tag.valid && write_tag.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,9 +529,11 @@ module fk_pv
   `FK_ASSERT(prob_at_token_rate, prob_valid_i |-> !chunk_busy_q)
   `FK_ASSERT(merge_not_overrun, pass_end |-> !merge_active_q || merge_row_last)
   `FK_ASSERT(bank_single_access, $onehot0(bank_we) && (bank_req & bank_we) == bank_we)
+  `FK_ASSERT(merge_reads_phase_banks, merge_active_q |-> merge_row[0] == bank_phase_q)
+  `FK_ASSERT(merge_writes_other_banks, write_tag.valid |-> write_tag.row[0] != bank_phase_q)
   `FK_ASSERT(
       bank_no_conflict,
-      !(merge_active_q && write_tag.valid && !write_tag.error && pass_info_q.ctx == write_tag.ctx && merge_row_q[0] == write_tag.row[0]))
+      !(merge_active_q && write_tag.valid && !write_tag.error && pass_info_q.ctx == write_tag.ctx && merge_row[0] == write_tag.row[0]))
   `FK_ASSERT(
       output_not_on_merge,
       out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx) && !(write_tag.valid && write_tag.ctx == out_rd_ctx))

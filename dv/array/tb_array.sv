@@ -11,6 +11,7 @@ module tb;
   localparam int NumLanes = num_lanes(Build);
   localparam int NumSlots = num_pbuf_slots(Build);
   localparam int ElemsPerBeat = StreamDataW / 16;
+  localparam int PassCycles = PageTokens * ChunksPerToken / NumLanes;
   localparam int MaxCycles = 400000;
 
   import "DPI-C" function void am_reset(input int ctx);
@@ -47,7 +48,9 @@ module tb;
     ModeLarge,
     ModeBatch,
     ModeStream,
-    ModeSaturate
+    ModeSaturate,
+    ModePaced,
+    ModePacedPair
   } mode_e;
 
   typedef struct {
@@ -200,6 +203,23 @@ module tb;
   logic [7:0] slot_k[NumSlots][PageTokens][HeadDim];
   logic [7:0] slot_v[NumSlots][PageTokens][HeadDim];
 
+  // Paced pages: the next page is handed over so that its first pass starts k cycles after
+  // the previous page's passes end, with k stepping through 0 to 7. The hand-over latency
+  // of fk_qk is measured, not assumed.
+  int paced_fire;
+  int paced_slot;
+  int paced_passes;
+  int paced_due;
+  int paced_latency;
+  int paced_page;
+  bit paced_single;
+  int paced_last_start;
+  int paced_short_odd;
+
+  function automatic bit paced(int batch_id);
+    return batch_mode.exists(batch_id) && batch_mode[batch_id] inside {ModePaced, ModePacedPair};
+  endfunction
+
   function automatic int rnd(int low, int high);
     return low + int'($urandom % 32'(high - low + 1));
   endfunction
@@ -270,6 +290,8 @@ module tb;
       ModeLarge: return 40;
       ModeStream: return 192;
       ModeSaturate: return 2;
+      ModePaced: return 101;
+      ModePacedPair: return rnd(97, 111);
       default: return (rnd(0, 9) == 0) ? 0 : rnd(1, 80);
     endcase
   endfunction
@@ -427,6 +449,16 @@ module tb;
         slot_valid = 1'b0;
         slot_held  = 1'b0;
         slot_wait  = rnd(0, slot_delay);
+        if (paced(slot_task.batch)) begin
+          slot_wait = 0;
+          paced_fire = cycle;
+          paced_slot = int'(slot.slot);
+          paced_passes = 0;
+          for (int m = 0; m < MaxMembers; m++) begin
+            if (slot_task.member[m] && slot_task.tokens[m] > 0) paced_passes++;
+          end
+          paced_due = -1;
+        end
       end
       if (slot_wait > 0) begin
         slot_wait--;
@@ -440,6 +472,12 @@ module tb;
         pick = -1;
         if (free >= 0) begin
           pick = rnd(0, pending.size() - 1);
+          if (paced(pending[0].batch)) begin
+            pick = (paced_due >= 0 && cycle >= paced_due) ? 0 : -1;
+            for (int m = 0; m < MaxMembers; m++) begin
+              if (pending[0].member[m] && !ctx_loaded[pending[0].ctx[m]]) pick = -1;
+            end
+          end
           // full-rate runs hand over a page only once its contexts hold their Q
           if (hold_until_loaded) begin
             pick = -1;
@@ -541,6 +579,19 @@ module tb;
         if (stream_first < 0) stream_first = cycle;
         stream_last = cycle;
         stream_busy++;
+      end
+      if (kread_valid && rst_n && paced_fire >= 0 && int'(kread.slot) == paced_slot
+          && kread.token == '0 && kread.chunk == '0) begin
+        if (cycle - paced_fire < paced_latency) paced_latency = cycle - paced_fire;
+        paced_page++;
+        paced_due  = cycle + paced_passes * PassCycles - paced_latency + (paced_page * 3) % 8;
+        paced_fire = -1;
+      end
+      if (kread_valid && rst_n && kread.token == '0 && kread.chunk == '0 && paced_single) begin
+        int gap;
+        gap = cycle - paced_last_start - PassCycles;
+        if (paced_last_start >= 0 && gap % 2 == 1 && gap < 8) paced_short_odd++;
+        paced_last_start = cycle;
       end
       if (kread_valid && rst_n && !slot_busy[kread.slot]) begin
         $error("tb: kread of free slot %0d", kread.slot);
@@ -812,6 +863,8 @@ module tb;
     errors = 0;
     epoch = 0;
     hold_until_loaded = 1'b0;
+    paced_fire = -1;
+    paced_single = 1'b0;
     in_reset = 1'b1;
     next_tag = '0;
     completed = 0;
@@ -840,6 +893,29 @@ module tb;
     launch(ModeLarge, 1, batch++);
     launch(ModeSaturate, 1, batch++);
     launch(ModeBatch, 4, batch++);
+    wait_idle();
+
+    // one context alone, then two sharing pages, with pages in order and passes of a
+    // context a few cycles apart
+    paced_fire = -1;
+    paced_due = 0;
+    paced_page = 0;
+    paced_latency = MaxCycles;
+    paced_last_start = -1;
+    paced_short_odd = 0;
+    paced_single = 1'b1;
+    launch(ModePaced, 1, batch++);
+    wait_idle();
+    paced_single = 1'b0;
+    $display("tb: paced context, %0d passes started an odd number of cycles under 8 after the last",
+             paced_short_odd);
+    if (paced_short_odd == 0) begin
+      $error("tb: paced pages left no short odd gap between passes");
+      errors++;
+    end
+    paced_due  = 0;
+    paced_page = 0;
+    launch(ModePacedPair, 2, batch++);
     wait_idle();
     $display("tb: directed cases done at cycle %0d", cycle);
 
