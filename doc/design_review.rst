@@ -33,8 +33,8 @@ First review
        The appended write is issued as soon as its beats are in the job slot,
        and page requests wait on outstanding writes of their sequence and
        head.
-     - top-level test of eight drafts decoded back to back, each against the
-       model (not yet written)
+     - ``make test-top-drafts-large`` and ``test-top-drafts-small``: eight
+       drafts decoded back to back, each against the model (pass)
    * - R2
      - Two tenants look up the same new prompt. The second finds the first's
        node unfilled, cannot insert block 0 but inserts block 1 under its own
@@ -42,8 +42,9 @@ First review
        state.
      - high
      - Once one block of a miss chain is not inserted, no later block is.
-     - top-level test of two identical prompts at once, with conservation and
-       child-count checks (not yet written)
+     - fk_rtree unit test (``make test-rtree``, identical prompts at once) and
+       the Murphi lifecycle model (``make model``); the top-level test is not
+       yet written
    * - R3
      - Tenant B at its quota hits tenant A's large system prompt. A frees its
        sequences but stays charged for the pages that B holds, and A's next
@@ -51,8 +52,8 @@ First review
      - high
      - Every mapping is charged to the tenant that makes it. Case 4 of the
        second review refines the unit of charge to the distinct page.
-     - top-level quota test, B at quota after sharing cannot make A's
-       allocation fail (not yet written)
+     - ``make test-top-quota-large`` (pass) and the fk_pgm unit test (``make
+       test-pgm``)
    * - R4
      - In a batch, a heavily weighted member issued its private page before
        the shared pages of the leader's turns. A last-task flag then
@@ -62,8 +63,9 @@ First review
      - A member issues no private request until the batch's last shared
        request is issued. A context is initialized at admission and finishes
        when all its requests are issued and its outstanding tasks reach zero.
-     - top-level batching test with mixed weights and context lengths (not
-       yet written)
+     - fk_sched unit test (``make test-sched``): a context finishes on its
+       count of outstanding tasks; batching is not built, so the mixed-weight
+       batch test is not yet written
    * - R5
      - APPEND reserves token slots in a private page, FORK shares the page,
        and DECODE appends of both sequences write the same slot. The second
@@ -72,8 +74,8 @@ First review
      - A DECODE append into a page with more than one reference is refused
        with SHARED_PAGE. APPEND, n = 0 included, copies a shared partly
        filled last page.
-     - top-level test of FORK after APPEND, both appends, then APPEND 0 and a
-       retry (not yet written)
+     - fk_pgm unit test (``make test-pgm``, shared-page refusal and copy-on-
+       write); the top-level fork-after-append test is not yet written
 
 Limits and errors
 -----------------
@@ -94,8 +96,8 @@ Limits and errors
      - high
      - The node stores the page's generation at insertion, and the acquire
        compares it with the page record.
-     - top-level test that evicts and reallocates a page between match and
-       verify read and expects a miss (not yet written)
+     - ``make test-top-l1-large`` (pass), the fk_rtree and fk_pgm unit tests
+       and the Murphi lifecycle model
    * - L2
      - PIN of two blocks and UNPIN of one leaves the child pinned and the
        parent unpinned. After FREE the parent is on the LRU list with a
@@ -103,8 +105,8 @@ Limits and errors
      - high
      - A pinned length per sequence. Pins always cover a prefix and are
        removed deepest first.
-     - top-level pin test with a partial unpin, then eviction to exhaustion
-       (not yet written)
+     - fk_pgm unit test (partial unpin, then eviction) and the Murphi lifecycle
+       model (pins cover a prefix); the top-level test is not yet written
    * - L3
      - A DECODE append to a page is still in flight when FORK copies it, or
        COMMIT(0) frees a draft page whose write is outstanding and the page is
@@ -113,8 +115,9 @@ Limits and errors
      - FORK, FREE, COMMIT, a copying APPEND and teardown wait until the
        sequence has no job slot and no outstanding write. A page becomes free
        only with no write outstanding.
-     - top-level tests of FORK and COMMIT(0) with writes held back by the
-       write channel (not yet written)
+     - Murphi lifecycle model (FREE, COMMIT and FORK wait for writes) and the
+       fk_pgm unit test; the top-level test with writes held back is not yet
+       written
    * - L4
      - At 8 pages, tenant B frees a prompt, allocates to its quota, then hits
        the prompt and revives four pages with no check. Tenant A, below its
@@ -123,8 +126,9 @@ Limits and errors
      - Usage is charged per mapping as in R3 and case 4. A command reserves
        its worst-case charge at start, and a refused command changes
        nothing.
-     - formal proof of conservation at 8 pages and 2 tenants, and top-level
-       quota test (neither yet written)
+     - ``make test-top-quota-large`` (pass), the fk_pgm unit test and the C
+       model's tests (``make test-model-c``); the formal proof at 8 pages
+       covers the free list only
    * - L5
      - Other tenants' misses drain the free list in one run and not in
        another. Tenant T's misses then evict inline and its node steps cost
@@ -133,8 +137,9 @@ Limits and errors
      - Node steps run on a fixed schedule with reserved cycles. Misses take
        pages from a lookup reserve that background eviction keeps full, and
        node removal uses only cycles that lookups leave.
-     - top-level isolation test comparing per-node latency over two runs
-       with different other-tenant trees (not yet written)
+     - fk_rtree unit test: the same per-node latency with other tenants' trees
+       empty and full (``make test-rtree``); the top-level isolation test is
+       not yet written
 
 Budgets
 -------
@@ -155,7 +160,8 @@ Budgets
      - high
      - Verify reads take a reserved AR slot, and their data is used a fixed
        ``VERIFY_WAIT`` cycles after issue.
-     - the L5 isolation test with decode traffic running (not yet written)
+     - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step); the
+       top-level test with decode traffic is not yet written
    * - B2
      - A query and keys chosen so that one 32-element group sum is
        1,835,008 + 2^-5. Rounding it to FP32 before adding the other groups
@@ -165,8 +171,8 @@ Budgets
      - Group sums are combined exactly on one grid per head, and the score is
        reduced by the running reference with at least 32 significant bits
        before one rounding.
-     - directed accuracy case from this finding and large-score cases (not
-       yet written)
+     - directed case in ``make test-array``, ``make test-top-accuracy-large``
+       and the model's NumPy check (``make test-model-py``)
    * - B3
      - Each lane writes one beat a cycle while fk_qk and fk_pv read two
        different tasks from the same words. A single-port macro cannot serve
@@ -174,8 +180,8 @@ Budgets
      - high
      - Beats are split into K and V halves in separate arrays per lane, each
        with one writer and one reader.
-     - synthesis of fk_kvdma with macros and the full-rate decode test (not
-       yet run)
+     - fk_kvdma unit test at full rate (``make test-kvdma``) and ``make test-
+       top-perf-large``; synthesis of fk_kvdma with the macros is not yet run
    * - B4
      - One hash into 4-way sets with one entry per page leaves about 13% of
        sets full at half load. A 32-block shared prompt is then fully entered
@@ -183,8 +189,8 @@ Budgets
      - high
      - Two banks with independent hashes, both read in the step's read
        cycle, and an insert into the emptier set.
-     - rtree unit test of insert success at 50% and 75% load (not yet
-       written)
+     - fk_rtree unit test: insert success at 50% and 75% load (``make test-
+       rtree``)
    * - B5
      - In the small build, the weight-1 tenant is owed about 21 pages over
        50,000 cycles, and 3% of that is less than one page, the scheduling
@@ -192,7 +198,8 @@ Budgets
      - medium
      - The scheduling unit is one burst on every lane, 1 KB in the small
        build.
-     - fairness test on both builds (not yet written)
+     - ``make test-top-fairness-large``, ``test-top-fairness-small`` and the
+       fk_sched unit fairness test
 
 Second review
 -------------
@@ -215,8 +222,8 @@ Second review
      - Every member of a page task carries its own valid token count from its
        own context length. A member with count 0 is skipped, and shared
        blocks are issued up to the longest member's need.
-     - top-level batching test with unequal context lengths, including 0
-       (not yet written)
+     - batched members with different counts in ``make test-array``; batches
+       are not formed yet (see known issues)
    * - 2
      - Small build, eight tenants weighted 1 to 8. Partly issued page tasks
        take all 12 page-buffer slots, slots are released only in task order,
@@ -226,8 +233,8 @@ Second review
      - Complete slots go to the array in completion order. A context has at
        most one partly issued page task, so at most eight slots are
        incomplete.
-     - small-build fairness test with weights 1 to 8 and a cycle watchdog
-       (not yet written)
+     - fk_kvdma unit test (completion order) and fk_sched unit test (one partly
+       issued task a context)
    * - 3
      - A filled prompt page with one reference takes a DECODE append at a
        position inside it. The node stays filled with the old scales and
@@ -236,8 +243,8 @@ Second review
      - high
      - A DECODE append or FILL whose page is a filled tree page or has more
        than one reference is refused with SHARED_PAGE and writes nothing.
-     - top-level test of an append and a FILL into hit pages, expecting
-       SHARED_PAGE and unchanged HBM (not yet written)
+     - fk_pgm unit test (D3 refusals) and fk_sched unit test (shared-page
+       refusals); the top-level test is not yet written
    * - 4
      - 1,024 sequences share a 3,840-token prefix and need a quarter of the
        pool. Charging every block-table entry uses the whole allowance after
@@ -247,8 +254,8 @@ Second review
        through a charge table of tenant and page pairs with a mapping count
        each. The last mapping's release credits the tenant. A new pair with
        no free way ends the command with NO_SPACE.
-     - top-level quota test with many sequences sharing one prefix (not yet
-       written)
+     - fk_pgm unit test and the C model's tests; the 1,024-sequence case at the
+       top level is not yet written
    * - 5
      - Batches led by one tenant carry members of other tenants, who are
        charged nothing for the shared fetches and advance at the leader's
@@ -256,7 +263,8 @@ Second review
      - high
      - Batches are formed only from jobs of one tenant, so a shared fetch is
        charged to the one tenant it serves.
-     - fairness test with a prefix shared in one domain (not yet written)
+     - not built: batches are formed from one tenant only, and batching itself
+       is not built yet
    * - 6
      - FORK copies the pinned length without adding pins, so an UNPIN of the
        copy removes the source's pins. Copy-on-write leaves the pin on the old
@@ -265,5 +273,5 @@ Second review
      - FORK sets the destination's pinned length to zero. When copy-on-write
        or its rollback remaps a pinned block, the pin moves to the newly
        mapped page.
-     - top-level pin test with FORK, UNPIN of the copy, and APPEND that
-       copies a pinned page (not yet written)
+     - fk_pgm unit test (pins after FORK and copy-on-write) and the C model's
+       tests

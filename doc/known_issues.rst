@@ -1,0 +1,102 @@
+Known issues
+============
+
+This list holds every feature not yet built, every failing or missing test,
+every missed target and every weakness found so far. Each line gives the
+reason. Tests listed in ``dv/known_failures.txt`` run in ``make test`` and are
+reported there without failing it.
+
+Features not built
+------------------
+
+* Batches of several queries are not formed. fk_sched issues every page task
+  with one member, so a shared page is fetched once per sequence. The packet
+  check does not yet return how many blocks of a sequence are shared, which
+  batch formation needs.
+* Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
+  the full mutant set are not yet in CI. The proof in ``formal/`` covers the
+  free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
+  12. The unbounded attempt did not finish in 25 minutes.
+* Place and route (``make pnr``), the equivalence check of the netlists and
+  the gate-level simulation from an unknown state have not been run.
+  ``syn/config.mk`` is a starting point that has not been through the flow.
+
+Targets
+-------
+
+* ``make synth`` was run once, before fk_qk and fk_rtree's fingerprint logic
+  were pipelined further: 2.53 million cells and 1,911 macros, missing the
+  2.5 ns clock by 2,912 ps with the worst path in fk_rtree's CRC. It has not
+  been run again.
+* Unit synthesis at the slow corner meets 2.5 ns by the synthesis estimate
+  for every unit, but with little margin (fk_qk large +10 ps, fk_kvdma +6 ps,
+  fk_rtree +1 ps, fk_btc +10 ps, fk_sched small 0 ps). The stricter path
+  report of the same runs is negative for fk_qk (-240 to -430 ps) and fk_kvdma
+  small (-82 ps).
+* A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
+  ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
+  32-cycle wheel. The requirement is two table cycles plus one verify read;
+  the wheel adds up to 62 cycles of alignment to every step. The step time
+  is the same for hits and misses and independent of other tenants.
+* fk_kvdma's unit test measured 86 to 87 percent of read beats carrying K/V
+  in the small build when eight contexts interleave their burst groups,
+  because partly issued tasks hold the twelve page-buffer slots. The
+  top-level performance test, with one context, measured 0.982.
+
+Weaknesses
+----------
+
+* fk_kvdma: the write queue in front of the page-buffer banks can overflow if
+  the array keeps reading one bank while read data interleaves adversarially.
+  An assertion fires in that case. It was not seen with in-order readers
+  (peak 11 of 18 entries), but it is a possible data loss.
+* fk_pgm: a command can end partway with NO_SPACE (charge-table set full, or
+  pages taken by the reserve refill after the start check) and keeps what it
+  had mapped, which breaks the rule that a refused command changes nothing.
+  A map or copy MEM_ERROR during FREE can leak pages. An ACQUIRE that finds
+  the charge table full is answered as a miss.
+* fk_pgm runs one command at a time, block by block (five to eight cycles a
+  block), and each copy-on-write waits for its copy.
+* fk_lru drops an UNLINK of a page popped in the same or the previous cycle,
+  because fk_pgm learns the popped page only from the answer. No test shows
+  that the race is reached.
+* Large two-port RAMs (page records, charge sets, LRU links, free list) tile
+  into hundreds of register-file macros. They should be banked single-port
+  RAMs. fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large
+  build) maps poorly onto the 64-row macros.
+* fk_qk saturates scores beyond plus or minus 2^23, and the accuracy bound
+  holds only below that.
+* fk_sched translates in order, so the first group of a new job waits on a
+  block-table line miss for about one memory latency. A DECODE packet takes
+  about 40 cycles at ingress because the check precedes the payload.
+* fk_sched rejects a DECODE without append whose position is 16,384 or more
+  with BAD_POSITION, where the specification checks the position of appends
+  only. Where a packet breaks several rules at once, the status can differ
+  from the specification's order when one rule is checked in fk_sched and the
+  other in fk_pgm.
+* fk_cmdq: completions of a tenant whose ring has faulted are dropped. A
+  faulted ring with SQ_HEAD different from SQ_TAIL is let back to idle only
+  by a RING_SIZE write, which the specification does not state. Software that
+  finds entries by the phase bit can see an entry before CQ_TAIL moves, and
+  the CQ_HEAD rule then refuses its write.
+* Files over the 600-line guideline: fk_pgm_cmd.sv (about 1,190 lines),
+  fk_kvdma.sv, fk_rtree.sv (644 lines of logic).
+* The C model applies commands one at a time, so charges reserved by
+  overlapping commands are not modelled, and background eviction in the
+  model is instantaneous.
+
+Tests
+-----
+
+* No top-level test yet covers teardown, the concurrent identical prompts of
+  finding R2, the fork-after-append case of finding R5, pins with partial
+  unpin (L2), FORK and COMMIT with writes held back (L3), a full completion
+  ring, pool exhaustion with every page pinned, or a reset with lookups in
+  flight.
+* The performance and fairness tests check only the first one or two
+  outputs against the model.
+* The small build registers no top-level accuracy, L1, quota or AXI error
+  test.
+* The top-level testbench compiles in Verilator, but the C++ build of the
+  small build took 23 minutes and that of the large build did not finish in
+  25, so coverage cannot yet be measured at the top level.
