@@ -63,8 +63,9 @@ step              rtree to pgm    a node step on the page records, at most one a
                                   later; ACQUIRE takes a reference only if the
                                   page's generation equals the node's, removes
                                   the page from the LRU list and maps the block;
-                                  ALLOC takes a page from the lookup reserve and
-                                  maps the block; INSERT marks a page as a tree
+                                  ALLOC takes a free page (the lookup reserve is
+                                  the level that eviction keeps) and maps the
+                                  block; INSERT marks a page as a tree
                                   node and raises its parent's child count
 node_cmd          pgm to rtree    remove the node of an evicted page, or set the
                                   filled bit of a node; ``loc`` comes from the
@@ -81,7 +82,10 @@ channel           direction       meaning
 lru_req           pgm to lru      INSERT at the tail, UNLINK, or POP the head;
                                   one a cycle; a POP is answered ``LruPopLat``
                                   cycles later; ``empty_o`` counts every request
-                                  accepted before the current cycle
+                                  accepted before the current cycle; an UNLINK
+                                  of a page popped in the same or the previous
+                                  cycle is dropped, because fk_pgm learns the
+                                  popped page only from the answer
 map_req           pgm to btc      READ or WRITE one block-table entry; answered in
                                   order; a WRITE is answered once every later
                                   translation will see it, before HBM
@@ -134,3 +138,13 @@ finish            sched to pv     a context has issued all its groups and has no
 result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
+
+Shared parts
+------------
+
+``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
+it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
+taken while full in the cycle of a pop. ``fk_ram_1rw`` and ``fk_ram_1r1w`` wrap
+every RAM. Both have a read latency of one cycle and keep their read data
+until the next read. In synthesis, arrays over 4,096 bits are tiled from the
+platform's fakeram (single port) and fakeregfile (one read, one write) macros.
