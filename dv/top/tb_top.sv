@@ -1111,6 +1111,9 @@ module tb;
       "fairness": test_fairness();
       "reset": test_reset();
       "axierr": test_axierr();
+      "r2": test_r2();
+      "r5": test_r5();
+      "teardown": test_teardown();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

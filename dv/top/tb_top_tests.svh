@@ -735,3 +735,256 @@ task automatic test_axierr();
   check_page_counts();
   check_memory();
 endtask
+
+function automatic string block_pages(int unsigned seq);
+  return $sformatf("%0d %0d %0d", dut_page(seq, 0), dut_page(seq, 1), dut_page(seq, 2));
+endfunction
+
+task automatic test_r2();
+  cpl_entry_t cpl[2];
+  cpl_entry_t third;
+  cmd_desc_t desc[2];
+  int unsigned index[2];
+  int unsigned seq[2] = '{100, 101};
+  longint unsigned user_tag[2];
+
+  start_block(1);
+  configure_tenant(0, 1, 1024, 0, 0, 64, 8);
+  configure_tenant(1, 1, 1024, 0, 0, 64, 8);
+  setup_ring(0, 4, 1'b1);
+  setup_ring(1, 4, 1'b1);
+  apply_settings();
+  cmd_expect(0, OP_OPEN, 0, 100, 0, 0, ST_OK);
+  cmd_expect(1, OP_OPEN, 0, 101, 0, 0, ST_OK);
+
+  // both descriptors wait in the rings, then the doorbells go out back to back
+  prompt_tokens(TokBase, 48, 21, 48, 21);
+  for (int t = 0; t < 2; t++) begin
+    user_tag[t] = 64'h0072_0000_0000_0000 + t;
+    desc[t] = make_desc(OP_PREFIX, 0, seq[t], 0, 48, TokBase, user_tag[t]);
+    index[t] = sq_tail[t];
+    u_host.write_desc(SqBase + RingStride * t + 64 * index[t], desc[t]);
+    sq_tail[t] = (sq_tail[t] + 1) % ring_entries[t];
+  end
+  reg_write(treg(0, TenSqTail), sq_tail[0]);
+  reg_write(treg(1, TenSqTail), sq_tail[1]);
+  wait_cpl(0, index[0], cpl[0]);
+  wait_cpl(1, index[1], cpl[1]);
+  for (int t = 0; t < 2; t++) begin
+    if (cpl[t].user_tag != user_tag[t]) fail($sformatf("r2: tenant %0d user_tag not echoed", t));
+    if (cpl[t].status != ST_OK) fail($sformatf("r2: tenant %0d PREFIX status 0x%02h", t, cpl[t].status));
+    $display("r2: tenant %0d hits %0d anchor 0x%04h pages %s", t, cpl[t].hits, cpl[t].anchor, block_pages(seq[t]));
+  end
+
+  // the model takes the first doorbell's command first
+  for (int t = 0; t < 2; t++) model_cmd(t, OP_PREFIX, 0, seq[t], 0, 48, TokBase, cpl[t]);
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+  check_usage(1);
+
+  // every block of both sequences filled, so the inserted chain is complete
+  for (int t = 0; t < 2; t++) begin
+    for (int b = 0; b < 3; b++) send_fill(t, seq[t], b, ModeRandom, 121 + t, ST_OK);
+  end
+  drain("r2 fills");
+  check_page_counts();
+
+  // a third lookup hits the inserted chain only
+  cmd_expect(1, OP_OPEN, 0, 102, 0, 0, ST_OK);
+  prompt_tokens(TokBase, 48, 21, 48, 21);
+  run_prefix(1, 102, 48, TokBase, 3, third);
+  $display("r2: third lookup hits %0d pages %s", third.hits, block_pages(102));
+
+  // blocks 1 and 2 behind a different block 0 are never hit
+  cmd_expect(0, OP_OPEN, 0, 103, 0, 0, ST_OK);
+  prompt_tokens(TokBase + 64'h1000, 48, 22, 16, 21);
+  run_prefix(0, 103, 48, TokBase + 64'h1000, 0, third);
+  check_usage(0);
+  check_usage(1);
+
+  // the uninserted sequence goes first so its pages return to the pool
+  cmd_expect(1, OP_FREE, 0, 101, 0, 0, ST_OK);
+  cycles(200);
+  check_page_counts();
+  cmd_expect(0, OP_FREE, 0, 100, 0, 0, ST_OK);
+  cmd_expect(1, OP_FREE, 0, 102, 0, 0, ST_OK);
+  cmd_expect(0, OP_FREE, 0, 103, 0, 0, ST_OK);
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+  check_usage(1);
+  check_memory();
+endtask
+
+task automatic test_r5();
+  int unsigned page;
+  int unsigned copy;
+  int unsigned status;
+  bit [31:0] count;
+
+  start_block(1);
+  standard_tenant(0, 1, 1024, 8);
+  apply_settings();
+
+  // slots 0 to 3 written, slot 4 holds a marker that a refused append must keep
+  cmd_expect(0, OP_OPEN, 0, 110, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 110, 0, 12, ST_OK);
+  preload(110, 0, 4, ModeRandom, 131);
+  page = dut_page(110, 0);
+  for (int c = 0; c < 4; c++) write_chunk(page, 0, 4, c, chunk_pattern(32'h5e17_0000 + c));
+  cmd_expect(0, OP_OPEN, 0, 111, 0, 0, ST_OK);
+  cmd_expect(0, OP_FORK, 0, 110, 111, 0, ST_OK);
+  if (dut_page(111, 0) != page) fail("r5: FORK did not share the partly filled page");
+
+  // a DECODE append into the shared page
+  status = fk_pkt_decode(0, 110, 0, 4, 5, 1);
+  if (status != ST_SHARED_PAGE) fail($sformatf("r5: model status 0x%02h for the shared append", status));
+  send_decode(0, 110, 0, 4, 5, 1'b1, ModeRandom, 131);
+  drain("shared append");
+  reg_read(RegPktErrCount, count);
+  $display("r5: PKT_ERR_COUNT %0d after the refused append", count);
+  cycles(100);
+  check_memory();
+
+  // APPEND 0 copies the page for the sequence that appends
+  cmd_expect(0, OP_APPEND, 0, 110, 0, 0, ST_OK);
+  copy = dut_page(110, 0);
+  if (copy == page) fail("r5: APPEND 0 left the shared page in place");
+  if (dut_page(111, 0) != page) fail("r5: the fork lost its page after the copy");
+  for (int t = 0; t < 5; t++) begin
+    for (int c = 0; c < 4; c++) kv_shadow[shadow_key(copy, 0, t, c)] = kv_shadow[shadow_key(page, 0, t, c)];
+  end
+  scale_shadow[longint'(copy)*8] = scale_shadow[longint'(page)*8];
+  cycles(100);
+  check_memory();
+
+  // the retried append lands in the copy, and the fork still reads the marker
+  send_decode(0, 110, 0, 4, 5, 1'b1, ModeRandom, 131);
+  drain("retried append");
+  send_decode(0, 110, 0, 0, 5, 1'b0, ModeRandom, 131);
+  send_decode(0, 111, 0, 0, 5, 1'b0, ModeRandom, 131);
+  drain("decode after the copy");
+  if (sb.output_checks < 3) fail($sformatf("r5: %0d outputs compared, expected 3", sb.output_checks));
+  check_memory();
+  check_page_counts();
+  check_usage(0);
+
+  cmd_expect(0, OP_FREE, 0, 110, 0, 0, ST_OK);
+  cmd_expect(0, OP_FREE, 0, 111, 0, 0, ST_OK);
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+endtask
+
+task automatic test_teardown();
+  localparam int unsigned Queued = 16;
+  cpl_entry_t cpl;
+  cmd_desc_t desc;
+  int unsigned index;
+  int unsigned first_tag;
+  int unsigned late_tag;
+  int unsigned torn;
+  int unsigned polls = 0;
+  bit [31:0] data;
+  bit busy_seen;
+  fk_tb_expect e;
+
+  start_block(1);
+  standard_tenant(0, 1, 1024, Queued);
+  standard_tenant(1, 1, 1024, 4);
+  apply_settings();
+
+  // tenant 0: two sequences, one pinned; tenant 1: one sequence
+  cmd_expect(0, OP_OPEN, 0, 120, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 120, 0, 256, ST_OK);
+  preload(120, 0, 256, ModeRandom, 141);
+  cmd_expect(0, OP_OPEN, 0, 121, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 121, 0, 40, ST_OK);
+  cmd_expect(0, OP_PIN, 0, 121, 0, 32, ST_OK);
+  cmd_expect(1, OP_OPEN, 0, 130, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, 130, 0, 40, ST_OK);
+  preload(130, 0, 40, ModeRandom, 142);
+  check_page_counts();
+
+  // K/V reads held back so that decodes queue and teardown stays busy
+  u_hbm.delay_reads(KvBase, KvBase + longint'(NumPages) * PageHeadBytes, 6000);
+  first_tag = next_tag;
+  for (int i = 0; i < int'(Queued); i++) begin
+    send_decode(0, 120, 0, 0, 256 - i, 1'b0, ModeRandom, 141);
+    e = sb.expected[int'(next_tag)-1];
+    e.any_status = 1'b1;
+  end
+  while (u_qsrc.backlog(0) != 0) cycles(8);
+  cycles(50);
+
+  // start
+  teardown_tenants[0] = 1'b1;
+  fk_teardown_start(0);
+  reg_write(RegTeardown, 32'h100);
+  reg_read(RegStatus, data);
+  busy_seen = data[2];
+  reg_read(treg(0, TenRingStatus), data);
+  if (!data[2]) fail("teardown: RING_STATUS.TEARDOWN low while the teardown runs");
+  reg_read(RegTeardown, data);
+  if (!data[8] || data[5:0] != 0) fail($sformatf("teardown: TEARDOWN reads 0x%08h during the teardown", data));
+  if (q_credit[0] !== 1'b0) fail("teardown: q_credit_o[0] high during the teardown");
+  reg_expect_error(1'b1, RegTeardown, 32'h101, 4'hf, "second teardown while BUSY");
+
+  // a new command and a new packet of the tenant
+  desc = make_desc(OP_OPEN, 0, 122, 0, 0, 0, 64'h7d);
+  submit(0, desc, index);
+  late_tag = next_tag;
+  send_decode(0, 120, 0, 0, 16, 1'b0, ModeRandom, 141);
+  u_qsrc.pending[u_qsrc.pending.size()-1].needs_credit = 1'b0;
+  if (sb.expected[int'(late_tag)].status != ST_TORN_DOWN) fail("teardown: model does not refuse the late packet");
+  wait_cpl(0, index, cpl);
+  reg_read(RegStatus, data);
+  if (!data[2]) fail("teardown: STATUS.TEARDOWN_BUSY low before the held K/V reads returned");
+  model_cmd(0, OP_OPEN, 0, 122, 0, 0, 0, cpl);
+  if (cpl.status != ST_TORN_DOWN) fail($sformatf("teardown: new OPEN status 0x%02h", cpl.status));
+
+  // the other tenant's commands run meanwhile
+  cmd_expect(1, OP_APPEND, 0, 130, 0, 8, ST_OK);
+
+  // end
+  u_hbm.delay_reads(0, 0, 0);
+  do begin
+    cycles(32);
+    reg_read(RegStatus, data);
+    busy_seen |= data[2];
+    polls++;
+  end while (data[2] && polls < 2000);
+  if (data[2]) fail("teardown: STATUS.TEARDOWN_BUSY did not fall");
+  if (!busy_seen) fail("teardown: STATUS.TEARDOWN_BUSY never read 1");
+  void'(fk_teardown(0));
+  teardown_tenants[0] = 1'b0;
+  reg_expect(RegTeardown, 0, "TEARDOWN after the end");
+  reg_read(RegErrStatus, data);
+  if (!data[4]) fail("teardown: ERR_STATUS.TEARDOWN_DONE not set");
+  reg_write(RegErrStatus, 32'h10);
+  reg_expect(treg(0, TenRingStatus), 1, "RING_STATUS of tenant 0 after the teardown");
+  reg_expect(treg(0, TenUsage), 0, "USAGE of tenant 0 after the teardown");
+  reg_expect(treg(0, TenPinned), 0, "PINNED of tenant 0 after the teardown");
+  drain("teardown");
+  torn = sb.status_count.exists(int'(ST_TORN_DOWN)) ? sb.status_count[int'(ST_TORN_DOWN)] : 0;
+  $display("teardown: %0d of %0d queued decodes and the late packet returned TORN_DOWN, %0d outputs compared",
+           (torn == 0) ? 0 : torn - 1, Queued, sb.output_checks);
+  if (torn < 2) fail("teardown: no queued decode returned TORN_DOWN");
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+  check_usage(1);
+
+  // the other tenant decodes, and the torn-down tenant can start again
+  send_decode(1, 130, 0, 0, 40, 1'b0, ModeRandom, 142);
+  drain("tenant 1 after the teardown");
+  cmd_expect(0, OP_OPEN, 0, 120, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 120, 0, 16, ST_OK);
+  cmd_expect(1, OP_FREE, 0, 130, 0, 0, ST_OK);
+  cmd_expect(0, OP_FREE, 0, 120, 0, 0, ST_OK);
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+  check_usage(1);
+endtask

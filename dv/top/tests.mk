@@ -17,6 +17,12 @@ TOP_SEED_fairness := 110
 TOP_SEED_reset := 111
 TOP_SEED_axierr := 112
 
+# design-review cases and teardown
+TOP_TESTS_LARGE += r2 r5 teardown
+TOP_SEED_r2 := 113
+TOP_SEED_r5 := 114
+TOP_SEED_teardown := 115
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
