@@ -42,9 +42,9 @@ First review
        state.
      - high
      - Once one block of a miss chain is not inserted, no later block is.
-     - fk_rtree unit test (``make test-rtree``, identical prompts at once) and
-       the Murphi lifecycle model (``make model``); the top-level test is not
-       yet written
+     - ``make test-top-r2-large`` (pass), the fk_rtree unit test
+       (``make test-rtree``, identical prompts at once) and the Murphi
+       lifecycle model (``make model``)
    * - R3
      - Tenant B at its quota hits tenant A's large system prompt. A frees its
        sequences but stays charged for the pages that B holds, and A's next
@@ -74,8 +74,8 @@ First review
      - A DECODE append into a page with more than one reference is refused
        with SHARED_PAGE. APPEND, n = 0 included, copies a shared partly
        filled last page.
-     - fk_pgm unit test (``make test-pgm``, shared-page refusal and copy-on-
-       write); the top-level fork-after-append test is not yet written
+     - ``make test-top-r5-large`` (pass) and the fk_pgm unit test
+       (``make test-pgm``, shared-page refusal and copy-on-write)
 
 Limits and errors
 -----------------

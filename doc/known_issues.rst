@@ -88,11 +88,11 @@ Weaknesses
 Tests
 -----
 
-* No top-level test yet covers teardown, the concurrent identical prompts of
-  finding R2, the fork-after-append case of finding R5, pins with partial
-  unpin (L2), FORK and COMMIT with writes held back (L3), a full completion
-  ring, pool exhaustion with every page pinned, or a reset with lookups in
-  flight.
+* No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
+  with writes held back (L3), a full completion ring, pool exhaustion with
+  every page pinned, or a reset with lookups in flight. The R2 test cannot
+  ring both doorbells in one cycle (one register port) and does not force a
+  freed page to be reused under another prompt.
 * The performance and fairness tests check only the first one or two
   outputs against the model.
 * The small build registers no top-level accuracy, L1, quota or AXI error
