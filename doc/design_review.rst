@@ -243,8 +243,8 @@ Second review
      - high
      - A DECODE append or FILL whose page is a filled tree page or has more
        than one reference is refused with SHARED_PAGE and writes nothing.
-     - fk_pgm unit test (D3 refusals) and fk_sched unit test (shared-page
-       refusals); the top-level test is not yet written
+     - ``make test-top-r5-large`` (pass), the fk_pgm unit test (D3 refusals)
+       and the fk_sched unit test (shared-page refusals)
    * - 4
      - 1,024 sequences share a 3,840-token prefix and need a quarter of the
        pool. Charging every block-table entry uses the whole allowance after
