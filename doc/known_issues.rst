@@ -28,11 +28,12 @@ Targets
   were pipelined further: 2.53 million cells and 1,911 macros, missing the
   2.5 ns clock by 2,912 ps with the worst path in fk_rtree's CRC. It has not
   been run again.
-* Unit synthesis at the slow corner meets 2.5 ns by the synthesis estimate
-  for every unit, but with little margin (fk_qk large +10 ps, fk_kvdma +6 ps,
-  fk_rtree +1 ps, fk_btc +10 ps, fk_sched small 0 ps). The stricter path
-  report of the same runs is negative for fk_qk (-240 to -430 ps) and fk_kvdma
-  small (-82 ps).
+* Each unit was synthesized alone at the slow corner while it was designed
+  (``tools/synth.sh``, RAM wrappers as black boxes), and each met 2.5 ns by
+  the synthesis estimate, but with only a few picoseconds to spare for
+  fk_qk, fk_kvdma, fk_rtree, fk_btc and fk_sched, and with negative slack in
+  the stricter path report for fk_qk and the small fk_kvdma. These runs are
+  not recorded by a make target; ``make synth-unit`` repeats them.
 * A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
   ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
   32-cycle wheel. The requirement is two table cycles plus one verify read;

@@ -1,0 +1,99 @@
+# Fomalhaut-KVC
+
+Fomalhaut-KVC is a paged K/V cache and decode-attention engine for a
+multi-tenant inference ASIC, written in SystemVerilog. It keeps block tables,
+a radix tree of shared prompt prefixes, page reference counts, pins, quotas and
+an exact LRU list, and it runs BF16-by-FP8 decode attention over K/V pages read
+from HBM through 512-bit AXI4 ports. One clock, 400 MHz in ASAP7.
+
+```
+            APB4                host AXI4 (128)            q_in (AXIS 512)   att_out (AXIS 512)
+              |                       |                          |                  ^
+          +--------+  ring regs  +---------+   commands   +-----------+        +--------+
+          | fk_csr |------------>| fk_cmdq |------------->|  fk_pgm   |        | fk_pv  |
+          +--------+             +---------+  completions | seq table |        +--------+
+              | settings              ^ tokens         | page recs |            ^
+              v                       |                 +-----------+            |
+        all units              +-----------+  steps   |   |   ^ checks     +--------+
+                               | fk_rtree  |<-------->|   |   |            | fk_smx |
+                               +-----------+          v   |   |            +--------+
+                                     | verify     +--------+  |               ^
+                                     |            | fk_lru |  |               |
+                                     |            +--------+  |           +--------+
+                                     |                 map    |           | fk_qk  |
+                                     |                  v     |           +--------+
+                                     |            +--------+ +-----------+    ^
+                                     |            | fk_btc |<| fk_sched  |    | slots
+                                     |            +--------+ +-----------+    |
+                                     |                 | tasks    | appends   |
+                                     v                 v          v           |
+                               +--------------------------------------------------+
+                               |                     fk_kvdma                     |
+                               +--------------------------------------------------+
+                                   hbm_rd[R] (AXI4 AR/R, 512)   hbm_wr (AXI4 AW/W/B, 512)
+```
+
+## Features
+
+- Two builds from one `fk_top` and its `Build` parameter: large (64 tenants,
+  1,024 sequences, 65,536 pages, four read ports, 2,048 MACs) and small (16
+  tenants, 256 sequences, 16,384 pages, one read port, 512 MACs). The file
+  lists are `rtl/fk_large.f` and `rtl/fk_small.f`.
+- Decode attention with an online softmax over paged FP8 E4M3 K/V with
+  per-page, per-head BF16 scales and BF16 queries, eight query heads per KV
+  head, exact group sums and a table-and-Newton reciprocal.
+- Radix tree of shared prompt prefixes in a two-bank, 4-way node table with
+  CRC-64 fingerprints, verify reads of the token header, generation checks
+  and a fixed per-node schedule for 16 lookups in flight.
+- Page manager with free list, reference and pin counts, per-tenant quotas and
+  reserves charged per distinct page, copy-on-write, speculative appends with
+  commit and rollback, and background eviction from an exact LRU list.
+- Weighted deficit round robin over K/V bytes, write fences per sequence and
+  head, per-tenant command and completion rings with level interrupts, APB
+  registers with shadow settings.
+
+The specification is `doc/interface.rst`. `doc/microarchitecture.rst`
+describes the channels between units, `doc/design_review.rst` the review
+findings and their tests, `doc/models.rst` the protocol models, and
+`doc/known_issues.rst` what is missing or failing. The register header for
+software is `sw/fk_regs.h`.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint test elab
+```
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build |
+| `make test` | every unit and top-level test on fixed seeds, in parallel; listed known failures are reported but do not fail it |
+| `make elab` | elaboration check of each build: no latch, combinational loop, undriven or multiply driven net |
+| `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
+| `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
+| `make synth` | synthesis of the whole large build (outside CI) |
+
+The tools and which one runs each step are listed in `tools/README.rst`.
+Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
+
+## Measured results
+
+Figures from the runs of this tree, each with the make target that measured
+it. Targets are those of the requirements.
+
+| result | large | small | target | measured by |
+|---|---|---|---|---|
+| read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.982 | at least 0.90 | `make test-top-perf-large`, `make test-top-perf-small` |
+| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 1.8% | 0.8% | within 3% | `make test-top-fairness-large`, `make test-top-fairness-small` |
+| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V) | 0.268 | 0.268 | at most 1 | `make test-array` |
+| node-table inserts that fail at 50% / 75% load | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
+| a tenant's lookup latency with other tenants' trees empty and full | 503 and 503 cycles | 503 and 503 cycles | identical | `make test-rtree` |
+
+Every test registered in `make test` passes (33 targets, `make test`). The
+performance test runs one context at a time, and the accuracy figure comes
+from the array's unit test; the top-level decode and accuracy tests check
+every output against the bound. Synthesis of the whole large build, place and
+route and the equivalence check have not yet given a result, and batching of
+queries is not built: see `doc/known_issues.rst`.
