@@ -24,10 +24,12 @@ Features not built
 Targets
 -------
 
-* ``make synth`` was run once, before fk_qk and fk_rtree's fingerprint logic
-  were pipelined further: 2.53 million cells and 1,911 macros, missing the
-  2.5 ns clock by 2,912 ps with the worst path in fk_rtree's CRC. It has not
-  been run again.
+* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
+  The first run missed by 2,912 ps with the worst path in fk_rtree's CRC; the
+  second, after the CRC, fk_qk and fk_pv changes, gave 2,572,980 cells
+  (487,803 registers) and missed by 921 ps, with the worst path in fk_pv from
+  the pass tag register into the pass accumulator. The best figure is
+  -921 ps.
 * Each unit was synthesized alone at the slow corner while it was designed
   (``tools/synth.sh``, RAM wrappers as black boxes), and each met 2.5 ns by
   the synthesis estimate, but with only a few picoseconds to spare for
