@@ -91,7 +91,7 @@ it. Targets are those of the requirements.
 | node-table inserts that fail at 50% / 75% load | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 | a tenant's lookup latency with other tenants' trees empty and full | 503 and 503 cycles | 503 and 503 cycles | identical | `make test-rtree` |
 
-Every test registered in `make test` passes (33 targets, `make test`). The
+Every test registered in `make test` passes (34 targets, `make test`). The
 performance test runs one context at a time, and the accuracy figure comes
 from the array's unit test; the top-level decode and accuracy tests check
 every output against the bound. Synthesis of the whole large build, place and
