@@ -91,10 +91,10 @@ Weaknesses
 Tests
 -----
 
-* Mutants m06 (fk_pgm, a reserve step changed) and m23 (fk_sched, the cap on
-  a waiting tenant's deficit changed) survive their units' whole tests, so the
-  rows of fk_pgm and fk_sched do not yet run in ``make test``. No row was
-  drawn in fk_smx, fk_lru or fk_btc.
+* Mutants m06 (fk_pgm, a bank-1 charge count decremented by two) and m23
+  (fk_sched, the cap on a waiting tenant's deficit changed) survive their
+  units' whole tests, so the rows of fk_pgm and fk_sched do not yet run in
+  ``make test``. No row was drawn in fk_smx, fk_lru or fk_btc.
 
 * No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
   with writes held back (L3), a full completion ring, pool exhaustion with
