@@ -94,7 +94,16 @@ Tests
 * Mutants m06 (fk_pgm, a bank-1 charge count decremented by two) and m23
   (fk_sched, the cap on a waiting tenant's deficit changed) survive their
   units' whole tests, so the rows of fk_pgm and fk_sched do not yet run in
-  ``make test``. No row was drawn in fk_smx, fk_lru or fk_btc.
+  ``make test``. No row was drawn in fk_smx, fk_lru or fk_btc. m06 needs a
+  unit case where one tenant maps a page twice with its charge pair in bank 1
+  and then frees both mappings. m23 cannot be caught from the specification,
+  which does not state how many quanta a waiting tenant may carry over; the
+  specification must state it first.
+* The mutant runner takes a simulator build error that slang accepts as a
+  kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
+  run did not finish.
+* make lint takes about three minutes a build, most of it in Verilator's
+  elaboration.
 
 * No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
   with writes held back (L3), a full completion ring, pool exhaustion with
