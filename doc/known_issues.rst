@@ -30,12 +30,15 @@ Targets
   (487,803 registers) and missed by 921 ps, with the worst path in fk_pv from
   the pass tag register into the pass accumulator. The best figure is
   -921 ps.
-* Each unit was synthesized alone at the slow corner while it was designed
-  (``tools/synth.sh``, RAM wrappers as black boxes), and each met 2.5 ns by
-  the synthesis estimate, but with only a few picoseconds to spare for
-  fk_qk, fk_kvdma, fk_rtree, fk_btc and fk_sched, and with negative slack in
-  the stricter path report for fk_qk and the small fk_kvdma. These runs are
-  not recorded by a make target; ``make synth-unit`` repeats them.
+* Unit synthesis of the large build at the slow corner with the RAM macros
+  (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
+  side of every port): fk_qk meets 2.5 ns with 34 ps to spare (627,821
+  cells), fk_smx with 2 ps, fk_pv misses by 122 ps on the combinational path
+  from ``prob_valid_i`` to ``vread_o``, and fk_kvdma misses by 106 ps from a
+  page-buffer macro's read register to ``vdata_o``. Both misses run through
+  a port in and out of the unit in one cycle, which the port budgets count
+  twice. Other units were synthesized only during design, with the RAMs as
+  black boxes, and met by a few picoseconds.
 * A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
   ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
   32-cycle wheel. The requirement is two table cycles plus one verify read;
