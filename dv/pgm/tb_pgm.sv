@@ -1000,7 +1000,7 @@ module tb;
     compare_state("speculation free");
   endtask
 
-  // prefix lookups, fill, hits, eviction and a stale generation (issue 4, L1)
+  // prefix lookups, fill, hits, eviction and a stale generation (L1)
   task automatic case_prefix();
     cmd_rsp_t response;
     step_req_t request;
