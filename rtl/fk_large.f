@@ -8,7 +8,6 @@ rtl/fk_cmdq_rd.sv
 rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
 rtl/fk_pgm_pkg.sv
-rtl/fk_pgm_fifo.sv
 rtl/fk_pgm_alloc.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv

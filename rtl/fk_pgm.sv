@@ -295,20 +295,26 @@ module fk_pgm
       .source_count_o  (source_count)
   );
 
-  fk_pgm_fifo #(
+  logic lookup_done_fifo_in_ready;
+  logic lookup_done_fifo_out_valid;
+
+  fk_fifo #(
       .Width($bits(lookup_rsp_t)),
       .Depth(NumLookups)
   ) u_lookup_done_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (lookup_done_valid_i),
-      .push_data_i(lookup_done_i),
-      .pop_i      (lookup_done_pop),
-      .pop_data_o (lookup_done_head),
-      .empty_o    (lookup_done_empty),
-      .full_o     (lookup_done_full),
+      .in_valid_i (lookup_done_valid_i),
+      .in_ready_o (lookup_done_fifo_in_ready),
+      .in_data_i  (lookup_done_i),
+      .out_valid_o(lookup_done_fifo_out_valid),
+      .out_ready_i(lookup_done_pop),
+      .out_data_o (lookup_done_head),
       .count_o    (lookup_done_count_unused)
   );
+
+  assign lookup_done_empty = !lookup_done_fifo_out_valid;
+  assign lookup_done_full = !lookup_done_fifo_in_ready;
 
   fk_pgm_cmd #(
       .Build(Build)
@@ -410,65 +416,89 @@ module fk_pgm
   );
 
   // secondary queues
-  fk_pgm_fifo #(
+  logic child_fifo_in_ready;
+  logic child_fifo_out_valid;
+
+  fk_fifo #(
       .Width(PageW + 1),
       .Depth(QueueDepth)
   ) u_child_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (child_push),
-      .push_data_i({child_inc, child_page}),
-      .pop_i      (child_pop),
-      .pop_data_o (child_head),
-      .empty_o    (child_empty),
-      .full_o     (child_full),
+      .in_valid_i (child_push),
+      .in_ready_o (child_fifo_in_ready),
+      .in_data_i  ({child_inc, child_page}),
+      .out_valid_o(child_fifo_out_valid),
+      .out_ready_i(child_pop),
+      .out_data_o (child_head),
       .count_o    (child_count_unused)
   );
 
-  fk_pgm_fifo #(
+  assign child_empty = !child_fifo_out_valid;
+  assign child_full = !child_fifo_in_ready;
+
+  logic fill_fifo_in_ready;
+  logic fill_fifo_out_valid;
+
+  fk_fifo #(
       .Width($bits(fill_done_t)),
       .Depth(8)
   ) u_fill_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (fill_done_valid_i),
-      .push_data_i(fill_done_i),
-      .pop_i      (fill_pop),
-      .pop_data_o (fill_head),
-      .empty_o    (fill_empty),
-      .full_o     (fill_full),
+      .in_valid_i (fill_done_valid_i),
+      .in_ready_o (fill_fifo_in_ready),
+      .in_data_i  (fill_done_i),
+      .out_valid_o(fill_fifo_out_valid),
+      .out_ready_i(fill_pop),
+      .out_data_o (fill_head),
       .count_o    (fill_count_unused)
   );
 
-  fk_pgm_fifo #(
+  assign fill_empty = !fill_fifo_out_valid;
+  assign fill_full = !fill_fifo_in_ready;
+
+  logic node_fifo_in_ready;
+  logic node_fifo_out_valid;
+
+  fk_fifo #(
       .Width($bits(node_cmd_t)),
       .Depth(NodeDepth)
   ) u_node_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (node_push),
-      .push_data_i(node_push_data),
-      .pop_i      (node_cmd_valid_o && node_cmd_ready_i),
-      .pop_data_o (node_cmd_o),
-      .empty_o    (node_empty),
-      .full_o     (node_full),
+      .in_valid_i (node_push),
+      .in_ready_o (node_fifo_in_ready),
+      .in_data_i  (node_push_data),
+      .out_valid_o(node_fifo_out_valid),
+      .out_ready_i(node_cmd_valid_o && node_cmd_ready_i),
+      .out_data_o (node_cmd_o),
       .count_o    (node_count)
   );
 
-  fk_pgm_fifo #(
+  assign node_empty = !node_fifo_out_valid;
+  assign node_full = !node_fifo_in_ready;
+
+  logic step_map_fifo_in_ready;
+  logic step_map_fifo_out_valid;
+
+  fk_fifo #(
       .Width($bits(map_req_t)),
       .Depth(QueueDepth)
   ) u_step_map_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (step_map_push),
-      .push_data_i(step_map),
-      .pop_i      (step_map_pop),
-      .pop_data_o (step_map_head),
-      .empty_o    (step_map_empty),
-      .full_o     (step_map_full),
+      .in_valid_i (step_map_push),
+      .in_ready_o (step_map_fifo_in_ready),
+      .in_data_i  (step_map),
+      .out_valid_o(step_map_fifo_out_valid),
+      .out_ready_i(step_map_pop),
+      .out_data_o (step_map_head),
       .count_o    (step_map_count_unused)
   );
+
+  assign step_map_empty = !step_map_fifo_out_valid;
+  assign step_map_full = !step_map_fifo_in_ready;
 
   // commands, teardown and checks wait for the charge table sweep
   assign cmd_ready_o = engine_cmd_ready && !sweeping;
@@ -648,20 +678,26 @@ module fk_pgm
 
   assign tag_head = map_src_e'(tag_head_bits);
 
-  fk_pgm_fifo #(
+  logic map_tag_fifo_in_ready;
+  logic map_tag_fifo_out_valid;
+
+  fk_fifo #(
       .Width($bits(map_src_e)),
       .Depth(QueueDepth)
   ) u_map_tag_fifo (
       .clk_i,
       .rst_ni,
-      .push_i     (tag_push),
-      .push_data_i(map_grant),
-      .pop_i      (tag_pop),
-      .pop_data_o (tag_head_bits),
-      .empty_o    (tag_empty),
-      .full_o     (tag_full),
+      .in_valid_i (tag_push),
+      .in_ready_o (map_tag_fifo_in_ready),
+      .in_data_i  (map_grant),
+      .out_valid_o(map_tag_fifo_out_valid),
+      .out_ready_i(tag_pop),
+      .out_data_o (tag_head_bits),
       .count_o    (tag_count_unused)
   );
+
+  assign tag_empty = !map_tag_fifo_out_valid;
+  assign tag_full = !map_tag_fifo_in_ready;
 
   // step answers, PgmStepLat cycles after the step
   always_comb begin

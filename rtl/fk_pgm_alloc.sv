@@ -85,20 +85,26 @@ module fk_pgm_alloc
       .rdata_o(list_rdata)
   );
 
-  fk_pgm_fifo #(
+  logic reserve_in_ready;
+  logic reserve_out_valid;
+
+  fk_fifo #(
       .Width($bits(slot_t)),
       .Depth(ReserveDepth)
   ) u_reserve (
       .clk_i,
       .rst_ni,
-      .push_i     (reserve_push),
-      .push_data_i(reserve_push_data),
-      .pop_i      (reserve_pop_i),
-      .pop_data_o (reserve_head),
-      .empty_o    (reserve_empty),
-      .full_o     (reserve_full),
+      .in_valid_i (reserve_push),
+      .in_ready_o (reserve_in_ready),
+      .in_data_i  (reserve_push_data),
+      .out_valid_o(reserve_out_valid),
+      .out_ready_i(reserve_pop_i),
+      .out_data_o (reserve_head),
       .count_o    (reserve_count)
   );
+
+  assign reserve_empty = !reserve_out_valid;
+  assign reserve_full = !reserve_in_ready;
 
   // refill choice
   always_comb begin

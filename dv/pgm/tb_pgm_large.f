@@ -3,7 +3,7 @@ rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_pgm_pkg.sv
-rtl/fk_pgm_fifo.sv
+rtl/fk_fifo.sv
 rtl/fk_pgm_alloc.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv
