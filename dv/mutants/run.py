@@ -128,7 +128,7 @@ def evidence(log, offset):
 
 
 def copy_tree(dest, rev):
-    """The work tree but build/ and .git, or with a revision the files of that commit."""
+    """The work tree's known files but build/, or with a revision the files of that commit."""
     if dest.exists():
         shutil.rmtree(dest)
     if rev:
@@ -141,12 +141,19 @@ def copy_tree(dest, rev):
         shutil.copy2(ROOT / "dv" / "mutants" / "tests.mk", dest / "dv" / "mutants" / "tests.mk")
         return
 
-    def ignore(folder, names):
-        if pathlib.Path(folder).resolve() == ROOT:
-            return [name for name in names if name in ("build", ".git")]
-        return [name for name in names if name == "__pycache__"]
-
-    shutil.copytree(ROOT, dest, ignore=ignore, symlinks=True)
+    # only the files git knows, so that scratch files other runs create and delete in the
+    # tree meanwhile are never copied; a file deleted after the listing is skipped
+    listing = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+                             cwd=ROOT, check=True, capture_output=True).stdout
+    for name in listing.decode().split("\0"):
+        if not name or name.startswith("build/") or "__pycache__" in name:
+            continue
+        target = dest / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        try:
+            shutil.copy2(ROOT / name, target, follow_symlinks=False)
+        except FileNotFoundError:
+            pass
 
 
 def source_lines(path, rev):
