@@ -91,8 +91,9 @@ map_req           pgm to btc      READ or WRITE one block-table entry; answered 
                                   translation will see it, before HBM
                                   acknowledges the line write
 check             sched to pgm    packet check against the sequence table;
-                                  answers status, anchor and, for an append or a
-                                  FILL, the target page
+                                  answers status, anchor, the anchor's depth in
+                                  blocks and, for an append or a FILL, the
+                                  target page
 fence             pgm to sched    is a sequence held by a job slot or by an
                                   outstanding write; answered the next cycle
 fill_done         sched to pgm    every write of a FILL is acknowledged; pgm sets

@@ -168,6 +168,7 @@ module fk_pgm
   logic anchor_we;
   seq_t anchor_seq;
   page_t anchor;
+  logic [BlockW:0] anchor_depth;
   logic busy_valid;
   seq_t busy_seq;
   logic lookup_done_full;
@@ -380,6 +381,7 @@ module fk_pgm
       .anchor_we_o        (anchor_we),
       .anchor_seq_o       (anchor_seq),
       .anchor_o           (anchor),
+      .anchor_depth_o     (anchor_depth),
       .busy_valid_o       (busy_valid),
       .busy_seq_o         (busy_seq)
   );
@@ -403,6 +405,7 @@ module fk_pgm
       .anchor_we_i    (anchor_we),
       .anchor_seq_i   (anchor_seq),
       .anchor_i       (anchor),
+      .anchor_depth_i (anchor_depth),
       .map_valid_o    (check_map_valid),
       .map_ready_i    (check_map_ready),
       .map_o          (check_map),

@@ -28,6 +28,7 @@ module fk_pgm_check
     input logic                  anchor_we_i,
     input seq_t                  anchor_seq_i,
     input page_t                 anchor_i,
+    input logic    [   BlockW:0] anchor_depth_i,
 
     // target page of an append or a FILL
     output logic     map_valid_o,
@@ -62,22 +63,24 @@ module fk_pgm_check
   page_t page_q;
   page_t anchor_q;
   page_t anchor_rdata;
+  logic [BlockW:0] anchor_depth_q;
+  logic [BlockW:0] anchor_depth_rdata;
   logic [SeqIdxW-1:0] index;
   block_t target_block;
   status_e status;
   logic blocked;
 
   fk_ram_1r1w #(
-      .Width(PageW),
+      .Width(PageW + BlockW + 1),
       .Depth(NumSeqs)
   ) u_anchor_ram (
       .clk_i,
       .we_i   (anchor_we_i),
       .waddr_i(anchor_seq_i[SeqIdxW-1:0]),
-      .wdata_i(anchor_i),
+      .wdata_i({anchor_i, anchor_depth_i}),
       .re_i   (state_q == C_WAIT && !blocked),
       .raddr_i(index),
-      .rdata_o(anchor_rdata)
+      .rdata_o({anchor_rdata, anchor_depth_rdata})
   );
 
   assign index = req_q.seq[SeqIdxW-1:0];
@@ -137,6 +140,7 @@ module fk_pgm_check
   assign check_rsp_valid_o = (state_q == C_RESPOND);
   assign check_rsp_o.status = status_q;
   assign check_rsp_o.anchor = anchor_q;
+  assign check_rsp_o.shared_blocks = anchor_depth_q;
   assign check_rsp_o.page = page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,6 +150,7 @@ module fk_pgm_check
       status_q <= ST_OK;
       page_q <= '0;
       anchor_q <= '0;
+      anchor_depth_q <= '0;
     end else begin
       unique case (state_q)
         C_IDLE: begin
@@ -163,6 +168,7 @@ module fk_pgm_check
         C_STATUS: begin
           status_q <= status;
           anchor_q <= anchor_rdata;
+          anchor_depth_q <= anchor_depth_rdata;
           state_q  <= (status == ST_OK && req_q.kind != CHECK_DECODE) ? C_MAP : C_RESPOND;
         end
         C_MAP: begin

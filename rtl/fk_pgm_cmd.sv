@@ -90,6 +90,7 @@ module fk_pgm_cmd
     output logic                  anchor_we_o,
     output seq_t                  anchor_seq_o,
     output page_t                 anchor_o,
+    output logic      [BlockW:0]  anchor_depth_o,
     output logic                  busy_valid_o,
     output seq_t                  busy_seq_o
 );
@@ -190,6 +191,7 @@ module fk_pgm_cmd
   spec_entry_t [SpecEntries-1:0] spec_q;
   logic [SpecEntries-1:0] spec_valid_q;
   page_t anchor_q;
+  logic [BlockW:0] anchor_depth_q;
   logic cow_pinned_q;
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
@@ -210,9 +212,11 @@ module fk_pgm_cmd
   logic anchor_we;
   seq_t anchor_waddr;
   page_t anchor_wdata;
+  logic [BlockW:0] anchor_depth_wdata;
   logic anchor_re;
   logic [SeqIdxW-1:0] anchor_raddr;
   page_t anchor_rdata;
+  logic [BlockW:0] anchor_depth_rdata;
 
   fk_ram_1rw #(
       .Width($bits(spec_entry_t) * SpecEntries),
@@ -227,16 +231,16 @@ module fk_pgm_cmd
   );
 
   fk_ram_1r1w #(
-      .Width(PageW),
+      .Width(PageW + BlockW + 1),
       .Depth(NumSeqs)
   ) u_anchor_ram (
       .clk_i,
       .we_i   (anchor_we),
       .waddr_i(anchor_waddr[$clog2(NumSeqs)-1:0]),
-      .wdata_i(anchor_wdata),
+      .wdata_i({anchor_wdata, anchor_depth_wdata}),
       .re_i   (anchor_re),
       .raddr_i(anchor_raddr),
-      .rdata_o(anchor_rdata)
+      .rdata_o({anchor_rdata, anchor_depth_rdata})
   );
 
   // decode of the accepted command
@@ -355,6 +359,7 @@ module fk_pgm_cmd
   assign anchor_we_o = anchor_we;
   assign anchor_seq_o = anchor_waddr;
   assign anchor_o = anchor_wdata;
+  assign anchor_depth_o = anchor_depth_wdata;
 
   // payload ram ports
   always_comb begin
@@ -384,10 +389,12 @@ module fk_pgm_cmd
     anchor_we = 1'b0;
     anchor_waddr = cmd_q.seq;
     anchor_wdata = anchor_q;
+    anchor_depth_wdata = anchor_depth_q;
     if (state_q == S_FINISH && status_q == ST_OK) begin
       if (cmd_q.opcode == OP_OPEN) begin
         anchor_we = 1'b1;
         anchor_wdata = '1;
+        anchor_depth_wdata = '0;
       end else if (cmd_q.opcode == OP_FORK) begin
         anchor_we = 1'b1;
         anchor_waddr = cmd_q.seq_dst;
@@ -397,6 +404,7 @@ module fk_pgm_cmd
       anchor_we = 1'b1;
       anchor_waddr = lookup_seq_q[lookup_done_i.lookup];
       anchor_wdata = lookup_done_i.anchor;
+      anchor_depth_wdata = lookup_done_i.hits;
     end
   end
 
@@ -492,6 +500,7 @@ module fk_pgm_cmd
       spec_q <= '0;
       spec_valid_q <= '0;
       anchor_q <= '0;
+      anchor_depth_q <= '0;
       cow_pinned_q <= 1'b0;
       map_q <= '0;
       uop_q <= '0;
@@ -549,6 +558,7 @@ module fk_pgm_cmd
           spec_q <= spec_ram_rdata;
           spec_valid_q <= seq_entry_valid_q[seq_index];
           anchor_q <= anchor_rdata;
+          anchor_depth_q <= anchor_depth_rdata;
           state_q <= S_FINISH;
           if (32'(cmd_q.tenant) >= NumTenants || (teardown_mask_i[tenant_index] && !teardown_q)) begin
             status_q <= ST_TORN_DOWN;

@@ -509,9 +509,12 @@ package fk_pkg;
     block_t block;
   } check_req_t;
 
+  // shared_blocks is the anchor's depth: blocks 0 to shared_blocks - 1 are the tree pages
+  // that every sequence with the same anchor maps
   typedef struct packed {
     status_e status;
     page_t anchor;
+    logic [BlockW:0] shared_blocks;
     page_t page;
   } check_rsp_t;
 
