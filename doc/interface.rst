@@ -272,17 +272,21 @@ Credit and acceptance
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``q_credit_o[t]`` is high while a job slot is free, tenant t holds fewer
-unfinished packets than its ``JOB_LIMIT``, tenant t is not being torn down,
-and the node-table sweep after reset has ended. The header beat of a packet is
-accepted only while its tenant's credit is high. A source may present a header
-without credit, and the header then waits with ``q_in_tready_o`` low, which
-holds back the whole stream. Credit can fall in the cycle after a header is
-accepted, so a source must check it again before each packet.
+job slots than its ``JOB_LIMIT``, tenant t is not being torn down, and the
+node-table sweep after reset has ended. An accepted packet holds a job slot
+from its header until its result has been sent, unless its header alone shows
+that it will be refused (see `Packet checks`_).
 
-Two kinds of packet are taken without credit and refused at once: a packet
-whose ``tenant`` is not below T (BAD_ARG), and a packet of a tenant that is
-being torn down (TORN_DOWN). Both are drained to TLAST and answered by a
-header-only result.
+The header beat of a packet is accepted only while its tenant's credit is
+high. A source may present a header without credit, and the header then waits
+with ``q_in_tready_o`` low, which holds back the whole stream. Credit can fall
+in the cycle after a header is accepted, so a source must check it again
+before each packet.
+
+A packet whose header alone shows that it will be refused is taken without
+credit and holds no job slot. It is drained to TLAST and answered by a
+header-only result. Among these are a packet whose ``tenant`` is not below T
+(BAD_ARG) and a packet of a tenant that is being torn down (TORN_DOWN).
 
 The body of an accepted packet is taken at full rate while the engine has
 room. ``q_in_tready_o`` can be low inside a packet for a bounded time.
@@ -290,10 +294,13 @@ room. ``q_in_tready_o`` can be low inside a packet for a bounded time.
 Packet checks
 ~~~~~~~~~~~~~
 
-A packet is checked against the sequence table when its header is accepted.
-A packet that fails a check has no side effect (nothing is written and nothing
-is charged), its remaining beats are drained to TLAST, and its result is the
-header with the status of the first failing check in this table.
+Every packet is checked against the rules in this table. A packet that fails
+a check has no side effect (nothing is written and nothing is charged), its
+remaining beats are drained to TLAST, and its result is the header with the
+status of the first rule in the table that it breaks. The order holds
+whatever the point at which each rule is found, be it the header, the last
+beat or the sequence table. The sequence table is read while the payload of
+a DECODE is received, so the check adds no time to a DECODE that passes it.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +342,28 @@ header with the status of the first failing check in this table.
      - MEM_ERROR
      - an HBM read for the job (K/V, header or block table) returned an error
        response; reported for an accepted packet and counted
+
+The length rule (order 2) is applied to every packet of a known type. A
+packet of an unknown type is drained to its first TLAST and returns
+BAD_TYPE. TKEEP plays no part in the checks. The ``position`` of a DECODE
+without APPEND is not checked at all. It is echoed in the result and has no
+other effect, whatever its value.
+
+The header alone shows that a packet will be refused when any of these holds:
+
+* ``type`` is unknown, or TLAST is set on the header beat;
+* ``tenant`` is not below T, a DECODE's ``head`` is not below H, or the
+  tenant is being torn down;
+* ``seq`` is not below S;
+* the packet breaks rule 6 or 7 for every sequence length, that is an APPEND
+  whose ``position`` is 16,384 or more or whose ``ctx_len`` is not
+  ``position`` + 1, a DECODE without APPEND whose ``ctx_len`` exceeds
+  16,384, or a FILL whose ``block`` is 1,024 or more.
+
+Such a packet still gets the status of the first rule that it breaks, which
+can be one found in the sequence table. An APPEND at position 20,000 of a
+sequence that belongs to another tenant returns BAD_SEQ, and a DECODE of 20
+beats with an unknown ``head`` returns BAD_LENGTH.
 
 Note that a FILL whose beats have already been written when an early TLAST
 ends it returns BAD_LENGTH with the page's K/V partly written. The node's
@@ -1274,15 +1303,100 @@ sent. DECODE jobs enter one of the eight array contexts, and the array reads
 the K/V pages of blocks 0 to ceil(``ctx_len`` / 16) - 1 once, scaled by each
 page's scales.
 
-K/V reads are scheduled by weighted deficit round robin over tenants in
-bytes of K/V, in burst groups of one 16-beat burst on every lane (4 KB in the
-large build, 1 KB in the small build). Over 50,000 cycles, a backlogged
-tenant's share of the fetched K/V bytes is within 3% of its weight's share of
-the weights of all backlogged tenants.
+Deficit round robin
+~~~~~~~~~~~~~~~~~~~
 
-DECODE jobs of one tenant on the same KV head whose sequences have the same
-anchor can be batched, so a shared page is fetched once for up to four jobs.
-Batching never crosses tenants and never changes a result.
+K/V reads are scheduled over tenants by weighted deficit round robin in
+burst groups. A burst group is one 16-beat burst on every lane, 4 KB of K/V in
+the large build and 1 KB in the small build, so one page-head block is one
+burst group in the large build and four in the small build.
+
+Every tenant has a deficit, counted in burst groups. A tenant is backlogged
+while it has a DECODE job whose page requests have not all been issued,
+whether the job holds an array context or waits for one. The backlogged
+tenants are served in turns, in ascending tenant order, wrapping from the
+last tenant to tenant 0. At the start of its turn a tenant's deficit grows by
+its ``WEIGHT`` (one quantum). During the turn the tenant issues burst groups
+of its jobs, each costing one unit, until its deficit is zero or none of its
+burst groups can be issued, and the turn then passes to the next backlogged
+tenant.
+
+A tenant that is no longer backlogged when its turn ends loses its deficit. A
+backlogged tenant that cannot spend its deficit, because its jobs wait for a
+context, for a write to be acknowledged or for admission, keeps it for its
+next turn, up to four quanta: after the increment at the start of a turn, the
+deficit is at most 4 x ``WEIGHT``. A tenant that has waited for many turns
+therefore issues at most 4 x ``WEIGHT`` burst groups in a row before another
+backlogged tenant is served. Four quanta make up the turns that a tenant
+misses while it waits for a context, so shares hold whether or not a tenant
+holds a context, and they bound the time for which a returning tenant keeps
+the read ports from the others.
+
+Over 50,000 cycles, a backlogged tenant's share of the fetched K/V bytes is
+within 3% of its weight's share of the weights of all backlogged tenants.
+
+Admission and batches
+~~~~~~~~~~~~~~~~~~~~~
+
+A DECODE job waits in its job slot until it is admitted into a free array
+context, and its state in the array is initialized at admission. Admission
+follows the turns of the round robin. On its turn, a tenant none of whose
+jobs in contexts has a page request left to issue admits its oldest waiting
+job. A tenant's jobs are therefore issued one job, or one batch, at a time,
+and a tenant's next job waits while one of its jobs in a context still has
+page requests to issue.
+
+Jobs that share pages are batched, so one fetch of a shared page serves up
+to four queries. A batch is formed when its first job (the leader) is
+admitted. Every other waiting DECODE job of the same tenant and KV head, whose
+sequence has the same anchor and anchor depth as the leader's, joins the
+batch, oldest first, while the batch has fewer than four members and an array
+context is free. Each member takes a context of its own. The anchor and its
+depth S are those returned by the sequence's PREFIX (or copied by FORK), and
+blocks 0 to S - 1 of every sequence with that anchor map the same pages. A job
+whose sequence has no anchor (S = 0) or whose ``ctx_len`` is 0 neither leads
+nor joins a batch.
+
+A batch never spans two tenants. Every burst group is then charged to the
+tenant whose queries use it, and neither the bytes fetched for a tenant nor
+the time its jobs wait depend on another tenant's jobs.
+
+For member m with context length c_m, let n_m = min(S, ceil(c_m / 16)) be its
+number of shared blocks and N the largest n_m in the batch.
+
+* Blocks 0 to N - 1 are fetched once for the whole batch. The page task of
+  shared block b carries every member with n_m > b, each with its own valid
+  token count min(16, c_m - 16 b). A member whose count would be zero is left
+  out of the task.
+* Blocks n_m to ceil(c_m / 16) - 1 are the private blocks of member m and are
+  fetched for m alone. No private block of any member is requested before
+  the request for shared block N - 1 has been issued.
+* The batch's tenant is charged one deficit unit for every burst group
+  fetched, shared or private. A shared burst group is therefore charged once,
+  in K/V bytes fetched, however many members it serves.
+* Each member's result is the one it would have had alone. A read error on a
+  shared page ends every member that the page task carries with MEM_ERROR.
+
+A context finishes when every page request that carries it has been issued
+and none of those page tasks is still in the array. It then sends its result
+and frees its context, whatever the state of the other members. A batch never
+waits for one of its members:
+
+* A packet that fails a packet check never becomes a job, and a batch is
+  formed only from jobs that are waiting when its leader is admitted, so a
+  refused packet never holds up a batch.
+* A member with fewer shared blocks than N (such as one with ``ctx_len`` 1)
+  takes part only in the shared tasks of its own blocks. It finishes once
+  they are done, and the batch goes on without it.
+* Teardown of the tenant reaches every member alike. Members in contexts
+  finish normally, and jobs that were still waiting are answered TORN_DOWN
+  and join no batch.
+* A tenant whose deficit is used up stops the batch as it would stop a
+  single job, until its next turn. No batch waits for the deficit of another
+  tenant.
+
+A shared request waits, as a private one does, while a member's sequence and
+head have a write outstanding from an earlier packet (see `Ordering`_).
 
 Ordering
 --------
@@ -1307,7 +1421,8 @@ and a test must accept each of them.
      - Free, apart from the charge rule, which is checked in the order the
        commands start.
    * - packet and command on one sequence
-     - The packet is checked against the sequence record at its header. FORK
+     - The packet is checked against the sequence record after its header
+       has been accepted and before its result. FORK
        (source), FREE, COMMIT and a copying APPEND wait until no job slot
        holds the sequence and none of its writes is outstanding, and they
        also wait for a packet that is accepted while they wait. Which of the
