@@ -1350,8 +1350,12 @@ Jobs that share pages are batched, so one fetch of a shared page serves up
 to four queries. A batch is formed when its first job (the leader) is
 admitted. Every other waiting DECODE job of the same tenant and KV head, whose
 sequence has the same anchor and anchor depth as the leader's, joins the
-batch, oldest first, while the batch has fewer than four members and an array
-context is free. Each member takes a context of its own. The anchor and its
+batch, oldest first, while an array context is free and the batch has fewer
+members than its limit. Each member takes a context of its own. The limit is
+four while at most two tenants are backlogged, two while three or four are,
+and one (no batch) while more are, so a batch never takes more than its
+tenant's share of the eight contexts and every backlogged tenant can still
+hold one. The anchor and its
 depth S are those returned by the sequence's PREFIX (or copied by FORK), and
 blocks 0 to S - 1 of every sequence with that anchor map the same pages. A job
 whose sequence has no anchor (S = 0) or whose ``ctx_len`` is 0 neither leads

@@ -93,6 +93,11 @@ module fk_btc
   logic [NumTrackers-1:0] wr_trk_valid_q;
   line_idx_t wr_trk_line_q[NumTrackers];
 
+  // line read ahead for a newly accepted job, held by no context
+  logic prefetch_valid_q;
+  seq_t prefetch_seq_q;
+  bt_line_t prefetch_line_q;
+
   // context windows
   logic [NumContexts-1:0] win_valid_q;
   seq_t win_seq_q[NumContexts];
@@ -157,6 +162,7 @@ module fk_btc
   logic [BtcLines-1:0] tr_match;
   logic [BtcLines-1:0] map_match;
   logic [BtcLines-1:0] scan_match;
+  logic [BtcLines-1:0] prefetch_match;
   logic [BtcLines-1:0] line_valid;
   logic [BtcLines-1:0] line_free;
   logic [BtcLines-1:0] evictable;
@@ -180,6 +186,8 @@ module fk_btc
           (line_tag_q[l] == line_of(map_q.block));
       scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
           (line_tag_q[l] == scan_line);
+      prefetch_match[l] = !line_free[l] && (line_seq_q[l] == prefetch_seq_q) &&
+          (line_tag_q[l] == prefetch_line_q);
       evictable[l] = line_valid[l] && (line_pend_q[l] == '0) && (line_pin_q[l] == '0) &&
           !(tr_valid_q && tr_match[l]) && !((map_state_q != MS_IDLE) && map_match[l]);
     end
@@ -224,10 +232,12 @@ module fk_btc
     wr_tag_valid = !(&wr_trk_valid_q);
   end
 
-  // line allocation, one a cycle: translation miss, then map miss, then prefetch
+  // line allocation, one a cycle: translation miss, then map miss, then the line of a new job,
+  // then the context windows
   logic alloc_ok;
   logic alloc_tr;
   logic alloc_map;
+  logic alloc_prefetch;
   logic alloc_scan;
   logic alloc_fire;
   seq_t alloc_seq;
@@ -237,8 +247,9 @@ module fk_btc
   assign alloc_ok   = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i);
   assign alloc_tr   = tr_valid_q && !(|tr_match);
   assign alloc_map  = (map_state_q == MS_LOOK) && !(|map_match);
+  assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
-  assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_scan);
+  assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);
 
   always_comb begin
     alloc_pin = '0;
@@ -249,6 +260,9 @@ module fk_btc
     end else if (alloc_map) begin
       alloc_seq  = map_q.seq;
       alloc_line = line_of(map_q.block);
+    end else if (alloc_prefetch) begin
+      alloc_seq  = prefetch_seq_q;
+      alloc_line = prefetch_line_q;
     end else begin
       alloc_seq = win_seq_q[scan_ctx];
       alloc_line = scan_line;
@@ -310,13 +324,16 @@ module fk_btc
 
   logic [NumContexts-1:0] pin_clear;
   logic [NumContexts-1:0] scan_pin;
+  logic window_hint;
+
+  assign window_hint = hint_valid_i && !hint_i.prefetch;
 
   always_comb begin
     pin_clear = '0;
     if (win_move || win_end) pin_clear[tr_ctx] = 1'b1;
-    if (hint_valid_i) pin_clear[hint_i.ctx] = 1'b1;
+    if (window_hint) pin_clear[hint_i.ctx] = 1'b1;
     scan_pin = '0;
-    scan_pin[scan_ctx] = scan_want && !(hint_valid_i && (hint_i.ctx == ctx_t'(scan_ctx)));
+    scan_pin[scan_ctx] = scan_want && !(window_hint && (hint_i.ctx == ctx_t'(scan_ctx)));
   end
 
   assign group_ready_o = !tr_valid_q;
@@ -348,6 +365,9 @@ module fk_btc
         win_cur_q[c]  <= '0;
         win_last_q[c] <= '0;
       end
+      prefetch_valid_q <= 1'b0;
+      prefetch_seq_q <= '0;
+      prefetch_line_q <= '0;
       rd_trk_valid_q <= '0;
       wr_trk_valid_q <= '0;
       win_valid_q <= '0;
@@ -391,11 +411,21 @@ module fk_btc
       end else if (win_move) begin
         win_cur_q[tr_ctx] <= line_of(tr_q.block);
       end
-      if (hint_valid_i) begin
+      if (window_hint) begin
         win_valid_q[hint_i.ctx] <= 1'b1;
         win_seq_q[hint_i.ctx]   <= hint_i.seq;
         win_cur_q[hint_i.ctx]   <= line_of(hint_i.first_block);
         win_last_q[hint_i.ctx]  <= hint_i.last_block;
+      end
+
+      // a newer job's line replaces one not yet read, which is only a hint
+      if (hint_valid_i && hint_i.prefetch) begin
+        prefetch_valid_q <= 1'b1;
+        prefetch_seq_q   <= hint_i.seq;
+        prefetch_line_q  <= line_of(hint_i.first_block);
+      end else if (prefetch_valid_q && ((|prefetch_match) || (alloc_fire && !alloc_tr &&
+                                                                !alloc_map))) begin
+        prefetch_valid_q <= 1'b0;
       end
 
       // allocation and line read

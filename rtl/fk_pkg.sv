@@ -565,8 +565,10 @@ package fk_pkg;
     logic error;
   } group_task_t;
 
-  // block-table line prefetch hint, fk_sched to fk_btc
+  // block-table line hints, fk_sched to fk_btc: the window of an admitted context, or with
+  // prefetch set the line of first_block alone, read at packet acceptance and held by no context
   typedef struct packed {
+    logic prefetch;
     ctx_t ctx;
     seq_t seq;
     block_t first_block;

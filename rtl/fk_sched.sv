@@ -115,6 +115,8 @@ module fk_sched
   logic [StreamDataW-1:0] qbuf_wr_data;
   logic load_done_valid;
   ctx_t load_done_ctx;
+  logic prefetch_valid;
+  seq_t prefetch_seq;
 
   logic free_slot_valid;
   job_slot_t free_slot;
@@ -141,6 +143,8 @@ module fk_sched
       .check_o,
       .check_rsp_valid_i,
       .check_rsp_i,
+      .prefetch_valid_o(prefetch_valid),
+      .prefetch_seq_o(prefetch_seq),
       .alloc_valid_o(ing_alloc_valid),
       .alloc_slot_o(ing_alloc_slot),
       .alloc_hdr_o(ing_alloc_hdr),
@@ -198,6 +202,8 @@ module fk_sched
   logic [MaxHeads-1:0][1:0] alloc_pend;
   status_e slot_status_q[NumJobSlots];
   page_t slot_page_q[NumJobSlots];
+  page_t slot_anchor_q[NumJobSlots];
+  num_blocks_t slot_shared_q[NumJobSlots];
   logic slot_wr_err_q[NumJobSlots];
   logic [NumJobSlots-1:0] older_q[NumJobSlots];
   logic [CountW-1:0] job_count_q[NumTenants];
@@ -208,6 +214,10 @@ module fk_sched
   logic [TenantIdxW-1:0] cur_tenant;
   logic [NumTenants-1:0] ready_vec_q;
   logic [NumTenants-1:0] torn_q;
+  batch_form_t form_q;
+  logic [NumContexts-1:0] hint_pend_q;
+  logic prefetch_pend_q;
+  seq_t prefetch_seq_q;
 
   // registered outputs
   logic group_valid_q;
@@ -243,9 +253,11 @@ module fk_sched
   logic [NumJobSlots-1:0] fill_vec;
   logic [NumJobSlots-1:0] result_vec;
   logic [NumJobSlots-1:0] ready_cur_vec;
+  logic [NumJobSlots-1:0] join_vec;
   logic [NumJobSlots-1:0] wr_cand;
   logic [NumJobSlots-1:0] wr_sel;
   logic [NumJobSlots-1:0] admit_sel;
+  logic [NumJobSlots-1:0] join_sel;
   logic [NumJobSlots-1:0] fence_hit;
   logic [ NumTenants-1:0] ready_vec_d;
 
@@ -258,6 +270,13 @@ module fk_sched
       result_vec[i] = slot_state_q[i] == SLOT_RESULT;
       ready_cur_vec[i] = (slot_state_q[i] == SLOT_READY) &&
           (slot_hdr_q[i].tenant == tenant_t'(cur_tenant)) && !torn_q[cur_tenant];
+
+      // waiting jobs that share the forming batch's pages
+      join_vec[i] = form_q.active && (slot_state_q[i] == SLOT_READY) &&
+          (slot_hdr_q[i].tenant == form_q.tenant) && (slot_hdr_q[i].head == form_q.head) &&
+          (slot_anchor_q[i] == form_q.anchor) && (slot_shared_q[i] == form_q.shared_blocks) &&
+          (slot_hdr_q[i].ctx_len != '0) && !torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]];
+
       wr_cand[i] = slot_used[i] && (slot_hdr_q[i].seq == wr_done_q.seq) &&
           (slot_pend_q[i][wr_done_q.head] != '0) && wr_done_valid_q;
       fence_hit[i] = slot_used[i] && (slot_hdr_q[i].seq == fence_seq_i);
@@ -267,6 +286,7 @@ module fk_sched
     end
     wr_sel = oldest_of(wr_cand, older_q);
     admit_sel = oldest_of(ready_cur_vec, older_q);
+    join_sel = oldest_of(join_vec, older_q);
   end
 
   // lowest set index of each selection vector
@@ -275,6 +295,7 @@ module fk_sched
   logic [SlotIdxW-1:0] fill_idx;
   logic [SlotIdxW-1:0] result_idx;
   logic [SlotIdxW-1:0] admit_idx;
+  logic [SlotIdxW-1:0] join_idx;
 
   always_comb begin
     free_slot_valid = !(&slot_used);
@@ -283,42 +304,66 @@ module fk_sched
     fill_idx = '0;
     result_idx = '0;
     admit_idx = '0;
+    join_idx = '0;
     for (int i = NumJobSlots - 1; i >= 0; i--) begin
       if (!slot_used[i]) free_idx = SlotIdxW'(i);
       if (done_vec[i]) done_idx = SlotIdxW'(i);
       if (fill_vec[i]) fill_idx = SlotIdxW'(i);
       if (result_vec[i]) result_idx = SlotIdxW'(i);
       if (admit_sel[i]) admit_idx = SlotIdxW'(i);
+      if (join_sel[i]) join_idx = SlotIdxW'(i);
     end
     free_slot = job_slot_t'(free_idx);
   end
 
   // context vectors
   logic [NumContexts-1:0] ctx_free;
+  logic [NumContexts-1:0] ctx_issuing;
   logic [NumContexts-1:0] ctx_remaining;
+  logic [NumContexts-1:0] ctx_owed;
   logic [NumContexts-1:0] ctx_cur;
+  logic [NumContexts-1:0] ctx_shared;
+  logic [NumContexts-1:0] ctx_blocked;
   logic [NumContexts-1:0] ctx_cand;
   logic [NumContexts-1:0] ctx_settling;
   logic [NumContexts-1:0] ctx_finish;
   logic [NumContexts-1:0] fenced_d;
+  logic [NumContexts-1:0] batch_mask[NumContexts];
   logic [NumTenants-1:0] work_vec;
   logic [CtxW-1:0] free_ctx;
   logic [CtxW-1:0] issue_ctx;
   logic [CtxW-1:0] finish_ctx;
+  logic [CtxW-1:0] hint_ctx;
 
   always_comb begin
     work_vec   = '0;
     free_ctx   = '0;
     issue_ctx  = '0;
     finish_ctx = '0;
+    hint_ctx   = '0;
     for (int c = 0; c < NumContexts; c++) begin
       ctx_free[c] = ctx_q[c].state == CTX_FREE;
-      ctx_remaining[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
+      ctx_issuing[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
+      ctx_owed[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].shared_left != '0);
+      ctx_remaining[c] = ctx_issuing[c] || ctx_owed[c];
       ctx_cur[c] = ctx_q[c].tenant == tenant_t'(cur_tenant);
+      ctx_shared[c] = ctx_q[c].next_block < ctx_q[c].batch_end;
+
+      // members still carried by the shared blocks that this context drives
+      batch_mask[c] = '0;
+      batch_mask[c][c] = 1'b1;
+      for (int j = 0; j < OtherMembers; j++) begin
+        if (ctx_q[c].others[j].valid && (ctx_q[c].others[j].tokens_left != '0)) begin
+          batch_mask[c][ctx_q[c].others[j].ctx] = 1'b1;
+        end
+      end
+      ctx_blocked[c] = ctx_shared[c] ? |(fenced_q & batch_mask[c]) : fenced_q[c];
+
       ctx_settling[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle != '0);
-      ctx_cand[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle == '0) && !fenced_q[c];
+      ctx_cand[c] = ctx_issuing[c] && ctx_cur[c] && (ctx_q[c].settle == '0) &&
+          !ctx_q[c].shared_wait && !ctx_blocked[c] && !form_q.active;
       ctx_finish[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block == ctx_q[c].blocks) &&
-          (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
+          (ctx_q[c].shared_left == '0) && (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
       if (ctx_remaining[c]) begin
         work_vec[ctx_q[c].tenant[TenantIdxW-1:0]] = 1'b1;
       end
@@ -336,6 +381,7 @@ module fk_sched
       if (ctx_free[c]) free_ctx = CtxW'(c);
       if (ctx_cand[c]) issue_ctx = CtxW'(c);
       if (ctx_finish[c]) finish_ctx = CtxW'(c);
+      if (hint_pend_q[c]) hint_ctx = CtxW'(c);
     end
   end
 
@@ -347,6 +393,8 @@ module fk_sched
   logic out_free;
   logic do_issue;
   logic do_admit;
+  logic do_join;
+  logic form_end;
   logic do_advance;
 
   assign backlogged = ready_vec_q | work_vec;
@@ -370,27 +418,63 @@ module fk_sched
       .credit_o(deficit_pos)
   );
 
-  assign out_free   = !group_valid_q || group_ready_i;
-  assign issue_ok   = deficit_pos && (|ctx_cand);
-  assign do_issue   = issue_ok && out_free;
-  assign do_admit   = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free);
-  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling);
+  // a batch takes at most its tenant's share of the contexts, NumContexts / B for B backlogged
+  // tenants, so every backlogged tenant can still hold a context of its own
+  logic [TenantIdxW:0] backlog_count_q;
+  logic [MemberW:0] member_limit;
+
+  always_comb begin
+    if (backlog_count_q <= (TenantIdxW + 1)'(NumContexts / MaxMembers)) begin
+      member_limit = (MemberW + 1)'(MaxMembers);
+    end else if (backlog_count_q <= (TenantIdxW + 1)'(NumContexts / 2)) begin
+      member_limit = (MemberW + 1)'(2);
+    end else begin
+      member_limit = (MemberW + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_count_q <= '0;
+    end else begin
+      backlog_count_q <= (TenantIdxW + 1)'($countones(backlogged));
+    end
+  end
+
+  // a leader is admitted on its tenant's turn, and the jobs that share its pages join it in the
+  // following cycles while the round robin holds still
+  assign out_free = !group_valid_q || group_ready_i;
+  assign issue_ok = deficit_pos && (|ctx_cand);
+  assign do_issue = issue_ok && out_free;
+  assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
+      !form_q.active;
+  assign do_join = form_q.active && (|join_vec) && (|ctx_free) && (form_q.count < member_limit);
+  assign form_end = form_q.active && !do_join;
+  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling) && !form_q.active;
 
   // group of the picked context
   group_req_t group_d;
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_rec_t   pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic pick_shared;
+  logic pick_last_group;
+  logic [NumContexts-1:0] task_inc;
+  logic [NumContexts-1:0] shared_dec;
+  logic [NumContexts-1:0] shared_release;
 
   always_comb begin
     pick = ctx_q[issue_ctx];
+    pick_shared = pick.next_block < pick.batch_end;
+    pick_last_group = pick.next_group == 2'(GroupsPerTask - 1);
+
     group_d = '0;
     group_d.seq = pick.seq;
     group_d.head = pick.head;
     group_d.block = pick.next_block[BlockW-1:0];
     group_d.group = pick.next_group;
     group_d.first_group = pick.next_group == '0;
-    group_d.last_group = pick.next_group == 2'(GroupsPerTask - 1);
+    group_d.last_group = pick_last_group;
     group_d.members[0].valid = 1'b1;
     group_d.members[0].ctx = issue_ctx;
     group_d.members[0].tokens = (pick.next_block == pick.blocks - 1'b1) ? pick.last_tokens :
@@ -401,19 +485,44 @@ module fk_sched
     group_d.scale_from_packet = group_d.append && (pick.append_token == '0);
     group_d.k_scale = pick.k_scale;
     group_d.v_scale = pick.v_scale;
+
+    // members of a shared block, each with its own valid tokens
+    task_inc = '0;
+    shared_dec = '0;
+    shared_release = '0;
+    task_inc[issue_ctx] = do_issue && group_d.first_group;
+    for (int j = 0; j < OtherMembers; j++) begin
+      group_d.members[j+1].valid = pick_shared && pick.others[j].valid &&
+          (pick.others[j].tokens_left != '0);
+      group_d.members[j+1].ctx = pick.others[j].ctx;
+      group_d.members[j+1].tokens = (pick.others[j].tokens_left >= len_t'(PageTokens)) ?
+          (TokW + 1)'(PageTokens) : (TokW + 1)'(pick.others[j].tokens_left);
+      if (do_issue && group_d.members[j+1].valid) begin
+        task_inc[pick.others[j].ctx]   = group_d.first_group;
+        shared_dec[pick.others[j].ctx] = pick_last_group;
+        // a member with blocks of its own starts them after the batch's last shared block
+        shared_release[pick.others[j].ctx] = pick_last_group &&
+            (pick.next_block + 1'b1 == pick.batch_end) &&
+            (pick.others[j].tokens_left > len_t'(PageTokens));
+      end
+    end
   end
 
-  // admission record
+  // admission record, of a leader or of a joining member
+  logic [SlotIdxW-1:0] enter_idx;
   /* verilator lint_off UNUSEDSIGNAL */
   job_hdr_t admit_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   ctx_rec_t admit_ctx;
+  logic admit_batchable;
+
+  assign enter_idx = do_join ? join_idx : admit_idx;
 
   always_comb begin
-    admit_hdr = slot_hdr_q[admit_idx];
+    admit_hdr = slot_hdr_q[enter_idx];
     admit_ctx = '0;
     admit_ctx.state = CTX_RUN;
-    admit_ctx.slot = job_slot_t'(admit_idx);
+    admit_ctx.slot = job_slot_t'(enter_idx);
     admit_ctx.tenant = admit_hdr.tenant;
     admit_ctx.seq = admit_hdr.seq;
     admit_ctx.head = admit_hdr.head;
@@ -426,6 +535,69 @@ module fk_sched
     admit_ctx.append_token = admit_hdr.position[TokW-1:0];
     admit_ctx.k_scale = admit_hdr.k_scale;
     admit_ctx.v_scale = admit_hdr.v_scale;
+    admit_batchable = (slot_shared_q[enter_idx] != '0) && (admit_hdr.ctx_len != '0);
+  end
+
+  // shared blocks a job needs, bounded by the anchor's depth
+  function automatic num_blocks_t shared_need(num_blocks_t blocks, num_blocks_t shared);
+    return (blocks < shared) ? blocks : shared;
+  endfunction
+
+  // the member with the most shared blocks drives them, so it outlives every shared request
+  batch_form_t form_d;
+  num_blocks_t join_need;
+  logic [NumContexts-1:0] form_mask;
+
+  always_comb begin
+    form_d = form_q;
+    join_need = shared_need(admit_ctx.blocks, form_q.shared_blocks);
+    form_mask = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      if ((MemberW + 1)'(m) < form_q.count) begin
+        form_mask[form_q.ctx[m]] = 1'b1;
+      end
+    end
+
+    if (do_admit) begin
+      form_d = '0;
+      form_d.active = admit_batchable;
+      form_d.tenant = admit_hdr.tenant;
+      form_d.head = admit_hdr.head;
+      form_d.anchor = slot_anchor_q[enter_idx];
+      form_d.shared_blocks = slot_shared_q[enter_idx];
+      form_d.count = (MemberW + 1)'(1);
+      form_d.driver_need = shared_need(admit_ctx.blocks, slot_shared_q[enter_idx]);
+      form_d.ctx[0] = free_ctx;
+      form_d.ctx_len[0] = admit_hdr.ctx_len;
+    end else if (do_join) begin
+      form_d.count = form_q.count + 1'b1;
+      form_d.ctx[form_q.count[MemberW-1:0]] = free_ctx;
+      form_d.ctx_len[form_q.count[MemberW-1:0]] = admit_hdr.ctx_len;
+      if (join_need > form_q.driver_need) begin
+        form_d.driver = form_q.count[MemberW-1:0];
+        form_d.driver_need = join_need;
+      end
+    end else if (form_end) begin
+      form_d.active = 1'b0;
+    end
+  end
+
+  // the driver's list of the other members
+  batch_member_t [OtherMembers-1:0] form_others;
+  ctx_t form_driver_ctx;
+
+  always_comb begin
+    form_driver_ctx = form_q.ctx[form_q.driver];
+    for (int j = 0; j < OtherMembers; j++) begin
+      form_others[j].valid = (MemberW + 1)'(j + 1) < form_q.count;
+      if (MemberW'(j) < form_q.driver) begin
+        form_others[j].ctx = form_q.ctx[j];
+        form_others[j].tokens_left = form_q.ctx_len[j];
+      end else begin
+        form_others[j].ctx = form_q.ctx[j+1];
+        form_others[j].tokens_left = form_q.ctx_len[j+1];
+      end
+    end
   end
 
   // result headers
@@ -503,6 +675,8 @@ module fk_sched
         slot_pend_q[i] <= '0;
         slot_status_q[i] <= ST_OK;
         slot_page_q[i] <= '0;
+        slot_anchor_q[i] <= '0;
+        slot_shared_q[i] <= '0;
         slot_wr_err_q[i] <= 1'b0;
         older_q[i] <= '0;
       end
@@ -528,6 +702,8 @@ module fk_sched
           SLOT_INGRESS: begin
             if (ing_done_valid && (ing_done.slot == job_slot_t'(i))) begin
               slot_page_q[i]   <= ing_done.page;
+              slot_anchor_q[i] <= ing_done.anchor;
+              slot_shared_q[i] <= ing_done.shared_blocks;
               slot_status_q[i] <= ing_done.status;
               if (ing_done.release_slot) begin
                 slot_pend_q[i]  <= '0;
@@ -540,7 +716,7 @@ module fk_sched
             end
           end
           SLOT_READY: begin
-            if (do_admit && (admit_idx == SlotIdxW'(i))) begin
+            if ((do_admit || do_join) && (enter_idx == SlotIdxW'(i))) begin
               slot_state_q[i] <= SLOT_ACTIVE;
             end else if (torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]]) begin
               slot_status_q[i] <= ST_TORN_DOWN;
@@ -606,8 +782,10 @@ module fk_sched
         ctx_q[c] <= '0;
       end
       fenced_q <= '0;
+      form_q <= '0;
     end else begin
       fenced_q <= fenced_d;
+      form_q   <= form_d;
       for (int c = 0; c < NumContexts; c++) begin
         ctx_q[c].settle <= ctx_q[c].settle >> 1;
 
@@ -616,19 +794,31 @@ module fk_sched
         end
 
         if (do_issue && (issue_ctx == CtxW'(c))) begin
-          if (ctx_q[c].next_group == 2'(GroupsPerTask - 1)) begin
+          if (pick_last_group) begin
             ctx_q[c].next_group <= '0;
             ctx_q[c].next_block <= ctx_q[c].next_block + 1'b1;
+            if (pick_shared) begin
+              for (int j = 0; j < OtherMembers; j++) begin
+                ctx_q[c].others[j].tokens_left <=
+                    (ctx_q[c].others[j].tokens_left > len_t'(PageTokens)) ?
+                    ctx_q[c].others[j].tokens_left - len_t'(PageTokens) : '0;
+              end
+            end
           end else begin
             ctx_q[c].next_group <= ctx_q[c].next_group + 1'b1;
           end
+        end
+        if (shared_dec[c]) begin
+          ctx_q[c].shared_left <= ctx_q[c].shared_left - 1'b1;
+        end
+        if (shared_release[c]) begin
+          ctx_q[c].shared_wait <= 1'b0;
         end
 
         if (task_done_valid_i && (task_done_i.ctx == ctx_t'(c))) begin
           ctx_q[c].error <= ctx_q[c].error || task_done_i.error;
         end
-        ctx_q[c].outstanding <= ctx_q[c].outstanding +
-            TaskCountW'(do_issue && (issue_ctx == CtxW'(c)) && (ctx_q[c].next_group == '0)) -
+        ctx_q[c].outstanding <= ctx_q[c].outstanding + TaskCountW'(task_inc[c]) -
             TaskCountW'(task_done_valid_i && (task_done_i.ctx == ctx_t'(c)));
 
         if (finish_fire && (finish_q.ctx == ctx_t'(c))) begin
@@ -641,10 +831,70 @@ module fk_sched
           ctx_q[c].state <= CTX_FREE;
         end
 
-        if (do_admit && (free_ctx == CtxW'(c))) begin
+        // a batch of two or more: the driver takes the shared blocks, the others wait for them
+        if (form_end && (form_q.count != (MemberW + 1)'(1)) && form_mask[c]) begin
+          ctx_q[c].settle <= 2'b11;
+          if (ctx_t'(c) == form_driver_ctx) begin
+            ctx_q[c].batch_end <= form_q.driver_need;
+            ctx_q[c].others <= form_others;
+          end else begin
+            ctx_q[c].next_block  <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
+            ctx_q[c].shared_left <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
+            ctx_q[c].shared_wait <= 1'b1;
+          end
+        end
+
+        if ((do_admit || do_join) && (free_ctx == CtxW'(c))) begin
           ctx_q[c] <= admit_ctx;
         end
       end
+    end
+  end
+
+  // block-table hints: context windows first, then the line of a newly accepted DECODE
+  logic [NumContexts-1:0] hint_set;
+  logic hint_take;
+  btc_hint_t hint_d;
+
+  always_comb begin
+    hint_set = '0;
+    if (do_admit && !admit_batchable) begin
+      hint_set[free_ctx] = 1'b1;
+    end
+    if (form_end) begin
+      hint_set = hint_set | form_mask;
+    end
+
+    hint_take = |hint_pend_q;
+    hint_d = '0;
+    if (hint_take) begin
+      hint_d.ctx = hint_ctx;
+      hint_d.seq = ctx_q[hint_ctx].seq;
+      hint_d.first_block = ctx_q[hint_ctx].next_block[BlockW-1:0];
+      hint_d.last_block = block_t'(ctx_q[hint_ctx].blocks - 1'b1);
+    end else begin
+      hint_d.prefetch = 1'b1;
+      hint_d.seq = prefetch_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_pend_q <= '0;
+      prefetch_pend_q <= 1'b0;
+      prefetch_seq_q <= '0;
+      hint_valid_q <= 1'b0;
+      hint_q <= '0;
+    end else begin
+      hint_pend_q <= (hint_pend_q & ~(NumContexts'(hint_take) << hint_ctx)) | hint_set;
+      if (prefetch_valid) begin
+        prefetch_pend_q <= 1'b1;
+        prefetch_seq_q  <= prefetch_seq;
+      end else if (!hint_take) begin
+        prefetch_pend_q <= 1'b0;
+      end
+      hint_valid_q <= hint_take ? ctx_issuing[hint_ctx] : prefetch_pend_q;
+      hint_q <= hint_d;
     end
   end
 
@@ -655,8 +905,6 @@ module fk_sched
       group_q <= '0;
       admit_valid_q <= 1'b0;
       admit_q <= '0;
-      hint_valid_q <= 1'b0;
-      hint_q <= '0;
       finish_valid_q <= 1'b0;
       finish_q <= '0;
       err_valid_q <= 1'b0;
@@ -676,15 +924,10 @@ module fk_sched
         group_valid_q <= 1'b0;
       end
 
-      admit_valid_q <= do_admit;
-      hint_valid_q  <= do_admit && (admit_ctx.blocks != '0);
-      if (do_admit) begin
-        admit_q.ctx <= free_ctx;
-        admit_q.slot <= job_slot_t'(admit_idx);
-        hint_q.ctx <= free_ctx;
-        hint_q.seq <= admit_ctx.seq;
-        hint_q.first_block <= '0;
-        hint_q.last_block <= block_t'(admit_ctx.blocks - 1'b1);
+      admit_valid_q <= do_admit || do_join;
+      if (do_admit || do_join) begin
+        admit_q.ctx  <= free_ctx;
+        admit_q.slot <= job_slot_t'(enter_idx);
       end
 
       if (finish_load) begin
@@ -712,7 +955,7 @@ module fk_sched
       end
 
       fence_busy_q <= fence_valid_i && (|fence_hit);
-      apply_allow_q <= !do_issue && !do_admit;
+      apply_allow_q <= !do_issue && !do_admit && !form_q.active;
       wr_done_valid_q <= wr_done_valid_i;
       wr_done_q <= wr_done_i;
       packet_error_q <= ing_packet_error;
@@ -752,7 +995,11 @@ module fk_sched
   `FK_ASSERT(wr_done_single, $onehot0(wr_sel))
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
   `FK_ASSERT(alloc_slot_free, ing_alloc_valid |-> !slot_used[ing_alloc_slot[SlotIdxW-1:0]])
-  `FK_ASSERT(one_issuing_context, $onehot0(ctx_remaining & ctx_cur))
+  `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
+  `FK_ASSERT(append_in_own_block, do_issue && pick_shared |-> !group_d.append)
+  `FK_ASSERT(shared_member_owed, (shared_dec & ~ctx_owed) == '0)
+  `FK_ASSERT(shared_member_waits, do_issue && pick_shared |-> (task_inc & ~ctx_owed) == '0 ||
+                                      (task_inc & ~ctx_owed) == (NumContexts'(1) << issue_ctx))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
   `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)

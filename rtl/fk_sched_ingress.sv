@@ -23,7 +23,10 @@ module fk_sched_ingress
     input  logic                   q_in_tvalid_i,
     output logic                   q_in_tready_o,
     input  logic [StreamDataW-1:0] q_in_tdata_i,
+    // every beat is 64 bytes, so TKEEP carries no information
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [StreamKeepW-1:0] q_in_tkeep_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   q_in_tlast_i,
 
     // packet checks
@@ -31,10 +34,11 @@ module fk_sched_ingress
     input  logic       check_ready_i,
     output check_req_t check_o,
     input  logic       check_rsp_valid_i,
-    // the anchor is for batching, which is not built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  check_rsp_t check_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // block-table line of an accepted DECODE, read ahead of admission
+    output logic prefetch_valid_o,
+    output seq_t prefetch_seq_o,
 
     // slot events
     output logic          alloc_valid_o,
@@ -65,15 +69,17 @@ module fk_sched_ingress
     output logic     packet_error_o
 );
 
+  localparam int unsigned MaxTokens = MaxBlocks * PageTokens;
+
   typedef enum logic [3:0] {
     ING_IDLE,
-    ING_CHECK_REQ,
-    ING_CHECK_RSP,
+    ING_CHECK,
     ING_PAYLOAD,
-    ING_APPEND,
     ING_FILL,
     ING_PAD,
     ING_DROP,
+    ING_FINISH,
+    ING_APPEND,
     ING_ERROR
   } ing_state_e;
 
@@ -81,16 +87,20 @@ module fk_sched_ingress
   q_hdr_t raw_q, raw_d;
   job_hdr_t hdr_q, hdr_d;
   job_slot_t slot_q, slot_d;
+  logic has_slot_q, has_slot_d;
+  status_e local_q, local_d;
   status_e status_q, status_d;
-  page_t page_q, page_d;
+  logic len_bad_q, len_bad_d;
   pkt_beat_t beat_q, beat_d;
   pkt_beat_t expect_q, expect_d;
-  logic keep_bad_q, keep_bad_d;
   logic owe_result_q, owe_result_d;
   logic check_valid_q, check_valid_d;
+  logic check_sent_q, check_sent_d;
+  logic check_pend_q;
+  check_rsp_t check_q;
 
   // input buffer, so TREADY comes from a register
-  localparam int unsigned BeatW = StreamDataW + StreamKeepW + 1;
+  localparam int unsigned BeatW = StreamDataW + 1;
 
   logic [BeatW-1:0] skid_q[2];
   logic [1:0] skid_count_q;
@@ -99,7 +109,6 @@ module fk_sched_ingress
   logic in_valid;
   logic in_ready;
   logic [StreamDataW-1:0] in_data;
-  logic [StreamKeepW-1:0] in_keep;
   logic in_last;
   logic skid_push;
   logic skid_pop;
@@ -114,7 +123,7 @@ module fk_sched_ingress
   assign skid_push = q_in_tvalid_i && q_in_tready_o;
   assign skid_pop = in_valid && in_ready;
   assign in_valid = skid_count_q != 2'd0;
-  assign {in_data, in_keep, in_last} = skid_q[skid_rd_q];
+  assign {in_data, in_last} = skid_q[skid_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,69 +147,100 @@ module fk_sched_ingress
   // beat storage carries no reset
   always_ff @(posedge clk_i) begin
     if (skid_push) begin
-      skid_q[skid_wr_q] <= {q_in_tdata_i, q_in_tkeep_i, q_in_tlast_i};
+      skid_q[skid_wr_q] <= {q_in_tdata_i, q_in_tlast_i};
     end
   end
 
-  // header decode
-  q_hdr_t hdr_in;
-  q_hdr_t peek_hdr;
-  status_e hdr_status;
-  status_e peek_status;
-  logic hdr_is_fill;
-  logic hdr_append;
-  logic hdr_credit;
-  logic hdr_needs_slot;
-  logic [MaxHeads-1:0] fill_heads;
-  logic [MaxHeads-1:0] hdr_writes;
-  pkt_beat_t hdr_expect;
-
+  // header rules
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic status_e header_status(q_hdr_t hdr, logic last, logic keep_ok,
-                                            logic [3:0] heads, logic [NumTenants-1:0] torn);
-    logic type_ok;
+  function automatic logic type_known(q_hdr_t hdr);
+    return (hdr.pkt_type == PKT_DECODE) || (hdr.pkt_type == PKT_FILL);
+  endfunction
+
+  // rules 1 to 5 that the header settles alone, in check order
+  function automatic status_e header_refusal(q_hdr_t hdr, logic last, logic [3:0] heads,
+                                             logic [NumTenants-1:0] torn);
     logic is_fill;
-    logic append;
-    type_ok = (hdr.pkt_type == PKT_DECODE) || (hdr.pkt_type == PKT_FILL);
     is_fill = hdr.pkt_type == PKT_FILL;
-    append  = !is_fill && hdr.flags[HdrFlagAppend];
-    if (!type_ok) begin
+    if (!type_known(hdr)) begin
       return ST_BAD_TYPE;
+    end else if (last) begin
+      return ST_BAD_LENGTH;
     end else if (32'(hdr.tenant) >= NumTenants) begin
+      return ST_BAD_ARG;
+    end else if (!is_fill && (32'(hdr.head) >= 32'(heads))) begin
       return ST_BAD_ARG;
     end else if (torn[hdr.tenant[TenantIdxW-1:0]]) begin
       return ST_TORN_DOWN;
-    end else if (last || !keep_ok) begin
-      return ST_BAD_LENGTH;
     end else if (32'(hdr.seq) >= NumSeqs) begin
       return ST_BAD_SEQ;
-    end else if (!is_fill && (32'(hdr.head) >= 32'(heads))) begin
-      return ST_BAD_ARG;
-    end else if (is_fill && (32'(hdr.block) >= MaxBlocks)) begin
+    end
+    return ST_OK;
+  endfunction
+
+  // rules 6 and 7 broken for every sequence length; the sequence table may still answer an
+  // earlier rule, so such a packet is checked but holds no slot
+  function automatic status_e header_range(q_hdr_t hdr);
+    logic is_fill;
+    logic append;
+    is_fill = hdr.pkt_type == PKT_FILL;
+    append  = !is_fill && hdr.flags[HdrFlagAppend];
+    if (is_fill) begin
+      return (32'(hdr.block) >= MaxBlocks) ? ST_BAD_POSITION : ST_OK;
+    end else if (append && (32'(hdr.position) >= MaxTokens)) begin
       return ST_BAD_POSITION;
-    end else if (!is_fill && (32'(hdr.position) >= MaxBlocks * PageTokens)) begin
-      return ST_BAD_POSITION;
-    end else if (!is_fill && (32'(hdr.ctx_len) > MaxBlocks * PageTokens)) begin
-      return ST_BAD_LENGTH;
     end else if (append && (32'(hdr.ctx_len) != 32'(hdr.position) + 1)) begin
+      return ST_BAD_LENGTH;
+    end else if (!append && (32'(hdr.ctx_len) > MaxTokens)) begin
       return ST_BAD_LENGTH;
     end
     return ST_OK;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // position of a status in the check order; BAD_LENGTH here is rule 7, because rule 2 is
+  // kept apart in len_bad
+  function automatic logic [3:0] check_rank(status_e status);
+    unique case (status)
+      ST_BAD_TYPE: return 4'd1;
+      ST_BAD_ARG: return 4'd3;
+      ST_TORN_DOWN: return 4'd4;
+      ST_BAD_SEQ: return 4'd5;
+      ST_BAD_POSITION: return 4'd6;
+      ST_BAD_LENGTH: return 4'd7;
+      ST_SHARED_PAGE: return 4'd8;
+      ST_MEM_ERROR: return 4'd9;
+      ST_OK: return 4'd15;
+      default: return 4'd10;
+    endcase
+  endfunction
+
+  q_hdr_t hdr_in;
+  q_hdr_t peek_hdr;
+  status_e hdr_refusal;
+  status_e hdr_range;
+  logic hdr_refused;
+  logic hdr_is_fill;
+  logic hdr_append;
+  logic hdr_credit;
+  logic [MaxHeads-1:0] fill_heads;
+  logic [MaxHeads-1:0] hdr_writes;
+  pkt_beat_t hdr_expect;
+
   assign hdr_in = q_hdr_t'(in_data);
   assign hdr_is_fill = hdr_in.pkt_type == PKT_FILL;
   assign hdr_append = !hdr_is_fill && hdr_in.flags[HdrFlagAppend];
   assign hdr_credit = credit_i[hdr_in.tenant[TenantIdxW-1:0]] && free_slot_valid_i;
-  assign hdr_status = header_status(hdr_in, in_last, &in_keep, heads_i, teardown_mask_i);
+  assign hdr_refusal = header_refusal(hdr_in, in_last, heads_i, teardown_mask_i);
+  assign hdr_range = header_range(hdr_in);
+  assign hdr_refused = (hdr_refusal != ST_OK) || (hdr_range != ST_OK);
 
   assign peek_hdr = q_hdr_t'(q_in_tdata_i);
-  assign peek_status = header_status(
-      peek_hdr, q_in_tlast_i, &q_in_tkeep_i, heads_i, teardown_mask_i
-  );
-  assign peek_ok = (peek_status != ST_OK) ||
-      (credit_i[peek_hdr.tenant[TenantIdxW-1:0]] && free_slot_valid_i);
+  assign peek_ok = (header_refusal(
+      peek_hdr, q_in_tlast_i, heads_i, teardown_mask_i
+  ) != ST_OK) || (header_range(
+      peek_hdr
+  ) != ST_OK) || (credit_i[peek_hdr.tenant[TenantIdxW-1:0]] && free_slot_valid_i);
 
   always_comb begin
     fill_heads = '0;
@@ -208,8 +248,6 @@ module fk_sched_ingress
       fill_heads[h] = 32'(h) < 32'(heads_i);
     end
   end
-
-  assign hdr_needs_slot = hdr_status == ST_OK;
 
   always_comb begin
     hdr_writes = '0;
@@ -227,21 +265,39 @@ module fk_sched_ingress
   // beat handshakes
   logic beat_fire;
   logic last_expected;
-  logic beat_keep_ok;
 
   assign beat_fire = in_valid && in_ready;
   assign last_expected = beat_q == expect_q - 1'b1;
-  assign beat_keep_ok = &in_keep;
 
   always_comb begin
     in_ready = 1'b0;
     unique case (state_q)
-      ING_IDLE: in_ready = sweep_done_i && (!hdr_needs_slot || hdr_credit);
+      ING_IDLE: in_ready = sweep_done_i && (hdr_refused || hdr_credit);
       ING_PAYLOAD: in_ready = qbuf_wr_ready_i;
       ING_FILL: in_ready = fill_ready_i;
       ING_DROP: in_ready = 1'b1;
       default: in_ready = 1'b0;
     endcase
+  end
+
+  // final status: the type, then the length, then the earlier of the local and table rules
+  logic check_open;
+  status_e table_status;
+  status_e final_status;
+
+  assign check_open = check_valid_q || check_pend_q;
+  assign table_status = check_sent_q ? check_q.status : ST_OK;
+
+  always_comb begin
+    if (local_q == ST_BAD_TYPE) begin
+      final_status = ST_BAD_TYPE;
+    end else if (len_bad_q) begin
+      final_status = ST_BAD_LENGTH;
+    end else if (check_rank(table_status) < check_rank(local_q)) begin
+      final_status = table_status;
+    end else begin
+      final_status = local_q;
+    end
   end
 
   // fill beat fields
@@ -250,7 +306,7 @@ module fk_sched_ingress
 
   always_comb begin
     fill_o = '0;
-    fill_o.page = page_q;
+    fill_o.page = check_q.page;
     fill_o.seq = hdr_q.seq;
     fill_o.scale_beat = beat_q == '0;
     if (beat_q != '0) begin
@@ -271,10 +327,10 @@ module fk_sched_ingress
   // appended token write
   always_comb begin
     append_o = '0;
-    append_o.page = page_q;
+    append_o.page = check_q.page;
     append_o.seq = hdr_q.seq;
     append_o.head = hdr_q.head;
-    append_o.position = hdr_q.position;
+    append_o.position = pos_t'(hdr_q.position);
     append_o.slot = slot_q;
     append_o.scales = hdr_q.position[TokW-1:0] == '0;
     append_o.k_scale = hdr_q.k_scale;
@@ -284,13 +340,13 @@ module fk_sched_ingress
   assign append_valid_o = state_q == ING_APPEND;
 
   // check request
-  assign check_valid_o  = check_valid_q;
+  assign check_valid_o = check_valid_q;
   always_comb begin
     check_o = '0;
     check_o.kind = hdr_q.fill ? CHECK_FILL : (hdr_q.append ? CHECK_APPEND : CHECK_DECODE);
     check_o.tenant = hdr_q.tenant;
     check_o.seq = hdr_q.seq;
-    check_o.position = hdr_q.position;
+    check_o.position = pos_t'(hdr_q.position);
     check_o.ctx_len = hdr_q.ctx_len;
     check_o.block = hdr_q.block;
   end
@@ -309,8 +365,9 @@ module fk_sched_ingress
     err_o.tag = raw_q.tag;
   end
 
+  // a failed table read is a memory error, not a refused packet
   assign err_valid_o = state_q == ING_ERROR;
-  assign packet_error_o = err_valid_o && err_ready_i;
+  assign packet_error_o = err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR);
 
   // slot allocation at the header
   always_comb begin
@@ -320,7 +377,7 @@ module fk_sched_ingress
     alloc_hdr_o.tenant = hdr_in.tenant[TenantW-1:0];
     alloc_hdr_o.seq = hdr_in.seq[SeqW-1:0];
     alloc_hdr_o.head = hdr_in.head[HeadW-1:0];
-    alloc_hdr_o.position = hdr_in.position[PosW-1:0];
+    alloc_hdr_o.position = hdr_in.position;
     alloc_hdr_o.ctx_len = hdr_in.ctx_len[LenW-1:0];
     alloc_hdr_o.block = hdr_in.block[BlockW-1:0];
     alloc_hdr_o.tag = hdr_in.tag;
@@ -329,8 +386,15 @@ module fk_sched_ingress
     alloc_hdr_o.writes = hdr_writes;
   end
 
-  assign alloc_valid_o = (state_q == ING_IDLE) && beat_fire && hdr_needs_slot;
+  assign alloc_valid_o = (state_q == ING_IDLE) && beat_fire && !hdr_refused;
   assign alloc_slot_o  = free_slot_i;
+
+  // the first block-table line of a DECODE is read while its payload arrives
+  logic prefetch_valid_q;
+  seq_t prefetch_seq_q;
+
+  assign prefetch_valid_o = prefetch_valid_q;
+  assign prefetch_seq_o   = prefetch_seq_q;
 
   // parser
   always_comb begin
@@ -338,18 +402,26 @@ module fk_sched_ingress
     raw_d = raw_q;
     hdr_d = hdr_q;
     slot_d = slot_q;
+    has_slot_d = has_slot_q;
+    local_d = local_q;
     status_d = status_q;
-    page_d = page_q;
+    len_bad_d = len_bad_q;
     beat_d = beat_q;
     expect_d = expect_q;
-    keep_bad_d = keep_bad_q;
     owe_result_d = owe_result_q;
     check_valid_d = check_valid_q;
+    check_sent_d = check_sent_q;
     done_valid_o = 1'b0;
     done_o = '0;
     done_o.slot = slot_q;
-    done_o.status = status_q;
-    done_o.page = page_q;
+    done_o.status = final_status;
+    done_o.page = check_q.page;
+    done_o.anchor = check_q.anchor;
+    done_o.shared_blocks = check_q.shared_blocks;
+
+    if (check_valid_q && check_ready_i) begin
+      check_valid_d = 1'b0;
+    end
 
     unique case (state_q)
       ING_IDLE: begin
@@ -357,74 +429,43 @@ module fk_sched_ingress
           raw_d = hdr_in;
           hdr_d = alloc_hdr_o;
           slot_d = free_slot_i;
-          status_d = hdr_status;
+          has_slot_d = !hdr_refused;
+          local_d = (hdr_refusal != ST_OK) ? hdr_refusal : hdr_range;
+          len_bad_d = in_last && type_known(hdr_in);
           beat_d = '0;
           expect_d = hdr_expect;
-          keep_bad_d = 1'b0;
-          if (hdr_needs_slot) begin
-            owe_result_d = 1'b0;
-            check_valid_d = 1'b1;
-            state_d = ING_CHECK_REQ;
-          end else begin
-            owe_result_d = 1'b1;
-            state_d = in_last ? ING_ERROR : ING_DROP;
-          end
-        end
-      end
-
-      ING_CHECK_REQ: begin
-        if (check_ready_i) begin
-          check_valid_d = 1'b0;
-          state_d = ING_CHECK_RSP;
-        end
-      end
-
-      ING_CHECK_RSP: begin
-        if (check_rsp_valid_i) begin
-          page_d = check_rsp_i.page;
-          if (check_rsp_i.status != ST_OK) begin
-            status_d = check_rsp_i.status;
-            owe_result_d = 1'b1;
-            done_valid_o = 1'b1;
-            done_o.release_slot = 1'b1;
+          owe_result_d = 1'b1;
+          check_valid_d = hdr_refusal == ST_OK;
+          check_sent_d = hdr_refusal == ST_OK;
+          if (in_last) begin
+            state_d = ING_FINISH;
+          end else if (hdr_refused) begin
             state_d = ING_DROP;
+          end else if (hdr_is_fill) begin
+            state_d = ING_CHECK;
           end else begin
-            state_d = hdr_q.fill ? ING_FILL : ING_PAYLOAD;
+            state_d = ING_PAYLOAD;
           end
+        end
+      end
+
+      // a FILL writes its beats as they come, so it waits for its page and the check first
+      ING_CHECK: begin
+        if (!check_open) begin
+          state_d = (check_q.status == ST_OK) ? ING_FILL : ING_DROP;
         end
       end
 
       ING_PAYLOAD: begin
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
-          keep_bad_d = keep_bad_q || !beat_keep_ok;
-          if (in_last != last_expected) begin
-            status_d = ST_BAD_LENGTH;
-            owe_result_d = 1'b1;
-            done_valid_o = 1'b1;
-            done_o.release_slot = 1'b1;
-            state_d = in_last ? ING_ERROR : ING_DROP;
+          if (in_last) begin
+            len_bad_d = !last_expected;
+            state_d = ING_FINISH;
           end else if (last_expected) begin
-            if (keep_bad_q || !beat_keep_ok) begin
-              status_d = ST_BAD_LENGTH;
-              owe_result_d = 1'b1;
-              done_valid_o = 1'b1;
-              done_o.release_slot = 1'b1;
-              state_d = ING_ERROR;
-            end else if (hdr_q.append) begin
-              state_d = ING_APPEND;
-            end else begin
-              done_valid_o = 1'b1;
-              state_d = ING_IDLE;
-            end
+            len_bad_d = 1'b1;
+            state_d = ING_DROP;
           end
-        end
-      end
-
-      ING_APPEND: begin
-        if (append_ready_i) begin
-          done_valid_o = 1'b1;
-          state_d = ING_IDLE;
         end
       end
 
@@ -433,14 +474,10 @@ module fk_sched_ingress
       ING_FILL: begin
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
-          keep_bad_d = keep_bad_q || !beat_keep_ok;
           if (last_expected) begin
             done_valid_o = 1'b1;
-            if (!in_last || keep_bad_q || !beat_keep_ok) begin
-              done_o.status = ST_BAD_LENGTH;
-            end else begin
-              done_o.status = ST_OK;
-            end
+            done_o.status = in_last ? ST_OK : ST_BAD_LENGTH;
+            owe_result_d = 1'b0;
             state_d = in_last ? ING_IDLE : ING_DROP;
           end else if (in_last) begin
             state_d = ING_PAD;
@@ -459,9 +496,40 @@ module fk_sched_ingress
         end
       end
 
+      // the beat count goes on, so a packet refused early still gets its length checked
       ING_DROP: begin
-        if (beat_fire && in_last) begin
-          state_d = owe_result_q ? ING_ERROR : ING_IDLE;
+        if (beat_fire) begin
+          beat_d = beat_q + 1'b1;
+          if (in_last) begin
+            len_bad_d = len_bad_q || !last_expected;
+            state_d = owe_result_q ? ING_FINISH : ING_IDLE;
+          end else if (last_expected) begin
+            len_bad_d = 1'b1;
+          end
+        end
+      end
+
+      ING_FINISH: begin
+        if (!check_open) begin
+          status_d = final_status;
+          if (has_slot_q && (final_status == ST_OK) && hdr_q.append) begin
+            state_d = ING_APPEND;
+          end else if (has_slot_q && (final_status == ST_OK)) begin
+            done_valid_o = 1'b1;
+            state_d = ING_IDLE;
+          end else begin
+            done_valid_o = has_slot_q;
+            done_o.release_slot = 1'b1;
+            state_d = ING_ERROR;
+          end
+        end
+      end
+
+      ING_APPEND: begin
+        if (append_ready_i) begin
+          done_valid_o = 1'b1;
+          done_o.status = ST_OK;
+          state_d = ING_IDLE;
         end
       end
 
@@ -482,25 +550,47 @@ module fk_sched_ingress
       raw_q <= '0;
       hdr_q <= '0;
       slot_q <= '0;
+      has_slot_q <= 1'b0;
+      local_q <= ST_OK;
       status_q <= ST_OK;
-      page_q <= '0;
+      len_bad_q <= 1'b0;
       beat_q <= '0;
       expect_q <= '0;
-      keep_bad_q <= 1'b0;
       owe_result_q <= 1'b0;
       check_valid_q <= 1'b0;
+      check_sent_q <= 1'b0;
+      check_pend_q <= 1'b0;
+      check_q <= '0;
+      prefetch_valid_q <= 1'b0;
+      prefetch_seq_q <= '0;
     end else begin
       state_q <= state_d;
       raw_q <= raw_d;
       hdr_q <= hdr_d;
       slot_q <= slot_d;
+      has_slot_q <= has_slot_d;
+      local_q <= local_d;
       status_q <= status_d;
-      page_q <= page_d;
+      len_bad_q <= len_bad_d;
       beat_q <= beat_d;
       expect_q <= expect_d;
-      keep_bad_q <= keep_bad_d;
       owe_result_q <= owe_result_d;
       check_valid_q <= check_valid_d;
+      check_sent_q <= check_sent_d;
+
+      if (check_valid_q && check_ready_i) begin
+        check_pend_q <= 1'b1;
+      end else if (check_rsp_valid_i) begin
+        check_pend_q <= 1'b0;
+      end
+      if (check_rsp_valid_i) begin
+        check_q <= check_rsp_i;
+      end
+
+      prefetch_valid_q <= alloc_valid_o && !hdr_is_fill && (hdr_in.ctx_len != '0);
+      if (alloc_valid_o) begin
+        prefetch_seq_q <= hdr_in.seq[SeqW-1:0];
+      end
     end
   end
 
@@ -512,8 +602,10 @@ module fk_sched_ingress
   `FK_ASSERT_HANDSHAKE(append_hs, append_valid_o, append_ready_i, append_o)
   `FK_ASSERT_HANDSHAKE(fill_hs, fill_valid_o, fill_ready_i, fill_o)
   `FK_ASSERT_HANDSHAKE(err_hs, err_valid_o, err_ready_i, err_o)
-  `FK_ASSERT(check_rsp_expected, check_rsp_valid_i |-> state_q == ING_CHECK_RSP)
+  `FK_ASSERT(check_rsp_expected, check_rsp_valid_i |-> check_pend_q)
+  `FK_ASSERT(check_idle_between_packets, (state_q == ING_IDLE) |-> !check_open)
   `FK_ASSERT(alloc_has_slot, alloc_valid_o |-> free_slot_valid_i)
+  `FK_ASSERT(payload_in_slot, qbuf_wr_valid_o |-> (beat_q < pkt_beat_t'(QbufBeats)))
   `FK_ASSERT_KNOWN(q_in_tvalid_known, q_in_tvalid_i)
   `FK_ASSERT_KNOWN(check_rsp_valid_known, check_rsp_valid_i)
 

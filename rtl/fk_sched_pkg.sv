@@ -19,7 +19,7 @@ package fk_sched_pkg;
     tenant_t tenant;
     seq_t seq;
     head_t head;
-    pos_t position;
+    logic [15:0] position;
     len_t ctx_len;
     block_t block;
     tag_t tag;
@@ -28,12 +28,14 @@ package fk_sched_pkg;
     logic [MaxHeads-1:0] writes;
   } job_hdr_t;
 
-  // end of ingress for a slot
+  // end of ingress for a slot, with the sequence's anchor and its depth for batching
   typedef struct packed {
     job_slot_t slot;
     logic release_slot;
     status_e status;
     page_t page;
+    page_t anchor;
+    num_blocks_t shared_blocks;
   } ingress_done_t;
 
   typedef enum logic [2:0] {
@@ -53,6 +55,19 @@ package fk_sched_pkg;
     CTX_RESULT = 2'd3
   } ctx_state_e;
 
+  // other members of a batch, kept by the context that drives its shared blocks; tokens_left
+  // is the member's context length minus the tokens of the shared blocks issued so far
+  typedef struct packed {
+    logic valid;
+    ctx_t ctx;
+    len_t tokens_left;
+  } batch_member_t;
+
+  localparam int unsigned OtherMembers = MaxMembers - 1;
+
+  // blocks 0 to batch_end - 1 of the driving context are shared with its members; a member's
+  // own blocks start at next_block and wait for shared_wait to clear, and shared_left counts
+  // the shared tasks that will still carry it
   typedef struct packed {
     ctx_state_e state;
     job_slot_t slot;
@@ -72,6 +87,24 @@ package fk_sched_pkg;
     logic [TokW-1:0] append_token;
     bf16_t k_scale;
     bf16_t v_scale;
+    num_blocks_t batch_end;
+    batch_member_t [OtherMembers-1:0] others;
+    logic shared_wait;
+    num_blocks_t shared_left;
   } ctx_rec_t;
+
+  // a batch while its members are admitted, one a cycle
+  typedef struct packed {
+    logic active;
+    tenant_t tenant;
+    head_t head;
+    page_t anchor;
+    num_blocks_t shared_blocks;
+    logic [MemberW:0] count;
+    logic [MemberW-1:0] driver;
+    num_blocks_t driver_need;
+    ctx_t [MaxMembers-1:0] ctx;
+    len_t [MaxMembers-1:0] ctx_len;
+  } batch_form_t;
 
 endpackage

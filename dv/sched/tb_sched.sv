@@ -10,7 +10,7 @@ module tb;
   localparam int Heads = 2;
   localparam int NumDecSeqs = 12;
   localparam int MapSeqBase = 100;
-  localparam int FairTenants = 8;
+  localparam int MaxFairTenants = 8;
   localparam int FairStart = 10000;
   localparam int FairWindow = 50000;
 
@@ -198,6 +198,10 @@ module tb;
 
   // test settings
   bit fair_mode;
+  bit directed_mode;
+  bit hold_send;
+  bit pgm_torn_model;
+  int memerr_check_seq;
   int run_cycles;
   int cycle;
   int errors;
@@ -218,9 +222,15 @@ module tb;
   int bt_mem[int];
   int bt_ref[int];
 
+  // sequences with the same anchor group map their first seq_depth blocks to the same pages
+  int seq_depth[int];
+  int seq_group[int];
+
   function automatic int page_of(int seq, int block);
     int key = seq * 1024 + block;
+    if (seq_depth.exists(seq) && block < seq_depth[seq]) key = (2000 + seq_group[seq]) * 1024 + block;
     if (!bt_mem.exists(key)) bt_mem[key] = $urandom_range(1, 65535);
+    if (key != seq * 1024 + block) bt_mem[seq * 1024 + block] = bt_mem[key];
     return bt_mem[key];
   endfunction
 
@@ -241,6 +251,10 @@ module tb;
     int accept_cycle;
     bit needs_slot;
     bit may_memerr;
+    int nbeats;
+    bit keep_fault;
+    bit memerr_check;
+    bit body_ok;
   } pkt_t;
 
   pkt_t pkts[int];
@@ -302,8 +316,13 @@ module tb;
     int append_token;
     bit scale_pkt;
     int page;
+    int head;
+    bit shared;
+    int issue;
     int conflict_since;
   } task_rec_t;
+  group_task_t group_log[$];
+  int shared_groups;
   task_rec_t ctx_tasks[NumContexts][$];
   int ctx_tag[NumContexts];
   bit task_err[NumContexts];
@@ -316,7 +335,8 @@ module tb;
   map_req_t map_cur;
 
   // fairness counters
-  longint groups_by_tenant[FairTenants];
+  longint groups_by_tenant[MaxFairTenants];
+  int fair_tenants;
   int kv_budget;
 
   function automatic logic [StreamDataW-1:0] rand_beat(int tag, int beat);
@@ -331,29 +351,122 @@ module tb;
     return (n + 15) / 16;
   endfunction
 
-  // one packet, at most one fault
+  // status of a packet by the rules of the packet-check table, in their order
+  function automatic bit owned(int s, int tenant);
+    return seq_owner.exists(s) && seq_owner[s] == tenant;
+  endfunction
+
+  function automatic bit target_shared(int s, int block);
+    return seq_shared[s] || (block < seq_depth[s]);
+  endfunction
+
+  function automatic int expected_beats(pkt_t p);
+    if (p.type_byte == PKT_FILL) return 2 + 64 * Heads;
+    return 1 + QBeats + (p.append ? KvTokenBeats : 0);
+  endfunction
+
+  function automatic int spec_status(pkt_t p, bit torn, bit with_length);
+    int s = p.seq;
+    bit fill = p.type_byte == PKT_FILL;
+    if (p.type_byte != PKT_DECODE && !fill) return ST_BAD_TYPE;
+    if (with_length && p.nbeats != expected_beats(p)) return ST_BAD_LENGTH;
+    if (p.tenant >= NumT || (!fill && p.head >= Heads)) return ST_BAD_ARG;
+    if (torn) return ST_TORN_DOWN;
+    if (s >= num_seqs(Build) || !owned(s, p.tenant)) return ST_BAD_SEQ;
+    if (!fill && p.append && p.position >= seq_len[s]) return ST_BAD_POSITION;
+    if (fill && p.block >= ceil16(seq_len[s])) return ST_BAD_POSITION;
+    if (!fill && !p.append && p.ctx_len > seq_len[s]) return ST_BAD_LENGTH;
+    if (!fill && p.append && p.ctx_len != p.position + 1) return ST_BAD_LENGTH;
+    if (!fill && p.append && target_shared(s, p.position / 16)) return ST_SHARED_PAGE;
+    if (fill && target_shared(s, p.block)) return ST_SHARED_PAGE;
+    if (p.memerr_check) return ST_MEM_ERROR;
+    return ST_OK;
+  endfunction
+
+  function automatic int spec_rank(int status);
+    case (status)
+      ST_BAD_TYPE: return 1;
+      ST_BAD_ARG: return 3;
+      ST_TORN_DOWN: return 4;
+      ST_BAD_SEQ: return 5;
+      ST_BAD_POSITION: return 6;
+      ST_BAD_LENGTH: return 7;
+      ST_SHARED_PAGE: return 8;
+      ST_MEM_ERROR: return 9;
+      default: return 15;
+    endcase
+  endfunction
+
+  // the header alone shows that the packet will be refused, so it is taken without credit
+  function automatic bit header_refused(pkt_t p, bit torn);
+    bit fill = p.type_byte == PKT_FILL;
+    if (p.type_byte != PKT_DECODE && !fill) return 1'b1;
+    if (p.nbeats == 1 || p.tenant >= NumT || torn) return 1'b1;
+    if (!fill && p.head >= Heads) return 1'b1;
+    if (p.seq >= num_seqs(Build)) return 1'b1;
+    if (fill) return p.block >= 1024;
+    if (p.append) return p.position >= 16384 || p.ctx_len != p.position + 1;
+    return p.ctx_len > 16384;
+  endfunction
+
+  // field faults, then length faults
+  function automatic void apply_fault(ref pkt_t p, input int fault);
+    case (fault)
+      1: p.type_byte = 8'h7e;
+      2: p.tenant = (p.tenant + 1) % 4;
+      3: begin
+        if (p.kind == KindFill || $urandom_range(0, 1) == 0) begin
+          p.ctx_len  = seq_len[p.seq] + 1;
+          p.position = p.ctx_len;
+          p.append   = 1'b0;
+        end else begin
+          p.append   = 1'b1;
+          p.position = seq_len[p.seq];
+          p.ctx_len  = p.position + 1;
+        end
+        if (p.kind == KindFill) begin
+          p.kind = KindDecode;
+          p.type_byte = PKT_DECODE;
+        end
+      end
+      7: p.tenant = NumT + $urandom_range(0, 3);
+      8: p.head = Heads + $urandom_range(0, 3);
+      9: begin
+        p.append   = 1'b1;
+        p.position = 5;
+        p.ctx_len  = 9;
+      end
+      12: p.seq = num_seqs(Build) + $urandom_range(0, 60000 - num_seqs(Build));
+      13: begin
+        p.append   = 1'b1;
+        p.position = 16384 + $urandom_range(0, 40000);
+        p.ctx_len  = p.position + 1;
+      end
+      14: begin
+        p.append  = 1'b0;
+        p.ctx_len = 16385 + $urandom_range(0, 40000);
+      end
+      15: if (p.kind == KindFill) p.block = 1024 + $urandom_range(0, 60000);
+      default: ;
+    endcase
+  endfunction
+
   task automatic gen_packet();
     pkt_t p;
-    q_hdr_t h;
-    int nbeats;
     int fault;
     int roll;
-    logic [StreamDataW-1:0] d;
     int tenant;
     int s;
-    int tag;
 
-    tag = next_tag;
-    next_tag = (next_tag + 1) % 65536;
     p = '{default: 0};
     p.type_byte = PKT_DECODE;
     fault = 0;
 
     if (fair_mode) begin
-      tenant = $urandom_range(0, FairTenants - 1);
-      for (int k = 0; k < FairTenants; k++) begin
-        if (q_credit[(tenant+k)%FairTenants]) begin
-          tenant = (tenant + k) % FairTenants;
+      tenant = $urandom_range(0, fair_tenants - 1);
+      for (int k = 0; k < fair_tenants; k++) begin
+        if (q_credit[(tenant+k)%fair_tenants]) begin
+          tenant = (tenant + k) % fair_tenants;
           break;
         end
       end
@@ -370,11 +483,11 @@ module tb;
       p.tenant = seq_owner[s];
       p.head = $urandom_range(0, Heads - 1);
       roll = $urandom_range(0, 99);
-      if (chain_left == 0 && roll < 8 && seq_len[s] >= 24 && !seq_shared[s]) begin
+      if (chain_left == 0 && roll < 8 && seq_len[s] >= 16 * seq_depth[s] + 24 && !seq_shared[s]) begin
         chain_left = $urandom_range(4, 8);
         chain_seq  = s;
         chain_head = p.head;
-        chain_pos  = $urandom_range(0, seq_len[s] - 9);
+        chain_pos  = $urandom_range(16 * seq_depth[s], seq_len[s] - 9);
       end
       if (chain_left > 0) begin
         // drafts appended back to back, each reading the one before
@@ -395,107 +508,64 @@ module tb;
           p.position = $urandom_range(0, seq_len[s] - 1);
           p.ctx_len  = p.position + 1;
         end else begin
-          p.ctx_len  = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, seq_len[s]);
-          p.position = p.ctx_len;
+          p.ctx_len  = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 1) : $urandom_range(1, seq_len[s]);
+          p.position = $urandom_range(0, 3) == 0 ? $urandom_range(0, 65535) : p.ctx_len;
         end
       end else if (roll < 75) begin
         p.kind = KindFill;
         p.type_byte = PKT_FILL;
         p.block = $urandom_range(0, ceil16(seq_len[s]) - 1);
       end else begin
-        p.kind = KindDecode;
-        p.ctx_len = $urandom_range(1, seq_len[s]);
-        p.position = p.ctx_len;
-        fault = $urandom_range(1, 11);
-        if (fault >= 10) begin
+        if ($urandom_range(0, 3) == 0) begin
           p.kind = KindFill;
           p.type_byte = PKT_FILL;
           p.block = $urandom_range(0, ceil16(seq_len[s]) - 1);
-          p.ctx_len = 0;
-          p.position = 0;
+        end else begin
+          p.kind = KindDecode;
+          p.ctx_len = $urandom_range(1, seq_len[s]);
+          p.position = p.ctx_len;
         end
+        fault = $urandom_range(1, 15);
       end
     end
 
-    p.exp_status = ST_OK;
-    p.needs_slot = 1'b1;
-    if (p.kind == KindFill) nbeats = 2 + Heads * 64;
-    else nbeats = 1 + QBeats + (p.append ? KvTokenBeats : 0);
-
-    case (fault)
-      1: begin
-        p.kind = KindBadType;
-        p.type_byte = 8'h7e;
-        p.exp_status = ST_BAD_TYPE;
-        p.needs_slot = 1'b0;
-      end
-      2: begin
-        p.tenant = (p.tenant + 1) % 4;
-        p.exp_status = ST_BAD_SEQ;
-      end
-      3: begin
-        if ($urandom_range(0, 1) == 0) begin
-          p.ctx_len = seq_len[s] + 1;
-          p.position = p.ctx_len;
-          p.exp_status = ST_BAD_LENGTH;
-        end else begin
-          p.append = 1'b1;
-          p.position = seq_len[s];
-          p.ctx_len = p.position + 1;
-          nbeats = 1 + QBeats + KvTokenBeats;
-          p.exp_status = ST_BAD_POSITION;
-          p.needs_slot = 1'b0;
-        end
-      end
-      4: begin
-        nbeats = $urandom_range(1, nbeats - 1);
-        p.exp_status = ST_BAD_LENGTH;
-        p.needs_slot = nbeats > 1;
-      end
-      5: begin
-        nbeats = nbeats + $urandom_range(1, 5);
-        p.exp_status = ST_BAD_LENGTH;
-      end
-      6: p.exp_status = ST_BAD_LENGTH;
-      7: begin
-        p.tenant = NumT + $urandom_range(0, 3);
-        p.exp_status = ST_BAD_ARG;
-        p.needs_slot = 1'b0;
-      end
-      8: begin
-        p.head = Heads + $urandom_range(0, 3);
-        p.exp_status = ST_BAD_ARG;
-        p.needs_slot = 1'b0;
-      end
-      9: begin
-        if (seq_shared[s]) begin
-          p.append = 1'b1;
-          p.position = $urandom_range(0, seq_len[s] - 1);
-          p.ctx_len = p.position + 1;
-          nbeats = 1 + QBeats + KvTokenBeats;
-          p.exp_status = ST_SHARED_PAGE;
-        end else begin
-          p.append = 1'b1;
-          p.position = 5;
-          p.ctx_len = 9;
-          nbeats = 1 + QBeats + KvTokenBeats;
-          p.exp_status = ST_BAD_LENGTH;
-          p.needs_slot = 1'b0;
-        end
-      end
-      10: begin
-        nbeats = $urandom_range(2, nbeats - 1);
-        p.exp_status = ST_BAD_LENGTH;
-      end
-      11: begin
-        nbeats = nbeats + $urandom_range(1, 3);
-        p.exp_status = ST_BAD_LENGTH;
-      end
-      default: ;
-    endcase
-
-    if (p.exp_status == ST_OK && p.append && seq_shared[s]) p.exp_status = ST_SHARED_PAGE;
+    // one fault, sometimes two, so the check order is exercised across units
+    if (fault != 0) begin
+      apply_fault(p, fault);
+      if ($urandom_range(0, 3) == 0) apply_fault(p, $urandom_range(1, 15));
+    end
+    if (p.kind == KindFill) begin
+      p.append = 1'b0;
+      p.ctx_len = 0;
+      p.position = 0;
+    end
+    p.nbeats = expected_beats(p);
+    if (fault == 4 || fault == 10) p.nbeats = $urandom_range(1, p.nbeats - 1);
+    if (fault == 5 || fault == 11) p.nbeats = p.nbeats + $urandom_range(1, 5);
+    p.keep_fault = fault == 6;
     p.may_memerr = !fair_mode && (p.seq == ErrSeq) && (p.kind == KindDecode);
+    queue_packet(p);
+    start_next_packet();
+  endtask
+
+  // packets to send, in order
+  pkt_t send_queue[$];
+
+  function automatic void queue_packet(pkt_t p);
+    send_queue.push_back(p);
+  endfunction
+
+  task automatic start_next_packet();
+    pkt_t p;
+    q_hdr_t h;
+    logic [StreamDataW-1:0] d;
+    int tag;
+
+    if (send_queue.size() == 0) return;
+    p = send_queue.pop_front();
+    tag = next_tag;
+    next_tag = (next_tag + 1) % 65536;
+    p.exp_status = spec_status(p, 1'b0, 1'b1);
 
     h = '0;
     h.pkt_type = 8'(p.type_byte);
@@ -516,38 +586,50 @@ module tb;
     payload[tag] = {};
     drv_data.push_back(StreamDataW'(h));
     drv_keep.push_back('1);
-    drv_last.push_back(nbeats == 1);
-    for (int b = 1; b < nbeats; b++) begin
+    drv_last.push_back(p.nbeats == 1);
+    for (int b = 1; b < p.nbeats; b++) begin
       d = rand_beat(tag, b - 1);
       drv_data.push_back(d);
       drv_keep.push_back('1);
-      drv_last.push_back(b == nbeats - 1);
+      drv_last.push_back(b == p.nbeats - 1);
       payload[tag].push_back(d);
     end
-    if (fault == 6) drv_keep[$urandom_range(1, nbeats-1)] = 64'hffff_ffff_ffff_fff0;
+    if (p.keep_fault) drv_keep[$urandom_range(1, p.nbeats-1)] = 64'hffff_ffff_ffff_fff0;
     pkts[tag] = p;
     drv_tag   = tag;
     drv_idx   = 0;
     drv_busy  = 1'b1;
   endtask
 
-  // pgm check reference
+  // fk_pgm's check, from the request's own fields as fk_pgm sees them
   function automatic check_rsp_t check_answer(check_req_t req);
     check_rsp_t rsp;
     int s = int'(req.seq);
     rsp = '0;
     rsp.status = ST_OK;
-    if (!seq_owner.exists(s) || seq_owner[s] != int'(req.tenant)) begin
+    rsp.anchor = 16'hffff;
+    if (pgm_torn_model && teardown_mask[int'(req.tenant) % NumT]) begin
+      rsp.status = ST_TORN_DOWN;
+    end else if (!owned(s, int'(req.tenant))) begin
       rsp.status = ST_BAD_SEQ;
     end else if (req.kind == CHECK_FILL) begin
       if (int'(req.block) * 16 >= seq_len[s]) rsp.status = ST_BAD_POSITION;
+      else if (target_shared(s, int'(req.block))) rsp.status = ST_SHARED_PAGE;
       else rsp.page = page_t'(page_of(s, int'(req.block)));
     end else if (req.kind == CHECK_APPEND) begin
       if (int'(req.position) >= seq_len[s]) rsp.status = ST_BAD_POSITION;
-      else if (seq_shared[s]) rsp.status = ST_SHARED_PAGE;
+      else if (int'(req.ctx_len) > seq_len[s]) rsp.status = ST_BAD_LENGTH;
+      else if (target_shared(s, int'(req.position) / 16)) rsp.status = ST_SHARED_PAGE;
       else rsp.page = page_t'(page_of(s, int'(req.position) / 16));
     end else begin
       if (int'(req.ctx_len) > seq_len[s]) rsp.status = ST_BAD_LENGTH;
+    end
+    if (rsp.status == ST_OK && req.kind != CHECK_DECODE && memerr_check_seq == s) begin
+      rsp.status = ST_MEM_ERROR;
+    end
+    if (rsp.status != ST_BAD_SEQ && seq_depth[s] != 0) begin
+      rsp.anchor = page_t'(page_of(s, seq_depth[s] - 1));
+      rsp.shared_blocks = (BlockW + 1)'(seq_depth[s]);
     end
     return rsp;
   endfunction
@@ -575,10 +657,10 @@ module tb;
         int'(r.ctx_len) != p.ctx_len) begin
       fail($sformatf("tag %0d: result header fields differ", tag));
     end
-    if (from_finish && (p.kind != KindDecode || (r.status != ST_OK && r.status != ST_MEM_ERROR))) begin
+    if (from_finish && (p.type_byte != PKT_DECODE || (r.status != ST_OK && r.status != ST_MEM_ERROR))) begin
       fail($sformatf("tag %0d: a full result for a packet that expects a header only", tag));
     end
-    if (!from_finish && r.status == ST_OK && p.kind == KindDecode) begin
+    if (!from_finish && r.status == ST_OK && p.type_byte == PKT_DECODE) begin
       fail($sformatf("tag %0d: header-only result for a good DECODE", tag));
     end
   endfunction
@@ -600,8 +682,19 @@ module tb;
       int toks = (p.ctx_len - b * 16 >= 16) ? 16 : p.ctx_len - b * 16;
       bit app = p.append && (b == p.position / 16);
       if (t.block != b || t.grp != k % Groups || t.tokens != toks || t.append != app ||
+          t.head != p.head ||
           (app && (t.append_token != p.position % 16 || t.scale_pkt != (p.position % 16 == 0)))) begin
         fail($sformatf("ctx %0d tag %0d: group %0d fields differ", c, tag, k));
+      end
+      if (t.page >= 0 && t.page != page_of(p.seq, b)) begin
+        fail($sformatf("ctx %0d tag %0d: block %0d read from page %0d", c, tag, b, t.page));
+      end
+      // shared blocks come first, so private ones follow the batch's last shared block
+      if (t.shared && k > 0 && !ctx_tasks[c][k-1].shared) begin
+        fail($sformatf("ctx %0d tag %0d: shared block %0d after a private one", c, tag, b));
+      end
+      if (t.shared && b >= seq_depth[p.seq]) begin
+        fail($sformatf("ctx %0d tag %0d: block %0d shared beyond the anchor", c, tag, b));
       end
       if (t.conflict_since < p.accept_cycle) begin
         fail($sformatf(
@@ -649,6 +742,12 @@ module tb;
   // main loop
   initial begin
     fair_mode = $test$plusargs("fair");
+    directed_mode = $test$plusargs("directed");
+    fair_tenants = $test$plusargs("batch") ? 4 : MaxFairTenants;
+    hold_send = 1'b0;
+    pgm_torn_model = 1'b0;
+    memerr_check_seq = -1;
+    shared_groups = 0;
     if (!$value$plusargs("cycles=%d", run_cycles))
       run_cycles = fair_mode ? FairStart + FairWindow : 30000;
     errors = 0;
@@ -665,22 +764,39 @@ module tb;
     for (int t = 0; t < NumT; t++) begin
       tenant_cfg[t] = '0;
       tenant_cfg[t].weight = fair_mode ? 8'(t + 1) : 8'($urandom_range(1, 8));
-      tenant_cfg[t].job_limit = fair_mode ? 6'(num_job_slots(Build) / FairTenants) :
+      tenant_cfg[t].job_limit = fair_mode ? 6'(num_job_slots(Build) / fair_tenants) :
           6'($urandom_range(1, 6));
     end
 
+    // the two sequences of every other tenant share a 64-block prefix, so its jobs batch; with
+    // +batch four tenants run, few enough for batches of two
     if (fair_mode) begin
-      for (int s = 0; s < 2 * FairTenants; s++) begin
+      for (int s = 0; s < 2 * fair_tenants; s++) begin
         seq_owner[s] = s / 2;
         seq_len[s] = 4096;
         seq_shared[s] = 1'b0;
+        seq_group[s] = s / 2;
+        seq_depth[s] = ((s / 2) % 2 == ($test$plusargs("batch") ? 0 : 1)) ? 64 : 0;
       end
     end else begin
       for (int s = 0; s < NumDecSeqs; s++) begin
         seq_owner[s] = s % 4;
         seq_len[s] = (s % 3 == 0) ? $urandom_range(520, 1100) : $urandom_range(1, 120);
         seq_shared[s] = (s == 5) || (s == 10);
+        seq_group[s] = s % 4;
+        seq_depth[s] = 0;
       end
+      // anchors: tenant 0 on sequences 0, 4 and 8, tenant 1 on 1 and 9, tenant 3 on 3 and 7
+      foreach (seq_depth[s]) begin
+        if (s inside {0, 4, 8}) seq_depth[s] = 2;
+        if (s inside {1, 9}) seq_depth[s] = 3;
+        if (s inside {3, 7}) seq_depth[s] = 1;
+        if (seq_len[s] < 16 * seq_depth[s]) seq_len[s] = 16 * seq_depth[s] + $urandom_range(0, 40);
+      end
+    end
+    for (int s = 0; s < 4; s++) begin
+      seq_depth[MapSeqBase+s] = 0;
+      seq_group[MapSeqBase+s] = 0;
     end
     for (int s = 0; s < 4; s++) begin
       for (int b = 0; b < 64; b++) bt_ref[(MapSeqBase+s)*1024+b] = page_of(MapSeqBase + s, b);
@@ -720,7 +836,7 @@ module tb;
     line_wr_rsp_valid = 1'b0;
     line_wr_rsp = '0;
     reset_models();
-    for (int t = 0; t < FairTenants; t++) groups_by_tenant[t] = 0;
+    for (int t = 0; t < fair_tenants; t++) groups_by_tenant[t] = 0;
     kv_budget = 0;
 
     repeat (5) @(posedge clk);
@@ -779,26 +895,27 @@ module tb;
     hdr_fire = 1'b0;
     if (q_in_tvalid && q_in_tready) begin
       if (drv_idx == 0) begin
+        bit torn;
         hdr_fire = 1'b1;
         p = pkts[drv_tag];
         p.accepted = 1'b1;
         p.accept_cycle = now;
-        if (teardown_mask[p.tenant%NumT] && p.kind != KindBadType && p.tenant < NumT) begin
-          p.exp_status = ST_TORN_DOWN;
-          p.needs_slot = 1'b0;
-        end else if (teardown_at >= 0 && p.tenant == teardown_tenant && p.kind == KindDecode) begin
-          p.may_tear = 1'b1;
-        end
+        torn = p.tenant < NumT && teardown_mask[p.tenant%NumT];
+        p.exp_status = spec_status(p, torn, 1'b1);
+        p.needs_slot = !header_refused(p, torn);
+        p.body_ok = p.needs_slot && spec_status(p, torn, 1'b0) == ST_OK;
+        p.may_tear = teardown_at >= 0 && p.tenant == teardown_tenant &&
+            spec_rank(p.exp_status) > 4 && !(p.type_byte == PKT_FILL && p.body_ok);
         pkts[drv_tag] = p;
         if (p.needs_slot && !credit_prev[p.tenant]) fail("header taken without credit");
-        if (p.kind == KindFill && (p.exp_status == ST_OK || p.exp_status == ST_BAD_LENGTH)) begin
+        if (p.type_byte == PKT_FILL && p.body_ok) begin
           fill_tags.push_back(drv_tag);
         end
         // writes count from acceptance
-        if (p.exp_status == ST_OK && p.kind == KindDecode && p.append) begin
+        if (p.exp_status == ST_OK && p.type_byte == PKT_DECODE && p.append) begin
           writes.push_back('{p.seq, p.head, p.position / 16, p.position % 16, 1'b1, now});
         end
-        if (p.kind == KindFill && (p.exp_status == ST_OK || p.exp_status == ST_BAD_LENGTH)) begin
+        if (p.type_byte == PKT_FILL && p.body_ok) begin
           for (int hh = 0; hh < Heads; hh++) writes.push_back('{p.seq, hh, p.block, 0, 1'b0, now});
           writes.push_back('{p.seq, 0, p.block, 0, 1'b0, now});
         end
@@ -806,7 +923,9 @@ module tb;
       drv_idx++;
       if (drv_idx == drv_data.size()) drv_busy = 1'b0;
     end
-    if (!drv_busy && now < run_cycles && rnd(fair_mode ? 100 : 30)) begin
+    if (directed_mode) begin
+      if (!drv_busy && send_queue.size() > 0 && !hold_send) start_next_packet();
+    end else if (!drv_busy && now < run_cycles && rnd(fair_mode ? 100 : 30)) begin
       if (!fair_mode && now >= teardown_at && teardown_at >= 0 && !teardown_mask[teardown_tenant]) begin
         teardown_mask[teardown_tenant] <= 1'b1;
         teardown_cycle = now;
@@ -919,41 +1038,54 @@ module tb;
       task_ready <= rnd(50);
     end
     if (task_valid && task_ready) begin
-      task_rec_t t;
-      int c = int'(gtask.req.members[0].ctx);
       int s = int'(gtask.req.seq);
-      int toks = int'(gtask.req.members[0].tokens);
+      bit seen[int];
       if (fair_mode) kv_budget = 0;
       if (gtask.error && s != ErrSeq) fail("task error without a line read error");
       if (!gtask.error && gtask.page != page_t'(page_of(s, int'(gtask.req.block)))) begin
         fail($sformatf("task for seq %0d block %0d has page %0d", s, gtask.req.block, gtask.page));
       end
-      // writes of packets accepted before the job must be acknowledged; checked at finish
-      t.conflict_since = 32'h7fff_ffff;
-      foreach (writes[i]) begin
-        if (writes[i].seq == s && writes[i].head == int'(gtask.req.head) &&
-            writes[i].block == int'(gtask.req.block) && writes[i].lo < toks &&
-            !(writes[i].is_append && gtask.req.append &&
-              writes[i].lo == int'(gtask.req.append_token)) &&
-            writes[i].since < t.conflict_since) begin
-          t.conflict_since = writes[i].since;
+      if (!gtask.req.members[0].valid) fail("task without a first member");
+      for (int m = 0; m < MaxMembers; m++) begin
+        task_rec_t t;
+        int c = int'(gtask.req.members[m].ctx);
+        int toks = int'(gtask.req.members[m].tokens);
+        if (!gtask.req.members[m].valid) continue;
+        if (seen.exists(c)) fail("a context twice in one task");
+        seen[c] = 1'b1;
+        if (toks == 0 || toks > 16) fail($sformatf("member with %0d tokens", toks));
+        if (m > 0 && gtask.req.append) fail("appended token in a shared task");
+        // writes of packets accepted before the job must be acknowledged; checked at finish
+        t.conflict_since = 32'h7fff_ffff;
+        foreach (writes[i]) begin
+          if (writes[i].seq == s && writes[i].head == int'(gtask.req.head) &&
+              writes[i].block == int'(gtask.req.block) && writes[i].lo < toks &&
+              !(writes[i].is_append && gtask.req.append &&
+                writes[i].lo == int'(gtask.req.append_token)) &&
+              writes[i].since < t.conflict_since) begin
+            t.conflict_since = writes[i].since;
+          end
+        end
+        t.block = int'(gtask.req.block);
+        t.grp = int'(gtask.req.group);
+        t.tokens = toks;
+        t.append = gtask.req.append;
+        t.append_token = int'(gtask.req.append_token);
+        t.scale_pkt = gtask.req.scale_from_packet;
+        t.page = gtask.error ? -1 : int'(gtask.page);
+        t.head = int'(gtask.req.head);
+        t.shared = gtask.req.members[1].valid || gtask.req.members[2].valid ||
+            gtask.req.members[3].valid;
+        t.issue = group_log.size();
+        ctx_tasks[c].push_back(t);
+        task_err[c] |= gtask.error;
+        if (gtask.req.last_group) begin
+          ev_task_done.push_back('{now + (fair_mode ? 200 : $urandom_range(10, 60)), c, task_err[c],
+                                 0});
+          task_err[c] = 1'b0;
         end
       end
-      t.block = int'(gtask.req.block);
-      t.grp = int'(gtask.req.group);
-      t.tokens = toks;
-      t.append = gtask.req.append;
-      t.append_token = int'(gtask.req.append_token);
-      t.scale_pkt = gtask.req.scale_from_packet;
-      t.page = int'(gtask.page);
-      ctx_tasks[c].push_back(t);
-      for (int m = 1; m < MaxMembers; m++) if (gtask.req.members[m].valid) fail("extra member");
-      task_err[c] |= gtask.error;
-      if (gtask.req.last_group) begin
-        ev_task_done.push_back('{now + (fair_mode ? 200 : $urandom_range(10, 60)), c, task_err[c], 0
-                               });
-        task_err[c] = 1'b0;
-      end
+      group_log.push_back(gtask);
       if (gtask.req.append && gtask.req.first_group) begin
         for (int b = 0; b < KvTokenBeats; b++) begin
           ev_qbuf.push_back('{0, int'(gtask.req.append_slot), b, s * 64 + int'(gtask.req.head)});
@@ -962,6 +1094,7 @@ module tb;
       end
       if (fair_mode && now >= FairStart && now < FairStart + FairWindow) begin
         groups_by_tenant[seq_owner[s]]++;
+        if (gtask.req.members[1].valid) shared_groups++;
       end
     end
     task_done_valid <= 1'b0;
@@ -1170,6 +1303,12 @@ module tb;
         status_count[ST_OK], status_count[ST_BAD_SEQ], status_count[ST_BAD_POSITION],
         status_count[ST_BAD_LENGTH], status_count[ST_SHARED_PAGE], status_count[ST_BAD_ARG],
         status_count[ST_BAD_TYPE], status_count[ST_TORN_DOWN], status_count[ST_MEM_ERROR]);
+    begin
+      int shared_tasks;
+      shared_tasks = 0;
+      foreach (group_log[i]) if (group_log[i].req.members[1].valid) shared_tasks++;
+      $display("tb: %0d groups, %0d of them shared", group_log.size(), shared_tasks);
+    end
     $display("tb: %0d packets, %0d errors", pkts.num(), errors);
     if (errors != 0) $error("tb: FAILED");
     else $display("tb: PASSED");
@@ -1185,18 +1324,19 @@ module tb;
   task automatic report_fairness();
     longint total = 0;
     real worst = 0.0;
-    for (int t = 0; t < FairTenants; t++) total += groups_by_tenant[t];
-    for (int t = 0; t < FairTenants; t++) begin
+    int weight_sum = fair_tenants * (fair_tenants + 1) / 2;
+    for (int t = 0; t < fair_tenants; t++) total += groups_by_tenant[t];
+    for (int t = 0; t < fair_tenants; t++) begin
       real share = real'(groups_by_tenant[t]) / real'(total);
-      real want = real'(t + 1) / 36.0;
+      real want = real'(t + 1) / real'(weight_sum);
       real dev = (share - want) / want;
       if (dev < 0) dev = -dev;
       if (dev > worst) worst = dev;
       $display("fair: tenant %0d weight %0d groups %0d share %0.4f target %0.4f deviation %0.2f%%",
                t, t + 1, groups_by_tenant[t], share, want, dev * 100.0);
     end
-    $display("fair: %0d groups in %0d cycles, worst deviation %0.2f%% (limit 3%%)", total,
-             FairWindow, worst * 100.0);
+    $display("fair: %0d groups in %0d cycles, %0d of them shared, worst deviation %0.2f%% (limit 3%%)",
+             total, FairWindow, shared_groups, worst * 100.0);
     if (worst > 0.03) fail("weighted shares outside 3%");
   endtask
 
