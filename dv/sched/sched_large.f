@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/sched
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_sched_pkg.sv

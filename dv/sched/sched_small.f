@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/sched
 +define+FK_BUILD_SMALL
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv

@@ -199,7 +199,11 @@ module tb;
   // test settings
   bit fair_mode;
   bit directed_mode;
+  bit directed_done;
   bit hold_send;
+  bit hold_tasks;
+  bit hold_wr;
+  bit hold_check;
   bit pgm_torn_model;
   int memerr_check_seq;
   int run_cycles;
@@ -255,6 +259,8 @@ module tb;
     bit keep_fault;
     bit memerr_check;
     bit body_ok;
+    int forced_status;
+    int label;
   } pkt_t;
 
   pkt_t pkts[int];
@@ -323,6 +329,7 @@ module tb;
   } task_rec_t;
   group_task_t group_log[$];
   int shared_groups;
+  task_rec_t tag_tasks[int][$];
   task_rec_t ctx_tasks[NumContexts][$];
   int ctx_tag[NumContexts];
   bit task_err[NumContexts];
@@ -702,6 +709,7 @@ module tb;
       end
       i++;
     end
+    tag_tasks[tag] = ctx_tasks[c];
     ctx_tasks[c].delete();
   endfunction
 
@@ -745,17 +753,21 @@ module tb;
     directed_mode = $test$plusargs("directed");
     fair_tenants = $test$plusargs("batch") ? 4 : MaxFairTenants;
     hold_send = 1'b0;
+    hold_tasks = 1'b0;
+    hold_wr = 1'b0;
+    hold_check = 1'b0;
+    directed_done = 1'b0;
     pgm_torn_model = 1'b0;
     memerr_check_seq = -1;
     shared_groups = 0;
     if (!$value$plusargs("cycles=%d", run_cycles))
-      run_cycles = fair_mode ? FairStart + FairWindow : 30000;
+      run_cycles = fair_mode ? FairStart + FairWindow : (directed_mode ? 400000 : 30000);
     errors = 0;
     cycle = 0;
     next_tag = 1;
     sweep_wait = 40;
-    reset_at = fair_mode ? -1 : run_cycles / 3;
-    teardown_at = fair_mode ? -1 : (2 * run_cycles) / 3;
+    reset_at = (fair_mode || directed_mode) ? -1 : run_cycles / 3;
+    teardown_at = (fair_mode || directed_mode) ? -1 : (2 * run_cycles) / 3;
     teardown_tenant = 3;
 
     global_cfg = '0;
@@ -766,6 +778,10 @@ module tb;
       tenant_cfg[t].weight = fair_mode ? 8'(t + 1) : 8'($urandom_range(1, 8));
       tenant_cfg[t].job_limit = fair_mode ? 6'(num_job_slots(Build) / fair_tenants) :
           6'($urandom_range(1, 6));
+      if (directed_mode) begin
+        tenant_cfg[t].weight = (t == 2) ? 8'd2 : 8'd1;
+        tenant_cfg[t].job_limit = 6'(num_job_slots(Build) / 2);
+      end
     end
 
     // the two sequences of every other tenant share a 64-block prefix, so its jobs batch; with
@@ -798,6 +814,7 @@ module tb;
       seq_depth[MapSeqBase+s] = 0;
       seq_group[MapSeqBase+s] = 0;
     end
+    if (directed_mode) directed_sequences();
     for (int s = 0; s < 4; s++) begin
       for (int b = 0; b < 64; b++) bt_ref[(MapSeqBase+s)*1024+b] = page_of(MapSeqBase + s, b);
     end
@@ -902,6 +919,7 @@ module tb;
         p.accept_cycle = now;
         torn = p.tenant < NumT && teardown_mask[p.tenant%NumT];
         p.exp_status = spec_status(p, torn, 1'b1);
+        if (directed_mode && p.forced_status >= 0) p.exp_status = p.forced_status;
         p.needs_slot = !header_refused(p, torn);
         p.body_ok = p.needs_slot && spec_status(p, torn, 1'b0) == ST_OK;
         p.may_tear = teardown_at >= 0 && p.tenant == teardown_tenant &&
@@ -955,7 +973,7 @@ module tb;
       check_rsp <= check_answer(check);
       void'(ev_check.pop_front());
     end
-    check_ready <= rnd(70);
+    check_ready <= rnd(70) && !hold_check;
 
     // fence queries
     fence_valid <= 1'b0;
@@ -1010,7 +1028,7 @@ module tb;
       drv_fill_beat++;
     end
     wr_done_valid <= 1'b0;
-    if (ev_wr_done.size() > 0 && ev_wr_done[0].due <= now) begin
+    if (ev_wr_done.size() > 0 && ev_wr_done[0].due <= now && !hold_wr) begin
       ev_t e = ev_wr_done.pop_front();
       int  found = -1;
       wr_done_valid <= 1'b1;
@@ -1035,7 +1053,7 @@ module tb;
       if (kv_budget < 16) kv_budget++;
       task_ready <= kv_budget >= 16;
     end else begin
-      task_ready <= rnd(50);
+      task_ready <= rnd(directed_mode ? 100 : 50) && !hold_tasks;
     end
     if (task_valid && task_ready) begin
       int s = int'(gtask.req.seq);
@@ -1273,6 +1291,12 @@ module tb;
     end
   end
 
+  `include "tb_sched_cases.svh"
+
+  initial begin
+    if ($test$plusargs("directed")) run_directed();
+  end
+
   // end of run
   initial begin
     int limit;
@@ -1281,6 +1305,7 @@ module tb;
     while (cycle < limit) begin
       @(posedge clk);
       if (fair_mode && cycle >= run_cycles) break;
+      if (directed_mode && directed_done) break;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
           expected_fill_done.size() == 0 && !map_busy) begin

@@ -1,0 +1,427 @@
+// Directed cases of the fk_sched bench (+directed): batch formation, the deficit carry-over
+// and the order of packet checks found in different units. Included in module tb.
+
+localparam int DirSeqBase = 20;
+
+// sequences of the directed cases
+function automatic void directed_sequences();
+  // tenant 0: 20 to 27 share the four blocks of anchor group 5, 28 and 29 those of group 6,
+  // 30 is a long sequence of its own
+  for (int s = 20; s <= 30; s++) begin
+    seq_owner[s] = 0;
+    seq_len[s] = 400;
+    seq_shared[s] = 1'b0;
+    seq_group[s] = (s <= 27) ? 5 : 6;
+    seq_depth[s] = (s <= 29) ? 4 : 0;
+  end
+  seq_len[30] = 16 * 40;
+  // tenant 1: 31 to 33 on the pages of group 5 as well, 34 of its own
+  for (int s = 31; s <= 34; s++) begin
+    seq_owner[s] = 1;
+    seq_len[s] = 400;
+    seq_shared[s] = 1'b0;
+    seq_group[s] = 5;
+    seq_depth[s] = (s <= 33) ? 4 : 0;
+  end
+  seq_len[34] = 16 * 40;
+  // tenants 3 and 2: a long job, and the sequence whose job waits for a write
+  for (int s = 35; s <= 36; s++) begin
+    seq_owner[s] = (s == 35) ? 3 : 2;
+    seq_len[s] = (s == 35) ? 16 * 400 : 16 * 100;
+    seq_shared[s] = 1'b0;
+    seq_group[s] = 0;
+    seq_depth[s] = 0;
+  end
+endfunction
+
+function automatic pkt_t dir_packet(int label, int seq, int head);
+  pkt_t p;
+  p = '{default: 0};
+  p.label = label;
+  p.forced_status = -1;
+  p.kind = KindDecode;
+  p.type_byte = PKT_DECODE;
+  p.seq = seq;
+  p.tenant = seq_owner.exists(seq) ? seq_owner[seq] : 0;
+  p.head = head;
+  return p;
+endfunction
+
+function automatic pkt_t dir_decode(int label, int seq, int head, int ctx_len);
+  pkt_t p = dir_packet(label, seq, head);
+  p.ctx_len = ctx_len;
+  p.position = ctx_len;
+  p.nbeats = expected_beats(p);
+  return p;
+endfunction
+
+function automatic pkt_t dir_append(int label, int seq, int head, int position);
+  pkt_t p = dir_packet(label, seq, head);
+  p.append = 1'b1;
+  p.position = position;
+  p.ctx_len = position + 1;
+  p.nbeats = expected_beats(p);
+  return p;
+endfunction
+
+function automatic pkt_t dir_fill(int label, int seq, int block);
+  pkt_t p = dir_packet(label, seq, 0);
+  p.kind = KindFill;
+  p.type_byte = PKT_FILL;
+  p.block = block;
+  p.nbeats = expected_beats(p);
+  return p;
+endfunction
+
+function automatic int tag_of(int label);
+  foreach (pkts[t]) if (pkts[t].label == label) return t;
+  fail($sformatf("no packet with label %0d", label));
+  return -1;
+endfunction
+
+task automatic wait_idle();
+  do @(posedge clk);
+  while (drv_busy || send_queue.size() != 0 || pending_results() != 0 ||
+         ev_task_done.size() != 0 || ev_result_done.size() != 0 || ev_wr_done.size() != 0 ||
+         expected_fill_done.size() != 0 || ev_check.size() != 0);
+  repeat (20) @(posedge clk);
+endtask
+
+task automatic wait_accepted(int label);
+  int tag;
+  do begin
+    @(posedge clk);
+    tag = -1;
+    foreach (pkts[t]) if (pkts[t].label == label && pkts[t].accepted) tag = t;
+  end while (tag < 0);
+endtask
+
+task automatic wait_group_of_seq(int seq, int from);
+  bit found;
+  do begin
+    @(posedge clk);
+    found = 1'b0;
+    for (int i = from; i < group_log.size(); i++) begin
+      if (int'(group_log[i].req.seq) == seq) found = 1'b1;
+    end
+  end while (!found);
+endtask
+
+// a long job that cannot issue while the tasks are held, so the jobs behind it wait
+task automatic hold_blocker(int label, int seq);
+  hold_tasks = 1'b1;
+  queue_packet(dir_decode(label, seq, 0, seq_len[seq]));
+  wait_accepted(label);
+endtask
+
+// one fetch for every shared block and group, carrying exactly the members that need it, and
+// private blocks only after the batch's last shared one
+function automatic void check_batch(string name, int labels[$], int depth);
+  int tags[$];
+  int need[$];
+  int blocks[$];
+  int shared_end = 0;
+  int last_shared = -1;
+  foreach (labels[i]) begin
+    int tag = tag_of(labels[i]);
+    int nb = ceil16(pkts[tag].ctx_len);
+    tags.push_back(tag);
+    blocks.push_back(nb);
+    need.push_back(nb < depth ? nb : depth);
+    if (need[i] > shared_end) shared_end = need[i];
+    if (!tag_tasks.exists(tag) || tag_tasks[tag].size() != nb * Groups) begin
+      fail($sformatf("%s: label %0d has no complete task list", name, labels[i]));
+      return;
+    end
+  end
+  for (int b = 0; b < shared_end; b++) begin
+    for (int g = 0; g < Groups; g++) begin
+      int issue = -1;
+      int carried = 0;
+      int members = 0;
+      foreach (tags[i]) begin
+        if (need[i] > b) begin
+          int k = tag_tasks[tags[i]][b*Groups+g].issue;
+          carried++;
+          if (issue < 0) issue = k;
+          else if (k != issue) fail($sformatf("%s: block %0d fetched twice for one batch", name, b));
+        end
+      end
+      for (int m = 0; m < MaxMembers; m++) members += group_log[issue].req.members[m].valid;
+      if (members != carried) begin
+        fail($sformatf("%s: block %0d carries %0d members, expected %0d", name, b, members, carried));
+      end
+      if (issue > last_shared) last_shared = issue;
+    end
+  end
+  foreach (tags[i]) begin
+    for (int k = need[i] * Groups; k < blocks[i] * Groups; k++) begin
+      if (tag_tasks[tags[i]][k].issue < last_shared) begin
+        fail($sformatf("%s: label %0d issued a private block before the last shared one", name,
+                       labels[i]));
+      end
+    end
+  end
+  $display("directed: %s: %0d members, %0d shared blocks fetched once", name, labels.size(),
+           shared_end);
+endfunction
+
+// two jobs never in one task
+function automatic void check_apart(string name, int label_a, int label_b);
+  int ta = tag_of(label_a);
+  int tb_ = tag_of(label_b);
+  for (int i = 0; i < tag_tasks[ta].size(); i++) begin
+    for (int j = 0; j < tag_tasks[tb_].size(); j++) begin
+      if (tag_tasks[ta][i].issue == tag_tasks[tb_][j].issue) begin
+        fail($sformatf("%s: labels %0d and %0d share a task", name, label_a, label_b));
+        return;
+      end
+    end
+  end
+endfunction
+
+// batch formation
+task automatic case_same_anchor();
+  hold_blocker(100, 30);
+  queue_packet(dir_decode(101, 20, 0, 200));
+  queue_packet(dir_decode(102, 21, 0, 50));
+  queue_packet(dir_decode(103, 22, 0, 1));
+  queue_packet(dir_decode(104, 23, 0, 0));
+  queue_packet(dir_decode(105, 24, 0, 100));
+  queue_packet(dir_decode(106, 25, 0, 300));
+  wait_accepted(106);
+  hold_tasks = 1'b0;
+  wait_idle();
+  check_batch("same anchor", '{101, 102, 103, 105}, 4);
+  check_apart("same anchor, fifth job", 101, 106);
+  check_apart("same anchor, context length 0", 101, 104);
+  if (tag_tasks[tag_of(104)].size() != 0) fail("a job of context length 0 fetched a page");
+endtask
+
+task automatic case_anchor_and_head();
+  hold_blocker(110, 30);
+  queue_packet(dir_decode(111, 20, 0, 120));
+  queue_packet(dir_decode(112, 28, 0, 120));
+  queue_packet(dir_decode(113, 25, 1, 120));
+  queue_packet(dir_decode(114, 26, 0, 90));
+  wait_accepted(114);
+  hold_tasks = 1'b0;
+  wait_idle();
+  check_batch("same anchor and head", '{111, 114}, 4);
+  check_apart("different anchors", 111, 112);
+  check_apart("different heads", 111, 113);
+  check_apart("different anchors and heads", 112, 113);
+endtask
+
+task automatic case_member_refused();
+  pkt_t p;
+  hold_blocker(120, 30);
+  queue_packet(dir_decode(121, 20, 0, 150));
+  p = dir_decode(122, 21, 0, seq_len[21] + 1);
+  queue_packet(p);
+  p = dir_decode(123, 22, 0, 150);
+  p.nbeats = p.nbeats - 3;
+  queue_packet(p);
+  queue_packet(dir_decode(124, 23, 0, 150));
+  wait_accepted(124);
+  hold_tasks = 1'b0;
+  wait_idle();
+  check_batch("member refused", '{121, 124}, 4);
+endtask
+
+task automatic case_torn_down();
+  int from;
+  from = group_log.size();
+  hold_blocker(130, 30);
+  queue_packet(dir_decode(131, 20, 0, 300));
+  queue_packet(dir_decode(132, 21, 0, 40));
+  wait_accepted(132);
+  repeat (60) @(posedge clk);
+  hold_tasks = 1'b0;
+  // the batch is running; a third job arrives too late to join and waits for the tenant
+  wait_group_of_seq(20, from);
+  hold_tasks = 1'b1;
+  queue_packet(dir_decode(133, 22, 0, 300));
+  wait_accepted(133);
+  repeat (60) @(posedge clk);
+  teardown_mask[0] <= 1'b1;
+  pkts[tag_of(133)].forced_status = ST_TORN_DOWN;
+  pkts[tag_of(133)].exp_status = ST_TORN_DOWN;
+  repeat (10) @(posedge clk);
+  hold_tasks = 1'b0;
+  wait_idle();
+  teardown_mask[0] <= 1'b0;
+  repeat (5) @(posedge clk);
+  check_batch("torn down", '{131, 132}, 4);
+endtask
+
+// jobs of two tenants on the same pages never batch together
+task automatic case_tenants();
+  hold_tasks = 1'b1;
+  queue_packet(dir_decode(140, 30, 0, seq_len[30]));
+  queue_packet(dir_decode(141, 34, 0, seq_len[34]));
+  queue_packet(dir_decode(142, 20, 0, 200));
+  queue_packet(dir_decode(143, 31, 0, 200));
+  queue_packet(dir_decode(144, 21, 0, 200));
+  queue_packet(dir_decode(145, 32, 0, 200));
+  wait_accepted(145);
+  hold_tasks = 1'b0;
+  wait_idle();
+  check_batch("tenant 0", '{142, 144}, 4);
+  check_batch("tenant 1", '{143, 145}, 4);
+  check_apart("two tenants", 142, 143);
+  check_apart("two tenants", 144, 145);
+endtask
+
+// a tenant that cannot issue keeps at most four quanta: weight 2 gives runs of at most 8
+task automatic case_carry_over();
+  int start;
+  int run;
+  int longest;
+  queue_packet(dir_decode(150, 35, 0, seq_len[35]));
+  wait_accepted(150);
+  hold_wr = 1'b1;
+  queue_packet(dir_append(151, 36, 0, 20));
+  queue_packet(dir_decode(152, 36, 0, 16 * 60));
+  wait_accepted(152);
+  start = group_log.size();
+  repeat (100) @(posedge clk);
+  hold_wr = 1'b0;
+  wait_idle();
+  longest = 0;
+  run = 0;
+  for (int i = start; i < group_log.size(); i++) begin
+    if (int'(group_log[i].req.seq) == 36) run++;
+    else run = 0;
+    if (run > longest) longest = run;
+  end
+  $display("directed: carry-over: longest run of the weight-2 tenant %0d groups (four quanta: %0d)",
+           longest, 4 * 2);
+  if (longest != 4 * 2) fail($sformatf("carry-over: longest run %0d, expected %0d", longest, 8));
+endtask
+
+// pairs of rules found in different units; each status is the first rule broken
+task automatic order_case(pkt_t p, int expected, string name);
+  queue_packet(p);
+  wait_idle();
+  if (pkts[tag_of(p.label)].exp_status != expected) begin
+    fail($sformatf("order %s: the reference gives %0h, the table %0h", name,
+                   pkts[tag_of(p.label)].exp_status, expected));
+  end
+  $display("directed: order %s: %0h", name, expected);
+endtask
+
+task automatic order_torn_case(pkt_t p, int expected, string name);
+  pgm_torn_model = 1'b1;
+  hold_check = 1'b1;
+  p.forced_status = expected;
+  queue_packet(p);
+  wait_accepted(p.label);
+  repeat (3) @(posedge clk);
+  teardown_mask[p.tenant] <= 1'b1;
+  repeat (3) @(posedge clk);
+  hold_check = 1'b0;
+  wait_idle();
+  teardown_mask[p.tenant] <= 1'b0;
+  pgm_torn_model = 1'b0;
+  repeat (5) @(posedge clk);
+  $display("directed: order %s: %0h", name, expected);
+endtask
+
+task automatic case_check_order();
+  pkt_t p;
+  // 1 and 5: type and sequence owner
+  p = dir_decode(200, 31, 0, 10);
+  p.tenant = 0;
+  p.type_byte = 8'h33;
+  order_case(p, ST_BAD_TYPE, "BAD_TYPE before BAD_SEQ");
+  // 2 and 5, 6, 7, 8, 9
+  p = dir_decode(201, 31, 0, 10);
+  p.tenant = 0;
+  p.nbeats = 20;
+  order_case(p, ST_BAD_LENGTH, "TLAST before BAD_SEQ");
+  p = dir_append(202, 24, 0, seq_len[24] + 3);
+  p.nbeats = p.nbeats + 2;
+  order_case(p, ST_BAD_LENGTH, "TLAST before BAD_POSITION");
+  p = dir_decode(203, 24, 0, seq_len[24] + 1);
+  p.nbeats = 9;
+  order_case(p, ST_BAD_LENGTH, "TLAST before the sequence's length");
+  p = dir_append(204, 24, 0, 5);
+  p.nbeats = 30;
+  order_case(p, ST_BAD_LENGTH, "TLAST before SHARED_PAGE");
+  memerr_check_seq = 24;
+  p = dir_append(205, 24, 0, 100);
+  p.memerr_check = 1'b1;
+  p.nbeats = 36;
+  order_case(p, ST_BAD_LENGTH, "TLAST before MEM_ERROR");
+  p = dir_append(206, 24, 0, 100);
+  p.memerr_check = 1'b1;
+  p.ctx_len = 90;
+  order_case(p, ST_BAD_LENGTH, "ctx_len rule before MEM_ERROR");
+  p = dir_append(207, 24, 0, 100);
+  p.memerr_check = 1'b1;
+  order_case(p, ST_MEM_ERROR, "MEM_ERROR of the check");
+  memerr_check_seq = -1;
+  // 3 and 5, 6
+  p = dir_decode(208, 31, 5, 10);
+  p.tenant = 0;
+  order_case(p, ST_BAD_ARG, "BAD_ARG before BAD_SEQ");
+  p = dir_append(209, 24, 6, seq_len[24] + 1);
+  order_case(p, ST_BAD_ARG, "BAD_ARG before BAD_POSITION");
+  p = dir_decode(210, 24, 0, 10);
+  p.tenant = NumT + 1;
+  p.nbeats = 3;
+  order_case(p, ST_BAD_LENGTH, "TLAST before BAD_ARG");
+  // 5 found in the sequence table, 6 and 7 found in the header
+  p = dir_append(211, 31, 0, 20000);
+  p.tenant = 0;
+  order_case(p, ST_BAD_SEQ, "BAD_SEQ before a position of 16,384 or more");
+  p = dir_append(212, 31, 0, 20);
+  p.tenant = 0;
+  p.ctx_len = 50;
+  order_case(p, ST_BAD_SEQ, "BAD_SEQ before ctx_len other than position + 1");
+  p = dir_fill(213, 31, 3000);
+  p.tenant = 0;
+  order_case(p, ST_BAD_SEQ, "BAD_SEQ before a FILL block of 1,024 or more");
+  p = dir_decode(214, 31, 0, 30000);
+  p.tenant = 0;
+  order_case(p, ST_BAD_SEQ, "BAD_SEQ before ctx_len above 16,384");
+  // 6 and 7 in both orders of finding
+  p = dir_append(215, 24, 0, seq_len[24] + 10);
+  p.ctx_len = 7;
+  order_case(p, ST_BAD_POSITION, "BAD_POSITION of the table before ctx_len of the header");
+  p = dir_append(216, 24, 0, 16384 + 100);
+  order_case(p, ST_BAD_POSITION, "BAD_POSITION of the header before the table's ctx_len");
+  p = dir_append(217, 24, 0, 30);
+  p.ctx_len = 20;
+  order_case(p, ST_BAD_LENGTH, "ctx_len of the header before SHARED_PAGE");
+  p = dir_fill(218, 24, 1024 + 2);
+  order_case(p, ST_BAD_POSITION, "FILL block of the header before SHARED_PAGE");
+  // 4 found in the sequence table
+  p = dir_append(219, 24, 0, 100);
+  p.ctx_len = 60;
+  order_torn_case(p, ST_TORN_DOWN, "TORN_DOWN of the table before ctx_len of the header");
+  p = dir_decode(220, 24, 0, 100);
+  p.nbeats = 12;
+  order_torn_case(p, ST_BAD_LENGTH, "TLAST before TORN_DOWN of the table");
+  // rules that do not apply
+  p = dir_decode(221, 24, 0, 100);
+  p.position = 40000;
+  order_case(p, ST_OK, "position of a DECODE without APPEND unchecked");
+  p = dir_decode(222, 24, 0, 100);
+  p.keep_fault = 1'b1;
+  order_case(p, ST_OK, "TKEEP ignored");
+endtask
+
+task automatic run_directed();
+  wait (rst_n && sweep_done);
+  repeat (10) @(posedge clk);
+  case_same_anchor();
+  case_anchor_and_head();
+  case_member_refused();
+  case_tenants();
+  case_carry_over();
+  case_check_order();
+  case_torn_down();
+  directed_done = 1'b1;
+endtask
