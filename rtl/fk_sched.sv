@@ -418,29 +418,6 @@ module fk_sched
       .credit_o(deficit_pos)
   );
 
-  // a batch takes at most its tenant's share of the contexts, NumContexts / B for B backlogged
-  // tenants, so every backlogged tenant can still hold a context of its own
-  logic [TenantIdxW:0] backlog_count_q;
-  logic [MemberW:0] member_limit;
-
-  always_comb begin
-    if (backlog_count_q <= (TenantIdxW + 1)'(NumContexts / MaxMembers)) begin
-      member_limit = (MemberW + 1)'(MaxMembers);
-    end else if (backlog_count_q <= (TenantIdxW + 1)'(NumContexts / 2)) begin
-      member_limit = (MemberW + 1)'(2);
-    end else begin
-      member_limit = (MemberW + 1)'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      backlog_count_q <= '0;
-    end else begin
-      backlog_count_q <= (TenantIdxW + 1)'($countones(backlogged));
-    end
-  end
-
   // a leader is admitted on its tenant's turn, and the jobs that share its pages join it in the
   // following cycles while the round robin holds still
   assign out_free = !group_valid_q || group_ready_i;
@@ -448,8 +425,6 @@ module fk_sched
   assign do_issue = issue_ok && out_free;
   assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
       !form_q.active;
-  assign do_join = form_q.active && (|join_vec) && (|ctx_free) && (form_q.count < member_limit);
-  assign form_end = form_q.active && !do_join;
   assign do_advance = !issue_ok && !do_admit && !(|ctx_settling) && !form_q.active;
 
   // group of the picked context
@@ -538,67 +513,34 @@ module fk_sched
     admit_batchable = (slot_shared_q[enter_idx] != '0) && (admit_hdr.ctx_len != '0);
   end
 
-  // shared blocks a job needs, bounded by the anchor's depth
-  function automatic num_blocks_t shared_need(num_blocks_t blocks, num_blocks_t shared);
-    return (blocks < shared) ? blocks : shared;
-  endfunction
-
-  // the member with the most shared blocks drives them, so it outlives every shared request
-  batch_form_t form_d;
-  num_blocks_t join_need;
+  // batch formation
   logic [NumContexts-1:0] form_mask;
-
-  always_comb begin
-    form_d = form_q;
-    join_need = shared_need(admit_ctx.blocks, form_q.shared_blocks);
-    form_mask = '0;
-    for (int m = 0; m < MaxMembers; m++) begin
-      if ((MemberW + 1)'(m) < form_q.count) begin
-        form_mask[form_q.ctx[m]] = 1'b1;
-      end
-    end
-
-    if (do_admit) begin
-      form_d = '0;
-      form_d.active = admit_batchable;
-      form_d.tenant = admit_hdr.tenant;
-      form_d.head = admit_hdr.head;
-      form_d.anchor = slot_anchor_q[enter_idx];
-      form_d.shared_blocks = slot_shared_q[enter_idx];
-      form_d.count = (MemberW + 1)'(1);
-      form_d.driver_need = shared_need(admit_ctx.blocks, slot_shared_q[enter_idx]);
-      form_d.ctx[0] = free_ctx;
-      form_d.ctx_len[0] = admit_hdr.ctx_len;
-    end else if (do_join) begin
-      form_d.count = form_q.count + 1'b1;
-      form_d.ctx[form_q.count[MemberW-1:0]] = free_ctx;
-      form_d.ctx_len[form_q.count[MemberW-1:0]] = admit_hdr.ctx_len;
-      if (join_need > form_q.driver_need) begin
-        form_d.driver = form_q.count[MemberW-1:0];
-        form_d.driver_need = join_need;
-      end
-    end else if (form_end) begin
-      form_d.active = 1'b0;
-    end
-  end
-
-  // the driver's list of the other members
   batch_member_t [OtherMembers-1:0] form_others;
   ctx_t form_driver_ctx;
 
-  always_comb begin
-    form_driver_ctx = form_q.ctx[form_q.driver];
-    for (int j = 0; j < OtherMembers; j++) begin
-      form_others[j].valid = (MemberW + 1)'(j + 1) < form_q.count;
-      if (MemberW'(j) < form_q.driver) begin
-        form_others[j].ctx = form_q.ctx[j];
-        form_others[j].tokens_left = form_q.ctx_len[j];
-      end else begin
-        form_others[j].ctx = form_q.ctx[j+1];
-        form_others[j].tokens_left = form_q.ctx_len[j+1];
-      end
-    end
-  end
+  fk_sched_batch #(
+      .Build(Build)
+  ) u_batch (
+      .clk_i,
+      .rst_ni,
+      .backlogged_i(backlogged),
+      .admit_i(do_admit),
+      .batchable_i(admit_batchable),
+      .tenant_i(admit_hdr.tenant),
+      .head_i(admit_hdr.head),
+      .anchor_i(slot_anchor_q[enter_idx]),
+      .shared_blocks_i(slot_shared_q[enter_idx]),
+      .ctx_len_i(admit_hdr.ctx_len),
+      .blocks_i(admit_ctx.blocks),
+      .ctx_i(free_ctx),
+      .join_ready_i((|join_vec) && (|ctx_free)),
+      .form_o(form_q),
+      .join_o(do_join),
+      .end_o(form_end),
+      .mask_o(form_mask),
+      .others_o(form_others),
+      .driver_o(form_driver_ctx)
+  );
 
   // result headers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -782,10 +724,8 @@ module fk_sched
         ctx_q[c] <= '0;
       end
       fenced_q <= '0;
-      form_q <= '0;
     end else begin
       fenced_q <= fenced_d;
-      form_q   <= form_d;
       for (int c = 0; c < NumContexts; c++) begin
         ctx_q[c].settle <= ctx_q[c].settle >> 1;
 

@@ -93,6 +93,11 @@ package fk_sched_pkg;
     num_blocks_t shared_left;
   } ctx_rec_t;
 
+  // shared blocks a job needs, bounded by the anchor's depth
+  function automatic num_blocks_t shared_need(num_blocks_t blocks, num_blocks_t shared);
+    return (blocks < shared) ? blocks : shared;
+  endfunction
+
   // a batch while its members are admitted, one a cycle
   typedef struct packed {
     logic active;
