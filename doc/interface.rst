@@ -1402,6 +1402,23 @@ waits for one of its members:
 A shared request waits, as a private one does, while a member's sequence and
 head have a write outstanding from an earlier packet (see `Ordering`_).
 
+Block-table reads
+~~~~~~~~~~~~~~~~~
+
+The engine holds up to 32 block-table lines of 64 bytes and reads the lines
+that the jobs in contexts will need ahead of their page requests. The line
+that holds block 0 of a DECODE with a ``ctx_len`` above 0 is read as soon as
+the packet's header is accepted, unless it is held already, so a new job does
+not wait a memory latency after its last beat before its first K/V read.
+
+With no other job in the engine and every AXI ready signal high, the read of
+that line is issued within 16 cycles of the acceptance of the header beat, and
+the first K/V read of the DECODE within 32 cycles of the later of two events:
+the acceptance of its last beat, and the arrival of the line's read data (or
+the header's acceptance, when the line is held). A line is no longer held once
+the engine has read or written 32 other lines while no job held a context, for
+example for an APPEND to each of 32 other sequences.
+
 Ordering
 --------
 

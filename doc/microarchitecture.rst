@@ -90,10 +90,10 @@ map_req           pgm to btc      READ or WRITE one block-table entry; answered 
                                   order; a WRITE is answered once every later
                                   translation will see it, before HBM
                                   acknowledges the line write
-check             sched to pgm    packet check against the sequence table;
-                                  answers status, anchor, the anchor's depth in
-                                  blocks and, for an append or a FILL, the
-                                  target page
+check             sched to pgm    packet check against the sequence table, sent
+                                  when the header is accepted; answers status,
+                                  anchor, the anchor's depth in blocks and, for
+                                  an append or a FILL, the target page
 fence             pgm to sched    is a sequence held by a job slot or by an
                                   outstanding write; answered the next cycle
 fill_done         sched to pgm    every write of a FILL is acknowledged; pgm sets
@@ -112,10 +112,14 @@ channel           direction       meaning
 admit             sched to array  context ``ctx`` starts the job in job slot
                                   ``slot``; qk, smx and pv clear its state
 qload             sched to qk     the 32 Q beats of an admitted context
-hint              sched to btc    block-table lines a context will need
+hint              sched to btc    block-table lines a context will need, or with
+                                  ``prefetch`` set the first line of a newly
+                                  accepted DECODE, held by no context
 group             sched to btc    one burst group of a page task, with the member
                                   contexts and each member's valid token count;
-                                  in the large build every task is one group
+                                  member 0 is always valid and names the context
+                                  whose block table translates the block; in the
+                                  large build every task is one group
 task              btc to kvdma    the same group with its page
 append            sched to kvdma  write an appended token (page from the check)
 fill              sched to kvdma  the beats of a FILL packet
@@ -149,3 +153,50 @@ taken while full in the cycle of a pop. ``fk_ram_1rw`` and ``fk_ram_1r1w`` wrap
 every RAM. Both have a read latency of one cycle and keep their read data
 until the next read. In synthesis, arrays over 4,096 bits are tiled from the
 platform's fakeram (single port) and fakeregfile (one read, one write) macros.
+
+Scheduler
+---------
+
+fk_sched parses q_in in ``fk_sched_ingress``. A header that is refused on its
+own fields (``header_refusal`` and ``header_range``) takes no job slot; every
+other header takes a slot at once. The packet check is sent to fk_pgm in the
+cycle after the header, and for a DECODE the Q and K/V beats are written to
+the job slot while the check runs. The final status is formed once both the
+last beat and the check response are in: an unknown type first, then a TLAST
+in the wrong place, then whichever of the local rule and fk_pgm's answer comes
+first in the table of the specification. A FILL still waits for its check
+before its first payload beat, because its beats are written to the page as
+they arrive.
+
+Each job slot moves through INGRESS, READY, ACTIVE (in a context) and DONE, or
+FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
+before admission. A slot keeps the anchor and depth returned by its check.
+
+The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
+a leader only when its tenant has no context with requests left. Batch
+formation then runs for one cycle per joining member, with the round robin
+and every issue held: each cycle the oldest ready job with the leader's
+tenant, head, anchor and depth enters a free context. The member limit comes
+from the number of backlogged tenants, counted a cycle earlier. When no job
+joins, the member with the most shared blocks (the driver) gets the list of
+the others with their context lengths, and every other member gets its first
+private block, its count of shared tasks still to come and a flag that holds
+its private blocks back.
+
+The driver issues blocks 0 to its shared need as page tasks that carry every
+member whose remaining context length is above zero, with that length,
+capped at 16, as its token count. The last group of each shared block lowers
+the remaining lengths by 16 and the carried members' shared counts by one,
+and the last group of the last shared block releases the members that still
+have tokens. A member finishes when its own blocks are issued, its shared
+count is zero and its outstanding task count is zero. The driver cannot
+finish before its last shared block, so the batch never refers to a context
+that has been given to another job. A shared block waits while any member
+still carried is fenced by a write.
+
+Hints to fk_btc leave one a cycle from a pending bit per context, set at
+admission or at the end of formation, and carry the context's first own
+block. The first line of each newly accepted DECODE goes out when no context
+hint is pending. fk_btc keeps one such line request and allocates it after a
+translation or map miss and before the context windows' prefetch, unpinned.
+
