@@ -96,7 +96,6 @@ module fk_sched
   localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
-  localparam int unsigned CountW = JobSlotW + 1;
 
   // ingress and query buffer
   logic ing_alloc_valid;
@@ -206,7 +205,6 @@ module fk_sched
   num_blocks_t slot_shared_q[NumJobSlots];
   logic slot_wr_err_q[NumJobSlots];
   logic [NumJobSlots-1:0] older_q[NumJobSlots];
-  logic [CountW-1:0] job_count_q[NumTenants];
 
   // array contexts and deficits
   ctx_rec_t ctx_q[NumContexts];
@@ -215,17 +213,12 @@ module fk_sched
   logic [NumTenants-1:0] ready_vec_q;
   logic [NumTenants-1:0] torn_q;
   batch_form_t form_q;
-  logic [NumContexts-1:0] hint_pend_q;
-  logic prefetch_pend_q;
-  seq_t prefetch_seq_q;
 
   // registered outputs
   logic group_valid_q;
   group_req_t group_q;
   logic admit_valid_q;
   admit_t admit_q;
-  logic hint_valid_q;
-  btc_hint_t hint_q;
   logic finish_valid_q;
   finish_t finish_q;
   logic err_valid_q;
@@ -298,7 +291,6 @@ module fk_sched
   logic [SlotIdxW-1:0] join_idx;
 
   always_comb begin
-    free_slot_valid = !(&slot_used);
     free_idx = '0;
     done_idx = '0;
     fill_idx = '0;
@@ -333,14 +325,12 @@ module fk_sched
   logic [CtxW-1:0] free_ctx;
   logic [CtxW-1:0] issue_ctx;
   logic [CtxW-1:0] finish_ctx;
-  logic [CtxW-1:0] hint_ctx;
 
   always_comb begin
     work_vec   = '0;
     free_ctx   = '0;
     issue_ctx  = '0;
     finish_ctx = '0;
-    hint_ctx   = '0;
     for (int c = 0; c < NumContexts; c++) begin
       ctx_free[c] = ctx_q[c].state == CTX_FREE;
       ctx_issuing[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
@@ -381,7 +371,6 @@ module fk_sched
       if (ctx_free[c]) free_ctx = CtxW'(c);
       if (ctx_cand[c]) issue_ctx = CtxW'(c);
       if (ctx_finish[c]) finish_ctx = CtxW'(c);
-      if (hint_pend_q[c]) hint_ctx = CtxW'(c);
     end
   end
 
@@ -608,108 +597,53 @@ module fk_sched
     end
   end
 
-  // slot table
+  fk_sched_slots #(
+      .Build(Build)
+  ) u_slots (
+      .clk_i,
+      .rst_ni,
+      .tenant_cfg_i,
+      .teardown_mask_i,
+      .torn_i(torn_q),
+      .sweep_done_i,
+      .alloc_valid_i(ing_alloc_valid),
+      .alloc_slot_i(ing_alloc_slot),
+      .alloc_hdr_i(ing_alloc_hdr),
+      .alloc_pend_i(alloc_pend),
+      .done_valid_i(ing_done_valid),
+      .done_i(ing_done),
+      .wr_sel_i(wr_sel),
+      .wr_head_i(wr_done_q.head),
+      .wr_error_i(wr_done_q.error),
+      .enter_i(do_admit || do_join),
+      .enter_idx_i(enter_idx),
+      .result_done_i(result_done_valid_i && (ctx_q[result_done_ctx_i].state == CTX_RESULT)),
+      .result_done_slot_i(ctx_q[result_done_ctx_i].slot),
+      .fill_i(fill_sel),
+      .fill_idx_i(fill_idx),
+      .fill_status_i(fill_status),
+      .result_i(result_load),
+      .result_idx_i(result_idx),
+      .free_i(free_sel),
+      .free_idx_i(done_idx),
+      .slot_state_o(slot_state_q),
+      .slot_hdr_o(slot_hdr_q),
+      .slot_pend_o(slot_pend_q),
+      .slot_status_o(slot_status_q),
+      .slot_page_o(slot_page_q),
+      .slot_anchor_o(slot_anchor_q),
+      .slot_shared_o(slot_shared_q),
+      .slot_wr_err_o(slot_wr_err_q),
+      .older_o(older_q),
+      .free_valid_o(free_slot_valid),
+      .credit_o(credit_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumJobSlots; i++) begin
-        slot_state_q[i] <= SLOT_FREE;
-        slot_hdr_q[i] <= '0;
-        slot_pend_q[i] <= '0;
-        slot_status_q[i] <= ST_OK;
-        slot_page_q[i] <= '0;
-        slot_anchor_q[i] <= '0;
-        slot_shared_q[i] <= '0;
-        slot_wr_err_q[i] <= 1'b0;
-        older_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < NumJobSlots; i++) begin
-        if (wr_sel[i]) begin
-          slot_pend_q[i][wr_done_q.head] <= slot_pend_q[i][wr_done_q.head] - 1'b1;
-          slot_wr_err_q[i] <= slot_wr_err_q[i] || wr_done_q.error;
-        end
-
-        if (ing_alloc_valid && (ing_alloc_slot == job_slot_t'(i))) begin
-          slot_state_q[i] <= SLOT_INGRESS;
-          slot_hdr_q[i] <= ing_alloc_hdr;
-          slot_pend_q[i] <= alloc_pend;
-          slot_status_q[i] <= ST_OK;
-          slot_wr_err_q[i] <= 1'b0;
-          older_q[i] <= slot_used;
-        end else if (ing_alloc_valid) begin
-          older_q[i][ing_alloc_slot[SlotIdxW-1:0]] <= 1'b0;
-        end
-
-        unique case (slot_state_q[i])
-          SLOT_INGRESS: begin
-            if (ing_done_valid && (ing_done.slot == job_slot_t'(i))) begin
-              slot_page_q[i]   <= ing_done.page;
-              slot_anchor_q[i] <= ing_done.anchor;
-              slot_shared_q[i] <= ing_done.shared_blocks;
-              slot_status_q[i] <= ing_done.status;
-              if (ing_done.release_slot) begin
-                slot_pend_q[i]  <= '0;
-                slot_state_q[i] <= SLOT_DONE;
-              end else if (slot_hdr_q[i].fill) begin
-                slot_state_q[i] <= SLOT_FILL_WAIT;
-              end else begin
-                slot_state_q[i] <= SLOT_READY;
-              end
-            end
-          end
-          SLOT_READY: begin
-            if ((do_admit || do_join) && (enter_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_ACTIVE;
-            end else if (torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]]) begin
-              slot_status_q[i] <= ST_TORN_DOWN;
-              slot_state_q[i]  <= SLOT_RESULT;
-            end
-          end
-          SLOT_ACTIVE: begin
-            if (result_done_valid_i && (ctx_q[result_done_ctx_i].slot == job_slot_t'(i)) &&
-                (ctx_q[result_done_ctx_i].state == CTX_RESULT)) begin
-              slot_state_q[i] <= SLOT_DONE;
-            end
-          end
-          SLOT_FILL_WAIT: begin
-            if (fill_sel && (fill_idx == SlotIdxW'(i))) begin
-              slot_status_q[i] <= fill_status;
-              slot_state_q[i]  <= SLOT_RESULT;
-            end
-          end
-          SLOT_RESULT: begin
-            if (result_load && (result_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_DONE;
-            end
-          end
-          SLOT_DONE: begin
-            if (free_sel && (done_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_FREE;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // resident jobs and credits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTenants; t++) begin
-        job_count_q[t] <= '0;
-      end
-      credit_q <= '0;
       ready_vec_q <= '0;
       torn_q <= '0;
     end else begin
-      for (int t = 0; t < NumTenants; t++) begin
-        job_count_q[t] <= job_count_q[t] +
-            CountW'(ing_alloc_valid && (ing_alloc_hdr.tenant == tenant_t'(t))) -
-            CountW'(free_sel && (slot_hdr_q[done_idx].tenant == tenant_t'(t)));
-        credit_q[t] <= sweep_done_i && free_slot_valid && !teardown_mask_i[t] &&
-            (job_count_q[t] < tenant_cfg_i[t].job_limit);
-      end
       ready_vec_q <= ready_vec_d;
       torn_q <= teardown_mask_i;
     end
@@ -791,10 +725,11 @@ module fk_sched
     end
   end
 
-  // block-table hints: context windows first, then the line of a newly accepted DECODE
+  // block-table hints
   logic [NumContexts-1:0] hint_set;
-  logic hint_take;
-  btc_hint_t hint_d;
+  seq_t [NumContexts-1:0] ctx_seq;
+  num_blocks_t [NumContexts-1:0] ctx_next_block;
+  num_blocks_t [NumContexts-1:0] ctx_blocks;
 
   always_comb begin
     hint_set = '0;
@@ -804,39 +739,26 @@ module fk_sched
     if (form_end) begin
       hint_set = hint_set | form_mask;
     end
-
-    hint_take = |hint_pend_q;
-    hint_d = '0;
-    if (hint_take) begin
-      hint_d.ctx = hint_ctx;
-      hint_d.seq = ctx_q[hint_ctx].seq;
-      hint_d.first_block = ctx_q[hint_ctx].next_block[BlockW-1:0];
-      hint_d.last_block = block_t'(ctx_q[hint_ctx].blocks - 1'b1);
-    end else begin
-      hint_d.prefetch = 1'b1;
-      hint_d.seq = prefetch_seq_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_seq[c] = ctx_q[c].seq;
+      ctx_next_block[c] = ctx_q[c].next_block;
+      ctx_blocks[c] = ctx_q[c].blocks;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hint_pend_q <= '0;
-      prefetch_pend_q <= 1'b0;
-      prefetch_seq_q <= '0;
-      hint_valid_q <= 1'b0;
-      hint_q <= '0;
-    end else begin
-      hint_pend_q <= (hint_pend_q & ~(NumContexts'(hint_take) << hint_ctx)) | hint_set;
-      if (prefetch_valid) begin
-        prefetch_pend_q <= 1'b1;
-        prefetch_seq_q  <= prefetch_seq;
-      end else if (!hint_take) begin
-        prefetch_pend_q <= 1'b0;
-      end
-      hint_valid_q <= hint_take ? ctx_issuing[hint_ctx] : prefetch_pend_q;
-      hint_q <= hint_d;
-    end
-  end
+  fk_sched_hint u_hint (
+      .clk_i,
+      .rst_ni,
+      .set_i(hint_set),
+      .issuing_i(ctx_issuing),
+      .seq_i(ctx_seq),
+      .next_block_i(ctx_next_block),
+      .blocks_i(ctx_blocks),
+      .prefetch_valid_i(prefetch_valid),
+      .prefetch_seq_i(prefetch_seq),
+      .hint_valid_o,
+      .hint_o
+  );
 
   // output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -906,8 +828,6 @@ module fk_sched
   assign group_o = group_q;
   assign admit_valid_o = admit_valid_q;
   assign admit_o = admit_q;
-  assign hint_valid_o = hint_valid_q;
-  assign hint_o = hint_q;
   assign finish_valid_o = finish_valid_q;
   assign finish_o = finish_q;
   assign err_result_valid_o = err_valid_q;
@@ -932,9 +852,7 @@ module fk_sched
   `FK_ASSERT(result_done_expected,
              result_done_valid_i |-> ctx_q[result_done_ctx_i].state == CTX_RESULT)
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
-  `FK_ASSERT(wr_done_single, $onehot0(wr_sel))
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
-  `FK_ASSERT(alloc_slot_free, ing_alloc_valid |-> !slot_used[ing_alloc_slot[SlotIdxW-1:0]])
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
   `FK_ASSERT(append_in_own_block, do_issue && pick_shared |-> !group_d.append)
   `FK_ASSERT(shared_member_owed, (shared_dec & ~ctx_owed) == '0)

@@ -8,6 +8,8 @@ rtl/fk_sched_ingress.sv
 rtl/fk_sched_qbuf.sv
 rtl/fk_sched_wdrr.sv
 rtl/fk_sched_batch.sv
+rtl/fk_sched_slots.sv
+rtl/fk_sched_hint.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 dv/sched/tb_sched.sv
