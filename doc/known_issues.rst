@@ -9,10 +9,6 @@ reported there without failing it.
 Features not built
 ------------------
 
-* Batches of several queries are not formed. fk_sched issues every page task
-  with one member, so a shared page is fetched once per sequence. The packet
-  check does not yet return how many blocks of a sequence are shared, which
-  batch formation needs.
 * Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
   the full mutant set are not yet in CI. The proof in ``formal/`` covers the
   free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
@@ -72,14 +68,18 @@ Weaknesses
   build) maps poorly onto the 64-row macros.
 * fk_qk saturates scores beyond plus or minus 2^23, and the accuracy bound
   holds only below that.
-* fk_sched translates in order, so the first group of a new job waits on a
-  block-table line miss for about one memory latency. A DECODE packet takes
-  about 40 cycles at ingress because the check precedes the payload.
-* fk_sched rejects a DECODE without append whose position is 16,384 or more
-  with BAD_POSITION, where the specification checks the position of appends
-  only. Where a packet breaks several rules at once, the status can differ
-  from the specification's order when one rule is checked in fk_sched and the
-  other in fk_pgm.
+* fk_btc translates in order, so a block-table line miss holds every
+  translation behind it for a memory latency. The first line of a DECODE is
+  read when its header is accepted and each context's lines are read ahead,
+  so a miss is left only for a line evicted before its job was admitted,
+  which takes more than 32 lines in use at once.
+* Batches form only while at most four tenants are backlogged, with two
+  members while three or four are, so under load from more tenants a shared
+  page is fetched once per query. The limit keeps a context for every
+  backlogged tenant, which the fairness target needs with eight contexts.
+* A batch is formed only from jobs that wait when its leader is admitted. A
+  job that arrives later waits until the batch has issued its requests and
+  then runs alone or leads a batch of its own.
 * fk_cmdq: completions of a tenant whose ring has faulted are dropped. A
   faulted ring with SQ_HEAD different from SQ_TAIL is let back to idle only
   by a RING_SIZE write, which the specification does not state. Software that
@@ -94,14 +94,15 @@ Weaknesses
 Tests
 -----
 
-* Mutants m06 (fk_pgm, a bank-1 charge count decremented by two) and m23
-  (fk_sched, the cap on a waiting tenant's deficit changed) survive their
-  units' whole tests, so the rows of fk_pgm and fk_sched do not yet run in
-  ``make test``. No row was drawn in fk_smx, fk_lru or fk_btc. m06 needs a
-  unit case where one tenant maps a page twice with its charge pair in bank 1
-  and then frees both mappings. m23 cannot be caught from the specification,
-  which does not state how many quanta a waiting tenant may carry over; the
-  specification must state it first.
+* Mutant m06 (fk_pgm, a bank-1 charge count decremented by two) survives its
+  unit's whole test, so the rows of fk_pgm do not yet run in ``make test``. It
+  needs a unit case where one tenant maps a page twice with its charge pair in
+  bank 1 and then frees both mappings. No row was drawn in fk_smx, fk_lru or
+  fk_btc.
+* Mutant m23 (fk_sched, the cap on a waiting tenant's deficit) survives the
+  single seed of the runner's first stage and is caught only by the directed
+  carry-over case of ``make test-sched``, which the runner reaches when it
+  escalates to the whole target.
 * The mutant runner takes a simulator build error that slang accepts as a
   kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
   run did not finish.
