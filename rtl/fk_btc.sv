@@ -244,9 +244,9 @@ module fk_btc
   bt_line_t alloc_line;
   logic [NumContexts-1:0] alloc_pin;
 
-  assign alloc_ok   = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i);
-  assign alloc_tr   = tr_valid_q && !(|tr_match);
-  assign alloc_map  = (map_state_q == MS_LOOK) && !(|map_match);
+  assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i);
+  assign alloc_tr = tr_valid_q && !(|tr_match);
+  assign alloc_map = (map_state_q == MS_LOOK) && !(|map_match);
   assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
   assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);

@@ -291,12 +291,12 @@ module fk_sched
   logic [SlotIdxW-1:0] join_idx;
 
   always_comb begin
-    free_idx = '0;
-    done_idx = '0;
-    fill_idx = '0;
+    free_idx   = '0;
+    done_idx   = '0;
+    fill_idx   = '0;
     result_idx = '0;
-    admit_idx = '0;
-    join_idx = '0;
+    admit_idx  = '0;
+    join_idx   = '0;
     for (int i = NumJobSlots - 1; i >= 0; i--) begin
       if (!slot_used[i]) free_idx = SlotIdxW'(i);
       if (done_vec[i]) done_idx = SlotIdxW'(i);
@@ -419,7 +419,7 @@ module fk_sched
   // group of the picked context
   group_req_t group_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_rec_t   pick;
+  ctx_rec_t pick;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pick_shared;
   logic pick_last_group;
@@ -462,7 +462,7 @@ module fk_sched
       group_d.members[j+1].tokens = (pick.others[j].tokens_left >= len_t'(PageTokens)) ?
           (TokW + 1)'(PageTokens) : (TokW + 1)'(pick.others[j].tokens_left);
       if (do_issue && group_d.members[j+1].valid) begin
-        task_inc[pick.others[j].ctx]   = group_d.first_group;
+        task_inc[pick.others[j].ctx] = group_d.first_group;
         shared_dec[pick.others[j].ctx] = pick_last_group;
         // a member with blocks of its own starts them after the batch's last shared block
         shared_release[pick.others[j].ctx] = pick_last_group &&
@@ -856,8 +856,9 @@ module fk_sched
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
   `FK_ASSERT(append_in_own_block, do_issue && pick_shared |-> !group_d.append)
   `FK_ASSERT(shared_member_owed, (shared_dec & ~ctx_owed) == '0)
-  `FK_ASSERT(shared_member_waits, do_issue && pick_shared |-> (task_inc & ~ctx_owed) == '0 ||
-                                      (task_inc & ~ctx_owed) == (NumContexts'(1) << issue_ctx))
+  `FK_ASSERT(
+      shared_member_waits,
+      do_issue && pick_shared |-> (task_inc & ~ctx_owed) == '0 || (task_inc & ~ctx_owed) == (NumContexts'(1) << issue_ctx))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
   `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)

@@ -25,12 +25,12 @@ module fk_sched_batch
     input ctx_t        ctx_i,
     input logic        join_ready_i,
 
-    output batch_form_t                            form_o,
-    output logic                                   join_o,
-    output logic                                   end_o,
-    output logic          [         NumContexts-1:0] mask_o,
-    output batch_member_t [        OtherMembers-1:0] others_o,
-    output ctx_t                                   driver_o
+    output batch_form_t                      form_o,
+    output logic                             join_o,
+    output logic                             end_o,
+    output logic          [ NumContexts-1:0] mask_o,
+    output batch_member_t [OtherMembers-1:0] others_o,
+    output ctx_t                             driver_o
 );
 
   // a batch takes at most its tenant's share of the contexts, NumContexts / B for B backlogged

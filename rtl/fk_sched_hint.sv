@@ -38,7 +38,7 @@ module fk_sched_hint
     for (int c = NumContexts - 1; c >= 0; c--) begin
       if (pend_q[c]) ctx = ctx_t'(c);
     end
-    take = |pend_q;
+    take   = |pend_q;
 
     hint_d = '0;
     if (take) begin
@@ -75,7 +75,7 @@ module fk_sched_hint
   assign hint_valid_o = hint_valid_q;
   assign hint_o = hint_q;
 
-  `FK_ASSERT(hint_window_in_range, hint_valid_o && !hint_o.prefetch |->
-                                       hint_o.first_block <= hint_o.last_block)
+  `FK_ASSERT(hint_window_in_range,
+             hint_valid_o && !hint_o.prefetch |-> hint_o.first_block <= hint_o.last_block)
 
 endmodule

@@ -285,7 +285,7 @@ module fk_sched_ingress
   status_e table_status;
   status_e final_status;
 
-  assign check_open = check_valid_q || check_pend_q;
+  assign check_open   = check_valid_q || check_pend_q;
   assign table_status = check_sent_q ? check_q.status : ST_OK;
 
   always_comb begin
@@ -340,7 +340,7 @@ module fk_sched_ingress
   assign append_valid_o = state_q == ING_APPEND;
 
   // check request
-  assign check_valid_o = check_valid_q;
+  assign check_valid_o  = check_valid_q;
   always_comb begin
     check_o = '0;
     check_o.kind = hdr_q.fill ? CHECK_FILL : (hdr_q.append ? CHECK_APPEND : CHECK_DECODE);
@@ -461,10 +461,10 @@ module fk_sched_ingress
           beat_d = beat_q + 1'b1;
           if (in_last) begin
             len_bad_d = !last_expected;
-            state_d = ING_FINISH;
+            state_d   = ING_FINISH;
           end else if (last_expected) begin
             len_bad_d = 1'b1;
-            state_d = ING_DROP;
+            state_d   = ING_DROP;
           end
         end
       end
@@ -502,7 +502,7 @@ module fk_sched_ingress
           beat_d = beat_q + 1'b1;
           if (in_last) begin
             len_bad_d = len_bad_q || !last_expected;
-            state_d = owe_result_q ? ING_FINISH : ING_IDLE;
+            state_d   = owe_result_q ? ING_FINISH : ING_IDLE;
           end else if (last_expected) begin
             len_bad_d = 1'b1;
           end

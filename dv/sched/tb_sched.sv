@@ -232,9 +232,10 @@ module tb;
 
   function automatic int page_of(int seq, int block);
     int key = seq * 1024 + block;
-    if (seq_depth.exists(seq) && block < seq_depth[seq]) key = (2000 + seq_group[seq]) * 1024 + block;
+    if (seq_depth.exists(seq) && block < seq_depth[seq])
+      key = (2000 + seq_group[seq]) * 1024 + block;
     if (!bt_mem.exists(key)) bt_mem[key] = $urandom_range(1, 65535);
-    if (key != seq * 1024 + block) bt_mem[seq * 1024 + block] = bt_mem[key];
+    if (key != seq * 1024 + block) bt_mem[seq*1024+block] = bt_mem[key];
     return bt_mem[key];
   endfunction
 
@@ -460,10 +461,10 @@ module tb;
 
   task automatic gen_packet();
     pkt_t p;
-    int fault;
-    int roll;
-    int tenant;
-    int s;
+    int   fault;
+    int   roll;
+    int   tenant;
+    int   s;
 
     p = '{default: 0};
     p.type_byte = PKT_DECODE;
@@ -515,7 +516,8 @@ module tb;
           p.position = $urandom_range(0, seq_len[s] - 1);
           p.ctx_len  = p.position + 1;
         end else begin
-          p.ctx_len  = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 1) : $urandom_range(1, seq_len[s]);
+          p.ctx_len = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 1) :
+              $urandom_range(1, seq_len[s]);
           p.position = $urandom_range(0, 3) == 0 ? $urandom_range(0, 65535) : p.ctx_len;
         end
       end else if (roll < 75) begin
@@ -542,8 +544,8 @@ module tb;
       if ($urandom_range(0, 3) == 0) apply_fault(p, $urandom_range(1, 15));
     end
     if (p.kind == KindFill) begin
-      p.append = 1'b0;
-      p.ctx_len = 0;
+      p.append   = 1'b0;
+      p.ctx_len  = 0;
       p.position = 0;
     end
     p.nbeats = expected_beats(p);
@@ -615,7 +617,7 @@ module tb;
     rsp = '0;
     rsp.status = ST_OK;
     rsp.anchor = 16'hffff;
-    if (pgm_torn_model && teardown_mask[int'(req.tenant) % NumT]) begin
+    if (pgm_torn_model && teardown_mask[int'(req.tenant)%NumT]) begin
       rsp.status = ST_TORN_DOWN;
     end else if (!owned(s, int'(req.tenant))) begin
       rsp.status = ST_BAD_SEQ;
@@ -1360,8 +1362,9 @@ module tb;
       $display("fair: tenant %0d weight %0d groups %0d share %0.4f target %0.4f deviation %0.2f%%",
                t, t + 1, groups_by_tenant[t], share, want, dev * 100.0);
     end
-    $display("fair: %0d groups in %0d cycles, %0d of them shared, worst deviation %0.2f%% (limit 3%%)",
-             total, FairWindow, shared_groups, worst * 100.0);
+    $display(
+        "fair: %0d groups in %0d cycles, %0d of them shared, worst deviation %0.2f%% (limit 3%%)",
+        total, FairWindow, shared_groups, worst * 100.0);
     if (worst > 0.03) fail("weighted shares outside 3%");
   endtask
 

@@ -49,18 +49,18 @@ endfunction
 
 function automatic pkt_t dir_decode(int label, int seq, int head, int ctx_len);
   pkt_t p = dir_packet(label, seq, head);
-  p.ctx_len = ctx_len;
+  p.ctx_len  = ctx_len;
   p.position = ctx_len;
-  p.nbeats = expected_beats(p);
+  p.nbeats   = expected_beats(p);
   return p;
 endfunction
 
 function automatic pkt_t dir_append(int label, int seq, int head, int position);
   pkt_t p = dir_packet(label, seq, head);
-  p.append = 1'b1;
+  p.append   = 1'b1;
   p.position = position;
-  p.ctx_len = position + 1;
-  p.nbeats = expected_beats(p);
+  p.ctx_len  = position + 1;
+  p.nbeats   = expected_beats(p);
   return p;
 endfunction
 
@@ -80,10 +80,11 @@ function automatic int tag_of(int label);
 endfunction
 
 task automatic wait_idle();
-  do @(posedge clk);
-  while (drv_busy || send_queue.size() != 0 || pending_results() != 0 ||
-         ev_task_done.size() != 0 || ev_result_done.size() != 0 || ev_wr_done.size() != 0 ||
-         expected_fill_done.size() != 0 || ev_check.size() != 0);
+  do
+    @(posedge clk);
+  while (drv_busy || send_queue.size() != 0 || pending_results() != 0 || ev_task_done.size() != 0 ||
+         ev_result_done.size() != 0 || ev_wr_done.size() != 0 || expected_fill_done.size() != 0 ||
+         ev_check.size() != 0);
   repeat (20) @(posedge clk);
 endtask
 
@@ -144,12 +145,14 @@ function automatic void check_batch(string name, int labels[$], int depth);
           int k = tag_tasks[tags[i]][b*Groups+g].issue;
           carried++;
           if (issue < 0) issue = k;
-          else if (k != issue) fail($sformatf("%s: block %0d fetched twice for one batch", name, b));
+          else if (k != issue)
+            fail($sformatf("%s: block %0d fetched twice for one batch", name, b));
         end
       end
       for (int m = 0; m < MaxMembers; m++) members += group_log[issue].req.members[m].valid;
       if (members != carried) begin
-        fail($sformatf("%s: block %0d carries %0d members, expected %0d", name, b, members, carried));
+        fail($sformatf("%s: block %0d carries %0d members, expected %0d", name, b, members, carried
+             ));
       end
       if (issue > last_shared) last_shared = issue;
     end
@@ -157,8 +160,8 @@ function automatic void check_batch(string name, int labels[$], int depth);
   foreach (tags[i]) begin
     for (int k = need[i] * Groups; k < blocks[i] * Groups; k++) begin
       if (tag_tasks[tags[i]][k].issue < last_shared) begin
-        fail($sformatf("%s: label %0d issued a private block before the last shared one", name,
-                       labels[i]));
+        fail($sformatf(
+             "%s: label %0d issued a private block before the last shared one", name, labels[i]));
       end
     end
   end
@@ -305,8 +308,14 @@ task automatic order_case(pkt_t p, int expected, string name);
   queue_packet(p);
   wait_idle();
   if (pkts[tag_of(p.label)].exp_status != expected) begin
-    fail($sformatf("order %s: the reference gives %0h, the table %0h", name,
-                   pkts[tag_of(p.label)].exp_status, expected));
+    fail($sformatf(
+         "order %s: the reference gives %0h, the table %0h",
+         name,
+         pkts[tag_of(
+             p.label
+         )].exp_status,
+         expected
+         ));
   end
   $display("directed: order %s: %0h", name, expected);
 endtask
