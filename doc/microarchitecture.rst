@@ -157,6 +157,13 @@ platform's fakeram (single port) and fakeregfile (one read, one write) macros.
 Scheduler
 ---------
 
+fk_sched is split into ``fk_sched_ingress`` (q_in parsing and the packet
+check), ``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot
+table and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
+``fk_sched_batch`` (batch formation) and ``fk_sched_hint`` (the block-table
+hints). The top module keeps the array contexts and picks the next burst
+group.
+
 fk_sched parses q_in in ``fk_sched_ingress``. A header that is refused on its
 own fields (``header_refusal`` and ``header_range``) takes no job slot; every
 other header takes a slot at once. The packet check is sent to fk_pgm in the
