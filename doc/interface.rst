@@ -1311,9 +1311,10 @@ burst groups. A burst group is one 16-beat burst on every lane, 4 KB of K/V in
 the large build and 1 KB in the small build, so one page-head block is one
 burst group in the large build and four in the small build.
 
-Every tenant has a deficit, counted in burst groups. A tenant is backlogged
-while it has a DECODE job whose page requests have not all been issued,
-whether the job holds an array context or waits for one. The backlogged
+Every tenant has a deficit, counted in burst groups. A DECODE becomes a job
+once its last beat has been received and its checks have passed. A tenant is
+backlogged while it has a DECODE job whose page requests have not all been
+issued, whether the job holds an array context or waits for one. The backlogged
 tenants are served in turns, in ascending tenant order, wrapping from the
 last tenant to tenant 0. At the start of its turn a tenant's deficit grows by
 its ``WEIGHT`` (one quantum). During the turn the tenant issues burst groups
@@ -1355,11 +1356,10 @@ members than its limit. Each member takes a context of its own. The limit is
 four while at most two tenants are backlogged, two while three or four are,
 and one (no batch) while more are, so a batch never takes more than its
 tenant's share of the eight contexts and every backlogged tenant can still
-hold one. The anchor and its
-depth S are those returned by the sequence's PREFIX (or copied by FORK), and
-blocks 0 to S - 1 of every sequence with that anchor map the same pages. A job
-whose sequence has no anchor (S = 0) or whose ``ctx_len`` is 0 neither leads
-nor joins a batch.
+hold one. The anchor and its depth S are those returned by the sequence's
+PREFIX (or copied by FORK), and blocks 0 to S - 1 of every sequence with that
+anchor map the same pages. A job whose sequence has no anchor (S = 0) or whose
+``ctx_len`` is 0 neither leads nor joins a batch.
 
 A batch never spans two tenants. Every burst group is then charged to the
 tenant whose queries use it, and neither the bytes fetched for a tenant nor
@@ -1443,8 +1443,8 @@ and a test must accept each of them.
        commands start.
    * - packet and command on one sequence
      - The packet is checked against the sequence record after its header
-       has been accepted and before its result. FORK
-       (source), FREE, COMMIT and a copying APPEND wait until no job slot
+       has been accepted and before its result. FORK (source), FREE, COMMIT
+       and a copying APPEND wait until no job slot
        holds the sequence and none of its writes is outstanding, and they
        also wait for a packet that is accepted while they wait. Which of the
        two takes effect first is free unless software waits for the result
