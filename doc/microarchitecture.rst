@@ -164,9 +164,8 @@ table and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
 hints). The top module keeps the array contexts and picks the next burst
 group.
 
-fk_sched parses q_in in ``fk_sched_ingress``. A header that is refused on its
-own fields (``header_refusal`` and ``header_range``) takes no job slot; every
-other header takes a slot at once. The packet check is sent to fk_pgm in the
+A header that shows on its own fields that its packet will be refused takes
+no job slot. Every other header takes a slot at once. The packet check is sent to fk_pgm in the
 cycle after the header, and for a DECODE the Q and K/V beats are written to
 the job slot while the check runs. The final status is formed once both the
 last beat and the check response are in: an unknown type first, then a TLAST
@@ -190,7 +189,7 @@ the others with their context lengths, and every other member gets its first
 private block, its count of shared tasks still to come and a flag that holds
 its private blocks back.
 
-The driver issues blocks 0 to its shared need as page tasks that carry every
+The driver issues the shared blocks as page tasks that carry every
 member whose remaining context length is above zero, with that length,
 capped at 16, as its token count. The last group of each shared block lowers
 the remaining lengths by 16 and the carried members' shared counts by one,
