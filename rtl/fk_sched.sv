@@ -212,7 +212,10 @@ module fk_sched
   logic [TenantIdxW-1:0] cur_tenant;
   logic [NumTenants-1:0] ready_vec_q;
   logic [NumTenants-1:0] torn_q;
+  // the member list stays in fk_sched_batch
+  /* verilator lint_off UNUSEDSIGNAL */
   batch_form_t form_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // registered outputs
   logic group_valid_q;
