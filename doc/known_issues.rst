@@ -77,6 +77,11 @@ Weaknesses
   members while three or four are, so under load from more tenants a shared
   page is fetched once per query. The limit keeps a context for every
   backlogged tenant, which the fairness target needs with eight contexts.
+* With eight contexts of short jobs (64 tokens) the large build's read ports
+  idle for part of the time, because every job holds its array context from
+  admission until its result has left att_out, several hundred cycles, and
+  eight contexts then cannot cover the ports. No make target measures this
+  case yet.
 * A batch is formed only from jobs that wait when its leader is admitted. A
   job that arrives later waits until the batch has issued its requests and
   then runs alone or leads a batch of its own.
