@@ -114,28 +114,18 @@ module fk_kvdma
 
   localparam int unsigned NumOverrides = 4;
   localparam int unsigned OverrideW = $clog2(NumOverrides);
-  localparam int unsigned EntriesPerSlot = PageHeadBytes / (NumLanes * 64);
-  localparam int unsigned NumEntries = NumPbufSlots * EntriesPerSlot;
-  localparam int unsigned EntryW = $clog2(NumEntries);
-  localparam int unsigned SlotShift = $clog2(EntriesPerSlot);
-  localparam int unsigned SlotChunks = PageHeadBytes / 64;
-  localparam int unsigned CountW = $clog2(SlotChunks + 1);
-  localparam int unsigned GroupChunks = BurstBeats * NumLanes;
-  localparam int unsigned PageHeadW = PageW + HeadW + 1;
+  localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
+  // Storage is allocated a burst group at a time, so the small build has four segments per
+  // slot. A task holds a handle from its first group until it is released, and every context
+  // may hold one partly issued task besides the slots' worth of complete ones.
+  localparam int unsigned NumSegments = NumPbufSlots * GroupsPerTask;
+  localparam int unsigned NumHandles = NumPbufSlots + ((GroupsPerTask > 1) ? NumContexts : 0);
+  localparam int unsigned SegmentW = $clog2(NumSegments);
+  localparam int unsigned EntryW = SegmentW + $clog2(BurstBeats);
   localparam int unsigned MdTagDepth = 16;
-  localparam int unsigned QbufDestDepth = 8;
   localparam logic [HbmIdW-1:0] LineId = HbmIdW'(48);
   localparam logic [HbmIdW-1:0] VerifyId = HbmIdW'(49);
   localparam logic [HbmIdW-1:0] CopyId = HbmIdW'(50);
-  localparam int unsigned LaneSelW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
-  localparam int unsigned SlotIdxW = $clog2(NumPbufSlots);
-
-  // slot numbers are sized for the large build; the small build uses the low bits only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SlotIdxW-1:0] slot_index(pbuf_slot_t slot);
-    return SlotIdxW'(slot);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // settings change only between jobs, so a registered copy is used
   global_cfg_t cfg_q;
@@ -152,8 +142,11 @@ module fk_kvdma
   logic [NumLanes-1:0] kv_room;
   logic [NumLanes-1:0] kv_push;
   hbm_addr_t [NumLanes-1:0] kv_addr;
+  logic kv_override;
+  logic [OverrideW-1:0] kv_override_buf;
   logic [NumLanes-1:0] scale_room;
   logic [NumLanes-1:0] scale_push;
+  hbm_addr_t scale_addr;
   logic [NumLanes-1:0] scale_land_valid;
   pbuf_slot_t [NumLanes-1:0] scale_land_slot;
   logic [NumLanes-1:0] scale_land_error;
@@ -167,6 +160,7 @@ module fk_kvdma
   logic [NumLanes-1:0][HbmIdW-1:0] md_beat_id;
   hbm_data_t [NumLanes-1:0] md_beat_data;
   logic [NumLanes-1:0] md_beat_error;
+  hbm_data_t [NumOverrides-1:0][ChunksPerToken-1:0] override_data;
   logic [NumLanes-1:0][1:0] kwr_valid;
   pbuf_slot_t [NumLanes-1:0][1:0] kwr_slot;
   logic [NumLanes-1:0][1:0] vwr_valid;
@@ -180,528 +174,109 @@ module fk_kvdma
   logic [EntryW-1:0] kread_entry;
   logic [EntryW-1:0] vread_entry;
 
-  // slot table
-  logic [NumPbufSlots-1:0] slot_busy_q;
-  logic [NumPbufSlots-1:0] slot_handed_q;
-  logic [NumPbufSlots-1:0] slot_last_q;
-  logic [NumPbufSlots-1:0] slot_scale_done_q;
-  logic [NumPbufSlots-1:0] slot_error_q;
-  logic [NumPbufSlots-1:0][CountW-1:0] slot_kcount_q;
-  logic [NumPbufSlots-1:0][CountW-1:0] slot_vcount_q;
-  head_t [NumPbufSlots-1:0] slot_head_q;
-  member_t [NumPbufSlots-1:0][MaxMembers-1:0] slot_members_q;
-  bf16_t [NumPbufSlots-1:0] slot_kscale_q;
-  bf16_t [NumPbufSlots-1:0] slot_vscale_q;
+  // placement of issued groups
+  logic handle_found;
+  pbuf_slot_t handle_free;
+  logic segment_found;
+  logic [SegmentW-1:0] segment_free;
+  logic place_valid;
+  group_task_t place_task;
+  pbuf_slot_t place_handle;
+  logic [SegmentW-1:0] place_segment;
+  logic place_scale_needed;
 
-  pbuf_slot_t [NumContexts-1:0] ctx_slot_q;
-  logic [NumContexts-1:0] ctx_open_q;
-
-  // task pipeline: translate, then place
-  logic t1_valid_q;
-  group_task_t t1_q;
-  logic t2_valid_q;
-  group_task_t t2_q;
-  logic tb_valid_q;
-  group_task_t tb_q;
-  logic [PageHeadW-1:0] tb_block_q;
-  logic [PageW:0] tb_scale_low_q;
-  logic tc_valid_q;
-  group_task_t tc_q;
-  logic [PageHeadW:0] tc_kv_low_q;
-  hbm_addr_t tc_scale_addr_q;
-  hbm_addr_t [NumLanes-1:0] t2_kv_addr_q;
-  hbm_addr_t t2_scale_addr_q;
-  logic t1_move;
-  logic tb_move;
-  logic tc_move;
-  logic t2_move;
-
-  assign tc_move = tc_valid_q && (!t2_valid_q || t2_move);
-  assign tb_move = tb_valid_q && (!tc_valid_q || tc_move);
-  assign t1_move = t1_valid_q && (!tb_valid_q || tb_move);
-  assign task_ready_o = !t1_valid_q || t1_move;
-
-  // The page-head block is formed first, then each base address is added in two halves,
-  // so no stage holds more than a multiply or a 20-bit add. The bases are aligned, so only
-  // their upper bits are added.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      t1_valid_q <= 1'b0;
-      t1_q <= '0;
-      tb_valid_q <= 1'b0;
-      tb_q <= '0;
-      tb_block_q <= '0;
-      tb_scale_low_q <= '0;
-      tc_valid_q <= 1'b0;
-      tc_q <= '0;
-      tc_kv_low_q <= '0;
-      tc_scale_addr_q <= '0;
-      t2_valid_q <= 1'b0;
-      t2_q <= '0;
-      t2_kv_addr_q <= '0;
-      t2_scale_addr_q <= '0;
-    end else begin
-      if (task_valid_i && task_ready_o) begin
-        t1_valid_q <= 1'b1;
-        t1_q <= task_i;
-      end else if (t1_move) begin
-        t1_valid_q <= 1'b0;
-      end
-
-      if (t1_move) begin
-        tb_valid_q <= 1'b1;
-        tb_q <= t1_q;
-        tb_block_q <= PageHeadW'(t1_q.page * cfg_q.heads) + PageHeadW'(t1_q.req.head);
-        tb_scale_low_q <= {1'b0, cfg_q.hdr_base[PageW+6:7]} + {1'b0, t1_q.page};
-      end else if (tb_move) begin
-        tb_valid_q <= 1'b0;
-      end
-
-      if (tb_move) begin
-        tc_valid_q <= 1'b1;
-        tc_q <= tb_q;
-        tc_kv_low_q <= {1'b0, cfg_q.kv_base[PageHeadW+11:12]} + {1'b0, tb_block_q};
-        tc_scale_addr_q <= {
-          cfg_q.hdr_base[HbmAddrW-1:PageW+7] + (HbmAddrW - PageW - 7)'(tb_scale_low_q[PageW]),
-          tb_scale_low_q[PageW-1:0],
-          7'd64
-        };
-      end else if (tc_move) begin
-        tc_valid_q <= 1'b0;
-      end
-
-      if (tc_move) begin
-        t2_valid_q <= 1'b1;
-        t2_q <= tc_q;
-        t2_scale_addr_q <= tc_scale_addr_q;
-        for (int l = 0; l < NumLanes; l++) begin
-          t2_kv_addr_q[l] <= {
-            cfg_q.kv_base[HbmAddrW-1:PageHeadW+12] +
-                (HbmAddrW - PageHeadW - 12)'(tc_kv_low_q[PageHeadW]),
-            tc_kv_low_q[PageHeadW-1:0],
-            (NumLanes > 1) ? 2'(l) : tc_q.req.group,
-            10'd0
-          };
-        end
-      end else if (t2_move) begin
-        t2_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // slot of the task
-  logic free_found;
-  pbuf_slot_t free_slot;
-  pbuf_slot_t t2_slot;
-  ctx_t t2_ctx;
-  logic t2_first;
-  logic t2_error;
-  logic t2_slot_ok;
-  logic t2_lanes_ok;
-  logic t2_scale_needed;
-  logic t2_scale_ok;
-  logic t2_override_needed;
-  logic t2_override_ok;
-  logic [LaneSelW-1:0] scale_lane_q;
-  logic [CountW-1:0] t2_error_credit;
-
-  always_comb begin
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int s = NumPbufSlots - 1; s >= 0; s--) begin
-      if (!slot_busy_q[s]) begin
-        free_found = 1'b1;
-        free_slot  = PbufSlotW'(s);
-      end
-    end
-  end
-
-  assign t2_ctx = t2_q.req.members[0].ctx;
-  assign t2_first = t2_q.req.first_group;
-  assign t2_error = t2_q.error;
-  assign t2_slot = t2_first ? free_slot : ctx_slot_q[t2_ctx];
-  assign t2_slot_ok = t2_first ? free_found : ctx_open_q[t2_ctx];
-  assign t2_lanes_ok = t2_error || (&kv_room);
-  assign t2_scale_needed = t2_first && !t2_error && !t2_q.req.scale_from_packet;
-  assign t2_scale_ok = !t2_scale_needed || scale_room[scale_lane_q];
-  // the buffer is held only while the bursts holding the appended token are in flight
-  assign t2_override_needed = t2_q.req.append && !t2_error &&
-      ((NumLanes > 1) || (t2_q.req.group == t2_q.req.append_token[TokW-1:TokW-2]));
-  assign t2_move = t2_valid_q && t2_slot_ok && t2_lanes_ok && t2_scale_ok &&
-      (!t2_override_needed || t2_override_ok);
-  assign t2_error_credit = t2_error ? CountW'(GroupChunks) : '0;
-
-  for (genvar l = 0; l < NumLanes; l++) begin : g_push
-    assign kv_push[l] = t2_move && !t2_error;
-    assign kv_addr[l] = t2_kv_addr_q[l];
-    assign scale_push[l] = t2_move && t2_scale_needed && (scale_lane_q == LaneSelW'(l));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scale_lane_q <= '0;
-    end else if (t2_move && t2_scale_needed) begin
-      scale_lane_q <= (32'(scale_lane_q) == NumLanes - 1) ? '0 : scale_lane_q + 1'b1;
-    end
-  end
-
-  // appended-token overrides, loaded from the job slot before the bursts go out
-  typedef enum logic [1:0] {
-    OVR_IDLE,
-    OVR_LOAD,
-    OVR_READY
-  } ovr_state_e;
-
-  ovr_state_e ovr_state_q;
-  logic [NumOverrides-1:0] ovr_busy_q;
-  pbuf_slot_t [NumOverrides-1:0] ovr_slot_q;
-  logic [NumOverrides-1:0][1:0] ovr_group_q;
-  logic [NumOverrides-1:0][LaneSelW:0] ovr_count_q;
-  logic [NumOverrides-1:0] ovr_release;
-  logic [NumOverrides-1:0][LaneSelW:0] ovr_landed;
-  hbm_data_t [NumOverrides-1:0][ChunksPerToken-1:0] ovr_data_q;
-  logic [OverrideW-1:0] ovr_sel_q;
-  logic [2:0] ovr_req_beat_q;
-  logic [2:0] ovr_rcv_beat_q;
-  logic ovr_found;
-  logic [OverrideW-1:0] ovr_free;
-  logic ovr_req_valid;
-  logic ovr_req_ready;
-  logic ovr_data_valid;
-
-  always_comb begin
-    ovr_found = 1'b0;
-    ovr_free  = '0;
-    for (int i = NumOverrides - 1; i >= 0; i--) begin
-      if (!ovr_busy_q[i]) begin
-        ovr_found = 1'b1;
-        ovr_free  = OverrideW'(i);
-      end
-    end
-  end
-
-  assign t2_override_ok = (ovr_state_q == OVR_READY);
-
-  always_comb begin
-    for (int i = 0; i < NumOverrides; i++) begin
-      logic [LaneSelW:0] landed;
-      landed = '0;
-      for (int l = 0; l < NumLanes; l++) begin
-        landed = landed + (LaneSelW + 1)'(burst_done_valid[l] &&
-                                          burst_done_slot[l] == ovr_slot_q[i] &&
-                                          burst_done_group[l] == ovr_group_q[i]);
-      end
-      ovr_landed[i]  = landed;
-      ovr_release[i] = ovr_busy_q[i] && (landed != '0) && (landed == ovr_count_q[i]);
-    end
-  end
-
-  assign ovr_req_valid = (ovr_state_q == OVR_LOAD) && (ovr_req_beat_q < 3'd4);
-
-  // completion order
-  logic [NumPbufSlots-1:0] slot_complete;
-  logic complete_found;
-  pbuf_slot_t complete_slot;
-  pbuf_slot_t ready_slot;
-  logic ready_pop;
-  logic ready_valid;
-
-  always_comb begin
-    for (int s = 0; s < NumPbufSlots; s++) begin
-      slot_complete[s] = slot_busy_q[s] && !slot_handed_q[s] && slot_last_q[s] &&
-          slot_scale_done_q[s] && (slot_kcount_q[s] == CountW'(SlotChunks)) &&
-          (slot_vcount_q[s] == CountW'(SlotChunks));
-    end
-    complete_found = 1'b0;
-    complete_slot  = '0;
-    for (int s = NumPbufSlots - 1; s >= 0; s--) begin
-      if (slot_complete[s]) begin
-        complete_found = 1'b1;
-        complete_slot  = PbufSlotW'(s);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ovr_state_q <= OVR_IDLE;
-      ovr_busy_q <= '0;
-      ovr_slot_q <= '0;
-      ovr_group_q <= '0;
-      ovr_count_q <= '0;
-      ovr_sel_q <= '0;
-      ovr_req_beat_q <= '0;
-      ovr_rcv_beat_q <= '0;
-    end else begin
-      unique case (ovr_state_q)
-        OVR_IDLE: begin
-          if (t2_valid_q && t2_override_needed && t2_slot_ok && ovr_found) begin
-            ovr_state_q <= OVR_LOAD;
-            ovr_sel_q <= ovr_free;
-            ovr_req_beat_q <= '0;
-            ovr_rcv_beat_q <= '0;
-          end
-        end
-        OVR_LOAD: begin
-          if (ovr_req_valid && ovr_req_ready) begin
-            ovr_req_beat_q <= ovr_req_beat_q + 3'd1;
-          end
-          if (ovr_data_valid) begin
-            ovr_rcv_beat_q <= ovr_rcv_beat_q + 3'd1;
-            if (ovr_rcv_beat_q == 3'd3) begin
-              ovr_state_q <= OVR_READY;
-            end
-          end
-        end
-        OVR_READY: begin
-          if (t2_move) begin
-            ovr_state_q <= OVR_IDLE;
-            ovr_busy_q[ovr_sel_q] <= 1'b1;
-            ovr_slot_q[ovr_sel_q] <= t2_slot;
-            ovr_group_q[ovr_sel_q] <= t2_q.req.group;
-            ovr_count_q[ovr_sel_q] <= (LaneSelW + 1)'(NumLanes);
-          end
-        end
-        default: ovr_state_q <= OVR_IDLE;
-      endcase
-      for (int i = 0; i < NumOverrides; i++) begin
-        if (ovr_release[i]) begin
-          ovr_busy_q[i] <= 1'b0;
-        end else if (ovr_busy_q[i]) begin
-          ovr_count_q[i] <= ovr_count_q[i] - ovr_landed[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ovr_data_valid) begin
-      ovr_data_q[ovr_sel_q][ovr_rcv_beat_q[1:0]] <= qbuf_data_i;
-    end
-  end
-
-  // job-slot reads of overrides and append writes, answered in order
-  logic qb_load;
-  logic qb_dest_ready;
-  logic qb_dest_valid;
-  logic qb_dest_head;
+  // job-slot reads of the write port
   logic wr_qbuf_valid;
   logic wr_qbuf_ready;
   qbuf_rd_t wr_qbuf;
   logic wr_qbuf_data_valid;
-  logic [$clog2(QbufDestDepth+1)-1:0] qb_dest_count_unused;
 
-  // requests wait in two entries, so queueing one never waits on qbuf_rd_ready_i
-  qbuf_rd_t qb_in;
-  logic qb_ready;
-  logic qb_valid;
-  logic [1:0] qb_count_unused;
-
-  assign qb_load = qb_ready && qb_dest_ready;
-  assign ovr_req_ready = qb_load;
-  assign wr_qbuf_ready = qb_load && !ovr_req_valid;
-  assign qb_in = ovr_req_valid ?
-      '{slot: t2_q.req.append_slot, beat: 5'(ovr_req_beat_q)}
-      : wr_qbuf;
-
-  fk_fifo #(
-      .Width($bits(qbuf_rd_t)),
-      .Depth(2)
-  ) u_qbuf_req (
+  // read issue
+  fk_kvdma_issue #(
+      .Build(Build),
+      .NumSegments(NumSegments),
+      .NumOverrides(NumOverrides)
+  ) u_issue (
       .clk_i,
       .rst_ni,
-      .in_valid_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
-      .in_ready_o (qb_ready),
-      .in_data_i  (qb_in),
-      .out_valid_o(qb_valid),
-      .out_ready_i(qbuf_rd_valid_o && qbuf_rd_ready_i),
-      .out_data_o (qbuf_rd_o),
-      .count_o    (qb_count_unused)
+      .kv_block_base_i(cfg_q.kv_base[HbmAddrW-1:12]),
+      .hdr_line_base_i(cfg_q.hdr_base[HbmAddrW-1:7]),
+      .heads_i(cfg_q.heads),
+      .task_valid_i,
+      .task_ready_o,
+      .task_i,
+      .handle_found_i(handle_found),
+      .handle_free_i(handle_free),
+      .segment_found_i(segment_found),
+      .segment_free_i(segment_free),
+      .place_valid_o(place_valid),
+      .place_task_o(place_task),
+      .place_handle_o(place_handle),
+      .place_segment_o(place_segment),
+      .place_scale_needed_o(place_scale_needed),
+      .kv_room_i(kv_room),
+      .kv_push_o(kv_push),
+      .kv_addr_o(kv_addr),
+      .kv_override_o(kv_override),
+      .kv_override_buf_o(kv_override_buf),
+      .scale_room_i(scale_room),
+      .scale_push_o(scale_push),
+      .scale_addr_o(scale_addr),
+      .burst_done_valid_i(burst_done_valid),
+      .burst_done_slot_i(burst_done_slot),
+      .burst_done_group_i(burst_done_group),
+      .override_data_o(override_data),
+      .wr_qbuf_valid_i(wr_qbuf_valid),
+      .wr_qbuf_ready_o(wr_qbuf_ready),
+      .wr_qbuf_i(wr_qbuf),
+      .wr_qbuf_data_valid_o(wr_qbuf_data_valid),
+      .qbuf_rd_valid_o,
+      .qbuf_rd_ready_i,
+      .qbuf_rd_o,
+      .qbuf_data_valid_i,
+      .qbuf_data_i
   );
 
-  assign qbuf_rd_valid_o = qb_valid;
-
-  fk_fifo #(
-      .Width(1),
-      .Depth(QbufDestDepth)
-  ) u_qbuf_dest (
+  // slot table and hand-off to the array
+  fk_kvdma_handoff #(
+      .Build(Build),
+      .NumHandles(NumHandles),
+      .NumSegments(NumSegments)
+  ) u_handoff (
       .clk_i,
       .rst_ni,
-      .in_valid_i (qb_load && (ovr_req_valid || wr_qbuf_valid)),
-      .in_ready_o (qb_dest_ready),
-      .in_data_i  (!ovr_req_valid),
-      .out_valid_o(qb_dest_valid),
-      .out_ready_i(qbuf_data_valid_i),
-      .out_data_o (qb_dest_head),
-      .count_o    (qb_dest_count_unused)
+      .handle_found_o(handle_found),
+      .handle_free_o(handle_free),
+      .segment_found_o(segment_found),
+      .segment_free_o(segment_free),
+      .place_valid_i(place_valid),
+      .place_task_i(place_task),
+      .place_handle_i(place_handle),
+      .place_segment_i(place_segment),
+      .place_scale_needed_i(place_scale_needed),
+      .kwr_valid_i(kwr_valid),
+      .kwr_slot_i(kwr_slot),
+      .vwr_valid_i(vwr_valid),
+      .vwr_slot_i(vwr_slot),
+      .scale_land_valid_i(scale_land_valid),
+      .scale_land_slot_i(scale_land_slot),
+      .scale_land_error_i(scale_land_error),
+      .scale_land_k_i(scale_land_k),
+      .scale_land_v_i(scale_land_v),
+      .rerr_valid_i(rerr_valid),
+      .rerr_slot_i(rerr_slot),
+      .slot_valid_o,
+      .slot_ready_i,
+      .slot_o,
+      .slot_free_valid_i,
+      .slot_free_i,
+      .kread_valid_i,
+      .kread_i,
+      .kread_entry_o(kread_entry),
+      .vread_valid_i,
+      .vread_i,
+      .vread_entry_o(vread_entry)
   );
-
-  assign ovr_data_valid = qbuf_data_valid_i && !qb_dest_head;
-  assign wr_qbuf_data_valid = qbuf_data_valid_i && qb_dest_head;
-
-  // released slots are taken a cycle later
-  logic free_valid_q;
-  pbuf_slot_t free_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_slot_q  <= '0;
-    end else begin
-      free_valid_q <= slot_free_valid_i;
-      free_slot_q  <= slot_free_i;
-    end
-  end
-
-  // slot bookkeeping
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q <= '0;
-      slot_handed_q <= '0;
-      slot_last_q <= '0;
-      slot_scale_done_q <= '0;
-      slot_error_q <= '0;
-      slot_kcount_q <= '0;
-      slot_vcount_q <= '0;
-      slot_head_q <= '0;
-      slot_members_q <= '0;
-      slot_kscale_q <= '0;
-      slot_vscale_q <= '0;
-
-      ctx_slot_q <= '0;
-      ctx_open_q <= '0;
-    end else begin
-      for (int s = 0; s < NumPbufSlots; s++) begin
-        logic [CountW-1:0] kinc;
-        logic [CountW-1:0] vinc;
-        // a group that failed translation counts as landed
-        kinc = (t2_move && !t2_first && t2_slot == PbufSlotW'(s)) ? t2_error_credit : '0;
-        vinc = kinc;
-        for (int l = 0; l < NumLanes; l++) begin
-          for (int b = 0; b < 2; b++) begin
-            kinc = kinc + CountW'(kwr_valid[l][b] && kwr_slot[l][b] == PbufSlotW'(s));
-            vinc = vinc + CountW'(vwr_valid[l][b] && vwr_slot[l][b] == PbufSlotW'(s));
-          end
-        end
-        slot_kcount_q[s] <= slot_kcount_q[s] + kinc;
-        slot_vcount_q[s] <= slot_vcount_q[s] + vinc;
-        for (int l = 0; l < NumLanes; l++) begin
-          if (scale_land_valid[l] && scale_land_slot[l] == PbufSlotW'(s)) begin
-            slot_kscale_q[s] <= scale_land_k[l];
-            slot_vscale_q[s] <= scale_land_v[l];
-            slot_scale_done_q[s] <= 1'b1;
-            if (scale_land_error[l]) begin
-              slot_error_q[s] <= 1'b1;
-            end
-          end
-          if (rerr_valid[l] && rerr_slot[l] == PbufSlotW'(s)) begin
-            slot_error_q[s] <= 1'b1;
-          end
-        end
-      end
-
-      if (t2_move) begin
-        if (t2_first) begin
-          slot_busy_q[slot_index(t2_slot)] <= 1'b1;
-          slot_handed_q[slot_index(t2_slot)] <= 1'b0;
-          slot_last_q[slot_index(t2_slot)] <= t2_q.req.last_group;
-          slot_scale_done_q[slot_index(t2_slot)] <= !t2_scale_needed;
-          slot_error_q[slot_index(t2_slot)] <= t2_error;
-          slot_kcount_q[slot_index(t2_slot)] <= t2_error_credit;
-          slot_vcount_q[slot_index(t2_slot)] <= t2_error_credit;
-          slot_head_q[slot_index(t2_slot)] <= t2_q.req.head;
-          slot_members_q[slot_index(t2_slot)] <= t2_q.req.members;
-          slot_kscale_q[slot_index(t2_slot)] <= t2_q.req.k_scale;
-          slot_vscale_q[slot_index(t2_slot)] <= t2_q.req.v_scale;
-
-          ctx_open_q[t2_ctx] <= !t2_q.req.last_group;
-          ctx_slot_q[t2_ctx] <= t2_slot;
-        end else begin
-          if (t2_q.req.last_group) begin
-            slot_last_q[slot_index(t2_slot)] <= 1'b1;
-            ctx_open_q[t2_ctx] <= 1'b0;
-          end
-          if (t2_error) begin
-            slot_error_q[slot_index(t2_slot)] <= 1'b1;
-          end
-
-        end
-
-      end
-
-
-      if (complete_found) begin
-        slot_handed_q[slot_index(complete_slot)] <= 1'b1;
-      end
-      if (free_valid_q) begin
-        slot_busy_q[slot_index(free_slot_q)] <= 1'b0;
-
-      end
-    end
-  end
-
-  logic ready_queue_ready_unused;
-  logic [$clog2(NumPbufSlots+1)-1:0] ready_count_unused;
-
-  // complete slots to the array
-  fk_fifo #(
-      .Width(PbufSlotW),
-      .Depth(NumPbufSlots)
-  ) u_ready (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (complete_found),
-      .in_ready_o (ready_queue_ready_unused),
-      .in_data_i  (complete_slot),
-      .out_valid_o(ready_valid),
-      .out_ready_i(ready_pop),
-      .out_data_o (ready_slot),
-      .count_o    (ready_count_unused)
-  );
-
-  // two-entry output queue in front of the array, so slot_ready_i only moves its pointer
-  slot_ready_t slot_out_in;
-  logic slot_out_ready;
-  logic slot_out_valid;
-  logic [1:0] slot_out_count_unused;
-
-  assign ready_pop = ready_valid && slot_out_ready;
-  assign slot_out_in = '{
-          slot: ready_slot,
-          head: slot_head_q[slot_index(ready_slot)],
-          members: slot_members_q[slot_index(ready_slot)],
-          k_scale: slot_kscale_q[slot_index(ready_slot)],
-          v_scale: slot_vscale_q[slot_index(ready_slot)],
-          error: slot_error_q[slot_index(ready_slot)]
-      };
-
-  fk_fifo #(
-      .Width($bits(slot_ready_t)),
-      .Depth(2)
-  ) u_slot_out (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (ready_pop),
-      .in_ready_o (slot_out_ready),
-      .in_data_i  (slot_out_in),
-      .out_valid_o(slot_out_valid),
-      .out_ready_i(slot_valid_o && slot_ready_i),
-      .out_data_o (slot_o),
-      .count_o    (slot_out_count_unused)
-  );
-
-  assign slot_valid_o = slot_out_valid;
-
-  // page-buffer reads
-  if (NumLanes > 1) begin : g_large_read
-    assign kread_entry = (EntryW'(kread_i.slot) << SlotShift) | EntryW'(kread_i.token);
-    assign vread_entry = (EntryW'(vread_i.slot) << SlotShift) | EntryW'(vread_i.token);
-  end else begin : g_small_read
-    assign kread_entry = (EntryW'(kread_i.slot) << SlotShift) |
-        EntryW'({kread_i.token, kread_i.chunk});
-    assign vread_entry = (EntryW'(vread_i.slot) << SlotShift) |
-        EntryW'({vread_i.token, vread_i.chunk});
-  end
 
   // metadata reads on lane 0
   logic [3:0] verify_tag_head;
@@ -727,9 +302,9 @@ module fk_kvdma
   if (NumLanes > 1) begin : g_unused_lanes
     assign unused_lanes = ^{vfy_ready[NumLanes-1:1], md_ready[NumLanes-1:1],
                             md_beat_id[NumLanes-1:1], md_beat_data[NumLanes-1:1],
-                            md_beat_error[NumLanes-1:1], kread_i.chunk, vread_i.chunk, t2_q.page};
+                            md_beat_error[NumLanes-1:1]};
   end else begin : g_unused_fields
-    assign unused_lanes = ^{t2_q.page};
+    assign unused_lanes = 1'b0;
   end
 
   // the verify register is the reserved place at the head of lane 0's address queue
@@ -845,6 +420,7 @@ module fk_kvdma
     fk_kvdma_lane #(
         .Build(Build),
         .Lane(l),
+        .NumSegments(NumSegments),
         .NumOverrides(NumOverrides)
     ) u_lane (
         .clk_i,
@@ -864,17 +440,18 @@ module fk_kvdma
         .rlast_i(hbm_rd_rlast_i[l]),
         .kv_room_o(kv_room[l]),
         .kv_push_i(kv_push[l]),
-        .kv_slot_i(t2_slot),
-        .kv_group_i(t2_q.req.group),
-        .kv_override_i(t2_override_needed),
-        .kv_override_token_i(t2_q.req.append_token),
-        .kv_override_buf_i(ovr_sel_q),
+        .kv_slot_i(place_handle),
+        .kv_segment_i(place_segment),
+        .kv_group_i(place_task.req.group),
+        .kv_override_i(kv_override),
+        .kv_override_token_i(place_task.req.append_token),
+        .kv_override_buf_i(kv_override_buf),
         .kv_addr_i(kv_addr[l]),
         .scale_room_o(scale_room[l]),
         .scale_push_i(scale_push[l]),
-        .scale_slot_i(t2_slot),
-        .scale_head_i(t2_q.req.head),
-        .scale_addr_i(t2_scale_addr_q),
+        .scale_slot_i(place_handle),
+        .scale_head_i(place_task.req.head),
+        .scale_addr_i(scale_addr),
         .scale_land_valid_o(scale_land_valid[l]),
         .scale_land_slot_o(scale_land_slot[l]),
         .scale_land_error_o(scale_land_error[l]),
@@ -892,8 +469,7 @@ module fk_kvdma
         .md_beat_id_o(md_beat_id[l]),
         .md_beat_data_o(md_beat_data[l]),
         .md_beat_error_o(md_beat_error[l]),
-
-        .override_data_i(ovr_data_q),
+        .override_data_i(override_data),
         .kwr_valid_o(kwr_valid[l]),
         .kwr_slot_o(kwr_slot[l]),
         .vwr_valid_o(vwr_valid[l]),
@@ -976,26 +552,10 @@ module fk_kvdma
   );
 
   // checks
-  `FK_ASSERT_HANDSHAKE(task_in, task_valid_i, task_ready_o, task_i)
   `FK_ASSERT_HANDSHAKE(line_rd_in, line_rd_valid_i, line_rd_ready_o, line_rd_i)
   `FK_ASSERT_HANDSHAKE(verify_in, verify_valid_i, verify_ready_o, verify_i)
-  `FK_ASSERT_HANDSHAKE(slot_out, slot_valid_o, slot_ready_i, slot_o)
-  `FK_ASSERT_HANDSHAKE(qbuf_out, qbuf_rd_valid_o, qbuf_rd_ready_i, qbuf_rd_o)
-  `FK_ASSERT_KNOWN(task_valid_known, task_valid_i)
-  `FK_ASSERT_KNOWN(kread_valid_known, kread_valid_i)
-  `FK_ASSERT_KNOWN(vread_valid_known, vread_valid_i)
-  `FK_ASSERT_KNOWN(slot_free_known, slot_free_valid_i)
-  `FK_ASSERT(task_member0_valid, t2_valid_q |-> t2_q.req.members[0].valid)
-  `FK_ASSERT(task_group_open, t2_valid_q && !t2_first |-> ctx_open_q[t2_ctx])
-  `FK_ASSERT(task_no_reopen, t2_move && t2_first |-> !ctx_open_q[t2_ctx])
-  `FK_ASSERT(slot_free_handed, slot_free_valid_i |-> slot_busy_q[slot_index(slot_free_i
-                               )] && slot_handed_q[slot_index(slot_free_i)])
-  `FK_ASSERT(kread_complete, kread_valid_i |-> slot_handed_q[slot_index(kread_i.slot)])
-  `FK_ASSERT(vread_complete, vread_valid_i |-> slot_handed_q[slot_index(vread_i.slot)])
-  `FK_ASSERT(qbuf_data_expected, qbuf_data_valid_i |-> qb_dest_valid)
   if (NumLanes > 1) begin : g_meta_check
     `FK_ASSERT(meta_on_lane0, !(|md_beat_valid[NumLanes-1:1]))
   end
-  `FK_ASSERT(slot_count_in_range, (slot_kcount_q[slot_index(complete_slot)] <= CountW'(SlotChunks)))
 
 endmodule

@@ -5,12 +5,11 @@ module fk_kvdma_lane
 #(
     parameter build_e Build = BUILD_LARGE,
     parameter int unsigned Lane = 0,
+    parameter int unsigned NumSegments = 40,
     parameter int unsigned NumOverrides = 2,
     localparam int unsigned NumLanes = num_lanes(Build),
-    localparam int unsigned NumPbufSlots = num_pbuf_slots(Build),
-    localparam int unsigned EntriesPerSlot = PageHeadBytes / (NumLanes * 64),
-    localparam int unsigned NumEntries = NumPbufSlots * EntriesPerSlot,
-    localparam int unsigned EntryW = $clog2(NumEntries),
+    localparam int unsigned SegmentW = $clog2(NumSegments),
+    localparam int unsigned EntryW = SegmentW + $clog2(BurstBeats),
     localparam int unsigned OverrideW = (NumOverrides > 1) ? $clog2(NumOverrides) : 1
 ) (
     input logic clk_i,
@@ -35,6 +34,7 @@ module fk_kvdma_lane
     output logic                       kv_room_o,
     input  logic                       kv_push_i,
     input  pbuf_slot_t                 kv_slot_i,
+    input  logic       [ SegmentW-1:0] kv_segment_i,
     input  logic       [          1:0] kv_group_i,
     input  logic                       kv_override_i,
     input  logic       [     TokW-1:0] kv_override_token_i,
@@ -100,11 +100,12 @@ module fk_kvdma_lane
   localparam logic [HbmIdW-1:0] VerifyId = MdIdBase + HbmIdW'(1);
   localparam int unsigned KvQueueDepth = 4;
   localparam int unsigned ScaleQueueDepth = 2;
-  // entries shared by both banks; a run of 32 beats of one parity needs 16
-  localparam int unsigned WriteQueueDepth = 18;
-  localparam int unsigned BankDepth = NumEntries / 2;
-  localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned SlotShift = $clog2(EntriesPerSlot);
+  localparam int unsigned NumEntries = NumSegments * BurstBeats;
+  // Readers that alternate banks leave at most 18 entries waiting, as 32 outstanding bursts put
+  // at most 32 beats of one parity ahead. Four more hold the beats still in the landing
+  // pipeline when RREADY falls.
+  localparam int unsigned WriteQueueMargin = 4;
+  localparam int unsigned WriteQueueDepth = 18 + WriteQueueMargin;
 
   typedef struct packed {
     logic [KvTagW-1:0] tag;
@@ -119,6 +120,7 @@ module fk_kvdma_lane
   // burst tags
   logic [NumKvTags-1:0] kv_tag_busy_q;
   pbuf_slot_t [NumKvTags-1:0] kv_tag_slot_q;
+  logic [NumKvTags-1:0][SegmentW-1:0] kv_tag_segment_q;
   logic [NumKvTags-1:0][1:0] kv_tag_group_q;
   logic [NumKvTags-1:0][3:0] kv_tag_beat_q;
   logic [NumKvTags-1:0] kv_tag_override_q;
@@ -262,18 +264,22 @@ module fk_kvdma_lane
   assign arsize_o  = 3'd6;
   assign arburst_o = 2'b01;
 
-  // every read has its landing place, so data is always taken once out of reset
-  logic run_q;
+  // Every read has its landing place, so data is taken on every cycle while the write queues
+  // have room. A reader that keeps one bank busy can fill them, and RREADY then falls until
+  // they drain, so no landing beat is ever dropped.
+  logic kq_room;
+  logic vq_room;
+  logic rready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
+      rready_q <= 1'b0;
     end else begin
-      run_q <= 1'b1;
+      rready_q <= kq_room && vq_room;
     end
   end
 
-  assign rready_o  = run_q;
+  assign rready_o = rready_q;
 
   // landing stage
   logic r_valid_q;
@@ -310,6 +316,7 @@ module fk_kvdma_lane
   logic [KvTagW-1:0] r_kv_tag;
   logic [ScaleTagW-1:0] r_scale_tag;
   pbuf_slot_t r_slot;
+  logic [SegmentW-1:0] r_segment;
   logic [1:0] r_group;
   logic [3:0] r_beat;
   logic [EntryW-1:0] r_entry;
@@ -327,6 +334,7 @@ module fk_kvdma_lane
   // the tag is decoded as the beat is registered, so the tables are read by an and-or
   always_comb begin
     r_slot = '0;
+    r_segment = '0;
     r_group = '0;
     r_beat = '0;
     r_tag_override = 1'b0;
@@ -334,6 +342,7 @@ module fk_kvdma_lane
     r_tag_buf = '0;
     for (int i = 0; i < NumKvTags; i++) begin
       r_slot = r_slot | (kv_tag_slot_q[i] & {PbufSlotW{r_tag_hot_q[i]}});
+      r_segment = r_segment | (kv_tag_segment_q[i] & {SegmentW{r_tag_hot_q[i]}});
       r_group = r_group | (kv_tag_group_q[i] & {2{r_tag_hot_q[i]}});
       r_beat = r_beat | (kv_tag_beat_q[i] & {4{r_tag_hot_q[i]}});
       r_tag_override = r_tag_override | (kv_tag_override_q[i] & r_tag_hot_q[i]);
@@ -342,14 +351,15 @@ module fk_kvdma_lane
     end
   end
 
-  // large build: beat = token, chunk = lane; small build: beat = 4 * token + chunk
+  // a burst fills one segment; large build: beat = token, chunk = lane; small build:
+  // beat = 4 * token + chunk within the group
+  assign r_entry = {r_segment, r_beat};
+
   always_comb begin
     if (NumLanes > 1) begin
-      r_entry = (EntryW'(r_slot) << SlotShift) | EntryW'(r_beat);
       r_chunk = 2'(Lane);
       r_override = r_tag_override && (r_tag_token == r_beat);
     end else begin
-      r_entry = (EntryW'(r_slot) << SlotShift) | EntryW'({r_group, r_beat});
       r_chunk = r_beat[1:0];
       r_override = r_tag_override && (r_tag_token[1:0] == r_beat[3:2]);
     end
@@ -405,6 +415,7 @@ module fk_kvdma_lane
     if (!rst_ni) begin
       kv_tag_busy_q <= '0;
       kv_tag_slot_q <= '0;
+      kv_tag_segment_q <= '0;
       kv_tag_group_q <= '0;
       kv_tag_beat_q <= '0;
       kv_tag_override_q <= '0;
@@ -417,6 +428,7 @@ module fk_kvdma_lane
       if (kv_push_i) begin
         kv_tag_busy_q[kv_tag_free] <= 1'b1;
         kv_tag_slot_q[kv_tag_free] <= kv_slot_i;
+        kv_tag_segment_q[kv_tag_free] <= kv_segment_i;
         kv_tag_group_q[kv_tag_free] <= kv_group_i;
         kv_tag_beat_q[kv_tag_free] <= '0;
         kv_tag_override_q[kv_tag_free] <= kv_override_i;
@@ -484,113 +496,44 @@ module fk_kvdma_lane
 
   assign read_error_o = r_valid_q && r_last_q && (r_error_q || burst_error_q[r_id_q]);
 
-  // array reads take their bank first; landed entries wait in the write queues
-  logic krd_valid_q;
-  logic [EntryW-1:0] krd_entry_q;
-  logic vrd_valid_q;
-  logic [EntryW-1:0] vrd_entry_q;
-  logic krd_bank_q;
-  logic vrd_bank_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      krd_valid_q <= 1'b0;
-      krd_entry_q <= '0;
-      vrd_valid_q <= 1'b0;
-      vrd_entry_q <= '0;
-      krd_bank_q  <= 1'b0;
-      vrd_bank_q  <= 1'b0;
-    end else begin
-      krd_valid_q <= kread_valid_i;
-      krd_entry_q <= kread_entry_i;
-      vrd_valid_q <= vread_valid_i;
-      vrd_entry_q <= vread_entry_i;
-      krd_bank_q  <= krd_entry_q[0];
-      vrd_bank_q  <= vrd_entry_q[0];
-    end
-  end
-
-  logic [1:0] kbank_read;
-  logic [1:0] vbank_read;
-  logic [1:0] kwr_valid;
-  logic [1:0] vwr_valid;
-  logic [1:0][BankAddrW-1:0] kwr_addr;
-  logic [1:0][BankAddrW-1:0] vwr_addr;
-  logic [1:0][HalfChunkW-1:0] kwr_data;
-  logic [1:0][HalfChunkW-1:0] vwr_data;
-  logic [1:0][HalfChunkW-1:0] kbank_rdata;
-  logic [1:0][HalfChunkW-1:0] vbank_rdata;
-
-  assign kbank_read = krd_valid_q ? (2'b01 << krd_entry_q[0]) : 2'b00;
-  assign vbank_read = vrd_valid_q ? (2'b01 << vrd_entry_q[0]) : 2'b00;
-
-  fk_kvdma_wq #(
-      .AddrW(BankAddrW),
-      .Depth(WriteQueueDepth)
-  ) u_kq (
+  // K and V halves
+  fk_kvdma_pbuf #(
+      .NumEntries (NumEntries),
+      .QueueDepth (WriteQueueDepth),
+      .QueueMargin(WriteQueueMargin)
+  ) u_kbuf (
       .clk_i,
       .rst_ni,
-      .push_i     (l_valid_q),
-      .push_bank_i(l_entry_q[0]),
-      .push_addr_i(BankAddrW'(l_entry_q >> 1)),
-      .push_slot_i(l_slot_q),
-      .push_data_i(l_kv_data[HalfChunkW-1:0]),
-      .bank_read_i(kbank_read),
-      .wr_valid_o (kwr_valid),
-      .wr_addr_o  (kwr_addr),
-      .wr_slot_o  (kwr_slot_o),
-      .wr_data_o  (kwr_data)
+      .push_i      (l_valid_q),
+      .push_entry_i(l_entry_q),
+      .push_slot_i (l_slot_q),
+      .push_data_i (l_kv_data[HalfChunkW-1:0]),
+      .wr_valid_o  (kwr_valid_o),
+      .wr_slot_o   (kwr_slot_o),
+      .room_o      (kq_room),
+      .read_valid_i(kread_valid_i),
+      .read_entry_i(kread_entry_i),
+      .data_o      (kdata_o)
   );
 
-  fk_kvdma_wq #(
-      .AddrW(BankAddrW),
-      .Depth(WriteQueueDepth)
-  ) u_vq (
+  fk_kvdma_pbuf #(
+      .NumEntries (NumEntries),
+      .QueueDepth (WriteQueueDepth),
+      .QueueMargin(WriteQueueMargin)
+  ) u_vbuf (
       .clk_i,
       .rst_ni,
-      .push_i     (l_valid_q),
-      .push_bank_i(l_entry_q[0]),
-      .push_addr_i(BankAddrW'(l_entry_q >> 1)),
-      .push_slot_i(l_slot_q),
-      .push_data_i(l_kv_data[ChunkW-1:HalfChunkW]),
-      .bank_read_i(vbank_read),
-      .wr_valid_o (vwr_valid),
-      .wr_addr_o  (vwr_addr),
-      .wr_slot_o  (vwr_slot_o),
-      .wr_data_o  (vwr_data)
+      .push_i      (l_valid_q),
+      .push_entry_i(l_entry_q),
+      .push_slot_i (l_slot_q),
+      .push_data_i (l_kv_data[ChunkW-1:HalfChunkW]),
+      .wr_valid_o  (vwr_valid_o),
+      .wr_slot_o   (vwr_slot_o),
+      .room_o      (vq_room),
+      .read_valid_i(vread_valid_i),
+      .read_entry_i(vread_entry_i),
+      .data_o      (vdata_o)
   );
-
-  assign kwr_valid_o = kwr_valid;
-  assign vwr_valid_o = vwr_valid;
-
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    fk_ram_1rw #(
-        .Width(HalfChunkW),
-        .Depth(BankDepth)
-    ) u_kram (
-        .clk_i,
-        .req_i  (kbank_read[b] || kwr_valid[b]),
-        .we_i   (!kbank_read[b]),
-        .addr_i (kbank_read[b] ? BankAddrW'(krd_entry_q >> 1) : kwr_addr[b]),
-        .wdata_i(kwr_data[b]),
-        .rdata_o(kbank_rdata[b])
-    );
-
-    fk_ram_1rw #(
-        .Width(HalfChunkW),
-        .Depth(BankDepth)
-    ) u_vram (
-        .clk_i,
-        .req_i  (vbank_read[b] || vwr_valid[b]),
-        .we_i   (!vbank_read[b]),
-        .addr_i (vbank_read[b] ? BankAddrW'(vrd_entry_q >> 1) : vwr_addr[b]),
-        .wdata_i(vwr_data[b]),
-        .rdata_o(vbank_rdata[b])
-    );
-  end
-
-  assign kdata_o = kbank_rdata[krd_bank_q];
-  assign vdata_o = vbank_rdata[vrd_bank_q];
 
   // checks
   `FK_ASSERT_KNOWN(rvalid_known, rvalid_i)
@@ -599,8 +542,7 @@ module fk_kvdma_lane
   `FK_ASSERT(kv_last_at_burst_end, r_is_kv |-> (r_last_q == (r_beat == 4'(BurstBeats - 1))))
   `FK_ASSERT(kv_push_has_room, kv_push_i |-> kv_room_o)
   `FK_ASSERT(scale_push_has_room, scale_push_i |-> scale_room_o)
-  `FK_ASSERT(kread_in_range, kread_valid_i |-> (32'(kread_entry_i) < NumEntries))
-  `FK_ASSERT(vread_in_range, vread_valid_i |-> (32'(vread_entry_i) < NumEntries))
+  `FK_ASSERT(kv_push_segment_in_range, kv_push_i |-> (32'(kv_segment_i) < NumSegments))
   `FK_ASSERT(ar_stable, arvalid_o && !arready_i |=> arvalid_o && $stable
                         ({arid_o, araddr_o, arlen_o}))
 

@@ -4,8 +4,10 @@ module fk_kvdma_wq
   import fk_pkg::*;
 #(
     parameter  int unsigned AddrW  = 9,
-    parameter  int unsigned Depth  = 18,
+    parameter  int unsigned Depth  = 22,
+    parameter  int unsigned Margin = 4,
     localparam int unsigned IndexW = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1),
     localparam int unsigned PartW  = HalfChunkW / 2
 ) (
     input logic clk_i,
@@ -21,7 +23,8 @@ module fk_kvdma_wq
     output logic       [1:0]                 wr_valid_o,
     output logic       [1:0][     AddrW-1:0] wr_addr_o,
     output pbuf_slot_t [1:0]                 wr_slot_o,
-    output logic       [1:0][HalfChunkW-1:0] wr_data_o
+    output logic       [1:0][HalfChunkW-1:0] wr_data_o,
+    output logic                             room_o
 );
 
   typedef struct packed {
@@ -78,9 +81,9 @@ module fk_kvdma_wq
   end
 
   // order of each bank
-  for (genvar b = 0; b < 2; b++) begin : g_order
-    logic [$clog2(Depth+1)-1:0] count_unused;
+  logic [1:0][CountW-1:0] order_count;
 
+  for (genvar b = 0; b < 2; b++) begin : g_order
     fk_fifo #(
         .Width(IndexW),
         .Depth(Depth)
@@ -93,7 +96,7 @@ module fk_kvdma_wq
         .out_valid_o(order_valid[b]),
         .out_ready_i(wr_valid_o[b]),
         .out_data_o (head_index[b]),
-        .count_o    (count_unused)
+        .count_o    (order_count[b])
     );
 
     assign wr_valid_o[b] = order_valid[b] && !bank_read_i[b];
@@ -101,6 +104,10 @@ module fk_kvdma_wq
     assign wr_slot_o[b]  = meta_q[head_index[b]].slot;
     assign wr_data_o[b]  = {high_q[head_index[b]], low_q[head_index[b]]};
   end
+
+  // Room is kept for the beats that the landing pipeline may still push after this cycle,
+  // so the read port stops taking data before an entry is missing.
+  assign room_o = ({1'b0, order_count[0]} + {1'b0, order_count[1]}) <= (CountW + 1)'(Depth - Margin);
 
   // a landing beat cannot wait, so running out of entries would lose it
   `FK_ASSERT(entry_free, push_i |-> free_found)

@@ -417,7 +417,7 @@ package fk_pkg;
 
   localparam int unsigned PgmStepLat = 4;
   localparam int unsigned LruPopLat = 2;
-  localparam int unsigned PbufRdLat = 2;
+  localparam int unsigned PbufRdLat = 3;
 
   typedef enum logic [0:0] {
     NODE_REMOVE = 1'b0,

@@ -30,9 +30,12 @@ rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_wq.sv
+rtl/fk_kvdma_pbuf.sv
 rtl/fk_kvdma_copy.sv
 rtl/fk_kvdma_fill.sv
 rtl/fk_kvdma_lane.sv
+rtl/fk_kvdma_issue.sv
+rtl/fk_kvdma_handoff.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 rtl/fk_qk_add.sv

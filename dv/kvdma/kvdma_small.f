@@ -7,9 +7,12 @@ rtl/fk_fifo.sv
 rtl/fk_kvdma_add.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_wq.sv
+rtl/fk_kvdma_pbuf.sv
 rtl/fk_kvdma_copy.sv
 rtl/fk_kvdma_fill.sv
 rtl/fk_kvdma_lane.sv
+rtl/fk_kvdma_issue.sv
+rtl/fk_kvdma_handoff.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 dv/kvdma/tb_kvdma.sv
