@@ -13,7 +13,7 @@ module tb;
   localparam int WritePageBase = 20000;
   localparam int KvIdLimit = 32;
   localparam int VerifyId = 49;
-  localparam int PipeDepth = 3;
+  localparam int PipeDepth = PbufRdLat + 1;
 
   typedef logic [HbmDataW-1:0] beat_t;
   typedef logic [HbmStrbW-1:0] strb_t;
@@ -347,9 +347,12 @@ module tb;
 
   rburst_t rq[NL][$];
   bit rotate_interleave;
+  bit allow_r_stall;
   int last_id[NL];
   longint kv_beats[NL];
   longint all_beats[NL];
+  longint kv_ars;
+  longint r_stall_cycles;
   bit measuring;
   longint measure_cycles;
 
@@ -366,8 +369,12 @@ module tb;
       for (int l = 0; l < NL; l++) begin
         int pick;
         int count;
-        if (rvalid[l] && !rready[l]) fail("rready low");
-        if (measuring && rvalid[l]) begin
+        // a beat not taken stays on the channel
+        if (rvalid[l] && !rready[l]) begin
+          r_stall_cycles++;
+          if (!allow_r_stall) fail("rready low");
+        end
+        if (measuring && rvalid[l] && rready[l]) begin
           all_beats[l]++;
           if (rid[l] < KvIdLimit) kv_beats[l]++;
         end
@@ -382,12 +389,13 @@ module tb;
           for (int i = 0; i <= b.len; i++) b.error |= bad_read(b.addr + 64 * i);
           if (arsize[l] != 3'd6 || arburst[l] != 2'b01) fail("AR size or burst");
           if (b.addr % 64 != 0) fail("AR not beat aligned");
+          if (b.id < KvIdLimit) kv_ars++;
           rq[l].push_back(b);
         end
         // a burst is eligible when due and no older burst of its ID is waiting
         pick  = -1;
         count = 0;
-        if (!pct(r_idle_pct)) begin
+        if (!(rvalid[l] && !rready[l]) && !pct(r_idle_pct)) begin
           for (int i = 0; i < rq[l].size(); i++) begin
             automatic bit older = 1'b0;
             if (rq[l][i].due > cycle) continue;
@@ -408,7 +416,9 @@ module tb;
             end
           end
         end
-        if (pick >= 0) begin
+        if (rvalid[l] && !rready[l]) begin
+          // held
+        end else if (pick >= 0) begin
           rvalid[l] <= 1'b1;
           last_id[l] = rq[l][pick].id;
           rid[l]   <= HbmIdW'(rq[l][pick].id);
@@ -555,8 +565,21 @@ module tb;
     bit append;
     int append_slot;
     int append_token;
+    member_t [MaxMembers-1:0] members;
     bit handed;
   } ptask_t;
+
+  // contexts picked in turn: tenant t owns contexts t, t + tenants, ... and every turn passes
+  // to the next tenant and, within it, to its next context
+  typedef enum {
+    PICK_RANDOM,
+    PICK_TENANTS
+  } pick_e;
+
+  pick_e pick_mode;
+  int pick_tenants;
+  int pick_turn;
+  bit batch_mode;
 
   ptask_t tasks[int];
   int next_task_id;
@@ -578,10 +601,9 @@ module tb;
     g.req.group = 2'(group);
     g.req.first_group = (group == 0);
     g.req.last_group = (group == GroupsPerTask - 1);
-    g.req.members[0] = '{valid: 1'b1, ctx: ctx_t'(t.ctx), tokens: 5'(t.tokens)};
-    // members 1 and 2 carry the task number through the unit
-    g.req.members[1] = '{valid: 1'b0, ctx: ctx_t'(id), tokens: 5'(id >> 3)};
-    g.req.members[2] = '{valid: 1'b0, ctx: ctx_t'(id >> 8), tokens: 5'(id >> 11)};
+    // a batched task carries its members on the first group only
+    g.req.members = (group == 0 || !batch_mode) ? t.members : '0;
+    g.req.members[0] = t.members[0];
     g.req.append = t.append;
     g.req.append_slot = job_slot_t'(t.append_slot);
     g.req.append_token = 4'(t.append_token);
@@ -591,9 +613,26 @@ module tb;
     return g;
   endfunction
 
+  // the task number travels in members 1 and 2, which are not valid, or in the scales of a
+  // batched task, whose members are all valid
   function automatic int task_id_of(slot_ready_t s);
+    if (batch_mode) return int'(s.k_scale);
     return int'(s.members[1].ctx) | (int'(s.members[1].tokens) << 3) |
         (int'(s.members[2].ctx) << 8) | (int'(s.members[2].tokens) << 11);
+  endfunction
+
+  function automatic int member_count(ptask_t t);
+    automatic int n = 0;
+    for (int m = 0; m < MaxMembers; m++) if (t.members[m].valid) n++;
+    return n;
+  endfunction
+
+  function automatic int next_context();
+    automatic int per_tenant = (active_contexts + pick_tenants - 1) / pick_tenants;
+    automatic int tenant = pick_turn % pick_tenants;
+    automatic int index = (pick_turn / pick_tenants) % per_tenant;
+    pick_turn++;
+    return (tenant + index * pick_tenants) % active_contexts;
   endfunction
 
   function automatic beat_t expected_chunk(ptask_t t, int token, int chunk);
@@ -625,7 +664,11 @@ module tb;
       if (!task_valid || task_ready) begin
         task_valid <= 1'b0;
         if (gen_enable && pct(70)) begin
-          automatic int c = rand_range(0, active_contexts - 1);
+          automatic
+          int
+          c = (pick_mode == PICK_TENANTS) ? next_context() : rand_range(
+              0, active_contexts - 1
+          );
           if (!ctx_busy[c] && tasks_issued < tasks_to_issue) begin
             ptask_t t;
             automatic int id = next_task_id;
@@ -642,7 +685,24 @@ module tb;
             t.append = pct(append_pct);
             t.append_slot = rand_range(0, 31);
             t.append_token = rand_range(0, 15);
-            t.handed = 1'b0;
+            t.members = '0;
+            t.members[0] = '{valid: 1'b1, ctx: ctx_t'(c), tokens: 5'(t.tokens)};
+            if (batch_mode) begin
+              t.from_packet = 1'b1;
+              t.k_scale = bf16_t'(id);
+              t.append = 1'b0;
+              for (int m = 1; m < MaxMembers; m++) begin
+                t.members[m] = '{
+                    valid: 1'b1,
+                    ctx: ctx_t'((c + m) % NumContexts),
+                    tokens: 5'(rand_range(1, 16))
+                };
+              end
+            end else begin
+              t.members[1] = '{valid: 1'b0, ctx: ctx_t'(id), tokens: 5'(id >> 3)};
+              t.members[2] = '{valid: 1'b0, ctx: ctx_t'(id >> 8), tokens: 5'(id >> 11)};
+            end
+            t.handed  = 1'b0;
             tasks[id] = t;
             tasks_issued++;
             ctx_busy[c]  = (GroupsPerTask > 1);
@@ -662,10 +722,13 @@ module tb;
   end
 
   // ---------------------------------------------------------------- array reads
+  // one pass of one member over a slot; the slot is released after the last member's V pass
   typedef struct {
     int slot;
     int id;
     bit check;
+    bit last;
+    int hammer;
     longint due;
   } held_t;
 
@@ -684,6 +747,9 @@ module tb;
   pend_t vpipe[PipeDepth];
   int kpos;
   int vpos;
+  int khammer_pos;
+  int vhammer_pos;
+  int hammer_cycles;
 
   function automatic void entry_of(int index, output int token, output int chunk);
     if (NL > 1) begin
@@ -720,6 +786,8 @@ module tb;
       end
       kpos = 0;
       vpos = 0;
+      khammer_pos = 0;
+      vhammer_pos = 0;
       free_q.delete();
       slot_ready <= 1'b0;
       kread_valid <= 1'b0;
@@ -761,27 +829,38 @@ module tb;
           if (!e && (slot_out.k_scale !== ks || slot_out.v_scale !== vs)) begin
             fail($sformatf("task %0d scales", id));
           end
-          if (slot_out.head !== head_t'(t.head) || slot_out.members[0].ctx !== ctx_t'(t.ctx) ||
-              slot_out.members[0].tokens !== 5'(t.tokens) || !slot_out.members[0].valid) begin
+          if (slot_out.head !== head_t'(t.head) || slot_out.members !== t.members) begin
             fail($sformatf("task %0d head or members", id));
           end
-          kslots.push_back('{int'(slot_out.slot), id, !e, 0});
+          for (int m = 0; m < member_count(t); m++) begin
+            kslots.push_back('{int'(slot_out.slot), id, !e, m == member_count(t) - 1, hammer_cycles,
+                             0});
+          end
         end
       end
       slot_ready  <= pct(slot_ready_pct);
 
-      // K reader walks the slot in order, then hands it to the V reader
+      // K reader walks the slot in order, then hands it to the V reader. A hammering pass first
+      // reads only even entries, which all sit in bank 0, for the given number of cycles.
       kread_valid <= 1'b0;
       if (kslots.size() > 0 && !pct(read_gap_pct)) begin
         int token;
         int chunk;
-        entry_of(kpos, token, chunk);
+        if (kslots[0].hammer > 0) begin
+          entry_of(khammer_pos, token, chunk);
+          khammer_pos = (khammer_pos + 2) % (ChunksPerToken * PageTokens / NL);
+          kslots[0].hammer--;
+        end else begin
+          entry_of(kpos, token, chunk);
+          kpos++;
+        end
         kread_valid <= 1'b1;
         kread <= '{slot: pbuf_slot_t'(kslots[0].slot), token: 4'(token), chunk: 2'(chunk)};
         knew = '{1'b1, kslots[0].check, kslots[0].id, token, chunk};
-        kpos++;
         if (kpos == ChunksPerToken * PageTokens / NL) begin
-          vslots.push_back(kslots.pop_front());
+          automatic held_t h = kslots.pop_front();
+          h.hammer = hammer_cycles;
+          vslots.push_back(h);
           kpos = 0;
         end
       end
@@ -790,15 +869,21 @@ module tb;
       if (vslots.size() > 0 && !pct(read_gap_pct)) begin
         int token;
         int chunk;
-        entry_of(vpos, token, chunk);
+        if (vslots[0].hammer > 0) begin
+          entry_of(vhammer_pos, token, chunk);
+          vhammer_pos = (vhammer_pos + 2) % (ChunksPerToken * PageTokens / NL);
+          vslots[0].hammer--;
+        end else begin
+          entry_of(vpos, token, chunk);
+          vpos++;
+        end
         vread_valid <= 1'b1;
         vread <= '{slot: pbuf_slot_t'(vslots[0].slot), token: 4'(token), chunk: 2'(chunk)};
         vnew = '{1'b1, vslots[0].check, vslots[0].id, token, chunk};
-        vpos++;
         if (vpos == ChunksPerToken * PageTokens / NL) begin
           automatic held_t h = vslots.pop_front();
           h.due = cycle + PipeDepth;
-          free_q.push_back(h);
+          if (h.last) free_q.push_back(h);
           vpos = 0;
         end
       end
@@ -1259,10 +1344,7 @@ module tb;
     rst_n <= 1'b1;
   endtask
 
-  task automatic measure_full_rate(int contexts, bit must_pass);
-    automatic longint kv = 0;
-    automatic longint all = 0;
-    automatic real fraction;
+  task automatic full_rate_mode(int contexts);
     fixed_latency = 1'b1;
     lat_min = 200;
     ar_ready_pct = 100;
@@ -1275,6 +1357,18 @@ module tb;
     error_mode = 1'b0;
     active_contexts = contexts;
     append_pct = 0;
+  endtask
+
+  // fraction of read-port cycles that carry K/V beats, over 50,000 cycles after a warm-up
+  task automatic measure_full_rate(string name, int contexts, pick_e mode, int tenants,
+                                   bit must_pass);
+    automatic longint kv = 0;
+    automatic longint all = 0;
+    automatic real fraction;
+    full_rate_mode(contexts);
+    pick_mode = mode;
+    pick_tenants = tenants;
+    pick_turn = 0;
     start_counts(1000000, 0, 0, 0, 0);
     gen_enable = 1'b1;
     repeat (2000) @(posedge clk);
@@ -1284,7 +1378,7 @@ module tb;
     end
     measuring = 1'b1;
     measure_cycles = 0;
-    repeat (20000) begin
+    repeat (50000) begin
       @(posedge clk);
       measure_cycles++;
     end
@@ -1294,13 +1388,21 @@ module tb;
       all += all_beats[l];
     end
     fraction = real'(kv) / real'(measure_cycles * NL);
-    $display("full rate, %0d contexts: %0d cycles, %0d lanes, %0d beats, %0d K/V, fraction %0.4f",
-             contexts, measure_cycles, NL, all, kv, fraction);
+    $display("full rate, %s build, %s: %0d cycles, %0d lanes, %0d beats, %0d K/V, fraction %0.4f",
+             Build == BUILD_LARGE ? "large" : "small", name, measure_cycles, NL, all, kv, fraction);
     if (must_pass && fraction < 0.90) begin
-      fail($sformatf("K/V beat fraction %0.4f below 0.90", fraction));
+      fail($sformatf("%s: K/V beat fraction %0.4f below 0.90", name, fraction));
     end
     tasks_to_issue = tasks_issued;
     run_phase("full rate drain", 100000);
+    pick_mode = PICK_RANDOM;
+  endtask
+
+  task automatic finish_test(string name);
+    if (errors == 0)
+      $display("PASS tb kvdma %s, build %s", name, Build == BUILD_LARGE ? "large" : "small");
+    else $error("FAIL tb kvdma %s: %0d errors", name, errors);
+    $finish;
   endtask
 
   // the reset edge comes before the first clock edge, so no register starts unknown
@@ -1318,18 +1420,78 @@ module tb;
     gen_enable = 1'b0;
     read_error_pulses = 0;
     write_error_pulses = 0;
+    kv_ars = 0;
+    r_stall_cycles = 0;
+    allow_r_stall = 1'b0;
+    hammer_cycles = 0;
+    batch_mode = 1'b0;
+    pick_mode = PICK_RANDOM;
+    pick_tenants = 1;
+    pick_turn = 0;
     set_random_mode(1'b0);
     start_counts(0, 0, 0, 0, 0);
     rotate_interleave = 1'b0;
     do_reset(5);
 
-    // stress: every due burst gets one beat in turn, so beats of one parity come in runs
+    // the performance target: one context, then eight contexts of two tenants and of eight
+    // tenants whose burst groups interleave, then eight contexts picked at random
+    if ($test$plusargs("perf")) begin
+      measure_full_rate("1 context", 1, PICK_RANDOM, 1, 1'b1);
+      measure_full_rate("8 contexts of 2 tenants", NumContexts, PICK_TENANTS, 2, 1'b1);
+      measure_full_rate("8 contexts of 8 tenants", NumContexts, PICK_TENANTS, 8, 1'b1);
+      measure_full_rate("8 contexts at random", NumContexts, PICK_RANDOM, 1, 1'b1);
+      finish_test("full rate");
+    end
+
+    // stress: every due burst gets one beat in turn, so beats of one parity come in runs of up
+    // to 32, against readers that alternate banks; RREADY must stay high
     if ($test$plusargs("rotate")) begin
       rotate_interleave = 1'b1;
-      measure_full_rate(NumContexts, 1'b0);
-      if (errors == 0) $display("PASS tb kvdma rotating interleave");
-      else $error("FAIL tb kvdma rotating interleave: %0d errors", errors);
-      $finish;
+      measure_full_rate("rotating interleave", NumContexts, PICK_TENANTS, 2, 1'b0);
+      finish_test("rotating interleave");
+    end
+
+    // worst read pattern: both readers keep bank 0 busy for 400 cycles of every pass while
+    // read data arrives in runs of one parity, so the write queues fill and RREADY must fall
+    // with no landing beat lost
+    if ($test$plusargs("hammer")) begin
+      rotate_interleave = 1'b1;
+      allow_r_stall = 1'b1;
+      hammer_cycles = 400;
+      full_rate_mode(NumContexts);
+      pick_mode = PICK_TENANTS;
+      pick_tenants = 2;
+      start_counts(120, 0, 0, 0, 40);
+      run_phase("hammer", 400000);
+      $display("hammer: %0d cycles with RREADY low while RVALID was high", r_stall_cycles);
+      if (r_stall_cycles == 0) fail("hammer: the write queues never filled");
+      hammer_cycles = 0;
+      allow_r_stall = 1'b0;
+      start_counts(100, 0, 0, 0, 20);
+      run_phase("after hammer", 400000);
+      finish_test("hammer");
+    end
+
+    // batched tasks: four members share one fetch, one hand-off and one release
+    if ($test$plusargs("batch")) begin
+      batch_mode = 1'b1;
+      set_random_mode(1'b0);
+      append_pct = 0;
+      kv_ars = 0;
+      start_counts(200, 20, 2, 0, 40);
+      run_phase("batch", 400000);
+      if (kv_ars != longint'(200 * GroupsPerTask * NL)) begin
+        fail($sformatf(
+             "batch: %0d K/V bursts for 200 tasks, expected %0d", kv_ars, 200 * GroupsPerTask * NL
+             ));
+      end
+      $display("batch: %0d tasks of %0d members, %0d K/V bursts", tasks_freed, MaxMembers, kv_ars);
+      full_rate_mode(NumContexts);
+      pick_mode = PICK_TENANTS;
+      pick_tenants = 2;
+      start_counts(200, 0, 0, 0, 0);
+      run_phase("batch at full rate", 400000);
+      finish_test("batch");
     end
 
     // random latency, interleaving and backpressure
@@ -1355,14 +1517,11 @@ module tb;
     start_counts(150, 20, 2, 2, 40);
     run_phase("after reset", 400000);
 
-    // full rate: fixed latency, no backpressure; groups of one context back to back, then
-    // groups of eight contexts interleaved
-    measure_full_rate(1, 1'b1);
-    measure_full_rate(NumContexts, 1'b0);
+    // full rate with one context, then eight contexts of two tenants
+    measure_full_rate("1 context", 1, PICK_RANDOM, 1, 1'b1);
+    measure_full_rate("8 contexts of 2 tenants", NumContexts, PICK_TENANTS, 2, 1'b1);
 
-    if (errors == 0) $display("PASS tb kvdma build %s", Build == BUILD_LARGE ? "large" : "small");
-    else $error("FAIL tb kvdma: %0d errors", errors);
-    $finish;
+    finish_test("random, errors, reset and full rate");
   end
 
 endmodule
