@@ -149,3 +149,120 @@ taken while full in the cycle of a pop. ``fk_ram_1rw`` and ``fk_ram_1r1w`` wrap
 every RAM. Both have a read latency of one cycle and keep their read data
 until the next read. In synthesis, arrays over 4,096 bits are tiled from the
 platform's fakeram (single port) and fakeregfile (one read, one write) macros.
+
+Fetch
+-----
+
+fk_kvdma takes one burst group at a time from fk_btc. A four-stage pipeline
+forms the page-head block (page times H plus head) and adds the K/V and header
+bases in two halves, and its last stage places the group. A group is placed,
+and its bursts are queued for the read ports, only when every resource in the
+table below is free, so an AR never waits for a landing place and the read
+data is never refused while the readers of the array work as described under
+`Page buffer`_.
+
+==================== ===== ===== =============================== ==================================
+resource             large small taken by                        returned
+==================== ===== ===== =============================== ==================================
+handle               40    20    the first group of a task       one cycle after ``slot_free``
+segment              40    48    every group that reads          with the task's handle
+K/V burst tag        32    32    every group that reads, on      after the last beat of the burst
+                                 every lane
+scale tag            16    16    the first group, unless the     when the scale beat lands
+                                 scales come from the packet
+override buffer      4     4     the group that holds an         when every burst of the group
+                                 appended token                  has landed
+==================== ===== ===== =============================== ==================================
+
+A segment is the storage of one burst on every lane: 16 entries of 64 bytes
+per lane, split into their K and V halves. A slot of 4 KB is therefore one
+segment in the large build and four in the small build, and the page buffer
+holds the build's number of slots (40 and 12) as 40 and 48 segments. The
+handle is the slot number that the array sees in ``slot``, ``kread`` and
+``vread``. A task keeps a table of the segments of its groups, indexed by the
+group, so its segments need not be adjacent. A group that failed translation
+takes no segment and counts as landed.
+
+Segments are taken a group at a time because the round robin of fk_sched may
+interleave the four groups of a small-build task with the groups of seven other
+contexts. A whole slot taken at the first group would then stay partly empty
+for up to 24 group times (384 cycles at one beat a cycle) besides the memory
+latency, and twelve slots cannot cover that. With segments, storage is held
+only from the AR of each group. A task holds a handle from its first group, so
+the small build has one handle for each slot plus one for the open task of
+every context (12 + 8). That covers every task that can hold segments at once
+while no group fails translation, and a group that finds no free handle waits
+like one that finds no free segment.
+
+A task is complete when all 64 chunks of its K and V halves have been written
+into the banks and its scale beat has landed. Complete slots are handed to
+the array in completion order through a queue with one entry per handle and a
+two-entry output queue. A batched task carries its members on its first
+group, is handed to the array once with all of them, and is released by one
+``slot_free`` after fk_pv has finished the last member, when its handle and
+segments are returned.
+
+The fraction of read-port cycles that carry K/V beats is measured by
+``make test-kvdma-perf`` with a fixed 200-cycle latency, no backpressure and
+readers that take every complete slot at once and read without gaps, over
+50,000 cycles after a warm-up.
+Contexts of several tenants take turns one group at a time, each tenant
+moving to its next context at every turn.
+
+================================ ======= =======
+case                             large   small
+================================ ======= =======
+one context                      0.988   0.987
+eight contexts of two tenants    0.988   0.988
+eight contexts of eight tenants  0.988   0.988
+eight contexts picked at random  0.988   0.988
+================================ ======= =======
+
+Page buffer
+-----------
+
+Every lane has a K array and a V array, written together by the lane's
+landing beats and read by fk_qk and fk_pv. Each array is split into two banks
+by the parity of the entry (the token in the large build, the chunk in the
+small build), and each bank is a single-port RAM of 256-bit words behind
+``fk_ram_1rw``.
+
+======= ================= =========== ===== ===============================
+build   entries per lane  one bank    banks macros of one bank
+======= ================= =========== ===== ===============================
+large   640               320 x 256   16    12 single-port fakeram7_128x64
+small   768               384 x 256   4     12 single-port fakeram7_128x64
+======= ================= =========== ===== ===============================
+
+Each bank holds 80 Kbit (large) or 96 Kbit (small), and ``fk_ram_1rw`` tiles
+it from the single-port macro shape of smallest area. No page-buffer array is
+built from register-file macros.
+
+The entry of a beat is its segment times 16 plus its beat in the burst. A read
+request names the handle, the token and, in the small build, the chunk. The
+handle and the token's group select the segment in the same cycle, the entry
+is registered, the bank is read in the next cycle, and its data is registered
+at the unit boundary, so the data follows the request by ``PbufRdLat`` (3)
+cycles.
+
+A read always takes its bank. A landing beat is split into its halves, which
+wait in a write queue per array, and each bank is written in every cycle in
+which it is not read. A queue holds 22 entries shared by both banks, with one
+order of entries per bank. The read port's RREADY is a register that is low
+while either queue of the lane holds more than 18 entries. A beat taken while
+RREADY was high reaches the queue three cycles later, so at most four more
+beats follow the count that lowered RREADY, and no queue can hold more than
+22 entries. No landing beat can be lost under any order of reads.
+
+fk_qk and fk_pv read every token of a pass in order, so each bank is free at
+least every other cycle. A burst's beats alternate in parity, and each of the
+32 bursts outstanding on a lane can be at most one beat of one parity ahead of
+the other. Against such readers the backlog of a bank is at most half the
+excess of its parity plus one, so a queue holds at most 18 entries and RREADY
+stays high. ``make test-kvdma`` checks both bounds. The rotating case returns
+one beat of every due burst in turn, which builds runs of 32 beats of one
+parity, and fails if RREADY is ever low. The hammer case keeps both readers on
+even entries (bank 0) for 400 cycles of every pass while the data arrives in
+the same runs. RREADY then falls, and every landed word is compared with the
+memory model. When RREADY is low, metadata and verify reads on lane 0 wait as
+well, which the readers of the array never cause.
