@@ -283,11 +283,10 @@ module fk_kvdma_handoff
       .count_o    (ready_count_unused)
   );
 
-  // two-entry output queue in front of the array, so slot_ready_i only moves its pointer
+  // two-entry output queue in front of the array, its head in a register
   slot_ready_t slot_out_in;
   logic slot_out_ready;
   logic slot_out_valid;
-  logic [1:0] slot_out_count_unused;
 
   assign ready_pop = ready_valid && slot_out_ready;
   assign slot_out_in = '{
@@ -299,9 +298,8 @@ module fk_kvdma_handoff
           error: slot_error_q[handle_index(ready_slot)]
       };
 
-  fk_fifo #(
-      .Width($bits(slot_ready_t)),
-      .Depth(2)
+  fk_kvdma_outq #(
+      .Width($bits(slot_ready_t))
   ) u_slot_out (
       .clk_i,
       .rst_ni,
@@ -310,8 +308,7 @@ module fk_kvdma_handoff
       .in_data_i  (slot_out_in),
       .out_valid_o(slot_out_valid),
       .out_ready_i(slot_valid_o && slot_ready_i),
-      .out_data_o (slot_o),
-      .count_o    (slot_out_count_unused)
+      .out_data_o (slot_o)
   );
 
   assign slot_valid_o = slot_out_valid;

@@ -69,8 +69,8 @@ module fk_kvdma_issue
   logic [NumContexts-1:0] ctx_open_q;
 
   // task pipeline: translate, then place
-  logic t1_valid_q;
-  group_task_t t1_q;
+  logic t1_valid;
+  group_task_t t1;
   logic t2_valid_q;
   group_task_t t2_q;
   logic tb_valid_q;
@@ -90,16 +90,28 @@ module fk_kvdma_issue
 
   assign tc_move = tc_valid_q && (!t2_valid_q || t2_move);
   assign tb_move = tb_valid_q && (!tc_valid_q || tc_move);
-  assign t1_move = t1_valid_q && (!tb_valid_q || tb_move);
-  assign task_ready_o = !t1_valid_q || t1_move;
+  assign t1_move = t1_valid && (!tb_valid_q || tb_move);
+
+  // Tasks enter through two entries whose ready and head come from registers, so task_ready_o
+  // does not wait for the placement decision at the end of the pipeline.
+  fk_kvdma_outq #(
+      .Width($bits(group_task_t))
+  ) u_task_in (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (task_valid_i && task_ready_o),
+      .in_ready_o (task_ready_o),
+      .in_data_i  (task_i),
+      .out_valid_o(t1_valid),
+      .out_ready_i(t1_move),
+      .out_data_o (t1)
+  );
 
   // The page-head block is formed first, then each base address is added in two halves,
   // so no stage holds more than a multiply or a 20-bit add. The bases are aligned, so only
   // their upper bits are added.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t1_valid_q <= 1'b0;
-      t1_q <= '0;
       tb_valid_q <= 1'b0;
       tb_q <= '0;
       tb_block_q <= '0;
@@ -113,18 +125,11 @@ module fk_kvdma_issue
       t2_kv_addr_q <= '0;
       t2_scale_addr_q <= '0;
     end else begin
-      if (task_valid_i && task_ready_o) begin
-        t1_valid_q <= 1'b1;
-        t1_q <= task_i;
-      end else if (t1_move) begin
-        t1_valid_q <= 1'b0;
-      end
-
       if (t1_move) begin
         tb_valid_q <= 1'b1;
-        tb_q <= t1_q;
-        tb_block_q <= PageHeadW'(t1_q.page * heads_i) + PageHeadW'(t1_q.req.head);
-        tb_scale_low_q <= {1'b0, hdr_line_base_i[PageW-1:0]} + {1'b0, t1_q.page};
+        tb_q <= t1;
+        tb_block_q <= PageHeadW'(t1.page * heads_i) + PageHeadW'(t1.req.head);
+        tb_scale_low_q <= {1'b0, hdr_line_base_i[PageW-1:0]} + {1'b0, t1.page};
       end else if (tb_move) begin
         tb_valid_q <= 1'b0;
       end

@@ -198,48 +198,23 @@ module fk_kvdma_wr
   assign awburst_o = 2'b01;
   assign w_buf_in = '{data: w_data[owner_q], strb: w_strb[owner_q], last: w_last};
 
-  // Two W entries, the head always in its own register, so the data leaves the unit straight
-  // from a flop and no read pointer fans out to the 577 output bits.
-  logic w_head_valid_q;
-  w_beat_t w_head_q;
-  logic w_spare_valid_q;
-  w_beat_t w_spare_q;
-  logic w_pop;
-
-  assign w_buf_ready = !w_spare_valid_q;
-  assign w_pop = wvalid_o && wready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_head_valid_q  <= 1'b0;
-      w_spare_valid_q <= 1'b0;
-    end else if (w_pop) begin
-      w_head_valid_q  <= w_spare_valid_q || w_fire;
-      w_spare_valid_q <= 1'b0;
-    end else if (w_fire) begin
-      w_head_valid_q  <= 1'b1;
-      w_spare_valid_q <= w_head_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_pop) begin
-      w_head_q <= w_spare_valid_q ? w_spare_q : w_buf_in;
-    end else if (w_fire && !w_head_valid_q) begin
-      w_head_q <= w_buf_in;
-    end
-    if (w_fire && w_head_valid_q && !w_pop) begin
-      w_spare_q <= w_buf_in;
-    end
-  end
-
-  assign w_buf_valid = w_head_valid_q;
-  assign w_buf_head = w_head_q;
+  fk_kvdma_outq #(
+      .Width($bits(w_beat_t))
+  ) u_w_buf (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (w_fire),
+      .in_ready_o (w_buf_ready),
+      .in_data_i  (w_buf_in),
+      .out_valid_o(w_buf_valid),
+      .out_ready_i(wvalid_o && wready_i),
+      .out_data_o (w_buf_head)
+  );
 
   assign wvalid_o = w_buf_valid;
-  assign wdata_o = w_buf_head.data;
-  assign wstrb_o = w_buf_head.strb;
-  assign wlast_o = w_buf_head.last;
+  assign wdata_o  = w_buf_head.data;
+  assign wstrb_o  = w_buf_head.strb;
+  assign wlast_o  = w_buf_head.last;
 
   // write responses
   logic b_fire;
@@ -706,7 +681,6 @@ module fk_kvdma_wr
   `FK_ASSERT_HANDSHAKE(hdr_wr_in, hdr_wr_valid_i, hdr_wr_ready_o, hdr_wr_i)
   `FK_ASSERT(aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable
                         ({awid_o, awaddr_o, awlen_o}))
-  `FK_ASSERT(w_fire_has_room, w_fire |-> w_buf_ready)
   `FK_ASSERT(w_stable, wvalid_o && !wready_i |=> wvalid_o && $stable({wdata_o, wstrb_o, wlast_o}))
   `FK_ASSERT(b_known_source, bvalid_i |-> (b_source <= 3'(WR_COPY)))
   `FK_ASSERT(app_b_expected,

@@ -28,6 +28,7 @@ rtl/fk_sched.sv
 rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv
 rtl/fk_kvdma_block.sv
+rtl/fk_kvdma_outq.sv
 rtl/fk_kvdma_wq.sv
 rtl/fk_kvdma_pbuf.sv
 rtl/fk_kvdma_copy.sv
