@@ -192,7 +192,10 @@ only from the AR of each group. A task holds a handle from its first group, so
 the small build has one handle for each slot plus one for the open task of
 every context (12 + 8). That covers every task that can hold segments at once
 while no group fails translation, and a group that finds no free handle waits
-like one that finds no free segment.
+like one that finds no free segment. A context has at most one partly issued
+task, so partly issued tasks hold at most 24 segments (three groups of eight
+contexts) and eight handles. A group that waits for a segment or a handle
+therefore waits only for complete tasks, which the array releases.
 
 A task is complete when all 64 chunks of its K and V halves have been written
 into the banks and its scale beat has landed. Complete slots are handed to
