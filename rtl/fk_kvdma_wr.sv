@@ -121,7 +121,6 @@ module fk_kvdma_wr
   logic w_buf_valid;
   w_beat_t w_buf_in;
   w_beat_t w_buf_head;
-  logic [1:0] w_buf_count_unused;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -199,9 +198,8 @@ module fk_kvdma_wr
   assign awburst_o = 2'b01;
   assign w_buf_in = '{data: w_data[owner_q], strb: w_strb[owner_q], last: w_last};
 
-  fk_fifo #(
-      .Width($bits(w_beat_t)),
-      .Depth(2)
+  fk_kvdma_outq #(
+      .Width($bits(w_beat_t))
   ) u_w_buf (
       .clk_i,
       .rst_ni,
@@ -210,8 +208,7 @@ module fk_kvdma_wr
       .in_data_i  (w_buf_in),
       .out_valid_o(w_buf_valid),
       .out_ready_i(wvalid_o && wready_i),
-      .out_data_o (w_buf_head),
-      .count_o    (w_buf_count_unused)
+      .out_data_o (w_buf_head)
   );
 
   assign wvalid_o = w_buf_valid;
