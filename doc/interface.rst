@@ -345,6 +345,51 @@ A FILL of a page that is not a tree node (a private page, or the partial last
 block of a prompt) is allowed and only writes the page. A FILL of an unfilled
 tree node with one reference writes the page and then fills the node.
 
+Checks and running commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A check never waits for a command. FORK, FREE and COMMIT first wait until no
+job slot holds the sequence (see `Ordering`_). From the end of that wait until
+the command completes, a packet of the sequence is checked as follows, and in
+every other case against the sequence record as it stood before the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - command running on the sequence
+     - check of a packet of that sequence
+   * - FREE (also the frees of a teardown)
+     - the sequence is not open (BAD_SEQ)
+   * - COMMIT(k)
+     - a DECODE is checked against the speculative length that the COMMIT
+       sets; an APPEND or FILL that passes checks 1 to 7 against that length
+       is refused with SHARED_PAGE
+   * - FORK, the sequence as source
+     - an APPEND or FILL that passes checks 1 to 7 is refused with
+       SHARED_PAGE, because every page of the source is shared once the FORK
+       completes; a DECODE is checked as usual
+   * - FORK, the sequence as destination
+     - the destination is still empty (length 0) until the FORK completes
+
+An APPEND, including one that copies its last page, does not change the
+lengths that checks see until it completes. A check that reads the block
+table while a copying APPEND runs can find the old page, which is shared
+(SHARED_PAGE), or the copy, which is private and is then the target page.
+
+Check timing
+~~~~~~~~~~~~
+
+Every check is answered within a fixed number of cycles of the cycle in which
+the engine takes it, whatever command is running and however many blocks that
+command has. A DECODE check takes at most 3 cycles. An APPEND or FILL check
+also reads its target page from the block table, and takes at most 6 cycles
+beyond the time that this block-table read spends waiting for the block-table
+cache to accept it and to answer it. The read is issued ahead of any
+block-table access of a command or lookup that is still waiting, and at most
+seven accesses issued earlier can be ahead of it in the cache. The unit test
+of the page manager measures these bounds (``make test-pgm``).
+
 HBM layout
 ----------
 
@@ -982,21 +1027,33 @@ order status           condition
                        pool; APPEND with fewer FREE and EVICTABLE pages than c
 ===== ================ =========================================================
 
-A command refused by these checks changes nothing. A command that passes them
-can still fail while it runs:
+A command refused by these checks changes nothing. The checks reserve every
+page and charge that the command can need, so a command that passes them never
+ends with NO_SPACE, QUOTA or PIN_BUDGET while it runs, with the one exception
+of a PREFIX below. A command that passes them can still fail while it runs:
 
 * MEM_ERROR, on a read error (block table, token block or verify read) or a
   write error of a page copy;
-* NO_SPACE, when a lookup miss finds no free page or a new charge pair finds
-  no way (PREFIX and APPEND only);
+* NO_SPACE, when a lookup miss of a PREFIX finds no free page;
 * ABORTED, when teardown stops a PREFIX.
 
 Its completion then carries 0 hits and anchor 0xFFFF, and it changes nothing,
-with one exception. A PREFIX that fails after it has begun mapping releases
+with two exceptions. A PREFIX that fails after it has begun mapping releases
 every block it has mapped, from the last block to the first, exactly as FREE
 does, and the sequence stays open and empty. The nodes it inserted stay in the
 tree, unfilled, and become EVICTABLE once nothing references them. A page that
 it hit returns to the tail of the LRU list when nothing else references it.
+FREE is the other exception, described next.
+
+FREE writes no block-table entry, and it completes in full even when block
+table reads fail. A read that returns an error is counted as a read error
+(``MEM_ERR_COUNT``, ``ERR_STATUS.MEM_READ``) and repeated until it returns the
+page without error. FREE releases the page of every block and every
+superseded page, in the order given under `Command effects`_, and closes the
+sequence. Its completion then carries MEM_ERROR, and the sequence, its pins,
+the usage of its tenant and the page states are exactly as after a FREE that
+completes with OK. While a read keeps failing, the FREE and the commands
+that wait behind it do not complete. Teardown frees sequences in the same way.
 
 Command effects
 ~~~~~~~~~~~~~~~
@@ -1041,9 +1098,11 @@ Command effects
        reference to each page. The destination gets the source's C, L and
        anchor, pinned length 0 and an empty record.
    * - FREE
-     - Drops every pin of the sequence (its pinned length becomes 0), rolls
-       back the drafts as COMMIT(0) does, then releases the pages from the
-       last block to the first and closes the sequence.
+     - Drops every pin of the sequence (its pinned length becomes 0),
+       releases the pages from the last block to the first, then releases the
+       superseded pages of the speculative record, and closes the sequence.
+       The pages it releases, and the references and charges it drops, are
+       those of a COMMIT(0) followed by the release of every block.
    * - PIN(n)
      - Sets the pinned length to n (n at least the current pinned length and
        at most C). Blocks ceil(p / 16) to ceil(n / 16) - 1, for the old
@@ -1098,15 +1157,23 @@ and the release of its last reference lowers U by one, whichever sequence of
 the tenant made them. Two tenants that reference one page are each charged
 for it.
 
-The pairs of tenant and page are held in a charge table of P entries in two
-banks of 4-way sets. A first reference whose pair finds no free way in either
-of its two candidate sets ends the command with NO_SPACE. Only APPEND and
-PREFIX make new pairs. The hash that selects the candidate sets is not part of
-this specification, so which pairs collide, and whether a full set ever occurs,
-is implementation-defined. A test must not depend on either. Tests keep the
-number of distinct pairs below P / 4 and there expect no such NO_SPACE. The
-reference model never predicts it, and above P / 4 a testbench accepts OK or
-NO_SPACE from an APPEND or PREFIX.
+The pairs of tenant and page are held in two places. Each page record holds
+one pair, and a charge table of P entries in two banks of 4-way sets holds the
+others. A newly allocated page has no pair, so the pair of an allocation (an
+APPEND's new page, a copy, a lookup miss) always takes the page's own place,
+and FORK only adds to pairs that the tenant already holds. The one mapping
+that can find no place for its pair is a lookup hit on a page that another
+tenant's pair occupies, when neither candidate set in the table has a free way.
+Such a block is a miss (see `Lookup`_): it takes no reference to the page,
+and the lookup goes on as after any other miss.
+
+The hash that selects the candidate sets is not part of this specification,
+so which pairs collide, and whether a full set ever occurs, is
+implementation-defined. A test must not depend on either. Tests keep the
+number of distinct pairs that share a page with another tenant below P / 4
+and there expect no such miss. The reference model never predicts it, and
+above P / 4 a testbench accepts a hit or a miss for a block whose page another
+tenant also references.
 
 Every command reserves its worst-case charge c when it starts:
 
@@ -1153,9 +1220,12 @@ that exists:
 
 An APPEND checks at its start that the FREE and EVICTABLE pages together are
 at least its charge c, and otherwise ends with NO_SPACE. A refused APPEND
-therefore changes nothing, and NO_SPACE never waits. Because pages in use never
-exceed the charges, an APPEND of a tenant within its reserve always finds its
-pages.
+therefore changes nothing, and NO_SPACE never waits. Pages in use never exceed
+the charges, and the charge check keeps the usage of all tenants plus their
+reserved charges within P, so the FREE and EVICTABLE pages always cover the
+charges reserved by commands in flight. A command that has passed its checks
+therefore always finds its pages, if need be in the lookup reserve, and an
+APPEND of a tenant within its reserve always finds its pages.
 
 The LRU list holds the EVICTABLE pages in the exact order in which they
 became evictable, the oldest at the head. A page leaves the list when a lookup
@@ -1231,7 +1301,8 @@ while every earlier block has hit. Block b hits when all of these hold:
 * the node is filled;
 * the page's header beat 0, read from HBM by the verify read, equals the
   block's token IDs;
-* the page has not been evicted since the node was inserted.
+* the page has not been evicted since the node was inserted;
+* the tenant's charge for the page can be held (see `Usage and charges`_).
 
 A hit maps block b to the node's page and takes a reference. The page leaves
 the LRU list if it was on it.
@@ -1307,7 +1378,8 @@ and a test must accept each of them.
      - Free, apart from the charge rule, which is checked in the order the
        commands start.
    * - packet and command on one sequence
-     - The packet is checked against the sequence record at its header. FORK
+     - The packet is checked at its header, as `Checks and running
+       commands`_ states, and the check never waits for the command. FORK
        (source), FREE, COMMIT and a copying APPEND wait until no job slot
        holds the sequence and none of its writes is outstanding, and they
        also wait for a packet that is accepted while they wait. Which of the
