@@ -96,6 +96,7 @@ module fk_pgm
   localparam int unsigned SumW = PageCountW + 7;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned NodeDepth = 8;
+  localparam int unsigned MapAhead = 7;
 
   typedef logic [SumW-1:0] sum_t;
 
@@ -156,7 +157,7 @@ module fk_pgm
   map_req_t cmd_map;
   logic cmd_map_rsp_valid;
   logic evict_request;
-  logic no_page;
+  logic spare_from_reserve;
   tenant_t acct_tenant;
   logic acct_valid;
   tenant_t acct_delta_tenant;
@@ -169,8 +170,7 @@ module fk_pgm
   seq_t anchor_seq;
   page_t anchor;
   logic [BlockW:0] anchor_depth;
-  logic busy_valid;
-  seq_t busy_seq;
+  hold_t hold;
   logic lookup_done_full;
   logic fill_full;
   logic child_full;
@@ -180,15 +180,17 @@ module fk_pgm
   logic [$clog2(QueueDepth+1)-1:0] child_count_unused;
   logic [$clog2(8+1)-1:0] fill_count_unused;
   logic [$clog2(QueueDepth+1)-1:0] step_map_count_unused;
-  logic [$clog2(QueueDepth+1)-1:0] tag_count_unused;
+  logic [$clog2(MapAhead+2)-1:0] tag_count;
+  logic map_wait_q;
+  map_src_e map_held_q;
   logic lookup_done_pop;
   logic lookup_done_empty;
   lookup_rsp_t lookup_done_head;
 
   // packet checks
-  logic check_uop_valid;
-  logic check_uop_ready;
-  uop_t check_uop;
+  logic shared_re;
+  page_t shared_page;
+  logic shared;
   logic check_map_valid;
   logic check_map_ready;
   map_req_t check_map;
@@ -271,6 +273,9 @@ module fk_pgm
       .account_tenant_o   (account_tenant),
       .lookup_charged_o   (lookup_charged),
       .lookup_charged_id_o(lookup_charged_id),
+      .shared_re_i        (shared_re),
+      .shared_page_i      (shared_page),
+      .shared_o           (shared),
       .page_counts_o      (counts),
       .sweeping_o         (sweeping)
   );
@@ -280,20 +285,21 @@ module fk_pgm
   ) u_alloc (
       .clk_i,
       .rst_ni,
-      .reserve_target_i(global_cfg_i.lookup_reserve),
-      .push_valid_i    (free_push),
-      .push_page_i     (free_page),
-      .reserve_pop_i   (reserve_pop),
-      .reserve_valid_o (reserve_valid),
-      .reserve_page_o  (reserve_page),
-      .reserve_fresh_o (reserve_fresh),
-      .reserve_short_o (reserve_short),
-      .spare_take_i    (spare_take),
-      .spare_valid_o   (spare_valid),
-      .spare_page_o    (spare_page),
-      .spare_fresh_o   (spare_fresh),
-      .source_empty_o  (source_empty),
-      .source_count_o  (source_count)
+      .reserve_target_i    (global_cfg_i.lookup_reserve),
+      .push_valid_i        (free_push),
+      .push_page_i         (free_page),
+      .reserve_pop_i       (reserve_pop),
+      .reserve_valid_o     (reserve_valid),
+      .reserve_page_o      (reserve_page),
+      .reserve_fresh_o     (reserve_fresh),
+      .reserve_short_o     (reserve_short),
+      .spare_from_reserve_i(spare_from_reserve),
+      .spare_take_i        (spare_take),
+      .spare_valid_o       (spare_valid),
+      .spare_page_o        (spare_page),
+      .spare_fresh_o       (spare_fresh),
+      .source_empty_o      (source_empty),
+      .source_count_o      (source_count)
   );
 
   logic lookup_done_fifo_in_ready;
@@ -315,7 +321,7 @@ module fk_pgm
   );
 
   assign lookup_done_empty = !lookup_done_fifo_out_valid;
-  assign lookup_done_full = !lookup_done_fifo_in_ready;
+  assign lookup_done_full  = !lookup_done_fifo_in_ready;
 
   fk_pgm_cmd #(
       .Build(Build)
@@ -364,14 +370,13 @@ module fk_pgm
       .spare_fresh_i      (spare_fresh),
       .spare_take_o       (spare_take),
       .evict_req_o        (evict_request),
-      .no_page_i          (no_page),
       .acct_tenant_o      (acct_tenant),
       .acct_used_i        (used_q[acct_tenant[TenantIdxW-1:0]]),
       .acct_pinned_i      (pinned_q[acct_tenant[TenantIdxW-1:0]]),
       .acct_settled_i     (acct_settled),
       .excess_sum_i       (excess_sum_q),
       .pool_i             (pool),
-      .pages_available_i  (source_count + counts.evictable),
+      .pages_available_i  (counts.free_pages + counts.evictable),
       .acct_valid_o       (acct_valid),
       .acct_delta_tenant_o(acct_delta_tenant),
       .acct_delta_o       (acct_delta),
@@ -382,8 +387,7 @@ module fk_pgm
       .anchor_seq_o       (anchor_seq),
       .anchor_o           (anchor),
       .anchor_depth_o     (anchor_depth),
-      .busy_valid_o       (busy_valid),
-      .busy_seq_o         (busy_seq)
+      .hold_o             (hold)
   );
 
   fk_pgm_check #(
@@ -400,8 +404,7 @@ module fk_pgm
       .seq_valid_i    (seq_valid),
       .seq_owner_i    (seq_owner),
       .seq_spec_len_i (seq_spec_len),
-      .busy_valid_i   (busy_valid),
-      .busy_seq_i     (busy_seq),
+      .hold_i         (hold),
       .anchor_we_i    (anchor_we),
       .anchor_seq_i   (anchor_seq),
       .anchor_i       (anchor),
@@ -411,11 +414,9 @@ module fk_pgm
       .map_o          (check_map),
       .map_rsp_valid_i(check_map_rsp_valid),
       .map_rsp_i,
-      .uop_valid_o    (check_uop_valid),
-      .uop_ready_i    (check_uop_ready),
-      .uop_o          (check_uop),
-      .uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_CHECK),
-      .uop_rsp_i      (pipe_rsp)
+      .shared_re_o    (shared_re),
+      .shared_page_o  (shared_page),
+      .shared_i       (shared)
   );
 
   // secondary queues
@@ -438,7 +439,7 @@ module fk_pgm
   );
 
   assign child_empty = !child_fifo_out_valid;
-  assign child_full = !child_fifo_in_ready;
+  assign child_full  = !child_fifo_in_ready;
 
   logic fill_fifo_in_ready;
   logic fill_fifo_out_valid;
@@ -459,7 +460,7 @@ module fk_pgm
   );
 
   assign fill_empty = !fill_fifo_out_valid;
-  assign fill_full = !fill_fifo_in_ready;
+  assign fill_full  = !fill_fifo_in_ready;
 
   logic node_fifo_in_ready;
   logic node_fifo_out_valid;
@@ -480,7 +481,7 @@ module fk_pgm
   );
 
   assign node_empty = !node_fifo_out_valid;
-  assign node_full = !node_fifo_in_ready;
+  assign node_full  = !node_fifo_in_ready;
 
   logic step_map_fifo_in_ready;
   logic step_map_fifo_out_valid;
@@ -524,7 +525,6 @@ module fk_pgm
   logic issue_child;
   logic issue_evict;
   logic issue_fill;
-  logic issue_check;
   logic issue_cmd;
   logic issue_pop;
 
@@ -536,7 +536,6 @@ module fk_pgm
     issue_child = 1'b0;
     issue_evict = 1'b0;
     issue_fill  = 1'b0;
-    issue_check = 1'b0;
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
     if (!step_valid_i) begin
@@ -546,8 +545,6 @@ module fk_pgm
         issue_evict = 1'b1;
       end else if (!fill_empty && node_room) begin
         issue_fill = 1'b1;
-      end else if (check_uop_valid) begin
-        issue_check = 1'b1;
       end else if (cmd_uop_valid) begin
         issue_cmd = 1'b1;
       end else if (want_evict && !evict_busy_q && !lru_empty_i && node_room) begin
@@ -558,7 +555,6 @@ module fk_pgm
 
   assign child_pop = issue_child;
   assign fill_pop = issue_fill;
-  assign check_uop_ready = issue_check;
   assign cmd_uop_ready = issue_cmd;
   assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
 
@@ -610,9 +606,6 @@ module fk_pgm
       uop_valid = !fill_head.error;
       uop.page = fill_head.page;
       uop.set_filled = 1'b1;
-    end else if (issue_check) begin
-      uop_valid = 1'b1;
-      uop = check_uop;
     end else if (issue_cmd) begin
       uop_valid = 1'b1;
       uop = cmd_uop;
@@ -622,8 +615,9 @@ module fk_pgm
     end
   end
 
-  // eviction between the watermarks
-  assign no_page = source_empty && lru_empty_i && !evict_busy_q && !evict_pending_q && !spare_valid;
+  // eviction between the watermarks; a command takes a reserve page only when nothing is left
+  assign spare_from_reserve = evict_request && source_empty && lru_empty_i && !evict_busy_q &&
+      !evict_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -651,23 +645,44 @@ module fk_pgm
     end
   end
 
-  // block-table port: step writes first, then checks, then commands
+  // block-table port: checks first, then step writes, then commands; a request that waits for
+  // ready keeps the port, and a place in the tag queue is kept for a check
   always_comb begin
-    map_grant = MAP_FROM_CMD;
-    map_req_valid_o = 1'b0;
-    map_req_o = cmd_map;
-    if (!tag_full) begin
-      if (!step_map_empty) begin
-        map_grant = MAP_FROM_STEP;
-        map_req_valid_o = 1'b1;
-        map_req_o = step_map_head;
-      end else if (check_map_valid) begin
-        map_grant = MAP_FROM_CHECK;
-        map_req_valid_o = 1'b1;
+    logic ahead_room;
+    ahead_room = 32'(tag_count) < MapAhead;
+    map_grant  = MAP_FROM_CMD;
+    if (map_wait_q) begin
+      map_grant = map_held_q;
+    end else if (check_map_valid && !tag_full) begin
+      map_grant = MAP_FROM_CHECK;
+    end else if (!step_map_empty && ahead_room) begin
+      map_grant = MAP_FROM_STEP;
+    end else if (cmd_map_valid && ahead_room) begin
+      map_grant = MAP_FROM_CMD;
+    end
+    unique case (map_grant)
+      MAP_FROM_CHECK: begin
+        map_req_valid_o = check_map_valid && (map_wait_q || !tag_full);
         map_req_o = check_map;
-      end else if (cmd_map_valid) begin
-        map_req_valid_o = 1'b1;
       end
+      MAP_FROM_STEP: begin
+        map_req_valid_o = !step_map_empty && (map_wait_q || ahead_room);
+        map_req_o = step_map_head;
+      end
+      default: begin
+        map_req_valid_o = cmd_map_valid && (map_wait_q || ahead_room);
+        map_req_o = cmd_map;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_wait_q <= 1'b0;
+      map_held_q <= MAP_FROM_CMD;
+    end else begin
+      map_wait_q <= map_req_valid_o && !map_req_ready_i;
+      map_held_q <= map_grant;
     end
   end
 
@@ -686,7 +701,7 @@ module fk_pgm
 
   fk_fifo #(
       .Width($bits(map_src_e)),
-      .Depth(QueueDepth)
+      .Depth(MapAhead + 1)
   ) u_map_tag_fifo (
       .clk_i,
       .rst_ni,
@@ -696,11 +711,11 @@ module fk_pgm
       .out_valid_o(map_tag_fifo_out_valid),
       .out_ready_i(tag_pop),
       .out_data_o (tag_head_bits),
-      .count_o    (tag_count_unused)
+      .count_o    (tag_count)
   );
 
   assign tag_empty = !map_tag_fifo_out_valid;
-  assign tag_full = !map_tag_fifo_in_ready;
+  assign tag_full  = !map_tag_fifo_in_ready;
 
   // step answers, PgmStepLat cycles after the step
   always_comb begin
@@ -825,6 +840,7 @@ module fk_pgm
   logic inputs_unused;
   assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
                            global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
+                           source_count,
                            acct_tenant, acct_delta_tenant};
   assign tenant_usage_o = usage_q;
   assign tenant_pinned_o = pinned_q;

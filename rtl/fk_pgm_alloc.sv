@@ -23,7 +23,8 @@ module fk_pgm_alloc
     output logic  reserve_fresh_o,
     output logic  reserve_short_o,
 
-    // one spare page for commands
+    // one spare page for commands, from the lookup reserve once nothing else is left
+    input  logic  spare_from_reserve_i,
     input  logic  spare_take_i,
     output logic  spare_valid_o,
     output page_t spare_page_o,
@@ -57,6 +58,7 @@ module fk_pgm_alloc
   logic spare_valid_q;
   slot_t spare_q;
 
+  logic reserve_to_spare;
   logic reserve_push;
   slot_t reserve_push_data;
   slot_t reserve_head;
@@ -98,13 +100,13 @@ module fk_pgm_alloc
       .in_ready_o (reserve_in_ready),
       .in_data_i  (reserve_push_data),
       .out_valid_o(reserve_out_valid),
-      .out_ready_i(reserve_pop_i),
+      .out_ready_i(reserve_pop_i || reserve_to_spare),
       .out_data_o (reserve_head),
       .count_o    (reserve_count)
   );
 
   assign reserve_empty = !reserve_out_valid;
-  assign reserve_full = !reserve_in_ready;
+  assign reserve_full  = !reserve_in_ready;
 
   // refill choice
   always_comb begin
@@ -116,6 +118,10 @@ module fk_pgm_alloc
     start_to_reserve = want_reserve;
     start_fill = (want_reserve || want_spare) && (list_available || fresh_available);
     list_re = start_fill && list_available;
+
+    // a lookup's own pop goes first
+    reserve_to_spare = want_spare && !start_fill && spare_from_reserve_i && !reserve_empty &&
+        !reserve_pop_i;
   end
 
   always_comb begin
@@ -157,6 +163,9 @@ module fk_pgm_alloc
       if (fill_valid_q && !fill_to_reserve_q) begin
         spare_valid_q <= 1'b1;
         spare_q <= fill_slot;
+      end else if (reserve_to_spare) begin
+        spare_valid_q <= 1'b1;
+        spare_q <= reserve_head;
       end else if (spare_take_i) begin
         spare_valid_q <= 1'b0;
       end
@@ -177,6 +186,8 @@ module fk_pgm_alloc
   `FK_ASSERT(reserve_no_overflow, reserve_push |-> !reserve_full)
   `FK_ASSERT(reserve_pop_valid, reserve_pop_i |-> !reserve_empty)
   `FK_ASSERT(spare_take_valid, spare_take_i |-> spare_valid_q)
+  `FK_ASSERT(reserve_to_spare_empty_source,
+             reserve_to_spare |-> !list_available && !fresh_available)
   `FK_ASSERT_KNOWN(push_known, push_valid_i)
 
 endmodule

@@ -69,7 +69,6 @@ module fk_pgm_cmd
     input  logic  spare_fresh_i,
     output logic  spare_take_o,
     output logic  evict_req_o,
-    input  logic  no_page_i,
 
     // charges and pins
     output tenant_t                      acct_tenant_o,
@@ -90,9 +89,8 @@ module fk_pgm_cmd
     output logic                  anchor_we_o,
     output seq_t                  anchor_seq_o,
     output page_t                 anchor_o,
-    output logic      [BlockW:0]  anchor_depth_o,
-    output logic                  busy_valid_o,
-    output seq_t                  busy_seq_o
+    output logic    [   BlockW:0] anchor_depth_o,
+    output hold_t                 hold_o
 );
 
   localparam int unsigned BlockCountW = BlockW + 1;
@@ -102,7 +100,7 @@ module fk_pgm_cmd
 
   typedef logic [BlockCountW-1:0] block_count_t;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_DECODE,
     S_DECODE_TEARDOWN,
@@ -110,34 +108,11 @@ module fk_pgm_cmd
     S_RESERVE_CHECK,
     S_PREFIX_ISSUE,
     S_LOOKUP_DONE,
-    S_APPEND_LAST,
-    S_APPEND_LAST_READ,
-    S_APPEND_COW_DECIDE,
-    S_APPEND_COW_ALLOC,
-    S_APPEND_COW_COPY,
-    S_APPEND_COW_WAIT,
-    S_APPEND_COW_MAP,
-    S_APPEND_COW_RELEASE,
-    S_APPEND_COW_UNDO,
-    S_APPEND_BLOCK,
-    S_APPEND_BLOCK_ALLOC,
-    S_APPEND_BLOCK_MAP,
-    S_COMMIT_ENTRY,
-    S_COMMIT_RESTORE,
-    S_COMMIT_REPIN,
-    S_FORK_BLOCK,
-    S_FORK_REF,
-    S_FORK_MAP,
-    S_WALK_BLOCK,
-    S_WALK_UOP,
-    S_FREE_OLD,
     S_FENCE,
     S_FENCE_WAIT,
-    S_MAP_REQ,
-    S_MAP_WAIT,
-    S_UOP_REQ,
-    S_UOP_WAIT,
-    S_SPARE,
+    S_WALK,
+    S_PROBE,
+    S_SPEC,
     S_FINISH,
     S_TD_WAIT,
     S_TD_SCAN,
@@ -161,47 +136,54 @@ module fk_pgm_cmd
 
   state_e state_q;
   state_e ret_q;
-  state_e fence_ret_q;
   cmd_req_t cmd_q;
   status_e status_q;
   logic teardown_q;
   tenant_t teardown_tenant_q;
   seq_t scan_q;
+  logic td_pending_q;
+  tenant_t td_pending_tenant_q;
 
   // working values
   len_t len_q;
   len_t committed_q;
   len_t pinned_q;
   len_t new_len_q;
-  block_count_t block_q;
-  block_count_t block_end_q;
   block_count_t need_q;
   block_count_t resv_q;
-  page_t page_q;
-  page_t new_page_q;
-  logic rec_shared_q;
-  logic uop_ok_q;
-  logic map_error_q;
-  logic started_q;
-  logic td_pending_q;
   domain_t domain_q;
-  tenant_t td_pending_tenant_q;
-  logic reserve_take;
-  logic entry_q;
   spec_entry_t [SpecEntries-1:0] spec_q;
   logic [SpecEntries-1:0] spec_valid_q;
   page_t anchor_q;
   logic [BlockW:0] anchor_depth_q;
-  logic cow_pinned_q;
+  logic engine_ran_q;
+  logic engine_start_q;
+  hold_t hold_q;
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
+  logic reserve_take;
 
-  // sub-step requests
-  map_req_t map_q;
-  uop_t uop_q;
-  logic map_sent_q;
-  logic uop_sent_q;
-  logic copy_sent_q;
+  // block walker and speculation engine
+  walk_req_t walk_req;
+  logic walk_done;
+  logic walk_read_error;
+  logic walk_map_valid;
+  map_req_t walk_map;
+  logic walk_uop_valid;
+  uop_t walk_uop;
+  logic spec_done;
+  logic spec_copy_needed;
+  status_e spec_status;
+  logic spec_map_error;
+  logic [BlockW:0] spec_mapped_blocks;
+  spec_entry_t [SpecEntries-1:0] spec_result;
+  logic [SpecEntries-1:0] spec_valid_result;
+  logic spec_map_valid;
+  map_req_t spec_map;
+  logic spec_uop_valid;
+  uop_t spec_uop;
+  logic spec_fence_valid;
+  logic walking;
 
   // seq payload rams: anchor and speculative record
   logic spec_ram_req;
@@ -309,35 +291,118 @@ module fk_pgm_cmd
   assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
       reserve_fits && (pages_available_i >= page_count_t'(need_q));
 
-  // kept or rejected speculative entry
-  logic entry_kept;
-  logic entry_pinned;
-  len_t entry_start;
+  // engines
+  assign walking = (state_q == S_WALK);
+
   always_comb begin
-    len_t block_start;
-    block_start  = len_t'({spec_q[entry_q].block, 4'b0000});
-    entry_start  = (committed_q > block_start) ? committed_q : block_start;
-    entry_kept   = new_len_q > entry_start;
-    entry_pinned = block_count_t'(spec_q[entry_q].block) < blocks_of(pinned_q);
+    walk_req = '0;
+    walk_req.tenant = cmd_q.tenant;
+    walk_req.seq = cmd_q.seq;
+    walk_req.seq_dst = cmd_q.seq_dst;
+    walk_req.pinned_blocks = blocks_of(pinned_q);
+    walk_req.spec = spec_q;
+    walk_req.spec_valid = spec_valid_q;
+    unique case (cmd_q.opcode)
+      OP_FORK: begin
+        walk_req.op = WALK_FORK;
+        walk_req.first = '0;
+        walk_req.count = blocks_of(len_q);
+      end
+      OP_PIN: begin
+        walk_req.op = WALK_PIN;
+        walk_req.first = blocks_of(pinned_q);
+        walk_req.count = blocks_of(new_len_q) - blocks_of(pinned_q);
+      end
+      OP_UNPIN: begin
+        walk_req.op = WALK_UNPIN;
+        walk_req.first = blocks_of(pinned_q) - block_count_t'(1);
+        walk_req.count = blocks_of(pinned_q) - blocks_of(new_len_q);
+      end
+      default: begin
+        walk_req.op = WALK_FREE;
+        walk_req.first = blocks_of(len_q) - block_count_t'(1);
+        walk_req.count = blocks_of(len_q);
+      end
+    endcase
   end
+
+  fk_pgm_walk #(
+      .Build(Build)
+  ) u_walk (
+      .clk_i,
+      .rst_ni,
+      .start_i        (engine_start_q && walking),
+      .req_i          (walk_req),
+      .done_o         (walk_done),
+      .read_error_o   (walk_read_error),
+      .map_valid_o    (walk_map_valid),
+      .map_ready_i    (map_ready_i && walking),
+      .map_o          (walk_map),
+      .map_rsp_valid_i(map_rsp_valid_i && walking),
+      .map_rsp_i,
+      .uop_valid_o    (walk_uop_valid),
+      .uop_ready_i    (uop_ready_i && walking),
+      .uop_o          (walk_uop),
+      .uop_rsp_valid_i(uop_rsp_valid_i && walking)
+  );
+
+  fk_pgm_spec #(
+      .Build(Build)
+  ) u_spec (
+      .clk_i,
+      .rst_ni,
+      .start_i        (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
+      .probe_i        (state_q == S_PROBE),
+      .cmd_i          (cmd_q),
+      .len_i          (len_q),
+      .committed_i    (committed_q),
+      .pinned_i       (pinned_q),
+      .new_len_i      (new_len_q),
+      .spec_i         (spec_q),
+      .spec_valid_i   (spec_valid_q),
+      .done_o         (spec_done),
+      .copy_needed_o  (spec_copy_needed),
+      .status_o       (spec_status),
+      .map_error_o    (spec_map_error),
+      .mapped_blocks_o(spec_mapped_blocks),
+      .spec_o         (spec_result),
+      .spec_valid_o   (spec_valid_result),
+      .map_valid_o    (spec_map_valid),
+      .map_ready_i    (map_ready_i && !walking),
+      .map_o          (spec_map),
+      .map_rsp_valid_i(map_rsp_valid_i && !walking),
+      .map_rsp_i,
+      .uop_valid_o    (spec_uop_valid),
+      .uop_ready_i    (uop_ready_i && !walking),
+      .uop_o          (spec_uop),
+      .uop_rsp_valid_i(uop_rsp_valid_i && !walking),
+      .uop_rsp_i,
+      .fence_valid_o  (spec_fence_valid),
+      .fence_busy_i,
+      .copy_valid_o,
+      .copy_ready_i,
+      .copy_o,
+      .copy_done_valid_i,
+      .copy_done_error_i,
+      .spare_valid_i,
+      .spare_page_i,
+      .spare_fresh_i,
+      .spare_take_o,
+      .evict_req_o
+  );
 
   // outputs
   // a teardown request is parked in a register, so no ready depends on another valid
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q;
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
-  assign spare_take_o = (state_q == S_SPARE) && spare_valid_i;
-  assign evict_req_o = (state_q == S_SPARE) && !spare_valid_i;
 
-  assign map_valid_o = (state_q == S_MAP_REQ) && !map_sent_q;
-  assign map_o = map_q;
-  assign uop_valid_o = (state_q == S_UOP_REQ) && !uop_sent_q;
-  assign uop_o = uop_q;
-  assign fence_valid_o = (state_q == S_FENCE);
+  assign map_valid_o = walking ? walk_map_valid : spec_map_valid;
+  assign map_o = walking ? walk_map : spec_map;
+  assign uop_valid_o = walking ? walk_uop_valid : spec_uop_valid;
+  assign uop_o = walking ? walk_uop : spec_uop;
+  assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
   assign fence_seq_o = cmd_q.seq;
-  assign copy_valid_o = (state_q == S_APPEND_COW_COPY) && !copy_sent_q && uop_ok_q;
-  assign copy_o.src = page_q;
-  assign copy_o.dst = new_page_q;
 
   assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free;
   always_comb begin
@@ -354,8 +419,7 @@ module fk_pgm_cmd
   assign seq_valid_o = seq_valid_q;
   assign seq_owner_o = seq_owner_q;
   assign seq_spec_len_o = seq_spec_q;
-  assign busy_valid_o = (state_q != S_IDLE) && (state_q != S_TD_WAIT) && (state_q != S_LOOKUP_DONE);
-  assign busy_seq_o = cmd_q.seq;
+  assign hold_o = hold_q;
   assign anchor_we_o = anchor_we;
   assign anchor_seq_o = anchor_waddr;
   assign anchor_o = anchor_wdata;
@@ -366,7 +430,7 @@ module fk_pgm_cmd
     spec_ram_req = 1'b0;
     spec_ram_we = 1'b0;
     spec_ram_addr = cmd_i.seq[SeqIdxW-1:0];
-    spec_ram_wdata = spec_q;
+    spec_ram_wdata = spec_result;
     anchor_re = 1'b0;
     anchor_raddr = cmd_i.seq[SeqIdxW-1:0];
     if (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) begin
@@ -377,7 +441,7 @@ module fk_pgm_cmd
       spec_ram_req  = 1'b1;
       spec_ram_addr = seq_index;
     end
-    if (state_q == S_FINISH && status_q == ST_OK &&
+    if (state_q == S_FINISH && engine_ran_q &&
         (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)) begin
       spec_ram_req  = 1'b1;
       spec_ram_we   = 1'b1;
@@ -390,15 +454,14 @@ module fk_pgm_cmd
     anchor_waddr = cmd_q.seq;
     anchor_wdata = anchor_q;
     anchor_depth_wdata = anchor_depth_q;
-    if (state_q == S_FINISH && status_q == ST_OK) begin
-      if (cmd_q.opcode == OP_OPEN) begin
-        anchor_we = 1'b1;
-        anchor_wdata = '1;
-        anchor_depth_wdata = '0;
-      end else if (cmd_q.opcode == OP_FORK) begin
-        anchor_we = 1'b1;
-        anchor_waddr = cmd_q.seq_dst;
-      end
+    if (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN) begin
+      anchor_we = 1'b1;
+      anchor_wdata = '1;
+      anchor_depth_wdata = '0;
+    end
+    if (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK) begin
+      anchor_we = 1'b1;
+      anchor_waddr = cmd_q.seq_dst;
     end
     if (state_q == S_LOOKUP_DONE) begin
       anchor_we = 1'b1;
@@ -447,15 +510,6 @@ module fk_pgm_cmd
     end
   end
 
-  function automatic uop_t cmd_uop(page_t page, tenant_t tenant);
-    uop_t uop;
-    uop = '0;
-    uop.src = SRC_CMD;
-    uop.page = page;
-    uop.tenant = tenant;
-    return uop;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSeqs; s++) begin
@@ -473,44 +527,33 @@ module fk_pgm_cmd
       lookup_resv_q <= '0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
-      fence_ret_q <= S_IDLE;
       cmd_q <= '0;
       status_q <= ST_OK;
       teardown_q <= 1'b0;
       teardown_tenant_q <= '0;
       scan_q <= '0;
+      td_pending_q <= 1'b0;
+      td_pending_tenant_q <= '0;
       len_q <= '0;
       committed_q <= '0;
       pinned_q <= '0;
       new_len_q <= '0;
-      block_q <= '0;
-      block_end_q <= '0;
       need_q <= '0;
       resv_q <= '0;
-      page_q <= '0;
-      new_page_q <= '0;
-      rec_shared_q <= 1'b0;
-      uop_ok_q <= 1'b0;
-      map_error_q <= 1'b0;
-      started_q <= 1'b0;
-      td_pending_q <= 1'b0;
-      td_pending_tenant_q <= '0;
       domain_q <= '0;
-      entry_q <= 1'b0;
       spec_q <= '0;
       spec_valid_q <= '0;
       anchor_q <= '0;
       anchor_depth_q <= '0;
-      cow_pinned_q <= 1'b0;
-      map_q <= '0;
-      uop_q <= '0;
-      map_sent_q <= 1'b0;
-      uop_sent_q <= 1'b0;
-      copy_sent_q <= 1'b0;
+      engine_ran_q <= 1'b0;
+      engine_start_q <= 1'b0;
+      hold_q <= '0;
       quota_q <= '0;
       reserve_q <= '0;
       used_q <= '0;
     end else begin
+      engine_start_q <= 1'b0;
+
       // charges made by lookup steps consume that lookup's reservation
       if (lookup_charged_i) begin
         lookup_resv_q[lookup_charged_id_i] <= lookup_resv_q[lookup_charged_id_i] -
@@ -538,8 +581,7 @@ module fk_pgm_cmd
           end else if (cmd_valid_i) begin
             cmd_q <= cmd_i;
             status_q <= ST_OK;
-            started_q <= 1'b0;
-            map_error_q <= 1'b0;
+            engine_ran_q <= 1'b0;
             resv_q <= '0;
             need_q <= '0;
             state_q <= S_DECODE;
@@ -598,14 +640,13 @@ module fk_pgm_cmd
                   status_q <= ST_BAD_LENGTH;
                 end else begin
                   new_len_q <= seq_spec_q[seq_index] + count_len;
-                  block_q <= blocks_of(seq_spec_q[seq_index]);
                   need_q <= blocks_of(
                       seq_spec_q[seq_index] + count_len
                   ) - blocks_of(
                       seq_spec_q[seq_index]
-                  ) + block_count_t'(seq_spec_q[seq_index][3:0] != '0);
-                  ret_q <= S_APPEND_LAST;
-                  state_q <= S_RESERVE;
+                  );
+                  engine_start_q <= 1'b1;
+                  state_q <= S_PROBE;
                 end
               end
               OP_COMMIT: begin
@@ -618,8 +659,7 @@ module fk_pgm_cmd
                   new_len_q <= seq_committed_q[seq_index];
                 end else begin
                   new_len_q <= seq_committed_q[seq_index] + count_len;
-                  entry_q <= 1'b1;
-                  fence_ret_q <= S_COMMIT_ENTRY;
+                  ret_q <= S_SPEC;
                   state_q <= S_FENCE;
                 end
               end
@@ -631,9 +671,7 @@ module fk_pgm_cmd
                 end else if (seq_spec_q[seq_index] != seq_committed_q[seq_index]) begin
                   status_q <= ST_DRAFTS_PENDING;
                 end else begin
-                  block_q <= '0;
-                  block_end_q <= blocks_of(seq_spec_q[seq_index]);
-                  fence_ret_q <= S_FORK_BLOCK;
+                  ret_q   <= S_WALK;
                   state_q <= S_FENCE;
                 end
               end
@@ -641,9 +679,7 @@ module fk_pgm_cmd
                 if (!seq_ok) begin
                   status_q <= ST_BAD_SEQ;
                 end else begin
-                  block_q <= blocks_of(seq_spec_q[seq_index]);
-                  block_end_q <= '0;
-                  fence_ret_q <= S_WALK_BLOCK;
+                  ret_q   <= S_WALK;
                   state_q <= S_FENCE;
                 end
               end
@@ -655,11 +691,9 @@ module fk_pgm_cmd
                 end else if (count_len > seq_committed_q[seq_index]) begin
                   status_q <= ST_BAD_LENGTH;
                 end else begin
-                  block_q <= blocks_of(seq_pinned_q[seq_index]);
-                  block_end_q <= blocks_of(count_len);
                   need_q <= blocks_of(count_len) - blocks_of(seq_pinned_q[seq_index]);
                   new_len_q <= count_len;
-                  ret_q <= S_WALK_BLOCK;
+                  ret_q <= S_WALK;
                   state_q <= S_RESERVE;
                 end
               end
@@ -669,10 +703,10 @@ module fk_pgm_cmd
                 end else if (count_too_long || count_len > seq_pinned_q[seq_index]) begin
                   status_q <= ST_BAD_ARG;
                 end else begin
-                  block_q <= blocks_of(seq_pinned_q[seq_index]);
-                  block_end_q <= blocks_of(count_len);
                   new_len_q <= count_len;
-                  state_q <= S_WALK_BLOCK;
+                  engine_start_q <= 1'b1;
+                  engine_ran_q <= 1'b1;
+                  state_q <= S_WALK;
                 end
               end
               default: status_q <= ST_BAD_OPCODE;
@@ -683,7 +717,6 @@ module fk_pgm_cmd
         // settled counters, then one check for the whole command
         S_RESERVE: begin
           domain_q <= tenant_cfg_i[tenant_index].domain;
-          started_q <= 1'b1;
           quota_q <= tenant_cfg_i[tenant_index].quota;
           reserve_q <= tenant_cfg_i[tenant_index].reserve;
           used_q <= acct_used_i;
@@ -699,6 +732,8 @@ module fk_pgm_cmd
         S_RESERVE_CHECK: begin
           if (cmd_q.opcode == OP_PIN) begin
             if (quota_ok) begin
+              engine_start_q <= 1'b1;
+              engine_ran_q <= 1'b1;
               state_q <= ret_q;
             end else begin
               status_q <= ST_PIN_BUDGET;
@@ -711,7 +746,9 @@ module fk_pgm_cmd
             status_q <= ST_NO_SPACE;
             state_q  <= S_FINISH;
           end else begin
-            resv_q  <= need_q;
+            resv_q <= need_q;
+            engine_start_q <= (ret_q != S_PREFIX_ISSUE);
+            engine_ran_q <= (ret_q != S_PREFIX_ISSUE);
             state_q <= ret_q;
           end
         end
@@ -748,345 +785,64 @@ module fk_pgm_cmd
           state_q <= teardown_q ? S_TD_WAIT : S_IDLE;
         end
 
-        // append: the partly filled last page may need a copy
-        S_APPEND_LAST: begin
-          block_q <= blocks_of(len_q);
-          block_end_q <= blocks_of(new_len_q);
-          if (len_q[3:0] == '0 ||
-              (spec_valid_q[0] && spec_q[0].block == block_t'(len_q >> 4)) ||
-              (spec_valid_q[1] && spec_q[1].block == block_t'(len_q >> 4))) begin
-            state_q <= S_APPEND_BLOCK;
-          end else begin
-            map_q.op <= MAP_READ;
-            map_q.seq <= cmd_q.seq;
-            map_q.block <= block_t'(len_q >> 4);
-            ret_q <= S_APPEND_LAST_READ;
-            state_q <= S_MAP_REQ;
-          end
-        end
-
-        S_APPEND_LAST_READ: begin
-          uop_q   <= cmd_uop(page_q, cmd_q.tenant);
-          ret_q   <= S_APPEND_COW_DECIDE;
-          state_q <= S_UOP_REQ;
-        end
-
-        S_APPEND_COW_DECIDE: begin
-          cow_pinned_q <= (len_q >> 4) < (len_t'(blocks_of(pinned_q)));
-          if (rec_shared_q) begin
-            fence_ret_q <= S_APPEND_COW_ALLOC;
-            state_q <= S_FENCE;
-          end else begin
-            state_q <= S_APPEND_BLOCK;
-          end
-        end
-
-        S_APPEND_COW_ALLOC: begin
-          ret_q   <= S_APPEND_COW_COPY;
-          state_q <= S_SPARE;
-        end
-
-        S_APPEND_COW_COPY: begin
-          if (!uop_ok_q) begin
-            status_q <= ST_NO_SPACE;
-            state_q  <= S_FINISH;
-          end else if (copy_ready_i && !copy_sent_q) begin
-            copy_sent_q <= 1'b1;
-          end
-          if (copy_sent_q) begin
-            state_q <= S_APPEND_COW_WAIT;
-          end
-        end
-
-        S_APPEND_COW_WAIT: begin
-          copy_sent_q <= 1'b0;
-          if (copy_done_valid_i) begin
-            if (copy_done_error_i) begin
-              status_q <= ST_MEM_ERROR;
-              uop_q <= cmd_uop(new_page_q, cmd_q.tenant);
-              uop_q.ref_dec <= 1'b1;
-              uop_q.charge_dec <= 1'b1;
-              uop_q.pin_dec <= cow_pinned_q;
-              ret_q <= S_FINISH;
-              state_q <= S_UOP_REQ;
-            end else begin
-              map_q.op <= MAP_WRITE;
-              map_q.seq <= cmd_q.seq;
-              map_q.block <= block_t'(len_q >> 4);
-              map_q.page <= new_page_q;
-              ret_q <= S_APPEND_COW_RELEASE;
-              state_q <= S_MAP_REQ;
-            end
-          end
-        end
-
-        S_APPEND_COW_RELEASE: begin
-          // a draft copy keeps the superseded page referenced, only its pin moves
-          uop_q <= cmd_uop(page_q, cmd_q.tenant);
-          uop_q.ref_dec <= !cmd_q.speculative;
-          uop_q.charge_dec <= !cmd_q.speculative;
-          uop_q.pin_dec <= cow_pinned_q;
-          if (cmd_q.speculative) begin
-            spec_q[spec_valid_q[0]] <= '{
-                valid: 1'b1,
-                block: block_t'(len_q >> 4),
-                new_page: new_page_q,
-                old_page: page_q,
-                old_valid: 1'b1
-            };
-            spec_valid_q[spec_valid_q[0]] <= 1'b1;
-          end
-          ret_q   <= S_APPEND_BLOCK;
-          state_q <= (cmd_q.speculative && !cow_pinned_q) ? S_APPEND_BLOCK : S_UOP_REQ;
-        end
-
-        // new blocks
-        S_APPEND_BLOCK: begin
-          if (map_error_q || status_q != ST_OK) begin
-            state_q <= S_FINISH;
-          end else if (block_q >= block_end_q) begin
-            state_q <= S_FINISH;
-          end else begin
-            ret_q   <= S_APPEND_BLOCK_ALLOC;
-            state_q <= S_SPARE;
-          end
-        end
-
-        S_APPEND_BLOCK_ALLOC: begin
-          if (!uop_ok_q) begin
-            status_q <= ST_NO_SPACE;
-            state_q  <= S_FINISH;
-          end else begin
-            map_q.op <= MAP_WRITE;
-            map_q.seq <= cmd_q.seq;
-            map_q.block <= block_t'(block_q);
-            map_q.page <= new_page_q;
-            ret_q <= S_APPEND_BLOCK_MAP;
-            state_q <= S_MAP_REQ;
-          end
-        end
-
-        S_APPEND_BLOCK_MAP: begin
-          if (cmd_q.speculative) begin
-            // entries stay in block order, the lower one in slot zero
-            if (!spec_valid_q[0]) begin
-              spec_valid_q[0] <= 1'b1;
-              spec_q[0] <= '{
-                  valid: 1'b1,
-                  block: block_t'(block_q),
-                  new_page: new_page_q,
-                  old_page: '0,
-                  old_valid: 1'b0
-              };
-            end else begin
-              spec_valid_q[1] <= 1'b1;
-              spec_q[1] <= '{
-                  valid: 1'b1,
-                  block: block_t'(block_q),
-                  new_page: new_page_q,
-                  old_page: '0,
-                  old_valid: 1'b0
-              };
-            end
-          end
-          block_q <= block_q + block_count_t'(1);
-          state_q <= S_APPEND_BLOCK;
-        end
-
-        // commit: the later entry first
-        S_COMMIT_ENTRY: begin
-          if (!spec_valid_q[entry_q]) begin
-            if (entry_q) begin
-              entry_q <= 1'b0;
-            end else begin
-              state_q <= S_FINISH;
-            end
-          end else if (entry_kept) begin
-            uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
-            uop_q.ref_dec <= 1'b1;
-            uop_q.charge_dec <= 1'b1;
-            spec_valid_q[entry_q] <= 1'b0;
-            ret_q <= S_COMMIT_ENTRY;
-            state_q <= spec_q[entry_q].old_valid ? S_UOP_REQ : S_COMMIT_ENTRY;
-          end else begin
-            uop_q <= cmd_uop(spec_q[entry_q].new_page, cmd_q.tenant);
-            uop_q.ref_dec <= 1'b1;
-            uop_q.charge_dec <= 1'b1;
-            uop_q.pin_dec <= spec_q[entry_q].old_valid && entry_pinned;
-            ret_q <= spec_q[entry_q].old_valid ? S_COMMIT_RESTORE : S_COMMIT_ENTRY;
-            if (!spec_q[entry_q].old_valid) begin
-              spec_valid_q[entry_q] <= 1'b0;
-            end
-            state_q <= S_UOP_REQ;
-          end
-        end
-
-        S_COMMIT_RESTORE: begin
-          map_q.op <= MAP_WRITE;
-          map_q.seq <= cmd_q.seq;
-          map_q.block <= spec_q[entry_q].block;
-          map_q.page <= spec_q[entry_q].old_page;
-          ret_q <= S_COMMIT_REPIN;
-          state_q <= S_MAP_REQ;
-        end
-
-        S_COMMIT_REPIN: begin
-          uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
-          uop_q.pin_inc <= 1'b1;
-          spec_valid_q[entry_q] <= 1'b0;
-          ret_q <= S_COMMIT_ENTRY;
-          state_q <= entry_pinned ? S_UOP_REQ : S_COMMIT_ENTRY;
-        end
-
-        // fork: share every block of the source
-        S_FORK_BLOCK: begin
-          if (map_error_q) begin
-            state_q <= S_FINISH;
-          end else if (block_q >= block_end_q) begin
-            state_q <= S_FINISH;
-          end else begin
-            map_q.op <= MAP_READ;
-            map_q.seq <= cmd_q.seq;
-            map_q.block <= block_t'(block_q);
-            ret_q <= S_FORK_REF;
-            state_q <= S_MAP_REQ;
-          end
-        end
-
-        S_FORK_REF: begin
-          uop_q <= cmd_uop(page_q, cmd_q.tenant);
-          uop_q.ref_inc <= 1'b1;
-          uop_q.charge_inc <= 1'b1;
-          ret_q <= S_FORK_MAP;
-          state_q <= map_error_q ? S_FINISH : S_UOP_REQ;
-        end
-
-        S_FORK_MAP: begin
-          map_q.op <= MAP_WRITE;
-          map_q.seq <= cmd_q.seq_dst;
-          map_q.page <= page_q;
-          block_q <= block_q + block_count_t'(1);
-          ret_q <= S_FORK_BLOCK;
-          state_q <= S_MAP_REQ;
-        end
-
-        // block walk for FREE (release), PIN and UNPIN
-        S_WALK_BLOCK: begin
-          started_q <= 1'b1;
-          if (map_error_q) begin
-            state_q <= S_FINISH;
-          end else if (cmd_q.opcode == OP_PIN ? (block_q >= block_end_q) :
-                       (block_q <= block_end_q)) begin
-            state_q <= (cmd_q.opcode == OP_FREE || teardown_q) ? S_FREE_OLD : S_FINISH;
-            entry_q <= 1'b0;
-          end else begin
-            map_q.op <= MAP_READ;
-            map_q.seq <= cmd_q.seq;
-            map_q.block <= (cmd_q.opcode == OP_PIN) ? block_t'(block_q) :
-                block_t'(block_q - block_count_t'(1));
-            ret_q <= S_WALK_UOP;
-            state_q <= S_MAP_REQ;
-          end
-        end
-
-        S_WALK_UOP: begin
-          uop_q <= cmd_uop(page_q, cmd_q.tenant);
-          if (cmd_q.opcode == OP_PIN) begin
-            uop_q.pin_inc <= 1'b1;
-            block_q <= block_q + block_count_t'(1);
-          end else if (cmd_q.opcode == OP_UNPIN) begin
-            uop_q.pin_dec <= 1'b1;
-            block_q <= block_q - block_count_t'(1);
-          end else begin
-            uop_q.ref_dec <= 1'b1;
-            uop_q.charge_dec <= 1'b1;
-            uop_q.pin_dec <= (block_q - block_count_t'(1)) < blocks_of(pinned_q);
-            block_q <= block_q - block_count_t'(1);
-          end
-          ret_q   <= S_WALK_BLOCK;
-          state_q <= map_error_q ? S_FINISH : S_UOP_REQ;
-        end
-
-        // superseded pages of a freed sequence
-        S_FREE_OLD: begin
-          if (spec_valid_q[entry_q] && spec_q[entry_q].old_valid) begin
-            uop_q <= cmd_uop(spec_q[entry_q].old_page, cmd_q.tenant);
-            uop_q.ref_dec <= 1'b1;
-            uop_q.charge_dec <= 1'b1;
-            spec_valid_q[entry_q] <= 1'b0;
-            ret_q <= S_FREE_OLD;
-            state_q <= S_UOP_REQ;
-          end else if (!entry_q) begin
-            entry_q <= 1'b1;
-          end else begin
-            state_q <= S_FINISH;
-          end
-        end
-
-        // fence: no job slot and no write outstanding on the sequence
+        // fence: no job slot and no write outstanding on the sequence; checks then see the hold
         S_FENCE: begin
-          started_q <= 1'b1;
-          state_q   <= S_FENCE_WAIT;
+          state_q <= S_FENCE_WAIT;
         end
 
         S_FENCE_WAIT: begin
-          state_q <= fence_busy_i ? S_FENCE : fence_ret_q;
+          if (fence_busy_i) begin
+            state_q <= S_FENCE;
+          end else begin
+            engine_start_q <= 1'b1;
+            engine_ran_q <= 1'b1;
+            hold_q.valid <= 1'b1;
+            hold_q.seq <= cmd_q.seq;
+            hold_q.len <= new_len_q;
+            hold_q.kind <= (cmd_q.opcode == OP_FREE) ? HOLD_FREE :
+                (cmd_q.opcode == OP_COMMIT) ? HOLD_COMMIT : HOLD_FORK;
+            state_q <= ret_q;
+          end
         end
 
-        S_MAP_REQ: begin
-          if (map_ready_i && !map_sent_q) begin
-            map_sent_q <= 1'b1;
-          end
-          if (map_sent_q && map_rsp_valid_i) begin
-            map_sent_q <= 1'b0;
-            if (map_q.op == MAP_READ) begin
-              page_q <= map_rsp_i.page;
-            end
-            if (map_rsp_i.error) begin
-              map_error_q <= 1'b1;
+        S_WALK: begin
+          if (walk_done) begin
+            if (walk_read_error) begin
               status_q <= ST_MEM_ERROR;
             end
-            state_q <= ret_q;
+            state_q <= S_FINISH;
           end
         end
 
-        S_UOP_REQ: begin
-          if (uop_ready_i && !uop_sent_q) begin
-            uop_sent_q <= 1'b1;
-          end
-          if (uop_sent_q && uop_rsp_valid_i) begin
-            uop_sent_q <= 1'b0;
-            rec_shared_q <= uop_rsp_i.rec.refs > RefW'(1) ||
-                (uop_rsp_i.rec.tree && uop_rsp_i.rec.filled);
-            uop_ok_q <= uop_rsp_i.ok;
-            state_q <= ret_q;
+        // the copy of a shared last page is charged only when it will be made
+        S_PROBE: begin
+          if (spec_done) begin
+            if (spec_status != ST_OK) begin
+              status_q <= spec_status;
+              state_q  <= S_FINISH;
+            end else begin
+              need_q  <= need_q + block_count_t'(spec_copy_needed);
+              ret_q   <= S_SPEC;
+              state_q <= S_RESERVE;
+            end
           end
         end
 
-        // take a page, evicting if the free list is dry
-        S_SPARE: begin
-          if (spare_valid_i) begin
-            new_page_q <= spare_page_i;
-            uop_q <= cmd_uop(spare_page_i, cmd_q.tenant);
-            uop_q.alloc <= 1'b1;
-            uop_q.fresh <= spare_fresh_i;
-            uop_q.ref_inc <= 1'b1;
-            uop_q.charge_inc <= 1'b1;
-            uop_q.pin_inc <= (ret_q == S_APPEND_COW_COPY) && cow_pinned_q;
-            state_q <= S_UOP_REQ;
-          end else if (no_page_i) begin
-            status_q <= ST_NO_SPACE;
+        S_SPEC: begin
+          if (spec_done) begin
+            status_q <= spec_status;
             state_q  <= S_FINISH;
           end
         end
 
         S_FINISH: begin
           resv_q  <= '0;
+          hold_q  <= '0;
           state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
           if (teardown_q) begin
             scan_q <= scan_q + seq_t'(1);
           end
-          if (status_q == ST_OK || started_q) begin
+          if (status_q == ST_OK || engine_ran_q) begin
             unique case (cmd_q.opcode)
               OP_OPEN: begin
                 seq_valid_q[seq_index] <= 1'b1;
@@ -1097,19 +853,19 @@ module fk_pgm_cmd
                 seq_entry_valid_q[seq_index] <= '0;
               end
               OP_APPEND: begin
-                // a failed append keeps what it mapped, so the release walk finds it
+                // an append cut short by a map error keeps what it mapped
                 if (status_q == ST_OK) begin
                   seq_spec_q[seq_index] <= new_len_q;
                   if (!cmd_q.speculative) begin
                     seq_committed_q[seq_index] <= new_len_q;
                   end
-                end else if (block_q > blocks_of(len_q)) begin
-                  seq_spec_q[seq_index] <= len_t'({block_q, 4'b0000});
+                end else if (spec_mapped_blocks > blocks_of(len_q)) begin
+                  seq_spec_q[seq_index] <= len_t'({spec_mapped_blocks, 4'b0000});
                   if (!cmd_q.speculative) begin
-                    seq_committed_q[seq_index] <= len_t'({block_q, 4'b0000});
+                    seq_committed_q[seq_index] <= len_t'({spec_mapped_blocks, 4'b0000});
                   end
                 end
-                seq_entry_valid_q[seq_index] <= spec_valid_q;
+                seq_entry_valid_q[seq_index] <= spec_valid_result;
               end
               OP_COMMIT: begin
                 seq_committed_q[seq_index] <= new_len_q;
@@ -1117,14 +873,8 @@ module fk_pgm_cmd
                 seq_entry_valid_q[seq_index] <= '0;
               end
               OP_FORK: begin
-                // a fork cut short by a map error keeps the blocks it shared
-                if (status_q == ST_OK) begin
-                  seq_committed_q[dst_index] <= len_q;
-                  seq_spec_q[dst_index] <= len_q;
-                end else begin
-                  seq_committed_q[dst_index] <= len_t'({block_q, 4'b0000});
-                  seq_spec_q[dst_index] <= len_t'({block_q, 4'b0000});
-                end
+                seq_committed_q[dst_index] <= len_q;
+                seq_spec_q[dst_index] <= len_q;
                 seq_pinned_q[dst_index] <= '0;
                 seq_entry_valid_q[dst_index] <= '0;
               end
@@ -1136,9 +886,7 @@ module fk_pgm_cmd
                 seq_entry_valid_q[seq_index] <= '0;
               end
               OP_PIN, OP_UNPIN: begin
-                if (status_q == ST_OK) begin
-                  seq_pinned_q[seq_index] <= new_len_q;
-                end
+                seq_pinned_q[seq_index] <= new_len_q;
               end
               default: ;
             endcase
@@ -1164,8 +912,7 @@ module fk_pgm_cmd
             cmd_q.seq <= scan_q;
             cmd_q.tenant <= teardown_tenant_q;
             status_q <= ST_OK;
-            started_q <= 1'b0;
-            map_error_q <= 1'b0;
+            engine_ran_q <= 1'b0;
             state_q <= S_DECODE_TEARDOWN;
           end else begin
             scan_q <= scan_q + seq_t'(1);
@@ -1188,10 +935,9 @@ module fk_pgm_cmd
   assign teardown_done_o = (state_q == S_TD_DONE);
 
   logic rsp_fields_unused;
-  assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page,
-                               uop_rsp_i.charge_full, uop_rsp_i.rec.pins,
-                               uop_rsp_i.rec.children, uop_rsp_i.rec.owner, uop_rsp_i.rec.gen,
-                               uop_rsp_i.rec.loc};
+  assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
+                               uop_rsp_i.charge_full, uop_rsp_i.rec, spec_map_error,
+                               committed_q};
 
   `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
@@ -1199,7 +945,6 @@ module fk_pgm_cmd
   `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> lookup_resv_q[lookup_charged_id_i] != '0)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
-  `FK_ASSERT(copy_done_expected,
-             copy_done_valid_i |-> state_q == S_APPEND_COW_WAIT || state_q == S_APPEND_COW_COPY)
+  `FK_ASSERT(engines_exclusive, !(walk_map_valid && spec_map_valid))
 
 endmodule

@@ -46,6 +46,11 @@ module fk_pgm_pipe
     output logic    lookup_charged_o,
     output lookup_t lookup_charged_id_o,
 
+    // shared bit of one page for the packet checks, a cycle after the read
+    input  logic  shared_re_i,
+    input  page_t shared_page_i,
+    output logic  shared_o,
+
     output page_counts_t page_counts_o,
     output logic         sweeping_o
 );
@@ -143,6 +148,8 @@ module fk_pgm_pipe
   logic acquire_hit;
   logic evict_ok;
   logic charge_hit;
+  logic slot_hit;
+  logic table_hit;
   logic charge_full;
   logic new_pair;
   logic credit;
@@ -195,6 +202,45 @@ module fk_pgm_pipe
       .rdata_o(charge1_rdata)
   );
 
+  // shared bits for the packet checks, written with every record
+  function automatic logic shared_of(logic [RefW-1:0] refs, logic tree, logic filled);
+    return refs > RefW'(1) || (tree && filled);
+  endfunction
+
+  logic  shared_rdata;
+  page_t shared_page_q;
+
+  fk_ram_1r1w #(
+      .Width(1),
+      .Depth(NumPages)
+  ) u_shared_ram (
+      .clk_i,
+      .we_i   (s2_valid_q && s2_write_rec_q),
+      .waddr_i(PageAddrW'(s2_q.page)),
+      .wdata_i(shared_of(s2_rec_q.rec.refs, s2_rec_q.rec.tree, s2_rec_q.rec.filled)),
+      .re_i   (shared_re_i),
+      .raddr_i(PageAddrW'(shared_page_i)),
+      .rdata_o(shared_rdata)
+  );
+
+  always_comb begin
+    shared_o = shared_rdata;
+    if (w_rec_valid_q && w_rec_page_q == shared_page_q) begin
+      shared_o = shared_of(w_rec_q.rec.refs, w_rec_q.rec.tree, w_rec_q.rec.filled);
+    end
+    if (s2_valid_q && s2_write_rec_q && s2_q.page == shared_page_q) begin
+      shared_o = shared_of(s2_rec_q.rec.refs, s2_rec_q.rec.tree, s2_rec_q.rec.filled);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_page_q <= '0;
+    end else if (shared_re_i) begin
+      shared_page_q <= shared_page_i;
+    end
+  end
+
   // forwarding from the write stage and the word written a cycle ago
   always_comb begin
     old_rec = rec_rdata;
@@ -222,95 +268,13 @@ module fk_pgm_pipe
     end
   end
 
-  // stage one: charge pair
+  // stage one: record before the operation, a clean one for an allocation
   always_comb begin
-    logic [2:0] free0;
-    logic [2:0] free1;
-    logic use_bank1;
-    logic placed;
-
-    new_charge0 = old_charge0;
-    new_charge1 = old_charge1;
-    charge_hit = 1'b0;
-    charge_full = 1'b0;
-    new_pair = 1'b0;
-    credit = 1'b0;
-    write_set0 = 1'b0;
-    write_set1 = 1'b0;
-    free0 = '0;
-    free1 = '0;
-    placed = 1'b0;
-
-    for (int way = 0; way < ChargeWays; way++) begin
-      if (!old_charge0[way].valid) begin
-        free0 = free0 + 3'd1;
-      end
-      if (!old_charge1[way].valid) begin
-        free1 = free1 + 3'd1;
-      end
-    end
-    use_bank1 = (free1 > free0);
-
-    for (int way = 0; way < ChargeWays; way++) begin
-      if (old_charge0[way].valid && old_charge0[way].tenant == s1_q.tenant &&
-          old_charge0[way].page == s1_q.page) begin
-        charge_hit = 1'b1;
-        write_set0 = 1'b1;
-        if (s1_q.charge_inc) begin
-          new_charge0[way].count = old_charge0[way].count + ChargeCountW'(1);
-        end else begin
-          new_charge0[way].count = old_charge0[way].count - ChargeCountW'(1);
-          if (old_charge0[way].count == ChargeCountW'(1)) begin
-            new_charge0[way].valid = 1'b0;
-            credit = 1'b1;
-          end
-        end
-      end
-      if (old_charge1[way].valid && old_charge1[way].tenant == s1_q.tenant &&
-          old_charge1[way].page == s1_q.page) begin
-        charge_hit = 1'b1;
-        write_set1 = 1'b1;
-        if (s1_q.charge_inc) begin
-          new_charge1[way].count = old_charge1[way].count + ChargeCountW'(1);
-        end else begin
-          new_charge1[way].count = old_charge1[way].count - ChargeCountW'(1);
-          if (old_charge1[way].count == ChargeCountW'(1)) begin
-            new_charge1[way].valid = 1'b0;
-            credit = 1'b1;
-          end
-        end
-      end
-    end
-
-    if (s1_q.charge_inc && !charge_hit) begin
-      for (int way = 0; way < ChargeWays; way++) begin
-        if (!placed && !use_bank1 && !old_charge0[way].valid) begin
-          new_charge0[way].valid = 1'b1;
-          new_charge0[way].tenant = s1_q.tenant;
-          new_charge0[way].page = s1_q.page;
-          new_charge0[way].count = ChargeCountW'(1);
-          write_set0 = 1'b1;
-          placed = 1'b1;
-        end
-        if (!placed && use_bank1 && !old_charge1[way].valid) begin
-          new_charge1[way].valid = 1'b1;
-          new_charge1[way].tenant = s1_q.tenant;
-          new_charge1[way].page = s1_q.page;
-          new_charge1[way].count = ChargeCountW'(1);
-          write_set1 = 1'b1;
-          placed = 1'b1;
-        end
-      end
-      new_pair = placed;
-      charge_full = !placed;
-    end
-
-    if (!(s1_q.charge_inc || s1_q.charge_dec)) begin
-      write_set0 = 1'b0;
-      write_set1 = 1'b0;
-      new_pair = 1'b0;
-      credit = 1'b0;
-      charge_full = 1'b0;
+    base_rec = old_rec;
+    if (s1_q.alloc) begin
+      base_rec = '0;
+      base_rec.rec.owner = s1_q.tenant;
+      base_rec.rec.gen = s1_q.fresh ? '0 : old_rec.rec.gen;
     end
   end
 
@@ -318,13 +282,7 @@ module fk_pgm_pipe
   always_comb begin
     pgm_rec_t base;
 
-    base = old_rec;
-    if (s1_q.alloc) begin
-      base = '0;
-      base.rec.owner = s1_q.tenant;
-      base.rec.gen = s1_q.fresh ? '0 : old_rec.rec.gen;
-    end
-    base_rec = base;
+    base = base_rec;
     old_state = s1_q.alloc ? PS_FREE :
         state_of(old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree);
 
@@ -372,6 +330,15 @@ module fk_pgm_pipe
     if (s1_q.acquire || s1_q.alloc) begin
       new_rec.rec.owner = s1_q.tenant;
     end
+    if (s1_q.charge_inc && (slot_hit || (!table_hit && !base.charge_valid))) begin
+      new_rec.charge_valid  = 1'b1;
+      new_rec.charge_tenant = s1_q.tenant;
+      new_rec.charge_count  = slot_hit ? base.charge_count + ChargeCountW'(1) : ChargeCountW'(1);
+    end
+    if (s1_q.charge_dec && slot_hit) begin
+      new_rec.charge_count = base.charge_count - ChargeCountW'(1);
+      new_rec.charge_valid = (base.charge_count != ChargeCountW'(1));
+    end
 
     new_state = state_of(new_rec.rec.pins != '0, new_rec.rec.refs != '0, new_rec.rec.tree);
 
@@ -382,6 +349,108 @@ module fk_pgm_pipe
       new_rec.rec.filled = 1'b0;
       new_rec.has_parent = 1'b0;
     end
+  end
+
+  // stage one: charge pair, in the page's own place or in the table
+  always_comb begin
+    logic [2:0] free0;
+    logic [2:0] free1;
+    logic use_bank1;
+    logic placed;
+
+    new_charge0 = old_charge0;
+    new_charge1 = old_charge1;
+    slot_hit = base_rec.charge_valid && base_rec.charge_tenant == s1_q.tenant;
+    table_hit = 1'b0;
+    charge_full = 1'b0;
+    new_pair = 1'b0;
+    credit = 1'b0;
+    write_set0 = 1'b0;
+    write_set1 = 1'b0;
+    free0 = '0;
+    free1 = '0;
+    placed = 1'b0;
+
+    for (int way = 0; way < ChargeWays; way++) begin
+      if (!old_charge0[way].valid) begin
+        free0 = free0 + 3'd1;
+      end
+      if (!old_charge1[way].valid) begin
+        free1 = free1 + 3'd1;
+      end
+    end
+    use_bank1 = (free1 > free0);
+
+    for (int way = 0; way < ChargeWays; way++) begin
+      if (old_charge0[way].valid && old_charge0[way].tenant == s1_q.tenant &&
+          old_charge0[way].page == s1_q.page) begin
+        table_hit  = 1'b1;
+        write_set0 = 1'b1;
+        if (s1_q.charge_inc) begin
+          new_charge0[way].count = old_charge0[way].count + ChargeCountW'(1);
+        end else begin
+          new_charge0[way].count = old_charge0[way].count - ChargeCountW'(1);
+          if (old_charge0[way].count == ChargeCountW'(1)) begin
+            new_charge0[way].valid = 1'b0;
+            credit = 1'b1;
+          end
+        end
+      end
+      if (old_charge1[way].valid && old_charge1[way].tenant == s1_q.tenant &&
+          old_charge1[way].page == s1_q.page) begin
+        table_hit  = 1'b1;
+        write_set1 = 1'b1;
+        if (s1_q.charge_inc) begin
+          new_charge1[way].count = old_charge1[way].count + ChargeCountW'(1);
+        end else begin
+          new_charge1[way].count = old_charge1[way].count - ChargeCountW'(1);
+          if (old_charge1[way].count == ChargeCountW'(1)) begin
+            new_charge1[way].valid = 1'b0;
+            credit = 1'b1;
+          end
+        end
+      end
+    end
+
+    // the page's own place is tried first, so an allocated page never needs the table
+    if (s1_q.charge_inc && !slot_hit && !table_hit && base_rec.charge_valid) begin
+      for (int way = 0; way < ChargeWays; way++) begin
+        if (!placed && !use_bank1 && !old_charge0[way].valid) begin
+          new_charge0[way].valid = 1'b1;
+          new_charge0[way].tenant = s1_q.tenant;
+          new_charge0[way].page = s1_q.page;
+          new_charge0[way].count = ChargeCountW'(1);
+          write_set0 = 1'b1;
+          placed = 1'b1;
+        end
+        if (!placed && use_bank1 && !old_charge1[way].valid) begin
+          new_charge1[way].valid = 1'b1;
+          new_charge1[way].tenant = s1_q.tenant;
+          new_charge1[way].page = s1_q.page;
+          new_charge1[way].count = ChargeCountW'(1);
+          write_set1 = 1'b1;
+          placed = 1'b1;
+        end
+      end
+      charge_full = !placed;
+    end
+    if (s1_q.charge_inc && !slot_hit && !table_hit) begin
+      new_pair = placed || !base_rec.charge_valid;
+    end
+    if (s1_q.charge_dec && slot_hit && base_rec.charge_count == ChargeCountW'(1)) begin
+      credit = 1'b1;
+    end
+
+    if (slot_hit || !(s1_q.charge_inc || s1_q.charge_dec)) begin
+      write_set0 = 1'b0;
+      write_set1 = 1'b0;
+    end
+    if (!(s1_q.charge_inc || s1_q.charge_dec)) begin
+      new_pair = 1'b0;
+      credit = 1'b0;
+      charge_full = 1'b0;
+    end
+    charge_hit = slot_hit || table_hit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,6 +670,10 @@ module fk_pgm_pipe
   `FK_ASSERT(no_child_underflow,
              s1_valid_q && apply && s1_q.child_dec |-> old_rec.rec.children != '0)
   `FK_ASSERT(release_has_charge, s1_valid_q && s1_q.charge_dec |-> charge_hit)
+  `FK_ASSERT(one_charge_place, s1_valid_q |-> !(slot_hit && table_hit))
+  `FK_ASSERT(allocation_charge_placed, s1_valid_q && s1_q.alloc && s1_q.charge_inc |-> !charge_full)
+  `FK_ASSERT(free_page_uncharged,
+             s1_valid_q && apply && new_state == PS_FREE |-> !new_rec.charge_valid)
   `FK_ASSERT(alloc_only_free, s1_valid_q && s1_q.alloc |-> s1_q.fresh || state_of(
                               old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree
                               ) == PS_FREE)

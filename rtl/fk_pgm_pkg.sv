@@ -6,11 +6,14 @@ package fk_pgm_pkg;
   localparam int unsigned ChargeCountW = SeqW + 1;
   localparam int unsigned ChargeWays = 4;
 
-  // page record with the parent link that eviction needs
+  // page record with the parent link that eviction needs and the charge pair of one tenant
   typedef struct packed {
     page_rec_t rec;
     logic has_parent;
     page_t parent;
+    logic charge_valid;
+    tenant_t charge_tenant;
+    logic [ChargeCountW-1:0] charge_count;
   } pgm_rec_t;
 
   typedef struct packed {
@@ -23,10 +26,9 @@ package fk_pgm_pkg;
   typedef charge_entry_t [ChargeWays-1:0] charge_set_t;
 
   typedef enum logic [1:0] {
-    SRC_NONE  = 2'd0,
-    SRC_STEP  = 2'd1,
-    SRC_CMD   = 2'd2,
-    SRC_CHECK = 2'd3
+    SRC_NONE = 2'd0,
+    SRC_STEP = 2'd1,
+    SRC_CMD  = 2'd2
   } uop_src_e;
 
   // one operation of the record pipeline on one page
@@ -67,6 +69,40 @@ package fk_pgm_pkg;
     logic new_pair;
     page_rec_t rec;
   } uop_rsp_t;
+
+  // block walks of FREE, FORK, PIN and UNPIN
+  typedef enum logic [1:0] {
+    WALK_FREE  = 2'd0,
+    WALK_FORK  = 2'd1,
+    WALK_PIN   = 2'd2,
+    WALK_UNPIN = 2'd3
+  } walk_op_e;
+
+  typedef struct packed {
+    walk_op_e op;
+    tenant_t tenant;
+    seq_t seq;
+    seq_t seq_dst;
+    logic [BlockW:0] first;
+    logic [BlockW:0] count;
+    logic [BlockW:0] pinned_blocks;
+    spec_entry_t [SpecEntries-1:0] spec;
+    logic [SpecEntries-1:0] spec_valid;
+  } walk_req_t;
+
+  // what a packet check sees of a command that works on its sequence
+  typedef enum logic [1:0] {
+    HOLD_FREE   = 2'd0,
+    HOLD_COMMIT = 2'd1,
+    HOLD_FORK   = 2'd2
+  } hold_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    hold_kind_e kind;
+    seq_t seq;
+    len_t len;
+  } hold_t;
 
   function automatic page_state_e state_of(logic pinned, logic referenced, logic tree);
     if (pinned) begin
