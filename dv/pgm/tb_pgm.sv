@@ -5,8 +5,9 @@ module tb;
   localparam int unsigned NumTenants = num_tenants(Build);
   localparam int unsigned NumSeqs = num_seqs(Build);
   localparam int unsigned NumPages = num_pages(Build);
-  localparam int unsigned MaxCycles = 400000;
-  localparam int unsigned TestSeqs = 12;
+  localparam int unsigned MaxCycles = 3000000;
+  localparam int unsigned TestSeqs = 48;
+  localparam int unsigned RandomSeqs = 12;
   localparam int unsigned TestTenants = 3;
   localparam page_t NoPage = 16'hffff;
 
@@ -173,8 +174,20 @@ module tb;
   typedef struct {
     map_req_t req;
     int unsigned due;
+    bit error;
+    bit watch;
   } map_pending_t;
   map_pending_t map_queue[$];
+
+  // reads of one sequence that fail, after a number that pass
+  int map_error_seq;
+  int map_error_skip;
+  int map_error_count;
+  int map_errors_given;
+
+  // reads of one sequence whose timing the check measurement follows
+  int watch_seq;
+  logic map_rsp_watch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -182,8 +195,19 @@ module tb;
     end else begin
       if (map_req_valid && map_req_ready) begin
         map_pending_t pending;
-        pending.req = map_req;
-        pending.due = cycle + 1 + ($urandom % 4);
+        pending.req   = map_req;
+        pending.due   = cycle + 1 + ($urandom % 4);
+        pending.error = 0;
+        pending.watch = map_req.op == MAP_READ && int'(map_req.seq) == watch_seq;
+        if (map_req.op == MAP_READ && int'(map_req.seq) == map_error_seq) begin
+          if (map_error_skip > 0) begin
+            map_error_skip--;
+          end else if (map_error_count > 0) begin
+            map_error_count--;
+            map_errors_given++;
+            pending.error = 1;
+          end
+        end
         if (map_req.op == MAP_WRITE) begin
           bt[bt_key(map_req.seq, int'(map_req.block))] = map_req.page;
         end
@@ -196,13 +220,18 @@ module tb;
     map_req_ready <= ($urandom % 100) >= backpressure;
     map_rsp_valid <= 1'b0;
     map_rsp <= '0;
+    map_rsp_watch <= 1'b0;
     if (rst_n && map_queue.size() > 0 && map_queue[0].due <= cycle) begin
       map_rsp_valid <= 1'b1;
+      map_rsp_watch <= map_queue[0].watch;
+      map_rsp.error <= map_queue[0].error;
       if (map_queue[0].req.op == MAP_READ) begin
         int key;
         key = bt_key(map_queue[0].req.seq, int'(map_queue[0].req.block));
         if (bt.exists(key)) begin
           map_rsp.page <= bt[key];
+        end else if (map_queue[0].error) begin
+          map_rsp.page <= '0;
         end else begin
           fail($sformatf(
                "map read of unwritten entry seq %0d block %0d",
@@ -343,6 +372,31 @@ module tb;
     step_answers.delete(ticket);
   endtask
 
+  // lookup hooks of the directed cases
+  int race_delay;
+  bit race_waiting;
+  bit charge_full_next;
+
+  // The record pipeline reads both candidate charge sets of the acquire as full of other
+  // tenants' pairs, in the cycle the acquire is in stage one.
+  task automatic present_full_sets(lookup_t lookup);
+    fk_pgm_pkg::charge_set_t full;
+    for (int way = 0; way < fk_pgm_pkg::ChargeWays; way++) begin
+      full[way].valid  = 1'b1;
+      full[way].tenant = tenant_t'(NumTenants - 1);
+      full[way].page   = page_t'(16'hfff0 + way);
+      full[way].count  = 1;
+    end
+    @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == lookup));
+    #1;
+    force dut.u_pipe.charge0_rdata = full;
+    force dut.u_pipe.charge1_rdata = full;
+    @(posedge clk);
+    #1;
+    release dut.u_pipe.charge0_rdata;
+    release dut.u_pipe.charge1_rdata;
+  endtask
+
   // one prefix walk, run for every lookup the dut hands over
   lookup_rsp_t done_queue[$];
   int walks_active;
@@ -387,6 +441,20 @@ module tb;
         request_step.op   = STEP_ACQUIRE;
         request_step.page = nodes[key].page;
         request_step.gen  = nodes[key].gen;
+        if (race_delay > 0) begin
+          // the acquire meets the pop of its page, race_delay cycles after the pop's issue
+          race_waiting = 1;
+          @(negedge clk iff dut.issue_pop);
+          race_waiting = 0;
+          repeat (race_delay) @(posedge clk);
+          race_delay = 0;
+        end
+        if (charge_full_next) begin
+          charge_full_next = 0;
+          fork
+            present_full_sets(request.lookup);
+          join_none
+        end
         do_step(request_step, answer);
         if (answer.hit) begin
           result.hits++;
@@ -562,6 +630,16 @@ module tb;
       end
       usage[t] = seen.num();
     end
+    if (int'(u_lru.count_q) != int'(page_counts.evictable) ||
+        lru_model.size() != int'(page_counts.evictable)) begin
+      fail($sformatf(
+           "%s: LRU holds %0d pages, model %0d, evictable %0d",
+           where,
+           u_lru.count_q,
+           lru_model.size(),
+           page_counts.evictable
+           ));
+    end
     if (int'(page_counts.pinned) != pinned || int'(page_counts.referenced) != referenced ||
         int'(page_counts.evictable) != evictable) begin
       fail($sformatf(
@@ -591,6 +669,91 @@ module tb;
     if (rst_n && (32'(page_counts.free_pages) + 32'(page_counts.referenced) +
                   32'(page_counts.evictable) + 32'(page_counts.pinned) != NumPages)) begin
       fail("page counts do not sum to the pool");
+    end
+  end
+
+  // LRU list as the requests describe it; an unlink of a page already popped is dropped
+  page_t lru_model[$];
+  int lru_expect[$];
+  int unsigned lru_unlinks_dropped;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lru_model.delete();
+      lru_expect.delete();
+    end else begin
+      if (lru_rsp_valid) begin
+        int expected;
+        expected = lru_expect.pop_front();
+        if (lru_rsp.empty != (expected < 0) || (!lru_rsp.empty && int'(lru_rsp.page) != expected)) begin
+          fail($sformatf(
+               "LRU pop gave %0d (empty %0d), model %0d", lru_rsp.page, lru_rsp.empty, expected));
+        end
+      end
+      if (lru_req_valid) begin
+        int found[$];
+        found = lru_model.find_first_index(x) with (x == lru_req.page);
+        unique case (lru_req.op)
+          LRU_INSERT: begin
+            if (found.size() != 0)
+              fail($sformatf("page %0d inserted twice in the LRU", lru_req.page));
+            lru_model.push_back(lru_req.page);
+          end
+          LRU_UNLINK: begin
+            if (found.size() != 0) begin
+              lru_model.delete(found[0]);
+            end else begin
+              lru_unlinks_dropped++;
+            end
+          end
+          default: begin
+            lru_expect.push_back(lru_model.size() != 0 ? int'(lru_model.pop_front()) : -1);
+          end
+        endcase
+      end
+    end
+  end
+
+  // packet check timing: cycles from acceptance to answer, less the target page's read
+  bit chk_measure;
+  int chk_accept;
+  int chk_map_first;
+  int chk_map_rsp;
+  check_kind_e chk_kind;
+  int chk_worst_decode;
+  int chk_worst_write;
+  int chk_worst_map;
+  int chk_count;
+
+  always @(posedge clk) begin
+    if (rst_n && chk_measure) begin
+      if (check_valid && check_ready) begin
+        chk_accept = int'(cycle);
+        chk_map_first = -1;
+        chk_map_rsp = -1;
+        chk_kind = check.kind;
+      end
+      if (dut.check_map_valid && chk_map_first < 0) chk_map_first = int'(cycle);
+      if (map_rsp_valid && map_rsp_watch) chk_map_rsp = int'(cycle);
+      if (check_rsp_valid) begin
+        int total;
+        int map_time;
+        total = int'(cycle) - chk_accept + 1;
+        map_time = (chk_map_first >= 0) ? chk_map_rsp - chk_map_first + 1 : 0;
+        chk_count++;
+        if (chk_kind == CHECK_DECODE) begin
+          if (total > chk_worst_decode) chk_worst_decode = total;
+          if (total > 3) fail($sformatf("DECODE check took %0d cycles", total));
+        end else begin
+          if (total - map_time > chk_worst_write) chk_worst_write = total - map_time;
+          if (map_time > chk_worst_map) chk_worst_map = map_time;
+          if (total - map_time > 6) begin
+            fail($sformatf(
+                 "check took %0d cycles beyond its %0d-cycle map read", total - map_time, map_time
+                 ));
+          end
+        end
+      end
     end
   end
 
@@ -1121,7 +1284,7 @@ module tb;
       int tenant;
       int seq;
       int choice;
-      seq = $urandom % TestSeqs;
+      seq = $urandom % RandomSeqs;
       tenant = model[seq].valid && ($urandom % 8 != 0) ? int'(model[seq].owner) :
           $urandom % TestTenants;
       choice = $urandom % 100;
@@ -1135,8 +1298,8 @@ module tb;
         model_commit(tenant, seq, $urandom % 5);
       end else if (choice < 72) begin
         int destination;
-        destination = $urandom % TestSeqs;
-        for (int s = 0; s < TestSeqs; s++) begin
+        destination = $urandom % RandomSeqs;
+        for (int s = 0; s < RandomSeqs; s++) begin
           if (s != seq && owned(tenant, s) && model[s].spec == 0) destination = s;
         end
         model_fork(tenant, seq, destination);
@@ -1147,11 +1310,11 @@ module tb;
       end else if (choice < 90) begin
         model_pin(tenant, seq, $urandom % (model[seq].pinned + 1), 1);
       end else if (choice < 93) begin
-        cmd_id_t ids[TestSeqs];
-        int tokens[TestSeqs];
-        bit started[TestSeqs];
-        cmd_rsp_t answers[TestSeqs];
-        for (int s = 0; s < TestSeqs; s++) begin
+        cmd_id_t ids[RandomSeqs];
+        int tokens[RandomSeqs];
+        bit started[RandomSeqs];
+        cmd_rsp_t answers[RandomSeqs];
+        for (int s = 0; s < RandomSeqs; s++) begin
           started[s] = 0;
           if (model[s].valid && model[s].spec == 0 && ($urandom % 2)) begin
             tokens[s] = 16 + $urandom % 60;
@@ -1159,7 +1322,7 @@ module tb;
             started[s] = 1;
           end
         end
-        for (int s = 0; s < TestSeqs; s++) begin
+        for (int s = 0; s < RandomSeqs; s++) begin
           if (started[s]) begin
             model_prefix_done(int'(model[s].owner), s, tokens[s], ids[s], answers[s]);
             if ($urandom % 2) fill(bt_page(s, 0));
@@ -1222,7 +1385,7 @@ module tb;
 
   // teardown frees a tenant's sequences and pins
   task automatic case_teardown();
-    cmd_id_t prefix_id;
+    cmd_id_t  prefix_id;
     cmd_rsp_t prefix_answer;
     model_open(2, 8);
     model_open(2, 9);
@@ -1246,8 +1409,8 @@ module tb;
     wait_completion(prefix_id, prefix_answer);
     expect_status("lookup during teardown", prefix_answer, ST_ABORTED);
     model[10].valid = 0;
-    model[8].valid = 0;
-    model[9].valid = 0;
+    model[8].valid  = 0;
+    model[9].valid  = 0;
     model[9].old_page.delete();
     model[9].old_block.delete();
     settle();
@@ -1282,6 +1445,304 @@ module tb;
     compare_state("copy error released");
   endtask
 
+
+  function automatic void model_closed(int seq);
+    model[seq].valid = 0;
+    model[seq].committed = 0;
+    model[seq].spec = 0;
+    model[seq].pinned = 0;
+    model[seq].old_block.delete();
+    model[seq].old_page.delete();
+  endfunction
+
+  // three tenants share a 128-block prompt, and one maps it twice; with fresh pages a part of
+  // the third tenant's charge pairs meets the second's in its first candidate set
+  task automatic case_shared_charges();
+    cmd_rsp_t response;
+    model_open(0, 0);
+    run_prefix(0, 0, 2048, 70000, response);
+    for (int b = 0; b < 128; b++) fill(bt_page(0, b));
+    settle();
+    model_open(1, 1);
+    run_prefix(1, 1, 2048, 70000, response);
+    if (response.hits != 128) fail($sformatf("second tenant hit %0d blocks", response.hits));
+    model_open(2, 2);
+    run_prefix(2, 2, 2048, 70000, response);
+    if (response.hits != 128) fail($sformatf("third tenant hit %0d blocks", response.hits));
+    model_open(2, 3);
+    model_fork(2, 2, 3);
+    settle();
+    compare_state("prompt shared by three tenants");
+    model_free(2, 2);
+    settle();
+    compare_state("first of two mappings freed");
+    model_free(2, 3);
+    settle();
+    compare_state("both mappings freed");
+    model_free(1, 1);
+    model_free(0, 0);
+    settle();
+    compare_state("shared prompt released");
+    evict_all();
+  endtask
+
+  task automatic evict_all();
+    global_cfg.low_watermark  = page_count_t'(NumPages);
+    global_cfg.high_watermark = page_count_t'(NumPages);
+    while (page_counts.evictable != 0) @(posedge clk);
+    settle();
+    global_cfg.low_watermark  = '0;
+    global_cfg.high_watermark = '0;
+    compare_state("all evicted");
+  endtask
+
+  // an acquire that finds both candidate charge sets full is a miss
+  task automatic case_charge_full();
+    cmd_rsp_t response;
+    model_open(0, 26);
+    run_prefix(0, 26, 16, 42000, response);
+    fill(bt_page(26, 0));
+    settle();
+    model_open(1, 27);
+    charge_full_next = 1;
+    run_prefix(1, 27, 16, 42000, response);
+    if (response.hits != 0) fail("acquire without a place for its charge hit");
+    if (bt_page(27, 0) == bt_page(26, 0)) fail("acquire without a charge place mapped the page");
+    settle();
+    compare_state("acquire with full charge sets");
+    model_open(1, 28);
+    run_prefix(1, 28, 16, 42000, response);
+    if (response.hits != 1) fail("acquire with a charge place missed");
+    settle();
+    compare_state("acquire after full charge sets");
+    model_free(0, 26);
+    model_free(1, 27);
+    model_free(1, 28);
+    settle();
+    compare_state("charge case released");
+  endtask
+
+  // FREE and FORK repeat failed block-table reads and complete in full
+  task automatic case_walk_errors();
+    cmd_rsp_t response;
+    model_open(0, 22);
+    model_append(0, 22, 100, 0);
+    model_pin(0, 22, 40, 0);
+    model_open(0, 23);
+    model_fork(0, 22, 23);
+    model_append(0, 22, 5, 1);
+    settle();
+    compare_state("before the read errors");
+    model_open(0, 24);
+    map_error_seq = 23;
+    map_error_skip = 3;
+    map_error_count = 1;
+    map_errors_given = 0;
+    run(OP_FORK, 0, 23, 0, 0, 24, response);
+    expect_status("FORK with a failed read", response, ST_MEM_ERROR);
+    if (map_errors_given != 1) fail("FORK read error not given");
+    model[24].committed = model[23].committed;
+    model[24].spec = model[23].spec;
+    for (int b = 0; b < blocks_of(model[23].spec); b++) begin
+      if (bt_page(24, b) != bt_page(23, b)) fail($sformatf("FORK after an error: block %0d", b));
+    end
+    settle();
+    compare_state("FORK after a read error");
+    map_error_seq = 22;
+    map_error_skip = 2;
+    map_error_count = 2;
+    map_errors_given = 0;
+    run(OP_FREE, 0, 22, 0, 0, 0, response);
+    expect_status("FREE with failed reads", response, ST_MEM_ERROR);
+    if (map_errors_given != 2) fail("FREE read errors not given");
+    map_error_seq = -1;
+    model_closed(22);
+    settle();
+    compare_state("FREE after read errors");
+    model_free(0, 23);
+    model_free(0, 24);
+    settle();
+    compare_state("read error case released");
+  endtask
+
+  // checks of one tenant answer within their bound while another frees 16,384 tokens
+  task automatic case_check_bound();
+    cmd_id_t free_id;
+    cmd_rsp_t response;
+    int free_start;
+    int free_cycles;
+    model_open(0, 20);
+    model_open(1, 21);
+    model_append(0, 20, 16384, 0);
+    model_append(1, 21, 40, 0);
+    settle();
+    watch_seq = 21;
+    chk_worst_decode = 0;
+    chk_worst_write = 0;
+    chk_worst_map = 0;
+    chk_count = 0;
+    chk_measure = 1;
+    send(OP_FREE, 0, 20, 0, 0, 0, 0, free_id);
+    free_start = int'(cycle);
+    while (!completions.exists(
+        int'(free_id)
+    )) begin
+      check_rsp_t answer;
+      unique case ($urandom % 4)
+        0: begin
+          do_check(CHECK_DECODE, 1, 21, 0, 40, 0, answer);
+          if (answer.status != ST_OK) fail("DECODE check beside a FREE refused");
+        end
+        1: begin
+          do_check(CHECK_APPEND, 1, 21, 39, 40, 0, answer);
+          if (answer.status != ST_OK || answer.page != bt_page(21, 2)) begin
+            fail("append check beside a FREE");
+          end
+        end
+        2: begin
+          do_check(CHECK_FILL, 1, 21, 0, 0, 1, answer);
+          if (answer.status != ST_OK || answer.page != bt_page(21, 1)) begin
+            fail("FILL check beside a FREE");
+          end
+        end
+        default: begin
+          do_check(CHECK_DECODE, 0, 20, 0, 100, 0, answer);
+          if (answer.status != ST_OK && answer.status != ST_BAD_SEQ) begin
+            fail($sformatf("DECODE check of the freed sequence: %s", answer.status.name()));
+          end
+        end
+      endcase
+    end
+    free_cycles = int'(cycle) - free_start;
+    wait_completion(free_id, response);
+    expect_status("FREE of 16,384 tokens", response, ST_OK);
+    model_closed(20);
+    chk_measure = 0;
+    watch_seq   = -1;
+    $display(
+        "tb_pgm: %0d checks beside a 1,024-block FREE: DECODE at most %0d cycles, others at most %0d beyond a map read of up to %0d; FREE took %0d cycles",
+        chk_count, chk_worst_decode, chk_worst_write, chk_worst_map, free_cycles);
+    if (chk_count < 50) fail($sformatf("only %0d checks during the FREE", chk_count));
+    settle();
+    compare_state("long FREE beside checks");
+    model_free(1, 21);
+    settle();
+  endtask
+
+  // commands at the edge of the pool: what passes the start check completes (small build)
+  task automatic case_edges();
+    cmd_rsp_t response;
+    int left;
+    int fill_pages;
+    int seq;
+    if (Build != BUILD_SMALL) return;
+    model_open(0, 24);
+    model_open(0, 25);
+    model_append(0, 24, 20, 0);
+    model_fork(0, 24, 25);
+    settle();
+    left = int'(page_counts.free_pages) + int'(page_counts.evictable);
+    fill_pages = left - 7;
+    seq = 26;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+    settle();
+    compare_state("pool filled");
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != 7) begin
+      fail($sformatf("%0d pages left after the fill", page_counts.free_pages));
+    end
+    model_open(1, 44);
+    run(OP_APPEND, 1, 44, 8 * 16, 0, 0, response);
+    expect_status("APPEND of eight pages with seven left", response, ST_NO_SPACE);
+    settle();
+    compare_state("refused APPEND");
+    // the lookup reserve holds four of the seven
+    model_append(1, 44, 5 * 16, 0);
+    settle();
+    compare_state("APPEND into the lookup reserve");
+    model_append(0, 24, 0, 0);
+    settle();
+    compare_state("copy-on-write at the edge");
+    model_open(1, 45);
+    run_prefix(1, 45, 16, 43000, response);
+    settle();
+    compare_state("PREFIX at the edge");
+    if (page_counts.free_pages != 0) fail("pages left after the edge");
+    model_open(1, 46);
+    begin
+      cmd_id_t id;
+      send(OP_PREFIX, 1, 46, 16, 0, 0, 44000, id);
+      wait_completion(id, response);
+      expect_status("PREFIX with no page left", response, ST_NO_SPACE);
+    end
+    run(OP_APPEND, 1, 44, 16, 0, 0, response);
+    expect_status("APPEND with no page left", response, ST_NO_SPACE);
+    model_append(0, 25, 0, 0);
+    model_open(0, 47);
+    model_fork(0, 24, 47);
+    settle();
+    compare_state("FORK with no page left");
+    free_all();
+  endtask
+
+
+  // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
+  // the pipeline already knows the popped page
+  task automatic case_lru_race();
+    cmd_rsp_t response;
+    for (int delay = 1; delay <= 3; delay++) begin
+      cmd_id_t id;
+      int dropped;
+      page_t page;
+      evict_all();
+      model_open(0, 29);
+      run_prefix(0, 29, 16, 50000 + 16 * delay, response);
+      page = bt_page(29, 0);
+      fill(page);
+      settle();
+      model_free(0, 29);
+      settle();
+      if (page_counts.evictable != 1) fail("race page is not alone on the LRU list");
+      model_open(1, 30);
+      dropped = int'(lru_unlinks_dropped);
+      race_delay = delay;
+      model_prefix(1, 30, 16, 50000 + 16 * delay, id);
+      while (!race_waiting) @(posedge clk);
+      global_cfg.low_watermark  = page_count_t'(NumPages);
+      global_cfg.high_watermark = page_count_t'(NumPages);
+      model_prefix_done(1, 30, 16, id, response);
+      global_cfg.low_watermark  = '0;
+      global_cfg.high_watermark = '0;
+      if (response.hits != 1 || bt_page(30, 0) != page) begin
+        fail($sformatf("acquire %0d cycles after the pop missed", delay));
+      end
+      settle();
+      compare_state($sformatf("acquire %0d cycles after the pop", delay));
+      if (int'(lru_unlinks_dropped) != dropped + (delay < 3 ? 1 : 0)) begin
+        fail($sformatf(
+             "acquire %0d cycles after the pop: %0d unlinks dropped",
+             delay,
+             int'(lru_unlinks_dropped) - dropped
+             ));
+      end
+      model_free(1, 30);
+      settle();
+      compare_state("race page released");
+      global_cfg.low_watermark  = page_count_t'(NumPages);
+      global_cfg.high_watermark = page_count_t'(NumPages);
+      settle();
+      global_cfg.low_watermark  = '0;
+      global_cfg.high_watermark = '0;
+      compare_state("race page evicted");
+    end
+  endtask
+
   // reset in the middle of a long command
   task automatic case_reset();
     cmd_id_t id;
@@ -1310,6 +1771,16 @@ module tb;
     copy_countdown = 0;
     walks_active = 0;
     step_serial = 0;
+    race_delay = 0;
+    race_waiting = 0;
+    charge_full_next = 0;
+    map_error_seq = -1;
+    map_error_skip = 0;
+    map_error_count = 0;
+    map_errors_given = 0;
+    watch_seq = -1;
+    chk_measure = 0;
+    lru_unlinks_dropped = 0;
     for (int t = 0; t < NumTenants; t++) begin
       tenant_cfg[t] = '0;
       tenant_cfg[t].weight = 1;
@@ -1341,6 +1812,7 @@ module tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    case_shared_charges();
     case_basic();
     case_shared_page();
     case_pins();
@@ -1349,6 +1821,12 @@ module tb;
     case_quota();
     case_teardown();
     case_copy_error();
+    case_charge_full();
+    case_walk_errors();
+    case_lru_race();
+    case_check_bound();
+    free_all();
+    case_edges();
     case_random(200);
     free_all();
     backpressure = 0;
