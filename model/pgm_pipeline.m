@@ -3,6 +3,9 @@
 -- stage 2 (written this cycle) and the word written in the previous cycle, stage 2 writes.
 -- The record RAM returns the old word when a read and a write meet on one address.
 -- Reference counts stand for the whole record; the state counts follow the transitions.
+-- A packet check reads the shared bit of one page (count above one) from a RAM written with
+-- every record; it takes the data a cycle later and forwards from the same two words. It must
+-- see every operation issued before its read cycle.
 
 const
   NPAGES: 2;
@@ -29,6 +32,10 @@ var
   s2: stage_r;
   w: stage_r;
   referenced: 0..NPAGES;
+  chk_valid: boolean;
+  chk_page: page_t;
+  chk_expect: boolean;
+  chk_rdata: boolean;
 
 -- idle stages hold one canonical value, so they add no states
 procedure clear_stage(var s: stage_r);
@@ -40,8 +47,9 @@ begin
   s.value := 0;
 end;
 
-procedure clock(issue: boolean; page: page_t; op: op_t);
+procedure clock(issue: boolean; page: page_t; op: op_t; check: boolean; check_page: page_t);
 var old: ref_t;
+var seen: boolean;
 var next_s1: stage_r;
 var next_s2: stage_r;
 var next_w: stage_r;
@@ -78,6 +86,28 @@ begin
     assert next_s2.value = s1.expect "pipeline result differs from the issue order";
   end;
 
+  -- check answer: RAM word, then the previous write, then the word in stage 2
+  if chk_valid then
+    seen := chk_rdata;
+    if w.valid & w.page = chk_page then
+      seen := w.value > 1;
+    end;
+    if s2.valid & s2.page = chk_page then
+      seen := s2.value > 1;
+    end;
+    assert seen = chk_expect "check sees a stale shared bit";
+  end;
+  chk_valid := false;
+  chk_page := 0;
+  chk_expect := false;
+  chk_rdata := false;
+  if check then
+    chk_valid := true;
+    chk_page := check_page;
+    chk_expect := ghost[check_page] > 1;
+    chk_rdata := ram[check_page] > 1;
+  end;
+
   -- stage 0: the read sees the RAM before this cycle's write
   if issue then
     next_rdata := ram[page];
@@ -111,6 +141,10 @@ begin
     ghost[p] := 0;
   end;
   rdata := 0;
+  chk_valid := false;
+  chk_page := 0;
+  chk_expect := false;
+  chk_rdata := false;
   clear_stage(s1);
   clear_stage(s2);
   clear_stage(w);
@@ -121,15 +155,24 @@ rule "idle cycle"
   true
 ==>
 begin
-  clock(false, 0, OP_INC);
+  clock(false, 0, OP_INC, false, 0);
 end;
 
-ruleset p: page_t; op: op_t do
-  rule "issue"
-    (op = OP_INC & ghost[p] < MAXREF) | (op = OP_DEC & ghost[p] > 0)
+ruleset c: page_t do
+  rule "check alone"
+    true
   ==>
   begin
-    clock(true, p, op);
+    clock(false, 0, OP_INC, true, c);
+  end;
+end;
+
+ruleset p: page_t; op: op_t; check: boolean; c: page_t do
+  rule "issue"
+    ((op = OP_INC & ghost[p] < MAXREF) | (op = OP_DEC & ghost[p] > 0)) & (check | c = 0)
+  ==>
+  begin
+    clock(true, p, op, check, c);
   end;
 end;
 
