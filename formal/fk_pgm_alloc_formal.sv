@@ -7,6 +7,7 @@ module fk_pgm_alloc_formal
     input logic push_valid_i,
     input logic [2:0] push_index_i,
     input logic reserve_pop_i,
+    input logic spare_from_reserve_i,
     input logic spare_take_i
 );
 
@@ -50,19 +51,20 @@ module fk_pgm_alloc_formal
       .clk_i,
       .rst_ni,
       .reserve_target_i,
-      .push_valid_i    (push_valid),
-      .push_page_i     (push_page),
-      .reserve_pop_i   (reserve_pop),
-      .reserve_valid_o (reserve_valid),
-      .reserve_page_o  (reserve_page),
-      .reserve_fresh_o (reserve_fresh),
-      .reserve_short_o (reserve_short),
-      .spare_take_i    (spare_take),
-      .spare_valid_o   (spare_valid),
-      .spare_page_o    (spare_page),
-      .spare_fresh_o   (spare_fresh),
-      .source_empty_o  (source_empty),
-      .source_count_o  (source_count)
+      .push_valid_i   (push_valid),
+      .push_page_i    (push_page),
+      .reserve_pop_i  (reserve_pop),
+      .reserve_valid_o(reserve_valid),
+      .reserve_page_o (reserve_page),
+      .reserve_fresh_o(reserve_fresh),
+      .reserve_short_o(reserve_short),
+      .spare_from_reserve_i,
+      .spare_take_i   (spare_take),
+      .spare_valid_o  (spare_valid),
+      .spare_page_o   (spare_page),
+      .spare_fresh_o  (spare_fresh),
+      .source_empty_o (source_empty),
+      .source_count_o (source_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
