@@ -96,7 +96,6 @@ module fk_pgm_cmd
   localparam int unsigned BlockCountW = BlockW + 1;
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
-  localparam len_t MaxLen = len_t'(MaxBlocks * PageTokens);
 
   typedef logic [BlockCountW-1:0] block_count_t;
 
@@ -226,23 +225,53 @@ module fk_pgm_cmd
   );
 
   // decode of the accepted command
-  logic seq_ok;
-  logic dst_ok;
   logic [SeqIdxW-1:0] seq_index;
   logic [SeqIdxW-1:0] dst_index;
   len_t count_len;
-  logic count_too_long;
   lookup_t free_lookup;
   logic lookup_free;
+  status_e decode_status;
+  decode_step_e decode_step;
+  block_count_t decode_need;
+  len_t decode_new_len;
+  page_count_t quota_q;
+  page_count_t reserve_q;
+  page_count_t used_q;
+  logic quota_ok;
+  logic pool_ok;
 
   assign seq_index = cmd_q.seq[SeqIdxW-1:0];
   assign dst_index = cmd_q.seq_dst[SeqIdxW-1:0];
-  assign seq_ok = (32'(cmd_q.seq) < NumSeqs) && seq_valid_q[seq_index] &&
-      seq_owner_q[seq_index] == cmd_q.tenant;
-  assign dst_ok = (32'(cmd_q.seq_dst) < NumSeqs) && seq_valid_q[dst_index] &&
-      seq_owner_q[dst_index] == cmd_q.tenant;
-  assign count_too_long = (cmd_q.count > 32'(MaxLen));
   assign count_len = len_t'(cmd_q.count);
+
+  fk_pgm_decode #(
+      .Build(Build)
+  ) u_decode (
+      .cmd_i          (cmd_q),
+      .teardown_i     (teardown_q),
+      .teardown_mask_i,
+      .seq_valid_i    (seq_valid_q[seq_index]),
+      .seq_owner_i    (seq_owner_q[seq_index]),
+      .seq_committed_i(seq_committed_q[seq_index]),
+      .seq_spec_i     (seq_spec_q[seq_index]),
+      .seq_pinned_i   (seq_pinned_q[seq_index]),
+      .dst_valid_i    (seq_valid_q[dst_index]),
+      .dst_owner_i    (seq_owner_q[dst_index]),
+      .dst_spec_i     (seq_spec_q[dst_index]),
+      .status_o       (decode_status),
+      .step_o         (decode_step),
+      .need_o         (decode_need),
+      .new_len_o      (decode_new_len),
+      .quota_i        (quota_q),
+      .reserve_i      (reserve_q),
+      .used_i         (used_q),
+      .reserve_need_i (need_q),
+      .excess_sum_i,
+      .pool_i,
+      .pages_available_i,
+      .quota_ok_o     (quota_ok),
+      .pool_ok_o      (pool_ok)
+  );
 
   always_comb begin
     free_lookup = '0;
@@ -266,30 +295,8 @@ module fk_pgm_cmd
     end
   end
 
-  // quota and pool check
-  page_count_t quota_q;
-  page_count_t reserve_q;
-  page_count_t used_q;
-  logic reserve_fits;
-  always_comb begin
-    logic [PageCountW+6:0] used_after;
-    logic [PageCountW+6:0] excess_before;
-    logic [PageCountW+6:0] excess_after;
-    logic [PageCountW+6:0] excess_total;
-    used_after = (PageCountW + 7)'(used_q) + (PageCountW + 7)'(need_q);
-    excess_before = (used_q > reserve_q) ? (PageCountW + 7)'(used_q - reserve_q) : '0;
-    excess_after = (used_after > (PageCountW + 7)'(reserve_q)) ?
-        used_after - (PageCountW + 7)'(reserve_q) : '0;
-    excess_total = excess_sum_i - excess_before + excess_after;
-    reserve_fits = (used_after <= (PageCountW + 7)'(quota_q)) &&
-        ((used_after <= (PageCountW + 7)'(reserve_q)) || (excess_total <= pool_i));
-  end
-
-  logic quota_ok;
-  assign quota_ok = ((PageCountW + 7)'(used_q) + (PageCountW + 7)'(need_q)) <=
-      (PageCountW + 7)'(quota_q);
   assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
-      reserve_fits && (pages_available_i >= page_count_t'(need_q));
+      pool_ok;
 
   // engines
   assign walking = (state_q == S_WALK);
@@ -601,117 +608,37 @@ module fk_pgm_cmd
           spec_valid_q <= seq_entry_valid_q[seq_index];
           anchor_q <= anchor_rdata;
           anchor_depth_q <= anchor_depth_rdata;
-          state_q <= S_FINISH;
-          if (32'(cmd_q.tenant) >= NumTenants || (teardown_mask_i[tenant_index] && !teardown_q)) begin
-            status_q <= ST_TORN_DOWN;
-          end else if (32'(cmd_q.seq) >= NumSeqs) begin
-            status_q <= ST_BAD_SEQ;
-          end else begin
-            unique case (cmd_q.opcode)
-              OP_OPEN: begin
-                if (seq_valid_q[seq_index]) begin
-                  status_q <= ST_BAD_STATE;
-                end
-              end
-              OP_PREFIX: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (seq_spec_q[seq_index] != '0) begin
-                  status_q <= ST_BAD_STATE;
-                end else if (cmd_q.count == '0 || count_too_long) begin
-                  status_q <= ST_BAD_LENGTH;
-                end else begin
-                  need_q  <= blocks_of(count_len);
-                  ret_q   <= S_PREFIX_ISSUE;
-                  state_q <= S_RESERVE;
-                end
-              end
-              OP_APPEND: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (!cmd_q.speculative &&
-                             seq_spec_q[seq_index] != seq_committed_q[seq_index]) begin
-                  status_q <= ST_DRAFTS_PENDING;
-                end else if (count_too_long ||
-                             (32'(seq_spec_q[seq_index]) + cmd_q.count) > 32'(MaxLen) ||
-                             (cmd_q.speculative &&
-                              (32'(seq_spec_q[seq_index] - seq_committed_q[seq_index]) +
-                               cmd_q.count) > MaxDrafts)) begin
-                  status_q <= ST_BAD_LENGTH;
-                end else begin
-                  new_len_q <= seq_spec_q[seq_index] + count_len;
-                  need_q <= blocks_of(
-                      seq_spec_q[seq_index] + count_len
-                  ) - blocks_of(
-                      seq_spec_q[seq_index]
-                  );
-                  engine_start_q <= 1'b1;
-                  state_q <= S_PROBE;
-                end
-              end
-              OP_COMMIT: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (cmd_q.count >
-                             32'(seq_spec_q[seq_index] - seq_committed_q[seq_index])) begin
-                  status_q <= ST_BAD_ARG;
-                end else if (seq_spec_q[seq_index] == seq_committed_q[seq_index]) begin
-                  new_len_q <= seq_committed_q[seq_index];
-                end else begin
-                  new_len_q <= seq_committed_q[seq_index] + count_len;
-                  ret_q <= S_SPEC;
-                  state_q <= S_FENCE;
-                end
-              end
-              OP_FORK: begin
-                if (!seq_ok || !dst_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (cmd_q.seq == cmd_q.seq_dst || seq_spec_q[dst_index] != '0) begin
-                  status_q <= ST_BAD_STATE;
-                end else if (seq_spec_q[seq_index] != seq_committed_q[seq_index]) begin
-                  status_q <= ST_DRAFTS_PENDING;
-                end else begin
-                  ret_q   <= S_WALK;
-                  state_q <= S_FENCE;
-                end
-              end
-              OP_FREE: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else begin
-                  ret_q   <= S_WALK;
-                  state_q <= S_FENCE;
-                end
-              end
-              OP_PIN: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (count_too_long || count_len < seq_pinned_q[seq_index]) begin
-                  status_q <= ST_BAD_ARG;
-                end else if (count_len > seq_committed_q[seq_index]) begin
-                  status_q <= ST_BAD_LENGTH;
-                end else begin
-                  need_q <= blocks_of(count_len) - blocks_of(seq_pinned_q[seq_index]);
-                  new_len_q <= count_len;
-                  ret_q <= S_WALK;
-                  state_q <= S_RESERVE;
-                end
-              end
-              OP_UNPIN: begin
-                if (!seq_ok) begin
-                  status_q <= ST_BAD_SEQ;
-                end else if (count_too_long || count_len > seq_pinned_q[seq_index]) begin
-                  status_q <= ST_BAD_ARG;
-                end else begin
-                  new_len_q <= count_len;
-                  engine_start_q <= 1'b1;
-                  engine_ran_q <= 1'b1;
-                  state_q <= S_WALK;
-                end
-              end
-              default: status_q <= ST_BAD_OPCODE;
-            endcase
-          end
+          status_q <= decode_status;
+          need_q <= decode_need;
+          new_len_q <= decode_new_len;
+          unique case (decode_step)
+            DECODE_RESERVE_PREFIX: begin
+              ret_q   <= S_PREFIX_ISSUE;
+              state_q <= S_RESERVE;
+            end
+            DECODE_PROBE: begin
+              engine_start_q <= 1'b1;
+              state_q <= S_PROBE;
+            end
+            DECODE_FENCE_SPEC: begin
+              ret_q   <= S_SPEC;
+              state_q <= S_FENCE;
+            end
+            DECODE_FENCE_WALK: begin
+              ret_q   <= S_WALK;
+              state_q <= S_FENCE;
+            end
+            DECODE_RESERVE_WALK: begin
+              ret_q   <= S_WALK;
+              state_q <= S_RESERVE;
+            end
+            DECODE_WALK: begin
+              engine_start_q <= 1'b1;
+              engine_ran_q <= 1'b1;
+              state_q <= S_WALK;
+            end
+            default: state_q <= S_FINISH;
+          endcase
         end
 
         // settled counters, then one check for the whole command

@@ -90,6 +90,17 @@ package fk_pgm_pkg;
     logic [SpecEntries-1:0] spec_valid;
   } walk_req_t;
 
+  // next step of a command that passed the checks of its decode
+  typedef enum logic [2:0] {
+    DECODE_FINISH         = 3'd0,
+    DECODE_RESERVE_PREFIX = 3'd1,
+    DECODE_PROBE          = 3'd2,
+    DECODE_FENCE_SPEC     = 3'd3,
+    DECODE_FENCE_WALK     = 3'd4,
+    DECODE_RESERVE_WALK   = 3'd5,
+    DECODE_WALK           = 3'd6
+  } decode_step_e;
+
   // what a packet check sees of a command that works on its sequence
   typedef enum logic [1:0] {
     HOLD_FREE   = 2'd0,

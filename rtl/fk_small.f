@@ -12,6 +12,7 @@ rtl/fk_pgm_pkg.sv
 rtl/fk_pgm_alloc.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv
+rtl/fk_pgm_decode.sv
 rtl/fk_pgm_walk.sv
 rtl/fk_pgm_spec.sv
 rtl/fk_pgm_cmd.sv
