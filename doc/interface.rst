@@ -1043,17 +1043,20 @@ every block it has mapped, from the last block to the first, exactly as FREE
 does, and the sequence stays open and empty. The nodes it inserted stay in the
 tree, unfilled, and become EVICTABLE once nothing references them. A page that
 it hit returns to the tail of the LRU list when nothing else references it.
-FREE is the other exception, described next.
+The commands that walk the blocks of a sequence are the other exception,
+described next.
 
-FREE writes no block-table entry, and it completes in full even when block
-table reads fail. A read that returns an error is counted as a read error
-(``MEM_ERR_COUNT``, ``ERR_STATUS.MEM_READ``) and repeated until it returns the
-page without error. FREE releases the page of every block and every
-superseded page, in the order given under `Command effects`_, and closes the
-sequence. Its completion then carries MEM_ERROR, and the sequence, its pins,
-the usage of its tenant and the page states are exactly as after a FREE that
-completes with OK. While a read keeps failing, the FREE and the commands
-that wait behind it do not complete. Teardown frees sequences in the same way.
+FREE, FORK, PIN and UNPIN complete in full even when block-table reads fail.
+A read that returns an error is counted as a read error (``MEM_ERR_COUNT``,
+``ERR_STATUS.MEM_READ``) and repeated until it returns the page without
+error. FREE writes no block-table entry. It releases the page of every block
+and every superseded page, in the order given under `Command effects`_, and
+closes the sequence. FORK maps every block of the destination, and PIN and
+UNPIN change the pins of every block in their range. The completion then
+carries MEM_ERROR, and the sequences, their pins, the usage of the tenant and
+the page states are exactly as after the same command completed with OK.
+While a read keeps failing, the command and the commands that wait behind it
+do not complete. Teardown frees sequences in the same way.
 
 Command effects
 ~~~~~~~~~~~~~~~
