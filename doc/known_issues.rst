@@ -10,9 +10,7 @@ Features not built
 ------------------
 
 * Batches of several queries are not formed. fk_sched issues every page task
-  with one member, so a shared page is fetched once per sequence. The packet
-  check does not yet return how many blocks of a sequence are shared, which
-  batch formation needs.
+  with one member, so a shared page is fetched once per sequence.
 * Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
   the full mutant set are not yet in CI. The proof in ``formal/`` covers the
   free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
@@ -56,16 +54,28 @@ Weaknesses
   the array keeps reading one bank while read data interleaves adversarially.
   An assertion fires in that case. It was not seen with in-order readers
   (peak 11 of 18 entries), but it is a possible data loss.
-* fk_pgm: a command can end partway with NO_SPACE (charge-table set full, or
-  pages taken by the reserve refill after the start check) and keeps what it
-  had mapped, which breaks the rule that a refused command changes nothing.
-  A map or copy MEM_ERROR during FREE can leak pages. An ACQUIRE that finds
-  the charge table full is answered as a miss.
-* fk_pgm runs one command at a time, block by block (five to eight cycles a
-  block), and each copy-on-write waits for its copy.
-* fk_lru drops an UNLINK of a page popped in the same or the previous cycle,
-  because fk_pgm learns the popped page only from the answer. No test shows
-  that the race is reached.
+* fk_pgm: an APPEND whose block-table read or write fails keeps the blocks it
+  had mapped and ends with MEM_ERROR, where the specification says that it
+  changes nothing. A COMMIT that meets a block-table error goes on and also
+  ends with MEM_ERROR.
+* fk_pgm runs one command at a time. The walks of FREE, FORK, PIN and UNPIN
+  keep four block-table requests outstanding (about two cycles a block in
+  ``make test-pgm``), but an APPEND still maps one block at a time (five to
+  eight cycles a block), and each copy-on-write waits for its copy.
+* The bound on packet checks was measured only in the unit test
+  (``make test-pgm``: DECODE at most 3 cycles, APPEND and FILL at most 4
+  cycles beyond their block-table read while a 1,024-block FREE runs). No
+  top-level test measures it.
+* A block-table read that keeps failing holds the FREE, FORK, PIN or UNPIN
+  that repeats it, and every command behind it, as the specification states.
+* A DECODE accepted while a COMMIT of its sequence rolls back a copied block
+  is checked against the length the COMMIT sets. The COMMIT writes the
+  restored block-table entry before it releases the draft page, but a
+  translation that fk_btc made before that write can still name the draft
+  page after its release.
+* The acquire that finds both candidate charge sets full is tested with
+  those sets forced full in the record pipeline, because the charge-table
+  hash is not controlled by the testbench.
 * Large two-port RAMs (page records, charge sets, LRU links, free list) tile
   into hundreds of register-file macros. They should be banked single-port
   RAMs. fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large
@@ -85,8 +95,8 @@ Weaknesses
   by a RING_SIZE write, which the specification does not state. Software that
   finds entries by the phase bit can see an entry before CQ_TAIL moves, and
   the CQ_HEAD rule then refuses its write.
-* Files over the 600-line guideline: fk_pgm_cmd.sv (about 1,190 lines),
-  fk_kvdma.sv, fk_rtree.sv (644 lines of logic).
+* Files over the 600-line guideline: fk_kvdma.sv, fk_rtree.sv (644 lines of
+  logic).
 * The C model applies commands one at a time, so charges reserved by
   overlapping commands are not modelled, and background eviction in the
   model is instantaneous.
@@ -94,14 +104,14 @@ Weaknesses
 Tests
 -----
 
-* Mutants m06 (fk_pgm, a bank-1 charge count decremented by two) and m23
-  (fk_sched, the cap on a waiting tenant's deficit changed) survive their
-  units' whole tests, so the rows of fk_pgm and fk_sched do not yet run in
-  ``make test``. No row was drawn in fk_smx, fk_lru or fk_btc. m06 needs a
-  unit case where one tenant maps a page twice with its charge pair in bank 1
-  and then frees both mappings. m23 cannot be caught from the specification,
-  which does not state how many quanta a waiting tenant may carry over; the
-  specification must state it first.
+* Mutant m23 (fk_sched, the cap on a waiting tenant's deficit changed)
+  survives its unit's whole test, so the rows of fk_sched do not yet run in
+  ``make test``. It cannot be caught from the specification, which does not
+  state how many quanta a waiting tenant may carry over; the specification
+  must state it first. No row was drawn in fk_smx, fk_lru or fk_btc.
+* Rows m04 and m25 (fk_pgm) left the table, because the command engine's
+  rewrite removed their lines. No row has been drawn to replace them, so the
+  table holds 28 rows.
 * The mutant runner takes a simulator build error that slang accepts as a
   kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
   run did not finish.

@@ -85,15 +85,20 @@ lru_req           pgm to lru      INSERT at the tail, UNLINK, or POP the head;
                                   accepted before the current cycle; an UNLINK
                                   of a page popped in the same or the previous
                                   cycle is dropped, because fk_pgm learns the
-                                  popped page only from the answer
+                                  popped page only from the answer, and fk_pgm
+                                  sends no UNLINK of a page it knows is popped
 map_req           pgm to btc      READ or WRITE one block-table entry; answered in
                                   order; a WRITE is answered once every later
                                   translation will see it, before HBM
-                                  acknowledges the line write
+                                  acknowledges the line write; at most seven
+                                  requests of commands and lookups are
+                                  outstanding, so a check's read is never more
+                                  than seven behind
 check             sched to pgm    packet check against the sequence table;
                                   answers status, anchor, the anchor's depth in
                                   blocks and, for an append or a FILL, the
-                                  target page
+                                  target page; one at a time, never waiting for
+                                  a command
 fence             pgm to sched    is a sequence held by a job slot or by an
                                   outstanding write; answered the next cycle
 fill_done         sched to pgm    every write of a FILL is acknowledged; pgm sets
@@ -102,6 +107,51 @@ copy              pgm to kvdma    copy H page-head blocks and the header from on
                                   page to another; done once every write is
                                   acknowledged
 ================= =============== ==============================================
+
+Page manager
+------------
+
+fk_pgm is built from the modules below. Every change to a page record passes
+through the record pipeline, which takes one operation a cycle. A node step
+from fk_rtree always has the cycle it arrives in. The other sources are served
+in this order: parent child counts, evictions, filled bits, commands and
+background pops.
+
+================ ===============================================================
+module           contents
+================ ===============================================================
+fk_pgm_cmd       sequence table, charge reservation, fences, lookups in flight,
+                 completions, teardown
+fk_pgm_decode    command checks in the specification's order, quota and pool
+                 check
+fk_pgm_walk      block walks of FREE, FORK, PIN and UNPIN
+fk_pgm_spec      APPEND with copy-on-write, COMMIT and the speculative record
+fk_pgm_check     packet checks
+fk_pgm_pipe      page records, charge pairs, shared bits, page-state counts
+fk_pgm_alloc     free list, never-used pages, lookup reserve, spare page
+================ ===============================================================
+
+A walk keeps up to four block-table requests outstanding. Each read answer
+becomes one record operation, in block order, and a FORK also writes the
+destination's entry. A read that fails is issued again: the walker drops the
+answers of the reads issued after it and resumes at the failed block, so
+releases keep their order from the last block to the first. The unit test
+(``make test-pgm``) measured about two cycles a block for a FREE of 1,024
+blocks, with its block-table model answering in one to four cycles.
+
+An APPEND first reads the record of its partly filled last page, so that the
+charge of a copy is reserved only when the page is shared. The check at the
+start then covers every page the command takes. A command takes pages from
+the spare register, which is refilled from the free list, by eviction, or from
+the lookup reserve once the free list and the LRU list are empty.
+
+Each page record holds the charge pair of one tenant. An allocation always
+finds that place empty. A second tenant's pair goes to the charge table, and
+only an acquire can find the table's two candidate sets full, which makes it
+a miss. The pipeline also writes a shared bit (more than one reference, or a
+filled tree page) for every record it writes. The packet checks read these
+bits through a port of their own, with forwarding from the write stage and
+the previous write, so a check never waits for a pipeline slot.
 
 Decode path
 -----------

@@ -78,7 +78,7 @@ in the previous cycle, and stage 2 writes. A read that meets a write on one
 address returns the old word. Reference counts stand for the whole record, and
 the count of referenced pages changes in the cycle of each transition. The
 pipeline has no stall. Two pages and counts up to three are explored in full
-(1,104 states).
+(3,312 states with the check port).
 
 Each forwarding path is needed. Without the forward from stage 2, or without
 the forward of the previous write, the model finds an operation on a page
@@ -86,13 +86,20 @@ issued one or two cycles after another on the same page that reads a stale
 count. These two cases are the back-to-back and one-apart operations on one
 page that the fk_pgm unit test must include.
 
+The model also has the read port of the packet checks. A check reads a page's
+shared bit (count above one) from a RAM that stage 2 writes with every record,
+takes the data a cycle later, and forwards from the same two words. The model
+asserts that the check sees every operation issued before its read cycle.
+Removing either forward makes it fail, with a check that reads in the cycle an
+operation on its page is in stage 1 or stage 2.
+
 Results
 -------
 
 ============== ============================================ ==========================
 model          result                                       run
 ============== ============================================ ==========================
-pipeline       no error, 1,104 states                       ``make model``
+pipeline       no error, 3,312 states                       ``make model``
 lifecycle tree no error, 3,401,393 states within bound 17   ``make model``, 148 s
 lifecycle seq  no error, 2,909,596 states within bound 19   ``make model``, 229 s
 ============== ============================================ ==========================
