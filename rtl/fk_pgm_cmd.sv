@@ -165,7 +165,7 @@ module fk_pgm_cmd
   // block walker and speculation engine
   walk_req_t walk_req;
   logic walk_done;
-  logic walk_read_error;
+  logic walk_map_error;
   logic walk_map_valid;
   map_req_t walk_map;
   logic walk_uop_valid;
@@ -173,8 +173,7 @@ module fk_pgm_cmd
   logic spec_done;
   logic spec_copy_needed;
   status_e spec_status;
-  logic spec_map_error;
-  logic [BlockW:0] spec_mapped_blocks;
+  logic spec_applied;
   spec_entry_t [SpecEntries-1:0] spec_result;
   logic [SpecEntries-1:0] spec_valid_result;
   logic spec_map_valid;
@@ -341,7 +340,7 @@ module fk_pgm_cmd
       .start_i        (engine_start_q && walking),
       .req_i          (walk_req),
       .done_o         (walk_done),
-      .read_error_o   (walk_read_error),
+      .map_error_o    (walk_map_error),
       .map_valid_o    (walk_map_valid),
       .map_ready_i    (map_ready_i && walking),
       .map_o          (walk_map),
@@ -370,8 +369,7 @@ module fk_pgm_cmd
       .done_o         (spec_done),
       .copy_needed_o  (spec_copy_needed),
       .status_o       (spec_status),
-      .map_error_o    (spec_map_error),
-      .mapped_blocks_o(spec_mapped_blocks),
+      .applied_o      (spec_applied),
       .spec_o         (spec_result),
       .spec_valid_o   (spec_valid_result),
       .map_valid_o    (spec_map_valid),
@@ -448,7 +446,7 @@ module fk_pgm_cmd
       spec_ram_req  = 1'b1;
       spec_ram_addr = seq_index;
     end
-    if (state_q == S_FINISH && engine_ran_q &&
+    if (state_q == S_FINISH && engine_ran_q && spec_applied &&
         (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)) begin
       spec_ram_req  = 1'b1;
       spec_ram_we   = 1'b1;
@@ -734,7 +732,7 @@ module fk_pgm_cmd
 
         S_WALK: begin
           if (walk_done) begin
-            if (walk_read_error) begin
+            if (walk_map_error) begin
               status_q <= ST_MEM_ERROR;
             end
             state_q <= S_FINISH;
@@ -780,19 +778,13 @@ module fk_pgm_cmd
                 seq_entry_valid_q[seq_index] <= '0;
               end
               OP_APPEND: begin
-                // an append cut short by a map error keeps what it mapped
-                if (status_q == ST_OK) begin
+                if (spec_applied) begin
                   seq_spec_q[seq_index] <= new_len_q;
                   if (!cmd_q.speculative) begin
                     seq_committed_q[seq_index] <= new_len_q;
                   end
-                end else if (spec_mapped_blocks > blocks_of(len_q)) begin
-                  seq_spec_q[seq_index] <= len_t'({spec_mapped_blocks, 4'b0000});
-                  if (!cmd_q.speculative) begin
-                    seq_committed_q[seq_index] <= len_t'({spec_mapped_blocks, 4'b0000});
-                  end
+                  seq_entry_valid_q[seq_index] <= spec_valid_result;
                 end
-                seq_entry_valid_q[seq_index] <= spec_valid_result;
               end
               OP_COMMIT: begin
                 seq_committed_q[seq_index] <= new_len_q;
@@ -863,7 +855,7 @@ module fk_pgm_cmd
 
   logic rsp_fields_unused;
   assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
-                               uop_rsp_i.charge_full, uop_rsp_i.rec, spec_map_error,
+                               uop_rsp_i.charge_full, uop_rsp_i.rec,
                                committed_q};
 
   `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)

@@ -22,8 +22,7 @@ module fk_pgm_spec
     output logic                          done_o,
     output logic                          copy_needed_o,
     output status_e                       status_o,
-    output logic                          map_error_o,
-    output logic        [       BlockW:0] mapped_blocks_o,
+    output logic                          applied_o,
     output spec_entry_t [SpecEntries-1:0] spec_o,
     output logic        [SpecEntries-1:0] spec_valid_o,
 
@@ -101,6 +100,7 @@ module fk_pgm_spec
   logic rec_shared_q;
   logic uop_ok_q;
   logic map_error_q;
+  logic copy_failed_q;
   logic entry_q;
   spec_entry_t [SpecEntries-1:0] spec_q;
   logic [SpecEntries-1:0] spec_valid_q;
@@ -146,8 +146,8 @@ module fk_pgm_spec
   assign done_o = (state_q == P_DONE);
   assign copy_needed_o = rec_shared_q;
   assign status_o = status_q;
-  assign map_error_o = map_error_q;
-  assign mapped_blocks_o = block_q;
+  // a read error or a failed copy ends the command before it has changed anything
+  assign applied_o = !map_error_q && !copy_failed_q;
   assign spec_o = spec_q;
   assign spec_valid_o = spec_valid_q;
 
@@ -180,6 +180,7 @@ module fk_pgm_spec
       rec_shared_q <= 1'b0;
       uop_ok_q <= 1'b0;
       map_error_q <= 1'b0;
+      copy_failed_q <= 1'b0;
       entry_q <= 1'b0;
       spec_q <= '0;
       spec_valid_q <= '0;
@@ -198,6 +199,7 @@ module fk_pgm_spec
             rec_shared_q <= 1'b0;
             status_q <= ST_OK;
             map_error_q <= 1'b0;
+            copy_failed_q <= 1'b0;
             len_q <= len_i;
             committed_q <= committed_i;
             pinned_q <= pinned_i;
@@ -258,6 +260,7 @@ module fk_pgm_spec
           if (copy_done_valid_i) begin
             if (copy_done_error_i) begin
               status_q <= ST_MEM_ERROR;
+              copy_failed_q <= 1'b1;
               uop_q <= cmd_uop(new_page_q, cmd_q.tenant);
               uop_q.ref_dec <= 1'b1;
               uop_q.charge_dec <= 1'b1;
@@ -291,7 +294,7 @@ module fk_pgm_spec
 
         // new blocks
         P_APPEND_BLOCK: begin
-          if (probe_q || map_error_q || block_q >= block_end_q) begin
+          if (probe_q || block_q >= block_end_q) begin
             state_q <= P_DONE;
           end else begin
             ret_q   <= P_APPEND_BLOCK_ALLOC;
@@ -377,20 +380,23 @@ module fk_pgm_spec
           state_q <= fence_busy_i ? P_FENCE : P_COW_ALLOC;
         end
 
+        // a write whose line could not be read is sent again, so no mapping is lost
         P_MAP_REQ: begin
           if (map_ready_i && !map_sent_q) begin
             map_sent_q <= 1'b1;
           end
           if (map_sent_q && map_rsp_valid_i) begin
             map_sent_q <= 1'b0;
-            if (map_q.op == MAP_READ) begin
-              page_q <= map_rsp_i.page;
-            end
             if (map_rsp_i.error) begin
-              map_error_q <= 1'b1;
               status_q <= ST_MEM_ERROR;
             end
-            state_q <= ret_q;
+            if (map_q.op == MAP_READ) begin
+              page_q <= map_rsp_i.page;
+              map_error_q <= map_rsp_i.error;
+              state_q <= ret_q;
+            end else if (!map_rsp_i.error) begin
+              state_q <= ret_q;
+            end
           end
         end
 

@@ -13,7 +13,7 @@ module fk_pgm_walk
     input  logic      start_i,
     input  walk_req_t req_i,
     output logic      done_o,
-    output logic      read_error_o,
+    output logic      map_error_o,
 
     // block-table map port, answered in order
     output logic     map_valid_o,
@@ -38,6 +38,7 @@ module fk_pgm_walk
     logic   read;
     logic   epoch;
     block_t block;
+    page_t  page;
   } sent_t;
 
   typedef struct packed {
@@ -50,7 +51,7 @@ module fk_pgm_walk
   block_count_t issued_q;
   block_count_t answered_q;
   logic epoch_q;
-  logic read_error_q;
+  logic map_error_q;
   logic [SpecEntries-1:0] old_left_q;
   logic [$clog2(4 * MaxOutstanding + 1)-1:0] in_pipe_q;
 
@@ -68,7 +69,6 @@ module fk_pgm_walk
   // request waiting for the map port
   logic pend_valid_q;
   sent_t pend_q;
-  page_t pend_page_q;
   seq_t pend_seq_q;
 
   // requests in flight, oldest first
@@ -95,6 +95,7 @@ module fk_pgm_walk
   logic rsp_current;
   logic rsp_read_ok;
   logic rsp_read_failed;
+  logic write_failed;
 
   assign ascending = (req_q.op == WALK_FORK) || (req_q.op == WALK_PIN);
   assign issue_block = ascending ? block_t'(req_q.first + issued_q) :
@@ -107,13 +108,13 @@ module fk_pgm_walk
   assign load_read = active_q && slot_free && !write_out_valid && !rsp_read_failed &&
       issued_q < req_q.count && 32'(sent_count) + 32'(pend_valid_q) < MaxOutstanding &&
       32'(reads_total) + 32'(uop_count) < MaxOutstanding &&
-      32'(reads_total) + 32'(write_count) < MaxOutstanding;
+      32'(sent_count) + 32'(pend_valid_q) + 32'(write_count) < MaxOutstanding;
 
   assign map_valid_o = pend_valid_q;
   assign map_o.op = pend_q.read ? MAP_READ : MAP_WRITE;
   assign map_o.seq = pend_seq_q;
   assign map_o.block = pend_q.block;
-  assign map_o.page = pend_page_q;
+  assign map_o.page = pend_q.page;
   assign map_fire = map_valid_o && map_ready_i;
 
   fk_fifo #(
@@ -135,6 +136,7 @@ module fk_pgm_walk
   assign rsp_current = map_rsp_valid_i && sent_head.read && sent_head.epoch == epoch_q;
   assign rsp_read_ok = rsp_current && !map_rsp_i.error;
   assign rsp_read_failed = rsp_current && map_rsp_i.error;
+  assign write_failed = map_rsp_valid_i && !sent_head.read && map_rsp_i.error;
 
   // superseded pages of a freed sequence, after its blocks
   assign blocks_done = answered_q == req_q.count;
@@ -192,8 +194,12 @@ module fk_pgm_walk
   assign uop_valid_o = uop_out_valid;
   assign uop_fire = uop_valid_o && uop_ready_i;
 
-  assign write_in_valid = rsp_read_ok && req_q.op == WALK_FORK;
-  assign write_in = '{block: sent_head.block, page: map_rsp_i.page};
+  // a write whose line could not be read goes back to the queue
+  assign write_in_valid = (rsp_read_ok && req_q.op == WALK_FORK) || write_failed;
+  assign write_in = '{
+          block: sent_head.block,
+          page: write_failed ? sent_head.page : map_rsp_i.page
+      };
 
   fk_fifo #(
       .Width($bits(write_t)),
@@ -212,7 +218,7 @@ module fk_pgm_walk
 
   assign done_o = active_q && blocks_done && !(|old_left_q) && !pend_valid_q && !sent_out_valid &&
       !uop_out_valid && !write_out_valid && in_pipe_q == '0;
-  assign read_error_o = read_error_q;
+  assign map_error_o = map_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,23 +227,21 @@ module fk_pgm_walk
       issued_q <= '0;
       answered_q <= '0;
       epoch_q <= 1'b0;
-      read_error_q <= 1'b0;
+      map_error_q <= 1'b0;
       old_left_q <= '0;
       in_pipe_q <= '0;
       reads_in_flight_q <= '0;
       pend_valid_q <= 1'b0;
       pend_q <= '0;
-      pend_page_q <= '0;
       pend_seq_q <= '0;
     end else begin
       if (load_write) begin
         pend_valid_q <= 1'b1;
-        pend_q <= '{read: 1'b0, epoch: epoch_q, block: write_head.block};
-        pend_page_q <= write_head.page;
+        pend_q <= '{read: 1'b0, epoch: epoch_q, block: write_head.block, page: write_head.page};
         pend_seq_q <= req_q.seq_dst;
       end else if (load_read) begin
         pend_valid_q <= 1'b1;
-        pend_q <= '{read: 1'b1, epoch: epoch_q, block: issue_block};
+        pend_q <= '{read: 1'b1, epoch: epoch_q, block: issue_block, page: '0};
         pend_seq_q <= req_q.seq;
       end else if (map_fire) begin
         pend_valid_q <= 1'b0;
@@ -248,7 +252,7 @@ module fk_pgm_walk
         req_q <= req_i;
         issued_q <= '0;
         answered_q <= '0;
-        read_error_q <= 1'b0;
+        map_error_q <= 1'b0;
         old_left_q <= (req_i.op == WALK_FREE) ? req_i.spec_valid : '0;
         for (int i = 0; i < SpecEntries; i++) begin
           if (!req_i.spec[i].old_valid) begin
@@ -263,8 +267,11 @@ module fk_pgm_walk
           out_count_t'(map_rsp_valid_i && sent_head.read);
 
       // a failed read restarts the walk at its block, so releases keep their order
+      if (write_failed) begin
+        map_error_q <= 1'b1;
+      end
       if (rsp_read_failed) begin
-        read_error_q <= 1'b1;
+        map_error_q <= 1'b1;
         epoch_q <= !epoch_q;
         issued_q <= answered_q;
       end else if (load_read) begin
