@@ -185,6 +185,10 @@ module tb;
   int map_error_count;
   int map_errors_given;
 
+  // writes of one sequence that fail, as when the block-table line cannot be read
+  int map_write_error_seq;
+  int map_write_error_count;
+
   // reads of one sequence whose timing the check measurement follows
   int watch_seq;
   logic map_rsp_watch;
@@ -208,7 +212,13 @@ module tb;
             pending.error = 1;
           end
         end
-        if (map_req.op == MAP_WRITE) begin
+        if (map_req.op == MAP_WRITE && int'(map_req.seq) == map_write_error_seq &&
+            map_write_error_count > 0) begin
+          map_write_error_count--;
+          map_errors_given++;
+          pending.error = 1;
+        end
+        if (map_req.op == MAP_WRITE && !pending.error) begin
           bt[bt_key(map_req.seq, int'(map_req.block))] = map_req.page;
         end
         map_queue.push_back(pending);
@@ -1537,10 +1547,13 @@ module tb;
     map_error_seq = 23;
     map_error_skip = 3;
     map_error_count = 1;
+    map_write_error_seq = 24;
+    map_write_error_count = 1;
     map_errors_given = 0;
     run(OP_FORK, 0, 23, 0, 0, 24, response);
-    expect_status("FORK with a failed read", response, ST_MEM_ERROR);
-    if (map_errors_given != 1) fail("FORK read error not given");
+    expect_status("FORK with a failed read and write", response, ST_MEM_ERROR);
+    if (map_errors_given != 2) fail("FORK read and write errors not given");
+    map_write_error_seq = -1;
     model[24].committed = model[23].committed;
     model[24].spec = model[23].spec;
     for (int b = 0; b < blocks_of(model[23].spec); b++) begin
@@ -1548,6 +1561,31 @@ module tb;
     end
     settle();
     compare_state("FORK after a read error");
+    // a failed write of a COMMIT's restored entry and of an APPEND's new block
+    map_write_error_seq = 22;
+    map_write_error_count = 1;
+    map_errors_given = 0;
+    run(OP_COMMIT, 0, 22, 0, 0, 0, response);
+    expect_status("COMMIT with a failed write", response, ST_MEM_ERROR);
+    if (map_errors_given != 1) fail("COMMIT write error not given");
+    if (bt_page(22, model[22].old_block[0]) != model[22].old_page[0]) begin
+      fail("COMMIT after a write error left the block unrestored");
+    end
+    model[22].old_block.delete();
+    model[22].old_page.delete();
+    model[22].spec = model[22].committed;
+    settle();
+    compare_state("COMMIT after a write error");
+    map_write_error_count = 1;
+    map_errors_given = 0;
+    run(OP_APPEND, 0, 22, 40, 0, 0, response);
+    expect_status("APPEND with a failed write", response, ST_MEM_ERROR);
+    if (map_errors_given != 1) fail("APPEND write error not given");
+    model[22].committed += 40;
+    model[22].spec = model[22].committed;
+    map_write_error_seq = -1;
+    settle();
+    compare_state("APPEND after a write error");
     map_error_seq = 22;
     map_error_skip = 2;
     map_error_count = 2;
@@ -1775,6 +1813,8 @@ module tb;
     race_waiting = 0;
     charge_full_next = 0;
     map_error_seq = -1;
+    map_write_error_seq = -1;
+    map_write_error_count = 0;
     map_error_skip = 0;
     map_error_count = 0;
     map_errors_given = 0;
