@@ -1033,7 +1033,7 @@ ends with NO_SPACE, QUOTA or PIN_BUDGET while it runs, with the one exception
 of a PREFIX below. A command that passes them can still fail while it runs:
 
 * MEM_ERROR, on a read error (block table, token block or verify read) or a
-  write error of a page copy;
+  write error of a page copy, as described below;
 * NO_SPACE, when a lookup miss of a PREFIX finds no free page;
 * ABORTED, when teardown stops a PREFIX.
 
@@ -1043,20 +1043,24 @@ every block it has mapped, from the last block to the first, exactly as FREE
 does, and the sequence stays open and empty. The nodes it inserted stay in the
 tree, unfilled, and become EVICTABLE once nothing references them. A page that
 it hit returns to the tail of the LRU list when nothing else references it.
-The commands that walk the blocks of a sequence are the other exception,
-described next.
+A block-table access that fails is the other exception, described next.
 
-FREE, FORK, PIN and UNPIN complete in full even when block-table reads fail.
-A read that returns an error is counted as a read error (``MEM_ERR_COUNT``,
-``ERR_STATUS.MEM_READ``) and repeated until it returns the page without
-error. FREE writes no block-table entry. It releases the page of every block
-and every superseded page, in the order given under `Command effects`_, and
-closes the sequence. FORK maps every block of the destination, and PIN and
-UNPIN change the pins of every block in their range. The completion then
-carries MEM_ERROR, and the sequences, their pins, the usage of the tenant and
-the page states are exactly as after the same command completed with OK.
-While a read keeps failing, the command and the commands that wait behind it
-do not complete. Teardown frees sequences in the same way.
+A block-table write fails when the line that holds the entry cannot be read.
+Every command repeats a failed write until it succeeds, so no mapping is
+lost. FREE, FORK, PIN and UNPIN also repeat a block-table read that fails
+until it returns the page without error, and so complete in full. Each failed
+access is counted as a read error (``MEM_ERR_COUNT``,
+``ERR_STATUS.MEM_READ``). FREE writes no block-table entry. It releases the
+page of every block and every superseded page, in the order given under
+`Command effects`_, and closes the sequence. FORK maps every block of the
+destination, and PIN and UNPIN change the pins of every block in their range.
+An APPEND reads only the entry of its partly filled last page, before it
+changes anything, and ends at a failed read with no effect. A command that
+completed after repeating an access carries MEM_ERROR, and the sequences,
+their pins, the usage of the tenant and the page states are exactly as after
+the same command completed with OK. While an access keeps failing, the command
+and the commands that wait behind it do not complete. Teardown frees
+sequences in the same way.
 
 Command effects
 ~~~~~~~~~~~~~~~

@@ -54,10 +54,6 @@ Weaknesses
   the array keeps reading one bank while read data interleaves adversarially.
   An assertion fires in that case. It was not seen with in-order readers
   (peak 11 of 18 entries), but it is a possible data loss.
-* fk_pgm: an APPEND whose block-table read or write fails keeps the blocks it
-  had mapped and ends with MEM_ERROR, where the specification says that it
-  changes nothing. A COMMIT that meets a block-table error goes on and also
-  ends with MEM_ERROR.
 * fk_pgm runs one command at a time. The walks of FREE, FORK, PIN and UNPIN
   keep four block-table requests outstanding (about two cycles a block in
   ``make test-pgm``), but an APPEND still maps one block at a time (five to
@@ -66,8 +62,8 @@ Weaknesses
   (``make test-pgm``: DECODE at most 3 cycles, APPEND and FILL at most 4
   cycles beyond their block-table read while a 1,024-block FREE runs). No
   top-level test measures it.
-* A block-table read that keeps failing holds the FREE, FORK, PIN or UNPIN
-  that repeats it, and every command behind it, as the specification states.
+* A block-table access that keeps failing holds the command that repeats it,
+  and every command behind it, as the specification states.
 * A DECODE accepted while a COMMIT of its sequence rolls back a copied block
   is checked against the length the COMMIT sets. The COMMIT writes the
   restored block-table entry before it releases the draft page, but a

@@ -135,7 +135,9 @@ A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
 destination's entry. A read that fails is issued again: the walker drops the
 answers of the reads issued after it and resumes at the failed block, so
-releases keep their order from the last block to the first. The unit test
+releases keep their order from the last block to the first. A write that
+fails goes back to the write queue. fk_pgm_spec sends a failed write again in
+the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
 blocks, with its block-table model answering in one to four cycles.
 
