@@ -167,6 +167,11 @@ module tb;
   page_t bt[int];
   int unsigned backpressure;
 
+  // LRU list as the requests describe it, followed by the monitor below
+  page_t lru_model[$];
+  int lru_expect[$];
+  int unsigned lru_unlinks_dropped;
+
   function automatic int bt_key(seq_t seq, int block);
     return int'(seq) * 2048 + block;
   endfunction
@@ -389,18 +394,22 @@ module tb;
 
   // The record pipeline reads both candidate charge sets of the acquire as full of other
   // tenants' pairs, in the cycle the acquire is in stage one.
-  task automatic present_full_sets(lookup_t lookup);
-    fk_pgm_pkg::charge_set_t full;
+  fk_pgm_pkg::charge_set_t full_sets;
+
+  initial begin
     for (int way = 0; way < fk_pgm_pkg::ChargeWays; way++) begin
-      full[way].valid  = 1'b1;
-      full[way].tenant = tenant_t'(NumTenants - 1);
-      full[way].page   = page_t'(16'hfff0 + way);
-      full[way].count  = 1;
+      full_sets[way].valid  = 1'b1;
+      full_sets[way].tenant = tenant_t'(NumTenants - 1);
+      full_sets[way].page   = page_t'(16'hfff0 + way);
+      full_sets[way].count  = 1;
     end
+  end
+
+  task automatic present_full_sets(lookup_t lookup);
     @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == lookup));
     #1;
-    force dut.u_pipe.charge0_rdata = full;
-    force dut.u_pipe.charge1_rdata = full;
+    force dut.u_pipe.charge0_rdata = full_sets;
+    force dut.u_pipe.charge1_rdata = full_sets;
     @(posedge clk);
     #1;
     release dut.u_pipe.charge0_rdata;
@@ -683,9 +692,6 @@ module tb;
   end
 
   // LRU list as the requests describe it; an unlink of a page already popped is dropped
-  page_t lru_model[$];
-  int lru_expect[$];
-  int unsigned lru_unlinks_dropped;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1520,6 +1526,14 @@ module tb;
     if (bt_page(27, 0) == bt_page(26, 0)) fail("acquire without a charge place mapped the page");
     settle();
     compare_state("acquire with full charge sets");
+    // allocations hold their charge in the page record, so full sets do not stop an APPEND
+    force dut.u_pipe.charge0_rdata = full_sets;
+    force dut.u_pipe.charge1_rdata = full_sets;
+    model_append(1, 27, 70, 0);
+    release dut.u_pipe.charge0_rdata;
+    release dut.u_pipe.charge1_rdata;
+    settle();
+    compare_state("APPEND beside full charge sets");
     model_open(1, 28);
     run_prefix(1, 28, 16, 42000, response);
     if (response.hits != 1) fail("acquire with a charge place missed");
