@@ -56,7 +56,9 @@ Weaknesses
   (peak 11 of 18 entries), but it is a possible data loss.
 * fk_pgm runs one command at a time. The walks of FREE, FORK, PIN and UNPIN
   keep four block-table requests outstanding (about two cycles a block in
-  ``make test-pgm``), but an APPEND still maps one block at a time (five to
+  ``make test-pgm``), but fk_btc takes its next map request only after it has
+  answered the last one, so at the top level a walk goes at fk_btc's pace,
+  which was not measured. An APPEND still maps one block at a time (five to
   eight cycles a block), and each copy-on-write waits for its copy.
 * The bound on packet checks was measured only in the unit test
   (``make test-pgm``: DECODE at most 3 cycles, APPEND and FILL at most 4
