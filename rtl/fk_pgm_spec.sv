@@ -413,7 +413,7 @@ module fk_pgm_spec
           end
         end
 
-        // take a page, evicting while the free list is dry; the start check left one somewhere
+        // take a page, which the start check has left in the pool or on the LRU list
         P_SPARE: begin
           if (spare_valid_i) begin
             new_page_q <= spare_page_i;
