@@ -100,12 +100,14 @@ Results
 model          result                                       run
 ============== ============================================ ==========================
 pipeline       no error, 3,312 states                       ``make model``
-lifecycle tree no error, 3,401,393 states within bound 17   ``make model``, 148 s
-lifecycle seq  no error, 2,909,596 states within bound 19   ``make model``, 229 s
+lifecycle tree no error, 3,401,393 states within bound 17   ``make model``, 261 s
+lifecycle seq  no error, 2,909,596 states within bound 19   ``make model``, 231 s
 ============== ============================================ ==========================
 
 Bounded runs use one thread, so that every state within the bound is
-explored. The seq configuration was also explored without a bound once, with
+explored. The times above come from a machine shared with other jobs, where
+the tree configuration came within 40 s of the limit; an earlier run of the
+same model took 148 s. The seq configuration was also explored without a bound once, with
 eight threads and no error in 6,442,206 states (201 s), which would exceed the
 time limit on a two-core machine, so the bounded run is the one kept. The first complete run
 of the lifecycle model found an error in the model itself (a failed verify
