@@ -385,9 +385,9 @@ the engine takes it, whatever command is running and however many blocks that
 command has. A DECODE check takes at most 3 cycles. An APPEND or FILL check
 also reads its target page from the block table, and takes at most 6 cycles
 beyond the time that this block-table read spends waiting for the block-table
-cache to accept it and to answer it. The read is issued ahead of any
-block-table access of a command or lookup that is still waiting, and at most
-seven accesses issued earlier can be ahead of it in the cache. The unit test
+cache to accept it and to answer it. The read goes ahead of every
+block-table access of a command or lookup that has not yet been offered to
+the cache, and at most seven accesses offered earlier can be ahead of it. The unit test
 of the page manager measures these bounds (``make test-pgm``).
 
 HBM layout
