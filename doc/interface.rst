@@ -693,7 +693,8 @@ Global registers
      - VERIFY_WAIT
      - RW
      - 256
-     - 9:0 cycles from a verify read's issue to the use of its data
+     - 9:0 cycles of a lookup's node step after its two table cycles (see
+       `Lookup timing`_)
    * - 0x0038
      - LOOKUP_RESERVE
      - RW
@@ -1255,16 +1256,66 @@ acknowledged without error. Until then it causes misses.
 Lookup timing
 ~~~~~~~~~~~~~
 
-Each block of a lookup is one node step: two node-table cycles and one verify
-read, whether it hits or misses. A miss reads the new page's header and
-discards the data, so it costs the same as a hit. The step uses the verify
-data ``VERIFY_WAIT`` cycles after it issues the read, or later if the memory
-is slower than that. Up to 16 lookups are in flight.
+All lookups follow one step period of P = ``VERIFY_WAIT`` + 2 cycles, where a
+``VERIFY_WAIT`` below 38 acts as 38. The period runs without a break from the
+end of reset. Each of the 16 lookup slots owns fixed cycles in every period:
+one node-table read, one node-table write, one verify read and two node steps
+on the page records. A lookup keeps its slot from its first node step to its
+completion and advances exactly one block per period, so every block costs P
+cycles whether it hits or misses. The other users of the node table and of the
+page records (node removal, filled bits, commands and eviction) take only the
+cycles that active lookups do not own.
 
-Provided every verify read returns within ``VERIFY_WAIT`` cycles, the cycles
-from a lookup's first node step to its completion depend only on its number of
-blocks. They do not depend on other tenants' tree contents, on other lookups,
-on decode traffic or on eviction.
+A node step consists of its two table cycles (read both candidate sets, then
+compare) and ``VERIFY_WAIT`` further cycles, which cover the verify read
+including its memory latency, the token compare, the acquire or the
+allocation of the block's page, the insertion of a new node and, after an
+acquire that finds a changed generation, the allocation that replaces it. The
+verify read of a step whose key matched a node reads that node's page header.
+A step whose key matched no node reads the header of page 0. The data of
+every verify read other than a filled node's is discarded, so a miss costs the
+same as a hit.
+
+Latency
+^^^^^^^
+
+A lookup of B blocks (B = ceil(n / 16) for a PREFIX of n tokens) has three
+parts:
+
+#. The start wait S. Block 0's token IDs are fetched and fingerprinted, then
+   the lookup waits for the first table read of its slot, which is at most
+   P - 1 cycles.
+#. B node steps of exactly P cycles each.
+#. One period of P cycles in which the header writes of the last blocks are
+   acknowledged.
+
+The lookup's completion is therefore returned to the command path exactly
+S + (B + 1) x P cycles after the lookup is started. A PREFIX stopped by an
+error or by teardown completes at the end of the period that follows its last
+node step. S depends only on the cycle at which the lookup starts, on the slot
+it takes and on the host memory latency of block 0. It does not depend on
+tree contents, on the hits and misses of other lookups, on decode traffic or
+on eviction. Two PREFIX commands that start in the same cycle and differ only
+in B complete exactly (B2 - B1) x P cycles apart.
+
+The latency is exact while the memories keep within these limits:
+
+=========================== ==================================================
+access                      limit
+=========================== ==================================================
+verify read                 data at the HBM read port within ``VERIFY_WAIT`` -
+                            21 cycles of its AR, which is accepted when
+                            presented
+header token beat write     B response within P - 16 cycles of its AW
+token block of block b + 2  returned by host memory before the node step of
+                            block b + 1 ends
+=========================== ==================================================
+
+When a verify read's data is late, its step waits for the same point of the
+next period, and the lookup continues one period later in its own slot.
+A change of ``VERIFY_WAIT`` takes effect at the next period boundary, and a
+lookup in flight across the change has one step of a length between the two
+periods.
 
 Decode and scheduling
 ---------------------
