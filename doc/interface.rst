@@ -1295,8 +1295,10 @@ error or by teardown completes at the end of the period that follows its last
 node step. S depends only on the cycle at which the lookup starts, on the slot
 it takes and on the host memory latency of block 0. It does not depend on
 tree contents, on the hits and misses of other lookups, on decode traffic or
-on eviction. Two PREFIX commands that start in the same cycle and differ only
-in B complete exactly (B2 - B1) x P cycles apart.
+on eviction. Two lookups that start in the same cycle in the same slot and
+differ only in B complete exactly (B2 - B1) x P cycles apart. At the top
+level, the command path adds its own cycles before the lookup starts and
+after it completes.
 
 The latency is exact while the memories keep within these limits:
 
