@@ -18,6 +18,8 @@ rtl/fk_rtree_pkg.sv
 rtl/fk_rtree_crc.sv
 rtl/fk_rtree_table.sv
 rtl/fk_rtree_hdr.sv
+rtl/fk_rtree_node.sv
+rtl/fk_rtree_mem.sv
 rtl/fk_rtree_ctx.sv
 rtl/fk_rtree.sv
 rtl/fk_sched_pkg.sv

@@ -13,9 +13,10 @@ module fk_rtree_ctx
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [     WheelW-1:0] wheel_i,
-    input logic [ NumTenants-1:0] teardown_mask_i,
-    input logic [VerifyWaitW-1:0] verify_wait_i,
+    // step period, next cycle's values
+    input period_t                  down_next_i,
+    input period_t                  period_next_i,
+    input logic    [NumTenants-1:0] teardown_mask_i,
 
     // lookup start
     input logic        lookup_valid_i,
@@ -37,23 +38,22 @@ module fk_rtree_ctx
     input fingerprint_t             crc_fp_i,
 
     // verify reads
-    input logic          verify_load_i,
-    input lookup_t       verify_ctx_i,
-    input logic          verify_valid_i,
-    input logic          verify_ready_i,
-    input logic    [3:0] verify_tag_i,
-    input logic          vrsp_valid_i,
-    input lookup_t       vrsp_ctx_i,
-    input logic          vrsp_match_i,
-    input logic          vrsp_error_i,
+    input logic             verify_load_i,
+    input lookup_t          verify_ctx_i,
+    input logic             verify_issue_i,
+    input logic    [LookupW-1:0] verify_tag_i,
+    input logic             vrsp_valid_i,
+    input lookup_t          vrsp_ctx_i,
+    input logic             vrsp_match_i,
+    input logic             vrsp_error_i,
 
     // header writes
-    input logic          hq_push_i,
-    input lookup_t       hq_push_ctx_i,
-    input logic          hq_pop_i,
-    input lookup_t       hq_pop_ctx_i,
-    input logic          hdr_wr_rsp_valid_i,
-    input logic    [3:0] hdr_wr_rsp_tag_i,
+    input logic                hq_push_i,
+    input lookup_t             hq_push_ctx_i,
+    input logic                hq_pop_i,
+    input lookup_t             hq_pop_ctx_i,
+    input logic                hdr_wr_rsp_valid_i,
+    input logic    [LookupW-1:0] hdr_wr_rsp_tag_i,
 
     // node table compare and write
     input logic         [        1:0][NumWays-1:0] way_valid_i,
@@ -70,50 +70,58 @@ module fk_rtree_ctx
     input node_key_t                               wr_key_i,
     input fingerprint_t                            wr_fp_i,
 
-    // decisions of this cycle
-    output logic         idle_o,
-    output logic         start_o,
-    output logic         finish_o,
-    output logic         alloc_step_o,
-    output logic         p2_step_o,
-    output logic         p3_step_o,
-    output logic         insert_o,
-    output logic         verify_req_o,
-    output logic         fetch_req_o,
-    output logic         hit_o,
-    output node_key_t    key_o,
-    output fingerprint_t fp_o,
+    // requests of this cycle
+    output logic                      idle_o,
+    output logic                      start_o,
+    output logic                      finish_o,
+    output logic                      step_o,
+    output step_req_t                 step_req_o,
+    output logic                      insert_o,
+    output logic                      insert_bank_o,
+    output logic         [       1:0] insert_way_o,
+    output logic         [SetIdxW-1:0] insert_set_o,
+    output node_entry_t               insert_entry_o,
+    output logic                      verify_req_o,
+    output page_t                     verify_page_o,
+    output logic                      fetch_req_o,
+    output tok_fetch_req_t            fetch_o,
+    output node_key_t                 key_o,
+    output fingerprint_t              fp_o,
+    output lookup_rsp_t               done_o,
 
     // walk state
-    output ctx_info_t                info_o,
-    output count_t                   blk_o,
-    output count_t                   fetch_blk_o,
-    output host_addr_t               fetch_addr_o,
-    output status_e                  status_o,
-    output count_t                   hits_o,
-    output count_t                   mapped_o,
-    output page_t                    anchor_o,
-    output logic                     root_o,
-    output page_t                    parent_o,
-    output logic                     hdr_queued_o,
-    output logic       [HdrOutW-1:0] hdr_out_o,
-    output logic                     cand_o,
-    output page_t                    match_page_o,
-    output gen_t                     match_gen_o,
-    output logic       [SetIdxW-1:0] set0_o,
-    output logic       [SetIdxW-1:0] set1_o,
-    output logic       [NumWays-1:0] valid0_o,
-    output logic       [NumWays-1:0] valid1_o,
-    output page_t                    alloc_page_o,
-    output gen_t                     alloc_gen_o,
-    output logic                     pend_alloc_o,
-    output logic                     inserted_o,
-    output logic                     ins_bank_o,
-    output logic       [        1:0] ins_way_o
+    output ctx_info_t info_o,
+    output count_t    blk_o,
+    output logic      pend_alloc_o,
+    output logic      hdr_busy_o
 );
 
   typedef logic [SetIdxW-1:0] set_idx_t;
 
+  // position in the step period
+  period_t ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= slot_ahead(period_t'(1), period_t'(MinVerifyWait + 2), Index);
+    end else begin
+      ahead_q <= slot_ahead(down_next_i, period_next_i, Index);
+    end
+  end
+
+  logic at_start;
+  logic at_step;
+  logic at_insert;
+  logic at_retry;
+  logic at_advance;
+
+  assign at_start   = ahead_q == period_t'(AheadStart);
+  assign at_step    = ahead_q == period_t'(AheadStep);
+  assign at_insert  = ahead_q == period_t'(AheadInsert);
+  assign at_retry   = ahead_q == period_t'(AheadRetry);
+  assign at_advance = ahead_q == period_t'(AheadAdvance);
+
+  // walk
   ctx_state_e state_q;
   ctx_info_t info_q;
   count_t blk_q;
@@ -146,86 +154,43 @@ module fk_rtree_ctx
   logic key_exists_q;
   page_t alloc_page_q;
   gen_t alloc_gen_q;
+  logic alloc_ok_q;
   logic pend_alloc_q;
   logic pend_acquire_q;
+  logic pend_insert_q;
   logic acquired_q;
+  logic retry_q;
   logic inserted_q;
   logic ins_bank_q;
   logic [1:0] ins_way_q;
-  logic [VerifyWaitW:0] vcount_q;
   logic vissued_q;
   logic varrived_q;
   logic vmatch_q;
   logic verror_q;
 
-  // decisions
-  logic ctx_start;
-  logic ctx_finish;
-  logic ctx_alloc_step;
-  logic ctx_p2_step;
-  logic ctx_p3_step;
-  logic ctx_insert;
-  logic ctx_verify_req;
-  logic ctx_fetch_req;
-  logic ctx_full_block;
-  logic ctx_verify_ready;
-  logic ctx_hit;
-  node_key_t ctx_key;
-  fingerprint_t ctx_fp;
-
   logic cur;
   logic quiet;
   logic want_finish;
+  logic full_block;
+  logic torn_down;
+  node_key_t key;
 
   assign cur = blk_q[0];
-  assign ctx_key = '{domain: info_q.domain, root: root_q, parent: parent_q};
-  assign ctx_fp = fp_q[cur];
-  assign ctx_full_block = blk_q < info_q.full_blocks;
-  assign quiet = (fetch_out_q == '0) && !hdr_queued_q;
-  assign want_finish = (status_q != ST_OK) || (blk_q == info_q.blocks) ||
-      teardown_mask_i[TenantIdxW'(info_q.tenant)];
-
-  // decisions taken the cycle before the lookup's read slot
-  assign ctx_finish = (state_q == CtxWait) && at_slot(wheel_i, Index, 31) && want_finish && quiet;
-  assign ctx_start = (state_q == CtxWait) && at_slot(
-      wheel_i, Index, 31
-  ) && !want_finish && tok_ready_q[cur] && !hdr_queued_q && !(&hdr_out_q);
-
-  assign ctx_alloc_step = (state_q == CtxAlloc) && !cand_q;
-  assign ctx_verify_ready = vissued_q && varrived_q && (vcount_q >= {1'b0, verify_wait_i});
-  assign ctx_p2_step = (state_q == CtxVerifyWait) && ctx_verify_ready && at_slot(
-      wheel_i, Index, 29
-  ) && cand_q && !verror_q;
-  assign ctx_hit = vmatch_q && !verror_q;
-
-  assign ctx_insert = (state_q == CtxInsert) && !cand_q && ctx_full_block &&
-      !stop_q && !key_exists_q && (status_q == ST_OK) && !verror_q &&
-      (!(&valid0_q) || !(&valid1_q));
-
-  assign ctx_p3_step = (state_q == CtxRetry) && at_slot(
-      wheel_i, Index, 2
-  ) && (inserted_q || (pend_acquire_q && step_rsp_valid_i &&
-                       (step_rsp_i.lookup == lookup_t'(Index)) && !step_rsp_i.hit));
-
-  assign ctx_verify_req = state_q == CtxVerify;
-
-  // a slot whose tokens wait in the header queue is not refilled
-  assign ctx_fetch_req = (state_q != CtxIdle) && (status_q == ST_OK) &&
-      !teardown_mask_i[TenantIdxW'(info_q.tenant)] && (fetch_blk_q < info_q.blocks) &&
-      !slot_busy_q[fetch_blk_q[0]] &&
-      !(hdr_queued_q && (hdr_slot_q == fetch_blk_q[0]));
+  assign key = '{domain: info_q.domain, root: root_q, parent: parent_q};
+  assign full_block = blk_q < info_q.full_blocks;
+  assign torn_down = teardown_mask_i[TenantIdxW'(info_q.tenant)];
+  assign quiet = (fetch_out_q == '0) && !hdr_queued_q && (hdr_out_q == '0);
+  assign want_finish = (status_q != ST_OK) || (blk_q == info_q.blocks) || torn_down;
 
   logic accept;
   logic rsp_here;
-  logic write_snoop;
-  logic snooping;
   logic fetch_here;
   logic tok_here;
   logic crc_here;
   logic vrsp_here;
   logic hdr_done_here;
   logic hdr_issue_here;
-  logic p2_issue;
+  logic verify_here;
 
   assign accept = lookup_valid_i && lookup_ready_i && (lookup_i.lookup == lookup_t'(Index));
   assign rsp_here = step_rsp_valid_i && (step_rsp_i.lookup == lookup_t'(Index));
@@ -234,11 +199,65 @@ module fk_rtree_ctx
   assign crc_here = crc_valid_i && (crc_tag_i[LookupW:1] == lookup_t'(Index));
   assign vrsp_here = vrsp_valid_i && (vrsp_ctx_i == lookup_t'(Index));
   assign hdr_issue_here = hq_push_i && (hq_push_ctx_i == lookup_t'(Index));
-  assign hdr_done_here = hdr_wr_rsp_valid_i && (hdr_wr_rsp_tag_i == 4'(Index));
-  assign p2_issue = (state_q == CtxVerifyWait) && ctx_verify_ready && at_slot(wheel_i, Index, 29);
-  assign snooping = (state_q == CtxAlloc) || (state_q == CtxAllocWait) ||
-      (state_q == CtxVerify) || (state_q == CtxVerifyWait);
-  assign write_snoop = wr_en_i && snooping;
+  assign hdr_done_here = hdr_wr_rsp_valid_i && (hdr_wr_rsp_tag_i == LookupW'(Index));
+  assign verify_here = verify_issue_i && (verify_tag_i == LookupW'(Index));
+
+  // decisions, each in a cycle the slot owns
+  logic ctx_start;
+  logic ctx_finish;
+  logic ctx_drain;
+  logic hit;
+  logic step_main;
+  logic step_retry;
+  logic ctx_insert;
+
+  assign ctx_start = (state_q == CtxWait) && at_start && !want_finish && tok_ready_q[cur];
+  assign ctx_drain = (state_q == CtxWait) && at_start && want_finish;
+  assign ctx_finish = (state_q == CtxDrain) && at_start && quiet;
+
+  // a step whose verify data or header queue entry is late waits a whole period
+  logic step_ready;
+
+  assign step_ready = (state_q == CtxVerifyWait) && at_step && varrived_q && !hdr_queued_q &&
+      !(&hdr_out_q);
+  assign hit = cand_q && vmatch_q && !verror_q;
+  assign step_main = step_ready && !verror_q && (status_q == ST_OK);
+  assign step_retry = (state_q == CtxStep) && at_retry && (inserted_q || retry_q);
+
+  // the write of this cycle counts, so two inserts never pick the same way
+  logic [NumWays-1:0] valid0_now;
+  logic [NumWays-1:0] valid1_now;
+  logic key_exists_now;
+  logic write_snoop;
+
+  assign write_snoop = wr_en_i && ((state_q == CtxVerify) || (state_q == CtxVerifyWait) ||
+                                   (state_q == CtxStep));
+
+  always_comb begin
+    valid0_now = valid0_q;
+    valid1_now = valid1_q;
+    key_exists_now = key_exists_q;
+    if (write_snoop) begin
+      if (!wr_bank_i && (wr_set_i == set0_q)) begin
+        valid0_now[wr_way_i] = wr_valid_i;
+      end
+      if (wr_bank_i && (wr_set_i == set1_q)) begin
+        valid1_now[wr_way_i] = wr_valid_i;
+      end
+      if (wr_valid_i && (wr_key_i == key) && (wr_fp_i == fp_q[cur])) begin
+        key_exists_now = 1'b1;
+      end
+    end
+  end
+
+  logic insert_bank;
+  logic [1:0] insert_way;
+
+  assign insert_bank = count_free(valid1_now) > count_free(valid0_now);
+  assign insert_way = insert_bank ? first_free(valid1_now) : first_free(valid0_now);
+
+  assign ctx_insert = (state_q == CtxStep) && at_insert && !cand_q && alloc_ok_q && full_block &&
+      !stop_q && !key_exists_now && (status_q == ST_OK) && (!(&valid0_now) || !(&valid1_now));
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,28 +267,32 @@ module fk_rtree_ctx
       unique case (state_q)
         CtxIdle: if (accept) state_q <= CtxWait;
         CtxWait: begin
-          if (ctx_finish) begin
-            state_q <= CtxIdle;
+          if (ctx_drain) begin
+            state_q <= CtxDrain;
           end else if (ctx_start) begin
             state_q <= CtxRead;
           end
         end
         CtxRead: state_q <= CtxCompare;
-        CtxCompare: state_q <= CtxAlloc;
-        CtxAlloc: state_q <= CtxAllocWait;
-        CtxAllocWait: if (at_slot(wheel_i, Index, 7)) state_q <= CtxVerify;
-        CtxVerify:
-        if (verify_load_i && (verify_ctx_i == lookup_t'(Index))) state_q <= CtxVerifyWait;
-        CtxVerifyWait: if (p2_issue) state_q <= CtxInsert;
-        CtxInsert: state_q <= CtxRetry;
-        CtxRetry: if (at_slot(wheel_i, Index, 2)) state_q <= CtxRetryWait;
-        CtxRetryWait: if (at_slot(wheel_i, Index, 7)) state_q <= CtxWait;
+        CtxCompare: state_q <= CtxVerify;
+        CtxVerify: begin
+          if (verify_load_i && (verify_ctx_i == lookup_t'(Index))) begin
+            state_q <= CtxVerifyWait;
+          end
+        end
+        CtxVerifyWait: if (step_ready) state_q <= CtxStep;
+        CtxStep: if (at_advance) state_q <= CtxWait;
+        CtxDrain: if (ctx_finish) state_q <= CtxIdle;
         default: state_q <= CtxIdle;
       endcase
     end
   end
 
   // walk progress
+  logic retry_failed;
+
+  assign retry_failed = rsp_here && pend_alloc_q && step_rsp_i.no_space;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_q <= '0;
@@ -330,21 +353,23 @@ module fk_rtree_ctx
       if (rsp_here && pend_alloc_q && step_rsp_i.no_space) begin
         status_q <= ST_NO_SPACE;
       end
-      if ((state_q == CtxVerifyWait) && p2_issue && verror_q) begin
+      if (step_ready && verror_q) begin
         status_q <= ST_MEM_ERROR;
       end
-      if ((state_q == CtxRetryWait) && at_slot(wheel_i, Index, 7)) begin
+
+      // next block, with the page of an allocation answered in this cycle
+      if ((state_q == CtxStep) && at_advance) begin
         blk_q <= blk_q + 1'b1;
         slot_busy_q[cur] <= 1'b0;
         tok_ready_q[cur] <= 1'b0;
         root_q <= 1'b0;
-        if (cand_q && ctx_hit && acquired_q) begin
+        if (hit && acquired_q) begin
           hits_q   <= hits_q + 1'b1;
           mapped_q <= mapped_q + 1'b1;
           anchor_q <= match_page_q;
           parent_q <= match_page_q;
         end else begin
-          if (!(rsp_here && pend_alloc_q && step_rsp_i.no_space) && (status_q == ST_OK)) begin
+          if (!retry_failed && (status_q == ST_OK)) begin
             mapped_q <= mapped_q + 1'b1;
           end
           parent_q <= (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
@@ -362,49 +387,57 @@ module fk_rtree_ctx
     if (!rst_ni) begin
       pend_alloc_q <= 1'b0;
       pend_acquire_q <= 1'b0;
+      pend_insert_q <= 1'b0;
       acquired_q <= 1'b0;
+      retry_q <= 1'b0;
+      alloc_ok_q <= 1'b0;
       inserted_q <= 1'b0;
       vissued_q <= 1'b0;
       varrived_q <= 1'b0;
-      vcount_q <= '0;
       cand_q <= 1'b0;
     end else begin
       if (ctx_start) begin
         acquired_q <= 1'b0;
+        retry_q <= 1'b0;
+        alloc_ok_q <= 1'b0;
         inserted_q <= 1'b0;
+        vissued_q <= 1'b0;
+        varrived_q <= 1'b0;
       end
 
       // compare result, with the write of the same cycle already applied
       if (state_q == CtxCompare) begin
-        cand_q <= !miss_q && ctx_full_block && (|way_match_i) && match_filled_i;
+        cand_q <= !miss_q && full_block && (|way_match_i) && match_filled_i;
       end
 
-      if (ctx_alloc_step || (ctx_p2_step && !ctx_hit) || (ctx_p3_step && !inserted_q)) begin
+      if ((step_main && !hit) || (step_retry && retry_q)) begin
         pend_alloc_q <= 1'b1;
       end else if (rsp_here) begin
         pend_alloc_q <= 1'b0;
       end
-      if (ctx_p2_step && ctx_hit) begin
+      if (step_main && hit) begin
         pend_acquire_q <= 1'b1;
       end else if (rsp_here) begin
         pend_acquire_q <= 1'b0;
       end
+      if (step_retry && inserted_q) begin
+        pend_insert_q <= 1'b1;
+      end else if (rsp_here) begin
+        pend_insert_q <= 1'b0;
+      end
       if (rsp_here && pend_acquire_q) begin
         acquired_q <= step_rsp_i.hit;
+        retry_q <= !step_rsp_i.hit;
+      end
+      if (rsp_here && pend_alloc_q) begin
+        alloc_ok_q <= !step_rsp_i.no_space;
       end
       if (ctx_insert) begin
         inserted_q <= 1'b1;
       end
 
-      if (state_q == CtxAllocWait) begin
-        vissued_q  <= 1'b0;
-        varrived_q <= 1'b0;
-      end
-      if (verify_valid_i && verify_ready_i && (verify_tag_i == 4'(Index))) begin
+      if (verify_here) begin
         vissued_q <= 1'b1;
-        vcount_q  <= '0;
-      end else if (vissued_q && !(&vcount_q)) begin
-        vcount_q <= vcount_q + 1'b1;
       end
       if (vrsp_here) begin
         varrived_q <= 1'b1;
@@ -438,29 +471,15 @@ module fk_rtree_ctx
       valid0_q <= way_valid_i[0];
       valid1_q <= way_valid_i[1];
       key_exists_q <= |way_match_i;
-    end else if (write_snoop) begin
-      if (!wr_bank_i && (wr_set_i == set0_q)) begin
-        valid0_q[wr_way_i] <= wr_valid_i;
-      end
-      if (wr_bank_i && (wr_set_i == set1_q)) begin
-        valid1_q[wr_way_i] <= wr_valid_i;
-      end
-      if (wr_valid_i && (wr_key_i == ctx_key) && (wr_fp_i == ctx_fp)) begin
-        key_exists_q <= 1'b1;
-      end
+    end else begin
+      valid0_q <= valid0_now;
+      valid1_q <= valid1_now;
+      key_exists_q <= key_exists_now;
     end
 
     if (ctx_insert) begin
-      ins_bank_q <= count_free(valid1_q) > count_free(valid0_q);
-      ins_way_q <= (count_free(
-          valid1_q
-      ) > count_free(
-          valid0_q
-      )) ? first_free(
-          valid1_q
-      ) : first_free(
-          valid0_q
-      );
+      ins_bank_q <= insert_bank;
+      ins_way_q  <= insert_way;
     end
 
     if (rsp_here && pend_alloc_q) begin
@@ -474,48 +493,91 @@ module fk_rtree_ctx
     end
   end
 
-  `FK_ASSERT(rsp_expected, rsp_here |-> pend_alloc_q || pend_acquire_q || (state_q == CtxRetryWait))
-  `FK_ASSERT(verify_rsp_expected, vrsp_here |-> state_q == CtxVerifyWait)
-  `FK_ASSERT(tok_expected, tok_here |-> fetch_out_q != '0)
-  `FK_ASSERT(accept_idle, accept |-> state_q == CtxIdle)
+  // node step request: acquire or allocate, then insert or allocate again
+  step_op_e step_op;
+
+  always_comb begin
+    if (step_main) begin
+      step_op = hit ? STEP_ACQUIRE : STEP_ALLOC;
+    end else begin
+      step_op = inserted_q ? STEP_INSERT : STEP_ALLOC;
+    end
+  end
+
+  assign step_o = step_main || step_retry;
+
+  always_comb begin
+    step_req_o.op = step_op;
+    step_req_o.lookup = lookup_t'(Index);
+    step_req_o.tenant = info_q.tenant;
+    step_req_o.seq = info_q.seq;
+    step_req_o.block = block_t'(blk_q);
+    step_req_o.page = (step_op == STEP_ACQUIRE) ? match_page_q : alloc_page_q;
+    step_req_o.gen = (step_op == STEP_ACQUIRE) ? match_gen_q : alloc_gen_q;
+    step_req_o.has_parent = !root_q;
+    step_req_o.parent = parent_q;
+    step_req_o.loc.bank = ins_bank_q;
+    step_req_o.loc.set = SetW'(ins_bank_q ? set1_q : set0_q);
+    step_req_o.loc.way = ins_way_q;
+  end
+
+  // node insertion
+  assign insert_o = ctx_insert;
+  assign insert_bank_o = insert_bank;
+  assign insert_way_o = insert_way;
+  assign insert_set_o = insert_bank ? set1_q : set0_q;
+  assign insert_entry_o = '{
+          valid: 1'b1,
+          filled: 1'b0,
+          key: key,
+          fp: fp_q[cur],
+          page: alloc_page_q,
+          gen: alloc_gen_q
+      };
+
+  // the verify read of a step with no matching node reads page 0, whose data is dropped
+  assign verify_req_o  = state_q == CtxVerify;
+  assign verify_page_o = match_page_q;
+
+  // a slot whose tokens wait in the header queue is not refilled
+  assign fetch_req_o = (state_q != CtxIdle) && (state_q != CtxDrain) && (status_q == ST_OK) &&
+      !torn_down && (fetch_blk_q < info_q.blocks) && !slot_busy_q[fetch_blk_q[0]] &&
+      !(hdr_queued_q && (hdr_slot_q == fetch_blk_q[0]));
+  assign fetch_o = '{lookup: lookup_t'(Index), block: block_t'(fetch_blk_q), address: fetch_addr_q};
+
+  // completion
+  always_comb begin
+    done_o.lookup = lookup_t'(Index);
+    done_o.cmd = info_q.cmd;
+    if (status_q != ST_OK) begin
+      done_o.status = status_q;
+    end else if (blk_q == info_q.blocks) begin
+      done_o.status = ST_OK;
+    end else begin
+      done_o.status = ST_ABORTED;
+    end
+    done_o.hits = (BlockW + 1)'(hits_q);
+    done_o.mapped = (BlockW + 1)'(mapped_q);
+    done_o.anchor = anchor_q;
+  end
 
   assign idle_o = state_q == CtxIdle;
   assign start_o = ctx_start;
   assign finish_o = ctx_finish;
-  assign alloc_step_o = ctx_alloc_step;
-  assign p2_step_o = ctx_p2_step;
-  assign p3_step_o = ctx_p3_step;
-  assign insert_o = ctx_insert;
-  assign verify_req_o = ctx_verify_req;
-  assign fetch_req_o = ctx_fetch_req;
-  assign hit_o = ctx_hit;
-  assign key_o = ctx_key;
-  assign fp_o = ctx_fp;
-
+  assign key_o = key;
+  assign fp_o = fp_q[cur];
   assign info_o = info_q;
   assign blk_o = blk_q;
-  assign fetch_blk_o = fetch_blk_q;
-  assign fetch_addr_o = fetch_addr_q;
-  assign status_o = status_q;
-  assign hits_o = hits_q;
-  assign mapped_o = mapped_q;
-  assign anchor_o = anchor_q;
-  assign root_o = root_q;
-  assign parent_o = parent_q;
-  assign hdr_queued_o = hdr_queued_q;
-  assign hdr_out_o = hdr_out_q;
-  assign cand_o = cand_q;
-  assign match_page_o = match_page_q;
-  assign match_gen_o = match_gen_q;
-  assign set0_o = set0_q;
-  assign set1_o = set1_q;
-  assign valid0_o = valid0_q;
-  assign valid1_o = valid1_q;
-  assign alloc_page_o = alloc_page_q;
-  assign alloc_gen_o = alloc_gen_q;
   assign pend_alloc_o = pend_alloc_q;
-  assign inserted_o = inserted_q;
-  assign ins_bank_o = ins_bank_q;
-  assign ins_way_o = ins_way_q;
+  assign hdr_busy_o = hdr_queued_q || (hdr_out_q != '0);
+
+  `FK_ASSERT(rsp_expected, rsp_here |-> pend_alloc_q || pend_acquire_q || pend_insert_q)
+  `FK_ASSERT(one_header_queued, hdr_issue_here |-> !hdr_queued_q)
+  `FK_ASSERT(verify_rsp_expected, vrsp_here |-> (state_q == CtxVerifyWait) && vissued_q)
+  `FK_ASSERT(tok_expected, tok_here |-> fetch_out_q != '0)
+  `FK_ASSERT(accept_idle, accept |-> state_q == CtxIdle)
+  `FK_ASSERT(step_answered, step_o |-> !pend_alloc_q && !pend_acquire_q && !pend_insert_q)
+  `FK_ASSERT(one_step_request, !(step_main && step_retry))
+  `FK_ASSERT(ahead_in_period, ahead_q != '0)
 
 endmodule

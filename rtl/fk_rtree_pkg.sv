@@ -3,12 +3,22 @@ package fk_rtree_pkg;
 
   localparam int unsigned NumWays = 4;
   localparam int unsigned CountW = BlockW + 1;
-  localparam int unsigned WheelW = $clog2(2 * NumLookups);
+  localparam int unsigned PeriodW = VerifyWaitW + 1;
   localparam int unsigned TokenW = 32;
   localparam int unsigned HdrOutW = 5;
 
   typedef logic [CountW-1:0] count_t;
-  typedef logic [WheelW-1:0] wheel_t;
+  typedef logic [PeriodW-1:0] period_t;
+
+  // the step period is VERIFY_WAIT + 2; below this the owned cycles of two slots could meet
+  localparam int unsigned MinVerifyWait = 38;
+
+  // cycles before a slot's next table read at which each late part of a node step is decided
+  localparam int unsigned AheadStart = 1;
+  localparam int unsigned AheadAdvance = 2;
+  localparam int unsigned AheadRetry = AheadAdvance + PgmStepLat + 1;
+  localparam int unsigned AheadInsert = AheadRetry + 1;
+  localparam int unsigned AheadStep = AheadInsert + PgmStepLat + 2;
 
   typedef struct packed {
     domain_t domain;
@@ -25,18 +35,15 @@ package fk_rtree_pkg;
     gen_t gen;
   } node_entry_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     CtxIdle,
     CtxWait,
     CtxRead,
     CtxCompare,
-    CtxAlloc,
-    CtxAllocWait,
     CtxVerify,
     CtxVerifyWait,
-    CtxInsert,
-    CtxRetry,
-    CtxRetryWait
+    CtxStep,
+    CtxDrain
   } ctx_state_e;
 
   typedef struct packed {
@@ -69,10 +76,14 @@ package fk_rtree_pkg;
     return way;
   endfunction
 
-  // slot wheel: lookup c reads the table at 2c, writes at 2c+31, uses the step port at 2c+3
-  // (allocate and retry) and 2c+30 (acquire), and issues its verify read at 2c+9
-  function automatic logic at_slot(wheel_t now, int unsigned ctx, int unsigned offset);
-    return now == wheel_t'(2 * ctx + offset);
+  // cycles until slot s next reads the table, from the same count for slot 0
+  function automatic period_t slot_ahead(period_t down, period_t period, int unsigned slot);
+    logic [PeriodW:0] ahead;
+    ahead = {1'b0, down} + (PeriodW + 1)'(2 * slot);
+    if (ahead > {1'b0, period}) begin
+      ahead = ahead - {1'b0, period};
+    end
+    return period_t'(ahead);
   endfunction
 
 endpackage

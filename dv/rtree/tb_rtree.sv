@@ -8,8 +8,8 @@ module tb;
   localparam int unsigned SetBits = $clog2(NumSets);
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
-  localparam int unsigned VerifyWait = 16;
-  localparam int unsigned StepCycles = 64;
+  localparam int unsigned VerifyWait = 40;
+  localparam int unsigned StepCycles = VerifyWait + 2;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 
@@ -429,7 +429,7 @@ module tb;
   longint unsigned wrsp_due[$];
   int verify_ready_pct = 100;
   int hdr_ready_pct = 100;
-  int verify_lat = VerifyWait - 4;
+  int verify_lat = VerifyWait - 20;
 
   always @(posedge clk) begin
     verify_ready <= rst_n && ($urandom_range(1, 100) <= verify_ready_pct);

@@ -1,0 +1,253 @@
+`include "fk_assert.svh"
+
+module fk_rtree_mem
+  import fk_pkg::*;
+  import fk_rtree_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input hbm_addr_t hdr_base_i,
+
+    // per lookup
+    input logic           [NumLookups-1:0] fetch_req_i,
+    input tok_fetch_req_t                  fetch_i      [NumLookups],
+    input ctx_info_t                       info_i       [NumLookups],
+    input logic           [NumLookups-1:0] slot_i,
+    input logic           [NumLookups-1:0] verify_req_i,
+    input page_t                           verify_page_i[NumLookups],
+    input logic           [NumLookups-1:0] pend_alloc_i,
+
+    // token fetch
+    output logic    fetch_load_o,
+    output lookup_t fetch_ctx_o,
+
+    output logic           tok_fetch_valid_o,
+    input  logic           tok_fetch_ready_i,
+    output tok_fetch_req_t tok_fetch_o,
+    input  logic           tok_data_valid_i,
+    output logic           tok_data_ready_o,
+    input  tok_fetch_rsp_t tok_data_i,
+
+    // fingerprints
+    output logic                     crc_valid_o,
+    output logic         [LookupW:0] crc_tag_o,
+    output fingerprint_t             crc_fp_o,
+
+    // verify reads
+    output logic    verify_load_o,
+    output lookup_t verify_ctx_o,
+    output logic    verify_issue_o,
+
+    output logic       verify_valid_o,
+    input  logic       verify_ready_i,
+    output md_rd_req_t verify_o,
+    input  logic       verify_rsp_valid_i,
+    input  md_rd_rsp_t verify_rsp_i,
+
+    output logic    vrsp_valid_o,
+    output lookup_t vrsp_ctx_o,
+    output logic    vrsp_match_o,
+    output logic    vrsp_error_o,
+
+    // token beats of new headers
+    input  logic      step_rsp_valid_i,
+    input  step_rsp_t step_rsp_i,
+    output logic      hq_push_o,
+    output lookup_t   hq_push_ctx_o,
+    output logic      hq_pop_o,
+    output lookup_t   hq_pop_ctx_o,
+
+    output logic       hdr_wr_valid_o,
+    input  logic       hdr_wr_ready_i,
+    output md_wr_req_t hdr_wr_o
+);
+
+  // token fetch, round robin over lookups
+  logic fetch_valid_q;
+  tok_fetch_req_t fetch_q;
+  lookup_t fetch_ctx;
+  lookup_t fetch_last_q;
+
+  always_comb begin
+    lookup_t candidate;
+    logic found;
+    fetch_ctx = '0;
+    found = 1'b0;
+    for (int i = 1; i <= NumLookups; i++) begin
+      candidate = fetch_last_q + lookup_t'(i);
+      if (fetch_req_i[candidate] && !found) begin
+        fetch_ctx = candidate;
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign fetch_load_o = (|fetch_req_i) && (!fetch_valid_q || tok_fetch_ready_i);
+  assign fetch_ctx_o  = fetch_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_last_q  <= '0;
+    end else if (fetch_load_o) begin
+      fetch_valid_q <= 1'b1;
+      fetch_last_q  <= fetch_ctx;
+    end else if (tok_fetch_ready_i) begin
+      fetch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_load_o) begin
+      fetch_q <= fetch_i[fetch_ctx];
+    end
+  end
+
+  assign tok_fetch_valid_o = fetch_valid_q;
+  assign tok_fetch_o = fetch_q;
+  assign tok_data_ready_o = 1'b1;
+
+  // tokens past the end of a partial last block are zero
+  hbm_data_t tok_masked;
+  lookup_t tok_ctx;
+  logic [LookupW:0] tok_addr;
+
+  assign tok_ctx  = tok_data_i.lookup;
+  assign tok_addr = {tok_ctx, tok_data_i.block[0]};
+
+  always_comb begin
+    tok_masked = tok_data_i.tokens;
+    if ((count_t'(tok_data_i.block) == info_i[tok_ctx].full_blocks) &&
+        (info_i[tok_ctx].tail_tokens != '0)) begin
+      for (int i = 0; i < PageTokens; i++) begin
+        if (i >= int'(info_i[tok_ctx].tail_tokens)) begin
+          tok_masked[TokenW*i+:TokenW] = '0;
+        end
+      end
+    end
+  end
+
+  fk_rtree_crc #(
+      .LabelW(LookupW + 1)
+  ) u_crc (
+      .clk_i,
+      .rst_ni,
+      .valid_i(tok_data_valid_i),
+      .label_i(tok_addr),
+      .data_i (tok_masked),
+      .valid_o(crc_valid_o),
+      .label_o(crc_tag_o),
+      .fp_o   (crc_fp_o)
+  );
+
+  // verify reads: the first requester in index order, normally the only one
+  logic verify_valid_q;
+  md_rd_req_t verify_q;
+  lookup_t verify_ctx;
+
+  always_comb begin
+    verify_ctx = '0;
+    for (int c = NumLookups - 1; c >= 0; c--) begin
+      if (verify_req_i[c]) begin
+        verify_ctx = lookup_t'(c);
+      end
+    end
+  end
+
+  assign verify_load_o  = (|verify_req_i) && (!verify_valid_q || verify_ready_i);
+  assign verify_ctx_o   = verify_ctx;
+  assign verify_issue_o = verify_valid_q && verify_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_valid_q <= 1'b0;
+    end else if (verify_load_o) begin
+      verify_valid_q <= 1'b1;
+    end else if (verify_ready_i) begin
+      verify_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verify_load_o) begin
+      verify_q.addr <= hdr_base_i + HbmAddrW'({verify_page_i[verify_ctx], 7'b0});
+      verify_q.tag  <= verify_ctx;
+    end
+  end
+
+  assign verify_valid_o = verify_valid_q;
+  assign verify_o = verify_q;
+
+  // verify data against the block's tokens
+  logic vrsp_valid_q;
+  lookup_t vrsp_ctx_q;
+  logic vrsp_error_q;
+  hbm_data_t vrsp_data_q;
+  hbm_data_t tok_verify;
+  lookup_t vrsp_ctx;
+
+  assign vrsp_ctx = lookup_t'(verify_rsp_i.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vrsp_valid_q <= 1'b0;
+    end else begin
+      vrsp_valid_q <= verify_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verify_rsp_valid_i) begin
+      vrsp_ctx_q   <= vrsp_ctx;
+      vrsp_error_q <= verify_rsp_i.error;
+      vrsp_data_q  <= verify_rsp_i.data;
+    end
+  end
+
+  // a second copy of the token blocks in fk_rtree_hdr serves the header writes
+  fk_ram_1r1w #(
+      .Width(HbmDataW),
+      .Depth(2 * NumLookups)
+  ) u_tok_verify (
+      .clk_i,
+      .we_i   (tok_data_valid_i),
+      .waddr_i(tok_addr),
+      .wdata_i(tok_masked),
+      .re_i   (verify_rsp_valid_i),
+      .raddr_i({vrsp_ctx, slot_i[vrsp_ctx]}),
+      .rdata_o(tok_verify)
+  );
+
+  assign vrsp_valid_o = vrsp_valid_q;
+  assign vrsp_ctx_o   = vrsp_ctx_q;
+  assign vrsp_match_o = vrsp_data_q == tok_verify;
+  assign vrsp_error_o = vrsp_error_q;
+
+  // header token beats of allocated pages
+  assign hq_push_ctx_o = step_rsp_i.lookup;
+  assign hq_push_o = step_rsp_valid_i && pend_alloc_i[step_rsp_i.lookup] && !step_rsp_i.no_space;
+
+  fk_rtree_hdr u_hdr (
+      .clk_i,
+      .rst_ni,
+      .hdr_base_i,
+      .tok_we_i   (tok_data_valid_i),
+      .tok_waddr_i(tok_addr),
+      .tok_wdata_i(tok_masked),
+      .push_i     (hq_push_o),
+      .push_ctx_i (hq_push_ctx_o),
+      .push_slot_i(slot_i[hq_push_ctx_o]),
+      .push_page_i(step_rsp_i.page),
+      .pop_o      (hq_pop_o),
+      .pop_ctx_o  (hq_pop_ctx_o),
+      .hdr_wr_valid_o,
+      .hdr_wr_ready_i,
+      .hdr_wr_o
+  );
+
+  `FK_ASSERT_HANDSHAKE(tok_data_hs, tok_data_valid_i, tok_data_ready_o, tok_data_i)
+  `FK_ASSERT_HANDSHAKE(tok_fetch_hold, tok_fetch_valid_o, tok_fetch_ready_i, tok_fetch_o)
+  `FK_ASSERT_HANDSHAKE(verify_hold, verify_valid_o, verify_ready_i, verify_o)
+
+endmodule

@@ -1,0 +1,251 @@
+`include "fk_assert.svh"
+
+module fk_rtree_node
+  import fk_pkg::*;
+  import fk_rtree_pkg::*;
+#(
+    parameter int unsigned NumPages = 65536,
+    localparam int unsigned NumSets = NumPages / 8,
+    localparam int unsigned SetIdxW = $clog2(NumSets)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic sweep_done_o,
+
+    // a lookup reads both candidate sets of its key next cycle
+    input logic         read_i,
+    input node_key_t    read_key_i,
+    input fingerprint_t read_fp_i,
+
+    // a lookup inserts next cycle
+    input logic                     insert_i,
+    input logic                     insert_bank_i,
+    input logic        [       1:0] insert_way_i,
+    input logic        [SetIdxW-1:0] insert_set_i,
+    input node_entry_t              insert_entry_i,
+
+    // node removal and filled bits, in cycles the lookups leave
+    input  logic      node_cmd_valid_i,
+    output logic      node_cmd_ready_o,
+    input  node_cmd_t node_cmd_i,
+
+    // compare of the read two cycles back
+    output logic         [1:0][      NumWays-1:0] way_valid_o,
+    output logic         [1:0][      NumWays-1:0] way_match_o,
+    output logic                                  match_filled_o,
+    output page_t                                 match_page_o,
+    output gen_t                                  match_gen_o,
+    output logic         [1:0][SetIdxW-1:0]       cmp_set_o,
+
+    // the write of this cycle
+    output logic                      wr_en_o,
+    output logic                      wr_bank_o,
+    output logic        [        1:0] wr_way_o,
+    output logic        [SetIdxW-1:0] wr_set_o,
+    output node_entry_t               wr_entry_o
+);
+
+  localparam int unsigned EntryW = $bits(node_entry_t);
+
+  typedef logic [SetIdxW-1:0] set_idx_t;
+
+  typedef enum logic [1:0] {
+    NcIdle,
+    NcRead,
+    NcCompare,
+    NcWrite
+  } nc_state_e;
+
+  // candidate sets of a key
+  function automatic set_idx_t fold(logic [31:0] value);
+    set_idx_t folded;
+    folded = '0;
+    for (int i = 0; i < 32; i++) begin
+      folded[i%SetIdxW] ^= value[i];
+    end
+    return folded;
+  endfunction
+
+  function automatic set_idx_t bank0_set(node_key_t key, logic [31:0] fp_low);
+    return fold(fp_low ^ 32'(key));
+  endfunction
+
+  function automatic set_idx_t bank1_set(node_key_t key, logic [31:0] fp_high);
+    return fold(fp_high ^ (32'(key) << 9));
+  endfunction
+
+  // node table
+  logic rd_en_q;
+  set_idx_t [1:0] rd_set_q;
+  logic wr_en_q;
+  logic wr_bank_q;
+  logic [1:0] wr_way_q;
+  set_idx_t wr_set_q;
+  node_entry_t wr_entry_q;
+  node_entry_t [1:0][NumWays-1:0] rd_entry;
+
+  fk_rtree_table #(
+      .NumSets(NumSets),
+      .EntryW (EntryW)
+  ) u_table (
+      .clk_i,
+      .rst_ni,
+      .sweep_done_o,
+      .rd_en_i   (rd_en_q),
+      .rd_set_i  (rd_set_q),
+      .wr_en_i   (wr_en_q),
+      .wr_bank_i (wr_bank_q),
+      .wr_way_i  (wr_way_q),
+      .wr_set_i  (wr_set_q),
+      .wr_entry_i(wr_entry_q),
+      .rd_entry_o(rd_entry)
+  );
+
+  // node commands take a cycle that no lookup reads or writes in
+  nc_state_e nc_state_q;
+  node_cmd_t nc_q;
+  node_entry_t nc_entry_q;
+  node_entry_t nc_read_entry;
+  logic nc_read;
+  logic nc_write;
+  logic rd_nc_q;
+  logic cmp_nc_q;
+
+  assign nc_read  = (nc_state_q == NcRead) && !read_i && !insert_i;
+  assign nc_write = (nc_state_q == NcWrite) && !read_i && !insert_i;
+  assign nc_read_entry = rd_entry[nc_q.loc.bank][nc_q.loc.way];
+  assign node_cmd_ready_o = (nc_state_q == NcIdle) && sweep_done_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nc_state_q <= NcIdle;
+    end else begin
+      unique case (nc_state_q)
+        NcIdle: begin
+          if (node_cmd_valid_i && node_cmd_ready_o) begin
+            nc_state_q <= NcRead;
+          end
+        end
+        NcRead: begin
+          if (nc_read) begin
+            nc_state_q <= NcCompare;
+          end
+        end
+        NcCompare: begin
+          if (cmp_nc_q) begin
+            nc_state_q <= (nc_read_entry.valid && (nc_read_entry.page == nc_q.page)) ?
+                NcWrite : NcIdle;
+          end
+        end
+        NcWrite: begin
+          if (nc_write) begin
+            nc_state_q <= NcIdle;
+          end
+        end
+        default: nc_state_q <= NcIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_cmd_valid_i && node_cmd_ready_o) begin
+      nc_q <= node_cmd_i;
+    end
+    if ((nc_state_q == NcCompare) && cmp_nc_q) begin
+      nc_entry_q <= nc_read_entry;
+      if (nc_q.op == NODE_REMOVE) begin
+        nc_entry_q.valid <= 1'b0;
+      end else begin
+        nc_entry_q.filled <= 1'b1;
+      end
+    end
+  end
+
+  // table read
+  node_key_t cmp_key_q;
+  fingerprint_t cmp_fp_q;
+  set_idx_t [1:0] cmp_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q  <= 1'b0;
+      rd_nc_q  <= 1'b0;
+      cmp_nc_q <= 1'b0;
+    end else begin
+      rd_en_q  <= read_i || nc_read;
+      rd_nc_q  <= nc_read;
+      cmp_nc_q <= rd_nc_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_i) begin
+      rd_set_q[0] <= bank0_set(read_key_i, read_fp_i[31:0]);
+      rd_set_q[1] <= bank1_set(read_key_i, read_fp_i[63:32]);
+      cmp_key_q <= read_key_i;
+      cmp_fp_q <= read_fp_i;
+    end else if (nc_read) begin
+      rd_set_q[0] <= set_idx_t'(nc_q.loc.set);
+      rd_set_q[1] <= set_idx_t'(nc_q.loc.set);
+    end
+    if (rd_en_q) begin
+      cmp_set_q <= rd_set_q;
+    end
+  end
+
+  // compare both candidate sets
+  always_comb begin
+    match_filled_o = 1'b0;
+    match_page_o = '0;
+    match_gen_o = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        way_valid_o[b][w] = rd_entry[b][w].valid;
+        way_match_o[b][w] = rd_entry[b][w].valid && (rd_entry[b][w].key == cmp_key_q) &&
+            (rd_entry[b][w].fp == cmp_fp_q);
+        if (way_match_o[b][w]) begin
+          match_filled_o = rd_entry[b][w].filled;
+          match_page_o = rd_entry[b][w].page;
+          match_gen_o = rd_entry[b][w].gen;
+        end
+      end
+    end
+  end
+
+  assign cmp_set_o = cmp_set_q;
+
+  // table write, an insert or a node command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= insert_i || nc_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_i) begin
+      wr_bank_q  <= insert_bank_i;
+      wr_way_q   <= insert_way_i;
+      wr_set_q   <= insert_set_i;
+      wr_entry_q <= insert_entry_i;
+    end else if (nc_write) begin
+      wr_bank_q  <= nc_q.loc.bank;
+      wr_way_q   <= nc_q.loc.way;
+      wr_set_q   <= set_idx_t'(nc_q.loc.set);
+      wr_entry_q <= nc_entry_q;
+    end
+  end
+
+  assign wr_en_o = wr_en_q;
+  assign wr_bank_o = wr_bank_q;
+  assign wr_way_o = wr_way_q;
+  assign wr_set_o = wr_set_q;
+  assign wr_entry_o = wr_entry_q;
+
+  `FK_ASSERT_HANDSHAKE(node_cmd_hs, node_cmd_valid_i, node_cmd_ready_o, node_cmd_i)
+  `FK_ASSERT(read_or_insert, !(read_i && insert_i))
+  `FK_ASSERT(no_access_in_sweep, !sweep_done_o |-> !read_i && !insert_i)
+
+endmodule
