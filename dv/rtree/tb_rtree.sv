@@ -9,7 +9,7 @@ module tb;
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
   localparam int unsigned VerifyWait = 40;
-  localparam int unsigned StepCycles = VerifyWait + 2;
+  localparam int unsigned MinVerifyWait = 38;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 
@@ -215,6 +215,8 @@ module tb;
     int allocs;
     int acquires;
     longint unsigned verify_at[$];
+    longint unsigned accept_at;
+    longint unsigned tok0_at;
     bit done;
     lookup_rsp_t rsp;
     longint unsigned done_at;
@@ -229,6 +231,7 @@ module tb;
   int header_writes = 0;
   int insert_fails = 0;
   bit check_timing = 0;
+  int unsigned StepCycles = VerifyWait + 2;
 
   function automatic key_t block_key(int c, int b);
     bit root = (b == 0);
@@ -412,6 +415,7 @@ module tb;
       if (tok_q.size() != 0 && tok_q[0].due <= cycle) begin
         tok_data_valid <= 1'b1;
         tok_data <= tok_q[0].rsp;
+        if (tok_q[0].rsp.block == 0) trk[tok_q[0].rsp.lookup].tok0_at = cycle + 1;
         void'(tok_q.pop_front());
       end
       if (tok_data_valid && !tok_data_ready) fail("token data refused");
@@ -430,6 +434,7 @@ module tb;
   int verify_ready_pct = 100;
   int hdr_ready_pct = 100;
   int verify_lat = VerifyWait - 20;
+  int slow_verify_extra = 0;
 
   always @(posedge clk) begin
     verify_ready <= rst_n && ($urandom_range(1, 100) <= verify_ready_pct);
@@ -451,7 +456,8 @@ module tb;
         if (verify.addr[6:0] != 0 || verify.addr < HdrBase) fail("verify read off a header");
         if (!trk[c].active) fail("verify read of an idle lookup");
         trk[c].verify_at.push_back(cycle);
-        it.due = cycle + verify_lat;
+        it.due = cycle + verify_lat + slow_verify_extra;
+        slow_verify_extra = 0;
         it.rsp.tag = verify.tag;
         it.rsp.error = verify_error_knob;
         it.rsp.data = hdr_mem.exists(p) ? hdr_mem[p] : {16{32'hdead_beef}};
@@ -515,6 +521,8 @@ module tb;
     trk[c].allocs   = 0;
     trk[c].acquires = 0;
     trk[c].verify_at.delete();
+    trk[c].accept_at = 0;
+    trk[c].tok0_at = 0;
     trk[c].done = 0;
     trk[c].rsp = '0;
     trk[c].done_at = 0;
@@ -541,6 +549,7 @@ module tb;
     lookup.address = host_addr_t'(prompt) << 24;
     @(posedge clk);
     while (!lookup_ready) @(posedge clk);
+    trk[c].accept_at = cycle;
     @(negedge clk);
     lookup_valid = 1'b0;
     lookup = '0;
@@ -592,7 +601,29 @@ module tb;
              i,
              trk[c].verify_at[i] - trk[c].verify_at[i-1]
              ));
+      if (exp_status == ST_OK) check_latency(c, 0);
     end
+  endtask
+
+  // the verify read leaves three cycles after the table read; the walk ends one period after
+  // its last step, and the first step waits at most a period for its slot
+  localparam int unsigned VerifyAfterRead = 3;
+  localparam int unsigned TokToRead = 4;
+
+  task automatic check_latency(int c, int late_steps);
+    longint unsigned first_read = trk[c].verify_at[0] - VerifyAfterRead;
+    longint unsigned walk = trk[c].done_at - first_read;
+    longint unsigned expected = (trk[c].blocks + 1 + late_steps) * StepCycles;
+    if (trk[c].verify_at.size() != trk[c].blocks)
+      fail($sformatf("lookup %0d made %0d verify reads for %0d blocks", c,
+                     trk[c].verify_at.size(), trk[c].blocks));
+    if (walk != expected)
+      fail($sformatf("lookup %0d of %0d blocks took %0d cycles from its first step, expected %0d",
+                     c, trk[c].blocks, walk, expected));
+    if (first_read < trk[c].tok0_at + TokToRead ||
+        first_read > trk[c].tok0_at + TokToRead + StepCycles - 1)
+      fail($sformatf("lookup %0d first step %0d cycles after its first token block", c,
+                     first_read - trk[c].tok0_at));
   endtask
 
   task automatic fill_nodes(int c);
@@ -795,10 +826,33 @@ module tb;
     if (trk[13].rsp.status != ST_ABORTED) fail("teardown did not abort the lookup");
     if (trk[13].rsp.mapped >= 30 || trk[13].rsp.mapped < 9) fail("aborted lookup mapped count");
 
-    // isolation: one tenant's per-node latency with other tenants' trees empty or full
+    // node cost with every lookup context busy
+    $display("rtree: sixteen lookups in flight");
+    period_run();
+
+    // a late verify read costs its lookup exactly one period
+    $display("rtree: late verify read");
+    late_verify_run();
+
+    // a short VERIFY_WAIT gives the shortest period
+    $display("rtree: VERIFY_WAIT below the minimum");
+    do_reset();
+    global_cfg.verify_wait = 10;
+    verify_lat = 8;
+    StepCycles = MinVerifyWait + 2;
+    repeat (2 * StepCycles) @(posedge clk);
+    start_lookup(0, 220, 2, 2, 5 * 16);
+    wait_done(0);
+    check_done(0, ST_OK, 0, 5);
+    global_cfg.verify_wait = VerifyWait;
+    verify_lat = VerifyWait - 20;
+    StepCycles = VerifyWait + 2;
+
+    // isolation: every latency of tenant 0 with other tenants' trees missing or hitting
     $display("rtree: isolation");
     isolation_run(0);
     isolation_run(1);
+    isolation_compare();
 
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
@@ -828,40 +882,116 @@ module tb;
     $finish;
   end
 
-  // tenant 0's lookup alongside lookups of tenants 1 to 7, whose own prompts either miss
-  // or hit; its step times must be the same in both runs
-  longint unsigned iso_steps[2] [$];
-  longint unsigned iso_total[2];
+  // sixteen lookups of 6 to 9 blocks started back to back, all missing, then all hitting
+  task automatic period_run();
+    int blocks[NumLookups];
+    longint unsigned sum[2];
+    int steps[2];
+    do_reset();
+    for (int phase = 0; phase < 2; phase++) begin
+      sum[phase] = 0;
+      steps[phase] = 0;
+      for (int c = 0; c < NumLookups; c++) begin
+        if (phase == 0) begin
+          blocks[c] = 6 + c % 4;
+          void'(new_prompt(200 + c, blocks[c]));
+        end
+        start_lookup(c, 200 + c, phase * 16 + c, c, blocks[c] * 16);
+      end
+      for (int c = 0; c < NumLookups; c++) begin
+        wait_done(c);
+        check_done(c, ST_OK, phase ? blocks[c] : 0, phase ? 0 : blocks[c]);
+        for (int i = 1; i < trk[c].verify_at.size(); i++) begin
+          sum[phase] += trk[c].verify_at[i] - trk[c].verify_at[i-1];
+          steps[phase]++;
+        end
+      end
+      if (phase == 0) for (int c = 0; c < NumLookups; c++) fill_nodes(c);
+    end
+    $display("test-rtree: 16 lookups in flight, %0.2f cycles a node on misses, %0.2f on hits",
+             real'(sum[0]) / steps[0], real'(sum[1]) / steps[1]);
+    $display("test-rtree: specified VERIFY_WAIT + 2 = %0d cycles a node, walk (B + 1) x %0d",
+             StepCycles, StepCycles);
+  endtask
+
+  task automatic late_verify_run();
+    do_reset();
+    void'(new_prompt(220, 5));
+    start_lookup(0, 220, 2, 2, 5 * 16);
+    while (trk[0].verify_at.size() < 2) @(posedge clk);
+    slow_verify_extra = StepCycles / 2;
+    wait_done(0);
+    check_timing = 0;
+    check_done(0, ST_OK, 0, 5);
+    check_timing = 1;
+    check_latency(0, 1);
+    if (trk[0].verify_at[3] - trk[0].verify_at[2] != 2 * StepCycles)
+      fail($sformatf("step after a late verify read took %0d cycles",
+                     trk[0].verify_at[3] - trk[0].verify_at[2]));
+  endtask
+
+  // tenant 0 (lookup 0) and tenants 1 to 15 start at the same cycles after reset in both runs;
+  // beforehand the other tenants insert either unrelated prompts or the ones they look up
+  localparam int unsigned IsoStart = 20_000;
+  localparam int unsigned IsoRound = 8_000;
+
+  longint unsigned iso_latency[2][2][$];
+  longint unsigned iso_steps[2][$];
+  int iso_hits[2];
+  longint unsigned reset_end;
 
   task automatic isolation_run(int full);
     do_reset();
-    void'(new_prompt(30, 8));
-    for (int t = 1; t < 8; t++) void'(new_prompt(30 + t, 12));
-    if (full) begin
-      for (int t = 1; t < 8; t++) begin
-        start_lookup(t, 30 + t, t, t, 12 * 16);
-        wait_done(t);
-        fill_nodes(t);
+    reset_end = cycle;
+    iso_latency[full][0] = {};
+    iso_latency[full][1] = {};
+    iso_steps[full] = {};
+    iso_hits[full] = 0;
+    if (full == 0) begin
+      void'(new_prompt(30, 10));
+      for (int t = 1; t < NumLookups; t++) begin
+        void'(new_prompt(30 + t, 12));
+        void'(new_prompt(60 + t, 12));
       end
     end
-    start_lookup(0, 30, 0, 0, 8 * 16);
-    for (int t = 1; t < 8; t++) start_lookup(t + 8, 30 + t, t, t, 12 * 16);
-    wait_done(0);
-    for (int t = 1; t < 8; t++) wait_done(t + 8);
-    check_done(0, ST_OK, 0, 8);
-    for (int t = 1; t < 8; t++) check_done(t + 8, ST_OK, full ? 12 : 0, full ? 0 : 12);
-    iso_steps[full] = {};
-    for (int i = 1; i < trk[0].verify_at.size(); i++)
-      iso_steps[full].push_back(trk[0].verify_at[i] - trk[0].verify_at[i-1]);
-    iso_total[full] = trk[0].done_at - trk[0].verify_at[0];
-    if (full) begin
-      if (iso_steps[0] != iso_steps[1] || iso_total[0] != iso_total[1])
-        fail($sformatf(
-             "tenant 0 latency %0d with empty trees, %0d with full ones", iso_total[0], iso_total[1]
-             ));
-      $display("rtree: tenant 0 takes %0d cycles from its first node step in both runs",
-               iso_total[1]);
+
+    // tenant 0's first four blocks are a node chain in both runs
+    prompt_blk[29] = {prompt_blk[30][0], prompt_blk[30][1], prompt_blk[30][2], prompt_blk[30][3]};
+    start_lookup(0, 29, 0, 0, 4 * 16);
+    for (int t = 1; t < NumLookups; t++) start_lookup(t, full ? 30 + t : 60 + t, t, t, 12 * 16);
+    for (int t = 0; t < NumLookups; t++) wait_done(t);
+    for (int t = 0; t < NumLookups; t++) fill_nodes(t);
+    if (cycle > reset_end + IsoStart) fail("isolation set-up ran past the measured start");
+
+    // two rounds of lookups at fixed cycles, tenant 0 first each time
+    for (int round = 0; round < 2; round++) begin
+      if (cycle > reset_end + IsoStart + round * IsoRound) fail("isolation round started late");
+      while (cycle < reset_end + IsoStart + round * IsoRound) @(posedge clk);
+      start_lookup(0, 30, 0, 0, 10 * 16 - 5);
+      for (int t = 1; t < NumLookups; t++) start_lookup(t, 30 + t, t, t, 12 * 16);
+      for (int t = 0; t < NumLookups; t++) wait_done(t);
+      check_done(0, ST_OK, round ? 10 - 1 : 4, round ? 0 : 5);
+      for (int t = 1; t < NumLookups; t++) begin
+        check_done(t, ST_OK, (full || round) ? 12 : 0, (full || round) ? 0 : 12);
+        iso_hits[full] += trk[t].hit_of.num();
+      end
+      iso_latency[full][round].push_back(trk[0].done_at - trk[0].accept_at);
+      for (int i = 0; i < trk[0].verify_at.size(); i++)
+        iso_steps[full].push_back(trk[0].verify_at[i] - reset_end);
+      if (round == 0) for (int t = 0; t < NumLookups; t++) fill_nodes(t);
     end
+  endtask
+
+  task automatic isolation_compare();
+    if (iso_hits[0] == iso_hits[1]) fail("isolation runs did not differ in other tenants' hits");
+    for (int round = 0; round < 2; round++) begin
+      if (iso_latency[0][round] != iso_latency[1][round])
+        fail($sformatf("tenant 0 round %0d latency %0d in one run, %0d in the other", round,
+                       iso_latency[0][round][0], iso_latency[1][round][0]));
+      $display("test-rtree: isolation round %0d, tenant 0 latency %0d and %0d cycles (others hit %0d and %0d blocks)",
+               round, iso_latency[0][round][0], iso_latency[1][round][0], iso_hits[0], iso_hits[1]);
+    end
+    if (iso_steps[0] != iso_steps[1]) fail("tenant 0 verify reads at different cycles");
   endtask
 
   // random distinct prompts until the table holds the given share of its entries
@@ -890,7 +1020,7 @@ module tb;
         trk[i].active = 0;
       end
     end
-    $display("rtree: at %0d%% load %0d of %0d insert attempts failed (%0d entries)", percent,
+    $display("test-rtree: at %0d%% load %0d of %0d insert attempts failed (%0d entries)", percent,
              insert_fails - fails_before, insert_attempts - attempts_before, tree.num());
     // at half load a 32-block prompt must enter whole with 99% probability, so at most one
     // insert in 3,200 may fail; at three-quarter load the bound is a loose 5%
