@@ -38,21 +38,21 @@ module fk_rtree_ctx
     input fingerprint_t             crc_fp_i,
 
     // verify reads
-    input logic             verify_load_i,
-    input lookup_t          verify_ctx_i,
-    input logic             verify_issue_i,
+    input logic                  verify_load_i,
+    input lookup_t               verify_ctx_i,
+    input logic                  verify_issue_i,
     input logic    [LookupW-1:0] verify_tag_i,
-    input logic             vrsp_valid_i,
-    input lookup_t          vrsp_ctx_i,
-    input logic             vrsp_match_i,
-    input logic             vrsp_error_i,
+    input logic                  vrsp_valid_i,
+    input lookup_t               vrsp_ctx_i,
+    input logic                  vrsp_match_i,
+    input logic                  vrsp_error_i,
 
     // header writes
-    input logic                hq_push_i,
-    input lookup_t             hq_push_ctx_i,
-    input logic                hq_pop_i,
-    input lookup_t             hq_pop_ctx_i,
-    input logic                hdr_wr_rsp_valid_i,
+    input logic                  hq_push_i,
+    input lookup_t               hq_push_ctx_i,
+    input logic                  hq_pop_i,
+    input lookup_t               hq_pop_ctx_i,
+    input logic                  hdr_wr_rsp_valid_i,
     input logic    [LookupW-1:0] hdr_wr_rsp_tag_i,
 
     // node table compare and write
@@ -71,23 +71,23 @@ module fk_rtree_ctx
     input fingerprint_t                            wr_fp_i,
 
     // requests of this cycle
-    output logic                      idle_o,
-    output logic                      start_o,
-    output logic                      finish_o,
-    output logic                      step_o,
-    output step_req_t                 step_req_o,
-    output logic                      insert_o,
-    output logic                      insert_bank_o,
-    output logic         [       1:0] insert_way_o,
-    output logic         [SetIdxW-1:0] insert_set_o,
-    output node_entry_t               insert_entry_o,
-    output logic                      verify_req_o,
-    output page_t                     verify_page_o,
-    output logic                      fetch_req_o,
-    output tok_fetch_req_t            fetch_o,
-    output node_key_t                 key_o,
-    output fingerprint_t              fp_o,
-    output lookup_rsp_t               done_o,
+    output logic                         idle_o,
+    output logic                         start_o,
+    output logic                         finish_o,
+    output logic                         step_o,
+    output step_req_t                    step_req_o,
+    output logic                         insert_o,
+    output logic                         insert_bank_o,
+    output logic           [        1:0] insert_way_o,
+    output logic           [SetIdxW-1:0] insert_set_o,
+    output node_entry_t                  insert_entry_o,
+    output logic                         verify_req_o,
+    output page_t                        verify_page_o,
+    output logic                         fetch_req_o,
+    output tok_fetch_req_t               fetch_o,
+    output node_key_t                    key_o,
+    output fingerprint_t                 fp_o,
+    output lookup_rsp_t                  done_o,
 
     // walk state
     output ctx_info_t info_o,
@@ -210,9 +210,10 @@ module fk_rtree_ctx
   logic step_main;
   logic step_retry;
   logic ctx_insert;
+  logic ctx_verify_req;
 
-  assign ctx_start = (state_q == CtxWait) && at_start && !want_finish && tok_ready_q[cur];
-  assign ctx_drain = (state_q == CtxWait) && at_start && want_finish;
+  assign ctx_start  = (state_q == CtxWait) && at_start && !want_finish && tok_ready_q[cur];
+  assign ctx_drain  = (state_q == CtxWait) && at_start && want_finish;
   assign ctx_finish = (state_q == CtxDrain) && at_start && quiet;
 
   // a step whose verify data or header queue entry is late waits a whole period
@@ -471,7 +472,7 @@ module fk_rtree_ctx
       valid0_q <= way_valid_i[0];
       valid1_q <= way_valid_i[1];
       key_exists_q <= |way_match_i;
-    end else begin
+    end else if (write_snoop) begin
       valid0_q <= valid0_now;
       valid1_q <= valid1_now;
       key_exists_q <= key_exists_now;
@@ -536,14 +537,19 @@ module fk_rtree_ctx
       };
 
   // the verify read of a step with no matching node reads page 0, whose data is dropped
-  assign verify_req_o  = state_q == CtxVerify;
+  assign ctx_verify_req = state_q == CtxVerify;
+  assign verify_req_o = ctx_verify_req;
   assign verify_page_o = match_page_q;
 
   // a slot whose tokens wait in the header queue is not refilled
   assign fetch_req_o = (state_q != CtxIdle) && (state_q != CtxDrain) && (status_q == ST_OK) &&
       !torn_down && (fetch_blk_q < info_q.blocks) && !slot_busy_q[fetch_blk_q[0]] &&
       !(hdr_queued_q && (hdr_slot_q == fetch_blk_q[0]));
-  assign fetch_o = '{lookup: lookup_t'(Index), block: block_t'(fetch_blk_q), address: fetch_addr_q};
+  assign fetch_o = '{
+          lookup: lookup_t'(Index),
+          block: block_t'(fetch_blk_q),
+          address: fetch_addr_q
+      };
 
   // completion
   always_comb begin
@@ -556,7 +562,7 @@ module fk_rtree_ctx
     end else begin
       done_o.status = ST_ABORTED;
     end
-    done_o.hits = (BlockW + 1)'(hits_q);
+    done_o.hits   = (BlockW + 1)'(hits_q);
     done_o.mapped = (BlockW + 1)'(mapped_q);
     done_o.anchor = anchor_q;
   end

@@ -220,7 +220,7 @@ module fk_rtree_mem
   );
 
   assign vrsp_valid_o = vrsp_valid_q;
-  assign vrsp_ctx_o   = vrsp_ctx_q;
+  assign vrsp_ctx_o = vrsp_ctx_q;
   assign vrsp_match_o = vrsp_data_q == tok_verify;
   assign vrsp_error_o = vrsp_error_q;
 

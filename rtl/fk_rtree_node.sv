@@ -4,9 +4,9 @@ module fk_rtree_node
   import fk_pkg::*;
   import fk_rtree_pkg::*;
 #(
-    parameter int unsigned NumPages = 65536,
-    localparam int unsigned NumSets = NumPages / 8,
-    localparam int unsigned SetIdxW = $clog2(NumSets)
+    parameter  int unsigned NumPages = 65536,
+    localparam int unsigned NumSets  = NumPages / 8,
+    localparam int unsigned SetIdxW  = $clog2(NumSets)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,11 +19,11 @@ module fk_rtree_node
     input fingerprint_t read_fp_i,
 
     // a lookup inserts next cycle
-    input logic                     insert_i,
-    input logic                     insert_bank_i,
-    input logic        [       1:0] insert_way_i,
+    input logic                      insert_i,
+    input logic                      insert_bank_i,
+    input logic        [        1:0] insert_way_i,
     input logic        [SetIdxW-1:0] insert_set_i,
-    input node_entry_t              insert_entry_i,
+    input node_entry_t               insert_entry_i,
 
     // node removal and filled bits, in cycles the lookups leave
     input  logic      node_cmd_valid_i,
@@ -31,12 +31,12 @@ module fk_rtree_node
     input  node_cmd_t node_cmd_i,
 
     // compare of the read two cycles back
-    output logic         [1:0][      NumWays-1:0] way_valid_o,
-    output logic         [1:0][      NumWays-1:0] way_match_o,
-    output logic                                  match_filled_o,
-    output page_t                                 match_page_o,
-    output gen_t                                  match_gen_o,
-    output logic         [1:0][SetIdxW-1:0]       cmp_set_o,
+    output logic  [1:0][NumWays-1:0] way_valid_o,
+    output logic  [1:0][NumWays-1:0] way_match_o,
+    output logic                     match_filled_o,
+    output page_t                    match_page_o,
+    output gen_t                     match_gen_o,
+    output logic  [1:0][SetIdxW-1:0] cmp_set_o,
 
     // the write of this cycle
     output logic                      wr_en_o,
@@ -112,7 +112,7 @@ module fk_rtree_node
   logic rd_nc_q;
   logic cmp_nc_q;
 
-  assign nc_read  = (nc_state_q == NcRead) && !read_i && !insert_i;
+  assign nc_read = (nc_state_q == NcRead) && !read_i && !insert_i;
   assign nc_write = (nc_state_q == NcWrite) && !read_i && !insert_i;
   assign nc_read_entry = rd_entry[nc_q.loc.bank][nc_q.loc.way];
   assign node_cmd_ready_o = (nc_state_q == NcIdle) && sweep_done_o;

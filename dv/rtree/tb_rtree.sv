@@ -615,15 +615,27 @@ module tb;
     longint unsigned walk = trk[c].done_at - first_read;
     longint unsigned expected = (trk[c].blocks + 1 + late_steps) * StepCycles;
     if (trk[c].verify_at.size() != trk[c].blocks)
-      fail($sformatf("lookup %0d made %0d verify reads for %0d blocks", c,
-                     trk[c].verify_at.size(), trk[c].blocks));
+      fail($sformatf(
+           "lookup %0d made %0d verify reads for %0d blocks",
+           c,
+           trk[c].verify_at.size(),
+           trk[c].blocks
+           ));
     if (walk != expected)
-      fail($sformatf("lookup %0d of %0d blocks took %0d cycles from its first step, expected %0d",
-                     c, trk[c].blocks, walk, expected));
+      fail($sformatf(
+           "lookup %0d of %0d blocks took %0d cycles from its first step, expected %0d",
+           c,
+           trk[c].blocks,
+           walk,
+           expected
+           ));
     if (first_read < trk[c].tok0_at + TokToRead ||
         first_read > trk[c].tok0_at + TokToRead + StepCycles - 1)
-      fail($sformatf("lookup %0d first step %0d cycles after its first token block", c,
-                     first_read - trk[c].tok0_at));
+      fail($sformatf(
+           "lookup %0d first step %0d cycles after its first token block",
+           c,
+           first_read - trk[c].tok0_at
+           ));
   endtask
 
   task automatic fill_nodes(int c);
@@ -889,7 +901,7 @@ module tb;
     int steps[2];
     do_reset();
     for (int phase = 0; phase < 2; phase++) begin
-      sum[phase] = 0;
+      sum[phase]   = 0;
       steps[phase] = 0;
       for (int c = 0; c < NumLookups; c++) begin
         if (phase == 0) begin
@@ -926,8 +938,10 @@ module tb;
     check_timing = 1;
     check_latency(0, 1);
     if (trk[0].verify_at[3] - trk[0].verify_at[2] != 2 * StepCycles)
-      fail($sformatf("step after a late verify read took %0d cycles",
-                     trk[0].verify_at[3] - trk[0].verify_at[2]));
+      fail(
+          $sformatf(
+          "step after a late verify read took %0d cycles", trk[0].verify_at[3] - trk[0].verify_at[2]
+          ));
   endtask
 
   // tenant 0 (lookup 0) and tenants 1 to 15 start at the same cycles after reset in both runs;
@@ -977,7 +991,7 @@ module tb;
       end
       iso_latency[full][round].push_back(trk[0].done_at - trk[0].accept_at);
       for (int i = 0; i < trk[0].verify_at.size(); i++)
-        iso_steps[full].push_back(trk[0].verify_at[i] - reset_end);
+      iso_steps[full].push_back(trk[0].verify_at[i] - reset_end);
       if (round == 0) for (int t = 0; t < NumLookups; t++) fill_nodes(t);
     end
   endtask
@@ -986,10 +1000,15 @@ module tb;
     if (iso_hits[0] == iso_hits[1]) fail("isolation runs did not differ in other tenants' hits");
     for (int round = 0; round < 2; round++) begin
       if (iso_latency[0][round] != iso_latency[1][round])
-        fail($sformatf("tenant 0 round %0d latency %0d in one run, %0d in the other", round,
-                       iso_latency[0][round][0], iso_latency[1][round][0]));
-      $display("test-rtree: isolation round %0d, tenant 0 latency %0d and %0d cycles (others hit %0d and %0d blocks)",
-               round, iso_latency[0][round][0], iso_latency[1][round][0], iso_hits[0], iso_hits[1]);
+        fail($sformatf(
+             "tenant 0 round %0d latency %0d in one run, %0d in the other",
+             round,
+             iso_latency[0][round][0],
+             iso_latency[1][round][0]
+             ));
+      $display(
+          "test-rtree: isolation round %0d, tenant 0 latency %0d and %0d cycles (others hit %0d and %0d blocks)",
+          round, iso_latency[0][round][0], iso_latency[1][round][0], iso_hits[0], iso_hits[1]);
     end
     if (iso_steps[0] != iso_steps[1]) fail("tenant 0 verify reads at different cycles");
   endtask
