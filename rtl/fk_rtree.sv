@@ -156,7 +156,9 @@ module fk_rtree
   logic wr_bank;
   logic [1:0] wr_way;
   set_idx_t wr_set;
-  node_entry_t wr_entry;
+  logic wr_valid;
+  node_key_t wr_key;
+  fingerprint_t wr_fp;
 
   fk_rtree_node #(
       .NumPages(NumPages)
@@ -185,7 +187,9 @@ module fk_rtree
       .wr_bank_o     (wr_bank),
       .wr_way_o      (wr_way),
       .wr_set_o      (wr_set),
-      .wr_entry_o    (wr_entry)
+      .wr_valid_o    (wr_valid),
+      .wr_key_o      (wr_key),
+      .wr_fp_o       (wr_fp)
   );
 
   assign sweep_done_o = table_sweep_done;
@@ -242,8 +246,10 @@ module fk_rtree
       .vrsp_ctx_o    (vrsp_ctx),
       .vrsp_match_o  (vrsp_match),
       .vrsp_error_o  (vrsp_error),
-      .step_rsp_valid_i,
-      .step_rsp_i,
+      .rsp_valid_i   (step_rsp_valid_i),
+      .rsp_lookup_i  (step_rsp_i.lookup),
+      .rsp_no_space_i(step_rsp_i.no_space),
+      .rsp_page_i    (step_rsp_i.page),
       .hq_push_o     (hq_push),
       .hq_push_ctx_o (hq_push_ctx),
       .hq_pop_o      (hq_pop),
@@ -345,9 +351,9 @@ module fk_rtree
         .wr_bank_i       (wr_bank),
         .wr_way_i        (wr_way),
         .wr_set_i        (wr_set),
-        .wr_valid_i      (wr_entry.valid),
-        .wr_key_i        (wr_entry.key),
-        .wr_fp_i         (wr_entry.fp),
+        .wr_valid_i      (wr_valid),
+        .wr_key_i        (wr_key),
+        .wr_fp_i         (wr_fp),
         .idle_o          (ctx_idle[c]),
         .start_o         (ctx_start[c]),
         .finish_o        (ctx_finish[c]),

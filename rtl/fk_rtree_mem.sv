@@ -50,13 +50,15 @@ module fk_rtree_mem
     output logic    vrsp_match_o,
     output logic    vrsp_error_o,
 
-    // token beats of new headers
-    input  logic      step_rsp_valid_i,
-    input  step_rsp_t step_rsp_i,
-    output logic      hq_push_o,
-    output lookup_t   hq_push_ctx_o,
-    output logic      hq_pop_o,
-    output lookup_t   hq_pop_ctx_o,
+    // token beats of new headers, for pages allocated by node steps
+    input  logic    rsp_valid_i,
+    input  lookup_t rsp_lookup_i,
+    input  logic    rsp_no_space_i,
+    input  page_t   rsp_page_i,
+    output logic    hq_push_o,
+    output lookup_t hq_push_ctx_o,
+    output logic    hq_pop_o,
+    output lookup_t hq_pop_ctx_o,
 
     output logic       hdr_wr_valid_o,
     input  logic       hdr_wr_ready_i,
@@ -225,8 +227,8 @@ module fk_rtree_mem
   assign vrsp_error_o = vrsp_error_q;
 
   // header token beats of allocated pages
-  assign hq_push_ctx_o = step_rsp_i.lookup;
-  assign hq_push_o = step_rsp_valid_i && pend_alloc_i[step_rsp_i.lookup] && !step_rsp_i.no_space;
+  assign hq_push_ctx_o = rsp_lookup_i;
+  assign hq_push_o = rsp_valid_i && pend_alloc_i[rsp_lookup_i] && !rsp_no_space_i;
 
   fk_rtree_hdr u_hdr (
       .clk_i,
@@ -238,7 +240,7 @@ module fk_rtree_mem
       .push_i     (hq_push_o),
       .push_ctx_i (hq_push_ctx_o),
       .push_slot_i(slot_i[hq_push_ctx_o]),
-      .push_page_i(step_rsp_i.page),
+      .push_page_i(rsp_page_i),
       .pop_o      (hq_pop_o),
       .pop_ctx_o  (hq_pop_ctx_o),
       .hdr_wr_valid_o,

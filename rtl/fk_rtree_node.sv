@@ -39,11 +39,13 @@ module fk_rtree_node
     output logic  [1:0][SetIdxW-1:0] cmp_set_o,
 
     // the write of this cycle
-    output logic                      wr_en_o,
-    output logic                      wr_bank_o,
-    output logic        [        1:0] wr_way_o,
-    output logic        [SetIdxW-1:0] wr_set_o,
-    output node_entry_t               wr_entry_o
+    output logic                       wr_en_o,
+    output logic                       wr_bank_o,
+    output logic         [        1:0] wr_way_o,
+    output logic         [SetIdxW-1:0] wr_set_o,
+    output logic                       wr_valid_o,
+    output node_key_t                  wr_key_o,
+    output fingerprint_t               wr_fp_o
 );
 
   localparam int unsigned EntryW = $bits(node_entry_t);
@@ -242,7 +244,9 @@ module fk_rtree_node
   assign wr_bank_o = wr_bank_q;
   assign wr_way_o = wr_way_q;
   assign wr_set_o = wr_set_q;
-  assign wr_entry_o = wr_entry_q;
+  assign wr_valid_o = wr_entry_q.valid;
+  assign wr_key_o = wr_entry_q.key;
+  assign wr_fp_o = wr_entry_q.fp;
 
   `FK_ASSERT_HANDSHAKE(node_cmd_hs, node_cmd_valid_i, node_cmd_ready_o, node_cmd_i)
   `FK_ASSERT(read_or_insert, !(read_i && insert_i))
