@@ -1308,9 +1308,11 @@ access                      limit
 verify read                 data at the HBM read port within ``VERIFY_WAIT`` -
                             21 cycles of its AR, which is accepted when
                             presented
-header token beat write     B response within P - 16 cycles of its AW
-token block of block b + 2  returned by host memory before the node step of
-                            block b + 1 ends
+header token beat write     B response within P - 16 cycles after the end of
+                            the node step that allocated the page
+token block of block b + 2  fetched when the node step of block b ends, and
+                            returned by host memory early enough to be
+                            fingerprinted within one period
 =========================== ==================================================
 
 When a verify read's data is late, its step waits for the same point of the

@@ -39,11 +39,6 @@ Targets
   a port in and out of the unit in one cycle, which the port budgets count
   twice. Other units were synthesized only during design, with the RAMs as
   black boxes, and met by a few picoseconds.
-* A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
-  ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
-  32-cycle wheel. The requirement is two table cycles plus one verify read;
-  the wheel adds up to 62 cycles of alignment to every step. The step time
-  is the same for hits and misses and independent of other tenants.
 * fk_kvdma's unit test measured 86 to 87 percent of read beats carrying K/V
   in the small build when eight contexts interleave their burst groups,
   because partly issued tasks hold the twelve page-buffer slots. The
@@ -86,7 +81,7 @@ Weaknesses
   finds entries by the phase bit can see an entry before CQ_TAIL moves, and
   the CQ_HEAD rule then refuses its write.
 * Files over the 600-line guideline: fk_pgm_cmd.sv (about 1,190 lines),
-  fk_kvdma.sv, fk_rtree.sv (644 lines of logic).
+  fk_kvdma.sv.
 * The C model applies commands one at a time, so charges reserved by
   overlapping commands are not modelled, and background eviction in the
   model is instantaneous.

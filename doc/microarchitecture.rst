@@ -140,6 +140,54 @@ result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
 
+Lookup schedule
+---------------
+
+fk_rtree runs every lookup on one step period of P cycles (P = ``VERIFY_WAIT``
++ 2, at least 40), counted by a single down-counter from reset. Lookup slot c
+reads the node table in cycle 2c of every period, and each later part of its
+node step is placed a fixed number of cycles before the slot's next read. A
+lookup keeps its slot for the whole walk, so a hit and a miss use the same
+cycles, and no lookup waits on another.
+
+==================================== ======================================
+part of the node step of slot c      cycle, from the slot's table read t
+==================================== ======================================
+table read of both candidate sets    t
+compare, node snapshot taken         t + 1
+verify request to fk_kvdma           t + 3
+verify data at fk_rtree, at latest   t + P - 16
+ACQUIRE, or ALLOC on a miss          t + P - 13
+answer, new page known               t + P - 9
+table write of an insert             t + P - 7
+INSERT, or ALLOC if ACQUIRE failed   t + P - 6
+answer, next key known               t + P - 2
+next table read                      t + P
+==================================== ======================================
+
+Modulo P, the reads fall on cycles 2c, the writes on 2c - 7 and the two
+step-port cycles on 2c - 13 and 2c - 6. For P of 40 or more these are 64
+distinct cycles, so the table needs no arbitration between lookups and the
+step port to fk_pgm is never contended. Node commands take a table cycle in
+which no lookup reads or writes. A new ``VERIFY_WAIT`` is taken when the
+counter wraps. Each slot's position is derived from the one counter, so the
+slots stay apart when the period changes.
+
+A step holds its ACQUIRE or ALLOC back by one period when its verify data has
+not arrived, or when the header token beat of its previous block is still in
+the header queue. Between the compare and its insert, a slot follows every
+table write into its two candidate sets, and the insert decision also counts
+the write of the same cycle, so two lookups never pick the same way and a key
+is never inserted twice. A lookup completes at the read cycle one period after
+its last step, once its token fetches are answered and its header writes
+acknowledged.
+
+The unit is split into ``fk_rtree`` (period counter, slot arbitration, step
+port, completions), ``fk_rtree_ctx`` (one lookup slot), ``fk_rtree_node``
+(node table access, compare and node commands), ``fk_rtree_mem`` (token
+fetch, fingerprints, verify reads and header writes), ``fk_rtree_table``,
+``fk_rtree_crc`` and ``fk_rtree_hdr``.
+
 Shared parts
 ------------
 
