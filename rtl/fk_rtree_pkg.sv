@@ -10,8 +10,9 @@ package fk_rtree_pkg;
   typedef logic [CountW-1:0] count_t;
   typedef logic [PeriodW-1:0] period_t;
 
-  // the step period is VERIFY_WAIT + 2; below this the owned cycles of two slots could meet
-  localparam int unsigned MinVerifyWait = 38;
+  // the step period is VERIFY_WAIT + 2; the owned cycles of two slots meet below a period of
+  // 40, and below 44 a full header queue can hold a lookup's token beat past its next step
+  localparam int unsigned MinVerifyWait = 42;
 
   // cycles before a slot's next table read at which each late part of a node step is decided
   localparam int unsigned AheadStart = 1;
