@@ -8,8 +8,8 @@ module tb;
   localparam int unsigned SetBits = $clog2(NumSets);
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
-  localparam int unsigned VerifyWait = 40;
-  localparam int unsigned MinVerifyWait = 38;
+  localparam int unsigned VerifyWait = 44;
+  localparam int unsigned MinVerifyWait = 42;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 
@@ -846,19 +846,15 @@ module tb;
     $display("rtree: late verify read");
     late_verify_run();
 
-    // a short VERIFY_WAIT gives the shortest period
+    // a short VERIFY_WAIT gives the shortest period, also with every context busy
     $display("rtree: VERIFY_WAIT below the minimum");
+    set_verify_wait(10);
     do_reset();
-    global_cfg.verify_wait = 10;
-    verify_lat = 8;
-    StepCycles = MinVerifyWait + 2;
-    repeat (2 * StepCycles) @(posedge clk);
     start_lookup(0, 220, 2, 2, 5 * 16);
     wait_done(0);
     check_done(0, ST_OK, 0, 5);
-    global_cfg.verify_wait = VerifyWait;
-    verify_lat = VerifyWait - 20;
-    StepCycles = VerifyWait + 2;
+    period_run();
+    set_verify_wait(VerifyWait);
 
     // isolation: every latency of tenant 0 with other tenants' trees missing or hitting
     $display("rtree: isolation");
@@ -922,8 +918,17 @@ module tb;
     end
     $display("test-rtree: 16 lookups in flight, %0.2f cycles a node on misses, %0.2f on hits",
              real'(sum[0]) / steps[0], real'(sum[1]) / steps[1]);
-    $display("test-rtree: specified VERIFY_WAIT + 2 = %0d cycles a node, walk (B + 1) x %0d",
-             StepCycles, StepCycles);
+    $display(
+        "test-rtree: specified period P = %0d cycles a node at VERIFY_WAIT %0d, walk (B + 1) x P",
+        StepCycles, global_cfg.verify_wait);
+  endtask
+
+  // the verify data comes back three cycles before the latest time the step allows
+  task automatic set_verify_wait(int unsigned wait_cycles);
+    global_cfg.verify_wait = VerifyWaitW'(wait_cycles);
+    StepCycles = ((wait_cycles < MinVerifyWait) ? MinVerifyWait : wait_cycles) + 2;
+    verify_lat = StepCycles - 22;
+    repeat (2 * StepCycles) @(posedge clk);
   endtask
 
   task automatic late_verify_run();
