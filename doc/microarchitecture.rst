@@ -144,7 +144,7 @@ Lookup schedule
 ---------------
 
 fk_rtree runs every lookup on one step period of P cycles (P = ``VERIFY_WAIT``
-+ 2, at least 40), counted by a single down-counter from reset. Lookup slot c
++ 2, at least 44), counted by a single down-counter from reset. Lookup slot c
 reads the node table in cycle 2c of every period, and each later part of its
 node step is placed a fixed number of cycles before the slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
@@ -175,7 +175,10 @@ slots stay apart when the period changes.
 
 A step holds its ACQUIRE or ALLOC back by one period when its verify data has
 not arrived, or when the header token beat of its previous block is still in
-the header queue. Between the compare and its insert, a slot follows every
+the header queue. The header queue holds at most one entry per slot and
+issues one beat every two cycles, so with a period of 44 or more an entry has
+left it before the slot's next ACQUIRE or ALLOC whenever the write port takes
+each beat as it is offered. Between the compare and its insert, a slot follows every
 table write into its two candidate sets, and the insert decision also counts
 the write of the same cycle, so two lookups never pick the same way and a key
 is never inserted twice. A lookup completes at the read cycle one period after
