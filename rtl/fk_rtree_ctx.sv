@@ -290,9 +290,10 @@ module fk_rtree_ctx
   end
 
   // walk progress
-  logic retry_failed;
+  // a block counts as mapped once fk_pgm has given it a page, whatever the lookup's status
+  logic alloc_taken;
 
-  assign retry_failed = rsp_here && pend_alloc_q && step_rsp_i.no_space;
+  assign alloc_taken = (rsp_here && pend_alloc_q) ? !step_rsp_i.no_space : alloc_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,7 +371,7 @@ module fk_rtree_ctx
           anchor_q <= match_page_q;
           parent_q <= match_page_q;
         end else begin
-          if (!retry_failed && (status_q == ST_OK)) begin
+          if (alloc_taken) begin
             mapped_q <= mapped_q + 1'b1;
           end
           parent_q <= (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
