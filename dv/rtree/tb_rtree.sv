@@ -175,6 +175,7 @@ module tb;
   bit no_space_knob = 0;
   bit verify_error_knob = 0;
   bit tok_error_knob = 0;
+  int tok_error_block = -1;
   int evict_on_acquire = -1;
 
   function automatic logic [3:0] occupancy(int bank, int set);
@@ -407,7 +408,7 @@ module tb;
         it.due = cycle + tok_lat;
         it.rsp.lookup = tok_fetch.lookup;
         it.rsp.block = tok_fetch.block;
-        it.rsp.error = tok_error_knob;
+        it.rsp.error = tok_error_knob || (b == tok_error_block);
         it.rsp.tokens = prompt_blk.exists(p) && b < prompt_blk[p].size() ? prompt_blk[p][b] : '1;
         tok_q.push_back(it);
       end
@@ -583,6 +584,9 @@ module tb;
       fail($sformatf("lookup %0d inserted %0d, expected %0d", c, inserted, exp_inserted));
     if (exp_status == ST_OK && int'(r.mapped) != trk[c].blocks) fail("mapped blocks");
     if (exp_status == ST_OK && mapped != trk[c].blocks) fail("blocks without a page");
+    if (int'(r.mapped) != mapped)
+      fail($sformatf("lookup %0d reports %0d blocks mapped, steps mapped %0d", c, r.mapped, mapped
+           ));
     if (int'(r.anchor) != anchor)
       fail($sformatf("lookup %0d anchor %0d, expected %0d", c, r.anchor, anchor));
     if (r.cmd != cmd_id_t'(c + 32)) fail("completion command id");
@@ -810,6 +814,16 @@ module tb;
     wait_done(10);
     check_done(10, ST_MEM_ERROR, 0, -1);
     tok_error_knob = 0;
+
+    // a token error arriving after the step's allocation still counts that page as mapped
+    tok_error_block = 2;
+    tok_lat = StepCycles - 10;
+    start_lookup(10, 3, 3, 3, 64);
+    wait_done(10);
+    check_done(10, ST_MEM_ERROR, 0, -1);
+    if (trk[10].allocs == 0) fail("token error case allocated nothing");
+    tok_error_block = -1;
+    tok_lat = 6;
 
     // R2: two identical new prompts at once
     $display("rtree: identical prompts in flight together");
