@@ -137,9 +137,10 @@ Limits and errors
      - Node steps run on a fixed schedule with reserved cycles. Misses take
        pages from a lookup reserve that background eviction keeps full, and
        node removal uses only cycles that lookups leave.
-     - fk_rtree unit test: the same per-node latency with other tenants' trees
-       empty and full (``make test-rtree``); the top-level isolation test is
-       not yet written
+     - fk_rtree unit test: the same latency for every lookup of one tenant
+       while other tenants' lookups miss in one run and hit in the other,
+       with the same arrival cycles (``make test-rtree``); the top-level
+       isolation test is not yet written
 
 Budgets
 -------
@@ -158,8 +159,8 @@ Budgets
        timing follows other tenants' batching and hits, so lookup latency
        depends on other tenants.
      - high
-     - Verify reads take a reserved AR slot, and their data is used a fixed
-       ``VERIFY_WAIT`` cycles after issue.
+     - Verify reads take a reserved AR slot, and their data is used at a
+       fixed point of the lookup's step period.
      - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step); the
        top-level test with decode traffic is not yet written
    * - B2
