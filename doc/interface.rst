@@ -1283,8 +1283,8 @@ A lookup of B blocks (B = ceil(n / 16) for a PREFIX of n tokens) has three
 parts:
 
 #. The start wait S. Block 0's token IDs are fetched and fingerprinted, then
-   the lookup waits for the first table read of its slot, which is at most
-   P - 1 cycles.
+   the lookup waits for the next table read of its slot, which comes 1 to P
+   cycles after the fingerprint is ready.
 #. B node steps of exactly P cycles each.
 #. One period of P cycles in which the header writes of the last blocks are
    acknowledged.
