@@ -860,6 +860,10 @@ module tb;
     $display("rtree: late verify read");
     late_verify_run();
 
+    // node commands and a VERIFY_WAIT change while every context is busy
+    $display("rtree: node commands and a period change in traffic");
+    busy_run();
+
     // a short VERIFY_WAIT gives the shortest period, also with every context busy
     $display("rtree: VERIFY_WAIT below the minimum");
     set_verify_wait(10);
@@ -943,6 +947,79 @@ module tb;
     StepCycles = ((wait_cycles < MinVerifyWait) ? MinVerifyWait : wait_cycles) + 2;
     verify_lat = StepCycles - 22;
     repeat (2 * StepCycles) @(posedge clk);
+  endtask
+
+  // one node command for a node the model holds, without the settling wait of fill_nodes
+  task automatic node_command(node_op_e op, key_t key);
+    @(negedge clk);
+    node_cmd_valid = 1'b1;
+    node_cmd.op = op;
+    node_cmd.page = page_t'(tree[key].page);
+    node_cmd.loc.bank = tree[key].bank[0];
+    node_cmd.loc.set = SetW'(tree[key].set);
+    node_cmd.loc.way = WayW'(tree[key].way);
+    @(posedge clk);
+    while (!node_cmd_ready) @(posedge clk);
+    @(negedge clk);
+    node_cmd_valid = 1'b0;
+    if (op == NODE_SET_FILLED) begin
+      tree[key].filled = 1;
+    end else begin
+      occ[tree[key].bank*NumSets+tree[key].set][tree[key].way] = 1'b0;
+      tree.delete(key);
+    end
+  endtask
+
+  task automatic busy_run();
+    key_t filled_keys [$];
+    key_t removed_keys[$];
+    do_reset();
+    for (int c = 0; c < 8; c++) begin
+      void'(new_prompt(300 + c, 6));
+      start_lookup(c, 300 + c, c, c, 6 * 16);
+    end
+    for (int c = 0; c < 8; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, 0, 6);
+      for (int b = 0; b < 6; b++) begin
+        if (c < 6) filled_keys.push_back(block_key(c, b));
+        else removed_keys.push_back(block_key(c, b));
+      end
+    end
+    check_timing = 0;
+    fork
+      begin
+        for (int c = 0; c < NumLookups; c++) begin
+          void'(new_prompt(310 + c, 7));
+          start_lookup(c, 310 + c, c, c, 7 * 16 - 3);
+        end
+      end
+      begin
+        repeat (50) @(posedge clk);
+        foreach (filled_keys[i]) node_command(NODE_SET_FILLED, filled_keys[i]);
+        foreach (removed_keys[i]) node_command(NODE_REMOVE, removed_keys[i]);
+      end
+      begin
+        repeat (200) @(posedge clk);
+        global_cfg.verify_wait = 70;
+        repeat (300) @(posedge clk);
+        global_cfg.verify_wait = 0;
+        repeat (300) @(posedge clk);
+        global_cfg.verify_wait = VerifyWait;
+      end
+    join
+    for (int c = 0; c < NumLookups; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, 0, 6);
+    end
+    check_timing = 1;
+
+    // the filled chains hit, the removed ones can be inserted again
+    for (int c = 0; c < 8; c++) start_lookup(c, 300 + c, c + 8, c, 6 * 16);
+    for (int c = 0; c < 8; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, (c < 6) ? 6 : 0, (c < 6) ? 0 : 6);
+    end
   endtask
 
   task automatic late_verify_run();
