@@ -289,12 +289,12 @@ module fk_rtree_ctx
     end
   end
 
-  // walk progress
   // a block counts as mapped once fk_pgm has given it a page, whatever the lookup's status
   logic alloc_taken;
 
   assign alloc_taken = (rsp_here && pend_alloc_q) ? !step_rsp_i.no_space : alloc_ok_q;
 
+  // walk progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_q <= '0;
