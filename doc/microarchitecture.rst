@@ -55,7 +55,9 @@ cpl               pgm to cmdq     completion of a command id, any order
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
-                                  allocated and never inserted
+                                  allocated and never inserted; ready once the
+                                  node table is swept, and only an idle lookup
+                                  context is named
 lookup_done       rtree to pgm    hits, blocks mapped, anchor and status of a walk
 tok_fetch         rtree to cmdq   fetch the 64 bytes of token IDs of one block
 step              rtree to pgm    a node step on the page records, at most one a

@@ -301,8 +301,8 @@ module fk_rtree
   assign lookup_done_valid_o = done_valid_q;
   assign lookup_done_o = done_q;
 
-  assign lookup_ready_o = table_sweep_done && ctx_idle[lookup_i.lookup] &&
-      !ctx_hdr_busy[lookup_i.lookup];
+  // fk_pgm keeps a context busy until its completion, so ready need not look at the request
+  assign lookup_ready_o = table_sweep_done;
 
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
     fk_rtree_ctx #(
@@ -379,6 +379,9 @@ module fk_rtree
   end
 
   `FK_ASSERT_HANDSHAKE(lookup_hs, lookup_valid_i, lookup_ready_o, lookup_i)
+  `FK_ASSERT(
+      lookup_to_idle,
+      lookup_valid_i && lookup_ready_o |-> ctx_idle[lookup_i.lookup] && !ctx_hdr_busy[lookup_i.lookup])
   `FK_ASSERT_KNOWN(step_valid_known, step_valid_o)
   `FK_ASSERT(one_step, $onehot0(ctx_step))
   `FK_ASSERT(one_read, $onehot0(ctx_start))
