@@ -89,6 +89,17 @@ module fk_rtree
     end
   end
 
+  // teardown is seen a cycle late, to keep the port off the token fetch path
+  logic [NumTenants-1:0] teardown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      teardown_q <= '0;
+    end else begin
+      teardown_q <= teardown_mask_i;
+    end
+  end
+
   // lookup contexts
   logic [NumLookups-1:0] ctx_idle;
   logic [NumLookups-1:0] ctx_start;
@@ -313,7 +324,7 @@ module fk_rtree
         .rst_ni,
         .down_next_i     (down_next),
         .period_next_i   (period_next),
-        .teardown_mask_i,
+        .teardown_mask_i (teardown_q),
         .lookup_valid_i,
         .lookup_ready_i  (lookup_ready_o),
         .lookup_i,
