@@ -1317,9 +1317,9 @@ token block of block b + 2  fetched when the node step of block b ends, and
 
 When a verify read's data is late, its step waits for the same point of the
 next period, and the lookup continues one period later in its own slot.
-A change of ``VERIFY_WAIT`` takes effect at the next period boundary, and a
-lookup in flight across the change has one step of a length between the two
-periods.
+A change of ``VERIFY_WAIT`` takes effect at the next period boundary. Every
+node step lasts as long as the period in which it starts, so a lookup in
+flight across the change has steps of both lengths.
 
 Decode and scheduling
 ---------------------
