@@ -859,6 +859,7 @@ module tb;
     // a late verify read costs its lookup exactly one period
     $display("rtree: late verify read");
     late_verify_run();
+    period_change_run();
 
     // node commands and a VERIFY_WAIT change while every context is busy
     $display("rtree: node commands and a period change in traffic");
@@ -1020,6 +1021,28 @@ module tb;
       wait_done(c);
       check_done(c, ST_OK, (c < 6) ? 6 : 0, (c < 6) ? 0 : 6);
     end
+  endtask
+
+  // a new VERIFY_WAIT: every step lasts as long as the period in which it starts
+  task automatic period_change_run();
+    int switched = 0;
+    do_reset();
+    void'(new_prompt(221, 8));
+    start_lookup(0, 221, 2, 2, 8 * 16);
+    while (trk[0].verify_at.size() < 3) @(posedge clk);
+    global_cfg.verify_wait = 60;
+    wait_done(0);
+    global_cfg.verify_wait = VerifyWait;
+    check_timing = 0;
+    check_done(0, ST_OK, 0, 8);
+    check_timing = 1;
+    for (int i = 1; i < trk[0].verify_at.size(); i++) begin
+      automatic longint unsigned step = trk[0].verify_at[i] - trk[0].verify_at[i-1];
+      if (step == 62) switched = 1;
+      else if (step != StepCycles || switched)
+        fail($sformatf("step %0d took %0d cycles across a period change", i, step));
+    end
+    if (!switched) fail("the new period was never taken");
   endtask
 
   task automatic late_verify_run();
