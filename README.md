@@ -88,7 +88,7 @@ it. Targets are those of the requirements.
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.982 | at least 0.90 | `make test-top-perf-large`, `make test-top-perf-small` |
 | largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 1.8% | 0.8% | within 3% | `make test-top-fairness-large`, `make test-top-fairness-small` |
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V) | 0.268 | 0.268 | at most 1 | `make test-array` |
-| node-table inserts that fail at 50% / 75% load | 0 / 1.2% | 0 / 1.5% | none set | `make test-rtree` |
+| node-table inserts that fail at 50% / 75% load | 0 / 1.5% | 0 / 1.3% | none set | `make test-rtree` |
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 44 | 46 and 46 | 46 and 46 | two table cycles plus the verify read (VERIFY_WAIT + 2), hits equal to misses | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 558 and 558 cycles | 538 and 538 cycles | identical | `make test-rtree` |
 
