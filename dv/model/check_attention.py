@@ -15,6 +15,7 @@ SEEDS = [1, 2, 3, 4, 5, 6, 7, 8]
 CONTEXTS = [1, 2, 15, 16, 17, 100, 513, 2048]
 HEADS = 8
 DIM = 128
+SCORE_LIMIT = 2.0 ** 23 - 2.0 ** -16
 FAILURES = []
 PASSED = [0]
 
@@ -39,7 +40,7 @@ def bf16_codes(values):
 def reference(q, k, v, k_scale, v_scale, ctx):
     """Attention of every query head in float64 with NumPy."""
     if ctx == 0:
-        return np.zeros((HEADS, DIM)), 0.0
+        return np.zeros((HEADS, DIM)), 0.0, 0.0
     qf = q.view(ml_dtypes.bfloat16).astype(np.float64).reshape(HEADS, DIM)
     kf = k.view(ml_dtypes.float8_e4m3fn).astype(np.float64).reshape(ctx, DIM)
     vf = v.view(ml_dtypes.float8_e4m3fn).astype(np.float64).reshape(ctx, DIM)
@@ -47,10 +48,15 @@ def reference(q, k, v, k_scale, v_scale, ctx):
     ks = k_scale.view(ml_dtypes.bfloat16).astype(np.float64)[block]
     vs = v_scale.view(ml_dtypes.bfloat16).astype(np.float64)[block]
     scores = (qf @ kf.T) * ks[None, :] / math.sqrt(DIM)
-    weights = np.exp(scores - scores.max(axis=1, keepdims=True))
+    base2 = scores * math.log2(math.e)
+    if np.any(np.abs(base2) > SCORE_LIMIT):
+        base2 = np.clip(base2, -SCORE_LIMIT, SCORE_LIMIT)
+        weights = np.exp2(base2 - base2.max(axis=1, keepdims=True))
+    else:
+        weights = np.exp(scores - scores.max(axis=1, keepdims=True))
     values = vf * vs[:, None]
     out = (weights @ values) / weights.sum(axis=1, keepdims=True)
-    return out, float(np.abs(values).max())
+    return out, float(np.abs(values).max()), float(np.abs(scores).max())
 
 
 def run_model(lib, q, k, v, k_scale, v_scale, ctx):
@@ -70,7 +76,7 @@ def run_model(lib, q, k, v, k_scale, v_scale, ctx):
 
 
 def compare(lib, name, q, k, v, k_scale, v_scale, ctx):
-    ref, vmax = reference(q, k, v, k_scale, v_scale, ctx)
+    ref, vmax, smax = reference(q, k, v, k_scale, v_scale, ctx)
     out, out_bf16 = run_model(lib, q, k, v, k_scale, v_scale, ctx)
     if ctx == 0:
         expect(not out.any() and not out_bf16.any(), f"{name}: masked row is not zero")
@@ -79,7 +85,9 @@ def compare(lib, name, q, k, v, k_scale, v_scale, ctx):
         return
     scale = np.abs(ref) + vmax * 2.0 ** -12
     error = np.abs(out - ref) / scale
-    expect(error.max() < 1e-9, f"{name}: model differs from NumPy by {error.max():.3g} of the bound")
+    # two float64 sums of a score of magnitude S differ by about S x 2^-52, and every weight moves with them
+    tolerance = 1e-9 * max(1.0, smax * 2.0 ** -12)
+    expect(error.max() < tolerance, f"{name}: model differs from NumPy by {error.max():.3g} of the bound")
 
     # the model's BF16 is the nearest BF16 of the NumPy result
     rounded = out_bf16.view(ml_dtypes.bfloat16).astype(np.float64)
@@ -135,6 +143,15 @@ def directed_cases(rng):
     v = rng.standard_normal((48, DIM))
     cases.append(("late maximum", q, fp8_from(k), fp8_from(v), bf16_codes([1.0, 1.0, 64.0]), bf16_codes([1.0] * 3), 48))
 
+    # score range: a large common part in dimensions 0 to 63 and a small varied one above
+    for name, sign, k_scale in [("scores inside the range", 1.0, 1.0), ("scores above the range", 1.0, 1.25),
+                                ("scores below the range", -1.0, 1.25)]:
+        q = np.concatenate([np.full(64, 2048.0 * sign), rng.uniform(0.5, 1.5, 64)])
+        k = np.concatenate([np.full((32, 64), 448.0), rng.uniform(-2.0, 2.0, (32, 64))], axis=1)
+        v = rng.standard_normal((32, DIM))
+        cases.append((name, bf16_codes(np.tile(q, HEADS)), fp8_from(k), fp8_from(v), bf16_codes([k_scale] * 2),
+                      bf16_codes([1.0] * 2), 32))
+
     # single token, partly filled last page, masked row
     q, k, v, ks, vs = random_case(rng, 1)
     cases.append(("single token", q, k, v, ks, vs, 1))
@@ -150,8 +167,21 @@ def fp8_from(values):
         np.uint8).ravel()
 
 
+def check_saturation(lib, rng):
+    """Beyond the score range every token of a saturated row weighs the same."""
+    q = bf16_codes(np.tile(np.concatenate([np.full(64, 2048.0), rng.uniform(0.5, 1.5, 64)]), HEADS))
+    k = fp8_from(np.concatenate([np.full((32, 64), 448.0), rng.uniform(-2.0, 2.0, (32, 64))], axis=1))
+    v = fp8_from(rng.standard_normal((32, DIM)))
+    out, _ = run_model(lib, q, k, v, bf16_codes([1.25] * 2), bf16_codes([1.0] * 2), 32)
+    mean = v.view(ml_dtypes.float8_e4m3fn).astype(np.float64).reshape(32, DIM).mean(axis=0)
+    expect(np.allclose(out, mean[None, :], rtol=1e-12, atol=1e-15), "saturated row is not the mean of V")
+    out, _ = run_model(lib, q, k, v, bf16_codes([1.0] * 2), bf16_codes([1.0] * 2), 32)
+    expect(not np.allclose(out, mean[None, :], rtol=1e-3), "row inside the range came out as the mean of V")
+
+
 def main():
     lib = fk_model_lib.load(sys.argv[1])
+    check_saturation(lib, np.random.default_rng(98))
     for seed in SEEDS:
         rng = np.random.default_rng(seed)
         for ctx in CONTEXTS:

@@ -5,6 +5,7 @@
 #include <stdio.h>
 #include <string.h>
 
+#define LOG2_E 1.4426950408889634074
 #define MAX_PAGES 65536
 #define MAX_SEQS 1024
 #define MAX_TENANTS 64
@@ -438,6 +439,7 @@ void fk_att_run(void) {
   double kval;
   double top;
   double denom;
+  int saturated;
   int head;
   int token;
   int dim;
@@ -483,9 +485,26 @@ void fk_att_run(void) {
       }
     }
 
-    /* softmax weights */
+    /* softmax weights, over saturated base-2 scores once any score leaves the range */
+    saturated = 0;
     for (token = 0; token < g_att_ctx; token++) {
-      weight[token] = exp(g_score[token] - top);
+      if (fabs(g_score[token] * LOG2_E) > FK_SCORE_LIMIT) {
+        saturated = 1;
+      }
+    }
+    if (saturated) {
+      top = -INFINITY;
+      for (token = 0; token < g_att_ctx; token++) {
+        g_score[token] = fmax(-FK_SCORE_LIMIT, fmin(FK_SCORE_LIMIT, g_score[token] * LOG2_E));
+        top = fmax(top, g_score[token]);
+      }
+      for (token = 0; token < g_att_ctx; token++) {
+        weight[token] = exp2(g_score[token] - top);
+      }
+    } else {
+      for (token = 0; token < g_att_ctx; token++) {
+        weight[token] = exp(g_score[token] - top);
+      }
     }
     denom = sum_neumaier(weight, g_att_ctx, 1);
 

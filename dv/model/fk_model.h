@@ -106,9 +106,14 @@ int fk_att_check(int q_head, int dim, int got_bf16);
 int fk_att_check_beat(int beat, const void *data);
 int fk_att_errors(void);
 
+/* saturation of the base-2 score, 2^23 - 2^-16 */
+#define FK_SCORE_LIMIT (8388608.0 - 1.0 / 65536.0)
+
 /*
  * fk_att_run computes softmax(q.k x k_scale / sqrt(128)) (v x v_scale) in
- * float64 over the quantized inputs. fk_att_check returns 1 when got is
+ * float64 over the quantized inputs. When any base-2 score u = s x log2(e)
+ * lies beyond FK_SCORE_LIMIT, every u is clamped to +-FK_SCORE_LIMIT and
+ * the weights are 2^(u - max u), as the engine's score range prescribes. fk_att_check returns 1 when got is
  * within max(2 BF16 ulps of the float64 result, 2^-12 x the row's largest
  * |v x v_scale|), and for context length 0 only when got is +0. Checks that
  * fail are counted by fk_att_errors until the next fk_att_begin.
