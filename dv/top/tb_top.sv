@@ -1084,6 +1084,7 @@ module tb;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_decode.svh"
 
   initial begin
     longint unsigned budget;
@@ -1114,7 +1115,7 @@ module tb;
       "r2": test_r2();
       "r5": test_r5();
       "teardown": test_teardown();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: run_decode_test(test_name);
     endcase
 
     errors += sb.errors + check_errors;

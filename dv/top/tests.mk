@@ -23,6 +23,16 @@ TOP_SEED_r2 := 113
 TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
+# decode path, batching and the radix tree
+DECODE_TESTS := perfmix beats64 latency scorerange pktorder
+TOP_TESTS_LARGE += $(DECODE_TESTS)
+TOP_TESTS_SMALL += $(DECODE_TESTS)
+TOP_SEED_perfmix := 141
+TOP_SEED_beats64 := 142
+TOP_SEED_latency := 143
+TOP_SEED_scorerange := 144
+TOP_SEED_pktorder := 145
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
