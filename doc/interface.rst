@@ -1435,6 +1435,31 @@ their head's largest element are treated as zero. The inputs must be finite. For
 infinite input, the result's values are not specified, but its status is OK
 and it is sent.
 
+Score range
+~~~~~~~~~~~
+
+The base-2 score u_t = s_t x log2(e) is held in fixed point with 16 fraction
+bits and saturates at B = 2^23 - 2^-16. The bound above holds as stated when
+abs(u_t) < 2^23 (abs(s_t) below about 5.81 x 10^6) for every token t < L.
+
+Beyond that range every score is replaced by its saturated value::
+
+    u'_t = max(-B, min(B, u_t))
+
+and the result is the attention over the saturated scores::
+
+    o_j = sum_t 2^(u'_t - M') x vs_t x v_t / sum_t 2^(u'_t - M')
+
+with M' the largest u'_t. The output must meet the same bound against a
+float64 reference that makes this replacement. Where no score saturates, this
+is the result given above. Two tokens with u_t = 2^24 and u_t = 2^25, for
+example, get equal weights, and a row whose scores all lie above B, or all
+below -B, returns the mean of vs_t x v_t over its tokens.
+
+The engine forms u_t with a relative error below 2^-32, so a score within
+2^-9 of plus or minus 2^23 can fall on either side of the limit. Test cases
+keep their scores out of that band.
+
 Reset
 -----
 

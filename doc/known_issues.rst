@@ -70,8 +70,6 @@ Weaknesses
   into hundreds of register-file macros. They should be banked single-port
   RAMs. fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large
   build) maps poorly onto the 64-row macros.
-* fk_qk saturates scores beyond plus or minus 2^23, and the accuracy bound
-  holds only below that.
 * fk_sched translates in order, so the first group of a new job waits on a
   block-table line miss for about one memory latency. A DECODE packet takes
   about 40 cycles at ingress because the check precedes the payload.
