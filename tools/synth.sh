@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Synthesize one module at the slow ASAP7 corner and print its slack line.
 # usage: tools/synth.sh TOP FILELIST OUTDIR [extra synthesis options]
+# SYNTH_THREADS sets the thread count (default 2)
 set -euo pipefail
 top=$1
 filelist=$2
@@ -33,7 +34,7 @@ done
 
 mkdir -p "$outdir"
 export TMPDIR=/tmp
-gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" --same-polarity \
+gatesyn --top "$top" "${libs[@]}" --threads "${SYNTH_THREADS:-2}" --same-polarity \
   --sdc syn/fk.sdc -D SYNTHESIS=1 -o "$outdir/$top.v" --stat "$outdir/$top.stat" "$@" \
   "${stubs[@]}" -f "$filelist" \
   >"$outdir/$top.log" 2>&1 || { tail -n 30 "$outdir/$top.log" >&2; exit 1; }
