@@ -53,19 +53,19 @@ module fk_pv
   localparam int unsigned LSumW = 22;
   localparam int unsigned MergeLanes = 16 * NumLanes;
   localparam int unsigned MergeRows = QHeadsPerKv * HeadDim / MergeLanes;
-  localparam int unsigned RowsPerChunk = MergeRows / ChunksPerToken;
   localparam int unsigned RowW = $clog2(MergeRows);
-  localparam int unsigned NumBanks = 2 * NumContexts;
-  localparam int unsigned BankDepth = MergeRows / 2;
-  localparam int unsigned BankAddrW = RowW - 1;
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankSelW = $clog2(NumBanks);
+  localparam int unsigned BankDepth = NumContexts * MergeRows / NumBanks;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned BankW = MergeLanes * 32;
   localparam int unsigned LaneLatency = 8;
-  localparam int unsigned WriteDelay = LaneLatency + 1;
+  localparam int unsigned WriteDelay = LaneLatency + 2;
   localparam int unsigned ElemsPerBeat = StreamDataW / 16;
   // l of a pass is in units of 2^-17; as a page sum in units of 2^-26 it takes a scale of 512
   localparam bf16_t LScale = 16'h4400;
 
-  `FK_ASSERT_INIT(write_delay_odd, WriteDelay % 2 == 1)
+  `FK_ASSERT_INIT(write_two_banks_on, WriteDelay % NumBanks == 2)
   `FK_ASSERT_INIT(merge_fits_pass, WriteDelay < MergeRows)
 
   typedef struct packed {
@@ -121,21 +121,25 @@ module fk_pv
     end
   end
 
-  assign vread_valid_o = read_d.valid;
-  assign vread_o = '{slot: read_d.tag.slot, token: read_d.tag.token, chunk: read_d.chunk};
-
+  // the read request leaves from a register, so no path runs from prob_i to vread_o
+  vtag_t vread_q;
   vtag_t [PbufRdLat-1:0] read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q <= '0;
+      vread_q <= '0;
+      read_q  <= '0;
     end else begin
-      read_q[0] <= read_d;
+      vread_q <= read_d;
+      read_q[0] <= vread_q;
       for (int i = 1; i < PbufRdLat; i++) begin
         read_q[i] <= read_q[i-1];
       end
     end
   end
+
+  assign vread_valid_o = vread_q.valid;
+  assign vread_o = '{slot: vread_q.tag.slot, token: vread_q.tag.token, chunk: vread_q.chunk};
 
   // pass rescales: the first beat's shift is held until the last beat
   logic [QHeadsPerKv-1:0][ShiftW-1:0] open_shift_q;
@@ -160,11 +164,9 @@ module fk_pv
     end
   end
 
-  // V data: products of p and v
-  vtag_t data;
-  logic [QHeadsPerKv-1:0][DimsPerCycle-1:0][TermW-1:0] term_q;
-  logic [QHeadsPerKv-1:0][DimsPerCycle-1:0] term_neg_q;
-  vtag_t term_tag_q;
+  // V data is registered as it arrives, because it comes straight from the page-buffer RAMs
+  vtag_t data, data_q;
+  logic [NumLanes-1:0][HalfChunkW-1:0] vdata_q;
 
   assign data = read_q[PbufRdLat-1];
   assign slot_free_valid_o = data.valid && data.tag.last && data.tag.last_member
@@ -173,9 +175,25 @@ module fk_pv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      data_q <= '0;
+    end else begin
+      data_q <= data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    vdata_q <= vdata_i;
+  end
+
+  // products of p and v, signed
+  logic [QHeadsPerKv-1:0][DimsPerCycle-1:0][PageSumW-1:0] term_q;
+  vtag_t term_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       term_tag_q <= '0;
     end else begin
-      term_tag_q <= data;
+      term_tag_q <= data_q;
     end
   end
 
@@ -185,11 +203,34 @@ module fk_pv
         fp8_t v;
         logic [3:0] v_int;
         logic [3:0] v_exp;
-        v = vdata_i[i/ChunkDims][8*(i%ChunkDims)+:8];
+        logic [TermW-1:0] magnitude;
+        v = vdata_q[i/ChunkDims][8*(i%ChunkDims)+:8];
         v_int = {v[6:3] != 4'd0, v[2:0]};
         v_exp = (v[6:3] == 4'd0) ? 4'd1 : v[6:3];
-        term_q[h][i] <= TermW'(TermW'(data.prob[h]) * TermW'(v_int)) << (v_exp - 4'd1);
-        term_neg_q[h][i] <= v[7];
+        magnitude = TermW'(TermW'(data_q.prob[h]) * TermW'(v_int)) << (v_exp - 4'd1);
+        term_q[h][i] <= v[7] ? -PageSumW'(magnitude) : PageSumW'(magnitude);
+      end
+    end
+  end
+
+  // Each head takes its own copy of the step controls, to keep their fanout to one head's
+  // accumulators. The first token's value bypasses the adder instead of zeroing its input,
+  // so the controls select after the add rather than ahead of it.
+  logic [QHeadsPerKv-1:0] step_valid_q, step_first_q, step_last_q;
+  logic [QHeadsPerKv-1:0][1:0] step_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+      step_first_q <= '0;
+      step_last_q  <= '0;
+      step_chunk_q <= '0;
+    end else begin
+      for (int h = 0; h < QHeadsPerKv; h++) begin
+        step_valid_q[h] <= data_q.valid;
+        step_first_q[h] <= data_q.tag.first;
+        step_last_q[h]  <= data_q.tag.last;
+        step_chunk_q[h] <= data_q.chunk;
       end
     end
   end
@@ -203,29 +244,28 @@ module fk_pv
   assign pass_end = term_tag_q.valid && term_tag_q.tag.last && term_tag_q.chunk == LastChunk;
 
   always_ff @(posedge clk_i) begin
-    if (term_tag_q.valid) begin
-      for (int h = 0; h < QHeadsPerKv; h++) begin
+    for (int h = 0; h < QHeadsPerKv; h++) begin
+      if (step_valid_q[h]) begin
         for (int i = 0; i < DimsPerCycle; i++) begin
-          logic [PageSumW-1:0] base;
           logic [PageSumW-1:0] sum;
           int dim;
-          dim  = (NumLanes == 1) ? ChunkDims * int'(term_tag_q.chunk) + i : i;
-          base = term_tag_q.tag.first ? '0 : acc_q[h][dim];
-          sum  = term_neg_q[h][i] ? base - PageSumW'(term_q[h][i]) : base + PageSumW'(term_q[h][i]);
+          dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h]) + i : i;
+          sum = step_first_q[h] ? term_q[h][i] : acc_q[h][dim] + term_q[h][i];
           acc_q[h][dim] <= sum;
-          if (term_tag_q.tag.last) begin
+          if (step_last_q[h]) begin
             snap_q[h][dim] <= sum;
           end
         end
-        if (term_tag_q.chunk == LastChunk) begin
-          logic [LSumW-1:0] l_base;
-          logic [LSumW-1:0] l_sum;
-          l_base = term_tag_q.tag.first ? '0 : l_acc_q[h];
-          l_sum  = l_base + LSumW'(term_tag_q.prob[h]);
-          l_acc_q[h] <= l_sum;
-          if (term_tag_q.tag.last) begin
-            l_snap_q[h] <= l_sum;
-          end
+      end
+    end
+    if (term_tag_q.valid && term_tag_q.chunk == LastChunk) begin
+      for (int h = 0; h < QHeadsPerKv; h++) begin
+        logic [LSumW-1:0] l_sum;
+        l_sum = term_tag_q.tag.first ? LSumW'(term_tag_q.prob[h])
+            : l_acc_q[h] + LSumW'(term_tag_q.prob[h]);
+        l_acc_q[h] <= l_sum;
+        if (term_tag_q.tag.last) begin
+          l_snap_q[h] <= l_sum;
         end
       end
     end
@@ -238,21 +278,23 @@ module fk_pv
   logic merge_active_q;
   logic [RowW-1:0] merge_row_q;
   logic merge_row_last;
-  logic bank_phase_q;
+  logic [BankSelW-1:0] bank_phase_q;
   logic [RowW-1:0] merge_row;
 
   assign merge_row_last = merge_row_q == RowW'(MergeRows - 1);
 
-  // Rows are merged in pairs, and the row of a pair taken in a cycle is the one whose parity
-  // matches the cycle's. Merge reads then always use one parity of bank and the writes, an
-  // odd delay later, the other, also where two passes of one context end a few cycles apart.
-  assign merge_row = {merge_row_q[RowW-1:1], bank_phase_q};
+  // The output sums sit in four banks by the low bits of the row. Rows are merged in groups
+  // of four, and the row of a group taken in a cycle is the one in the bank of the cycle's
+  // phase. Merge reads then use bank phase and the writes, WriteDelay later, bank phase + 2,
+  // also where two passes end a few cycles apart, which leaves the two banks of the other
+  // parity to the result reads.
+  assign merge_row = {merge_row_q[RowW-1:BankSelW], bank_phase_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_phase_q <= 1'b0;
+      bank_phase_q <= '0;
     end else begin
-      bank_phase_q <= !bank_phase_q;
+      bank_phase_q <= bank_phase_q + 1'b1;
     end
   end
 
@@ -269,13 +311,35 @@ module fk_pv
     end
   end
 
-  // rows run chunk by chunk, in the order the snapshot is written
+  // Row layout. Large build: a row is one chunk of two heads, numbered {head / 2, chunk}, so
+  // the rows of consecutive result beats alternate in parity. Small build: a row is half a
+  // chunk of one head, numbered {chunk, head / 2, half, head[0] ^ chunk[0]}; rows run chunk by
+  // chunk in the order the snapshot is written, and the two rows of a result beat share a
+  // parity.
   function automatic int row_head(input int row, input int lane);
-    return ((row % RowsPerChunk) * MergeLanes + lane) / ChunkDims;
+    if (MergeLanes > ElemsPerBeat) begin
+      return 2 * (row / 4) + lane / ChunkDims;
+    end
+    return 2 * ((row / 4) % 4) + ((row % 2) ^ ((row / 16) % 2));
   endfunction
 
   function automatic int row_dim(input int row, input int lane);
-    return (row / RowsPerChunk) * ChunkDims + ((row % RowsPerChunk) * MergeLanes + lane) % ChunkDims;
+    if (MergeLanes > ElemsPerBeat) begin
+      return ChunkDims * (row % 4) + lane % ChunkDims;
+    end
+    return ChunkDims * (row / 16) + MergeLanes * ((row / 2) % 2) + lane;
+  endfunction
+
+  // first row of a result beat
+  function automatic logic [RowW-1:0] beat_row(input logic [4:0] beat);
+    int head;
+    int chunk;
+    head  = int'(beat) / ChunksPerToken;
+    chunk = int'(beat) % ChunksPerToken;
+    if (MergeLanes > ElemsPerBeat) begin
+      return RowW'(4 * (head / 2) + chunk);
+    end
+    return RowW'(16 * chunk + 4 * (head / 2) + ((head % 2) ^ (chunk % 2)));
   endfunction
 
   typedef struct packed {
@@ -288,9 +352,9 @@ module fk_pv
 
   wtag_t merge_tag;
   wtag_t [WriteDelay-1:0] wtag_q;
-  logic [MergeLanes-1:0][PageSumW-1:0] page_row_q;
-  pass_info_t row_info_q;
-  logic [RowW-1:0] row_q;
+  logic [MergeLanes-1:0][PageSumW-1:0] page_row_q, page_row_2_q;
+  pass_info_t row_info_q, row_info_2_q;
+  logic [RowW-1:0] row_q, row_2_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row;
 
   assign merge_tag = '{
@@ -320,46 +384,50 @@ module fk_pv
     end
   end
 
+  // the snapshot row is taken as it is read, because the next pass end overwrites it
   always_ff @(posedge clk_i) begin
     page_row_q <= page_row;
     row_info_q <= pass_info_q;
     row_q <= merge_row;
+    page_row_2_q <= page_row_q;
+    row_info_2_q <= row_info_q;
+    row_2_q <= row_q;
   end
 
-  // output sums banked by context and row parity
+  // output sum banks
   logic [NumBanks-1:0] bank_req, bank_we;
   logic [NumBanks-1:0][BankAddrW-1:0] bank_addr;
   logic [NumBanks-1:0][BankW-1:0] bank_rdata;
   logic [BankW-1:0] merge_wdata;
   wtag_t write_tag;
   logic out_rd_valid;
+  logic out_rd_free;
   ctx_t out_rd_ctx;
   logic [4:0] out_rd_beat;
   logic [RowW-1:0] out_row;
 
   assign write_tag = wtag_q[WriteDelay-1];
-  assign out_row = RowW'((int'(out_rd_beat) % ChunksPerToken) * RowsPerChunk
-      + (int'(out_rd_beat) / ChunksPerToken) * ChunkDims / MergeLanes);
+  assign out_row = beat_row(out_rd_beat);
+  assign out_rd_free = out_row[0] != bank_phase_q[0];
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_req[b]  = 1'b0;
       bank_we[b]   = 1'b0;
       bank_addr[b] = '0;
-      if (merge_active_q && b == 2 * int'(pass_info_q.ctx) + int'(merge_row[0])) begin
+      if (merge_active_q && b == int'(bank_phase_q)) begin
         bank_req[b]  = 1'b1;
-        bank_addr[b] = merge_row[RowW-1:1];
+        bank_addr[b] = {pass_info_q.ctx, merge_row[RowW-1:BankSelW]};
       end
-      if (write_tag.valid && !write_tag.error
-          && b == 2 * int'(write_tag.ctx) + int'(write_tag.row[0])) begin
+      if (write_tag.valid && !write_tag.error && b == int'(write_tag.row[BankSelW-1:0])) begin
         bank_req[b]  = 1'b1;
         bank_we[b]   = 1'b1;
-        bank_addr[b] = write_tag.row[RowW-1:1];
+        bank_addr[b] = {write_tag.ctx, write_tag.row[RowW-1:BankSelW]};
       end
-      if (out_rd_valid && b / 2 == int'(out_rd_ctx)
-          && (MergeLanes < ElemsPerBeat || b % 2 == int'(out_row[0]))) begin
+      if (out_rd_valid && (b == int'(out_row[BankSelW-1:0])
+          || (MergeLanes < ElemsPerBeat && b == int'(out_row[BankSelW-1:0]) + 2))) begin
         bank_req[b]  = 1'b1;
-        bank_addr[b] = out_row[RowW-1:1];
+        bank_addr[b] = {out_rd_ctx, out_row[RowW-1:BankSelW]};
       end
     end
   end
@@ -379,31 +447,34 @@ module fk_pv
   end
 
   // merge lanes, plus one for l on the first eight rows
-  logic [BankW-1:0] old_row;
+  logic [BankW-1:0] old_row_q;
   fp32_t [MergeLanes-1:0] lane_sum;
   fp32_t l_sum;
   fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_q;
-  head_t l_head_q;
+  head_t l_head;
 
-  assign old_row  = bank_rdata[2*int'(row_info_q.ctx)+int'(row_q[0])];
-  assign l_head_q = head_t'(row_q);
+  always_ff @(posedge clk_i) begin
+    old_row_q <= bank_rdata[row_q[BankSelW-1:0]];
+  end
+
+  assign l_head = head_t'(row_2_q);
 
   for (genvar k = 0; k < MergeLanes; k++) begin : gen_lane
     head_t lane_head;
 
-    assign lane_head = head_t'(row_head(int'(row_q), k));
+    assign lane_head = head_t'(row_head(int'(row_2_q), k));
 
     fk_pv_lane #(
         .Latency(LaneLatency)
     ) u_lane (
         .clk_i,
-        .page_i      (page_row_q[k]),
-        .scale_i     (row_info_q.v_scale),
-        .page_shift_i(row_info_q.page_shift[lane_head]),
-        .page_clear_i(row_info_q.page_clear[lane_head]),
-        .old_i       (old_row[32*k+:32]),
-        .old_shift_i (row_info_q.old_shift[lane_head]),
-        .old_clear_i (row_info_q.old_clear[lane_head]),
+        .page_i      (page_row_2_q[k]),
+        .scale_i     (row_info_2_q.v_scale),
+        .page_shift_i(row_info_2_q.page_shift[lane_head]),
+        .page_clear_i(row_info_2_q.page_clear[lane_head]),
+        .old_i       (old_row_q[32*k+:32]),
+        .old_shift_i (row_info_2_q.old_shift[lane_head]),
+        .old_clear_i (row_info_2_q.old_clear[lane_head]),
         .sum_o       (lane_sum[k])
     );
   end
@@ -412,13 +483,13 @@ module fk_pv
       .Latency(LaneLatency)
   ) u_l_lane (
       .clk_i,
-      .page_i      (PageSumW'(l_snap_q[l_head_q])),
+      .page_i      (PageSumW'(l_snap_q[l_head])),
       .scale_i     (LScale),
-      .page_shift_i(row_info_q.page_shift[l_head_q]),
-      .page_clear_i(row_info_q.page_clear[l_head_q]),
-      .old_i       (l_q[row_info_q.ctx][l_head_q]),
-      .old_shift_i (row_info_q.old_shift[l_head_q]),
-      .old_clear_i (row_info_q.old_clear[l_head_q]),
+      .page_shift_i(row_info_2_q.page_shift[l_head]),
+      .page_clear_i(row_info_2_q.page_clear[l_head]),
+      .old_i       (l_q[row_info_2_q.ctx][l_head]),
+      .old_shift_i (row_info_2_q.old_shift[l_head]),
+      .old_clear_i (row_info_2_q.old_clear[l_head]),
       .sum_o       (l_sum)
   );
 
@@ -458,7 +529,6 @@ module fk_pv
 
   // result packets
   fp32_t [ElemsPerBeat-1:0] out_data;
-  ctx_t out_ctx_q;
   logic [4:0] out_beat_q;
   logic [RowW-1:0] out_row_q;
   logic unused_out;
@@ -466,29 +536,28 @@ module fk_pv
   assign unused_out = ^{out_beat_q, out_row_q};
 
   always_ff @(posedge clk_i) begin
-    out_ctx_q  <= out_rd_ctx;
     out_beat_q <= out_rd_beat;
     out_row_q  <= out_row;
   end
 
-  // both banks of the finished context; a beat is half a row (large) or two rows (small)
-  logic [1:0][BankW-1:0] ctx_rows;
-
-  assign ctx_rows = {bank_rdata[{out_ctx_q, 1'b1}], bank_rdata[{out_ctx_q, 1'b0}]};
-
+  // a beat is half a row (large) or two rows in the banks p and p + 2 (small)
   if (MergeLanes > ElemsPerBeat) begin : gen_half_row
     logic [BankW-1:0] row_word;
     logic high_half;
 
-    assign row_word  = ctx_rows[out_row_q[0]];
+    assign row_word  = bank_rdata[out_row_q[BankSelW-1:0]];
     assign high_half = out_beat_q[2];
 
     for (genvar i = 0; i < ElemsPerBeat; i++) begin : gen_elem
       assign out_data[i] = row_word[32*(ElemsPerBeat*high_half+i)+:32];
     end
   end else begin : gen_two_rows
+    logic [1:0][BankW-1:0] beat_rows;
+
+    assign beat_rows = {bank_rdata[{1'b1, out_row_q[0]}], bank_rdata[{1'b0, out_row_q[0]}]};
+
     for (genvar i = 0; i < ElemsPerBeat; i++) begin : gen_elem
-      assign out_data[i] = ctx_rows[i/MergeLanes][32*(i%MergeLanes)+:32];
+      assign out_data[i] = beat_rows[i/MergeLanes][32*(i%MergeLanes)+:32];
     end
   end
 
@@ -507,6 +576,7 @@ module fk_pv
       .rd_valid_o (out_rd_valid),
       .rd_ctx_o   (out_rd_ctx),
       .rd_beat_o  (out_rd_beat),
+      .rd_free_i  (out_rd_free),
       .rd_data_i  (out_data),
       .att_out_tvalid_o,
       .att_out_tready_i,
@@ -519,7 +589,7 @@ module fk_pv
 
   logic unused_bits;
 
-  assign unused_bits = ^{admit_i.slot, row_info_q.error};
+  assign unused_bits = ^{admit_i.slot, row_info_2_q.error};
 
   // checks
   `FK_ASSERT_KNOWN(prob_valid_known, prob_valid_i)
@@ -528,14 +598,12 @@ module fk_pv
                                    (prob_i.tag.token, TokenCycles) + 1'b1)
   `FK_ASSERT(prob_at_token_rate, prob_valid_i |-> !chunk_busy_q)
   `FK_ASSERT(merge_not_overrun, pass_end |-> !merge_active_q || merge_row_last)
-  `FK_ASSERT(bank_single_access, $onehot0(bank_we) && (bank_req & bank_we) == bank_we)
-  `FK_ASSERT(merge_reads_phase_banks, merge_active_q |-> merge_row[0] == bank_phase_q)
-  `FK_ASSERT(merge_writes_other_banks, write_tag.valid |-> write_tag.row[0] != bank_phase_q)
-  `FK_ASSERT(
-      bank_no_conflict,
-      !(merge_active_q && write_tag.valid && !write_tag.error && pass_info_q.ctx == write_tag.ctx && merge_row[0] == write_tag.row[0]))
-  `FK_ASSERT(
-      output_not_on_merge,
-      out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx) && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
+  `FK_ASSERT(bank_write_alone, (bank_req & bank_we) == bank_we && $onehot0(bank_we))
+  `FK_ASSERT(merge_writes_opposite_bank,
+             write_tag.valid |-> write_tag.row[BankSelW-1:0] == bank_phase_q + BankSelW'(2))
+  `FK_ASSERT(result_reads_free_banks, out_rd_valid |-> out_rd_free)
+  `FK_ASSERT(result_not_on_merge,
+             out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx)
+             && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
 
 endmodule

@@ -24,10 +24,11 @@ module fk_pv_out
     input logic  [NumContexts-1:0]                  ctx_data_i,
     input fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_i,
 
-    // output sums, data one cycle after the request
+    // output sums, data one cycle after the request; a beat waits until its banks are free
     output logic                     rd_valid_o,
     output ctx_t                     rd_ctx_o,
     output logic  [             4:0] rd_beat_o,
+    input  logic                     rd_free_i,
     input  fp32_t [ElemsPerBeat-1:0] rd_data_i,
 
     // att_out
@@ -159,7 +160,8 @@ module fk_pv_out
       issue.hdr = fin_q.hdr;
       issue.hdr.status = ST_MEM_ERROR;
       fin_taken = 1'b1;
-    end else if (state_q == OutStream && credit) begin
+    end else if (state_q == OutStream && credit && (beat_q == '0 || stream_zero_q || rd_free_i))
+        begin
       issue.valid = 1'b1;
       issue.header = beat_q == '0;
       issue.zero = stream_zero_q;
@@ -243,7 +245,7 @@ module fk_pv_out
 
   assign rd_valid_o = issue.valid && !issue.header && !issue.zero;
   assign rd_ctx_o   = fin_q.ctx;
-  assign rd_beat_o  = issue.beat;
+  assign rd_beat_o  = 5'(beat_q - 1'b1);
 
   // stage 1: products with 1 / l
   item_t item_1_q, item_2_q;
