@@ -1,7 +1,8 @@
 /*
  * Float64 reference of decode attention for the array testbench.
  * Inputs are the quantized values the testbench drives: Q as BF16, K and V as
- * FP8 E4M3, scales as BF16. Softmax uses the full-precision scores.
+ * FP8 E4M3, scales as BF16. Softmax uses the full-precision scores, each
+ * saturated at plus or minus 2^23 - 2^-16 in the base-2 domain.
  */
 #include <math.h>
 #include <stdio.h>
@@ -85,6 +86,7 @@ void am_compute(int ctx)
     struct context *c = &contexts[ctx];
     static double score[MAX_TOKENS];
     const double factor = log2(exp(1.0)) / sqrt((double)DIM);
+    const double score_limit = ldexp(1.0, 23) - ldexp(1.0, -16);
     c->vmax = 0.0;
     for (int t = 0; t < c->tokens; t++)
         for (int d = 0; d < DIM; d++)
@@ -96,7 +98,7 @@ void am_compute(int ctx)
             double dot = 0.0;
             for (int d = 0; d < DIM; d++)
                 dot += c->q[h * DIM + d] * c->k[t][d];
-            score[t] = dot * factor;
+            score[t] = fmin(fmax(dot * factor, -score_limit), score_limit);
             if (score[t] > top)
                 top = score[t];
         }

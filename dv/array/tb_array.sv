@@ -50,7 +50,10 @@ module tb;
     ModeStream,
     ModeSaturate,
     ModePaced,
-    ModePacedPair
+    ModePacedPair,
+    ModeBelowLimit,
+    ModeAboveLimit,
+    ModeFarAbove
   } mode_e;
 
   typedef struct {
@@ -237,7 +240,24 @@ module tb;
       ModeUnderflow: return 16'h3f80;
       ModeLarge: return {1'($urandom), 8'(127 + rnd(5, 7)), 7'($urandom)};
       ModeSaturate: return {1'($urandom), 8'(127 + 20), 7'($urandom)};
+      ModeBelowLimit, ModeAboveLimit, ModeFarAbove: return gen_limit_q(index);
       default: return {1'($urandom), 8'(127 + rnd(-3, 1)), 7'($urandom)};
+    endcase
+  endfunction
+
+  // Scores next to the saturation limit of 2^23 in the base-2 domain: dimension 0 gives
+  // 2^23 - 23,269 (146,432 x 448), dimension 1 with K of 112, 120 or 128 moves every token
+  // below, across or above the limit, and dimensions 2 and 3 spread the tokens over some
+  // hundreds. Odd heads have the sign flipped, for the limit at -2^23.
+  function automatic logic [15:0] gen_limit_q(int index);
+    bit negative;
+    negative = ((index / HeadDim) % 2) == 1;
+    case (index % HeadDim)
+      0: return {negative, 8'd144, 7'd15};
+      1: return {negative, 8'd137, 7'd64};
+      2: return {!negative, 8'd135, 7'd0};
+      3: return {1'($urandom), 8'd127, 7'd0};
+      default: return 16'h0000;
     endcase
   endfunction
 
@@ -259,6 +279,13 @@ module tb;
       end
       ModeUnderflow: return (page == 0) ? 8'h00 : 8'h7e;
       ModeSaturate: return (token == 0) ? 8'h7e : 8'h00;
+      ModeBelowLimit, ModeAboveLimit, ModeFarAbove: begin
+        if (dim == 0) return 8'h7e;
+        if (dim == 1) return (mode == ModeBelowLimit) ? 8'h6e : (mode == ModeAboveLimit) ? 8'h6f : 8'h70;
+        if (dim == 2) return 8'(rnd(0, 8'h58));
+        if (dim == 3) return gen_fp8();
+        return 8'h00;
+      end
       default: return gen_fp8();
     endcase
   endfunction
@@ -270,7 +297,8 @@ module tb;
 
   function automatic logic [15:0] gen_k_scale(int mode);
     case (mode)
-      ModeCancel, ModeLarge, ModeSaturate: return 16'h3f80;
+      ModeCancel, ModeLarge, ModeSaturate, ModeBelowLimit, ModeAboveLimit, ModeFarAbove:
+      return 16'h3f80;
       ModeUnderflow: return 16'h3e00;
       default: return {1'b0, 8'(121 + rnd(0, 1)), 7'($urandom)};
     endcase
@@ -290,6 +318,7 @@ module tb;
       ModeLarge: return 40;
       ModeStream: return 192;
       ModeSaturate: return 2;
+      ModeBelowLimit, ModeAboveLimit, ModeFarAbove: return 40;
       ModePaced: return 101;
       ModePacedPair: return rnd(97, 111);
       default: return (rnd(0, 9) == 0) ? 0 : rnd(1, 80);
@@ -892,6 +921,9 @@ module tb;
     launch(ModeUnderflow, 2, batch++);
     launch(ModeLarge, 1, batch++);
     launch(ModeSaturate, 1, batch++);
+    launch(ModeBelowLimit, 1, batch++);
+    launch(ModeAboveLimit, 2, batch++);
+    launch(ModeFarAbove, 1, batch++);
     launch(ModeBatch, 4, batch++);
     wait_idle();
 
