@@ -52,6 +52,7 @@ typedef struct {
   int spec_len;
   int pinned_len;
   int anchor;
+  int anchor_depth;
   spec_entry_t spec[SPEC_ENTRIES];
   int bt[FK_MAX_BLOCKS];
 } seq_rec_t;
@@ -112,6 +113,7 @@ static int g_hints;
 static long long g_cmd_address;
 static int g_stop_block = NIL;
 static int g_stop_status = FK_ST_OK;
+static int g_free_read_error;
 static int g_cpl_status;
 static int g_cpl_hits;
 static int g_cpl_anchor;
@@ -1281,6 +1283,7 @@ static void release_blocks(seq_rec_t *seq) {
   seq->len = 0;
   seq->spec_len = 0;
   seq->anchor = FK_NO_PAGE;
+  seq->anchor_depth = 0;
 }
 
 static void release_sequence(seq_rec_t *seq) {
@@ -1299,6 +1302,7 @@ static void cmd_fork(const seq_rec_t *src, seq_rec_t *dst) {
   dst->spec_len = src->spec_len;
   dst->pinned_len = 0;
   dst->anchor = src->anchor;
+  dst->anchor_depth = src->anchor_depth;
 }
 
 static void cmd_pin(seq_rec_t *seq, int tenant, int count) {
@@ -1360,6 +1364,7 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
     hits++;
   }
   seq->anchor = hits > 0 ? parent : FK_NO_PAGE;
+  seq->anchor_depth = hits;
 
   /* misses allocate, and insert until the first block that cannot be */
   for (block = hits; block < total; block++) {
@@ -1474,6 +1479,7 @@ static int do_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long 
       rec->spec_len = 0;
       rec->pinned_len = 0;
       rec->anchor = FK_NO_PAGE;
+      rec->anchor_depth = 0;
       return FK_ST_OK;
     case FK_OP_PREFIX:
       return cmd_prefix(rec, seq, tenant, (int)count);
@@ -1487,7 +1493,7 @@ static int do_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long 
       return FK_ST_OK;
     case FK_OP_FREE:
       release_sequence(rec);
-      return FK_ST_OK;
+      return g_free_read_error ? FK_ST_MEM_ERROR : FK_ST_OK;
     default:
       cmd_pin(rec, tenant, (int)count);
       return FK_ST_OK;
@@ -1507,8 +1513,11 @@ int fk_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long long co
   g_hints = 0;
   g_cmd_address = 0;
   g_stop_block = NIL;
+  g_free_read_error = 0;
   return g_cpl_status;
 }
+
+void fk_free_read_error(void) { g_free_read_error = 1; }
 
 void fk_cmd_set_address(long long address) { g_cmd_address = address; }
 
@@ -2010,12 +2019,16 @@ int fk_share_check(int tenant, long long bytes, long long total_bytes, double to
   return fabs(seen - expected) <= tolerance * expected;
 }
 
+/* a waiting tenant keeps at most four quanta after the increment of its turn */
+#define DRR_QUANTA_CAP 4
+
 static int g_drr_unit;
 static int g_drr_current;
 static int g_drr_weight[MAX_TENANTS];
 static long long g_drr_backlog[MAX_TENANTS];
 static long long g_drr_deficit[MAX_TENANTS];
 static long long g_drr_bytes[MAX_TENANTS];
+static int g_drr_waiting[MAX_TENANTS];
 
 void fk_drr_reset(int unit_bytes) {
   g_drr_unit = unit_bytes > 0 ? unit_bytes : 1;
@@ -2024,6 +2037,7 @@ void fk_drr_reset(int unit_bytes) {
   memset(g_drr_backlog, 0, sizeof g_drr_backlog);
   memset(g_drr_deficit, 0, sizeof g_drr_deficit);
   memset(g_drr_bytes, 0, sizeof g_drr_bytes);
+  memset(g_drr_waiting, 0, sizeof g_drr_waiting);
 }
 
 void fk_drr_tenant(int tenant, int weight, long long backlog_groups) {
@@ -2038,7 +2052,7 @@ int fk_drr_pick(void) {
   int visits;
 
   for (t = 0; t < MAX_TENANTS; t++) {
-    if (g_drr_backlog[t] > 0 && g_drr_weight[t] > 0) {
+    if (g_drr_backlog[t] > 0 && g_drr_weight[t] > 0 && !g_drr_waiting[t]) {
       break;
     }
   }
@@ -2047,7 +2061,7 @@ int fk_drr_pick(void) {
   }
   for (visits = 0; visits <= 2 * MAX_TENANTS; visits++) {
     t = g_drr_current;
-    if (t != NIL && g_drr_backlog[t] > 0 && g_drr_deficit[t] >= g_drr_unit) {
+    if (t != NIL && g_drr_backlog[t] > 0 && !g_drr_waiting[t] && g_drr_deficit[t] >= g_drr_unit) {
       g_drr_deficit[t] -= g_drr_unit;
       g_drr_backlog[t]--;
       g_drr_bytes[t] += g_drr_unit;
@@ -2057,14 +2071,117 @@ int fk_drr_pick(void) {
       return t;
     }
 
-    /* next backlogged tenant gets its quantum */
+    /* next backlogged tenant gets its quantum; a waiting one keeps it and passes the turn */
     do {
       t = (t + 1) % MAX_TENANTS;
     } while (g_drr_backlog[t] <= 0 || g_drr_weight[t] <= 0);
     g_drr_current = t;
     g_drr_deficit[t] += (long long)g_drr_weight[t] * g_drr_unit;
+    if (g_drr_deficit[t] > DRR_QUANTA_CAP * (long long)g_drr_weight[t] * g_drr_unit) {
+      g_drr_deficit[t] = DRR_QUANTA_CAP * (long long)g_drr_weight[t] * g_drr_unit;
+    }
   }
   return NIL;
 }
 
+void fk_drr_wait(int tenant, int waiting) {
+  if (tenant >= 0 && tenant < MAX_TENANTS) {
+    g_drr_waiting[tenant] = waiting != 0;
+  }
+}
+
 long long fk_drr_bytes(int tenant) { return tenant >= 0 && tenant < MAX_TENANTS ? g_drr_bytes[tenant] : 0; }
+
+/* fetches under batching */
+
+static int g_fetch[MAX_PAGES];
+static long long g_fetch_groups[MAX_TENANTS];
+static int g_batch_seq[FK_MAX_MEMBERS];
+static int g_batch_ctx[FK_MAX_MEMBERS];
+static int g_batch_members;
+
+void fk_fetch_reset(void) {
+  memset(g_fetch, 0, sizeof g_fetch);
+  memset(g_fetch_groups, 0, sizeof g_fetch_groups);
+  g_batch_members = 0;
+}
+
+void fk_batch_begin(void) { g_batch_members = 0; }
+
+int fk_batch_member(int seq, int ctx_len) {
+  const seq_rec_t *rec;
+  const seq_rec_t *leader;
+
+  if (!seq_ok(seq) || !g_seq[seq].open || ctx_len < 0 || ctx_len > g_seq[seq].spec_len ||
+      g_batch_members == FK_MAX_MEMBERS) {
+    return 1;
+  }
+  rec = &g_seq[seq];
+  if (g_batch_members > 0) {
+    leader = &g_seq[g_batch_seq[0]];
+    if (ctx_len == 0 || rec->anchor_depth == 0 || g_batch_ctx[0] == 0 || leader->anchor_depth == 0 ||
+        rec->owner != leader->owner || rec->anchor != leader->anchor || rec->anchor_depth != leader->anchor_depth) {
+      return 1;
+    }
+  }
+  g_batch_seq[g_batch_members] = seq;
+  g_batch_ctx[g_batch_members] = ctx_len;
+  g_batch_members++;
+  return 0;
+}
+
+static void fetch_block(const seq_rec_t *rec, int block) {
+  int page = rec->bt[block];
+
+  if (page == NIL) {
+    internal_error("fetch of an unmapped block", block, 0);
+    return;
+  }
+  g_fetch[page]++;
+  g_fetch_groups[rec->owner] += g_build == FK_BUILD_LARGE ? 1 : 4;
+}
+
+void fk_batch_end(void) {
+  const seq_rec_t *leader;
+  int shared_depth;
+  int shared_blocks = 0;
+  int member;
+  int block;
+
+  if (g_batch_members == 0) {
+    return;
+  }
+  leader = &g_seq[g_batch_seq[0]];
+  shared_depth = g_batch_members > 1 ? leader->anchor_depth : 0;
+  for (member = 0; member < g_batch_members; member++) {
+    int own = blocks_of(g_batch_ctx[member]);
+    if (own > shared_depth) {
+      own = shared_depth;
+    }
+    if (own > shared_blocks) {
+      shared_blocks = own;
+    }
+  }
+  for (block = 0; block < shared_blocks; block++) {
+    fetch_block(leader, block);
+  }
+  for (member = 0; member < g_batch_members; member++) {
+    const seq_rec_t *rec = &g_seq[g_batch_seq[member]];
+    int first = blocks_of(g_batch_ctx[member]) < shared_depth ? blocks_of(g_batch_ctx[member]) : shared_depth;
+    for (block = first; block < blocks_of(g_batch_ctx[member]); block++) {
+      fetch_block(rec, block);
+    }
+  }
+  g_batch_members = 0;
+}
+
+int fk_fetch_count(int dut_page) {
+  int page = fk_model_page(dut_page);
+  return page_ok(page) ? g_fetch[page] : 0;
+}
+
+long long fk_fetch_groups(int tenant) {
+  return tenant >= 0 && tenant < MAX_TENANTS ? g_fetch_groups[tenant] : 0;
+}
+
+int fk_seq_anchor_depth(int seq) { return seq_ok(seq) ? g_seq[seq].anchor_depth : 0; }

@@ -152,6 +152,7 @@ int fk_hint_page(int seq, int block, int dut_page);
 void fk_hint_clear(void);
 void fk_teardown_start(int tenant);
 int fk_teardown(int tenant);
+void fk_free_read_error(void);
 
 /*
  * fk_cmd returns the expected completion status and leaves hits and the
@@ -175,6 +176,11 @@ int fk_teardown(int tenant);
  * (ABORTED) would. The PREFIX then releases the blocks it mapped, last
  * first, as FREE does, and its inserted nodes stay in the tree. The stop is
  * dropped after every fk_cmd.
+ *
+ * fk_free_read_error makes the next command, if it is a FREE, complete with
+ * MEM_ERROR, as a block-table read that failed and was repeated makes it.
+ * The FREE still releases everything, so the state is that of a FREE that
+ * completes with OK.
  *
  * fk_teardown_start marks the tenant as being torn down (packets and
  * commands get TORN_DOWN), and fk_teardown frees its open sequences in
@@ -270,14 +276,43 @@ int fk_share_check(int tenant, long long bytes, long long total_bytes, double to
 void fk_drr_reset(int unit_bytes);
 void fk_drr_tenant(int tenant, int weight, long long backlog_groups);
 int fk_drr_pick(void);
+void fk_drr_wait(int tenant, int waiting);
 long long fk_drr_bytes(int tenant);
+
+/* fetches under batching */
+#define FK_MAX_MEMBERS 4
+void fk_fetch_reset(void);
+void fk_batch_begin(void);
+int fk_batch_member(int seq, int ctx_len);
+void fk_batch_end(void);
+int fk_fetch_count(int dut_page);
+long long fk_fetch_groups(int tenant);
+int fk_seq_anchor_depth(int seq);
+
+/*
+ * A batch is given member by member, leader first, then closed by
+ * fk_batch_end, which adds its page-head fetches: the shared blocks 0 to
+ * N - 1 once for the batch, with N the largest min(anchor depth,
+ * ceil(ctx_len / 16)) of its members, and every member's private blocks
+ * once. fk_batch_member returns 1, and adds nothing, for a job that cannot
+ * join the leader's batch (another tenant, anchor or anchor depth, no
+ * anchor, a context length of 0, or a full batch). A batch of one member is
+ * a job alone. fk_fetch_count gives the fetches of the page-head block of an
+ * engine page, through the page binding, and fk_fetch_groups the burst
+ * groups charged to a tenant (one a page-head block in the large build,
+ * four in the small build). fk_seq_anchor_depth is the number of blocks
+ * that the sequence's PREFIX hit, copied by FORK.
+ */
 
 /*
  * fk_share_check returns 1 when bytes / total_bytes is within tolerance
  * (relative, 0.03 for 3%) of the tenant's weight over the sum of the
  * backlogged weights. The fk_drr_ functions replay weighted deficit round
  * robin with a quantum of weight x unit_bytes per round, one burst group
- * of unit_bytes per pick, and return the picked tenant or -1.
+ * of unit_bytes per pick, and return the picked tenant or -1. A deficit is
+ * at most four quanta after the increment at the start of a turn. A tenant
+ * marked by fk_drr_wait stays backlogged but issues nothing, so it keeps
+ * the quanta of the turns it passes, up to that limit.
  */
 
 #ifdef __cplusplus

@@ -1126,6 +1126,111 @@ static void test_shares(void) {
   CHECK(!fk_share_check(0, 2 * fk_drr_bytes(0), total, 0.03));
 }
 
+static void test_deficit_cap(void) {
+  int pick;
+  int run = 0;
+  int longest = 0;
+
+  g_case = "deficit cap";
+  fk_drr_reset(1);
+  fk_drr_tenant(0, 2, 1000);
+  fk_drr_tenant(1, 1, 1000);
+
+  /* tenant 0 waits through many turns, then issues at most four quanta in a row */
+  fk_drr_wait(0, 1);
+  for (pick = 0; pick < 20; pick++) {
+    CHECK_EQ(fk_drr_pick(), 1);
+  }
+  fk_drr_wait(0, 0);
+  for (pick = 0; pick < 40; pick++) {
+    if (fk_drr_pick() == 0) {
+      run++;
+      longest = run > longest ? run : longest;
+    } else {
+      run = 0;
+    }
+  }
+  CHECK_EQ(longest, 8);
+  CHECK_EQ(fk_drr_bytes(0) + fk_drr_bytes(1), 60);
+}
+
+static void bind_identity(int seq) {
+  int block;
+
+  for (block = 0; block < (fk_seq_spec_len(seq) + 15) / 16; block++) {
+    fk_bind(seq, block, fk_seq_page(seq, block));
+  }
+}
+
+static void test_batch_fetches(void) {
+  int seq;
+  int block;
+
+  setup("batch fetches", FK_BUILD_LARGE);
+  stage_prompt(3, 2048);
+  CHECK_EQ(OPEN(0, 20), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 20, 2048), FK_ST_OK);
+  fill_all(0, 20);
+  for (seq = 21; seq < 25; seq++) {
+    CHECK_EQ(OPEN(0, seq), FK_ST_OK);
+    CHECK_EQ(PREFIX(0, seq, 2048), FK_ST_OK);
+    CHECK_EQ(fk_seq_anchor_depth(seq), 128);
+  }
+  CHECK_EQ(APPEND(0, 21, 2048), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 22, 52), FK_ST_OK);
+  CHECK_EQ(OPEN(0, 25), FK_ST_OK);
+  CHECK_EQ(FORK(0, 24, 25), FK_ST_OK);
+  CHECK_EQ(fk_seq_anchor_depth(25), 128);
+  CHECK_EQ(fk_seq_anchor_depth(20), 0);
+  for (seq = 20; seq < 26; seq++) {
+    bind_identity(seq);
+  }
+
+  /* one batch of four, then a pair and a masked row alone */
+  fk_fetch_reset();
+  fk_batch_begin();
+  CHECK_EQ(fk_batch_member(21, 4096), 0);
+  CHECK_EQ(fk_batch_member(22, 2100), 0);
+  CHECK_EQ(fk_batch_member(23, 100), 0);
+  CHECK_EQ(fk_batch_member(24, 1), 0);
+  CHECK_EQ(fk_batch_member(25, 1), 1);
+  fk_batch_end();
+  fk_batch_begin();
+  CHECK_EQ(fk_batch_member(22, 2100), 0);
+  CHECK_EQ(fk_batch_member(24, 0), 1);
+  CHECK_EQ(fk_batch_member(20, 100), 1);
+  CHECK_EQ(fk_batch_member(23, 100), 0);
+  fk_batch_end();
+  fk_batch_begin();
+  CHECK_EQ(fk_batch_member(24, 0), 0);
+  fk_batch_end();
+  for (block = 0; block < 128; block++) {
+    CHECK_EQ(fk_fetch_count(fk_seq_page(21, block)), 2);
+  }
+  for (block = 128; block < 256; block++) {
+    CHECK_EQ(fk_fetch_count(fk_seq_page(21, block)), 1);
+  }
+  for (block = 128; block < 132; block++) {
+    CHECK_EQ(fk_fetch_count(fk_seq_page(22, block)), 2);
+  }
+  CHECK_EQ(fk_fetch_groups(0), 2 * 128 + 128 + 2 * 4);
+}
+
+static void test_free_read_error(void) {
+  setup("free after read errors", FK_BUILD_SMALL);
+  CHECK_EQ(OPEN(0, 5), FK_ST_OK);
+  CHECK_EQ(APPEND(0, 5, 40), FK_ST_OK);
+  CHECK_EQ(PIN(0, 5, 16), FK_ST_OK);
+  fk_free_read_error();
+  CHECK_EQ(FREE(0, 5), FK_ST_MEM_ERROR);
+  CHECK_EQ(fk_seq_open(5), 0);
+  CHECK_EQ(fk_tenant_usage(0), 0);
+  CHECK_EQ(fk_tenant_pinned(0), 0);
+  CHECK_EQ(fk_pages(FK_PS_FREE), fk_num_pages());
+  CHECK_EQ(OPEN(0, 5), FK_ST_OK);
+  CHECK_EQ(FREE(0, 5), FK_ST_OK);
+}
+
 static unsigned g_random = 12345;
 
 static int draw(int range) {
@@ -1244,6 +1349,9 @@ int main(void) {
   test_teardown_order();
   test_binding();
   test_shares();
+  test_deficit_cap();
+  test_batch_fetches();
+  test_free_read_error();
   test_random();
   printf("test_model: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;

@@ -139,6 +139,18 @@ package fk_tb_pkg;
     input real tolerance
   );
 
+  import "DPI-C" function void fk_fetch_reset();
+  import "DPI-C" function void fk_batch_begin();
+  import "DPI-C" function int fk_batch_member(
+    input int seq,
+    input int ctx_len
+  );
+  import "DPI-C" function void fk_batch_end();
+  import "DPI-C" function int fk_fetch_count(input int dut_page);
+  import "DPI-C" function longint fk_fetch_groups(input int tenant);
+  import "DPI-C" function int fk_seq_anchor_depth(input int seq);
+  import "DPI-C" function void fk_free_read_error();
+
   // byte offset of chunk c of token t in a page-head block
   function automatic int unsigned kv_offset(build_e build, int unsigned token, int unsigned chunk);
     int unsigned lanes = num_lanes(build);
