@@ -114,6 +114,7 @@ static long long g_cmd_address;
 static int g_stop_block = NIL;
 static int g_stop_status = FK_ST_OK;
 static int g_free_read_error;
+static int g_held_block = NIL;
 static int g_cpl_status;
 static int g_cpl_hits;
 static int g_cpl_anchor;
@@ -1382,7 +1383,8 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
     seq->len = seq->spec_len;
     if (inserting && block < full) {
       uint64_t fingerprint = (uint64_t)fk_tok_fingerprint(block);
-      if (node_find(domain, parent, fingerprint) != NIL || !node_insert(page, domain, parent, fingerprint)) {
+      if (block == g_held_block || node_find(domain, parent, fingerprint) != NIL ||
+          !node_insert(page, domain, parent, fingerprint)) {
         inserting = 0;
       } else {
         parent = page;
@@ -1514,8 +1516,11 @@ int fk_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long long co
   g_cmd_address = 0;
   g_stop_block = NIL;
   g_free_read_error = 0;
+  g_held_block = NIL;
   return g_cpl_status;
 }
+
+void fk_prefix_key_held(int block) { g_held_block = block >= 0 ? block : NIL; }
 
 void fk_free_read_error(void) { g_free_read_error = 1; }
 

@@ -153,6 +153,7 @@ void fk_hint_clear(void);
 void fk_teardown_start(int tenant);
 int fk_teardown(int tenant);
 void fk_free_read_error(void);
+void fk_prefix_key_held(int block);
 
 /*
  * fk_cmd returns the expected completion status and leaves hits and the
@@ -176,6 +177,11 @@ void fk_free_read_error(void);
  * (ABORTED) would. The PREFIX then releases the blocks it mapped, last
  * first, as FREE does, and its inserted nodes stay in the tree. The stop is
  * dropped after every fk_cmd.
+ *
+ * fk_prefix_key_held makes the next command, if it is a PREFIX, find the
+ * key of the given block still held in the node table, as the node of a
+ * page that was evicted during the lookup holds it until the engine removes
+ * it. From that block on nothing is inserted.
  *
  * fk_free_read_error makes the next command, if it is a FREE, complete with
  * MEM_ERROR, as a block-table read that failed and was repeated makes it.

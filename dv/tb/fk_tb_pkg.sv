@@ -150,6 +150,9 @@ package fk_tb_pkg;
   import "DPI-C" function longint fk_fetch_groups(input int tenant);
   import "DPI-C" function int fk_seq_anchor_depth(input int seq);
   import "DPI-C" function void fk_free_read_error();
+  import "DPI-C" function void fk_prefix_key_held(input int block);
+  import "DPI-C" function int fk_lru_len();
+  import "DPI-C" function int fk_lru_at(input int index);
 
   // byte offset of chunk c of token t in a page-head block
   function automatic int unsigned kv_offset(build_e build, int unsigned token, int unsigned chunk);

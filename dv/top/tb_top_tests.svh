@@ -502,7 +502,7 @@ task automatic test_perf();
   for (int unsigned s = 0; s < 8; s++) begin
     fork
       automatic int unsigned seq = 60 + s;
-      feed(0, seq, 4096, 2, (seq == 60) ? 1 : 0);
+      feed(0, seq, 4096, 2, 32'hffff_ffff);
     join_none
   end
   cycles(8000);
@@ -540,7 +540,7 @@ task automatic test_fairness();
   for (int unsigned t = 0; t < 8; t++) begin
     fork
       automatic int unsigned tenant = t;
-      feed(tenant, 70 + tenant, 1024, 3, 1);
+      feed(tenant, 70 + tenant, 1024, 3, 32'hffff_ffff);
     join_none
   end
   cycles(8000);

@@ -14,6 +14,8 @@ longint unsigned q_last_cycle[int];
 longint unsigned q_body_wait[int];
 int unsigned q_current_tag;
 bit q_in_body;
+longint unsigned result_cycle[int];
+bit att_in_body;
 
 always @(posedge clk_i) port_cycle <= port_cycle + 1;
 
@@ -43,8 +45,11 @@ always @(posedge clk_i) begin
     end
     if (q_in_tvalid && q_in_tready && q_in_tlast) q_last_cycle[q_current_tag] = port_cycle;
     if (q_in_tvalid && q_in_tready) q_in_body <= !q_in_tlast;
+    if (att_out_tvalid && att_out_tready && !att_in_body) result_cycle[int'(att_out_tdata[111:96])] = port_cycle;
+    if (att_out_tvalid && att_out_tready) att_in_body <= !att_out_tlast;
   end else begin
     q_in_body <= 1'b0;
+    att_in_body <= 1'b0;
   end
 end
 
@@ -544,6 +549,810 @@ task automatic run_decode_test(string name);
     "latency": test_latency();
     "scorerange": test_score_range();
     "pktorder": test_pkt_order();
+    "batch": test_batch();
+    "batchfair": test_batch_fair();
+    "nodestep": test_node_step();
+    "isolation": test_isolation();
+    "lrurace": test_lru_race();
+    "checklat": test_check_latency();
     default: fail($sformatf("unknown test %s", name));
   endcase
+endtask
+
+// PREFIX of one prompt for several sequences at once; every descriptor is rung before any completion is awaited
+task automatic prefix_together(int unsigned tenant, int unsigned seqs[$], int unsigned tokens, longint unsigned address,
+                               int unsigned prompt_seed, int unsigned want_hits);
+  int unsigned index[$];
+  cpl_entry_t cpl;
+  foreach (seqs[i]) begin
+    int unsigned slot;
+    submit(tenant, make_desc(OP_PREFIX, 0, seqs[i], 0, tokens, address, 64'h5a5a_0000_0000_0000 + seqs[i]), slot);
+    index.push_back(slot);
+  end
+  foreach (seqs[i]) begin
+    wait_cpl(tenant, index[i], cpl);
+    prompt_tokens(address, tokens, prompt_seed, tokens, prompt_seed);
+    model_cmd(tenant, OP_PREFIX, 0, seqs[i], 0, tokens, address, cpl);
+    if (cpl.status != ST_OK || cpl.hits != 16'(want_hits)) begin
+      fail($sformatf("PREFIX seq %0d: status 0x%02h hits %0d, expected OK and %0d hits", seqs[i], cpl.status, cpl.hits,
+                     want_hits));
+    end
+  end
+endtask
+
+// a filled prompt tree of the tenant and four sequences that hit all of it
+task automatic shared_prefix(int unsigned tenant, int unsigned seed_seq, int unsigned first_seq, int unsigned tokens,
+                             longint unsigned address, int unsigned prompt_seed, int unsigned fill_seed);
+  int unsigned seqs[$];
+  cpl_entry_t cpl;
+  cmd_expect(tenant, OP_OPEN, 0, seed_seq, 0, 0, ST_OK);
+  prompt_tokens(address, tokens, prompt_seed, tokens, prompt_seed);
+  run_prefix(tenant, seed_seq, tokens, address, 0, cpl);
+  for (int unsigned b = 0; b < tokens / 16; b++) begin
+    send_fill(tenant, seed_seq, b, ModeRandom, fill_seed, ST_OK);
+    page_owner[int'(dut_page(seed_seq, b))] = tenant;
+  end
+  drain("fills");
+  for (int unsigned s = first_seq; s < first_seq + 4; s++) begin
+    cmd_expect(tenant, OP_OPEN, 0, s, 0, 0, ST_OK);
+    seqs.push_back(s);
+  end
+  prefix_together(tenant, seqs, tokens, address, prompt_seed, tokens / 16);
+endtask
+
+// private blocks after the shared prefix, up to the given length
+task automatic extend_sequence(int unsigned tenant, int unsigned seq, int unsigned from, int unsigned length,
+                               int unsigned seed);
+  cmd_expect(tenant, OP_APPEND, 0, seq, 0, length - from, ST_OK);
+  preload(seq, from, length, ModeRandom, seed);
+  for (int unsigned b = from / 16; b < (length + 15) / 16; b++) page_owner[int'(dut_page(seq, b))] = tenant;
+endtask
+
+// lookups run at the shortest step period while the memory answers within it
+task automatic fast_lookups(bit on);
+  if (on) begin
+    u_hbm.set_latency(1'b0, 8, 8, 8);
+    reg_write(RegVerifyWait, 38);
+  end else begin
+    reg_write(RegVerifyWait, 256);
+    u_hbm.set_latency(1'b0, 200, 200, 200);
+  end
+endtask
+
+// fetches of every page-head block read in the window against the model's count under batching
+task automatic check_fetches(string what);
+  int unsigned pages_checked = 0;
+  int unsigned mismatches = 0;
+  int unsigned beats_per_fetch = PageHeadBytes / 64;
+  int seen[int];
+  foreach (u_hbm.page_beats[page]) seen[page] = 1;
+  foreach (page_owner[page]) seen[page] = 1;
+  foreach (seen[page]) begin
+    longint unsigned beats = u_hbm.page_beats.exists(page) ? u_hbm.page_beats[page] : 0;
+    int want = fk_fetch_count(page);
+    pages_checked++;
+    if (beats != longint'(want) * beats_per_fetch) begin
+      if (mismatches < 8) begin
+        fail($sformatf("%s: page %0d read %0d beats, expected %0d fetches of %0d beats", what, page, beats, want,
+                       beats_per_fetch));
+      end
+      mismatches++;
+    end
+  end
+  $display("%s: %s build, %0d page-head blocks compared with the model's fetch count, %0d differ", what, BuildName,
+           pages_checked, mismatches);
+  if (mismatches != 0) fail($sformatf("%s: %0d page-head blocks fetched a different number of times", what, mismatches));
+endtask
+
+task automatic add_batch(int unsigned seqs[$], int unsigned lengths[$]);
+  fk_batch_begin();
+  foreach (seqs[i]) begin
+    if (fk_batch_member(int'(seqs[i]), int'(lengths[i])) != 0) begin
+      fail($sformatf("batch: seq %0d with %0d tokens cannot join its batch in the model", seqs[i], lengths[i]));
+    end
+  end
+  fk_batch_end();
+endtask
+
+task automatic test_batch();
+  localparam int unsigned Prefix = 2048;
+  localparam int unsigned Blocker = 20;
+  int unsigned a = 11;
+  int unsigned b = 12;
+  int unsigned c = 13;
+  int unsigned d = 14;
+  int unsigned lengths[$];
+  int unsigned seqs[$];
+
+  start_block(1);
+  standard_tenant(0, 1, 1024, 16);
+  apply_settings();
+  fast_lookups(1'b1);
+  shared_prefix(0, 10, a, Prefix, TokBase, 31, 601);
+  fast_lookups(1'b0);
+  for (int unsigned s = a; s <= d; s++) begin
+    if (fk_seq_anchor_depth(int'(s)) != Prefix / 16) fail($sformatf("batch: seq %0d anchor depth in the model", s));
+  end
+  extend_sequence(0, a, Prefix, 4096, 611);
+  extend_sequence(0, b, Prefix, 2100, 612);
+  cmd_expect(0, OP_OPEN, 0, Blocker, 0, 0, ST_OK);
+  extend_sequence(0, Blocker, 0, 1024, 613);
+  u_hbm.set_ordering(1'b0, 1'b0);
+  fk_fetch_reset();
+
+  // a long job of the same tenant, its reads held back, so that the batch's jobs wait together
+  u_hbm.clear_stats(KvBase, KvBase + longint'(NumPages) * PageHeadBytes);
+  u_hbm.delay_reads(kv_addr(Build, KvBase, heads, dut_page(Blocker, 0), 0, 0, 0),
+                    kv_addr(Build, KvBase, heads, dut_page(Blocker, 0), 0, 0, 0) + PageHeadBytes, 3000);
+  send_decode(0, Blocker, 0, 0, 1024, 1'b0, ModeRandom, 613);
+  seqs = '{Blocker};
+  lengths = '{1024};
+  add_batch(seqs, lengths);
+  while (u_qsrc.backlog(0) != 0) cycles(4);
+  cycles(200);
+
+  // first batch of four, a masked row that batches with nobody, then a batch of two
+  send_decode(0, a, 0, 0, 4096, 1'b0, ModeRandom, 611);
+  send_decode(0, b, 0, 0, 2100, 1'b0, ModeRandom, 612);
+  send_decode(0, c, 0, 0, 100, 1'b0, ModeRandom, 614);
+  send_decode(0, d, 0, 0, 1, 1'b0, ModeRandom, 615);
+  send_decode(0, d, 0, 0, 0, 1'b0, ModeRandom, 616);
+  send_decode(0, c, 0, 0, 100, 1'b0, ModeRandom, 617);
+  send_decode(0, d, 0, 0, 1, 1'b0, ModeRandom, 618);
+  seqs = '{a, b, c, d};
+  lengths = '{4096, 2100, 100, 1};
+  add_batch(seqs, lengths);
+  seqs = '{d};
+  lengths = '{0};
+  add_batch(seqs, lengths);
+  seqs = '{c, d};
+  lengths = '{100, 1};
+  add_batch(seqs, lengths);
+  drain("batches");
+  u_hbm.delay_reads(0, 0, 0);
+  if (sb.output_checks != 8) fail($sformatf("batch: %0d outputs compared, expected 8", sb.output_checks));
+  check_fetches("batch");
+  cycles(100);
+  check_page_counts();
+endtask
+
+// weights 1 to 8, four sequences of every tenant on one shared prefix, decodes fed without a break
+task automatic feed_shared(int unsigned tenant, int unsigned first_seq, int unsigned ctx_len, int unsigned depth);
+  int unsigned sent = 0;
+  while (feeding) begin
+    if (u_qsrc.backlog(tenant) < depth) begin
+      send_decode(tenant, first_seq + sent % 4, 0, 0, ctx_len, 1'b0, ModeRandom, 700 + tenant);
+      sent++;
+    end
+    cycles(4);
+  end
+endtask
+
+task automatic test_batch_fair();
+  localparam int unsigned Window = 50000;
+  localparam int unsigned Prefix = 256;
+  localparam int unsigned Context = 1024;
+  longint unsigned bytes[8];
+  longint unsigned total = 0;
+  real fraction;
+  int unsigned checked_in_window;
+
+  start_block(1);
+  fk_share_reset();
+  for (int unsigned t = 0; t < 8; t++) begin
+    standard_tenant(t, t + 1, 4 * Context / 16 + 32, JobSlots / 8);
+    fk_share_tenant(int'(t), int'(t + 1), 1);
+  end
+  apply_settings();
+  fast_lookups(1'b1);
+  for (int unsigned t = 0; t < 8; t++) begin
+    shared_prefix(t, 100 + 5 * t, 101 + 5 * t, Prefix, TokBase + 64'h1_0000 * t, 40 + t, 710 + t);
+  end
+  fast_lookups(1'b0);
+  for (int unsigned t = 0; t < 8; t++) begin
+    for (int unsigned s = 0; s < 4; s++) extend_sequence(t, 101 + 5 * t + s, Prefix, Context, 700 + t);
+  end
+  u_hbm.set_ordering(1'b0, 1'b0);
+  u_hbm.set_backpressure(100, 100, 100);
+  u_sink.set_backpressure(100);
+
+  feeding = 1'b1;
+  for (int unsigned t = 0; t < 8; t++) begin
+    fork
+      automatic int unsigned tenant = t;
+      feed_shared(tenant, 101 + 5 * tenant, Context, JobSlots / 8 + 2);
+    join_none
+  end
+  cycles(8000);
+  u_hbm.clear_stats(KvBase, KvBase + longint'(NumPages) * PageHeadBytes);
+  checked_in_window = sb.output_checks;
+  cycles(Window);
+  fraction = real'(u_hbm.window_beats) / real'(NumLanes * Window);
+  feeding  = 1'b0;
+  checked_in_window = sb.output_checks - checked_in_window;
+
+  foreach (u_hbm.page_beats[page]) begin
+    if (page_owner.exists(page)) bytes[page_owner[page]] += 64 * u_hbm.page_beats[page];
+    else fail($sformatf("batchfair: K/V of page %0d read, which no tenant maps", page));
+  end
+  foreach (bytes[t]) total += bytes[t];
+  if (total == 0) fail("batchfair: no K/V was fetched");
+  for (int t = 0; t < 8; t++) begin
+    $display("batchfair: %s tenant %0d weight %0d share %0.4f expected %0.4f", BuildName, t, t + 1,
+             (total == 0) ? 0.0 : real'(bytes[t]) / real'(total), fk_share_expected(t));
+    if (total != 0 && !fk_share_check(t, bytes[t], total, 0.03)) begin
+      fail($sformatf("batchfair: tenant %0d share is not within 3%% of its weight share", t));
+    end
+  end
+  $display("batchfair: %s kv_beat_fraction=%0.3f, %0d outputs checked in the window (make test-top-batchfair-%s)",
+           BuildName, fraction, checked_in_window, BuildName);
+  if (fraction < 0.90) fail($sformatf("batchfair: kv_beat_fraction %0.3f is below the target 0.90", fraction));
+  if (checked_in_window == 0) fail("batchfair: no result completed in the window");
+  sb.expected.delete();
+  u_qsrc.flush();
+endtask
+
+// verify reads are the beat-0 header reads; chains of them spaced exactly one step period are lookups
+function automatic int unsigned step_period(int unsigned verify_wait);
+  return ((verify_wait < 38) ? 38 : verify_wait) + 2;
+endfunction
+
+task automatic verify_chains(int unsigned period, output longint unsigned chain_first[$],
+                             output int unsigned chain_length[$], output int unsigned most_in_flight);
+  longint unsigned chain_last[$];
+  chain_first.delete();
+  chain_length.delete();
+  most_in_flight = 0;
+  foreach (ar_log_addr[i]) begin
+    int found = -1;
+    int unsigned active = 0;
+    if (!is_hdr_addr(ar_log_addr[i]) || (ar_log_addr[i] - HdrBase) % HeaderBytes != 0) continue;
+    foreach (chain_last[k]) begin
+      if (chain_last[k] + period == ar_log_cycle[i]) found = k;
+      if (chain_last[k] + period >= ar_log_cycle[i]) active++;
+    end
+    if (found >= 0) begin
+      chain_last[found] = ar_log_cycle[i];
+      chain_length[found]++;
+    end else begin
+      chain_first.push_back(ar_log_cycle[i]);
+      chain_last.push_back(ar_log_cycle[i]);
+      chain_length.push_back(1);
+      active++;
+    end
+    if (active > most_in_flight) most_in_flight = active;
+  end
+endtask
+
+// sixteen lookups of 1 to 16 blocks at once, four tenants, hits, partial hits and misses
+task automatic node_step_round(int unsigned round, int unsigned verify_wait, int unsigned latency);
+  localparam int unsigned Lookups = 16;
+  int unsigned period = step_period(verify_wait);
+  int unsigned index[Lookups];
+  int unsigned blocks[Lookups];
+  int unsigned diverge[Lookups];
+  int unsigned seq[Lookups];
+  longint unsigned doorbell[Lookups];
+  longint unsigned chain_first[$];
+  int unsigned chain_length[$];
+  int unsigned most_in_flight;
+  int matched[int];
+  cpl_entry_t cpl;
+
+  reg_write(RegVerifyWait, verify_wait);
+  u_hbm.set_latency(1'b0, latency, latency, latency);
+  cycles(2 * period);
+  ar_log_clear();
+  host_aw_cycle.delete();
+  host_aw_addr.delete();
+  ar_log_on = 1'b1;
+
+  // all descriptors first, then one doorbell a tenant
+  for (int unsigned i = 0; i < Lookups; i++) begin
+    int unsigned tenant = i / 4;
+    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
+    blocks[i] = i + 1;
+    diverge[i] = (i % 4 == 0) ? blocks[i] * 16 : (i % 4 == 1) ? (blocks[i] / 2) * 16 : (i % 4 == 2) ? blocks[i] * 16 : 0;
+    seq[i] = 20 + round * Lookups + i;
+    cmd_expect(tenant, OP_OPEN, 0, seq[i], 0, 0, ST_OK);
+    prompt_tokens(address, blocks[i] * 16, 60 + tenant, diverge[i], 1000 + round * Lookups + i);
+  end
+  for (int unsigned i = 0; i < Lookups; i++) begin
+    int unsigned tenant = i / 4;
+    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
+    index[i] = sq_tail[tenant];
+    u_host.write_desc(SqBase + RingStride * tenant + 64 * index[i], make_desc(OP_PREFIX, 0, seq[i], 0, blocks[i] * 16,
+                                                                            address, 64'h5a5a_0000_0000_0000 + seq[i]));
+    sq_tail[tenant] = (sq_tail[tenant] + 1) % ring_entries[tenant];
+  end
+  for (int unsigned tenant = 0; tenant < 4; tenant++) begin
+    reg_write(treg(tenant, TenSqTail), sq_tail[tenant]);
+    for (int unsigned j = 0; j < 4; j++) doorbell[tenant*4+j] = port_cycle;
+  end
+  for (int unsigned i = 0; i < Lookups; i++) begin
+    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
+    wait_cpl(i / 4, index[i], cpl);
+    prompt_tokens(address, blocks[i] * 16, 60 + i / 4, diverge[i], 1000 + round * Lookups + i);
+    model_cmd(i / 4, OP_PREFIX, 0, seq[i], 0, blocks[i] * 16, address, cpl);
+    if (cpl.status != ST_OK) fail($sformatf("nodestep: PREFIX of %0d blocks: status 0x%02h", blocks[i], cpl.status));
+  end
+  ar_log_on = 1'b0;
+
+  // one chain of exactly the lookup's block count for every lookup
+  verify_chains(period, chain_first, chain_length, most_in_flight);
+  foreach (chain_length[k]) begin
+    if (matched.exists(int'(chain_length[k]))) matched[int'(chain_length[k])]++;
+    else matched[int'(chain_length[k])] = 1;
+  end
+  for (int unsigned i = 0; i < Lookups; i++) begin
+    if (!matched.exists(int'(blocks[i])) || matched[int'(blocks[i])] != 1) begin
+      fail($sformatf("nodestep: no single chain of %0d verify reads %0d cycles apart for the lookup of %0d blocks",
+                     blocks[i], period, blocks[i]));
+    end
+  end
+  if (chain_length.size() != Lookups) begin
+    fail($sformatf("nodestep: %0d chains of verify reads for %0d lookups", chain_length.size(), Lookups));
+  end
+  $display("nodestep: %s build, VERIFY_WAIT %0d, memory latency %0d: %0d lookups, %0d chains of verify reads %0d cycles apart, at most %0d in flight (make test-top-nodestep-%s)",
+           BuildName, verify_wait, latency, Lookups, chain_length.size(), period, most_in_flight, BuildName);
+  if (most_in_flight != Lookups) fail($sformatf("nodestep: at most %0d lookups were in flight", most_in_flight));
+
+  // completion write against the first verify read, less the blocks' periods
+  begin
+    longint spread_lo = 0;
+    longint spread_hi = 0;
+    bit first = 1'b1;
+    for (int unsigned i = 0; i < Lookups; i++) begin
+      longint unsigned first_verify = 0;
+      longint unsigned completion = 0;
+      foreach (chain_length[k]) if (chain_length[k] == blocks[i]) first_verify = chain_first[k];
+      foreach (host_aw_addr[k]) begin
+        if (host_aw_addr[k] == CqBase + RingStride * (i / 4) + 16 * index[i]) completion = host_aw_cycle[k];
+      end
+      if (first_verify != 0 && completion != 0) begin
+        longint rest = longint'(completion) - longint'(first_verify) - longint'(blocks[i] * period);
+        if (first || rest < spread_lo) spread_lo = rest;
+        if (first || rest > spread_hi) spread_hi = rest;
+        first = 1'b0;
+      end
+    end
+    $display("nodestep: %s build, completion write minus first verify read minus B x %0d: %0d to %0d cycles",
+             BuildName, period, spread_lo, spread_hi);
+  end
+
+  for (int unsigned i = 0; i < Lookups; i++) cmd_expect(i / 4, OP_FREE, 0, seq[i], 0, 0, ST_OK);
+endtask
+
+task automatic test_node_step();
+  start_block(1);
+  for (int unsigned t = 0; t < 4; t++) standard_tenant(t, 1, 1024, 8);
+  apply_settings();
+  u_host.set_latency(20, 20);
+
+  // a filled 16-block prompt tree in each tenant's domain
+  fast_lookups(1'b1);
+  for (int unsigned t = 0; t < 4; t++) begin
+    cpl_entry_t cpl;
+    cmd_expect(t, OP_OPEN, 0, 10 + t, 0, 0, ST_OK);
+    prompt_tokens(TokBase + 64'h1000 * t, 256, 60 + t, 256, 60 + t);
+    run_prefix(t, 10 + t, 256, TokBase + 64'h1000 * t, 0, cpl);
+    for (int unsigned b = 0; b < 16; b++) send_fill(t, 10 + t, b, ModeRandom, 800 + t, ST_OK);
+  end
+  drain("fills");
+
+  node_step_round(0, 256, 200);
+  node_step_round(1, 20, 8);
+  cycles(200);
+  check_page_counts();
+endtask
+
+// two runs from reset that differ only in other tenants' trees, with every doorbell at the same cycle
+typedef struct {
+  int unsigned tenant;
+  int unsigned seq;
+  int unsigned tokens;
+  int unsigned prompt;
+  int unsigned at;
+} timed_lookup_t;
+
+task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], output longint unsigned doorbell[$],
+                             output longint unsigned latency[$], output longint unsigned verify[$],
+                             output bit [7:0] hits[$]);
+  localparam int unsigned Start = 60000;
+  localparam int unsigned VerifyWait = 1000;
+  int unsigned index[$];
+  longint unsigned start_cycle;
+  cpl_entry_t cpl;
+
+  reset_block(4);
+  kv_shadow.delete();
+  scale_shadow.delete();
+  page_owner.delete();
+  cpl_store.delete();
+  u_hbm.clear_memory();
+  start_block(1);
+  for (int unsigned t = 0; t < 3; t++) standard_tenant(t, 1, 1024, 8);
+  apply_settings();
+  reg_write(RegVerifyWait, VerifyWait);
+  u_hbm.set_latency(1'b0, 200, 200, 200);
+  u_hbm.set_ordering(1'b0, 1'b0);
+  u_host.set_latency(20, 20);
+
+  // tenant 0's tree is the same in both runs; tenants 1 and 2 hold their prompts only in run 0
+  for (int unsigned t = 0; t < 3; t++) begin
+    if (t == 0 || run == 0) begin
+      cmd_expect(t, OP_OPEN, 0, 10 + t, 0, 0, ST_OK);
+      prompt_tokens(TokBase + 64'h1000 * t, 128, 90 + t, 128, 90 + t);
+      run_prefix(t, 10 + t, 128, TokBase + 64'h1000 * t, 0, cpl);
+      for (int unsigned b = 0; b < 8; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
+    end
+  end
+  drain("isolation fills");
+  cmd_expect(1, OP_OPEN, 0, 30, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, 30, 0, 512, ST_OK);
+  preload(30, 0, 512, ModeRandom, 930);
+  foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_OPEN, 0, lookups[i].seq, 0, 0, ST_OK);
+  start_cycle = reset_release_cycle + Start;
+  if (port_cycle >= start_cycle) fail($sformatf("isolation: run %0d set up past its start cycle", run));
+
+  // decode traffic of tenant 1 and the lookups, each at its own cycle after the start
+  ar_log_clear();
+  host_aw_cycle.delete();
+  host_aw_addr.delete();
+  wait_until_cycle(start_cycle);
+  ar_log_on = 1'b1;
+  for (int i = 0; i < 6; i++) send_decode(1, 30, 0, 0, 512 - 16 * i, 1'b0, ModeRandom, 930);
+  foreach (lookups[i]) begin
+    int unsigned slot;
+    longint unsigned address = TokBase + 64'h10_0000 + 64'h1000 * i;
+    prompt_tokens(address, lookups[i].tokens, lookups[i].prompt, lookups[i].tokens, lookups[i].prompt);
+    wait_until_cycle(start_cycle + lookups[i].at);
+    submit(lookups[i].tenant, make_desc(OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, 64'h150 + i),
+           slot);
+    doorbell.push_back(port_cycle - start_cycle);
+    index.push_back(slot);
+  end
+  foreach (lookups[i]) begin
+    longint unsigned address = TokBase + 64'h10_0000 + 64'h1000 * i;
+    wait_cpl(lookups[i].tenant, index[i], cpl);
+    prompt_tokens(address, lookups[i].tokens, lookups[i].prompt, lookups[i].tokens, lookups[i].prompt);
+    model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, cpl);
+    hits.push_back(cpl.hits[7:0]);
+    latency.push_back(0);
+    foreach (host_aw_addr[k]) begin
+      if (host_aw_addr[k] == CqBase + RingStride * lookups[i].tenant + 16 * index[i]) begin
+        latency[i] = host_aw_cycle[k] - start_cycle - doorbell[i];
+      end
+    end
+    if (latency[i] == 0) fail($sformatf("isolation: no completion write seen for lookup %0d", i));
+  end
+  drain("isolation decodes");
+  ar_log_on = 1'b0;
+  foreach (ar_log_addr[i]) begin
+    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0) begin
+      verify.push_back(ar_log_cycle[i] - start_cycle);
+    end
+  end
+endtask
+
+function automatic bit same_cycles(longint unsigned a[$], longint unsigned b[$]);
+  if (a.size() != b.size()) return 1'b0;
+  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic test_isolation();
+  timed_lookup_t lookups[$];
+  longint unsigned doorbell[2][$];
+  longint unsigned latency[2][$];
+  longint unsigned verify[2][$];
+  bit [7:0] hits[2][$];
+
+  // tenant 0 hits, partly hits and misses; tenants 1 and 2 look up their own prompts around it
+  lookups.push_back('{0, 40, 128, 90, 0});
+  lookups.push_back('{1, 41, 128, 91, 40});
+  lookups.push_back('{0, 42, 64, 90, 300});
+  lookups.push_back('{2, 43, 96, 92, 310});
+  lookups.push_back('{0, 44, 80, 95, 900});
+  lookups.push_back('{1, 45, 112, 91, 1200});
+  lookups.push_back('{0, 46, 128, 90, 1210});
+  lookups.push_back('{2, 47, 128, 92, 2500});
+  lookups.push_back('{0, 48, 32, 90, 2520});
+  for (int unsigned run = 0; run < 2; run++) begin
+    isolation_run(run, lookups, doorbell[run], latency[run], verify[run], hits[run]);
+  end
+
+  foreach (lookups[i]) begin
+    $display("isolation: %s lookup %0d tenant %0d, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, hits %0d and %0d",
+             BuildName, i, lookups[i].tenant, lookups[i].tokens / 16, doorbell[0][i], latency[0][i], latency[1][i],
+             hits[0][i], hits[1][i]);
+    if (doorbell[0][i] != doorbell[1][i]) fail($sformatf("isolation: lookup %0d rang at different cycles", i));
+    if (lookups[i].tenant == 0 && latency[0][i] != latency[1][i]) begin
+      fail($sformatf("isolation: tenant 0 lookup %0d took %0d and %0d cycles", i, latency[0][i], latency[1][i]));
+    end
+    if (lookups[i].tenant == 0 && hits[0][i] != hits[1][i]) fail($sformatf("isolation: tenant 0 lookup %0d hits differ", i));
+    if (lookups[i].tenant != 0 && latency[0][i] != latency[1][i]) begin
+      $display("isolation: %s lookup %0d of tenant %0d took %0d and %0d cycles", BuildName, i, lookups[i].tenant,
+               latency[0][i], latency[1][i]);
+    end
+  end
+  if (hits[0][1] == hits[1][1]) fail("isolation: tenant 1's tree made no difference between the runs");
+  if (!same_cycles(verify[0], verify[1])) begin
+    fail($sformatf("isolation: verify reads at different cycles (%0d and %0d reads)", verify[0].size(), verify[1].size()));
+  end
+  $display("isolation: %s build, %0d verify reads at the same cycles in both runs: %s (make test-top-isolation-%s)",
+           BuildName, verify[0].size(), same_cycles(verify[0], verify[1]) ? "yes" : "no", BuildName);
+endtask
+
+// LRU race: a lookup's acquire of the LRU head against background eviction popping it
+bit [31:0] race_free;
+int unsigned race_sum_misses;
+int unsigned race_quads;
+
+// four page counts read back to back; the sum may be off while a page moves, never twice in a row
+task automatic read_conservation(inout int unsigned misses_in_row);
+  bit [31:0] count[4];
+  longint unsigned sum = 0;
+  reg_read(RegPagesFree, count[0]);
+  reg_read(RegPagesReferenced, count[1]);
+  reg_read(RegPagesEvictable, count[2]);
+  reg_read(RegPagesPinned, count[3]);
+  foreach (count[i]) sum += count[i];
+  race_quads++;
+  if (sum != NumPages) begin
+    misses_in_row++;
+    race_sum_misses++;
+    if (misses_in_row >= 2) fail($sformatf("lrurace: page counts add up to %0d twice in a row", sum));
+  end else begin
+    misses_in_row = 0;
+  end
+endtask
+
+task automatic model_catch_up();
+  // the model evicts after every command, so a refused OPEN of an open sequence lets it follow the engine
+  void'(fk_cmd(0, int'(OP_OPEN), 0, 1, 0, 0));
+endtask
+
+task automatic set_watermarks(int unsigned low, int unsigned high, bit low_first);
+  if (low_first) reg_write(RegLowWatermark, low);
+  reg_write(RegHighWatermark, high);
+  if (!low_first) reg_write(RegLowWatermark, low);
+endtask
+
+// LRU list of exactly [page of prompt A, page of prompt B], both filled nodes
+task automatic race_prepare(int unsigned trial);
+  cpl_entry_t cpl;
+  bit [31:0] evictable;
+  int unsigned polls = 0;
+  set_watermarks(NumPages, NumPages, 1'b0);
+  fk_cfg_global(1, int'(NumPages), int'(NumPages), 16);
+  do begin
+    reg_read(RegPagesEvictable, evictable);
+    polls++;
+  end while (evictable != 0 && polls < 500);
+  model_catch_up();
+  set_watermarks(64, 128, 1'b1);
+  fk_cfg_global(1, 64, 128, 16);
+  if (evictable != 0) fail("lrurace: the LRU list did not empty");
+  for (int unsigned p = 0; p < 2; p++) begin
+    cmd_expect(0, OP_OPEN, 0, 2 + p, 0, 0, ST_OK);
+    prompt_tokens(TokBase + 64'h1000 * p, 16, 70 + p, 16, 70 + p);
+    run_prefix(0, 2 + p, 16, TokBase + 64'h1000 * p, 0, cpl);
+    send_fill(0, 2 + p, 0, ModeRandom, 950 + trial, ST_OK);
+    drain("race fill");
+  end
+  cmd_expect(0, OP_FREE, 0, 2, 0, 0, ST_OK);
+  cmd_expect(0, OP_FREE, 0, 3, 0, 0, ST_OK);
+  reg_expect(RegPagesEvictable, 2, "PAGES_EVICTABLE before the race");
+  if (fk_lru_len() != 2) fail($sformatf("lrurace: the model holds %0d pages on its LRU list", fk_lru_len()));
+  check_page_counts();
+endtask
+
+// the trial: PREFIX of A rung on a period boundary, the eviction started offset cycles after it
+task automatic race_trial(int unsigned trial, int offset, output bit hit);
+  localparam int unsigned Period = 40;
+  int unsigned index;
+  int unsigned misses_in_row = 0;
+  longint unsigned doorbell;
+  cpl_entry_t cpl;
+  bit [31:0] free_count;
+
+  race_prepare(trial);
+  cmd_expect(0, OP_OPEN, 0, 5, 0, 0, ST_OK);
+  reg_read(RegPagesFree, free_count);
+  reg_write(RegHighWatermark, free_count + 1);
+  prompt_tokens(TokBase, 16, 70, 16, 70);
+  while ((port_cycle - reset_release_cycle) % Period != 0) @(posedge clk_i);
+  submit(0, make_desc(OP_PREFIX, 0, 5, 0, 16, TokBase, 64'h1a0 + trial), index);
+  doorbell = port_cycle;
+
+  // counts read until just before the eviction starts, and again until the lookup completes
+  while (port_cycle + 16 < doorbell + offset) read_conservation(misses_in_row);
+  wait_until_cycle(doorbell + offset);
+  reg_write(RegLowWatermark, free_count + 1);
+  do begin
+    read_conservation(misses_in_row);
+    collect(0);
+  end while (!cpl_store.exists(int'(index)));
+  wait_cpl(0, index, cpl);
+  hit = cpl.hits == 1;
+
+  // the trial's sequence is freed first, which shows whether a missed block was inserted
+  cycles(200);
+  set_watermarks(64, 128, 1'b1);
+  begin
+    cpl_entry_t freed;
+    bit [31:0] evictable;
+    int unsigned free_index;
+    submit(0, make_desc(OP_FREE, 0, 5, 0, 0, 0, 64'h1b0 + trial), free_index);
+    wait_cpl(0, free_index, freed);
+    reg_read(RegPagesEvictable, evictable);
+
+    // the model takes the lookup and the eviction in the order the engine shows
+    prompt_tokens(TokBase, 16, 70, 16, 70);
+    if (hit) begin
+      model_cmd(0, OP_PREFIX, 0, 5, 0, 16, TokBase, cpl);
+      fk_cfg_global(1, int'(free_count + 1), int'(free_count + 1), 16);
+      model_catch_up();
+    end else begin
+      fk_cfg_global(1, int'(free_count + 1), int'(free_count + 1), 16);
+      model_catch_up();
+      if (evictable == 0) fk_prefix_key_held(0);
+      model_cmd(0, OP_PREFIX, 0, 5, 0, 16, TokBase, cpl);
+    end
+    if (fk_lru_len() != 0) fail($sformatf("lrurace: the model keeps %0d pages on its LRU list", fk_lru_len()));
+    fk_cfg_global(1, 64, 128, 16);
+    model_cmd(0, OP_FREE, 0, 5, 0, 0, 0, freed);
+    if (!hit) begin
+      $display("lrurace: %s trial %0d, the missed block %s", BuildName, trial,
+               (evictable == 0) ? "found the evicted page's node still in the table and was not inserted" :
+                                  "was inserted");
+    end
+  end
+  check_page_counts();
+  check_usage(0);
+
+  // which pages were popped shows in a lookup of prompt B, which the model predicts
+  begin
+    cpl_entry_t probe;
+    cmd_expect(0, OP_OPEN, 0, 6, 0, 0, ST_OK);
+    prompt_tokens(TokBase + 64'h1000, 16, 71, 16, 71);
+    run_cmd(0, OP_PREFIX, 0, 6, 0, 16, TokBase + 64'h1000, probe);
+    cmd_expect(0, OP_FREE, 0, 6, 0, 0, ST_OK);
+  end
+  check_page_counts();
+  $display("lrurace: %s trial %0d, eviction %0d cycles after the doorbell: %s", BuildName, trial, offset,
+           hit ? "hit, the next page evicted" : "miss, the head evicted");
+endtask
+
+task automatic test_lru_race();
+  int lo = 0;
+  int hi = 4000;
+  int unsigned trial = 0;
+  bit hit;
+
+  start_block(1);
+  standard_tenant(0, 1, 256, 8);
+  apply_settings();
+  u_host.set_latency(20, 20);
+  u_hbm.set_latency(1'b0, 8, 8, 8);
+  reg_write(RegVerifyWait, 38);
+  cmd_expect(0, OP_OPEN, 0, 1, 0, 0, ST_OK);
+
+  // the outcome flips where the acquire and the pop meet; find that offset
+  race_trial(trial++, lo, hit);
+  if (hit) fail("lrurace: the lookup hit although the eviction started with its doorbell");
+  race_trial(trial++, hi, hit);
+  if (!hit) fail("lrurace: the lookup missed although the eviction started after it had completed");
+  while (hi - lo > 1) begin
+    int mid = (lo + hi) / 2;
+    race_trial(trial++, mid, hit);
+    if (hit) hi = mid;
+    else lo = mid;
+  end
+
+  // the offsets around the flip, where the two meet in one cycle or one apart
+  for (int offset = hi - 3; offset <= hi + 3; offset++) race_trial(trial++, offset, hit);
+  $display("lrurace: %s build, outcome flips at %0d cycles, %0d trials, %0d of %0d count reads off while a page moved (make test-top-lrurace-%s)",
+           BuildName, hi, trial, race_sum_misses, race_quads, BuildName);
+endtask
+
+// packet checks while another tenant frees a sequence of 16,384 tokens
+int unsigned check_tags[$];
+bit check_refused[int];
+
+task automatic feed_checks(int unsigned depth);
+  int unsigned sent = 0;
+  while (feeding) begin
+    if (u_qsrc.backlog(1) < depth && u_qsrc.backlog(0) < depth) begin
+      int unsigned tag = next_tag;
+      case (sent % 4)
+        0: send_decode(1, 20, 0, 0, 256, 1'b0, ModeRandom, 1020);
+        1: send_decode(1, 21, 0, (sent / 4) % 256, (sent / 4) % 256 + 1, 1'b1, ModeRandom, 1021);
+        2: send_decode(1, 20, 0, 0, 300, 1'b0, ModeRandom, 1020);
+        default: send_decode(0, 11, 0, 0, 64, 1'b0, ModeRandom, 1011);
+      endcase
+      check_tags.push_back(tag);
+      check_refused[int'(tag)] = (sent % 4 == 2);
+      sent++;
+    end
+    cycles(2);
+  end
+endtask
+
+task automatic test_check_latency();
+  int unsigned index;
+  longint unsigned free_start;
+  longint unsigned free_end;
+  cpl_entry_t cpl;
+  longint unsigned stall_before = 0;
+  longint unsigned stall_during = 0;
+  longint unsigned refused_before = 0;
+  longint unsigned refused_during = 0;
+  int unsigned during = 0;
+  int unsigned late = 0;
+
+  start_block(1);
+  standard_tenant(0, 1, 1024 + 64, 8);
+  standard_tenant(1, 1, 64, 8);
+  apply_settings();
+  u_hbm.set_latency(1'b0, 200, 200, 200);
+  cmd_expect(0, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 10, 0, 16384, ST_OK);
+  cmd_expect(0, OP_OPEN, 0, 11, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 11, 0, 64, ST_OK);
+  preload(11, 0, 64, ModeRandom, 1011);
+  for (int unsigned s = 20; s < 22; s++) begin
+    cmd_expect(1, OP_OPEN, 0, s, 0, 0, ST_OK);
+    cmd_expect(1, OP_APPEND, 0, s, 0, 256, ST_OK);
+    preload(s, 0, 256, ModeRandom, 1000 + s);
+  end
+
+  feeding = 1'b1;
+  fork
+    feed_checks(2);
+  join_none
+  cycles(6000);
+  submit(0, make_desc(OP_FREE, 0, 10, 0, 0, 0, 64'h1f0), index);
+  free_start = port_cycle;
+  wait_cpl(0, index, cpl);
+  free_end = port_cycle;
+  model_cmd(0, OP_FREE, 0, 10, 0, 0, 0, cpl);
+  cycles(1000);
+  feeding = 1'b0;
+  drain("check latency");
+
+  // TREADY inside a packet, and a refused packet's result, with and without the FREE running
+  foreach (check_tags[i]) begin
+    int tag = int'(check_tags[i]);
+    bit in_free;
+    if (!q_header_cycle.exists(tag) || !q_last_cycle.exists(tag) || !result_cycle.exists(tag)) begin
+      fail($sformatf("checklat: packet %0d not seen whole at the ports", tag));
+      continue;
+    end
+    in_free = q_header_cycle[tag] >= free_start && q_header_cycle[tag] < free_end;
+    if (in_free) begin
+      during++;
+      if (q_body_wait[tag] > stall_during) stall_during = q_body_wait[tag];
+    end else if (q_body_wait[tag] > stall_before) begin
+      stall_before = q_body_wait[tag];
+    end
+    if (check_refused[tag]) begin
+      longint unsigned answer = result_cycle[tag] - q_last_cycle[tag];
+      if (in_free && answer > refused_during) refused_during = answer;
+      if (!in_free && answer > refused_before) refused_before = answer;
+      if (in_free && q_last_cycle[tag] + 200 < free_end && result_cycle[tag] > free_end) late++;
+    end
+  end
+  $display("checklat: %s build, FREE of 1,024 blocks took %0d cycles, %0d packets checked meanwhile", BuildName,
+           free_end - free_start, during);
+  $display("checklat: %s build, TREADY low inside a packet at most %0d cycles during the FREE and %0d outside it; refused result after the last beat at most %0d and %0d cycles (make test-top-checklat-%s)",
+           BuildName, stall_during, stall_before, refused_during, refused_before, BuildName);
+  if (during < 8) fail($sformatf("checklat: only %0d packets arrived while the FREE ran", during));
+  if (stall_during > stall_before) fail("checklat: packets wait longer inside their body while the FREE runs");
+  if (late != 0) fail($sformatf("checklat: %0d refused packets were answered only after the FREE completed", late));
+  cycles(100);
+  check_memory();
+  check_page_counts();
+  check_usage(0);
 endtask

@@ -24,7 +24,7 @@ TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
 # decode path, batching and the radix tree
-DECODE_TESTS := perfmix beats64 latency scorerange pktorder
+DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat
 TOP_TESTS_LARGE += $(DECODE_TESTS)
 TOP_TESTS_SMALL += $(DECODE_TESTS)
 TOP_SEED_perfmix := 141
@@ -32,6 +32,12 @@ TOP_SEED_beats64 := 142
 TOP_SEED_latency := 143
 TOP_SEED_scorerange := 144
 TOP_SEED_pktorder := 145
+TOP_SEED_batch := 146
+TOP_SEED_batchfair := 147
+TOP_SEED_nodestep := 148
+TOP_SEED_isolation := 149
+TOP_SEED_lrurace := 150
+TOP_SEED_checklat := 151
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
