@@ -892,6 +892,9 @@ task automatic node_step_round(int unsigned round, int unsigned verify_wait, int
   end
   if (chain_length.size() != Lookups) begin
     fail($sformatf("nodestep: %0d chains of verify reads for %0d lookups", chain_length.size(), Lookups));
+    foreach (chain_length[k]) begin
+      $display("nodestep: chain %0d from cycle %0d, %0d verify reads", k, chain_first[k] - doorbell[0], chain_length[k]);
+    end
   end
   $display("nodestep: %s build, VERIFY_WAIT %0d, memory latency %0d: %0d lookups, %0d chains of verify reads %0d cycles apart, at most %0d in flight (make test-top-nodestep-%s)",
            BuildName, verify_wait, latency, Lookups, chain_length.size(), period, most_in_flight, BuildName);
@@ -1349,7 +1352,9 @@ task automatic test_check_latency();
   $display("checklat: %s build, TREADY low inside a packet at most %0d cycles during the FREE and %0d outside it; refused result after the last beat at most %0d and %0d cycles (make test-top-checklat-%s)",
            BuildName, stall_during, stall_before, refused_during, refused_before, BuildName);
   if (during < 8) fail($sformatf("checklat: only %0d packets arrived while the FREE ran", during));
-  if (stall_during > stall_before) fail("checklat: packets wait longer inside their body while the FREE runs");
+  // other traffic moves both figures by up to one result packet of 33 beats; a check that waited for the FREE would not
+  if (stall_during > stall_before + 33) fail("checklat: packets wait longer inside their body while the FREE runs");
+  if (refused_during > refused_before + 33) fail("checklat: refused packets are answered later while the FREE runs");
   if (late != 0) fail($sformatf("checklat: %0d refused packets were answered only after the FREE completed", late));
   cycles(100);
   check_memory();
