@@ -1474,8 +1474,12 @@ Jobs that share pages are batched, so one fetch of a shared page serves up
 to four queries. A batch is formed when its first job (the leader) is
 admitted. Every other waiting DECODE job of the same tenant and KV head, whose
 sequence has the same anchor and anchor depth as the leader's, joins the
-batch, oldest first, while the batch has fewer than four members and an array
-context is free. Each member takes a context of its own. The anchor and its
+batch, oldest first, while an array context is free and the batch has fewer
+members than its limit. Each member takes a context of its own. The limit is
+four while at most two tenants are backlogged, two while three or four are,
+and one (no batch) while more are, so a batch never takes more than its
+tenant's share of the eight contexts and every backlogged tenant can still
+hold one. The anchor and its
 depth S are those returned by the sequence's PREFIX (or copied by FORK), and
 blocks 0 to S - 1 of every sequence with that anchor map the same pages. A job
 whose sequence has no anchor (S = 0) or whose ``ctx_len`` is 0 neither leads
@@ -1521,6 +1525,23 @@ waits for one of its members:
 
 A shared request waits, as a private one does, while a member's sequence and
 head have a write outstanding from an earlier packet (see `Ordering`_).
+
+Block-table reads
+~~~~~~~~~~~~~~~~~
+
+The engine holds up to 32 block-table lines of 64 bytes and reads the lines
+that the jobs in contexts will need ahead of their page requests. The line
+that holds block 0 of a DECODE with a ``ctx_len`` above 0 is read as soon as
+the packet's header is accepted, unless it is held already, so a new job does
+not wait a memory latency after its last beat before its first K/V read.
+
+With no other job in the engine and every AXI ready signal high, the read of
+that line is issued within 16 cycles of the acceptance of the header beat, and
+the first K/V read of the DECODE within 32 cycles of the later of two events:
+the acceptance of its last beat, and the arrival of the line's read data (or
+the header's acceptance, when the line is held). A line is no longer held once
+the engine has read or written 32 other lines while no job held a context, for
+example for an APPEND to each of 32 other sequences.
 
 Ordering
 --------

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/sched
 +define+FK_BUILD_SMALL
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
@@ -6,6 +7,9 @@ rtl/fk_sched_pkg.sv
 rtl/fk_sched_ingress.sv
 rtl/fk_sched_qbuf.sv
 rtl/fk_sched_wdrr.sv
+rtl/fk_sched_batch.sv
+rtl/fk_sched_slots.sv
+rtl/fk_sched_hint.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 dv/sched/tb_sched.sv
