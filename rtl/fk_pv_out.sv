@@ -354,8 +354,24 @@ module fk_pv_out
   assign att_out_tdata_o = fifo_q[fifo_rd_q].data;
   assign att_out_tkeep_o = '1;
   assign att_out_tlast_o = fifo_q[fifo_rd_q].last;
-  assign result_done_valid_o = fifo_pop && fifo_q[fifo_rd_q].last && fifo_q[fifo_rd_q].done;
-  assign result_done_ctx_o = fifo_q[fifo_rd_q].ctx;
+
+  // the end of a packet is reported a cycle after its last beat, so no path runs from
+  // att_out_tready_i to result_done_valid_o
+  logic done_valid_q;
+  ctx_t done_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_ctx_q   <= '0;
+    end else begin
+      done_valid_q <= fifo_pop && fifo_q[fifo_rd_q].last && fifo_q[fifo_rd_q].done;
+      done_ctx_q   <= fifo_q[fifo_rd_q].ctx;
+    end
+  end
+
+  assign result_done_valid_o = done_valid_q;
+  assign result_done_ctx_o   = done_ctx_q;
 
   logic unused_bits;
 

@@ -739,16 +739,20 @@ module tb;
   bit pkt_error;
   int pkt_beat;
   bit done_due;
+  bit done_last;
+  int done_last_ctx;
   int pkt_bad;
 
   initial begin
     att_tready = 1'b0;
     in_packet  = 1'b0;
+    done_last  = 1'b0;
     forever begin
       @(negedge clk);
       if (in_reset) begin
         att_tready = 1'b0;
         in_packet  = 1'b0;
+        done_last  = 1'b0;
         continue;
       end
       att_tready = rnd(0, 99) >= backpressure;
@@ -830,17 +834,20 @@ module tb;
           end
         end
       end
-      if (result_done_valid != (done_due && pkt_ctx >= 0)) begin
-        $error("tb: result_done %0b, expected %0b", result_done_valid, done_due);
+      // result_done follows the packet's last beat by one cycle
+      if (result_done_valid != done_last) begin
+        $error("tb: result_done %0b, expected %0b", result_done_valid, done_last);
         errors++;
       end else if (result_done_valid) begin
-        if (int'(result_done_ctx) != pkt_ctx) begin
-          $error("tb: result_done for context %0d, expected %0d", result_done_ctx, pkt_ctx);
+        if (int'(result_done_ctx) != done_last_ctx) begin
+          $error("tb: result_done for context %0d, expected %0d", result_done_ctx, done_last_ctx);
           errors++;
         end
-        ctx_busy[pkt_ctx] = 1'b0;
+        ctx_busy[done_last_ctx] = 1'b0;
         completed++;
       end
+      done_last = done_due && pkt_ctx >= 0;
+      done_last_ctx = pkt_ctx;
     end
   end
 
