@@ -1456,7 +1456,7 @@ is the result given above. Two tokens with u_t = 2^24 and u_t = 2^25, for
 example, get equal weights, and a row whose scores all lie above B, or all
 below -B, returns the mean of vs_t x v_t over its tokens.
 
-The engine forms u_t with a relative error below 2^-32, so a score within
+The engine forms u_t to within abs(u_t) x 2^-33 + 2^-17, so a score within
 2^-9 of plus or minus 2^23 can fall on either side of the limit. Test cases
 keep their scores out of that band.
 
