@@ -156,7 +156,9 @@ module fk_rtree
   logic wr_bank;
   logic [1:0] wr_way;
   set_idx_t wr_set;
-  node_entry_t wr_entry;
+  logic wr_valid;
+  node_key_t wr_key;
+  fingerprint_t wr_fp;
 
   fk_rtree_node #(
       .NumPages(NumPages)
@@ -185,7 +187,9 @@ module fk_rtree
       .wr_bank_o     (wr_bank),
       .wr_way_o      (wr_way),
       .wr_set_o      (wr_set),
-      .wr_entry_o    (wr_entry)
+      .wr_valid_o    (wr_valid),
+      .wr_key_o      (wr_key),
+      .wr_fp_o       (wr_fp)
   );
 
   assign sweep_done_o = table_sweep_done;
@@ -211,43 +215,45 @@ module fk_rtree
   fk_rtree_mem u_mem (
       .clk_i,
       .rst_ni,
-      .hdr_base_i     (global_cfg_i.hdr_base),
-      .fetch_req_i    (ctx_fetch_req),
-      .fetch_i        (ctx_fetch),
-      .info_i         (ctx_info),
-      .slot_i         (ctx_slot),
-      .verify_req_i   (ctx_verify_req),
-      .verify_page_i  (ctx_verify_page),
-      .pend_alloc_i   (ctx_pend_alloc),
-      .fetch_load_o   (fetch_load),
-      .fetch_ctx_o    (fetch_ctx),
+      .hdr_base_i    (global_cfg_i.hdr_base),
+      .fetch_req_i   (ctx_fetch_req),
+      .fetch_i       (ctx_fetch),
+      .info_i        (ctx_info),
+      .slot_i        (ctx_slot),
+      .verify_req_i  (ctx_verify_req),
+      .verify_page_i (ctx_verify_page),
+      .pend_alloc_i  (ctx_pend_alloc),
+      .fetch_load_o  (fetch_load),
+      .fetch_ctx_o   (fetch_ctx),
       .tok_fetch_valid_o,
       .tok_fetch_ready_i,
       .tok_fetch_o,
       .tok_data_valid_i,
       .tok_data_ready_o,
       .tok_data_i,
-      .crc_valid_o    (crc_valid),
-      .crc_tag_o      (crc_tag),
-      .crc_fp_o       (crc_fp),
-      .verify_load_o  (verify_load),
-      .verify_ctx_o   (verify_ctx),
-      .verify_issue_o (verify_issue),
+      .crc_valid_o   (crc_valid),
+      .crc_tag_o     (crc_tag),
+      .crc_fp_o      (crc_fp),
+      .verify_load_o (verify_load),
+      .verify_ctx_o  (verify_ctx),
+      .verify_issue_o(verify_issue),
       .verify_valid_o,
       .verify_ready_i,
       .verify_o,
       .verify_rsp_valid_i,
       .verify_rsp_i,
-      .vrsp_valid_o   (vrsp_valid),
-      .vrsp_ctx_o     (vrsp_ctx),
-      .vrsp_match_o   (vrsp_match),
-      .vrsp_error_o   (vrsp_error),
-      .step_rsp_valid_i,
-      .step_rsp_i,
-      .hq_push_o      (hq_push),
-      .hq_push_ctx_o  (hq_push_ctx),
-      .hq_pop_o       (hq_pop),
-      .hq_pop_ctx_o   (hq_pop_ctx),
+      .vrsp_valid_o  (vrsp_valid),
+      .vrsp_ctx_o    (vrsp_ctx),
+      .vrsp_match_o  (vrsp_match),
+      .vrsp_error_o  (vrsp_error),
+      .rsp_valid_i   (step_rsp_valid_i),
+      .rsp_lookup_i  (step_rsp_i.lookup),
+      .rsp_no_space_i(step_rsp_i.no_space),
+      .rsp_page_i    (step_rsp_i.page),
+      .hq_push_o     (hq_push),
+      .hq_push_ctx_o (hq_push_ctx),
+      .hq_pop_o      (hq_pop),
+      .hq_pop_ctx_o  (hq_pop_ctx),
       .hdr_wr_valid_o,
       .hdr_wr_ready_i,
       .hdr_wr_o
@@ -345,9 +351,9 @@ module fk_rtree
         .wr_bank_i       (wr_bank),
         .wr_way_i        (wr_way),
         .wr_set_i        (wr_set),
-        .wr_valid_i      (wr_entry.valid),
-        .wr_key_i        (wr_entry.key),
-        .wr_fp_i         (wr_entry.fp),
+        .wr_valid_i      (wr_valid),
+        .wr_key_i        (wr_key),
+        .wr_fp_i         (wr_fp),
         .idle_o          (ctx_idle[c]),
         .start_o         (ctx_start[c]),
         .finish_o        (ctx_finish[c]),
