@@ -7,6 +7,11 @@ bit ar_log_on;
 longint unsigned ar_log_cycle[$];
 longint unsigned ar_log_addr[$];
 int unsigned ar_log_len[$];
+int unsigned ar_log_id[$];
+int unsigned ar_log_lane[$];
+longint unsigned r_log_cycle[$];
+int unsigned r_log_id[$];
+int unsigned r_log_lane[$];
 longint unsigned host_aw_cycle[$];
 longint unsigned host_aw_addr[$];
 longint unsigned q_header_cycle[int];
@@ -28,6 +33,13 @@ always @(posedge clk_i) begin
         ar_log_cycle.push_back(port_cycle);
         ar_log_addr.push_back(longint'(hbm_rd_araddr[lane]));
         ar_log_len.push_back(int'(hbm_rd_arlen[lane]));
+        ar_log_id.push_back(int'(hbm_rd_arid[lane]));
+        ar_log_lane.push_back(lane);
+      end
+      if (ar_log_on && hbm_rd_rvalid[lane] && hbm_rd_rready[lane]) begin
+        r_log_cycle.push_back(port_cycle);
+        r_log_id.push_back(int'(hbm_rd_rid[lane]));
+        r_log_lane.push_back(lane);
       end
     end
     if (host_awvalid && host_awready) begin
@@ -54,9 +66,14 @@ always @(posedge clk_i) begin
 end
 
 function automatic void ar_log_clear();
+  r_log_cycle.delete();
+  r_log_id.delete();
+  r_log_lane.delete();
   ar_log_cycle.delete();
   ar_log_addr.delete();
   ar_log_len.delete();
+  ar_log_id.delete();
+  ar_log_lane.delete();
 endfunction
 
 function automatic bit is_kv_addr(longint unsigned addr);
@@ -236,10 +253,14 @@ task automatic test_beats_short();
   u_qsrc.flush();
 endtask
 
-// cycles from a DECODE's last q_in beat to its first K/V AR, block-table line cold and warm
+// cycles from a DECODE's last q_in beat to its first K/V AR, block-table line cold and warm, against the bounds
 task automatic decode_to_first_ar(int unsigned seq, output longint latency, output bit line_read);
   int unsigned tag = next_tag;
   longint unsigned first_kv = 0;
+  longint unsigned line_ar = 0;
+  longint unsigned line_data = 0;
+  longint unsigned header;
+  longint unsigned last;
   ar_log_clear();
   ar_log_on = 1'b1;
   send_decode(0, seq, 0, 0, 64, 1'b0, ModeRandom, 300 + seq);
@@ -251,10 +272,19 @@ task automatic decode_to_first_ar(int unsigned seq, output longint latency, outp
     fail($sformatf("latency: no last beat seen for tag %0d", tag));
     return;
   end
+  header = q_header_cycle[int'(tag)];
+  last = q_last_cycle[int'(tag)];
   foreach (ar_log_addr[i]) begin
-    if (ar_log_cycle[i] < q_header_cycle[int'(tag)]) continue;
-    if (is_bt_addr(ar_log_addr[i]) && (ar_log_addr[i] - BtBase) / BtSeqBytes == seq && first_kv == 0) begin
+    if (ar_log_cycle[i] < header) continue;
+    if (is_bt_addr(ar_log_addr[i]) && (ar_log_addr[i] - BtBase) / BtSeqBytes == seq && !line_read) begin
       line_read = 1'b1;
+      line_ar = ar_log_cycle[i];
+      foreach (r_log_cycle[k]) begin
+        if (line_data == 0 && r_log_cycle[k] > line_ar && r_log_lane[k] == ar_log_lane[i] &&
+            r_log_id[k] == ar_log_id[i]) begin
+          line_data = r_log_cycle[k];
+        end
+      end
     end
     if (is_kv_addr(ar_log_addr[i]) && first_kv == 0) first_kv = ar_log_cycle[i];
   end
@@ -262,7 +292,17 @@ task automatic decode_to_first_ar(int unsigned seq, output longint latency, outp
     fail($sformatf("latency: no K/V AR after the last beat of seq %0d", seq));
     return;
   end
-  latency = longint'(first_kv) - longint'(q_last_cycle[int'(tag)]);
+  latency = longint'(first_kv) - longint'(last);
+
+  // the line read within 16 cycles of the header, the first K/V read within 32 of the later of last beat and line data
+  if (line_read && line_ar > header + 16) begin
+    fail($sformatf("latency: seq %0d block-table line read %0d cycles after the header", seq, line_ar - header));
+  end
+  if (line_read && line_data == 0) fail($sformatf("latency: seq %0d line data not seen", seq));
+  if (longint'(first_kv) > longint'((line_data > last) ? line_data : last) + 32) begin
+    fail($sformatf("latency: seq %0d first K/V read %0d cycles after the last beat, line data at %0d", seq, latency,
+                   longint'(line_data) - longint'(last)));
+  end
 endtask
 
 task automatic test_latency();
@@ -280,7 +320,7 @@ task automatic test_latency();
   u_hbm.set_latency(1'b0, 200, 200, 200);
   u_hbm.set_backpressure(100, 100, 100);
 
-  // more sequences than the line cache holds, so the first ones are cold again
+  // an APPEND to each of more than 32 later sequences, so the first ones' lines are no longer held
   for (int unsigned s = 0; s < 48; s++) begin
     cmd_expect(0, OP_OPEN, 0, 100 + s, 0, 0, ST_OK);
     cmd_expect(0, OP_APPEND, 0, 100 + s, 0, 64, ST_OK);
@@ -296,7 +336,8 @@ task automatic test_latency();
       cold_runs++;
     end
     decode_to_first_ar(100 + s, latency, line_read);
-    if (!line_read && latency > warm_max) warm_max = latency;
+    if (line_read) fail($sformatf("latency: seq %0d line read again right after its first decode", 100 + s));
+    if (latency > warm_max) warm_max = latency;
   end
   if (cold_runs == 0) fail("latency: no decode found its block-table line cold");
   $display("latency: %s decode_to_first_kv_ar cold %0d to %0d cycles, warm up to %0d, 200-cycle memory (make test-top-latency-%s)",
@@ -555,6 +596,7 @@ task automatic run_decode_test(string name);
     "isolation": test_isolation();
     "lrurace": test_lru_race();
     "checklat": test_check_latency();
+    "batchperf": test_batch_perf();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -842,6 +884,7 @@ task automatic node_step_round(int unsigned round, int unsigned verify_wait, int
   reg_write(RegVerifyWait, verify_wait);
   u_hbm.set_latency(1'b0, latency, latency, latency);
   cycles(2 * period);
+  $display("nodestep: %s build, round %0d starts at cycle %0d", BuildName, round, port_cycle);
   ar_log_clear();
   host_aw_cycle.delete();
   host_aw_addr.delete();
@@ -1360,4 +1403,74 @@ task automatic test_check_latency();
   check_memory();
   check_page_counts();
   check_usage(0);
+endtask
+
+// two tenants weighted 1 and 3, so batches of four can form; shares, beat fraction and what batching saved
+task automatic test_batch_perf();
+  localparam int unsigned Window = 50000;
+  localparam int unsigned Prefix = 256;
+  localparam int unsigned Context = 1024;
+  longint unsigned bytes[2];
+  longint unsigned total = 0;
+  longint unsigned start_beats;
+  real fraction;
+  real per_block;
+  int unsigned decodes;
+
+  start_block(1);
+  fk_share_reset();
+  for (int unsigned t = 0; t < 2; t++) begin
+    standard_tenant(t, 1 + 2 * t, 4 * Context / 16 + 32, JobSlots / 2);
+    fk_share_tenant(int'(t), int'(1 + 2 * t), 1);
+  end
+  apply_settings();
+  fast_lookups(1'b1);
+  for (int unsigned t = 0; t < 2; t++) begin
+    shared_prefix(t, 100 + 5 * t, 101 + 5 * t, Prefix, TokBase + 64'h1_0000 * t, 40 + t, 710 + t);
+  end
+  fast_lookups(1'b0);
+  for (int unsigned t = 0; t < 2; t++) begin
+    for (int unsigned s = 0; s < 4; s++) extend_sequence(t, 101 + 5 * t + s, Prefix, Context, 700 + t);
+  end
+  u_hbm.set_ordering(1'b0, 1'b0);
+  u_hbm.set_backpressure(100, 100, 100);
+  u_sink.set_backpressure(100);
+
+  u_hbm.clear_stats(KvBase, KvBase + longint'(NumPages) * PageHeadBytes);
+  decodes = sb.matched;
+  feeding = 1'b1;
+  for (int unsigned t = 0; t < 2; t++) begin
+    fork
+      automatic int unsigned tenant = t;
+      feed_shared(tenant, 101 + 5 * tenant, Context, JobSlots / 2);
+    join_none
+  end
+  cycles(8000);
+  start_beats = u_hbm.window_beats;
+  for (int unsigned t = 0; t < 2; t++) bytes[t] = 0;
+  foreach (u_hbm.page_beats[page]) if (page_owner.exists(page)) bytes[page_owner[page]] -= 64 * u_hbm.page_beats[page];
+  cycles(Window);
+  fraction = real'(u_hbm.window_beats - start_beats) / real'(NumLanes * Window);
+  foreach (u_hbm.page_beats[page]) begin
+    if (page_owner.exists(page)) bytes[page_owner[page]] += 64 * u_hbm.page_beats[page];
+    else fail($sformatf("batchperf: K/V of page %0d read, which no tenant maps", page));
+  end
+  feeding = 1'b0;
+  drain("batchperf");
+  decodes = sb.matched - decodes;
+  per_block = real'(u_hbm.window_beats) / real'(PageHeadBytes / 64) / real'(decodes * Context / 16);
+
+  foreach (bytes[t]) total += bytes[t];
+  for (int t = 0; t < 2; t++) begin
+    $display("batchperf: %s tenant %0d weight %0d share %0.4f expected %0.4f", BuildName, t, 1 + 2 * t,
+             (total == 0) ? 0.0 : real'(bytes[t]) / real'(total), fk_share_expected(t));
+    if (total == 0 || !fk_share_check(t, bytes[t], total, 0.03)) begin
+      fail($sformatf("batchperf: tenant %0d share is not within 3%% of its weight share", t));
+    end
+  end
+  $display("batchperf: %s kv_beat_fraction=%0.3f, %0d decodes checked, %0.3f page fetches per decoded block, %0.3f of all read beats K/V (make test-top-batchperf-%s)",
+           BuildName, fraction, decodes, per_block, real'(u_hbm.window_beats) / real'(u_hbm.read_beats), BuildName);
+  if (fraction < 0.90) fail($sformatf("batchperf: kv_beat_fraction %0.3f is below the target 0.90", fraction));
+  if (per_block >= 1.0) fail("batchperf: every decoded block was fetched on its own, so no batch formed");
+  if (sb.output_checks == 0) fail("batchperf: no output was compared");
 endtask

@@ -24,7 +24,7 @@ TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
 # decode path, batching and the radix tree
-DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat
+DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat batchperf
 TOP_TESTS_LARGE += $(DECODE_TESTS)
 TOP_TESTS_SMALL += $(DECODE_TESTS)
 TOP_SEED_perfmix := 141
@@ -38,6 +38,7 @@ TOP_SEED_nodestep := 148
 TOP_SEED_isolation := 149
 TOP_SEED_lrurace := 150
 TOP_SEED_checklat := 151
+TOP_SEED_batchperf := 152
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
