@@ -64,8 +64,12 @@ First review
        request is issued. A context is initialized at admission and finishes
        when all its requests are issued and its outstanding tasks reach zero.
      - fk_sched unit test (``make test-sched``): a context finishes on its
-       count of outstanding tasks; batching is not built, so the mixed-weight
-       batch test is not yet written
+       count of outstanding tasks; ``make test-top-batch-large`` and
+       ``-small`` (pass): a batch of four with context lengths 4,096, 2,100,
+       100 and 1, a masked row and a batch of two, every result and every
+       page-head fetch count against the model; ``make test-top-batchperf``
+       with weights 1 and 3 and batches of four (shares pass, beat fraction
+       fails, see known issues)
    * - R5
      - APPEND reserves token slots in a private page, FORK shares the page,
        and DECODE appends of both sequences write the same slot. The second
@@ -138,8 +142,11 @@ Limits and errors
        pages from a lookup reserve that background eviction keeps full, and
        node removal uses only cycles that lookups leave.
      - fk_rtree unit test: the same per-node latency with other tenants' trees
-       empty and full (``make test-rtree``); the top-level isolation test is
-       not yet written
+       empty and full (``make test-rtree``); ``make test-top-isolation-large``
+       and ``-small``: two runs from reset with lookups rung at the same
+       cycles and other tenants' trees full or empty give the same latency
+       for every lookup and the same verify-read cycles (see known issues
+       for the small build)
 
 Budgets
 -------
@@ -160,8 +167,9 @@ Budgets
      - high
      - Verify reads take a reserved AR slot, and their data is used a fixed
        ``VERIFY_WAIT`` cycles after issue.
-     - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step); the
-       top-level test with decode traffic is not yet written
+     - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step);
+       ``make test-top-isolation-large`` and ``-small`` run the two runs with
+       another tenant's decode traffic
    * - B2
      - A query and keys chosen so that one 32-element group sum is
        1,835,008 + 2^-5. Rounding it to FP32 before adding the other groups
@@ -222,8 +230,10 @@ Second review
      - Every member of a page task carries its own valid token count from its
        own context length. A member with count 0 is skipped, and shared
        blocks are issued up to the longest member's need.
-     - batched members with different counts in ``make test-array``; batches
-       are not formed yet (see known issues)
+     - batched members with different counts in ``make test-array``; ``make
+       test-top-batch-large`` and ``-small`` (pass): members with 4,096,
+       2,100, 100 and 1 tokens in one batch and a masked row beside it, each
+       result against the model
    * - 2
      - Small build, eight tenants weighted 1 to 8. Partly issued page tasks
        take all 12 page-buffer slots, slots are released only in task order,
@@ -263,8 +273,10 @@ Second review
      - high
      - Batches are formed only from jobs of one tenant, so a shared fetch is
        charged to the one tenant it serves.
-     - not built: batches are formed from one tenant only, and batching itself
-       is not built yet
+     - ``make test-top-batchperf-large`` and ``-small``: two tenants weighted
+       1 and 3 with batches of four, each tenant's share of the fetched bytes
+       within 3% of its weight share (the shares pass; the test fails on its
+       beat fraction, see known issues)
    * - 6
      - FORK copies the pinned length without adding pins, so an UNPIN of the
        copy removes the source's pins. Copy-on-write leaves the pin on the old

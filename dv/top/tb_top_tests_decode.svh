@@ -76,6 +76,18 @@ function automatic void ar_log_clear();
   ar_log_lane.delete();
 endfunction
 
+// cycle of the completion write that carries a descriptor's ring index; entries land at CQ_TAIL, not at that index
+function automatic longint unsigned cq_write_cycle(int unsigned tenant, int unsigned ring_index);
+  longint unsigned base = CqBase + RingStride * tenant;
+  foreach (host_aw_addr[k]) begin
+    if (host_aw_addr[k] >= base && host_aw_addr[k] < base + 16 * ring_entries[tenant]) begin
+      cpl_entry_t entry = cpl_entry_t'(u_host.peek(host_aw_addr[k]));
+      if (entry.ring_index == 16'(ring_index)) return host_aw_cycle[k];
+    end
+  end
+  return 0;
+endfunction
+
 function automatic bit is_kv_addr(longint unsigned addr);
   return addr >= KvBase && addr < KvBase + longint'(NumPages) * heads * PageHeadBytes;
 endfunction
@@ -881,8 +893,10 @@ task automatic node_step_round(int unsigned round, int unsigned verify_wait, int
   int matched[int];
   cpl_entry_t cpl;
 
+  // read and write latency within the limits under which the lookup latency is exact
   reg_write(RegVerifyWait, verify_wait);
   u_hbm.set_latency(1'b0, latency, latency, latency);
+  u_hbm.write_latency = (latency < 16) ? 8 : 40;
   cycles(2 * period);
   $display("nodestep: %s build, round %0d starts at cycle %0d", BuildName, round, port_cycle);
   ar_log_clear();
@@ -952,9 +966,7 @@ task automatic node_step_round(int unsigned round, int unsigned verify_wait, int
       longint unsigned first_verify = 0;
       longint unsigned completion = 0;
       foreach (chain_length[k]) if (chain_length[k] == blocks[i]) first_verify = chain_first[k];
-      foreach (host_aw_addr[k]) begin
-        if (host_aw_addr[k] == CqBase + RingStride * (i / 4) + 16 * index[i]) completion = host_aw_cycle[k];
-      end
+      completion = cq_write_cycle(i / 4, index[i]);
       if (first_verify != 0 && completion != 0) begin
         longint rest = longint'(completion) - longint'(first_verify) - longint'(blocks[i] * period);
         if (first || rest < spread_lo) spread_lo = rest;
@@ -1065,18 +1077,38 @@ task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], ou
     model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, cpl);
     hits.push_back(cpl.hits[7:0]);
     latency.push_back(0);
-    foreach (host_aw_addr[k]) begin
-      if (host_aw_addr[k] == CqBase + RingStride * lookups[i].tenant + 16 * index[i]) begin
-        latency[i] = host_aw_cycle[k] - start_cycle - doorbell[i];
-      end
+    if (cq_write_cycle(lookups[i].tenant, index[i]) == 0) begin
+      fail($sformatf("isolation: no completion write seen for lookup %0d", i));
+    end else begin
+      latency[i] = cq_write_cycle(lookups[i].tenant, index[i]) - start_cycle - doorbell[i];
     end
-    if (latency[i] == 0) fail($sformatf("isolation: no completion write seen for lookup %0d", i));
   end
   drain("isolation decodes");
   ar_log_on = 1'b0;
   foreach (ar_log_addr[i]) begin
     if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0) begin
       verify.push_back(ar_log_cycle[i] - start_cycle);
+    end
+  end
+
+  // every lookup one chain of verify reads a step period apart, with decode traffic beside it
+  begin
+    longint unsigned chain_first[$];
+    int unsigned chain_length[$];
+    int unsigned most_in_flight;
+    int unsigned lengths[$];
+    int unsigned blocks[$];
+    verify_chains(step_period(VerifyWait), chain_first, chain_length, most_in_flight);
+    foreach (chain_length[k]) lengths.push_back(chain_length[k]);
+    foreach (lookups[i]) blocks.push_back((lookups[i].tokens + 15) / 16);
+    lengths.sort();
+    blocks.sort();
+    if (lengths != blocks) begin
+      fail($sformatf("isolation: run %0d verify reads form %0d chains %0d cycles apart for %0d lookups", run,
+                     chain_length.size(), step_period(VerifyWait), lookups.size()));
+      foreach (chain_length[k]) begin
+        $display("isolation: chain from cycle %0d, %0d verify reads", chain_first[k] - start_cycle, chain_length[k]);
+      end
     end
   end
 endtask
