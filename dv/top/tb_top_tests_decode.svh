@@ -480,6 +480,11 @@ task automatic test_pkt_order();
   order_fill(0, 30, 0, 0, 2 + 64 * heads, ST_SHARED_PAGE, "rule 8 alone (FILL)");
   refused += 9;
 
+  // the position of a DECODE without APPEND is echoed and never checked
+  send_decode(0, 32, 0, 20000, 20, 1'b0, ModeRandom, 502);
+  drain("position not checked");
+  if (sb.output_checks != 1) fail("pktorder: the DECODE at position 20,000 was not compared");
+
   // pairs with rule 1
   order_decode(0, 32, 0, 0, 20, 1'b0, 5, ST_BAD_TYPE, "rules 1 and 2", 1'b1, 8'h07);
   order_decode(bad_tenant, 32, 0, 0, 20, 1'b0, 33, ST_BAD_TYPE, "rules 1 and 3", 1'b0, 8'h07);
