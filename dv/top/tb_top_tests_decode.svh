@@ -614,6 +614,7 @@ task automatic run_decode_test(string name);
     "lrurace": test_lru_race();
     "checklat": test_check_latency();
     "batchperf": test_batch_perf();
+    "freeerr": test_free_error();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1510,4 +1511,51 @@ task automatic test_batch_perf();
   if (fraction < 0.90) fail($sformatf("batchperf: kv_beat_fraction %0.3f is below the target 0.90", fraction));
   if (per_block >= 1.0) fail("batchperf: every decoded block was fetched on its own, so no batch formed");
   if (sb.output_checks == 0) fail("batchperf: no output was compared");
+endtask
+
+// FREE whose block-table read fails completes in full and reports MEM_ERROR
+task automatic test_free_error();
+  cpl_entry_t cpl;
+  int unsigned index;
+  bit [31:0] data;
+
+  start_block(1);
+  configure_tenant(0, 1, 256, 0, 0, 64, 8);
+  setup_ring(0, 4, 1'b1);
+  apply_settings();
+  cmd_expect(0, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, 10, 0, 100, ST_OK);
+  cmd_expect(0, OP_PIN, 0, 10, 0, 32, ST_OK);
+
+  // an APPEND to each of 40 other sequences, so the line of sequence 10 is read from HBM again
+  for (int unsigned s = 0; s < 40; s++) begin
+    cmd_expect(0, OP_OPEN, 0, 20 + s, 0, 0, ST_OK);
+    cmd_expect(0, OP_APPEND, 0, 20 + s, 0, 16, ST_OK);
+  end
+  reg_write(RegMemErrCount, 0);
+  u_hbm.inject_read_error(bt_addr(10, 0), bt_addr(10, 0) + 64, 2);
+  submit(0, make_desc(OP_FREE, 0, 10, 0, 0, 0, 64'h1e0), index);
+  wait_cpl(0, index, cpl);
+  if (u_hbm.rd_err_count == 2) begin
+    fail("freeerr: the FREE did not read the block-table line from HBM, so no error was injected");
+  end else begin
+    fk_free_read_error();
+  end
+  u_hbm.inject_read_error(0, 0, 0);
+  model_cmd(0, OP_FREE, 0, 10, 0, 0, 0, cpl);
+  reg_read(RegMemErrCount, data);
+  $display("freeerr: %s build, FREE completed with status 0x%02h after %0d failed line reads, MEM_ERR_COUNT %0d (make test-top-freeerr-%s)",
+           BuildName, cpl.status, 2 - u_hbm.rd_err_count, data, BuildName);
+  if (data != 2 - u_hbm.rd_err_count) fail($sformatf("freeerr: MEM_ERR_COUNT %0d", data));
+  reg_read(RegErrStatus, data);
+  if (!data[0]) fail("freeerr: ERR_STATUS.MEM_READ not set");
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
+  reg_expect(treg(0, TenPinned), 0, "PINNED after the FREE");
+  cmd_expect(0, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  for (int unsigned s = 0; s < 40; s++) cmd_expect(0, OP_FREE, 0, 20 + s, 0, 0, ST_OK);
+  cycles(200);
+  check_page_counts();
+  check_usage(0);
 endtask

@@ -24,7 +24,7 @@ TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
 # decode path, batching and the radix tree
-DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat batchperf
+DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat batchperf freeerr
 TOP_TESTS_LARGE += $(DECODE_TESTS)
 TOP_TESTS_SMALL += $(DECODE_TESTS)
 TOP_SEED_perfmix := 141
@@ -39,6 +39,7 @@ TOP_SEED_isolation := 149
 TOP_SEED_lrurace := 150
 TOP_SEED_checklat := 151
 TOP_SEED_batchperf := 152
+TOP_SEED_freeerr := 153
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
