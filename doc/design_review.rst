@@ -142,7 +142,7 @@ Limits and errors
        pages from a lookup reserve that background eviction keeps full, and
        node removal uses only cycles that lookups leave.
      - fk_rtree unit test: the same per-node latency with other tenants' trees
-       empty and full (``make test-rtree``); ``make test-top-isolation-large``
+       empty and full (``make test-rtree``); ``make test-top-treeiso-large``
        and ``-small``: two runs from reset with lookups rung at the same
        cycles and other tenants' trees full or empty give the same latency
        for every lookup and the same verify-read cycles (see known issues
@@ -168,7 +168,7 @@ Budgets
      - Verify reads take a reserved AR slot, and their data is used a fixed
        ``VERIFY_WAIT`` cycles after issue.
      - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step);
-       ``make test-top-isolation-large`` and ``-small`` run the two runs with
+       ``make test-top-treeiso-large`` and ``-small`` run the two runs with
        another tenant's decode traffic
    * - B2
      - A query and keys chosen so that one 32-element group sum is

@@ -108,12 +108,7 @@ task automatic wait_until_cycle(longint unsigned cycle);
   while (port_cycle < cycle) @(posedge clk_i);
 endtask
 
-// K/V of every head written from a content function of its own, scales as given
-typedef enum int unsigned {
-  RANGE_BIG,
-  RANGE_NEG
-} range_kind_e;
-
+// K/V and Q for the score-range cases
 function automatic beat_t range_chunk(int unsigned seed, int unsigned token, int unsigned chunk);
   beat_t data = chunk_pattern(seed * 7717 + token * 4 + chunk);
   bit [31:0] h;
@@ -610,7 +605,7 @@ task automatic run_decode_test(string name);
     "batch": test_batch();
     "batchfair": test_batch_fair();
     "nodestep": test_node_step();
-    "isolation": test_isolation();
+    "treeiso": test_tree_isolation();
     "lrurace": test_lru_race();
     "checklat": test_check_latency();
     "batchperf": test_batch_perf();
@@ -1019,7 +1014,7 @@ typedef struct {
   int unsigned at;
 } timed_lookup_t;
 
-task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], output longint unsigned doorbell[$],
+task automatic tree_isolation_run(int unsigned run, ref timed_lookup_t lookups[$], output longint unsigned doorbell[$],
                              output longint unsigned latency[$], output longint unsigned verify[$],
                              output bit [7:0] hits[$]);
   localparam int unsigned Start = 60000;
@@ -1051,13 +1046,13 @@ task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], ou
       for (int unsigned b = 0; b < 8; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
     end
   end
-  drain("isolation fills");
+  drain("treeiso fills");
   cmd_expect(1, OP_OPEN, 0, 30, 0, 0, ST_OK);
   cmd_expect(1, OP_APPEND, 0, 30, 0, 512, ST_OK);
   preload(30, 0, 512, ModeRandom, 930);
   foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_OPEN, 0, lookups[i].seq, 0, 0, ST_OK);
   start_cycle = reset_release_cycle + Start;
-  if (port_cycle >= start_cycle) fail($sformatf("isolation: run %0d set up past its start cycle", run));
+  if (port_cycle >= start_cycle) fail($sformatf("treeiso: run %0d set up past its start cycle", run));
 
   // decode traffic of tenant 1 and the lookups, each at its own cycle after the start
   ar_log_clear();
@@ -1084,12 +1079,12 @@ task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], ou
     hits.push_back(cpl.hits[7:0]);
     latency.push_back(0);
     if (cq_write_cycle(lookups[i].tenant, index[i]) == 0) begin
-      fail($sformatf("isolation: no completion write seen for lookup %0d", i));
+      fail($sformatf("treeiso: no completion write seen for lookup %0d", i));
     end else begin
       latency[i] = cq_write_cycle(lookups[i].tenant, index[i]) - start_cycle - doorbell[i];
     end
   end
-  drain("isolation decodes");
+  drain("treeiso decodes");
   ar_log_on = 1'b0;
   foreach (ar_log_addr[i]) begin
     if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0) begin
@@ -1110,10 +1105,10 @@ task automatic isolation_run(int unsigned run, ref timed_lookup_t lookups[$], ou
     lengths.sort();
     blocks.sort();
     if (lengths != blocks) begin
-      fail($sformatf("isolation: run %0d verify reads form %0d chains %0d cycles apart for %0d lookups", run,
+      fail($sformatf("treeiso: run %0d verify reads form %0d chains %0d cycles apart for %0d lookups", run,
                      chain_length.size(), step_period(VerifyWait), lookups.size()));
       foreach (chain_length[k]) begin
-        $display("isolation: chain from cycle %0d, %0d verify reads", chain_first[k] - start_cycle, chain_length[k]);
+        $display("treeiso: chain from cycle %0d, %0d verify reads", chain_first[k] - start_cycle, chain_length[k]);
       end
     end
   end
@@ -1125,7 +1120,7 @@ function automatic bit same_cycles(longint unsigned a[$], longint unsigned b[$])
   return 1'b1;
 endfunction
 
-task automatic test_isolation();
+task automatic test_tree_isolation();
   timed_lookup_t lookups[$];
   longint unsigned doorbell[2][$];
   longint unsigned latency[2][$];
@@ -1143,28 +1138,28 @@ task automatic test_isolation();
   lookups.push_back('{2, 47, 128, 92, 2500});
   lookups.push_back('{0, 48, 32, 90, 2520});
   for (int unsigned run = 0; run < 2; run++) begin
-    isolation_run(run, lookups, doorbell[run], latency[run], verify[run], hits[run]);
+    tree_isolation_run(run, lookups, doorbell[run], latency[run], verify[run], hits[run]);
   end
 
   foreach (lookups[i]) begin
-    $display("isolation: %s lookup %0d tenant %0d, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, hits %0d and %0d",
+    $display("treeiso: %s lookup %0d tenant %0d, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, hits %0d and %0d",
              BuildName, i, lookups[i].tenant, lookups[i].tokens / 16, doorbell[0][i], latency[0][i], latency[1][i],
              hits[0][i], hits[1][i]);
-    if (doorbell[0][i] != doorbell[1][i]) fail($sformatf("isolation: lookup %0d rang at different cycles", i));
+    if (doorbell[0][i] != doorbell[1][i]) fail($sformatf("treeiso: lookup %0d rang at different cycles", i));
     if (lookups[i].tenant == 0 && latency[0][i] != latency[1][i]) begin
-      fail($sformatf("isolation: tenant 0 lookup %0d took %0d and %0d cycles", i, latency[0][i], latency[1][i]));
+      fail($sformatf("treeiso: tenant 0 lookup %0d took %0d and %0d cycles", i, latency[0][i], latency[1][i]));
     end
-    if (lookups[i].tenant == 0 && hits[0][i] != hits[1][i]) fail($sformatf("isolation: tenant 0 lookup %0d hits differ", i));
+    if (lookups[i].tenant == 0 && hits[0][i] != hits[1][i]) fail($sformatf("treeiso: tenant 0 lookup %0d hits differ", i));
     if (lookups[i].tenant != 0 && latency[0][i] != latency[1][i]) begin
-      $display("isolation: %s lookup %0d of tenant %0d took %0d and %0d cycles", BuildName, i, lookups[i].tenant,
+      $display("treeiso: %s lookup %0d of tenant %0d took %0d and %0d cycles", BuildName, i, lookups[i].tenant,
                latency[0][i], latency[1][i]);
     end
   end
-  if (hits[0][1] == hits[1][1]) fail("isolation: tenant 1's tree made no difference between the runs");
+  if (hits[0][1] == hits[1][1]) fail("treeiso: tenant 1's tree made no difference between the runs");
   if (!same_cycles(verify[0], verify[1])) begin
-    fail($sformatf("isolation: verify reads at different cycles (%0d and %0d reads)", verify[0].size(), verify[1].size()));
+    fail($sformatf("treeiso: verify reads at different cycles (%0d and %0d reads)", verify[0].size(), verify[1].size()));
   end
-  $display("isolation: %s build, %0d verify reads at the same cycles in both runs: %s (make test-top-isolation-%s)",
+  $display("treeiso: %s build, %0d verify reads at the same cycles in both runs: %s (make test-top-treeiso-%s)",
            BuildName, verify[0].size(), same_cycles(verify[0], verify[1]) ? "yes" : "no", BuildName);
 endtask
 

@@ -24,7 +24,7 @@ TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
 # decode path, batching and the radix tree
-DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep isolation lrurace checklat batchperf freeerr
+DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep treeiso lrurace checklat batchperf freeerr
 TOP_TESTS_LARGE += $(DECODE_TESTS)
 TOP_TESTS_SMALL += $(DECODE_TESTS)
 TOP_SEED_perfmix := 141
@@ -35,7 +35,7 @@ TOP_SEED_pktorder := 145
 TOP_SEED_batch := 146
 TOP_SEED_batchfair := 147
 TOP_SEED_nodestep := 148
-TOP_SEED_isolation := 149
+TOP_SEED_treeiso := 149
 TOP_SEED_lrurace := 150
 TOP_SEED_checklat := 151
 TOP_SEED_batchperf := 152
