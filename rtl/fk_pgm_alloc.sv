@@ -35,25 +35,54 @@ module fk_pgm_alloc
 );
 
   localparam int unsigned AddrW = $clog2(NumPages);
+  localparam int unsigned NumLines = NumPages / 2;
+  localparam int unsigned LineAddrW = AddrW - 1;
+
+  typedef logic [LineAddrW-1:0] line_addr_t;
+  typedef page_t [1:0] line_t;
 
   typedef struct packed {
     logic  fresh;
     page_t page;
   } slot_t;
 
-  // free list fifo in ram
+  // free list fifo, two pages a line in a single-port ram
   logic [AddrW-1:0] list_read_ptr_q;
   logic [AddrW-1:0] list_write_ptr_q;
   page_count_t list_count_q;
   page_count_t fresh_next_q;
-  page_t list_rdata;
   logic list_re;
+
+  // even page waiting for its line, last line written, line held at the ram output
+  page_t tail_q;
+  logic last_valid_q;
+  line_addr_t last_line_q;
+  line_t last_q;
+  logic head_valid_q;
+  line_addr_t head_line_q;
+  line_t head_rdata;
+
+  logic line_write;
+  line_addr_t write_line;
+  line_t write_data;
+  logic line_read;
+  line_addr_t read_line;
+  logic read_half;
+  logic from_head;
+  logic from_last;
+  logic from_tail;
+  logic list_ready;
+  page_t list_page;
+  logic [AddrW-1:0] read_ptr_next;
+  page_count_t count_after_pop;
+  line_addr_t next_line;
+  logic next_line_stored;
 
   // refill in flight
   logic fill_valid_q;
   logic fill_to_reserve_q;
   logic fill_fresh_q;
-  page_t fill_fresh_page_q;
+  page_t fill_page_q;
 
   logic spare_valid_q;
   slot_t spare_q;
@@ -74,17 +103,50 @@ module fk_pgm_alloc
   logic start_to_reserve;
   slot_t fill_slot;
 
-  fk_ram_1r1w #(
-      .Width(PageW),
-      .Depth(NumPages)
+  // A line is written in the cycle its odd page arrives, and reads take the other cycles. Lines
+  // complete at most every other cycle, so a page always finds its line readable within two
+  // cycles, and the newest line and the waiting even page are read from their registers.
+  always_comb begin
+    line_write = push_valid_i && list_write_ptr_q[0];
+    write_line = list_write_ptr_q[AddrW-1:1];
+    write_data = {push_page_i, tail_q};
+
+    read_line  = list_read_ptr_q[AddrW-1:1];
+    read_half  = list_read_ptr_q[0];
+    from_head  = head_valid_q && head_line_q == read_line;
+    from_last  = last_valid_q && last_line_q == read_line;
+    from_tail  = (list_count_q == page_count_t'(1)) && !read_half;
+    list_ready = (list_count_q != '0) && (from_head || from_last || from_tail);
+    if (from_tail) begin
+      list_page = tail_q;
+    end else if (from_last) begin
+      list_page = last_q[read_half];
+    end else begin
+      list_page = head_rdata[read_half];
+    end
+  end
+
+  always_comb begin
+    // line of the page after this cycle's pop, read ahead unless a register holds it
+    read_ptr_next = list_read_ptr_q + AddrW'(list_re);
+    count_after_pop = list_count_q - page_count_t'(list_re);
+    next_line = read_ptr_next[AddrW-1:1];
+    next_line_stored = read_ptr_next[0] ? (count_after_pop >= page_count_t'(1)) :
+        (count_after_pop >= page_count_t'(2));
+    line_read = !line_write && next_line_stored &&
+        !(head_valid_q && head_line_q == next_line) && !(last_valid_q && last_line_q == next_line);
+  end
+
+  fk_ram_1rw #(
+      .Width($bits(line_t)),
+      .Depth(NumLines)
   ) u_list_ram (
       .clk_i,
-      .we_i   (push_valid_i),
-      .waddr_i(list_write_ptr_q),
-      .wdata_i(push_page_i),
-      .re_i   (list_re),
-      .raddr_i(list_read_ptr_q),
-      .rdata_o(list_rdata)
+      .req_i  (line_write || line_read),
+      .we_i   (line_write),
+      .addr_i (line_write ? write_line : next_line),
+      .wdata_i(write_data),
+      .rdata_o(head_rdata)
   );
 
   logic reserve_in_ready;
@@ -116,7 +178,9 @@ module fk_pgm_alloc
         32'(reserve_target_i);
     want_spare = !spare_valid_q && !(fill_valid_q && !fill_to_reserve_q);
     start_to_reserve = want_reserve;
-    start_fill = (want_reserve || want_spare) && (list_available || fresh_available);
+    // a recycled page goes first, and one whose line is still being read waits for it
+    start_fill = (want_reserve || want_spare) &&
+        (list_ready || (!list_available && fresh_available));
     list_re = start_fill && list_available;
 
     // a lookup's own pop goes first
@@ -126,7 +190,7 @@ module fk_pgm_alloc
 
   always_comb begin
     fill_slot.fresh = fill_fresh_q;
-    fill_slot.page = fill_fresh_q ? fill_fresh_page_q : list_rdata;
+    fill_slot.page = fill_page_q;
     reserve_push = fill_valid_q && fill_to_reserve_q;
     reserve_push_data = fill_slot;
   end
@@ -140,7 +204,13 @@ module fk_pgm_alloc
       fill_valid_q <= 1'b0;
       fill_to_reserve_q <= 1'b0;
       fill_fresh_q <= 1'b0;
-      fill_fresh_page_q <= '0;
+      fill_page_q <= '0;
+      tail_q <= '0;
+      last_valid_q <= 1'b0;
+      last_line_q <= '0;
+      last_q <= '0;
+      head_valid_q <= 1'b0;
+      head_line_q <= '0;
       spare_valid_q <= 1'b0;
       spare_q <= '0;
     end else begin
@@ -152,10 +222,25 @@ module fk_pgm_alloc
       end
       list_count_q <= list_count_q + page_count_t'(push_valid_i) - page_count_t'(list_re);
 
+      if (push_valid_i && !list_write_ptr_q[0]) begin
+        tail_q <= push_page_i;
+      end
+      if (line_write) begin
+        last_valid_q <= 1'b1;
+        last_line_q <= write_line;
+        last_q <= write_data;
+      end
+      if (line_read) begin
+        head_valid_q <= 1'b1;
+        head_line_q  <= next_line;
+      end else if (head_line_q != next_line) begin
+        head_valid_q <= 1'b0;
+      end
+
       fill_valid_q <= start_fill;
       fill_to_reserve_q <= start_to_reserve;
       fill_fresh_q <= !list_available;
-      fill_fresh_page_q <= page_t'(fresh_next_q);
+      fill_page_q <= list_available ? list_page : page_t'(fresh_next_q);
       if (start_fill && !list_available) begin
         fresh_next_q <= fresh_next_q + page_count_t'(1);
       end
@@ -188,6 +273,12 @@ module fk_pgm_alloc
   `FK_ASSERT(spare_take_valid, spare_take_i |-> spare_valid_q)
   `FK_ASSERT(reserve_to_spare_empty_source,
              reserve_to_spare |-> !list_available && !fresh_available)
+  `FK_ASSERT(list_pop_ready, list_re |-> list_ready)
+  `FK_ASSERT(tail_page_not_in_line, from_tail |-> !from_last && !from_head)
+  `FK_ASSERT(list_port_one_access, !(line_write && line_read))
+  `FK_ASSERT(
+      list_wait_short,
+      list_available && !list_ready ##1 list_available && !list_ready |=> list_ready || !list_available)
   `FK_ASSERT_KNOWN(push_known, push_valid_i)
 
 endmodule
