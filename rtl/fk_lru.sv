@@ -19,6 +19,8 @@ module fk_lru
 
   localparam int unsigned AddrW = $clog2(NumPages);
   localparam int unsigned CountW = AddrW + 1;
+  localparam int unsigned LinkBanks = 8;
+  localparam int unsigned LinkBuffer = 8;
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [CountW-1:0] count_t;
@@ -76,11 +78,14 @@ module fk_lru
   logic b_drop;
   logic b_pop_hit;
 
-  fk_ram_1r1w #(
+  fk_ram_1r1w_banked #(
       .Width(AddrW),
-      .Depth(NumPages)
+      .Depth(NumPages),
+      .Banks(LinkBanks),
+      .BufferDepth(LinkBuffer)
   ) u_prev_ram (
       .clk_i,
+      .rst_ni,
       .we_i   (prev_we),
       .waddr_i(prev_waddr),
       .wdata_i(prev_wdata),
@@ -89,11 +94,14 @@ module fk_lru
       .rdata_o(prev_rdata)
   );
 
-  fk_ram_1r1w #(
+  fk_ram_1r1w_banked #(
       .Width(AddrW),
-      .Depth(NumPages)
+      .Depth(NumPages),
+      .Banks(LinkBanks),
+      .BufferDepth(LinkBuffer)
   ) u_next_ram (
       .clk_i,
+      .rst_ni,
       .we_i   (next_we),
       .waddr_i(next_waddr),
       .wdata_i(next_wdata),

@@ -1,8 +1,11 @@
 module ram_1r1w_check #(
-    parameter  int unsigned Width  = 64,
-    parameter  int unsigned Depth  = 64,
-    parameter  int unsigned Cycles = 20000,
-    localparam int unsigned AddrW  = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width    = 64,
+    parameter  int unsigned Depth    = 64,
+    parameter  int unsigned Cycles   = 20000,
+    // above one, the banked wrapper; full rate reads and writes in every cycle
+    parameter  int unsigned Banks    = 1,
+    parameter  bit          FullRate = 1'b0,
+    localparam int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
     output logic done_o,
@@ -16,18 +19,45 @@ module ram_1r1w_check #(
   logic [AddrW-1:0] raddr;
   logic [Width-1:0] rdata;
 
-  fk_ram_1r1w #(
-      .Width(Width),
-      .Depth(Depth)
-  ) dut (
-      .clk_i,
-      .we_i   (we),
-      .waddr_i(waddr),
-      .wdata_i(wdata),
-      .re_i   (re),
-      .raddr_i(raddr),
-      .rdata_o(rdata)
-  );
+  logic rst_n = 1'b0;
+  int unsigned peak_parked = 0;
+
+  if (Banks > 1) begin : g_banked
+    fk_ram_1r1w_banked #(
+        .Width(Width),
+        .Depth(Depth),
+        .Banks(Banks)
+    ) dut (
+        .clk_i,
+        .rst_ni (rst_n),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(rdata)
+    );
+
+    always @(posedge clk_i) begin
+      rst_n <= 1'b1;
+      if ($countones(dut.parked_q) > peak_parked) begin
+        peak_parked <= $countones(dut.parked_q);
+      end
+    end
+  end else begin : g_file
+    fk_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) dut (
+        .clk_i,
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(rdata)
+    );
+  end
 
   // reference; a read at the edge of a write to the same word returns the old word
   logic [Width-1:0] memory[Depth];
@@ -77,15 +107,18 @@ module ram_1r1w_check #(
       re <= 1'b0;
     end else if (cycle < Depth + Cycles) begin
       read_address = AddrW'($urandom_range(Depth - 1));
-      we <= ($urandom_range(99) < 50);
+      we <= FullRate || ($urandom_range(99) < 50);
       waddr <= ($urandom_range(99) < 20) ? read_address : AddrW'($urandom_range(Depth - 1));
       wdata <= random_word();
-      re <= ($urandom_range(99) < 60);
+      re <= FullRate || ($urandom_range(99) < 60);
       raddr <= read_address;
     end else begin
       we   <= 1'b0;
       re   <= 1'b0;
       done <= (cycle > Depth + Cycles + 2);
+      if (Banks > 1 && cycle == Depth + Cycles + 2) begin
+        $display("%m: %0d banks, at most %0d writes parked", Banks, peak_parked);
+      end
       if (cycle == Depth + Cycles && collisions == 0) begin
         errors <= errors + 1;
         $error("%m: no read met a write of the same word");

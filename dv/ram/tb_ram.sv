@@ -1,9 +1,10 @@
 module tb;
 
-  localparam int unsigned NumChecks = 12;
+  localparam int unsigned NumChecks = 14;
 
-  // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 with two
-  localparam int unsigned ExpectedMacros = 59;
+  // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 with two,
+  // and 8 x 2 + 2 x 8 in single-port banks
+  localparam int unsigned ExpectedMacros = 91;
 
   logic clk = 1'b0;
   logic [NumChecks-1:0] done;
@@ -111,6 +112,28 @@ module tb;
       .clk_i(clk),
       .done_o(done[11]),
       .errors_o(errors[11])
+  );
+
+  // banked single-port wrappers: 16 bits in eight banks of 512 at full rate, and 90 bits in
+  // two banks of 1,024 at the rate of the checks above
+  ram_1r1w_check #(
+      .Width(16),
+      .Depth(4096),
+      .Banks(8),
+      .FullRate(1'b1)
+  ) u_bk0 (
+      .clk_i(clk),
+      .done_o(done[12]),
+      .errors_o(errors[12])
+  );
+  ram_1r1w_check #(
+      .Width(90),
+      .Depth(2048),
+      .Banks(2)
+  ) u_bk1 (
+      .clk_i(clk),
+      .done_o(done[13]),
+      .errors_o(errors[13])
   );
 
   initial begin
