@@ -1,20 +1,35 @@
 -- fk_pgm's read-modify-write pipeline over the page records, cycle by cycle.
 -- Stage 0 issues the RAM read, stage 1 takes the read data and forwards from the word in
 -- stage 2 (written this cycle) and the word written in the previous cycle, stage 2 writes.
--- The record RAM returns the old word when a read and a write meet on one address.
+-- The record RAM is built from single-port banks (page modulo BANKS). A read always takes its
+-- bank; a write whose bank is read, or whose page is already parked, waits in a parking buffer
+-- (updated in place), and every bank that is neither read nor written stores one parked word.
+-- Reads forward from the buffer, so the RAM as a whole returns the old word when a read and a
+-- write meet on one address. A stream that would overflow the buffer is left out, as the RTL
+-- asserts that it never occurs.
 -- Reference counts stand for the whole record; the state counts follow the transitions.
 -- A packet check reads the shared bit of one page (count above one) from a RAM written with
 -- every record; it takes the data a cycle later and forwards from the same two words. It must
 -- see every operation issued before its read cycle.
 
 const
-  NPAGES: 2;
-  MAXREF: 3;
+  NPAGES: 3;
+  MAXREF: 2;
+  BANKS: 2;
+  PARKED: 2;
 
 type
   page_t: 0..NPAGES-1;
   ref_t: 0..MAXREF;
   op_t: enum { OP_INC, OP_DEC };
+  bank_t: 0..BANKS-1;
+  slot_t: 0..PARKED-1;
+
+  parked_r: record
+    valid: boolean;
+    page: page_t;
+    value: ref_t;
+  end;
 
   stage_r: record
     valid: boolean;
@@ -26,7 +41,9 @@ type
 
 var
   ram: array[page_t] of ref_t;
+  parked: array[slot_t] of parked_r;
   rdata: ref_t;
+  ram_shared: array[page_t] of boolean;
   ghost: array[page_t] of ref_t;
   s1: stage_r;
   s2: stage_r;
@@ -47,6 +64,58 @@ begin
   s.value := 0;
 end;
 
+procedure clear_parked(var e: parked_r);
+begin
+  e.valid := false;
+  e.page := 0;
+  e.value := 0;
+end;
+
+function bank_of(p: page_t): bank_t;
+begin
+  return p % BANKS;
+end;
+
+-- word of a page as the banked RAM presents it: a parked write, else the bank
+function word_of(p: page_t): ref_t;
+begin
+  for e: slot_t do
+    if parked[e].valid & parked[e].page = p then
+      return parked[e].value;
+    end;
+  end;
+  return ram[p];
+end;
+
+function parked_slot(p: page_t): 0..PARKED;
+begin
+  for e: slot_t do
+    if parked[e].valid & parked[e].page = p then
+      return e;
+    end;
+  end;
+  return PARKED;
+end;
+
+function free_slots(): 0..PARKED;
+var n: 0..PARKED;
+begin
+  n := 0;
+  for e: slot_t do
+    if !parked[e].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- a write in stage 2 that would find the buffer full if this issue were taken
+function would_overflow(issue: boolean; page: page_t): boolean;
+begin
+  return s2.valid & issue & bank_of(page) = bank_of(s2.page) & parked_slot(s2.page) = PARKED &
+    free_slots() = 0;
+end;
+
 procedure clock(issue: boolean; page: page_t; op: op_t; check: boolean; check_page: page_t);
 var old: ref_t;
 var seen: boolean;
@@ -54,7 +123,13 @@ var next_s1: stage_r;
 var next_s2: stage_r;
 var next_w: stage_r;
 var next_rdata: ref_t;
+var hit: 0..PARKED;
+var direct: boolean;
+var direct_bank: bank_t;
+var drained: boolean;
+var next_parked: array[slot_t] of parked_r;
 begin
+  next_parked := parked;
   clear_stage(next_s1);
   clear_stage(next_s2);
   clear_stage(next_w);
@@ -105,12 +180,12 @@ begin
     chk_valid := true;
     chk_page := check_page;
     chk_expect := ghost[check_page] > 1;
-    chk_rdata := ram[check_page] > 1;
+    chk_rdata := ram_shared[check_page];
   end;
 
-  -- stage 0: the read sees the RAM before this cycle's write
+  -- stage 0: the read sees the RAM and the buffer before this cycle's write
   if issue then
-    next_rdata := ram[page];
+    next_rdata := word_of(page);
     next_s1.valid := true;
     next_s1.page := page;
     next_s1.op := op;
@@ -122,11 +197,48 @@ begin
     next_s1.expect := ghost[page];
   end;
 
-  -- stage 2: write
+  -- stage 2: write to the bank, or park it
+  direct := false;
+  direct_bank := 0;
+  hit := PARKED;
   if s2.valid then
-    ram[s2.page] := s2.value;
+    ram_shared[s2.page] := s2.value > 1;
     next_w := s2;
+    hit := parked_slot(s2.page);
+    if hit != PARKED then
+      next_parked[hit].value := s2.value;
+    elsif issue & bank_of(page) = bank_of(s2.page) then
+      assert free_slots() > 0 "parking buffer overflow";
+      drained := false;
+      for e: slot_t do
+        if !drained & !parked[e].valid then
+          next_parked[e].valid := true;
+          next_parked[e].page := s2.page;
+          next_parked[e].value := s2.value;
+          drained := true;
+        end;
+      end;
+    else
+      direct := true;
+      direct_bank := bank_of(s2.page);
+      ram[s2.page] := s2.value;
+    end;
   end;
+
+  -- every idle bank stores one parked word, not the one written this cycle
+  for b: bank_t do
+    if !(issue & bank_of(page) = b) & !(direct & direct_bank = b) then
+      drained := false;
+      for e: slot_t do
+        if !drained & parked[e].valid & bank_of(parked[e].page) = b & e != hit then
+          ram[parked[e].page] := parked[e].value;
+          clear_parked(next_parked[e]);
+          drained := true;
+        end;
+      end;
+    end;
+  end;
+  parked := next_parked;
 
   s1 := next_s1;
   s2 := next_s2;
@@ -138,7 +250,11 @@ startstate "reset"
 begin
   for p: page_t do
     ram[p] := 0;
+    ram_shared[p] := false;
     ghost[p] := 0;
+  end;
+  for e: slot_t do
+    clear_parked(parked[e]);
   end;
   rdata := 0;
   chk_valid := false;
@@ -152,7 +268,7 @@ begin
 end;
 
 rule "idle cycle"
-  true
+  !would_overflow(false, 0)
 ==>
 begin
   clock(false, 0, OP_INC, false, 0);
@@ -160,7 +276,7 @@ end;
 
 ruleset c: page_t do
   rule "check alone"
-    true
+    !would_overflow(false, 0)
   ==>
   begin
     clock(false, 0, OP_INC, true, c);
@@ -169,7 +285,8 @@ end;
 
 ruleset p: page_t; op: op_t; check: boolean; c: page_t do
   rule "issue"
-    ((op = OP_INC & ghost[p] < MAXREF) | (op = OP_DEC & ghost[p] > 0)) & (check | c = 0)
+    ((op = OP_INC & ghost[p] < MAXREF) | (op = OP_DEC & ghost[p] > 0)) & (check | c = 0) &
+    !would_overflow(true, p)
   ==>
   begin
     clock(true, p, op, check, c);
@@ -177,8 +294,13 @@ ruleset p: page_t; op: op_t; check: boolean; c: page_t do
 end;
 
 invariant "drained pipeline matches the issue order"
-  (!s1.valid & !s2.valid) -> forall p: page_t do ram[p] = ghost[p] end;
+  (!s1.valid & !s2.valid) -> forall p: page_t do word_of(p) = ghost[p] end;
 
 invariant "state count matches the records"
   (!s1.valid & !s2.valid) ->
-    referenced = (ram[0] > 0 ? 1 : 0) + (ram[1] > 0 ? 1 : 0);
+    referenced = (word_of(0) > 0 ? 1 : 0) + (word_of(1) > 0 ? 1 : 0) + (word_of(2) > 0 ? 1 : 0);
+
+invariant "one parked word per page"
+  forall e: slot_t do forall f: slot_t do
+    (e != f & parked[e].valid & parked[f].valid) -> parked[e].page != parked[f].page
+  end end;

@@ -58,6 +58,9 @@ module fk_pgm_pipe
   localparam int unsigned NumSets = NumPages / 8;
   localparam int unsigned SetAddrW = $clog2(NumSets);
   localparam int unsigned PageAddrW = $clog2(NumPages);
+  localparam int unsigned RecBanks = 8;
+  localparam int unsigned ChargeBanks = 4;
+  localparam int unsigned RamBuffer = 8;
 
   typedef logic [SetAddrW-1:0] set_addr_t;
 
@@ -163,11 +166,14 @@ module fk_pgm_pipe
   assign rec_re = uop_valid_i && !uop_i.pop;
   assign charge_re = uop_valid_i && (uop_i.charge_inc || uop_i.charge_dec);
 
-  fk_ram_1r1w #(
+  fk_ram_1r1w_banked #(
       .Width($bits(pgm_rec_t)),
-      .Depth(NumPages)
+      .Depth(NumPages),
+      .Banks(RecBanks),
+      .BufferDepth(RamBuffer)
   ) u_rec_ram (
       .clk_i,
+      .rst_ni,
       .we_i   (s2_valid_q && s2_write_rec_q),
       .waddr_i(PageAddrW'(s2_q.page)),
       .wdata_i(s2_rec_q),
@@ -176,11 +182,14 @@ module fk_pgm_pipe
       .rdata_o(rec_rdata)
   );
 
-  fk_ram_1r1w #(
+  fk_ram_1r1w_banked #(
       .Width($bits(charge_set_t)),
-      .Depth(NumSets)
+      .Depth(NumSets),
+      .Banks(ChargeBanks),
+      .BufferDepth(RamBuffer)
   ) u_charge0_ram (
       .clk_i,
+      .rst_ni,
       .we_i   (sweeping_q || (s2_valid_q && s2_write_set0_q)),
       .waddr_i(sweeping_q ? sweep_addr_q : s2_set0_q),
       .wdata_i(sweeping_q ? '0 : s2_charge0_q),
@@ -189,11 +198,14 @@ module fk_pgm_pipe
       .rdata_o(charge0_rdata)
   );
 
-  fk_ram_1r1w #(
+  fk_ram_1r1w_banked #(
       .Width($bits(charge_set_t)),
-      .Depth(NumSets)
+      .Depth(NumSets),
+      .Banks(ChargeBanks),
+      .BufferDepth(RamBuffer)
   ) u_charge1_ram (
       .clk_i,
+      .rst_ni,
       .we_i   (sweeping_q || (s2_valid_q && s2_write_set1_q)),
       .waddr_i(sweeping_q ? sweep_addr_q : s2_set1_q),
       .wdata_i(sweeping_q ? '0 : s2_charge1_q),

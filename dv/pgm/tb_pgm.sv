@@ -149,6 +149,23 @@ module tb;
     forever #5 clk = ~clk;
   end
 
+  // most writes parked at once in the banked RAMs: records, two charge sets, prev and next links
+  int unsigned peak_parked[5] = '{default: 0};
+
+  always @(posedge clk) begin
+    automatic int unsigned parked[5];
+    parked[0] = $countones(dut.u_pipe.u_rec_ram.parked_q);
+    parked[1] = $countones(dut.u_pipe.u_charge0_ram.parked_q);
+    parked[2] = $countones(dut.u_pipe.u_charge1_ram.parked_q);
+    parked[3] = $countones(u_lru.u_prev_ram.parked_q);
+    parked[4] = $countones(u_lru.u_next_ram.parked_q);
+    foreach (parked[ram]) begin
+      if (rst_n === 1'b1 && parked[ram] > peak_parked[ram]) begin
+        peak_parked[ram] = parked[ram];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > MaxCycles) begin
@@ -1897,6 +1914,9 @@ module tb;
 
     if (errors == 0) begin
       $display("tb_pgm: PASS, %0d cycles, %0d copies, %0d removals", cycle, copies, removals);
+      $display(
+          "tb_pgm: writes parked at most: records %0d, charge sets %0d and %0d, links %0d and %0d",
+          peak_parked[0], peak_parked[1], peak_parked[2], peak_parked[3], peak_parked[4]);
     end else begin
       $error("tb_pgm: FAIL, %0d errors", errors);
     end
