@@ -35,8 +35,9 @@ Targets
   from ``prob_valid_i`` to ``vread_o``, and fk_kvdma misses by 106 ps from a
   page-buffer macro's read register to ``vdata_o``. Both misses run through
   a port in and out of the unit in one cycle, which the port budgets count
-  twice. Other units were synthesized only during design, with the RAMs as
-  black boxes, and met by a few picoseconds.
+  twice. fk_pgm meets it with 47 ps and fk_lru with 27 ps. Other units were
+  synthesized only during design, with the RAMs as black boxes, and met by a
+  few picoseconds.
 * fk_kvdma's unit test measured 86 to 87 percent of read beats carrying K/V
   in the small build when eight contexts interleave their burst groups,
   because partly issued tasks hold the twelve page-buffer slots. The
@@ -69,10 +70,18 @@ Weaknesses
 * The acquire that finds both candidate charge sets full is tested with
   those sets forced full in the record pipeline, because the charge-table
   hash is not controlled by the testbench.
-* Large two-port RAMs (page records, charge sets, LRU links, free list) tile
-  into hundreds of register-file macros. They should be banked single-port
-  RAMs. fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large
-  build) maps poorly onto the 64-row macros.
+* The banked single-port RAMs of the page records, the charge sets and the
+  LRU links park a write whose bank is being read, in a buffer of eight
+  entries with no back-pressure. The lookup schedule can put up to 26 step
+  operations into the record pipeline on consecutive cycles, and if their
+  pages all fall into one of the eight record banks, more than eight writes
+  are parked and one is lost, which an assertion reports. Holding back the
+  other sources of the pipeline while the buffer is above a level would
+  bound it, but that needs a change to fk_pgm's arbiter. ``make test-pgm``
+  parked at most 3 writes in one array, and ``make test-ram`` at most 4
+  with a read and a write in every cycle at random addresses.
+* fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large build)
+  maps poorly onto the 64-row macros.
 * fk_qk saturates scores beyond plus or minus 2^23, and the accuracy bound
   holds only below that.
 * fk_btc translates in order, so a block-table line miss holds every

@@ -157,6 +157,74 @@ filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
 
+Page manager RAMs
+-----------------
+
+The large arrays of fk_pgm and fk_lru are single-port RAMs of the platform's
+fakeram macros. No array of the page manager over 64 Kbit is built from
+register-file macros. The shared bits (one bit a page, 64 Kbit in the large
+build) stay on ``fk_ram_1r1w``.
+
+============ ============ ============= ============= ====================== ==============
+array        module       large         small         scheme                 macros (large)
+============ ============ ============= ============= ====================== ==============
+free list    fk_pgm_alloc 32,768 x 32   8,192 x 32    two-page lines         16
+page records fk_pgm_pipe  65,536 x 115  16,384 x 115  8 banks, parked writes 96
+charge set 0 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, parked writes 16
+charge set 1 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, parked writes 16
+prev links   fk_lru       65,536 x 16   16,384 x 16   8 banks, parked writes 32
+next links   fk_lru       65,536 x 16   16,384 x 16   8 banks, parked writes 32
+============ ============ ============= ============= ====================== ==============
+
+Every large-build array above is tiled from fakeram7_2048x39, which
+``fk_ram_1rw`` picks as the shape of smallest area. Synthesis of the large
+build at the slow corner (``make synth-unit UNIT=... BUILD=large``) gave the
+figures below.
+
+====== ======================= ======= ========= =============
+unit   macros                  cells   registers slack, 2.5 ns
+====== ======================= ======= ========= =============
+fk_pgm 144 fakeram7_2048x39,   311,047 71,315    +47 ps
+       8 fakeram_256x64,
+       72 fakeregfile_128x64
+fk_lru 64 fakeram7_2048x39     8,632   1,043     +27 ps
+====== ======================= ======= ========= =============
+
+The fakeram_256x64 and fakeregfile_128x64 macros of fk_pgm belong to arrays
+of 64 Kbit or less (the shared bits, the speculative records and the anchors).
+
+The free list is a FIFO of pages, two to a line. The even page of a line
+waits in a register until its odd page arrives, and the line is written in
+that cycle. Lines therefore complete at most every other cycle, and the read
+of a line takes any cycle without a write. A page is taken from the waiting
+register, from a copy of the last line written, or from the line held at the
+RAM output. The line after the current one is read as soon as the current
+line's last page is taken, so a page waits at most two cycles for its line.
+While the list holds a page that cannot yet be read, an allocation waits
+rather than take a never-used page, so recycled pages still go first.
+
+The record pipeline and the LRU need one read and one write in every cycle,
+at addresses that the traffic chooses. They use ``fk_ram_1r1w_banked``, which
+splits an array into single-port banks by the low address bits and behaves as
+``fk_ram_1r1w`` does, including the old word for a read of the address
+written in the same cycle. The conflict rule is as follows:
+
+* A read always takes its bank, so the read latency stays at one cycle and
+  the pipelines keep their rate and their own forwarding.
+* A write goes to its bank in the same cycle when the bank is not read and
+  no earlier write to the same word is parked. Otherwise it is parked in an
+  eight-entry buffer, and a write to a parked word updates that entry.
+* Every bank that is neither read nor written in a cycle stores one of its
+  parked words.
+* A read of a parked word takes the buffer's copy.
+
+Parking has no back-pressure, because neither the record pipeline (whose
+step cycles are fixed by the lookup schedule) nor fk_lru can wait. The
+buffer overflows only if more than eight writes keep meeting reads of their
+own bank, which an assertion reports. ``make test-pgm`` prints the most
+writes parked at once in each array, and ``make test-ram`` runs a 16-bit,
+eight-bank array with a read and a write in every cycle at random addresses.
+
 Decode path
 -----------
 
@@ -254,10 +322,11 @@ Shared parts
 
 ``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
-taken while full in the cycle of a pop. ``fk_ram_1rw`` and ``fk_ram_1r1w`` wrap
-every RAM. Both have a read latency of one cycle and keep their read data
-until the next read. In synthesis, arrays over 4,096 bits are tiled from the
-platform's fakeram (single port) and fakeregfile (one read, one write) macros.
+taken while full in the cycle of a pop. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
+``fk_ram_1r1w_banked`` (see `Page manager RAMs`_) wrap every RAM. All three
+have a read latency of one cycle and keep their read data until the next read.
+In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
+(single port) and fakeregfile (one read, one write) macros.
 
 Scheduler
 ---------

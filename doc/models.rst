@@ -74,11 +74,19 @@ Record pipeline
 ``model/pgm_pipeline.m`` describes the three-stage read-modify-write pipeline
 of the page records cycle by cycle: the read is issued in stage 0, stage 1
 takes the RAM word and forwards from the word in stage 2 and the word written
-in the previous cycle, and stage 2 writes. A read that meets a write on one
-address returns the old word. Reference counts stand for the whole record, and
-the count of referenced pages changes in the cycle of each transition. The
-pipeline has no stall. Two pages and counts up to three are explored in full
-(3,312 states with the check port).
+in the previous cycle, and stage 2 writes. The record RAM is built as in the
+RTL from single-port banks with a buffer of parked writes (see the
+microarchitecture's page manager RAMs): a read takes its bank and forwards
+from the buffer, a write that meets a read of its bank or a parked copy of its
+word is parked, and every idle bank stores one parked word. A read that meets
+a write on one address returns the old word. Reference counts stand for the
+whole record, and the count of referenced pages changes in the cycle of each
+transition. The pipeline has no stall. Three pages in two banks, two parked
+writes and counts up to two are explored in full (243,068 states with the
+check port). Streams that would overflow the buffer are left out, because the
+RTL has no back-pressure there and asserts instead that they do not occur.
+Without the buffer's forward to the read, or with a drain of the entry that
+takes the write of the same cycle, the model finds a stale count.
 
 Each forwarding path is needed. Without the forward from stage 2, or without
 the forward of the previous write, the model finds an operation on a page
@@ -99,7 +107,7 @@ Results
 ============== ============================================ ==========================
 model          result                                       run
 ============== ============================================ ==========================
-pipeline       no error, 3,312 states                       ``make model``
+pipeline       no error, 243,068 states                     ``make model``, 41 s
 lifecycle tree no error, 3,401,393 states within bound 17   ``make model``, 261 s
 lifecycle seq  no error, 2,909,596 states within bound 19   ``make model``, 231 s
 ============== ============================================ ==========================
