@@ -7,3 +7,5 @@ test-pgm:
 	$(call sim_test,dv/pgm/tb_pgm_small.f,,tb,4,)
 	$(call sim_test_random_state,dv/pgm/tb_pgm_small.f,,tb,5,fk_pgm,)
 	$(call sim_test_random_state,dv/pgm/tb_pgm_large.f,,tb,6,fk_lru,)
+	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,7,)
+	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,8,)
