@@ -202,6 +202,9 @@ RAM output. The line after the current one is read as soon as the current
 line's last page is taken, so a page waits at most two cycles for its line.
 While the list holds a page that cannot yet be read, an allocation waits
 rather than take a never-used page, so recycled pages still go first.
+``make test-pgm`` also runs fk_pgm_alloc alone with 16 pages, so that the
+list wraps its RAM every 16 returned pages, against a queue of the returned
+pages and with a reset in mid-traffic.
 
 The record pipeline and the LRU need one read and one write in every cycle,
 at addresses that the traffic chooses. They use ``fk_ram_1r1w_banked``, which
