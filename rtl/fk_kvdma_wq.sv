@@ -112,5 +112,7 @@ module fk_kvdma_wq
   // a landing beat cannot wait, so running out of entries would lose it
   `FK_ASSERT(entry_free, push_i |-> free_found)
   `FK_ASSERT(order_room, push_i |-> order_ready[push_bank_i])
+  `FK_ASSERT(head0_in_range, order_valid[0] |-> 32'(head_index[0]) < Depth)
+  `FK_ASSERT(head1_in_range, order_valid[1] |-> 32'(head_index[1]) < Depth)
 
 endmodule
