@@ -28,6 +28,12 @@ module fk_btc
     input  logic        task_ready_i,
     output group_task_t task_o,
 
+    // sequence whose pages a running command remaps or releases, seen only by an assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic page_hold_valid_i,
+    input seq_t page_hold_seq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // map port from fk_pgm
     input  logic     map_req_valid_i,
     output logic     map_req_ready_o,
@@ -575,6 +581,8 @@ module fk_btc
   `FK_ASSERT(victim_not_busy,
              alloc_fire |-> (line_pend_q[victim] == '0) && (line_state_q[victim] != LINE_FILL))
   `FK_ASSERT(group_member_leads, group_valid_i |-> group_i.members[0].valid)
+  `FK_ASSERT(no_translation_of_held_sequence,
+             tr_read |-> !(page_hold_valid_i && (tr_q.seq == page_hold_seq_i)))
   `FK_ASSERT_KNOWN(line_rd_rsp_valid_known, line_rd_rsp_valid_i)
   `FK_ASSERT_KNOWN(line_wr_rsp_valid_known, line_wr_rsp_valid_i)
   `FK_ASSERT_KNOWN(map_req_valid_known, map_req_valid_i)

@@ -74,6 +74,10 @@ module fk_pgm
     output seq_t fence_seq_o,
     input  logic fence_busy_i,
 
+    // a COMMIT or copying APPEND runs on this sequence past its fence
+    output logic page_hold_valid_o,
+    output seq_t page_hold_seq_o,
+
     // FILL acknowledged
     input logic       fill_done_valid_i,
     input fill_done_t fill_done_i,
@@ -360,6 +364,8 @@ module fk_pgm
       .fence_valid_o,
       .fence_seq_o,
       .fence_busy_i,
+      .page_hold_valid_o,
+      .page_hold_seq_o,
       .copy_valid_o,
       .copy_ready_i,
       .copy_o,

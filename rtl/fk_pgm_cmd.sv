@@ -55,6 +55,8 @@ module fk_pgm_cmd
     output logic fence_valid_o,
     output seq_t fence_seq_o,
     input  logic fence_busy_i,
+    output logic page_hold_valid_o,
+    output seq_t page_hold_seq_o,
 
     // page copy
     output logic      copy_valid_o,
@@ -158,6 +160,7 @@ module fk_pgm_cmd
   logic engine_ran_q;
   logic engine_start_q;
   hold_t hold_q;
+  logic page_hold_q;
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
   logic reserve_take;
@@ -181,6 +184,7 @@ module fk_pgm_cmd
   logic spec_uop_valid;
   uop_t spec_uop;
   logic spec_fence_valid;
+  logic spec_fence_passed;
   logic walking;
 
   // seq payload rams: anchor and speculative record
@@ -384,6 +388,7 @@ module fk_pgm_cmd
       .uop_rsp_i,
       .fence_valid_o  (spec_fence_valid),
       .fence_busy_i,
+      .fence_passed_o (spec_fence_passed),
       .copy_valid_o,
       .copy_ready_i,
       .copy_o,
@@ -408,6 +413,8 @@ module fk_pgm_cmd
   assign uop_o = walking ? walk_uop : spec_uop;
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
   assign fence_seq_o = cmd_q.seq;
+  assign page_hold_valid_o = page_hold_q;
+  assign page_hold_seq_o = cmd_q.seq;
 
   assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free;
   always_comb begin
@@ -553,6 +560,7 @@ module fk_pgm_cmd
       engine_ran_q <= 1'b0;
       engine_start_q <= 1'b0;
       hold_q <= '0;
+      page_hold_q <= 1'b0;
       quota_q <= '0;
       reserve_q <= '0;
       used_q <= '0;
@@ -726,6 +734,7 @@ module fk_pgm_cmd
             hold_q.len <= new_len_q;
             hold_q.kind <= (cmd_q.opcode == OP_FREE) ? HOLD_FREE :
                 (cmd_q.opcode == OP_COMMIT) ? HOLD_COMMIT : HOLD_FORK;
+            page_hold_q <= (cmd_q.opcode == OP_COMMIT);
             state_q <= ret_q;
           end
         end
@@ -753,7 +762,11 @@ module fk_pgm_cmd
           end
         end
 
+        // a copying APPEND holds the page requests of its sequence from its fence on
         S_SPEC: begin
+          if (spec_fence_passed) begin
+            page_hold_q <= 1'b1;
+          end
           if (spec_done) begin
             status_q <= spec_status;
             state_q  <= S_FINISH;
@@ -761,8 +774,9 @@ module fk_pgm_cmd
         end
 
         S_FINISH: begin
-          resv_q  <= '0;
-          hold_q  <= '0;
+          resv_q <= '0;
+          hold_q <= '0;
+          page_hold_q <= 1'b0;
           state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
           if (teardown_q) begin
             scan_q <= scan_q + seq_t'(1);
@@ -865,5 +879,16 @@ module fk_pgm_cmd
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
   `FK_ASSERT(engines_exclusive, !(walk_map_valid && spec_map_valid))
+
+  // page releases and remaps that a job of the sequence could meet
+  logic spec_remap;
+  logic [BlockW:0] len_blocks;
+  assign len_blocks = blocks_of(len_q);
+  assign spec_remap = (state_q == S_SPEC) && map_valid_o && (map_o.op == MAP_WRITE) &&
+      ((BlockW + 1)'(map_o.block) < len_blocks);
+
+  `FK_ASSERT(spec_release_held, state_q == S_SPEC && uop_valid_o && uop_o.ref_dec |-> page_hold_q)
+  `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold_q)
+  `FK_ASSERT(page_hold_after_fence, $rose(page_hold_q) |-> $past(fence_busy_i) == 1'b0)
 
 endmodule

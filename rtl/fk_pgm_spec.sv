@@ -43,6 +43,7 @@ module fk_pgm_spec
     // fence before a copy
     output logic fence_valid_o,
     input  logic fence_busy_i,
+    output logic fence_passed_o,
 
     // page copy
     output logic      copy_valid_o,
@@ -156,6 +157,7 @@ module fk_pgm_spec
   assign uop_valid_o = (state_q == P_UOP_REQ) && !uop_sent_q;
   assign uop_o = uop_q;
   assign fence_valid_o = (state_q == P_FENCE);
+  assign fence_passed_o = (state_q == P_FENCE_WAIT) && !fence_busy_i;
   assign copy_valid_o = (state_q == P_COW_COPY) && !copy_sent_q;
   assign copy_o.src = page_q;
   assign copy_o.dst = new_page_q;

@@ -41,6 +41,10 @@ module fk_sched
     input  seq_t fence_seq_i,
     output logic fence_busy_o,
 
+    // no page request of this sequence while a command remaps or releases its pages
+    input logic page_hold_valid_i,
+    input seq_t page_hold_seq_i,
+
     // burst groups to fk_btc
     output logic       hint_valid_o,
     output btc_hint_t  hint_o,
@@ -361,8 +365,9 @@ module fk_sched
         work_vec[ctx_q[c].tenant[TenantIdxW-1:0]] = 1'b1;
       end
 
-      // a context waits for writes of older jobs on its sequence and head
-      fenced_d[c] = 1'b0;
+      // a context waits for writes of older jobs on its sequence and head, and for a command
+      // that remaps or releases pages of its sequence
+      fenced_d[c] = page_hold_valid_i && (ctx_q[c].seq == page_hold_seq_i);
       for (int j = 0; j < NumJobSlots; j++) begin
         if (slot_used[j] && (job_slot_t'(j) != ctx_q[c].slot) &&
             (slot_hdr_q[j].seq == ctx_q[c].seq) && (slot_pend_q[j][ctx_q[c].head] != '0)) begin
@@ -866,5 +871,30 @@ module fk_sched
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
   `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)
   `FK_ASSERT_KNOWN(fence_valid_known, fence_valid_i)
+  `FK_ASSERT_KNOWN(page_hold_valid_known, page_hold_valid_i)
+
+  // the page hold starts before any job of its sequence enters a context, so the fence register
+  // is up before the context's first request
+  logic [NumContexts-1:0] ctx_held;
+  logic [NumContexts-1:0] group_members;
+
+  always_comb begin
+    group_members = '0;
+    for (int j = 0; j < MaxMembers; j++) begin
+      if (group_d.members[j].valid) begin
+        group_members[group_d.members[j].ctx] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_held[c] = (ctx_q[c].state != CTX_FREE) && page_hold_valid_i &&
+          (ctx_q[c].seq == page_hold_seq_i);
+    end
+  end
+
+  `FK_ASSERT(page_hold_before_admission, page_hold_valid_i && !$past(page_hold_valid_i)
+                                         |-> ctx_held == '0)
+  `FK_ASSERT(page_hold_seq_stable, page_hold_valid_i && $past(page_hold_valid_i) |-> $stable
+                                   (page_hold_seq_i))
+  `FK_ASSERT(no_group_of_held_sequence, do_issue |-> (group_members & ctx_held) == '0)
 
 endmodule

@@ -171,6 +171,8 @@ module fk_top
   logic fence_valid;
   seq_t fence_seq;
   logic fence_busy;
+  logic page_hold_valid;
+  seq_t page_hold_seq;
   logic fill_done_valid;
   fill_done_t fill_done;
   logic copy_valid;
@@ -396,6 +398,8 @@ module fk_top
       .fence_valid_o(fence_valid),
       .fence_seq_o(fence_seq),
       .fence_busy_i(fence_busy),
+      .page_hold_valid_o(page_hold_valid),
+      .page_hold_seq_o(page_hold_seq),
       .fill_done_valid_i(fill_done_valid),
       .fill_done_i(fill_done),
       .copy_valid_o(copy_valid),
@@ -482,6 +486,8 @@ module fk_top
       .fence_valid_i(fence_valid),
       .fence_seq_i(fence_seq),
       .fence_busy_o(fence_busy),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .hint_valid_o(hint_valid),
       .hint_o(hint),
       .group_valid_o(group_valid),
@@ -536,6 +542,8 @@ module fk_top
       .task_valid_o(task_valid),
       .task_ready_i(task_ready),
       .task_o(group_task),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .map_req_valid_i(map_req_valid),
       .map_req_ready_o(map_req_ready),
       .map_req_i(map_req),

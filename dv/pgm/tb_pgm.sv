@@ -60,6 +60,8 @@ module tb;
   logic fence_valid;
   seq_t fence_seq;
   logic fence_busy;
+  logic page_hold_valid;
+  seq_t page_hold_seq;
   logic fill_done_valid;
   fill_done_t fill_done;
   logic copy_valid;
@@ -119,6 +121,8 @@ module tb;
       .fence_valid_o(fence_valid),
       .fence_seq_o(fence_seq),
       .fence_busy_i(fence_busy),
+      .page_hold_valid_o(page_hold_valid),
+      .page_hold_seq_o(page_hold_seq),
       .fill_done_valid_i(fill_done_valid),
       .fill_done_i(fill_done),
       .copy_valid_o(copy_valid),

@@ -85,6 +85,8 @@ module tb;
   logic err_result_ready;
   res_hdr_t err_result;
   err_events_t sched_err;
+  logic page_hold_valid;
+  seq_t page_hold_seq;
   logic map_req_valid;
   logic map_req_ready;
   map_req_t map_req;
@@ -125,6 +127,8 @@ module tb;
       .fence_valid_i(fence_valid),
       .fence_seq_i(fence_seq),
       .fence_busy_o(fence_busy),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .hint_valid_o(hint_valid),
       .hint_o(hint),
       .group_valid_o(group_valid),
@@ -179,6 +183,8 @@ module tb;
       .task_valid_o(task_valid),
       .task_ready_i(task_ready),
       .task_o(gtask),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .map_req_valid_i(map_req_valid),
       .map_req_ready_o(map_req_ready),
       .map_req_i(map_req),
@@ -832,6 +838,8 @@ module tb;
     check_rsp = '0;
     fence_valid = 1'b0;
     fence_seq = '0;
+    page_hold_valid = 1'b0;
+    page_hold_seq = '0;
     task_ready = 1'b0;
     append_ready = 1'b0;
     fill_ready = 1'b0;
