@@ -1799,6 +1799,141 @@ module tb;
     end
   endtask
 
+  // A DECODE job as fk_sched and fk_btc run it. It is checked once the command has passed its
+  // fence, every block is then translated from the block table at once, and each page is read
+  // for JobReadCycles. With follow_hold the translation waits while the page hold names the
+  // sequence, as fk_sched holds the job's page requests.
+  localparam int unsigned JobReadCycles = 400;
+
+  int job_reading[page_t];
+  int job_reads_lost;
+  bit job_count_only;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.free_push && job_reading.exists(dut.free_page)) begin
+      job_reads_lost++;
+      if (!job_count_only) begin
+        fail($sformatf("page %0d returned to the free list while a job reads it", dut.free_page));
+      end
+    end
+  end
+
+  task automatic race_job(int tenant, int seq, int ctx_len, bit follow_hold, output int held,
+                          output page_t pages[$]);
+    check_rsp_t answer;
+    pages.delete();
+    @(posedge clk iff (page_hold_valid && int'(page_hold_seq) == seq));
+    // the command's block-table requests wait until the job's check has been answered
+    backpressure = 100;
+    do_check(CHECK_DECODE, tenant, seq, 0, ctx_len, 0, answer);
+    if (answer.status != ST_OK)
+      fail($sformatf("DECODE check under the page hold: %s", answer.status.name()));
+    held = 0;
+    if (follow_hold) begin
+      repeat (2) @(posedge clk);
+      backpressure = 30;
+      while (page_hold_valid && int'(page_hold_seq) == seq) begin
+        held++;
+        @(posedge clk);
+      end
+    end
+    for (int b = 0; b < blocks_of(ctx_len); b++) begin
+      pages.push_back(bt_page(seq, b));
+      job_reading[pages[b]] = job_reading.exists(pages[b]) ? job_reading[pages[b]] + 1 : 1;
+    end
+    backpressure = 30;
+    repeat (JobReadCycles) @(posedge clk);
+    foreach (pages[i]) begin
+      job_reading[pages[i]]--;
+      if (job_reading[pages[i]] == 0) job_reading.delete(pages[i]);
+    end
+  endtask
+
+  // the sequence maps 20 tokens, and its partly filled last page is shared with its fork
+  task automatic race_setup(int seq, int fork_seq);
+    model_open(0, seq);
+    model_append(0, seq, 20, 0);
+    model_open(0, fork_seq);
+    model_fork(0, seq, fork_seq);
+    settle();
+  endtask
+
+  task automatic case_commit_race(bit follow_hold, output int lost);
+    cmd_id_t id;
+    cmd_rsp_t response;
+    int held;
+    page_t pages[$];
+    race_setup(40, 41);
+    model_append(0, 40, 3, 1);
+    if (bt_page(40, 1) == bt_page(41, 1)) fail("draft APPEND into a shared page made no copy");
+    job_reads_lost = 0;
+    fork
+      race_job(0, 40, 20, follow_hold, held, pages);
+      begin
+        send(OP_COMMIT, 0, 40, 0, 0, 0, 0, id);
+        wait_completion(id, response);
+      end
+    join
+    expect_status("COMMIT 0 beside a DECODE job", response, ST_OK);
+    if (follow_hold && held == 0) fail("the job of a rolled-back COMMIT was not held");
+    model[40].old_block.delete();
+    model[40].old_page.delete();
+    model[40].spec = 20;
+    if (bt_page(40, 1) != bt_page(41, 1)) fail("COMMIT 0 did not restore the shared page");
+    if (follow_hold && pages[1] != bt_page(40, 1)) fail("the held job read the draft page");
+    lost = job_reads_lost;
+    model_free(0, 41);
+    model_free(0, 40);
+    settle();
+    compare_state("COMMIT beside a DECODE job");
+  endtask
+
+  task automatic case_append_race(bit follow_hold, output int lost);
+    cmd_id_t id;
+    cmd_rsp_t response;
+    int held;
+    page_t shared_last;
+    page_t pages[$];
+    race_setup(42, 43);
+    shared_last = bt_page(42, 1);
+    job_reads_lost = 0;
+    fork
+      race_job(0, 42, 20, follow_hold, held, pages);
+      begin
+        send(OP_APPEND, 0, 42, 0, 0, 0, 0, id);
+        wait_completion(id, response);
+        // the other sharer lets go of the old page while the job may still read it
+        model_free(0, 43);
+      end
+    join
+    expect_status("copying APPEND beside a DECODE job", response, ST_OK);
+    if (follow_hold && held == 0) fail("the job of a copying APPEND was not held");
+    if (bt_page(42, 1) == shared_last) fail("APPEND 0 into a shared page made no copy");
+    if (follow_hold && pages[1] != bt_page(42, 1)) fail("the held job read the old shared page");
+    lost = job_reads_lost;
+    model_free(0, 42);
+    settle();
+    compare_state("copying APPEND beside a DECODE job");
+  endtask
+
+  // The job that follows the hold never reads a released page. The same job translating at
+  // its check, as fk_btc could before the hold, must meet the release, or the case does not
+  // reach the race.
+  task automatic case_release_race();
+    int lost;
+    case_commit_race(1, lost);
+    case_append_race(1, lost);
+    job_count_only = 1;
+    case_commit_race(0, lost);
+    if (lost == 0) fail("an unheld job during COMMIT did not meet the release of its page");
+    $display("tb_pgm: unheld job during a rolled-back COMMIT met %0d page releases", lost);
+    case_append_race(0, lost);
+    if (lost == 0)
+      fail("an unheld job during a copying APPEND did not meet the release of its page");
+    $display("tb_pgm: unheld job during a copying APPEND met %0d page releases", lost);
+    job_count_only = 0;
+  endtask
+
   // reset in the middle of a long command
   task automatic case_reset();
     cmd_id_t id;
@@ -1839,6 +1974,8 @@ module tb;
     watch_seq = -1;
     chk_measure = 0;
     lru_unlinks_dropped = 0;
+    job_reads_lost = 0;
+    job_count_only = 0;
     for (int t = 0; t < NumTenants; t++) begin
       tenant_cfg[t] = '0;
       tenant_cfg[t].weight = 1;
@@ -1883,6 +2020,7 @@ module tb;
     case_walk_errors();
     case_lru_race();
     case_check_bound();
+    case_release_race();
     free_all();
     case_edges();
     case_random(200);
