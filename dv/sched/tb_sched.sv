@@ -347,6 +347,11 @@ module tb;
   // map port model
   bit map_busy;
   map_req_t map_cur;
+  bit map_inject_valid;
+  map_req_t map_inject;
+
+  // groups that leave fk_sched for a sequence under the page hold
+  int page_hold_groups;
 
   // fairness counters
   longint groups_by_tenant[MaxFairTenants];
@@ -840,6 +845,8 @@ module tb;
     fence_seq = '0;
     page_hold_valid = 1'b0;
     page_hold_seq = '0;
+    map_inject_valid = 1'b0;
+    page_hold_groups = 0;
     task_ready = 1'b0;
     append_ready = 1'b0;
     fill_ready = 1'b0;
@@ -1254,7 +1261,15 @@ module tb;
     end
     if (map_req_valid && map_req_ready) begin
       map_req_valid <= 1'b0;
-    end else if (!map_req_valid && !map_busy && !fair_mode && rnd(5) && now < run_cycles) begin
+    end else if (!map_req_valid && !map_busy && map_inject_valid) begin
+      map_req_valid <= 1'b1;
+      map_req <= map_inject;
+      map_cur = map_inject;
+      map_busy = 1'b1;
+      map_inject_valid = 1'b0;
+    end else if (!map_req_valid && !map_busy && !fair_mode && rnd(
+            5
+        ) && now < run_cycles && !page_hold_valid) begin
       map_req_t m;
       m.op = rnd(50) ? MAP_WRITE : MAP_READ;
       m.seq = seq_t'(MapSeqBase + $urandom_range(0, 3));
@@ -1298,6 +1313,14 @@ module tb;
       if (writes[i].seq == int'(fence_seq_q) && writes[i].since < cycle - 3) must_busy = 1'b1;
       if (must_busy && !fence_busy) fail($sformatf("fence of seq %0d not busy", fence_seq_q));
       if (int'(fence_seq_q) >= NumDecSeqs && fence_busy) fail("fence busy for an unused sequence");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && group_valid && page_hold_valid && group.seq == page_hold_seq) begin
+      page_hold_groups++;
+      fail($sformatf(
+           "group of block %0d offered while sequence %0d is held", group.block, page_hold_seq));
     end
   end
 

@@ -422,6 +422,68 @@ task automatic case_check_order();
   order_case(p, ST_OK, "TKEEP ignored");
 endtask
 
+// a command that remaps pages of sequence 30 holds its jobs' page requests, and only those
+task automatic remap_under_hold(int seq, int block, int label_other);
+  int from;
+  int key;
+  int page;
+  from = group_log.size();
+  key = seq * 1024 + block;
+  page = page_of(seq, block) % 60000 + 1001;
+  map_inject = '{op: MAP_WRITE, seq: seq_t'(seq), block: block_t'(block), page: page_t'(page)};
+  map_inject_valid = 1'b1;
+  while (map_inject_valid || map_busy || bt_mem[key] != page) @(posedge clk);
+  // the other tenant's job keeps issuing while the sequence is held
+  if (label_other >= 0) begin
+    wait_group_of_seq(pkts[tag_of(label_other)].seq, from);
+  end
+  repeat (100) @(posedge clk);
+endtask
+
+task automatic check_remapped(string name, int label, int block);
+  int tag = tag_of(label);
+  int page = page_of(pkts[tag].seq, block);
+  if (!tag_tasks.exists(tag) || tag_tasks[tag].size() <= block * Groups) begin
+    fail($sformatf("%s: label %0d has no task for block %0d", name, label, block));
+    return;
+  end
+  for (int g = 0; g < Groups; g++) begin
+    if (tag_tasks[tag][block*Groups+g].page != page) begin
+      fail($sformatf(
+           "%s: block %0d read from page %0d, remapped to %0d",
+           name,
+           block,
+           tag_tasks[tag][block*Groups+g].page,
+           page
+           ));
+    end
+  end
+endtask
+
+task automatic case_page_hold();
+  // the hold is up before the job arrives
+  page_hold_seq   = seq_t'(30);
+  page_hold_valid = 1'b1;
+  queue_packet(dir_decode(160, 30, 0, seq_len[30]));
+  queue_packet(dir_decode(161, 34, 0, seq_len[34]));
+  wait_accepted(161);
+  remap_under_hold(30, 3, 161);
+  page_hold_valid = 1'b0;
+  wait_idle();
+  check_remapped("hold before the job", 160, 3);
+
+  // the hold starts while the job's packet is still arriving, as when its header was taken in
+  // the cycle of the command's fence query
+  queue_packet(dir_decode(162, 30, 1, seq_len[30]));
+  wait_accepted(162);
+  page_hold_valid = 1'b1;
+  remap_under_hold(30, 7, -1);
+  page_hold_valid = 1'b0;
+  wait_idle();
+  check_remapped("hold during ingress", 162, 7);
+  if (page_hold_groups != 0) fail($sformatf("%0d groups of a held sequence", page_hold_groups));
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -432,5 +494,6 @@ task automatic run_directed();
   case_carry_over();
   case_check_order();
   case_torn_down();
+  case_page_hold();
   directed_done = 1'b1;
 endtask
