@@ -377,10 +377,11 @@ tree node with one reference writes the page and then fills the node.
 Checks and running commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A check never waits for a command. FORK, FREE and COMMIT first wait until no
-job slot holds the sequence (see `Ordering`_). From the end of that wait until
-the command completes, a packet of the sequence is checked as follows, and in
-every other case against the sequence record as it stood before the command.
+A check never waits for a command. FORK, FREE, COMMIT and an APPEND that
+copies its last page first wait until no job slot holds the sequence (see
+`Ordering`_). From the end of that wait until the command completes, a packet
+of the sequence is checked as follows, and in every other case against the
+sequence record as it stood before the command.
 
 .. list-table::
    :header-rows: 1
@@ -392,8 +393,12 @@ every other case against the sequence record as it stood before the command.
      - the sequence is not open (BAD_SEQ)
    * - COMMIT(k)
      - a DECODE is checked against the speculative length that the COMMIT
-       sets; an APPEND or FILL that passes checks 1 to 7 against that length
-       is refused with SHARED_PAGE
+       sets, and its reads are held as described below; an APPEND or FILL
+       that passes checks 1 to 7 against that length is refused with
+       SHARED_PAGE
+   * - APPEND that copies its last page
+     - the packet is checked against the lengths before the APPEND, and the
+       reads of a DECODE are held as described below
    * - FORK, the sequence as source
      - an APPEND or FILL that passes checks 1 to 7 is refused with
        SHARED_PAGE, because every page of the source is shared once the FORK
@@ -405,6 +410,17 @@ An APPEND, including one that copies its last page, does not change the
 lengths that checks see until it completes. A check that reads the block
 table while a copying APPEND runs can find the old page, which is shared
 (SHARED_PAGE), or the copy, which is private and is then the target page.
+
+A COMMIT and a copying APPEND change block-table entries below the length
+that a check accepts, and can release the pages that those entries mapped
+before. A DECODE of the sequence that passes its check between the end of the
+command's wait and its completion therefore issues no K/V or header read
+until the command has made its last block-table change and page release,
+which precede its completion entry. It then reads the pages that the block
+table maps after the command: the restored page of a block that a COMMIT
+rolls back, and the copy after a copying APPEND. A page that the command
+releases is never read for such a DECODE. Jobs of other sequences are not
+held. The check itself is answered within the bounds under `Check timing`_.
 
 Check timing
 ~~~~~~~~~~~~
@@ -1580,7 +1596,10 @@ and a test must accept each of them.
        never waits for the command. FORK
        (source), FREE, COMMIT and a copying APPEND wait until no job slot
        holds the sequence and none of its writes is outstanding, and they
-       also wait for a packet that is accepted while they wait. Which of the
+       also wait for a packet that is accepted while they wait. A DECODE
+       accepted after the wait of a COMMIT or a copying APPEND reads its
+       pages only after the command's last block-table change and page
+       release, from the block table as the command leaves it. Which of the
        two takes effect first is free unless software waits for the result
        or the completion.
    * - two packets of one sequence and head
