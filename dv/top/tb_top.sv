@@ -1084,6 +1084,7 @@ module tb;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_race.svh"
 
   initial begin
     longint unsigned budget;
@@ -1114,6 +1115,7 @@ module tb;
       "r2": test_r2();
       "r5": test_r5();
       "teardown": test_teardown();
+      "race": test_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

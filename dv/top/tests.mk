@@ -23,6 +23,11 @@ TOP_SEED_r2 := 113
 TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
+# DECODE packets beside a copying APPEND and a rolled-back COMMIT
+TOP_TESTS_LARGE += race
+TOP_TESTS_SMALL += race
+TOP_SEED_race := 116
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
