@@ -85,6 +85,8 @@ module tb;
   logic err_result_ready;
   res_hdr_t err_result;
   err_events_t sched_err;
+  logic page_hold_valid;
+  seq_t page_hold_seq;
   logic map_req_valid;
   logic map_req_ready;
   map_req_t map_req;
@@ -125,6 +127,8 @@ module tb;
       .fence_valid_i(fence_valid),
       .fence_seq_i(fence_seq),
       .fence_busy_o(fence_busy),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .hint_valid_o(hint_valid),
       .hint_o(hint),
       .group_valid_o(group_valid),
@@ -179,6 +183,8 @@ module tb;
       .task_valid_o(task_valid),
       .task_ready_i(task_ready),
       .task_o(gtask),
+      .page_hold_valid_i(page_hold_valid),
+      .page_hold_seq_i(page_hold_seq),
       .map_req_valid_i(map_req_valid),
       .map_req_ready_o(map_req_ready),
       .map_req_i(map_req),
@@ -341,6 +347,11 @@ module tb;
   // map port model
   bit map_busy;
   map_req_t map_cur;
+  bit map_inject_valid;
+  map_req_t map_inject;
+
+  // groups that leave fk_sched for a sequence under the page hold
+  int page_hold_groups;
 
   // fairness counters
   longint groups_by_tenant[MaxFairTenants];
@@ -832,6 +843,10 @@ module tb;
     check_rsp = '0;
     fence_valid = 1'b0;
     fence_seq = '0;
+    page_hold_valid = 1'b0;
+    page_hold_seq = '0;
+    map_inject_valid = 1'b0;
+    page_hold_groups = 0;
     task_ready = 1'b0;
     append_ready = 1'b0;
     fill_ready = 1'b0;
@@ -1246,7 +1261,15 @@ module tb;
     end
     if (map_req_valid && map_req_ready) begin
       map_req_valid <= 1'b0;
-    end else if (!map_req_valid && !map_busy && !fair_mode && rnd(5) && now < run_cycles) begin
+    end else if (!map_req_valid && !map_busy && map_inject_valid) begin
+      map_req_valid <= 1'b1;
+      map_req <= map_inject;
+      map_cur = map_inject;
+      map_busy = 1'b1;
+      map_inject_valid = 1'b0;
+    end else if (!map_req_valid && !map_busy && !fair_mode && rnd(
+            5
+        ) && now < run_cycles && !page_hold_valid) begin
       map_req_t m;
       m.op = rnd(50) ? MAP_WRITE : MAP_READ;
       m.seq = seq_t'(MapSeqBase + $urandom_range(0, 3));
@@ -1290,6 +1313,14 @@ module tb;
       if (writes[i].seq == int'(fence_seq_q) && writes[i].since < cycle - 3) must_busy = 1'b1;
       if (must_busy && !fence_busy) fail($sformatf("fence of seq %0d not busy", fence_seq_q));
       if (int'(fence_seq_q) >= NumDecSeqs && fence_busy) fail("fence busy for an unused sequence");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && group_valid && page_hold_valid && group.seq == page_hold_seq) begin
+      page_hold_groups++;
+      fail($sformatf(
+           "group of block %0d offered while sequence %0d is held", group.block, page_hold_seq));
     end
   end
 

@@ -1085,6 +1085,7 @@ module tb;
 
   `include "tb_top_tests.svh"
   `include "tb_top_tests_decode.svh"
+  `include "tb_top_tests_race.svh"
 
   initial begin
     longint unsigned budget;
@@ -1115,6 +1116,7 @@ module tb;
       "r2": test_r2();
       "r5": test_r5();
       "teardown": test_teardown();
+      "race": test_race();
       default: run_decode_test(test_name);
     endcase
 

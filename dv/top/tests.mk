@@ -41,6 +41,11 @@ TOP_SEED_checklat := 151
 TOP_SEED_batchperf := 152
 TOP_SEED_freeerr := 153
 
+# DECODE packets beside a copying APPEND and a rolled-back COMMIT
+TOP_TESTS_LARGE += race
+TOP_TESTS_SMALL += race
+TOP_SEED_race := 116
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
