@@ -70,14 +70,6 @@ module fk_btc
     LINE_VALID
   } line_state_e;
 
-  typedef enum logic [2:0] {
-    MS_IDLE,
-    MS_LOOK,
-    MS_READ,
-    MS_DATA,
-    MS_WRITE
-  } map_state_e;
-
   // line tags
   line_state_e line_state_q[BtcLines];
   seq_t line_seq_q[BtcLines];
@@ -91,7 +83,10 @@ module fk_btc
   logic [NumTrackers-1:0] rd_trk_valid_q;
   line_idx_t rd_trk_line_q[NumTrackers];
   logic [NumTrackers-1:0] wr_trk_valid_q;
+  logic [NumTrackers-1:0] wr_trk_cached_q;
   line_idx_t wr_trk_line_q[NumTrackers];
+  seq_t wr_trk_seq_q[NumTrackers];
+  bt_line_t wr_trk_tag_q[NumTrackers];
 
   // line read ahead for a newly accepted job, held by no context
   logic prefetch_valid_q;
@@ -114,11 +109,23 @@ module fk_btc
   logic task_valid_q;
   group_task_t task_q;
 
-  // map port
-  map_state_e map_state_q;
-  map_req_t map_q;
-  line_idx_t map_line_q;
-  logic [HbmDataW-1:0] map_data_q;
+  // map port: reads and writes answered in order, posted writes beside them
+  logic main_valid_q;
+  map_req_t main_q;
+  logic post_valid;
+  map_req_t post_head;
+  logic post_in_ready;
+  logic [1:0] post_count_unused;
+
+  // map completion stage
+  logic b_valid_q;
+  logic b_main_q;
+  logic b_hit_q;
+  logic b_fresh_q;
+  logic b_err_q;
+  map_req_t b_q;
+  line_idx_t b_line_q;
+  logic [HbmDataW-1:0] b_data_q;
   logic map_rsp_valid_q;
   map_rsp_t map_rsp_q;
 
@@ -160,7 +167,9 @@ module fk_btc
 
   // tag matches
   logic [BtcLines-1:0] tr_match;
-  logic [BtcLines-1:0] map_match;
+  logic [BtcLines-1:0] main_match;
+  logic [BtcLines-1:0] post_match;
+  logic [BtcLines-1:0] map_busy;
   logic [BtcLines-1:0] scan_match;
   logic [BtcLines-1:0] prefetch_match;
   logic [BtcLines-1:0] line_valid;
@@ -182,14 +191,18 @@ module fk_btc
       line_free[l] = line_state_q[l] == LINE_FREE;
       tr_match[l] = !line_free[l] && (line_seq_q[l] == tr_q.seq) &&
           (line_tag_q[l] == line_of(tr_q.block));
-      map_match[l] = !line_free[l] && (line_seq_q[l] == map_q.seq) &&
-          (line_tag_q[l] == line_of(map_q.block));
+      main_match[l] = !line_free[l] && (line_seq_q[l] == main_q.seq) &&
+          (line_tag_q[l] == line_of(main_q.block));
+      post_match[l] = !line_free[l] && (line_seq_q[l] == post_head.seq) &&
+          (line_tag_q[l] == line_of(post_head.block));
+      map_busy[l] = (main_valid_q && main_match[l]) || (post_valid && post_match[l]) ||
+          (b_valid_q && b_hit_q && (b_line_q == line_idx_t'(l)));
       scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
           (line_tag_q[l] == scan_line);
       prefetch_match[l] = !line_free[l] && (line_seq_q[l] == prefetch_seq_q) &&
           (line_tag_q[l] == prefetch_line_q);
       evictable[l] = line_valid[l] && (line_pend_q[l] == '0) && (line_pin_q[l] == '0) &&
-          !(tr_valid_q && tr_match[l]) && !((map_state_q != MS_IDLE) && map_match[l]);
+          !(tr_valid_q && tr_match[l]) && !map_busy[l];
     end
   end
 
@@ -244,9 +257,12 @@ module fk_btc
   bt_line_t alloc_line;
   logic [NumContexts-1:0] alloc_pin;
 
-  assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i);
+  logic alloc_blocked;
+
+  assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i) &&
+      !alloc_blocked;
   assign alloc_tr = tr_valid_q && !(|tr_match);
-  assign alloc_map = (map_state_q == MS_LOOK) && !(|map_match);
+  assign alloc_map = main_valid_q && !(|main_match);
   assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
   assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);
@@ -258,8 +274,8 @@ module fk_btc
       alloc_line = line_of(tr_q.block);
       alloc_pin[tr_q.members[0].ctx] = 1'b1;
     end else if (alloc_map) begin
-      alloc_seq  = map_q.seq;
-      alloc_line = line_of(map_q.block);
+      alloc_seq  = main_q.seq;
+      alloc_line = line_of(main_q.block);
     end else if (alloc_prefetch) begin
       alloc_seq  = prefetch_seq_q;
       alloc_line = prefetch_line_q;
@@ -270,48 +286,144 @@ module fk_btc
     end
   end
 
+  // map requests leave the request stage one a cycle, the ordered ones first
+  logic main_hit;
+  logic main_err;
+  line_idx_t main_line;
+  logic post_hit;
+  logic post_filling;
+  logic post_err;
+  line_idx_t post_line;
+  logic post_behind_main;
+  logic post_droppable;
+  logic post_rmw;
+
+  always_comb begin
+    main_line = '0;
+    post_line = '0;
+    for (int l = BtcLines - 1; l >= 0; l--) begin
+      if (main_match[l]) main_line = line_idx_t'(l);
+      if (post_match[l]) post_line = line_idx_t'(l);
+    end
+  end
+
+  assign main_hit = |(main_match & line_valid);
+  assign main_err = line_err_q[main_line];
+  assign post_hit = |(post_match & line_valid);
+  assign post_filling = |(post_match & ~line_valid);
+  assign post_err = line_err_q[post_line];
+  assign post_behind_main = main_valid_q && (main_q.seq == post_head.seq) &&
+      (line_of(main_q.block) == line_of(post_head.block));
+
+  // a posted write drops an idle line and writes around it, so a hit costs no line RAM cycle
+  assign post_droppable = (line_pend_q[post_line] == '0) && (line_pin_q[post_line] == '0) &&
+      !(tr_valid_q && tr_match[post_line]);
+  assign post_rmw = post_hit && !post_err && !post_droppable;
+
   // line RAM port: fills, then map writes, then translations, then map reads
   logic fill_write;
   line_idx_t fill_line;
-  logic map_wr_ok;
-  logic map_write;
+  logic b_done;
+  logic b_write;
+  logic b_ram_write;
+  logic b_free;
   logic tr_hit;
   line_idx_t tr_line;
-  line_idx_t map_hit_line;
   logic tr_read;
+  logic main_go;
+  logic post_go;
+  logic post_through;
   logic map_read;
+  line_idx_t map_read_line;
 
   assign fill_write = line_rd_rsp_valid_i;
   assign fill_line = rd_trk_line_q[line_rd_rsp_i.tag];
-  assign map_wr_ok = (map_state_q == MS_WRITE) && wr_tag_valid &&
-      (!line_wr_valid_q || line_wr_ready_i);
-  assign map_write = map_wr_ok && !fill_write;
+
+  // completion: an answer, a line write and an HBM write, whichever the request needs
+  assign b_write = b_q.op != MAP_READ && !(b_main_q && b_err_q);
+  assign b_done = b_valid_q && !b_fresh_q && (!b_write || (wr_tag_valid &&
+      (!line_wr_valid_q || line_wr_ready_i) && !(b_hit_q && fill_write)));
+  assign b_ram_write = b_done && b_write && b_hit_q;
+  assign b_free = !b_valid_q || b_done;
+
   assign tr_hit = tr_valid_q && (|(tr_match & line_valid));
-  assign tr_read = tr_hit && !fill_write && !map_write && !rd_valid_q &&
+  assign tr_read = tr_hit && !fill_write && !b_ram_write && !rd_valid_q &&
       (!task_valid_q || task_ready_i);
-  assign map_read = (map_state_q == MS_READ) && !fill_write && !map_write && !tr_read;
+
+  // a line read in the completion stage is not read again before it is written
+  logic ram_read_free;
+
+  assign ram_read_free = !fill_write && !b_ram_write && !tr_read;
+  assign main_go = main_valid_q && main_hit && b_free && ram_read_free &&
+      !(b_valid_q && b_hit_q && (b_line_q == main_line));
+  assign post_through = !post_hit || post_err || post_droppable;
+  assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && b_free &&
+      (post_through || (ram_read_free && !(b_valid_q && b_hit_q && (b_line_q == post_line))));
+  assign map_read = main_go || (post_go && post_rmw);
+  assign map_read_line = main_go ? main_line : post_line;
 
   always_comb begin
     tr_line = '0;
-    map_hit_line = '0;
     for (int l = BtcLines - 1; l >= 0; l--) begin
       if (tr_match[l]) tr_line = line_idx_t'(l);
-      if (map_match[l]) map_hit_line = line_idx_t'(l);
     end
   end
 
+  // a line is not read from HBM while a write to it is on its way, so the fill is never stale
+  logic [NumTrackers-1:0] trk_blocks;
+
   always_comb begin
-    ram_req = fill_write || map_write || tr_read || map_read;
-    ram_we = fill_write || map_write;
-    ram_wdata = fill_write ? line_rd_rsp_i.data : map_data_q;
+    for (int k = 0; k < NumTrackers; k++) begin
+      trk_blocks[k] = wr_trk_valid_q[k] && (wr_trk_seq_q[k] == alloc_seq) &&
+          (wr_trk_tag_q[k] == alloc_line);
+    end
+    alloc_blocked = (|trk_blocks) ||
+        (b_valid_q && b_write && (b_q.seq == alloc_seq) && (line_of(b_q.block) == alloc_line)) ||
+        (post_go && post_through && (post_head.seq == alloc_seq) &&
+         (line_of(post_head.block) == alloc_line));
+  end
+
+  // merged line of a write, or the entry alone for a write around the cache
+  logic [HbmDataW-1:0] map_merged;
+  logic [HbmDataW-1:0] b_entry_data;
+  always_comb begin
+    map_merged = ram_rdata;
+    map_merged[32'(entry_of(b_q.block))*EntryBits+:EntryBits] = b_q.page;
+    b_entry_data = '0;
+    b_entry_data[32'(entry_of(b_q.block))*EntryBits+:EntryBits] = b_q.page;
+  end
+
+  always_comb begin
+    ram_req = fill_write || b_ram_write || tr_read || map_read;
+    ram_we = fill_write || b_ram_write;
+    ram_wdata = fill_write ? line_rd_rsp_i.data : b_data_q;
     if (fill_write) begin
       ram_addr = fill_line;
-    end else if (map_write || map_read) begin
-      ram_addr = map_line_q;
-    end else begin
+    end else if (b_ram_write) begin
+      ram_addr = b_line_q;
+    end else if (tr_read) begin
       ram_addr = tr_line;
+    end else begin
+      ram_addr = map_read_line;
     end
   end
+
+  // posted writes
+  fk_fifo #(
+      .Width($bits(map_req_t)),
+      .Depth(2),
+      .AcceptOnPop(1'b0)
+  ) u_post_fifo (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (map_req_valid_i && (map_req_i.op == MAP_POST) && post_in_ready),
+      .in_ready_o (post_in_ready),
+      .in_data_i  (map_req_i),
+      .out_valid_o(post_valid),
+      .out_ready_i(post_go),
+      .out_data_o (post_head),
+      .count_o    (post_count_unused)
+  );
 
   // window movement from translated groups
   ctx_t tr_ctx;
@@ -338,13 +450,6 @@ module fk_btc
 
   assign group_ready_o = !tr_valid_q;
 
-  // map write data
-  logic [HbmDataW-1:0] map_merged;
-  always_comb begin
-    map_merged = ram_rdata;
-    map_merged[32'(entry_of(map_q.block))*EntryBits+:EntryBits] = map_q.page;
-  end
-
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +464,8 @@ module fk_btc
       for (int k = 0; k < NumTrackers; k++) begin
         rd_trk_line_q[k] <= '0;
         wr_trk_line_q[k] <= '0;
+        wr_trk_seq_q[k]  <= '0;
+        wr_trk_tag_q[k]  <= '0;
       end
       for (int c = 0; c < NumContexts; c++) begin
         win_seq_q[c]  <= '0;
@@ -370,6 +477,7 @@ module fk_btc
       prefetch_line_q <= '0;
       rd_trk_valid_q <= '0;
       wr_trk_valid_q <= '0;
+      wr_trk_cached_q <= '0;
       win_valid_q <= '0;
       victim_ptr_q <= '0;
       scan_q <= '0;
@@ -380,10 +488,16 @@ module fk_btc
       rd_err_q <= 1'b0;
       task_valid_q <= 1'b0;
       task_q <= '0;
-      map_state_q <= MS_IDLE;
-      map_q <= '0;
-      map_line_q <= '0;
-      map_data_q <= '0;
+      main_valid_q <= 1'b0;
+      main_q <= '0;
+      b_valid_q <= 1'b0;
+      b_main_q <= 1'b0;
+      b_hit_q <= 1'b0;
+      b_fresh_q <= 1'b0;
+      b_err_q <= 1'b0;
+      b_q <= '0;
+      b_line_q <= '0;
+      b_data_q <= '0;
       map_rsp_valid_q <= 1'b0;
       map_rsp_q <= '0;
       line_rd_valid_q <= 1'b0;
@@ -467,8 +581,7 @@ module fk_btc
         rd_q <= tr_q;
         rd_err_q <= line_err_q[tr_line];
         // a failed line is read again by the next group instead of failing every later one
-        if (line_err_q[tr_line] && (line_pend_q[tr_line] == '0) &&
-            !((map_state_q != MS_IDLE) && map_match[tr_line])) begin
+        if (line_err_q[tr_line] && (line_pend_q[tr_line] == '0) && !map_busy[tr_line]) begin
           line_state_q[tr_line] <= LINE_FREE;
         end
       end
@@ -487,71 +600,69 @@ module fk_btc
       end
       for (int l = 0; l < BtcLines; l++) begin
         line_pend_q[l] <= line_pend_q[l] +
-            WrCountW'(map_write && (map_line_q == line_idx_t'(l))) -
-            WrCountW'(line_wr_rsp_valid_i && (wr_trk_line_q[line_wr_rsp_i.tag] == line_idx_t'(l)));
+            WrCountW'(b_ram_write && (b_line_q == line_idx_t'(l))) -
+            WrCountW'(line_wr_rsp_valid_i && wr_trk_cached_q[line_wr_rsp_i.tag] &&
+                      (wr_trk_line_q[line_wr_rsp_i.tag] == line_idx_t'(l)));
       end
       if (line_wr_valid_q && line_wr_ready_i) begin
         line_wr_valid_q <= 1'b0;
       end
 
-      // map requests, in order
-      unique case (map_state_q)
-        MS_IDLE: begin
-          if (map_req_valid_i) begin
-            map_q <= map_req_i;
-            map_state_q <= MS_LOOK;
-          end
+      // request stage
+      if (map_req_valid_i && map_req_ready_o && (map_req_i.op != MAP_POST)) begin
+        main_valid_q <= 1'b1;
+        main_q <= map_req_i;
+      end else if (main_go) begin
+        main_valid_q <= 1'b0;
+      end
+      if (post_go && post_hit && !post_err && post_droppable) begin
+        line_state_q[post_line] <= LINE_FREE;
+      end
+
+      // completion stage
+      if (main_go || post_go) begin
+        b_valid_q <= 1'b1;
+        b_main_q <= main_go;
+        b_q <= main_go ? main_q : post_head;
+        b_hit_q <= map_read;
+        b_fresh_q <= map_read;
+        b_line_q <= map_read_line;
+        b_err_q <= main_go && main_err;
+      end else if (b_done) begin
+        b_valid_q <= 1'b0;
+      end else if (b_valid_q) begin
+        b_fresh_q <= 1'b0;
+      end
+      if (b_valid_q && b_fresh_q) begin
+        b_data_q <= (b_q.op == MAP_READ) ? ram_rdata : map_merged;
+      end
+
+      if (b_done && b_write) begin
+        wr_trk_valid_q[wr_tag] <= 1'b1;
+        wr_trk_cached_q[wr_tag] <= b_hit_q;
+        wr_trk_line_q[wr_tag] <= b_line_q;
+        wr_trk_seq_q[wr_tag] <= b_q.seq;
+        wr_trk_tag_q[wr_tag] <= line_of(b_q.block);
+        line_wr_valid_q <= 1'b1;
+        line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({b_q.seq, line_of(b_q.block), 6'b0});
+        line_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(b_q.block)));
+        line_wr_q.data <= b_hit_q ? b_data_q : b_entry_data;
+        line_wr_q.tag <= 4'(wr_tag);
+      end
+      if (b_done && b_main_q) begin
+        map_rsp_valid_q <= 1'b1;
+        map_rsp_q.error <= b_err_q;
+        map_rsp_q.page <= (b_q.op == MAP_READ) ?
+            b_data_q[32'(entry_of(b_q.block))*EntryBits+:EntryBits] : b_q.page;
+        // a failed line is dropped so the next access reads it again
+        if (b_err_q && (line_pend_q[b_line_q] == '0) && !(tr_valid_q && tr_match[b_line_q])) begin
+          line_state_q[b_line_q] <= LINE_FREE;
         end
-        MS_LOOK: begin
-          if (|(map_match & line_valid)) begin
-            map_line_q  <= map_hit_line;
-            map_state_q <= MS_READ;
-          end
-        end
-        MS_READ: begin
-          if (map_read) begin
-            map_state_q <= MS_DATA;
-          end
-        end
-        MS_DATA: begin
-          map_data_q <= map_merged;
-          if (line_err_q[map_line_q] || (map_q.op == MAP_READ)) begin
-            map_rsp_valid_q <= 1'b1;
-            map_rsp_q.error <= line_err_q[map_line_q];
-            map_rsp_q.page <= ram_rdata[32'(entry_of(map_q.block))*EntryBits+:EntryBits];
-            map_state_q <= MS_IDLE;
-            // a failed line is dropped so the next access reads it again
-            if (line_err_q[map_line_q] && (line_pend_q[map_line_q] == '0) &&
-                !(tr_valid_q && tr_match[map_line_q])) begin
-              line_state_q[map_line_q] <= LINE_FREE;
-            end
-          end else begin
-            map_state_q <= MS_WRITE;
-          end
-        end
-        MS_WRITE: begin
-          if (map_write) begin
-            wr_trk_valid_q[wr_tag] <= 1'b1;
-            wr_trk_line_q[wr_tag] <= map_line_q;
-            line_wr_valid_q <= 1'b1;
-            line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({map_q.seq, line_of(
-                map_q.block
-            ), 6'b0});
-            line_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(map_q.block)));
-            line_wr_q.data <= map_data_q;
-            line_wr_q.tag <= 4'(wr_tag);
-            map_rsp_valid_q <= 1'b1;
-            map_rsp_q.error <= 1'b0;
-            map_rsp_q.page <= map_q.page;
-            map_state_q <= MS_IDLE;
-          end
-        end
-        default: map_state_q <= MS_IDLE;
-      endcase
+      end
     end
   end
 
-  assign map_req_ready_o = map_state_q == MS_IDLE;
+  assign map_req_ready_o = (map_req_i.op == MAP_POST) ? post_in_ready : !main_valid_q;
   assign map_rsp_valid_o = map_rsp_valid_q;
   assign map_rsp_o = map_rsp_q;
   assign task_valid_o = task_valid_q;
@@ -571,7 +682,11 @@ module fk_btc
       line_rd_rsp_valid_i |-> rd_trk_valid_q[line_rd_rsp_i.tag] && (line_state_q[rd_trk_line_q[line_rd_rsp_i.tag]] == LINE_FILL))
   `FK_ASSERT(line_wr_rsp_expected, line_wr_rsp_valid_i |-> wr_trk_valid_q[line_wr_rsp_i.tag])
   `FK_ASSERT(tr_single_match, $onehot0(tr_match))
-  `FK_ASSERT(map_single_match, $onehot0(map_match))
+  `FK_ASSERT(main_single_match, $onehot0(main_match))
+  `FK_ASSERT(post_single_match, $onehot0(post_match))
+  `FK_ASSERT(map_write_tracked, b_done && b_write |-> wr_tag_valid)
+  `FK_ASSERT(map_read_not_written, map_read |-> !ram_we)
+  `FK_ASSERT(post_no_refill, post_go |-> !post_filling)
   `FK_ASSERT(victim_not_busy,
              alloc_fire |-> (line_pend_q[victim] == '0) && (line_state_q[victim] != LINE_FILL))
   `FK_ASSERT(group_member_leads, group_valid_i |-> group_i.members[0].valid)

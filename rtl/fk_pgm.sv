@@ -97,6 +97,9 @@ module fk_pgm
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned NodeDepth = 8;
   localparam int unsigned MapAhead = 7;
+  // one step write per lookup in any period less 7 cycles, and the writes of one such window can
+  // still wait for write trackers that the previous window's writes hold
+  localparam int unsigned StepMapDepth = 2 * NumLookups;
 
   typedef logic [SumW-1:0] sum_t;
 
@@ -179,7 +182,7 @@ module fk_pgm
   logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
   logic [$clog2(QueueDepth+1)-1:0] child_count_unused;
   logic [$clog2(8+1)-1:0] fill_count_unused;
-  logic [$clog2(QueueDepth+1)-1:0] step_map_count_unused;
+  logic [$clog2(StepMapDepth+1)-1:0] step_map_count_unused;
   logic [$clog2(MapAhead+2)-1:0] tag_count;
   logic map_wait_q;
   map_src_e map_held_q;
@@ -488,7 +491,7 @@ module fk_pgm
 
   fk_fifo #(
       .Width($bits(map_req_t)),
-      .Depth(QueueDepth)
+      .Depth(StepMapDepth)
   ) u_step_map_fifo (
       .clk_i,
       .rst_ni,
@@ -646,7 +649,8 @@ module fk_pgm
   end
 
   // block-table port: checks first, then step writes, then commands; a request that waits for
-  // ready keeps the port, and a place in the tag queue is kept for a check
+  // ready keeps the port, and a place in the tag queue is kept for a check. step writes are
+  // posted, so they take no place in the tag queue.
   always_comb begin
     logic ahead_room;
     ahead_room = 32'(tag_count) < MapAhead;
@@ -655,7 +659,7 @@ module fk_pgm
       map_grant = map_held_q;
     end else if (check_map_valid && !tag_full) begin
       map_grant = MAP_FROM_CHECK;
-    end else if (!step_map_empty && ahead_room) begin
+    end else if (!step_map_empty) begin
       map_grant = MAP_FROM_STEP;
     end else if (cmd_map_valid && ahead_room) begin
       map_grant = MAP_FROM_CMD;
@@ -666,7 +670,7 @@ module fk_pgm
         map_req_o = check_map;
       end
       MAP_FROM_STEP: begin
-        map_req_valid_o = !step_map_empty && (map_wait_q || ahead_room);
+        map_req_valid_o = !step_map_empty;
         map_req_o = step_map_head;
       end
       default: begin
@@ -686,8 +690,8 @@ module fk_pgm
     end
   end
 
-  assign tag_push = map_req_valid_o && map_req_ready_i;
-  assign step_map_pop = tag_push && map_grant == MAP_FROM_STEP;
+  assign tag_push = map_req_valid_o && map_req_ready_i && map_grant != MAP_FROM_STEP;
+  assign step_map_pop = map_req_valid_o && map_req_ready_i && map_grant == MAP_FROM_STEP;
   assign check_map_ready = tag_push && map_grant == MAP_FROM_CHECK;
   assign cmd_map_ready = tag_push && map_grant == MAP_FROM_CMD;
   assign tag_pop = map_rsp_valid_i;

@@ -624,7 +624,7 @@ module fk_pgm_pipe
 
     step_map_push_o = s2_valid_q && s2_ok_q && (s2_q.src == SRC_STEP) &&
         (s2_q.acquire || s2_q.alloc);
-    step_map_o.op = MAP_WRITE;
+    step_map_o.op = MAP_POST;
     step_map_o.seq = s2_q.seq;
     step_map_o.block = s2_q.block;
     step_map_o.page = s2_q.page;

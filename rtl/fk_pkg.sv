@@ -476,9 +476,11 @@ package fk_pkg;
   } lru_rsp_t;
 
   // block-table map port, fk_pgm to fk_btc
-  typedef enum logic [0:0] {
-    MAP_READ = 1'b0,
-    MAP_WRITE = 1'b1
+  // a posted write gets no response
+  typedef enum logic [1:0] {
+    MAP_READ = 2'd0,
+    MAP_WRITE = 2'd1,
+    MAP_POST = 2'd2
   } map_op_e;
 
   typedef struct packed {
