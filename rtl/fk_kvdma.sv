@@ -153,6 +153,7 @@ module fk_kvdma
   bf16_t [NumLanes-1:0] scale_land_k;
   bf16_t [NumLanes-1:0] scale_land_v;
   logic [NumLanes-1:0] vfy_valid;
+  logic [NumLanes-1:0] vfy_next;
   logic [NumLanes-1:0] vfy_ready;
   logic [NumLanes-1:0] md_valid;
   logic [NumLanes-1:0] md_ready;
@@ -313,6 +314,7 @@ module fk_kvdma
 
   assign verify_ready_o = !vfy_valid_q && verify_tag_ready;
   assign vfy_valid[0]   = vfy_valid_q;
+  assign vfy_next[0]    = verify_valid_i && !vfy_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,6 +357,7 @@ module fk_kvdma
 
   for (genvar l = 1; l < NumLanes; l++) begin : g_no_meta
     assign vfy_valid[l] = 1'b0;
+    assign vfy_next[l]  = 1'b0;
     assign md_valid[l]  = 1'b0;
   end
 
@@ -458,6 +461,7 @@ module fk_kvdma
         .scale_land_k_o(scale_land_k[l]),
         .scale_land_v_o(scale_land_v[l]),
         .vfy_valid_i(vfy_valid[l]),
+        .vfy_next_i(vfy_next[l]),
         .vfy_ready_o(vfy_ready[l]),
         .vfy_addr_i(vfy_addr_q),
         .md_valid_i(md_valid[l]),

@@ -55,6 +55,7 @@ module fk_kvdma_lane
 
     // reserved verify slot and other metadata reads
     input  logic                   vfy_valid_i,
+    input  logic                   vfy_next_i,
     output logic                   vfy_ready_o,
     input  hbm_addr_t              vfy_addr_i,
     input  logic                   md_valid_i,
@@ -217,12 +218,17 @@ module fk_kvdma_lane
   logic [7:0] ar_len_q;
   logic ar_load;
 
-  // loading only into an empty register keeps arready_i off the request handshakes
+  // loading only into an empty register keeps arready_i off the request handshakes. nothing
+  // else is loaded in the cycle before a verify read arrives, so the register is empty for it
+  // and the verify read leaves at its slot's cycle.
+  logic other_load;
+
   assign ar_load = !ar_valid_q;
+  assign other_load = ar_load && !vfy_valid_i && !vfy_next_i;
   assign vfy_ready_o = ar_load;
-  assign md_ready_o = ar_load && !vfy_valid_i;
-  assign scale_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && scale_queue_valid;
-  assign kv_queue_pop = ar_load && !vfy_valid_i && !md_valid_i && !scale_queue_valid &&
+  assign md_ready_o = other_load;
+  assign scale_queue_pop = other_load && !md_valid_i && scale_queue_valid;
+  assign kv_queue_pop = other_load && !md_valid_i && !scale_queue_valid &&
       kv_queue_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,7 +242,8 @@ module fk_kvdma_lane
         ar_valid_q <= 1'b0;
       end
     end else begin
-      ar_valid_q <= vfy_valid_i || md_valid_i || scale_queue_valid || kv_queue_valid;
+      ar_valid_q <= vfy_valid_i ||
+          (!vfy_next_i && (md_valid_i || scale_queue_valid || kv_queue_valid));
       if (vfy_valid_i) begin
         ar_id_q   <= VerifyId;
         ar_addr_q <= vfy_addr_i;
