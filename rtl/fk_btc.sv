@@ -112,10 +112,11 @@ module fk_btc
   // map port: reads and writes answered in order, posted writes beside them
   logic main_valid_q;
   map_req_t main_q;
+  logic [1:0] posts_ahead_q;
   logic post_valid;
   map_req_t post_head;
   logic post_in_ready;
-  logic [1:0] post_count_unused;
+  logic [1:0] post_count;
 
   // map completion stage
   logic b_valid_q;
@@ -262,7 +263,7 @@ module fk_btc
   assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i) &&
       !alloc_blocked;
   assign alloc_tr = tr_valid_q && !(|tr_match);
-  assign alloc_map = main_valid_q && !(|main_match);
+  assign alloc_map = main_valid_q && !(|main_match) && (posts_ahead_q == '0);
   assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
   assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);
@@ -312,12 +313,12 @@ module fk_btc
   assign post_hit = |(post_match & line_valid);
   assign post_filling = |(post_match & ~line_valid);
   assign post_err = line_err_q[post_line];
-  assign post_behind_main = main_valid_q && (main_q.seq == post_head.seq) &&
+  assign post_behind_main = main_valid_q && (posts_ahead_q == '0) && (main_q.seq == post_head.seq) &&
       (line_of(main_q.block) == line_of(post_head.block));
 
   // a posted write drops an idle line and writes around it, so a hit costs no line RAM cycle
   assign post_droppable = (line_pend_q[post_line] == '0) && (line_pin_q[post_line] == '0) &&
-      !(tr_valid_q && tr_match[post_line]);
+      !(tr_valid_q && tr_match[post_line]) && !(b_valid_q && b_hit_q && (b_line_q == post_line));
   assign post_rmw = post_hit && !post_err && !post_droppable;
 
   // line RAM port: fills, then map writes, then translations, then map reads
@@ -354,7 +355,7 @@ module fk_btc
   logic ram_read_free;
 
   assign ram_read_free = !fill_write && !b_ram_write && !tr_read;
-  assign main_go = main_valid_q && main_hit && b_free && ram_read_free &&
+  assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && b_free && ram_read_free &&
       !(b_valid_q && b_hit_q && (b_line_q == main_line));
   assign post_through = !post_hit || post_err || post_droppable;
   assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && b_free &&
@@ -422,7 +423,7 @@ module fk_btc
       .out_valid_o(post_valid),
       .out_ready_i(post_go),
       .out_data_o (post_head),
-      .count_o    (post_count_unused)
+      .count_o    (post_count)
   );
 
   // window movement from translated groups
@@ -490,6 +491,7 @@ module fk_btc
       task_q <= '0;
       main_valid_q <= 1'b0;
       main_q <= '0;
+      posts_ahead_q <= '0;
       b_valid_q <= 1'b0;
       b_main_q <= 1'b0;
       b_hit_q <= 1'b0;
@@ -609,11 +611,18 @@ module fk_btc
       end
 
       // request stage
+      // posts taken before an ordered request leave first
       if (map_req_valid_i && map_req_ready_o && (map_req_i.op != MAP_POST)) begin
         main_valid_q <= 1'b1;
         main_q <= map_req_i;
-      end else if (main_go) begin
-        main_valid_q <= 1'b0;
+        posts_ahead_q <= post_count - 2'(post_go);
+      end else begin
+        if (main_go) begin
+          main_valid_q <= 1'b0;
+        end
+        if (post_go && (posts_ahead_q != '0)) begin
+          posts_ahead_q <= posts_ahead_q - 1'b1;
+        end
       end
       if (post_go && post_hit && !post_err && post_droppable) begin
         line_state_q[post_line] <= LINE_FREE;
