@@ -223,10 +223,13 @@ module tb;
           map_errors_given++;
           pending.error = 1;
         end
-        if (map_req.op == MAP_WRITE && !pending.error) begin
+        if (map_req.op != MAP_READ && !pending.error) begin
           bt[bt_key(map_req.seq, int'(map_req.block))] = map_req.page;
         end
-        map_queue.push_back(pending);
+        // posted writes get no response
+        if (map_req.op != MAP_POST) begin
+          map_queue.push_back(pending);
+        end
       end
     end
   end

@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+dv/sched
 rtl/fk_pkg.sv
+rtl/fk_fifo.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_sched_pkg.sv
 rtl/fk_sched_ingress.sv

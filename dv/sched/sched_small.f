@@ -2,6 +2,7 @@
 +incdir+dv/sched
 +define+FK_BUILD_SMALL
 rtl/fk_pkg.sv
+rtl/fk_fifo.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_sched_pkg.sv
 rtl/fk_sched_ingress.sv

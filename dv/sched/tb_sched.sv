@@ -341,6 +341,8 @@ module tb;
   // map port model
   bit map_busy;
   map_req_t map_cur;
+  int map_expect;
+  int line_rd_snap[int][BtLineEntries];
 
   // fairness counters
   longint groups_by_tenant[MaxFairTenants];
@@ -1195,6 +1197,10 @@ module tb;
       longint off = longint'(line_rd.addr - global_cfg.bt_base);
       ev_line_rd.push_back('{now + (fair_mode ? 200 : $urandom_range(3, 40)), int'(off / 2048),
                            int'((off % 2048) / 64), int'(line_rd.tag)});
+      // the data is that of the read's acceptance, so a fill that overtakes a write is stale
+      for (int e = 0; e < BtLineEntries; e++) begin
+        line_rd_snap[int'(line_rd.tag)][e] = page_of(int'(off / 2048), int'((off % 2048) / 64) * 32 + e);
+      end
     end
     line_rd_rsp_valid <= 1'b0;
     begin
@@ -1206,7 +1212,7 @@ module tb;
         r.tag = 4'(ev_line_rd[pick].c);
         r.error = !fair_mode && ev_line_rd[pick].a == ErrSeq && rnd(25);
         for (int e = 0; e < BtLineEntries; e++) begin
-          r.data[e*16+:16] = 16'(page_of(ev_line_rd[pick].a, ev_line_rd[pick].b * 32 + e));
+          r.data[e*16+:16] = 16'(line_rd_snap[ev_line_rd[pick].c][e]);
         end
         line_rd_rsp_valid <= 1'b1;
         line_rd_rsp <= r;
@@ -1240,22 +1246,30 @@ module tb;
       int key = (int'(map_cur.seq)) * 1024 + int'(map_cur.block);
       if (!map_busy) fail("map response without a request");
       if (map_rsp.error) fail("map error");
-      if (map_cur.op == MAP_READ && int'(map_rsp.page) != bt_ref[key]) fail("map read differs");
-      if (map_cur.op == MAP_WRITE) bt_ref[key] = int'(map_cur.page);
+      if (map_cur.op == MAP_READ && int'(map_rsp.page) != map_expect) fail("map read differs");
       map_busy = 1'b0;
     end
+
+    // every request takes effect in the order of acceptance; posted writes pass a waiting read
     if (map_req_valid && map_req_ready) begin
+      int key = (int'(map_req.seq)) * 1024 + int'(map_req.block);
+      if (map_req.op == MAP_READ) map_expect = bt_ref[key];
+      else bt_ref[key] = int'(map_req.page);
       map_req_valid <= 1'b0;
-    end else if (!map_req_valid && !map_busy && !fair_mode && rnd(5) && now < run_cycles) begin
+    end else if (!map_req_valid && !fair_mode && now < run_cycles && rnd(5)) begin
       map_req_t m;
-      m.op = rnd(50) ? MAP_WRITE : MAP_READ;
       m.seq = seq_t'(MapSeqBase + $urandom_range(0, 3));
       m.block = block_t'($urandom_range(0, 63));
       m.page = page_t'($urandom_range(1, 65535));
+      if (!map_busy && rnd(50)) begin
+        m.op = rnd(50) ? MAP_WRITE : MAP_READ;
+        map_cur  = m;
+        map_busy = 1'b1;
+      end else begin
+        m.op = MAP_POST;
+      end
       map_req_valid <= 1'b1;
       map_req <= m;
-      map_cur  = m;
-      map_busy = 1'b1;
     end
   endtask
 
@@ -1310,7 +1324,8 @@ module tb;
       if (directed_mode && directed_done) break;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
-          expected_fill_done.size() == 0 && !map_busy) begin
+          expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.post_valid &&
+          !u_btc.b_valid_q && !u_btc.line_wr_valid_q) begin
         break;
       end
     end
