@@ -119,14 +119,14 @@ module fk_btc
   logic [1:0] post_count;
 
   // map completion stage
-  logic b_valid_q;
-  logic b_main_q;
-  logic b_hit_q;
-  logic b_fresh_q;
-  logic b_err_q;
-  map_req_t b_q;
-  line_idx_t b_line_q;
-  logic [HbmDataW-1:0] b_data_q;
+  logic retire_valid_q;
+  logic retire_main_q;
+  logic retire_hit_q;
+  logic retire_fresh_q;
+  logic retire_err_q;
+  map_req_t retire_req_q;
+  line_idx_t retire_line_q;
+  logic [HbmDataW-1:0] retire_data_q;
   logic map_rsp_valid_q;
   map_rsp_t map_rsp_q;
 
@@ -197,7 +197,7 @@ module fk_btc
       post_match[l] = !line_free[l] && (line_seq_q[l] == post_head.seq) &&
           (line_tag_q[l] == line_of(post_head.block));
       map_busy[l] = (main_valid_q && main_match[l]) || (post_valid && post_match[l]) ||
-          (b_valid_q && b_hit_q && (b_line_q == line_idx_t'(l)));
+          (retire_valid_q && retire_hit_q && (retire_line_q == line_idx_t'(l)));
       scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
           (line_tag_q[l] == scan_line);
       prefetch_match[l] = !line_free[l] && (line_seq_q[l] == prefetch_seq_q) &&
@@ -314,20 +314,24 @@ module fk_btc
   assign post_filling = |(post_match & ~line_valid);
   assign post_err = line_err_q[post_line];
   assign post_behind_main = main_valid_q && (posts_ahead_q == '0) && (main_q.seq == post_head.seq) &&
-      (line_of(main_q.block) == line_of(post_head.block));
+      (line_of(
+      main_q.block
+  ) == line_of(
+      post_head.block
+  ));
 
   // a posted write drops an idle line and writes around it, so a hit costs no line RAM cycle
   assign post_droppable = (line_pend_q[post_line] == '0) && (line_pin_q[post_line] == '0) &&
-      !(tr_valid_q && tr_match[post_line]) && !(b_valid_q && b_hit_q && (b_line_q == post_line));
+      !(tr_valid_q && tr_match[post_line]) && !(retire_valid_q && retire_hit_q && (retire_line_q == post_line));
   assign post_rmw = post_hit && !post_err && !post_droppable;
 
   // line RAM port: fills, then map writes, then translations, then map reads
   logic fill_write;
   line_idx_t fill_line;
-  logic b_done;
-  logic b_write;
-  logic b_ram_write;
-  logic b_free;
+  logic retire_done;
+  logic retire_write;
+  logic retire_ram_write;
+  logic retire_free;
   logic tr_hit;
   line_idx_t tr_line;
   logic tr_read;
@@ -341,25 +345,25 @@ module fk_btc
   assign fill_line = rd_trk_line_q[line_rd_rsp_i.tag];
 
   // completion: an answer, a line write and an HBM write, whichever the request needs
-  assign b_write = b_q.op != MAP_READ && !(b_main_q && b_err_q);
-  assign b_done = b_valid_q && !b_fresh_q && (!b_write || (wr_tag_valid &&
-      (!line_wr_valid_q || line_wr_ready_i) && !(b_hit_q && fill_write)));
-  assign b_ram_write = b_done && b_write && b_hit_q;
-  assign b_free = !b_valid_q || b_done;
+  assign retire_write = retire_req_q.op != MAP_READ && !(retire_main_q && retire_err_q);
+  assign retire_done = retire_valid_q && !retire_fresh_q && (!retire_write || (wr_tag_valid &&
+      (!line_wr_valid_q || line_wr_ready_i) && !(retire_hit_q && fill_write)));
+  assign retire_ram_write = retire_done && retire_write && retire_hit_q;
+  assign retire_free = !retire_valid_q || retire_done;
 
   assign tr_hit = tr_valid_q && (|(tr_match & line_valid));
-  assign tr_read = tr_hit && !fill_write && !b_ram_write && !rd_valid_q &&
+  assign tr_read = tr_hit && !fill_write && !retire_ram_write && !rd_valid_q &&
       (!task_valid_q || task_ready_i);
 
   // a line read in the completion stage is not read again before it is written
   logic ram_read_free;
 
-  assign ram_read_free = !fill_write && !b_ram_write && !tr_read;
-  assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && b_free && ram_read_free &&
-      !(b_valid_q && b_hit_q && (b_line_q == main_line));
+  assign ram_read_free = !fill_write && !retire_ram_write && !tr_read;
+  assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && retire_free && ram_read_free &&
+      !(retire_valid_q && retire_hit_q && (retire_line_q == main_line));
   assign post_through = !post_hit || post_err || post_droppable;
-  assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && b_free &&
-      (post_through || (ram_read_free && !(b_valid_q && b_hit_q && (b_line_q == post_line))));
+  assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && retire_free &&
+      (post_through || (ram_read_free && !(retire_valid_q && retire_hit_q && (retire_line_q == post_line))));
   assign map_read = main_go || (post_go && post_rmw);
   assign map_read_line = main_go ? main_line : post_line;
 
@@ -379,29 +383,30 @@ module fk_btc
           (wr_trk_tag_q[k] == alloc_line);
     end
     alloc_blocked = (|trk_blocks) ||
-        (b_valid_q && b_write && (b_q.seq == alloc_seq) && (line_of(b_q.block) == alloc_line)) ||
+        (retire_valid_q && retire_write && (retire_req_q.seq == alloc_seq) && (line_of(
+        retire_req_q.block) == alloc_line)) ||
         (post_go && post_through && (post_head.seq == alloc_seq) &&
          (line_of(post_head.block) == alloc_line));
   end
 
   // merged line of a write, or the entry alone for a write around the cache
   logic [HbmDataW-1:0] map_merged;
-  logic [HbmDataW-1:0] b_entry_data;
+  logic [HbmDataW-1:0] retire_entry_data;
   always_comb begin
     map_merged = ram_rdata;
-    map_merged[32'(entry_of(b_q.block))*EntryBits+:EntryBits] = b_q.page;
-    b_entry_data = '0;
-    b_entry_data[32'(entry_of(b_q.block))*EntryBits+:EntryBits] = b_q.page;
+    map_merged[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
+    retire_entry_data = '0;
+    retire_entry_data[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
   end
 
   always_comb begin
-    ram_req = fill_write || b_ram_write || tr_read || map_read;
-    ram_we = fill_write || b_ram_write;
-    ram_wdata = fill_write ? line_rd_rsp_i.data : b_data_q;
+    ram_req = fill_write || retire_ram_write || tr_read || map_read;
+    ram_we = fill_write || retire_ram_write;
+    ram_wdata = fill_write ? line_rd_rsp_i.data : retire_data_q;
     if (fill_write) begin
       ram_addr = fill_line;
-    end else if (b_ram_write) begin
-      ram_addr = b_line_q;
+    end else if (retire_ram_write) begin
+      ram_addr = retire_line_q;
     end else if (tr_read) begin
       ram_addr = tr_line;
     end else begin
@@ -492,14 +497,14 @@ module fk_btc
       main_valid_q <= 1'b0;
       main_q <= '0;
       posts_ahead_q <= '0;
-      b_valid_q <= 1'b0;
-      b_main_q <= 1'b0;
-      b_hit_q <= 1'b0;
-      b_fresh_q <= 1'b0;
-      b_err_q <= 1'b0;
-      b_q <= '0;
-      b_line_q <= '0;
-      b_data_q <= '0;
+      retire_valid_q <= 1'b0;
+      retire_main_q <= 1'b0;
+      retire_hit_q <= 1'b0;
+      retire_fresh_q <= 1'b0;
+      retire_err_q <= 1'b0;
+      retire_req_q <= '0;
+      retire_line_q <= '0;
+      retire_data_q <= '0;
       map_rsp_valid_q <= 1'b0;
       map_rsp_q <= '0;
       line_rd_valid_q <= 1'b0;
@@ -602,7 +607,7 @@ module fk_btc
       end
       for (int l = 0; l < BtcLines; l++) begin
         line_pend_q[l] <= line_pend_q[l] +
-            WrCountW'(b_ram_write && (b_line_q == line_idx_t'(l))) -
+            WrCountW'(retire_ram_write && (retire_line_q == line_idx_t'(l))) -
             WrCountW'(line_wr_rsp_valid_i && wr_trk_cached_q[line_wr_rsp_i.tag] &&
                       (wr_trk_line_q[line_wr_rsp_i.tag] == line_idx_t'(l)));
       end
@@ -630,42 +635,45 @@ module fk_btc
 
       // completion stage
       if (main_go || post_go) begin
-        b_valid_q <= 1'b1;
-        b_main_q <= main_go;
-        b_q <= main_go ? main_q : post_head;
-        b_hit_q <= map_read;
-        b_fresh_q <= map_read;
-        b_line_q <= map_read_line;
-        b_err_q <= main_go && main_err;
-      end else if (b_done) begin
-        b_valid_q <= 1'b0;
-      end else if (b_valid_q) begin
-        b_fresh_q <= 1'b0;
+        retire_valid_q <= 1'b1;
+        retire_main_q  <= main_go;
+        retire_req_q   <= main_go ? main_q : post_head;
+        retire_hit_q   <= map_read;
+        retire_fresh_q <= map_read;
+        retire_line_q  <= map_read_line;
+        retire_err_q   <= main_go && main_err;
+      end else if (retire_done) begin
+        retire_valid_q <= 1'b0;
+      end else if (retire_valid_q) begin
+        retire_fresh_q <= 1'b0;
       end
-      if (b_valid_q && b_fresh_q) begin
-        b_data_q <= (b_q.op == MAP_READ) ? ram_rdata : map_merged;
+      if (retire_valid_q && retire_fresh_q) begin
+        retire_data_q <= (retire_req_q.op == MAP_READ) ? ram_rdata : map_merged;
       end
 
-      if (b_done && b_write) begin
+      if (retire_done && retire_write) begin
         wr_trk_valid_q[wr_tag] <= 1'b1;
-        wr_trk_cached_q[wr_tag] <= b_hit_q;
-        wr_trk_line_q[wr_tag] <= b_line_q;
-        wr_trk_seq_q[wr_tag] <= b_q.seq;
-        wr_trk_tag_q[wr_tag] <= line_of(b_q.block);
+        wr_trk_cached_q[wr_tag] <= retire_hit_q;
+        wr_trk_line_q[wr_tag] <= retire_line_q;
+        wr_trk_seq_q[wr_tag] <= retire_req_q.seq;
+        wr_trk_tag_q[wr_tag] <= line_of(retire_req_q.block);
         line_wr_valid_q <= 1'b1;
-        line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({b_q.seq, line_of(b_q.block), 6'b0});
-        line_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(b_q.block)));
-        line_wr_q.data <= b_hit_q ? b_data_q : b_entry_data;
+        line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({retire_req_q.seq, line_of(
+            retire_req_q.block
+        ), 6'b0});
+        line_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(retire_req_q.block)));
+        line_wr_q.data <= retire_hit_q ? retire_data_q : retire_entry_data;
         line_wr_q.tag <= 4'(wr_tag);
       end
-      if (b_done && b_main_q) begin
+      if (retire_done && retire_main_q) begin
         map_rsp_valid_q <= 1'b1;
-        map_rsp_q.error <= b_err_q;
-        map_rsp_q.page <= (b_q.op == MAP_READ) ?
-            b_data_q[32'(entry_of(b_q.block))*EntryBits+:EntryBits] : b_q.page;
+        map_rsp_q.error <= retire_err_q;
+        map_rsp_q.page <= (retire_req_q.op == MAP_READ) ? retire_data_q[32'(entry_of(
+            retire_req_q.block
+        ))*EntryBits+:EntryBits] : retire_req_q.page;
         // a failed line is dropped so the next access reads it again
-        if (b_err_q && (line_pend_q[b_line_q] == '0) && !(tr_valid_q && tr_match[b_line_q])) begin
-          line_state_q[b_line_q] <= LINE_FREE;
+        if (retire_err_q && (line_pend_q[retire_line_q] == '0) && !(tr_valid_q && tr_match[retire_line_q])) begin
+          line_state_q[retire_line_q] <= LINE_FREE;
         end
       end
     end
@@ -693,7 +701,7 @@ module fk_btc
   `FK_ASSERT(tr_single_match, $onehot0(tr_match))
   `FK_ASSERT(main_single_match, $onehot0(main_match))
   `FK_ASSERT(post_single_match, $onehot0(post_match))
-  `FK_ASSERT(map_write_tracked, b_done && b_write |-> wr_tag_valid)
+  `FK_ASSERT(map_write_tracked, retire_done && retire_write |-> wr_tag_valid)
   `FK_ASSERT(map_read_not_written, map_read |-> !ram_we)
   `FK_ASSERT(post_no_refill, post_go |-> !post_filling)
   `FK_ASSERT(victim_not_busy,

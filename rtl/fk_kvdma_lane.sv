@@ -228,8 +228,7 @@ module fk_kvdma_lane
   assign vfy_ready_o = ar_load;
   assign md_ready_o = other_load;
   assign scale_queue_pop = other_load && !md_valid_i && scale_queue_valid;
-  assign kv_queue_pop = other_load && !md_valid_i && !scale_queue_valid &&
-      kv_queue_valid;
+  assign kv_queue_pop = other_load && !md_valid_i && !scale_queue_valid && kv_queue_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

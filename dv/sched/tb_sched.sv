@@ -1325,7 +1325,7 @@ module tb;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
           expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.post_valid &&
-          !u_btc.b_valid_q && !u_btc.line_wr_valid_q) begin
+          !u_btc.retire_valid_q && !u_btc.line_wr_valid_q) begin
         break;
       end
     end
