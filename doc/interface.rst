@@ -1417,10 +1417,22 @@ verify read                 data at the HBM read port within ``VERIFY_WAIT`` -
                             presented
 header token beat write     B response within P - 16 cycles after the end of
                             the node step that allocated the page
+block-table entry write     B response within P - 16 cycles after the end of
+                            the node step that mapped the block
 token block of block b + 2  fetched when the node step of block b ends, and
                             returned by host memory early enough to be
                             fingerprinted within one period
 =========================== ==================================================
+
+Every lookup in flight needs one token block from host memory in each period.
+A token block is four beats of the host read port, and the engine keeps at
+most four token-block reads outstanding, so the last limit holds only when
+the period covers four beats and a quarter of a host read latency for each
+lookup in flight. A shorter period does not feed 16 lookups: at P = 44 with a
+host read latency of 20 cycles they fall behind their slots
+(``make test-top-nodestep-large``). The engine writes the block-table entries
+of a lookup without reading their lines from HBM, so a failed line read never
+loses one of them.
 
 When a verify read's data is late, its step waits for the same point of the
 next period, and the lookup continues one period later in its own slot.

@@ -89,13 +89,16 @@ lru_req           pgm to lru      INSERT at the tail, UNLINK, or POP the head;
                                   cycle is dropped, because fk_pgm learns the
                                   popped page only from the answer, and fk_pgm
                                   sends no UNLINK of a page it knows is popped
-map_req           pgm to btc      READ or WRITE one block-table entry; answered in
-                                  order; a WRITE is answered once every later
-                                  translation will see it, before HBM
-                                  acknowledges the line write; at most seven
-                                  requests of commands and lookups are
-                                  outstanding, so a check's read is never more
-                                  than seven behind
+map_req           pgm to btc      READ, WRITE or POST one block-table entry;
+                                  READ and WRITE are answered in order, and a
+                                  WRITE once every later translation will see
+                                  it, before HBM acknowledges the line write;
+                                  at most seven READs and WRITEs of commands
+                                  are outstanding, so a check's read is never
+                                  more than seven behind; a POST (a node
+                                  step's entry) is never answered and is
+                                  accepted one a cycle while a READ or WRITE
+                                  waits for its line
 check             sched to pgm    packet check against the sequence table, sent
                                   when the header is accepted; answers status,
                                   anchor, the anchor's depth in blocks and, for
@@ -243,11 +246,63 @@ is never inserted twice. A lookup completes at the read cycle one period after
 its last step, once its token fetches are answered and its header writes
 acknowledged.
 
+The verify reads of consecutive slots reach fk_kvdma two cycles apart, which
+is the rate of lane 0's address register. fk_kvdma therefore loads no other
+read into that register in the cycle before a verify read arrives, so every
+verify read leaves at its slot's cycle whatever K/V, line or scale reads are
+queued on lane 0.
+
 The unit is split into ``fk_rtree`` (period counter, slot arbitration, step
 port, completions), ``fk_rtree_ctx`` (one lookup slot), ``fk_rtree_node``
 (node table access, compare and node commands), ``fk_rtree_mem`` (token
 fetch, fingerprints, verify reads and header writes), ``fk_rtree_table``,
 ``fk_rtree_crc`` and ``fk_rtree_hdr``.
+
+Block-table writes of lookups
+-----------------------------
+
+Every ACQUIRE or ALLOC that succeeds maps one block, and fk_pgm pushes the
+entry into its step-map queue from the last stage of the record pipeline. The slot schedule
+places a slot's two step-port cycles 7 cycles apart, and a lookup maps at
+most one block per period, so in any P - 7 cycles at most 16 entries are
+pushed. The queue holds 32 entries, the entries of two such windows, because
+the entries of one window can still wait for write trackers that the
+previous window's writes hold. ``step_map_no_overflow`` asserts that it never
+overflows.
+
+fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
+before any command access. A POST takes no place in the tag queue and gets no
+answer, so it never waits behind the answers of earlier requests. fk_btc
+takes POSTs into a two-entry buffer beside the register that holds the one
+READ or WRITE in progress, and both feed one completion stage.
+
+================================ ===============================================
+line state of the entry          what a POST does
+================================ ===============================================
+not held                         writes the entry to HBM with a two-byte strobe
+held, no job pin, no write       drops the line, then writes as above
+outstanding, not being
+translated
+held with a read error           writes as above and leaves the line
+held and in use                  reads the line, merges the entry and writes the
+                                 whole line through (three line-RAM cycles)
+being filled                     waits until the fill has landed
+================================ ===============================================
+
+A POST that writes around the cache takes one cycle of the completion stage.
+The node steps write the entries of the lookup's own sequence, which no job
+holds while the lookup runs, so in practice every POST takes that path and
+the queue drains one entry a cycle while the HBM write port accepts and one
+of the 16 write trackers is free.
+
+A line is never read from HBM while a write to its address is in the
+completion stage, leaves in the same cycle, or waits for its B response. The
+write trackers keep the sequence and line of every write for this, so a line
+fill never returns data older than a write that the cache has accepted.
+Requests keep their order where they meet on one line: a POST taken before a
+READ or WRITE leaves first, and a POST taken after one waits for it only when
+both are on the same line. A READ or WRITE that misses allocates a line and
+waits for it, while POSTs to other lines go past it.
 
 Shared parts
 ------------
