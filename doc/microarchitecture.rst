@@ -262,9 +262,9 @@ Block-table writes of lookups
 -----------------------------
 
 Every ACQUIRE or ALLOC that succeeds maps one block, and fk_pgm pushes the
-entry into its step-map queue from the last stage of the record pipeline. The slot schedule
-places a slot's two step-port cycles 7 cycles apart, and a lookup maps at
-most one block per period, so in any P - 7 cycles at most 16 entries are
+entry into its step-map queue from the last stage of the record pipeline. The
+slot schedule places a slot's two step-port cycles 7 cycles apart, and a
+lookup maps at most one block per period, so in any P - 7 cycles at most 16 entries are
 pushed. The queue holds 32 entries, the entries of two such windows, because
 the entries of one window can still wait for write trackers that the
 previous window's writes hold. ``step_map_no_overflow`` asserts that it never
@@ -276,23 +276,24 @@ answer, so it never waits behind the answers of earlier requests. fk_btc
 takes POSTs into a two-entry buffer beside the register that holds the one
 READ or WRITE in progress, and both feed one completion stage.
 
+A line is idle when no job pins it, no write to it is outstanding and no
+translation is reading it.
+
 ================================ ===============================================
-line state of the entry          what a POST does
+line that holds the entry        what a POST does
 ================================ ===============================================
 not held                         writes the entry to HBM with a two-byte strobe
-held, no job pin, no write       drops the line, then writes as above
-outstanding, not being
-translated
 held with a read error           writes as above and leaves the line
-held and in use                  reads the line, merges the entry and writes the
+held and idle                    drops the line, then writes as above
+held and not idle                reads the line, merges the entry and writes the
                                  whole line through (three line-RAM cycles)
 being filled                     waits until the fill has landed
 ================================ ===============================================
 
 A POST that writes around the cache takes one cycle of the completion stage.
 The node steps write the entries of the lookup's own sequence, which no job
-holds while the lookup runs, so in practice every POST takes that path and
-the queue drains one entry a cycle while the HBM write port accepts and one
+holds while the lookup runs, so their POSTs take that path and the queue
+drains one entry a cycle while the HBM write port accepts and one
 of the 16 write trackers is free.
 
 A line is never read from HBM while a write to its address is in the
