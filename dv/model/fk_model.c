@@ -74,6 +74,7 @@ static int g_heads;
 static int g_low_watermark;
 static int g_high_watermark;
 static int g_lookup_reserve;
+static int g_lazy_eviction;
 static tenant_cfg_t g_cfg[MAX_TENANTS];
 static int g_teardown[MAX_TENANTS];
 
@@ -850,6 +851,10 @@ static void evict_head(void) {
 static void background_evict(void) {
   int target = g_free_len < g_low_watermark ? g_high_watermark : 0;
 
+  if (g_lazy_eviction) {
+    return;
+  }
+
   if (target < g_lookup_reserve) {
     target = g_lookup_reserve;
   }
@@ -895,6 +900,12 @@ static int take_page(int page, int tenant) {
 static int alloc_page(int tenant, int seq, int block, int lookup) {
   int hint = hint_for(seq, block);
 
+  /* the engine's background eviction has already reached the hinted page */
+  if (g_lazy_eviction && hint >= 0 && hint < g_pages && g_page[hint].on_lru) {
+    while (g_page[hint].on_lru) {
+      evict_head();
+    }
+  }
   if (lookup ? g_free_len == 0 : command_pages() == 0) {
     return NIL;
   }
@@ -1044,6 +1055,7 @@ int fk_model_init(int build) {
   g_low_watermark = 64;
   g_high_watermark = 128;
   g_lookup_reserve = 16;
+  g_lazy_eviction = 0;
 
   memset(g_page, 0, sizeof g_page);
   g_free_len = 0;
@@ -1112,6 +1124,19 @@ void fk_cfg_global(int heads, int low_watermark, int high_watermark, int lookup_
   g_low_watermark = low_watermark;
   g_high_watermark = high_watermark;
   g_lookup_reserve = lookup_reserve;
+}
+
+void fk_cfg_eviction(int lazy) { g_lazy_eviction = lazy != 0; }
+
+int fk_evict_to(int free_pages) {
+  while (g_free_len < free_pages && g_lru_len > 0) {
+    evict_head();
+  }
+  if (g_free_len != free_pages) {
+    set_error("free pages after eviction differ from the engine", g_free_len, free_pages);
+    return 1;
+  }
+  return 0;
 }
 
 void fk_cfg_tenant(int tenant, int weight, int quota, int reserve, int domain, int pin_budget) {

@@ -123,6 +123,8 @@ int fk_att_compute(int ctx_len, const unsigned short *q, const unsigned char *k,
 int fk_model_init(int build);
 void fk_cfg_global(int heads, int low_watermark, int high_watermark, int lookup_reserve);
 void fk_cfg_tenant(int tenant, int weight, int quota, int reserve, int domain, int pin_budget);
+void fk_cfg_eviction(int lazy);
+int fk_evict_to(int free_pages);
 int fk_num_pages(void);
 int fk_num_seqs(void);
 int fk_num_tenants(void);
@@ -133,6 +135,15 @@ int fk_num_tenants(void);
  * lookup reserve of 16, and for every tenant weight 1, quota 0, reserve 0,
  * domain equal to its index and pin budget 0. Settings passed to the model
  * are the active ones, so call it when an apply has taken effect.
+ *
+ * fk_cfg_eviction(1) stops the model's own background eviction, for
+ * traffic in which the engine evicts while commands overlap. The model
+ * then evicts only when the engine shows it: a hinted page that is
+ * EVICTABLE in the model is reached by evicting from the LRU head, and
+ * fk_evict_to evicts from the head until the model has as many FREE pages
+ * as the engine reports. fk_evict_to returns 1 when the model already has
+ * more FREE pages than that, or runs out of EVICTABLE ones, so eviction
+ * out of LRU order shows up there. fk_model_init restores the default.
  */
 
 /* commands, applied whole in the order the testbench sees them */
