@@ -441,20 +441,69 @@ up to the tail, and ``SQ_HEAD`` advances once a descriptor has been read, so
 the slots before ``SQ_HEAD`` may be reused. The SQ is empty when the two
 indices are equal, so it holds at most N - 1 descriptors.
 
-The engine writes each completion at ``CQ_TAIL`` and advances ``CQ_TAIL``
-once the write has been acknowledged. Software consumes entries from
-``CQ_HEAD`` and writes the index after the last consumed entry to
-``CQ_HEAD``. The engine keeps the unconsumed entries plus the commands in
+The engine writes each completion at the next free CQ index and advances
+``CQ_TAIL`` once the write has been acknowledged. Completion writes of one
+tenant are issued and acknowledged in CQ index order. Software consumes
+entries from ``CQ_HEAD`` and writes the index after the last consumed entry
+to ``CQ_HEAD``. The engine keeps the unconsumed entries plus the commands in
 flight at no more than N - 1. A command therefore takes completion space
 before it starts, and a full CQ stalls that tenant's ring only.
 
 The phase bit of a completion entry is 1 during the first pass over the CQ
-after ``RING_SIZE`` is written, and it inverts at every wrap of ``CQ_TAIL`` to
-index 0. Software can find new entries either by the phase bit or by reading
-``CQ_TAIL``.
+after ``RING_SIZE`` is written, and it inverts at every wrap to index 0.
+Software can find new entries either by the phase bit or by reading
+``CQ_TAIL``. An entry found by its phase bit can be seen in host memory
+before its write is acknowledged and ``CQ_TAIL`` passes it, so ``CQ_HEAD``
+accepts every index up to the one after the last entry whose write the
+engine has issued (see `Ring window`_).
 
-``irq_o[t]`` is high while ``IRQ.ENABLE`` of tenant t is set and its
-``CQ_HEAD`` differs from ``CQ_TAIL``.
+``irq_o[t]`` is high while ``IRQ.ENABLE`` of tenant t is set and ``CQ_TAIL``
+is ahead of ``CQ_HEAD``, that is (``CQ_TAIL`` - ``CQ_HEAD``) mod N is not
+zero and ``CQ_HEAD`` has not been moved past ``CQ_TAIL`` by software.
+
+Ring faults
+~~~~~~~~~~~
+
+A read error on a descriptor fetch or a write error on a completion write is
+a ring fault. It sets ``RING_STATUS.FAULT``, counts once in
+``RING_FAULT_COUNT`` and sets ``ERR_STATUS.RING_FAULT``. From then on the
+tenant's ring fetches no descriptor until ``RING_SIZE`` is written. Every
+command whose descriptor was fetched before the fault still runs to its end,
+so every command either has not been fetched or gets exactly one completion
+entry. The descriptor whose read failed was not fetched, and ``SQ_HEAD``
+stays at its index.
+
+After a descriptor read error the completion ring works as usual. After a
+completion write error the tenant's completions are held instead:
+
+* ``CQ_TAIL`` stays at the index of the entry whose write failed.
+* Completion writes already issued behind the failed one are still made, but
+  ``CQ_TAIL`` does not pass them and their entries are not valid, whatever
+  their phase bit.
+* Every completion of the tenant from the failed one on, the failed one
+  included, is held by the engine and counted in ``CQ_HELD``.
+* ``RING_STATUS.HOLD`` is 1.
+
+Entries before ``CQ_TAIL`` are valid, so a driver that has seen
+``RING_STATUS.FAULT`` reads ``CQ_TAIL`` and stops there rather than trusting
+phase bits. Other tenants' rings are not affected by a fault.
+
+A faulted ring is recovered as follows:
+
+#. Wait until ``RING_STATUS.IDLE`` is 1. A faulted ring becomes idle once no
+   command of the tenant is in flight, whatever ``SQ_HEAD`` and ``SQ_TAIL``
+   hold. A held completion does not count as in flight.
+#. Consume the valid entries, up to ``CQ_TAIL``. The descriptors from
+   ``SQ_HEAD`` up to ``SQ_TAIL`` were not fetched and have no effect.
+#. Correct ``SQ_BASE`` or ``CQ_BASE`` if they caused the fault, and write
+   ``RING_SIZE``. This clears ``FAULT`` and ``HOLD`` and starts both rings at
+   index 0, with the held completions first. They are written at CQ indices
+   0 to ``CQ_HELD`` - 1, in any order, and ``CQ_HELD`` counts down as they
+   are written.
+#. Submit the descriptors that were not fetched again.
+
+A write of ``RING_SIZE`` is refused while ``CQ_HELD`` is not below the new
+N, because the held completions must fit the new ring.
 
 Command descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -597,7 +646,7 @@ APB access
 
 Every register outside the ring window completes with no wait state: PREADY is
 high in the first cycle of the access phase. An access to the ring window
-(tenant offsets 0x40 to 0x68) is passed to the ring logic and takes at least
+(tenant offsets 0x40 to 0x6C) is passed to the ring logic and takes at least
 one wait state. The APB is available from the first cycle after reset.
 
 An access completes with PSLVERR high, and changes nothing, when:
@@ -885,9 +934,14 @@ The engine uses the active copy.
      - RING_STATUS
      - RO, ring
      - 1
-     - 0 IDLE, 1 FAULT, 2 TEARDOWN
+     - 0 IDLE, 1 FAULT, 2 TEARDOWN, 3 HOLD
+   * - 0x6C
+     - CQ_HELD
+     - RO, ring
+     - 0
+     - 6:0 completions held after a completion write error
 
-Offsets 0x20 to 0x3C and 0x6C to 0x7C are undefined.
+Offsets 0x20 to 0x3C and 0x70 to 0x7C are undefined.
 
 Shadow and apply
 ~~~~~~~~~~~~~~~~
@@ -910,24 +964,31 @@ Ring window
 ~~~~~~~~~~~
 
 The ring registers are kept by the command-ring logic and are reached
-through the ring window, tenant offsets 0x40 to 0x68. They are not shadowed.
+through the ring window, tenant offsets 0x40 to 0x6C. They are not shadowed.
 
 * ``SQ_BASE``, ``CQ_BASE`` and ``RING_SIZE`` can be written only while
   ``RING_STATUS.IDLE`` is 1, and a write at another time is refused. A write
   of ``RING_SIZE`` outside 2 to 12 is refused.
 * A write of ``RING_SIZE`` (even of the same value) sets ``SQ_HEAD``,
   ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, sets the next phase to 1,
-  discards unconsumed completions and clears ``RING_STATUS.FAULT``.
+  discards unconsumed entries, clears ``RING_STATUS.FAULT`` and
+  ``RING_STATUS.HOLD``, and writes the held completions from index 0 on (see
+  `Ring faults`_). It is refused while ``CQ_HELD`` is 2^(new value) or more.
 * ``SQ_TAIL`` accepts an index below N that moves the tail forward or leaves
   it, that is (new - ``SQ_HEAD``) mod N is at least (old - ``SQ_HEAD``) mod
   N. Other values are refused.
 * ``CQ_HEAD`` accepts an index below N that lies from the current
-  ``CQ_HEAD`` to ``CQ_TAIL``, that is (new - old) mod N is at most
-  (``CQ_TAIL`` - old) mod N. Other values are refused.
-* ``RING_STATUS.IDLE`` is 1 when ``SQ_HEAD`` equals ``SQ_TAIL`` and no command
-  of the tenant is in flight. ``FAULT`` is set by a ring fault, and the ring
-  fetches nothing more until ``RING_SIZE`` is written. ``TEARDOWN`` is 1 while
-  the tenant is being torn down.
+  ``CQ_HEAD`` to the index after the last entry whose write has been issued
+  on the host port (its AW handshake), that is (new - old) mod N is at most
+  (issued - old) mod N. Other values are refused. The accepted range always
+  includes ``CQ_TAIL``.
+* ``RING_STATUS.IDLE`` is 1 when no command of the tenant is in flight and
+  either ``SQ_HEAD`` equals ``SQ_TAIL`` or ``FAULT`` is 1. A command is in
+  flight from its descriptor fetch until its completion write is
+  acknowledged or its completion is held. ``FAULT`` is set by a ring fault,
+  and ``HOLD`` by a completion write error. ``TEARDOWN`` is 1 while the
+  tenant is being torn down.
+* ``CQ_HELD`` counts the held completions of the tenant.
 
 Teardown register
 ~~~~~~~~~~~~~~~~~
@@ -1346,7 +1407,12 @@ and a test must accept each of them.
    * - APB and the rings
      - A doorbell is seen by the ring logic when its APB access completes.
        ``CQ_TAIL`` advances only after the completion write is acknowledged,
-       and the interrupt follows ``CQ_TAIL``.
+       and the interrupt follows ``CQ_TAIL``. A ``CQ_HEAD`` write and a
+       completion write of the same entry may meet in any order.
+   * - ring fault and commands in flight
+     - Commands fetched before the fault complete. Which of them are written
+       before a completion write error and which are held is free, and the
+       held ones are written after ``RING_SIZE`` in any order.
 
 Teardown
 --------
@@ -1390,8 +1456,9 @@ Errors
    * - other write error (appended token, header, block table)
      - counted; MEM_WRITE; the data in HBM is undefined
    * - error on a descriptor fetch or a completion write
-     - ring fault: RING_FAULT, and the ring stops until ``RING_SIZE`` is
-       written
+     - ring fault: RING_FAULT; the ring fetches nothing until ``RING_SIZE``
+       is written, and after a completion write error the tenant's
+       completions are held (see `Ring faults`_)
    * - packet refused by packet checks 1 to 8
      - PACKET
    * - undefined APB access

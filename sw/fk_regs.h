@@ -60,6 +60,7 @@
 #define FK_TEN_CQ_TAIL 0x60u
 #define FK_TEN_IRQ 0x64u
 #define FK_TEN_RING_STATUS 0x68u
+#define FK_TEN_CQ_HELD 0x6Cu
 
 /* BUILD fields */
 #define FK_BUILD_TENANTS_MASK 0x000000FFu
@@ -125,6 +126,17 @@
 #define FK_RING_STATUS_IDLE 0x00000001u
 #define FK_RING_STATUS_FAULT 0x00000002u
 #define FK_RING_STATUS_TEARDOWN 0x00000004u
+#define FK_RING_STATUS_HOLD 0x00000008u
+#define FK_CQ_HELD_MASK 0x0000007Fu
+
+/*
+ * A driver that sees RING_STATUS.FAULT waits for RING_STATUS.IDLE, consumes
+ * the completions up to CQ_TAIL (not by phase bit), notes the descriptors
+ * from SQ_HEAD to SQ_TAIL, which were not fetched, and writes RING_SIZE. The
+ * CQ_HELD held completions then arrive first, at CQ indices from 0, and the
+ * unfetched descriptors are submitted again. CQ_HEAD may be written for any
+ * entry seen by its phase bit, before CQ_TAIL passes it.
+ */
 
 /* ring entries */
 #define FK_DESC_BYTES 64u
