@@ -42,11 +42,12 @@ module fk_tb_apb
   task automatic access (input bit write, input int unsigned addr, input bit [31:0] wdata, input bit [3:0] strb,
                          output bit [31:0] rdata, output bit slverr);
     int unsigned waits = 0;
+    // claimed before any wait, so callers in parallel processes take turns
     while (busy) tick();
+    busy = 1'b1;
 
     // one idle cycle after an access that ended at this edge, so no signal gets two updates in one step
     if (accesses != 0 && last_end == $time) tick();
-    busy = 1'b1;
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
