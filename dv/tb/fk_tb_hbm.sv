@@ -79,6 +79,7 @@ module fk_tb_hbm
   longint unsigned read_errors;
   longint unsigned write_errors;
   longint unsigned ar_count;
+  longint unsigned written_at[longint unsigned];
 
   fk_tb_rd_sched rd_sched[NumPorts];
   fk_tb_rd_burst rd_cur[NumPorts];
@@ -304,6 +305,7 @@ module fk_tb_hbm
             $error("hbm model: WLAST on beat %0d of a %0d-beat burst at 0x%0h", i, aw.len + 1, aw.addr);
           end
           if (aw.resp == AxiOkay) poke(aw.addr + 64 * i, data, strb);
+          written_at[(aw.addr+64*i)>>6] = cycle;
         end
         aw.due = cycle + write_latency;
         b_queue.push_back(aw);

@@ -1084,6 +1084,8 @@ module tb;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_random.svh"
+  `include "tb_top_tests_corner.svh"
 
   initial begin
     longint unsigned budget;
@@ -1114,7 +1116,7 @@ module tb;
       "r2": test_r2();
       "r5": test_r5();
       "teardown": test_teardown();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: run_corner_test(test_name);
     endcase
 
     errors += sb.errors + check_errors;

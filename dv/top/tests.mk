@@ -23,6 +23,39 @@ TOP_SEED_r2 := 113
 TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
 
+# corner cases, random traffic on fixed seeds, and the small build's share of the large build's tests
+TOP_TESTS_SMALL += accuracy l1 quota axierr
+TOP_TESTS_LARGE += random1 random2 random3
+TOP_TESTS_SMALL += random1 random2 random3
+TOP_SEED_random1 := 131
+TOP_SEED_random2 := 132
+TOP_SEED_random3 := 133
+TOP_TESTS_LARGE += exhaust isolation lruorder pins quotawm
+TOP_TESTS_SMALL += exhaust isolation lruorder pins quotawm
+TOP_SEED_exhaust := 134
+TOP_SEED_isolation := 135
+TOP_SEED_lruorder := 136
+TOP_SEED_pins := 137
+TOP_SEED_quotawm := 138
+TOP_TESTS_LARGE += lookupzero
+TOP_TESTS_SMALL += lookupzero
+TOP_SEED_lookupzero := 139
+TOP_TESTS_LARGE += tdlookup
+TOP_TESTS_SMALL += tdlookup
+TOP_SEED_tdlookup := 140
+TOP_TESTS_LARGE += wrfence cqfull
+TOP_TESTS_SMALL += wrfence cqfull
+TOP_SEED_wrfence := 141
+TOP_SEED_cqfull := 142
+TOP_TESTS_LARGE += midreset axilanes
+TOP_TESTS_SMALL += midreset axilanes
+TOP_SEED_midreset := 143
+TOP_SEED_axilanes := 144
+TOP_TESTS_LARGE += ringfault shared1024
+TOP_TESTS_SMALL += ringfault
+TOP_SEED_ringfault := 145
+TOP_SEED_shared1024 := 146
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
