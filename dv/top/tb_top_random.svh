@@ -20,6 +20,8 @@ localparam int unsigned LibBlocks = 6;
 localparam int unsigned LibSeqBase = 8;
 localparam longint unsigned RandTokBase = TokBase + 64'h10_0000;
 
+string RandRequired[4] = '{"drafts across a page boundary", "rollback", "speculative copy-on-write",
+                           "prefix with hits"};
 int unsigned rand_heads;
 bit rand_trace;
 int unsigned rand_suffix_seed = 1;
@@ -38,7 +40,12 @@ function automatic void check_table_written(int unsigned tenant, int unsigned se
   done = host_aw_at[cpl_addr];
   for (int unsigned b = first_block; b < last_block; b++) begin
     longint unsigned line = bt_addr(seq, b) >> 6;
-    if (u_hbm.written_at.exists(line) && u_hbm.written_at[line] > done) begin
+    if (!u_hbm.written_at.exists(line)) begin
+      fail($sformatf("seq %0d block %0d: block-table line not yet written after the completion write at cycle %0d", seq,
+                     b, done));
+      return;
+    end
+    if (u_hbm.written_at[line] > done) begin
       fail($sformatf("seq %0d block %0d: block-table line written at cycle %0d, after the completion write at %0d",
                      seq, b, u_hbm.written_at[line], done));
       return;
@@ -110,7 +117,10 @@ task automatic rand_cmd(int unsigned tenant, int unsigned opcode, int unsigned f
   end
   count_op($sformatf("cmd %0d status %0d", opcode, cpl.status));
   if (cpl.status != ST_OK || opcode != OP_APPEND) return;
-  if (length % 16 != 0 && dut_page(seq, last_block) != old_page) mirror_copy(old_page, dut_page(seq, last_block));
+  if (length % 16 != 0 && dut_page(seq, last_block) != old_page) begin
+    mirror_copy(old_page, dut_page(seq, last_block));
+    count_op((flags != 0) ? "speculative copy-on-write" : "copy-on-write");
+  end
   for (int unsigned b = (length + 15) / 16; b < (length + count + 15) / 16; b++) fresh_scales(dut_page(seq, b));
 endtask
 
@@ -266,6 +276,9 @@ task automatic rand_tenant(int unsigned tenant, int unsigned steps);
       end
       rand_cmd(tenant, OP_FORK, 0, seq, other, 0, status);
       if (status == ST_OK) count_op((length % 16 != 0) ? "fork with a partial last page" : "fork");
+
+      // drafts into the shared, partly filled last page copy it
+      if (status == ST_OK && length % 16 != 0) rand_drafts(tenant, $urandom_range(0, 1) ? seq : other);
     end else if (pick < 54) begin
       rand_cmd(tenant, OP_PIN, 0, seq, 0, $urandom_range(pinned, (committed > pinned) ? committed : pinned), status);
     end else if (pick < 60) begin
@@ -318,10 +331,10 @@ task automatic test_random();
   start_block(2);
   rand_heads = heads;
 
-  // watermarks just below the pool, so background eviction runs once about 250 pages are in use or evictable
-  reg_write(RegLowWatermark, NumPages - 250);
-  reg_write(RegHighWatermark, NumPages - 180);
-  fk_cfg_global(int'(heads), int'(NumPages) - 250, int'(NumPages) - 180, 16);
+  // watermarks just below the pool, so background eviction runs once about 150 pages are in use or evictable
+  reg_write(RegLowWatermark, NumPages - 150);
+  reg_write(RegHighWatermark, NumPages - 100);
+  fk_cfg_global(int'(heads), int'(NumPages) - 150, int'(NumPages) - 100, 16);
   fk_cfg_eviction(1);
   for (int unsigned t = 0; t < RandTenants; t++) begin
     configure_tenant(t, 1 + t % 3, RandQuota, RandReserve, rand_domain(t), RandPinBudget, 6);
@@ -385,5 +398,8 @@ task automatic test_random();
   for (int unsigned t = 0; t < RandTenants; t++) reg_expect(treg(t, TenUsage), 0, $sformatf("USAGE of tenant %0d", t));
   foreach (rand_ops[name]) $display("random: %s: %0d", name, rand_ops[name]);
   if (fk_evictions() == 0) fail("random: background eviction never ran");
+  foreach (RandRequired[i]) begin
+    if (!rand_ops.exists(RandRequired[i])) fail($sformatf("random: no case of %s", RandRequired[i]));
+  end
   if (sb.output_checks == 0) fail("random: no decode output was compared");
 endtask
