@@ -52,8 +52,8 @@ First review
      - high
      - Every mapping is charged to the tenant that makes it. Case 4 of the
        second review refines the unit of charge to the distinct page.
-     - ``make test-top-quota-large`` (pass) and the fk_pgm unit test (``make
-       test-pgm``)
+     - ``make test-top-quota-large`` and ``test-top-quota-small`` (pass), and
+       the fk_pgm unit test (``make test-pgm``)
    * - R4
      - In a batch, a heavily weighted member issued its private page before
        the shared pages of the leader's turns. A last-task flag then
@@ -96,8 +96,8 @@ Limits and errors
      - high
      - The node stores the page's generation at insertion, and the acquire
        compares it with the page record.
-     - ``make test-top-l1-large`` (pass), the fk_rtree and fk_pgm unit tests
-       and the Murphi lifecycle model
+     - ``make test-top-l1-large`` and ``test-top-l1-small`` (pass), the
+       fk_rtree and fk_pgm unit tests and the Murphi lifecycle model
    * - L2
      - PIN of two blocks and UNPIN of one leaves the child pinned and the
        parent unpinned. After FREE the parent is on the LRU list with a
@@ -105,8 +105,9 @@ Limits and errors
      - high
      - A pinned length per sequence. Pins always cover a prefix and are
        removed deepest first.
-     - fk_pgm unit test (partial unpin, then eviction) and the Murphi lifecycle
-       model (pins cover a prefix); the top-level test is not yet written
+     - ``make test-top-pins-large`` and ``test-top-pins-small`` (pass): PIN of
+       four blocks, UNPIN to 20 and 16 tokens, FREE and eviction of every
+       page; also the fk_pgm unit test and the Murphi lifecycle model
    * - L3
      - A DECODE append to a page is still in flight when FORK copies it, or
        COMMIT(0) frees a draft page whose write is outstanding and the page is
@@ -115,9 +116,10 @@ Limits and errors
      - FORK, FREE, COMMIT, a copying APPEND and teardown wait until the
        sequence has no job slot and no outstanding write. A page becomes free
        only with no write outstanding.
-     - Murphi lifecycle model (FREE, COMMIT and FORK wait for writes) and the
-       fk_pgm unit test; the top-level test with writes held back is not yet
-       written
+     - ``make test-top-wrfence-large`` and ``test-top-wrfence-small`` (pass):
+       FORK and COMMIT(0) submitted while the memory model holds the write
+       responses back for 3,000 cycles; also the Murphi lifecycle model and
+       the fk_pgm unit test
    * - L4
      - At 8 pages, tenant B frees a prompt, allocates to its quota, then hits
        the prompt and revives four pages with no check. Tenant A, below its
@@ -126,9 +128,10 @@ Limits and errors
      - Usage is charged per mapping as in R3 and case 4. A command reserves
        its worst-case charge at start, and a refused command changes
        nothing.
-     - ``make test-top-quota-large`` (pass), the fk_pgm unit test and the C
-       model's tests (``make test-model-c``); the formal proof at 8 pages
-       covers the free list only
+     - ``make test-top-quota-large``, ``test-top-quota-small``,
+       ``test-top-quotawm-large`` and ``test-top-quotawm-small`` (pass), the
+       fk_pgm unit test and the C model's tests (``make test-model-c``); the
+       formal proof at 8 pages covers the free list only
    * - L5
      - Other tenants' misses drain the free list in one run and not in
        another. Tenant T's misses then evict inline and its node steps cost
@@ -171,8 +174,9 @@ Budgets
      - Group sums are combined exactly on one grid per head, and the score is
        reduced by the running reference with at least 32 significant bits
        before one rounding.
-     - directed case in ``make test-array``, ``make test-top-accuracy-large``
-       and the model's NumPy check (``make test-model-py``)
+     - directed case in ``make test-array``, ``make test-top-accuracy-large``,
+       ``test-top-accuracy-small`` and the model's NumPy check (``make
+       test-model-py``)
    * - B3
      - Each lane writes one beat a cycle while fk_qk and fk_pv read two
        different tasks from the same words. A single-port macro cannot serve
@@ -273,5 +277,6 @@ Second review
      - FORK sets the destination's pinned length to zero. When copy-on-write
        or its rollback remaps a pinned block, the pin moves to the newly
        mapped page.
-     - fk_pgm unit test (pins after FORK and copy-on-write) and the C model's
+     - ``make test-top-pins-large`` and ``test-top-pins-small`` (pass), the
+       fk_pgm unit test (pins after FORK and copy-on-write) and the C model's
        tests
