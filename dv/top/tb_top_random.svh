@@ -20,8 +20,12 @@ localparam int unsigned LibBlocks = 6;
 localparam int unsigned LibSeqBase = 8;
 localparam longint unsigned RandTokBase = TokBase + 64'h10_0000;
 
-string RandRequired[4] = '{"drafts across a page boundary", "rollback", "speculative copy-on-write",
-                           "prefix with hits"};
+string RandRequired[4] = '{
+    "drafts across a page boundary",
+    "rollback",
+    "speculative copy-on-write",
+    "prefix with hits"
+};
 int unsigned rand_heads;
 bit rand_trace;
 int unsigned rand_suffix_seed = 1;
@@ -41,13 +45,19 @@ function automatic void check_table_written(int unsigned tenant, int unsigned se
   for (int unsigned b = first_block; b < last_block; b++) begin
     longint unsigned line = bt_addr(seq, b) >> 6;
     if (!u_hbm.written_at.exists(line)) begin
-      fail($sformatf("seq %0d block %0d: block-table line not yet written after the completion write at cycle %0d", seq,
-                     b, done));
+      fail($sformatf(
+           "seq %0d block %0d: block-table line not yet written after the completion write at cycle %0d", seq, b, done
+           ));
       return;
     end
     if (u_hbm.written_at[line] > done) begin
-      fail($sformatf("seq %0d block %0d: block-table line written at cycle %0d, after the completion write at %0d",
-                     seq, b, u_hbm.written_at[line], done));
+      fail($sformatf(
+           "seq %0d block %0d: block-table line written at cycle %0d, after the completion write at %0d",
+           seq,
+           b,
+           u_hbm.written_at[line],
+           done
+           ));
       return;
     end
   end
@@ -111,9 +121,10 @@ task automatic rand_cmd(int unsigned tenant, int unsigned opcode, int unsigned f
   end
   status = cpl.status;
   if (rand_trace) begin
-    $display("random: %0t tenant %0d opcode %0d flags %0d seq %0d dst %0d count %0d: status %0d, length %0d to %0d, last page %0d to %0d",
-             $time, tenant, opcode, flags, seq, seq_dst, count, cpl.status, length, fk_seq_spec_len(int'(seq)), old_page,
-             (fk_seq_spec_len(int'(seq)) > 0) ? dut_page(seq, (fk_seq_spec_len(int'(seq)) - 1) / 16) : 0);
+    $display(
+        "random: %0t tenant %0d opcode %0d flags %0d seq %0d dst %0d count %0d: status %0d, length %0d to %0d, last page %0d to %0d",
+        $time, tenant, opcode, flags, seq, seq_dst, count, cpl.status, length, fk_seq_spec_len(int'(seq)), old_page,
+        (fk_seq_spec_len(int'(seq)) > 0) ? dut_page(seq, (fk_seq_spec_len(int'(seq)) - 1) / 16) : 0);
   end
   count_op($sformatf("cmd %0d status %0d", opcode, cpl.status));
   if (cpl.status != ST_OK || opcode != OP_APPEND) return;
@@ -139,8 +150,8 @@ task automatic rand_prefix(int unsigned tenant, int unsigned seq, int unsigned p
   longint unsigned cpl_addr;
 
   for (int unsigned i = 0; i < count; i++) begin
-    tokens.push_back(i < lib_blocks * 16 ? lib_token(domain, prompt, i) :
-                                           (mix32(suffix_seed * 65537 + i) & 32'h000f_ffff) | 32'h0010_0000);
+    tokens.push_back(i < lib_blocks * 16 ? lib_token(domain, prompt, i) : (mix32(suffix_seed * 65537 + i
+                     ) & 32'h000f_ffff) | 32'h0010_0000);
   end
   for (int unsigned i = 0; i < count; i += 4) begin
     host_beat_t line = '0;
@@ -159,8 +170,8 @@ task automatic rand_prefix(int unsigned tenant, int unsigned seq, int unsigned p
   foreach (tokens[i]) fk_tok_set(i, int'(tokens[i]));
   model_cmd(tenant, OP_PREFIX, 0, seq, 0, count, address, cpl);
   if (rand_trace) begin
-    $display("random: %0t tenant %0d PREFIX seq %0d count %0d: status %0d hits %0d", $time, tenant, seq, count, cpl.status,
-             cpl.hits);
+    $display("random: %0t tenant %0d PREFIX seq %0d count %0d: status %0d hits %0d", $time, tenant, seq, count,
+             cpl.status, cpl.hits);
   end
   count_op($sformatf("prefix status %0d", cpl.status));
   if (cpl.status == ST_OK) begin
@@ -178,7 +189,9 @@ task automatic rand_decodes(int unsigned tenant, int unsigned packets);
     int unsigned head = $urandom_range(0, heads - 1);
     int unsigned ctx;
     if (length < 0) length = 0;
-    case ($urandom_range(0, 19))
+    case ($urandom_range(
+        0, 19
+    ))
       0: ctx = length + 1;
       1: ctx = 0;
       default: ctx = $urandom_range(0, length);
@@ -230,8 +243,8 @@ task automatic rand_fill(int unsigned tenant, int unsigned seq);
   int unsigned tag;
   if (length <= 0) return;
   block = $urandom_range(0, (length - 1) / 16);
-  want  = fk_pkt_fill(int'(tenant), int'(seq), int'(block));
-  tag   = next_tag;
+  want = fk_pkt_fill(int'(tenant), int'(seq), int'(block));
+  tag = next_tag;
   fill_fails = 1'b1;
   send_fill(tenant, seq, block, ModeRandom, 400 + seq * 16 + block, want);
   fill_fails = 1'b0;
@@ -256,17 +269,18 @@ task automatic rand_tenant(int unsigned tenant, int unsigned steps);
       rand_cmd(tenant, OP_OPEN, 0, seq, 0, 0, status);
     end else if (pick < 6) begin
       if (length == 0 && $urandom_range(0, 3) != 0) begin
-        rand_prefix(tenant, seq, $urandom_range(0, LibPrompts - 1), $urandom_range(0, LibBlocks),
-                    $urandom_range(1, 40));
+        rand_prefix(tenant, seq, $urandom_range(0, LibPrompts - 1), $urandom_range(0, LibBlocks), $urandom_range(1, 40
+                    ));
       end else begin
         rand_cmd(tenant, OP_FREE, 0, seq, 0, 0, status);
       end
     end else if (pick < 26) begin
       if (length == 0) begin
-        rand_prefix(tenant, seq, $urandom_range(0, LibPrompts - 1), $urandom_range(0, LibBlocks),
-                    $urandom_range(0, 90));
+        rand_prefix(tenant, seq, $urandom_range(0, LibPrompts - 1), $urandom_range(0, LibBlocks), $urandom_range(0, 90
+                    ));
       end else begin
-        rand_cmd(tenant, OP_APPEND, 0, seq, 0, $urandom_range(0, 3) == 0 ? $urandom_range(100, 400) : $urandom_range(0, 40), status);
+        rand_cmd(tenant, OP_APPEND, 0, seq, 0, $urandom_range(0, 3) == 0 ? $urandom_range(100, 400) : $urandom_range(
+                 0, 40), status);
       end
     end else if (pick < 42) begin
       rand_drafts(tenant, seq);
@@ -314,7 +328,8 @@ task automatic rand_settle(string where);
     reg_read(RegPagesFree, free_now);
     rounds++;
   end while (free_now != free_before && rounds < 100);
-  if (fk_evict_to(int'(free_now)) != 0) fail($sformatf("%s: eviction differs from the model: %s", where, fk_last_error()));
+  if (fk_evict_to(int'(free_now)) != 0)
+    fail($sformatf("%s: eviction differs from the model: %s", where, fk_last_error()));
   check_page_counts();
   for (int unsigned t = 0; t < LibHolder + 2; t++) check_usage(t);
 endtask
@@ -322,7 +337,7 @@ endtask
 task automatic test_random();
   int unsigned epochs = (Build == BUILD_LARGE) ? 3 : 5;
   int unsigned steps = (Build == BUILD_LARGE) ? 16 : 20;
-  cpl_entry_t cpl;
+  cpl_entry_t  cpl;
 
   void'($value$plusargs("epochs=%d", epochs));
   void'($value$plusargs("steps=%d", steps));
@@ -362,7 +377,8 @@ task automatic test_random();
       end
       run_cmd(LibHolder + d, OP_PREFIX, 0, seq, 0, LibBlocks * 16, TokBase, cpl);
       if (cpl.status != ST_OK) fail($sformatf("library PREFIX: status 0x%02h", cpl.status));
-      for (int unsigned b = 0; b < LibBlocks; b++) send_fill(LibHolder + d, seq, b, ModeRandom, 600 + seq * 16 + b, ST_OK);
+      for (int unsigned b = 0; b < LibBlocks; b++)
+      send_fill(LibHolder + d, seq, b, ModeRandom, 600 + seq * 16 + b, ST_OK);
       drain("library fills");
       cmd_expect(LibHolder + d, OP_PIN, 0, seq, 0, LibBlocks * 16, ST_OK);
     end

@@ -37,8 +37,8 @@ task automatic seeded_prefix(int unsigned tenant, int unsigned seq, int unsigned
   prompt_tokens(address, count, seed, count, seed);
   run_cmd(tenant, OP_PREFIX, 0, seq, 0, count, address, cpl);
   if (cpl.status != 8'(want_status)) begin
-    fail($sformatf("PREFIX of tenant %0d seq %0d: status 0x%02h, expected 0x%02h", tenant, seq, cpl.status,
-                   want_status));
+    fail($sformatf("PREFIX of tenant %0d seq %0d: status 0x%02h, expected 0x%02h", tenant, seq, cpl.status, want_status
+         ));
   end
 endtask
 
@@ -536,7 +536,8 @@ wr_event_t aw_log[$];
 wr_event_t b_log[$];
 
 always @(posedge clk_i) begin
-  if (wr_logging && hbm_wr_awvalid && hbm_wr_awready) aw_log.push_back('{longint'(hbm_wr_awaddr), hbm_wr_awid, u_hbm.cycle});
+  if (wr_logging && hbm_wr_awvalid && hbm_wr_awready)
+    aw_log.push_back('{longint'(hbm_wr_awaddr), hbm_wr_awid, u_hbm.cycle});
   if (wr_logging && hbm_wr_bvalid && hbm_wr_bready) b_log.push_back('{0, hbm_wr_bid, u_hbm.cycle});
 end
 
@@ -606,8 +607,11 @@ task automatic test_wrfence();
   if (bursts == 0) fail("wrfence: the appended token was not written");
   foreach (aw_log[i]) begin
     if (aw_log[i].addr >= bt_addr(2, 0) && aw_log[i].addr < bt_addr(3, 0) && aw_log[i].at <= acked) begin
-      fail($sformatf("wrfence: FORK wrote the destination block table at cycle %0d, before the append's B at %0d",
-                     aw_log[i].at, acked));
+      fail($sformatf(
+           "wrfence: FORK wrote the destination block table at cycle %0d, before the append's B at %0d",
+           aw_log[i].at,
+           acked
+           ));
     end
   end
   $display("wrfence: append acknowledged at %0d after %0d bursts, FORK completion written at %0d", acked, bursts,
@@ -636,8 +640,13 @@ task automatic test_wrfence();
   acked = last_b_in(page_lo, page_hi, bursts);
   if (bursts == 0) fail("wrfence: no draft was written to the new page");
   if (!host_aw_at.exists(CqBase + 16 * index) || host_aw_at[CqBase+16*index] <= acked) begin
-    fail($sformatf("wrfence: COMMIT 0 completed at cycle %0d, before the draft writes were acknowledged (%0d)",
-                   host_aw_at.exists(CqBase + 16 * index) ? host_aw_at[CqBase+16*index] : 0, acked));
+    fail($sformatf(
+         "wrfence: COMMIT 0 completed at cycle %0d, before the draft writes were acknowledged (%0d)",
+         host_aw_at.exists(
+             CqBase + 16 * index
+         ) ? host_aw_at[CqBase+16*index] : 0,
+         acked
+         ));
   end
   drain("drafts");
   wr_logging = 1'b0;
@@ -715,9 +724,9 @@ task automatic test_cqfull();
     reg_write(treg(0, TenCqHead), next_cq);
   end
   if (seen.num() != 6) fail($sformatf("cqfull: %0d of 6 commands completed", seen.num()));
-  cq_head[0] = next_cq;
+  cq_head[0]  = next_cq;
   cq_phase[0] = phase;
-  sq_tail[0] = 6 % Entries;
+  sq_tail[0]  = 6 % Entries;
   cmd_expect(0, OP_FREE, 0, 1, 0, 0, ST_OK);
   cycles(100);
   check_page_counts();
@@ -826,12 +835,18 @@ task automatic test_midreset();
     if (!data[0]) sweep_pending_at = u_hbm.cycle;
   end while (!data[0]);
   if (first_host_ar != 0 && first_host_ar <= sweep_pending_at) begin
-    fail($sformatf("midreset: a ring was fetched at cycle %0d, while STATUS.SWEEP_DONE read 0 at %0d", first_host_ar,
-                   sweep_pending_at));
+    fail($sformatf(
+         "midreset: a ring was fetched at cycle %0d, while STATUS.SWEEP_DONE read 0 at %0d",
+         first_host_ar,
+         sweep_pending_at
+         ));
   end
   if (first_q_in != 0 && first_q_in <= sweep_pending_at) begin
-    fail($sformatf("midreset: q_in ready or credit at cycle %0d, while STATUS.SWEEP_DONE read 0 at %0d", first_q_in,
-                   sweep_pending_at));
+    fail($sformatf(
+         "midreset: q_in ready or credit at cycle %0d, while STATUS.SWEEP_DONE read 0 at %0d",
+         first_q_in,
+         sweep_pending_at
+         ));
   end
   wait_cpl(2, index, cpl);
   model_cmd(2, OP_OPEN, 0, 30, 0, 0, 0, cpl);
@@ -967,7 +982,8 @@ task automatic test_axilanes();
   u_host.inject_read_error(TokBase + 64'h8000 + 64, TokBase + 64'h8000 + 128, 1);
   submit(0, make_desc(OP_PREFIX, 0, 70, 0, 48, TokBase + 64'h8000, 64'h970), index);
   wait_cpl(0, index, cpl);
-  if (cpl.status != ST_MEM_ERROR) fail($sformatf("axilanes: PREFIX with a token read error: status 0x%02h", cpl.status));
+  if (cpl.status != ST_MEM_ERROR)
+    fail($sformatf("axilanes: PREFIX with a token read error: status 0x%02h", cpl.status));
   if (u_host.rd_err_count != 0) fail("axilanes: the token block was not read");
   cycles(200);
   check_usage(0);
@@ -1091,10 +1107,10 @@ task automatic test_shared1024();
     for (int unsigned i = 0; i < PerTenant; i++) begin
       if (t != 0 || i != 0) begin
         cmd_expect(t, OP_OPEN, 0, t * PerTenant + i, 0, 0, ST_OK);
-        u_host.write_desc(SqBase + RingStride * t + 64 * sq_tail[t], make_desc(OP_PREFIX, 0, t * PerTenant + i, 0,
-                                                                               16 * Blocks, TokBase, 64'hb00 + i));
+        u_host.write_desc(SqBase + RingStride * t + 64 * sq_tail[t], make_desc(
+                          OP_PREFIX, 0, t * PerTenant + i, 0, 16 * Blocks, TokBase, 64'hb00 + i));
         index[t][i] = sq_tail[t];
-        sq_tail[t] = (sq_tail[t] + 1) % ring_entries[t];
+        sq_tail[t]  = (sq_tail[t] + 1) % ring_entries[t];
       end
     end
   end
