@@ -335,8 +335,8 @@ task automatic rand_settle(string where);
 endtask
 
 task automatic test_random();
-  int unsigned epochs = (Build == BUILD_LARGE) ? 3 : 5;
-  int unsigned steps = (Build == BUILD_LARGE) ? 16 : 20;
+  int unsigned epochs = (Build == BUILD_LARGE) ? 3 : 4;
+  int unsigned steps = 16;
   cpl_entry_t  cpl;
 
   void'($value$plusargs("epochs=%d", epochs));

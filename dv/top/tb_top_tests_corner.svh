@@ -1088,7 +1088,7 @@ task automatic test_shared1024();
   u_watchdog.arm(test_name, 4000000);
   start_block(1);
   for (int unsigned t = 0; t < NumTenants; t++) begin
-    configure_tenant(t, 1, Blocks + 16, 0, 0, 0, 4);
+    configure_tenant(t, 1, Blocks * (PerTenant + 1), 0, 0, 0, 4);
     setup_ring(t, 5, 1'b0);
   end
   apply_settings();
@@ -1102,7 +1102,8 @@ task automatic test_shared1024();
   if (cpl.status != ST_OK) fail($sformatf("shared1024: first PREFIX status 0x%02h", cpl.status));
   fill_blocks(0, 0, Blocks, 2010);
 
-  // every other sequence opens and looks the prefix up, all rings at once
+  // every other sequence opens and looks the prefix up, all rings at once; each lookup reserves its worst-case
+  // charge of 240 pages, so the quotas leave room for the whole ring of a tenant
   for (int unsigned t = 0; t < NumTenants; t++) begin
     for (int unsigned i = 0; i < PerTenant; i++) begin
       if (t != 0 || i != 0) begin
