@@ -1121,6 +1121,11 @@ task automatic test_shared1024();
       if (t != 0 || i != 0) begin
         wait_cpl(t, index[t][i], cpl);
         model_cmd(t, OP_PREFIX, 0, t * PerTenant + i, 0, 16 * Blocks, TokBase, cpl);
+        if (cpl.status == ST_OK) begin
+          for (int unsigned b = cpl.hits; b < Blocks; b++) begin
+            write_scales(dut_page(t * PerTenant + i, b), 0, 16'h3f80, 16'h3f80);
+          end
+        end
         if (hits_seen.exists(int'(cpl.hits))) hits_seen[int'(cpl.hits)]++;
         else hits_seen[int'(cpl.hits)] = 1;
       end
@@ -1140,6 +1145,37 @@ task automatic test_shared1024();
   $display("shared1024: %0d decodes checked, %0d outputs compared", sb.matched, sb.output_checks);
 endtask
 
+// checks of command fields that are out of range
+task automatic test_cmdargs();
+  cpl_entry_t cpl;
+
+  start_block(1);
+  standard_tenant(0, 1, 256, 4);
+  apply_settings();
+  cmd_expect(0, OP_OPEN, 0, 1, 0, 0, ST_OK);
+  cmd_expect(0, OP_OPEN, 0, 2, 0, 0, ST_OK);
+  cmd_expect(0, OP_OPEN, 0, 3, 0, 0, ST_OK);
+  cmd_expect(0, OP_PREFIX, 0, 1, 0, 0, ST_BAD_ARG);
+  cmd_expect(0, OP_FORK, 0, 1, 1, 0, ST_BAD_ARG);
+  cmd_expect(0, OP_APPEND, 0, 1, 0, 20, ST_OK);
+  cmd_expect(0, OP_COMMIT, 0, 1, 0, 1, ST_BAD_ARG);
+  cmd_expect(0, OP_UNPIN, 0, 1, 0, 1, ST_BAD_ARG);
+  cmd_expect(0, OP_PIN, 0, 1, 0, 21, ST_BAD_LENGTH);
+  cmd_expect(0, OP_APPEND, 1 << CmdFlagSpeculative, 1, 0, 9, ST_BAD_LENGTH);
+  cmd_expect(0, OP_APPEND, 0, 1, 0, 16384, ST_BAD_LENGTH);
+  cmd_expect(0, OP_PREFIX, 0, 1, 0, 16, ST_BAD_STATE);
+  cmd_expect(0, OP_FORK, 0, 2, 1, 0, ST_BAD_STATE);
+  cmd_expect(0, 0, 0, 1, 0, 0, ST_BAD_OPCODE);
+  cmd_expect(0, OP_APPEND, 0, NumSeqs, 0, 1, ST_BAD_SEQ);
+
+  // token address not a multiple of 64
+  prompt_tokens(TokBase + 4, 32, 211, 32, 211);
+  run_cmd(0, OP_PREFIX, 0, 3, 0, 32, TokBase + 4, cpl);
+  if (cpl.status != ST_BAD_ARG) fail($sformatf("cmdargs: PREFIX at an unaligned address: 0x%02h", cpl.status));
+  check_usage(0);
+  check_page_counts();
+endtask
+
 // tests of this file and the random traffic, by name
 task automatic run_corner_test(string name);
   case (name)
@@ -1156,6 +1192,7 @@ task automatic run_corner_test(string name);
     "axilanes": test_axilanes();
     "ringfault": test_ringfault();
     "shared1024": test_shared1024();
+    "cmdargs": test_cmdargs();
     default: begin
       if (name.len() > 6 && name.substr(0, 5) == "random") test_random();
       else fail($sformatf("unknown test %s", name));

@@ -55,6 +55,9 @@ TOP_TESTS_LARGE += ringfault shared1024
 TOP_TESTS_SMALL += ringfault
 TOP_SEED_ringfault := 145
 TOP_SEED_shared1024 := 146
+TOP_TESTS_LARGE += cmdargs
+TOP_TESTS_SMALL += cmdargs
+TOP_SEED_cmdargs := 147
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
