@@ -1102,32 +1102,30 @@ task automatic test_shared1024();
   if (cpl.status != ST_OK) fail($sformatf("shared1024: first PREFIX status 0x%02h", cpl.status));
   fill_blocks(0, 0, Blocks, 2010);
 
-  // every other sequence opens and looks the prefix up, all rings at once; each lookup reserves its worst-case
-  // charge of 240 pages, so the quotas leave room for the whole ring of a tenant
+  // every other sequence opens and looks the prefix up, one lookup of every tenant at a time; each lookup
+  // reserves its worst-case charge of 240 pages, so waves keep the reservations inside the pool
   for (int unsigned t = 0; t < NumTenants; t++) begin
     for (int unsigned i = 0; i < PerTenant; i++) begin
-      if (t != 0 || i != 0) begin
-        cmd_expect(t, OP_OPEN, 0, t * PerTenant + i, 0, 0, ST_OK);
-        u_host.write_desc(SqBase + RingStride * t + 64 * sq_tail[t], make_desc(
-                          OP_PREFIX, 0, t * PerTenant + i, 0, 16 * Blocks, TokBase, 64'hb00 + i));
-        index[t][i] = sq_tail[t];
-        sq_tail[t]  = (sq_tail[t] + 1) % ring_entries[t];
-      end
+      if (t != 0 || i != 0) cmd_expect(t, OP_OPEN, 0, t * PerTenant + i, 0, 0, ST_OK);
     end
   end
-  for (int unsigned t = 0; t < NumTenants; t++) reg_write(treg(t, TenSqTail), sq_tail[t]);
-  for (int unsigned t = 0; t < NumTenants; t++) begin
-    for (int unsigned i = 0; i < PerTenant; i++) begin
+  for (int unsigned i = 0; i < PerTenant; i++) begin
+    for (int unsigned t = 0; t < NumTenants; t++) begin
+      if (t != 0 || i != 0) begin
+        submit(t, make_desc(OP_PREFIX, 0, t * PerTenant + i, 0, 16 * Blocks, TokBase, 64'hb00 + i), index[t][i]);
+      end
+    end
+    for (int unsigned t = 0; t < NumTenants; t++) begin
       if (t != 0 || i != 0) begin
         wait_cpl(t, index[t][i], cpl);
         model_cmd(t, OP_PREFIX, 0, t * PerTenant + i, 0, 16 * Blocks, TokBase, cpl);
+        if (hits_seen.exists(int'(cpl.hits))) hits_seen[int'(cpl.hits)]++;
+        else hits_seen[int'(cpl.hits)] = 1;
         if (cpl.status == ST_OK) begin
           for (int unsigned b = cpl.hits; b < Blocks; b++) begin
             write_scales(dut_page(t * PerTenant + i, b), 0, 16'h3f80, 16'h3f80);
           end
         end
-        if (hits_seen.exists(int'(cpl.hits))) hits_seen[int'(cpl.hits)]++;
-        else hits_seen[int'(cpl.hits)] = 1;
       end
     end
   end
@@ -1176,6 +1174,56 @@ task automatic test_cmdargs();
   check_page_counts();
 endtask
 
+// the whole pool pinned by one tenant: every other allocation ends at once, and pinned work goes on
+task automatic test_exhaustfull();
+  localparam int unsigned SeqTokens = 16 * MaxBlocks - 8;
+  int unsigned seqs = NumPages / MaxBlocks;
+  cpl_entry_t  cpl;
+
+  u_watchdog.arm(test_name, 2000000);
+  start_block(1);
+  configure_tenant(0, 1, NumPages, 0, 0, NumPages, 8);
+  configure_tenant(1, 1, 64, 0, 1, 0, 8);
+  setup_ring(0, 6, 1'b0);
+  setup_ring(1, 4, 1'b1);
+  apply_settings();
+  for (int unsigned s = 0; s < seqs; s++) begin
+    cmd_expect(0, OP_OPEN, 0, s, 0, 0, ST_OK);
+    cmd_expect(0, OP_APPEND, 0, s, 0, SeqTokens, ST_OK);
+    cmd_expect(0, OP_PIN, 0, s, 0, SeqTokens, ST_OK);
+  end
+  reg_expect(RegPagesFree, 0, "PAGES_FREE with the pool pinned");
+  reg_expect(RegPagesPinned, NumPages, "PAGES_PINNED with the pool pinned");
+  check_pinned(0);
+
+  // nothing is left to allocate, take or evict
+  cmd_expect(1, OP_OPEN, 0, seqs, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, seqs, 0, 1, ST_NO_SPACE);
+  seeded_prefix(1, seqs, 20, 221, ST_NO_SPACE, cpl);
+  cmd_expect(0, OP_APPEND, 1 << CmdFlagSpeculative, 0, 0, 1, ST_OK);
+  cmd_expect(0, OP_COMMIT, 0, 0, 0, 0, ST_OK);
+  cmd_expect(0, OP_OPEN, 0, seqs + 1, 0, 0, ST_OK);
+  cmd_expect(0, OP_FORK, 0, 1, seqs + 1, 0, ST_OK);
+  cmd_expect(0, OP_APPEND, 0, seqs + 1, 0, 1, ST_QUOTA);
+  preload(1, 0, 40, ModeRandom, 223);
+  preload(2, 0, 40, ModeRandom, 222);
+  send_decode(0, 2, 0, 0, 40, 1'b0, ModeRandom, 222);
+  send_decode(0, seqs + 1, 0, 0, 33, 1'b0, ModeRandom, 223);
+  drain("decodes on the pinned pool");
+  check_usage(0);
+  check_usage(1);
+  check_page_counts();
+
+  // a released sequence makes room for the other tenant
+  cmd_expect(0, OP_FREE, 0, 3, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, seqs, 0, 1, ST_OK);
+  seeded_prefix(1, seqs + 2, 20, 221, ST_BAD_SEQ, cpl);
+  cmd_expect(1, OP_OPEN, 0, seqs + 2, 0, 0, ST_OK);
+  seeded_prefix(1, seqs + 2, 20, 221, ST_OK, cpl);
+  check_usage(1);
+  check_page_counts();
+endtask
+
 // tests of this file and the random traffic, by name
 task automatic run_corner_test(string name);
   case (name)
@@ -1193,6 +1241,7 @@ task automatic run_corner_test(string name);
     "ringfault": test_ringfault();
     "shared1024": test_shared1024();
     "cmdargs": test_cmdargs();
+    "exhaustfull": test_exhaustfull();
     default: begin
       if (name.len() > 6 && name.substr(0, 5) == "random") test_random();
       else fail($sformatf("unknown test %s", name));

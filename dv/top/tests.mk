@@ -58,6 +58,8 @@ TOP_SEED_shared1024 := 146
 TOP_TESTS_LARGE += cmdargs
 TOP_TESTS_SMALL += cmdargs
 TOP_SEED_cmdargs := 147
+TOP_TESTS_SMALL += exhaustfull
+TOP_SEED_exhaustfull := 148
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
