@@ -260,7 +260,8 @@ Second review
        each. The last mapping's release credits the tenant. A new pair with
        no free way ends the command with NO_SPACE.
      - fk_pgm unit test and the C model's tests; the 1,024-sequence case at the
-       top level is not yet written
+       top level, ``make test-top-shared1024-large``, fails (see known
+       issues)
    * - 5
      - Batches led by one tenant carry members of other tenants, who are
        charged nothing for the shared fetches and advance at the leader's
