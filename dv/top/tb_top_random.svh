@@ -19,6 +19,8 @@ localparam int unsigned LibPrompts = 3;
 localparam int unsigned LibBlocks = 6;
 localparam int unsigned LibSeqBase = 8;
 localparam longint unsigned RandTokBase = TokBase + 64'h10_0000;
+localparam int unsigned Ballast = LibHolder + 2;
+localparam int unsigned BallastRoom = 820;
 
 string RandRequired[4] = '{
     "drafts across a page boundary",
@@ -331,7 +333,7 @@ task automatic rand_settle(string where);
   if (fk_evict_to(int'(free_now)) != 0)
     fail($sformatf("%s: eviction differs from the model: %s", where, fk_last_error()));
   check_page_counts();
-  for (int unsigned t = 0; t < LibHolder + 2; t++) check_usage(t);
+  for (int unsigned t = 0; t <= Ballast; t++) check_usage(t);
 endtask
 
 task automatic test_random();
@@ -346,10 +348,19 @@ task automatic test_random();
   start_block(2);
   rand_heads = heads;
 
-  // watermarks just below the pool, so background eviction runs once about 150 pages are in use or evictable
-  reg_write(RegLowWatermark, NumPages - 150);
-  reg_write(RegHighWatermark, NumPages - 100);
-  fk_cfg_global(int'(heads), int'(NumPages) - 150, int'(NumPages) - 100, 16);
+  // the small build maps all but 820 pages to one more tenant, which leaves room for every quota, and evicts once
+  // the random traffic holds about 180 pages; the large build raises the watermarks to the same effect
+  if (Build == BUILD_SMALL) begin
+    configure_tenant(Ballast, 1, NumPages, 0, Ballast, 0, 1);
+    setup_ring(Ballast, 3, 1'b0);
+    reg_write(RegHighWatermark, 680);
+    reg_write(RegLowWatermark, 600);
+    fk_cfg_global(int'(heads), 600, 680, 16);
+  end else begin
+    reg_write(RegLowWatermark, NumPages - 150);
+    reg_write(RegHighWatermark, NumPages - 100);
+    fk_cfg_global(int'(heads), int'(NumPages) - 150, int'(NumPages) - 100, 16);
+  end
   fk_cfg_eviction(1);
   for (int unsigned t = 0; t < RandTenants; t++) begin
     configure_tenant(t, 1 + t % 3, RandQuota, RandReserve, rand_domain(t), RandPinBudget, 6);
@@ -381,6 +392,18 @@ task automatic test_random();
       send_fill(LibHolder + d, seq, b, ModeRandom, 600 + seq * 16 + b, ST_OK);
       drain("library fills");
       cmd_expect(LibHolder + d, OP_PIN, 0, seq, 0, LibBlocks * 16, ST_OK);
+    end
+  end
+
+  if (Build == BUILD_SMALL) begin
+    int unsigned remaining = NumPages - BallastRoom;
+    int unsigned seq = NumSeqs - 1;
+    while (remaining != 0) begin
+      int unsigned blocks = (remaining > MaxBlocks - 1) ? MaxBlocks - 1 : remaining;
+      cmd_expect(Ballast, OP_OPEN, 0, seq, 0, 0, ST_OK);
+      cmd_expect(Ballast, OP_APPEND, 0, seq, 0, 16 * blocks, ST_OK);
+      remaining -= blocks;
+      seq--;
     end
   end
 
