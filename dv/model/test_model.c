@@ -480,6 +480,48 @@ static void test_command_eviction(void) {
   CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
 }
 
+/* the engine evicts on its own; the model follows hints and counts */
+static void test_lazy_eviction(void) {
+  int seq;
+  int first;
+  int second;
+  int third;
+
+  setup("lazy eviction", FK_BUILD_SMALL);
+  fk_cfg_global(1, 0, 0, 0);
+  fk_cfg_eviction(1);
+  for (seq = 0; seq < 3; seq++) {
+    CHECK_EQ(OPEN(0, seq), FK_ST_OK);
+    stage_prompt(seq + 1, 16);
+    CHECK_EQ(PREFIX(0, seq, 16), FK_ST_OK);
+  }
+  first = fk_seq_page(0, 0);
+  second = fk_seq_page(1, 0);
+  third = fk_seq_page(2, 0);
+  for (seq = 0; seq < 3; seq++) {
+    CHECK_EQ(FREE(0, seq), FK_ST_OK);
+  }
+  CHECK_EQ(fk_lru_len(), 3);
+  CHECK_EQ(fk_lru_at(0), first);
+
+  /* a command that takes the second page evicts the first one too */
+  CHECK_EQ(OPEN(0, 4), FK_ST_OK);
+  fk_hint_page(4, 0, second);
+  CHECK_EQ(APPEND(0, 4, 16), FK_ST_OK);
+  CHECK_EQ(fk_seq_page(4, 0), second);
+  CHECK_EQ(fk_page_state(first), FK_PS_FREE);
+  CHECK_EQ(fk_lru_len(), 1);
+  CHECK_EQ(fk_lru_at(0), third);
+
+  /* counts from the engine */
+  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE)), 0);
+  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) + 1), 0);
+  CHECK_EQ(fk_page_state(third), FK_PS_FREE);
+  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) - 1), 1);
+  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) + 1), 1);
+  invariants(__LINE__);
+}
+
 static void test_lookup_reserve_zero(void) {
   int seq;
   int node;
@@ -1143,48 +1185,6 @@ static void stage_random_prompt(int prompt, int tokens) {
   }
 }
 
-/* the engine evicts on its own; the model follows hints and counts */
-static void test_lazy_eviction(void) {
-  int seq;
-  int first;
-  int second;
-  int third;
-
-  setup("lazy eviction", FK_BUILD_SMALL);
-  fk_cfg_global(1, 0, 0, 0);
-  fk_cfg_eviction(1);
-  for (seq = 0; seq < 3; seq++) {
-    CHECK_EQ(OPEN(0, seq), FK_ST_OK);
-    stage_prompt(seq + 1, 16);
-    CHECK_EQ(PREFIX(0, seq, 16), FK_ST_OK);
-  }
-  first = fk_seq_page(0, 0);
-  second = fk_seq_page(1, 0);
-  third = fk_seq_page(2, 0);
-  for (seq = 0; seq < 3; seq++) {
-    CHECK_EQ(FREE(0, seq), FK_ST_OK);
-  }
-  CHECK_EQ(fk_lru_len(), 3);
-  CHECK_EQ(fk_lru_at(0), first);
-
-  /* a command that takes the second page evicts the first one too */
-  CHECK_EQ(OPEN(0, 4), FK_ST_OK);
-  fk_hint_page(4, 0, second);
-  CHECK_EQ(APPEND(0, 4, 16), FK_ST_OK);
-  CHECK_EQ(fk_seq_page(4, 0), second);
-  CHECK_EQ(fk_page_state(first), FK_PS_FREE);
-  CHECK_EQ(fk_lru_len(), 1);
-  CHECK_EQ(fk_lru_at(0), third);
-
-  /* counts from the engine */
-  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE)), 0);
-  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) + 1), 0);
-  CHECK_EQ(fk_page_state(third), FK_PS_FREE);
-  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) - 1), 1);
-  CHECK_EQ(fk_evict_to(fk_pages(FK_PS_FREE) + 1), 1);
-  invariants(__LINE__);
-}
-
 static void test_random(void) {
   int step;
   int t;
@@ -1270,6 +1270,7 @@ int main(void) {
   test_concurrent_prompts();
   test_lru_and_eviction();
   test_command_eviction();
+  test_lazy_eviction();
   test_lookup_reserve_zero();
   test_pool_exhaustion_pinned();
   test_pins();
@@ -1286,7 +1287,6 @@ int main(void) {
   test_teardown_order();
   test_binding();
   test_shares();
-  test_lazy_eviction();
   test_random();
   printf("test_model: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;

@@ -1084,8 +1084,6 @@ module tb;
   endtask
 
   `include "tb_top_tests.svh"
-  `include "tb_top_random.svh"
-  `include "tb_top_tests_corner.svh"
 
   initial begin
     longint unsigned budget;
@@ -1130,5 +1128,8 @@ module tb;
     end
     $finish;
   end
+
+  `include "tb_top_random.svh"
+  `include "tb_top_tests_corner.svh"
 
 endmodule

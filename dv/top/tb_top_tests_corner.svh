@@ -132,7 +132,7 @@ task automatic test_exhaust();
 endtask
 
 // prompts in one sharing domain are never matched from another
-task automatic test_isolation();
+task automatic test_domains();
   cpl_entry_t cpl;
 
   start_block(1);
@@ -151,21 +151,21 @@ task automatic test_isolation();
   // the other domain misses every block, and its tenant's tree is its own
   cmd_expect(1, OP_OPEN, 0, 2, 0, 0, ST_OK);
   seeded_prefix(1, 2, 64, 81, ST_OK, cpl);
-  if (cpl.hits != 0) fail($sformatf("isolation: %0d hits from another domain", cpl.hits));
+  if (cpl.hits != 0) fail($sformatf("domains: %0d hits from another domain", cpl.hits));
   for (int b = 0; b < 4; b++) begin
-    if (dut_page(2, b) == dut_page(1, b)) fail($sformatf("isolation: block %0d shared across domains", b));
+    if (dut_page(2, b) == dut_page(1, b)) fail($sformatf("domains: block %0d shared across domains", b));
   end
   cmd_expect(2, OP_OPEN, 0, 3, 0, 0, ST_OK);
   seeded_prefix(2, 3, 64, 81, ST_OK, cpl);
-  if (cpl.hits != 4) fail($sformatf("isolation: %0d hits in the same domain, expected 4", cpl.hits));
+  if (cpl.hits != 4) fail($sformatf("domains: %0d hits in the same domain, expected 4", cpl.hits));
 
   // the same key, filled in both domains, still gives each domain its own pages
   fill_blocks(1, 2, 4, 820);
   cmd_expect(3, OP_OPEN, 0, 4, 0, 0, ST_OK);
   seeded_prefix(3, 4, 64, 81, ST_OK, cpl);
-  if (cpl.hits != 4) fail($sformatf("isolation: %0d hits in domain 6, expected 4", cpl.hits));
+  if (cpl.hits != 4) fail($sformatf("domains: %0d hits in domain 6, expected 4", cpl.hits));
   for (int b = 0; b < 4; b++) begin
-    if (dut_page(4, b) != dut_page(2, b)) fail($sformatf("isolation: block %0d not taken from domain 6", b));
+    if (dut_page(4, b) != dut_page(2, b)) fail($sformatf("domains: block %0d not taken from domain 6", b));
   end
 
   // a tenant moved to the other domain by an apply sees only that domain's prompt
@@ -174,7 +174,7 @@ task automatic test_isolation();
   cmd_expect(2, OP_OPEN, 0, 5, 0, 0, ST_OK);
   seeded_prefix(2, 5, 64, 81, ST_OK, cpl);
   for (int b = 0; b < 4; b++) begin
-    if (dut_page(5, b) != dut_page(2, b)) fail($sformatf("isolation: block %0d not taken from the new domain", b));
+    if (dut_page(5, b) != dut_page(2, b)) fail($sformatf("domains: block %0d not taken from the new domain", b));
   end
 
   // released domain-5 pages are evictable, and still never hit from domain 6
@@ -183,7 +183,7 @@ task automatic test_isolation();
   cmd_expect(1, OP_OPEN, 0, 6, 0, 0, ST_OK);
   seeded_prefix(1, 6, 64, 81, ST_OK, cpl);
   for (int b = 0; b < 4; b++) begin
-    if (dut_page(6, b) != dut_page(2, b)) fail($sformatf("isolation: block %0d of domain 6 not reused", b));
+    if (dut_page(6, b) != dut_page(2, b)) fail($sformatf("domains: block %0d of domain 6 not reused", b));
   end
   cycles(200);
   for (int unsigned t = 0; t < 4; t++) check_usage(t);
@@ -1228,7 +1228,7 @@ endtask
 task automatic run_corner_test(string name);
   case (name)
     "exhaust": test_exhaust();
-    "isolation": test_isolation();
+    "domains": test_domains();
     "lruorder": test_lruorder();
     "pins": test_pins();
     "quotawm": test_quotawm();

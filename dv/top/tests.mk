@@ -4,6 +4,30 @@
 TOP_TESTS_LARGE := smoke ring decode accuracy drafts prefix l1 quota perf fairness reset axierr
 TOP_TESTS_SMALL := smoke ring decode drafts prefix perf fairness reset
 
+# corner cases, random traffic on fixed seeds, and the small build's share of the large build's tests
+CORNER_TESTS_LARGE := random1 random2 random3 exhaust domains lruorder pins quotawm lookupzero tdlookup wrfence cqfull midreset axilanes ringfault shared1024 cmdargs
+CORNER_TESTS_SMALL := accuracy l1 quota axierr random1 random2 random3 exhaust domains lruorder pins quotawm lookupzero tdlookup wrfence cqfull midreset axilanes ringfault cmdargs exhaustfull
+TOP_TESTS_LARGE += $(CORNER_TESTS_LARGE)
+TOP_TESTS_SMALL += $(CORNER_TESTS_SMALL)
+TOP_SEED_random1 := 161
+TOP_SEED_random2 := 162
+TOP_SEED_random3 := 163
+TOP_SEED_exhaust := 164
+TOP_SEED_domains := 165
+TOP_SEED_lruorder := 166
+TOP_SEED_pins := 167
+TOP_SEED_quotawm := 168
+TOP_SEED_lookupzero := 169
+TOP_SEED_tdlookup := 170
+TOP_SEED_wrfence := 171
+TOP_SEED_cqfull := 172
+TOP_SEED_midreset := 173
+TOP_SEED_axilanes := 174
+TOP_SEED_ringfault := 175
+TOP_SEED_shared1024 := 176
+TOP_SEED_cmdargs := 177
+TOP_SEED_exhaustfull := 178
+
 TOP_SEED_smoke := 101
 TOP_SEED_ring := 102
 TOP_SEED_decode := 103
@@ -22,44 +46,6 @@ TOP_TESTS_LARGE += r2 r5 teardown
 TOP_SEED_r2 := 113
 TOP_SEED_r5 := 114
 TOP_SEED_teardown := 115
-
-# corner cases, random traffic on fixed seeds, and the small build's share of the large build's tests
-TOP_TESTS_SMALL += accuracy l1 quota axierr
-TOP_TESTS_LARGE += random1 random2 random3
-TOP_TESTS_SMALL += random1 random2 random3
-TOP_SEED_random1 := 131
-TOP_SEED_random2 := 132
-TOP_SEED_random3 := 133
-TOP_TESTS_LARGE += exhaust isolation lruorder pins quotawm
-TOP_TESTS_SMALL += exhaust isolation lruorder pins quotawm
-TOP_SEED_exhaust := 134
-TOP_SEED_isolation := 135
-TOP_SEED_lruorder := 136
-TOP_SEED_pins := 137
-TOP_SEED_quotawm := 138
-TOP_TESTS_LARGE += lookupzero
-TOP_TESTS_SMALL += lookupzero
-TOP_SEED_lookupzero := 139
-TOP_TESTS_LARGE += tdlookup
-TOP_TESTS_SMALL += tdlookup
-TOP_SEED_tdlookup := 140
-TOP_TESTS_LARGE += wrfence cqfull
-TOP_TESTS_SMALL += wrfence cqfull
-TOP_SEED_wrfence := 141
-TOP_SEED_cqfull := 142
-TOP_TESTS_LARGE += midreset axilanes
-TOP_TESTS_SMALL += midreset axilanes
-TOP_SEED_midreset := 143
-TOP_SEED_axilanes := 144
-TOP_TESTS_LARGE += ringfault shared1024
-TOP_TESTS_SMALL += ringfault
-TOP_SEED_ringfault := 145
-TOP_SEED_shared1024 := 146
-TOP_TESTS_LARGE += cmdargs
-TOP_TESTS_SMALL += cmdargs
-TOP_SEED_cmdargs := 147
-TOP_TESTS_SMALL += exhaustfull
-TOP_SEED_exhaustfull := 148
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
