@@ -28,7 +28,6 @@ string RandRequired[4] = '{
     "speculative copy-on-write",
     "prefix with hits"
 };
-int unsigned rand_heads;
 bit rand_trace;
 int unsigned rand_suffix_seed = 1;
 int unsigned rand_ops[string];
@@ -346,7 +345,6 @@ task automatic test_random();
   u_watchdog.arm(test_name, 3000000);
   rand_trace = $test$plusargs("trace");
   start_block(2);
-  rand_heads = heads;
 
   // the small build maps all but 820 pages to one more tenant, which leaves room for every quota, and evicts once
   // the random traffic holds about 180 pages; the large build raises the watermarks to the same effect

@@ -8,14 +8,11 @@ import "DPI-C" function int fk_lru_len();
 import "DPI-C" function int fk_lru_at(input int index);
 import "DPI-C" function int fk_dut_page(input int page);
 
-int unsigned corner_lookup_reserve = 16;
-
 // watermarks and lookup reserve in the engine and the model
 task automatic set_eviction(int unsigned low, int unsigned high, int unsigned reserve);
   reg_write(RegHighWatermark, high);
   reg_write(RegLowWatermark, low);
   reg_write(RegLookupReserve, reserve);
-  corner_lookup_reserve = reserve;
   fk_cfg_global(int'(heads), int'(low), int'(high), int'(reserve));
 endtask
 
@@ -877,8 +874,6 @@ task automatic test_midreset();
   check_page_counts();
 endtask
 
-bit [31:0] data_unused;
-
 // an error response on every read lane, the write port and the host port
 task automatic test_axilanes();
   cpl_entry_t cpl;
@@ -888,6 +883,7 @@ task automatic test_axilanes();
   int unsigned index;
   longint unsigned block_base;
   bit [31:0] count;
+  bit [31:0] data;
 
   start_block(2);
   configure_tenant(0, 1, 2048, 0, 0, 0, 8);
@@ -988,8 +984,8 @@ task automatic test_axilanes();
   cycles(200);
   check_usage(0);
   check_page_counts();
-  reg_read(RegErrStatus, data_unused);
-  if (!data_unused[0]) fail("axilanes: ERR_STATUS.MEM_READ not set by the token read error");
+  reg_read(RegErrStatus, data);
+  if (!data[0]) fail("axilanes: ERR_STATUS.MEM_READ not set by the token read error");
   if (err_irq !== 1'b1) fail("axilanes: err_irq_o low with an enabled error set");
 endtask
 
