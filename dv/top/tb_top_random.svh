@@ -227,6 +227,7 @@ task automatic rand_drafts(int unsigned tenant, int unsigned seq);
   int length = fk_seq_spec_len(int'(seq));
   int unsigned drafts = $urandom_range(1, 8);
   int unsigned keep;
+  if (length % 16 >= 9 && $urandom_range(0, 1) == 1) drafts = $urandom_range(17 - length % 16, 8);
   rand_cmd(tenant, OP_APPEND, 1 << CmdFlagSpeculative, seq, 0, drafts, status);
   if (status != ST_OK) return;
   if ($urandom_range(0, 3) != 0) rand_appends(tenant, seq, length, length + drafts);
