@@ -348,13 +348,13 @@ task automatic test_random();
   start_block(2);
 
   // the small build maps all but 820 pages to one more tenant, which leaves room for every quota, and evicts once
-  // the random traffic holds about 180 pages; the large build raises the watermarks to the same effect
+  // the random traffic holds about 80 pages; the large build raises the watermarks to the same effect
   if (Build == BUILD_SMALL) begin
     configure_tenant(Ballast, 1, NumPages, 0, Ballast, 0, 1);
     setup_ring(Ballast, 3, 1'b0);
-    reg_write(RegHighWatermark, 680);
-    reg_write(RegLowWatermark, 600);
-    fk_cfg_global(int'(heads), 600, 680, 16);
+    reg_write(RegHighWatermark, 760);
+    reg_write(RegLowWatermark, 700);
+    fk_cfg_global(int'(heads), 700, 760, 16);
   end else begin
     reg_write(RegLowWatermark, NumPages - 150);
     reg_write(RegHighWatermark, NumPages - 100);
