@@ -348,7 +348,8 @@ task automatic test_random();
   start_block(2);
 
   // the small build maps all but 820 pages to one more tenant, which leaves room for every quota, and evicts once
-  // the random traffic holds about 80 pages; the large build raises the watermarks to the same effect
+  // the random traffic holds about 80 pages; the large build raises the watermarks instead, so it evicts from
+  // about 110 pages on
   if (Build == BUILD_SMALL) begin
     configure_tenant(Ballast, 1, NumPages, 0, Ballast, 0, 1);
     setup_ring(Ballast, 3, 1'b0);
