@@ -254,9 +254,22 @@ task automatic rand_fill(int unsigned tenant, int unsigned seq);
   while (sb.expected.exists(int'(tag))) cycles(16);
 endtask
 
-// one tenant's share of an epoch: every step waits for its own results
-task automatic rand_tenant(int unsigned tenant, int unsigned steps);
+// a fork of a partly filled page and drafts on it, so every seed has a speculative copy-on-write
+task automatic rand_shared_drafts(int unsigned tenant);
   int unsigned status;
+  int unsigned source = rand_seq(tenant, 0);
+  int unsigned branch = rand_seq(tenant, 1);
+  rand_cmd(tenant, OP_OPEN, 0, source, 0, 0, status);
+  rand_cmd(tenant, OP_APPEND, 0, source, 0, $urandom_range(17, 30), status);
+  rand_cmd(tenant, OP_OPEN, 0, branch, 0, 0, status);
+  rand_cmd(tenant, OP_FORK, 0, source, branch, 0, status);
+  rand_drafts(tenant, branch);
+endtask
+
+// one tenant's share of an epoch: every step waits for its own results
+task automatic rand_tenant(int unsigned tenant, int unsigned steps, bit first);
+  int unsigned status;
+  if (first) rand_shared_drafts(tenant);
   for (int unsigned step = 0; step < steps; step++) begin
     int unsigned index = $urandom_range(0, RandSeqs - 1);
     int unsigned seq = rand_seq(tenant, index);
@@ -418,7 +431,8 @@ task automatic test_random();
     for (int unsigned t = 0; t < RandTenants; t++) begin
       fork
         automatic int unsigned tenant = t;
-        rand_tenant(tenant, steps);
+        automatic bit first = (epoch == 0);
+        rand_tenant(tenant, steps, first);
       join_none
     end
     wait fork;
