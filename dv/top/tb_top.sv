@@ -1132,4 +1132,7 @@ module tb;
     $finish;
   end
 
+  `include "tb_top_random.svh"
+  `include "tb_top_tests_corner.svh"
+
 endmodule

@@ -610,7 +610,7 @@ task automatic run_decode_test(string name);
     "checklat": test_check_latency();
     "batchperf": test_batch_perf();
     "freeerr": test_free_error();
-    default: fail($sformatf("unknown test %s", name));
+    default: run_corner_test(name);
   endcase
 endtask
 
