@@ -6,16 +6,18 @@ module fk_ram_1r1w_banked #(
     parameter int unsigned Banks = 4,
     parameter int unsigned BufferDepth = 8,
     localparam int unsigned AddrW = $clog2(Depth),
-    localparam int unsigned EntryW = $clog2(BufferDepth)
+    localparam int unsigned EntryW = $clog2(BufferDepth),
+    localparam int unsigned LevelW = $clog2(BufferDepth + 1)
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             we_i,
-    input  logic [AddrW-1:0] waddr_i,
-    input  logic [Width-1:0] wdata_i,
-    input  logic             re_i,
-    input  logic [AddrW-1:0] raddr_i,
-    output logic [Width-1:0] rdata_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              we_i,
+    input  logic [ AddrW-1:0] waddr_i,
+    input  logic [ Width-1:0] wdata_i,
+    input  logic              re_i,
+    input  logic [ AddrW-1:0] raddr_i,
+    output logic [ Width-1:0] rdata_o,
+    output logic [LevelW-1:0] level_o
 );
 
   localparam int unsigned BankW = $clog2(Banks);
@@ -167,6 +169,14 @@ module fk_ram_1r1w_banked #(
 
   // the word of a read follows any parked write, and each bank keeps its last read word
   assign rdata_o = read_hit_q ? read_hit_data_q : bank_rdata[read_bank_q];
+
+  // parked words
+  always_comb begin
+    level_o = '0;
+    for (int e = 0; e < BufferDepth; e++) begin
+      level_o += LevelW'(parked_q[e]);
+    end
+  end
 
   `FK_ASSERT(no_buffer_overflow, park |-> free_found)
   `FK_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))

@@ -18,6 +18,7 @@ module ram_1r1w_check #(
   logic re = 1'b0;
   logic [AddrW-1:0] raddr;
   logic [Width-1:0] rdata;
+  logic [$clog2(8+1)-1:0] level;
 
   logic rst_n = 1'b0;
   int unsigned peak_parked = 0;
@@ -35,11 +36,15 @@ module ram_1r1w_check #(
         .wdata_i(wdata),
         .re_i   (re),
         .raddr_i(raddr),
-        .rdata_o(rdata)
+        .rdata_o(rdata),
+        .level_o(level)
     );
 
     always @(posedge clk_i) begin
       rst_n <= 1'b1;
+      if (rst_n && level != $countones(dut.parked_q)) begin
+        $error("ram_1r1w_check: level %0d with %0d words parked", level, $countones(dut.parked_q));
+      end
       if ($countones(dut.parked_q) > peak_parked) begin
         peak_parked <= $countones(dut.parked_q);
       end
