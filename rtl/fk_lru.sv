@@ -4,7 +4,10 @@ module fk_lru
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumPages = num_pages(Build)
+    parameter int unsigned LinkBuffer = 16,
+    parameter int unsigned HoldParked = 2,
+    localparam int unsigned NumPages = num_pages(Build),
+    localparam int unsigned ParkedW = $clog2(LinkBuffer + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,13 +17,15 @@ module fk_lru
     input  lru_req_t req_i,
     output logic     rsp_valid_o,
     output lru_rsp_t rsp_o,
-    output logic     empty_o
+    output logic     empty_o,
+
+    // more than HoldParked words parked in the prev or next RAM
+    output logic parked_high_o
 );
 
   localparam int unsigned AddrW = $clog2(NumPages);
   localparam int unsigned CountW = AddrW + 1;
   localparam int unsigned LinkBanks = 8;
-  localparam int unsigned LinkBuffer = 8;
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [CountW-1:0] count_t;
@@ -69,6 +74,8 @@ module fk_lru
   logic next_re;
   addr_t next_raddr;
   addr_t next_rdata;
+  logic [ParkedW-1:0] prev_level;
+  logic [ParkedW-1:0] next_level;
 
   addr_t prev_of_page;
   addr_t next_of_page;
@@ -91,7 +98,8 @@ module fk_lru
       .wdata_i(prev_wdata),
       .re_i   (prev_re),
       .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata)
+      .rdata_o(prev_rdata),
+      .level_o(prev_level)
   );
 
   fk_ram_1r1w_banked #(
@@ -107,7 +115,8 @@ module fk_lru
       .wdata_i(next_wdata),
       .re_i   (next_re),
       .raddr_i(next_raddr),
-      .rdata_o(next_rdata)
+      .rdata_o(next_rdata),
+      .level_o(next_level)
   );
 
   // read data corrected by the write of the previous cycle
@@ -261,6 +270,7 @@ module fk_lru
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
   assign empty_o = (count_q == '0);
+  assign parked_high_o = (32'(prev_level) > HoldParked) || (32'(next_level) > HoldParked);
 
   `FK_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `FK_ASSERT(unlink_not_empty, req_valid_i && req_i.op == LRU_UNLINK && !a_drop |-> count_q != '0)

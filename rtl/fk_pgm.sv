@@ -7,7 +7,9 @@ module fk_pgm
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
     localparam int unsigned NumSeqs = num_seqs(Build),
-    localparam int unsigned NumPages = num_pages(Build)
+    localparam int unsigned NumPages = num_pages(Build),
+    localparam int unsigned RamBuffer = 24,
+    localparam int unsigned ParkedW = $clog2(RamBuffer + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -54,6 +56,7 @@ module fk_pgm
     input  logic     lru_rsp_valid_i,
     input  lru_rsp_t lru_rsp_i,
     input  logic     lru_empty_i,
+    input  logic     lru_parked_high_i,
 
     // block-table map port
     output logic     map_req_valid_o,
@@ -97,6 +100,8 @@ module fk_pgm
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned NodeDepth = 8;
   localparam int unsigned MapAhead = 7;
+  // the same threshold is fk_lru's HoldParked
+  localparam int unsigned HoldParked = 2;
 
   typedef logic [SumW-1:0] sum_t;
 
@@ -130,6 +135,8 @@ module fk_pgm
   lookup_t lookup_charged_id;
   page_counts_t counts;
   logic sweeping;
+  logic [ParkedW-1:0] pipe_parked;
+  logic parked_hold_q;
   logic sweep_done_q;
   logic engine_cmd_ready;
   logic engine_teardown_ready;
@@ -244,7 +251,8 @@ module fk_pgm
   step_rsp_t step_answer;
 
   fk_pgm_pipe #(
-      .Build(Build)
+      .Build    (Build),
+      .RamBuffer(RamBuffer)
   ) u_pipe (
       .clk_i,
       .rst_ni,
@@ -276,6 +284,7 @@ module fk_pgm
       .shared_re_i        (shared_re),
       .shared_page_i      (shared_page),
       .shared_o           (shared),
+      .parked_o           (pipe_parked),
       .page_counts_o      (counts),
       .sweeping_o         (sweeping)
   );
@@ -532,13 +541,23 @@ module fk_pgm
   assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
       (evict_request && source_empty);
 
+  // Every source but the steps waits while more than HoldParked writes are parked in one of
+  // the banked RAMs, so that the banks drain between the step runs of the lookup schedule.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_hold_q <= 1'b0;
+    end else begin
+      parked_hold_q <= (32'(pipe_parked) > HoldParked) || lru_parked_high_i;
+    end
+  end
+
   always_comb begin
     issue_child = 1'b0;
     issue_evict = 1'b0;
     issue_fill  = 1'b0;
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
-    if (!step_valid_i) begin
+    if (!step_valid_i && !parked_hold_q) begin
       if (!child_empty) begin
         issue_child = 1'b1;
       end else if (evict_pending_q && node_room) begin
@@ -855,6 +874,7 @@ module fk_pgm
   `FK_ASSERT(
       step_answer_aligned,
       step_line_valid_q[1] && !step_line_no_page_q[1] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
+  `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_valid_i)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)

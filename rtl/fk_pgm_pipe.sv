@@ -5,7 +5,9 @@ module fk_pgm_pipe
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumPages = num_pages(Build)
+    parameter int unsigned RamBuffer = 24,
+    localparam int unsigned NumPages = num_pages(Build),
+    localparam int unsigned ParkedW = $clog2(RamBuffer + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,6 +53,9 @@ module fk_pgm_pipe
     input  page_t shared_page_i,
     output logic  shared_o,
 
+    // most words parked in one of the banked RAMs
+    output logic [ParkedW-1:0] parked_o,
+
     output page_counts_t page_counts_o,
     output logic         sweeping_o
 );
@@ -60,7 +65,11 @@ module fk_pgm_pipe
   localparam int unsigned PageAddrW = $clog2(NumPages);
   localparam int unsigned RecBanks = 8;
   localparam int unsigned ChargeBanks = 4;
-  localparam int unsigned RamBuffer = 8;
+  localparam int unsigned ChargeBuffer = 16;
+  // an insert follows the allocation of its page by a fixed gap of the lookup schedule, and
+  // the allocation's record is then six cycles old at the insert's stage one
+  localparam int unsigned InsertGap = PgmStepLat + 3;
+  localparam int unsigned HistoryDepth = InsertGap - 2;
 
   typedef logic [SetAddrW-1:0] set_addr_t;
 
@@ -123,6 +132,18 @@ module fk_pgm_pipe
   set_addr_t w_set1_q;
   charge_set_t w_charge1_q;
 
+  // older written words, for inserts that skip the record read
+  logic [HistoryDepth-1:0] hist_valid_q;
+  page_t [HistoryDepth-1:0] hist_page_q;
+  pgm_rec_t [HistoryDepth-1:0] hist_rec_q;
+
+  // step allocations of the last InsertGap cycles
+  logic [InsertGap-1:0] alloc_line_valid_q;
+  page_t [InsertGap-1:0] alloc_line_page_q;
+  logic insert_skip;
+  logic s1_skip_q;
+  logic s1_hist_hit;
+
   // page taken off the lru list and not yet evicted
   logic popped_valid_q;
   page_t popped_page_q;
@@ -138,6 +159,9 @@ module fk_pgm_pipe
   charge_set_t charge1_rdata;
   logic rec_re;
   logic charge_re;
+  logic [ParkedW-1:0] rec_level;
+  logic [ParkedW-1:0] charge0_level;
+  logic [ParkedW-1:0] charge1_level;
 
   // stage one results
   pgm_rec_t old_rec;
@@ -162,8 +186,14 @@ module fk_pgm_pipe
   logic still_popped;
   pgm_rec_t base_rec;
 
+  // An insert of the page that a step allocated InsertGap cycles earlier takes the record
+  // from the write history and leaves the bank free. A lookup's misses otherwise put two reads
+  // and two writes of one page on a bank in every step period, more than a bank can take.
+  assign insert_skip = uop_valid_i && uop_i.src == SRC_STEP && uop_i.insert &&
+      alloc_line_valid_q[InsertGap-1] && alloc_line_page_q[InsertGap-1] == uop_i.page;
+
   // ram reads in stage zero
-  assign rec_re = uop_valid_i && !uop_i.pop;
+  assign rec_re = uop_valid_i && !uop_i.pop && !insert_skip;
   assign charge_re = uop_valid_i && (uop_i.charge_inc || uop_i.charge_dec);
 
   fk_ram_1r1w_banked #(
@@ -179,14 +209,15 @@ module fk_pgm_pipe
       .wdata_i(s2_rec_q),
       .re_i   (rec_re),
       .raddr_i(PageAddrW'(uop_i.page)),
-      .rdata_o(rec_rdata)
+      .rdata_o(rec_rdata),
+      .level_o(rec_level)
   );
 
   fk_ram_1r1w_banked #(
       .Width($bits(charge_set_t)),
       .Depth(NumSets),
       .Banks(ChargeBanks),
-      .BufferDepth(RamBuffer)
+      .BufferDepth(ChargeBuffer)
   ) u_charge0_ram (
       .clk_i,
       .rst_ni,
@@ -195,14 +226,15 @@ module fk_pgm_pipe
       .wdata_i(sweeping_q ? '0 : s2_charge0_q),
       .re_i   (charge_re),
       .raddr_i(hash0(uop_i.tenant, uop_i.page)),
-      .rdata_o(charge0_rdata)
+      .rdata_o(charge0_rdata),
+      .level_o(charge0_level)
   );
 
   fk_ram_1r1w_banked #(
       .Width($bits(charge_set_t)),
       .Depth(NumSets),
       .Banks(ChargeBanks),
-      .BufferDepth(RamBuffer)
+      .BufferDepth(ChargeBuffer)
   ) u_charge1_ram (
       .clk_i,
       .rst_ni,
@@ -211,7 +243,8 @@ module fk_pgm_pipe
       .wdata_i(sweeping_q ? '0 : s2_charge1_q),
       .re_i   (charge_re),
       .raddr_i(hash1(uop_i.tenant, uop_i.page)),
-      .rdata_o(charge1_rdata)
+      .rdata_o(charge1_rdata),
+      .level_o(charge1_level)
   );
 
   // shared bits for the packet checks, written with every record
@@ -236,6 +269,16 @@ module fk_pgm_pipe
   );
 
   always_comb begin
+    parked_o = rec_level;
+    if (charge0_level > parked_o) begin
+      parked_o = charge0_level;
+    end
+    if (charge1_level > parked_o) begin
+      parked_o = charge1_level;
+    end
+  end
+
+  always_comb begin
     shared_o = shared_rdata;
     if (w_rec_valid_q && w_rec_page_q == shared_page_q) begin
       shared_o = shared_of(w_rec_q.rec.refs, w_rec_q.rec.tree, w_rec_q.rec.filled);
@@ -256,6 +299,15 @@ module fk_pgm_pipe
   // forwarding from the write stage and the word written a cycle ago
   always_comb begin
     old_rec = rec_rdata;
+    s1_hist_hit = 1'b0;
+    if (s1_skip_q) begin
+      for (int i = HistoryDepth - 1; i >= 0; i--) begin
+        if (hist_valid_q[i] && hist_page_q[i] == s1_q.page) begin
+          old_rec = hist_rec_q[i];
+          s1_hist_hit = 1'b1;
+        end
+      end
+    end
     if (w_rec_valid_q && w_rec_page_q == s1_q.page) begin
       old_rec = w_rec_q;
     end
@@ -519,6 +571,12 @@ module fk_pgm_pipe
       w_charge1_q <= '0;
       popped_valid_q <= 1'b0;
       popped_page_q <= '0;
+      hist_valid_q <= '0;
+      hist_page_q <= '0;
+      hist_rec_q <= '0;
+      alloc_line_valid_q <= '0;
+      alloc_line_page_q <= '0;
+      s1_skip_q <= 1'b0;
       counts_q.free_pages <= page_count_t'(NumPages);
       counts_q.referenced <= '0;
       counts_q.evictable <= '0;
@@ -526,6 +584,7 @@ module fk_pgm_pipe
     end else begin
       // stage zero to one
       s1_valid_q <= uop_valid_i;
+      s1_skip_q  <= insert_skip;
       if (uop_valid_i) begin
         s1_q <= uop_i;
         s1_set0_q <= hash0(uop_i.tenant, uop_i.page);
@@ -573,6 +632,15 @@ module fk_pgm_pipe
       w_set1_valid_q <= s2_valid_q && s2_write_set1_q;
       w_set1_q <= s2_set1_q;
       w_charge1_q <= s2_charge1_q;
+
+      hist_valid_q <= {hist_valid_q[HistoryDepth-2:0], w_rec_valid_q};
+      hist_page_q <= {hist_page_q[HistoryDepth-2:0], w_rec_page_q};
+      hist_rec_q <= {hist_rec_q[HistoryDepth-2:0], w_rec_q};
+
+      alloc_line_valid_q <= {
+        alloc_line_valid_q[InsertGap-2:0], uop_valid_i && uop_i.src == SRC_STEP && uop_i.alloc
+      };
+      alloc_line_page_q <= {alloc_line_page_q[InsertGap-2:0], uop_i.page};
 
       // popped page
       if (lru_rsp_valid_i && !lru_rsp_i.empty) begin
@@ -689,6 +757,7 @@ module fk_pgm_pipe
   `FK_ASSERT(alloc_only_free, s1_valid_q && s1_q.alloc |-> s1_q.fresh || state_of(
                               old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree
                               ) == PS_FREE)
+  `FK_ASSERT(skipped_read_forwarded, s1_valid_q && s1_skip_q |-> s1_hist_hit)
   `FK_ASSERT(one_lru_side_effect, s2_valid_q |-> !(s2_lru_insert_q && s2_lru_unlink_q))
 
 endmodule
