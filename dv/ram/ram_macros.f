@@ -6,4 +6,5 @@ rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 dv/ram/ram_1rw_check.sv
 dv/ram/ram_1r1w_check.sv
+dv/ram/ram_schedule_check.sv
 dv/ram/tb_ram.sv

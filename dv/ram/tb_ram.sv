@@ -1,10 +1,10 @@
 module tb;
 
-  localparam int unsigned NumChecks = 14;
+  localparam int unsigned NumChecks = 16;
 
   // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 with two,
   // and 8 x 2 + 2 x 8 in single-port banks
-  localparam int unsigned ExpectedMacros = 91;
+  localparam int unsigned ExpectedMacros = 123;
 
   logic clk = 1'b0;
   logic [NumChecks-1:0] done;
@@ -134,6 +134,24 @@ module tb;
       .clk_i(clk),
       .done_o(done[13]),
       .errors_o(errors[13])
+  );
+
+  // the record pipeline's worst traffic under the lookup schedule, every step on one bank
+  ram_schedule_check #(
+      .Period(48),
+      .MaxFailing(16)
+  ) u_sched0 (
+      .clk_i(clk),
+      .done_o(done[14]),
+      .errors_o(errors[14])
+  );
+  ram_schedule_check #(
+      .Period(44),
+      .MaxFailing(8)
+  ) u_sched1 (
+      .clk_i(clk),
+      .done_o(done[15]),
+      .errors_o(errors[15])
   );
 
   initial begin
