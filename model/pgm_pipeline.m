@@ -5,8 +5,9 @@
 -- bank; a write whose bank is read, or whose page is already parked, waits in a parking buffer
 -- (updated in place), and every bank that is neither read nor written stores one parked word.
 -- Reads forward from the buffer, so the RAM as a whole returns the old word when a read and a
--- write meet on one address. A stream that would overflow the buffer is left out, as the RTL
--- asserts that it never occurs.
+-- write meet on one address. Every issue but a node step waits while more than HOLD words were
+-- parked in the previous cycle. A stream that would still overflow the buffer is left out, as
+-- the RTL asserts that it never occurs.
 -- Reference counts stand for the whole record; the state counts follow the transitions.
 -- A packet check reads the shared bit of one page (count above one) from a RAM written with
 -- every record; it takes the data a cycle later and forwards from the same two words. It must
@@ -17,6 +18,7 @@ const
   MAXREF: 2;
   BANKS: 2;
   PARKED: 2;
+  HOLD: 0;
 
 type
   page_t: 0..NPAGES-1;
@@ -53,6 +55,7 @@ var
   chk_page: page_t;
   chk_expect: boolean;
   chk_rdata: boolean;
+  hold: boolean;
 
 -- idle stages hold one canonical value, so they add no states
 procedure clear_stage(var s: stage_r);
@@ -238,6 +241,7 @@ begin
       end;
     end;
   end;
+  hold := PARKED - free_slots() > HOLD;
   parked := next_parked;
 
   s1 := next_s1;
@@ -265,6 +269,7 @@ begin
   clear_stage(s2);
   clear_stage(w);
   referenced := 0;
+  hold := false;
 end;
 
 rule "idle cycle"
@@ -283,10 +288,10 @@ ruleset c: page_t do
   end;
 end;
 
-ruleset p: page_t; op: op_t; check: boolean; c: page_t do
+ruleset p: page_t; op: op_t; step: boolean; check: boolean; c: page_t do
   rule "issue"
     ((op = OP_INC & ghost[p] < MAXREF) | (op = OP_DEC & ghost[p] > 0)) & (check | c = 0) &
-    !would_overflow(true, p)
+    (step | !hold) & !would_overflow(true, p)
   ==>
   begin
     clock(true, p, op, check, c);
