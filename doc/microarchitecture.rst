@@ -169,11 +169,11 @@ build) stay on ``fk_ram_1r1w``.
 array        module       large         small         scheme                 macros (large)
 ============ ============ ============= ============= ====================== ==============
 free list    fk_pgm_alloc 32,768 x 32   8,192 x 32    two-page lines         16
-page records fk_pgm_pipe  65,536 x 115  16,384 x 115  8 banks, parked writes 96
-charge set 0 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, parked writes 16
-charge set 1 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, parked writes 16
-prev links   fk_lru       65,536 x 16   16,384 x 16   8 banks, parked writes 32
-next links   fk_lru       65,536 x 16   16,384 x 16   8 banks, parked writes 32
+page records fk_pgm_pipe  65,536 x 115  16,384 x 115  8 banks, 24 parked     96
+charge set 0 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, 16 parked     16
+charge set 1 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, 16 parked     16
+prev links   fk_lru       65,536 x 16   16,384 x 16   8 banks, 16 parked     32
+next links   fk_lru       65,536 x 16   16,384 x 16   8 banks, 16 parked     32
 ============ ============ ============= ============= ====================== ==============
 
 Every large-build array above is tiled from fakeram7_2048x39, which
@@ -215,17 +215,71 @@ written in the same cycle. The conflict rule is as follows:
 * A read always takes its bank, so the read latency stays at one cycle and
   the pipelines keep their rate and their own forwarding.
 * A write goes to its bank in the same cycle when the bank is not read and
-  no earlier write to the same word is parked. Otherwise it is parked in an
-  eight-entry buffer, and a write to a parked word updates that entry.
+  no earlier write to the same word is parked. Otherwise it is parked in a
+  buffer (24 entries for the page records, 16 for the other arrays), and a
+  write to a parked word updates that entry.
 * Every bank that is neither read nor written in a cycle stores one of its
   parked words.
 * A read of a parked word takes the buffer's copy.
 
-Parking has no back-pressure, because neither the record pipeline (whose
-step cycles are fixed by the lookup schedule) nor fk_lru can wait. The
-buffer overflows only if more than eight writes keep meeting reads of their
-own bank, which an assertion reports. ``make test-pgm`` prints the most
-writes parked at once in each array, and ``make test-ram`` runs a 16-bit,
+The wrapper reports the number of parked words at ``level_o``. Parking has
+no back-pressure, because the step cycles of the record pipeline are fixed
+by the lookup schedule and fk_lru cannot wait. The level is bounded instead
+by the rules below, and an assertion in the wrapper reports an overflow.
+
+* Node steps are never held. Every other source of the record pipeline
+  (child counts, evictions, filled bits, commands and LRU pops) is held in a
+  cycle that follows one in which more than two words were parked in any of
+  the five arrays. fk_lru reports its two arrays to fk_pgm as one flag
+  (``parked_high_o``). The packet checks read the shared bits through their
+  own port and are not held, so their latency is unchanged.
+* An insert step whose page was allocated by a step ``PgmStepLat`` + 3
+  cycles earlier does not read the record RAM. Its record is taken from a
+  history of the last six written records, because the allocating lookup
+  owns the page until the insert.
+
+Under the lookup schedule the 16 lookup slots run two cycles apart, and each
+has a main step and, seven cycles later, a retry step in every period of
+P = ``VERIFY_WAIT`` + 2 cycles (at least 44). Up to 32 step operations fall
+into one period, 26 of them on consecutive cycles. For one slot and one
+period, a record bank sees at most the following accesses:
+
+================================== ===== =====================================
+step sequence of one slot          reads writes
+================================== ===== =====================================
+acquire that hits                  1     1
+allocation, then insert            1     2, of one word, merged while parked
+acquire that fails, allocation     2     1
+================================== ===== =====================================
+
+A bank completes one access a cycle. If every slot works on pages of one
+bank, hits and inserts need 32 bank cycles a period and leave at least 12
+for the parked writes. Each failed acquire adds a read, so 16 failed
+acquires need 48 cycles, more than a period of 44 to 47 cycles provides.
+The charge sets see at most two accesses a slot and period, because an
+allocation places its charge in the page record and only an acquire writes a
+set, and the links are touched by a step only when an acquire takes a page
+off the LRU list.
+
+``make test-ram`` drives an eight-bank array with a 24-entry buffer through
+this schedule for 400 periods. Every step falls on bank 0, each slot takes a
+random one of the sequences above in every period, and the other traffic,
+nine tenths of it on bank 0, takes the free cycles and is held as fk_pgm
+holds it. The test checks every read word and fails above 16 parked words.
+
+=================================================== =================
+schedule                                            most words parked
+=================================================== =================
+P = 48, any number of failed acquires               15
+P = 44, at most eight failed acquires in a period   15
+=================================================== =================
+
+The bound of 16 parked words is measured over these random sequences, not
+proved. It leaves eight entries of the record buffer spare. Failed acquires
+on more than eight slots of a period, all on one bank, are not bounded while
+P is below 48. A failed acquire needs an eviction between its node match and
+the acquire, or full charge sets. ``make test-pgm`` prints the most writes
+parked at once in each array, and ``make test-ram`` also runs a 16-bit,
 eight-bank array with a read and a write in every cycle at random addresses.
 
 Decode path
