@@ -1637,6 +1637,92 @@ module tb;
     compare_state("read error case released");
   endtask
 
+  // Acquires that fail, on pages of record bank 0, fill 32 step cycles of every 44 while random
+  // commands, walks, fills and checks run. The pages are below 1,024, which case_check_bound has
+  // allocated, and a tree page gets a stale generation, so the acquires change nothing.
+  localparam int unsigned BankPeriod = 44;
+  localparam int unsigned BankSteps = 32;
+  localparam int unsigned BankPages = 128;
+  localparam int unsigned RecordBound = 16;
+
+  bit bank_steps_on;
+  bit bank_steps_done;
+  int unsigned held_waiting;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.parked_hold_q && dut.cmd_uop_valid) begin
+      held_waiting++;
+    end
+  end
+
+  function automatic gen_t stale_gen(page_t page);
+    foreach (nodes[key]) begin
+      if (nodes[key].page == page) begin
+        return nodes[key].gen + gen_t'(128);
+      end
+    end
+    return '0;
+  endfunction
+
+  task automatic bank_steps();
+    int tickets[$];
+    int unsigned next;
+    next = 0;
+    while (bank_steps_on) begin
+      for (int unsigned slot = 0; slot < BankSteps; slot++) begin
+        step_req_t request;
+        int ticket;
+        request = '0;
+        request.op = STEP_ACQUIRE;
+        request.lookup = lookup_t'(slot % NumLookups);
+        request.page = page_t'(8 * next);
+        request.gen = stale_gen(request.page);
+        next = (next + 1) % BankPages;
+        ticket = step_serial++;
+        step_queue.push_back(request);
+        step_owner_queue.push_back(ticket);
+        tickets.push_back(ticket);
+      end
+      // every fourth period the level is forced above the threshold, as a bank's traffic
+      // would raise it, so that the hold of the other sources is seen at work
+      if (next % (4 * BankSteps) == 0) begin
+        force dut.pipe_parked = '1;
+        repeat (BankPeriod / 2) @(posedge clk);
+        release dut.pipe_parked;
+        repeat (BankPeriod - BankPeriod / 2) @(posedge clk);
+      end else begin
+        repeat (BankPeriod) @(posedge clk);
+      end
+    end
+    foreach (tickets[i]) begin
+      while (!step_answers.exists(tickets[i])) @(posedge clk);
+      if (step_answers[tickets[i]].hit) begin
+        fail("an acquire with a stale generation hit");
+      end
+      step_answers.delete(tickets[i]);
+    end
+    bank_steps_done = 1;
+  endtask
+
+  task automatic case_bank_steps();
+    bank_steps_on   = 1;
+    bank_steps_done = 0;
+    fork
+      bank_steps();
+    join_none
+    case_random(150);
+    bank_steps_on = 0;
+    wait (bank_steps_done);
+    if (peak_parked[0] > RecordBound) begin
+      fail($sformatf("%0d record writes parked, above %0d", peak_parked[0], RecordBound));
+    end
+    if (held_waiting == 0) begin
+      fail("no command uop was held in the bank case");
+    end
+    $display("tb_pgm: bank case, records parked at most %0d, command uops held %0d cycles",
+             peak_parked[0], held_waiting);
+  endtask
+
   // checks of one tenant answer within their bound while another frees 16,384 tokens
   task automatic case_check_bound();
     cmd_id_t free_id;
@@ -1902,6 +1988,7 @@ module tb;
     free_all();
     case_edges();
     case_random(200);
+    case_bank_steps();
     free_all();
     backpressure = 0;
     case_random(100);
