@@ -184,10 +184,10 @@ figures below.
 ====== ======================= ======= ========= =============
 unit   macros                  cells   registers slack, 2.5 ns
 ====== ======================= ======= ========= =============
-fk_pgm 144 fakeram7_2048x39,   311,047 71,315    +47 ps
+fk_pgm 144 fakeram7_2048x39,   346,663 76,600    +9 ps
        8 fakeram_256x64,
        72 fakeregfile_128x64
-fk_lru 64 fakeram7_2048x39     8,632   1,043     +27 ps
+fk_lru 64 fakeram7_2048x39     14,115  1,571     0 ps
 ====== ======================= ======= ========= =============
 
 The fakeram_256x64 and fakeregfile_128x64 macros of fk_pgm belong to arrays
@@ -278,9 +278,15 @@ The bound of 16 parked words is measured over these random sequences, not
 proved. It leaves eight entries of the record buffer spare. Failed acquires
 on more than eight slots of a period, all on one bank, are not bounded while
 P is below 48. A failed acquire needs an eviction between its node match and
-the acquire, or full charge sets. ``make test-pgm`` prints the most writes
-parked at once in each array, and ``make test-ram`` also runs a 16-bit,
-eight-bank array with a read and a write in every cycle at random addresses.
+the acquire, or full charge sets. ``make test-ram`` also runs a 16-bit, eight-bank array with
+a read and a write in every cycle at random addresses.
+
+``make test-pgm`` prints the most writes parked at once in each array. Its
+bank case puts 32 acquires with stale generations on pages of record bank 0
+into every 44 cycles while random commands, walks, fills and checks run, and
+forces the level above the threshold in every fourth period to see commands
+held. These acquires write nothing, so the level stays low there, and the
+worst streams are those of ``make test-ram``.
 
 Decode path
 -----------
