@@ -1441,7 +1441,7 @@ Lookup timing
 ~~~~~~~~~~~~~
 
 All lookups follow one step period of P = ``VERIFY_WAIT`` + 2 cycles, where a
-``VERIFY_WAIT`` below 42 acts as 42. The period runs without a break from the
+``VERIFY_WAIT`` below 46 acts as 46. The period runs without a break from the
 end of reset. Each of the 16 lookup slots owns fixed cycles in every period:
 one node-table read, one node-table write, one verify read and two node steps
 on the page records. A lookup keeps its slot from its first node step to its

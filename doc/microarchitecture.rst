@@ -243,7 +243,7 @@ by the rules below, and an assertion in the wrapper reports an overflow.
 
 Under the lookup schedule the 16 lookup slots run two cycles apart, and each
 has a main step and, seven cycles later, a retry step in every period of
-P = ``VERIFY_WAIT`` + 2 cycles (at least 44). Up to 32 step operations fall
+P = ``VERIFY_WAIT`` + 2 cycles (at least 48). Up to 32 step operations fall
 into one period, 26 of them on consecutive cycles. For one slot and one
 period, a record bank sees at most the following accesses:
 
@@ -258,7 +258,7 @@ acquire that fails, allocation     2     1
 A bank completes one access a cycle. If every slot works on pages of one
 bank, hits and inserts need 32 bank cycles a period and leave at least 12
 for the parked writes. Each failed acquire adds a read, so 16 failed
-acquires need 48 cycles, more than a period of 44 to 47 cycles provides.
+acquires need 48 cycles, which is why the shortest period is 48.
 The charge sets see at most two accesses a slot and period, because an
 allocation places its charge in the page record and only an acquire writes a
 set, and the links are touched by a step only when an acquire takes a page
@@ -278,9 +278,9 @@ P = 44, at most eight failed acquires in a period   15
 =================================================== =================
 
 The bound of 16 parked words is measured over these random sequences, not
-proved. It leaves eight entries of the record buffer spare. Failed acquires
-on more than eight slots of a period, all on one bank, are not bounded while
-P is below 48. A failed acquire needs an eviction between its node match and
+proved. It leaves eight entries of the record buffer spare. The P = 44 row
+was measured before the shortest period was raised to 48 and is kept as a
+margin case. A failed acquire needs an eviction between its node match and
 the acquire, or full charge sets. ``make test-ram`` also runs a 16-bit, eight-bank array with
 a read and a write in every cycle at random addresses.
 
@@ -336,7 +336,7 @@ Lookup schedule
 ---------------
 
 fk_rtree runs every lookup on one step period of P cycles (P = ``VERIFY_WAIT``
-+ 2, at least 44), counted by a single down-counter from reset. Lookup slot c
++ 2, at least 48), counted by a single down-counter from reset. Lookup slot c
 reads the node table in cycle 2c of every period, and each later part of its
 node step is placed a fixed number of cycles before the slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
@@ -368,7 +368,7 @@ slots stay apart when the period changes.
 A step holds its ACQUIRE or ALLOC back by one period when its verify data has
 not arrived, or when the header token beat of its previous block is still in
 the header queue. The header queue holds at most one entry per slot and
-issues one beat every two cycles, so with a period of 44 or more an entry has
+issues one beat every two cycles, so with a period of 48 or more an entry has
 left it before the slot's next ACQUIRE or ALLOC whenever the write port takes
 each beat as it is offered. Between the compare and its insert, a slot follows every
 table write into its two candidate sets, and the insert decision also counts

@@ -12,7 +12,7 @@ package fk_rtree_pkg;
 
   // the step period is VERIFY_WAIT + 2; the owned cycles of two slots meet below a period of
   // 40, and below 44 a full header queue can hold a lookup's token beat past its next step
-  localparam int unsigned MinVerifyWait = 42;
+  localparam int unsigned MinVerifyWait = 46;
 
   // cycles before a slot's next table read at which each late part of a node step is decided
   localparam int unsigned AheadStart = 1;

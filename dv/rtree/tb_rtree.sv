@@ -8,8 +8,8 @@ module tb;
   localparam int unsigned SetBits = $clog2(NumSets);
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
-  localparam int unsigned VerifyWait = 44;
-  localparam int unsigned MinVerifyWait = 42;
+  localparam int unsigned VerifyWait = 48;
+  localparam int unsigned MinVerifyWait = 46;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 

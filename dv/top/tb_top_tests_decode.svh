@@ -849,7 +849,7 @@ endtask
 
 // verify reads are the beat-0 header reads; chains of them spaced exactly one step period are lookups
 function automatic int unsigned step_period(int unsigned verify_wait);
-  return ((verify_wait < 42) ? 42 : verify_wait) + 2;
+  return ((verify_wait < 46) ? 46 : verify_wait) + 2;
 endfunction
 
 task automatic verify_chains(int unsigned period, output longint unsigned chain_first[$],
