@@ -42,6 +42,7 @@ module fk_pgm_decode
   localparam int unsigned SumW = PageCountW + 7;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam len_t MaxLen = len_t'(MaxBlocks * PageTokens);
+  localparam int unsigned TokenBlockAlignW = 6;
 
   typedef logic [BlockW:0] block_count_t;
   typedef logic [SumW-1:0] sum_t;
@@ -49,11 +50,13 @@ module fk_pgm_decode
   logic seq_ok;
   logic dst_ok;
   logic count_too_long;
+  logic address_unaligned;
   len_t count_len;
 
   assign seq_ok = (32'(cmd_i.seq) < NumSeqs) && seq_valid_i && seq_owner_i == cmd_i.tenant;
   assign dst_ok = (32'(cmd_i.seq_dst) < NumSeqs) && dst_valid_i && dst_owner_i == cmd_i.tenant;
   assign count_too_long = (cmd_i.count > 32'(MaxLen));
+  assign address_unaligned = cmd_i.address[TokenBlockAlignW-1:0] != '0;
   assign count_len = len_t'(cmd_i.count);
 
   // command checks in the specification's order
@@ -79,7 +82,9 @@ module fk_pgm_decode
             status_o = ST_BAD_SEQ;
           end else if (seq_spec_i != '0) begin
             status_o = ST_BAD_STATE;
-          end else if (cmd_i.count == '0 || count_too_long) begin
+          end else if (cmd_i.count == '0 || address_unaligned) begin
+            status_o = ST_BAD_ARG;
+          end else if (count_too_long) begin
             status_o = ST_BAD_LENGTH;
           end else begin
             need_o = blocks_of(count_len);
@@ -116,8 +121,10 @@ module fk_pgm_decode
         OP_FORK: begin
           if (!seq_ok || !dst_ok) begin
             status_o = ST_BAD_SEQ;
-          end else if (cmd_i.seq == cmd_i.seq_dst || dst_spec_i != '0) begin
+          end else if (dst_spec_i != '0) begin
             status_o = ST_BAD_STATE;
+          end else if (cmd_i.seq == cmd_i.seq_dst) begin
+            status_o = ST_BAD_ARG;
           end else if (seq_spec_i != seq_committed_i) begin
             status_o = ST_DRAFTS_PENDING;
           end else begin
@@ -134,9 +141,9 @@ module fk_pgm_decode
         OP_PIN: begin
           if (!seq_ok) begin
             status_o = ST_BAD_SEQ;
-          end else if (count_too_long || count_len < seq_pinned_i) begin
+          end else if (!count_too_long && count_len < seq_pinned_i) begin
             status_o = ST_BAD_ARG;
-          end else if (count_len > seq_committed_i) begin
+          end else if (count_too_long || count_len > seq_committed_i) begin
             status_o = ST_BAD_LENGTH;
           end else begin
             need_o = blocks_of(count_len) - blocks_of(seq_pinned_i);
@@ -178,6 +185,6 @@ module fk_pgm_decode
   end
 
   logic unused;
-  assign unused = ^{cmd_i.id, cmd_i.address};
+  assign unused = ^{cmd_i.id, cmd_i.address[HostAddrW-1:TokenBlockAlignW]};
 
 endmodule

@@ -10,6 +10,7 @@ module tb;
   localparam int unsigned RandomSeqs = 12;
   localparam int unsigned TestTenants = 3;
   localparam page_t NoPage = 16'hffff;
+  localparam int unsigned TokenBlockShift = 6;
 
   logic clk;
   logic rst_n;
@@ -474,7 +475,11 @@ module tb;
         break;
       end
       full = (i < full_blocks);
-      key = node_key(request.domain, has_parent ? parent : NoPage, longint'(request.address) + i);
+      key = node_key(
+          request.domain,
+          has_parent ? parent : NoPage,
+          (longint'(request.address) >> TokenBlockShift) + i
+      );
       request_step = '0;
       request_step.lookup = request.lookup;
       request_step.tenant = request.tenant;
@@ -990,8 +995,10 @@ module tb;
     expected = ST_OK;
     if (!owned(tenant, seq) || !owned(tenant, seq_dst)) begin
       expected = ST_BAD_SEQ;
-    end else if (seq == seq_dst || model[seq_dst].spec != 0) begin
+    end else if (model[seq_dst].spec != 0) begin
       expected = ST_BAD_STATE;
+    end else if (seq == seq_dst) begin
+      expected = ST_BAD_ARG;
     end else if (model[seq].spec != model[seq].committed) begin
       expected = ST_DRAFTS_PENDING;
     end
@@ -1044,7 +1051,7 @@ module tb;
   endtask
 
   task automatic model_prefix(int tenant, int seq, int count, longint address, output cmd_id_t id);
-    send(OP_PREFIX, tenant, seq, count, 0, 0, address, id);
+    send(OP_PREFIX, tenant, seq, count, 0, 0, address << TokenBlockShift, id);
   endtask
 
   task automatic model_prefix_done(int tenant, int seq, int count, cmd_id_t id,
@@ -1118,6 +1125,33 @@ module tb;
     model_free(0, 0);
     settle();
     compare_state("basic free");
+  endtask
+
+  // argument checks, which follow the sequence state checks
+  task automatic case_command_args();
+    cmd_rsp_t response;
+    cmd_id_t  id;
+    model_open(0, 0);
+    send(OP_PREFIX, 0, 0, 0, 0, 0, 1000 << TokenBlockShift, id);
+    wait_completion(id, response);
+    expect_status("PREFIX of no tokens", response, ST_BAD_ARG);
+    send(OP_PREFIX, 0, 0, 16, 0, 0, (1000 << TokenBlockShift) + 4, id);
+    wait_completion(id, response);
+    expect_status("PREFIX at an unaligned address", response, ST_BAD_ARG);
+    send(OP_PREFIX, 0, 0, MaxBlocks * 16 + 1, 0, 0, 1000 << TokenBlockShift, id);
+    wait_completion(id, response);
+    expect_status("PREFIX past the longest context", response, ST_BAD_LENGTH);
+    model_fork(0, 0, 0);
+    run(OP_PIN, 0, 0, MaxBlocks * 16 + 1, 0, 0, response);
+    expect_status("PIN past the longest context", response, ST_BAD_LENGTH);
+    model_append(0, 0, 20, 0);
+    model_fork(0, 0, 0);
+    send(OP_PREFIX, 0, 0, 0, 0, 0, (1000 << TokenBlockShift) + 4, id);
+    wait_completion(id, response);
+    expect_status("PREFIX on a sequence that is not empty", response, ST_BAD_STATE);
+    model_free(0, 0);
+    settle();
+    compare_state("command arguments");
   endtask
 
   // shared page refusal and copy-on-write (D3, R5)
@@ -1753,7 +1787,7 @@ module tb;
     model_open(1, 46);
     begin
       cmd_id_t id;
-      send(OP_PREFIX, 1, 46, 16, 0, 0, 44000, id);
+      send(OP_PREFIX, 1, 46, 16, 0, 0, 44000 << TokenBlockShift, id);
       wait_completion(id, response);
       expect_status("PREFIX with no page left", response, ST_NO_SPACE);
     end
@@ -2029,6 +2063,7 @@ module tb;
 
     case_shared_charges();
     case_basic();
+    case_command_args();
     case_shared_page();
     case_pins();
     case_speculation();
