@@ -5,7 +5,8 @@ module fk_pgm_alloc
 #(
     parameter build_e Build = BUILD_LARGE,
     parameter int unsigned NumPages = num_pages(Build),
-    localparam int unsigned ReserveDepth = 32
+    localparam int unsigned ReserveDepth = 32,
+    localparam int unsigned StageMin = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -94,6 +95,8 @@ module fk_pgm_alloc
   logic reserve_empty;
   logic reserve_full;
   logic [5:0] reserve_count;
+  logic [4:0] stage_target;
+  logic reserve_excess;
 
   logic list_available;
   logic fresh_available;
@@ -167,15 +170,20 @@ module fk_pgm_alloc
       .count_o    (reserve_count)
   );
 
-  assign reserve_empty = !reserve_out_valid;
-  assign reserve_full  = !reserve_in_ready;
+  assign reserve_empty  = !reserve_out_valid;
+  assign reserve_full   = !reserve_in_ready;
+
+  // Lookup misses take their pages from this fifo alone, so it is kept filled to StageMin pages
+  // even below LOOKUP_RESERVE. Pages above LOOKUP_RESERVE still count as free for commands.
+  assign stage_target   = (32'(reserve_target_i) < StageMin) ? 5'(StageMin) : reserve_target_i;
+  assign reserve_excess = 32'(reserve_count) > 32'(reserve_target_i);
 
   // refill choice
   always_comb begin
     list_available = (list_count_q != '0);
     fresh_available = (32'(fresh_next_q) < NumPages);
     want_reserve = (32'(reserve_count) + 32'(fill_valid_q && fill_to_reserve_q)) <
-        32'(reserve_target_i);
+        32'(stage_target);
     want_spare = !spare_valid_q && !(fill_valid_q && !fill_to_reserve_q);
     start_to_reserve = want_reserve;
     // a recycled page goes first, and one whose line is still being read waits for it
@@ -184,8 +192,8 @@ module fk_pgm_alloc
     list_re = start_fill && list_available;
 
     // a lookup's own pop goes first
-    reserve_to_spare = want_spare && !start_fill && spare_from_reserve_i && !reserve_empty &&
-        !reserve_pop_i;
+    reserve_to_spare = want_spare && !list_available && !fresh_available &&
+        (spare_from_reserve_i || reserve_excess) && !reserve_empty && !reserve_pop_i;
   end
 
   always_comb begin
@@ -264,7 +272,7 @@ module fk_pgm_alloc
   assign spare_valid_o = spare_valid_q;
   assign spare_page_o = spare_q.page;
   assign spare_fresh_o = spare_q.fresh;
-  assign source_empty_o = !list_available && !fresh_available;
+  assign source_empty_o = !list_available && !fresh_available && !reserve_excess;
   assign source_count_o = list_count_q + (page_count_t'(NumPages) - fresh_next_q);
 
   `FK_ASSERT(list_no_overflow, push_valid_i |-> 32'(list_count_q) < NumPages)

@@ -6,6 +6,7 @@ module tb_pgm_alloc;
   localparam int unsigned Cycles = 60000;
   localparam int unsigned PhaseCycles = 700;
   localparam int unsigned ResetCycle = 31000;
+  localparam int unsigned StarveLimit = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,6 +67,7 @@ module tb_pgm_alloc;
   int unsigned fresh_next;
   int unsigned recycled;
   int unsigned pushed;
+  int unsigned starved;
 
   assign reserve_pop = want_pop_q && reserve_valid;
   assign spare_take = want_take_q && spare_valid;
@@ -131,6 +133,12 @@ module tb_pgm_alloc;
         pushed++;
       end
 
+      // lookup misses find a page whenever the list holds one, whatever the reserve target
+      starved = (!reserve_valid && source_count != '0) ? starved + 1 : 0;
+      if (starved > StarveLimit) begin
+        fail($sformatf(
+             "reserve empty for %0d cycles with %0d pages in the list", starved, source_count));
+      end
     end
 
     // next cycle's requests
@@ -157,6 +165,7 @@ module tb_pgm_alloc;
     fresh_next = 0;
     recycled = 0;
     pushed = 0;
+    starved = 0;
     push_percent = 50;
     pop_percent = 50;
     take_percent = 50;
