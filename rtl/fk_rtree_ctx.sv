@@ -563,9 +563,15 @@ module fk_rtree_ctx
     end else begin
       done_o.status = ST_ABORTED;
     end
-    done_o.hits   = (BlockW + 1)'(hits_q);
     done_o.mapped = (BlockW + 1)'(mapped_q);
-    done_o.anchor = anchor_q;
+
+    // a failed lookup releases what it mapped, so it reports no hit and no anchor
+    done_o.hits   = '0;
+    done_o.anchor = '1;
+    if (done_o.status == ST_OK) begin
+      done_o.hits   = (BlockW + 1)'(hits_q);
+      done_o.anchor = anchor_q;
+    end
   end
 
   assign idle_o = state_q == CtxIdle;

@@ -176,6 +176,7 @@ module tb;
   bit verify_error_knob = 0;
   bit tok_error_knob = 0;
   int tok_error_block = -1;
+  int verify_error_read = -1;
   int evict_on_acquire = -1;
 
   function automatic logic [3:0] occupancy(int bank, int set);
@@ -460,7 +461,7 @@ module tb;
         it.due = cycle + verify_lat + slow_verify_extra;
         slow_verify_extra = 0;
         it.rsp.tag = verify.tag;
-        it.rsp.error = verify_error_knob;
+        it.rsp.error = verify_error_knob || (trk[c].verify_at.size() == verify_error_read + 1);
         it.rsp.data = hdr_mem.exists(p) ? hdr_mem[p] : {16{32'hdead_beef}};
         vrsp_q.push_back(it);
       end
@@ -567,6 +568,7 @@ module tb;
     int mapped = 0;
     int inserted = 0;
     int anchor = 16'hffff;
+    int reported_hits;
     lookup_rsp_t r = trk[c].rsp;
     for (int b = 0; b < trk[c].blocks; b++) begin
       if (trk[c].hit_of.exists(b)) begin
@@ -575,10 +577,16 @@ module tb;
       end
       if (trk[c].inserted_of.exists(b)) inserted++;
     end
+    // a lookup that fails reports neither its hits nor an anchor
+    reported_hits = hits;
+    if (exp_status != ST_OK) begin
+      reported_hits = 0;
+      anchor = 16'hffff;
+    end
     mapped = trk[c].page_of.num();
     if (r.status != exp_status)
       fail($sformatf("lookup %0d status %s, expected %s", c, r.status.name(), exp_status.name()));
-    if (int'(r.hits) != exp_hits || hits != exp_hits)
+    if (int'(r.hits) != reported_hits || hits != exp_hits)
       fail($sformatf("lookup %0d hits %0d (steps %0d), expected %0d", c, r.hits, hits, exp_hits));
     if (exp_inserted >= 0 && inserted != exp_inserted)
       fail($sformatf("lookup %0d inserted %0d, expected %0d", c, inserted, exp_inserted));
@@ -825,6 +833,18 @@ module tb;
     tok_error_block = -1;
     tok_lat = 6;
 
+    // a verify error after two hits reports no hit and no anchor
+    p = new_prompt(6, 4);
+    start_lookup(14, 6, 3, 3, 64);
+    wait_done(14);
+    check_done(14, ST_OK, 0, 4);
+    fill_nodes(14);
+    verify_error_read = 2;
+    start_lookup(15, 6, 4, 3, 64);
+    wait_done(15);
+    check_done(15, ST_MEM_ERROR, 2, 0);
+    verify_error_read = -1;
+
     // R2: two identical new prompts at once
     $display("rtree: identical prompts in flight together");
     p = new_prompt(4, 8);
@@ -851,6 +871,7 @@ module tb;
     teardown_mask[9] = 1'b0;
     if (trk[13].rsp.status != ST_ABORTED) fail("teardown did not abort the lookup");
     if (trk[13].rsp.mapped >= 30 || trk[13].rsp.mapped < 9) fail("aborted lookup mapped count");
+    if (trk[13].rsp.hits != 0 || trk[13].rsp.anchor != 16'hffff) fail("aborted lookup hits");
 
     // node cost with every lookup context busy
     $display("rtree: sixteen lookups in flight");
