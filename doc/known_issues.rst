@@ -68,8 +68,10 @@ Weaknesses
   that the race is reached.
 * Large two-port RAMs (page records, charge sets, LRU links, free list) tile
   into hundreds of register-file macros. They should be banked single-port
-  RAMs. fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large
-  build) maps poorly onto the 64-row macros.
+  RAMs.
+* fk_pv's output-sum banks in the large build (four banks of 32 by 2,048
+  bits) fill 32 of the 64 rows of their 32 fakeram7_64x256 macros, because
+  the merge and the result reads need three 2,048-bit accesses a cycle.
 * fk_sched translates in order, so the first group of a new job waits on a
   block-table line miss for about one memory latency. A DECODE packet takes
   about 40 cycles at ingress because the check precedes the payload.

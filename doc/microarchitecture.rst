@@ -140,6 +140,49 @@ result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
 
+Output sums
+-----------
+
+fk_pv keeps the FP32 running sums of the eight contexts (eight heads by 128
+dimensions each, 256 Kbit in all) in four single-port banks, selected by the
+two low bits of the merge row. A merge row holds 64 sums in the large build
+(one chunk of two heads) and 16 in the small build (half a chunk of one head).
+The merge of a pass takes one row a cycle, reads the old sums and writes the
+merged ones 10 cycles later.
+
+A free-running phase counter p (0 to 3) gives every cycle its banks:
+
+=============== ==================== ==========================================
+access          bank                 condition
+=============== ==================== ==========================================
+merge read      p                    a merge is running
+merge write     p + 2 (mod 4)        10 cycles after its read
+result read     p + 1 or p + 3       the beat's rows are in banks of the parity
+                                     that p does not have
+=============== ==================== ==========================================
+
+The rows of a pass are taken in groups of four, and the row taken from a group
+in a cycle is the one in bank p. A merge read and a merge write therefore
+never meet in one bank, also where the merges of two passes overlap, and the
+banks of the other parity are left to result reads. In the large build a
+result beat is half a row, and consecutive beats alternate in parity, so a
+result packet streams at one beat a cycle once it is aligned with the phase.
+In the small build a beat takes two rows, from banks p + 1 and p + 3, and
+waits one cycle at every fourth beat, where the head changes.
+
+The merge alone needs one 2,048-bit read and one write every cycle in the
+large build, which is all that 16 macros of 256 bits can supply. The result
+reads therefore get a second pair of banks, and the large build's banks fill
+half the rows of their macros.
+
+===== ================ ============================ =======
+build bank             macro                        macros
+===== ================ ============================ =======
+large 32 by 2,048 bits fakeram7_64x256 (32 rows of   32
+                       64 used)
+small 128 by 512 bits  fakeram7_128x64              32
+===== ================ ============================ =======
+
 Shared parts
 ------------
 
