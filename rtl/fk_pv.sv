@@ -213,11 +213,16 @@ module fk_pv
     end
   end
 
-  // Each head takes its own copy of the step controls, to keep their fanout to one head's
-  // accumulators. The first token's value bypasses the adder instead of zeroing its input,
-  // so the controls select after the add rather than ahead of it.
-  logic [QHeadsPerKv-1:0] step_valid_q, step_first_q, step_last_q;
-  logic [QHeadsPerKv-1:0][1:0] step_chunk_q;
+  // Every group of StepDims accumulators of a head takes its own copy of the step controls,
+  // so no control drives more than a few hundred pins. The copies are kept, as synthesis
+  // would otherwise join them into one register with a fanout of 80,000. The first token's
+  // value bypasses the adder instead of zeroing its input, so the controls select after the
+  // add rather than ahead of it.
+  localparam int unsigned StepDims = 8;
+  localparam int unsigned StepGroups = DimsPerCycle / StepDims;
+
+  (* keep *) logic [QHeadsPerKv-1:0][StepGroups-1:0] step_valid_q, step_first_q, step_last_q;
+  (* keep *) logic [QHeadsPerKv-1:0][StepGroups-1:0][1:0] step_chunk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,10 +232,12 @@ module fk_pv
       step_chunk_q <= '0;
     end else begin
       for (int h = 0; h < QHeadsPerKv; h++) begin
-        step_valid_q[h] <= data_q.valid;
-        step_first_q[h] <= data_q.tag.first;
-        step_last_q[h]  <= data_q.tag.last;
-        step_chunk_q[h] <= data_q.chunk;
+        for (int g = 0; g < StepGroups; g++) begin
+          step_valid_q[h][g] <= data_q.valid;
+          step_first_q[h][g] <= data_q.tag.first;
+          step_last_q[h][g]  <= data_q.tag.last;
+          step_chunk_q[h][g] <= data_q.chunk;
+        end
       end
     end
   end
@@ -245,14 +252,16 @@ module fk_pv
 
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < QHeadsPerKv; h++) begin
-      if (step_valid_q[h]) begin
-        for (int i = 0; i < DimsPerCycle; i++) begin
+      for (int i = 0; i < DimsPerCycle; i++) begin
+        int g;
+        g = i / StepDims;
+        if (step_valid_q[h][g]) begin
           logic [PageSumW-1:0] sum;
           int dim;
-          dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h]) + i : i;
-          sum = step_first_q[h] ? term_q[h][i] : acc_q[h][dim] + term_q[h][i];
+          dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h][g]) + i : i;
+          sum = step_first_q[h][g] ? term_q[h][i] : acc_q[h][dim] + term_q[h][i];
           acc_q[h][dim] <= sum;
-          if (step_last_q[h]) begin
+          if (step_last_q[h][g]) begin
             snap_q[h][dim] <= sum;
           end
         end

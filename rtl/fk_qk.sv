@@ -541,11 +541,11 @@ module fk_qk
 
   for (genvar h = 0; h < QHeadsPerKv; h++) begin : gen_head
     q_elem_t [TermsPerHead-1:0] q_terms;
-    logic q_buffer_q;
-    logic [1:0] q_chunk_q;
+    (* keep *) logic q_buffer_q;
+    (* keep *) logic [1:0] q_chunk_q;
 
     // each head selects its Q terms with a copy of the buffer and chunk of its own, to
-    // keep the select's fanout small
+    // keep the select's fanout small; keep stops synthesis from joining the copies
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         q_buffer_q <= 1'b0;
