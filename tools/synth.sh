@@ -31,6 +31,11 @@ for stub in rtl/macros/*.v; do
   stubs+=("$stub")
 done
 
+# the whole design keeps its units as modules, for figures by unit
+if [ "$top" = fk_top ]; then
+  export SYNTH_KEEP="${SYNTH_KEEP-fk_csr fk_cmdq fk_pgm fk_lru fk_rtree fk_sched fk_btc fk_kvdma fk_qk fk_smx fk_pv}"
+fi
+
 mkdir -p "$outdir"
 export TMPDIR=/tmp
 export SYNTH_LIBS="${libs[*]}"

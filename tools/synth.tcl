@@ -1,6 +1,6 @@
 # Synthesis of one module at the slow ASAP7 corner, run by synth.sh.
 # argv: TOP FILELIST OUTDIR THREADS; SYNTH_LIBS and SYNTH_STUBS name the Liberty files and the
-# port stubs of the RAM macros.
+# port stubs of the RAM macros, SYNTH_KEEP the modules that stay.
 lassign $argv top filelist outdir threads
 
 set_thread_count $threads
@@ -30,6 +30,11 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 read_rtl {*}$options {*}$sources
+
+# units named in SYNTH_KEEP stay modules, each built in place, so cells count by unit
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
 
 read_sdc syn/fk.sdc
 synthesize
