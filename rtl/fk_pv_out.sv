@@ -41,7 +41,7 @@ module fk_pv_out
     output ctx_t                   result_done_ctx_o
 );
 
-  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoDepth = 8;
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned BeatsPerHead = HeadDim / ElemsPerBeat;
@@ -247,35 +247,44 @@ module fk_pv_out
   assign rd_ctx_o   = fin_q.ctx;
   assign rd_beat_o  = 5'(beat_q - 1'b1);
 
-  // stage 1: products with 1 / l
-  item_t item_1_q, item_2_q;
-  logic [ElemsPerBeat-1:0][32:0] prod_q;
-  logic [ElemsPerBeat-1:0][ 9:0] exp_1_q;
-  logic [ElemsPerBeat-1:0] sign_1_q, zero_1_q;
-  head_t beat_head;
-
-  assign beat_head = head_t'(item_1_q.beat / 5'(BeatsPerHead));
+  // stage 1: the read data is registered as it leaves the RAM banks
+  item_t item_1_q, item_2_q, item_3_q;
+  fp32_t [ElemsPerBeat-1:0] rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_1_q <= '0;
       item_2_q <= '0;
+      item_3_q <= '0;
     end else begin
       item_1_q <= issue;
       item_2_q <= item_1_q;
+      item_3_q <= item_2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    rd_data_q <= rd_data_i;
+  end
+
+  // stage 2: products with 1 / l
+  logic [ElemsPerBeat-1:0][32:0] prod_q;
+  logic [ElemsPerBeat-1:0][ 9:0] exp_1_q;
+  logic [ElemsPerBeat-1:0] sign_1_q, zero_1_q;
+  head_t beat_head;
+
+  assign beat_head = head_t'(item_2_q.beat / 5'(BeatsPerHead));
+
+  always_ff @(posedge clk_i) begin
     for (int i = 0; i < ElemsPerBeat; i++) begin
-      prod_q[i]   <= 33'({1'b1, rd_data_i[i][22:8]}) * 33'(recip_q[beat_head]);
-      exp_1_q[i]  <= 10'(rd_data_i[i][30:23]) - 10'(recip_exp_q[beat_head]) + 10'd127;
-      sign_1_q[i] <= rd_data_i[i][31] && !item_1_q.zero;
-      zero_1_q[i] <= item_1_q.zero || rd_data_i[i][30:23] == 8'd0;
+      prod_q[i]   <= 33'({1'b1, rd_data_q[i][22:8]}) * 33'(recip_q[beat_head]);
+      exp_1_q[i]  <= 10'(rd_data_q[i][30:23]) - 10'(recip_exp_q[beat_head]) + 10'd127;
+      sign_1_q[i] <= rd_data_q[i][31] && !item_2_q.zero;
+      zero_1_q[i] <= item_2_q.zero || rd_data_q[i][30:23] == 8'd0;
     end
   end
 
-  // stage 2: round to BF16, nearest even
+  // stage 3: round to BF16, nearest even
   logic [StreamDataW-1:0] beat_data;
 
   always_comb begin
@@ -311,16 +320,16 @@ module fk_pv_out
 
   logic [StreamDataW-1:0] push_data;
 
-  assign push_data = item_2_q.header ? StreamDataW'(item_2_q.hdr) : beat_data;
+  assign push_data = item_3_q.header ? StreamDataW'(item_3_q.hdr) : beat_data;
 
-  assign inflight  = 2'(item_1_q.valid) + 2'(item_2_q.valid);
+  assign inflight  = 2'(item_1_q.valid) + 2'(item_2_q.valid) + 2'(item_3_q.valid);
 
   // output queue
   entry_t [FifoDepth-1:0] fifo_q;
   logic [$clog2(FifoDepth)-1:0] fifo_wr_q, fifo_rd_q;
   logic fifo_push, fifo_pop;
 
-  assign fifo_push = item_2_q.valid;
+  assign fifo_push = item_3_q.valid;
   assign fifo_pop  = att_out_tvalid_o && att_out_tready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,9 +352,9 @@ module fk_pv_out
     if (fifo_push) begin
       fifo_q[fifo_wr_q] <= '{
           data: push_data,
-          last: item_2_q.last,
-          done: item_2_q.done,
-          ctx: item_2_q.ctx
+          last: item_3_q.last,
+          done: item_3_q.done,
+          ctx: item_3_q.ctx
       };
     end
   end
@@ -375,7 +384,7 @@ module fk_pv_out
 
   logic unused_bits;
 
-  assign unused_bits = ^{item_2_q.beat, item_2_q.zero};
+  assign unused_bits = ^{item_3_q.beat, item_3_q.zero};
 
   // checks
   `FK_ASSERT_HANDSHAKE(finish_handshake, finish_valid_i, finish_ready_o, finish_i)
