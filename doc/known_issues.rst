@@ -24,21 +24,35 @@ Features not built
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
-  The first run missed by 2,912 ps with the worst path in fk_rtree's CRC; the
-  second, after the CRC, fk_qk and fk_pv changes, gave 2,572,980 cells
-  (487,803 registers) and missed by 921 ps, with the worst path in fk_pv from
-  the pass tag register into the pass accumulator. The best figure is
-  -921 ps.
+* ``make synth`` (whole large build, slow corner, units kept as modules)
+  misses the 2.5 ns clock by 885 ps, and the flat run before it by 868 ps,
+  which is the best figure. Synthesis relaxes the whole clock to the worst
+  path, so the other slacks are not independent. The failing paths of the
+  last run are:
+
+  =================================================== =======
+  path                                                slack
+  =================================================== =======
+  fk_pgm: command register to command state           -885 ps
+  fk_pv: output-sum bank read to the 1 / l products   -878 ps
+  fk_pgm: record RAM read row to pipeline stage 2     -878 ps
+  fk_rtree: wheel position to the verify register     -876 ps
+  ``host_rid_i`` to fk_cmdq's in-flight table         -752 ps
+  fk_cmdq read offset to ``host_araddr_o``            -746 ps
+  fk_kvdma write buffer pointer to ``hbm_wr_wdata_o`` -671 ps
+  ``host_rid_i`` to ``host_rready_o``                 -187 ps
+  =================================================== =======
+
+  The fk_pv path has since been given a register stage in fk_pv_out, which
+  has not been synthesized. The path of the first run, from fk_pv's
+  accumulator controls into the pass snapshot, no longer appears.
 * Unit synthesis of the large build at the slow corner with the RAM macros
   (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
-  side of every port): fk_qk meets 2.5 ns with 34 ps to spare (627,821
-  cells), fk_smx with 2 ps, fk_pv misses by 122 ps on the combinational path
-  from ``prob_valid_i`` to ``vread_o``, and fk_kvdma misses by 106 ps from a
-  page-buffer macro's read register to ``vdata_o``. Both misses run through
-  a port in and out of the unit in one cycle, which the port budgets count
-  twice. Other units were synthesized only during design, with the RAMs as
-  black boxes, and met by a few picoseconds.
+  side of every port): fk_pv meets 2.5 ns with 6 ps to spare (1,073,637
+  cells) and fk_smx with 2 ps. fk_qk met with 34 ps before the copies of its
+  Q selects were kept and was not run again. fk_kvdma misses by 106 ps from a
+  page-buffer macro's read register to ``vdata_o``, a path through a port
+  that the port budgets count twice.
 * A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
   ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
   32-cycle wheel. The requirement is two table cycles plus one verify read;

@@ -87,13 +87,51 @@ it. Targets are those of the requirements.
 |---|---|---|---|---|
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.982 | at least 0.90 | `make test-top-perf-large`, `make test-top-perf-small` |
 | largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 1.8% | 0.8% | within 3% | `make test-top-fairness-large`, `make test-top-fairness-small` |
-| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V) | 0.268 | 0.268 | at most 1 | `make test-array` |
+| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.270 | 0.270 | at most 1 | `make test-array` |
 | node-table inserts that fail at 50% / 75% load | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 | a tenant's lookup latency with other tenants' trees empty and full | 503 and 503 cycles | 503 and 503 cycles | identical | `make test-rtree` |
 
 Every test registered in `make test` passes (34 targets, `make test`). The
 performance test runs one context at a time, and the accuracy figure comes
 from the array's unit test; the top-level decode and accuracy tests check
-every output against the bound. Synthesis of the whole large build, place and
-route and the equivalence check have not yet given a result, and batching of
-queries is not built: see `doc/known_issues.rst`.
+every output against the bound. Place and route and the equivalence check
+have not yet given a result, and batching of queries is not built: see
+`doc/known_issues.rst`.
+
+### Synthesis
+
+`make synth` synthesizes the whole large build at the ASAP7 slow corner
+against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
+modules so that each is counted on its own. The run gave 2,543,553 cells and
+471,291 registers and missed the clock by 885 ps. The best of the two runs,
+with the design flattened, missed by 868 ps (2,553,737 cells, 470,177
+registers). The paths that still fail are listed in `doc/known_issues.rst`.
+Both runs came before the register stage that fk_pv_out now has on the
+output-sum read data (about 3,200 more registers), which has not been
+synthesized.
+
+| unit | cells | registers | RAM macros |
+|---|---|---|---|
+| fk_pv | 1,022,261 | 178,982 | 32 fakeram7_64x256 |
+| fk_qk | 611,240 | 77,222 | 7 fakeram7_64x256 |
+| fk_pgm | 316,500 | 64,964 | 1,240 fakeregfile_128x64, 8 fakeram_256x64 |
+| fk_kvdma | 257,986 | 76,228 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
+| fk_cmdq | 99,149 | 21,156 | 6 fakeregfile_64x64 |
+| fk_sched | 62,957 | 11,417 | 10 fakeram7_256x256 |
+| fk_rtree | 61,886 | 11,721 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
+| fk_smx | 50,727 | 16,378 | none |
+| fk_csr | 30,578 | 9,537 | none |
+| fk_btc | 16,925 | 3,463 | 2 fakeram7_64x256 |
+| fk_lru | 13,209 | 223 | 256 fakeregfile_128x64 |
+| fk_top | 135 | 0 | none |
+| total | 2,543,553 | 471,291 | 1,885 |
+
+Cells include the macros. The macro names give their shape as rows by bits
+(fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
+array. fk_pv holds the pass accumulators and their snapshot (two sets of
+1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
+its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
+elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
+pages of scores. In fk_pgm most registers are the per-sequence lengths
+(speculative, pinned, committed), in fk_kvdma the write queues in front of each
+lane's page-buffer banks, and in fk_csr the shadow and active settings.
