@@ -130,7 +130,7 @@ module fk_pv
       vread_q <= '0;
       read_q  <= '0;
     end else begin
-      vread_q <= read_d;
+      vread_q   <= read_d;
       read_q[0] <= vread_q;
       for (int i = 1; i < PbufRdLat; i++) begin
         read_q[i] <= read_q[i-1];
@@ -611,8 +611,8 @@ module fk_pv
   `FK_ASSERT(merge_writes_opposite_bank,
              write_tag.valid |-> write_tag.row[BankSelW-1:0] == bank_phase_q + BankSelW'(2))
   `FK_ASSERT(result_reads_free_banks, out_rd_valid |-> out_rd_free)
-  `FK_ASSERT(result_not_on_merge,
-             out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx)
-             && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
+  `FK_ASSERT(
+      result_not_on_merge,
+      out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx) && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
 
 endmodule

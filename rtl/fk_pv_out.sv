@@ -360,9 +360,9 @@ module fk_pv_out
   end
 
   assign att_out_tvalid_o = fifo_count_q != '0;
-  assign att_out_tdata_o = fifo_q[fifo_rd_q].data;
-  assign att_out_tkeep_o = '1;
-  assign att_out_tlast_o = fifo_q[fifo_rd_q].last;
+  assign att_out_tdata_o  = fifo_q[fifo_rd_q].data;
+  assign att_out_tkeep_o  = '1;
+  assign att_out_tlast_o  = fifo_q[fifo_rd_q].last;
 
   // the end of a packet is reported a cycle after its last beat, so no path runs from
   // att_out_tready_i to result_done_valid_o

@@ -281,7 +281,8 @@ module tb;
       ModeSaturate: return (token == 0) ? 8'h7e : 8'h00;
       ModeBelowLimit, ModeAboveLimit, ModeFarAbove: begin
         if (dim == 0) return 8'h7e;
-        if (dim == 1) return (mode == ModeBelowLimit) ? 8'h6e : (mode == ModeAboveLimit) ? 8'h6f : 8'h70;
+        if (dim == 1)
+          return (mode == ModeBelowLimit) ? 8'h6e : (mode == ModeAboveLimit) ? 8'h6f : 8'h70;
         if (dim == 2) return 8'(rnd(0, 8'h58));
         if (dim == 3) return gen_fp8();
         return 8'h00;
