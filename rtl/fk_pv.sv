@@ -242,8 +242,15 @@ module fk_pv
     end
   end
 
-  // pass sums in fixed point; the last token also fills the snapshot for the merge
+  // Pass sums in fixed point; the last token also fills the snapshot for the merge. Each sum
+  // adds in two halves, and the carry out of the low half joins the high half at the next
+  // token, so the loop holds a 20-bit add. The snapshot keeps the last carry, which the merge
+  // adds as it reads the row.
+  localparam int unsigned LowW = PageSumW / 2;
+  localparam int unsigned HighW = PageSumW - LowW;
+
   logic [QHeadsPerKv-1:0][HeadDim-1:0][PageSumW-1:0] acc_q, snap_q;
+  logic [QHeadsPerKv-1:0][HeadDim-1:0] carry_q, snap_carry_q;
   logic [QHeadsPerKv-1:0][LSumW-1:0] l_acc_q, l_snap_q;
   logic pass_end;
   pass_info_t pass_info_q;
@@ -256,13 +263,23 @@ module fk_pv
         int g;
         g = i / StepDims;
         if (step_valid_q[h][g]) begin
-          logic [PageSumW-1:0] sum;
+          logic [LowW:0] low;
+          logic [HighW-1:0] high;
           int dim;
           dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h][g]) + i : i;
-          sum = step_first_q[h][g] ? term_q[h][i] : acc_q[h][dim] + term_q[h][i];
-          acc_q[h][dim] <= sum;
+          if (step_first_q[h][g]) begin
+            low  = (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            high = term_q[h][i][PageSumW-1:LowW];
+          end else begin
+            low = (LowW + 1)'(acc_q[h][dim][LowW-1:0]) + (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            high = acc_q[h][dim][PageSumW-1:LowW] + term_q[h][i][PageSumW-1:LowW]
+                + HighW'(carry_q[h][dim]);
+          end
+          acc_q[h][dim]   <= {high, low[LowW-1:0]};
+          carry_q[h][dim] <= low[LowW];
           if (step_last_q[h][g]) begin
-            snap_q[h][dim] <= sum;
+            snap_q[h][dim] <= {high, low[LowW-1:0]};
+            snap_carry_q[h][dim] <= low[LowW];
           end
         end
       end
@@ -362,6 +379,8 @@ module fk_pv
   wtag_t merge_tag;
   wtag_t [WriteDelay-1:0] wtag_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row_q, page_row_2_q;
+  logic [MergeLanes-1:0] page_carry_q;
+  logic [MergeLanes-1:0] page_carry;
   pass_info_t row_info_q, row_info_2_q;
   logic [RowW-1:0] row_q, row_2_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row;
@@ -376,14 +395,17 @@ module fk_pv
 
   // the snapshot seen as merge rows, by wiring only
   logic [MergeRows-1:0][MergeLanes-1:0][PageSumW-1:0] snap_rows;
+  logic [MergeRows-1:0][MergeLanes-1:0] snap_carry_rows;
 
   for (genvar r = 0; r < MergeRows; r++) begin : gen_snap_row
     for (genvar k = 0; k < MergeLanes; k++) begin : gen_snap_lane
       assign snap_rows[r][k] = snap_q[row_head(r, k)][row_dim(r, k)];
+      assign snap_carry_rows[r][k] = snap_carry_q[row_head(r, k)][row_dim(r, k)];
     end
   end
 
-  assign page_row = snap_rows[merge_row];
+  assign page_row   = snap_rows[merge_row];
+  assign page_carry = snap_carry_rows[merge_row];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,12 +415,16 @@ module fk_pv
     end
   end
 
-  // the snapshot row is taken as it is read, because the next pass end overwrites it
+  // the snapshot row is taken as it is read, because the next pass end overwrites it, and its
+  // pending carries are added a cycle later
   always_ff @(posedge clk_i) begin
     page_row_q <= page_row;
+    page_carry_q <= page_carry;
     row_info_q <= pass_info_q;
     row_q <= merge_row;
-    page_row_2_q <= page_row_q;
+    for (int k = 0; k < MergeLanes; k++) begin
+      page_row_2_q[k] <= page_row_q[k] + (PageSumW'(page_carry_q[k]) << LowW);
+    end
     row_info_2_q <= row_info_q;
     row_2_q <= row_q;
   end
