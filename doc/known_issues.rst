@@ -25,27 +25,22 @@ Targets
 -------
 
 * ``make synth`` (whole large build, slow corner, units kept as modules)
-  misses the 2.5 ns clock by 885 ps, and the flat run before it by 868 ps,
-  which is the best figure. Synthesis relaxes the whole clock to the worst
-  path, so the other slacks are not independent. The failing paths of the
-  last run are:
+  misses the 2.5 ns clock by 125 ps, the best figure so far. The two runs
+  before it missed by 868 ps and 885 ps, each held back by an fk_pv path
+  that was then pipelined. The failing paths of the last run are:
 
-  =================================================== =======
-  path                                                slack
-  =================================================== =======
-  fk_pgm: command register to command state           -885 ps
-  fk_pv: output-sum bank read to the 1 / l products   -878 ps
-  fk_pgm: record RAM read row to pipeline stage 2     -878 ps
-  fk_rtree: wheel position to the verify register     -876 ps
-  ``host_rid_i`` to fk_cmdq's in-flight table         -752 ps
-  fk_cmdq read offset to ``host_araddr_o``            -746 ps
-  fk_kvdma write buffer pointer to ``hbm_wr_wdata_o`` -671 ps
-  ``host_rid_i`` to ``host_rready_o``                 -187 ps
-  =================================================== =======
+  ================================================== =======
+  path                                               slack
+  ================================================== =======
+  ``host_rid_i`` to ``host_rready_o`` (fk_cmdq)      -125 ps
+  fk_pv: accumulator controls to the pass sums        -85 ps
+  ================================================== =======
 
-  The fk_pv path has since been given a register stage in fk_pv_out, which
-  has not been synthesized. The path of the first run, from fk_pv's
-  accumulator controls into the pass snapshot, no longer appears.
+  The fk_pv path ran through a 40-bit ripple adder in the accumulation loop.
+  The accumulators have since been split into two 20-bit halves with a
+  registered carry, which has not been synthesized. The first path runs
+  from an input to an output of the block in one cycle, and the port
+  budgets of half a period on each side leave it almost no time.
 * Unit synthesis of the large build at the slow corner with the RAM macros
   (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
   side of every port): fk_pv meets 2.5 ns with 6 ps to spare (1,073,637
