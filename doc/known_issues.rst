@@ -25,22 +25,28 @@ Targets
 -------
 
 * ``make synth`` (whole large build, slow corner, units kept as modules)
-  misses the 2.5 ns clock by 125 ps, the best figure so far. The two runs
-  before it missed by 868 ps and 885 ps, each held back by an fk_pv path
-  that was then pipelined. The failing paths of the last run are:
+  misses the 2.5 ns clock by 214 ps. The best figure, 125 ps, came from the
+  run before, on the RTL before fk_pv's pass accumulators were split, with
+  the same worst path. The first two runs missed by 868 ps and 885 ps, each
+  held back by an fk_pv path that was then pipelined. The failing paths of
+  the last run (at most four of each kind are reported) are:
 
-  ================================================== =======
-  path                                               slack
-  ================================================== =======
-  ``host_rid_i`` to ``host_rready_o`` (fk_cmdq)      -125 ps
-  fk_pv: accumulator controls to the pass sums        -85 ps
-  ================================================== =======
+  =================================================== =======
+  path                                                slack
+  =================================================== =======
+  ``host_rid_i`` to ``host_rready_o`` (fk_cmdq)       -219 ps
+  fk_pgm: ``used_q`` to ``excess_group_q``            -133 ps
+  fk_csr ``active_q`` to fk_pgm's ``excess_group_q``  -132 ps
+  fk_cmdq ``ar_base_q`` to ``host_araddr_o``           -61 ps
+  fk_kvdma write buffer pointer to ``hbm_wr_wstrb_o``  -35 ps
+  ``paddr_i`` to fk_csr's ``prdata_q``                 -10 ps
+  =================================================== =======
 
-  The fk_pv path ran through a 40-bit ripple adder in the accumulation loop.
-  The accumulators have since been split into two 20-bit halves with a
-  registered carry, which has not been synthesized. The first path runs
-  from an input to an output of the block in one cycle, and the port
-  budgets of half a period on each side leave it almost no time.
+  No path of fk_qk, fk_smx or fk_pv is among the four latest register paths,
+  the last of which has -117 ps, so paths of the array between -117 ps and 0
+  are not excluded. The fk_cmdq path runs from an input to an output of the
+  block in one cycle, and the port budgets of half a period on each side
+  leave it almost no time.
 * Unit synthesis of the large build at the slow corner with the RAM macros
   (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
   side of every port): fk_pv meets 2.5 ns with 6 ps to spare (1,073,637

@@ -102,29 +102,28 @@ have not yet given a result, and batching of queries is not built: see
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The last run gave 2,683,331 cells
-and 474,637 registers and missed the clock by 125 ps, which is the best
-figure. Of the two runs before it, the first (flat) missed by 868 ps and the
-second by 885 ps, each held back by an fk_pv path that the following change
-removed. The paths that still fail are listed in `doc/known_issues.rst`. The
-run came before fk_pv's pass accumulators were split into two halves, which
-has not been synthesized.
+modules so that each is counted on its own. The run of this tree gave
+2,631,384 cells and 476,749 registers and missed the clock by 214 ps. The best
+figure, 125 ps, came from the run before it, whose worst path was the same
+one in fk_cmdq. The first two runs missed by 868 ps (flat) and 885 ps, each
+held back by an fk_pv path that the following change removed. The paths that
+still fail are listed in `doc/known_issues.rst`.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
-| fk_pv | 1,141,198 | 182,328 | 32 fakeram7_64x256 |
-| fk_qk | 612,860 | 77,222 | 7 fakeram7_64x256 |
-| fk_pgm | 328,625 | 64,964 | 1,240 fakeregfile_128x64, 8 fakeram_256x64 |
-| fk_kvdma | 259,939 | 76,228 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
-| fk_cmdq | 99,735 | 21,156 | 6 fakeregfile_64x64 |
-| fk_sched | 65,837 | 11,417 | 10 fakeram7_256x256 |
-| fk_rtree | 62,835 | 11,721 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
-| fk_smx | 50,903 | 16,378 | none |
-| fk_csr | 30,926 | 9,537 | none |
-| fk_btc | 17,042 | 3,463 | 2 fakeram7_64x256 |
-| fk_lru | 13,240 | 223 | 256 fakeregfile_128x64 |
-| fk_top | 191 | 0 | none |
-| total | 2,683,331 | 474,637 | 1,885 |
+| fk_pv | 1,095,571 | 184,440 | 32 fakeram7_64x256 |
+| fk_qk | 612,708 | 77,222 | 7 fakeram7_64x256 |
+| fk_pgm | 323,831 | 64,964 | 1,240 fakeregfile_128x64, 8 fakeram_256x64 |
+| fk_kvdma | 259,117 | 76,228 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
+| fk_cmdq | 98,998 | 21,156 | 6 fakeregfile_64x64 |
+| fk_sched | 64,675 | 11,417 | 10 fakeram7_256x256 |
+| fk_rtree | 63,374 | 11,721 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
+| fk_smx | 50,986 | 16,378 | none |
+| fk_csr | 31,170 | 9,537 | none |
+| fk_btc | 17,517 | 3,463 | 2 fakeram7_64x256 |
+| fk_lru | 13,200 | 223 | 256 fakeregfile_128x64 |
+| fk_top | 237 | 0 | none |
+| total | 2,631,384 | 476,749 | 1,885 |
 
 Cells include the macros. The macro names give their shape as rows by bits
 (fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
