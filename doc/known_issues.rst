@@ -22,12 +22,29 @@ Features not built
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
-  The first run missed by 2,912 ps with the worst path in fk_rtree's CRC; the
-  second, after the CRC, fk_qk and fk_pv changes, gave 2,572,980 cells
-  (487,803 registers) and missed by 921 ps, with the worst path in fk_pv from
-  the pass tag register into the pass accumulator. The best figure is
-  -921 ps.
+* ``make synth`` (whole large build, slow corner, units kept as modules)
+  misses the 2.5 ns clock by 214 ps. The best figure, 125 ps, came from the
+  run before, on the RTL before fk_pv's pass accumulators were split, with
+  the same worst path. The first two runs missed by 868 ps and 885 ps, each
+  held back by an fk_pv path that was then pipelined. The failing paths of
+  the last run (at most four of each kind are reported) are:
+
+  =================================================== =======
+  path                                                slack
+  =================================================== =======
+  ``host_rid_i`` to ``host_rready_o`` (fk_cmdq)       -219 ps
+  fk_pgm: ``used_q`` to ``excess_group_q``            -133 ps
+  fk_csr ``active_q`` to fk_pgm's ``excess_group_q``  -132 ps
+  fk_cmdq ``ar_base_q`` to ``host_araddr_o``           -61 ps
+  fk_kvdma write buffer pointer to ``hbm_wr_wstrb_o``  -35 ps
+  ``paddr_i`` to fk_csr's ``prdata_q``                 -10 ps
+  =================================================== =======
+
+  No path of fk_qk, fk_smx or fk_pv is among the four latest register paths,
+  the last of which has -117 ps, so paths of the array between -117 ps and 0
+  are not excluded. The fk_cmdq path runs from an input to an output of the
+  block in one cycle, and the port budgets of half a period on each side
+  leave it almost no time.
 * Unit synthesis of the large build at the slow corner with the RAM macros
   (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
   side of every port): fk_qk meets 2.5 ns with 34 ps to spare (627,821
@@ -38,6 +55,16 @@ Targets
   twice. fk_pgm meets it with 47 ps and fk_lru with 27 ps. Other units were
   synthesized only during design, with the RAMs as black boxes, and met by a
   few picoseconds.
+  side of every port): fk_pv meets 2.5 ns with 6 ps to spare (1,073,637
+  cells) and fk_smx with 2 ps. fk_qk met with 34 ps before the copies of its
+  Q selects were kept and was not run again. fk_kvdma misses by 106 ps from a
+  page-buffer macro's read register to ``vdata_o``, a path through a port
+  that the port budgets count twice.
+* A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
+  ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
+  32-cycle wheel. The requirement is two table cycles plus one verify read;
+  the wheel adds up to 62 cycles of alignment to every step. The step time
+  is the same for hits and misses and independent of other tenants.
 * fk_kvdma's unit test measured 86 to 87 percent of read beats carrying K/V
   in the small build when eight contexts interleave their burst groups,
   because partly issued tasks hold the twelve page-buffer slots. The
@@ -101,6 +128,30 @@ Weaknesses
 * A batch is formed only from jobs that wait when its leader is admitted. A
   job that arrives later waits until the batch has issued its requests and
   then runs alone or leads a batch of its own.
+* fk_pgm: a command can end partway with NO_SPACE (charge-table set full, or
+  pages taken by the reserve refill after the start check) and keeps what it
+  had mapped, which breaks the rule that a refused command changes nothing.
+  A map or copy MEM_ERROR during FREE can leak pages. An ACQUIRE that finds
+  the charge table full is answered as a miss.
+* fk_pgm runs one command at a time, block by block (five to eight cycles a
+  block), and each copy-on-write waits for its copy.
+* fk_lru drops an UNLINK of a page popped in the same or the previous cycle,
+  because fk_pgm learns the popped page only from the answer. No test shows
+  that the race is reached.
+* Large two-port RAMs (page records, charge sets, LRU links, free list) tile
+  into hundreds of register-file macros. They should be banked single-port
+  RAMs.
+* fk_pv's output-sum banks in the large build (four banks of 32 by 2,048
+  bits) fill 32 of the 64 rows of their 32 fakeram7_64x256 macros, because
+  the merge and the result reads need three 2,048-bit accesses a cycle.
+* fk_sched translates in order, so the first group of a new job waits on a
+  block-table line miss for about one memory latency. A DECODE packet takes
+  about 40 cycles at ingress because the check precedes the payload.
+* fk_sched rejects a DECODE without append whose position is 16,384 or more
+  with BAD_POSITION, where the specification checks the position of appends
+  only. Where a packet breaks several rules at once, the status can differ
+  from the specification's order when one rule is checked in fk_sched and the
+  other in fk_pgm.
 * fk_cmdq: completions of a tenant whose ring has faulted are dropped. A
   faulted ring with SQ_HEAD different from SQ_TAIL is let back to idle only
   by a RING_SIZE write, which the specification does not state. Software that

@@ -130,7 +130,7 @@ module fk_pv
       vread_q <= '0;
       read_q  <= '0;
     end else begin
-      vread_q <= read_d;
+      vread_q   <= read_d;
       read_q[0] <= vread_q;
       for (int i = 1; i < PbufRdLat; i++) begin
         read_q[i] <= read_q[i-1];
@@ -213,11 +213,16 @@ module fk_pv
     end
   end
 
-  // Each head takes its own copy of the step controls, to keep their fanout to one head's
-  // accumulators. The first token's value bypasses the adder instead of zeroing its input,
-  // so the controls select after the add rather than ahead of it.
-  logic [QHeadsPerKv-1:0] step_valid_q, step_first_q, step_last_q;
-  logic [QHeadsPerKv-1:0][1:0] step_chunk_q;
+  // Every group of StepDims accumulators of a head takes its own copy of the step controls,
+  // so no control drives more than a few hundred pins. The copies are kept, as synthesis
+  // would otherwise join them into one register with a fanout of 80,000. The first token's
+  // value bypasses the adder instead of zeroing its input, so the controls select after the
+  // add rather than ahead of it.
+  localparam int unsigned StepDims = 8;
+  localparam int unsigned StepGroups = DimsPerCycle / StepDims;
+
+  (* keep *) logic [QHeadsPerKv-1:0][StepGroups-1:0] step_valid_q, step_first_q, step_last_q;
+  (* keep *) logic [QHeadsPerKv-1:0][StepGroups-1:0][1:0] step_chunk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,16 +232,25 @@ module fk_pv
       step_chunk_q <= '0;
     end else begin
       for (int h = 0; h < QHeadsPerKv; h++) begin
-        step_valid_q[h] <= data_q.valid;
-        step_first_q[h] <= data_q.tag.first;
-        step_last_q[h]  <= data_q.tag.last;
-        step_chunk_q[h] <= data_q.chunk;
+        for (int g = 0; g < StepGroups; g++) begin
+          step_valid_q[h][g] <= data_q.valid;
+          step_first_q[h][g] <= data_q.tag.first;
+          step_last_q[h][g]  <= data_q.tag.last;
+          step_chunk_q[h][g] <= data_q.chunk;
+        end
       end
     end
   end
 
-  // pass sums in fixed point; the last token also fills the snapshot for the merge
+  // Pass sums in fixed point; the last token also fills the snapshot for the merge. Each sum
+  // adds in two halves, and the carry out of the low half joins the high half at the next
+  // token, so the loop holds a 20-bit add. The snapshot keeps the last carry, which the merge
+  // adds as it reads the row.
+  localparam int unsigned LowW = PageSumW / 2;
+  localparam int unsigned HighW = PageSumW - LowW;
+
   logic [QHeadsPerKv-1:0][HeadDim-1:0][PageSumW-1:0] acc_q, snap_q;
+  logic [QHeadsPerKv-1:0][HeadDim-1:0] carry_q, snap_carry_q;
   logic [QHeadsPerKv-1:0][LSumW-1:0] l_acc_q, l_snap_q;
   logic pass_end;
   pass_info_t pass_info_q;
@@ -245,15 +259,27 @@ module fk_pv
 
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < QHeadsPerKv; h++) begin
-      if (step_valid_q[h]) begin
-        for (int i = 0; i < DimsPerCycle; i++) begin
-          logic [PageSumW-1:0] sum;
+      for (int i = 0; i < DimsPerCycle; i++) begin
+        int g;
+        g = i / StepDims;
+        if (step_valid_q[h][g]) begin
+          logic [LowW:0] low;
+          logic [HighW-1:0] high;
           int dim;
-          dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h]) + i : i;
-          sum = step_first_q[h] ? term_q[h][i] : acc_q[h][dim] + term_q[h][i];
-          acc_q[h][dim] <= sum;
-          if (step_last_q[h]) begin
-            snap_q[h][dim] <= sum;
+          dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h][g]) + i : i;
+          if (step_first_q[h][g]) begin
+            low  = (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            high = term_q[h][i][PageSumW-1:LowW];
+          end else begin
+            low = (LowW + 1)'(acc_q[h][dim][LowW-1:0]) + (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            high = acc_q[h][dim][PageSumW-1:LowW] + term_q[h][i][PageSumW-1:LowW]
+                + HighW'(carry_q[h][dim]);
+          end
+          acc_q[h][dim]   <= {high, low[LowW-1:0]};
+          carry_q[h][dim] <= low[LowW];
+          if (step_last_q[h][g]) begin
+            snap_q[h][dim] <= {high, low[LowW-1:0]};
+            snap_carry_q[h][dim] <= low[LowW];
           end
         end
       end
@@ -353,6 +379,8 @@ module fk_pv
   wtag_t merge_tag;
   wtag_t [WriteDelay-1:0] wtag_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row_q, page_row_2_q;
+  logic [MergeLanes-1:0] page_carry_q;
+  logic [MergeLanes-1:0] page_carry;
   pass_info_t row_info_q, row_info_2_q;
   logic [RowW-1:0] row_q, row_2_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row;
@@ -367,14 +395,17 @@ module fk_pv
 
   // the snapshot seen as merge rows, by wiring only
   logic [MergeRows-1:0][MergeLanes-1:0][PageSumW-1:0] snap_rows;
+  logic [MergeRows-1:0][MergeLanes-1:0] snap_carry_rows;
 
   for (genvar r = 0; r < MergeRows; r++) begin : gen_snap_row
     for (genvar k = 0; k < MergeLanes; k++) begin : gen_snap_lane
       assign snap_rows[r][k] = snap_q[row_head(r, k)][row_dim(r, k)];
+      assign snap_carry_rows[r][k] = snap_carry_q[row_head(r, k)][row_dim(r, k)];
     end
   end
 
-  assign page_row = snap_rows[merge_row];
+  assign page_row   = snap_rows[merge_row];
+  assign page_carry = snap_carry_rows[merge_row];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,12 +415,16 @@ module fk_pv
     end
   end
 
-  // the snapshot row is taken as it is read, because the next pass end overwrites it
+  // the snapshot row is taken as it is read, because the next pass end overwrites it, and its
+  // pending carries are added a cycle later
   always_ff @(posedge clk_i) begin
     page_row_q <= page_row;
+    page_carry_q <= page_carry;
     row_info_q <= pass_info_q;
     row_q <= merge_row;
-    page_row_2_q <= page_row_q;
+    for (int k = 0; k < MergeLanes; k++) begin
+      page_row_2_q[k] <= page_row_q[k] + (PageSumW'(page_carry_q[k]) << LowW);
+    end
     row_info_2_q <= row_info_q;
     row_2_q <= row_q;
   end
@@ -602,8 +637,8 @@ module fk_pv
   `FK_ASSERT(merge_writes_opposite_bank,
              write_tag.valid |-> write_tag.row[BankSelW-1:0] == bank_phase_q + BankSelW'(2))
   `FK_ASSERT(result_reads_free_banks, out_rd_valid |-> out_rd_free)
-  `FK_ASSERT(result_not_on_merge,
-             out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx)
-             && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
+  `FK_ASSERT(
+      result_not_on_merge,
+      out_rd_valid |-> !(merge_active_q && pass_info_q.ctx == out_rd_ctx) && !(write_tag.valid && write_tag.ctx == out_rd_ctx))
 
 endmodule

@@ -87,7 +87,7 @@ it. Targets are those of the requirements.
 |---|---|---|---|---|
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.982 | at least 0.90 | `make test-top-perf-large`, `make test-top-perf-small` |
 | largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 1.8% | 0.8% | within 3% | `make test-top-fairness-large`, `make test-top-fairness-small` |
-| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V) | 0.268 | 0.268 | at most 1 | `make test-array` |
+| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.270 | 0.270 | at most 1 | `make test-array` |
 | node-table inserts that fail at 50% / 75% load | 0 / 1.5% | 0 / 1.3% | none set | `make test-rtree` |
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 44 | 46 and 46 | 46 and 46 | two table cycles plus the verify read (VERIFY_WAIT + 2), hits equal to misses | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 558 and 558 cycles | 538 and 538 cycles | identical | `make test-rtree` |
@@ -95,6 +95,43 @@ it. Targets are those of the requirements.
 Every test registered in `make test` passes (34 targets, `make test`). The
 performance test runs one context at a time, and the accuracy figure comes
 from the array's unit test; the top-level decode and accuracy tests check
-every output against the bound. Synthesis of the whole large build, place and
-route and the equivalence check have not yet given a result, and batching of
-queries is not built: see `doc/known_issues.rst`.
+every output against the bound. Place and route and the equivalence check
+have not yet given a result, and batching of queries is not built: see
+`doc/known_issues.rst`.
+
+### Synthesis
+
+`make synth` synthesizes the whole large build at the ASAP7 slow corner
+against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
+modules so that each is counted on its own. The run of this tree gave
+2,631,384 cells and 476,749 registers and missed the clock by 214 ps. The best
+figure, 125 ps, came from the run before it, whose worst path was the same
+one in fk_cmdq. The first two runs missed by 868 ps (flat) and 885 ps, each
+held back by an fk_pv path that the following change removed. The paths that
+still fail are listed in `doc/known_issues.rst`.
+
+| unit | cells | registers | RAM macros |
+|---|---|---|---|
+| fk_pv | 1,095,571 | 184,440 | 32 fakeram7_64x256 |
+| fk_qk | 612,708 | 77,222 | 7 fakeram7_64x256 |
+| fk_pgm | 323,831 | 64,964 | 1,240 fakeregfile_128x64, 8 fakeram_256x64 |
+| fk_kvdma | 259,117 | 76,228 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
+| fk_cmdq | 98,998 | 21,156 | 6 fakeregfile_64x64 |
+| fk_sched | 64,675 | 11,417 | 10 fakeram7_256x256 |
+| fk_rtree | 63,374 | 11,721 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
+| fk_smx | 50,986 | 16,378 | none |
+| fk_csr | 31,170 | 9,537 | none |
+| fk_btc | 17,517 | 3,463 | 2 fakeram7_64x256 |
+| fk_lru | 13,200 | 223 | 256 fakeregfile_128x64 |
+| fk_top | 237 | 0 | none |
+| total | 2,631,384 | 476,749 | 1,885 |
+
+Cells include the macros. The macro names give their shape as rows by bits
+(fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
+array. fk_pv holds the pass accumulators and their snapshot (two sets of
+1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
+its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
+elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
+pages of scores. In fk_pgm most registers are the per-sequence lengths
+(speculative, pinned, committed), in fk_kvdma the write queues in front of each
+lane's page-buffer banks, and in fk_csr the shadow and active settings.
