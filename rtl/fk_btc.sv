@@ -5,8 +5,9 @@ module fk_btc
 #(
     // the cache is the same in both builds
     /* verilator lint_off UNUSEDPARAM */
-    parameter build_e Build = BUILD_LARGE
+    parameter build_e Build = BUILD_LARGE,
     /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,6 +42,11 @@ module fk_btc
     output logic     map_rsp_valid_o,
     output map_rsp_t map_rsp_o,
 
+    // line writes counted in issue order, of WRITEs and of POSTs apart
+    output logic [WriteCountW-1:0] map_write_issued_o,
+    output logic [WriteCountW-1:0] map_write_acked_o,
+    output logic [WriteCountW-1:0] map_post_acked_o,
+
     // line reads and entry writes through fk_kvdma
     output logic       line_rd_valid_o,
     input  logic       line_rd_ready_i,
@@ -66,9 +72,13 @@ module fk_btc
   localparam int unsigned ScanW = $clog2(2 * NumContexts);
   localparam int unsigned EntryBits = PageW;
   localparam int unsigned ContextIdxW = $clog2(NumContexts);
+  localparam int unsigned WriteRing = 2 * NumTrackers;
+  localparam int unsigned WriteRingW = $clog2(WriteRing);
 
   typedef logic [LineIdxW-1:0] line_idx_t;
   typedef logic [LineOfBlockW-1:0] bt_line_t;
+  typedef logic [WriteCountW-1:0] write_count_t;
+  typedef logic [WriteRingW-1:0] write_slot_t;
 
   typedef enum logic [1:0] {
     LINE_FREE,
@@ -93,6 +103,16 @@ module fk_btc
   line_idx_t wr_trk_line_q[NumTrackers];
   seq_t wr_trk_seq_q[NumTrackers];
   bt_line_t wr_trk_tag_q[NumTrackers];
+  logic [NumTrackers-1:0] wr_trk_post_q;
+  write_slot_t wr_trk_slot_q[NumTrackers];
+
+  // write numbers: issued, acknowledged in order, and acknowledged out of order
+  write_count_t write_issued_q;
+  write_count_t write_acked_q;
+  logic [WriteRing-1:0] write_done_q;
+  write_count_t post_issued_q;
+  write_count_t post_acked_q;
+  logic [WriteRing-1:0] post_done_q;
 
   // line read ahead for a newly accepted job, held by no context
   logic prefetch_valid_q;
@@ -348,12 +368,23 @@ module fk_btc
   line_idx_t map_read_line;
 
   assign fill_write = line_rd_rsp_valid_i;
-  assign fill_line = rd_trk_line_q[line_rd_rsp_i.tag];
+  assign fill_line  = rd_trk_line_q[line_rd_rsp_i.tag];
+
+  // a stream stops issuing while a whole ring of its numbers waits to be passed in order
+  logic write_ring_free;
+  logic post_ring_free;
+  logic number_free;
+  write_slot_t ack_slot;
+
+  assign write_ring_free = (write_issued_q - write_acked_q) < write_count_t'(WriteRing);
+  assign post_ring_free = (post_issued_q - post_acked_q) < write_count_t'(WriteRing);
+  assign number_free = retire_main_q ? write_ring_free : post_ring_free;
+  assign ack_slot = wr_trk_slot_q[line_wr_rsp_i.tag];
 
   // completion: an answer, a line write and an HBM write, whichever the request needs
   assign retire_write = retire_req_q.op != MAP_READ && !(retire_main_q && retire_err_q);
   assign retire_done = retire_valid_q && !retire_fresh_q && (!retire_write || (wr_tag_valid &&
-      (!line_wr_valid_q || line_wr_ready_i) && !(retire_hit_q && fill_write)));
+      number_free && (!line_wr_valid_q || line_wr_ready_i) && !(retire_hit_q && fill_write)));
   assign retire_ram_write = retire_done && retire_write && retire_hit_q;
   assign retire_free = !retire_valid_q || retire_done;
 
@@ -478,6 +509,7 @@ module fk_btc
         wr_trk_line_q[k] <= '0;
         wr_trk_seq_q[k]  <= '0;
         wr_trk_tag_q[k]  <= '0;
+        wr_trk_slot_q[k] <= '0;
       end
       for (int c = 0; c < NumContexts; c++) begin
         win_seq_q[c]  <= '0;
@@ -490,6 +522,13 @@ module fk_btc
       rd_trk_valid_q <= '0;
       wr_trk_valid_q <= '0;
       wr_trk_cached_q <= '0;
+      wr_trk_post_q <= '0;
+      write_issued_q <= '0;
+      write_acked_q <= '0;
+      write_done_q <= '0;
+      post_issued_q <= '0;
+      post_acked_q <= '0;
+      post_done_q <= '0;
       win_valid_q <= '0;
       victim_ptr_q <= '0;
       scan_q <= '0;
@@ -610,6 +649,21 @@ module fk_btc
       // write acknowledgements
       if (line_wr_rsp_valid_i) begin
         wr_trk_valid_q[line_wr_rsp_i.tag] <= 1'b0;
+        if (wr_trk_post_q[line_wr_rsp_i.tag]) begin
+          post_done_q[ack_slot] <= 1'b1;
+        end else begin
+          write_done_q[ack_slot] <= 1'b1;
+        end
+      end
+
+      // in-order acknowledgement, one number a cycle
+      if (write_acked_q != write_issued_q && write_done_q[write_slot_t'(write_acked_q)]) begin
+        write_done_q[write_slot_t'(write_acked_q)] <= 1'b0;
+        write_acked_q <= write_acked_q + 1'b1;
+      end
+      if (post_acked_q != post_issued_q && post_done_q[write_slot_t'(post_acked_q)]) begin
+        post_done_q[write_slot_t'(post_acked_q)] <= 1'b0;
+        post_acked_q <= post_acked_q + 1'b1;
       end
       for (int l = 0; l < BtcLines; l++) begin
         line_pend_q[l] <= line_pend_q[l] +
@@ -663,6 +717,14 @@ module fk_btc
         wr_trk_line_q[wr_tag] <= retire_line_q;
         wr_trk_seq_q[wr_tag] <= retire_req_q.seq;
         wr_trk_tag_q[wr_tag] <= line_of(retire_req_q.block);
+        wr_trk_post_q[wr_tag] <= !retire_main_q;
+        if (retire_main_q) begin
+          wr_trk_slot_q[wr_tag] <= write_slot_t'(write_issued_q);
+          write_issued_q <= write_issued_q + 1'b1;
+        end else begin
+          wr_trk_slot_q[wr_tag] <= write_slot_t'(post_issued_q);
+          post_issued_q <= post_issued_q + 1'b1;
+        end
         line_wr_valid_q <= 1'b1;
         line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({retire_req_q.seq, line_of(
             retire_req_q.block
@@ -694,6 +756,9 @@ module fk_btc
   assign line_rd_o = line_rd_q;
   assign line_wr_valid_o = line_wr_valid_q;
   assign line_wr_o = line_wr_q;
+  assign map_write_issued_o = write_issued_q;
+  assign map_write_acked_o = write_acked_q;
+  assign map_post_acked_o = post_acked_q;
 
   `FK_ASSERT_HANDSHAKE(group_hs, group_valid_i, group_ready_o, group_i)
   `FK_ASSERT_HANDSHAKE(map_req_hs, map_req_valid_i, map_req_ready_o, map_req_i)
@@ -704,6 +769,13 @@ module fk_btc
       line_rd_rsp_expected,
       line_rd_rsp_valid_i |-> rd_trk_valid_q[line_rd_rsp_i.tag] && (line_state_q[rd_trk_line_q[line_rd_rsp_i.tag]] == LINE_FILL))
   `FK_ASSERT(line_wr_rsp_expected, line_wr_rsp_valid_i |-> wr_trk_valid_q[line_wr_rsp_i.tag])
+  `FK_ASSERT(write_ack_once,
+             line_wr_rsp_valid_i && !wr_trk_post_q[line_wr_rsp_i.tag] |-> !write_done_q[ack_slot])
+  `FK_ASSERT(post_ack_once,
+             line_wr_rsp_valid_i && wr_trk_post_q[line_wr_rsp_i.tag] |-> !post_done_q[ack_slot])
+  `FK_ASSERT(write_numbers_in_ring,
+             32'(write_count_t'(write_issued_q - write_acked_q)) <= WriteRing)
+  `FK_ASSERT(post_numbers_in_ring, 32'(write_count_t'(post_issued_q - post_acked_q)) <= WriteRing)
   `FK_ASSERT(tr_single_match, $onehot0(tr_match))
   `FK_ASSERT(main_single_match, $onehot0(main_match))
   `FK_ASSERT(post_single_match, $onehot0(post_match))

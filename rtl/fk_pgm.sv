@@ -7,7 +7,8 @@ module fk_pgm
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
     localparam int unsigned NumSeqs = num_seqs(Build),
-    localparam int unsigned NumPages = num_pages(Build)
+    localparam int unsigned NumPages = num_pages(Build),
+    localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,6 +62,11 @@ module fk_pgm
     output map_req_t map_req_o,
     input  logic     map_rsp_valid_i,
     input  map_rsp_t map_rsp_i,
+
+    // block-table line writes of WRITEs and POSTs, counted by fk_btc
+    input logic [WriteCountW-1:0] map_write_issued_i,
+    input logic [WriteCountW-1:0] map_write_acked_i,
+    input logic [WriteCountW-1:0] map_post_acked_i,
 
     // packet checks from fk_sched
     input  logic       check_valid_i,
@@ -364,6 +370,11 @@ module fk_pgm
       .map_o              (cmd_map),
       .map_rsp_valid_i    (cmd_map_rsp_valid),
       .map_rsp_i,
+      .post_push_i        (step_map_push && (!step_map_full || step_map_pop)),
+      .post_seq_i         (step_map.seq),
+      .map_write_issued_i,
+      .map_write_acked_i,
+      .map_post_acked_i,
       .fence_valid_o,
       .fence_seq_o,
       .fence_busy_i,

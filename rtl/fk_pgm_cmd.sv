@@ -6,7 +6,8 @@ module fk_pgm_cmd
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumSeqs = num_seqs(Build)
+    localparam int unsigned NumSeqs = num_seqs(Build),
+    localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +51,13 @@ module fk_pgm_cmd
     output map_req_t map_o,
     input  logic     map_rsp_valid_i,
     input  map_rsp_t map_rsp_i,
+
+    // block-table writes: posts as they are queued, and the write counts of fk_btc
+    input logic                   post_push_i,
+    input seq_t                   post_seq_i,
+    input logic [WriteCountW-1:0] map_write_issued_i,
+    input logic [WriteCountW-1:0] map_write_acked_i,
+    input logic [WriteCountW-1:0] map_post_acked_i,
 
     // fence
     output logic fence_valid_o,
@@ -98,8 +106,18 @@ module fk_pgm_cmd
   localparam int unsigned BlockCountW = BlockW + 1;
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
+  localparam int unsigned CplSlots = 4;
+  localparam int unsigned CplIdxW = $clog2(CplSlots);
 
   typedef logic [BlockCountW-1:0] block_count_t;
+  typedef logic [WriteCountW-1:0] write_count_t;
+
+  // a completion and the write count it waits for
+  typedef struct packed {
+    cmd_rsp_t rsp;
+    logic post;
+    write_count_t ticket;
+  } cpl_hold_t;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -134,6 +152,28 @@ module fk_pgm_cmd
   tenant_t [NumLookups-1:0] lookup_tenant_q;
   len_t [NumLookups-1:0] lookup_tokens_q;
   block_count_t [NumLookups-1:0] lookup_resv_q;
+  write_count_t [NumLookups-1:0] lookup_post_q;
+  logic [NumLookups-1:0] lookup_post_wait_q;
+  write_count_t posts_q;
+
+  // completions held for their block-table writes, oldest in slot zero
+  cpl_hold_t [CplSlots-1:0] cpl_slot_q;
+  logic [CplSlots-1:0] cpl_valid_q;
+  logic [CplSlots-1:0] cpl_wait_q;
+  logic cpl_push;
+  cmd_rsp_t cpl_new;
+  cpl_hold_t cpl_entry;
+  logic cpl_entry_wait;
+  logic [CplSlots-1:0] cpl_reached;
+  logic [CplSlots-1:0] cpl_ready;
+  logic cpl_pop;
+  logic [CplIdxW-1:0] cpl_pop_index;
+  logic [CplIdxW:0] cpl_count;
+  logic [CplIdxW-1:0] cpl_tail;
+  logic cpl_space;
+  cpl_hold_t [CplSlots:0] cpl_from;
+  logic [CplSlots:0] cpl_from_valid;
+  logic [CplSlots:0] cpl_from_wait;
 
   state_e state_q;
   state_e ret_q;
@@ -298,6 +338,15 @@ module fk_pgm_cmd
     end
   end
 
+  // the lookup whose node step queued a post
+  logic [NumLookups-1:0] post_owner;
+
+  always_comb begin
+    for (int i = 0; i < NumLookups; i++) begin
+      post_owner[i] = post_push_i && lookup_busy_q[i] && (lookup_seq_q[i] == post_seq_i);
+    end
+  end
+
   assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
       pool_ok;
 
@@ -403,7 +452,7 @@ module fk_pgm_cmd
 
   // outputs
   // a teardown request is parked in a register, so no ready depends on another valid
-  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q;
+  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space;
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
@@ -505,22 +554,94 @@ module fk_pgm_cmd
 
   // completion
   always_comb begin
-    cpl_valid_o = 1'b0;
-    cpl_o.id = cmd_q.id;
-    cpl_o.status = status_q;
-    cpl_o.hits = '0;
-    cpl_o.anchor = '1;
+    cpl_push = 1'b0;
+    cpl_new.id = cmd_q.id;
+    cpl_new.status = status_q;
+    cpl_new.hits = '0;
+    cpl_new.anchor = '1;
     if (state_q == S_FINISH && !teardown_q) begin
-      cpl_valid_o = 1'b1;
+      cpl_push = 1'b1;
     end
     if (state_q == S_LOOKUP_DONE) begin
-      cpl_valid_o = 1'b1;
-      cpl_o.id = lookup_done_i.cmd;
-      cpl_o.status = lookup_done_i.status;
-      cpl_o.hits = 16'(lookup_done_i.hits);
-      cpl_o.anchor = lookup_done_i.anchor;
+      cpl_push = 1'b1;
+      cpl_new.id = lookup_done_i.cmd;
+      cpl_new.status = lookup_done_i.status;
+      cpl_new.hits = 16'(lookup_done_i.hits);
+      cpl_new.anchor = lookup_done_i.anchor;
     end
   end
+
+  // A command's completion waits for every WRITE issued up to its finish, and a PREFIX's for the
+  // last POST of its lookup. Both counts pass a number only once every earlier one is
+  // acknowledged, so a completion never waits for a write issued after it.
+  function automatic logic count_reached(write_count_t acked, write_count_t ticket);
+    write_count_t distance;
+    distance = acked - ticket;
+    return !distance[WriteCountW-1];
+  endfunction
+
+  always_comb begin
+    cpl_entry.rsp = cpl_new;
+    cpl_entry.post = (state_q == S_LOOKUP_DONE);
+    cpl_entry.ticket = map_write_issued_i;
+    cpl_entry_wait = 1'b1;
+    if (state_q == S_LOOKUP_DONE) begin
+      cpl_entry.ticket = lookup_post_q[lookup_done_i.lookup];
+      cpl_entry_wait   = lookup_post_wait_q[lookup_done_i.lookup];
+    end
+  end
+
+  // the oldest completion whose writes are acknowledged leaves
+  always_comb begin
+    cpl_pop = 1'b0;
+    cpl_pop_index = '0;
+    cpl_count = '0;
+    for (int i = CplSlots - 1; i >= 0; i--) begin
+      cpl_reached[i] = count_reached(cpl_slot_q[i].post ? map_post_acked_i : map_write_acked_i,
+                                     cpl_slot_q[i].ticket);
+      cpl_ready[i] = cpl_valid_q[i] && (!cpl_wait_q[i] || cpl_reached[i]);
+      if (cpl_ready[i]) begin
+        cpl_pop = 1'b1;
+        cpl_pop_index = CplIdxW'(i);
+      end
+      if (cpl_valid_q[i]) begin
+        cpl_count = cpl_count + 1'b1;
+      end
+    end
+    cpl_tail  = CplIdxW'(cpl_count - (CplIdxW + 1)'(cpl_pop));
+    cpl_space = !cpl_valid_q[CplSlots-1];
+  end
+
+  // slots above the one that leaves move down, an empty slot past the top
+  assign cpl_from = {cpl_hold_t'('0), cpl_slot_q};
+  assign cpl_from_valid = {1'b0, cpl_valid_q};
+  assign cpl_from_wait = {1'b0, cpl_wait_q & ~cpl_reached};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_slot_q  <= '0;
+      cpl_valid_q <= '0;
+      cpl_wait_q  <= '0;
+    end else begin
+      for (int i = 0; i < CplSlots; i++) begin
+        if (cpl_pop && i >= 32'(cpl_pop_index)) begin
+          cpl_slot_q[i]  <= cpl_from[i+1];
+          cpl_valid_q[i] <= cpl_from_valid[i+1];
+          cpl_wait_q[i]  <= cpl_from_wait[i+1];
+        end else begin
+          cpl_wait_q[i] <= cpl_from_wait[i];
+        end
+      end
+      if (cpl_push) begin
+        cpl_slot_q[cpl_tail]  <= cpl_entry;
+        cpl_valid_q[cpl_tail] <= 1'b1;
+        cpl_wait_q[cpl_tail]  <= cpl_entry_wait;
+      end
+    end
+  end
+
+  assign cpl_valid_o = cpl_pop;
+  assign cpl_o = cpl_slot_q[cpl_pop_index].rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,6 +658,9 @@ module fk_pgm_cmd
       lookup_tenant_q <= '0;
       lookup_tokens_q <= '0;
       lookup_resv_q <= '0;
+      lookup_post_q <= '0;
+      lookup_post_wait_q <= '0;
+      posts_q <= '0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -576,6 +700,19 @@ module fk_pgm_cmd
         resv_q <= resv_q - block_count_t'(1);
       end
 
+      // posts in the order fk_btc numbers them, and the last one of each lookup
+      if (post_push_i) begin
+        posts_q <= posts_q + 1'b1;
+      end
+      for (int i = 0; i < NumLookups; i++) begin
+        if (post_owner[i]) begin
+          lookup_post_q[i] <= posts_q + 1'b1;
+          lookup_post_wait_q[i] <= 1'b1;
+        end else if (count_reached(map_post_acked_i, lookup_post_q[i])) begin
+          lookup_post_wait_q[i] <= 1'b0;
+        end
+      end
+
       if (teardown_valid_i && teardown_ready_o) begin
         td_pending_q <= 1'b1;
         td_pending_tenant_q <= teardown_tenant_i;
@@ -584,14 +721,16 @@ module fk_pgm_cmd
       unique case (state_q)
         S_IDLE: begin
           if (lookup_done_valid_i) begin
-            state_q <= S_LOOKUP_DONE;
+            if (cpl_space) begin
+              state_q <= S_LOOKUP_DONE;
+            end
           end else if (td_pending_q) begin
             td_pending_q <= 1'b0;
             teardown_q <= 1'b1;
             teardown_tenant_q <= td_pending_tenant_q;
             scan_q <= '0;
             state_q <= S_TD_WAIT;
-          end else if (cmd_valid_i) begin
+          end else if (cmd_valid_i && cmd_ready_o) begin
             cmd_q <= cmd_i;
             status_q <= ST_OK;
             engine_ran_q <= 1'b0;
@@ -694,6 +833,8 @@ module fk_pgm_cmd
             lookup_tenant_q[free_lookup] <= cmd_q.tenant;
             lookup_tokens_q[free_lookup] <= count_len;
             lookup_resv_q[free_lookup] <= resv_q;
+            lookup_post_q[free_lookup] <= posts_q;
+            lookup_post_wait_q[free_lookup] <= 1'b0;
             resv_q <= '0;
             state_q <= S_IDLE;
           end
@@ -829,7 +970,9 @@ module fk_pgm_cmd
         // teardown: wait for the tenant's lookups, then free its sequences
         S_TD_WAIT: begin
           if (lookup_done_valid_i) begin
-            state_q <= S_LOOKUP_DONE;
+            if (cpl_space) begin
+              state_q <= S_LOOKUP_DONE;
+            end
           end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]]) begin
             state_q <= S_TD_SCAN;
           end
@@ -879,6 +1022,11 @@ module fk_pgm_cmd
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
   `FK_ASSERT(engines_exclusive, !(walk_map_valid && spec_map_valid))
+  `FK_ASSERT(cpl_no_overflow, cpl_push |-> !cpl_valid_q[CplSlots-1] || cpl_pop)
+  `FK_ASSERT(cpl_slots_packed, (cpl_valid_q & (cpl_valid_q + 1'b1)) == '0)
+  `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
+  `FK_ASSERT(post_before_lookup_done,
+             state_q == S_LOOKUP_DONE |-> !post_owner[lookup_done_i.lookup])
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;

@@ -5,7 +5,8 @@ module fk_top
 #(
     parameter build_e Build = DefaultBuild,
     localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumLanes = num_lanes(Build)
+    localparam int unsigned NumLanes = num_lanes(Build),
+    localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -163,6 +164,9 @@ module fk_top
   map_req_t map_req;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
+  logic [WriteCountW-1:0] map_write_issued;
+  logic [WriteCountW-1:0] map_write_acked;
+  logic [WriteCountW-1:0] map_post_acked;
   logic check_valid;
   logic check_ready;
   check_req_t check;
@@ -390,6 +394,9 @@ module fk_top
       .map_req_o(map_req),
       .map_rsp_valid_i(map_rsp_valid),
       .map_rsp_i(map_rsp),
+      .map_write_issued_i(map_write_issued),
+      .map_write_acked_i(map_write_acked),
+      .map_post_acked_i(map_post_acked),
       .check_valid_i(check_valid),
       .check_ready_o(check_ready),
       .check_i(check),
@@ -549,6 +556,9 @@ module fk_top
       .map_req_i(map_req),
       .map_rsp_valid_o(map_rsp_valid),
       .map_rsp_o(map_rsp),
+      .map_write_issued_o(map_write_issued),
+      .map_write_acked_o(map_write_acked),
+      .map_post_acked_o(map_post_acked),
       .line_rd_valid_o(line_rd_valid),
       .line_rd_ready_i(line_rd_ready),
       .line_rd_o(line_rd),

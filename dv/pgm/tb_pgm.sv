@@ -52,6 +52,9 @@ module tb;
   map_req_t map_req;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
+  logic [7:0] map_write_issued;
+  logic [7:0] map_write_acked;
+  logic [7:0] map_post_acked;
   logic check_valid;
   logic check_ready;
   check_req_t check;
@@ -113,6 +116,9 @@ module tb;
       .map_req_o(map_req),
       .map_rsp_valid_i(map_rsp_valid),
       .map_rsp_i(map_rsp),
+      .map_write_issued_i(map_write_issued),
+      .map_write_acked_i(map_write_acked),
+      .map_post_acked_i(map_post_acked),
       .check_valid_i(check_valid),
       .check_ready_o(check_ready),
       .check_i(check),
@@ -197,6 +203,105 @@ module tb;
     return int'(seq) * 2048 + block;
   endfunction
 
+  // Line writes of fk_btc. A WRITE is issued with its answer and a POST when it is taken. Each
+  // is acknowledged after a random delay, and the counts pass them in issue order.
+  int unsigned write_ack_min;
+  int unsigned write_ack_max;
+  int unsigned post_ack_min;
+  int unsigned post_ack_max;
+  int unsigned write_ack_due[int];
+  int unsigned post_ack_due[int];
+  int write_owner[int];
+  int post_owner[int];
+  int writes_issued;
+  int writes_acked;
+  int posts_issued;
+  int posts_acked;
+  int running_cmd;
+  int prefix_cmd_of_seq[int];
+  int owned_writes[int];
+
+  assign map_write_issued = 8'(writes_issued);
+  assign map_write_acked  = 8'(writes_acked);
+  assign map_post_acked   = 8'(posts_acked);
+
+  // fk_btc issues no line write while 32 of one kind wait to be passed in order
+  function automatic bit ring_free();
+    return (writes_issued - writes_acked) < 32 && (posts_issued - posts_acked) < 32;
+  endfunction
+
+  function automatic void own_write(int owner);
+    if (!owned_writes.exists(owner)) owned_writes[owner] = 0;
+    owned_writes[owner]++;
+  endfunction
+
+  function automatic void issue_write();
+    write_ack_due[writes_issued] = cycle + $urandom_range(write_ack_min, write_ack_max);
+    write_owner[writes_issued]   = running_cmd;
+    own_write(running_cmd);
+    writes_issued++;
+  endfunction
+
+  function automatic void issue_post(seq_t seq);
+    int owner;
+    owner = prefix_cmd_of_seq.exists(int'(seq)) ? prefix_cmd_of_seq[int'(seq)] : -1;
+    if (owner < 0) fail($sformatf("POST of seq %0d, which runs no lookup", seq));
+    post_ack_due[posts_issued] = cycle + $urandom_range(post_ack_min, post_ack_max);
+    post_owner[posts_issued]   = owner;
+    own_write(owner);
+    posts_issued++;
+  endfunction
+
+  function automatic void acked(int owner);
+    owned_writes[owner]--;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      write_ack_due.delete();
+      post_ack_due.delete();
+      write_owner.delete();
+      post_owner.delete();
+      owned_writes.delete();
+      writes_issued = 0;
+      writes_acked  = 0;
+      posts_issued  = 0;
+      posts_acked   = 0;
+    end else begin
+      while (writes_acked < writes_issued && write_ack_due[writes_acked] <= cycle) begin
+        acked(write_owner[writes_acked]);
+        write_ack_due.delete(writes_acked);
+        write_owner.delete(writes_acked);
+        writes_acked++;
+      end
+      while (posts_acked < posts_issued && post_ack_due[posts_acked] <= cycle) begin
+        acked(post_owner[posts_acked]);
+        post_ack_due.delete(posts_acked);
+        post_owner.delete(posts_acked);
+        posts_acked++;
+      end
+    end
+  end
+
+  // writes belong to the command running in fk_pgm_cmd, posts to the PREFIX of their sequence
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      running_cmd = int'(cmd.id);
+    end
+    if (rst_n && lookup_valid && lookup_ready) begin
+      prefix_cmd_of_seq[int'(lookup.seq)] = int'(lookup.cmd);
+    end
+    if (rst_n && cpl_valid && owned_writes.exists(
+            int'(cpl.id)
+        ) && owned_writes[int'(cpl.id)] != 0) begin
+      fail($sformatf(
+           "completion of id %0d before %0d of its block-table writes were acknowledged",
+           cpl.id,
+           owned_writes[int'(cpl.id)]
+           ));
+    end
+  end
+
   typedef struct {
     map_req_t req;
     int unsigned due;
@@ -250,13 +355,15 @@ module tb;
         // posted writes get no response
         if (map_req.op != MAP_POST) begin
           map_queue.push_back(pending);
+        end else begin
+          issue_post(map_req.seq);
         end
       end
     end
   end
 
   always @(negedge clk) begin
-    map_req_ready <= ($urandom % 100) >= backpressure;
+    map_req_ready <= ($urandom % 100) >= backpressure && ring_free();
     map_rsp_valid <= 1'b0;
     map_rsp <= '0;
     map_rsp_watch <= 1'b0;
@@ -264,6 +371,9 @@ module tb;
       map_rsp_valid <= 1'b1;
       map_rsp_watch <= map_queue[0].watch;
       map_rsp.error <= map_queue[0].error;
+      if (map_queue[0].req.op == MAP_WRITE && !map_queue[0].error) begin
+        issue_write();
+      end
       if (map_queue[0].req.op == MAP_READ) begin
         int key;
         key = bt_key(map_queue[0].req.seq, int'(map_queue[0].req.block));
@@ -1641,6 +1751,50 @@ module tb;
     compare_state("read error case released");
   endtask
 
+  // HBM acknowledges line writes late. Every completion waits for its own writes, checked where
+  // completions are taken, and a command's completion does not wait for the posts of a lookup
+  // that runs beside it.
+  task automatic case_late_acks();
+    cmd_rsp_t response;
+    cmd_id_t prefix_id;
+    int unsigned start;
+    model_open(0, 26);
+    model_open(1, 27);
+    write_ack_min = 150;
+    write_ack_max = 250;
+    start = cycle;
+    model_append(0, 26, 80, 0);
+    if (cycle - start < 150) begin
+      fail($sformatf(
+           "APPEND completed %0d cycles after it was sent, before its writes were acknowledged",
+           cycle - start
+           ));
+    end
+    write_ack_min = 1;
+    write_ack_max = 40;
+    post_ack_min  = 200;
+    post_ack_max  = 260;
+    model_prefix(1, 27, 16 * 40, 5000, prefix_id);
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      start = cycle;
+      model_append(0, 26, 16, 0);
+      if (cycle - start > 150) begin
+        fail($sformatf("APPEND beside a lookup took %0d cycles", cycle - start));
+      end
+    end
+    if (walks_active == 0) fail("lookup ended before the APPENDs beside it");
+    model_prefix_done(1, 27, 16 * 40, prefix_id, response);
+    post_ack_min = 1;
+    post_ack_max = 40;
+    settle();
+    compare_state("late acknowledgements");
+    model_free(0, 26);
+    model_free(1, 27);
+    settle();
+    compare_state("late acknowledgements released");
+  endtask
+
   // checks of one tenant answer within their bound while another frees 16,384 tokens
   task automatic case_check_bound();
     cmd_id_t free_id;
@@ -1991,6 +2145,11 @@ module tb;
     map_error_skip = 0;
     map_error_count = 0;
     map_errors_given = 0;
+    write_ack_min = 1;
+    write_ack_max = 40;
+    post_ack_min = 1;
+    post_ack_max = 40;
+    running_cmd = -1;
     watch_seq = -1;
     chk_measure = 0;
     lru_unlinks_dropped = 0;
@@ -2038,6 +2197,7 @@ module tb;
     case_copy_error();
     case_charge_full();
     case_walk_errors();
+    case_late_acks();
     case_lru_race();
     case_check_bound();
     case_release_race();
