@@ -501,7 +501,10 @@ Sequence s has 2,048 bytes at ``BT_BASE`` + 2048 s, a 16-bit page number for
 each of its 1,024 blocks. Entries 0 to ceil(speculative length / 16) - 1 are
 valid once the command that mapped them has completed. Other entries hold
 stale values. The engine is the only writer of block tables, and a testbench
-reads them to learn which page holds a block.
+reads them to learn which page holds a block. A command's completion entry is
+written only after HBM has acknowledged every block-table write of the command
+(see `Ordering`_), so a host that reads or copies a block table once it has
+seen the completion finds the command's entries in HBM.
 
 Writes
 ~~~~~~
@@ -532,12 +535,14 @@ the slots before ``SQ_HEAD`` may be reused. The SQ is empty when the two
 indices are equal, so it holds at most N - 1 descriptors.
 
 The engine writes each completion at the next free CQ index and advances
-``CQ_TAIL`` once the write has been acknowledged. Completion writes of one
-tenant are issued and acknowledged in CQ index order. Software consumes
-entries from ``CQ_HEAD`` and writes the index after the last consumed entry
-to ``CQ_HEAD``. The engine keeps the unconsumed entries plus the commands in
-flight at no more than N - 1. A command therefore takes completion space
-before it starts, and a full CQ stalls that tenant's ring only.
+``CQ_TAIL`` once the write has been acknowledged. A completion write starts
+only after the command's block-table writes have been acknowledged (see
+`Ordering`_). Completion writes of one tenant are issued and acknowledged in
+CQ index order. Software consumes entries from ``CQ_HEAD`` and writes the
+index after the last consumed entry to ``CQ_HEAD``. The engine keeps the
+unconsumed entries plus the commands in flight at no more than N - 1. A
+command therefore takes completion space before it starts, and a full CQ
+stalls that tenant's ring only.
 
 The phase bit of a completion entry is 1 during the first pass over the CQ
 after ``RING_SIZE`` is written, and it inverts at every wrap to index 0.
@@ -1482,7 +1487,8 @@ tree contents, on the hits and misses of other lookups, on decode traffic or
 on eviction. Two lookups that start in the same cycle in the same slot and
 differ only in B complete exactly (B2 - B1) x P cycles apart. At the top
 level, the command path adds its own cycles before the lookup starts and
-after it completes.
+after it completes, and it writes the completion only once the lookup's
+block-table entry writes are acknowledged (see `Ordering`_).
 
 The latency is exact while the memories keep within these limits:
 
@@ -1705,6 +1711,17 @@ and a test must accept each of them.
    * - APPLY and running work
      - The settings change for all tenants at once between page tasks.
        Commands that already reserved their charges are not checked again.
+   * - a command and its block-table writes
+     - A command's completion write starts only after every block-table
+       entry write of the command has its B response. This covers APPEND,
+       COMMIT and FORK, and the entries that the lookup of a PREFIX maps,
+       also when the PREFIX fails or is stopped by teardown. After a failed
+       write the command writes the entry again, and the completion waits for
+       the B response of that repeat. A completion can also wait for
+       block-table writes issued before it, a command's for earlier commands'
+       writes and a PREFIX's for other lookups' entries mapped before its own
+       last one, but never for a write issued after it. A completion whose
+       command wrote no entry waits only for such earlier writes.
    * - APB and the rings
      - A doorbell is seen by the ring logic when its APB access completes.
        ``CQ_TAIL`` advances only after the completion write is acknowledged,

@@ -98,7 +98,25 @@ map_req           pgm to btc      READ, WRITE or POST one block-table entry;
                                   more than seven behind; a POST (a node
                                   step's entry) is never answered and is
                                   accepted one a cycle while a READ or WRITE
-                                  waits for its line
+                                  waits for its line; every WRITE that is
+                                  answered without error and every POST makes
+                                  exactly one line write, and POSTs are
+                                  written in the order they are taken
+map_count         btc to pgm      8-bit counts of the line writes of WRITEs
+                                  issued, and of the line writes of WRITEs and
+                                  of POSTs each passed in issue order; a count
+                                  passes a write once it and every earlier
+                                  write of its kind have their B responses, one
+                                  write a cycle; the WRITE count includes a
+                                  write in the cycle its answer is seen; a
+                                  write waits in the completion stage while 32
+                                  of its kind are issued and not passed; pgm
+                                  holds up to four completions, a command's
+                                  until the WRITE count reaches its value at
+                                  the command's finish and a PREFIX's until
+                                  the POST count passes its lookup's last POST,
+                                  and takes no command or lookup result while
+                                  all four are held
 check             sched to pgm    packet check against the sequence table, sent
                                   when the header is accepted; answers status,
                                   anchor, the anchor's depth in blocks and, for
