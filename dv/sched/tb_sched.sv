@@ -92,6 +92,9 @@ module tb;
   map_req_t map_req;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
+  logic [7:0] map_write_issued;
+  logic [7:0] map_write_acked;
+  logic [7:0] map_post_acked;
   logic line_rd_valid;
   logic line_rd_ready;
   md_rd_req_t line_rd;
@@ -190,6 +193,9 @@ module tb;
       .map_req_i(map_req),
       .map_rsp_valid_o(map_rsp_valid),
       .map_rsp_o(map_rsp),
+      .map_write_issued_o(map_write_issued),
+      .map_write_acked_o(map_write_acked),
+      .map_post_acked_o(map_post_acked),
       .line_rd_valid_o(line_rd_valid),
       .line_rd_ready_i(line_rd_ready),
       .line_rd_o(line_rd),
@@ -210,6 +216,10 @@ module tb;
   bit hold_tasks;
   bit hold_wr;
   bit hold_check;
+  bit hold_map_traffic;
+  bit late_next_write;
+  int late_ack_delay;
+  int post_burst;
   bit pgm_torn_model;
   int memerr_check_seq;
   int run_cycles;
@@ -771,6 +781,10 @@ module tb;
     hold_tasks = 1'b0;
     hold_wr = 1'b0;
     hold_check = 1'b0;
+    hold_map_traffic = 1'b0;
+    late_next_write = 1'b0;
+    late_ack_delay = 0;
+    post_burst = 0;
     directed_done = 1'b0;
     pgm_torn_model = 1'b0;
     memerr_check_seq = -1;
@@ -1243,7 +1257,9 @@ module tb;
           bt_mem[s*1024+ln*32+e] = int'(line_wr.data[e*16+:16]);
         else if (line_wr.strb[2*e] || line_wr.strb[2*e+1]) fail("half an entry written");
       end
-      ev_line_wr.push_back('{now + $urandom_range(3, 40), int'(line_wr.tag), 0, 0});
+      ev_line_wr.push_back('{now + (late_next_write ? late_ack_delay : $urandom_range(3, 40)),
+                             int'(line_wr.tag), 0, 0});
+      late_next_write = 1'b0;
     end
     line_wr_rsp_valid <= 1'b0;
     begin
@@ -1277,7 +1293,13 @@ module tb;
       map_cur = map_inject;
       map_busy = 1'b1;
       map_inject_valid = 1'b0;
-    end else if (!map_req_valid && !fair_mode && now < run_cycles && rnd(5) && !page_hold_valid) begin
+    end else if (!map_req_valid && post_burst > 0) begin
+      map_req <= '{op: MAP_POST, seq: seq_t'(MapSeqBase + $urandom_range(0, 3)),
+                   block: block_t'($urandom_range(0, 63)), page: page_t'($urandom_range(1, 65535))};
+      map_req_valid <= 1'b1;
+      post_burst--;
+    end else if (!map_req_valid && !fair_mode && now < run_cycles && rnd(5) && !page_hold_valid &&
+                 !hold_map_traffic) begin
       map_req_t m;
       m.seq = seq_t'(MapSeqBase + $urandom_range(0, 3));
       m.block = block_t'($urandom_range(0, 63));
@@ -1328,6 +1350,129 @@ module tb;
     end
   end
 
+  // Line-write counts of fk_btc against the writes at the HBM port. A WRITE's line write is
+  // presented with its answer, and POSTs are written in the order they are taken. A count may
+  // pass a write only once it and every earlier write of its kind are acknowledged.
+  typedef struct {
+    bit post;
+    int number;
+  } line_write_t;
+  map_req_t count_posts[$];
+  map_op_e count_main_ops[$];
+  line_write_t count_tags[int];
+  bit write_acks[int];
+  bit post_acks[int];
+  int write_total;
+  int post_total;
+  int write_passed;
+  int post_passed;
+  int main_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_posts.delete();
+      count_main_ops.delete();
+      count_tags.delete();
+      write_acks.delete();
+      post_acks.delete();
+      write_total = 0;
+      post_total = 0;
+      write_passed = 0;
+      post_passed = 0;
+      main_tag = -1;
+    end else begin
+      if (map_rsp_valid) begin
+        map_op_e op;
+        op = count_main_ops.pop_front();
+        if (op == MAP_WRITE && !map_rsp.error) begin
+          if (!line_wr_valid) fail("WRITE answered without its line write");
+          main_tag = int'(line_wr.tag);
+          count_tags[main_tag] = '{1'b0, write_total};
+          write_total++;
+          if (map_write_issued != 8'(write_total)) begin
+            fail($sformatf("%0d WRITEs issued, counted as %0d", write_total, map_write_issued));
+          end
+        end
+      end
+      if (map_req_valid && map_req_ready) begin
+        if (map_req.op == MAP_POST) count_posts.push_back(map_req);
+        else count_main_ops.push_back(map_req.op);
+      end
+
+      if (line_wr_valid && line_wr_ready) begin
+        if (int'(line_wr.tag) == main_tag) begin
+          main_tag = -1;
+        end else if (count_posts.size() == 0) begin
+          fail("line write of no request");
+        end else begin
+          map_req_t post;
+          int entry;
+          longint offset;
+          post = count_posts.pop_front();
+          entry = int'(post.block) % BtLineEntries;
+          offset = longint'(post.seq) * 2048 + longint'(post.block / BtLineEntries) * 64;
+          if (line_wr.addr != global_cfg.bt_base + 40'(offset) ||
+              line_wr.strb != HbmStrbW'(2'b11) << (2 * entry) ||
+              line_wr.data[entry*16+:16] != post.page) begin
+            fail($sformatf("line write is not that of the oldest POST, seq %0d block %0d", post.seq,
+                           post.block));
+          end
+          count_tags[int'(line_wr.tag)] = '{1'b1, post_total};
+          post_total++;
+        end
+      end
+
+      if (line_wr_rsp_valid) begin
+        line_write_t written;
+        written = count_tags[int'(line_wr_rsp.tag)];
+        if (written.post) post_acks[written.number] = 1'b1;
+        else write_acks[written.number] = 1'b1;
+        count_tags.delete(int'(line_wr_rsp.tag));
+      end
+      while (write_acks.exists(write_passed)) begin
+        write_acks.delete(write_passed);
+        write_passed++;
+      end
+      while (post_acks.exists(post_passed)) begin
+        post_acks.delete(post_passed);
+        post_passed++;
+      end
+      if (8'(write_passed - int'(map_write_acked)) > 8'd32) begin
+        fail($sformatf("WRITE count %0d, %0d acknowledged in order", map_write_acked,
+                       write_passed));
+      end
+      if (8'(post_passed - int'(map_post_acked)) > 8'd32) begin
+        fail($sformatf("POST count %0d, %0d acknowledged in order", map_post_acked, post_passed));
+      end
+    end
+  end
+
+  // map traffic held, until every request has left fk_btc and every line write is acknowledged
+  task automatic wait_map_idle();
+    int waited = 0;
+    while (map_busy || map_req_valid || u_btc.post_valid || u_btc.retire_valid_q ||
+           u_btc.line_wr_valid_q || ev_line_wr.size() != 0) begin
+      @(posedge clk);
+      if (++waited == 5000) begin
+        fail("map port not idle 5000 cycles after its traffic stopped");
+        break;
+      end
+    end
+  endtask
+
+  // once the port is idle, every line write is acknowledged and passed by the counts
+  function automatic void check_counts_drained();
+    if (count_posts.size() != 0) fail($sformatf("%0d POSTs never written", count_posts.size()));
+    if (write_passed != write_total || map_write_acked != 8'(write_total)) begin
+      fail($sformatf("%0d WRITEs, %0d acknowledged, count %0d", write_total, write_passed,
+                     map_write_acked));
+    end
+    if (post_passed != post_total || map_post_acked != 8'(post_total)) begin
+      fail($sformatf("%0d POSTs, %0d acknowledged, count %0d", post_total, post_passed,
+                     map_post_acked));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && group_valid && page_hold_valid && group.seq == page_hold_seq) begin
       page_hold_groups++;
@@ -1368,6 +1513,10 @@ module tb;
       foreach (bt_ref[k]) begin
         if (bt_mem[k] != bt_ref[k]) fail($sformatf("block table entry %0d not written through", k));
       end
+      hold_map_traffic = 1'b1;
+      wait_map_idle();
+      repeat (40) @(posedge clk);
+      check_counts_drained();
     end
     $display(
         "tb: results OK %0d, BAD_SEQ %0d, BAD_POSITION %0d, BAD_LENGTH %0d, SHARED_PAGE %0d, BAD_ARG %0d, BAD_TYPE %0d, TORN_DOWN %0d, MEM_ERROR %0d",

@@ -484,6 +484,35 @@ task automatic case_page_hold();
   if (page_hold_groups != 0) fail($sformatf("%0d groups of a held sequence", page_hold_groups));
 endtask
 
+// One line write is acknowledged 600 cycles late while 40 POSTs follow it. The POST count stays
+// below it, fk_btc issues a ring of 32 POSTs and then waits, and every POST is passed once the
+// late acknowledgement lands.
+task automatic case_late_ack();
+  int first;
+  hold_map_traffic = 1'b1;
+  wait_map_idle();
+  repeat (5) @(posedge clk);
+  first = post_total;
+  late_ack_delay = 600;
+  late_next_write = 1'b1;
+  post_burst = 40;
+  repeat (400) @(posedge clk);
+  if (post_passed != first || map_post_acked != 8'(first)) begin
+    fail("POST count passed a write whose acknowledgement is late");
+  end
+  if (post_total - first != 32) begin
+    fail($sformatf("%0d POSTs written behind a late acknowledgement, expected 32",
+                   post_total - first));
+  end
+  repeat (400) @(posedge clk);
+  if (post_total - first != 40 || post_passed != post_total ||
+      map_post_acked != 8'(post_total)) begin
+    fail($sformatf("after the late acknowledgement %0d of 40 POSTs written, %0d passed",
+                   post_total - first, post_passed - first));
+  end
+  hold_map_traffic = 1'b0;
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -495,5 +524,6 @@ task automatic run_directed();
   case_check_order();
   case_torn_down();
   case_page_hold();
+  case_late_ack();
   directed_done = 1'b1;
 endtask
