@@ -342,6 +342,7 @@ module fk_kvdma_handoff
   `FK_ASSERT(slot_free_in_range, slot_free_valid_i |-> (32'(slot_free_i) < NumHandles))
   `FK_ASSERT(kread_in_range, kread_valid_i |-> (32'(kread_i.slot) < NumHandles))
   `FK_ASSERT(vread_in_range, vread_valid_i |-> (32'(vread_i.slot) < NumHandles))
+  `FK_ASSERT(ready_in_range, ready_valid |-> (32'(ready_slot) < NumHandles))
   `FK_ASSERT(place_handle_free, place_valid_i && place_first |-> !slot_busy_q[place_index])
   `FK_ASSERT(place_segment_free, place_valid_i && !place_error |-> !segment_busy_q[place_segment_i])
   `FK_ASSERT(
