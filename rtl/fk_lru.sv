@@ -4,7 +4,7 @@ module fk_lru
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumPages = num_pages(Build)
+    parameter int unsigned NumPages = num_pages(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -5,9 +5,9 @@ module fk_pgm
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumSeqs = num_seqs(Build),
-    localparam int unsigned NumPages = num_pages(Build)
+    parameter int unsigned NumTenants = num_tenants(Build),
+    parameter int unsigned NumSeqs = num_seqs(Build),
+    parameter int unsigned NumPages = num_pages(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -244,7 +244,8 @@ module fk_pgm
   step_rsp_t step_answer;
 
   fk_pgm_pipe #(
-      .Build(Build)
+      .Build   (Build),
+      .NumPages(NumPages)
   ) u_pipe (
       .clk_i,
       .rst_ni,
@@ -281,7 +282,8 @@ module fk_pgm
   );
 
   fk_pgm_alloc #(
-      .Build(Build)
+      .Build   (Build),
+      .NumPages(NumPages)
   ) u_alloc (
       .clk_i,
       .rst_ni,
@@ -324,7 +326,9 @@ module fk_pgm
   assign lookup_done_full  = !lookup_done_fifo_in_ready;
 
   fk_pgm_cmd #(
-      .Build(Build)
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
   ) u_cmd (
       .clk_i,
       .rst_ni,
@@ -391,7 +395,9 @@ module fk_pgm
   );
 
   fk_pgm_check #(
-      .Build(Build)
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
   ) u_check (
       .clk_i,
       .rst_ni,

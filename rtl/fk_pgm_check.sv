@@ -5,8 +5,8 @@ module fk_pgm_check
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumSeqs = num_seqs(Build)
+    parameter int unsigned NumTenants = num_tenants(Build),
+    parameter int unsigned NumSeqs = num_seqs(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,

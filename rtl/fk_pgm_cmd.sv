@@ -5,8 +5,8 @@ module fk_pgm_cmd
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumSeqs = num_seqs(Build)
+    parameter int unsigned NumTenants = num_tenants(Build),
+    parameter int unsigned NumSeqs = num_seqs(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -244,7 +244,9 @@ module fk_pgm_cmd
   assign count_len = len_t'(cmd_q.count);
 
   fk_pgm_decode #(
-      .Build(Build)
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
   ) u_decode (
       .cmd_i          (cmd_q),
       .teardown_i     (teardown_q),

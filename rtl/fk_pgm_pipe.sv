@@ -5,7 +5,7 @@ module fk_pgm_pipe
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumPages = num_pages(Build)
+    parameter int unsigned NumPages = num_pages(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,7 +55,8 @@ module fk_pgm_pipe
     output logic         sweeping_o
 );
 
-  localparam int unsigned NumSets = NumPages / 8;
+  // a pool under 16 pages keeps two sets, so the set address never has zero width
+  localparam int unsigned NumSets = (NumPages >= 16) ? NumPages / 8 : 2;
   localparam int unsigned SetAddrW = $clog2(NumSets);
   localparam int unsigned PageAddrW = $clog2(NumPages);
 
