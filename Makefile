@@ -14,7 +14,7 @@ include tools/flow.mk
 TESTS :=
 -include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test list-tests elab model clean check-tools $(TESTS)
+.PHONY: all lint test list-tests elab model formal clean check-tools $(TESTS)
 
 all: lint test elab
 
@@ -38,6 +38,23 @@ list-tests:
 
 model:
 	$(MAKE) -C model
+
+# proof jobs as file:task; a failed, undecided or timed-out job fails the target
+SBY ?= sby
+FORMAL_TIMEOUT ?= 3600
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+FORMAL_JOBS := fk_pgm_alloc:bmc fk_pgm_formal:bmc fk_pgm_formal:cover
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found"; exit 1; }
+	@failed=""; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; start=$$(date +%s); \
+	  if (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$file-$$task $$file.sby $$task \
+	      > /dev/null 2>&1); then status=pass; else status=FAIL; failed="$$failed $$job"; fi; \
+	  echo "formal: $$status $$job ($$(( $$(date +%s) - start )) s," \
+	    "$(FORMAL_DIR)/$$file-$$task/logfile.txt)"; \
+	done; \
+	test -z "$$failed" || { echo "make formal: failed:$$failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)
