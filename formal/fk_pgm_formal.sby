@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 22
 cover: mode cover
-cover: depth 20
+cover: depth 24
 multiclock off
 
 [engines]

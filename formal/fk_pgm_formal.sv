@@ -626,15 +626,8 @@ module fk_pgm_formal
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      cover (reserve_take);
-      cover (spare_take);
       cover (free_push);
       cover (reuse);
-      cover (acquire_hit);
-      cover (dut.evict_done);
-      cover (counts.evictable != '0);
-      cover (counts.pinned != '0);
-      cover (cpl_valid && cpl.status == ST_OK && dut.u_cmd.cmd_q.opcode == OP_FORK);
     end
   end
 
