@@ -34,16 +34,16 @@ module fk_pgm_formal
 
     // commands
     input logic               cmd_new_i,
-    input logic [2:0]         cmd_opcode_i,
+    input logic [        2:0] cmd_opcode_i,
     input logic               cmd_speculative_i,
     input logic [ActiveW-1:0] cmd_tenant_i,
     input logic [SeqIdxW-1:0] cmd_seq_i,
     input logic [SeqIdxW-1:0] cmd_seq_dst_i,
-    input logic [7:0]         cmd_count_i,
+    input logic [        7:0] cmd_count_i,
 
     // lookup walks
     input logic                lookup_ready_i,
-    input logic [NumSeqs-1:0]  step_go_i,
+    input logic [ NumSeqs-1:0] step_go_i,
     input logic                step_hit_i,
     input logic [PageIdxW-1:0] step_page_i,
     input logic                step_insert_i,
@@ -61,11 +61,11 @@ module fk_pgm_formal
 
     // packet checks
     input logic                   check_new_i,
-    input logic [1:0]             check_kind_i,
-    input logic [ActiveW-1:0]     check_tenant_i,
-    input logic [SeqIdxW:0]       check_seq_i,
-    input logic [6:0]             check_position_i,
-    input logic [6:0]             check_len_i,
+    input logic [            1:0] check_kind_i,
+    input logic [    ActiveW-1:0] check_tenant_i,
+    input logic [      SeqIdxW:0] check_seq_i,
+    input logic [            6:0] check_position_i,
+    input logic [            6:0] check_len_i,
     input logic [TableBlockW-1:0] check_block_i,
 
     // fences, fills and copies
@@ -153,13 +153,13 @@ module fk_pgm_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      teardown_valid_q <= 1'b0;
-      teardown_busy_q <= 1'b0;
+      teardown_valid_q  <= 1'b0;
+      teardown_busy_q   <= 1'b0;
       teardown_tenant_q <= '0;
     end else begin
       if (teardown_start_i && !teardown_busy_q) begin
-        teardown_valid_q <= 1'b1;
-        teardown_busy_q <= 1'b1;
+        teardown_valid_q  <= 1'b1;
+        teardown_busy_q   <= 1'b1;
         teardown_tenant_q <= teardown_tenant_i;
       end else begin
         if (teardown_valid_q && teardown_ready) begin
@@ -267,14 +267,14 @@ module fk_pgm_formal
 
   assign copy_done_valid = copy_busy_q && copy_done_i;
 
-  // fills name a page the unit has written since reset; the unit's own queue bounds the rate,
-  // which is looser than one per FILL packet
+  // a fill names a page that the unit has written since reset. Only the unit's own queue bounds
+  // the rate, which is looser than one per FILL packet.
   logic fill_done_valid;
   fill_done_t fill_done;
   logic [NumPages-1:0] touched_q;
 
   assign fill_done_valid = fill_go_i && !dut.fill_full && touched_q[fill_page_i];
-  assign fill_done.page = page_t'(fill_page_i);
+  assign fill_done.page  = page_t'(fill_page_i);
   assign fill_done.error = fill_error_i;
 
   // block table: in-order answers, a write is seen by every later read once answered
@@ -308,10 +308,10 @@ module fk_pgm_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_queue_q <= '0;
-      map_count_q <= '0;
+      map_queue_q   <= '0;
+      map_count_q   <= '0;
       table_valid_q <= '0;
-      table_page_q <= '0;
+      table_page_q  <= '0;
     end else begin
       if (map_rsp_valid) begin
         for (int i = 0; i < MapDepth - 1; i++) begin
@@ -323,7 +323,7 @@ module fk_pgm_formal
         end
       end
       if (map_push) begin
-        map_queue_q[map_rsp_valid ? map_count_q - 1'b1 : map_count_q] <= '{
+        map_queue_q[map_rsp_valid?map_count_q-1'b1 : map_count_q] <= '{
             op: map_req.op,
             from_step: dut.step_map_pop,
             seq: seq_idx_t'(map_req.seq),
@@ -524,7 +524,9 @@ module fk_pgm_formal
       touched_q <= '0;
     end else if (record_we) begin
       touched_q[record_page] <= 1'b1;
-      state_q[record_page] <= state_of(record.rec.pins != '0, record.rec.refs != '0, record.rec.tree);
+      state_q[record_page] <= state_of(
+          record.rec.pins != '0, record.rec.refs != '0, record.rec.tree
+      );
       childless_q[record_page] <= (record.rec.children == '0);
     end
   end
@@ -648,9 +650,9 @@ module fk_pgm_formal
   end
 `endif
 
-  `FK_ASSERT(counts_sum_to_pages,
-             1'b1 |-> 32'(counts.free_pages) + 32'(counts.referenced) + 32'(counts.evictable) +
-                 32'(counts.pinned) == NumPages)
+  `FK_ASSERT(
+      counts_sum_to_pages,
+      1'b1 |-> 32'(counts.free_pages) + 32'(counts.referenced) + 32'(counts.evictable) + 32'(counts.pinned) == NumPages)
   `FK_ASSERT(counts_follow_records, 1'b1 |-> counts_match_records)
   `FK_ASSERT(every_page_held_or_out, 1'b1 |-> 32'(held) + 32'(handed_out) == NumPages)
   `FK_ASSERT(used_page_was_handed_out, 1'b1 |-> used_without_handout == '0)
@@ -661,9 +663,9 @@ module fk_pgm_formal
              reserve_take |-> state_q[reserve_page] == PS_FREE && childless_q[reserve_page])
   `FK_ASSERT(spare_page_clean,
              spare_take |-> state_q[spare_page] == PS_FREE && childless_q[spare_page])
-  `FK_ASSERT(freed_record_clean,
-             free_push |-> record_we && record_page == free_page && record.rec.refs == '0 &&
-                 record.rec.pins == '0 && record.rec.children == '0 && !record.rec.tree)
+  `FK_ASSERT(
+      freed_record_clean,
+      free_push |-> record_we && record_page == free_page && record.rec.refs == '0 && record.rec.pins == '0 && record.rec.children == '0 && !record.rec.tree)
   `FK_ASSERT(environment_in_model, 1'b1 |-> model_in_range)
 
   logic unused;

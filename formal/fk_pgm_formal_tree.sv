@@ -3,10 +3,10 @@
 module fk_pgm_formal_tree
   import fk_pkg::*;
 #(
-    parameter int unsigned NumPages = 8,
-    parameter int unsigned NumSeqs  = 2,
+    parameter  int unsigned NumPages = 8,
+    parameter  int unsigned NumSeqs  = 2,
     localparam int unsigned PageIdxW = $clog2(NumPages),
-    localparam int unsigned SeqIdxW = (NumSeqs > 1) ? $clog2(NumSeqs) : 1
+    localparam int unsigned SeqIdxW  = (NumSeqs > 1) ? $clog2(NumSeqs) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,7 +27,7 @@ module fk_pgm_formal_tree
 
     // free choices of the environment
     input logic                lookup_ready_i,
-    input logic [NumSeqs-1:0]  step_go_i,
+    input logic [ NumSeqs-1:0] step_go_i,
     input logic                step_hit_i,
     input logic [PageIdxW-1:0] step_page_i,
     input logic                step_insert_i,

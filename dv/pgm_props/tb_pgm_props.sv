@@ -61,8 +61,8 @@ module tb;
   logic copy_error;
 
   fk_pgm_formal #(
-      .NumPages     (NumPages),
-      .NumSeqs      (NumSeqs),
+      .NumPages       (NumPages),
+      .NumSeqs        (NumSeqs),
       .ActiveTenants  (ActiveTenants),
       .StepWriteErrors(StepWriteErrors)
   ) harness (
@@ -130,7 +130,7 @@ module tb;
         domain[t] = 1'($urandom_range(1));
       end
       lookup_reserve = 4'($urandom_range(3));
-      low_watermark = 4'($urandom_range(3));
+      low_watermark  = 4'($urandom_range(3));
       high_watermark = low_watermark + 4'($urandom_range(3));
     end
     sweep_done = chance(4);
@@ -223,8 +223,9 @@ module tb;
       @(negedge clk);
       choose(cycle < 3);
     end
-    $display("tb_pgm_props: %0d pages handed out, %0d returned, %0d reused, %0d hits, %0d evictions",
-             takes, frees, reuses, hits, evictions);
+    $display(
+        "tb_pgm_props: %0d pages handed out, %0d returned, %0d reused, %0d hits, %0d evictions",
+        takes, frees, reuses, hits, evictions);
     $display("tb_pgm_props: %0d completions, %0d forks", completions, forks);
     // a run that never reuses a page, hits a node or evicts does not reach the properties
     if (reuses == 0 || hits == 0 || evictions == 0 || forks == 0) begin
