@@ -54,7 +54,8 @@ from HBM through 512-bit AXI4 ports. One clock, 400 MHz in ASAP7.
 
 The specification is `doc/interface.rst`. `doc/microarchitecture.rst`
 describes the channels between units, `doc/design_review.rst` the review
-findings and their tests, `doc/models.rst` the protocol models, and
+findings and their tests, `doc/models.rst` the protocol models,
+`doc/formal.rst` the proofs of the page manager, and
 `doc/known_issues.rst` what is missing or failing. The register header for
 software is `sw/fk_regs.h`.
 
@@ -72,6 +73,7 @@ make lint test elab
 | `make test` | every unit and top-level test on fixed seeds, in parallel; listed known failures are reported but do not fail it |
 | `make elab` | elaboration check of each build: no latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
+| `make formal` | SymbiYosys proofs of the page manager's free list and page conservation (outside CI) |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
 | `make synth` | synthesis of the whole large build (outside CI) |
 
