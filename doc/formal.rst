@@ -127,7 +127,7 @@ Yosys's read_slang and smtbmc on bitwuzla.
 job                 target     result                         time
 =================== ========== ============================== ============
 fk_pgm_alloc bmc    ``formal`` pass, depth 12                 3 to 4 min
-fk_pgm_formal bmc   ``formal`` pass, depth 22                 10 to 17 min
+fk_pgm_formal bmc   ``formal`` pass, depth 22                 8 to 17 min
 fk_pgm_formal cover none       no cover reached in 24 cycles  9 min
 =================== ========== ============================== ============
 
