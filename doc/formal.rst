@@ -129,18 +129,21 @@ job                 target     result                         time
 fk_pgm_alloc bmc    ``formal`` pass, depth 12                 3 to 4 min
 fk_pgm_formal bmc   ``formal`` pass, depth 22                 8 to 17 min
 fk_pgm_formal cover none       no cover reached in 24 cycles  9 min
+same, depth 32      none       first return at cycle 31       18 min
 =================== ========== ============================== ============
 
 The bounded job checks every property on every trace of up to 22 cycles from
 reset. Its time grows by about half with each added cycle. The cover task looks
 for a page's return to the free list and for the reuse of a returned page, and
-found neither within 24 cycles of reset. Within the bound the properties are
-therefore checked on the first pages handed out by lookups and commands, on the
-refills of the lookup reserve and the spare page, and on the record and count
-updates of those allocations, but never on a returned or reused page. Returns
-and reuse are checked in simulation only. An unbounded run with abc pdr on the
-same harness was stopped after 40 minutes at frame 20, with no property proved
-or refuted, so the proof stays bounded.
+found neither within 24 cycles of reset. A single run of the same task to depth
+32 found the first return 31 cycles after reset and was stopped there, with no
+reuse within 31 cycles. Within the bound the properties are therefore checked
+on the first pages handed out by lookups and commands, on the refills of the
+lookup reserve and the spare page, and on the record and count updates of those
+allocations, but never on a returned or reused page. Returns and reuse are
+checked in simulation only. An unbounded run with abc pdr on the same harness
+was stopped after 40 minutes at frame 20, with no property proved or refuted,
+so the proof stays bounded.
 
 Simulation of the properties
 ----------------------------
