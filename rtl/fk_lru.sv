@@ -4,9 +4,9 @@ module fk_lru
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
+    parameter int unsigned NumPages = num_pages(Build),
     parameter int unsigned LinkBuffer = 16,
     parameter int unsigned HoldParked = 2,
-    localparam int unsigned NumPages = num_pages(Build),
     localparam int unsigned ParkedW = $clog2(LinkBuffer + 1)
 ) (
     input logic clk_i,

@@ -5,9 +5,9 @@ module fk_pgm
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumSeqs = num_seqs(Build),
-    localparam int unsigned NumPages = num_pages(Build),
+    parameter int unsigned NumTenants = num_tenants(Build),
+    parameter int unsigned NumSeqs = num_seqs(Build),
+    parameter int unsigned NumPages = num_pages(Build),
     localparam int unsigned RamBuffer = 24,
     localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
@@ -266,6 +266,7 @@ module fk_pgm
 
   fk_pgm_pipe #(
       .Build    (Build),
+      .NumPages (NumPages),
       .RamBuffer(RamBuffer)
   ) u_pipe (
       .clk_i,
@@ -304,7 +305,8 @@ module fk_pgm
   );
 
   fk_pgm_alloc #(
-      .Build(Build)
+      .Build   (Build),
+      .NumPages(NumPages)
   ) u_alloc (
       .clk_i,
       .rst_ni,
@@ -347,7 +349,9 @@ module fk_pgm
   assign lookup_done_full  = !lookup_done_fifo_in_ready;
 
   fk_pgm_cmd #(
-      .Build(Build)
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
   ) u_cmd (
       .clk_i,
       .rst_ni,
@@ -421,7 +425,9 @@ module fk_pgm
   );
 
   fk_pgm_check #(
-      .Build(Build)
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
   ) u_check (
       .clk_i,
       .rst_ni,

@@ -5,8 +5,8 @@ module fk_pgm_pipe
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
+    parameter int unsigned NumPages = num_pages(Build),
     parameter int unsigned RamBuffer = 24,
-    localparam int unsigned NumPages = num_pages(Build),
     localparam int unsigned ParkedW = $clog2(RamBuffer + 1)
 ) (
     input logic clk_i,
@@ -60,7 +60,8 @@ module fk_pgm_pipe
     output logic         sweeping_o
 );
 
-  localparam int unsigned NumSets = NumPages / 8;
+  // a pool under 16 pages keeps two sets, so the set address never has zero width
+  localparam int unsigned NumSets = (NumPages >= 16) ? NumPages / 8 : 2;
   localparam int unsigned SetAddrW = $clog2(NumSets);
   localparam int unsigned PageAddrW = $clog2(NumPages);
   localparam int unsigned RecBanks = 8;
