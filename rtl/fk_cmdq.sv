@@ -103,11 +103,15 @@ module fk_cmdq
   } id_tag_t;
 
   typedef struct packed {
-    cmd_id_t id;
     status_e status;
     logic [15:0] hits;
     page_t anchor;
   } cpl_item_t;
+
+  typedef struct packed {
+    cmd_id_t id;
+    tenant_idx_t tenant;
+  } b_meta_t;
 
   function automatic idx_t ring_mask(logic [3:0] size_log2);
     return ~(idx_t'('1) << size_log2);
@@ -126,13 +130,17 @@ module fk_cmdq
   logic [NumTenants-1:0] fetching_q;
   logic [NumTenants-1:0] pending_q;
   logic [NumTenants-1:0] blocked_q;
+  logic [NumTenants-1:0] hold_q;
+  logic [NumTenants-1:0] held_q;
 
   logic fetch_issue;
   tenant_idx_t fetch_tenant;
   logic land_ok;
   logic land_fault;
   tenant_idx_t land_tenant;
-  logic cpl_drop;
+  logic cpl_hold;
+  logic replay_push;
+  tenant_idx_t replay_tenant;
   logic disp_done;
   tenant_idx_t disp_tenant_q;
   logic cpl_alloc;
@@ -153,30 +161,34 @@ module fk_cmdq
       .ring_reg_rsp_o,
       .irq_o,
       .teardown_mask_i,
-      .fetch_issue_i (fetch_issue),
-      .fetch_tenant_i(fetch_tenant),
-      .land_ok_i     (land_ok),
-      .land_fault_i  (land_fault),
-      .land_tenant_i (land_tenant),
-      .disp_done_i   (disp_done),
-      .disp_tenant_i (disp_tenant_q),
-      .cpl_drop_i    (cpl_drop),
-      .cpl_alloc_i   (cpl_alloc),
-      .cpl_tenant_i  (cpl_tenant),
-      .b_done_i      (b_done),
-      .b_error_i     (b_error),
-      .b_tenant_i    (b_tenant),
-      .sq_base_o     (sq_base_q),
-      .cq_base_o     (cq_base_q),
-      .size_o        (size_q),
-      .sq_tail_o     (sq_tail_q),
-      .sq_head_o     (sq_head_q),
-      .cq_alloc_o    (cq_alloc_q),
-      .phase_o       (phase_q),
-      .fault_o       (fault_q),
-      .used_o        (used_q),
-      .fetching_o    (fetching_q),
-      .pending_o     (pending_q)
+      .fetch_issue_i  (fetch_issue),
+      .fetch_tenant_i (fetch_tenant),
+      .land_ok_i      (land_ok),
+      .land_fault_i   (land_fault),
+      .land_tenant_i  (land_tenant),
+      .disp_done_i    (disp_done),
+      .disp_tenant_i  (disp_tenant_q),
+      .cpl_hold_i     (cpl_hold),
+      .cpl_alloc_i    (cpl_alloc),
+      .cpl_tenant_i   (cpl_tenant),
+      .replay_i       (replay_push),
+      .replay_tenant_i(replay_tenant),
+      .b_done_i       (b_done),
+      .b_error_i      (b_error),
+      .b_tenant_i     (b_tenant),
+      .sq_base_o      (sq_base_q),
+      .cq_base_o      (cq_base_q),
+      .size_o         (size_q),
+      .sq_tail_o      (sq_tail_q),
+      .sq_head_o      (sq_head_q),
+      .cq_alloc_o     (cq_alloc_q),
+      .phase_o        (phase_q),
+      .fault_o        (fault_q),
+      .used_o         (used_q),
+      .fetching_o     (fetching_q),
+      .pending_o      (pending_q),
+      .hold_o         (hold_q),
+      .held_o         (held_q)
   );
 
   // descriptor fetch, round robin over tenants
@@ -184,7 +196,7 @@ module fk_cmdq
   tenant_idx_t fetch_last_q;
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_fetch_ok
-    assign fetch_ok[t] = enable_i && !fault_q[t] && !fetching_q[t] &&
+    assign fetch_ok[t] = enable_i && !fault_q[t] && !held_q[t] && !fetching_q[t] &&
         (sq_head_q[t] != sq_tail_q[t]) && (used_q[t] < used_t'(ring_mask(
         size_q[t]
     )));
@@ -493,46 +505,84 @@ module fk_cmdq
       .rdata_o(cpl_tag)
   );
 
-  // completions, from fk_pgm or from the checks here, queued by id
+  // completions, from fk_pgm, from the checks here or held ones again, queued by id
   logic cpl_fifo_valid;
   logic cpl_fifo_ready;
   logic [CmdIdW:0] cpl_fifo_count_unused;
   logic cpl_pop;
+  logic local_push;
+  logic item_write;
+  cmd_id_t cpl_push_id;
+  cmd_id_t cpl_head_id;
   cpl_item_t cpl_push_item;
-  cpl_item_t cpl_head;
+  cpl_item_t cpl_item;
+
+  assign local_push = disp_done && local_q;
+  assign item_write = cpl_valid_i || local_push;
 
   always_comb begin
     if (cpl_valid_i) begin
-      cpl_push_item = '{
-          id: cpl_i.id,
-          status: cpl_i.status,
-          hits: cpl_i.hits,
-          anchor: cpl_i.anchor
-      };
+      cpl_push_id   = cpl_i.id;
+      cpl_push_item = '{status: cpl_i.status, hits: cpl_i.hits, anchor: cpl_i.anchor};
     end else begin
-      cpl_push_item = '{id: free_id, status: local_status_q, hits: '0, anchor: '1};
+      cpl_push_id   = free_id;
+      cpl_push_item = '{status: local_status_q, hits: '0, anchor: '1};
     end
   end
 
-  fk_fifo #(
+  fk_ram_1r1w #(
       .Width($bits(cpl_item_t)),
+      .Depth(NumIds)
+  ) u_id_items (
+      .clk_i,
+      .we_i   (item_write),
+      .waddr_i(cpl_push_id),
+      .wdata_i(cpl_push_item),
+      .re_i   (tag_read),
+      .raddr_i(tag_raddr),
+      .rdata_o(cpl_item)
+  );
+
+  // held completions go back into the queue once their ring has been set up again
+  logic [NumIds-1:0] held_id_q;
+  logic [NumIds-1:0] replay_ok;
+  cmd_id_t replay_id;
+
+  for (genvar i = 0; i < NumIds; i++) begin : g_replay_ok
+    assign replay_ok[i] = held_id_q[i] && !hold_q[id_tenant_q[i]];
+  end
+
+  always_comb begin
+    replay_id = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (replay_ok[i]) begin
+        replay_id = cmd_id_t'(i);
+      end
+    end
+  end
+
+  assign replay_push   = (|replay_ok) && !item_write;
+  assign replay_tenant = id_tenant_q[replay_id];
+
+  fk_fifo #(
+      .Width(CmdIdW),
       .Depth(NumIds),
       .AcceptOnPop(1'b0)
   ) u_cpl_fifo (
       .clk_i,
       .rst_ni,
-      .in_valid_i (cpl_valid_i || (disp_done && local_q)),
+      .in_valid_i (item_write || replay_push),
       .in_ready_o (cpl_fifo_ready),
-      .in_data_i  (cpl_push_item),
+      .in_data_i  (item_write ? cpl_push_id : replay_id),
       .out_valid_o(cpl_fifo_valid),
       .out_ready_i(cpl_pop),
-      .out_data_o (cpl_head),
+      .out_data_o (cpl_head_id),
       .count_o    (cpl_fifo_count_unused)
   );
 
-  // completion writes: read the id's tag, then issue AW and W together
+  // completion writes: read the id's tag and result, then issue AW and W together
   logic wr_stage_q;
-  cpl_item_t wr_item_q;
+  cmd_id_t wr_id_q;
   logic aw_valid_q;
   logic w_valid_q;
   host_addr_t aw_addr_q;
@@ -540,20 +590,40 @@ module fk_cmdq
   logic b_meta_ready;
   logic b_meta_valid;
   logic [OutstandingW:0] b_meta_count_unused;
-  tenant_idx_t b_meta;
+  b_meta_t b_meta;
   tenant_idx_t wr_tenant;
   logic wr_go;
+  logic b_held;
+  b_meta_t b_meta_in;
 
   assign cpl_pop = cpl_fifo_valid && !wr_stage_q;
   assign tag_read = cpl_pop;
-  assign tag_raddr = cpl_head.id;
-  assign wr_tenant = id_tenant_q[wr_item_q.id];
-  assign wr_go = wr_stage_q && (fault_q[wr_tenant] || (!aw_valid_q && !w_valid_q && b_meta_ready));
-  assign cpl_drop = wr_go && fault_q[wr_tenant];
-  assign cpl_alloc = wr_go && !fault_q[wr_tenant];
+  assign tag_raddr = cpl_head_id;
+  assign wr_tenant = id_tenant_q[wr_id_q];
+  assign wr_go = wr_stage_q && (hold_q[wr_tenant] || (!aw_valid_q && !w_valid_q && b_meta_ready));
+  assign cpl_hold = wr_go && hold_q[wr_tenant];
+  assign cpl_alloc = wr_go && !hold_q[wr_tenant];
   assign cpl_tenant = wr_tenant;
-  assign id_release = wr_go;
-  assign id_release_id = wr_item_q.id;
+  assign b_held = b_done && (b_error || hold_q[b_meta.tenant]);
+  assign id_release = b_done && !b_held;
+  assign id_release_id = b_meta.id;
+  assign b_meta_in = '{id: wr_id_q, tenant: wr_tenant};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_id_q <= '0;
+    end else begin
+      if (cpl_hold) begin
+        held_id_q[wr_id_q] <= 1'b1;
+      end
+      if (b_held) begin
+        held_id_q[b_meta.id] <= 1'b1;
+      end
+      if (replay_push) begin
+        held_id_q[replay_id] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -578,17 +648,17 @@ module fk_cmdq
 
   always_ff @(posedge clk_i) begin
     if (cpl_pop) begin
-      wr_item_q <= cpl_head;
+      wr_id_q <= cpl_head_id;
     end
     if (cpl_alloc) begin
       aw_addr_q <= {cq_base_q[wr_tenant], 6'b0} + host_addr_t'({cq_alloc_q[wr_tenant], 4'b0});
       w_entry_q <= '{
           user_tag: cpl_tag.user_tag,
-          anchor: wr_item_q.anchor,
-          hits: wr_item_q.hits,
+          anchor: cpl_item.anchor,
+          hits: cpl_item.hits,
           reserved: '0,
           phase: phase_q[wr_tenant],
-          status: wr_item_q.status,
+          status: cpl_item.status,
           ring_index: 16'(cpl_tag.ring_index)
       };
     end
@@ -606,7 +676,7 @@ module fk_cmdq
   assign host_wlast_o = 1'b1;
 
   fk_fifo #(
-      .Width(TenantIdxW),
+      .Width($bits(b_meta_t)),
       .Depth(2 ** OutstandingW),
       .AcceptOnPop(1'b0)
   ) u_b_meta (
@@ -614,7 +684,7 @@ module fk_cmdq
       .rst_ni,
       .in_valid_i (cpl_alloc),
       .in_ready_o (b_meta_ready),
-      .in_data_i  (wr_tenant),
+      .in_data_i  (b_meta_in),
       .out_valid_o(b_meta_valid),
       .out_ready_i(b_done),
       .out_data_o (b_meta),
@@ -624,7 +694,7 @@ module fk_cmdq
   assign host_bready_o = b_meta_valid;
   assign b_done = host_bvalid_i && host_bready_o;
   assign b_error = |host_bresp_i;
-  assign b_tenant = b_meta;
+  assign b_tenant = b_meta.tenant;
 
   // errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,7 +710,8 @@ module fk_cmdq
 
   `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
   `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
-  `FK_ASSERT(cpl_fifo_room, cpl_valid_i |-> cpl_fifo_ready)
+  `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
+  `FK_ASSERT(held_id_in_use, held_id_q == (held_id_q & ~id_free_q))
   `FK_ASSERT(b_expected, host_bvalid_i |-> b_meta_valid)
 
 endmodule

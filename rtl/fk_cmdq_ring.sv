@@ -8,6 +8,7 @@ module fk_cmdq_ring
     localparam int unsigned NumTenants = num_tenants(Build),
     localparam int unsigned TenantIdxW = $clog2(NumTenants),
     localparam int unsigned UsedW = IdxW + 1,
+    localparam int unsigned HeldW = CmdIdW + 1,
     localparam int unsigned BaseW = HostAddrW - 6
 ) (
     input logic clk_i,
@@ -28,9 +29,11 @@ module fk_cmdq_ring
     input logic [TenantIdxW-1:0] land_tenant_i,
     input logic                  disp_done_i,
     input logic [TenantIdxW-1:0] disp_tenant_i,
-    input logic                  cpl_drop_i,
+    input logic                  cpl_hold_i,
     input logic                  cpl_alloc_i,
     input logic [TenantIdxW-1:0] cpl_tenant_i,
+    input logic                  replay_i,
+    input logic [TenantIdxW-1:0] replay_tenant_i,
     input logic                  b_done_i,
     input logic                  b_error_i,
     input logic [TenantIdxW-1:0] b_tenant_i,
@@ -45,7 +48,9 @@ module fk_cmdq_ring
     output logic [NumTenants-1:0]            fault_o,
     output logic [NumTenants-1:0][UsedW-1:0] used_o,
     output logic [NumTenants-1:0]            fetching_o,
-    output logic [NumTenants-1:0]            pending_o
+    output logic [NumTenants-1:0]            pending_o,
+    output logic [NumTenants-1:0]            hold_o,
+    output logic [NumTenants-1:0]            held_o
 );
 
   localparam logic [3:0] MinRingLog2 = 4'd2;
@@ -53,6 +58,7 @@ module fk_cmdq_ring
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [UsedW-1:0] used_t;
+  typedef logic [HeldW-1:0] held_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
 
   function automatic idx_t ring_mask(logic [3:0] size_log2);
@@ -71,6 +77,8 @@ module fk_cmdq_ring
   logic phase_q[NumTenants];
   logic irq_en_q[NumTenants];
   logic [NumTenants-1:0] fault_q;
+  logic [NumTenants-1:0] hold_q;
+  held_t held_q[NumTenants];
   used_t used_q[NumTenants];
   used_t inflight_q[NumTenants];
   logic [NumTenants-1:0] fetching_q;
@@ -78,10 +86,10 @@ module fk_cmdq_ring
   logic [NumTenants-1:0] idle;
   logic [NumTenants-1:0] base_writable;
 
+  // a faulted ring fetches nothing more, so it is idle once its fetched commands are done
   for (genvar t = 0; t < NumTenants; t++) begin : g_status
-    assign idle[t] = (sq_head_q[t] == sq_tail_q[t]) && (inflight_q[t] == '0);
-    // a faulted ring never becomes idle on its own, so it may be set up again once quiet
-    assign base_writable[t] = idle[t] || (fault_q[t] && (inflight_q[t] == '0));
+    assign idle[t] = (inflight_q[t] == '0) && ((sq_head_q[t] == sq_tail_q[t]) || fault_q[t]);
+    assign base_writable[t] = idle[t];
   end
 
   // ring register access
@@ -92,6 +100,7 @@ module fk_cmdq_ring
   logic size_write;
   logic cq_head_write;
   idx_t cq_head_delta;
+  logic size_too_small;
   idx_t reg_mask;
   idx_t new_index;
   logic [3:0] new_size;
@@ -108,6 +117,7 @@ module fk_cmdq_ring
     size_write = 1'b0;
     cq_head_write = 1'b0;
     cq_head_delta = (new_index - cq_head_q[reg_tenant]) & reg_mask;
+    size_too_small = used_t'(held_q[reg_tenant]) >= (used_t'(1) << new_size);
     unique case (ring_reg_i.offset)
       TenSqBaseLo: begin
         reg_rdata = {sq_base_q[reg_tenant][25:0], 6'b0};
@@ -128,7 +138,7 @@ module fk_cmdq_ring
       TenRingSize: begin
         reg_rdata = ApbDataW'(size_q[reg_tenant]);
         reg_error = ring_reg_i.write && (!base_writable[reg_tenant] ||
-            (new_size < MinRingLog2) || (new_size > MaxRingLog2));
+            (new_size < MinRingLog2) || (new_size > MaxRingLog2) || size_too_small);
         size_write = reg_write && !reg_error;
       end
       TenSqTail: begin
@@ -141,10 +151,11 @@ module fk_cmdq_ring
         reg_rdata = ApbDataW'(sq_head_q[reg_tenant]);
         reg_error = ring_reg_i.write;
       end
+      // entries found by their phase bit may be consumed before their write response
       TenCqHead: begin
         reg_rdata = ApbDataW'(cq_head_q[reg_tenant]);
         reg_error = ring_reg_i.write && ((ring_reg_i.wdata[15:0] > 16'(reg_mask)) ||
-            (cq_head_delta > ((cq_tail_q[reg_tenant] - cq_head_q[reg_tenant]) & reg_mask)));
+            (cq_head_delta > ((cq_alloc_q[reg_tenant] - cq_head_q[reg_tenant]) & reg_mask)));
         cq_head_write = reg_write && !reg_error;
       end
       TenCqTail: begin
@@ -155,7 +166,13 @@ module fk_cmdq_ring
         reg_rdata = ApbDataW'(irq_en_q[reg_tenant]);
       end
       TenRingStatus: begin
-        reg_rdata = ApbDataW'({teardown_mask_i[reg_tenant], fault_q[reg_tenant], idle[reg_tenant]});
+        reg_rdata = ApbDataW'({
+          hold_q[reg_tenant], teardown_mask_i[reg_tenant], fault_q[reg_tenant], idle[reg_tenant]
+        });
+        reg_error = ring_reg_i.write;
+      end
+      TenCqHeld: begin
+        reg_rdata = ApbDataW'(held_q[reg_tenant]);
         reg_error = ring_reg_i.write;
       end
       default: begin
@@ -186,20 +203,30 @@ module fk_cmdq_ring
     logic fetch_here;
     logic land_here;
     logic fault_here;
-    logic drop_here;
+    logic hold_here;
     logic b_here;
     logic berr_here;
+    logic b_held_here;
+    logic b_ok_here;
     logic alloc_here;
+    logic replay_here;
     logic start_here;
+    logic to_held;
+    idx_t tail_ahead;
+    idx_t alloc_ahead;
 
     assign here = reg_write && !reg_error && (reg_tenant == tenant_idx_t'(t));
     assign fetch_here = fetch_issue_i && (fetch_tenant_i == tenant_idx_t'(t));
     assign land_here = land_ok_i && (land_tenant_i == tenant_idx_t'(t));
     assign fault_here = land_fault_i && (land_tenant_i == tenant_idx_t'(t));
-    assign drop_here = cpl_drop_i && (cpl_tenant_i == tenant_idx_t'(t));
+    assign hold_here = cpl_hold_i && (cpl_tenant_i == tenant_idx_t'(t));
     assign alloc_here = cpl_alloc_i && (cpl_tenant_i == tenant_idx_t'(t));
+    assign replay_here = replay_i && (replay_tenant_i == tenant_idx_t'(t));
     assign b_here = b_done_i && (b_tenant_i == tenant_idx_t'(t));
     assign berr_here = b_here && b_error_i;
+    assign b_held_here = b_here && (b_error_i || hold_q[t]);
+    assign b_ok_here = b_here && !b_held_here;
+    assign to_held = hold_here || b_held_here;
     assign start_here = disp_done_i && (disp_tenant_i == tenant_idx_t'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,6 +242,8 @@ module fk_cmdq_ring
         phase_q[t] <= 1'b1;
         irq_en_q[t] <= 1'b0;
         fault_q[t] <= 1'b0;
+        hold_q[t] <= 1'b0;
+        held_q[t] <= '0;
         used_q[t] <= '0;
         inflight_q[t] <= '0;
         fetching_q[t] <= 1'b0;
@@ -258,20 +287,24 @@ module fk_cmdq_ring
             phase_q[t] <= !phase_q[t];
           end
         end
-        if (b_here && !berr_here && !fault_q[t]) begin
+        if (b_ok_here) begin
           cq_tail_q[t] <= (cq_tail_q[t] + 1'b1) & ring_mask(size_q[t]);
         end
+
+        // a failed completion write holds this and every later completion of the tenant
         if (berr_here) begin
           fault_q[t] <= 1'b1;
+          hold_q[t]  <= 1'b1;
         end
+        held_q[t] <= held_q[t] + held_t'(to_held) - held_t'(replay_here);
 
-        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here) - used_t'(drop_here) -
-            used_t'(berr_here || (b_here && fault_q[t])) -
+        // used counts slots still to be written plus written slots not yet consumed
+        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here) -
             ((here && cq_head_write) ? used_t'(cq_head_delta) : '0);
-        inflight_q[t] <= inflight_q[t] + used_t'(fetch_here) - used_t'(fault_here) -
-            used_t'(drop_here) - used_t'(b_here);
+        inflight_q[t] <= inflight_q[t] + used_t'(fetch_here) + used_t'(replay_here) -
+            used_t'(fault_here) - used_t'(b_here) - used_t'(hold_here);
 
-        // a new ring size starts both rings afresh
+        // a new ring size starts both rings afresh, with slots kept for the held completions
         if (here && size_write) begin
           size_q[t] <= new_size;
           sq_tail_q[t] <= '0;
@@ -281,21 +314,28 @@ module fk_cmdq_ring
           cq_alloc_q[t] <= '0;
           phase_q[t] <= 1'b1;
           fault_q[t] <= 1'b0;
-          used_q[t] <= '0;
+          hold_q[t] <= 1'b0;
+          used_q[t] <= used_t'(held_q[t]);
         end
       end
     end
+
+    assign tail_ahead  = (cq_tail_q[t] - cq_head_q[t]) & ring_mask(size_q[t]);
+    assign alloc_ahead = (cq_alloc_q[t] - cq_head_q[t]) & ring_mask(size_q[t]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         irq_o[t] <= 1'b0;
       end else begin
-        irq_o[t] <= irq_en_q[t] && (cq_tail_q[t] != cq_head_q[t]);
+        irq_o[t] <= irq_en_q[t] && (tail_ahead != '0) && (tail_ahead <= alloc_ahead);
       end
     end
 
-    `FK_ASSERT(used_covers_inflight, used_q[t] >= inflight_q[t])
+    `FK_ASSERT(used_covers_written, used_q[t] >= used_t'(alloc_ahead))
     `FK_ASSERT(used_below_ring, used_q[t] < (UsedW)'(1 << size_q[t]))
+    `FK_ASSERT(no_replay_in_hold, hold_q[t] |-> !replay_here)
+    `FK_ASSERT(held_fits_ids, held_q[t] <= held_t'(2 ** CmdIdW))
+    `FK_ASSERT(held_after_fault, hold_q[t] |-> fault_q[t])
   end
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_out
@@ -312,5 +352,10 @@ module fk_cmdq_ring
   assign fault_o = fault_q;
   assign fetching_o = fetching_q;
   assign pending_o = pending_q;
+  assign hold_o = hold_q;
+
+  for (genvar t = 0; t < NumTenants; t++) begin : g_held
+    assign held_o[t] = held_q[t] != '0;
+  end
 
 endmodule

@@ -69,7 +69,7 @@ module fk_csr
     8'(NumTenants)
   };
 
-  localparam logic [6:0] TenRingLast = TenRingStatus;
+  localparam logic [6:0] TenRingLast = TenCqHeld;
 
   `FK_ASSERT_INIT(tenants_fit_field, NumTenants <= (1 << TenantW))
   `FK_ASSERT_INIT(tenants_fit_window, NumTenants <= 64)
@@ -228,7 +228,9 @@ module fk_csr
       SEL_ID, SEL_BUILD, SEL_STATUS, SEL_PAGES_FREE, SEL_PAGES_REFERENCED, SEL_PAGES_EVICTABLE,
           SEL_PAGES_PINNED, SEL_USAGE, SEL_PINNED:
       read_only = 1'b1;
-      SEL_RING: read_only = (offset == TenSqHead || offset == TenCqTail || offset == TenRingStatus);
+      SEL_RING:
+      read_only = (offset == TenSqHead || offset == TenCqTail || offset == TenRingStatus ||
+                   offset == TenCqHeld);
       default: read_only = 1'b0;
     endcase
 

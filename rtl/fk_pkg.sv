@@ -303,6 +303,7 @@ package fk_pkg;
   localparam logic [6:0] TenCqTail = 7'h60;
   localparam logic [6:0] TenIrq = 7'h64;
   localparam logic [6:0] TenRingStatus = 7'h68;
+  localparam logic [6:0] TenCqHeld = 7'h6c;
 
   localparam logic [31:0] BlockId = 32'h464b_0100;
 

@@ -16,6 +16,10 @@ module tb;
   localparam logic [6:0] OffCqTail = 7'h60;
   localparam logic [6:0] OffIrq = 7'h64;
   localparam logic [6:0] OffRingStatus = 7'h68;
+  localparam logic [6:0] OffCqHeld = 7'h6c;
+  localparam logic [31:0] StIdle = 32'h1;
+  localparam logic [31:0] StFault = 32'h2;
+  localparam logic [31:0] StHold = 32'h8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -199,6 +203,9 @@ module tb;
   logic [1:0] b_resp[$];
   longint unsigned b_addr[$];
   logic [127:0] b_data[$];
+  int b_delay_min = 2;
+  int b_delay_max = 20;
+  bit early_visible = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +232,9 @@ module tb;
         b_resp.push_back(bad_write.exists(a >> 4) ? 2'b10 : 2'b00);
         b_addr.push_back(a);
         b_data.push_back(d);
-        b_due.push_back(cycle + $urandom_range(2, 20));
+        b_due.push_back(cycle + $urandom_range(b_delay_min, b_delay_max));
+        // software polling phase bits sees the entry before its response
+        if (early_visible && !bad_write.exists(a >> 4)) mem[a>>4] = d;
       end
       if (bvalid && bready) bvalid <= 1'b0;
       if ((!bvalid || bready) && b_due.size() != 0 && b_due[0] <= cycle) begin
@@ -266,6 +275,8 @@ module tb;
   int cpl_seq[$];
   int cpl_dst[$];
   bit pgm_hold = 0;
+  int pgm_delay_min = 3;
+  int pgm_delay_max = 60;
 
   always @(posedge clk) cmd_ready <= rst_n && !pgm_hold && ($urandom_range(1, 100) <= ready_pct);
 
@@ -305,7 +316,7 @@ module tb;
           descs[serial].hits = r.hits;
           descs[serial].anchor = r.anchor;
           pending_cpl.push_back(r);
-          pending_due.push_back(cycle + $urandom_range(3, 60));
+          pending_due.push_back(cycle + $urandom_range(pgm_delay_min, pgm_delay_max));
           cpl_seq.push_back(cmd.seq);
           cpl_dst.push_back(cmd.opcode == OP_FORK ? int'(cmd.seq_dst) : -1);
         end
@@ -386,13 +397,24 @@ module tb;
     cq_head[t] = 0;
     exp_phase[t] = 1;
     expect_index[t] = {};
+    for (int i = 0; i < 4096; i++) mem[(cq_base[t]>>4)+i] = '0;
     reg_write(t, OffSqBaseLo, sq_base[t][31:0]);
     reg_write(t, OffSqBaseHi, sq_base[t][63:32]);
     reg_write(t, OffCqBaseLo, cq_base[t][31:0]);
     reg_write(t, OffCqBaseHi, cq_base[t][63:32]);
     reg_write(t, OffRingSize, size_log2);
     reg_write(t, OffIrq, 1);
-    for (int i = 0; i < ring_n[t]; i++) mem[(cq_base[t]>>4)+i] = '0;
+  endtask
+
+  task automatic wait_status(int t, logic [31:0] mask, logic [31:0] value, int timeout_cycles,
+                             string what);
+    logic [31:0] v;
+    longint unsigned t0 = cycle;
+    do begin
+      repeat (8) @(posedge clk);
+      reg_read(t, OffRingStatus, v);
+    end while ((v & mask) != value && cycle - t0 < timeout_cycles);
+    if ((v & mask) != value) fail($sformatf("%s: RING_STATUS %h", what, v));
   endtask
 
   // writes a descriptor at the tail; the doorbell is rung separately
@@ -479,6 +501,18 @@ module tb;
     foreach (descs[s])
       if (!descs[s].completed)
         fail($sformatf("descriptor %0d of tenant %0d never completed", s, descs[s].tenant));
+  endtask
+
+  task automatic wait_all_done_of(int t);
+    longint unsigned t0 = cycle;
+    bit all;
+    do begin
+      repeat (20) @(posedge clk);
+      all = 1;
+      foreach (descs[s]) if (descs[s].tenant == t && !descs[s].completed) all = 0;
+      drain(t);
+    end while (!all && cycle - t0 < 5000);
+    if (!all) fail($sformatf("tenant %0d stopped by another tenant's held completions", t));
   endtask
 
   // error events
@@ -644,54 +678,124 @@ module tb;
     reg_read(5, OffRingStatus, v);
     if (v[2]) fail("RING_STATUS.TEARDOWN after teardown");
 
-    // ring fault on a descriptor read
-    $display("cmdq: ring fault");
+    // ring fault on a descriptor read: fetched commands still complete
+    $display("cmdq: ring fault on a descriptor read");
     begin
       automatic int faults = ring_faults;
       automatic int reads = read_errors;
+      automatic int earlier[$];
+      pgm_delay_min = 300;
+      pgm_delay_max = 400;
+      for (int i = 0; i < 3; i++) earlier.push_back(put_desc(0, OP_OPEN, 60 + i));
       s = put_desc(0, OP_OPEN, 50);
       bad_read[(sq_base[0]+64*descs[s].index)>>6] = 1;
       void'(put_desc(0, OP_OPEN, 51));
       doorbell(0);
       void'(put_desc(5, OP_OPEN, 52));
       doorbell(5);
-      repeat (400) @(posedge clk);
-      drain(5);
+      wait_status(0, StFault, StFault, 250, "no ring fault");
       reg_read(0, OffRingStatus, v);
-      if (!v[1]) fail("no ring fault");
+      if (v != StFault) fail($sformatf("RING_STATUS %h with a fault and commands in flight", v));
+      pgm_delay_min = 3;
+      pgm_delay_max = 60;
       if (ring_faults != faults + 1) fail("ring fault event");
       if (read_errors != reads + 1) fail("descriptor read error not counted as a read error");
+      wait_status(0, '1, StFault | StIdle, 5000, "faulted ring not idle once quiet");
+      drain(0);
+      wait_all_done_of(5);
+      foreach (earlier[i])
+      if (!descs[earlier[i]].completed) fail("command fetched before a fault not completed");
       reg_read(0, OffSqHead, v);
       if (v != descs[s].index) fail("SQ_HEAD after a fault");
+      reg_read(0, OffSqTail, v);
+      if (v == descs[s].index) fail("fault test needs SQ_TAIL apart from SQ_HEAD");
       if (!descs[s+2].completed) fail("another tenant stopped by a ring fault");
+      if (descs[s].reached_pgm || descs[s+1].reached_pgm) fail("descriptor fetched after a fault");
       descs.delete(s);
       descs.delete(s + 1);
       bad_read.delete();
       setup_ring(0, 3);
       reg_read(0, OffRingStatus, v);
-      if (v != 32'h1) fail("ring fault not cleared by RING_SIZE");
+      if (v != StIdle) fail("ring fault not cleared by RING_SIZE");
       void'(put_desc(0, OP_OPEN, 53));
       doorbell(0);
       wait_all_done(5000);
     end
 
-    // completion write error
+    // completion write error: this and later completions are held, then written after RING_SIZE
+    $display("cmdq: held completions");
     begin
       automatic int faults = ring_faults;
+      automatic int tail_before;
+      automatic int held[$];
+      reg_read(0, OffCqTail, v);
+      tail_before = int'(v);
       bad_write[(cq_base[0]>>4)+cq_head[0]] = 1;
-      s = put_desc(0, OP_FREE, 54);
+      b_delay_min = 30;
+      b_delay_max = 40;
+      pgm_delay_min = 300;
+      pgm_delay_max = 400;
+      for (int i = 0; i < 6; i++) held.push_back(put_desc(0, OP_OPEN, 70 + i));
       doorbell(0);
-      repeat (400) @(posedge clk);
-      reg_read(0, OffRingStatus, v);
-      if (!v[1] || ring_faults != faults + 1)
-        fail($sformatf(
-             "no ring fault on a completion write error (status %h, %0d events)",
-             v,
-             ring_faults - faults
-             ));
-      descs.delete(s);
+      void'(put_desc(5, OP_OPEN, 79));
+      doorbell(5);
+      wait_status(0, '1, StFault | StHold | StIdle, 10000, "completion write error");
+      b_delay_min   = 2;
+      b_delay_max   = 20;
+      pgm_delay_min = 3;
+      pgm_delay_max = 60;
+      if (ring_faults != faults + 1) fail("completion write error not one ring fault");
+      reg_read(0, OffCqTail, v);
+      if (int'(v) != tail_before) fail($sformatf("CQ_TAIL %0d passed a failed entry", v));
+      reg_read(0, OffCqHeld, v);
+      if (v != 6) fail($sformatf("CQ_HELD %0d, expected 6", v));
+      if (irq[0]) fail("interrupt with no valid entry");
+      wait_all_done_of(5);
+      foreach (held[i]) if (!descs[held[i]].reached_pgm) fail("held test command never started");
       bad_write.delete();
+      reg_write(0, OffRingSize, 2, 1);
       setup_ring(0, 3);
+      reg_read(0, OffRingStatus, v);
+      if (v[1] || v[3]) fail($sformatf("RING_STATUS %h after RING_SIZE", v));
+      wait_all_done(5000);
+      reg_read(0, OffCqHeld, v);
+      if (v != 0) fail("CQ_HELD after the held completions were written");
+      reg_read(0, OffCqTail, v);
+      if (v != 6) fail($sformatf("held completions not at indices 0 to 5 (CQ_TAIL %0d)", v));
+      void'(put_desc(0, OP_FREE, 70));
+      doorbell(0);
+      wait_all_done(5000);
+    end
+
+    // an entry seen by its phase bit may be consumed before CQ_TAIL passes it
+    $display("cmdq: CQ_HEAD ahead of CQ_TAIL");
+    begin
+      automatic int cq_start = cq_head[0];
+      cpl_entry_t   entry;
+      early_visible = 1;
+      b_delay_min   = 150;
+      b_delay_max   = 200;
+      for (int i = 0; i < 3; i++) s = put_desc(0, OP_OPEN, 80 + i);
+      doorbell(0);
+      do begin
+        @(posedge clk);
+        entry = cpl_entry_t'(mem_word(cq_base[0] + 16 * cq_head[0]));
+      end while (int'(entry.phase) != exp_phase[0]);
+      reg_read(0, OffCqTail, v);
+      if (int'(v) != cq_head[0]) fail("test needs CQ_TAIL behind the visible entry");
+      drain(0, 0);
+      reg_write(0, OffCqHead, cq_head[0]);
+      repeat (2) @(posedge clk);
+      if (irq[0]) fail("interrupt with CQ_HEAD ahead of CQ_TAIL");
+      reg_write(0, OffCqHead, (cq_start + 4) % ring_n[0], 1);
+      early_visible = 0;
+      b_delay_min   = 2;
+      b_delay_max   = 20;
+      wait_all_done(5000);
+      reg_read(0, OffCqTail, v);
+      if (int'(v) != cq_head[0]) fail("CQ_TAIL after the responses");
+      repeat (2) @(posedge clk);
+      if (irq[0]) fail("interrupt with every entry consumed");
     end
 
     // token blocks

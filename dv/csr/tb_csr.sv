@@ -288,7 +288,7 @@ module tb;
   endtask
 
   function automatic bit is_ring(logic [15:0] addr);
-    return addr >= 16'h2000 && addr[6:0] >= 7'h40 && addr[6:0] <= 7'h68 &&
+    return addr >= 16'h2000 && addr[6:0] >= 7'h40 && addr[6:0] <= 7'h6c &&
         addr[1:0] == 2'b00 && 32'(addr[12:7]) < NumTenants && addr < 16'h4000;
   endfunction
 
@@ -642,10 +642,11 @@ module tb;
 
     for (int i = 0; i < 60; i++) begin
       automatic int t = $urandom_range(NumTenants - 1, 0);
-      automatic logic [6:0] offset = 7'h40 + 7'(4 * $urandom_range(10, 0));
+      automatic logic [6:0] offset = 7'h40 + 7'(4 * $urandom_range(11, 0));
       automatic logic write = 1'($urandom);
       automatic logic [31:0] value = $urandom;
-      automatic logic read_only = (offset == 7'h58 || offset == 7'h60 || offset == 7'h68);
+      automatic logic read_only = (offset == 7'h58 || offset == 7'h60 || offset == 7'h68 ||
+                                      offset == 7'h6c);
       automatic logic refused;
       if (offset == 7'h50 && $urandom_range(1, 0) == 0) value[3:0] = 4'($urandom_range(12, 2));
       refused = write && (read_only || (offset == 7'h50 && (value[3:0] < 2 || value[3:0] > 12)));
@@ -688,7 +689,7 @@ module tb;
 
     // undefined offsets and partial strobes are refused locally
     requests_before = ring_requests;
-    for (int offset = 'h6c; offset < 'h80; offset += 4) begin
+    for (int offset = 'h70; offset < 'h80; offset += 4) begin
       read_reg(tenant_addr(0, 7'(offset)), data, 1'b1);
       write_reg(tenant_addr(NumTenants - 1, 7'(offset)), $urandom, 1'b1);
     end
