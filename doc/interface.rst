@@ -495,9 +495,11 @@ A faulted ring is recovered as follows:
    hold. A held completion does not count as in flight.
 #. Consume the valid entries, up to ``CQ_TAIL``. The descriptors from
    ``SQ_HEAD`` up to ``SQ_TAIL`` were not fetched and have no effect.
-#. Correct ``SQ_BASE`` or ``CQ_BASE`` if they caused the fault, and write
-   ``RING_SIZE``. This clears ``FAULT`` and ``HOLD`` and starts both rings at
-   index 0, with the held completions first. They are written at CQ indices
+#. Correct ``SQ_BASE`` or ``CQ_BASE`` if they caused the fault, clear the
+   phase bits of the CQ as for a new ring, and write ``RING_SIZE``. Entries
+   left from before the fault can carry phase 1, so the CQ must be cleared.
+   The write clears ``FAULT`` and ``HOLD`` and starts both rings at index 0,
+   with the held completions first. They are written at CQ indices
    0 to ``CQ_HELD`` - 1, in any order, and ``CQ_HELD`` counts down as they
    are written.
 #. Submit the descriptors that were not fetched again.
