@@ -6,11 +6,16 @@ SYNTH ?= gatesyn
 EQUIV ?= eqcheck
 ROUTER ?= laypnr
 
+# With SIM_STATUS_DIR set, every run leaves a one-line status file there (FILELIST-SEED.status),
+# which tools/sim_outcome.py reads to tell a build that was refused from a run that failed.
+SIM_STATUS_DIR ?=
+sim_status = $(if $(SIM_STATUS_DIR),--status $(SIM_STATUS_DIR)/$(notdir $(basename $(1)))-$(2).status)
+
 # $(call sim_test,FILELIST,C_SOURCES,TOP,SEED,EXTRA)
-sim_test = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) $(5)
+sim_test = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) $(call sim_status,$(1),$(4)) $(5)
 
 # $(call sim_test_random_state,FILELIST,C_SOURCES,TOP,SEED,DUT_MODULE,EXTRA)
-sim_test_random_state = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) --two-state=random:$(4) --two-state-module $(5) $(6)
+sim_test_random_state = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) --two-state=random:$(4) --two-state-module $(5) $(call sim_status,$(1),$(4)) $(6)
 
 # port stubs of the platform's RAM macros, which stay black boxes
 MACRO_STUBS := $(sort $(wildcard rtl/macros/*.v))
