@@ -2,11 +2,15 @@
 """Plant each mutant of the table in a copy of the tree and run its test against the copy.
 
 Each row gets its own copy under build/mutants/<id>/ (the whole tree but build/ and .git),
-with the row's line replaced. The copy's RTL is first parsed by slang; a copy that does not
-parse is a build error, never a kill. The test then runs inside the copy with one seed of
-one build through the mutant-sim target of dv/mutants/tests.mk. A non-zero exit of that run
-is a kill, an exit of 0 a survivor and a wall-clock time-out neither. With --escalate a
-survivor is run again against the unit's whole test target.
+with the row's line replaced. The copy's RTL is first parsed by slang. The test then runs
+inside the copy with one seed of one build through the mutant-sim target of
+dv/mutants/tests.mk, and every simulator run leaves a status file that tells whether its
+build was refused (tools/sim_outcome.py reads them). A copy that slang or the simulator's
+build refuses is a build error, never a kill. A run that built and exited non-zero is a
+kill, an exit of 0 a survivor, and a wall-clock time-out or a run with no status neither.
+With --escalate a survivor is run again against the unit's whole test target. With --prune
+the rows that do not build or whose line is gone leave the table, and removed.csv beside
+it records each with its reason.
 """
 
 import argparse
@@ -41,6 +45,7 @@ SURVIVED = "survived"
 BUILD_ERROR = "build-error"
 TIME_OUT = "time-out"
 LINE_GONE = "line-gone"
+NO_RUN = "no-run"
 
 
 def read_table(path):
@@ -93,13 +98,13 @@ def pump(stream, out):
         out.write(chunk)
 
 
-def run_command(command, cwd, log, timeout):
+def run_command(command, cwd, log, timeout, env=None):
     """Run a command in its own process group; return its exit code, or None on a time-out."""
     with open(log, "ab") as out:
         out.write(f"$ {' '.join(command)}\n".encode())
         out.flush()
         proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+                                start_new_session=True, env=env)
         reader = threading.Thread(target=pump, args=(proc.stdout, out))
         reader.start()
         try:
@@ -164,6 +169,34 @@ def source_lines(path, rev):
     return source.read_text().splitlines(keepends=True) if source.exists() else []
 
 
+def simulate(command, copy, log, timeout, status_dir):
+    """Run a make target whose simulator runs leave status files; return (exit code, outcome, detail)."""
+    if status_dir.exists():
+        shutil.rmtree(status_dir)
+    status_dir.mkdir(parents=True)
+    env = dict(os.environ, SIM_STATUS_DIR=str(status_dir))
+    code = run_command(command, copy, log, timeout, env)
+    proc = subprocess.run([sys.executable, str(ROOT / "tools" / "sim_outcome.py"), str(status_dir)],
+                          capture_output=True, text=True)
+    word, _, detail = proc.stdout.strip().partition(" ")
+    if proc.returncode != 0 or not word:
+        word, detail = "unknown", f"status files could not be read: {proc.stderr.strip()[:120]}"
+    return code, word, detail
+
+
+def judge(code, word, detail, stage, log, offset):
+    """Result of one run: a build error or a run without status is never a kill."""
+    if word == "build-error":
+        return {"result": BUILD_ERROR, "stage": f"{stage}, build", "evidence": (detail + "; " + evidence(log, offset))[:160]}
+    if code is None:
+        return {"result": TIME_OUT, "stage": stage}
+    if word != "ran":
+        return {"result": NO_RUN, "stage": stage, "evidence": (f"simulator status {word} {detail}".strip() + "; " + evidence(log, offset))[:160]}
+    if code == 0:
+        return {"result": SURVIVED, "stage": stage}
+    return {"result": KILLED, "stage": stage, "evidence": evidence(log, offset)}
+
+
 def rtl_filelist(copy, filelist, out):
     """The design part of a testbench's file list: every line that does not name dv/."""
     kept = [line for line in (copy / filelist).read_text().splitlines()
@@ -213,21 +246,18 @@ def run_row(row, args):
         finish(copy, args, result, start)
         return result
 
+    status_root = work / "status" / ident
     offset = log.stat().st_size
     command = ["make", "--no-print-directory", "mutant-sim", f"MUTANT_FILELIST={quick['filelist']}",
                f"MUTANT_C={quick['c']}", f"MUTANT_SEED={quick['seed']}", f"MUTANT_ARGS={quick['args']}"]
-    code = run_command(command, copy, log, args.timeout)
-    stage = f"seed {quick['seed']}"
-    if code == 0 and args.escalate:
+    code, word, detail = simulate(command, copy, log, args.timeout, status_root / "seed")
+    outcome = judge(code, word, detail, f"seed {quick['seed']}", log, offset)
+    if outcome["result"] == SURVIVED and args.escalate:
         offset = log.stat().st_size
-        code = run_command(["make", "--no-print-directory", test], copy, log, args.full_timeout)
-        stage = f"whole {test}"
-    if code is None:
-        result.update(result=TIME_OUT, stage=stage)
-    elif code == 0:
-        result.update(result=SURVIVED, stage=stage)
-    else:
-        result.update(result=KILLED, stage=stage, evidence=evidence(log, offset))
+        code, word, detail = simulate(["make", "--no-print-directory", test], copy, log, args.full_timeout,
+                                      status_root / "whole")
+        outcome = judge(code, word, detail, f"whole {test}", log, offset)
+    result.update(outcome)
     finish(copy, args, result, start)
     return result
 
@@ -254,8 +284,9 @@ def write_results(path, rows, results, args):
     out.append("# Results of the mutant table: deliberate test bugs planted in copies of the RTL.")
     out.append(f"# Generated by dv/mutants/run.py{' --escalate' if args.escalate else ''} at commit {commit_name(args.rev)}.")
     out.append("# A run is one seed of one build (stage 'seed N'); with --escalate a survivor of it is run")
-    out.append("# again against the unit's whole test target (stage 'whole TARGET'). A build error, a line")
-    out.append("# gone and a time-out are not kills.")
+    out.append("# again against the unit's whole test target (stage 'whole TARGET'). A build error (slang or")
+    out.append("# the simulator's build refused the copy), a line gone, a time-out and a run that left no")
+    out.append("# simulator status are not kills.")
     out.append("")
     header = f"{'id':4} {'unit':9} {'class':8} {'operator':10} {'test':11} {'result':11} {'stage':17} {'time':>5}  evidence"
     out.append(header)
@@ -265,7 +296,7 @@ def write_results(path, rows, results, args):
         out.append(f"{row['id']:4} {row['unit']:9} {row['class']:8} {row['operator']:10} {row['test']:11} "
                    f"{tag:11} {r['stage']:17} {r['seconds']:5.0f}  {r['evidence']}")
     out.append("")
-    out.append("# per unit: killed / survived / other (build error, time-out, line gone); * marks a waived row")
+    out.append("# per unit: killed / survived / other (build error, time-out, line gone, no run); * marks a waived row")
     units = sorted({row["unit"] for row in rows})
     for unit in units:
         mine = [by_id[row["id"]]["result"] for row in rows if row["unit"] == unit]
@@ -277,6 +308,37 @@ def write_results(path, rows, results, args):
                f"{len(total) - total.count(KILLED) - total.count(SURVIVED):3} other")
     pathlib.Path(path).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(path).write_text("\n".join(out) + "\n")
+
+
+def prune(table, rows, results, removed_path):
+    """Take the rows that do not build or whose line is gone out of the table, with their reason."""
+    by_id = {r["id"]: r for r in results}
+    leaving = [row for row in rows if by_id.get(row["id"], {}).get("result") in (BUILD_ERROR, LINE_GONE)]
+    if not leaving:
+        return []
+    ids = {row["id"] for row in leaving}
+    kept = []
+    for line in pathlib.Path(table).read_text().splitlines(keepends=True):
+        if not line.startswith("#") and line.split(",", 1)[0] in ids:
+            continue
+        kept.append(line)
+    pathlib.Path(table).write_text("".join(kept))
+    path = pathlib.Path(removed_path)
+    new_file = not path.exists()
+    with path.open("a", newline="") as handle:
+        if new_file:
+            handle.write("# Rows taken out of the mutant table by dv/mutants/run.py --prune, because they do not\n")
+            handle.write("# build or their line is gone. They are deliberate test bugs like the rest of the table.\n")
+        writer = csv.writer(handle, lineterminator="\n")
+        if new_file:
+            writer.writerow(["id", "unit", "file", "line", "old", "new", "test", "reason"])
+        for row in leaving:
+            r = by_id[row["id"]]
+            reason = ("does not build" if r["result"] == BUILD_ERROR else "line gone") + \
+                f" at commit {commit_name(None)}: {r['evidence']}"
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["old"], row["new"],
+                             row["test"], reason])
+    return sorted(ids)
 
 
 def main():
@@ -295,6 +357,9 @@ def main():
     parser.add_argument("--results", default="build/mutants/results.txt")
     parser.add_argument("--rev", help="plant the mutants in the files of this commit, not the work tree")
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy of the tree")
+    parser.add_argument("--prune", action="store_true",
+                        help="take rows that do not build or whose line is gone out of the table")
+    parser.add_argument("--removed", default="dv/mutants/removed.csv")
     args = parser.parse_args()
     os.chdir(ROOT)
 
@@ -336,11 +401,20 @@ def main():
                   f"({result['stage'] or '-'}, {result['seconds']:.0f} s)", flush=True)
     write_results(args.results, rows, results, args)
     print(f"run.py: results in {args.results}")
+    if args.prune:
+        if args.rev:
+            print("run.py: --prune works on the work tree's table, not with --rev", file=sys.stderr)
+            return 1
+        gone = prune(args.table, rows, results, args.removed)
+        if gone:
+            print(f"run.py: {', '.join(gone)} left the table; reasons in {args.removed}")
 
     bad = [r for r in results if r["result"] != KILLED
            and not any(row["id"] == r["id"] and waived(row) for row in rows)]
     for r in sorted(bad, key=lambda r: r["id"]):
         print(f"run.py: {r['id']} {r['result']} {r['evidence']}")
+        if r["result"] in (BUILD_ERROR, LINE_GONE) and not args.prune:
+            print(f"run.py: {r['id']} leaves the table by its rule; run again with --prune to record it")
     print(f"run.py: {len(results) - len(bad)} of {len(results)} rows killed or waived")
     return 1 if bad else 0
 
