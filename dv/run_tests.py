@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
-"""Run every registered test target in parallel and print one summary line."""
+"""Run every registered test target in parallel and print one summary line.
+
+Each target's simulator runs leave status files in the target's own folder, so a target whose
+build was refused is reported as a build error rather than as a failed test. Either way it
+fails.
+"""
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
 import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
 
 
 def read_list(path):
@@ -23,17 +31,32 @@ def read_list(path):
     return entries
 
 
+def build_refused(status_dir):
+    proc = subprocess.run([sys.executable, str(ROOT / "tools" / "sim_outcome.py"), str(status_dir)],
+                          capture_output=True, text=True)
+    return proc.stdout.startswith("build-error")
+
+
 def run_one(target, log_dir, timeout):
     log = log_dir / f"{target}.log"
+    status_dir = log_dir / "status" / target
+    if status_dir.exists():
+        shutil.rmtree(status_dir)
+    status_dir.mkdir(parents=True)
+    env = dict(os.environ, SIM_STATUS_DIR=str(status_dir.resolve()))
     start = time.monotonic()
     with log.open("w") as out:
         try:
             proc = subprocess.run(["make", "--no-print-directory", target], stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
+                                  stderr=subprocess.STDOUT, timeout=timeout, env=env)
             status = "pass" if proc.returncode == 0 else "fail"
         except subprocess.TimeoutExpired:
             out.write(f"\nrun_tests: time-out after {timeout} s\n")
             status = "fail"
+    if build_refused(status_dir):
+        status = "build"
+        with log.open("a") as out:
+            out.write("\nrun_tests: the simulator refused to build this test\n")
     return target, status, time.monotonic() - start, log
 
 
@@ -55,9 +78,9 @@ def main():
         futures = [pool.submit(run_one, t, log_dir, args.timeout) for t in args.targets]
         for future in concurrent.futures.as_completed(futures):
             target, status, seconds, log = future.result()
-            tag = status.upper()
+            tag = "BUILD" if status == "build" else status.upper()
             if target in known:
-                tag = "XFAIL" if status == "fail" else "XPASS"
+                tag = "XFAIL" if status != "pass" else "XPASS"
             print(f"{tag:5} {target} ({seconds:.0f} s, {log})", flush=True)
             results.append((target, status))
 
@@ -67,13 +90,16 @@ def main():
             return 2
 
     passed = sum(1 for t, s in results if s == "pass")
-    failed = [t for t, s in results if s == "fail" and t not in known]
-    expected = [t for t, s in results if s == "fail" and t in known]
+    failed = [t for t, s in results if s != "pass" and t not in known]
+    expected = [t for t, s in results if s != "pass" and t in known]
+    refused = [t for t, s in results if s == "build"]
     for target in failed:
         print(f"--- {target} ---")
         print("\n".join((log_dir / f"{target}.log").read_text().splitlines()[-25:]))
     if expected:
         print(f"known issues: {len(expected)} listed tests failed as listed in {args.known}")
+    if refused:
+        print(f"build errors (counted as failures): {' '.join(sorted(refused))}")
     print(f"test: {passed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
