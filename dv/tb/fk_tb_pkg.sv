@@ -141,6 +141,7 @@ package fk_tb_pkg;
 
   // byte offset of chunk c of token t in a page-head block
   function automatic int unsigned kv_offset(build_e build, int unsigned token, int unsigned chunk);
+    /*verilator no_inline_task*/
     int unsigned lanes = num_lanes(build);
     return (chunk % lanes) * (PageHeadBytes / lanes) + ((token * ChunksPerToken) / lanes + chunk / lanes) * 64;
   endfunction
@@ -148,11 +149,13 @@ package fk_tb_pkg;
   function automatic longint unsigned kv_addr(build_e build, longint unsigned kv_base, int unsigned heads,
                                               int unsigned page, int unsigned head, int unsigned token,
                                               int unsigned chunk);
+    /*verilator no_inline_task*/
     return kv_base + (longint'(page) * heads + head) * PageHeadBytes + kv_offset(build, token, chunk);
   endfunction
 
   // deterministic stimulus values
   function automatic int unsigned mix32(int unsigned x);
+    /*verilator no_inline_task*/
     x = x ^ (x >> 16);
     x = x * 32'h7feb352d;
     x = x ^ (x >> 15);
@@ -163,6 +166,7 @@ package fk_tb_pkg;
 
   // finite fp8 code of moderate size
   function automatic bit [7:0] fp8_pattern(int unsigned seed);
+    /*verilator no_inline_task*/
     int unsigned h = mix32(seed);
     bit [7:0] code;
     code = 8'(h % 8'h5f);
@@ -171,6 +175,7 @@ package fk_tb_pkg;
   endfunction
 
   function automatic bit [15:0] bf16_pattern(int unsigned seed, int range_exp);
+    /*verilator no_inline_task*/
     int unsigned h = mix32(seed);
     bit [15:0] code;
     code[15]   = h[31];
@@ -181,6 +186,7 @@ package fk_tb_pkg;
 
   // a K/V chunk filled from a seed
   function automatic beat_t chunk_pattern(int unsigned seed);
+    /*verilator no_inline_task*/
     beat_t chunk;
     for (int i = 0; i < 64; i++) begin
       chunk[8*i+:8] = fp8_pattern(seed * 67 + i);
@@ -190,6 +196,7 @@ package fk_tb_pkg;
 
   // 32 beats of Q from a seed
   function automatic beat_t q_pattern(int unsigned seed, int unsigned beat);
+    /*verilator no_inline_task*/
     beat_t q;
     for (int e = 0; e < 32; e++) begin
       q[16*e+:16] = bf16_pattern(seed * 4099 + beat * 32 + e, 1);
@@ -201,6 +208,7 @@ package fk_tb_pkg;
   function automatic beat_t decode_header(int unsigned tenant, int unsigned seq, int unsigned head,
                                           int unsigned position, int unsigned ctx_len, int unsigned tag, bit append,
                                           bit [15:0] k_scale, bit [15:0] v_scale);
+    /*verilator no_inline_task*/
     q_hdr_t h;
     h = '0;
     h.pkt_type = PKT_DECODE;
@@ -217,6 +225,7 @@ package fk_tb_pkg;
   endfunction
 
   function automatic beat_t fill_header(int unsigned tenant, int unsigned seq, int unsigned block, int unsigned tag);
+    /*verilator no_inline_task*/
     q_hdr_t h;
     h = '0;
     h.pkt_type = PKT_FILL;
@@ -230,6 +239,7 @@ package fk_tb_pkg;
   function automatic cmd_desc_t make_desc(int unsigned opcode, int unsigned flags, int unsigned seq,
                                           int unsigned seq_dst, int unsigned count, longint unsigned address,
                                           longint unsigned user_tag);
+    /*verilator no_inline_task*/
     cmd_desc_t d;
     d = '0;
     d.opcode = opcode_e'(opcode);

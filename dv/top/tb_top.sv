@@ -831,6 +831,7 @@ module tb;
   localparam int unsigned ModeUnit = 4;
 
   function automatic beat_t kv_content(int unsigned mode, int unsigned seed, int unsigned token, int unsigned chunk);
+    /*verilator no_inline_task*/
     beat_t data = chunk_pattern(seed * 16411 + token * 4 + chunk);
     case (mode)
       ModeUnderflow: begin
@@ -859,6 +860,7 @@ module tb;
   endfunction
 
   function automatic beat_t q_content(int unsigned mode, int unsigned seed, int unsigned beat);
+    /*verilator no_inline_task*/
     beat_t data = q_pattern(seed, beat);
     case (mode)
       ModeUnderflow, ModeUnit: for (int e = 0; e < 32; e++) data[16*e+:16] = 16'h3f80;
@@ -878,6 +880,7 @@ module tb;
   endfunction
 
   function automatic bit [15:0] kscale_content(int unsigned mode, int unsigned seed, int unsigned block);
+    /*verilator no_inline_task*/
     case (mode)
       ModeUnderflow, ModeCancel, ModeUnit: return 16'h3f80;
       ModeLarge: return 16'h4000;
@@ -886,6 +889,7 @@ module tb;
   endfunction
 
   function automatic bit [15:0] vscale_content(int unsigned mode, int unsigned seed, int unsigned block);
+    /*verilator no_inline_task*/
     case (mode)
       ModeUnderflow, ModeCancel, ModeUnit: return 16'h3f80;
       default: return bf16_pattern(seed * 1933 + block + 7, 2);
