@@ -55,3 +55,75 @@ synth-unit:
 
 synth:
 	tools/synth.sh fk_top rtl/fk_large.f $(SYNTH_DIR)/large/fk_top
+
+# top-level testbench in Verilator, for coverage and as a second simulator; not part of CI
+VL_JOBS ?= 4
+VL_DIR = $(BUILD_DIR)/verilator
+VL_COVERAGE ?= 1
+VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+  --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
+  $(if $(VL_COVERAGE),--coverage-line)
+VL_OPT ?= -O1
+VL_TAG = $(if $(VL_COVERAGE),cov,sim)
+TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/top/*.sv dv/top/*.svh dv/model/fk_model.[ch]) rtl/fk_large.f rtl/fk_small.f
+
+.PHONY: $(addprefix vl-top-,$(BUILDS))
+
+$(addprefix vl-top-,$(BUILDS)): vl-top-%:
+	$(MAKE) --no-print-directory $(VL_DIR)/top_$*_$(VL_TAG)/Vtb
+
+# $(call vl_build,TOP,FILELIST,C_SOURCES,OUTPUT): one Verilator build, its log beside the binary
+# The initial blocks of the top-level testbench, with every task they call inlined, make one
+# coroutine of several hundred thousand lines that the compiler takes far longer to optimize
+# than the design itself. Files holding an initial-block coroutine of more than VL_BIG_LINES lines
+# are therefore compiled without optimization and without the precompiled header, which must
+# match the optimization level.
+VL_BIG_LINES ?= 50000
+vl_big_files = awk 'FNR == 1 { inside = 0 } /^VlCoroutine .*_eval_initial/ { inside = 1; lines = 0; next } \
+  /^[A-Za-z].*\) \{$$/ { inside = 0 } inside && ++lines == $(VL_BIG_LINES) { print FILENAME; nextfile }'
+
+# $(call vl_build,TOP,FILELIST,C_SOURCES,OUTPUT): one Verilator build, its log beside the binary
+vl_build = mkdir -p $(dir $(4)) && start=$$(date +%s) && \
+  { $(VERILATOR) $(VL_FLAGS) --top-module $(1) -f $(2) $(3) --Mdir $(dir $(4)) -o $(notdir $(4)) && \
+    $(vl_big_files) $(dir $(4))*.cpp | xargs -r -n1 basename | sed 's/\.cpp$$/.o/' | \
+      awk '{ print $$1 ": private override OPT_FAST = -O0"; print $$1 ": private override VK_PCH_I_FAST ="; }' \
+      > $(dir $(4))unoptimized.mk && \
+    $(MAKE) --no-print-directory -C $(dir $(4)) -f Vtb.mk -f unoptimized.mk -j $(VL_JOBS) \
+      OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)); \
+  } > $(dir $(4))build.log 2>&1 || { tail -n 30 $(dir $(4))build.log; exit 1; }; \
+  echo "verilator build of $(2): $$(( $$(date +%s) - start )) s, $$(( $$(grep -c . $(dir $(4))unoptimized.mk) / 2 )) files unoptimized"
+
+$(VL_DIR)/top_%_sim/Vtb: $(TOP_SOURCES)
+	$(call vl_build,tb,dv/top/tb_$*.f,dv/model/fk_model.c,$@)
+
+$(VL_DIR)/top_%_cov/Vtb: $(TOP_SOURCES)
+	$(call vl_build,tb,dv/top/tb_$*.f,dv/model/fk_model.c,$@)
+
+# $(call vl_top_run,TEST,BUILD,SEED): one top-level test on the Verilator build, random initial state
+vl_top_run = $(VL_DIR)/top_$(2)_$(VL_TAG)/Vtb +test=$(1) +verilator+seed+$(3) +verilator+rand+reset+2 \
+  $(if $(VL_COVERAGE),+verilator+coverage+file+$(VL_DIR)/cov/top-$(1)-$(2).dat)
+
+define vl_top_test
+.PHONY: vl-test-top-$(1)-$(2)
+vl-test-top-$(1)-$(2): $$(VL_DIR)/top_$(2)_$$(VL_TAG)/Vtb
+	@mkdir -p $$(VL_DIR)/cov
+	$$(call vl_top_run,$(1),$(2),$(3))
+endef
+
+$(foreach name,$(TOP_TESTS_LARGE),$(eval $(call vl_top_test,$(name),large,$(TOP_SEED_$(name)))))
+$(foreach name,$(TOP_TESTS_SMALL),$(eval $(call vl_top_test,$(name),small,2$(TOP_SEED_$(name)))))
+
+# one coverage build of a testbench, called by dv/coverage.py with the VL_COV_ settings
+.PHONY: vl-cov-build print-top-tests coverage
+vl-cov-build:
+	@test -n "$(VL_COV_BIN)" && test -n "$(VL_COV_LIST)" || { echo "vl-cov-build: VL_COV_BIN and VL_COV_LIST are needed"; exit 1; }
+	$(call vl_build,tb,$(VL_COV_LIST),$(VL_COV_C),$(VL_COV_BIN))
+
+print-top-tests:
+	@echo "TOP_TESTS_LARGE = $(TOP_TESTS_LARGE)"
+	@echo "TOP_TESTS_SMALL = $(TOP_TESTS_SMALL)"
+	@$(foreach name,$(sort $(TOP_TESTS_LARGE) $(TOP_TESTS_SMALL)),echo "TOP_SEED_$(name) = $(TOP_SEED_$(name))";)
+
+# line and branch coverage of the unit and top-level tests, per unit; outside CI for now
+coverage:
+	$(PYTHON) dv/coverage.py
