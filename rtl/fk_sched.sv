@@ -96,7 +96,6 @@ module fk_sched
   localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
-  localparam int unsigned CountW = JobSlotW + 1;
 
   // ingress and query buffer
   logic ing_alloc_valid;
@@ -115,6 +114,8 @@ module fk_sched
   logic [StreamDataW-1:0] qbuf_wr_data;
   logic load_done_valid;
   ctx_t load_done_ctx;
+  logic prefetch_valid;
+  seq_t prefetch_seq;
 
   logic free_slot_valid;
   job_slot_t free_slot;
@@ -141,6 +142,8 @@ module fk_sched
       .check_o,
       .check_rsp_valid_i,
       .check_rsp_i,
+      .prefetch_valid_o(prefetch_valid),
+      .prefetch_seq_o(prefetch_seq),
       .alloc_valid_o(ing_alloc_valid),
       .alloc_slot_o(ing_alloc_slot),
       .alloc_hdr_o(ing_alloc_hdr),
@@ -198,9 +201,10 @@ module fk_sched
   logic [MaxHeads-1:0][1:0] alloc_pend;
   status_e slot_status_q[NumJobSlots];
   page_t slot_page_q[NumJobSlots];
+  page_t slot_anchor_q[NumJobSlots];
+  num_blocks_t slot_shared_q[NumJobSlots];
   logic slot_wr_err_q[NumJobSlots];
   logic [NumJobSlots-1:0] older_q[NumJobSlots];
-  logic [CountW-1:0] job_count_q[NumTenants];
 
   // array contexts and deficits
   ctx_rec_t ctx_q[NumContexts];
@@ -208,14 +212,16 @@ module fk_sched
   logic [TenantIdxW-1:0] cur_tenant;
   logic [NumTenants-1:0] ready_vec_q;
   logic [NumTenants-1:0] torn_q;
+  // the member list stays in fk_sched_batch
+  /* verilator lint_off UNUSEDSIGNAL */
+  batch_form_t form_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // registered outputs
   logic group_valid_q;
   group_req_t group_q;
   logic admit_valid_q;
   admit_t admit_q;
-  logic hint_valid_q;
-  btc_hint_t hint_q;
   logic finish_valid_q;
   finish_t finish_q;
   logic err_valid_q;
@@ -243,9 +249,11 @@ module fk_sched
   logic [NumJobSlots-1:0] fill_vec;
   logic [NumJobSlots-1:0] result_vec;
   logic [NumJobSlots-1:0] ready_cur_vec;
+  logic [NumJobSlots-1:0] join_vec;
   logic [NumJobSlots-1:0] wr_cand;
   logic [NumJobSlots-1:0] wr_sel;
   logic [NumJobSlots-1:0] admit_sel;
+  logic [NumJobSlots-1:0] join_sel;
   logic [NumJobSlots-1:0] fence_hit;
   logic [ NumTenants-1:0] ready_vec_d;
 
@@ -258,6 +266,13 @@ module fk_sched
       result_vec[i] = slot_state_q[i] == SLOT_RESULT;
       ready_cur_vec[i] = (slot_state_q[i] == SLOT_READY) &&
           (slot_hdr_q[i].tenant == tenant_t'(cur_tenant)) && !torn_q[cur_tenant];
+
+      // waiting jobs that share the forming batch's pages
+      join_vec[i] = form_q.active && (slot_state_q[i] == SLOT_READY) &&
+          (slot_hdr_q[i].tenant == form_q.tenant) && (slot_hdr_q[i].head == form_q.head) &&
+          (slot_anchor_q[i] == form_q.anchor) && (slot_shared_q[i] == form_q.shared_blocks) &&
+          (slot_hdr_q[i].ctx_len != '0) && !torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]];
+
       wr_cand[i] = slot_used[i] && (slot_hdr_q[i].seq == wr_done_q.seq) &&
           (slot_pend_q[i][wr_done_q.head] != '0) && wr_done_valid_q;
       fence_hit[i] = slot_used[i] && (slot_hdr_q[i].seq == fence_seq_i);
@@ -267,6 +282,7 @@ module fk_sched
     end
     wr_sel = oldest_of(wr_cand, older_q);
     admit_sel = oldest_of(ready_cur_vec, older_q);
+    join_sel = oldest_of(join_vec, older_q);
   end
 
   // lowest set index of each selection vector
@@ -275,32 +291,39 @@ module fk_sched
   logic [SlotIdxW-1:0] fill_idx;
   logic [SlotIdxW-1:0] result_idx;
   logic [SlotIdxW-1:0] admit_idx;
+  logic [SlotIdxW-1:0] join_idx;
 
   always_comb begin
-    free_slot_valid = !(&slot_used);
-    free_idx = '0;
-    done_idx = '0;
-    fill_idx = '0;
+    free_idx   = '0;
+    done_idx   = '0;
+    fill_idx   = '0;
     result_idx = '0;
-    admit_idx = '0;
+    admit_idx  = '0;
+    join_idx   = '0;
     for (int i = NumJobSlots - 1; i >= 0; i--) begin
       if (!slot_used[i]) free_idx = SlotIdxW'(i);
       if (done_vec[i]) done_idx = SlotIdxW'(i);
       if (fill_vec[i]) fill_idx = SlotIdxW'(i);
       if (result_vec[i]) result_idx = SlotIdxW'(i);
       if (admit_sel[i]) admit_idx = SlotIdxW'(i);
+      if (join_sel[i]) join_idx = SlotIdxW'(i);
     end
     free_slot = job_slot_t'(free_idx);
   end
 
   // context vectors
   logic [NumContexts-1:0] ctx_free;
+  logic [NumContexts-1:0] ctx_issuing;
   logic [NumContexts-1:0] ctx_remaining;
+  logic [NumContexts-1:0] ctx_owed;
   logic [NumContexts-1:0] ctx_cur;
+  logic [NumContexts-1:0] ctx_shared;
+  logic [NumContexts-1:0] ctx_blocked;
   logic [NumContexts-1:0] ctx_cand;
   logic [NumContexts-1:0] ctx_settling;
   logic [NumContexts-1:0] ctx_finish;
   logic [NumContexts-1:0] fenced_d;
+  logic [NumContexts-1:0] batch_mask[NumContexts];
   logic [NumTenants-1:0] work_vec;
   logic [CtxW-1:0] free_ctx;
   logic [CtxW-1:0] issue_ctx;
@@ -313,12 +336,27 @@ module fk_sched
     finish_ctx = '0;
     for (int c = 0; c < NumContexts; c++) begin
       ctx_free[c] = ctx_q[c].state == CTX_FREE;
-      ctx_remaining[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
+      ctx_issuing[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
+      ctx_owed[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].shared_left != '0);
+      ctx_remaining[c] = ctx_issuing[c] || ctx_owed[c];
       ctx_cur[c] = ctx_q[c].tenant == tenant_t'(cur_tenant);
+      ctx_shared[c] = ctx_q[c].next_block < ctx_q[c].batch_end;
+
+      // members still carried by the shared blocks that this context drives
+      batch_mask[c] = '0;
+      batch_mask[c][c] = 1'b1;
+      for (int j = 0; j < OtherMembers; j++) begin
+        if (ctx_q[c].others[j].valid && (ctx_q[c].others[j].tokens_left != '0)) begin
+          batch_mask[c][ctx_q[c].others[j].ctx] = 1'b1;
+        end
+      end
+      ctx_blocked[c] = ctx_shared[c] ? |(fenced_q & batch_mask[c]) : fenced_q[c];
+
       ctx_settling[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle != '0);
-      ctx_cand[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle == '0) && !fenced_q[c];
+      ctx_cand[c] = ctx_issuing[c] && ctx_cur[c] && (ctx_q[c].settle == '0) &&
+          !ctx_q[c].shared_wait && !ctx_blocked[c] && !form_q.active;
       ctx_finish[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block == ctx_q[c].blocks) &&
-          (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
+          (ctx_q[c].shared_left == '0) && (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
       if (ctx_remaining[c]) begin
         work_vec[ctx_q[c].tenant[TenantIdxW-1:0]] = 1'b1;
       end
@@ -347,6 +385,8 @@ module fk_sched
   logic out_free;
   logic do_issue;
   logic do_admit;
+  logic do_join;
+  logic form_end;
   logic do_advance;
 
   assign backlogged = ready_vec_q | work_vec;
@@ -370,27 +410,38 @@ module fk_sched
       .credit_o(deficit_pos)
   );
 
-  assign out_free   = !group_valid_q || group_ready_i;
-  assign issue_ok   = deficit_pos && (|ctx_cand);
-  assign do_issue   = issue_ok && out_free;
-  assign do_admit   = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free);
-  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling);
+  // a leader is admitted on its tenant's turn, and the jobs that share its pages join it in the
+  // following cycles while the round robin holds still
+  assign out_free = !group_valid_q || group_ready_i;
+  assign issue_ok = deficit_pos && (|ctx_cand);
+  assign do_issue = issue_ok && out_free;
+  assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
+      !form_q.active;
+  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling) && !form_q.active;
 
   // group of the picked context
   group_req_t group_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_rec_t   pick;
+  ctx_rec_t pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic pick_shared;
+  logic pick_last_group;
+  logic [NumContexts-1:0] task_inc;
+  logic [NumContexts-1:0] shared_dec;
+  logic [NumContexts-1:0] shared_release;
 
   always_comb begin
     pick = ctx_q[issue_ctx];
+    pick_shared = pick.next_block < pick.batch_end;
+    pick_last_group = pick.next_group == 2'(GroupsPerTask - 1);
+
     group_d = '0;
     group_d.seq = pick.seq;
     group_d.head = pick.head;
     group_d.block = pick.next_block[BlockW-1:0];
     group_d.group = pick.next_group;
     group_d.first_group = pick.next_group == '0;
-    group_d.last_group = pick.next_group == 2'(GroupsPerTask - 1);
+    group_d.last_group = pick_last_group;
     group_d.members[0].valid = 1'b1;
     group_d.members[0].ctx = issue_ctx;
     group_d.members[0].tokens = (pick.next_block == pick.blocks - 1'b1) ? pick.last_tokens :
@@ -401,19 +452,44 @@ module fk_sched
     group_d.scale_from_packet = group_d.append && (pick.append_token == '0);
     group_d.k_scale = pick.k_scale;
     group_d.v_scale = pick.v_scale;
+
+    // members of a shared block, each with its own valid tokens
+    task_inc = '0;
+    shared_dec = '0;
+    shared_release = '0;
+    task_inc[issue_ctx] = do_issue && group_d.first_group;
+    for (int j = 0; j < OtherMembers; j++) begin
+      group_d.members[j+1].valid = pick_shared && pick.others[j].valid &&
+          (pick.others[j].tokens_left != '0);
+      group_d.members[j+1].ctx = pick.others[j].ctx;
+      group_d.members[j+1].tokens = (pick.others[j].tokens_left >= len_t'(PageTokens)) ?
+          (TokW + 1)'(PageTokens) : (TokW + 1)'(pick.others[j].tokens_left);
+      if (do_issue && group_d.members[j+1].valid) begin
+        task_inc[pick.others[j].ctx] = group_d.first_group;
+        shared_dec[pick.others[j].ctx] = pick_last_group;
+        // a member with blocks of its own starts them after the batch's last shared block
+        shared_release[pick.others[j].ctx] = pick_last_group &&
+            (pick.next_block + 1'b1 == pick.batch_end) &&
+            (pick.others[j].tokens_left > len_t'(PageTokens));
+      end
+    end
   end
 
-  // admission record
+  // admission record, of a leader or of a joining member
+  logic [SlotIdxW-1:0] enter_idx;
   /* verilator lint_off UNUSEDSIGNAL */
   job_hdr_t admit_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   ctx_rec_t admit_ctx;
+  logic admit_batchable;
+
+  assign enter_idx = do_join ? join_idx : admit_idx;
 
   always_comb begin
-    admit_hdr = slot_hdr_q[admit_idx];
+    admit_hdr = slot_hdr_q[enter_idx];
     admit_ctx = '0;
     admit_ctx.state = CTX_RUN;
-    admit_ctx.slot = job_slot_t'(admit_idx);
+    admit_ctx.slot = job_slot_t'(enter_idx);
     admit_ctx.tenant = admit_hdr.tenant;
     admit_ctx.seq = admit_hdr.seq;
     admit_ctx.head = admit_hdr.head;
@@ -426,7 +502,37 @@ module fk_sched
     admit_ctx.append_token = admit_hdr.position[TokW-1:0];
     admit_ctx.k_scale = admit_hdr.k_scale;
     admit_ctx.v_scale = admit_hdr.v_scale;
+    admit_batchable = (slot_shared_q[enter_idx] != '0) && (admit_hdr.ctx_len != '0);
   end
+
+  // batch formation
+  logic [NumContexts-1:0] form_mask;
+  batch_member_t [OtherMembers-1:0] form_others;
+  ctx_t form_driver_ctx;
+
+  fk_sched_batch #(
+      .Build(Build)
+  ) u_batch (
+      .clk_i,
+      .rst_ni,
+      .backlogged_i(backlogged),
+      .admit_i(do_admit),
+      .batchable_i(admit_batchable),
+      .tenant_i(admit_hdr.tenant),
+      .head_i(admit_hdr.head),
+      .anchor_i(slot_anchor_q[enter_idx]),
+      .shared_blocks_i(slot_shared_q[enter_idx]),
+      .ctx_len_i(admit_hdr.ctx_len),
+      .blocks_i(admit_ctx.blocks),
+      .ctx_i(free_ctx),
+      .join_ready_i((|join_vec) && (|ctx_free)),
+      .form_o(form_q),
+      .join_o(do_join),
+      .end_o(form_end),
+      .mask_o(form_mask),
+      .others_o(form_others),
+      .driver_o(form_driver_ctx)
+  );
 
   // result headers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -494,104 +600,53 @@ module fk_sched
     end
   end
 
-  // slot table
+  fk_sched_slots #(
+      .Build(Build)
+  ) u_slots (
+      .clk_i,
+      .rst_ni,
+      .tenant_cfg_i,
+      .teardown_mask_i,
+      .torn_i(torn_q),
+      .sweep_done_i,
+      .alloc_valid_i(ing_alloc_valid),
+      .alloc_slot_i(ing_alloc_slot),
+      .alloc_hdr_i(ing_alloc_hdr),
+      .alloc_pend_i(alloc_pend),
+      .done_valid_i(ing_done_valid),
+      .done_i(ing_done),
+      .wr_sel_i(wr_sel),
+      .wr_head_i(wr_done_q.head),
+      .wr_error_i(wr_done_q.error),
+      .enter_i(do_admit || do_join),
+      .enter_idx_i(enter_idx),
+      .result_done_i(result_done_valid_i && (ctx_q[result_done_ctx_i].state == CTX_RESULT)),
+      .result_done_slot_i(ctx_q[result_done_ctx_i].slot),
+      .fill_i(fill_sel),
+      .fill_idx_i(fill_idx),
+      .fill_status_i(fill_status),
+      .result_i(result_load),
+      .result_idx_i(result_idx),
+      .free_i(free_sel),
+      .free_idx_i(done_idx),
+      .slot_state_o(slot_state_q),
+      .slot_hdr_o(slot_hdr_q),
+      .slot_pend_o(slot_pend_q),
+      .slot_status_o(slot_status_q),
+      .slot_page_o(slot_page_q),
+      .slot_anchor_o(slot_anchor_q),
+      .slot_shared_o(slot_shared_q),
+      .slot_wr_err_o(slot_wr_err_q),
+      .older_o(older_q),
+      .free_valid_o(free_slot_valid),
+      .credit_o(credit_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumJobSlots; i++) begin
-        slot_state_q[i] <= SLOT_FREE;
-        slot_hdr_q[i] <= '0;
-        slot_pend_q[i] <= '0;
-        slot_status_q[i] <= ST_OK;
-        slot_page_q[i] <= '0;
-        slot_wr_err_q[i] <= 1'b0;
-        older_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < NumJobSlots; i++) begin
-        if (wr_sel[i]) begin
-          slot_pend_q[i][wr_done_q.head] <= slot_pend_q[i][wr_done_q.head] - 1'b1;
-          slot_wr_err_q[i] <= slot_wr_err_q[i] || wr_done_q.error;
-        end
-
-        if (ing_alloc_valid && (ing_alloc_slot == job_slot_t'(i))) begin
-          slot_state_q[i] <= SLOT_INGRESS;
-          slot_hdr_q[i] <= ing_alloc_hdr;
-          slot_pend_q[i] <= alloc_pend;
-          slot_status_q[i] <= ST_OK;
-          slot_wr_err_q[i] <= 1'b0;
-          older_q[i] <= slot_used;
-        end else if (ing_alloc_valid) begin
-          older_q[i][ing_alloc_slot[SlotIdxW-1:0]] <= 1'b0;
-        end
-
-        unique case (slot_state_q[i])
-          SLOT_INGRESS: begin
-            if (ing_done_valid && (ing_done.slot == job_slot_t'(i))) begin
-              slot_page_q[i]   <= ing_done.page;
-              slot_status_q[i] <= ing_done.status;
-              if (ing_done.release_slot) begin
-                slot_pend_q[i]  <= '0;
-                slot_state_q[i] <= SLOT_DONE;
-              end else if (slot_hdr_q[i].fill) begin
-                slot_state_q[i] <= SLOT_FILL_WAIT;
-              end else begin
-                slot_state_q[i] <= SLOT_READY;
-              end
-            end
-          end
-          SLOT_READY: begin
-            if (do_admit && (admit_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_ACTIVE;
-            end else if (torn_q[slot_hdr_q[i].tenant[TenantIdxW-1:0]]) begin
-              slot_status_q[i] <= ST_TORN_DOWN;
-              slot_state_q[i]  <= SLOT_RESULT;
-            end
-          end
-          SLOT_ACTIVE: begin
-            if (result_done_valid_i && (ctx_q[result_done_ctx_i].slot == job_slot_t'(i)) &&
-                (ctx_q[result_done_ctx_i].state == CTX_RESULT)) begin
-              slot_state_q[i] <= SLOT_DONE;
-            end
-          end
-          SLOT_FILL_WAIT: begin
-            if (fill_sel && (fill_idx == SlotIdxW'(i))) begin
-              slot_status_q[i] <= fill_status;
-              slot_state_q[i]  <= SLOT_RESULT;
-            end
-          end
-          SLOT_RESULT: begin
-            if (result_load && (result_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_DONE;
-            end
-          end
-          SLOT_DONE: begin
-            if (free_sel && (done_idx == SlotIdxW'(i))) begin
-              slot_state_q[i] <= SLOT_FREE;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // resident jobs and credits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTenants; t++) begin
-        job_count_q[t] <= '0;
-      end
-      credit_q <= '0;
       ready_vec_q <= '0;
       torn_q <= '0;
     end else begin
-      for (int t = 0; t < NumTenants; t++) begin
-        job_count_q[t] <= job_count_q[t] +
-            CountW'(ing_alloc_valid && (ing_alloc_hdr.tenant == tenant_t'(t))) -
-            CountW'(free_sel && (slot_hdr_q[done_idx].tenant == tenant_t'(t)));
-        credit_q[t] <= sweep_done_i && free_slot_valid && !teardown_mask_i[t] &&
-            (job_count_q[t] < tenant_cfg_i[t].job_limit);
-      end
       ready_vec_q <= ready_vec_d;
       torn_q <= teardown_mask_i;
     end
@@ -616,19 +671,31 @@ module fk_sched
         end
 
         if (do_issue && (issue_ctx == CtxW'(c))) begin
-          if (ctx_q[c].next_group == 2'(GroupsPerTask - 1)) begin
+          if (pick_last_group) begin
             ctx_q[c].next_group <= '0;
             ctx_q[c].next_block <= ctx_q[c].next_block + 1'b1;
+            if (pick_shared) begin
+              for (int j = 0; j < OtherMembers; j++) begin
+                ctx_q[c].others[j].tokens_left <=
+                    (ctx_q[c].others[j].tokens_left > len_t'(PageTokens)) ?
+                    ctx_q[c].others[j].tokens_left - len_t'(PageTokens) : '0;
+              end
+            end
           end else begin
             ctx_q[c].next_group <= ctx_q[c].next_group + 1'b1;
           end
+        end
+        if (shared_dec[c]) begin
+          ctx_q[c].shared_left <= ctx_q[c].shared_left - 1'b1;
+        end
+        if (shared_release[c]) begin
+          ctx_q[c].shared_wait <= 1'b0;
         end
 
         if (task_done_valid_i && (task_done_i.ctx == ctx_t'(c))) begin
           ctx_q[c].error <= ctx_q[c].error || task_done_i.error;
         end
-        ctx_q[c].outstanding <= ctx_q[c].outstanding +
-            TaskCountW'(do_issue && (issue_ctx == CtxW'(c)) && (ctx_q[c].next_group == '0)) -
+        ctx_q[c].outstanding <= ctx_q[c].outstanding + TaskCountW'(task_inc[c]) -
             TaskCountW'(task_done_valid_i && (task_done_i.ctx == ctx_t'(c)));
 
         if (finish_fire && (finish_q.ctx == ctx_t'(c))) begin
@@ -641,12 +708,60 @@ module fk_sched
           ctx_q[c].state <= CTX_FREE;
         end
 
-        if (do_admit && (free_ctx == CtxW'(c))) begin
+        // a batch of two or more: the driver takes the shared blocks, the others wait for them
+        if (form_end && (form_q.count != (MemberW + 1)'(1)) && form_mask[c]) begin
+          ctx_q[c].settle <= 2'b11;
+          if (ctx_t'(c) == form_driver_ctx) begin
+            ctx_q[c].batch_end <= form_q.driver_need;
+            ctx_q[c].others <= form_others;
+          end else begin
+            ctx_q[c].next_block  <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
+            ctx_q[c].shared_left <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
+            ctx_q[c].shared_wait <= 1'b1;
+          end
+        end
+
+        if ((do_admit || do_join) && (free_ctx == CtxW'(c))) begin
           ctx_q[c] <= admit_ctx;
         end
       end
     end
   end
+
+  // block-table hints
+  logic [NumContexts-1:0] hint_set;
+  seq_t [NumContexts-1:0] ctx_seq;
+  num_blocks_t [NumContexts-1:0] ctx_next_block;
+  num_blocks_t [NumContexts-1:0] ctx_blocks;
+
+  always_comb begin
+    hint_set = '0;
+    if (do_admit && !admit_batchable) begin
+      hint_set[free_ctx] = 1'b1;
+    end
+    if (form_end) begin
+      hint_set = hint_set | form_mask;
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_seq[c] = ctx_q[c].seq;
+      ctx_next_block[c] = ctx_q[c].next_block;
+      ctx_blocks[c] = ctx_q[c].blocks;
+    end
+  end
+
+  fk_sched_hint u_hint (
+      .clk_i,
+      .rst_ni,
+      .set_i(hint_set),
+      .issuing_i(ctx_issuing),
+      .seq_i(ctx_seq),
+      .next_block_i(ctx_next_block),
+      .blocks_i(ctx_blocks),
+      .prefetch_valid_i(prefetch_valid),
+      .prefetch_seq_i(prefetch_seq),
+      .hint_valid_o,
+      .hint_o
+  );
 
   // output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -655,8 +770,6 @@ module fk_sched
       group_q <= '0;
       admit_valid_q <= 1'b0;
       admit_q <= '0;
-      hint_valid_q <= 1'b0;
-      hint_q <= '0;
       finish_valid_q <= 1'b0;
       finish_q <= '0;
       err_valid_q <= 1'b0;
@@ -676,15 +789,10 @@ module fk_sched
         group_valid_q <= 1'b0;
       end
 
-      admit_valid_q <= do_admit;
-      hint_valid_q  <= do_admit && (admit_ctx.blocks != '0);
-      if (do_admit) begin
-        admit_q.ctx <= free_ctx;
-        admit_q.slot <= job_slot_t'(admit_idx);
-        hint_q.ctx <= free_ctx;
-        hint_q.seq <= admit_ctx.seq;
-        hint_q.first_block <= '0;
-        hint_q.last_block <= block_t'(admit_ctx.blocks - 1'b1);
+      admit_valid_q <= do_admit || do_join;
+      if (do_admit || do_join) begin
+        admit_q.ctx  <= free_ctx;
+        admit_q.slot <= job_slot_t'(enter_idx);
       end
 
       if (finish_load) begin
@@ -712,7 +820,7 @@ module fk_sched
       end
 
       fence_busy_q <= fence_valid_i && (|fence_hit);
-      apply_allow_q <= !do_issue && !do_admit;
+      apply_allow_q <= !do_issue && !do_admit && !form_q.active;
       wr_done_valid_q <= wr_done_valid_i;
       wr_done_q <= wr_done_i;
       packet_error_q <= ing_packet_error;
@@ -723,8 +831,6 @@ module fk_sched
   assign group_o = group_q;
   assign admit_valid_o = admit_valid_q;
   assign admit_o = admit_q;
-  assign hint_valid_o = hint_valid_q;
-  assign hint_o = hint_q;
   assign finish_valid_o = finish_valid_q;
   assign finish_o = finish_q;
   assign err_result_valid_o = err_valid_q;
@@ -749,10 +855,13 @@ module fk_sched
   `FK_ASSERT(result_done_expected,
              result_done_valid_i |-> ctx_q[result_done_ctx_i].state == CTX_RESULT)
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
-  `FK_ASSERT(wr_done_single, $onehot0(wr_sel))
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
-  `FK_ASSERT(alloc_slot_free, ing_alloc_valid |-> !slot_used[ing_alloc_slot[SlotIdxW-1:0]])
-  `FK_ASSERT(one_issuing_context, $onehot0(ctx_remaining & ctx_cur))
+  `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
+  `FK_ASSERT(append_in_own_block, do_issue && pick_shared |-> !group_d.append)
+  `FK_ASSERT(shared_member_owed, (shared_dec & ~ctx_owed) == '0)
+  `FK_ASSERT(
+      shared_member_waits,
+      do_issue && pick_shared |-> (task_inc & ~ctx_owed) == '0 || (task_inc & ~ctx_owed) == (NumContexts'(1) << issue_ctx))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
   `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)
