@@ -95,11 +95,11 @@ Weaknesses
 * A batch is formed only from jobs that wait when its leader is admitted. A
   job that arrives later waits until the batch has issued its requests and
   then runs alone or leads a batch of its own.
-* fk_cmdq: completions of a tenant whose ring has faulted are dropped. A
-  faulted ring with SQ_HEAD different from SQ_TAIL is let back to idle only
-  by a RING_SIZE write, which the specification does not state. Software that
-  finds entries by the phase bit can see an entry before CQ_TAIL moves, and
-  the CQ_HEAD rule then refuses its write.
+* fk_cmdq: a held completion keeps its command id until software writes
+  ``RING_SIZE``, and the 64 ids are shared by all tenants. A tenant whose
+  ring holds many completions after a completion write error therefore
+  leaves fewer ids for other tenants' commands until it is recovered. The
+  unit test holds six.
 * Files over the 600-line guideline: fk_kvdma.sv, fk_rtree.sv (644 lines of
   logic).
 * The C model applies commands one at a time, so charges reserved by
@@ -116,11 +116,12 @@ Tests
 * Rows m04 and m25 (fk_pgm) left the table, because the command engine's
   rewrite removed their lines. No row has been drawn to replace them, so the
   table holds 28 rows.
-* The mutant runner takes a simulator build error that slang accepts as a
-  kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
-  run did not finish.
+* The waiver of m26 as equivalent rests on reasoning; its equivalence run
+  did not finish.
 * make lint takes about three minutes a build, most of it in Verilator's
-  elaboration.
+  elaboration. Most of that is fk_rtree_crc, whose XOR masks are computed by
+  constant functions at elaboration (about 90 seconds of Verilator's
+  parameter stage for fk_rtree alone).
 
 * No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
   with writes held back (L3), a full completion ring, pool exhaustion with

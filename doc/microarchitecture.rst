@@ -196,6 +196,33 @@ result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
 
+Command rings
+-------------
+
+fk_cmdq fetches one descriptor at a time for each tenant, round robin over the
+tenants whose SQ holds descriptors and whose CQ has room, and a tenant's next
+fetch waits until its landed descriptor has started. A command takes one of 64
+command ids when it starts, and the id holds the descriptor's ring index and
+user tag until the command's completion write is acknowledged. Completions
+from fk_pgm and from the local checks are queued by id, and each is written by
+one 16-byte AW and W with a single AXI ID, so write responses return in issue
+order and ``CQ_TAIL`` follows them in CQ index order.
+
+The ring logic counts, for each tenant, the commands in flight and the CQ
+slots in use. A slot is taken at the fetch, given a CQ index when the write is
+issued, and returned by software's ``CQ_HEAD`` write, which may run ahead of
+``CQ_TAIL`` up to the last issued index.
+
+A completion write answered with an error sets the tenant's hold flag. From
+then on the tenant's completions are parked: one that reaches the write stage
+is not written, and one whose response arrives after the error (the failed one
+included) keeps its id. A bit per id marks the parked completions, whose result
+(status, hits and anchor) stays in a small RAM by id. When software writes
+``RING_SIZE``, the hold flag clears and the parked ids re-enter the completion
+queue, lowest id first, in cycles that no new completion uses. Fetching stays
+stopped until every parked completion of the tenant has re-entered the queue,
+so the held completions take the first CQ indices of the new ring.
+
 Shared parts
 ------------
 
