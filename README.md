@@ -74,6 +74,8 @@ make lint test elab
 | `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
 | `make synth` | synthesis of the whole large build (outside CI) |
+| `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, per unit (outside CI) |
+| `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench; `make vl-test-top-NAME-BUILD` runs one test on it |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
