@@ -4,8 +4,11 @@
 
 TESTS += test-mutants
 
+# parallel rows; all cores when left empty
+MUTANT_JOBS ?=
+
 test-mutants:
-	$(PYTHON) dv/mutants/run.py --ci --escalate --results $(BUILD_DIR)/mutants/ci_results.txt
+	$(PYTHON) dv/mutants/run.py --ci --escalate $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) --results $(BUILD_DIR)/mutants/ci_results.txt
 
 # one run of a unit testbench inside a mutant's copy, called by run.py with the MUTANT_ settings
 .PHONY: mutant-sim
