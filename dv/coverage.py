@@ -148,6 +148,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ jobs of each build")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run, in seconds")
     parser.add_argument("--benches", help="comma-separated benches (units and top); all when left out")
+    parser.add_argument("--builds", default="large,small", help="comma-separated builds to run")
     args = parser.parse_args()
     os.chdir(ROOT)
     work = (ROOT / args.work).resolve()
@@ -162,6 +163,9 @@ def main():
     if args.benches:
         wanted = args.benches.split(",")
         benches = {name: value for name, value in benches.items() if name in wanted}
+    builds = args.builds.split(",")
+    benches = {name: (lists, c_sources, [r for r in runs if r[0] in builds])
+               for name, (lists, c_sources, runs) in benches.items()}
 
     problems = []
     binaries = {}
