@@ -1055,8 +1055,8 @@ through the ring window, tenant offsets 0x40 to 0x6C. They are not shadowed.
   N. Other values are refused.
 * ``CQ_HEAD`` accepts an index below N that lies from the current
   ``CQ_HEAD`` to the index after the last entry whose write has been issued
-  on the host port (its AW handshake), that is (new - old) mod N is at most
-  (issued - old) mod N. Other values are refused. The accepted range always
+  on the host port (``host_awvalid_o`` has been asserted for it), that is
+  (new - old) mod N is at most (issued - old) mod N. Other values are refused. The accepted range always
   includes ``CQ_TAIL``.
 * ``RING_STATUS.IDLE`` is 1 when no command of the tenant is in flight and
   either ``SQ_HEAD`` equals ``SQ_TAIL`` or ``FAULT`` is 1. A command is in
