@@ -149,19 +149,22 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run, in seconds")
     parser.add_argument("--benches", help="comma-separated benches (units and top); all when left out")
     parser.add_argument("--builds", default="large,small", help="comma-separated builds to run")
+    parser.add_argument("--also", action="append", default=[],
+                        help="a folder of coverage files from other runs to merge as well")
     args = parser.parse_args()
     os.chdir(ROOT)
     work = (ROOT / args.work).resolve()
     (work / "logs").mkdir(parents=True, exist_ok=True)
     (work / "dat").mkdir(parents=True, exist_ok=True)
-    for old in (work / "dat").glob("*.dat"):
-        old.unlink()
+    if args.benches != "none":
+        for old in (work / "dat").glob("*.dat"):
+            old.unlink()
 
     benches = dict(UNIT_BENCHES)
     benches["top"] = ({"large": "dv/top/tb_large.f", "small": "dv/top/tb_small.f"}, "dv/model/fk_model.c",
                       top_runs())
     if args.benches:
-        wanted = args.benches.split(",")
+        wanted = [] if args.benches == "none" else args.benches.split(",")
         benches = {name: value for name, value in benches.items() if name in wanted}
     builds = args.builds.split(",")
     benches = {name: (lists, c_sources, [r for r in runs if r[0] in builds])
@@ -203,6 +206,8 @@ def main():
                 problems.append(f"{label}: {status} ({log})")
 
     dats = sorted(str(p) for p in (work / "dat").glob("*.dat"))
+    for folder in args.also:
+        dats += sorted(str(p) for p in pathlib.Path(folder).glob("*.dat"))
     if not dats:
         print("coverage.py: no coverage file was written", file=sys.stderr)
         return 1
