@@ -106,10 +106,16 @@ def unit_of(path):
     return best or name
 
 
+# arms of if, case and ?: ; Verilator's "block" points are statement blocks, counted as lines
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
 def report(info, out):
+    """Per unit: source lines hit, and branch arms taken by any instance in any run."""
     lines = collections.defaultdict(lambda: [0, 0])
-    branches = collections.defaultdict(lambda: [0, 0])
+    arms = {}
     current = None
+    path = ""
     for line in pathlib.Path(info).read_text().splitlines():
         if line.startswith("SF:"):
             path = line[3:]
@@ -119,9 +125,14 @@ def report(info, out):
             lines[current][1] += 1
             lines[current][0] += count > 0
         elif current and line.startswith("BRDA:"):
-            taken = line[5:].split(",")[3]
-            branches[current][1] += 1
-            branches[current][0] += taken not in ("-", "0")
+            number, _, kind, taken = line[5:].split(",")
+            if kind in BRANCH_KINDS:
+                key = (current, path, number, kind)
+                arms[key] = arms.get(key, False) or taken not in ("-", "0")
+    branches = collections.defaultdict(lambda: [0, 0])
+    for (unit, _, _, _), hit in arms.items():
+        branches[unit][1] += 1
+        branches[unit][0] += hit
     rows = []
     total_l = [0, 0]
     total_b = [0, 0]
