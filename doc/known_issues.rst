@@ -9,8 +9,8 @@ reported there without failing it.
 Features not built
 ------------------
 
-* Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
-  the full mutant set are not yet in CI. The proof in ``formal/`` covers the
+* Line and branch coverage and the SymbiYosys proof at 8 pages and 2 tenants
+  are not yet in CI. The proof in ``formal/`` covers the
   free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
   12. The unbounded attempt did not finish in 25 minutes.
 * Place and route (``make pnr``), the equivalence check of the netlists and
@@ -132,6 +132,29 @@ Tests
   outputs against the model.
 * The small build registers no top-level accuracy, L1, quota or AXI error
   test.
-* The top-level testbench compiles in Verilator, but the C++ build of the
-  small build took 23 minutes and that of the large build did not finish in
-  25, so coverage cannot yet be measured at the top level.
+* The Verilator builds of the top-level testbench (``make vl-top-small``,
+  ``make vl-top-large``) were timed only on the shared machine, under a load
+  average of 35 to 55 on its 8 cores, so the target of about ten minutes on
+  8 cores is not shown. The small build took 38 minutes of wall time, of
+  which 217 seconds were Verilator's own (172 seconds of CPU, 146 of them in
+  elaboration) and the rest the C++ compiles, which were sampled at 835
+  seconds of CPU or more. The large build
+  took 42 minutes of wall time, 925 seconds of it Verilator's own (193
+  seconds of CPU), with compiles sampled at 1,214 seconds of CPU or more.
+  Smoke, decode and ring give the same results in the Verilator builds as in
+  the simulator on both builds, and drafts, prefix, perf, fairness and reset
+  pass in the small Verilator build.
+* ``make coverage`` has not completed a run. Its parts were run instead: the
+  unit tests of the small build other than fk_pgm's (whose coverage build had
+  not finished), the eight top-level tests of the small build and smoke,
+  decode and ring of the large build, each in its Verilator build, merged by
+  ``dv/coverage.py --benches none --also DIR``. They cover 92.3% of the lines
+  (5,214 of 5,651) and 95.5% of the branch arms (3,906 of 4,090). Below 90%
+  of lines are fk_pgm (79.5%, without its unit test) and the RAM wrappers
+  (14.7%), whose macro branch is never built in simulation and is not yet
+  excluded. fk_lru has 72.7% of its branch arms.
+* A top-level test that is not wrapped in its own ``fork``, or a dispatcher
+  that calls many tests from one process, puts all of them into one coroutine
+  of the Verilator build, and the compile of that file then takes most of
+  the build. Three test functions of the small build still exceed 50,000
+  lines of C++ and are compiled without optimization.
