@@ -145,14 +145,19 @@ Tests
   the simulator on both builds, and drafts, prefix, perf, fairness and reset
   pass in the small Verilator build.
 * ``make coverage`` has not completed a run. Its parts were run instead: the
-  unit tests of the small build other than fk_pgm's (whose coverage build had
-  not finished), the eight top-level tests of the small build and smoke,
+  unit tests of the small build other than fk_pgm's, the eight top-level tests of the small build and smoke,
   decode and ring of the large build, each in its Verilator build, merged by
   ``dv/coverage.py --benches none --also DIR``. They cover 92.3% of the lines
   (5,214 of 5,651) and 95.5% of the branch arms (3,906 of 4,090). Below 90%
   of lines are fk_pgm (79.5%, without its unit test) and the RAM wrappers
   (14.7%), whose macro branch is never built in simulation and is not yet
   excluded. fk_lru has 72.7% of its branch arms.
+* The fk_pgm unit bench stops in its Verilator build (seeds 3, 4 and 5 of the
+  small build) on ``unique case ($urandom % 4)`` in the FREE-beside-checks
+  case. Verilator reports several matching items for the value 2, which
+  fits a case expression drawn again for each comparison. The simulator
+  passes the same seeds. Drawing the value into a variable before the case
+  should remove it, which was not tried.
 * A top-level test that is not wrapped in its own ``fork``, or a dispatcher
   that calls many tests from one process, puts all of them into one coroutine
   of the Verilator build, and the compile of that file then takes most of
