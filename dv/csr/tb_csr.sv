@@ -645,8 +645,7 @@ module tb;
       automatic logic [6:0] offset = 7'h40 + 7'(4 * $urandom_range(11, 0));
       automatic logic write = 1'($urandom);
       automatic logic [31:0] value = $urandom;
-      automatic logic read_only = (offset == 7'h58 || offset == 7'h60 || offset == 7'h68 ||
-                                      offset == 7'h6c);
+      automatic logic read_only = offset inside {7'h58, 7'h60, 7'h68, 7'h6c};
       automatic logic refused;
       if (offset == 7'h50 && $urandom_range(1, 0) == 0) value[3:0] = 4'($urandom_range(12, 2));
       refused = write && (read_only || (offset == 7'h50 && (value[3:0] < 2 || value[3:0] > 12)));
