@@ -91,8 +91,9 @@ vl_build = mkdir -p $(dir $(4)) && start=$$(date +%s) && \
     $(MAKE) --no-print-directory -C $(dir $(4)) -f Vtb.mk -f unoptimized.mk -j $(VL_JOBS) \
       OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)); \
   } > $(dir $(4))build.log 2>&1 || { tail -n 30 $(dir $(4))build.log; exit 1; }; \
+  times > $(dir $(4))times.txt; \
   echo "verilator build of $(2): $$(( $$(date +%s) - start )) s wall, CPU (user, system) of the build's" \
-    "processes $$(times | tail -n 1), $$(( $$(grep -c . $(dir $(4))unoptimized.mk) / 2 )) files unoptimized"
+    "processes $$(tail -n 1 $(dir $(4))times.txt), $$(( $$(grep -c . $(dir $(4))unoptimized.mk) / 2 )) files unoptimized"
 
 $(VL_DIR)/top_%_sim/Vtb: $(TOP_SOURCES)
 	$(call vl_build,tb,dv/top/tb_$*.f,dv/model/fk_model.c,$@)
