@@ -135,23 +135,24 @@ Tests
 * The Verilator builds of the top-level testbench (``make vl-top-small``,
   ``make vl-top-large``) were timed only on the shared machine, under a load
   average of 35 to 55 on its 8 cores, so the target of about ten minutes on
-  8 cores is not shown. The small build took 38 minutes of wall time, of
-  which 217 seconds were Verilator's own (172 seconds of CPU, 146 of them in
-  elaboration) and the rest the C++ compiles, which were sampled at 835
-  seconds of CPU or more. The large build
-  took 42 minutes of wall time, 925 seconds of it Verilator's own (193
-  seconds of CPU), with compiles sampled at 1,214 seconds of CPU or more.
-  Smoke, decode and ring give the same results in the Verilator builds as in
-  the simulator on both builds, and drafts, prefix, perf, fairness and reset
-  pass in the small Verilator build.
+  8 cores is not shown. The small build took 38 minutes of wall time (25
+  minutes in a second build at a load average near 40). Verilator itself
+  took 217 seconds of it and 172 seconds of CPU, most of them in
+  elaboration, and the C++ compiles were sampled at 835 seconds of CPU or
+  more. The large build took 42 minutes of wall time, 925 seconds of it in
+  Verilator (193 seconds of CPU), with compiles sampled at 1,214 seconds of
+  CPU or more. Smoke, decode and ring give the same results in the Verilator
+  builds as in the simulator on both builds, and drafts, prefix, perf,
+  fairness and reset pass in the small Verilator build.
 * ``make coverage`` has not completed a run. Its parts were run instead: the
-  unit tests of the small build other than fk_pgm's, the eight top-level tests of the small build and smoke,
-  decode and ring of the large build, each in its Verilator build, merged by
-  ``dv/coverage.py --benches none --also DIR``. They cover 92.3% of the lines
-  (5,214 of 5,651) and 95.5% of the branch arms (3,906 of 4,090). Below 90%
-  of lines are fk_pgm (79.5%, without its unit test) and the RAM wrappers
-  (14.7%), whose macro branch is never built in simulation and is not yet
-  excluded. fk_lru has 72.7% of its branch arms.
+  unit tests of the small build other than fk_pgm's, the eight top-level
+  tests of the small build and smoke, decode and ring of the large build,
+  each in its Verilator build, merged by ``dv/coverage.py --benches none
+  --also DIR``. They cover 92.3% of the lines (5,214 of 5,651) and 95.5% of
+  the branch arms (3,906 of 4,090). Below 90% of lines are fk_pgm (79.5%,
+  without its unit test) and the RAM wrappers (14.7%), whose macro branch is
+  never built in simulation and is not yet excluded. fk_lru has 72.7% of its
+  branch arms.
 * The fk_pgm unit bench stops in its Verilator build (seeds 3, 4 and 5 of the
   small build) on ``unique case ($urandom % 4)`` in the FREE-beside-checks
   case. Verilator reports several matching items for the value 2, which
