@@ -590,9 +590,11 @@ A faulted ring is recovered as follows:
    hold. A held completion does not count as in flight.
 #. Consume the valid entries, up to ``CQ_TAIL``. The descriptors from
    ``SQ_HEAD`` up to ``SQ_TAIL`` were not fetched and have no effect.
-#. Correct ``SQ_BASE`` or ``CQ_BASE`` if they caused the fault, and write
-   ``RING_SIZE``. This clears ``FAULT`` and ``HOLD`` and starts both rings at
-   index 0, with the held completions first. They are written at CQ indices
+#. Correct ``SQ_BASE`` or ``CQ_BASE`` if they caused the fault, clear the
+   phase bits of the CQ as for a new ring, and write ``RING_SIZE``. Entries
+   left from before the fault can carry phase 1, so the CQ must be cleared.
+   The write clears ``FAULT`` and ``HOLD`` and starts both rings at index 0,
+   with the held completions first. They are written at CQ indices
    0 to ``CQ_HELD`` - 1, in any order, and ``CQ_HELD`` counts down as they
    are written.
 #. Submit the descriptors that were not fetched again.
@@ -1075,8 +1077,8 @@ through the ring window, tenant offsets 0x40 to 0x6C. They are not shadowed.
   N. Other values are refused.
 * ``CQ_HEAD`` accepts an index below N that lies from the current
   ``CQ_HEAD`` to the index after the last entry whose write has been issued
-  on the host port (its AW handshake), that is (new - old) mod N is at most
-  (issued - old) mod N. Other values are refused. The accepted range always
+  on the host port (``host_awvalid_o`` has been asserted for it), that is
+  (new - old) mod N is at most (issued - old) mod N. Other values are refused. The accepted range always
   includes ``CQ_TAIL``.
 * ``RING_STATUS.IDLE`` is 1 when no command of the tenant is in flight and
   either ``SQ_HEAD`` equals ``SQ_TAIL`` or ``FAULT`` is 1. A command is in
@@ -1670,9 +1672,9 @@ and a test must accept each of them.
      - Free, apart from the charge rule, which is checked in the order the
        commands start.
    * - packet and command on one sequence
-     - The packet is checked after its header has been accepted and before
-       its result, as `Checks and running commands`_ states, and the check
-       never waits for the command. FORK
+     - The packet is checked against the sequence record after its header
+       has been accepted and before its result, as `Checks and running
+       commands`_ states, and the check never waits for the command. FORK
        (source), FREE, COMMIT and a copying APPEND wait until no job slot
        holds the sequence and none of its writes is outstanding, and they
        also wait for a packet that is accepted while they wait. A DECODE

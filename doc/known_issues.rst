@@ -13,6 +13,8 @@ Features not built
   with one member, so a shared page is fetched once per sequence.
 * Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
   the full mutant set are not yet in CI. The proof in ``formal/`` covers the
+* Line and branch coverage and the SymbiYosys proof at 8 pages and 2 tenants
+  are not yet in CI. The proof in ``formal/`` covers the
   free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
   12. The unbounded attempt did not finish in 25 minutes.
 * Place and route (``make pnr``), the equivalence check of the netlists and
@@ -159,6 +161,13 @@ Weaknesses
   the CQ_HEAD rule then refuses its write.
 * Files over the 600-line guideline: fk_kvdma_wr.sv (692 lines) and
   fk_sched_ingress.sv (612 lines).
+* fk_cmdq: a held completion keeps its command id until software writes
+  ``RING_SIZE``, and the 64 ids are shared by all tenants. A tenant whose
+  ring holds many completions after a completion write error therefore
+  leaves fewer ids for other tenants' commands until it is recovered. The
+  unit test holds six.
+* Files over the 600-line guideline: fk_kvdma.sv, fk_rtree.sv (644 lines of
+  logic).
 * The C model applies commands one at a time, so charges reserved by
   overlapping commands are not modelled, and background eviction in the
   model is instantaneous.
@@ -186,8 +195,15 @@ Tests
 * The mutant runner takes a simulator build error that slang accepts as a
   kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
   run did not finish.
+* Rows m04 and m25 (fk_pgm) left the table, because the command engine's
+  rewrite removed their lines. No row has been drawn to replace them, so the
+  table holds 28 rows.
+* The waiver of m26 as equivalent rests on reasoning; its equivalence run
+  did not finish.
 * make lint takes about three minutes a build, most of it in Verilator's
-  elaboration.
+  elaboration. Most of that is fk_rtree_crc, whose XOR masks are computed by
+  constant functions at elaboration (about 90 seconds of Verilator's
+  parameter stage for fk_rtree alone).
 
 * No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
   with writes held back (L3), a full completion ring, pool exhaustion with
@@ -198,6 +214,35 @@ Tests
   outputs against the model.
 * The small build registers no top-level accuracy, L1, quota or AXI error
   test.
-* The top-level testbench compiles in Verilator, but the C++ build of the
-  small build took 23 minutes and that of the large build did not finish in
-  25, so coverage cannot yet be measured at the top level.
+* The Verilator builds of the top-level testbench (``make vl-top-small``,
+  ``make vl-top-large``) were timed only on the shared machine, under a load
+  average of 35 to 55 on its 8 cores, so the target of about ten minutes on
+  8 cores is not shown. The small build took 38 minutes of wall time (25
+  minutes in a second build at a load average near 40). Verilator itself
+  took 217 seconds of it and 172 seconds of CPU, most of them in
+  elaboration, and the C++ compiles were sampled at 835 seconds of CPU or
+  more. The large build took 42 minutes of wall time, 925 seconds of it in
+  Verilator (193 seconds of CPU), with compiles sampled at 1,214 seconds of
+  CPU or more. Smoke, decode and ring give the same results in the Verilator
+  builds as in the simulator on both builds, and drafts, prefix, perf,
+  fairness and reset pass in the small Verilator build.
+* ``make coverage`` has not completed a run. Its parts were run instead: the
+  unit tests of the small build other than fk_pgm's, the eight top-level
+  tests of the small build and smoke, decode and ring of the large build,
+  each in its Verilator build, merged by ``dv/coverage.py --benches none
+  --also DIR``. They cover 92.3% of the lines (5,214 of 5,651) and 95.5% of
+  the branch arms (3,906 of 4,090). Below 90% of lines are fk_pgm (79.5%,
+  without its unit test) and the RAM wrappers (14.7%), whose macro branch is
+  never built in simulation and is not yet excluded. fk_lru has 72.7% of its
+  branch arms.
+* The fk_pgm unit bench stops in its Verilator build (seeds 3, 4 and 5 of the
+  small build) on ``unique case ($urandom % 4)`` in the FREE-beside-checks
+  case. Verilator reports several matching items for the value 2, which
+  fits a case expression drawn again for each comparison. The simulator
+  passes the same seeds. Drawing the value into a variable before the case
+  should remove it, which was not tried.
+* A top-level test that is not wrapped in its own ``fork``, or a dispatcher
+  that calls many tests from one process, puts all of them into one coroutine
+  of the Verilator build, and the compile of that file then takes most of
+  the build. Three test functions of the small build still exceed 50,000
+  lines of C++ and are compiled without optimization.
