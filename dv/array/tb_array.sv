@@ -53,7 +53,8 @@ module tb;
     ModePacedPair,
     ModeBelowLimit,
     ModeAboveLimit,
-    ModeFarAbove
+    ModeFarAbove,
+    ModeError
   } mode_e;
 
   typedef struct {
@@ -322,6 +323,7 @@ module tb;
       ModeBelowLimit, ModeAboveLimit, ModeFarAbove: return 40;
       ModePaced: return 101;
       ModePacedPair: return rnd(97, 111);
+      ModeError: return 20;
       default: return (rnd(0, 9) == 0) ? 0 : rnd(1, 80);
     endcase
   endfunction
@@ -378,7 +380,7 @@ module tb;
       task_t t;
       t.batch = batch;
       t.page  = p;
-      t.error = (mode == ModeRandom || mode == ModeBatch) && rnd(0, 39) == 0;
+      t.error = mode == ModeError || (mode == ModeRandom || mode == ModeBatch) && rnd(0, 39) == 0;
       for (int m = 0; m < MaxMembers; m++) begin
         int count;
         t.ctx[m] = (m < members) ? ctxs[m] : 0;
@@ -956,6 +958,17 @@ module tb;
     paced_due  = 0;
     paced_page = 0;
     launch(ModePacedPair, 2, batch++);
+    wait_idle();
+
+    // context 0 reused right after its own last merge, so neither its data flag nor its
+    // error flag may outlive the admission that clears it
+    launch(ModeSingle, 1, batch++);
+    wait_idle();
+    launch(ModeEmpty, 1, batch++);
+    wait_idle();
+    launch(ModeError, 1, batch++);
+    wait_idle();
+    launch(ModeSingle, 1, batch++);
     wait_idle();
     $display("tb: directed cases done at cycle %0d", cycle);
 
