@@ -509,6 +509,20 @@ from fk_pgm and from the local checks are queued by id, and each is written by
 one 16-byte AW and W with a single AXI ID, so write responses return in issue
 order and ``CQ_TAIL`` follows them in CQ index order.
 
+Descriptors and token blocks share the host read channel under two AXI IDs,
+with at most four reads of each kind outstanding, and both are 64-byte bursts
+of four beats. ``host_rready_o`` is a register, so it cannot depend on the ID
+of the beat it takes. A descriptor beat is written into the descriptor buffer
+in the cycle it is taken. A token beat is written into the token block
+register that fk_rtree reads, unless that register still holds an earlier
+block or an earlier beat waits, and then it waits in a two-entry skid queue.
+RREADY for the next cycle is low when the queue could be full by then,
+counting every beat taken in the current cycle as a token beat. fk_rtree takes
+every token block at once, so the queue stays empty and RREADY stays high from
+the first clock edge after reset. While the token output is held, RREADY is
+low in every other cycle once one token beat waits and in every cycle once two
+wait, and descriptor beats wait with them until the block is taken.
+
 The ring logic counts, for each tenant, the commands in flight and the CQ
 slots in use. A slot is taken at the fetch, given a CQ index when the write is
 issued, and returned by software's ``CQ_HEAD`` write, which may run ahead of

@@ -55,6 +55,8 @@ module fk_cmdq_rd
   localparam int unsigned DescBeats = DescBytes / (HostDataW / 8);
   localparam logic [HostIdW-1:0] DescId = HostIdW'(0);
   localparam logic [HostIdW-1:0] TokId = HostIdW'(1);
+  localparam int unsigned TokSkidDepth = 2;
+  localparam int unsigned TokSkidCountW = $clog2(TokSkidDepth + 1);
 
   // read addresses, token fetches first
   logic ar_valid_q;
@@ -151,32 +153,88 @@ module fk_cmdq_rd
   logic [1:0] tok_beat_q;
   logic tok_err_q;
   logic tok_out_q;
+  logic r_take;
   logic r_desc;
   logic r_tok;
   logic r_error;
 
-  logic run_q;
+  // rready is a register, so it cannot look at the beat's ID. Token beats
+  // that arrive while the token block before them is still presented wait
+  // in a skid queue, and rready falls before the queue can overflow.
+  typedef struct packed {
+    logic [HostDataW-1:0] data;
+    logic error;
+    logic last;
+  } tok_beat_t;
+
+  logic rready_d;
+  logic rready_q;
+  logic tok_buf_free;
+  logic tok_direct;
+  logic tok_skid_push;
+  logic tok_skid_ready;
+  logic tok_skid_valid;
+  logic tok_skid_pop;
+  tok_beat_t tok_skid_in;
+  tok_beat_t tok_skid_out;
+  logic [TokSkidCountW-1:0] tok_skid_count;
+  logic [TokSkidCountW:0] tok_skid_next;
+  logic tok_write;
+  tok_beat_t tok_beat;
+
+  assign r_take = host_rvalid_i && rready_q;
+  assign r_desc = r_take && (host_rid_i == DescId);
+  assign r_tok = r_take && (host_rid_i == TokId);
+  assign r_error = |host_rresp_i;
+
+  // token beats, straight into the buffer when nothing waits
+  assign tok_buf_free = !tok_out_q || tok_data_ready_i;
+  assign tok_direct = r_tok && !tok_skid_valid && tok_buf_free;
+  assign tok_skid_push = r_tok && !tok_direct;
+  assign tok_skid_pop = tok_skid_valid && tok_buf_free;
+  assign tok_skid_in = '{data: host_rdata_i, error: r_error, last: host_rlast_i};
+
+  fk_fifo #(
+      .Width($bits(tok_beat_t)),
+      .Depth(TokSkidDepth),
+      .AcceptOnPop(1'b0)
+  ) u_tok_skid (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (tok_skid_push),
+      .in_ready_o (tok_skid_ready),
+      .in_data_i  (tok_skid_in),
+      .out_valid_o(tok_skid_valid),
+      .out_ready_i(tok_skid_pop),
+      .out_data_o (tok_skid_out),
+      .count_o    (tok_skid_count)
+  );
+
+  assign tok_write = tok_direct || tok_skid_pop;
+  assign tok_beat = tok_skid_valid ? tok_skid_out : tok_skid_in;
+
+  // any beat taken this cycle counts as a token beat
+  assign tok_skid_next = (TokSkidCountW + 1)'(tok_skid_count) + (TokSkidCountW + 1)'(rready_q) -
+      (TokSkidCountW + 1)'(tok_skid_pop);
+  assign rready_d = 32'(tok_skid_next) < TokSkidDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
+      rready_q <= 1'b0;
     end else begin
-      run_q <= 1'b1;
+      rready_q <= rready_d;
     end
   end
 
-  assign host_rready_o = run_q && !((host_rid_i == TokId) && tok_out_q);
-  assign r_desc = host_rvalid_i && host_rready_o && (host_rid_i == DescId);
-  assign r_tok = host_rvalid_i && host_rready_o && (host_rid_i == TokId);
-  assign r_error = |host_rresp_i;
+  assign host_rready_o = rready_q;
   assign desc_meta_pop = r_desc && host_rlast_i;
-  assign tok_meta_pop = r_tok && host_rlast_i;
-  assign land_valid_o = desc_meta_pop;
-  assign land_error_o = desc_err_q || r_error;
+  assign tok_meta_pop  = tok_write && tok_beat.last;
+  assign land_valid_o  = desc_meta_pop;
+  assign land_error_o  = desc_err_q || r_error;
   assign land_tenant_o = desc_meta[IdxW+:TenantIdxW];
-  assign land_index_o = desc_meta[IdxW-1:0];
-  assign land_desc_o = cmd_desc_t'({host_rdata_i, desc_buf_q});
-  assign tok_error_o = tok_meta_pop && (tok_err_q || r_error);
+  assign land_index_o  = desc_meta[IdxW-1:0];
+  assign land_desc_o   = cmd_desc_t'({host_rdata_i, desc_buf_q});
+  assign tok_error_o   = tok_meta_pop && (tok_err_q || tok_beat.error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,9 +248,9 @@ module fk_cmdq_rd
         desc_beat_q <= host_rlast_i ? '0 : desc_beat_q + 1'b1;
         desc_err_q  <= !host_rlast_i && (desc_err_q || r_error);
       end
-      if (r_tok) begin
-        tok_beat_q <= host_rlast_i ? '0 : tok_beat_q + 1'b1;
-        tok_err_q  <= !host_rlast_i && (tok_err_q || r_error);
+      if (tok_write) begin
+        tok_beat_q <= tok_beat.last ? '0 : tok_beat_q + 1'b1;
+        tok_err_q  <= !tok_beat.last && (tok_err_q || tok_beat.error);
       end
       if (tok_meta_pop) begin
         tok_out_q <= 1'b1;
@@ -206,13 +264,13 @@ module fk_cmdq_rd
     if (r_desc && !host_rlast_i) begin
       desc_buf_q[desc_beat_q] <= host_rdata_i;
     end
-    if (r_tok) begin
-      tok_buf_q[tok_beat_q] <= host_rdata_i;
+    if (tok_write) begin
+      tok_buf_q[tok_beat_q] <= tok_beat.data;
     end
     if (tok_meta_pop) begin
       tok_data_o.lookup <= tok_meta[BlockW+:LookupW];
       tok_data_o.block  <= tok_meta[BlockW-1:0];
-      tok_data_o.error  <= tok_err_q || r_error;
+      tok_data_o.error  <= tok_err_q || tok_beat.error;
     end
   end
 
@@ -223,6 +281,9 @@ module fk_cmdq_rd
   `FK_ASSERT(r_expected, host_rvalid_i |-> (host_rid_i == DescId) || (host_rid_i == TokId))
   `FK_ASSERT(desc_expected, r_desc |-> desc_meta_valid)
   `FK_ASSERT(tok_expected, r_tok |-> tok_meta_valid)
+  `FK_ASSERT(r_beat_kept, r_take |-> r_desc || tok_direct || (tok_skid_push && tok_skid_ready))
+  `FK_ASSERT(tok_in_order, tok_direct |-> !tok_skid_valid)
+  `FK_ASSERT(tok_buf_held, tok_out_q && !tok_data_ready_i |-> !tok_write)
   `FK_ASSERT(ar_held, host_arvalid_o && !host_arready_i |=> host_arvalid_o && $stable(host_araddr_o
                                                                                          ))
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
