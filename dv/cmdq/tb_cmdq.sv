@@ -552,7 +552,72 @@ module tb;
     end
   endtask
 
-  always @(posedge clk) tok_data_ready <= $urandom_range(0, 2) != 0;
+  bit tok_hold = 0;
+
+  always @(posedge clk) tok_data_ready <= !tok_hold && ($urandom_range(0, 2) != 0);
+
+  // beats taken while the token output is held, by ID
+  int held_tok_beats = 0;
+  int held_desc_beats = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && rvalid && rready && tok_data_valid && !tok_data_ready) begin
+      if (rid == HostIdW'(1)) held_tok_beats++;
+      else held_desc_beats++;
+    end
+  end
+
+  // several token fetches in flight, with the output held in windows
+  task automatic token_fetches_held(int count);
+    hbm_data_t exp_q[$];
+    int label_q[$];
+    int received = 0;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          automatic longint unsigned a = 64'h4_0000_0000 + 64 * i;
+          automatic hbm_data_t exp;
+          for (int k = 0; k < 4; k++) begin
+            mem[(a>>4)+k]   = {$urandom(), $urandom(), $urandom(), $urandom()};
+            exp[128*k+:128] = mem[(a>>4)+k];
+          end
+          exp_q.push_back(exp);
+          label_q.push_back(i);
+          @(negedge clk);
+          tok_fetch_valid   = 1'b1;
+          tok_fetch.lookup  = lookup_t'(i);
+          tok_fetch.block   = block_t'(i + 7);
+          tok_fetch.address = a;
+          while (!tok_fetch_ready) @(negedge clk);
+          @(posedge clk);
+        end
+        @(negedge clk);
+        tok_fetch_valid = 1'b0;
+      end
+      while (received < count) begin
+        @(negedge clk);
+        if (tok_data_valid && tok_data_ready) begin
+          if (exp_q.size() == 0) fail("token block before its fetch");
+          else begin
+            automatic int i = label_q.pop_front();
+            automatic hbm_data_t exp = exp_q.pop_front();
+            if (tok_data.lookup != lookup_t'(i) || tok_data.block != block_t'(i + 7))
+              fail($sformatf("held token block %0d: labels", i));
+            if (tok_data.error) fail($sformatf("held token block %0d: error flag", i));
+            if (tok_data.tokens != exp) fail($sformatf("held token block %0d: data", i));
+          end
+          received++;
+        end
+      end
+      while (received < count) begin
+        tok_hold = 1'b1;
+        repeat ($urandom_range(20, 80)) @(posedge clk);
+        tok_hold = 1'b0;
+        repeat ($urandom_range(2, 12)) @(posedge clk);
+      end
+    join
+    tok_hold = 1'b0;
+  endtask
 
   task automatic do_reset();
     rst_n = 1'b0;
@@ -806,6 +871,28 @@ module tb;
       token_fetches(2, 1);
       repeat (3) @(posedge clk);
       if (read_errors != errors_before + 2) fail("token fetch errors not reported");
+    end
+
+    // token output held while token and descriptor beats share R
+    $display("cmdq: token output held under mixed reads");
+    begin
+      automatic int tenants[3] = '{0, 5, NumTenants - 1};
+      held_tok_beats  = 0;
+      held_desc_beats = 0;
+      fork
+        token_fetches_held(24);
+        for (int round = 0; round < 6; round++) begin
+          foreach (tenants[k]) begin
+            for (int i = 0; i < 3; i++) void'(put_desc(tenants[k], OP_OPEN, 90 + 3 * k + i));
+            doorbell(tenants[k]);
+          end
+          wait_all_done(20000);
+        end
+      join
+      if (held_tok_beats == 0) fail("no token beat taken while the token output was held");
+      if (held_desc_beats == 0) fail("no descriptor beat taken while the token output was held");
+      $display("cmdq: %0d token and %0d descriptor beats taken with the token output held",
+               held_tok_beats, held_desc_beats);
     end
 
     // reset in traffic, then traffic again
