@@ -9,7 +9,7 @@ module fk_pgm_formal
     parameter int unsigned NumTenants = 8,
     parameter int unsigned ActiveTenants = 2,
     parameter int unsigned TableBlocks = 8,
-    parameter bit StepWriteErrors = 1'b1,
+    parameter bit HeldReadErrors = 1'b1,
     localparam int unsigned PageIdxW = $clog2(NumPages),
     localparam int unsigned SeqIdxW = (NumSeqs > 1) ? $clog2(NumSeqs) : 1,
     localparam int unsigned ActiveW = (ActiveTenants > 1) ? $clog2(ActiveTenants) : 1,
@@ -52,12 +52,18 @@ module fk_pgm_formal
     input logic                end_abort_i,
     input logic                node_ready_i,
 
+    // parked words of fk_lru's link RAMs above its threshold
+    input logic lru_parked_high_i,
+
     // block-table map port
     input logic                map_ready_i,
     input logic                map_answer_i,
     input logic                map_error_i,
     input logic                map_error_lands_i,
+    input logic                map_error_drop_i,
     input logic [PageIdxW-1:0] map_page_i,
+    input logic                map_write_ack_i,
+    input logic                map_post_ack_i,
 
     // packet checks
     input logic                   check_new_i,
@@ -277,12 +283,16 @@ module fk_pgm_formal
   assign fill_done.page  = page_t'(fill_page_i);
   assign fill_done.error = fill_error_i;
 
-  // block table: in-order answers, a write is seen by every later read once answered
+  // block table: READs and WRITEs answered in order, a WRITE seen by every later read once
+  // answered, a POST never answered and seen from the cycle it is taken
   localparam int unsigned MapDepth = 8;
+  localparam int unsigned WriteCountW = 8;
+  localparam int unsigned WritesInFlight = 32;
+
+  typedef logic [WriteCountW-1:0] write_count_t;
 
   typedef struct packed {
     map_op_e op;
-    logic from_step;
     seq_idx_t seq;
     logic [TableBlockW-1:0] block;
     page_idx_t page;
@@ -290,21 +300,71 @@ module fk_pgm_formal
 
   logic map_req_valid;
   map_req_t map_req;
+  logic map_ready;
   logic map_rsp_valid;
   map_rsp_t map_rsp;
   map_entry_t [MapDepth-1:0] map_queue_q;
   logic [$clog2(MapDepth+1)-1:0] map_count_q;
   logic [NumSeqs-1:0][TableBlocks-1:0] table_valid_q;
   page_idx_t [NumSeqs-1:0][TableBlocks-1:0] table_page_q;
+  logic [NumSeqs-1:0][TableBlocks-1:0] read_error_q;
+  logic map_take;
   logic map_push;
+  logic post_take;
+  seq_idx_t post_seq;
+  logic [TableBlockW-1:0] post_block;
   map_entry_t map_head;
+  logic head_read_error;
+  logic write_lands;
 
-  assign map_push = map_req_valid && map_ready_i;
+  // line-write counts of fk_btc, passed one a cycle and never past the writes issued
+  write_count_t write_issued_q;
+  write_count_t write_acked_q;
+  write_count_t posts_taken_q;
+  write_count_t post_acked_q;
+  write_count_t write_issued;
+  logic write_ack;
+  logic post_ack;
+
+  assign map_ready = map_ready_i &&
+      32'(write_count_t'(write_issued_q - write_acked_q)) < WritesInFlight &&
+      32'(write_count_t'(posts_taken_q - post_acked_q)) < WritesInFlight;
+  assign map_take = map_req_valid && map_ready;
+  assign map_push = map_take && map_req.op != MAP_POST;
+  assign post_take = map_take && map_req.op == MAP_POST;
+  assign post_seq = seq_idx_t'(map_req.seq);
+  assign post_block = TableBlockW'(map_req.block);
   assign map_head = map_queue_q[0];
   assign map_rsp_valid = map_answer_i && map_count_q != '0;
-  assign map_rsp.error = map_error_i && (StepWriteErrors || !map_head.from_step);
+
+  // an entry read with an error fails its later reads until a write replaces it, except those
+  // that find its line dropped and fetched again
+  assign head_read_error = HeldReadErrors && map_head.op == MAP_READ &&
+      read_error_q[map_head.seq][map_head.block] && !map_error_drop_i;
+  assign map_rsp.error = map_error_i || head_read_error;
   assign map_rsp.page = (map_head.op == MAP_READ && table_valid_q[map_head.seq][map_head.block]) ?
       page_t'(table_page_q[map_head.seq][map_head.block]) : page_t'(map_page_i);
+  assign write_lands = map_rsp_valid && map_head.op == MAP_WRITE &&
+      (!map_rsp.error || map_error_lands_i);
+
+  // the WRITE count includes a write in the cycle its answer is seen
+  assign write_issued = write_issued_q + write_count_t'(write_lands);
+  assign write_ack = map_write_ack_i && write_acked_q != write_issued_q;
+  assign post_ack = map_post_ack_i && post_acked_q != posts_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_issued_q <= '0;
+      write_acked_q  <= '0;
+      posts_taken_q  <= '0;
+      post_acked_q   <= '0;
+    end else begin
+      write_issued_q <= write_issued;
+      write_acked_q  <= write_acked_q + write_count_t'(write_ack);
+      posts_taken_q  <= posts_taken_q + write_count_t'(post_take);
+      post_acked_q   <= post_acked_q + write_count_t'(post_ack);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,26 +372,76 @@ module fk_pgm_formal
       map_count_q   <= '0;
       table_valid_q <= '0;
       table_page_q  <= '0;
+      read_error_q  <= '0;
     end else begin
       if (map_rsp_valid) begin
         for (int i = 0; i < MapDepth - 1; i++) begin
           map_queue_q[i] <= map_queue_q[i+1];
         end
-        if (map_head.op == MAP_WRITE && (!map_rsp.error || map_error_lands_i)) begin
+        if (map_head.op == MAP_READ && map_error_i) begin
+          read_error_q[map_head.seq][map_head.block] <= 1'b1;
+        end
+        if (write_lands) begin
           table_valid_q[map_head.seq][map_head.block] <= 1'b1;
           table_page_q[map_head.seq][map_head.block]  <= map_head.page;
+          read_error_q[map_head.seq][map_head.block]  <= 1'b0;
         end
+      end
+      if (post_take) begin
+        table_valid_q[post_seq][post_block] <= 1'b1;
+        table_page_q[post_seq][post_block]  <= page_idx_t'(map_req.page);
+        read_error_q[post_seq][post_block]  <= 1'b0;
       end
       if (map_push) begin
         map_queue_q[map_rsp_valid?map_count_q-1'b1 : map_count_q] <= '{
             op: map_req.op,
-            from_step: dut.step_map_pop,
             seq: seq_idx_t'(map_req.seq),
             block: TableBlockW'(map_req.block),
             page: page_idx_t'(map_req.page)
         };
       end
       map_count_q <= map_count_q + (map_push ? 1'b1 : 1'b0) - (map_rsp_valid ? 1'b1 : 1'b0);
+    end
+  end
+
+  // writes of each sequence that its next completion must wait for
+  logic [NumSeqs-1:0] write_wait_q;
+  write_count_t [NumSeqs-1:0] write_ticket_q;
+  logic [NumSeqs-1:0] post_wait_q;
+  write_count_t [NumSeqs-1:0] post_ticket_q;
+  logic [NumSeqs-1:0] write_waiting;
+  logic [NumSeqs-1:0] post_waiting;
+
+  function automatic logic count_passed(write_count_t acked, write_count_t ticket);
+    write_count_t distance;
+    distance = acked - ticket;
+    return !distance[WriteCountW-1];
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumSeqs; s++) begin
+      write_waiting[s] = write_wait_q[s] && !count_passed(write_acked_q, write_ticket_q[s]);
+      post_waiting[s]  = post_wait_q[s] && !count_passed(post_acked_q, post_ticket_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_wait_q   <= '0;
+      write_ticket_q <= '0;
+      post_wait_q    <= '0;
+      post_ticket_q  <= '0;
+    end else begin
+      write_wait_q <= write_waiting;
+      post_wait_q  <= post_waiting;
+      if (write_lands) begin
+        write_wait_q[map_head.seq]   <= 1'b1;
+        write_ticket_q[map_head.seq] <= write_issued;
+      end
+      if (post_take) begin
+        post_wait_q[post_seq]   <= 1'b1;
+        post_ticket_q[post_seq] <= posts_taken_q + 1'b1;
+      end
     end
   end
 
@@ -382,6 +492,9 @@ module fk_pgm_formal
   logic lru_rsp_valid;
   lru_rsp_t lru_rsp;
   logic lru_empty;
+  logic lru_parked_high;
+  logic page_hold_valid;
+  seq_t page_hold_seq;
   logic fence_valid;
   seq_t fence_seq;
   logic fence_busy_q;
@@ -436,11 +549,15 @@ module fk_pgm_formal
       .lru_rsp_valid_i    (lru_rsp_valid),
       .lru_rsp_i          (lru_rsp),
       .lru_empty_i        (lru_empty),
+      .lru_parked_high_i,
       .map_req_valid_o    (map_req_valid),
-      .map_req_ready_i    (map_ready_i),
+      .map_req_ready_i    (map_ready),
       .map_req_o          (map_req),
       .map_rsp_valid_i    (map_rsp_valid),
       .map_rsp_i          (map_rsp),
+      .map_write_issued_i (write_issued),
+      .map_write_acked_i  (write_acked_q),
+      .map_post_acked_i   (post_acked_q),
       .check_valid_i      (check_valid_q),
       .check_ready_o      (check_ready),
       .check_i            (check_q),
@@ -449,6 +566,8 @@ module fk_pgm_formal
       .fence_valid_o      (fence_valid),
       .fence_seq_o        (fence_seq),
       .fence_busy_i       (fence_busy_q),
+      .page_hold_valid_o  (page_hold_valid),
+      .page_hold_seq_o    (page_hold_seq),
       .fill_done_valid_i  (fill_done_valid),
       .fill_done_i        (fill_done),
       .copy_valid_o       (copy_valid),
@@ -467,11 +586,12 @@ module fk_pgm_formal
   ) u_lru (
       .clk_i,
       .rst_ni,
-      .req_valid_i(lru_req_valid),
-      .req_i      (lru_req),
-      .rsp_valid_o(lru_rsp_valid),
-      .rsp_o      (lru_rsp),
-      .empty_o    (lru_empty)
+      .req_valid_i  (lru_req_valid),
+      .req_i        (lru_req),
+      .rsp_valid_o  (lru_rsp_valid),
+      .rsp_o        (lru_rsp),
+      .empty_o      (lru_empty),
+      .parked_high_o(lru_parked_high)
   );
 
   // page hand-outs and returns
@@ -601,12 +721,25 @@ module fk_pgm_formal
   assign model_in_range = !walk_error &&
       !(reserve_take && 32'(dut.reserve_page) >= NumPages) &&
       !(spare_take && 32'(dut.spare_page) >= NumPages) &&
-      !(map_push && (32'(map_req.seq) >= NumSeqs || 32'(map_req.block) >= TableBlocks ||
-                     (map_req.op == MAP_WRITE && 32'(map_req.page) >= NumPages))) &&
+      !(map_take && (32'(map_req.seq) >= NumSeqs || 32'(map_req.block) >= TableBlocks ||
+                     (map_req.op != MAP_READ && 32'(map_req.page) >= NumPages))) &&
       !(lru_req_valid && 32'(lru_req.page) >= NumPages) &&
       !(cpl_valid && 32'(cpl.id) >= NumSeqs) &&
       !(map_push && map_count_q == MapDepth) &&
       !(map_rsp_valid && map_head.op == MAP_READ && !table_valid_q[map_head.seq][map_head.block]);
+
+  // a posted mapping names a page in use
+  logic post_page_out;
+
+  assign post_page_out = !post_take || out_q[page_idx_t'(map_req.page)];
+
+  // a completion leaves only once the block-table writes of its sequences are acknowledged
+  seq_idx_t cpl_seq;
+  logic cpl_after_writes;
+
+  assign cpl_seq = seq_idx_t'(cpl.id);
+  assign cpl_after_writes = !cpl_valid || (!write_waiting[cpl_seq] && !post_waiting[cpl_seq] &&
+      !(id_fork_q[cpl_seq] && write_waiting[id_seq_dst_q[cpl_seq]]));
 
   // reach of the environment
   logic [NumPages-1:0] freed_q;
@@ -645,6 +778,8 @@ module fk_pgm_formal
       assert (reserve_take_clean);
       assert (spare_take_clean);
       assert (free_push_clean);
+      assert (post_page_out);
+      assert (cpl_after_writes);
       assert (model_in_range);
     end
   end
@@ -666,10 +801,15 @@ module fk_pgm_formal
   `FK_ASSERT(
       freed_record_clean,
       free_push |-> record_we && record_page == free_page && record.rec.refs == '0 && record.rec.pins == '0 && record.rec.children == '0 && !record.rec.tree)
+  `FK_ASSERT(posted_page_in_use, post_take |-> out_q[page_idx_t'(map_req.page)])
+  `FK_ASSERT(
+      completion_after_writes,
+      cpl_valid |-> !write_waiting[cpl_seq] && !post_waiting[cpl_seq] && !(id_fork_q[cpl_seq] && write_waiting[id_seq_dst_q[cpl_seq]]))
   `FK_ASSERT(environment_in_model, 1'b1 |-> model_in_range)
 
   logic unused;
   assign unused = ^{node_cmd, fence_valid, fence_seq, check_rsp_valid, check_rsp, copy,
-                    tenant_usage, tenant_pinned, cpl.status, cpl.hits, cpl.anchor};
+                    tenant_usage, tenant_pinned, cpl.status, cpl.hits, cpl.anchor,
+                    page_hold_valid, page_hold_seq, lru_parked_high};
 
 endmodule

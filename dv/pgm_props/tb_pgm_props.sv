@@ -1,8 +1,8 @@
 module tb;
   import fk_pkg::*;
 
-  // a lookup step's failed block-table write is not repeated, so the full environment fails
-  parameter bit StepWriteErrors = 1'b1;
+  // reads of an entry fail after a read error until a write or post replaces the entry
+  parameter bit HeldReadErrors = 1'b1;
 
   localparam int unsigned NumPages = 8;
   localparam int unsigned NumSeqs = 2;
@@ -40,11 +40,15 @@ module tb;
   logic end_early;
   logic end_abort;
   logic node_ready;
+  logic lru_parked_high;
   logic map_ready;
   logic map_answer;
   logic map_error;
   logic map_error_lands;
+  logic map_error_drop;
   logic [2:0] map_page;
+  logic map_write_ack;
+  logic map_post_ack;
   logic check_new;
   logic [1:0] check_kind;
   logic check_tenant;
@@ -61,10 +65,10 @@ module tb;
   logic copy_error;
 
   fk_pgm_formal #(
-      .NumPages       (NumPages),
-      .NumSeqs        (NumSeqs),
-      .ActiveTenants  (ActiveTenants),
-      .StepWriteErrors(StepWriteErrors)
+      .NumPages      (NumPages),
+      .NumSeqs       (NumSeqs),
+      .ActiveTenants (ActiveTenants),
+      .HeldReadErrors(HeldReadErrors)
   ) harness (
       .clk_i            (clk),
       .reset_request_i  (reset_request),
@@ -94,11 +98,15 @@ module tb;
       .end_early_i      (end_early),
       .end_abort_i      (end_abort),
       .node_ready_i     (node_ready),
+      .lru_parked_high_i(lru_parked_high),
       .map_ready_i      (map_ready),
       .map_answer_i     (map_answer),
       .map_error_i      (map_error),
       .map_error_lands_i(map_error_lands),
+      .map_error_drop_i (map_error_drop),
       .map_page_i       (map_page),
+      .map_write_ack_i  (map_write_ack),
+      .map_post_ack_i   (map_post_ack),
       .check_new_i      (check_new),
       .check_kind_i     (check_kind),
       .check_tenant_i   (check_tenant),
@@ -161,11 +169,15 @@ module tb;
     end_early = chance(24);
     end_abort = chance(2);
     node_ready = !chance(4);
+    lru_parked_high = chance(16);
     map_ready = !chance(4);
     map_answer = chance(2);
     map_error = chance(20);
     map_error_lands = chance(2);
+    map_error_drop = chance(6);
     map_page = 3'($urandom_range(NumPages - 1));
+    map_write_ack = !chance(3);
+    map_post_ack = !chance(3);
     check_new = chance(6);
     check_kind = 2'($urandom_range(2));
     check_tenant = 1'($urandom_range(1));
@@ -190,6 +202,11 @@ module tb;
   int unsigned evictions;
   int unsigned completions;
   int unsigned forks;
+  int unsigned posts;
+  int unsigned held_completions;
+  int unsigned held_read_errors;
+  int unsigned posts_over_errors;
+  int unsigned page_holds;
 
   always @(posedge clk) begin
     if (harness.rst_ni) begin
@@ -201,6 +218,13 @@ module tb;
       completions <= completions + 32'(harness.cpl_valid);
       forks <= forks + 32'(harness.cpl_valid && harness.cpl.status == ST_OK &&
                            harness.dut.u_cmd.cmd_q.opcode == OP_FORK);
+      posts <= posts + 32'(harness.post_take);
+      held_completions <= held_completions +
+          32'(|(harness.dut.u_cmd.cpl_valid_q & harness.dut.u_cmd.cpl_wait_q));
+      held_read_errors <= held_read_errors + 32'(harness.map_rsp_valid && harness.head_read_error);
+      posts_over_errors <= posts_over_errors + 32'(harness.post_take &&
+          harness.read_error_q[harness.post_seq][harness.post_block]);
+      page_holds <= page_holds + 32'(harness.page_hold_valid);
     end
   end
 
@@ -218,6 +242,11 @@ module tb;
     evictions = 0;
     completions = 0;
     forks = 0;
+    posts = 0;
+    held_completions = 0;
+    held_read_errors = 0;
+    posts_over_errors = 0;
+    page_holds = 0;
     choose(1'b1);
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -226,10 +255,17 @@ module tb;
     $display(
         "tb_pgm_props: %0d pages handed out, %0d returned, %0d reused, %0d hits, %0d evictions",
         takes, frees, reuses, hits, evictions);
-    $display("tb_pgm_props: %0d completions, %0d forks", completions, forks);
+    $display("tb_pgm_props: %0d completions, %0d forks, %0d posts, %0d page-hold cycles",
+             completions, forks, posts, page_holds);
+    $display("tb_pgm_props: %0d cycles with a completion held for its writes", held_completions);
+    $display("tb_pgm_props: %0d held read errors, %0d posts onto entries with a read error",
+             held_read_errors, posts_over_errors);
     // a run that never reuses a page, hits a node or evicts does not reach the properties
-    if (reuses == 0 || hits == 0 || evictions == 0 || forks == 0) begin
-      $error("tb_pgm_props: FAIL, the environment did not reach reuse, hits, evictions and forks");
+    if (reuses == 0 || hits == 0 || evictions == 0 || forks == 0 || posts == 0 ||
+        held_completions == 0 || page_holds == 0) begin
+      $error("tb_pgm_props: FAIL, the environment did not reach every case it is meant to");
+    end else if (HeldReadErrors && posts_over_errors == 0) begin
+      $error("tb_pgm_props: FAIL, no post replaced an entry held with a read error");
     end else begin
       $display("tb_pgm_props: reach complete");
     end
