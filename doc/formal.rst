@@ -19,14 +19,19 @@ every page offered is in range.
 Page manager harness
 --------------------
 
-``formal/fk_pgm_formal.sv`` instantiates fk_pgm and fk_lru with 8 pages,
-2 sequences and 8 tenant slots, and drives every other port from an
-environment whose choices are free inputs of the proof. Tenants 0 and 1 are
-configured and send commands and packet checks. The other six have zero quota
-and reserve and send nothing. Eight slots are kept because fk_pgm sums usage
-and reserves over groups of eight tenants. The environment keeps the rules
-that the specification and the microarchitecture description state for the
-neighbouring units, and is looser where the table says so.
+``formal/fk_pgm_formal.sv`` instantiates fk_pgm and fk_lru with 8 pages, 2
+sequences and 8 tenant slots, and drives every other port from an environment
+whose choices are free inputs of the proof. The banked RAM wrapper needs at
+least two rows per bank, which the 8 page records, the 8 LRU links and the two
+charge sets of this configuration do not have, so the harness replaces it by
+``formal/fk_ram_1r1w_banked.sv``. That model has the wrapper's ports and read
+timing, returns the old word when a read meets a write, and never parks a
+write, so its level is always zero. Tenants 0 and 1 are configured and send
+commands and packet checks. The other six have zero quota and reserve and send
+nothing. Eight slots are kept because fk_pgm sums usage and reserves over
+groups of eight tenants. The environment keeps the rules that the specification
+and the microarchitecture description state for the neighbouring units, and is
+looser where the table says so.
 
 ================ ===============================================================
 port             environment
@@ -55,11 +60,24 @@ lookup, step     One walk per sequence, in the order that fk_rtree runs it.
                  OK after its last block, with NO_SPACE after a failed ALLOC,
                  or with MEM_ERROR or ABORTED at any step boundary, and it
                  reports its hits and mapped blocks.
-map              Ready at any cycle. Requests are answered in order at any
-                 later cycle, with or without error. A READ returns the page
-                 last written to the entry. A WRITE takes effect when it is
-                 answered without error, and a failed WRITE may or may not
-                 take effect.
+map              Ready at any cycle while fewer than 32 line writes of either
+                 kind are issued and not passed. READs and WRITEs are
+                 answered in order at any later cycle, with or without
+                 error. A READ returns the page last written to the entry. A
+                 WRITE takes effect when it is answered without error, and a
+                 failed WRITE may or may not take effect. A POST is never
+                 answered and takes effect when it is taken. In
+                 ``test-pgm-props-step-writes`` and in the proof, an entry
+                 whose READ failed fails its later READs, each of which may
+                 instead find the line dropped and read again, until a WRITE
+                 or POST replaces the entry.
+map_count        The WRITE count issued advances with every WRITE that takes
+                 effect, in the cycle of its answer. The two counts passed
+                 advance by at most one a cycle each, at free cycles, and
+                 never pass the WRITEs issued or the POSTs taken.
+lru parked       ``lru_parked_high_i`` is a free choice at every cycle,
+                 because the RAM model never parks a link write.
+page hold        Observed only. Nothing in the harness obeys it.
 check            Any kind, tenant 0 or 1, sequence 0 to 3, position and length
                  0 to 127 and block 0 to 7, held until taken.
 fence            Busy or not at every query.
@@ -106,6 +124,10 @@ spare_page_clean            and no children
 freed_record_clean          a page returns to the free list only as its
                             record is written with no reference, no pin, no
                             child and no tree flag
+posted_page_in_use          a POST maps a page that is handed out
+completion_after_writes     a completion leaves only once every WRITE that
+                            took effect on its sequences (both for FORK) and
+                            every POST of its sequence is passed by its count
 environment_in_model        every request stays inside the environment's
                             pages, sequences and blocks, and no block-table
                             read finds an entry that was never written
@@ -116,34 +138,40 @@ one state. The first four properties tie those states to the counts and to the
 allocator, which together make up page conservation. The three that follow
 state the rule against double allocation, and the next three the rule that a
 page is reused only with no reference, no pin and no child.
+``completion_after_writes`` states the completion rule of the specification
+(Ordering, a command and its block-table writes) in terms of the counts that
+fk_btc reports.
 
 Results
 -------
 
-The times below are wall-clock times on a loaded eight-core machine, with
-Yosys's read_slang and smtbmc on bitwuzla.
+The times below are wall-clock times on a shared eight-core machine, with
+Yosys's read_slang and smtbmc on bitwuzla. The first three rows are runs of
+the harness as it stands. The last row is a run made while every block-table
+write was still answered at the map port, which was not repeated.
 
 =================== ========== ============================== ============
 job                 target     result                         time
 =================== ========== ============================== ============
-fk_pgm_alloc bmc    ``formal`` pass, depth 12                 3 to 4 min
-fk_pgm_formal bmc   ``formal`` pass, depth 22                 8 to 17 min
-fk_pgm_formal cover none       no cover reached in 24 cycles  9 min
+fk_pgm_alloc bmc    ``formal`` pass, depth 12                 7 s
+fk_pgm_formal bmc   ``formal`` pass, depth 22                 6.7 min
+fk_pgm_formal cover none       no cover reached in 24 cycles  2.9 min
 same, depth 32      none       first return at cycle 31       18 min
 =================== ========== ============================== ============
 
 The bounded job checks every property on every trace of up to 22 cycles from
-reset. Its time grows by about half with each added cycle. The cover task looks
-for a page's return to the free list and for the reuse of a returned page, and
-found neither within 24 cycles of reset. A single run of the same task to depth
-32 found the first return 31 cycles after reset and was stopped there, with no
-reuse within 31 cycles. Within the bound the properties are therefore checked
-on the first pages handed out by lookups and commands, on the refills of the
-lookup reserve and the spare page, and on the record and count updates of those
-allocations, but never on a returned or reused page. Returns and reuse are
-checked in simulation only. An unbounded run with abc pdr on the same harness
-was stopped after 40 minutes at frame 20, with no property proved or refuted,
-so the proof stays bounded.
+reset. Its time grows by about half with each added cycle, and under load it
+has taken up to 17 minutes. The cover task looks for a page's return to the
+free list and for the reuse of a returned page, and found neither within 24
+cycles of reset. The run to depth 32 found the first return 31 cycles after
+reset and was stopped there, with no reuse within 31 cycles. Within the bound
+the properties are therefore checked on the first pages handed out by lookups
+and commands, on the refills of the lookup reserve and the spare page, and on
+the record and count updates of those allocations, but never on a returned or
+reused page. Returns and reuse are checked in simulation only. An unbounded run
+with abc pdr, also made before the map port took POSTs, was stopped after 40
+minutes at frame 20, with no property proved or refuted, so the proof stays
+bounded.
 
 Simulation of the properties
 ----------------------------
@@ -151,22 +179,27 @@ Simulation of the properties
 ``dv/pgm_props`` runs the same harness in the simulator for 100,000 cycles a
 seed, with the free inputs drawn at random and resets in mid-traffic. The
 unit's own assertions run too. Each seed must reuse pages, hit tree nodes,
-evict and fork, or it fails. ``make test-pgm-props`` answers every block-table
-write of a lookup step without error. It passes three seeds in about 11
-seconds, and its first seed hands out 1,093 pages, reuses 873, hits 27 nodes
-and evicts 44.
+evict, fork, post block-table entries, hold a completion for its writes and
+raise the page hold, or it fails. ``make test-pgm-props`` fails block-table
+reads one at a time. It passes three seeds in about 6 seconds, and its first
+seed hands out 1,197 pages, reuses 865, hits 56 nodes, evicts 123 and posts
+589 entries.
 
-``make test-pgm-props-step-writes`` also lets those writes fail, and it is
-listed in ``dv/known_failures.txt``. fk_pgm does not repeat a failed
-block-table write of a lookup step, so the entry keeps an older page. Later
-walks of the sequence then release or pin that older page, which may already
-be on the free list, and the page that the lookup mapped is never released.
-``used_page_was_handed_out`` and the unit's own underflow assertions fail.
+``make test-pgm-props-step-writes`` holds a read error on an entry until a
+WRITE or a lookup's POST replaces it, as a line held with a read error does,
+so that the commands and checks that read the entry fail again. Each seed
+must post at least one entry that holds a read error, after which every
+property must still hold and the entry's reads return the posted page. It passes
+two seeds in about 4 seconds, and its first seed answers 846 reads with a
+held error and posts 55 entries onto entries that hold one.
 
 What is left out
 ----------------
 
 * The shipped sizes. The proof runs at 8 pages and 2 sequences only.
+* Parked writes of the banked RAMs. The RAM model never parks a write, so the
+  record pipeline's own parked level is always zero, and only fk_lru's level
+  is driven, as a free choice.
 * The node table's sets and ways, sharing domains and token comparison, which
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.
