@@ -67,8 +67,8 @@ First review
        count of outstanding tasks; ``make test-top-batch-large`` and
        ``-small`` (pass): a batch of four with context lengths 4,096, 2,100,
        100 and 1, a masked row and a batch of two, every result and every
-       page-head fetch count against the model; ``make test-top-batchperf``
-       with weights 1 and 3 and batches of four (shares pass, beat fraction
+       page-head fetch count against the model; ``make test-top-batchperf-large``
+       and ``-small`` with weights 1 and 3 and batches of four (shares pass, beat fraction
        fails, see known issues)
    * - R5
      - APPEND reserves token slots in a private page, FORK shares the page,
@@ -192,8 +192,9 @@ Budgets
      - high
      - Beats are split into K and V halves in separate arrays per lane, each
        with one writer and one reader.
-     - fk_kvdma unit test at full rate (``make test-kvdma``) and ``make test-
-       top-perf-large``; synthesis of fk_kvdma with the macros is not yet run
+     - fk_kvdma unit test at full rate (``make test-kvdma``), ``make test-
+       top-perf-large``, and unit synthesis of fk_kvdma with the macros
+       (``make synth-unit UNIT=fk_kvdma BUILD=large``, met by 6 ps)
    * - B4
      - One hash into 4-way sets with one entry per page leaves about 13% of
        sets full at half load. A 32-block shared prompt is then fully entered

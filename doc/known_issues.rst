@@ -6,243 +6,144 @@ every missed target and every weakness found so far. Each line gives the
 reason. Tests listed in ``dv/known_failures.txt`` run in ``make test`` and are
 reported there without failing it.
 
-Features not built
-------------------
+Features and checks not yet in place
+------------------------------------
 
-* Batches of several queries are not formed. fk_sched issues every page task
-  with one member, so a shared page is fetched once per sequence.
-* Line and branch coverage, the SymbiYosys proof at 8 pages and 2 tenants and
-  the full mutant set are not yet in CI. The proof in ``formal/`` covers the
-* Line and branch coverage and the SymbiYosys proof at 8 pages and 2 tenants
-  are not yet in CI. The proof in ``formal/`` covers the
-  free list and lookup reserve of fk_pgm alone, at 8 pages, bounded at depth
-  12. The unbounded attempt did not finish in 25 minutes.
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
+* Line and branch coverage and the proofs are not in CI. ``make coverage``
+  has not completed a full run. Its parts that were run (the small build's
+  unit tests other than fk_pgm's, eight small top-level tests, and the smoke,
+  decode and ring tests of the large build) gave 92.3% of lines and 95.5% of
+  branch arms, with fk_pgm at 79.5% of lines and the RAM wrappers at 14.7%
+  because their macro branch is not yet excluded. ``make formal`` takes
+  about 7 to 12 minutes on a loaded machine.
+* The proof of the page manager (``make formal``, doc/formal.rst) is bounded
+  at depth 22, and no page returns to the free list before cycle 31, so no
+  double allocation and clean reuse are proved only for first hand-outs.
+  Returns and reuse are checked in simulation (``make test-pgm-props``). An
+  unbounded run (abc pdr) did not finish in 40 minutes, and k-induction was
+  not tried. The proof and its bench use a model of the banked RAM wrapper
+  that never parks a write, because the wrapper does not build with fewer
+  than two rows a bank, so the parked-write hold is not exercised there.
+* The top-level testbench builds in Verilator and gives the same result as
+  the simulator on smoke, decode and ring in both builds, but the ten-minute
+  build target was not shown. On a machine with a load average of 35 to 55
+  the small build took 25 to 38 minutes and the large build 42 minutes.
+* The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
+  because the two rows drawn to replace m04 and m25 (both datapath) were
+  drawn one of each class.
 
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner, units kept as modules)
-  misses the 2.5 ns clock by 214 ps. The best figure, 125 ps, came from the
-  run before, on the RTL before fk_pv's pass accumulators were split, with
-  the same worst path. The first two runs missed by 868 ps and 885 ps, each
-  held back by an fk_pv path that was then pipelined. The failing paths of
-  the last run (at most four of each kind are reported) are:
-
-  =================================================== =======
-  path                                                slack
-  =================================================== =======
-  ``host_rid_i`` to ``host_rready_o`` (fk_cmdq)       -219 ps
-  fk_pgm: ``used_q`` to ``excess_group_q``            -133 ps
-  fk_csr ``active_q`` to fk_pgm's ``excess_group_q``  -132 ps
-  fk_cmdq ``ar_base_q`` to ``host_araddr_o``           -61 ps
-  fk_kvdma write buffer pointer to ``hbm_wr_wstrb_o``  -35 ps
-  ``paddr_i`` to fk_csr's ``prdata_q``                 -10 ps
-  =================================================== =======
-
-  No path of fk_qk, fk_smx or fk_pv is among the four latest register paths,
-  the last of which has -117 ps, so paths of the array between -117 ps and 0
-  are not excluded. The fk_cmdq path runs from an input to an output of the
-  block in one cycle, and the port budgets of half a period on each side
-  leave it almost no time.
-* Unit synthesis of the large build at the slow corner with the RAM macros
-  (``make synth-unit UNIT=... BUILD=large``, half the period budgeted on each
-  side of every port): fk_qk meets 2.5 ns with 34 ps to spare (627,821
-  cells), fk_smx with 2 ps, fk_pv misses by 122 ps on the combinational path
-  from ``prob_valid_i`` to ``vread_o``, and fk_kvdma misses by 106 ps from a
-  page-buffer macro's read register to ``vdata_o``. Both misses run through
-  a port in and out of the unit in one cycle, which the port budgets count
-  twice. fk_pgm meets it with 47 ps and fk_lru with 27 ps. Other units were
-  synthesized only during design, with the RAMs as black boxes, and met by a
-  few picoseconds.
-  side of every port): fk_pv meets 2.5 ns with 6 ps to spare (1,073,637
-  cells) and fk_smx with 2 ps. fk_qk met with 34 ps before the copies of its
-  Q selects were kept and was not run again. fk_kvdma misses by 106 ps from a
-  page-buffer macro's read register to ``vdata_o``, a path through a port
-  that the port budgets count twice.
-* A node step of fk_rtree takes 64 + 32k cycles, with k = max(0,
-  ceil((VERIFY_WAIT - 20) / 32)), because each lookup has fixed slots on a
-  32-cycle wheel. The requirement is two table cycles plus one verify read;
-  the wheel adds up to 62 cycles of alignment to every step. The step time
-  is the same for hits and misses and independent of other tenants.
-* fk_kvdma's unit test measured 86 to 87 percent of read beats carrying K/V
-  in the small build when eight contexts interleave their burst groups,
-  because partly issued tasks hold the twelve page-buffer slots. The
-  top-level performance test, with one context, measured 0.982.
+* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
+  See the README for the figures of the last run. The best figure of an
+  earlier run was -125 ps, on the path from ``host_rid_i`` to
+  ``host_rready_o`` in fk_cmdq, which has since been registered.
+* Unit synthesis of fk_cmdq (large build, ``make synth-unit UNIT=fk_cmdq``)
+  misses 2.5 ns by 66 ps on the combinational path from ``enable_i`` to
+  ``tok_fetch_ready_o``, which the half-period port budgets leave almost no
+  time. fk_kvdma meets it by 6 ps, fk_pv by 6 ps (before its last two
+  changes), fk_pgm by 9 ps, fk_rtree by 14 ps, fk_smx by 2 ps and fk_lru by
+  0 ps. fk_qk was not synthesized alone after its Q select copies were kept.
+* With batches of four (``make test-top-batchperf-large`` and ``-small``) the
+  read ports carry K/V in 0.82 and 0.79 of the cycles, below the 0.90 target.
+  The array runs a shared page once for every member at one token a cycle,
+  so while a batch works on shared blocks the array, not the ports, sets the
+  rate. Of the read beats that are issued, 0.985 carry K/V. The target holds
+  without batches, with one context and with eight contexts from two
+  tenants.
+* ``make test-top-batchfair-large``: with four sequences a tenant on a shared
+  prefix and eight tenants weighted 1 to 8, the weight-1 tenant receives 3.1
+  to 3.2% of the fetched bytes against its weight share of 2.8% (16.5% above
+  its share in the last run), and the beat fraction is 0.894 to 0.899. The
+  fairness test without shared prefixes passes (2.9% large, 1.7% small).
+* ``make test-top-nodestep-large`` and ``-small``: the command path starts the
+  16 lookups of one round over more than one step period, so at most 15 are in
+  flight at once, and at the shortest step period the host read port cannot
+  return 16 token blocks a period (four beats each, at most four token reads
+  outstanding), so lookups fall behind their slots. The per-node cost with 16
+  lookups in flight holds in ``make test-rtree``.
+* ``make test-top-shared1024-large``: with 16 lookups of 240 blocks each in
+  flight, fk_pgm's step-map queue still overflows (``step_map_no_overflow``),
+  lookups that must hit all their blocks stop hitting between blocks 191 and
+  239, and a later lookup never completes. The queue's bound assumes that
+  every posted block-table write is acknowledged within P - 16 cycles.
+* With eight contexts of 64-token jobs the large build reaches 0.762 of read
+  beats carrying K/V (``make test-top-beats64-large``; 0.985 in the small
+  build), because every job holds its array context from admission until its
+  result has left att_out. No target is set for this case.
 
 Weaknesses
 ----------
 
-* fk_kvdma: the write queue in front of the page-buffer banks can overflow if
-  the array keeps reading one bank while read data interleaves adversarially.
-  An assertion fires in that case. It was not seen with in-order readers
-  (peak 11 of 18 entries), but it is a possible data loss.
-* fk_pgm runs one command at a time. The walks of FREE, FORK, PIN and UNPIN
-  keep four block-table requests outstanding (about two cycles a block in
-  ``make test-pgm``), but fk_btc takes its next map request only after it has
-  answered the last one, so at the top level a walk goes at fk_btc's pace,
-  which was not measured. An APPEND still maps one block at a time (five to
-  eight cycles a block), and each copy-on-write waits for its copy.
-* The bound on packet checks was measured only in the unit test
-  (``make test-pgm``: DECODE at most 3 cycles, APPEND and FILL at most 4
-  cycles beyond their block-table read while a 1,024-block FREE runs). No
-  top-level test measures it.
-* A block-table access that keeps failing holds the command that repeats it,
-  and every command behind it, as the specification states.
-* A DECODE accepted while a COMMIT of its sequence rolls back a copied block
-  is checked against the length the COMMIT sets. The COMMIT writes the
-  restored block-table entry before it releases the draft page, but a
-  translation that fk_btc made before that write can still name the draft
-  page after its release.
-* The acquire that finds both candidate charge sets full is tested with
-  those sets forced full in the record pipeline, because the charge-table
-  hash is not controlled by the testbench.
-* The banked single-port RAMs of the page records, the charge sets and the
-  LRU links park a write whose bank is being read, in a buffer of eight
-  entries with no back-pressure. The lookup schedule can put up to 26 step
-  operations into the record pipeline on consecutive cycles, and if their
-  pages all fall into one of the eight record banks, more than eight writes
-  are parked and one is lost, which an assertion reports. Holding back the
-  other sources of the pipeline while the buffer is above a level would
-  bound it, but that needs a change to fk_pgm's arbiter. ``make test-pgm``
-  parked at most 3 writes in one array, and ``make test-ram`` at most 4
-  with a read and a write in every cycle at random addresses.
-* fk_pv's output-sum RAM (16 banks of 8 by 2,048 bits in the large build)
-  maps poorly onto the 64-row macros.
-* fk_qk saturates scores beyond plus or minus 2^23, and the accuracy bound
-  holds only below that.
+* Batches of four form only while at most two tenants are backlogged,
+  batches of two while three or four are, and none with more, so under load
+  from many tenants a shared page is fetched once per query. The limit keeps
+  a context for every backlogged tenant, which the fairness target needs with
+  eight contexts. A batch is formed only from jobs that wait when its leader
+  is admitted.
 * fk_btc translates in order, so a block-table line miss holds every
   translation behind it for a memory latency. The first line of a DECODE is
   read when its header is accepted and each context's lines are read ahead,
-  so a miss is left only for a line evicted before its job was admitted,
-  which takes more than 32 lines in use at once.
-* Batches form only while at most four tenants are backlogged, with two
-  members while three or four are, so under load from more tenants a shared
-  page is fetched once per query. The limit keeps a context for every
-  backlogged tenant, which the fairness target needs with eight contexts.
-* With eight contexts of short jobs (64 tokens) the large build's read ports
-  idle for part of the time, because every job holds its array context from
-  admission until its result has left att_out, several hundred cycles, and
-  eight contexts then cannot cover the ports. No make target measures this
-  case yet.
-* A batch is formed only from jobs that wait when its leader is admitted. A
-  job that arrives later waits until the batch has issued its requests and
-  then runs alone or leads a batch of its own.
-* fk_pgm: a command can end partway with NO_SPACE (charge-table set full, or
-  pages taken by the reserve refill after the start check) and keeps what it
-  had mapped, which breaks the rule that a refused command changes nothing.
-  A map or copy MEM_ERROR during FREE can leak pages. An ACQUIRE that finds
-  the charge table full is answered as a miss.
-* fk_pgm runs one command at a time, block by block (five to eight cycles a
-  block), and each copy-on-write waits for its copy.
-* fk_lru drops an UNLINK of a page popped in the same or the previous cycle,
-  because fk_pgm learns the popped page only from the answer. No test shows
-  that the race is reached.
-* Large two-port RAMs (page records, charge sets, LRU links, free list) tile
-  into hundreds of register-file macros. They should be banked single-port
-  RAMs.
-* fk_pv's output-sum banks in the large build (four banks of 32 by 2,048
-  bits) fill 32 of the 64 rows of their 32 fakeram7_64x256 macros, because
-  the merge and the result reads need three 2,048-bit accesses a cycle.
-* fk_sched translates in order, so the first group of a new job waits on a
-  block-table line miss for about one memory latency. A DECODE packet takes
-  about 40 cycles at ingress because the check precedes the payload.
-* fk_sched rejects a DECODE without append whose position is 16,384 or more
-  with BAD_POSITION, where the specification checks the position of appends
-  only. Where a packet breaks several rules at once, the status can differ
-  from the specification's order when one rule is checked in fk_sched and the
-  other in fk_pgm.
-* fk_cmdq: completions of a tenant whose ring has faulted are dropped. A
-  faulted ring with SQ_HEAD different from SQ_TAIL is let back to idle only
-  by a RING_SIZE write, which the specification does not state. Software that
-  finds entries by the phase bit can see an entry before CQ_TAIL moves, and
-  the CQ_HEAD rule then refuses its write.
+  so a miss is left only for a line evicted before its job was admitted.
+* fk_kvdma lowers RREADY if the array keeps one page-buffer bank busy, and
+  metadata and verify reads on lane 0 then wait too. fk_qk and fk_pv never
+  read that way. The bound of 18 queued beats for alternating readers rests
+  on reasoning and the rotating unit case, not on a proof.
+* The banked single-port RAMs of the page records, the charge sets and the
+  LRU links park conflicting writes in buffers of 24 and 16 entries, and
+  fk_pgm holds its non-step sources while more than two words are parked.
+  The bound of 16 parked words is measured by ``make test-ram`` over random
+  slot sequences at the shortest step period, not proved. The hold also holds
+  the child-count queue (16 entries, no back-pressure), which inserts can fill
+  while a hold lasts.
+* The LRU links use 16 of the 39 bits of each fakeram7_2048x39, because
+  banking needs separate words. The large build's output-sum banks in fk_pv
+  use half the rows of their 32 macros.
+* fk_pgm runs one command at a time. An APPEND maps one block at a time (five
+  to eight cycles a block), a COMMIT holds at most two entries and is not
+  pipelined, and each copy-on-write waits for its copy. A block-table access
+  that keeps failing holds its command and every command behind it, as the
+  specification states.
+* A DECODE accepted while a copying APPEND of its sequence runs waits for the
+  whole copy (460 to 561 cycles in ``make test-top-race-small`` and
+  ``-large``). The top-level race test does not reach a DECODE held by a
+  rolled-back COMMIT, which only the unit tests of fk_pgm and fk_sched reach.
+* Once 32 posted block-table writes are unacknowledged (B responses slower
+  than about two step periods), a POST waiting in fk_btc's completion stage
+  also holds back command WRITEs until the oldest POST is acknowledged.
+* A held completion of a faulted ring keeps its command id until recovery,
+  and the 64 ids are shared by all tenants.
+* A new lookup waits up to one step period for its slot (258 cycles at the
+  reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
+  port taking each header beat when it is offered. The header-write and
+  token-block limits of the exact latency are not tested at their edges, and
+  the verify-read limit was checked at one latency only.
+* The acquire that finds both candidate charge sets full is tested with those
+  sets forced full in the record pipeline, because the testbench does not
+  control the charge-table hash. The pool-edge cases of APPEND,
+  copy-on-write, PREFIX and FORK run in the small build only.
+* The C model applies commands one at a time, so charges reserved by
+  overlapping commands are not modelled. In the random traffic the model
+  follows the engine's background eviction, so eviction out of LRU order
+  shows only as a count difference there (``make test-top-lruorder-large``
+  checks the exact order). Page conservation is asserted every cycle inside
+  fk_pgm, but at the ports the page counts are compared with the model only
+  at quiet points of the random traffic. The large build's random traffic
+  starts eviction by raising the watermarks, and only the small build pins
+  the whole pool (``make test-top-exhaustfull-small``).
 * Files over the 600-line guideline: fk_kvdma_wr.sv (692 lines) and
   fk_sched_ingress.sv (612 lines).
-* fk_cmdq: a held completion keeps its command id until software writes
-  ``RING_SIZE``, and the 64 ids are shared by all tenants. A tenant whose
-  ring holds many completions after a completion write error therefore
-  leaves fewer ids for other tenants' commands until it is recovered. The
-  unit test holds six.
-* Files over the 600-line guideline: fk_kvdma.sv, fk_rtree.sv (644 lines of
-  logic).
-* The C model applies commands one at a time, so charges reserved by
-  overlapping commands are not modelled, and background eviction in the
-  model is instantaneous.
+* ``make lint`` of fk_rtree alone takes about 90 seconds in Verilator, spent
+  in the constant functions of fk_rtree_crc. The fk_pgm unit bench stops in
+  Verilator on ``unique case ($urandom % 4)``.
 
 Tests
 -----
 
-* Mutant m06 (fk_pgm, a bank-1 charge count decremented by two) survives its
-  unit's whole test, so the rows of fk_pgm do not yet run in ``make test``. It
-  needs a unit case where one tenant maps a page twice with its charge pair in
-  bank 1 and then frees both mappings. No row was drawn in fk_smx, fk_lru or
-  fk_btc.
-* Mutant m23 (fk_sched, the cap on a waiting tenant's deficit) survives the
-  single seed of the runner's first stage and is caught only by the directed
-  carry-over case of ``make test-sched``, which the runner reaches when it
-  escalates to the whole target.
-* Mutant m23 (fk_sched, the cap on a waiting tenant's deficit changed)
-  survives its unit's whole test, so the rows of fk_sched do not yet run in
-  ``make test``. It cannot be caught from the specification, which does not
-  state how many quanta a waiting tenant may carry over; the specification
-  must state it first. No row was drawn in fk_smx, fk_lru or fk_btc.
-* Rows m04 and m25 (fk_pgm) left the table, because the command engine's
-  rewrite removed their lines. No row has been drawn to replace them, so the
-  table holds 28 rows.
-* The mutant runner takes a simulator build error that slang accepts as a
-  kill. The waiver of m26 as equivalent rests on reasoning; its equivalence
-  run did not finish.
-* Rows m04 and m25 (fk_pgm) left the table, because the command engine's
-  rewrite removed their lines. No row has been drawn to replace them, so the
-  table holds 28 rows.
-* The waiver of m26 as equivalent rests on reasoning; its equivalence run
-  did not finish.
-* make lint takes about three minutes a build, most of it in Verilator's
-  elaboration. Most of that is fk_rtree_crc, whose XOR masks are computed by
-  constant functions at elaboration (about 90 seconds of Verilator's
-  parameter stage for fk_rtree alone).
-
-* No top-level test yet covers pins with partial unpin (L2), FORK and COMMIT
-  with writes held back (L3), a full completion ring, pool exhaustion with
-  every page pinned, or a reset with lookups in flight. The R2 test cannot
-  ring both doorbells in one cycle (one register port) and does not force a
-  freed page to be reused under another prompt.
-* The performance and fairness tests check only the first one or two
-  outputs against the model.
-* The small build registers no top-level accuracy, L1, quota or AXI error
-  test.
-* The Verilator builds of the top-level testbench (``make vl-top-small``,
-  ``make vl-top-large``) were timed only on the shared machine, under a load
-  average of 35 to 55 on its 8 cores, so the target of about ten minutes on
-  8 cores is not shown. The small build took 38 minutes of wall time (25
-  minutes in a second build at a load average near 40). Verilator itself
-  took 217 seconds of it and 172 seconds of CPU, most of them in
-  elaboration, and the C++ compiles were sampled at 835 seconds of CPU or
-  more. The large build took 42 minutes of wall time, 925 seconds of it in
-  Verilator (193 seconds of CPU), with compiles sampled at 1,214 seconds of
-  CPU or more. Smoke, decode and ring give the same results in the Verilator
-  builds as in the simulator on both builds, and drafts, prefix, perf,
-  fairness and reset pass in the small Verilator build.
-* ``make coverage`` has not completed a run. Its parts were run instead: the
-  unit tests of the small build other than fk_pgm's, the eight top-level
-  tests of the small build and smoke, decode and ring of the large build,
-  each in its Verilator build, merged by ``dv/coverage.py --benches none
-  --also DIR``. They cover 92.3% of the lines (5,214 of 5,651) and 95.5% of
-  the branch arms (3,906 of 4,090). Below 90% of lines are fk_pgm (79.5%,
-  without its unit test) and the RAM wrappers (14.7%), whose macro branch is
-  never built in simulation and is not yet excluded. fk_lru has 72.7% of its
-  branch arms.
-* The fk_pgm unit bench stops in its Verilator build (seeds 3, 4 and 5 of the
-  small build) on ``unique case ($urandom % 4)`` in the FREE-beside-checks
-  case. Verilator reports several matching items for the value 2, which
-  fits a case expression drawn again for each comparison. The simulator
-  passes the same seeds. Drawing the value into a variable before the case
-  should remove it, which was not tried.
-* A top-level test that is not wrapped in its own ``fork``, or a dispatcher
-  that calls many tests from one process, puts all of them into one coroutine
-  of the Verilator build, and the compile of that file then takes most of
-  the build. Three test functions of the small build still exceed 50,000
-  lines of C++ and are compiled without optimization.
+* Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent, with
+  their reasons in the table. The waiver of m26 rests on reasoning, and its
+  equivalence run did not finish.

@@ -89,19 +89,26 @@ it. Targets are those of the requirements.
 
 | result | large | small | target | measured by |
 |---|---|---|---|---|
-| read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.982 | at least 0.90 | `make test-top-perf-large`, `make test-top-perf-small` |
-| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 1.8% | 0.8% | within 3% | `make test-top-fairness-large`, `make test-top-fairness-small` |
+| read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.984 | at least 0.90 | `make test-top-perf-large`, `-small` |
+| the same with eight contexts from two tenants | 0.983 | 0.983 | at least 0.90 | `make test-top-perfmix-large`, `-small` |
+| the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
+| the same with batches of four on a shared prefix | 0.820 | 0.790 | at least 0.90 (missed) | `make test-top-batchperf-large`, `-small` |
+| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.9% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
+| the same with four sequences a tenant on a shared prefix | 16.5% | 1.7% | within 3% (missed in the large build) | `make test-top-batchfair-large`, `-small` |
+| page-head fetches of a batch compared with the model's count, 324 blocks | 0 differ | 0 differ | one fetch a batch | `make test-top-batch-large`, `-small` |
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.270 | 0.270 | at most 1 | `make test-array` |
-| node-table inserts that fail at 50% / 75% load | 0 / 1.5% | 0 / 1.3% | none set | `make test-rtree` |
-| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 44 | 46 and 46 | 46 and 46 | two table cycles plus the verify read (VERIFY_WAIT + 2), hits equal to misses | `make test-rtree` |
-| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 558 and 558 cycles | 538 and 538 cycles | identical | `make test-rtree` |
+| cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
+| read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.762 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
+| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 48 / 10 | 50 and 50 / 48 and 48 | 50 and 50 / 48 and 48 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 48), hits equal to misses | `make test-rtree` |
+| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 602 and 602 | 608 and 608 | identical | `make test-rtree` |
+| the same at the block's ports, nine lookups beside decode traffic | identical, all 56 verify reads at the same cycles | identical, all 56 verify reads at the same cycles | identical | `make test-top-treeiso-large`, `-small` |
+| node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 
-Every test registered in `make test` passes (34 targets, `make test`). The
-performance test runs one context at a time, and the accuracy figure comes
-from the array's unit test; the top-level decode and accuracy tests check
-every output against the bound. Place and route and the equivalence check
-have not yet given a result, and batching of queries is not built: see
-`doc/known_issues.rst`.
+`make test` registers 103 targets. The tests that fail are listed, with their
+reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`, among them the
+two missed targets above. The 30 rows of the mutant table are run by
+`make test-mutants` for the units in `dv/mutants/units_in_ci.txt`. Place and
+route and the equivalence check have not yet given a result.
 
 ### Synthesis
 
