@@ -124,6 +124,10 @@ check             sched to pgm    packet check against the sequence table, sent
                                   a time, never waiting for a command
 fence             pgm to sched    is a sequence held by a job slot or by an
                                   outstanding write; answered the next cycle
+page_hold         pgm to sched,   a COMMIT or copying APPEND runs on the
+                  btc             sequence; the sequence's contexts issue no
+                                  page request and fk_btc translates none of
+                                  its groups until the hold falls
 fill_done         sched to pgm    every write of a FILL is acknowledged; pgm sets
                                   the node's filled bit
 copy              pgm to kvdma    copy H page-head blocks and the header from one
@@ -169,6 +173,12 @@ charge of a copy is reserved only when the page is shared. The check at the
 start then covers every page the command takes. A command takes pages from
 the spare register, which is refilled from the free list, by eviction, or from
 the lookup reserve once the free list and the LRU list are empty.
+
+Lookup misses take their pages from a FIFO of staged free pages, which
+fk_pgm_alloc keeps at ``LOOKUP_RESERVE`` pages or at eight, whichever is
+more, while the free list holds pages. Staged pages above ``LOOKUP_RESERVE``
+still count as free for commands, and a command takes one of them into its
+spare register before it evicts.
 
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and
