@@ -39,9 +39,12 @@ Targets
 -------
 
 * ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
-  See the README for the figures of the last run. The best figure of an
-  earlier run was -125 ps, on the path from ``host_rid_i`` to
-  ``host_rready_o`` in fk_cmdq, which has since been registered.
+  The last run missed it by 300 ps, by the synthesis estimate of the layout,
+  on a carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``).
+  The best figure of the five runs was -125 ps, on the path from
+  ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
+  registered. Earlier runs also named paths in fk_pgm (``used_q`` and
+  fk_csr's ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
 * Unit synthesis of fk_cmdq (large build, ``make synth-unit UNIT=fk_cmdq``)
   misses 2.5 ns by 66 ps on the combinational path from ``enable_i`` to
   ``tok_fetch_ready_o``, which the half-period port budgets leave almost no

@@ -114,28 +114,29 @@ route and the equivalence check have not yet given a result.
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The run of this tree gave
-2,631,384 cells and 476,749 registers and missed the clock by 214 ps. The best
-figure, 125 ps, came from the run before it, whose worst path was the same
-one in fk_cmdq. The first two runs missed by 868 ps (flat) and 885 ps, each
-held back by an fk_pv path that the following change removed. The paths that
-still fail are listed in `doc/known_issues.rst`.
+modules so that each is counted on its own. The last run, of the RTL at
+commit 9490e64, gave 2,697,320 cells and 507,374 registers and missed the
+clock by 300 ps by the synthesis estimate of the layout, on a carry chain in
+fk_pv's merge lanes (`scale_int_q` to `scaled_q`). The best figure of an
+earlier run was -125 ps, whose worst path, from `host_rid_i` to
+`host_rready_o` in fk_cmdq, has since been registered. The remaining paths
+are listed in `doc/known_issues.rst`.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
-| fk_pv | 1,095,571 | 184,440 | 32 fakeram7_64x256 |
-| fk_qk | 612,708 | 77,222 | 7 fakeram7_64x256 |
-| fk_pgm | 323,831 | 64,964 | 1,240 fakeregfile_128x64, 8 fakeram_256x64 |
-| fk_kvdma | 259,117 | 76,228 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
-| fk_cmdq | 98,998 | 21,156 | 6 fakeregfile_64x64 |
-| fk_sched | 64,675 | 11,417 | 10 fakeram7_256x256 |
-| fk_rtree | 63,374 | 11,721 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
-| fk_smx | 50,986 | 16,378 | none |
-| fk_csr | 31,170 | 9,537 | none |
-| fk_btc | 17,517 | 3,463 | 2 fakeram7_64x256 |
-| fk_lru | 13,200 | 223 | 256 fakeregfile_128x64 |
-| fk_top | 237 | 0 | none |
-| total | 2,631,384 | 476,749 | 1,885 |
+| fk_pv | 1,068,481 | 184,594 | 32 fakeram7_64x256 |
+| fk_qk | 611,997 | 77,259 | 7 fakeram7_64x256 |
+| fk_pgm | 345,938 | 77,540 | 144 fakeram7_2048x39, 8 fakeram_256x64, 72 fakeregfile_128x64 |
+| fk_kvdma | 301,745 | 89,494 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
+| fk_cmdq | 111,448 | 22,044 | 6 fakeregfile_64x64 |
+| fk_sched | 75,735 | 13,104 | 10 fakeram7_256x256 |
+| fk_rtree | 62,871 | 11,802 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
+| fk_smx | 50,721 | 16,378 | none |
+| fk_csr | 30,675 | 9,537 | none |
+| fk_btc | 21,791 | 4,051 | 2 fakeram7_64x256 |
+| fk_lru | 15,843 | 1,571 | 64 fakeram7_2048x39 |
+| fk_top | 75 | 0 | none |
+| total | 2,697,320 | 507,374 | 669 |
 
 Cells include the macros. The macro names give their shape as rows by bits
 (fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
@@ -144,5 +145,6 @@ array. fk_pv holds the pass accumulators and their snapshot (two sets of
 its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
 elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
 pages of scores. In fk_pgm most registers are the per-sequence lengths
-(speculative, pinned, committed), in fk_kvdma the write queues in front of each
-lane's page-buffer banks, and in fk_csr the shadow and active settings.
+(speculative, pinned, committed) and the parked-write buffers of the banked
+RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
+and in fk_csr the shadow and active settings.
