@@ -300,6 +300,7 @@ module fk_pgm_cmd
       .seq_committed_i(seq_committed_q[seq_index]),
       .seq_spec_i     (seq_spec_q[seq_index]),
       .seq_pinned_i   (seq_pinned_q[seq_index]),
+      .seq_recorded_i (|seq_entry_valid_q[seq_index]),
       .dst_valid_i    (seq_valid_q[dst_index]),
       .dst_owner_i    (seq_owner_q[dst_index]),
       .dst_spec_i     (seq_spec_q[dst_index]),

@@ -17,6 +17,7 @@ module fk_pgm_decode
     input len_t                      seq_committed_i,
     input len_t                      seq_spec_i,
     input len_t                      seq_pinned_i,
+    input logic                      seq_recorded_i,
     input logic                      dst_valid_i,
     input tenant_t                   dst_owner_i,
     input len_t                      dst_spec_i,
@@ -106,12 +107,13 @@ module fk_pgm_decode
             step_o = DECODE_PROBE;
           end
         end
+        // a speculative APPEND of no tokens can leave a copied block to roll back and no drafts
         OP_COMMIT: begin
           if (!seq_ok) begin
             status_o = ST_BAD_SEQ;
           end else if (cmd_i.count > 32'(seq_spec_i - seq_committed_i)) begin
             status_o = ST_BAD_ARG;
-          end else if (seq_spec_i == seq_committed_i) begin
+          end else if (seq_spec_i == seq_committed_i && !seq_recorded_i) begin
             new_len_o = seq_committed_i;
           end else begin
             new_len_o = seq_committed_i + count_len;
