@@ -1348,6 +1348,22 @@ module tb;
     model_free(1, 6);
     settle();
     compare_state("speculation free");
+
+    // a draft copy of a shared last page with no drafts, which COMMIT(0) rolls back
+    model_open(1, 5);
+    model_open(1, 6);
+    model_append(1, 5, 20, 0);
+    model_fork(1, 5, 6);
+    model_append(1, 5, 0, 1);
+    settle();
+    compare_state("draft copy without drafts");
+    model_commit(1, 5, 0);
+    settle();
+    compare_state("draft copy rolled back");
+    model_free(1, 5);
+    model_free(1, 6);
+    settle();
+    compare_state("draft copy freed");
   endtask
 
   // prefix lookups, fill, hits, eviction and a stale generation (L1)
