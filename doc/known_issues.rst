@@ -115,6 +115,9 @@ Weaknesses
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``). The top-level race test does not reach a DECODE held by a
   rolled-back COMMIT, which only the unit tests of fk_pgm and fk_sched reach.
+  No top-level test issues a speculative APPEND of no tokens into a shared,
+  partly filled last page followed by COMMIT(0), whose rollback only
+  ``make test-pgm`` covers.
 * Once 32 posted block-table writes are unacknowledged (B responses slower
   than about two step periods), a POST waiting in fk_btc's completion stage
   also holds back command WRITEs until the oldest POST is acknowledged.
