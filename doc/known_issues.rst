@@ -141,6 +141,11 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
+* ``make elab`` passes with warnings that reads of arrays whose depth is not
+  a power of two (fk_fifo with 22 entries, fk_kvdma_wq, fk_kvdma_wr's request
+  tables) can index past their end. The indices come from queues that hold
+  only valid entries, and fk_kvdma_wq and fk_kvdma_handoff assert it, but the
+  other reads carry no such assertion.
 * Files over the 600-line guideline: fk_kvdma_wr.sv (692 lines) and
   fk_sched_ingress.sv (612 lines).
 * ``make lint`` of fk_rtree alone takes about 90 seconds in Verilator, spent
