@@ -19,6 +19,7 @@ rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
 rtl/fk_rtree_pkg.sv
+rtl/fk_rtree_crc_pkg.sv
 rtl/fk_rtree_crc.sv
 rtl/fk_rtree_table.sv
 rtl/fk_rtree_hdr.sv

@@ -2,6 +2,7 @@
 
 module fk_rtree_crc
   import fk_pkg::*;
+  import fk_rtree_crc_pkg::*;
 #(
     parameter int unsigned LabelW = 5
 ) (
@@ -17,43 +18,7 @@ module fk_rtree_crc
     output fingerprint_t              fp_o
 );
 
-  localparam fingerprint_t Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam int unsigned HalfW = HbmDataW / 2;
-
-  // bytes in address order, each byte most significant bit first, for the constant masks
-  function automatic fingerprint_t crc_update(fingerprint_t state, logic [HalfW-1:0] bytes);
-    fingerprint_t next;
-    logic feedback;
-    next = state;
-    for (int b = 0; b < HalfW / 8; b++) begin
-      for (int k = 7; k >= 0; k--) begin
-        feedback = next[FpW-1] ^ bytes[8*b+k];
-        next = {next[FpW-2:0], 1'b0} ^ (feedback ? Poly : '0);
-      end
-    end
-    return next;
-  endfunction
-
-  // the CRC is linear, so each output bit is the parity of fixed input bits
-  function automatic logic [HalfW-1:0] data_mask(logic [$clog2(FpW)-1:0] out_bit);
-    logic [HalfW-1:0] mask;
-    fingerprint_t column;
-    for (int i = 0; i < HalfW; i++) begin
-      column  = crc_update('0, HalfW'(1) << i);
-      mask[i] = column[out_bit];
-    end
-    return mask;
-  endfunction
-
-  function automatic fingerprint_t state_mask(logic [$clog2(FpW)-1:0] out_bit);
-    fingerprint_t mask;
-    fingerprint_t column;
-    for (int i = 0; i < FpW; i++) begin
-      column  = crc_update(FpW'(1) << i, '0);
-      mask[i] = column[out_bit];
-    end
-    return mask;
-  endfunction
 
   fingerprint_t low_crc;
   fingerprint_t high_crc;
@@ -96,13 +61,13 @@ module fk_rtree_crc
     end
   end
 
+  // the CRC is linear, so each output bit is the parity of fixed input bits
   for (genvar j = 0; j < FpW; j++) begin : g_parity
-    localparam logic [HalfW-1:0] DataMask = data_mask(j);
-    localparam fingerprint_t StateMask = state_mask(j);
-    assign low_crc[j]  = ^(data_i[HalfW-1:0] & DataMask);
-    assign high_crc[j] = ^(high_bytes_q & DataMask) ^ ^(low_crc_q & StateMask);
+    assign low_crc[j]  = ^(data_i[HalfW-1:0] & CrcDataMask[j]);
+    assign high_crc[j] = ^(high_bytes_q & CrcDataMask[j]) ^ ^(low_crc_q & CrcStateMask[j]);
   end
 
   `FK_ASSERT_KNOWN(valid_known, valid_o)
+  `FK_ASSERT_INIT(table_widths, $bits(CrcDataMask[0]) == HalfW && $bits(CrcStateMask[0]) == FpW)
 
 endmodule
