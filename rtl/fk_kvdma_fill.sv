@@ -70,16 +70,13 @@ module fk_kvdma_fill
   logic [HbmAddrW-8:0] fill_hdr_sum;
   logic [1:0] fill_burst_q;
 
-  always_comb begin
-    fill_ctx_found = 1'b0;
-    fill_ctx_free  = '0;
-    for (int c = NumFillCtx - 1; c >= 0; c--) begin
-      if (!fill_open_q[c]) begin
-        fill_ctx_found = 1'b1;
-        fill_ctx_free  = 2'(c);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(NumFillCtx)
+  ) u_ctx_first (
+      .bits_i (~fill_open_q),
+      .found_o(fill_ctx_found),
+      .index_o(fill_ctx_free)
+  );
 
   always_comb begin
     fill_done = 1'b0;

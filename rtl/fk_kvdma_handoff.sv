@@ -95,27 +95,25 @@ module fk_kvdma_handoff
   // segment pool
   logic [NumSegments-1:0] segment_busy_q;
 
-  always_comb begin
-    handle_found_o = 1'b0;
-    handle_free_o  = '0;
-    for (int h = NumHandles - 1; h >= 0; h--) begin
-      if (!slot_busy_q[h]) begin
-        handle_found_o = 1'b1;
-        handle_free_o  = PbufSlotW'(h);
-      end
-    end
-  end
+  logic [HandleW-1:0] handle_free;
 
-  always_comb begin
-    segment_found_o = 1'b0;
-    segment_free_o  = '0;
-    for (int s = NumSegments - 1; s >= 0; s--) begin
-      if (!segment_busy_q[s]) begin
-        segment_found_o = 1'b1;
-        segment_free_o  = SegmentW'(s);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(NumHandles)
+  ) u_handle_first (
+      .bits_i (~slot_busy_q),
+      .found_o(handle_found_o),
+      .index_o(handle_free)
+  );
+
+  assign handle_free_o = PbufSlotW'(handle_free);
+
+  fk_kvdma_first #(
+      .Width(NumSegments)
+  ) u_segment_first (
+      .bits_i (~segment_busy_q),
+      .found_o(segment_found_o),
+      .index_o(segment_free_o)
+  );
 
   // placed group
   logic [HandleW-1:0] place_index;
@@ -153,21 +151,25 @@ module fk_kvdma_handoff
   logic complete_found;
   pbuf_slot_t complete_slot;
 
+  logic [HandleW-1:0] complete_index;
+
   always_comb begin
     for (int h = 0; h < NumHandles; h++) begin
       slot_complete[h] = slot_busy_q[h] && !slot_handed_q[h] && slot_last_q[h] &&
           slot_scale_done_q[h] && (slot_kcount_q[h] == CountW'(SlotChunks)) &&
           (slot_vcount_q[h] == CountW'(SlotChunks));
     end
-    complete_found = 1'b0;
-    complete_slot  = '0;
-    for (int h = NumHandles - 1; h >= 0; h--) begin
-      if (slot_complete[h]) begin
-        complete_found = 1'b1;
-        complete_slot  = PbufSlotW'(h);
-      end
-    end
   end
+
+  fk_kvdma_first #(
+      .Width(NumHandles)
+  ) u_complete_first (
+      .bits_i (slot_complete),
+      .found_o(complete_found),
+      .index_o(complete_index)
+  );
+
+  assign complete_slot = PbufSlotW'(complete_index);
 
   // slot bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -257,16 +257,13 @@ module fk_kvdma_issue
   logic ovr_req_ready;
   logic ovr_data_valid;
 
-  always_comb begin
-    ovr_found = 1'b0;
-    ovr_free  = '0;
-    for (int i = NumOverrides - 1; i >= 0; i--) begin
-      if (!ovr_busy_q[i]) begin
-        ovr_found = 1'b1;
-        ovr_free  = OverrideW'(i);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(NumOverrides)
+  ) u_ovr_first (
+      .bits_i (~ovr_busy_q),
+      .found_o(ovr_found),
+      .index_o(ovr_free)
+  );
 
   assign t2_override_ok = (ovr_state_q == OVR_READY);
   assign kv_override_buf_o = ovr_sel_q;

@@ -130,16 +130,13 @@ module fk_kvdma_lane
   logic kv_tag_found;
   logic [KvTagW-1:0] kv_tag_free;
 
-  always_comb begin
-    kv_tag_found = 1'b0;
-    kv_tag_free  = '0;
-    for (int i = NumKvTags - 1; i >= 0; i--) begin
-      if (!kv_tag_busy_q[i]) begin
-        kv_tag_found = 1'b1;
-        kv_tag_free  = KvTagW'(i);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(NumKvTags)
+  ) u_kv_tag_first (
+      .bits_i (~kv_tag_busy_q),
+      .found_o(kv_tag_found),
+      .index_o(kv_tag_free)
+  );
 
   // scale tags
   logic [NumScaleTags-1:0] scale_tag_busy_q;
@@ -148,16 +145,13 @@ module fk_kvdma_lane
   logic scale_tag_found;
   logic [ScaleTagW-1:0] scale_tag_free;
 
-  always_comb begin
-    scale_tag_found = 1'b0;
-    scale_tag_free  = '0;
-    for (int i = NumScaleTags - 1; i >= 0; i--) begin
-      if (!scale_tag_busy_q[i]) begin
-        scale_tag_found = 1'b1;
-        scale_tag_free  = ScaleTagW'(i);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(NumScaleTags)
+  ) u_scale_tag_first (
+      .bits_i (~scale_tag_busy_q),
+      .found_o(scale_tag_found),
+      .index_o(scale_tag_free)
+  );
 
   // request queues
   kv_req_t kv_queue_in;

@@ -45,16 +45,13 @@ module fk_kvdma_wq
   logic [1:0] order_valid;
   logic [1:0] order_ready;
 
-  always_comb begin
-    free_found = 1'b0;
-    free_index = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (!used_q[i]) begin
-        free_found = 1'b1;
-        free_index = IndexW'(i);
-      end
-    end
-  end
+  fk_kvdma_first #(
+      .Width(Depth)
+  ) u_free_first (
+      .bits_i (~used_q),
+      .found_o(free_found),
+      .index_o(free_index)
+  );
 
   // storage
   always_ff @(posedge clk_i) begin

@@ -38,6 +38,7 @@ rtl/fk_sched_hint.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv
+rtl/fk_kvdma_first.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_outq.sv
 rtl/fk_kvdma_wq.sv

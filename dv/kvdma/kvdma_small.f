@@ -5,6 +5,7 @@ rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_fifo.sv
 rtl/fk_kvdma_add.sv
+rtl/fk_kvdma_first.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_outq.sv
 rtl/fk_kvdma_wq.sv
