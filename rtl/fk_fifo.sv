@@ -5,7 +5,8 @@ module fk_fifo #(
     parameter  int unsigned Depth       = 4,
     parameter  bit          AcceptOnPop = 1'b1,
     localparam int unsigned PtrW        = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CountW      = $clog2(Depth + 1)
+    localparam int unsigned CountW      = $clog2(Depth + 1),
+    localparam bit          PowerOfTwo  = (Depth & (Depth - 1)) == 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,7 +23,6 @@ module fk_fifo #(
 );
 
   logic [Width-1:0] mem_q[Depth];
-  logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [CountW-1:0] count_q;
   logic full;
@@ -40,15 +40,11 @@ module fk_fifo #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
       wr_ptr_q <= '0;
       count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
-      end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
       end
       count_q <= count_q + CountW'(push) - CountW'(pop);
     end
@@ -61,15 +57,52 @@ module fk_fifo #(
     end
   end
 
+  // Below a power of two the read pointer is one-hot and reads through an AND-OR select,
+  // so no read can pass the end of the storage.
+  if (Depth == 1) begin : g_single_read
+    assign out_data_o = mem_q[0];
+  end else if (PowerOfTwo) begin : g_binary_read
+    logic [PtrW-1:0] rd_ptr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_ptr_q <= '0;
+      end else if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+    end
+
+    assign out_data_o = mem_q[rd_ptr_q];
+  end else begin : g_onehot_read
+    logic [Depth-1:0] rd_onehot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_onehot_q <= Depth'(1);
+      end else if (pop) begin
+        rd_onehot_q <= {rd_onehot_q[Depth-2:0], rd_onehot_q[Depth-1]};
+      end
+    end
+
+    always_comb begin
+      out_data_o = '0;
+      for (int i = 0; i < Depth; i++) begin
+        out_data_o = out_data_o | (mem_q[i] & {Width{rd_onehot_q[i]}});
+      end
+    end
+
+    `FK_ASSERT(read_onehot, $onehot(rd_onehot_q))
+  end
+
   assign in_ready_o  = !full;
   assign out_valid_o = count_q != '0;
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
 
   // users raise valid only when it is taken and ready only when an entry is there
   `FK_ASSERT(no_overflow, in_valid_i |-> push)
   `FK_ASSERT(no_underflow, out_ready_i |-> out_valid_o)
   `FK_ASSERT(count_in_range, 32'(count_q) <= Depth)
+  `FK_ASSERT(write_in_range, push |-> 32'(wr_ptr_q) < Depth)
   `FK_ASSERT_HANDSHAKE(out_handshake, out_valid_o, out_ready_i, out_data_o)
   `FK_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `FK_ASSERT_KNOWN(out_ready_known, out_ready_i)

@@ -132,17 +132,29 @@ module fk_kvdma_handoff
   logic unused_place_page;
   assign unused_place_page = ^place_task_i.page;
 
-  // released slots are taken a cycle later
-  logic free_valid_q;
-  pbuf_slot_t free_slot_q;
+  // Released slots are taken a cycle later, with the handle registered one-hot, so the
+  // groups and segments of the slot are read through AND-OR selects.
+  logic [NumHandles-1:0] free_onehot_q;
+  logic [GroupsPerTask-1:0] free_placed;
+  logic [GroupsPerTask-1:0][SegmentW-1:0] free_segment;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_slot_q  <= '0;
+      free_onehot_q <= '0;
     end else begin
-      free_valid_q <= slot_free_valid_i;
-      free_slot_q  <= slot_free_i;
+      for (int h = 0; h < NumHandles; h++) begin
+        free_onehot_q[h] <= slot_free_valid_i && (handle_index(slot_free_i) == HandleW'(h));
+      end
+    end
+  end
+
+  always_comb begin
+    free_placed  = '0;
+    free_segment = '0;
+    for (int h = 0; h < NumHandles; h++) begin
+      free_placed = free_placed | (slot_placed_q[h] & {GroupsPerTask{free_onehot_q[h]}});
+      free_segment = free_segment |
+          (slot_segment_q[h] & {(GroupsPerTask * SegmentW){free_onehot_q[h]}});
     end
   end
 
@@ -219,12 +231,14 @@ module fk_kvdma_handoff
       end
 
       // a released slot returns its handle and every segment it took
-      if (free_valid_q) begin
-        slot_busy_q[handle_index(free_slot_q)] <= 1'b0;
-        for (int g = 0; g < GroupsPerTask; g++) begin
-          if (slot_placed_q[handle_index(free_slot_q)][g]) begin
-            segment_busy_q[slot_segment_q[handle_index(free_slot_q)][g]] <= 1'b0;
-          end
+      for (int h = 0; h < NumHandles; h++) begin
+        if (free_onehot_q[h]) begin
+          slot_busy_q[h] <= 1'b0;
+        end
+      end
+      for (int g = 0; g < GroupsPerTask; g++) begin
+        if (free_placed[g]) begin
+          segment_busy_q[free_segment[g]] <= 1'b0;
         end
       end
 
@@ -342,6 +356,7 @@ module fk_kvdma_handoff
   `FK_ASSERT(kread_complete, kread_valid_i |-> slot_handed_q[handle_index(kread_i.slot)])
   `FK_ASSERT(vread_complete, vread_valid_i |-> slot_handed_q[handle_index(vread_i.slot)])
   `FK_ASSERT(slot_free_in_range, slot_free_valid_i |-> (32'(slot_free_i) < NumHandles))
+  `FK_ASSERT(free_one_handle, $onehot0(free_onehot_q))
   `FK_ASSERT(kread_in_range, kread_valid_i |-> (32'(kread_i.slot) < NumHandles))
   `FK_ASSERT(vread_in_range, vread_valid_i |-> (32'(vread_i.slot) < NumHandles))
   `FK_ASSERT(ready_in_range, ready_valid |-> (32'(ready_slot) < NumHandles))

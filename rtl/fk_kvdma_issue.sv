@@ -180,6 +180,7 @@ module fk_kvdma_issue
   logic t2_override_needed;
   logic t2_override_ok;
   logic [LaneSelW-1:0] scale_lane_q;
+  logic scale_room;
 
   assign t2_ctx = t2_q.req.members[0].ctx;
   assign t2_first = t2_q.req.first_group;
@@ -189,7 +190,7 @@ module fk_kvdma_issue
   assign t2_segment_ok = t2_error || segment_found_i;
   assign t2_lanes_ok = t2_error || (&kv_room_i);
   assign t2_scale_needed = t2_first && !t2_error && !t2_q.req.scale_from_packet;
-  assign t2_scale_ok = !t2_scale_needed || scale_room_i[scale_lane_q];
+  assign t2_scale_ok = !t2_scale_needed || scale_room;
   // the buffer is held only while the bursts holding the appended token are in flight
   assign t2_override_needed = t2_q.req.append && !t2_error &&
       ((NumLanes > 1) || (t2_q.req.group == t2_q.req.append_token[TokW-1:TokW-2]));
@@ -217,6 +218,13 @@ module fk_kvdma_issue
     end else if (t2_move && t2_scale_needed) begin
       scale_lane_q <= (32'(scale_lane_q) == NumLanes - 1) ? '0 : scale_lane_q + 1'b1;
     end
+  end
+
+  // a single lane has no lane index to read by
+  if (NumLanes > 1) begin : g_scale_room
+    assign scale_room = scale_room_i[scale_lane_q];
+  end else begin : g_scale_room_single
+    assign scale_room = scale_room_i[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
