@@ -553,7 +553,8 @@ Shared parts
 
 ``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
-taken while full in the cycle of a pop. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
+taken while full in the cycle of a pop. Where ``Depth`` is not a power of two,
+the read pointer is one-hot, so no read can pass the last entry. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
 ``fk_ram_1r1w_banked`` (see `Page manager RAMs`_) wrap every RAM. All three
 have a read latency of one cycle and keep their read data until the next read.
 In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
@@ -730,3 +731,67 @@ even entries (bank 0) for 400 cycles of every pass while the data arrives in
 the same runs. RREADY then falls, and every landed word is compared with the
 memory model. When RREADY is low, metadata and verify reads on lane 0 wait as
 well, which the readers of the array never cause.
+
+Write port
+----------
+
+fk_kvdma drives the HBM write port for five sources. Each source holds its
+next request and the beat it offers, and ``fk_kvdma_mover`` grants one burst
+at a time, round robin from the source after the one last granted. The AXI ID
+of a burst is the source number times eight plus an index of the source's
+own, and a B response is returned to the source that its ID names. The mover
+registers the AW, passes the W beats through a two-entry queue, and grants
+again once the AW has been accepted and the last beat has entered the queue.
+
+================= ====== ======= ================================ ================
+source            number index   bursts                           answered by
+================= ====== ======= ================================ ================
+append            0      context one beat for each chunk (large    ``wr_done``
+                                 build) or one 4-beat burst
+                                 (small build), then the scale
+                                 beat if the token carries scales
+FILL              1      context 16-beat bursts of the packet,    ``wr_done``
+                                 and its scale beat
+header            2      0       one beat with byte strobes       ``hdr_wr_rsp``
+block-table line  3      0       one beat with byte strobes       ``line_wr_rsp``
+copy              4      0       16-beat bursts of the page, then ``copy_done``
+                                 the 2-beat header
+================= ====== ======= ================================ ================
+
+================ ==============================================================
+module           contents
+================ ==============================================================
+fk_kvdma_wr      the sources and the mover, ``wr_done`` and the write-error
+                 pulse
+fk_kvdma_mover   round robin over the request table, AW register, W queue,
+                 routing of B responses
+fk_kvdma_append  two append contexts
+fk_kvdma_fill    four FILL contexts
+fk_kvdma_meta    one single-beat metadata writer with its tag queue, built
+                 once for headers and once for block-table lines
+fk_kvdma_copy    page copies through a one-burst buffer
+================ ==============================================================
+
+An append context forms the page-head block and adds the K/V and header bases
+in four cycles, then reads the token's four beats from the job slot over
+``qbuf_rd``, one context at a time and in order. In the large build chunk c
+is written to sub-block c at the token's place, and in the small build the
+four chunks are one burst. A token that carries scales also writes the K and
+V scale of its head into beat 1 of the header, with a strobe on bytes 4h to
+4h+3. The context reports ``wr_done`` once every one of its writes has its B
+response, with the error flag set if any response was an error.
+
+A FILL beat that is a scale beat, or the first beat of a page-head block,
+opens one of four FILL contexts, and the beats are passed through a burst at a
+time. The context reports ``wr_done`` when the last burst of its block has
+been issued and every burst has its B response.
+
+A header or block-table write waits in a register until its beat is taken,
+and its tag waits in a four-entry queue for the B response. Responses of one
+source come back in order, because each of these sources has a single ID.
+
+The mover asserts that a request and its fields are held until granted, that
+at most one source is granted and one owns the burst, that a beat is taken
+only from the owner while it offers one, and that the owner holds its beat
+until it is taken. Every B response with an error also raises the write-error
+pulse that fk_csr counts.
