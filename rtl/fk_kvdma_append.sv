@@ -90,6 +90,8 @@ module fk_kvdma_append
   assign qbuf_valid_o = (app_state_q[app_load_q] == APP_LOAD) && (app_req_beat_q < 3'd4);
   assign qbuf_o = '{slot: app_q[app_load_q].slot, beat: 5'(app_req_beat_q)};
 
+  // The K/V base is 4 KB aligned and the header base 128 bytes aligned, so offsets below
+  // that are joined, not added. Additions to a base take two cycles (fk_kvdma_add).
   for (genvar c = 0; c < NumAppendCtx; c++) begin : g_app_add
     fk_kvdma_block u_block (
         .clk_i,
