@@ -19,6 +19,7 @@ rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
 rtl/fk_rtree_pkg.sv
+rtl/fk_rtree_crc_pkg.sv
 rtl/fk_rtree_crc.sv
 rtl/fk_rtree_table.sv
 rtl/fk_rtree_hdr.sv
@@ -36,6 +37,7 @@ rtl/fk_sched_hint.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv
+rtl/fk_kvdma_first.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_outq.sv
 rtl/fk_kvdma_wq.sv
@@ -45,6 +47,9 @@ rtl/fk_kvdma_fill.sv
 rtl/fk_kvdma_lane.sv
 rtl/fk_kvdma_issue.sv
 rtl/fk_kvdma_handoff.sv
+rtl/fk_kvdma_mover.sv
+rtl/fk_kvdma_append.sv
+rtl/fk_kvdma_meta.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 rtl/fk_qk_add.sv
