@@ -370,7 +370,7 @@ node step is placed a fixed number of cycles before the slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
 cycles, and no lookup waits on another.
 
-==================================== ========================
+==================================== ======================================
 part of the node step of slot c      cycle, from the slot's table read t
 ==================================== ======================================
 table read of both candidate sets    t
@@ -506,7 +506,7 @@ large 32 by 2,048 bits fakeram7_64x256 (32 rows of   32
                        64 used)
 small 128 by 512 bits  fakeram7_128x64              32
 ===== ================ ============================ =======
-=======
+
 Command rings
 -------------
 
