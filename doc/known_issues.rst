@@ -141,16 +141,22 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* ``make elab`` passes with warnings that reads of arrays whose depth is not
-  a power of two (fk_fifo with 22 entries, fk_kvdma_wq, fk_kvdma_wr's request
-  tables) can index past their end. The indices come from queues that hold
-  only valid entries, and fk_kvdma_wq and fk_kvdma_handoff assert it, but the
-  other reads carry no such assertion.
-* Files over the 600-line guideline: fk_kvdma_wr.sv (692 lines) and
-  fk_sched_ingress.sv (612 lines).
-* ``make lint`` of fk_rtree alone takes about 90 seconds in Verilator, spent
-  in the constant functions of fk_rtree_crc. The fk_pgm unit bench stops in
-  Verilator on ``unique case ($urandom % 4)``.
+* ``make elab`` passes with nine warnings in each build that reads of arrays
+  whose depth is not a power of two can index past their end. Every one of
+  these reads is asserted in the module that reads it. Six are in
+  fk_kvdma_handoff (the slot tables, indexed by a binary handle from the
+  ready queue or by the slot of the array's page-buffer request), where a
+  one-hot index would take 40 x 40 bits and a default value would add a gate
+  on the slot output or the page-buffer address path. Three are in
+  fk_kvdma_wq (the entry tables, indexed by a binary entry number from the
+  per-bank order queues), where one-hot entries would add about 750 flops in
+  each of eight queues of the large build.
+* rtl/fk_pgm_cmd.sv has 1,045 lines, about 770 of them logic (lines that are
+  not blank, comments, declarations or assertions), past the 600-line
+  guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
+  lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
+  the write port, because the write sources have no interface struct.
+* The fk_pgm unit bench stops in Verilator on ``unique case ($urandom % 4)``.
 
 Tests
 -----
