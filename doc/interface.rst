@@ -534,6 +534,14 @@ up to the tail, and ``SQ_HEAD`` advances once a descriptor has been read, so
 the slots before ``SQ_HEAD`` may be reused. The SQ is empty when the two
 indices are equal, so it holds at most N - 1 descriptors.
 
+Descriptors are read ahead of their start. Each tenant has up to four
+descriptors being read or waiting to start, and the tenants whose rings have
+work take turns for the next read. A descriptor is read with one burst of two
+beats, its bytes 0 to 31, because bytes 32 to 63 are reserved. A descriptor
+counts as a command in flight from its read, so it takes its completion space
+when the read is issued. The waiting descriptors of different tenants start
+in any order, one tenant's in ring order.
+
 The engine writes each completion at the next free CQ index and advances
 ``CQ_TAIL`` once the write has been acknowledged. A completion write starts
 only after the command's block-table writes have been acknowledged (see
@@ -566,7 +574,10 @@ tenant's ring fetches no descriptor until ``RING_SIZE`` is written. Every
 command whose descriptor was fetched before the fault still runs to its end,
 so every command either has not been fetched or gets exactly one completion
 entry. The descriptor whose read failed was not fetched, and ``SQ_HEAD``
-stays at its index.
+stays at its index. Reads of later descriptors of the tenant that are
+outstanding at the fault are discarded when their data returns, and those
+descriptors count as not fetched. Only the first failed read counts as the
+ring fault.
 
 After a descriptor read error the completion ring works as usual. After a
 completion write error the tenant's completions are held instead:
@@ -1452,8 +1463,9 @@ All lookups follow one step period of P = ``VERIFY_WAIT`` + 2 cycles, where a
 end of reset. Each of the 16 lookup slots owns fixed cycles in every period:
 one node-table read, one node-table write, one verify read and two node steps
 on the page records. A lookup keeps its slot from its first node step to its
-completion and advances exactly one block per period, so every block costs P
-cycles whether it hits or misses. The other users of the node table and of the
+completion and advances one block per period while its token blocks and
+verify data arrive in time, so every block costs P cycles whether it hits or
+misses. The other users of the node table and of the
 page records (node removal, filled bits, commands and eviction) take only the
 cycles that active lookups do not own.
 
@@ -1481,13 +1493,15 @@ parts:
    acknowledged.
 
 The lookup's completion is therefore returned to the command path exactly
-S + (B + 1) x P cycles after the lookup is started. A PREFIX stopped by an
-error or by teardown completes at the end of the period that follows its last
-node step. S depends only on the cycle at which the lookup starts, on the slot
-it takes and on the host memory latency of block 0. It does not depend on
-tree contents, on the hits and misses of other lookups, on decode traffic or
-on eviction. Two lookups that start in the same cycle in the same slot and
-differ only in B complete exactly (B2 - B1) x P cycles apart. At the top
+S + (B + 1) x P cycles after the lookup is started, while no step is delayed
+(see `Token blocks`_). A PREFIX stopped by an error or by teardown completes
+at the end of the period that follows its last node step. S depends only on
+the cycle at which the lookup starts, on the slot it takes and on the cycle
+at which the last beat of block 0's token block is accepted on the host port.
+It does not depend on tree contents, on the hits and misses of other lookups,
+on decode traffic or on eviction. Two lookups that start in the same cycle in
+the same slot and differ only in B complete exactly (B2 - B1) x P cycles
+apart. At the top
 level, the command path adds its own cycles before the lookup starts and
 after it completes, and it writes the completion only once the lookup's
 block-table entry writes are acknowledged (see `Ordering`_).
@@ -1504,26 +1518,86 @@ header token beat write     B response within P - 16 cycles after the end of
                             the node step that allocated the page
 block-table entry write     B response within P - 16 cycles after the end of
                             the node step that mapped the block
-token block of block b + 2  fetched when the node step of block b ends, and
-                            returned by host memory early enough to be
-                            fingerprinted within one period
+token block                 last beat accepted on the host port by the
+                            deadline given under `Token blocks`_
 =========================== ==================================================
 
-Every lookup in flight needs one token block from host memory in each period.
-A token block is four beats of the host read port, and the engine keeps at
-most four token-block reads outstanding, so the last limit holds only when
-the period covers four beats and a quarter of a host read latency for each
-lookup in flight. A shorter period does not feed 16 lookups: at P = 44 with a
-host read latency of 20 cycles they fall behind their slots
-(``make test-top-nodestep-large``). The engine writes the block-table entries
-of a lookup without reading their lines from HBM, so a failed line read never
-loses one of them.
+The engine writes the block-table entries of a lookup without reading their
+lines from HBM, so a failed line read never loses one of them.
 
 When a verify read's data is late, its step waits for the same point of the
 next period, and the lookup continues one period later in its own slot.
 A change of ``VERIFY_WAIT`` takes effect at the next period boundary. Every
 node step lasts as long as the period in which it starts, so a lookup in
 flight across the change has steps of both lengths.
+
+A lookup is in flight from the cycle in which the command path hands its
+PREFIX to the radix tree, 4 cycles before the read of its block 0 token
+block is presented on the host port when no other token-block read waits,
+until its completion. All 16 lookups can be in flight at once. The first node
+step of each waits for its own slot (the start wait S), so lookups that start
+close together need not have their first steps in the same period.
+
+Token blocks
+^^^^^^^^^^^^
+
+A lookup reads the token block of every block of its prompt from host memory,
+whether the block hits or misses, with one burst of four beats (64 bytes).
+It issues the reads of blocks 0 and 1 when it is started, and the read of
+block b + 2 when the node step of block b ends, so it has at most two
+token-block reads outstanding. Token-block reads go ahead of descriptor reads
+on the host read address channel, and the engine takes up to 16 token-block
+reads outstanding, so the bandwidth of the host read port, not its latency,
+limits the lookups.
+
+The node step of block b begins with its table read, 6 cycles before its
+verify read is presented on the HBM read port. Let T(b) be that cycle. The
+read of the token block of block b + 2 is presented on the host port at
+T(b + 1) + 3, or later while other token-block reads wait ahead of it, while
+``host_arready_i`` is low, or while the header token beat of a miss in block b
+still waits for the HBM write port.
+
+The node step of block b begins at the first table read of the lookup's slot
+that comes at least 4 cycles after the last beat of block b's token block has
+been accepted on the host port and, for b above 0, at least one period after
+T(b - 1). A lookup therefore keeps its period exactly while the last beat of
+the token block of every block b + 2 is accepted by T(b + 1) + P - 4, that is
+within P - 7 cycles of a read issued at T(b + 1) + 3. A token block accepted
+later is late, and the step of its block, with every later step of the
+lookup, begins one period later or, if the block arrives later still, as
+many whole periods later as its arrival needs. The lookup keeps its slot
+throughout. The latency of a lookup of B blocks is then S + (B + 1 + D) x P,
+where D is the number of periods by which its steps were delayed by late
+token blocks and late verify reads.
+
+With L lookups in flight the host port returns 4 L token-block beats a
+period, beside 2 beats for every descriptor read. It returns at most one beat
+a cycle, so the deadline can be met for every lookup only while 4 L + 2 D_r
+is at most P, where D_r is the number of descriptor reads whose data returns
+in that period. This is necessary but not sufficient, because the reads must
+also return early enough. A host memory that returns each read in request
+order, one beat a cycle, with its last beat accepted R cycles after the read
+is issued when nothing waits ahead of it, meets every deadline for L lookups
+in adjacent slots with no descriptor reads while R + 2 L + 5 is at most P. At
+P = 48 and R = 24 (a host read latency of 20 cycles) that is 9 lookups.
+Sixteen lookups at one node a period need 64 beats a period, which the port
+cannot carry at P = 48, so some of their token blocks are late at that
+period, whatever the latency.
+
+A late token block delays its own lookup only, by whole periods, and leaves
+the lookup's slot and schedule otherwise unchanged. Every lookup reads one
+token block for each of its blocks, whether it hits or misses, at the ends of
+node steps that follow the fixed schedule. The token-block traffic on the host
+port therefore depends on the number, lengths and start cycles of the
+lookups, on the descriptor reads and on host memory, and not on the contents
+of the tree, so a tenant's D, like its S, does not depend on other tenants'
+tree contents. Two exceptions hold only while the port is short of
+bandwidth: a lookup that ends early (an error, such as NO_SPACE, or teardown)
+stops its token-block reads, and a header write that the HBM write port has
+not accepted when its lookup's next token-block read is due delays that read.
+Either can move the late periods of other lookups. While the condition above
+holds for every read, no token block is late, D counts late verify reads
+only, and the latency is exact.
 
 Decode and scheduling
 ---------------------
