@@ -71,21 +71,20 @@ module fk_rtree_mem
   lookup_t fetch_ctx;
   lookup_t fetch_last_q;
 
-  always_comb begin
-    lookup_t candidate;
-    logic found;
-    fetch_ctx = '0;
-    found = 1'b0;
-    for (int i = 1; i <= NumLookups; i++) begin
-      candidate = fetch_last_q + lookup_t'(i);
-      if (fetch_req_i[candidate] && !found) begin
-        fetch_ctx = candidate;
-        found = 1'b1;
-      end
-    end
-  end
+  logic fetch_any;
 
-  assign fetch_load_o = (|fetch_req_i) && (!fetch_valid_q || tok_fetch_ready_i);
+  fk_rr_pick #(
+      .Width(NumLookups)
+  ) u_fetch_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(fetch_req_i),
+      .last_i   (fetch_last_q),
+      .valid_o  (fetch_any),
+      .pick_o   (fetch_ctx)
+  );
+
+  assign fetch_load_o = fetch_any && (!fetch_valid_q || tok_fetch_ready_i);
   assign fetch_ctx_o  = fetch_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
