@@ -75,13 +75,13 @@ module fk_cmdq
   localparam int unsigned IdxW = 12;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
-  localparam int unsigned UsedW = IdxW + 1;
   localparam int unsigned BaseW = HostAddrW - 6;
   localparam int unsigned NumIds = 2 ** CmdIdW;
   localparam int unsigned OutstandingW = 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
 
   typedef logic [IdxW-1:0] idx_t;
-  typedef logic [UsedW-1:0] used_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [SeqIdxW-1:0] seq_idx_t;
 
@@ -113,21 +113,16 @@ module fk_cmdq
     tenant_idx_t tenant;
   } b_meta_t;
 
-  function automatic idx_t ring_mask(logic [3:0] size_log2);
-    return ~(idx_t'('1) << size_log2);
-  endfunction
-
   // ring registers and counters
   logic [NumTenants-1:0][BaseW-1:0] sq_base_q;
   logic [NumTenants-1:0][BaseW-1:0] cq_base_q;
-  logic [NumTenants-1:0][3:0] size_q;
-  idx_t [NumTenants-1:0] sq_tail_q;
-  idx_t [NumTenants-1:0] sq_head_q;
   idx_t [NumTenants-1:0] cq_alloc_q;
   logic [NumTenants-1:0] phase_q;
   logic [NumTenants-1:0] fault_q;
-  used_t [NumTenants-1:0] used_q;
-  logic [NumTenants-1:0] fetching_q;
+  logic [NumTenants-1:0] can_fetch;
+  idx_t [NumTenants-1:0] fetch_index;
+  logic [NumTenants-1:0][QueueW-1:0] land_slot;
+  logic [NumTenants-1:0][QueueW-1:0] start_slot;
   logic [NumTenants-1:0] pending_q;
   logic [NumTenants-1:0] blocked_q;
   logic [NumTenants-1:0] hold_q;
@@ -137,6 +132,7 @@ module fk_cmdq
   tenant_idx_t fetch_tenant;
   logic land_ok;
   logic land_fault;
+  logic land_drop;
   tenant_idx_t land_tenant;
   logic cpl_hold;
   logic replay_push;
@@ -165,6 +161,7 @@ module fk_cmdq
       .fetch_tenant_i (fetch_tenant),
       .land_ok_i      (land_ok),
       .land_fault_i   (land_fault),
+      .land_drop_i    (land_drop),
       .land_tenant_i  (land_tenant),
       .disp_done_i    (disp_done),
       .disp_tenant_i  (disp_tenant_q),
@@ -178,43 +175,35 @@ module fk_cmdq
       .b_tenant_i     (b_tenant),
       .sq_base_o      (sq_base_q),
       .cq_base_o      (cq_base_q),
-      .size_o         (size_q),
-      .sq_tail_o      (sq_tail_q),
-      .sq_head_o      (sq_head_q),
       .cq_alloc_o     (cq_alloc_q),
       .phase_o        (phase_q),
       .fault_o        (fault_q),
-      .used_o         (used_q),
-      .fetching_o     (fetching_q),
+      .can_fetch_o    (can_fetch),
+      .fetch_index_o  (fetch_index),
+      .land_slot_o    (land_slot),
+      .start_slot_o   (start_slot),
       .pending_o      (pending_q),
       .hold_o         (hold_q),
       .held_o         (held_q)
   );
 
-  // descriptor fetch, round robin over tenants
+  // descriptor reads, up to four a tenant ahead of their start, round robin over tenants
   logic [NumTenants-1:0] fetch_ok;
+  logic fetch_any;
   tenant_idx_t fetch_last_q;
 
-  for (genvar t = 0; t < NumTenants; t++) begin : g_fetch_ok
-    assign fetch_ok[t] = enable_i && !fault_q[t] && !held_q[t] && !fetching_q[t] &&
-        (sq_head_q[t] != sq_tail_q[t]) && (used_q[t] < used_t'(ring_mask(
-        size_q[t]
-    )));
-  end
+  assign fetch_ok = can_fetch & ~held_q & {NumTenants{enable_i}};
 
-  always_comb begin
-    tenant_idx_t candidate;
-    logic found;
-    fetch_tenant = '0;
-    found = 1'b0;
-    for (int i = 1; i <= NumTenants; i++) begin
-      candidate = fetch_last_q + tenant_idx_t'(i);
-      if (fetch_ok[candidate] && !found) begin
-        fetch_tenant = candidate;
-        found = 1'b1;
-      end
-    end
-  end
+  fk_rr_pick #(
+      .Width(NumTenants)
+  ) u_fetch_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(fetch_ok),
+      .last_i   (fetch_last_q),
+      .valid_o  (fetch_any),
+      .pick_o   (fetch_tenant)
+  );
 
   // host reads: descriptors and token blocks
   logic desc_ready;
@@ -227,7 +216,7 @@ module fk_cmdq
   cmd_desc_t land_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fetch_issue = (|fetch_ok) && desc_ready;
+  assign fetch_issue = fetch_any && desc_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,7 +248,7 @@ module fk_cmdq
       .desc_ready_o (desc_ready),
       .desc_issue_i (fetch_issue),
       .desc_tenant_i(fetch_tenant),
-      .desc_index_i (sq_head_q[fetch_tenant]),
+      .desc_index_i (fetch_index[fetch_tenant]),
       .desc_base_i  ({sq_base_q[fetch_tenant], 6'b0}),
       .tok_fetch_valid_i,
       .tok_fetch_ready_o,
@@ -275,8 +264,10 @@ module fk_cmdq
       .tok_error_o  (tok_error)
   );
 
-  assign land_ok = land_valid && !land_error;
-  assign land_fault = land_valid && land_error;
+  // reads that land after a fault of their ring are dropped, as never fetched
+  assign land_ok = land_valid && !land_error && !fault_q[land_tenant];
+  assign land_fault = land_valid && land_error && !fault_q[land_tenant];
+  assign land_drop = land_valid && fault_q[land_tenant];
 
   // landed descriptors wait here for their start
   pending_t land_pending;
@@ -299,14 +290,14 @@ module fk_cmdq
 
   fk_ram_1r1w #(
       .Width($bits(pending_t)),
-      .Depth(NumTenants)
+      .Depth(NumTenants * QueueDepth)
   ) u_pending (
       .clk_i,
       .we_i   (land_ok),
-      .waddr_i(land_tenant),
+      .waddr_i({land_tenant, land_slot[land_tenant]}),
       .wdata_i(land_pending),
       .re_i   (disp_read),
-      .raddr_i(disp_pick),
+      .raddr_i({disp_pick, start_slot[disp_pick]}),
       .rdata_o(disp_pending)
   );
 
@@ -321,18 +312,20 @@ module fk_cmdq
 
   assign disp_ok = pending_q & ~blocked_q;
 
+  logic disp_any;
+
+  fk_rr_pick #(
+      .Width(NumTenants)
+  ) u_disp_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(disp_ok),
+      .last_i   (disp_last_q),
+      .valid_o  (disp_any),
+      .pick_o   (disp_pick)
+  );
+
   always_comb begin
-    tenant_idx_t candidate;
-    logic found;
-    disp_pick = '0;
-    found = 1'b0;
-    for (int i = 1; i <= NumTenants; i++) begin
-      candidate = disp_last_q + tenant_idx_t'(i);
-      if (disp_ok[candidate] && !found) begin
-        disp_pick = candidate;
-        found = 1'b1;
-      end
-    end
     free_id = '0;
     for (int i = NumIds - 1; i >= 0; i--) begin
       if (id_free_q[i]) begin
@@ -341,7 +334,7 @@ module fk_cmdq
     end
   end
 
-  assign disp_read = (|disp_ok) && !disp_busy_q;
+  assign disp_read = disp_any && !disp_busy_q;
 
   // checks made here, ahead of fk_pgm's, registered before the decision
   logic fork_op;

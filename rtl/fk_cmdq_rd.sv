@@ -52,26 +52,55 @@ module fk_cmdq_rd
     output logic                       tok_error_o
 );
 
-  localparam int unsigned DescBeats = DescBytes / (HostDataW / 8);
+  // only the first half of a descriptor holds fields, so reads stop there
+  localparam int unsigned DescBeats = DescBytes / 2 / (HostDataW / 8);
+  localparam int unsigned DescReads = 16;
+  localparam int unsigned TokReads = 16;
+  localparam int unsigned ReadCountW = $clog2(TokReads + 1);
   localparam logic [HostIdW-1:0] DescId = HostIdW'(0);
   localparam logic [HostIdW-1:0] TokId = HostIdW'(1);
   localparam int unsigned TokSkidDepth = 2;
   localparam int unsigned TokSkidCountW = $clog2(TokSkidDepth + 1);
+
+  // token fetches enter a queue whose ready is a register, to keep fk_rtree's arbiter off
+  // the read address path
+  logic tok_in_push;
+  logic tok_in_valid;
+  logic [$clog2(3)-1:0] tok_in_count_unused;
+  tok_fetch_req_t tok_in;
+
+  assign tok_in_push = tok_fetch_valid_i && tok_fetch_ready_o;
+
+  fk_fifo #(
+      .Width($bits(tok_fetch_req_t)),
+      .Depth(2),
+      .AcceptOnPop(1'b0)
+  ) u_tok_in (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (tok_in_push),
+      .in_ready_o (tok_fetch_ready_o),
+      .in_data_i  (tok_fetch_i),
+      .out_valid_o(tok_in_valid),
+      .out_ready_i(tok_issue),
+      .out_data_o (tok_in),
+      .count_o    (tok_in_count_unused)
+  );
 
   // read addresses, token fetches first
   logic ar_valid_q;
   logic [HostIdW-1:0] ar_id_q;
   host_addr_t ar_base_q;
   logic [IdxW+5:0] ar_offset_q;
+  logic [7:0] ar_len_q;
   logic ar_free;
   logic desc_meta_ready;
   logic tok_meta_ready;
   logic tok_issue;
 
   assign ar_free = !ar_valid_q || host_arready_i;
-  assign tok_issue = tok_fetch_valid_i && tok_fetch_ready_o;
-  assign tok_fetch_ready_o = enable_i && ar_free && tok_meta_ready;
-  assign desc_ready_o = ar_free && desc_meta_ready && !tok_fetch_valid_i;
+  assign tok_issue = tok_in_valid && enable_i && ar_free && tok_meta_ready;
+  assign desc_ready_o = ar_free && desc_meta_ready && !(tok_in_valid && tok_meta_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,12 +115,14 @@ module fk_cmdq_rd
   always_ff @(posedge clk_i) begin
     if (tok_issue) begin
       ar_id_q <= TokId;
-      ar_base_q <= tok_fetch_i.address;
+      ar_base_q <= tok_in.address;
       ar_offset_q <= '0;
+      ar_len_q <= 8'(PageTokens * 4 / (HostDataW / 8) - 1);
     end else if (desc_issue_i) begin
       ar_id_q <= DescId;
       ar_base_q <= desc_base_i;
       ar_offset_q <= {desc_index_i, 6'b0};
+      ar_len_q <= 8'(DescBeats - 1);
     end
   end
 
@@ -99,7 +130,7 @@ module fk_cmdq_rd
   assign host_arid_o = ar_id_q;
   // the descriptor offset is added after the register, away from the tenant arbitration
   assign host_araddr_o = ar_base_q + host_addr_t'(ar_offset_q);
-  assign host_arlen_o = 8'(DescBeats - 1);
+  assign host_arlen_o = ar_len_q;
   assign host_arsize_o = 3'($clog2(HostDataW / 8));
   assign host_arburst_o = 2'b01;
 
@@ -107,15 +138,15 @@ module fk_cmdq_rd
   logic desc_meta_pop;
   logic desc_meta_valid;
   logic tok_meta_valid;
-  logic [2:0] desc_meta_count_unused;
-  logic [2:0] tok_meta_count_unused;
+  logic [ReadCountW-1:0] desc_meta_count_unused;
+  logic [ReadCountW-1:0] tok_meta_count_unused;
   logic [TenantIdxW+IdxW-1:0] desc_meta;
   logic tok_meta_pop;
   logic [LookupW+BlockW-1:0] tok_meta;
 
   fk_fifo #(
       .Width(TenantIdxW + IdxW),
-      .Depth(4),
+      .Depth(DescReads),
       .AcceptOnPop(1'b0)
   ) u_desc_meta (
       .clk_i,
@@ -131,14 +162,14 @@ module fk_cmdq_rd
 
   fk_fifo #(
       .Width(LookupW + BlockW),
-      .Depth(4),
+      .Depth(TokReads),
       .AcceptOnPop(1'b0)
   ) u_tok_meta (
       .clk_i,
       .rst_ni,
       .in_valid_i (tok_issue),
       .in_ready_o (tok_meta_ready),
-      .in_data_i  ({tok_fetch_i.lookup, tok_fetch_i.block}),
+      .in_data_i  ({tok_in.lookup, tok_in.block}),
       .out_valid_o(tok_meta_valid),
       .out_ready_i(tok_meta_pop),
       .out_data_o (tok_meta),
@@ -147,9 +178,9 @@ module fk_cmdq_rd
 
   // read data
   logic [DescBeats-2:0][HostDataW-1:0] desc_buf_q;
-  logic [1:0] desc_beat_q;
+  logic [$clog2(DescBeats)-1:0] desc_beat_q;
   logic desc_err_q;
-  logic [DescBeats-1:0][HostDataW-1:0] tok_buf_q;
+  logic [3:0][HostDataW-1:0] tok_buf_q;
   logic [1:0] tok_beat_q;
   logic tok_err_q;
   logic tok_out_q;
@@ -233,7 +264,7 @@ module fk_cmdq_rd
   assign land_error_o  = desc_err_q || r_error;
   assign land_tenant_o = desc_meta[IdxW+:TenantIdxW];
   assign land_index_o  = desc_meta[IdxW-1:0];
-  assign land_desc_o   = cmd_desc_t'({host_rdata_i, desc_buf_q});
+  assign land_desc_o   = cmd_desc_t'({(DescBytes * 8 / 2)'(0), host_rdata_i, desc_buf_q});
   assign tok_error_o   = tok_meta_pop && (tok_err_q || tok_beat.error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

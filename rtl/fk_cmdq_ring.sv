@@ -9,7 +9,9 @@ module fk_cmdq_ring
     localparam int unsigned TenantIdxW = $clog2(NumTenants),
     localparam int unsigned UsedW = IdxW + 1,
     localparam int unsigned HeldW = CmdIdW + 1,
-    localparam int unsigned BaseW = HostAddrW - 6
+    localparam int unsigned BaseW = HostAddrW - 6,
+    localparam int unsigned QueueDepth = 4,
+    localparam int unsigned QueueW = $clog2(QueueDepth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +28,7 @@ module fk_cmdq_ring
     input logic [TenantIdxW-1:0] fetch_tenant_i,
     input logic                  land_ok_i,
     input logic                  land_fault_i,
+    input logic                  land_drop_i,
     input logic [TenantIdxW-1:0] land_tenant_i,
     input logic                  disp_done_i,
     input logic [TenantIdxW-1:0] disp_tenant_i,
@@ -40,14 +43,13 @@ module fk_cmdq_ring
 
     output logic [NumTenants-1:0][BaseW-1:0] sq_base_o,
     output logic [NumTenants-1:0][BaseW-1:0] cq_base_o,
-    output logic [NumTenants-1:0][      3:0] size_o,
-    output logic [NumTenants-1:0][ IdxW-1:0] sq_tail_o,
-    output logic [NumTenants-1:0][ IdxW-1:0] sq_head_o,
     output logic [NumTenants-1:0][ IdxW-1:0] cq_alloc_o,
     output logic [NumTenants-1:0]            phase_o,
     output logic [NumTenants-1:0]            fault_o,
-    output logic [NumTenants-1:0][UsedW-1:0] used_o,
-    output logic [NumTenants-1:0]            fetching_o,
+    output logic [NumTenants-1:0]            can_fetch_o,
+    output logic [NumTenants-1:0][ IdxW-1:0] fetch_index_o,
+    output logic [NumTenants-1:0][QueueW-1:0] land_slot_o,
+    output logic [NumTenants-1:0][QueueW-1:0] start_slot_o,
     output logic [NumTenants-1:0]            pending_o,
     output logic [NumTenants-1:0]            hold_o,
     output logic [NumTenants-1:0]            held_o
@@ -81,8 +83,10 @@ module fk_cmdq_ring
   held_t held_q[NumTenants];
   used_t used_q[NumTenants];
   used_t inflight_q[NumTenants];
-  logic [NumTenants-1:0] fetching_q;
-  logic [NumTenants-1:0] pending_q;
+  // descriptors read ahead: reads outstanding, then landed and waiting to start
+  logic [QueueW:0] reading_q[NumTenants];
+  logic [QueueW:0] queued_q[NumTenants];
+  logic [QueueW-1:0] start_slot_q[NumTenants];
   logic [NumTenants-1:0] idle;
   logic [NumTenants-1:0] base_writable;
 
@@ -203,6 +207,7 @@ module fk_cmdq_ring
     logic fetch_here;
     logic land_here;
     logic fault_here;
+    logic drop_here;
     logic hold_here;
     logic b_here;
     logic berr_here;
@@ -219,6 +224,7 @@ module fk_cmdq_ring
     assign fetch_here = fetch_issue_i && (fetch_tenant_i == tenant_idx_t'(t));
     assign land_here = land_ok_i && (land_tenant_i == tenant_idx_t'(t));
     assign fault_here = land_fault_i && (land_tenant_i == tenant_idx_t'(t));
+    assign drop_here = land_drop_i && (land_tenant_i == tenant_idx_t'(t));
     assign hold_here = cpl_hold_i && (cpl_tenant_i == tenant_idx_t'(t));
     assign alloc_here = cpl_alloc_i && (cpl_tenant_i == tenant_idx_t'(t));
     assign replay_here = replay_i && (replay_tenant_i == tenant_idx_t'(t));
@@ -246,8 +252,9 @@ module fk_cmdq_ring
         held_q[t] <= '0;
         used_q[t] <= '0;
         inflight_q[t] <= '0;
-        fetching_q[t] <= 1'b0;
-        pending_q[t] <= 1'b0;
+        reading_q[t] <= '0;
+        queued_q[t] <= '0;
+        start_slot_q[t] <= '0;
       end else begin
         // software
         if (here) begin
@@ -264,20 +271,17 @@ module fk_cmdq_ring
         end
 
         // descriptors
-        if (fetch_here) begin
-          fetching_q[t] <= 1'b1;
-        end
+        reading_q[t] <= reading_q[t] + (QueueW + 1)'(fetch_here) -
+            (QueueW + 1)'(land_here || fault_here || drop_here);
+        queued_q[t] <= queued_q[t] + (QueueW + 1)'(land_here) - (QueueW + 1)'(start_here);
         if (land_here) begin
-          pending_q[t] <= 1'b1;
           sq_head_q[t] <= (sq_head_q[t] + 1'b1) & ring_mask(size_q[t]);
         end
         if (fault_here) begin
-          fetching_q[t] <= 1'b0;
           fault_q[t] <= 1'b1;
         end
         if (start_here) begin
-          pending_q[t]  <= 1'b0;
-          fetching_q[t] <= 1'b0;
+          start_slot_q[t] <= start_slot_q[t] + 1'b1;
         end
 
         // completions
@@ -299,10 +303,10 @@ module fk_cmdq_ring
         held_q[t] <= held_q[t] + held_t'(to_held) - held_t'(replay_here);
 
         // used counts slots still to be written plus written slots not yet consumed
-        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here) -
+        used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here || drop_here) -
             ((here && cq_head_write) ? used_t'(cq_head_delta) : '0);
         inflight_q[t] <= inflight_q[t] + used_t'(fetch_here) + used_t'(replay_here) -
-            used_t'(fault_here) - used_t'(b_here) - used_t'(hold_here);
+            used_t'(fault_here || drop_here) - used_t'(b_here) - used_t'(hold_here);
 
         // a new ring size starts both rings afresh, with slots kept for the held completions
         if (here && size_write) begin
@@ -331,6 +335,8 @@ module fk_cmdq_ring
       end
     end
 
+    `FK_ASSERT(land_expected, (land_here || fault_here || drop_here) |-> reading_q[t] != '0)
+    `FK_ASSERT(start_expected, start_here |-> queued_q[t] != '0)
     `FK_ASSERT(used_covers_written, used_q[t] >= used_t'(alloc_ahead))
     `FK_ASSERT(used_below_ring, used_q[t] < (UsedW)'(1 << size_q[t]))
     `FK_ASSERT(no_replay_in_hold, hold_q[t] |-> !replay_here)
@@ -341,17 +347,27 @@ module fk_cmdq_ring
   for (genvar t = 0; t < NumTenants; t++) begin : g_out
     assign sq_base_o[t] = sq_base_q[t];
     assign cq_base_o[t] = cq_base_q[t];
-    assign size_o[t] = size_q[t];
-    assign sq_tail_o[t] = sq_tail_q[t];
-    assign sq_head_o[t] = sq_head_q[t];
     assign cq_alloc_o[t] = cq_alloc_q[t];
     assign phase_o[t] = phase_q[t];
-    assign used_o[t] = used_q[t];
   end
 
   assign fault_o = fault_q;
-  assign fetching_o = fetching_q;
-  assign pending_o = pending_q;
+  for (genvar t = 0; t < NumTenants; t++) begin : g_queue
+    idx_t waiting;
+
+    // descriptors already being read count against the ring and the queue alike
+    assign waiting = (sq_tail_q[t] - sq_head_q[t]) & ring_mask(size_q[t]);
+    assign can_fetch_o[t] = !fault_q[t] && (used_q[t] < used_t'(ring_mask(size_q[t]))) &&
+        (used_t'(waiting) > used_t'(reading_q[t])) &&
+        ((reading_q[t] + queued_q[t]) < (QueueW + 1)'(QueueDepth));
+    assign fetch_index_o[t] = (sq_head_q[t] + idx_t'(reading_q[t])) & ring_mask(size_q[t]);
+    assign land_slot_o[t] = start_slot_q[t] + QueueW'(queued_q[t]);
+    assign start_slot_o[t] = start_slot_q[t];
+    assign pending_o[t] = queued_q[t] != '0;
+
+    `FK_ASSERT(queue_in_range, (reading_q[t] + queued_q[t]) <= (QueueW + 1)'(QueueDepth))
+    `FK_ASSERT(reads_counted, inflight_q[t] >= used_t'(reading_q[t]) + used_t'(queued_q[t]))
+  end
   assign hold_o = hold_q;
 
   for (genvar t = 0; t < NumTenants; t++) begin : g_held

@@ -158,7 +158,10 @@ module tb;
     end else begin
       if (arvalid && arready) begin
         automatic rd_burst_t b;
-        if (arsize != 3'd4 || arburst != 2'b01 || arlen != 8'd3) fail("read burst shape");
+        // descriptors are read up to their last field (32 bytes), token blocks whole
+        if (arsize != 3'd4 || arburst != 2'b01 ||
+            arlen != ((araddr >= 64'h3_0000_0000) ? 8'd3 : 8'd1))
+          fail("read burst shape");
         if (araddr[5:0] != 0) fail("read not 64-byte aligned");
         b.due = cycle + $urandom_range(4, 40);
         b.id = arid;
@@ -524,6 +527,25 @@ module tb;
     if (rst_n && err.mem_read_error) read_errors++;
   end
 
+  // reads outstanding on the host port, by kind
+  int tok_outstanding = 0;
+  int tok_outstanding_max = 0;
+  int desc_reads = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_outstanding = 0;
+    end else begin
+      if (arvalid && arready) begin
+        if (araddr >= 64'h3_0000_0000) tok_outstanding++;
+        else desc_reads++;
+      end
+      if (rvalid && rready && rlast && rid == HostIdW'(1)) tok_outstanding--;
+      if (tok_outstanding > tok_outstanding_max) tok_outstanding_max = tok_outstanding;
+      if (tok_outstanding > 16) fail("more than 16 token-block reads outstanding");
+    end
+  end
+
   // token fetches for fk_rtree
   task automatic token_fetches(int count, bit with_error);
     for (int i = 0; i < count; i++) begin
@@ -787,6 +809,62 @@ module tb;
       wait_all_done(5000);
     end
 
+    // descriptors are read ahead of their start, four a tenant besides the one handed on
+    $display("cmdq: descriptors read ahead");
+    begin
+      automatic int reads_before;
+      automatic int ahead;
+      pgm_hold = 1;
+      repeat (20) @(posedge clk);
+      reads_before = desc_reads;
+      for (int i = 0; i < 7; i++) void'(put_desc(0, OP_OPEN, 100 + i));
+      doorbell(0);
+      repeat (300) @(posedge clk);
+      ahead = desc_reads - reads_before;
+      if (ahead < 4 || ahead > 5)
+        fail($sformatf("%0d descriptors read with fk_pgm holding its first command", ahead));
+      reg_read(0, OffSqHead, v);
+      if (int'(v) != (descs[next_serial-7].index + ahead) % ring_n[0])
+        fail($sformatf("SQ_HEAD %0d after %0d reads ahead", v, ahead));
+      pgm_hold = 0;
+      wait_all_done(5000);
+    end
+
+    // a failed read among reads ahead: later reads of the ring are dropped, one fault counts
+    $display("cmdq: ring fault among reads ahead");
+    begin
+      automatic int faults = ring_faults;
+      automatic int reads = read_errors;
+      automatic int first;
+      pgm_hold = 1;
+      first = put_desc(0, OP_OPEN, 110);
+      s = put_desc(0, OP_OPEN, 111);
+      void'(put_desc(0, OP_OPEN, 112));
+      void'(put_desc(0, OP_OPEN, 113));
+      bad_read[(sq_base[0]+64*descs[s].index)>>6] = 1;
+      bad_read[(sq_base[0]+64*descs[s+2].index)>>6] = 1;
+      doorbell(0);
+      wait_status(0, StFault, StFault, 400, "no ring fault among reads ahead");
+      repeat (100) @(posedge clk);
+      pgm_hold = 0;
+      wait_status(0, '1, StFault | StIdle, 5000, "faulted ring not idle after reads ahead");
+      drain(0);
+      if (ring_faults != faults + 1) fail($sformatf("%0d ring faults for one ring", ring_faults - faults));
+      if (read_errors != reads + 1) fail("failed reads behind a fault counted");
+      if (!descs[first].completed) fail("command read before the fault not completed");
+      for (int i = 0; i < 3; i++) begin
+        if (descs[s+i].reached_pgm) fail("descriptor behind a fault reached fk_pgm");
+        descs.delete(s + i);
+      end
+      reg_read(0, OffSqHead, v);
+      if (int'(v) != (descs[first].index + 1) % ring_n[0]) fail("SQ_HEAD after a fault among reads ahead");
+      bad_read.delete();
+      setup_ring(0, 3);
+      void'(put_desc(0, OP_OPEN, 114));
+      doorbell(0);
+      wait_all_done(5000);
+    end
+
     // completion write error: this and later completions are held, then written after RING_SIZE
     $display("cmdq: held completions");
     begin
@@ -889,6 +967,9 @@ module tb;
           wait_all_done(20000);
         end
       join
+      if (tok_outstanding_max <= 4)
+        fail($sformatf("at most %0d token-block reads outstanding", tok_outstanding_max));
+      $display("cmdq: up to %0d token-block reads outstanding", tok_outstanding_max);
       if (held_tok_beats == 0) fail("no token beat taken while the token output was held");
       if (held_desc_beats == 0) fail("no descriptor beat taken while the token output was held");
       $display("cmdq: %0d token and %0d descriptor beats taken with the token output held",

@@ -2,6 +2,7 @@
 rtl/fk_pkg.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_fifo.sv
+rtl/fk_rr_pick.sv
 rtl/fk_cmdq_rd.sv
 rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
