@@ -216,7 +216,6 @@ module fk_cmdq_ring
     logic alloc_here;
     logic replay_here;
     logic start_here;
-    logic to_held;
     idx_t tail_ahead;
     idx_t alloc_ahead;
 
@@ -232,7 +231,6 @@ module fk_cmdq_ring
     assign berr_here = b_here && b_error_i;
     assign b_held_here = b_here && (b_error_i || hold_q[t]);
     assign b_ok_here = b_here && !b_held_here;
-    assign to_held = hold_here || b_held_here;
     assign start_here = disp_done_i && (disp_tenant_i == tenant_idx_t'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -300,7 +298,8 @@ module fk_cmdq_ring
           fault_q[t] <= 1'b1;
           hold_q[t]  <= 1'b1;
         end
-        held_q[t] <= held_q[t] + held_t'(to_held) - held_t'(replay_here);
+        // a held completion and the response of an earlier one can arrive in one cycle
+        held_q[t] <= held_q[t] + held_t'(hold_here) + held_t'(b_held_here) - held_t'(replay_here);
 
         // used counts slots still to be written plus written slots not yet consumed
         used_q[t] <= used_q[t] + used_t'(fetch_here) - used_t'(fault_here || drop_here) -
