@@ -389,6 +389,12 @@ module tb;
   int tok_ready_pct = 100;
   int tok_lat = 6;
 
+  // one token block of lookup 0 returned on a chosen cycle: it must be presented 3 cycles before
+  // the table read of its step, and that read comes 4 cycles before the step's verify request,
+  // two periods after the verify request of block b - 2
+  int tok_late_block = -1;
+  int tok_late_cycles = 0;
+
   always @(posedge clk) tok_fetch_ready <= rst_n && ($urandom_range(1, 100) <= tok_ready_pct);
 
   always @(posedge clk or negedge rst_n) begin
@@ -407,6 +413,9 @@ module tb;
         if (b >= trk[tok_fetch.lookup].blocks)
           fail($sformatf("token fetch past the prompt: lookup %0d block %0d", tok_fetch.lookup, b));
         it.due = cycle + tok_lat;
+        if (tok_fetch.lookup == 0 && b == tok_late_block) begin
+          it.due = trk[0].verify_at[b-2] + 2 * StepCycles - 8 + tok_late_cycles;
+        end
         it.rsp.lookup = tok_fetch.lookup;
         it.rsp.block = tok_fetch.block;
         it.rsp.error = tok_error_knob || (b == tok_error_block);
@@ -880,6 +889,11 @@ module tb;
     // a late verify read costs its lookup exactly one period
     $display("rtree: late verify read");
     late_verify_run();
+    $display("rtree: token blocks at and past their deadline");
+    late_token_run(0, 0);
+    late_token_run(1, 1);
+    late_token_run(StepCycles, 1);
+    late_token_run(StepCycles + 1, 2);
     period_change_run();
 
     // node commands and a VERIFY_WAIT change while every context is busy
@@ -1082,6 +1096,28 @@ module tb;
           $sformatf(
           "step after a late verify read took %0d cycles", trk[0].verify_at[3] - trk[0].verify_at[2]
           ));
+  endtask
+
+  // a token block returned late_cycles after its deadline delays the lookup by whole periods
+  task automatic late_token_run(int late_cycles, int late_steps);
+    do_reset();
+    void'(new_prompt(223, 6));
+    tok_late_block  = 3;
+    tok_late_cycles = late_cycles;
+    start_lookup(0, 223, 2, 2, 6 * 16);
+    wait_done(0);
+    tok_late_block = -1;
+    check_timing   = 0;
+    check_done(0, ST_OK, 0, 6);
+    check_timing = 1;
+    check_latency(0, late_steps);
+    if (trk[0].verify_at[3] - trk[0].verify_at[2] != (1 + late_steps) * StepCycles)
+      fail($sformatf(
+           "token block %0d cycles past its deadline: step took %0d cycles, expected %0d",
+           late_cycles,
+           trk[0].verify_at[3] - trk[0].verify_at[2],
+           (1 + late_steps) * StepCycles
+           ));
   endtask
 
   // tenant 0 (lookup 0) and tenants 1 to 15 start at the same cycles after reset in both runs;
