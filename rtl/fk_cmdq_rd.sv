@@ -56,6 +56,7 @@ module fk_cmdq_rd
   localparam int unsigned DescBeats = DescBytes / 2 / (HostDataW / 8);
   localparam int unsigned DescReads = 16;
   localparam int unsigned TokReads = 16;
+  localparam int unsigned TokInDepth = 2;
   localparam int unsigned ReadCountW = $clog2(TokReads + 1);
   localparam logic [HostIdW-1:0] DescId = HostIdW'(0);
   localparam logic [HostIdW-1:0] TokId = HostIdW'(1);
@@ -65,15 +66,16 @@ module fk_cmdq_rd
   // token fetches enter a queue whose ready is a register, to keep fk_rtree's arbiter off
   // the read address path
   logic tok_in_push;
+  logic tok_issue;
   logic tok_in_valid;
-  logic [$clog2(3)-1:0] tok_in_count_unused;
+  logic [$clog2(TokInDepth + 1)-1:0] tok_in_count_unused;
   tok_fetch_req_t tok_in;
 
   assign tok_in_push = tok_fetch_valid_i && tok_fetch_ready_o;
 
   fk_fifo #(
       .Width($bits(tok_fetch_req_t)),
-      .Depth(2),
+      .Depth(TokInDepth),
       .AcceptOnPop(1'b0)
   ) u_tok_in (
       .clk_i,
@@ -96,7 +98,6 @@ module fk_cmdq_rd
   logic ar_free;
   logic desc_meta_ready;
   logic tok_meta_ready;
-  logic tok_issue;
 
   assign ar_free = !ar_valid_q || host_arready_i;
   assign tok_issue = tok_in_valid && enable_i && ar_free && tok_meta_ready;
