@@ -393,6 +393,15 @@ which no lookup reads or writes. A new ``VERIFY_WAIT`` is taken when the
 counter wraps. Each slot's position is derived from the one counter, so the
 slots stay apart when the period changes.
 
+A lookup keeps two token-block buffers, one for each parity of the block
+number. It fetches blocks 0 and 1 when it is started and block b + 2 in the
+cycle after the step of block b ends, when that block's buffer becomes free.
+The fetch goes to fk_cmdq by a round-robin pick over the lookups, and the
+block is fingerprinted 3 cycles after its last beat. A step whose block is not
+fingerprinted at the slot's table read does not start and waits for the same
+cycle of the next period, so a late token block moves the rest of the walk by
+whole periods without touching the cycles of other slots.
+
 A step holds its ACQUIRE or ALLOC back by one period when its verify data has
 not arrived, or when the header token beat of its previous block is still in
 the header queue. The header queue holds at most one entry per slot and
@@ -510,9 +519,17 @@ small 128 by 512 bits  fakeram7_128x64              32
 Command rings
 -------------
 
-fk_cmdq fetches one descriptor at a time for each tenant, round robin over the
-tenants whose SQ holds descriptors and whose CQ has room, and a tenant's next
-fetch waits until its landed descriptor has started. A command takes one of 64
+fk_cmdq reads descriptors ahead of their start into a queue of four entries
+per tenant, one RAM of 4 T entries addressed by tenant and slot. A tenant may
+issue a read while its SQ holds descriptors that are not yet being read, its
+CQ has room and its reads outstanding plus its waiting descriptors number
+fewer than four. Each cycle one such tenant is picked round robin, so a ring
+that is rung with many descriptors gets back-to-back reads in the turns that
+other rings leave. A landed descriptor waits in its tenant's queue, and the
+start stage picks the next tenant with a waiting descriptor round robin,
+reads its oldest entry and hands it to fk_pgm as soon as the previous command
+has been taken. A descriptor read that returns after its ring has faulted is
+dropped and gives back its CQ slot. A command takes one of 64
 command ids when it starts, and the id holds the descriptor's ring index and
 user tag until the command's completion write is acknowledged. Completions
 from fk_pgm and from the local checks are queued by id, and each is written by
@@ -520,8 +537,11 @@ one 16-byte AW and W with a single AXI ID, so write responses return in issue
 order and ``CQ_TAIL`` follows them in CQ index order.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
-with at most four reads of each kind outstanding, and both are 64-byte bursts
-of four beats. ``host_rready_o`` is a register, so it cannot depend on the ID
+with at most 16 reads of each kind outstanding. A descriptor read is a burst
+of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
+fetches from fk_rtree enter a two-entry queue whose ready is a register, so
+no path runs from fk_rtree's arbiter through the address channel and back,
+and they go ahead of descriptor reads for the address register. ``host_rready_o`` is a register, so it cannot depend on the ID
 of the beat it takes. A descriptor beat is written into the descriptor buffer
 in the cycle it is taken. A token beat is written into the token block
 register that fk_rtree reads, unless that register still holds an earlier
@@ -550,6 +570,11 @@ so the held completions take the first CQ indices of the new ring.
 
 Shared parts
 ------------
+
+``fk_rr_pick`` is the rotating-priority pick of the design, used for the
+token fetches of the lookups and for the descriptor reads and command starts
+of the tenants. It grants the lowest requester above the last grant, or else
+the lowest requester.
 
 ``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
