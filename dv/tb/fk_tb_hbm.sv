@@ -64,6 +64,14 @@ module fk_tb_hbm
   longint unsigned delay_hi;
   int unsigned delay_cycles;
 
+  // extra delay for write responses inside a window, and responses held until the testbench sets their due cycle
+  localparam longint unsigned HeldDue = 64'hffff_ffff_ffff_ffff;
+  longint unsigned wr_delay_lo;
+  longint unsigned wr_delay_hi;
+  int unsigned wr_delay_cycles;
+  longint unsigned hold_lo;
+  longint unsigned hold_hi;
+
   // statistics
   longint unsigned cycle;
   longint unsigned read_beats;
@@ -178,6 +186,17 @@ module fk_tb_hbm
     delay_lo = lo;
     delay_hi = hi;
     delay_cycles = cycles;
+  endfunction
+
+  function automatic void delay_writes(longint unsigned lo, longint unsigned hi, int unsigned cycles);
+    wr_delay_lo = lo;
+    wr_delay_hi = hi;
+    wr_delay_cycles = cycles;
+  endfunction
+
+  function automatic void hold_writes(longint unsigned lo, longint unsigned hi);
+    hold_lo = lo;
+    hold_hi = hi;
   endfunction
 
   function automatic int unsigned latency();
@@ -308,6 +327,8 @@ module fk_tb_hbm
           written_at[(aw.addr+64*i)>>6] = cycle;
         end
         aw.due = cycle + write_latency;
+        if (wr_delay_cycles != 0 && aw.addr >= wr_delay_lo && aw.addr < wr_delay_hi) aw.due += wr_delay_cycles;
+        if (aw.addr >= hold_lo && aw.addr < hold_hi) aw.due = HeldDue;
         b_queue.push_back(aw);
         write_bursts++;
       end
@@ -330,6 +351,7 @@ module fk_tb_hbm
           bvalid_o <= 1'b1;
           bid_o <= HbmIdW'(b_queue[pick].id);
           bresp_o <= 2'(b_queue[pick].resp);
+          b_queue[pick].answered = cycle;
           b_queue.delete(pick);
         end else begin
           bvalid_o <= 1'b0;

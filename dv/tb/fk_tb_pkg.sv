@@ -521,6 +521,7 @@ package fk_tb_pkg;
     int unsigned len;
     longint unsigned due;
     int unsigned resp;
+    longint unsigned answered;
   endclass
 
 endpackage
