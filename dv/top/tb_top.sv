@@ -1090,6 +1090,7 @@ module tb;
   `include "tb_top_tests.svh"
   `include "tb_top_tests_decode.svh"
   `include "tb_top_tests_race.svh"
+  `include "tb_top_tests_edge.svh"
 
   initial begin
     longint unsigned budget;
@@ -1121,6 +1122,7 @@ module tb;
       "r5": test_r5();
       "teardown": test_teardown();
       "race": test_race();
+      "specnull", "commithold", "verifyedge", "hdredge", "rstfirst": run_edge_test(test_name);
       default: run_decode_test(test_name);
     endcase
 

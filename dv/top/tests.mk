@@ -70,6 +70,16 @@ TOP_TESTS_LARGE += race
 TOP_TESTS_SMALL += race
 TOP_SEED_race := 116
 
+# speculative rollbacks, memory limits of the lookup latency, resets with a first-cycle access
+EDGE_TESTS := specnull commithold verifyedge hdredge rstfirst
+TOP_TESTS_LARGE += $(EDGE_TESTS)
+TOP_TESTS_SMALL += $(EDGE_TESTS)
+TOP_SEED_specnull := 181
+TOP_SEED_commithold := 182
+TOP_SEED_verifyedge := 183
+TOP_SEED_hdredge := 184
+TOP_SEED_rstfirst := 185
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
