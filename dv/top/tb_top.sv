@@ -1091,6 +1091,7 @@ module tb;
   `include "tb_top_tests_decode.svh"
   `include "tb_top_tests_race.svh"
   `include "tb_top_tests_edge.svh"
+  `include "tb_top_cover.svh"
 
   initial begin
     longint unsigned budget;
