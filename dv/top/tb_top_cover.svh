@@ -7,7 +7,7 @@ function automatic void cover_hit(string name);
   else cover_hits[name] = 1;
 endfunction
 
-localparam int unsigned CoverNames = 42;
+localparam int unsigned CoverNames = 45;
 string cover_name[CoverNames] = '{
     "decode_ok",
     "decode_append",
@@ -46,7 +46,10 @@ string cover_name[CoverNames] = '{
     "sixteen_lookups_in_a_period",
     "token_reads_four_outstanding",
     "header_token_write",
+    "page_copy_read",
     "pages_free_zero",
+    "tenant_irq",
+    "error_irq",
     "apb_error",
     "teardown_started",
     "reset_in_traffic",
@@ -210,7 +213,7 @@ always @(posedge clk_i or negedge rst_ni) begin
   end
 end
 
-// HBM errors, interleaving and write back-pressure
+// HBM errors, interleaving, page copies and write back-pressure
 logic [NumLanes-1:0] cover_r_open;
 logic [NumLanes-1:0][HbmIdW-1:0] cover_r_id;
 
@@ -220,6 +223,11 @@ always @(posedge clk_i or negedge rst_ni) begin
     cover_r_id <= '0;
   end else begin
     for (int lane = 0; lane < int'(NumLanes); lane++) begin
+      if (hbm_rd_arvalid[lane] && hbm_rd_arready[lane] && hbm_rd_arlen[lane] != 8'd0 &&
+          longint'(hbm_rd_araddr[lane]) >= HdrBase &&
+          longint'(hbm_rd_araddr[lane]) < HdrBase + longint'(NumPages) * HeaderBytes) begin
+        cover_hit("page_copy_read");
+      end
       if (hbm_rd_rvalid[lane] && hbm_rd_rready[lane]) begin
         if (hbm_rd_rresp[lane] != 2'b00) cover_hit("hbm_read_error");
         if (cover_r_open[lane] && hbm_rd_rid[lane] != cover_r_id[lane]) cover_hit("hbm_read_interleaved");
@@ -293,17 +301,41 @@ cover property (@(posedge clk_i) disable iff (!rst_ni)
 apb_error :
 cover property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready && pslverr)
   cover_hit("apb_error");
+tenant_irq :
+cover property (@(posedge clk_i) disable iff (!rst_ni) irq != '0)
+  cover_hit("tenant_irq");
+error_irq :
+cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(err_irq))
+  cover_hit("error_irq");
 teardown_started :
 cover property (@(posedge clk_i) disable iff (!rst_ni)
     psel && penable && pready && pwrite && !pslverr && paddr == RegTeardown && pwdata[8])
   cover_hit("teardown_started");
 
+// transfers in progress: packets on either stream and AXI transactions not yet answered
+int cover_outstanding;
 logic cover_busy;
 logic cover_busy_q;
 logic cover_rst_q;
-assign cover_busy = q_in_tvalid || att_out_tvalid || host_arvalid || host_awvalid || host_rvalid || host_bvalid ||
-    hbm_rd_arvalid != '0 || hbm_rd_rvalid != '0 || hbm_wr_awvalid || hbm_wr_wvalid || hbm_wr_bvalid ||
-    cover_q_body || cover_att_body;
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    cover_outstanding = 0;
+  end else begin
+    if (host_arvalid && host_arready) cover_outstanding++;
+    if (host_rvalid && host_rready && host_rlast) cover_outstanding--;
+    if (host_awvalid && host_awready) cover_outstanding++;
+    if (host_bvalid && host_bready) cover_outstanding--;
+    for (int lane = 0; lane < int'(NumLanes); lane++) begin
+      if (hbm_rd_arvalid[lane] && hbm_rd_arready[lane]) cover_outstanding++;
+      if (hbm_rd_rvalid[lane] && hbm_rd_rready[lane] && hbm_rd_rlast[lane]) cover_outstanding--;
+    end
+    if (hbm_wr_awvalid && hbm_wr_awready) cover_outstanding++;
+    if (hbm_wr_bvalid && hbm_wr_bready) cover_outstanding--;
+  end
+end
+
+assign cover_busy = cover_outstanding != 0 || q_in_tvalid || att_out_tvalid || cover_q_body || cover_att_body;
 
 always @(posedge clk_i) begin
   cover_rst_q <= rst_ni;
