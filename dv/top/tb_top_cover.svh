@@ -79,7 +79,7 @@ assign cover_res_hdr = res_hdr_t'(att_out_tdata[$bits(res_hdr_t)-1:0]);
 
 always @(posedge clk_i or negedge rst_ni) begin
   if (!rst_ni) begin
-    cover_q_body <= 1'b0;
+    cover_q_body   <= 1'b0;
     cover_att_body <= 1'b0;
   end else begin
     if (q_in_tvalid && q_in_tready) cover_q_body <= !q_in_tlast;
@@ -124,7 +124,14 @@ cover property (@(posedge clk_i) disable iff (!rst_ni) att_out_tvalid && !att_ou
 // error results, one cover point a status
 localparam int unsigned ResultCodes = 8;
 localparam logic [7:0] ResultCode[ResultCodes] = '{
-    ST_BAD_TYPE, ST_BAD_LENGTH, ST_BAD_ARG, ST_TORN_DOWN, ST_BAD_SEQ, ST_BAD_POSITION, ST_SHARED_PAGE, ST_MEM_ERROR
+    ST_BAD_TYPE,
+    ST_BAD_LENGTH,
+    ST_BAD_ARG,
+    ST_TORN_DOWN,
+    ST_BAD_SEQ,
+    ST_BAD_POSITION,
+    ST_SHARED_PAGE,
+    ST_MEM_ERROR
 };
 string result_name[ResultCodes] = '{
     "result_bad_type",
@@ -220,7 +227,7 @@ logic [NumLanes-1:0][HbmIdW-1:0] cover_r_id;
 always @(posedge clk_i or negedge rst_ni) begin
   if (!rst_ni) begin
     cover_r_open <= '0;
-    cover_r_id <= '0;
+    cover_r_id   <= '0;
   end else begin
     for (int lane = 0; lane < int'(NumLanes); lane++) begin
       if (hbm_rd_arvalid[lane] && hbm_rd_arready[lane] && hbm_rd_arlen[lane] != 8'd0 &&
@@ -232,7 +239,7 @@ always @(posedge clk_i or negedge rst_ni) begin
         if (hbm_rd_rresp[lane] != 2'b00) cover_hit("hbm_read_error");
         if (cover_r_open[lane] && hbm_rd_rid[lane] != cover_r_id[lane]) cover_hit("hbm_read_interleaved");
         cover_r_open[lane] <= !hbm_rd_rlast[lane];
-        cover_r_id[lane] <= hbm_rd_rid[lane];
+        cover_r_id[lane]   <= hbm_rd_rid[lane];
       end
     end
   end
@@ -299,21 +306,18 @@ cover property (@(posedge clk_i) disable iff (!rst_ni)
     psel && penable && pready && !pwrite && paddr == RegPagesFree && prdata == 0)
   cover_hit("pages_free_zero");
 apb_error :
-cover property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready && pslverr)
-  cover_hit("apb_error");
+cover property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready && pslverr) cover_hit("apb_error");
 tenant_irq :
-cover property (@(posedge clk_i) disable iff (!rst_ni) irq != '0)
-  cover_hit("tenant_irq");
+cover property (@(posedge clk_i) disable iff (!rst_ni) irq != '0) cover_hit("tenant_irq");
 error_irq :
-cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(err_irq))
-  cover_hit("error_irq");
+cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(err_irq)) cover_hit("error_irq");
 teardown_started :
 cover property (@(posedge clk_i) disable iff (!rst_ni)
     psel && penable && pready && pwrite && !pslverr && paddr == RegTeardown && pwdata[8])
   cover_hit("teardown_started");
 
 // transfers in progress: packets on either stream and AXI transactions not yet answered
-int cover_outstanding;
+int   cover_outstanding;
 logic cover_busy;
 logic cover_busy_q;
 logic cover_rst_q;
@@ -338,7 +342,7 @@ end
 assign cover_busy = cover_outstanding != 0 || q_in_tvalid || att_out_tvalid || cover_q_body || cover_att_body;
 
 always @(posedge clk_i) begin
-  cover_rst_q <= rst_ni;
+  cover_rst_q  <= rst_ni;
   cover_busy_q <= cover_busy;
   if (cover_rst_q && !rst_ni && cover_busy_q) cover_hit("reset_in_traffic");
   if (!cover_rst_q && rst_ni && (psel || q_in_tvalid)) cover_hit("access_first_cycle_after_reset");

@@ -245,8 +245,8 @@ task automatic edge_lookups(string what, edge_lookup_t lookups[$], int unsigned 
     longint unsigned address = TokBase + 64'h8_0000 + 64'h2000 * i;
     int unsigned slot = sq_tail[lookups[i].tenant];
     prompt_tokens(address, lookups[i].tokens, lookups[i].seed, lookups[i].diverge, lookups[i].other);
-    u_host.write_desc(SqBase + RingStride * lookups[i].tenant + 64 * slot,
-                      make_desc(OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, 64'h7e00 + i));
+    u_host.write_desc(SqBase + RingStride * lookups[i].tenant + 64 * slot, make_desc(
+                      OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, 64'h7e00 + i));
     sq_tail[lookups[i].tenant] = (slot + 1) % ring_entries[lookups[i].tenant];
     index.push_back(slot);
   end
@@ -257,8 +257,14 @@ task automatic edge_lookups(string what, edge_lookup_t lookups[$], int unsigned 
     prompt_tokens(address, lookups[i].tokens, lookups[i].seed, lookups[i].diverge, lookups[i].other);
     model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, cpl);
     if (cpl.status != ST_OK || cpl.hits != 16'(lookups[i].hits)) begin
-      fail($sformatf("%s: PREFIX of seq %0d: status 0x%02h hits %0d, expected OK and %0d hits", what,
-                     lookups[i].seq, cpl.status, cpl.hits, lookups[i].hits));
+      fail($sformatf(
+           "%s: PREFIX of seq %0d: status 0x%02h hits %0d, expected OK and %0d hits",
+           what,
+           lookups[i].seq,
+           cpl.status,
+           cpl.hits,
+           lookups[i].hits
+           ));
     end
   end
   ar_log_on = 1'b0;
@@ -290,7 +296,7 @@ endtask
 // the slowest verify read that the walk must absorb, and one cycle more, at three step periods
 task automatic test_verify_edge();
   int unsigned waits[3] = '{46, 120, 300};
-  cpl_entry_t cpl;
+  cpl_entry_t  cpl;
 
   start_block(1);
   standard_tenant(0, 1, 1024, 8);
@@ -326,22 +332,31 @@ task automatic test_verify_edge();
       $display("verifyedge: %s build, VERIFY_WAIT %0d, verify data %0d cycles after its AR, %0d reads past the limit",
                BuildName, waits[w], worst, worst_late);
       if (worst != longint'(waits[w] - 21 + late)) begin
-        fail($sformatf("verifyedge: verify data came %0d cycles after its AR, the case needs %0d", worst,
-                       waits[w] - 21 + late));
+        fail($sformatf(
+             "verifyedge: verify data came %0d cycles after its AR, the case needs %0d", worst, waits[w] - 21 + late));
       end
       if (!chains_ok[late]) begin
-        fail($sformatf("verifyedge: VERIFY_WAIT %0d%s: the lookups' verify reads are not one chain each, %0d cycles apart",
-                       waits[w], late ? ", data one cycle late" : "", period * (1 + late)));
+        fail($sformatf(
+             "verifyedge: VERIFY_WAIT %0d%s: the lookups' verify reads are not one chain each, %0d cycles apart",
+             waits[w],
+             late ? ", data one cycle late" : "",
+             period * (1 + late)
+             ));
       end
     end
 
     // a late step waits exactly one period, so the completion follows the last verify read as before
     for (int i = 0; i < rest[0].size(); i++) begin
-      $display("verifyedge: %s build, VERIFY_WAIT %0d, lookup %0d: completion write %0d and %0d cycles after the first verify read and B step spacings",
-               BuildName, waits[w], i, rest[0][i], rest[1][i]);
+      $display(
+          "verifyedge: %s build, VERIFY_WAIT %0d, lookup %0d: completion write %0d and %0d cycles after the first verify read and B step spacings",
+          BuildName, waits[w], i, rest[0][i], rest[1][i]);
       if (rest[0][i] < 0 || rest[0][i] != rest[1][i]) begin
-        fail($sformatf("verifyedge: VERIFY_WAIT %0d lookup %0d: late verify data moved the completion by %0d cycles, not by whole periods",
-                       waits[w], i, rest[1][i] - rest[0][i]));
+        fail($sformatf(
+             "verifyedge: VERIFY_WAIT %0d lookup %0d: late verify data moved the completion by %0d cycles, not by whole periods",
+             waits[w],
+             i,
+             rest[1][i] - rest[0][i]
+             ));
       end
     end
   end
@@ -392,22 +407,32 @@ task automatic test_header_edge();
       longint offset = longint'(edge_held[k].answered + 1) - longint'(edge_miss_ar[k]);
       if (k == 0 || offset > worst) worst = offset;
       if (run != 0 && offset != longint'(offsets[run])) begin
-        fail($sformatf("hdredge %s: header write %0d answered %0d cycles after its verify read, the case needs %0d",
-                       names[run], k, offset, offsets[run]));
+        fail($sformatf(
+             "hdredge %s: header write %0d answered %0d cycles after its verify read, the case needs %0d",
+             names[run],
+             k,
+             offset,
+             offsets[run]
+             ));
       end
     end
-    $display("hdredge: %s build, %s: %0d header writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
-             BuildName, names[run], edge_held.size(), worst, rest[run][0]);
+    $display(
+        "hdredge: %s build, %s: %0d header writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
+        BuildName, names[run], edge_held.size(), worst, rest[run][0]);
     if (run != 0 && (edge_held.size() != 6 || edge_hold_early != 0)) begin
-      fail($sformatf("hdredge %s: %0d header writes held, %0d answered before their cycle", names[run],
-                     edge_held.size(), edge_hold_early));
+      fail($sformatf(
+           "hdredge %s: %0d header writes held, %0d answered before their cycle",
+           names[run],
+           edge_held.size(),
+           edge_hold_early
+           ));
     end
-    if (run < 2 && !chains_ok[run]) fail($sformatf("hdredge %s: the verify reads are not one chain a period apart",
-                                                   names[run]));
+    if (run < 2 && !chains_ok[run])
+      fail($sformatf("hdredge %s: the verify reads are not one chain a period apart", names[run]));
   end
   if (rest[1][0] != rest[0][0]) begin
-    fail($sformatf("hdredge: header writes answered at the limit moved the completion by %0d cycles",
-                   rest[1][0] - rest[0][0]));
+    fail($sformatf(
+         "hdredge: header writes answered at the limit moved the completion by %0d cycles", rest[1][0] - rest[0][0]));
   end
   if (rest[2][0] < rest[0][0]) fail("hdredge: the lookup completed earlier with late header responses");
   u_hbm.write_latency = 40;
@@ -517,8 +542,13 @@ task automatic test_reset_first();
   cpl = cpl_entry_t'(u_host.peek(0));
   if (data[15:0] != 1 || cpl.status != ST_OK || cpl.ring_index != 0 || cpl.phase != 1'b1 ||
       cpl.user_tag != 64'h3a3a) begin
-    fail($sformatf("rstfirst: the first-cycle doorbell gave CQ_TAIL %0d, status 0x%02h, index %0d, phase %0d",
-                   data[15:0], cpl.status, cpl.ring_index, cpl.phase));
+    fail($sformatf(
+         "rstfirst: the first-cycle doorbell gave CQ_TAIL %0d, status 0x%02h, index %0d, phase %0d",
+         data[15:0],
+         cpl.status,
+         cpl.ring_index,
+         cpl.phase
+         ));
   end
   void'(fk_cmd(0, OP_OPEN, 0, 3, 0, 0));
   reg_write(treg(0, TenCqHead), 1);
@@ -544,8 +574,8 @@ task automatic test_reset_first();
   edge_reset("with a packet halfway in and a ring-window read waiting");
   rst_ni <= 1'b1;
   u_apb.read(treg(1, TenCqTail), data, slverr);
-  if (slverr || data != 0) fail($sformatf("rstfirst: CQ_TAIL read in the first cycle gave 0x%08h, slverr %0d", data,
-                                          slverr));
+  if (slverr || data != 0)
+    fail($sformatf("rstfirst: CQ_TAIL read in the first cycle gave 0x%08h, slverr %0d", data, slverr));
   reg_expect(treg(1, TenRingStatus), 1, "RING_STATUS after reset");
   reg_expect(RegPagesFree, NumPages, "PAGES_FREE after reset");
   bring_up(1);
