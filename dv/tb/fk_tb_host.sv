@@ -45,6 +45,10 @@ module fk_tb_host
   longint unsigned wr_err_lo;
   longint unsigned wr_err_hi;
   int unsigned wr_err_count;
+  // reads inside a window wait until the testbench sets their due cycle
+  localparam longint unsigned HeldDue = 64'hffff_ffff_ffff_ffff;
+  longint unsigned hold_lo;
+  longint unsigned hold_hi;
   longint unsigned cycle;
   longint unsigned read_bursts;
   longint unsigned write_bursts;
@@ -110,6 +114,11 @@ module fk_tb_host
     wr_err_count = count;
   endfunction
 
+  function automatic void hold_reads(longint unsigned lo, longint unsigned hi);
+    hold_lo = lo;
+    hold_hi = hi;
+  endfunction
+
   function automatic bit chance(int unsigned percent);
     return percent >= 100 || $urandom_range(0, 99) < percent;
   endfunction
@@ -137,7 +146,9 @@ module fk_tb_host
           resp = AxiSlverr;
           rd_err_count--;
         end
-        rd_sched.push(int'(arid_i), addr, int'(arlen_i), cycle + $urandom_range(min_latency, max_latency), resp);
+        rd_sched.push(int'(arid_i), addr, int'(arlen_i),
+                      (addr >= hold_lo && addr < hold_hi) ? HeldDue : cycle + $urandom_range(min_latency, max_latency),
+                      resp);
         read_bursts++;
       end
       arready_o <= chance(ready_percent);
