@@ -1123,7 +1123,7 @@ module tb;
       "r5": test_r5();
       "teardown": test_teardown();
       "race": test_race();
-      "specnull", "commithold", "verifyedge", "hdredge", "rstfirst": run_edge_test(test_name);
+      "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue": run_edge_test(test_name);
       default: run_decode_test(test_name);
     endcase
 

@@ -65,6 +65,45 @@ always @(posedge clk_i) begin
   end
 end
 
+// token-block and descriptor reads on the host port: the AR and the last beat, paired in order per ID
+bit tok_log_on;
+longint unsigned tok_ar_cycle[$];
+longint unsigned tok_ar_addr[$];
+longint unsigned tok_last_cycle[$];
+longint unsigned desc_beat_cycle[$];
+int tok_open[1 << HostIdW][$];
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    foreach (tok_open[id]) tok_open[id].delete();
+  end else begin
+    if (host_arvalid && host_arready) begin
+      automatic bit token = longint'(host_araddr) >= TokBase;
+      tok_open[host_arid].push_back(!tok_log_on ? -1 : token ? int'(tok_ar_cycle.size()) : -2);
+      if (token && tok_log_on) begin
+        tok_ar_cycle.push_back(port_cycle);
+        tok_ar_addr.push_back(longint'(host_araddr));
+        tok_last_cycle.push_back(0);
+      end
+    end
+    if (host_rvalid && host_rready && tok_open[host_rid].size() != 0) begin
+      automatic int index = tok_open[host_rid][0];
+      if (index == -2) desc_beat_cycle.push_back(port_cycle);
+      if (host_rlast) begin
+        void'(tok_open[host_rid].pop_front());
+        if (index >= 0 && index < int'(tok_last_cycle.size())) tok_last_cycle[index] = port_cycle;
+      end
+    end
+  end
+end
+
+function automatic void tok_log_clear();
+  desc_beat_cycle.delete();
+  tok_ar_cycle.delete();
+  tok_ar_addr.delete();
+  tok_last_cycle.delete();
+endfunction
+
 function automatic void ar_log_clear();
   r_log_cycle.delete();
   r_log_id.delete();
@@ -896,118 +935,298 @@ task automatic verify_lateness(int unsigned verify_wait, output int unsigned lat
   end
 endtask
 
-// sixteen lookups of 1 to 16 blocks at once, four tenants, hits, partial hits and misses
-task automatic node_step_round(int unsigned round, int unsigned verify_wait, int unsigned latency);
-  localparam int unsigned Lookups = 16;
+// one round of lookups of different lengths rung together in four tenants, with hits, partial hits and misses
+typedef struct {
+  int unsigned blocks;
+  int unsigned tenant;
+  int unsigned seq;
+  int unsigned index;
+  longint unsigned address;
+  longint unsigned verify_page[$];
+  longint unsigned table_read[$];
+  longint unsigned token_ar[$];
+  longint unsigned token_last[$];
+  int unsigned late_blocks;
+  int unsigned delay;
+} node_lookup_t;
+
+// Checks every step of every lookup against the schedule of the token-block deadlines: a step begins at the
+// first table read of its slot that is a period or more after the step before and 4 or more cycles after its
+// token block's last beat, each step reads the header of the page it matched (page 0 when nothing matched),
+// and the lookup holds its slot until a period after its last step. The table read
+// is 6 cycles before the step's verify read, and the token block of block b is read once step b - 2 has ended. Returns the lookups in flight together and the token blocks that came late.
+task automatic node_step_schedule(string what, int unsigned period, ref node_lookup_t lookups[$],
+                                  output int unsigned in_flight, output int unsigned late_total);
+  longint unsigned slot_reads[int][$];
+  longint unsigned slot_pages[int][$];
+  int unsigned slot_used[int];
+  longint unsigned latest_start = 0;
+
+  foreach (ar_log_addr[i]) begin
+    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0 && ar_log_len[i] == 0) begin
+      slot_reads[int'(ar_log_cycle[i] % period)].push_back(ar_log_cycle[i] - 6);
+      slot_pages[int'(ar_log_cycle[i] % period)].push_back((ar_log_addr[i] - HdrBase) / HeaderBytes);
+    end
+  end
+  foreach (slot_reads[slot]) slot_used[slot] = 0;
+
+  // token-block reads of each lookup by block
+  foreach (lookups[i]) begin
+    lookups[i].token_ar.delete();
+    lookups[i].token_last.delete();
+    for (int unsigned b = 0; b < lookups[i].blocks; b++) begin
+      lookups[i].token_ar.push_back(0);
+      lookups[i].token_last.push_back(0);
+    end
+    foreach (tok_ar_addr[k]) begin
+      if (tok_ar_addr[k] >= lookups[i].address && tok_ar_addr[k] < lookups[i].address + 64 * lookups[i].blocks) begin
+        longint unsigned block = (tok_ar_addr[k] - lookups[i].address) / 64;
+        if (lookups[i].token_ar[block] != 0) fail($sformatf("%s: block %0d's token block read twice", what, block));
+        lookups[i].token_ar[block]   = tok_ar_cycle[k];
+        lookups[i].token_last[block] = tok_last_cycle[k];
+      end
+    end
+  end
+
+  late_total = 0;
+  foreach (lookups[i]) begin
+    int found = -1;
+    int best_steps = -1;
+    string best_note = "";
+    lookups[i].table_read.delete();
+    lookups[i].late_blocks = 0;
+    lookups[i].delay = 0;
+    for (int unsigned b = 0; b < lookups[i].blocks; b++) begin
+      if (lookups[i].token_last[b] == 0) begin
+        fail($sformatf("%s: lookup of %0d blocks: no token block read for block %0d", what, lookups[i].blocks, b));
+      end
+    end
+
+    // the one slot whose reads follow the schedule from the lookup's own token blocks
+    foreach (slot_reads[slot]) begin
+      longint unsigned steps[$];
+      int unsigned k = 0;
+      string note = "";
+      bit ok = 1'b1;
+      for (int unsigned b = 0; b < lookups[i].blocks && ok; b++) begin
+        longint unsigned want = lookups[i].token_last[b] + 4;
+        if (b > 0 && steps[b-1] + period > want) want = steps[b-1] + period;
+        while (k < slot_reads[slot].size() && slot_reads[slot][k] < want) begin
+          if (b > 0) begin
+            ok = 1'b0;
+            note = $sformatf("step %0d expected at %0d after step %0d, the slot read at %0d", b, want - steps[b-1], b - 1,
+                             slot_reads[slot][k] - steps[b-1]);
+          end
+          k++;
+        end
+        if (!ok) break;
+        if (k == slot_reads[slot].size() || slot_reads[slot][k] >= want + period) begin
+          ok = 1'b0;
+          note = $sformatf("step %0d expected at %0d, no slot read there", b, want);
+        end else if (b == 0 && k > 0 && slot_reads[slot][k-1] + 2 * period > slot_reads[slot][k]) begin
+          ok = 1'b0;
+          note = "the slot was held by another lookup when step 0 was due";
+        end else if (slot_pages[slot][k] != lookups[i].verify_page[b]) begin
+          ok = 1'b0;
+          note = $sformatf("step %0d read the header of page %0d, expected %0d", b, slot_pages[slot][k],
+                           lookups[i].verify_page[b]);
+        end else if (b >= 2 && lookups[i].token_ar[b] < steps[b-2] + period) begin
+          ok = 1'b0;
+          note = $sformatf("token block %0d read before step %0d ended", b, b - 2);
+        end else begin
+          steps.push_back(slot_reads[slot][k]);
+          k++;
+        end
+      end
+      // the slot is the lookup's until one period after its last step
+      if (ok && k < slot_reads[slot].size() && slot_reads[slot][k] < steps[$] + 2 * period) begin
+        ok = 1'b0;
+        note = "the slot read again within two periods of the last step";
+      end
+      if (ok) begin
+        if (found >= 0) fail($sformatf("%s: lookup of %0d blocks fits two slots", what, lookups[i].blocks));
+        found = int'(slot);
+        lookups[i].table_read = steps;
+      end else if (int'(steps.size()) > best_steps) begin
+        best_steps = steps.size();
+        best_note  = note;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("%s: lookup of %0d blocks: no slot follows the token-block schedule; best slot: %0d steps, %s",
+                     what, lookups[i].blocks, best_steps, best_note));
+      continue;
+    end
+    slot_used[found] += lookups[i].blocks;
+
+    // token blocks that missed T(b - 1) + P - 4, and the periods the steps lost
+    for (int unsigned b = 1; b < lookups[i].blocks; b++) begin
+      if (lookups[i].token_last[b] + 4 > lookups[i].table_read[b-1] + period) lookups[i].late_blocks++;
+      lookups[i].delay += int'((lookups[i].table_read[b] - lookups[i].table_read[b-1]) / period) - 1;
+    end
+    late_total += lookups[i].late_blocks;
+    if (lookups[i].token_ar[0] > latest_start) latest_start = lookups[i].token_ar[0];
+  end
+  foreach (slot_reads[slot]) begin
+    if (slot_used[slot] != slot_reads[slot].size()) begin
+      fail($sformatf("%s: slot at cycle %0d of the period read %0d times for lookups of %0d blocks in all", what, slot,
+                     slot_reads[slot].size(), slot_used[slot]));
+    end
+  end
+
+  // A lookup is in flight from before its first token-block read until one period after its last step, so
+  // the lookups that span the latest first read were all in flight together.
+  in_flight = 0;
+  foreach (lookups[i]) begin
+    if (lookups[i].table_read.size() == lookups[i].blocks && lookups[i].token_ar[0] <= latest_start &&
+        lookups[i].table_read[lookups[i].blocks-1] + 2 * period >= latest_start) begin
+      in_flight++;
+    end
+  end
+endtask
+
+function automatic string breaks_text(int unsigned residues[$], int unsigned period);
+  string text = "";
+  foreach (residues[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", residues[k])};
+  return text;
+endfunction
+
+task automatic node_step_round(int unsigned round, int unsigned count, int unsigned first_blocks,
+                               int unsigned verify_wait, int unsigned latency, bit ordered_host,
+                               output int unsigned late_total, output int unsigned in_flight,
+                               output bit adjacent_quiet);
   int unsigned period = step_period(verify_wait);
-  int unsigned index[Lookups];
-  int unsigned blocks[Lookups];
-  int unsigned diverge[Lookups];
-  int unsigned seq[Lookups];
-  longint unsigned doorbell[Lookups];
-  longint unsigned chain_first[$];
-  int unsigned chain_length[$];
-  int unsigned most_in_flight;
-  int matched[int];
+  node_lookup_t lookups[$];
+  int unsigned late;
+  longint unsigned worst;
+  longint spread_lo = 0;
+  longint spread_hi = 0;
+  string what = $sformatf("nodestep round %0d", round);
   cpl_entry_t cpl;
 
-  // read and write latency within the limits under which the lookup latency is exact
+  // verify reads and header writes well within their limits
   reg_write(RegVerifyWait, verify_wait);
   u_hbm.set_latency(1'b0, latency, latency, latency);
   u_hbm.write_latency = (latency < 16) ? 8 : 40;
+  u_host.rd_sched.reorder = !ordered_host;
+  u_host.rd_sched.interleave = !ordered_host;
   cycles(2 * period);
   $display("nodestep: %s build, round %0d starts at cycle %0d", BuildName, round, port_cycle);
-  ar_log_clear();
-  host_aw_cycle.delete();
-  host_aw_addr.delete();
-  ar_log_on = 1'b1;
 
   // all descriptors first, then one doorbell a tenant
-  for (int unsigned i = 0; i < Lookups; i++) begin
-    int unsigned tenant = i / 4;
-    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
-    blocks[i] = i + 1;
-    diverge[i] = (i % 4 == 0) ? blocks[i] * 16 : (i % 4 == 1) ? (blocks[i] / 2) * 16 : (i % 4 == 2) ? blocks[i] * 16 : 0;
-    seq[i] = 20 + round * Lookups + i;
-    cmd_expect(tenant, OP_OPEN, 0, seq[i], 0, 0, ST_OK);
-    prompt_tokens(address, blocks[i] * 16, 60 + tenant, diverge[i], 1000 + round * Lookups + i);
+  for (int unsigned i = 0; i < count; i++) begin
+    node_lookup_t lookup;
+    int unsigned diverge;
+    lookup.blocks = first_blocks + i;
+    lookup.tenant = i % 4;
+    lookup.seq = 20 + round * 16 + i;
+    lookup.address = TokBase + 64'h4_0000 * (round * 16 + i);
+    diverge = (i % 4 == 0) ? lookup.blocks * 16 : (i % 4 == 1) ? (lookup.blocks / 2) * 16 :
+        (i % 4 == 2) ? lookup.blocks * 16 : 0;
+    for (int unsigned b = 0; b < lookup.blocks; b++) begin
+      lookup.verify_page.push_back((b + 1) * 16 <= diverge ? dut_page(10 + lookup.tenant, b) : 0);
+    end
+    cmd_expect(lookup.tenant, OP_OPEN, 0, lookup.seq, 0, 0, ST_OK);
+    prompt_tokens(lookup.address, lookup.blocks * 16, 60 + lookup.tenant, diverge, 1000 + round * 16 + i);
+    lookups.push_back(lookup);
   end
-  for (int unsigned i = 0; i < Lookups; i++) begin
-    int unsigned tenant = i / 4;
-    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
-    index[i] = sq_tail[tenant];
-    u_host.write_desc(SqBase + RingStride * tenant + 64 * index[i], make_desc(OP_PREFIX, 0, seq[i], 0, blocks[i] * 16,
-                                                                            address, 64'h5a5a_0000_0000_0000 + seq[i]));
-    sq_tail[tenant] = (sq_tail[tenant] + 1) % ring_entries[tenant];
+  ar_log_clear();
+  tok_log_clear();
+  host_aw_cycle.delete();
+  host_aw_addr.delete();
+  ar_log_on  = 1'b1;
+  tok_log_on = 1'b1;
+  foreach (lookups[i]) begin
+    lookups[i].index = sq_tail[lookups[i].tenant];
+    u_host.write_desc(SqBase + RingStride * lookups[i].tenant + 64 * lookups[i].index, make_desc(
+                      OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].blocks * 16, lookups[i].address,
+                      64'h5a5a_0000_0000_0000 + lookups[i].seq));
+    sq_tail[lookups[i].tenant] = (sq_tail[lookups[i].tenant] + 1) % ring_entries[lookups[i].tenant];
   end
-  for (int unsigned tenant = 0; tenant < 4; tenant++) begin
+  for (int unsigned tenant = 0; tenant < 4 && tenant < count; tenant++) begin
     reg_write(treg(tenant, TenSqTail), sq_tail[tenant]);
-    for (int unsigned j = 0; j < 4; j++) doorbell[tenant*4+j] = port_cycle;
   end
-  for (int unsigned i = 0; i < Lookups; i++) begin
-    longint unsigned address = TokBase + 64'h4_0000 * (round * Lookups + i);
-    wait_cpl(i / 4, index[i], cpl);
-    prompt_tokens(address, blocks[i] * 16, 60 + i / 4, diverge[i], 1000 + round * Lookups + i);
-    model_cmd(i / 4, OP_PREFIX, 0, seq[i], 0, blocks[i] * 16, address, cpl);
-    if (cpl.status != ST_OK) fail($sformatf("nodestep: PREFIX of %0d blocks: status 0x%02h", blocks[i], cpl.status));
-  end
-  ar_log_on = 1'b0;
-
-  // one chain of exactly the lookup's block count for every lookup
-  begin
-    int unsigned late;
-    longint unsigned worst;
-    verify_lateness(verify_wait, late, worst);
-    $display("nodestep: %s build, round %0d, verify data at most %0d cycles after its AR, %0d later than the limit",
-             BuildName, round, worst, late);
-    if (late != 0) fail("nodestep: the memory answered a verify read later than the limit, so the test proves nothing");
-  end
-  verify_chains(period, chain_first, chain_length, most_in_flight);
-  foreach (chain_length[k]) begin
-    if (matched.exists(int'(chain_length[k]))) matched[int'(chain_length[k])]++;
-    else matched[int'(chain_length[k])] = 1;
-  end
-  for (int unsigned i = 0; i < Lookups; i++) begin
-    if (!matched.exists(int'(blocks[i])) || matched[int'(blocks[i])] != 1) begin
-      fail($sformatf("nodestep: no single chain of %0d verify reads %0d cycles apart for the lookup of %0d blocks",
-                     blocks[i], period, blocks[i]));
+  foreach (lookups[i]) begin
+    int unsigned diverge = (i % 4 == 0) ? lookups[i].blocks * 16 : (i % 4 == 1) ? (lookups[i].blocks / 2) * 16 :
+        (i % 4 == 2) ? lookups[i].blocks * 16 : 0;
+    wait_cpl(lookups[i].tenant, lookups[i].index, cpl);
+    prompt_tokens(lookups[i].address, lookups[i].blocks * 16, 60 + lookups[i].tenant, diverge, 1000 + round * 16 + i);
+    model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].blocks * 16, lookups[i].address, cpl);
+    if (cpl.status != ST_OK) begin
+      fail($sformatf("nodestep: PREFIX of %0d blocks: status 0x%02h", lookups[i].blocks, cpl.status));
     end
   end
-  if (chain_length.size() != Lookups) begin
-    fail($sformatf("nodestep: %0d chains of verify reads for %0d lookups", chain_length.size(), Lookups));
-    foreach (chain_length[k]) begin
-      $display("nodestep: chain %0d from cycle %0d, %0d verify reads", k, chain_first[k] - doorbell[0], chain_length[k]);
+  ar_log_on  = 1'b0;
+  tok_log_on = 1'b0;
+  u_host.rd_sched.reorder = 1'b1;
+  u_host.rd_sched.interleave = 1'b1;
+
+  verify_lateness(verify_wait, late, worst);
+  $display("nodestep: %s build, round %0d, verify data at most %0d cycles after its AR, %0d later than the limit",
+           BuildName, round, worst, late);
+  if (late != 0) fail("nodestep: the memory answered a verify read later than the limit, so the case is not the one intended");
+
+  node_step_schedule(what, period, lookups, in_flight, late_total);
+  $display("nodestep: %s build, VERIFY_WAIT %0d (P = %0d), host read latency 20: %0d lookups, %0d in flight together, %0d token blocks late (make test-top-nodestep-%s)",
+           BuildName, verify_wait, period, count, in_flight, late_total, BuildName);
+  foreach (lookups[i]) begin
+    longint completion = longint'(cq_write_cycle(lookups[i].tenant, lookups[i].index));
+    longint rest;
+    if (lookups[i].table_read.size() != lookups[i].blocks) continue;
+    rest = completion - longint'(lookups[i].table_read[lookups[i].blocks-1] + 2 * period);
+    if (i == 0 || rest < spread_lo) spread_lo = rest;
+    if (i == 0 || rest > spread_hi) spread_hi = rest;
+    if (lookups[i].late_blocks != 0) begin
+      $display("nodestep: %s build, round %0d, lookup of %0d blocks: %0d token blocks late, steps delayed %0d periods",
+               BuildName, round, lookups[i].blocks, lookups[i].late_blocks, lookups[i].delay);
+    end
+    if (completion == 0 || rest < 0) begin
+      fail($sformatf("nodestep: lookup of %0d blocks: completion write at %0d, before the period after its last step",
+                     lookups[i].blocks, completion));
     end
   end
-  $display("nodestep: %s build, VERIFY_WAIT %0d, memory latency %0d: %0d lookups, %0d chains of verify reads %0d cycles apart, at most %0d in flight (make test-top-nodestep-%s)",
-           BuildName, verify_wait, latency, Lookups, chain_length.size(), period, most_in_flight, BuildName);
-  if (most_in_flight != Lookups) fail($sformatf("nodestep: at most %0d lookups were in flight", most_in_flight));
+  $display("nodestep: %s build, round %0d, completion write %0d to %0d cycles after the period that follows the last step",
+           BuildName, round, spread_lo, spread_hi);
 
-  // completion write against the first verify read, less the blocks' periods
+  // whether the lookups took adjacent slots and no descriptor data came back while they stepped
   begin
-    longint spread_lo = 0;
-    longint spread_hi = 0;
-    bit first = 1'b1;
-    for (int unsigned i = 0; i < Lookups; i++) begin
-      longint unsigned first_verify = 0;
-      longint unsigned completion = 0;
-      foreach (chain_length[k]) if (chain_length[k] == blocks[i]) first_verify = chain_first[k];
-      completion = cq_write_cycle(i / 4, index[i]);
-      if (first_verify != 0 && completion != 0) begin
-        longint rest = longint'(completion) - longint'(first_verify) - longint'(blocks[i] * period);
-        if (first || rest < spread_lo) spread_lo = rest;
-        if (first || rest > spread_hi) spread_hi = rest;
-        first = 1'b0;
+    int unsigned residues[$];
+    longint unsigned first = '1;
+    longint unsigned last = 0;
+    int unsigned descriptor_beats = 0;
+    adjacent_quiet = 1'b1;
+    foreach (lookups[i]) begin
+      if (lookups[i].table_read.size() != lookups[i].blocks) begin
+        adjacent_quiet = 1'b0;
+        continue;
       end
+      residues.push_back(int'(lookups[i].table_read[0] % period));
+      if (lookups[i].table_read[0] < first) first = lookups[i].table_read[0];
+      if (lookups[i].table_read[$] > last) last = lookups[i].table_read[$];
     end
-    $display("nodestep: %s build, completion write minus first verify read minus B x %0d: %0d to %0d cycles",
-             BuildName, period, spread_lo, spread_hi);
+    residues.sort();
+    if (residues.size() != 0) begin
+      int unsigned breaks = 0;
+      for (int k = 0; k < residues.size(); k++) begin
+        int unsigned next = residues[(k+1)%residues.size()];
+        if ((next + period - residues[k]) % period != 2) breaks++;
+      end
+      if (breaks > 1) adjacent_quiet = 1'b0;
+    end
+    foreach (desc_beat_cycle[k]) if (desc_beat_cycle[k] >= first && desc_beat_cycle[k] <= last) descriptor_beats++;
+    if (descriptor_beats != 0) adjacent_quiet = 1'b0;
+    $display("nodestep: %s build, round %0d, slots %s, %0d descriptor beats returned while the lookups stepped",
+             BuildName, round, (breaks_text(residues, period)), descriptor_beats);
   end
 
-  for (int unsigned i = 0; i < Lookups; i++) cmd_expect(i / 4, OP_FREE, 0, seq[i], 0, 0, ST_OK);
+  foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_FREE, 0, lookups[i].seq, 0, 0, ST_OK);
 endtask
 
 task automatic test_node_step();
+  int unsigned late_total;
+  int unsigned in_flight;
+  bit adjacent_quiet;
+
   start_block(1);
   for (int unsigned t = 0; t < 4; t++) standard_tenant(t, 1, 1024, 8);
   apply_settings();
@@ -1024,8 +1243,24 @@ task automatic test_node_step();
   end
   drain("fills");
 
-  node_step_round(0, 256, 200);
-  node_step_round(1, 20, 8);
+  // a period that the host port feeds: 16 lookups in flight, every block one period
+  node_step_round(0, 16, 1, 256, 200, 1'b0, late_total, in_flight, adjacent_quiet);
+  if (in_flight != 16) fail($sformatf("nodestep: %0d lookups in flight together at P = 258, expected 16", in_flight));
+  if (late_total != 0) fail($sformatf("nodestep: %0d token blocks late at P = 258", late_total));
+
+  // The shortest period: 16 lookups need 64 beats a period, so some token blocks are late, each delaying
+  // its own lookup by whole periods.
+  node_step_round(1, 16, 1, 20, 8, 1'b0, late_total, in_flight, adjacent_quiet);
+  if (late_total == 0) fail("nodestep: no token block late with 16 lookups at P = 48");
+
+  // nine lookups in adjacent slots, with no descriptor reads, meet every deadline at P = 48 from a host
+  // memory that answers in order with a read latency of 20 cycles
+  node_step_round(2, 9, 1, 46, 8, 1'b1, late_total, in_flight, adjacent_quiet);
+  if (!adjacent_quiet) begin
+    fail("nodestep: the nine lookups at P = 48 did not step in adjacent slots without descriptor reads");
+  end else if (late_total != 0) begin
+    fail($sformatf("nodestep: %0d token blocks late with nine lookups at P = 48", late_total));
+  end
   cycles(200);
   check_page_counts();
 endtask

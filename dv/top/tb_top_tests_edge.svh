@@ -373,9 +373,9 @@ task automatic test_header_edge();
   longint rest[3][$];
   bit chains_ok[3];
   string names[3] = '{"fast", "at the limit", "past the limit"};
-  // Responses are placed against the step's verify read, which the step ends VERIFY_WAIT - 21 to
-  // VERIFY_WAIT cycles after, so the second offset is inside the limit and the third past it.
-  int offsets[3] = '{0, int'(VerifyWait) - 21 + int'(period) - 16, int'(VerifyWait) + int'(period) - 16 + 1};
+  // The step's table read is 6 cycles before its verify read, so a step ends P - 6 cycles after that read
+  // and the limit falls 2P - 22 cycles after it.
+  int offsets[3] = '{0, 2 * int'(period) - 22, 2 * int'(period) - 21};
 
   start_block(1);
   standard_tenant(0, 1, 1024, 8);
@@ -438,6 +438,228 @@ task automatic test_header_edge();
   u_hbm.write_latency = 40;
   cycles(400);
   edge_state_check("hdredge");
+endtask
+
+// verify reads of header beat 0 in the AR log, in order
+function automatic void edge_verify_reads(output longint unsigned cycles[$]);
+  cycles.delete();
+  foreach (ar_log_addr[i]) begin
+    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0 && ar_log_len[i] == 0) begin
+      cycles.push_back(ar_log_cycle[i]);
+    end
+  end
+endfunction
+
+// token-block reads of one lookup held by the host model until the bench places their last beat
+bit tok_hold_on;
+int tok_hold_late;
+int unsigned tok_hold_period;
+longint unsigned tok_hold_base;
+longint unsigned tok_hold_verify[$];
+int unsigned tok_hold_placed;
+int unsigned tok_hold_missed;
+
+always @(posedge clk_i) begin
+  if (rst_ni && tok_hold_on) begin
+    for (int lane = 0; lane < int'(NumLanes); lane++) begin
+      if (hbm_rd_arvalid[lane] && hbm_rd_arready[lane] && hbm_rd_arlen[lane] == 0 &&
+          longint'(hbm_rd_araddr[lane]) >= HdrBase && (longint'(hbm_rd_araddr[lane]) - HdrBase) % HeaderBytes == 0) begin
+        tok_hold_verify.push_back(port_cycle);
+      end
+    end
+    foreach (u_host.rd_sched.bursts[i]) begin
+      if (u_host.rd_sched.bursts[i].due == EdgeHeldDue) begin
+        automatic longint unsigned block = (u_host.rd_sched.bursts[i].addr - tok_hold_base) / 64;
+        if (block < 2) begin
+          u_host.rd_sched.bursts[i].due = u_host.cycle + 20;
+        end else if (tok_hold_verify.size() >= block) begin
+          // last beat at T(b - 1) + P - 4, the table read T being 6 cycles before the verify read
+          automatic longint unsigned last = tok_hold_verify[block-1] - 6 + tok_hold_period - 4 + tok_hold_late;
+          if (last < u_host.cycle + 4) tok_hold_missed++;
+          u_host.rd_sched.bursts[i].due = last - 4;
+          tok_hold_placed++;
+        end
+      end
+    end
+  end
+end
+
+// token blocks whose last beat is accepted at the deadline of their step, and one cycle after it
+task automatic test_token_edge();
+  int unsigned waits[2] = '{46, 100};
+  localparam int unsigned Blocks = 6;
+
+  start_block(1);
+  standard_tenant(0, 1, 1024, 8);
+  apply_settings();
+  u_hbm.set_latency(1'b0, 20, 0, 0);
+  u_host.set_latency(20, 20);
+  u_host.rd_sched.reorder = 1'b0;
+  u_host.rd_sched.interleave = 1'b0;
+
+  foreach (waits[w]) begin
+    int unsigned period = step_period(waits[w]);
+    longint last_rest[2];
+    for (int late = 0; late < 2; late++) begin
+      int unsigned seq = 60 + 2 * w + late;
+      longint unsigned address = TokBase + 64'h10_0000 + 64'h1000 * (2 * w + late);
+      longint unsigned verify[$];
+      longint worst = -1000;
+      cpl_entry_t cpl;
+
+      reg_write(RegVerifyWait, waits[w]);
+      cycles(3 * period);
+      cmd_expect(0, OP_OPEN, 0, seq, 0, 0, ST_OK);
+      prompt_tokens(address, Blocks * 16, 400 + 2 * w + late, Blocks * 16, 0);
+      ar_log_clear();
+      tok_log_clear();
+      host_aw_cycle.delete();
+      host_aw_addr.delete();
+      tok_hold_verify.delete();
+      tok_hold_placed = 0;
+      tok_hold_missed = 0;
+      tok_hold_base = address;
+      tok_hold_period = period;
+      tok_hold_late = late;
+      tok_hold_on = 1'b1;
+      ar_log_on = 1'b1;
+      tok_log_on = 1'b1;
+      u_host.hold_reads(address, address + Blocks * 64);
+      run_cmd(0, OP_PREFIX, 0, seq, 0, Blocks * 16, address, cpl);
+      u_host.hold_reads(0, 0);
+      tok_hold_on = 1'b0;
+      ar_log_on   = 1'b0;
+      tok_log_on  = 1'b0;
+      if (cpl.status != ST_OK) fail($sformatf("tokedge: PREFIX status 0x%02h", cpl.status));
+      edge_verify_reads(verify);
+
+      // the case needs every last beat at its intended cycle against the step before
+      foreach (tok_ar_addr[k]) begin
+        longint unsigned block = (tok_ar_addr[k] - address) / 64;
+        if (block >= 2 && block < Blocks && verify.size() > block - 1) begin
+          longint offset = longint'(tok_last_cycle[k]) - longint'(verify[block-1]);
+          if (offset > worst) worst = offset;
+        end
+      end
+      if (tok_hold_placed != Blocks - 2 || tok_hold_missed != 0 || worst != longint'(period) - 10 + late) begin
+        fail($sformatf(
+             "tokedge: %0d token blocks placed, %0d too late to place, last beat at most %0d cycles after the verify read of the step before, the case needs %0d",
+             tok_hold_placed,
+             tok_hold_missed,
+             worst,
+             longint'(period) - 10 + late
+             ));
+      end
+
+      if (verify.size() != Blocks) begin
+        fail($sformatf("tokedge: %0d verify reads for %0d blocks", verify.size(), Blocks));
+      end else begin
+        string gaps = "";
+        for (int b = 1; b < Blocks; b++) begin
+          longint unsigned want = (late && b >= 2) ? 2 * period : period;
+          gaps = {gaps, $sformatf(" %0d", verify[b] - verify[b-1])};
+          if (verify[b] - verify[b-1] != want) begin
+            fail($sformatf(
+                 "tokedge: VERIFY_WAIT %0d%s: block %0d stepped %0d cycles after block %0d, expected %0d",
+                 waits[w],
+                 late ? ", token blocks one cycle late" : "",
+                 b,
+                 verify[b] - verify[b-1],
+                 b - 1,
+                 want
+                 ));
+          end
+        end
+        last_rest[late] = longint'(host_aw_cycle.size() != 0 ? host_aw_cycle[$] : 0) - longint'(verify[Blocks-1]);
+        $display(
+            "tokedge: %s build, VERIFY_WAIT %0d, last beats %0d cycles after the step before's verify read: steps%s, completion write %0d cycles after the last verify read",
+            BuildName, waits[w], worst, gaps, last_rest[late]);
+      end
+      cmd_expect(0, OP_FREE, 0, seq, 0, 0, ST_OK);
+    end
+    if (last_rest[0] != last_rest[1]) begin
+      fail($sformatf(
+           "tokedge: late token blocks moved the completion by %0d cycles against the last step",
+           last_rest[1] - last_rest[0]
+           ));
+    end
+  end
+  u_host.rd_sched.reorder = 1'b1;
+  u_host.rd_sched.interleave = 1'b1;
+  u_host.set_latency(4, 40);
+  cycles(400);
+  edge_state_check("tokedge");
+endtask
+
+// the token-block reads of one lookup against its table reads
+task automatic test_token_issue();
+  localparam int unsigned Blocks = 8;
+  localparam int unsigned VerifyWait = 100;
+  longint unsigned address = TokBase + 64'h20_0000;
+  longint unsigned verify[$];
+  int unsigned period = step_period(VerifyWait);
+  int unsigned exact = 0;
+  int unsigned most_open = 0;
+  cpl_entry_t cpl;
+
+  start_block(1);
+  standard_tenant(0, 1, 1024, 8);
+  apply_settings();
+  u_hbm.set_latency(1'b0, 20, 0, 0);
+  u_host.set_latency(20, 20);
+  reg_write(RegVerifyWait, VerifyWait);
+  cycles(3 * period);
+  cmd_expect(0, OP_OPEN, 0, 70, 0, 0, ST_OK);
+  prompt_tokens(address, Blocks * 16, 410, Blocks * 16, 0);
+  ar_log_clear();
+  tok_log_clear();
+  ar_log_on  = 1'b1;
+  tok_log_on = 1'b1;
+  run_cmd(0, OP_PREFIX, 0, 70, 0, Blocks * 16, address, cpl);
+  ar_log_on  = 1'b0;
+  tok_log_on = 1'b0;
+  edge_verify_reads(verify);
+  if (cpl.status != ST_OK || verify.size() != Blocks || tok_ar_addr.size() != Blocks) begin
+    fail($sformatf(
+         "tokissue: status 0x%02h, %0d verify reads and %0d token reads for %0d blocks",
+         cpl.status,
+         verify.size(),
+         tok_ar_addr.size(),
+         Blocks
+         ));
+    return;
+  end
+
+  // blocks 0 and 1 at the start, block b + 2 at T(b + 1) + 3, never more than two outstanding
+  foreach (tok_ar_addr[k]) begin
+    longint unsigned block = (tok_ar_addr[k] - address) / 64;
+    int unsigned open = 0;
+    foreach (tok_ar_cycle[j]) if (tok_ar_cycle[j] <= tok_ar_cycle[k] && tok_last_cycle[j] >= tok_ar_cycle[k]) open++;
+    if (open > most_open) most_open = open;
+    if (block == 1 && tok_ar_cycle[k] >= verify[0])
+      fail("tokissue: the token block of block 1 was read after step 0 began");
+    if (block >= 2) begin
+      longint offset = longint'(tok_ar_cycle[k]) - (longint'(verify[block-1]) - 6);
+      $display("tokissue: %s build, token read of block %0d at T(%0d) %s %0d", BuildName, block, block - 1,
+               offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+      if (offset == 3) exact++;
+      else
+        fail($sformatf(
+             "tokissue: the token block of block %0d was read at T(%0d) %s %0d, not T(%0d) + 3",
+             block,
+             block - 1,
+             offset < 0 ? "-" : "+",
+             offset < 0 ? -offset : offset,
+             block - 1
+             ));
+    end
+  end
+  $display("tokissue: %s build, %0d of %0d token reads at T(b + 1) + 3, at most %0d outstanding", BuildName, exact,
+           Blocks - 2, most_open);
+  if (most_open > 2) fail($sformatf("tokissue: %0d token-block reads of one lookup outstanding", most_open));
+  cmd_expect(0, OP_FREE, 0, 70, 0, 0, ST_OK);
+  cycles(200);
+  edge_state_check("tokissue");
 endtask
 
 // a reset during traffic, then an access of another kind in the first cycle after it
@@ -617,6 +839,8 @@ task automatic run_edge_test(string name);
         "verifyedge": test_verify_edge();
         "hdredge": test_header_edge();
         "rstfirst": test_reset_first();
+        "tokedge": test_token_edge();
+        "tokissue": test_token_issue();
         default: fail($sformatf("unknown test %s", name));
       endcase
     end

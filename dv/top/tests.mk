@@ -71,7 +71,7 @@ TOP_TESTS_SMALL += race
 TOP_SEED_race := 116
 
 # speculative rollbacks, memory limits of the lookup latency, resets with a first-cycle access
-EDGE_TESTS := specnull commithold verifyedge hdredge rstfirst
+EDGE_TESTS := specnull commithold verifyedge hdredge rstfirst tokedge tokissue
 TOP_TESTS_LARGE += $(EDGE_TESTS)
 TOP_TESTS_SMALL += $(EDGE_TESTS)
 TOP_SEED_specnull := 181
@@ -79,6 +79,8 @@ TOP_SEED_commithold := 182
 TOP_SEED_verifyedge := 183
 TOP_SEED_hdredge := 184
 TOP_SEED_rstfirst := 185
+TOP_SEED_tokedge := 186
+TOP_SEED_tokissue := 187
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
