@@ -301,18 +301,33 @@ module fk_cmdq
       .rdata_o(disp_pending)
   );
 
-  // start: one tenant at a time, checked the cycle after its descriptor is read
+  // start: read, check, then hand on; a tenant is in at most one stage, so its next entry is
+  // read only once its start slot has moved
   logic [NumTenants-1:0] disp_ok;
+  logic [NumTenants-1:0] in_pipe;
   tenant_idx_t disp_last_q;
-  logic disp_busy_q;
-  logic disp_eval_q;
+  logic eval_valid_q;
+  tenant_idx_t eval_tenant_q;
+  logic check_q;
+  pending_t check_data_q;
+  logic check_free;
+  logic disp_blocked;
   logic [NumIds-1:0] id_free_q;
   cmd_id_t free_id;
   logic [NumSeqs-1:0] seq_busy_q;
-
-  assign disp_ok = pending_q & ~blocked_q;
-
   logic disp_any;
+
+  always_comb begin
+    in_pipe = '0;
+    if (eval_valid_q) begin
+      in_pipe[eval_tenant_q] = 1'b1;
+    end
+    if (check_q) begin
+      in_pipe[disp_tenant_q] = 1'b1;
+    end
+  end
+
+  assign disp_ok = pending_q & ~blocked_q & ~in_pipe;
 
   fk_rr_pick #(
       .Width(NumTenants)
@@ -334,14 +349,19 @@ module fk_cmdq
     end
   end
 
-  assign disp_read = disp_any && !disp_busy_q;
+  // the read data stays until the next read, so a read waits while the checked entry cannot move
+  logic eval_move;
+
+  assign check_free = !check_q || disp_done || disp_blocked;
+  assign eval_move  = eval_valid_q && check_free;
+  assign disp_read  = disp_any && (!eval_valid_q || check_free);
 
   // checks made here, ahead of fk_pgm's, registered before the decision
   logic fork_op;
   logic known_op;
   logic seq_in_range;
   logic seq_wait;
-  logic check_q;
+  logic sent_seq_match;
   logic fork_q;
   logic local_q;
   logic wait_q;
@@ -349,22 +369,30 @@ module fk_cmdq
   logic cmd_free;
   logic cpl_push_free;
   logic cpl_recent_q;
-  logic disp_blocked;
+  logic cmd_send;
 
   assign known_op = (disp_pending.opcode >= OP_OPEN) && (disp_pending.opcode <= OP_UNPIN);
   assign fork_op = disp_pending.opcode == OP_FORK;
   assign seq_in_range = (disp_pending.seq < 16'(NumSeqs)) &&
       (!fork_op || (disp_pending.seq_dst < 16'(NumSeqs)));
+
+  // the command handed on in this cycle marks its sequences busy only from the next one
+  assign sent_seq_match = cmd_send && (
+      (disp_pending.seq == check_data_q.seq) ||
+      (fork_q && (disp_pending.seq == check_data_q.seq_dst)) ||
+      (fork_op && (disp_pending.seq_dst == check_data_q.seq)) ||
+      (fork_op && fork_q && (disp_pending.seq_dst == check_data_q.seq_dst)));
   assign seq_wait = seq_busy_q[seq_idx_t'(disp_pending.seq)] ||
-      (fork_op && seq_busy_q[seq_idx_t'(disp_pending.seq_dst)]);
+      (fork_op && seq_busy_q[seq_idx_t'(disp_pending.seq_dst)]) || sent_seq_match;
 
   always_ff @(posedge clk_i) begin
-    if (disp_eval_q && !check_q) begin
+    if (eval_move) begin
+      check_data_q <= disp_pending;
       fork_q <= fork_op;
-      local_q <= !known_op || teardown_mask_i[disp_tenant_q] || !seq_in_range;
+      local_q <= !known_op || teardown_mask_i[eval_tenant_q] || !seq_in_range;
       wait_q <= seq_wait;
       local_status_q <= !known_op ? ST_BAD_OPCODE :
-          (teardown_mask_i[disp_tenant_q] ? ST_TORN_DOWN : ST_BAD_SEQ);
+          (teardown_mask_i[eval_tenant_q] ? ST_TORN_DOWN : ST_BAD_SEQ);
     end
   end
 
@@ -377,23 +405,22 @@ module fk_cmdq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_last_q <= '0;
-      disp_busy_q <= 1'b0;
-      disp_eval_q <= 1'b0;
+      eval_valid_q <= 1'b0;
+      eval_tenant_q <= '0;
       disp_tenant_q <= '0;
       blocked_q <= '0;
       check_q <= 1'b0;
       cpl_recent_q <= 1'b0;
     end else begin
       if (disp_read) begin
-        disp_busy_q   <= 1'b1;
         disp_last_q   <= disp_pick;
-        disp_tenant_q <= disp_pick;
+        eval_tenant_q <= disp_pick;
       end
-      disp_eval_q <= disp_read;
-      check_q <= disp_eval_q || (check_q && !disp_done && !disp_blocked);
-      if (disp_done || disp_blocked) begin
-        disp_busy_q <= 1'b0;
+      eval_valid_q <= disp_read || (eval_valid_q && !eval_move);
+      if (eval_move) begin
+        disp_tenant_q <= eval_tenant_q;
       end
+      check_q <= eval_move || (check_q && !disp_done && !disp_blocked);
       // a blocked tenant retries after any completion from fk_pgm, also one that came while the
       // check was registered counts too, or the retry could wait for a completion never sent
       cpl_recent_q <= cpl_valid_i;
@@ -408,7 +435,6 @@ module fk_cmdq
   // commands to fk_pgm
   logic cmd_valid_q;
   cmd_req_t cmd_q;
-  logic cmd_send;
 
   assign cmd_send = disp_done && !local_q;
 
@@ -425,13 +451,13 @@ module fk_cmdq
   always_ff @(posedge clk_i) begin
     if (cmd_send) begin
       cmd_q.id <= free_id;
-      cmd_q.opcode <= opcode_e'(disp_pending.opcode);
-      cmd_q.speculative <= disp_pending.flags[CmdFlagSpeculative];
+      cmd_q.opcode <= opcode_e'(check_data_q.opcode);
+      cmd_q.speculative <= check_data_q.flags[CmdFlagSpeculative];
       cmd_q.tenant <= tenant_t'(disp_tenant_q);
-      cmd_q.seq <= SeqW'(disp_pending.seq);
-      cmd_q.seq_dst <= SeqW'(disp_pending.seq_dst);
-      cmd_q.count <= disp_pending.count;
-      cmd_q.address <= disp_pending.address;
+      cmd_q.seq <= SeqW'(check_data_q.seq);
+      cmd_q.seq_dst <= SeqW'(check_data_q.seq_dst);
+      cmd_q.count <= check_data_q.count;
+      cmd_q.address <= check_data_q.address;
     end
   end
 
@@ -464,9 +490,9 @@ module fk_cmdq
         end
       end
       if (cmd_send) begin
-        seq_busy_q[seq_idx_t'(disp_pending.seq)] <= 1'b1;
+        seq_busy_q[seq_idx_t'(check_data_q.seq)] <= 1'b1;
         if (fork_q) begin
-          seq_busy_q[seq_idx_t'(disp_pending.seq_dst)] <= 1'b1;
+          seq_busy_q[seq_idx_t'(check_data_q.seq_dst)] <= 1'b1;
         end
       end
     end
@@ -475,8 +501,8 @@ module fk_cmdq
   always_ff @(posedge clk_i) begin
     if (disp_done) begin
       id_tenant_q[free_id] <= disp_tenant_q;
-      id_seq_q[free_id] <= seq_idx_t'(disp_pending.seq);
-      id_seq_dst_q[free_id] <= seq_idx_t'(disp_pending.seq_dst);
+      id_seq_q[free_id] <= seq_idx_t'(check_data_q.seq);
+      id_seq_dst_q[free_id] <= seq_idx_t'(check_data_q.seq_dst);
       id_fork_q[free_id] <= fork_q;
     end
   end
@@ -492,7 +518,7 @@ module fk_cmdq
       .clk_i,
       .we_i   (disp_done),
       .waddr_i(free_id),
-      .wdata_i({disp_pending.ring_index, disp_pending.user_tag}),
+      .wdata_i({check_data_q.ring_index, check_data_q.user_tag}),
       .re_i   (tag_read),
       .raddr_i(tag_raddr),
       .rdata_o(cpl_tag)

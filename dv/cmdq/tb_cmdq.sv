@@ -281,7 +281,19 @@ module tb;
   int pgm_delay_min = 3;
   int pgm_delay_max = 60;
 
-  always @(posedge clk) cmd_ready <= rst_n && !pgm_hold && ($urandom_range(1, 100) <= ready_pct);
+  bit pgm_always_ready = 0;
+  int cmd_run = 0;
+  int cmd_run_max = 0;
+
+  always @(posedge clk)
+    cmd_ready <= rst_n && !pgm_hold && (pgm_always_ready || ($urandom_range(1, 100) <= ready_pct));
+
+  // longest run of commands handed on in consecutive cycles
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) cmd_run <= cmd_run + 1;
+    else cmd_run <= 0;
+    if (cmd_run > cmd_run_max) cmd_run_max <= cmd_run;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -828,6 +840,26 @@ module tb;
         fail($sformatf("SQ_HEAD %0d after %0d reads ahead", v, ahead));
       pgm_hold = 0;
       wait_all_done(5000);
+    end
+
+    // waiting descriptors of four tenants are handed on one a cycle
+    $display("cmdq: commands handed on back to back");
+    begin
+      automatic int tenants[4] = '{0, 2, 5, NumTenants - 1};
+      pgm_hold = 1;
+      foreach (tenants[k]) begin
+        for (int i = 0; i < 4; i++) void'(put_desc(tenants[k], OP_OPEN, 120 + 4 * k + i));
+        doorbell(tenants[k]);
+      end
+      repeat (300) @(posedge clk);
+      cmd_run_max = 0;
+      pgm_always_ready = 1;
+      pgm_hold = 0;
+      wait_all_done(5000);
+      pgm_always_ready = 0;
+      if (cmd_run_max < 12)
+        fail($sformatf("at most %0d commands handed on in consecutive cycles", cmd_run_max));
+      $display("cmdq: %0d commands handed on in consecutive cycles", cmd_run_max);
     end
 
     // a failed read among reads ahead: later reads of the ring are dropped, one fault counts
