@@ -728,6 +728,9 @@ module fk_cmdq
   end
 
   `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
+  `FK_ASSERT(one_stage_a_tenant, eval_valid_q && check_q |-> eval_tenant_q != disp_tenant_q)
+  `FK_ASSERT(sent_sequence_free, cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] &&
+             !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
   `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
   `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
   `FK_ASSERT(held_id_in_use, held_id_q == (held_id_q & ~id_free_q))
