@@ -525,10 +525,15 @@ issue a read while its SQ holds descriptors that are not yet being read, its
 CQ has room and its reads outstanding plus its waiting descriptors number
 fewer than four. Each cycle one such tenant is picked round robin, so a ring
 that is rung with many descriptors gets back-to-back reads in the turns that
-other rings leave. A landed descriptor waits in its tenant's queue, and the
-start stage picks the next tenant with a waiting descriptor round robin,
-reads its oldest entry and hands it to fk_pgm as soon as the previous command
-has been taken. A descriptor read that returns after its ring has faulted is
+other rings leave. A landed descriptor waits in its tenant's queue. The start stage is a
+three-stage pipeline: a round-robin pick over the tenants with a waiting
+descriptor reads the tenant's oldest entry, the next stage makes the local
+checks (opcode, sequence range, teardown, busy sequence), and the last stage
+hands the command to fk_pgm or writes a local completion. A tenant occupies at
+most one stage, so its entries start in ring order, and the busy check of the
+middle stage also compares against the command handed on in the same cycle.
+Descriptors of different tenants are handed on one a cycle while fk_pgm takes
+them. A descriptor read that returns after its ring has faulted is
 dropped and gives back its CQ slot. A command takes one of 64
 command ids when it starts, and the id holds the descriptor's ring index and
 user tag until the command's completion write is acknowledged. Completions
