@@ -1243,8 +1243,8 @@ task automatic test_node_step();
   end
   drain("fills");
 
-  // a period that the host port feeds: 16 lookups in flight, every block one period
-  node_step_round(0, 16, 1, 256, 200, 1'b0, late_total, in_flight, adjacent_quiet);
+  // a period that the host port feeds: 16 lookups of 2 to 17 blocks in flight, every block one period
+  node_step_round(0, 16, 2, 256, 200, 1'b0, late_total, in_flight, adjacent_quiet);
   if (in_flight != 16) fail($sformatf("nodestep: %0d lookups in flight together at P = 258, expected 16", in_flight));
   if (late_total != 0) fail($sformatf("nodestep: %0d token blocks late at P = 258", late_total));
 
