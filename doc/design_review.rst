@@ -79,7 +79,10 @@ First review
        with SHARED_PAGE. APPEND, n = 0 included, copies a shared partly
        filled last page.
      - ``make test-top-r5-large`` (pass) and the fk_pgm unit test
-       (``make test-pgm``, shared-page refusal and copy-on-write)
+       (``make test-pgm``, shared-page refusal and copy-on-write);
+       ``make test-top-specnull-large`` and ``-small`` (pass): a speculative
+       APPEND of no tokens copies the shared page, and COMMIT(0) maps the
+       shared page back
 
 Limits and errors
 -----------------
@@ -122,8 +125,10 @@ Limits and errors
        only with no write outstanding.
      - ``make test-top-wrfence-large`` and ``test-top-wrfence-small`` (pass):
        FORK and COMMIT(0) submitted while the memory model holds the write
-       responses back for 3,000 cycles; also the Murphi lifecycle model and
-       the fk_pgm unit test
+       responses back for 3,000 cycles; ``make test-top-commithold-large`` and
+       ``-small`` (pass): a DECODE accepted after the block-table write of a
+       rolling-back COMMIT reads only the restored page; also the Murphi
+       lifecycle model and the fk_pgm unit test
    * - L4
      - At 8 pages, tenant B frees a prompt, allocates to its quota, then hits
        the prompt and revives four pages with no check. Tenant A, below its
@@ -149,7 +154,11 @@ Limits and errors
        and ``-small``: two runs from reset with lookups rung at the same
        cycles and other tenants' trees full or empty give the same latency
        for every lookup and the same verify-read cycles (see known issues
-       for the small build)
+       for the small build); ``make test-top-hdredge-large`` and
+       ``-small`` (pass): header writes answered at the limit leave the
+       completion where fast responses put it; ``make test-top-tokedge-large``
+       and ``-small`` (pass): token blocks at their deadline keep every step in
+       its period
 
 Budgets
 -------
@@ -172,7 +181,10 @@ Budgets
        fixed point of the lookup's step period.
      - fk_rtree and fk_kvdma unit tests (reserved verify slot, fixed step);
        ``make test-top-treeiso-large`` and ``-small`` run the two runs with
-       another tenant's decode traffic
+       another tenant's decode traffic; ``make test-top-verifyedge-large`` and
+       ``-small`` (pass): verify data at the limit at three step periods keeps
+       every step in its period, and one cycle later moves each step by exactly
+       one period
    * - B2
      - A query and keys chosen so that one 32-element group sum is
        1,835,008 + 2^-5. Rounding it to FP32 before adding the other groups

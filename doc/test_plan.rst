@@ -1,0 +1,481 @@
+Test Plan
+=========
+
+Fomalhaut-KVC is verified at its ports by one top-level testbench that serves
+both builds, by unit testbenches of the hardest units, by proofs of the page
+manager and by mutants. The top-level testbench drives the block through
+models of its neighbours: an APB requester, a host memory with the command
+rings and token blocks, an HBM model with one read port per lane and the write
+port, the matmul cluster's q_in source and att_out sink. Protocol checkers
+watch every AXI, stream and APB port, and a cycle watchdog ends a run that
+stops making progress. Expected results come from the C transaction-level
+model over DPI-C (page states, usage, pins, the radix tree, LRU order,
+batching and attention in float64) or, for timing, from the rules of the
+Fomalhaut-KVC Interface Specification. Where the model and the RTL disagree,
+the specification decides which is fixed.
+
+Each test is one make target per build, ``make test-top-NAME-large`` and
+``make test-top-NAME-small``, run with a fixed seed from a random two-state
+initial state of the engine and with assertions on. ``make list-tests`` lists
+them. Tests that are known to fail run in ``make test`` and are listed with
+their reasons in ``dv/known_failures.txt``.
+
+Cover points
+------------
+
+The cover points are SystemVerilog cover properties and bench monitors on the
+block's ports and on bench events, in ``dv/top/tb_top_cover.svh``. None of
+them looks inside the RTL. Every hit adds one to the cover point's count, and
+every run of the top-level testbench prints each count at its end as a line
+``cover: NAME COUNT``. A build in Verilator with ``--coverage-user`` counts the
+same cover properties for the coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - cover point
+     - event
+   * - ``decode_ok``
+     - a DECODE result with status OK leaves att_out
+   * - ``decode_append``
+     - a DECODE header with APPEND is accepted
+   * - ``decode_append_page_start``
+     - the same, at a position that starts a page (the packet's scales are
+       written)
+   * - ``decode_masked_row``
+     - a DECODE header with ``ctx_len`` 0 is accepted
+   * - ``decode_single_token``
+     - a DECODE header with ``ctx_len`` 1 is accepted
+   * - ``fill_accepted``
+     - a FILL header is accepted
+   * - ``header_waits_for_credit``
+     - a header is presented on q_in and TREADY is low
+   * - ``body_stall``
+     - TREADY is low inside a packet
+   * - ``result_backpressure``
+     - att_out is valid and the sink is not ready
+   * - ``result_bad_type`` to ``result_mem_error``
+     - a result header with that status (BAD_TYPE, BAD_LENGTH, BAD_ARG,
+       TORN_DOWN, BAD_SEQ, BAD_POSITION, SHARED_PAGE, MEM_ERROR), one cover
+       point each
+   * - ``command_speculative_append``, ``command_commit``, ``command_fork``,
+       ``command_pin``
+     - a descriptor with that opcode is read from a submission ring
+   * - ``completion_no_space``, ``completion_quota``, ``completion_aborted``,
+       ``completion_mem_error``
+     - a completion entry with that status is written
+   * - ``hbm_read_error``, ``hbm_write_error``, ``host_read_error``,
+       ``host_write_error``
+     - a response other than OKAY on that channel
+   * - ``hbm_read_interleaved``
+     - read data of two IDs interleaved on one lane
+   * - ``hbm_write_backpressure``
+     - AWVALID or WVALID of the write port waits for its ready
+   * - ``verify_read``
+     - a single-beat read of header beat 0 (the verify read of a node step)
+   * - ``verify_data_at_limit``
+     - its data arrives exactly ``VERIFY_WAIT`` - 21 cycles after the AR
+   * - ``verify_data_late``
+     - its data arrives later than that
+   * - ``sixteen_lookups_in_a_period``
+     - 16 verify reads within one step period
+   * - ``token_reads_four_outstanding``
+     - four token-block reads outstanding on the host port
+   * - ``header_token_write``
+     - a single-beat write of header beat 0 (a PREFIX allocation)
+   * - ``page_copy_read``
+     - a header read of more than one beat (a page copy)
+   * - ``pages_free_zero``
+     - ``PAGES_FREE`` reads 0
+   * - ``tenant_irq``, ``error_irq``
+     - a tenant interrupt is high, ``err_irq_o`` rises
+   * - ``apb_error``
+     - an APB access completes with PSLVERR
+   * - ``teardown_started``
+     - a write of ``TEARDOWN`` with START is accepted
+   * - ``reset_in_traffic``
+     - ``rst_ni`` falls while a packet is on a stream or an AXI transaction
+       is outstanding
+   * - ``access_first_cycle_after_reset``
+     - an APB access or a q_in beat is presented in the first cycle after
+       reset
+
+Features and corner cases
+-------------------------
+
+The table names, for every feature and corner case of the specification, its
+section there, the tests that cover it at the top level
+and the cover point that shows it was reached. Unit tests that cover a case as
+well are named where the top level does not reach it in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 30 24
+
+   * - feature or corner case
+     - section
+     - tests
+     - cover point
+   * - DECODE over paged K/V, every output within the bound of the float64
+       reference
+     - DECODE packet, Numerics
+     - decode, accuracy, perf, perfmix, random1 to random3
+     - ``decode_ok``
+   * - appended token written and used by its own packet, scales of a token
+       that starts a page
+     - DECODE packet, Writes
+     - decode, drafts
+     - ``decode_append``, ``decode_append_page_start``
+   * - fully masked row, single-token context, partly filled last page
+     - DECODE packet, Numerics
+     - accuracy, batch
+     - ``decode_masked_row``, ``decode_single_token``
+   * - rescale that underflows, group sums that cancel, saturated scores
+     - Numerics, Score range
+     - accuracy, scorerange
+     - ``decode_ok``
+   * - FILL of a node and its filled bit
+     - FILL packet, Lookup
+     - prefix, r2, nodestep
+     - ``fill_accepted``
+   * - credit, headers without credit, TREADY inside a packet
+     - Credit and acceptance
+     - smoke, checklat, every test with a job limit
+     - ``header_waits_for_credit``, ``body_stall``
+   * - att_out back-pressure
+     - Streams
+     - rstfirst
+     - ``result_backpressure``
+   * - packet checks, alone and two at a time, in the specification's order
+     - Packet checks
+     - pktorder, decode, r5
+     - ``result_bad_type`` to ``result_mem_error``
+   * - check time while another tenant frees a long sequence
+     - Check timing
+     - checklat
+     - ``body_stall``
+   * - DECODE beside a copying APPEND
+     - Checks and running commands
+     - race
+     - ``page_copy_read``
+   * - DECODE accepted while a COMMIT rolls back a speculative copy
+     - Checks and running commands, Ordering
+     - commithold
+     - ``command_commit``
+   * - rings: wrap, phase bit, interrupt level, two tenants
+     - Command rings
+     - ring
+     - ``tenant_irq``
+   * - full completion ring
+     - Command rings
+     - cqfull
+     -
+   * - command checks and out-of-range fields
+     - Command checks, Status codes
+     - cmdargs
+     -
+   * - PREFIX hits, partial hits and misses, header token beats, anchor
+     - Lookup
+     - prefix, nodestep, verifyedge
+     - ``verify_read``, ``header_token_write``
+   * - APPEND with copy-on-write, n = 0 included
+     - Command effects
+     - r5, race, specnull
+     - ``page_copy_read``
+   * - speculative APPEND and COMMIT, rollback across a page boundary
+     - Command effects
+     - drafts, random1 to random3
+     - ``command_speculative_append``, ``command_commit``
+   * - speculative APPEND of no tokens into a shared, partly filled last
+       page, then COMMIT(0), and COMMIT(3) after eight drafts
+     - Command effects
+     - specnull
+     - ``command_speculative_append``, ``page_copy_read``
+   * - FORK, and FORK and COMMIT(0) with writes outstanding
+     - Command effects, Ordering
+     - r5, pins, wrfence
+     - ``command_fork``
+   * - PIN and UNPIN of a prefix, pins after FORK and copy-on-write
+     - Command effects
+     - pins
+     - ``command_pin``
+   * - FREE whose block-table read fails
+     - Command checks
+     - freeerr
+     - ``completion_mem_error``
+   * - page conservation and state counts against the model
+     - Page states
+     - every test that ends with the page counts, lrurace
+     -
+   * - quota, reserve and the shared pool; a tenant at its quota cannot make
+       another's allocation fail
+     - Usage and charges
+     - quota, quotawm
+     - ``completion_quota``
+   * - pool exhaustion with every remaining page pinned
+     - Allocation and eviction
+     - exhaust, exhaustfull
+     - ``completion_no_space``, ``pages_free_zero``
+   * - LRU order, leaf-first eviction, watermarks, lookup reserve of 0
+     - Allocation and eviction
+     - lruorder, quotawm, lookupzero
+     -
+   * - page evicted and reallocated between match and verify read
+     - Lookup, Ordering
+     - l1, lrurace
+     - ``verify_read``
+   * - sharing domains
+     - Node table, Lookup
+     - domains
+     -
+   * - two lookups of one new prompt
+     - Ordering
+     - r2
+     -
+   * - 16 lookups in flight at one block a period
+     - Lookup timing
+     - nodestep
+     - ``sixteen_lookups_in_a_period``
+   * - host port limit on the node rate at the shortest period, late token
+       blocks delaying their own lookup by whole periods
+     - Token blocks
+     - nodestep
+     - ``token_reads_four_outstanding``
+   * - token-block deadline and the cycle of each token-block read
+     - Token blocks
+     - tokedge, tokissue
+     - ``token_reads_four_outstanding``
+   * - lookup latency independent of other tenants' trees and of decode
+       traffic
+     - Latency
+     - treeiso
+     - ``verify_read``
+   * - verify-read limit at three step periods, at the limit and one cycle
+       past it
+     - Latency
+     - verifyedge
+     - ``verify_data_at_limit``, ``verify_data_late``
+   * - header-write limit, at and one cycle past the limit
+     - Latency
+     - hdredge
+     - ``header_token_write``
+   * - 1,024 sequences on one shared prefix
+     - Usage and charges, Lookup
+     - shared1024
+     -
+   * - weighted deficit round robin within 3% of the weight shares
+     - Deficit round robin
+     - fairness, batchfair, batchperf
+     -
+   * - batches of up to four, members of different lengths
+     - Admission and batches
+     - batch, batchperf
+     -
+   * - read beats that carry K/V, first K/V read after a DECODE
+     - Block-table reads
+     - perf, perfmix, beats64, latency
+     -
+   * - teardown with lookups and packets in flight
+     - Teardown
+     - teardown, tdlookup, pktorder
+     - ``teardown_started``, ``result_torn_down``, ``completion_aborted``
+   * - read and write errors on every lane, the write port and the host port
+     - Errors
+     - axierr, axilanes
+     - ``hbm_read_error``, ``hbm_write_error``, ``host_read_error``,
+       ``host_write_error``, ``error_irq``
+   * - ring faults and recovery
+     - Ring faults
+     - ringfault, axierr
+     - ``host_read_error``, ``host_write_error``
+   * - register access, reset values and refused accesses
+     - Registers, APB access
+     - smoke
+     - ``apb_error``
+   * - reset in mid-traffic, then an APB access or a q_in packet in the
+       first cycle after it
+     - Reset
+     - reset, midreset, rstfirst
+     - ``reset_in_traffic``, ``access_first_cycle_after_reset``
+
+The block has one reset, ``rst_ni``, so "every reset alone" is that reset.
+``rstfirst`` asserts it three times: with a result packet halfway out of
+att_out and a lookup and a long APPEND running, then with a packet halfway into
+q_in, and with lookups walking. The first cycle after each reset carries a
+doorbell (served after the sweep, with the descriptor and completion at the
+reset ring addresses), a ring-window read and a write of ``VERIFY_WAIT`` that
+sets the step period of the lookups that follow. Each reset is followed by
+commands, lookups and DECODEs checked against the model.
+
+Lookup timing limits
+--------------------
+
+The exact lookup latency holds while the memories keep within the limits of
+the Latency section, and the Token blocks section gives the step schedule in
+cycles that are seen at the ports. A node step's table read T is 6 cycles
+before its verify read on the HBM read port. A step begins at the first table
+read of its slot that is a period or more after the step before and 4 or
+more cycles after the last beat of its token block. The tests place the
+memory responses against these cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - case and check
+   * - nodestep
+     - Three rounds of lookups rung together in four tenants, with hits,
+       partial hits and misses. At P = 258, 16 lookups of 2 to 17 blocks are
+       in flight together and every block costs one period. At P = 48, 16
+       lookups need more token-block beats than the host port carries: every
+       step of every lookup must begin at the cycle that the schedule gives
+       from its own token blocks, in its own slot, and some token blocks must
+       be late. At P = 48, nine lookups in adjacent slots with no descriptor
+       reads, from a host memory that answers in order after 20 cycles, must
+       meet every deadline.
+   * - tokedge
+     - The host memory model holds each token-block read of one lookup and
+       returns its last beat at T(b + 1) + P - 4, the deadline, and then one
+       cycle later, at P = 48 and P = 102. At the deadline every block costs
+       one period. One cycle later every step from block 2 on loses exactly
+       one period.
+   * - tokissue
+     - The token blocks of blocks 0 and 1 are read before step 0 and the
+       token block of block b + 2 at T(b + 1) + 3, and a lookup never has
+       more than two token-block reads outstanding.
+   * - hdredge
+     - Every header token-beat write of a lookup of six misses is answered
+       2P - 22 cycles after its step's verify read, which is P - 16 cycles
+       after the end of the step, and then one cycle later. At the limit the
+       completion stays where fast responses put it. Past it the lookup must
+       still complete with the model's result, and the specification promises
+       no latency.
+   * - verifyedge
+     - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at
+       ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one
+       cycle later every step waits exactly one period.
+
+Cover points hit
+----------------
+
+The table lists the runs in which each cover point was hit. It comes from the
+runs of the edge tests (specnull, commithold, verifyedge, hdredge, tokedge,
+tokissue, rstfirst) and of nodestep, each in both builds. The other top-level
+tests were not run for this table, so a cover point that only they reach shows
+as not hit in these runs. The coverage run counts them over every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - hit in
+   * - ``decode_ok``
+     - commithold (large and small), rstfirst (large and small), specnull
+       (large and small)
+   * - ``decode_append``
+     - commithold (large and small), rstfirst (large and small), specnull
+       (large and small)
+   * - ``decode_append_page_start``
+     - not hit in these runs
+   * - ``decode_masked_row``
+     - not hit in these runs
+   * - ``decode_single_token``
+     - not hit in these runs
+   * - ``fill_accepted``
+     - nodestep (large and small), verifyedge (large and small)
+   * - ``header_waits_for_credit``
+     - commithold (large and small), nodestep (large and small), rstfirst
+       (large and small), specnull (large and small), verifyedge (large and
+       small)
+   * - ``body_stall``
+     - nodestep (large and small), rstfirst (large and small), specnull (large
+       and small), verifyedge (large and small)
+   * - ``result_backpressure``
+     - rstfirst (large and small)
+   * - ``result_bad_type``
+     - not hit in these runs
+   * - ``result_bad_length``
+     - not hit in these runs
+   * - ``result_bad_arg``
+     - not hit in these runs
+   * - ``result_torn_down``
+     - not hit in these runs
+   * - ``result_bad_seq``
+     - not hit in these runs
+   * - ``result_bad_position``
+     - not hit in these runs
+   * - ``result_shared_page``
+     - not hit in these runs
+   * - ``result_mem_error``
+     - not hit in these runs
+   * - ``command_speculative_append``
+     - commithold (large and small), specnull (large and small)
+   * - ``command_commit``
+     - commithold (large and small), specnull (large and small)
+   * - ``command_fork``
+     - commithold (large and small), specnull (large and small)
+   * - ``command_pin``
+     - not hit in these runs
+   * - ``completion_no_space``
+     - not hit in these runs
+   * - ``completion_quota``
+     - not hit in these runs
+   * - ``completion_aborted``
+     - not hit in these runs
+   * - ``completion_mem_error``
+     - not hit in these runs
+   * - ``hbm_read_error``
+     - not hit in these runs
+   * - ``hbm_write_error``
+     - not hit in these runs
+   * - ``host_read_error``
+     - not hit in these runs
+   * - ``host_write_error``
+     - not hit in these runs
+   * - ``hbm_read_interleaved``
+     - commithold (small), rstfirst (large and small), specnull (large and
+       small)
+   * - ``hbm_write_backpressure``
+     - not hit in these runs
+   * - ``verify_read``
+     - hdredge (large and small), nodestep (large and small), rstfirst (large
+       and small), tokedge (large and small), tokissue (large and small),
+       verifyedge (large and small)
+   * - ``verify_data_at_limit``
+     - verifyedge (large and small)
+   * - ``verify_data_late``
+     - rstfirst (large and small), verifyedge (large and small)
+   * - ``sixteen_lookups_in_a_period``
+     - nodestep (large and small)
+   * - ``token_reads_four_outstanding``
+     - nodestep (large and small), rstfirst (large and small), verifyedge
+       (large and small)
+   * - ``header_token_write``
+     - hdredge (large and small), nodestep (large and small), rstfirst (large
+       and small), tokedge (large and small), tokissue (large and small),
+       verifyedge (large and small)
+   * - ``page_copy_read``
+     - commithold (large and small), specnull (large and small)
+   * - ``pages_free_zero``
+     - not hit in these runs
+   * - ``tenant_irq``
+     - commithold (large and small), hdredge (large and small), nodestep (large
+       and small), rstfirst (large and small), specnull (large and small),
+       tokedge (large and small), tokissue (large and small), verifyedge (large
+       and small)
+   * - ``error_irq``
+     - not hit in these runs
+   * - ``apb_error``
+     - not hit in these runs
+   * - ``teardown_started``
+     - not hit in these runs
+   * - ``reset_in_traffic``
+     - rstfirst (large and small)
+   * - ``access_first_cycle_after_reset``
+     - commithold (large and small), hdredge (large and small), nodestep (large
+       and small), rstfirst (large and small), specnull (large and small),
+       tokedge (large and small), tokissue (large and small), verifyedge (large
+       and small)
