@@ -340,7 +340,9 @@ memory responses against these cycles.
        returns its last beat at T(b + 1) + P - 4, the deadline, and then one
        cycle later, at P = 48 and P = 102. At the deadline every block costs
        one period. One cycle later every step from block 2 on loses exactly
-       one period.
+       one period, and the token block of block b + 2 is still read 3 cycles
+       after step b ends, T(b) + P + 3, which is a period before
+       T(b + 1) + 3 once step b + 1 is delayed.
    * - tokissue
      - The token blocks of blocks 0 and 1 are read before step 0 and the
        token block of block b + 2 at T(b + 1) + 3, and a lookup never has

@@ -536,6 +536,18 @@ task automatic test_token_edge();
       // the case needs every last beat at its intended cycle against the step before
       foreach (tok_ar_addr[k]) begin
         longint unsigned block = (tok_ar_addr[k] - address) / 64;
+        // with nothing waiting, the read goes out 3 cycles after the step two blocks back ends, delayed or not
+        if (block >= 2 && block < Blocks && verify.size() > block - 1 &&
+            longint'(tok_ar_cycle[k]) != longint'(verify[block-2]) - 6 + longint'(period) + 3) begin
+          fail($sformatf(
+               "tokedge: VERIFY_WAIT %0d%s: token block %0d read %0d cycles after step %0d ended, not 3",
+               waits[w],
+               late ? ", token blocks one cycle late" : "",
+               block,
+               longint'(tok_ar_cycle[k]) - (longint'(verify[block-2]) - 6 + longint'(period)),
+               block - 2
+               ));
+        end
         if (block >= 2 && block < Blocks && verify.size() > block - 1) begin
           longint offset = longint'(tok_last_cycle[k]) - longint'(verify[block-1]);
           if (offset > worst) worst = offset;
