@@ -7,13 +7,15 @@ function automatic void cover_hit(string name);
   else cover_hits[name] = 1;
 endfunction
 
-localparam int unsigned CoverNames = 45;
+localparam int unsigned CoverNames = 55;
 string cover_name[CoverNames] = '{
     "decode_ok",
     "decode_append",
     "decode_append_page_start",
     "decode_masked_row",
     "decode_single_token",
+    "four_decodes_one_tenant",
+    "eight_tenants_active",
     "fill_accepted",
     "header_waits_for_credit",
     "body_stall",
@@ -30,6 +32,9 @@ string cover_name[CoverNames] = '{
     "command_commit",
     "command_fork",
     "command_pin",
+    "command_long_prefix",
+    "completion_command_refused",
+    "completion_ring_full",
     "completion_no_space",
     "completion_quota",
     "completion_aborted",
@@ -40,14 +45,19 @@ string cover_name[CoverNames] = '{
     "host_write_error",
     "hbm_read_interleaved",
     "hbm_write_backpressure",
+    "hbm_every_lane_beat",
     "verify_read",
     "verify_data_at_limit",
     "verify_data_late",
     "sixteen_lookups_in_a_period",
     "token_reads_four_outstanding",
+    "same_token_block_twice",
     "header_token_write",
     "page_copy_read",
     "pages_free_zero",
+    "pages_evictable",
+    "pages_pinned",
+    "domain_shared",
     "tenant_irq",
     "error_irq",
     "apb_error",
@@ -121,6 +131,49 @@ result_backpressure :
 cover property (@(posedge clk_i) disable iff (!rst_ni) att_out_tvalid && !att_out_tready)
   cover_hit("result_backpressure");
 
+// many tenants sending, and one tenant's DECODEs of different sequences close together
+localparam longint unsigned CoverWindow = 2000;
+longint unsigned cover_tenant_header[NumTenants];
+longint unsigned cover_decode_cycle[NumTenants][$];
+int unsigned cover_decode_seq[NumTenants][$];
+longint unsigned cover_q_cycle;
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    foreach (cover_tenant_header[t]) begin
+      cover_tenant_header[t] = 0;
+      cover_decode_cycle[t].delete();
+      cover_decode_seq[t].delete();
+    end
+  end else begin
+    cover_q_cycle++;
+    if (cover_q_header && cover_q_hdr.tenant < NumTenants) begin
+      automatic int unsigned tenant = int'(cover_q_hdr.tenant);
+      automatic int unsigned active = 0;
+      automatic int unsigned sequences = 0;
+      cover_tenant_header[tenant] = cover_q_cycle;
+      foreach (cover_tenant_header[t]) begin
+        if (cover_tenant_header[t] != 0 && cover_tenant_header[t] + CoverWindow > cover_q_cycle) active++;
+      end
+      if (active >= 8) cover_hit("eight_tenants_active");
+      if (cover_q_hdr.pkt_type == PKT_DECODE) begin
+        while (cover_decode_cycle[tenant].size() != 0 && cover_decode_cycle[tenant][0] + 300 < cover_q_cycle) begin
+          void'(cover_decode_cycle[tenant].pop_front());
+          void'(cover_decode_seq[tenant].pop_front());
+        end
+        cover_decode_cycle[tenant].push_back(cover_q_cycle);
+        cover_decode_seq[tenant].push_back(int'(cover_q_hdr.seq));
+        for (int k = 0; k < cover_decode_seq[tenant].size(); k++) begin
+          automatic bit repeated = 1'b0;
+          for (int j = 0; j < k; j++) if (cover_decode_seq[tenant][j] == cover_decode_seq[tenant][k]) repeated = 1'b1;
+          if (!repeated) sequences++;
+        end
+        if (sequences >= 4) cover_hit("four_decodes_one_tenant");
+      end
+    end
+  end
+end
+
 // error results, one cover point a status
 localparam int unsigned ResultCodes = 8;
 localparam logic [7:0] ResultCode[ResultCodes] = '{
@@ -150,9 +203,37 @@ for (genvar i = 0; i < ResultCodes; i++) begin : g_result_cover
     cover_hit(result_name[i]);
 end
 
+// ring size, completion-ring head and sharing domain as written over the APB
+int unsigned cover_cq_entries[NumTenants];
+int unsigned cover_cq_written[NumTenants];
+int unsigned cover_cq_head[NumTenants];
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    foreach (cover_cq_entries[t]) begin
+      cover_cq_entries[t] = 4;
+      cover_cq_written[t] = 0;
+      cover_cq_head[t] = 0;
+    end
+  end else if (psel && penable && pready && pwrite && !pslverr && paddr >= TenantBase &&
+               int'(paddr - TenantBase) < (NumTenants << TenantStrideLog2)) begin
+    automatic int unsigned tenant = int'(paddr - TenantBase) >> TenantStrideLog2;
+    case (paddr[TenantStrideLog2-1:0])
+      TenRingSize: begin
+        cover_cq_entries[tenant] = 1 << pwdata[3:0];
+        cover_cq_written[tenant] = 0;
+        cover_cq_head[tenant] = 0;
+      end
+      TenCqHead: cover_cq_head[tenant] = int'(pwdata[15:0]);
+      TenDomain: if (int'(pwdata[5:0]) != tenant) cover_hit("domain_shared");
+      default:   ;
+    endcase
+  end
+end
+
 // descriptors read from the rings, and completion entries written to them
 localparam longint unsigned CoverRingSpan = RingStride * NumTenants;
-bit cover_host_kind[1 << HostIdW][$];
+longint unsigned cover_host_open[1 << HostIdW][$];
 int unsigned cover_host_beat[1 << HostIdW];
 int unsigned cover_token_reads;
 longint unsigned cover_host_aw_queue[$];
@@ -167,20 +248,27 @@ endfunction
 
 always @(posedge clk_i or negedge rst_ni) begin
   if (!rst_ni) begin
-    foreach (cover_host_kind[id]) cover_host_kind[id].delete();
+    foreach (cover_host_open[id]) cover_host_open[id].delete();
     foreach (cover_host_beat[id]) cover_host_beat[id] = 0;
     cover_token_reads = 0;
     cover_host_aw_queue.delete();
   end else begin
     if (host_arvalid && host_arready) begin
       automatic bit token = !cover_in_sq(longint'(host_araddr));
-      cover_host_kind[host_arid].push_back(token);
+      if (token) begin
+        foreach (cover_host_open[id]) begin
+          for (int k = 0; k < cover_host_open[id].size(); k++) begin
+            if (cover_host_open[id][k] == longint'(host_araddr)) cover_hit("same_token_block_twice");
+          end
+        end
+      end
+      cover_host_open[host_arid].push_back(longint'(host_araddr));
       if (token) cover_token_reads++;
       if (token && cover_token_reads >= 4) cover_hit("token_reads_four_outstanding");
     end
     if (host_rvalid && host_rready) begin
-      if (cover_host_kind[host_rid].size() != 0) begin
-        automatic bit token = cover_host_kind[host_rid][0];
+      if (cover_host_open[host_rid].size() != 0) begin
+        automatic bit token = !cover_in_sq(cover_host_open[host_rid][0]);
         if (!token && cover_host_beat[host_rid] == 0) begin
           cmd_desc_t desc;
           desc = '0;
@@ -190,12 +278,13 @@ always @(posedge clk_i or negedge rst_ni) begin
             OP_COMMIT: cover_hit("command_commit");
             OP_FORK: cover_hit("command_fork");
             OP_PIN: cover_hit("command_pin");
+            OP_PREFIX: if (desc.count >= 2048) cover_hit("command_long_prefix");
             default: ;
           endcase
         end
         if (host_rlast) begin
           if (token) cover_token_reads--;
-          void'(cover_host_kind[host_rid].pop_front());
+          void'(cover_host_open[host_rid].pop_front());
         end
       end
       if (host_rresp != 2'b00) cover_hit("host_read_error");
@@ -204,15 +293,26 @@ always @(posedge clk_i or negedge rst_ni) begin
     if (host_awvalid && host_awready) cover_host_aw_queue.push_back(longint'(host_awaddr));
     if (host_wvalid && host_wready && cover_host_aw_queue.size() != 0) begin
       if (cover_in_cq(cover_host_aw_queue[0])) begin
-        cpl_entry_t entry;
-        entry = cpl_entry_t'(host_wdata);
+        cpl_entry_t  entry;
+        int unsigned tenant;
+        entry  = cpl_entry_t'(host_wdata);
+        tenant = int'((cover_host_aw_queue[0] - CqBase) / RingStride);
         case (entry.status)
           ST_NO_SPACE: cover_hit("completion_no_space");
           ST_QUOTA: cover_hit("completion_quota");
           ST_ABORTED: cover_hit("completion_aborted");
           ST_MEM_ERROR: cover_hit("completion_mem_error");
+          ST_BAD_OPCODE, ST_BAD_SEQ, ST_BAD_STATE, ST_BAD_LENGTH, ST_PIN_BUDGET, ST_DRAFTS_PENDING, ST_BAD_ARG:
+          cover_hit("completion_command_refused");
           default: ;
         endcase
+
+        // the entry written into the last free place of the ring
+        cover_cq_written[tenant]++;
+        if ((cover_cq_written[tenant] + cover_cq_entries[tenant] - cover_cq_head[tenant]) % cover_cq_entries[tenant] ==
+            cover_cq_entries[tenant] - 1) begin
+          cover_hit("completion_ring_full");
+        end
       end
       if (host_wlast) void'(cover_host_aw_queue.pop_front());
     end
@@ -245,6 +345,9 @@ always @(posedge clk_i or negedge rst_ni) begin
   end
 end
 
+hbm_every_lane_beat :
+cover property (@(posedge clk_i) disable iff (!rst_ni) &(hbm_rd_rvalid & hbm_rd_rready))
+  cover_hit("hbm_every_lane_beat");
 hbm_write_error :
 cover property (@(posedge clk_i) disable iff (!rst_ni) hbm_wr_bvalid && hbm_wr_bready && hbm_wr_bresp != 2'b00)
   cover_hit("hbm_write_error");
@@ -305,6 +408,14 @@ pages_free_zero :
 cover property (@(posedge clk_i) disable iff (!rst_ni)
     psel && penable && pready && !pwrite && paddr == RegPagesFree && prdata == 0)
   cover_hit("pages_free_zero");
+pages_evictable :
+cover property (@(posedge clk_i) disable iff (!rst_ni)
+    psel && penable && pready && !pwrite && paddr == RegPagesEvictable && prdata != 0)
+  cover_hit("pages_evictable");
+pages_pinned :
+cover property (@(posedge clk_i) disable iff (!rst_ni)
+    psel && penable && pready && !pwrite && paddr == RegPagesPinned && prdata != 0)
+  cover_hit("pages_pinned");
 apb_error :
 cover property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready && pslverr) cover_hit("apb_error");
 tenant_irq :
