@@ -47,6 +47,11 @@ same cover properties for the coverage run.
      - a DECODE header with ``ctx_len`` 0 is accepted
    * - ``decode_single_token``
      - a DECODE header with ``ctx_len`` 1 is accepted
+   * - ``four_decodes_one_tenant``
+     - DECODE headers of one tenant for four sequences accepted within 300
+       cycles
+   * - ``eight_tenants_active``
+     - headers of eight tenants accepted within 2,000 cycles
    * - ``fill_accepted``
      - a FILL header is accepted
    * - ``header_waits_for_credit``
@@ -62,9 +67,17 @@ same cover properties for the coverage run.
    * - ``command_speculative_append``, ``command_commit``, ``command_fork``,
        ``command_pin``
      - a descriptor with that opcode is read from a submission ring
+   * - ``command_long_prefix``
+     - a PREFIX descriptor of 2,048 tokens or more is read
    * - ``completion_no_space``, ``completion_quota``, ``completion_aborted``,
        ``completion_mem_error``
      - a completion entry with that status is written
+   * - ``completion_command_refused``
+     - a completion entry with a status of the command checks (BAD_OPCODE,
+       BAD_SEQ, BAD_STATE, BAD_ARG, DRAFTS_PENDING, BAD_LENGTH, PIN_BUDGET)
+   * - ``completion_ring_full``
+     - a completion entry takes the last free place of its ring, by the
+       ``RING_SIZE`` and ``CQ_HEAD`` written over the APB
    * - ``hbm_read_error``, ``hbm_write_error``, ``host_read_error``,
        ``host_write_error``
      - a response other than OKAY on that channel
@@ -72,6 +85,8 @@ same cover properties for the coverage run.
      - read data of two IDs interleaved on one lane
    * - ``hbm_write_backpressure``
      - AWVALID or WVALID of the write port waits for its ready
+   * - ``hbm_every_lane_beat``
+     - every HBM read lane takes a beat in the same cycle
    * - ``verify_read``
      - a single-beat read of header beat 0 (the verify read of a node step)
    * - ``verify_data_at_limit``
@@ -82,12 +97,18 @@ same cover properties for the coverage run.
      - 16 verify reads within one step period
    * - ``token_reads_four_outstanding``
      - four token-block reads outstanding on the host port
+   * - ``same_token_block_twice``
+     - a token-block read of an address that another outstanding read has
    * - ``header_token_write``
      - a single-beat write of header beat 0 (a PREFIX allocation)
    * - ``page_copy_read``
      - a header read of more than one beat (a page copy)
    * - ``pages_free_zero``
      - ``PAGES_FREE`` reads 0
+   * - ``pages_evictable``, ``pages_pinned``
+     - ``PAGES_EVICTABLE`` or ``PAGES_PINNED`` reads above 0
+   * - ``domain_shared``
+     - a tenant's ``DOMAIN`` is written with another tenant's number
    * - ``tenant_irq``, ``error_irq``
      - a tenant interrupt is high, ``err_irq_o`` rises
    * - ``apb_error``
@@ -170,11 +191,11 @@ well are named where the top level does not reach it in full.
    * - full completion ring
      - Command rings
      - cqfull
-     -
+     - ``completion_ring_full``
    * - command checks and out-of-range fields
      - Command checks, Status codes
      - cmdargs
-     -
+     - ``completion_command_refused``
    * - PREFIX hits, partial hits and misses, header token beats, anchor
      - Lookup
      - prefix, nodestep, verifyedge
@@ -207,7 +228,7 @@ well are named where the top level does not reach it in full.
    * - page conservation and state counts against the model
      - Page states
      - every test that ends with the page counts, lrurace
-     -
+     - ``pages_evictable``, ``pages_pinned``, ``pages_free_zero``
    * - quota, reserve and the shared pool; a tenant at its quota cannot make
        another's allocation fail
      - Usage and charges
@@ -220,7 +241,7 @@ well are named where the top level does not reach it in full.
    * - LRU order, leaf-first eviction, watermarks, lookup reserve of 0
      - Allocation and eviction
      - lruorder, quotawm, lookupzero
-     -
+     - ``pages_evictable``
    * - page evicted and reallocated between match and verify read
      - Lookup, Ordering
      - l1, lrurace
@@ -228,11 +249,11 @@ well are named where the top level does not reach it in full.
    * - sharing domains
      - Node table, Lookup
      - domains
-     -
+     - ``domain_shared``
    * - two lookups of one new prompt
      - Ordering
      - r2
-     -
+     - ``same_token_block_twice``
    * - 16 lookups in flight at one block a period
      - Lookup timing
      - nodestep
@@ -263,19 +284,19 @@ well are named where the top level does not reach it in full.
    * - 1,024 sequences on one shared prefix
      - Usage and charges, Lookup
      - shared1024
-     -
+     - ``command_long_prefix``
    * - weighted deficit round robin within 3% of the weight shares
      - Deficit round robin
      - fairness, batchfair, batchperf
-     -
+     - ``eight_tenants_active``
    * - batches of up to four, members of different lengths
      - Admission and batches
      - batch, batchperf
-     -
+     - ``four_decodes_one_tenant``
    * - read beats that carry K/V, first K/V read after a DECODE
      - Block-table reads
      - perf, perfmix, beats64, latency
-     -
+     - ``hbm_every_lane_beat``
    * - teardown with lookups and packets in flight
      - Teardown
      - teardown, tdlookup, pktorder
@@ -386,6 +407,10 @@ as not hit in these runs. The coverage run counts them over every test.
      - not hit in these runs
    * - ``decode_single_token``
      - not hit in these runs
+   * - ``four_decodes_one_tenant``
+     - not hit in these runs
+   * - ``eight_tenants_active``
+     - not hit in these runs
    * - ``fill_accepted``
      - nodestep (large and small), verifyedge (large and small)
    * - ``header_waits_for_credit``
@@ -421,6 +446,12 @@ as not hit in these runs. The coverage run counts them over every test.
      - commithold (large and small), specnull (large and small)
    * - ``command_pin``
      - not hit in these runs
+   * - ``command_long_prefix``
+     - not hit in these runs
+   * - ``completion_command_refused``
+     - specnull (large and small)
+   * - ``completion_ring_full``
+     - not hit in these runs
    * - ``completion_no_space``
      - not hit in these runs
    * - ``completion_quota``
@@ -442,6 +473,10 @@ as not hit in these runs. The coverage run counts them over every test.
        small)
    * - ``hbm_write_backpressure``
      - not hit in these runs
+   * - ``hbm_every_lane_beat``
+     - commithold (large and small), hdredge (small), nodestep (small),
+       rstfirst (large and small), specnull (large and small), tokedge (small),
+       tokissue (small), verifyedge (small)
    * - ``verify_read``
      - hdredge (large and small), nodestep (large and small), rstfirst (large
        and small), tokedge (large and small), tokissue (large and small),
@@ -455,6 +490,8 @@ as not hit in these runs. The coverage run counts them over every test.
    * - ``token_reads_four_outstanding``
      - nodestep (large and small), rstfirst (large and small), verifyedge
        (large and small)
+   * - ``same_token_block_twice``
+     - not hit in these runs
    * - ``header_token_write``
      - hdredge (large and small), nodestep (large and small), rstfirst (large
        and small), tokedge (large and small), tokissue (large and small),
@@ -462,6 +499,14 @@ as not hit in these runs. The coverage run counts them over every test.
    * - ``page_copy_read``
      - commithold (large and small), specnull (large and small)
    * - ``pages_free_zero``
+     - not hit in these runs
+   * - ``pages_evictable``
+     - hdredge (large and small), nodestep (large and small), rstfirst (large
+       and small), tokedge (large and small), tokissue (large and small),
+       verifyedge (large and small)
+   * - ``pages_pinned``
+     - not hit in these runs
+   * - ``domain_shared``
      - not hit in these runs
    * - ``tenant_irq``
      - commithold (large and small), hdredge (large and small), nodestep (large
