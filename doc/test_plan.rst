@@ -277,7 +277,8 @@ well are named where the top level does not reach it in full.
      - Latency
      - verifyedge
      - ``verify_data_at_limit``, ``verify_data_late``
-   * - header-write limit, at and one cycle past the limit
+   * - header-write and block-table write limits, at and one cycle past the
+       limit
      - Latency
      - hdredge
      - ``header_token_write``
@@ -371,10 +372,11 @@ memory responses against these cycles.
    * - hdredge
      - Every header token-beat write of a lookup of six misses is answered
        2P - 22 cycles after its step's verify read, which is P - 16 cycles
-       after the end of the step, and then one cycle later. At the limit the
-       completion stays where fast responses put it. Past it the lookup must
-       still complete with the model's result, and the specification promises
-       no latency.
+       after the end of the step, and then one cycle later, and the same is
+       done with its block-table entry writes. At the limit the completion
+       stays where fast responses put it. Past it the lookup must still
+       complete with the model's result, and the specification promises no
+       latency.
    * - verifyedge
      - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at
        ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one

@@ -365,17 +365,24 @@ task automatic test_verify_edge();
   edge_state_check("verifyedge");
 endtask
 
-// header token-beat writes answered at the latest cycle the limit allows, and past it
+// header token-beat and block-table entry writes answered at the latest cycle the limit allows, and past it
 task automatic test_header_edge();
   localparam int unsigned VerifyWait = 100;
   localparam int unsigned Latency = 30;
+  localparam int unsigned Runs = 5;
   int unsigned period = step_period(VerifyWait);
-  longint rest[3][$];
-  bit chains_ok[3];
-  string names[3] = '{"fast", "at the limit", "past the limit"};
+  longint rest[Runs][$];
+  bit chains_ok[Runs];
+  string names[Runs] = '{
+      "fast",
+      "header writes at the limit",
+      "header writes past the limit",
+      "block-table writes at the limit",
+      "block-table writes past the limit"
+  };
   // The step's table read is 6 cycles before its verify read, so a step ends P - 6 cycles after that read
   // and the limit falls 2P - 22 cycles after it.
-  int offsets[3] = '{0, 2 * int'(period) - 22, 2 * int'(period) - 21};
+  int offsets[Runs] = '{0, 2 * int'(period) - 22, 2 * int'(period) - 21, 2 * int'(period) - 22, 2 * int'(period) - 21};
 
   start_block(1);
   standard_tenant(0, 1, 1024, 8);
@@ -387,17 +394,19 @@ task automatic test_header_edge();
   u_hbm.write_latency = 8;
   cycles(3 * period);
 
-  for (int run = 0; run < 3; run++) begin
+  for (int run = 0; run < Runs; run++) begin
     edge_lookup_t lookups[$];
     longint worst = 0;
+    int unsigned seq = 50 + run;
 
     edge_miss_ar.delete();
     edge_held.delete();
     edge_hold_early = 0;
     edge_hold_offset = offsets[run];
     edge_hold_on = (run != 0);
-    if (run != 0) u_hbm.hold_writes(HdrBase, HdrBase + longint'(NumPages) * HeaderBytes);
-    lookups.push_back('{1, 50 + run, 96, 80 + run, 96, 0, 0});
+    if (run == 1 || run == 2) u_hbm.hold_writes(HdrBase, HdrBase + longint'(NumPages) * HeaderBytes);
+    if (run == 3 || run == 4) u_hbm.hold_writes(bt_addr(seq, 0), bt_addr(seq, 0) + BtSeqBytes);
+    lookups.push_back('{1, seq, 96, 80 + run, 96, 0, 0});
     edge_lookups($sformatf("hdredge %s", names[run]), lookups, period, rest[run], chains_ok[run]);
     u_hbm.hold_writes(0, 0);
     edge_hold_on = 1'b0;
@@ -408,7 +417,7 @@ task automatic test_header_edge();
       if (k == 0 || offset > worst) worst = offset;
       if (run != 0 && offset != longint'(offsets[run])) begin
         fail($sformatf(
-             "hdredge %s: header write %0d answered %0d cycles after its verify read, the case needs %0d",
+             "hdredge %s: write %0d answered %0d cycles after its verify read, the case needs %0d",
              names[run],
              k,
              offset,
@@ -417,24 +426,22 @@ task automatic test_header_edge();
       end
     end
     $display(
-        "hdredge: %s build, %s: %0d header writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
+        "hdredge: %s build, %s: %0d writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
         BuildName, names[run], edge_held.size(), worst, rest[run][0]);
     if (run != 0 && (edge_held.size() != 6 || edge_hold_early != 0)) begin
       fail($sformatf(
-           "hdredge %s: %0d header writes held, %0d answered before their cycle",
-           names[run],
-           edge_held.size(),
-           edge_hold_early
+           "hdredge %s: %0d writes held, %0d answered before their cycle", names[run], edge_held.size(), edge_hold_early
            ));
     end
-    if (run < 2 && !chains_ok[run])
+    if (run % 2 == 1 && !chains_ok[run]) begin
       fail($sformatf("hdredge %s: the verify reads are not one chain a period apart", names[run]));
+    end
+    if (run % 2 == 1 && rest[run][0] != rest[0][0]) begin
+      fail($sformatf("hdredge: %s moved the completion by %0d cycles", names[run], rest[run][0] - rest[0][0]));
+    end
+    if (run != 0 && rest[run][0] < rest[0][0])
+      fail($sformatf("hdredge: the lookup completed earlier with %s", names[run]));
   end
-  if (rest[1][0] != rest[0][0]) begin
-    fail($sformatf(
-         "hdredge: header writes answered at the limit moved the completion by %0d cycles", rest[1][0] - rest[0][0]));
-  end
-  if (rest[2][0] < rest[0][0]) fail("hdredge: the lookup completed earlier with late header responses");
   u_hbm.write_latency = 40;
   cycles(400);
   edge_state_check("hdredge");
