@@ -7,7 +7,7 @@ bit edge_line_watch;
 longint unsigned edge_line_addr;
 longint unsigned edge_line_aw_cycle;
 
-// verify reads of page 0 and the header writes whose responses the bench places against them
+// held write responses, placed against verify reads
 bit edge_hold_on;
 int edge_hold_offset;
 longint unsigned edge_miss_ar[$];
@@ -44,7 +44,7 @@ always @(posedge clk_i) begin
   end
 end
 
-// the testbench's copy of a page's K/V follows a page copy, for every head
+// shadow of a page copy
 task automatic edge_shadow_copy(int unsigned from, int unsigned to, int unsigned tokens);
   for (int unsigned h = 0; h < heads; h++) begin
     for (int unsigned t = 0; t < tokens; t++) begin
@@ -215,7 +215,7 @@ task automatic test_commit_hold();
   edge_state_check("commithold end");
 endtask
 
-// lookups rung together; hits, rest and chains of verify reads at the given spacing
+// lookups rung together
 typedef struct {
   int unsigned tenant;
   int unsigned seq;
@@ -293,7 +293,7 @@ task automatic edge_lookups(string what, edge_lookup_t lookups[$], int unsigned 
   foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_FREE, 0, lookups[i].seq, 0, 0, ST_OK);
 endtask
 
-// the slowest verify read that the walk must absorb, and one cycle more, at three step periods
+// verify data at the limit, and one cycle late
 task automatic test_verify_edge();
   int unsigned waits[3] = '{46, 120, 300};
   cpl_entry_t  cpl;
@@ -365,7 +365,7 @@ task automatic test_verify_edge();
   edge_state_check("verifyedge");
 endtask
 
-// header token-beat and block-table entry writes answered at the latest cycle the limit allows, and past it
+// lookup writes answered at their limit, and one cycle late
 task automatic test_header_edge();
   localparam int unsigned VerifyWait = 100;
   localparam int unsigned Latency = 30;
@@ -447,7 +447,7 @@ task automatic test_header_edge();
   edge_state_check("hdredge");
 endtask
 
-// verify reads of header beat 0 in the AR log, in order
+// verify reads in the AR log
 function automatic void edge_verify_reads(output longint unsigned cycles[$]);
   cycles.delete();
   foreach (ar_log_addr[i]) begin
@@ -457,7 +457,7 @@ function automatic void edge_verify_reads(output longint unsigned cycles[$]);
   end
 endfunction
 
-// token-block reads of one lookup held by the host model until the bench places their last beat
+// held token-block reads
 bit tok_hold_on;
 int tok_hold_late;
 int unsigned tok_hold_period;
@@ -491,7 +491,7 @@ always @(posedge clk_i) begin
   end
 end
 
-// token blocks whose last beat is accepted at the deadline of their step, and one cycle after it
+// token blocks at their deadline, and one cycle late
 task automatic test_token_edge();
   int unsigned waits[2] = '{46, 100};
   localparam int unsigned Blocks = 6;
@@ -610,7 +610,7 @@ task automatic test_token_edge();
   edge_state_check("tokedge");
 endtask
 
-// the token-block reads of one lookup against its table reads
+// token-block read cycles
 task automatic test_token_issue();
   localparam int unsigned Blocks = 8;
   localparam int unsigned VerifyWait = 100;
@@ -681,7 +681,7 @@ task automatic test_token_issue();
   edge_state_check("tokissue");
 endtask
 
-// a reset during traffic, then an access of another kind in the first cycle after it
+// resets in traffic
 task automatic edge_reset(string what);
   @(negedge clk_i);
   rst_ni = 1'b0;
