@@ -155,8 +155,8 @@ Limits and errors
        cycles and other tenants' trees full or empty give the same latency
        for every lookup and the same verify-read cycles (see known issues
        for the small build); ``make test-top-hdredge-large`` and
-       ``-small`` (pass): header writes answered at the limit leave the
-       completion where fast responses put it; ``make test-top-tokedge-large``
+       ``-small`` (pass): header and block-table writes answered at the limit
+       leave the completion where fast responses put it; ``make test-top-tokedge-large``
        and ``-small`` (pass): token blocks at their deadline keep every step in
        its period
 
