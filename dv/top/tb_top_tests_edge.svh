@@ -7,7 +7,7 @@ bit edge_line_watch;
 longint unsigned edge_line_addr;
 longint unsigned edge_line_aw_cycle;
 
-// verify reads of page 0 and the header writes whose responses the bench places against them
+// held write responses, placed against verify reads
 bit edge_hold_on;
 int edge_hold_offset;
 longint unsigned edge_miss_ar[$];
@@ -44,7 +44,7 @@ always @(posedge clk_i) begin
   end
 end
 
-// the testbench's copy of a page's K/V follows a page copy, for every head
+// shadow of a page copy
 task automatic edge_shadow_copy(int unsigned from, int unsigned to, int unsigned tokens);
   for (int unsigned h = 0; h < heads; h++) begin
     for (int unsigned t = 0; t < tokens; t++) begin
@@ -215,7 +215,7 @@ task automatic test_commit_hold();
   edge_state_check("commithold end");
 endtask
 
-// lookups rung together; hits, rest and chains of verify reads at the given spacing
+// lookups rung together
 typedef struct {
   int unsigned tenant;
   int unsigned seq;
@@ -293,7 +293,7 @@ task automatic edge_lookups(string what, edge_lookup_t lookups[$], int unsigned 
   foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_FREE, 0, lookups[i].seq, 0, 0, ST_OK);
 endtask
 
-// the slowest verify read that the walk must absorb, and one cycle more, at three step periods
+// verify data at the limit, and one cycle late
 task automatic test_verify_edge();
   int unsigned waits[3] = '{46, 120, 300};
   cpl_entry_t  cpl;
@@ -365,17 +365,24 @@ task automatic test_verify_edge();
   edge_state_check("verifyedge");
 endtask
 
-// header token-beat writes answered at the latest cycle the limit allows, and past it
+// lookup writes answered at their limit, and one cycle late
 task automatic test_header_edge();
   localparam int unsigned VerifyWait = 100;
   localparam int unsigned Latency = 30;
+  localparam int unsigned Runs = 5;
   int unsigned period = step_period(VerifyWait);
-  longint rest[3][$];
-  bit chains_ok[3];
-  string names[3] = '{"fast", "at the limit", "past the limit"};
+  longint rest[Runs][$];
+  bit chains_ok[Runs];
+  string names[Runs] = '{
+      "fast",
+      "header writes at the limit",
+      "header writes past the limit",
+      "block-table writes at the limit",
+      "block-table writes past the limit"
+  };
   // The step's table read is 6 cycles before its verify read, so a step ends P - 6 cycles after that read
   // and the limit falls 2P - 22 cycles after it.
-  int offsets[3] = '{0, 2 * int'(period) - 22, 2 * int'(period) - 21};
+  int offsets[Runs] = '{0, 2 * int'(period) - 22, 2 * int'(period) - 21, 2 * int'(period) - 22, 2 * int'(period) - 21};
 
   start_block(1);
   standard_tenant(0, 1, 1024, 8);
@@ -387,17 +394,19 @@ task automatic test_header_edge();
   u_hbm.write_latency = 8;
   cycles(3 * period);
 
-  for (int run = 0; run < 3; run++) begin
+  for (int run = 0; run < Runs; run++) begin
     edge_lookup_t lookups[$];
     longint worst = 0;
+    int unsigned seq = 50 + run;
 
     edge_miss_ar.delete();
     edge_held.delete();
     edge_hold_early = 0;
     edge_hold_offset = offsets[run];
     edge_hold_on = (run != 0);
-    if (run != 0) u_hbm.hold_writes(HdrBase, HdrBase + longint'(NumPages) * HeaderBytes);
-    lookups.push_back('{1, 50 + run, 96, 80 + run, 96, 0, 0});
+    if (run == 1 || run == 2) u_hbm.hold_writes(HdrBase, HdrBase + longint'(NumPages) * HeaderBytes);
+    if (run == 3 || run == 4) u_hbm.hold_writes(bt_addr(seq, 0), bt_addr(seq, 0) + BtSeqBytes);
+    lookups.push_back('{1, seq, 96, 80 + run, 96, 0, 0});
     edge_lookups($sformatf("hdredge %s", names[run]), lookups, period, rest[run], chains_ok[run]);
     u_hbm.hold_writes(0, 0);
     edge_hold_on = 1'b0;
@@ -408,7 +417,7 @@ task automatic test_header_edge();
       if (k == 0 || offset > worst) worst = offset;
       if (run != 0 && offset != longint'(offsets[run])) begin
         fail($sformatf(
-             "hdredge %s: header write %0d answered %0d cycles after its verify read, the case needs %0d",
+             "hdredge %s: write %0d answered %0d cycles after its verify read, the case needs %0d",
              names[run],
              k,
              offset,
@@ -417,30 +426,28 @@ task automatic test_header_edge();
       end
     end
     $display(
-        "hdredge: %s build, %s: %0d header writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
+        "hdredge: %s build, %s: %0d writes answered at most %0d cycles after their step's verify read, completion write %0d cycles after the first verify read and B periods",
         BuildName, names[run], edge_held.size(), worst, rest[run][0]);
     if (run != 0 && (edge_held.size() != 6 || edge_hold_early != 0)) begin
       fail($sformatf(
-           "hdredge %s: %0d header writes held, %0d answered before their cycle",
-           names[run],
-           edge_held.size(),
-           edge_hold_early
+           "hdredge %s: %0d writes held, %0d answered before their cycle", names[run], edge_held.size(), edge_hold_early
            ));
     end
-    if (run < 2 && !chains_ok[run])
+    if (run % 2 == 1 && !chains_ok[run]) begin
       fail($sformatf("hdredge %s: the verify reads are not one chain a period apart", names[run]));
+    end
+    if (run % 2 == 1 && rest[run][0] != rest[0][0]) begin
+      fail($sformatf("hdredge: %s moved the completion by %0d cycles", names[run], rest[run][0] - rest[0][0]));
+    end
+    if (run != 0 && rest[run][0] < rest[0][0])
+      fail($sformatf("hdredge: the lookup completed earlier with %s", names[run]));
   end
-  if (rest[1][0] != rest[0][0]) begin
-    fail($sformatf(
-         "hdredge: header writes answered at the limit moved the completion by %0d cycles", rest[1][0] - rest[0][0]));
-  end
-  if (rest[2][0] < rest[0][0]) fail("hdredge: the lookup completed earlier with late header responses");
   u_hbm.write_latency = 40;
   cycles(400);
   edge_state_check("hdredge");
 endtask
 
-// verify reads of header beat 0 in the AR log, in order
+// verify reads in the AR log
 function automatic void edge_verify_reads(output longint unsigned cycles[$]);
   cycles.delete();
   foreach (ar_log_addr[i]) begin
@@ -450,7 +457,7 @@ function automatic void edge_verify_reads(output longint unsigned cycles[$]);
   end
 endfunction
 
-// token-block reads of one lookup held by the host model until the bench places their last beat
+// held token-block reads
 bit tok_hold_on;
 int tok_hold_late;
 int unsigned tok_hold_period;
@@ -484,7 +491,7 @@ always @(posedge clk_i) begin
   end
 end
 
-// token blocks whose last beat is accepted at the deadline of their step, and one cycle after it
+// token blocks at their deadline, and one cycle late
 task automatic test_token_edge();
   int unsigned waits[2] = '{46, 100};
   localparam int unsigned Blocks = 6;
@@ -536,6 +543,18 @@ task automatic test_token_edge();
       // the case needs every last beat at its intended cycle against the step before
       foreach (tok_ar_addr[k]) begin
         longint unsigned block = (tok_ar_addr[k] - address) / 64;
+        // with nothing waiting, the read goes out 3 cycles after the step two blocks back ends, delayed or not
+        if (block >= 2 && block < Blocks && verify.size() > block - 1 &&
+            longint'(tok_ar_cycle[k]) != longint'(verify[block-2]) - 6 + longint'(period) + 3) begin
+          fail($sformatf(
+               "tokedge: VERIFY_WAIT %0d%s: token block %0d read %0d cycles after step %0d ended, not 3",
+               waits[w],
+               late ? ", token blocks one cycle late" : "",
+               block,
+               longint'(tok_ar_cycle[k]) - (longint'(verify[block-2]) - 6 + longint'(period)),
+               block - 2
+               ));
+        end
         if (block >= 2 && block < Blocks && verify.size() > block - 1) begin
           longint offset = longint'(tok_last_cycle[k]) - longint'(verify[block-1]);
           if (offset > worst) worst = offset;
@@ -591,7 +610,7 @@ task automatic test_token_edge();
   edge_state_check("tokedge");
 endtask
 
-// the token-block reads of one lookup against its table reads
+// token-block read cycles
 task automatic test_token_issue();
   localparam int unsigned Blocks = 8;
   localparam int unsigned VerifyWait = 100;
@@ -662,7 +681,7 @@ task automatic test_token_issue();
   edge_state_check("tokissue");
 endtask
 
-// a reset during traffic, then an access of another kind in the first cycle after it
+// resets in traffic
 task automatic edge_reset(string what);
   @(negedge clk_i);
   rst_ni = 1'b0;
