@@ -1553,7 +1553,9 @@ limits the lookups.
 The node step of block b begins with its table read, 6 cycles before its
 verify read is presented on the HBM read port. Let T(b) be that cycle. The
 read of the token block of block b + 2 is presented on the host port at
-T(b + 1) + 3, or later while other token-block reads wait ahead of it, while
+T(b) + P + 3, three cycles after the node step of block b ends (T(b + 1) + 3
+while the lookup's steps keep their period), or later while other
+token-block reads wait ahead of it, while
 ``host_arready_i`` is low, or while the header token beat of a miss in block b
 still waits for the HBM write port.
 
