@@ -63,12 +63,16 @@ Targets
   to 3.2% of the fetched bytes against its weight share of 2.8% (16.5% above
   its share in the last run), and the beat fraction is 0.894 to 0.899. The
   fairness test without shared prefixes passes (2.9% large, 1.7% small).
-* ``make test-top-nodestep-large`` and ``-small``: the command path starts the
-  16 lookups of one round over more than one step period, so at most 15 are in
-  flight at once, and at the shortest step period the host read port cannot
-  return 16 token blocks a period (four beats each, at most four token reads
-  outstanding), so lookups fall behind their slots. The per-node cost with 16
-  lookups in flight holds in ``make test-rtree``.
+* At the shortest step period (P = 48) the host read port carries 48 beats a
+  period, and 16 lookups need 64 token-block beats, so with 16 lookups in
+  flight some token blocks are late and their lookups lose whole periods
+  (``make test-top-nodestep-large``: two blocks late a round, as the
+  specification's token-block rule predicts). One node a period holds for
+  about nine lookups at a host read latency of 20 cycles, and for 16 at the
+  reset value of ``VERIFY_WAIT``. Sixteen PREFIX commands rung together do
+  not all take their first node step within one period at P = 48, because
+  fk_pgm starts one command every five cycles and 16 descriptors with their
+  block-0 token blocks need 96 host beats.
 * ``make test-top-shared1024-large``: with 16 lookups of 240 blocks each in
   flight, fk_pgm's step-map queue still overflows (``step_map_no_overflow``),
   lookups that must hit all their blocks stop hitting between blocks 191 and
@@ -113,11 +117,7 @@ Weaknesses
   specification states.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
-  ``-large``). The top-level race test does not reach a DECODE held by a
-  rolled-back COMMIT, which only the unit tests of fk_pgm and fk_sched reach.
-  No top-level test issues a speculative APPEND of no tokens into a shared,
-  partly filled last page followed by COMMIT(0), whose rollback only
-  ``make test-pgm`` covers.
+  ``-large``).
 * Once 32 posted block-table writes are unacknowledged (B responses slower
   than about two step periods), a POST waiting in fk_btc's completion stage
   also holds back command WRITEs until the oldest POST is acknowledged.
@@ -125,9 +125,17 @@ Weaknesses
   and the 64 ids are shared by all tenants.
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
-  port taking each header beat when it is offered. The header-write and
-  token-block limits of the exact latency are not tested at their edges, and
-  the verify-read limit was checked at one latency only.
+  port taking each header beat when it is offered.
+* While the host port is short of bandwidth, a tenant's lookup latency can
+  depend on other tenants' lookups in two ways that no test covers: a lookup
+  that ends early (NO_SPACE, MEM_ERROR or teardown) stops its token reads,
+  and a header write held by the HBM write port delays its lookup's next
+  token read. Either can move the late periods of other lookups. Tree
+  contents decide the second, so isolation holds exactly only while the
+  host port meets every token-block deadline.
+* Failed descriptor reads behind the first fault of a ring are discarded and
+  not counted, as the specification states, so RING_FAULT_COUNT counts
+  faults, not failed reads.
 * The acquire that finds both candidate charge sets full is tested with those
   sets forced full in the record pipeline, because the testbench does not
   control the charge-table hash. The pool-edge cases of APPEND,
