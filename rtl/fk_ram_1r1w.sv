@@ -134,12 +134,7 @@ module fk_ram_1r1w #(
     logic [LineW-1:0] wdata_line;
     logic [LineW-1:0] wmask_line;
     logic [RowSlots-1:0][LineW-1:0] rdata_lines;
-    logic read_q;
-    logic [RowW-1:0] rrow_q;
-    logic [LaneW-1:0] rlane_q;
     logic [Width-1:0] hold_q;
-    logic [LineW-1:0] rdata_line;
-    logic [LineW-1:0] rdata_shifted;
 
     // word lanes within a line
     if (FoldLog > 0) begin : g_lanes
@@ -221,11 +216,23 @@ module fk_ram_1r1w #(
     // The macro output is undefined after an idle cycle, while the wrapper holds the last read
     // word. Row and lane selects are registered and the mux stays behind the macro, to keep the
     // read latency at one cycle. A read of the line under write takes the macro's old line.
+    // Every SelectW bits of the output take their own copy of the selects, so no select
+    // register drives thousands of multiplexers. The copies are kept, as synthesis would
+    // otherwise join them.
+    localparam int unsigned SelectW = 64;
+    localparam int unsigned Selects = (Width + SelectW - 1) / SelectW;
+
+    (* keep *) logic [Selects-1:0] read_q;
+    (* keep *) logic [Selects-1:0][RowW-1:0] rrow_q;
+    (* keep *) logic [Selects-1:0][LaneW-1:0] rlane_q;
+
     always_ff @(posedge clk_i) begin
-      read_q <= re_i;
-      if (re_i) begin
-        rrow_q  <= rrow;
-        rlane_q <= rlane;
+      for (int k = 0; k < Selects; k++) begin
+        read_q[k] <= re_i;
+        if (re_i) begin
+          rrow_q[k]  <= rrow;
+          rlane_q[k] <= rlane;
+        end
       end
       hold_q <= rdata_o;
     end
@@ -235,13 +242,18 @@ module fk_ram_1r1w #(
       assign rdata_lines[r] = '0;
     end
 
-    assign rdata_line = rdata_lines[rrow_q];
-    assign rdata_shifted = rdata_line >> (rlane_q * Width);
-    assign rdata_o = read_q ? rdata_shifted[Width-1:0] : hold_q;
+    for (genvar k = 0; k < Selects; k++) begin : g_select
+      localparam int unsigned Low = k * SelectW;
+      localparam int unsigned Bits = (Width - Low < SelectW) ? Width - Low : SelectW;
 
-    if (LineW > Width) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rdata_shifted[LineW-1:Width];
+      logic [LineW-1:0] rdata_shifted;
+
+      assign rdata_shifted = rdata_lines[rrow_q[k]] >> (rlane_q[k] * Width);
+      assign rdata_o[Low+:Bits] = read_q[k] ? rdata_shifted[Low+:Bits] : hold_q[Low+:Bits];
+
+      logic unused_shifted;
+
+      assign unused_shifted = ^rdata_shifted;
     end
   end
 

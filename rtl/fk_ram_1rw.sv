@@ -121,10 +121,7 @@ module fk_ram_1rw #(
     logic [RowW-1:0] row;
     logic [LineW-1:0] wdata_line;
     logic [RowSlots-1:0][LineW-1:0] rdata_lines;
-    logic read_q;
-    logic [RowW-1:0] row_q;
     logic [Width-1:0] hold_q;
-    logic [LineW-1:0] rdata_line;
 
     // address split
     if (Rows > 1) begin : g_rows
@@ -194,11 +191,21 @@ module fk_ram_1rw #(
 
     // The macro output is undefined after a write or an idle cycle, while the wrapper holds the
     // last read word. The row select is registered and the mux stays behind the macro, to keep
-    // the read latency at one cycle.
+    // the read latency at one cycle. Every SelectW bits of the output take their own copy of
+    // the selects, so no select register drives thousands of multiplexers. The copies are
+    // kept, as synthesis would otherwise join them.
+    localparam int unsigned SelectW = 64;
+    localparam int unsigned Selects = (Width + SelectW - 1) / SelectW;
+
+    (* keep *) logic [Selects-1:0] read_q;
+    (* keep *) logic [Selects-1:0][RowW-1:0] row_q;
+
     always_ff @(posedge clk_i) begin
-      read_q <= req_i && !we_i;
-      if (req_i && !we_i) begin
-        row_q <= row;
+      for (int k = 0; k < Selects; k++) begin
+        read_q[k] <= req_i && !we_i;
+        if (req_i && !we_i) begin
+          row_q[k] <= row;
+        end
       end
       hold_q <= rdata_o;
     end
@@ -208,12 +215,19 @@ module fk_ram_1rw #(
       assign rdata_lines[r] = '0;
     end
 
-    assign rdata_line = rdata_lines[row_q];
-    assign rdata_o = read_q ? rdata_line[Width-1:0] : hold_q;
+    for (genvar k = 0; k < Selects; k++) begin : g_select
+      localparam int unsigned Low = k * SelectW;
+      localparam int unsigned Bits = (Width - Low < SelectW) ? Width - Low : SelectW;
+
+      assign rdata_o[Low+:Bits] = read_q[k] ? rdata_lines[row_q[k]][Low+:Bits] : hold_q[Low+:Bits];
+    end
 
     if (LineW > Width) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rdata_line[LineW-1:Width];
+      logic [RowSlots-1:0] unused_pad;
+
+      for (genvar r = 0; r < RowSlots; r++) begin : g_pad_row
+        assign unused_pad[r] = ^rdata_lines[r][LineW-1:Width];
+      end
     end
   end
 
