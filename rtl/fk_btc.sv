@@ -451,6 +451,29 @@ module fk_btc
     end
   end
 
+  // The map request is taken into a register of its own, where it waits for its buffer, so
+  // that map_req_ready_o depends on no input of the channel.
+  logic map_valid_q;
+  map_req_t map_q;
+  logic map_take;
+
+  assign map_take = map_valid_q && ((map_q.op == MAP_POST) ? post_in_ready : !main_valid_q);
+  assign map_req_ready_o = !map_valid_q || map_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_valid_q <= 1'b0;
+    end else if (map_req_ready_o) begin
+      map_valid_q <= map_req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (map_req_valid_i && map_req_ready_o) begin
+      map_q <= map_req_i;
+    end
+  end
+
   // posted writes
   fk_fifo #(
       .Width($bits(map_req_t)),
@@ -459,9 +482,9 @@ module fk_btc
   ) u_post_fifo (
       .clk_i,
       .rst_ni,
-      .in_valid_i (map_req_valid_i && (map_req_i.op == MAP_POST) && post_in_ready),
+      .in_valid_i (map_take && (map_q.op == MAP_POST)),
       .in_ready_o (post_in_ready),
-      .in_data_i  (map_req_i),
+      .in_data_i  (map_q),
       .out_valid_o(post_valid),
       .out_ready_i(post_go),
       .out_data_o (post_head),
@@ -677,9 +700,9 @@ module fk_btc
 
       // request stage
       // posts taken before an ordered request leave first
-      if (map_req_valid_i && map_req_ready_o && (map_req_i.op != MAP_POST)) begin
+      if (map_take && (map_q.op != MAP_POST)) begin
         main_valid_q <= 1'b1;
-        main_q <= map_req_i;
+        main_q <= map_q;
         posts_ahead_q <= post_count - 2'(post_go);
       end else begin
         if (main_go) begin
@@ -747,7 +770,6 @@ module fk_btc
     end
   end
 
-  assign map_req_ready_o = (map_req_i.op == MAP_POST) ? post_in_ready : !main_valid_q;
   assign map_rsp_valid_o = map_rsp_valid_q;
   assign map_rsp_o = map_rsp_q;
   assign task_valid_o = task_valid_q;

@@ -1450,8 +1450,8 @@ module tb;
   // map traffic held, until every request has left fk_btc and every line write is acknowledged
   task automatic wait_map_idle();
     int waited = 0;
-    while (map_busy || map_req_valid || u_btc.post_valid || u_btc.retire_valid_q ||
-           u_btc.line_wr_valid_q || ev_line_wr.size() != 0) begin
+    while (map_busy || map_req_valid || u_btc.map_valid_q || u_btc.post_valid ||
+           u_btc.retire_valid_q || u_btc.line_wr_valid_q || ev_line_wr.size() != 0) begin
       @(posedge clk);
       if (++waited == 5000) begin
         fail("map port not idle 5000 cycles after its traffic stopped");
@@ -1498,8 +1498,8 @@ module tb;
       if (directed_mode && directed_done) break;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
-          expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.post_valid &&
-          !u_btc.retire_valid_q && !u_btc.line_wr_valid_q) begin
+          expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.map_valid_q &&
+          !u_btc.post_valid && !u_btc.retire_valid_q && !u_btc.line_wr_valid_q) begin
         break;
       end
     end
