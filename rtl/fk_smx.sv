@@ -236,19 +236,37 @@ module fk_smx
     end
   end
 
+  // The beat is read from its bank a cycle ahead, at the next token and bank, so that the
+  // bank multiplexer stays off the subtract path.
+  score_beat_t emit_beat_q;
+  logic read_bank;
+  logic [TokW-1:0] read_token;
+
+  always_comb begin
+    read_bank  = emit_bank_q;
+    read_token = emit_token_q;
+    if (ref_valid_q) begin
+      read_bank  = ref_bank_q;
+      read_token = '0;
+    end else if (emit_fire) begin
+      read_token = emit_token_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    emit_beat_q <= bank_q[read_bank][read_token];
+  end
+
   // d = s - ceil(m_page), then exp2
-  score_beat_t emit_beat;
   logic [QHeadsPerKv-1:0][ScoreW-1:0] arg_q;
   logic [QHeadsPerKv-1:0] arg_enable_q;
-
-  assign emit_beat = bank_q[emit_bank_q][emit_token_q];
 
   // a reference of 2^23 needs one bit above the score, so the difference is formed wide
   logic [QHeadsPerKv-1:0][ScoreW+1:0] arg_wide;
 
   always_comb begin
     for (int h = 0; h < QHeadsPerKv; h++) begin
-      arg_wide[h] = (ScoreW + 2)'($signed(emit_beat.score[h])) -
+      arg_wide[h] = (ScoreW + 2)'($signed(emit_beat_q.score[h])) -
           (ScoreW + 2)'($signed({emit_ref_q[h], FracW'(0)}));
     end
   end
@@ -258,7 +276,7 @@ module fk_smx
       arg_q[h] <= (arg_wide[h][ScoreW+1:ScoreW-1] == 3'b111
           || arg_wide[h][ScoreW+1:ScoreW-1] == 3'b000) ? arg_wide[h][ScoreW-1:0]
           : {1'b1, (ScoreW - 1)'(0)};
-      arg_enable_q[h] <= emit_beat.tag.token_valid && !emit_beat.tag.error;
+      arg_enable_q[h] <= emit_beat_q.tag.token_valid && !emit_beat_q.tag.error;
     end
   end
 
@@ -279,7 +297,7 @@ module fk_smx
   prob_beat_t [OutLatency-1:0] out_side_q;
 
   always_comb begin
-    emit_side = '{tag: emit_beat.tag, prob: '0, shift: '0, clear: '0};
+    emit_side = '{tag: emit_beat_q.tag, prob: '0, shift: '0, clear: '0};
     if (emit_token_q == '0) begin
       emit_side.shift = emit_old_shift_q;
       emit_side.clear = emit_old_clear_q;
