@@ -481,8 +481,17 @@ module fk_qk
     end
   end
 
+  // The slot of the read request also leaves from a register, loaded from the next issue
+  // buffer. A pass is written into a buffer at least three cycles before that buffer issues,
+  // so the copy is current whenever a read is issued.
+  pbuf_slot_t kread_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    kread_slot_q <= pass_q[issue_buf_d].slot;
+  end
+
   assign kread_valid_o = kread_valid_q;
-  assign kread_o = '{slot: issue_pass.slot, token: issue_token_q, chunk: issue_chunk_q};
+  assign kread_o = '{slot: kread_slot_q, token: issue_token_q, chunk: issue_chunk_q};
 
   issue_t issue_d;
   issue_t [PbufRdLat:0] issue_q;
@@ -625,6 +634,7 @@ module fk_qk
                                    (qload_ctx_i) || !$past(qload_fire))
   `FK_ASSERT(head_valid_matches, score_valid_q[HeadLatency-1] |-> head_valid_out[0])
   `FK_ASSERT(kread_valid_matches, kread_valid_q == issue_active)
+  `FK_ASSERT(kread_slot_current, kread_valid_q |-> kread_slot_q == issue_pass.slot)
   `FK_ASSERT(buffer_busy_on_issue, issue_active |-> buf_busy_q[issue_buf_q])
   `FK_ASSERT(release_only_busy, buffer_release |-> buf_busy_q[release_buf])
 
