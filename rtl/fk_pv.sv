@@ -385,6 +385,11 @@ module fk_pv
   logic [RowW-1:0] row_q, row_2_q;
   logic [MergeLanes-1:0][PageSumW-1:0] page_row;
 
+  // Every merge lane takes its own copy of v_scale, which drives its whole multiplier. The
+  // copies are kept, as synthesis would otherwise join them into one register that drives
+  // all the lanes.
+  (* keep *) bf16_t [MergeLanes-1:0] lane_scale_q;
+
   assign merge_tag = '{
           valid: merge_active_q,
           error: pass_info_q.error,
@@ -426,6 +431,7 @@ module fk_pv
       page_row_2_q[k] <= page_row_q[k] + (PageSumW'(page_carry_q[k]) << LowW);
     end
     row_info_2_q <= row_info_q;
+    lane_scale_q <= {MergeLanes{row_info_q.v_scale}};
     row_2_q <= row_q;
   end
 
@@ -504,7 +510,7 @@ module fk_pv
     ) u_lane (
         .clk_i,
         .page_i      (page_row_2_q[k]),
-        .scale_i     (row_info_2_q.v_scale),
+        .scale_i     (lane_scale_q[k]),
         .page_shift_i(row_info_2_q.page_shift[lane_head]),
         .page_clear_i(row_info_2_q.page_clear[lane_head]),
         .old_i       (old_row_q[32*k+:32]),
@@ -624,7 +630,7 @@ module fk_pv
 
   logic unused_bits;
 
-  assign unused_bits = ^{admit_i.slot, row_info_2_q.error};
+  assign unused_bits = ^{admit_i.slot, row_info_2_q.error, row_info_2_q.v_scale};
 
   // checks
   `FK_ASSERT_KNOWN(prob_valid_known, prob_valid_i)

@@ -37,20 +37,53 @@ module fk_pv_lane
 
   `FK_ASSERT_INIT(latency_is_eight, Latency == 8)
 
-  // stage 1: magnitude of the page sum, old sum rescaled
-  logic [InW-1:0] page_mag_q;
+  // stage 1: |page| x v_scale in carry-save form, low part added, old sum rescaled
+  localparam int unsigned ScaleW = 8;
+  localparam int unsigned SplitW = 20;
+  localparam int unsigned HighW = ScaledW - SplitW;
+
+  logic page_negative;
+  logic [InW-1:0] page_ones;
+  logic [ScaleW-1:0] scale_int;
+  logic [ScaleW:0][ScaledW-1:0] product_terms;
+  logic [ScaledW-1:0] product_sum, product_carry;
+
+  // -page is ~page + 1, so the + 1 enters the product as one more term of v_scale
+  assign page_negative = page_i[InW-1];
+  assign page_ones = page_i ^ {InW{page_negative}};
+  assign scale_int = {scale_i[14:7] != 8'd0, scale_i[6:0]};
+
+  always_comb begin
+    for (int j = 0; j < ScaleW; j++) begin
+      product_terms[j] = scale_int[j] ? ScaledW'(page_ones) << j : '0;
+    end
+    product_terms[ScaleW] = page_negative ? ScaledW'(scale_int) : '0;
+  end
+
+  fk_qk_csa #(
+      .NumIn(ScaleW + 1),
+      .Width(ScaledW)
+  ) u_product_csa (
+      .operands_i(product_terms),
+      .sum_o     (product_sum),
+      .carry_o   (product_carry)
+  );
+
+  logic [SplitW:0] scaled_low_q;
+  logic [HighW-1:0] scaled_high_sum_q, scaled_high_carry_q;
   logic page_sign_q, page_zero_q;
-  logic [7:0] scale_int_q;
   exp_t page_exp_base_q;
   value_t old_1_q;
 
   always_ff @(posedge clk_i) begin
     exp_t old_exp;
     logic [7:0] scale_exp;
-    page_sign_q <= page_i[InW-1] ^ scale_i[15];
-    page_mag_q  <= page_i[InW-1] ? -page_i : page_i;
+    scaled_low_q <= (SplitW + 1)'(product_sum[SplitW-1:0])
+        + (SplitW + 1)'(product_carry[SplitW-1:0]);
+    scaled_high_sum_q <= product_sum[ScaledW-1:SplitW];
+    scaled_high_carry_q <= product_carry[ScaledW-1:SplitW];
+    page_sign_q <= page_negative ^ scale_i[15];
     page_zero_q <= page_clear_i || page_i == '0 || scale_i[14:0] == '0;
-    scale_int_q <= {scale_i[14:7] != 8'd0, scale_i[6:0]};
     scale_exp = (scale_i[14:7] == 8'd0) ? 8'd1 : scale_i[14:7];
     page_exp_base_q <= exp_t'(scale_exp) + exp_t'(14) - exp_t'(page_shift_i);
     old_exp = exp_t'(old_i[30:23]) - exp_t'(old_shift_i);
@@ -60,14 +93,17 @@ module fk_pv_lane
     old_1_q.mant <= {1'b1, old_i[22:0]};
   end
 
-  // stage 2: v_scale
+  // stage 2: high part of the product, with the carry of the low part
   logic [ScaledW-1:0] scaled_q;
   logic page_sign_2_q, page_zero_2_q;
   exp_t   page_exp_base_2_q;
   value_t old_2_q;
 
   always_ff @(posedge clk_i) begin
-    scaled_q <= ScaledW'(page_mag_q) * ScaledW'(scale_int_q);
+    scaled_q <= {
+      scaled_high_sum_q + scaled_high_carry_q + HighW'(scaled_low_q[SplitW]),
+      scaled_low_q[SplitW-1:0]
+    };
     page_sign_2_q <= page_sign_q;
     page_zero_2_q <= page_zero_q;
     page_exp_base_2_q <= page_exp_base_q;
