@@ -219,7 +219,13 @@ module fk_ram_1rw #(
       localparam int unsigned Low = k * SelectW;
       localparam int unsigned Bits = (Width - Low < SelectW) ? Width - Low : SelectW;
 
-      assign rdata_o[Low+:Bits] = read_q[k] ? rdata_lines[row_q[k]][Low+:Bits] : hold_q[Low+:Bits];
+      logic [RowSlots-1:0][Bits-1:0] slices;
+
+      for (genvar r = 0; r < RowSlots; r++) begin : g_slice
+        assign slices[r] = rdata_lines[r][Low+:Bits];
+      end
+
+      assign rdata_o[Low+:Bits] = read_q[k] ? slices[row_q[k]] : hold_q[Low+:Bits];
     end
 
     if (LineW > Width) begin : g_pad
