@@ -185,7 +185,9 @@ module fk_pv
     vdata_q <= vdata_i;
   end
 
-  // products of p and v, signed
+  // Products of p and v, signed. A negative product is kept as the ones' complement of its
+  // magnitude, and the pass sum adds the missing 1 as the carry into its low half, so no
+  // negation follows the multiply. The top bit of a term is set exactly for negative v.
   logic [QHeadsPerKv-1:0][DimsPerCycle-1:0][PageSumW-1:0] term_q;
   vtag_t term_tag_q;
 
@@ -208,7 +210,7 @@ module fk_pv
         v_int = {v[6:3] != 4'd0, v[2:0]};
         v_exp = (v[6:3] == 4'd0) ? 4'd1 : v[6:3];
         magnitude = TermW'(TermW'(data_q.prob[h]) * TermW'(v_int)) << (v_exp - 4'd1);
-        term_q[h][i] <= v[7] ? -PageSumW'(magnitude) : PageSumW'(magnitude);
+        term_q[h][i] <= v[7] ? ~PageSumW'(magnitude) : PageSumW'(magnitude);
       end
     end
   end
@@ -265,13 +267,16 @@ module fk_pv
         if (step_valid_q[h][g]) begin
           logic [LowW:0] low;
           logic [HighW-1:0] high;
+          logic term_negative;
           int dim;
           dim = (NumLanes == 1) ? ChunkDims * int'(step_chunk_q[h][g]) + i : i;
+          term_negative = term_q[h][i][PageSumW-1];
           if (step_first_q[h][g]) begin
-            low  = (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            low  = (LowW + 1)'(term_q[h][i][LowW-1:0]) + (LowW + 1)'(term_negative);
             high = term_q[h][i][PageSumW-1:LowW];
           end else begin
-            low = (LowW + 1)'(acc_q[h][dim][LowW-1:0]) + (LowW + 1)'(term_q[h][i][LowW-1:0]);
+            low = (LowW + 1)'(acc_q[h][dim][LowW-1:0]) + (LowW + 1)'(term_q[h][i][LowW-1:0])
+                + (LowW + 1)'(term_negative);
             high = acc_q[h][dim][PageSumW-1:LowW] + term_q[h][i][PageSumW-1:LowW]
                 + HighW'(carry_q[h][dim]);
           end
