@@ -432,8 +432,12 @@ overflows.
 fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
 before any command access. A POST takes no place in the tag queue and gets no
 answer, so it never waits behind the answers of earlier requests. fk_btc
-takes POSTs into a two-entry buffer beside the register that holds the one
-READ or WRITE in progress, and both feed one completion stage.
+takes every request into an input register first, so that its ready signal
+depends on no field of the request. From there a POST moves into a two-entry
+buffer beside the register that holds the one READ or WRITE in progress, and
+both feed one completion stage. A request waits in the input register until
+its own buffer has room, and every request behind it waits too, as it would on
+the channel.
 
 A line is idle when no job pins it, no write to it is outstanding and no
 translation is reading it.
@@ -463,7 +467,7 @@ Requests keep their order where they meet on one line: a POST taken before a
 READ or WRITE leaves first, and a POST taken after one waits for it only when
 both are on the same line. A READ or WRITE that misses allocates a line and
 waits for it, while POSTs to other lines go past it.
-=======
+
 Output sums
 -----------
 
@@ -506,7 +510,35 @@ large 32 by 2,048 bits fakeram7_64x256 (32 rows of   32
                        64 used)
 small 128 by 512 bits  fakeram7_128x64              32
 ===== ================ ============================ =======
-=======
+
+Merge lanes
+~~~~~~~~~~~
+
+A merge row is taken by 64 merge lanes in the large build (16 in the small
+build) and one more for l. Each lane is a pipeline of eight stages:
+
+===== ==========================================================================
+stage work
+===== ==========================================================================
+1     partial products of the page sum's magnitude and v_scale, reduced to a
+      sum and a carry word, whose low 20 bits are added
+2     high 28 bits of the product, with the carry of the low part
+3, 4  leading zeros of the scaled page sum, then normalization
+5     page and old sum ordered by magnitude
+6     smaller value aligned and added to the larger
+7, 8  leading zeros of the sum, then normalization and rounding to FP32
+===== ==========================================================================
+
+A negative page sum enters the product as its ones' complement, with v_scale
+added as one more partial product for the missing 1, so no stage holds both a
+negation and a product. Every lane has its own copy of the v_scale register,
+loaded a cycle before the row reaches the lane, because one register would
+drive the multipliers of all lanes.
+
+The products of p and v that feed the pass sums take the same form. A
+negative product is held as the ones' complement of its magnitude, and the
+pass sum adds the missing 1 as the carry into its low half.
+
 Command rings
 -------------
 
@@ -557,7 +589,10 @@ taken while full in the cycle of a pop. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
 ``fk_ram_1r1w_banked`` (see `Page manager RAMs`_) wrap every RAM. All three
 have a read latency of one cycle and keep their read data until the next read.
 In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
-(single port) and fakeregfile (one read, one write) macros.
+(single port) and fakeregfile (one read, one write) macros. ``fk_ram_1rw`` and
+``fk_ram_1r1w`` then keep a copy of their read-select registers for every 64
+bits of read data, so that the output multiplexers of a wide RAM are not driven
+from one register.
 
 Scheduler
 ---------
