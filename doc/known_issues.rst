@@ -38,19 +38,23 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
-  The last run missed it by 300 ps, by the synthesis estimate of the layout,
-  on a carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``).
-  The best figure of the five runs was -125 ps, on the path from
-  ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
-  registered. Earlier runs also named paths in fk_pgm (``used_q`` and
-  fk_csr's ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
+* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock. The
+  last run missed it by 300 ps, by the synthesis estimate of the layout, on a
+  carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``), which
+  has since been split over two stages. The whole build has not been
+  synthesized since. The best figure of the five runs was -125 ps, on the path
+  from ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
+  registered. Earlier runs also named paths in fk_pgm (``used_q`` and fk_csr's
+  ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
 * Unit synthesis of fk_cmdq (large build, ``make synth-unit UNIT=fk_cmdq``)
   misses 2.5 ns by 66 ps on the combinational path from ``enable_i`` to
   ``tok_fetch_ready_o``, which the half-period port budgets leave almost no
-  time. fk_kvdma meets it by 6 ps, fk_pv by 6 ps (before its last two
-  changes), fk_pgm by 9 ps, fk_rtree by 14 ps, fk_smx by 2 ps and fk_lru by
-  0 ps. fk_qk was not synthesized alone after its Q select copies were kept.
+  time. fk_pv meets it by 12 ps, fk_qk by 20 ps, fk_smx by 5 ps, fk_btc by 28
+  ps and fk_csr by 11 ps. fk_kvdma met it by 6 ps, fk_pgm by 9 ps, fk_rtree by
+  14 ps and fk_lru by 0 ps before the RAM wrappers kept copies of their read
+  selects. Synthesis gives the spare time of a path up for area, so these
+  figures stay small however short the logic is, and a unit run does not see
+  the wire load of the whole build.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
   read ports carry K/V in 0.82 and 0.79 of the cycles, below the 0.90 target.
   The array runs a shared page once for every member at one token a cycle,
