@@ -74,7 +74,7 @@ make lint test elab
 | `make elab` | elaboration check of each build: no latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
 | `make formal` | SymbiYosys proofs of the page manager's free list and page conservation (outside CI) |
-| `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
+| `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
 | `make synth` | synthesis of the whole large build (outside CI) |
 | `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, per unit (outside CI) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench; `make vl-test-top-NAME-BUILD` runs one test on it |
