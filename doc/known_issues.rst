@@ -55,11 +55,11 @@ Targets
   selects. Synthesis gives the spare time of a path up for area, so these
   figures stay small however short the logic is, and a unit run does not see
   the wire load of the whole build. With ``CLOCK_MARGIN=150``, which asks every
-  path for 150 ps more, the five units above still meet the clock (fk_pv by 2
-  ps, fk_qk by 51 ps, fk_smx by 1 ps, fk_btc by 25 ps and fk_csr by 9 ps).
-  Their ports are timed against half the period on each side, so the worst
-  paths of fk_smx (from ``score_i``) and fk_csr (from ``paddr_i`` and the
-  error inputs) start at a port.
+  path for 150 ps more, fk_pv, fk_qk, fk_smx, fk_btc and fk_csr still meet the
+  clock (by 2, 51, 1, 25 and 9 ps). The ports of a unit are timed against half
+  the period on each side, and the worst paths of fk_smx (from ``score_i``
+  and ``score_valid_i``) and fk_csr (from ``paddr_i`` and the error inputs)
+  start at a port.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
   read ports carry K/V in 0.82 and 0.79 of the cycles, below the 0.90 target.
   The array runs a shared page once for every member at one token a cycle,
