@@ -72,7 +72,7 @@ module fk_pv_lane
   logic [SplitW:0] scaled_low_q;
   logic [HighW-1:0] scaled_high_sum_q, scaled_high_carry_q;
   logic page_sign_q, page_zero_q;
-  exp_t page_exp_base_q;
+  exp_t   page_exp_base_q;
   value_t old_1_q;
 
   always_ff @(posedge clk_i) begin
