@@ -1552,16 +1552,25 @@ of its jobs, each costing one unit, until its deficit is zero or none of its
 burst groups can be issued, and the turn then passes to the next backlogged
 tenant.
 
-A tenant that is no longer backlogged when its turn ends loses its deficit. A
-backlogged tenant that cannot spend its deficit, because its jobs wait for a
-context, for a write to be acknowledged or for admission, keeps it for its
-next turn, up to four quanta: after the increment at the start of a turn, the
-deficit is at most 4 x ``WEIGHT``. A tenant that has waited for many turns
-therefore issues at most 4 x ``WEIGHT`` burst groups in a row before another
-backlogged tenant is served. Four quanta make up the turns that a tenant
-misses while it waits for a context, so shares hold whether or not a tenant
-holds a context, and they bound the time for which a returning tenant keeps
-the read ports from the others.
+A tenant that is no longer backlogged when its turn ends loses its deficit
+and its owed credit. A backlogged tenant that cannot spend its deficit,
+because its jobs wait for a context, for a write to be acknowledged or for
+admission, keeps it for its next turn. After the increment at the start of a
+turn the deficit is at most 4 x ``WEIGHT``, and what the increment would add
+beyond that is kept as owed credit, up to 16 x ``WEIGHT``. The owed credit is
+added with the quantum at the start of each later turn, again up to 4 x
+``WEIGHT`` in the deficit. A tenant that has waited for many turns therefore
+issues at most 4 x ``WEIGHT`` burst groups in a row before another backlogged
+tenant is served, and it makes up the missed turns at up to three extra
+quanta a turn.
+
+A tenant waits for a context when all eight are held, for example by jobs
+that have issued their last request and wait for their data. The turn of such
+a tenant passes at once, so the tenants that hold contexts are served many
+short turns in a row. The owed credit gives those turns back once the waiting
+tenants hold contexts again, so shares hold whether or not a tenant holds a
+context, and the cap of four quanta bounds the time for which a returning
+tenant keeps the read ports from the others.
 
 Over 50,000 cycles, a backlogged tenant's share of the fetched K/V bytes is
 within 3% of its weight's share of the weights of all backlogged tenants.

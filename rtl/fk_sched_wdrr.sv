@@ -43,18 +43,30 @@ module fk_sched_wdrr
     next_tenant = cur_q + TenantIdxW'(1) + next_offset;
   end
 
-  // quantum and cap of the next tenant
+  // quantum, cap and credit of the next tenant
+  localparam int unsigned OwedW = DeficitW + 2;
+  localparam int unsigned SumW = OwedW + 1;
+
+  logic [OwedW-1:0] owed_q[NumTenants];
   logic [DeficitW-1:0] next_weight;
   logic [DeficitW-1:0] next_cap;
-  logic [  DeficitW:0] next_sum;
+  logic [OwedW-1:0] next_owed_cap;
+  logic [SumW-1:0] next_sum;
+  logic [SumW-1:0] next_excess;
+  logic [OwedW-1:0] next_owed;
 
-  // a zero weight is served as weight one so a tenant is never stranded. A tenant that cannot
-  // issue keeps up to four quanta, so a short wait for a context is made up later.
+  // A zero weight is served as weight one so a tenant is never stranded. A tenant that cannot
+  // issue keeps up to four quanta as deficit and up to 16 more as owed credit, which later turns
+  // add within the cap. Tenants that wait for a context can miss many short turns while the
+  // others drain, and the owed credit makes those turns up without longer runs.
   always_comb begin
     next_weight = DeficitW'(weight_i[next_tenant]);
     if (next_weight == '0) next_weight = DeficitW'(1);
     next_cap = next_weight << 2;
-    next_sum = {1'b0, deficit_q[next_tenant]} + {1'b0, next_weight};
+    next_owed_cap = OwedW'(next_weight) << 4;
+    next_sum = SumW'(deficit_q[next_tenant]) + SumW'(next_weight) + SumW'(owed_q[next_tenant]);
+    next_excess = (next_sum > SumW'(next_cap)) ? next_sum - SumW'(next_cap) : '0;
+    next_owed = (next_excess > SumW'(next_owed_cap)) ? next_owed_cap : OwedW'(next_excess);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,6 +74,7 @@ module fk_sched_wdrr
       cur_q <= '0;
       for (int t = 0; t < NumTenants; t++) begin
         deficit_q[t] <= '0;
+        owed_q[t] <= '0;
       end
     end else begin
       if (charge_i) begin
@@ -69,11 +82,14 @@ module fk_sched_wdrr
       end else if (advance_i && next_found) begin
         if ((next_tenant != cur_q) && !backlogged_i[cur_q]) begin
           deficit_q[cur_q] <= '0;
+          owed_q[cur_q] <= '0;
         end
-        deficit_q[next_tenant] <= (next_sum > {1'b0, next_cap}) ? next_cap : next_sum[DeficitW-1:0];
+        deficit_q[next_tenant] <= (next_sum > SumW'(next_cap)) ? next_cap : next_sum[DeficitW-1:0];
+        owed_q[next_tenant] <= next_owed;
         cur_q <= next_tenant;
       end else if (advance_i) begin
         deficit_q[cur_q] <= '0;
+        owed_q[cur_q] <= '0;
       end
     end
   end
@@ -84,5 +100,6 @@ module fk_sched_wdrr
   `FK_ASSERT(charge_with_credit, charge_i |-> credit_o)
   `FK_ASSERT(charge_or_advance, !(charge_i && advance_i))
   `FK_ASSERT(deficit_bounded, deficit_q[cur_q] <= (DeficitW'(8'hff) << 2))
+  `FK_ASSERT(owed_bounded, owed_q[cur_q] <= (OwedW'(8'hff) << 4))
 
 endmodule

@@ -276,11 +276,14 @@ task automatic case_tenants();
   check_apart("two tenants", 144, 145);
 endtask
 
-// a tenant that cannot issue keeps at most four quanta: weight 2 gives runs of at most 8
+// a tenant that cannot issue keeps at most four quanta as deficit: weight 2 gives runs of at
+// most 8. What it misses beyond that is owed and added at later turns within the same cap, so
+// the run after the first also reaches four quanta.
 task automatic case_carry_over();
   int start;
   int run;
   int longest;
+  int full_runs;
   queue_packet(dir_decode(150, 35, 0, seq_len[35]));
   wait_accepted(150);
   hold_wr = 1'b1;
@@ -292,15 +295,24 @@ task automatic case_carry_over();
   hold_wr = 1'b0;
   wait_idle();
   longest = 0;
+  full_runs = 0;
   run = 0;
   for (int i = start; i < group_log.size(); i++) begin
-    if (int'(group_log[i].req.seq) == 36) run++;
-    else run = 0;
+    if (int'(group_log[i].req.seq) == 36) begin
+      run++;
+    end else begin
+      if (run == 4 * 2) full_runs++;
+      run = 0;
+    end
     if (run > longest) longest = run;
   end
   $display("directed: carry-over: longest run of the weight-2 tenant %0d groups (four quanta: %0d)",
            longest, 4 * 2);
+  $display("directed: carry-over: %0d runs of four quanta", full_runs);
   if (longest != 4 * 2) fail($sformatf("carry-over: longest run %0d, expected %0d", longest, 8));
+  if (full_runs < 2) begin
+    fail($sformatf("carry-over: %0d runs of four quanta, expected 2 or more", full_runs));
+  end
 endtask
 
 // pairs of rules found in different units; each status is the first rule broken
