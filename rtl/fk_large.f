@@ -27,6 +27,7 @@ rtl/fk_rtree_mem.sv
 rtl/fk_rtree_ctx.sv
 rtl/fk_rtree.sv
 rtl/fk_sched_pkg.sv
+rtl/fk_sched_inbuf.sv
 rtl/fk_sched_ingress.sv
 rtl/fk_sched_qbuf.sv
 rtl/fk_sched_wdrr.sv

@@ -69,8 +69,6 @@ module fk_sched_ingress
     output logic     packet_error_o
 );
 
-  localparam int unsigned MaxTokens = MaxBlocks * PageTokens;
-
   typedef enum logic [3:0] {
     ING_IDLE,
     ING_CHECK,
@@ -99,124 +97,34 @@ module fk_sched_ingress
   logic check_pend_q;
   check_rsp_t check_q;
 
-  // input buffer, so TREADY comes from a register
-  localparam int unsigned BeatW = StreamDataW + 1;
-
-  logic [BeatW-1:0] skid_q[2];
-  logic [1:0] skid_count_q;
-  logic skid_rd_q;
-  logic skid_wr_q;
+  // input buffer
   logic in_valid;
   logic in_ready;
   logic [StreamDataW-1:0] in_data;
   logic in_last;
-  logic skid_push;
-  logic skid_pop;
-  logic sweep_q;
-  logic next_hdr_q;
-  logic hdr_ok_q;
-  logic peek_ok;
 
-  // a header is taken only after a cycle in which its tenant was seen to have credit, so a
-  // packet without credit waits with TREADY low and TREADY still comes from registers
-  assign q_in_tready_o = sweep_q && (next_hdr_q ? hdr_ok_q : (skid_count_q != 2'd2));
-  assign skid_push = q_in_tvalid_i && q_in_tready_o;
-  assign skid_pop = in_valid && in_ready;
-  assign in_valid = skid_count_q != 2'd0;
-  assign {in_data, in_last} = skid_q[skid_rd_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_count_q <= '0;
-      sweep_q <= 1'b0;
-      next_hdr_q <= 1'b1;
-      hdr_ok_q <= 1'b0;
-      skid_rd_q <= 1'b0;
-      skid_wr_q <= 1'b0;
-    end else begin
-      skid_count_q <= skid_count_q + 2'(skid_push) - 2'(skid_pop);
-      sweep_q <= sweep_done_i;
-      if (skid_push) next_hdr_q <= q_in_tlast_i;
-      hdr_ok_q <= sweep_q && q_in_tvalid_i && next_hdr_q && !skid_push && (skid_count_q == '0) &&
-          (state_q == ING_IDLE) && peek_ok;
-      if (skid_push) skid_wr_q <= !skid_wr_q;
-      if (skid_pop) skid_rd_q <= !skid_rd_q;
-    end
-  end
-
-  // beat storage carries no reset
-  always_ff @(posedge clk_i) begin
-    if (skid_push) begin
-      skid_q[skid_wr_q] <= {q_in_tdata_i, q_in_tlast_i};
-    end
-  end
-
-  // header rules
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic type_known(q_hdr_t hdr);
-    return (hdr.pkt_type == PKT_DECODE) || (hdr.pkt_type == PKT_FILL);
-  endfunction
-
-  // rules 1 to 5 that the header settles alone, in check order
-  function automatic status_e header_refusal(q_hdr_t hdr, logic last, logic [3:0] heads,
-                                             logic [NumTenants-1:0] torn);
-    logic is_fill;
-    is_fill = hdr.pkt_type == PKT_FILL;
-    if (!type_known(hdr)) begin
-      return ST_BAD_TYPE;
-    end else if (last) begin
-      return ST_BAD_LENGTH;
-    end else if (32'(hdr.tenant) >= NumTenants) begin
-      return ST_BAD_ARG;
-    end else if (!is_fill && (32'(hdr.head) >= 32'(heads))) begin
-      return ST_BAD_ARG;
-    end else if (torn[hdr.tenant[TenantIdxW-1:0]]) begin
-      return ST_TORN_DOWN;
-    end else if (32'(hdr.seq) >= NumSeqs) begin
-      return ST_BAD_SEQ;
-    end
-    return ST_OK;
-  endfunction
-
-  // rules 6 and 7 broken for every sequence length; the sequence table may still answer an
-  // earlier rule, so such a packet is checked but holds no slot
-  function automatic status_e header_range(q_hdr_t hdr);
-    logic is_fill;
-    logic append;
-    is_fill = hdr.pkt_type == PKT_FILL;
-    append  = !is_fill && hdr.flags[HdrFlagAppend];
-    if (is_fill) begin
-      return (32'(hdr.block) >= MaxBlocks) ? ST_BAD_POSITION : ST_OK;
-    end else if (append && (32'(hdr.position) >= MaxTokens)) begin
-      return ST_BAD_POSITION;
-    end else if (append && (32'(hdr.ctx_len) != 32'(hdr.position) + 1)) begin
-      return ST_BAD_LENGTH;
-    end else if (!append && (32'(hdr.ctx_len) > MaxTokens)) begin
-      return ST_BAD_LENGTH;
-    end
-    return ST_OK;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // position of a status in the check order; BAD_LENGTH here is rule 7, because rule 2 is
-  // kept apart in len_bad
-  function automatic logic [3:0] check_rank(status_e status);
-    unique case (status)
-      ST_BAD_TYPE: return 4'd1;
-      ST_BAD_ARG: return 4'd3;
-      ST_TORN_DOWN: return 4'd4;
-      ST_BAD_SEQ: return 4'd5;
-      ST_BAD_POSITION: return 4'd6;
-      ST_BAD_LENGTH: return 4'd7;
-      ST_SHARED_PAGE: return 4'd8;
-      ST_MEM_ERROR: return 4'd9;
-      ST_OK: return 4'd15;
-      default: return 4'd10;
-    endcase
-  endfunction
+  fk_sched_inbuf #(
+      .Build(Build)
+  ) u_inbuf (
+      .clk_i,
+      .rst_ni,
+      .sweep_done_i,
+      .heads_i,
+      .credit_i,
+      .teardown_mask_i,
+      .free_slot_valid_i,
+      .idle_i (state_q == ING_IDLE),
+      .q_in_tvalid_i,
+      .q_in_tready_o,
+      .q_in_tdata_i,
+      .q_in_tlast_i,
+      .valid_o(in_valid),
+      .ready_i(in_ready),
+      .data_o (in_data),
+      .last_o (in_last)
+  );
 
   q_hdr_t hdr_in;
-  q_hdr_t peek_hdr;
   status_e hdr_refusal;
   status_e hdr_range;
   logic hdr_refused;
@@ -231,16 +139,11 @@ module fk_sched_ingress
   assign hdr_is_fill = hdr_in.pkt_type == PKT_FILL;
   assign hdr_append = !hdr_is_fill && hdr_in.flags[HdrFlagAppend];
   assign hdr_credit = credit_i[hdr_in.tenant[TenantIdxW-1:0]] && free_slot_valid_i;
-  assign hdr_refusal = header_refusal(hdr_in, in_last, heads_i, teardown_mask_i);
+  assign hdr_refusal = header_refusal(
+      hdr_in, in_last, heads_i, teardown_mask_i[hdr_in.tenant[TenantIdxW-1:0]], NumTenants, NumSeqs
+  );
   assign hdr_range = header_range(hdr_in);
   assign hdr_refused = (hdr_refusal != ST_OK) || (hdr_range != ST_OK);
-
-  assign peek_hdr = q_hdr_t'(q_in_tdata_i);
-  assign peek_ok = (header_refusal(
-      peek_hdr, q_in_tlast_i, heads_i, teardown_mask_i
-  ) != ST_OK) || (header_range(
-      peek_hdr
-  ) != ST_OK) || (credit_i[peek_hdr.tenant[TenantIdxW-1:0]] && free_slot_valid_i);
 
   always_comb begin
     fill_heads = '0;
@@ -597,7 +500,7 @@ module fk_sched_ingress
   // handshakes
   `FK_ASSERT_HANDSHAKE(q_in_hs, q_in_tvalid_i, q_in_tready_o, {q_in_tdata_i, q_in_tkeep_i,
                                                                q_in_tlast_i})
-  `FK_ASSERT(q_in_held_for_sweep, !sweep_done_i |-> !skid_pop)
+  `FK_ASSERT(q_in_held_for_sweep, !sweep_done_i |-> !beat_fire)
   `FK_ASSERT_HANDSHAKE(check_hs, check_valid_o, check_ready_i, check_o)
   `FK_ASSERT_HANDSHAKE(append_hs, append_valid_o, append_ready_i, append_o)
   `FK_ASSERT_HANDSHAKE(fill_hs, fill_valid_o, fill_ready_i, fill_o)

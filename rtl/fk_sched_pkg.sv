@@ -112,4 +112,70 @@ package fk_sched_pkg;
     len_t [MaxMembers-1:0] ctx_len;
   } batch_form_t;
 
+  // header rules of q_in packets; the caller passes the torn-down bit of the header's tenant
+  localparam int unsigned PacketMaxTokens = MaxBlocks * PageTokens;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic type_known(q_hdr_t hdr);
+    return (hdr.pkt_type == PKT_DECODE) || (hdr.pkt_type == PKT_FILL);
+  endfunction
+
+  // rules 1 to 5 that the header settles alone, in check order
+  function automatic status_e header_refusal(q_hdr_t hdr, logic last, logic [3:0] heads, logic torn,
+                                             int unsigned tenants, int unsigned seqs);
+    logic is_fill;
+    is_fill = hdr.pkt_type == PKT_FILL;
+    if (!type_known(hdr)) begin
+      return ST_BAD_TYPE;
+    end else if (last) begin
+      return ST_BAD_LENGTH;
+    end else if (32'(hdr.tenant) >= tenants) begin
+      return ST_BAD_ARG;
+    end else if (!is_fill && (32'(hdr.head) >= 32'(heads))) begin
+      return ST_BAD_ARG;
+    end else if (torn) begin
+      return ST_TORN_DOWN;
+    end else if (32'(hdr.seq) >= seqs) begin
+      return ST_BAD_SEQ;
+    end
+    return ST_OK;
+  endfunction
+
+  // rules 6 and 7 broken for every sequence length; the sequence table may still answer an
+  // earlier rule, so such a packet is checked but holds no slot
+  function automatic status_e header_range(q_hdr_t hdr);
+    logic is_fill;
+    logic append;
+    is_fill = hdr.pkt_type == PKT_FILL;
+    append  = !is_fill && hdr.flags[HdrFlagAppend];
+    if (is_fill) begin
+      return (32'(hdr.block) >= MaxBlocks) ? ST_BAD_POSITION : ST_OK;
+    end else if (append && (32'(hdr.position) >= PacketMaxTokens)) begin
+      return ST_BAD_POSITION;
+    end else if (append && (32'(hdr.ctx_len) != 32'(hdr.position) + 1)) begin
+      return ST_BAD_LENGTH;
+    end else if (!append && (32'(hdr.ctx_len) > PacketMaxTokens)) begin
+      return ST_BAD_LENGTH;
+    end
+    return ST_OK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // position of a status in the check order; BAD_LENGTH here is rule 7, because rule 2 is
+  // kept apart in len_bad
+  function automatic logic [3:0] check_rank(status_e status);
+    unique case (status)
+      ST_BAD_TYPE: return 4'd1;
+      ST_BAD_ARG: return 4'd3;
+      ST_TORN_DOWN: return 4'd4;
+      ST_BAD_SEQ: return 4'd5;
+      ST_BAD_POSITION: return 4'd6;
+      ST_BAD_LENGTH: return 4'd7;
+      ST_SHARED_PAGE: return 4'd8;
+      ST_MEM_ERROR: return 4'd9;
+      ST_OK: return 4'd15;
+      default: return 4'd10;
+    endcase
+  endfunction
+
 endpackage

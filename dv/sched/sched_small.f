@@ -5,6 +5,7 @@ rtl/fk_pkg.sv
 rtl/fk_fifo.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_sched_pkg.sv
+rtl/fk_sched_inbuf.sv
 rtl/fk_sched_ingress.sv
 rtl/fk_sched_qbuf.sv
 rtl/fk_sched_wdrr.sv
