@@ -31,6 +31,8 @@ module fk_pv
     input  finish_t    finish_i,
     output logic       result_done_valid_o,
     output ctx_t       result_done_ctx_o,
+    output logic       release_valid_o,
+    output ctx_t       release_ctx_o,
 
     // header-only results
     input  logic     err_result_valid_i,
@@ -618,6 +620,8 @@ module fk_pv
       .att_out_tdata_o,
       .att_out_tkeep_o,
       .att_out_tlast_o,
+      .release_valid_o,
+      .release_ctx_o,
       .result_done_valid_o,
       .result_done_ctx_o
   );

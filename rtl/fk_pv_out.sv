@@ -37,6 +37,8 @@ module fk_pv_out
     output logic [StreamDataW-1:0] att_out_tdata_o,
     output logic [StreamKeepW-1:0] att_out_tkeep_o,
     output logic                   att_out_tlast_o,
+    output logic                   release_valid_o,
+    output ctx_t                   release_ctx_o,
     output logic                   result_done_valid_o,
     output ctx_t                   result_done_ctx_o
 );
@@ -219,6 +221,25 @@ module fk_pv_out
       endcase
     end
   end
+
+  // The flags, l and the output sums of a context are all read once the packet's last item
+  // has been issued, so the context is handed back then, ahead of the packet's last beat on
+  // att_out. A job admitted into it cannot merge before its first page has been read from HBM.
+  logic release_valid_q;
+  ctx_t release_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_ctx_q   <= '0;
+    end else begin
+      release_valid_q <= fin_taken;
+      release_ctx_q   <= fin_q.ctx;
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_ctx_o   = release_ctx_q;
 
   // reciprocals of l, one head a cycle
   fk_pv_recip #(

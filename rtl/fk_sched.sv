@@ -88,6 +88,8 @@ module fk_sched
     output finish_t    finish_o,
     input  logic       result_done_valid_i,
     input  ctx_t       result_done_ctx_i,
+    input  logic       release_valid_i,
+    input  ctx_t       release_ctx_i,
 
     // header-only results
     output logic     err_result_valid_o,
@@ -100,6 +102,7 @@ module fk_sched
   localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
+  localparam int unsigned SentDepth = 2 * NumContexts;
 
   // ingress and query buffer
   logic ing_alloc_valid;
@@ -575,6 +578,7 @@ module fk_sched
 
   logic finish_load;
   logic finish_fire;
+  logic sent_ready;
   logic err_free;
   logic result_load;
   logic fill_sel;
@@ -582,7 +586,7 @@ module fk_sched
   status_e fill_status;
 
   assign finish_fire = finish_valid_q && finish_ready_i;
-  assign finish_load = (!finish_valid_q || finish_ready_i) && (|ctx_finish);
+  assign finish_load = (!finish_valid_q || finish_ready_i) && (|ctx_finish) && sent_ready;
   assign err_free = !err_valid_q || err_result_ready_i;
   assign ing_err_ready = err_free;
   assign result_load = err_free && !ing_err_valid && (|result_vec);
@@ -605,6 +609,39 @@ module fk_sched
     end
   end
 
+  // A context is released once fk_pv has read its result, and its job slot once the packet has
+  // left att_out. Results leave in the order of their finishes, so the slots wait in that order.
+  typedef struct packed {
+    ctx_t ctx;
+    job_slot_t slot;
+  } sent_t;
+
+  logic sent_valid;
+  sent_t sent_in;
+  sent_t sent_head;
+  // the queue's own count is not needed beside its ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SentDepth + 1)-1:0] sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sent_in = '{ctx: finish_ctx, slot: ctx_q[finish_ctx].slot};
+
+  fk_fifo #(
+      .Width($bits(sent_t)),
+      .Depth(SentDepth),
+      .AcceptOnPop(1'b0)
+  ) u_sent (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(finish_load),
+      .in_ready_o(sent_ready),
+      .in_data_i(sent_in),
+      .out_valid_o(sent_valid),
+      .out_ready_i(result_done_valid_i),
+      .out_data_o(sent_head),
+      .count_o(sent_count)
+  );
+
   fk_sched_slots #(
       .Build(Build)
   ) u_slots (
@@ -625,8 +662,8 @@ module fk_sched
       .wr_error_i(wr_done_q.error),
       .enter_i(do_admit || do_join),
       .enter_idx_i(enter_idx),
-      .result_done_i(result_done_valid_i && (ctx_q[result_done_ctx_i].state == CTX_RESULT)),
-      .result_done_slot_i(ctx_q[result_done_ctx_i].slot),
+      .result_done_i(result_done_valid_i),
+      .result_done_slot_i(sent_head.slot),
       .fill_i(fill_sel),
       .fill_idx_i(fill_idx),
       .fill_status_i(fill_status),
@@ -709,7 +746,7 @@ module fk_sched
         if (finish_load && (finish_ctx == CtxW'(c))) begin
           ctx_q[c].state <= CTX_FINISH;
         end
-        if (result_done_valid_i && (result_done_ctx_i == ctx_t'(c))) begin
+        if (release_valid_i && (release_ctx_i == ctx_t'(c))) begin
           ctx_q[c].state <= CTX_FREE;
         end
 
@@ -857,8 +894,9 @@ module fk_sched
   `FK_ASSERT(
       task_done_expected,
       task_done_valid_i |-> (ctx_q[task_done_i.ctx].state == CTX_RUN) && (ctx_q[task_done_i.ctx].outstanding != '0))
+  `FK_ASSERT(release_expected, release_valid_i |-> ctx_q[release_ctx_i].state == CTX_RESULT)
   `FK_ASSERT(result_done_expected,
-             result_done_valid_i |-> ctx_q[result_done_ctx_i].state == CTX_RESULT)
+             result_done_valid_i |-> sent_valid && (sent_head.ctx == result_done_ctx_i))
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))

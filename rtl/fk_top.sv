@@ -259,6 +259,8 @@ module fk_top
   finish_t finish;
   logic result_done_valid;
   ctx_t result_done_ctx;
+  logic release_valid;
+  ctx_t release_ctx;
   logic err_result_valid;
   logic err_result_ready;
   res_hdr_t err_result;
@@ -532,6 +534,8 @@ module fk_top
       .finish_o(finish),
       .result_done_valid_i(result_done_valid),
       .result_done_ctx_i(result_done_ctx),
+      .release_valid_i(release_valid),
+      .release_ctx_i(release_ctx),
       .err_result_valid_o(err_result_valid),
       .err_result_ready_i(err_result_ready),
       .err_result_o(err_result),
@@ -720,6 +724,8 @@ module fk_top
       .finish_i(finish),
       .result_done_valid_o(result_done_valid),
       .result_done_ctx_o(result_done_ctx),
+      .release_valid_o(release_valid),
+      .release_ctx_o(release_ctx),
       .err_result_valid_i(err_result_valid),
       .err_result_ready_o(err_result_ready),
       .err_result_i(err_result),

@@ -81,6 +81,8 @@ module tb;
   finish_t finish;
   logic result_done_valid;
   ctx_t result_done_ctx;
+  logic release_valid;
+  ctx_t release_ctx;
   logic err_result_valid;
   logic err_result_ready;
   res_hdr_t err_result;
@@ -166,6 +168,8 @@ module tb;
       .finish_o(finish),
       .result_done_valid_i(result_done_valid),
       .result_done_ctx_i(result_done_ctx),
+      .release_valid_i(release_valid),
+      .release_ctx_i(release_ctx),
       .err_result_valid_o(err_result_valid),
       .err_result_ready_i(err_result_ready),
       .err_result_o(err_result),
@@ -323,6 +327,7 @@ module tb;
   } ev_t;
   ev_t ev_task_done[$];
   ev_t ev_result_done[$];
+  ev_t ev_release[$];
   ev_t ev_wr_done[$];
   ev_t ev_check[$];
   ev_t ev_line_rd[$];
@@ -747,6 +752,7 @@ module tb;
     int tags[$];
     ev_task_done.delete();
     ev_result_done.delete();
+    ev_release.delete();
     ev_wr_done.delete();
     ev_check.delete();
     ev_line_rd.delete();
@@ -876,6 +882,8 @@ module tb;
     finish_ready = 1'b0;
     result_done_valid = 1'b0;
     result_done_ctx = '0;
+    release_valid = 1'b0;
+    release_ctx = '0;
     err_result_ready = 1'b0;
     map_req_valid = 1'b0;
     map_req = '0;
@@ -918,6 +926,7 @@ module tb;
       wr_done_valid <= 1'b0;
       task_done_valid <= 1'b0;
       result_done_valid <= 1'b0;
+      release_valid <= 1'b0;
       line_rd_rsp_valid <= 1'b0;
       line_wr_rsp_valid <= 1'b0;
       map_req_valid <= 1'b0;
@@ -1209,9 +1218,24 @@ module tb;
       if (ctx_tag[c] != int'(finish.hdr.tag)) fail("finish of a context that holds another job");
       else if (!fair_mode) check_ctx_tasks(c, ctx_tag[c]);
       else ctx_tasks[c].delete();
-      ev_result_done.push_back('{now + $urandom_range(1, 30), c, 0, 0});
+      // the context comes back when its result has been read, and the packet leaves later,
+      // in the order of the finishes
+      begin
+        int release_due = now + $urandom_range(1, 30);
+        int done_due = release_due + $urandom_range(0, 20);
+        if (ev_result_done.size() > 0 && ev_result_done[$].due > done_due)
+          done_due = ev_result_done[$].due;
+        ev_release.push_back('{release_due, c, 0, 0});
+        ev_result_done.push_back('{done_due, c, 0, 0});
+      end
     end
     if (err_result_valid && err_result_ready) check_result(err_result, 1'b0);
+    release_valid <= 1'b0;
+    if (ev_release.size() > 0 && ev_release[0].due <= now) begin
+      release_valid <= 1'b1;
+      release_ctx   <= ctx_t'(ev_release[0].a);
+      void'(ev_release.pop_front());
+    end
     result_done_valid <= 1'b0;
     if (ev_result_done.size() > 0 && ev_result_done[0].due <= now) begin
       result_done_valid <= 1'b1;
@@ -1228,7 +1252,8 @@ module tb;
                            int'((off % 2048) / 64), int'(line_rd.tag)});
       // the data is that of the read's acceptance, so a fill that overtakes a write is stale
       for (int e = 0; e < BtLineEntries; e++) begin
-        line_rd_snap[int'(line_rd.tag)][e] = page_of(int'(off / 2048), int'((off % 2048) / 64) * 32 + e);
+        line_rd_snap[int'(line_rd.tag)][e] =
+            page_of(int'(off / 2048), int'((off % 2048) / 64) * 32 + e);
       end
     end
     line_rd_rsp_valid <= 1'b0;
@@ -1258,7 +1283,7 @@ module tb;
         else if (line_wr.strb[2*e] || line_wr.strb[2*e+1]) fail("half an entry written");
       end
       ev_line_wr.push_back('{now + (late_next_write ? late_ack_delay : $urandom_range(3, 40)),
-                             int'(line_wr.tag), 0, 0});
+                           int'(line_wr.tag), 0, 0});
       late_next_write = 1'b0;
     end
     line_wr_rsp_valid <= 1'b0;
@@ -1294,19 +1319,24 @@ module tb;
       map_busy = 1'b1;
       map_inject_valid = 1'b0;
     end else if (!map_req_valid && post_burst > 0) begin
-      map_req <= '{op: MAP_POST, seq: seq_t'(MapSeqBase + $urandom_range(0, 3)),
-                   block: block_t'($urandom_range(0, 63)), page: page_t'($urandom_range(1, 65535))};
+      map_req <= '{
+          op: MAP_POST,
+          seq: seq_t'(MapSeqBase + $urandom_range(0, 3)),
+          block: block_t'($urandom_range(0, 63)),
+          page: page_t'($urandom_range(1, 65535))
+      };
       map_req_valid <= 1'b1;
       post_burst--;
-    end else if (!map_req_valid && !fair_mode && now < run_cycles && rnd(5) && !page_hold_valid &&
-                 !hold_map_traffic) begin
+    end else if (!map_req_valid && !fair_mode && now < run_cycles && rnd(
+            5
+        ) && !page_hold_valid && !hold_map_traffic) begin
       map_req_t m;
-      m.seq = seq_t'(MapSeqBase + $urandom_range(0, 3));
+      m.seq   = seq_t'(MapSeqBase + $urandom_range(0, 3));
       m.block = block_t'($urandom_range(0, 63));
-      m.page = page_t'($urandom_range(1, 65535));
+      m.page  = page_t'($urandom_range(1, 65535));
       if (!map_busy && rnd(50)) begin
         m.op = rnd(50) ? MAP_WRITE : MAP_READ;
-        map_cur  = m;
+        map_cur = m;
         map_busy = 1'b1;
       end else begin
         m.op = MAP_POST;
@@ -1408,14 +1438,16 @@ module tb;
           map_req_t post;
           int entry;
           longint offset;
-          post = count_posts.pop_front();
-          entry = int'(post.block) % BtLineEntries;
+          post   = count_posts.pop_front();
+          entry  = int'(post.block) % BtLineEntries;
           offset = longint'(post.seq) * 2048 + longint'(post.block / BtLineEntries) * 64;
           if (line_wr.addr != global_cfg.bt_base + 40'(offset) ||
               line_wr.strb != HbmStrbW'(2'b11) << (2 * entry) ||
               line_wr.data[entry*16+:16] != post.page) begin
-            fail($sformatf("line write is not that of the oldest POST, seq %0d block %0d", post.seq,
-                           post.block));
+            fail(
+                $sformatf(
+                "line write is not that of the oldest POST, seq %0d block %0d", post.seq, post.block
+                ));
           end
           count_tags[int'(line_wr.tag)] = '{1'b1, post_total};
           post_total++;
@@ -1429,17 +1461,21 @@ module tb;
         else write_acks[written.number] = 1'b1;
         count_tags.delete(int'(line_wr_rsp.tag));
       end
-      while (write_acks.exists(write_passed)) begin
+      while (write_acks.exists(
+          write_passed
+      )) begin
         write_acks.delete(write_passed);
         write_passed++;
       end
-      while (post_acks.exists(post_passed)) begin
+      while (post_acks.exists(
+          post_passed
+      )) begin
         post_acks.delete(post_passed);
         post_passed++;
       end
       if (8'(write_passed - int'(map_write_acked)) > 8'd32) begin
-        fail($sformatf("WRITE count %0d, %0d acknowledged in order", map_write_acked,
-                       write_passed));
+        fail($sformatf("WRITE count %0d, %0d acknowledged in order", map_write_acked, write_passed
+             ));
       end
       if (8'(post_passed - int'(map_post_acked)) > 8'd32) begin
         fail($sformatf("POST count %0d, %0d acknowledged in order", map_post_acked, post_passed));
@@ -1464,12 +1500,12 @@ module tb;
   function automatic void check_counts_drained();
     if (count_posts.size() != 0) fail($sformatf("%0d POSTs never written", count_posts.size()));
     if (write_passed != write_total || map_write_acked != 8'(write_total)) begin
-      fail($sformatf("%0d WRITEs, %0d acknowledged, count %0d", write_total, write_passed,
-                     map_write_acked));
+      fail($sformatf(
+           "%0d WRITEs, %0d acknowledged, count %0d", write_total, write_passed, map_write_acked));
     end
     if (post_passed != post_total || map_post_acked != 8'(post_total)) begin
-      fail($sformatf("%0d POSTs, %0d acknowledged, count %0d", post_total, post_passed,
-                     map_post_acked));
+      fail($sformatf(
+           "%0d POSTs, %0d acknowledged, count %0d", post_total, post_passed, map_post_acked));
     end
   endfunction
 
