@@ -34,6 +34,7 @@ rtl/fk_sched_wdrr.sv
 rtl/fk_sched_batch.sv
 rtl/fk_sched_slots.sv
 rtl/fk_sched_hint.sv
+rtl/fk_sched_ctx.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv

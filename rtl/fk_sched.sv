@@ -6,8 +6,7 @@ module fk_sched
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumTenants = num_tenants(Build),
-    localparam int unsigned NumJobSlots = num_job_slots(Build),
-    localparam int unsigned NumLanes = num_lanes(Build)
+    localparam int unsigned NumJobSlots = num_job_slots(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -99,7 +98,6 @@ module fk_sched
     output err_events_t err_o
 );
 
-  localparam int unsigned GroupsPerTask = ChunksPerToken / NumLanes;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
   localparam int unsigned SentDepth = 2 * NumContexts;
@@ -214,8 +212,19 @@ module fk_sched
   logic [NumJobSlots-1:0] older_q[NumJobSlots];
 
   // array contexts and deficits
+  // the records are read here for result headers, slots and hints only
+  /* verilator lint_off UNUSEDSIGNAL */
   ctx_rec_t ctx_q[NumContexts];
-  logic [NumContexts-1:0] fenced_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumContexts-1:0] ctx_free;
+  logic [NumContexts-1:0] ctx_issuing;
+  logic [NumTenants-1:0] work_vec;
+  logic ctx_cand;
+  logic ctx_settling;
+  logic ctx_finish;
+  ctx_t free_ctx;
+  ctx_t finish_ctx;
+  group_req_t group_d;
   logic [TenantIdxW-1:0] cur_tenant;
   logic [NumTenants-1:0] ready_vec_q;
   logic [NumTenants-1:0] torn_q;
@@ -223,6 +232,10 @@ module fk_sched
   /* verilator lint_off UNUSEDSIGNAL */
   batch_form_t form_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic finish_load;
+  logic finish_fire;
+  logic sent_ready;
 
   // registered outputs
   logic group_valid_q;
@@ -318,73 +331,6 @@ module fk_sched
     free_slot = job_slot_t'(free_idx);
   end
 
-  // context vectors
-  logic [NumContexts-1:0] ctx_free;
-  logic [NumContexts-1:0] ctx_issuing;
-  logic [NumContexts-1:0] ctx_remaining;
-  logic [NumContexts-1:0] ctx_owed;
-  logic [NumContexts-1:0] ctx_cur;
-  logic [NumContexts-1:0] ctx_shared;
-  logic [NumContexts-1:0] ctx_blocked;
-  logic [NumContexts-1:0] ctx_cand;
-  logic [NumContexts-1:0] ctx_settling;
-  logic [NumContexts-1:0] ctx_finish;
-  logic [NumContexts-1:0] fenced_d;
-  logic [NumContexts-1:0] batch_mask[NumContexts];
-  logic [NumTenants-1:0] work_vec;
-  logic [CtxW-1:0] free_ctx;
-  logic [CtxW-1:0] issue_ctx;
-  logic [CtxW-1:0] finish_ctx;
-
-  always_comb begin
-    work_vec   = '0;
-    free_ctx   = '0;
-    issue_ctx  = '0;
-    finish_ctx = '0;
-    for (int c = 0; c < NumContexts; c++) begin
-      ctx_free[c] = ctx_q[c].state == CTX_FREE;
-      ctx_issuing[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block != ctx_q[c].blocks);
-      ctx_owed[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].shared_left != '0);
-      ctx_remaining[c] = ctx_issuing[c] || ctx_owed[c];
-      ctx_cur[c] = ctx_q[c].tenant == tenant_t'(cur_tenant);
-      ctx_shared[c] = ctx_q[c].next_block < ctx_q[c].batch_end;
-
-      // members still carried by the shared blocks that this context drives
-      batch_mask[c] = '0;
-      batch_mask[c][c] = 1'b1;
-      for (int j = 0; j < OtherMembers; j++) begin
-        if (ctx_q[c].others[j].valid && (ctx_q[c].others[j].tokens_left != '0)) begin
-          batch_mask[c][ctx_q[c].others[j].ctx] = 1'b1;
-        end
-      end
-      ctx_blocked[c] = ctx_shared[c] ? |(fenced_q & batch_mask[c]) : fenced_q[c];
-
-      ctx_settling[c] = ctx_remaining[c] && ctx_cur[c] && (ctx_q[c].settle != '0);
-      ctx_cand[c] = ctx_issuing[c] && ctx_cur[c] && (ctx_q[c].settle == '0) &&
-          !ctx_q[c].shared_wait && !ctx_blocked[c] && !form_q.active;
-      ctx_finish[c] = (ctx_q[c].state == CTX_RUN) && (ctx_q[c].next_block == ctx_q[c].blocks) &&
-          (ctx_q[c].shared_left == '0) && (ctx_q[c].outstanding == '0) && ctx_q[c].qloaded;
-      if (ctx_remaining[c]) begin
-        work_vec[ctx_q[c].tenant[TenantIdxW-1:0]] = 1'b1;
-      end
-
-      // a context waits for writes of older jobs on its sequence and head, and for a command
-      // that remaps or releases pages of its sequence
-      fenced_d[c] = page_hold_valid_i && (ctx_q[c].seq == page_hold_seq_i);
-      for (int j = 0; j < NumJobSlots; j++) begin
-        if (slot_used[j] && (job_slot_t'(j) != ctx_q[c].slot) &&
-            (slot_hdr_q[j].seq == ctx_q[c].seq) && (slot_pend_q[j][ctx_q[c].head] != '0)) begin
-          fenced_d[c] = 1'b1;
-        end
-      end
-    end
-    for (int c = NumContexts - 1; c >= 0; c--) begin
-      if (ctx_free[c]) free_ctx = CtxW'(c);
-      if (ctx_cand[c]) issue_ctx = CtxW'(c);
-      if (ctx_finish[c]) finish_ctx = CtxW'(c);
-    end
-  end
-
   // weighted deficit round robin
   logic [NumTenants-1:0] backlogged;
   logic [NumTenants-1:0][WeightW-1:0] weights;
@@ -421,67 +367,11 @@ module fk_sched
   // a leader is admitted on its tenant's turn, and the jobs that share its pages join it in the
   // following cycles while the round robin holds still
   assign out_free = !group_valid_q || group_ready_i;
-  assign issue_ok = deficit_pos && (|ctx_cand);
+  assign issue_ok = deficit_pos && ctx_cand;
   assign do_issue = issue_ok && out_free;
   assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
       !form_q.active;
-  assign do_advance = !issue_ok && !do_admit && !(|ctx_settling) && !form_q.active;
-
-  // group of the picked context
-  group_req_t group_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_rec_t pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic pick_shared;
-  logic pick_last_group;
-  logic [NumContexts-1:0] task_inc;
-  logic [NumContexts-1:0] shared_dec;
-  logic [NumContexts-1:0] shared_release;
-
-  always_comb begin
-    pick = ctx_q[issue_ctx];
-    pick_shared = pick.next_block < pick.batch_end;
-    pick_last_group = pick.next_group == 2'(GroupsPerTask - 1);
-
-    group_d = '0;
-    group_d.seq = pick.seq;
-    group_d.head = pick.head;
-    group_d.block = pick.next_block[BlockW-1:0];
-    group_d.group = pick.next_group;
-    group_d.first_group = pick.next_group == '0;
-    group_d.last_group = pick_last_group;
-    group_d.members[0].valid = 1'b1;
-    group_d.members[0].ctx = issue_ctx;
-    group_d.members[0].tokens = (pick.next_block == pick.blocks - 1'b1) ? pick.last_tokens :
-        (TokW + 1)'(PageTokens);
-    group_d.append = pick.append && (pick.next_block[BlockW-1:0] == pick.append_block);
-    group_d.append_slot = pick.slot;
-    group_d.append_token = pick.append_token;
-    group_d.scale_from_packet = group_d.append && (pick.append_token == '0);
-    group_d.k_scale = pick.k_scale;
-    group_d.v_scale = pick.v_scale;
-
-    // members of a shared block, each with its own valid tokens
-    task_inc = '0;
-    shared_dec = '0;
-    shared_release = '0;
-    task_inc[issue_ctx] = do_issue && group_d.first_group;
-    for (int j = 0; j < OtherMembers; j++) begin
-      group_d.members[j+1].valid = pick_shared && pick.others[j].valid &&
-          (pick.others[j].tokens_left != '0);
-      group_d.members[j+1].ctx = pick.others[j].ctx;
-      group_d.members[j+1].tokens = (pick.others[j].tokens_left >= len_t'(PageTokens)) ?
-          (TokW + 1)'(PageTokens) : (TokW + 1)'(pick.others[j].tokens_left);
-      if (do_issue && group_d.members[j+1].valid) begin
-        task_inc[pick.others[j].ctx] = group_d.first_group;
-        shared_dec[pick.others[j].ctx] = pick_last_group;
-        // a member with blocks of its own starts them after the batch's last shared block
-        shared_release[pick.others[j].ctx] = pick_last_group &&
-            (pick.next_block + 1'b1 == pick.batch_end) &&
-            (pick.others[j].tokens_left > len_t'(PageTokens));
-      end
-    end
-  end
+  assign do_advance = !issue_ok && !do_admit && !ctx_settling && !form_q.active;
 
   // admission record, of a leader or of a joining member
   logic [SlotIdxW-1:0] enter_idx;
@@ -542,6 +432,49 @@ module fk_sched
       .driver_o(form_driver_ctx)
   );
 
+  // array contexts
+  fk_sched_ctx #(
+      .Build(Build)
+  ) u_ctx (
+      .clk_i,
+      .rst_ni,
+      .cur_tenant_i(cur_tenant),
+      .form_active_i(form_q.active),
+      .slot_used_i(slot_used),
+      .slot_hdr_i(slot_hdr_q),
+      .slot_pend_i(slot_pend_q),
+      .page_hold_valid_i,
+      .page_hold_seq_i,
+      .enter_i(do_admit || do_join),
+      .enter_ctx_i(admit_ctx),
+      .form_batch_i(form_end && (form_q.count != (MemberW + 1)'(1))),
+      .form_mask_i(form_mask),
+      .form_driver_i(form_driver_ctx),
+      .form_driver_need_i(form_q.driver_need),
+      .form_shared_blocks_i(form_q.shared_blocks),
+      .form_others_i(form_others),
+      .load_done_valid_i(load_done_valid),
+      .load_done_ctx_i(load_done_ctx),
+      .issue_i(do_issue),
+      .task_done_valid_i,
+      .task_done_i,
+      .finish_load_i(finish_load),
+      .finish_fire_i(finish_fire),
+      .finish_fire_ctx_i(finish_q.ctx),
+      .release_valid_i,
+      .release_ctx_i,
+      .ctx_o(ctx_q),
+      .free_o(ctx_free),
+      .issuing_o(ctx_issuing),
+      .work_o(work_vec),
+      .cand_o(ctx_cand),
+      .settling_o(ctx_settling),
+      .finish_o(ctx_finish),
+      .free_ctx_o(free_ctx),
+      .finish_ctx_o(finish_ctx),
+      .group_o(group_d)
+  );
+
   // result headers
   /* verilator lint_off UNUSEDSIGNAL */
   job_hdr_t finish_hdr;
@@ -576,9 +509,6 @@ module fk_sched
     slot_res.tag = result_hdr.tag;
   end
 
-  logic finish_load;
-  logic finish_fire;
-  logic sent_ready;
   logic err_free;
   logic result_load;
   logic fill_sel;
@@ -586,7 +516,7 @@ module fk_sched
   status_e fill_status;
 
   assign finish_fire = finish_valid_q && finish_ready_i;
-  assign finish_load = (!finish_valid_q || finish_ready_i) && (|ctx_finish) && sent_ready;
+  assign finish_load = (!finish_valid_q || finish_ready_i) && ctx_finish && sent_ready;
   assign err_free = !err_valid_q || err_result_ready_i;
   assign ing_err_ready = err_free;
   assign result_load = err_free && !ing_err_valid && (|result_vec);
@@ -695,80 +625,6 @@ module fk_sched
   end
 
   assign q_credit_o = credit_q;
-
-  // contexts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumContexts; c++) begin
-        ctx_q[c] <= '0;
-      end
-      fenced_q <= '0;
-    end else begin
-      fenced_q <= fenced_d;
-      for (int c = 0; c < NumContexts; c++) begin
-        ctx_q[c].settle <= ctx_q[c].settle >> 1;
-
-        if (load_done_valid && (load_done_ctx == ctx_t'(c))) begin
-          ctx_q[c].qloaded <= 1'b1;
-        end
-
-        if (do_issue && (issue_ctx == CtxW'(c))) begin
-          if (pick_last_group) begin
-            ctx_q[c].next_group <= '0;
-            ctx_q[c].next_block <= ctx_q[c].next_block + 1'b1;
-            if (pick_shared) begin
-              for (int j = 0; j < OtherMembers; j++) begin
-                ctx_q[c].others[j].tokens_left <=
-                    (ctx_q[c].others[j].tokens_left > len_t'(PageTokens)) ?
-                    ctx_q[c].others[j].tokens_left - len_t'(PageTokens) : '0;
-              end
-            end
-          end else begin
-            ctx_q[c].next_group <= ctx_q[c].next_group + 1'b1;
-          end
-        end
-        if (shared_dec[c]) begin
-          ctx_q[c].shared_left <= ctx_q[c].shared_left - 1'b1;
-        end
-        if (shared_release[c]) begin
-          ctx_q[c].shared_wait <= 1'b0;
-        end
-
-        if (task_done_valid_i && (task_done_i.ctx == ctx_t'(c))) begin
-          ctx_q[c].error <= ctx_q[c].error || task_done_i.error;
-        end
-        ctx_q[c].outstanding <= ctx_q[c].outstanding + TaskCountW'(task_inc[c]) -
-            TaskCountW'(task_done_valid_i && (task_done_i.ctx == ctx_t'(c)));
-
-        if (finish_fire && (finish_q.ctx == ctx_t'(c))) begin
-          ctx_q[c].state <= CTX_RESULT;
-        end
-        if (finish_load && (finish_ctx == CtxW'(c))) begin
-          ctx_q[c].state <= CTX_FINISH;
-        end
-        if (release_valid_i && (release_ctx_i == ctx_t'(c))) begin
-          ctx_q[c].state <= CTX_FREE;
-        end
-
-        // a batch of two or more: the driver takes the shared blocks, the others wait for them
-        if (form_end && (form_q.count != (MemberW + 1)'(1)) && form_mask[c]) begin
-          ctx_q[c].settle <= 2'b11;
-          if (ctx_t'(c) == form_driver_ctx) begin
-            ctx_q[c].batch_end <= form_q.driver_need;
-            ctx_q[c].others <= form_others;
-          end else begin
-            ctx_q[c].next_block  <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
-            ctx_q[c].shared_left <= shared_need(ctx_q[c].blocks, form_q.shared_blocks);
-            ctx_q[c].shared_wait <= 1'b1;
-          end
-        end
-
-        if ((do_admit || do_join) && (free_ctx == CtxW'(c))) begin
-          ctx_q[c] <= admit_ctx;
-        end
-      end
-    end
-  end
 
   // block-table hints
   logic [NumContexts-1:0] hint_set;
@@ -891,20 +747,11 @@ module fk_sched
   `FK_ASSERT_HANDSHAKE(group_hs, group_valid_o, group_ready_i, group_o)
   `FK_ASSERT_HANDSHAKE(finish_hs, finish_valid_o, finish_ready_i, finish_o)
   `FK_ASSERT_HANDSHAKE(err_result_hs, err_result_valid_o, err_result_ready_i, err_result_o)
-  `FK_ASSERT(
-      task_done_expected,
-      task_done_valid_i |-> (ctx_q[task_done_i.ctx].state == CTX_RUN) && (ctx_q[task_done_i.ctx].outstanding != '0))
-  `FK_ASSERT(release_expected, release_valid_i |-> ctx_q[release_ctx_i].state == CTX_RESULT)
   `FK_ASSERT(result_done_expected,
              result_done_valid_i |-> sent_valid && (sent_head.ctx == result_done_ctx_i))
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
-  `FK_ASSERT(append_in_own_block, do_issue && pick_shared |-> !group_d.append)
-  `FK_ASSERT(shared_member_owed, (shared_dec & ~ctx_owed) == '0)
-  `FK_ASSERT(
-      shared_member_waits,
-      do_issue && pick_shared |-> (task_inc & ~ctx_owed) == '0 || (task_inc & ~ctx_owed) == (NumContexts'(1) << issue_ctx))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)
   `FK_ASSERT_KNOWN(wr_done_valid_known, wr_done_valid_i)
