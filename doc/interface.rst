@@ -1658,6 +1658,34 @@ the header's acceptance, when the line is held). A line is no longer held once
 the engine has read or written 32 other lines while no job held a context, for
 example for an APPEND to each of 32 other sequences.
 
+Performance
+~~~~~~~~~~~
+
+The read ports and the array have the same rate, one page-head block a page
+time. A page time is 16 cycles in the large build, where the array takes one
+token a cycle, and 64 cycles in the small build, where it takes one chunk a
+cycle. With a fixed memory latency of 200 cycles, no backpressure and jobs
+that run alone, at least 90% of the read-port cycles over 50,000 cycles carry
+K/V beats that the array consumes.
+
+Batching bounds that fraction from above. The array runs a shared page once
+for every member of its batch, so during shared blocks the array, not the
+read ports, sets the rate. A batch of m members that share S blocks and read
+P private blocks each takes S + m P page fetches and m (S + P) page times of
+the array. Even with the array busy in every cycle, the fraction of read-port
+cycles that carry K/V is therefore at most
+
+    (S + m P) / (m (S + P))
+
+which is also the number of page fetches per decoded block. With a 256-token
+prefix (S = 16) and 1,024-token contexts (P = 48), the bound is 208 / 256 =
+0.8125 for batches of four, 160 / 192 = 0.833 for three and 112 / 128 = 0.875
+for two. A mix of batch sizes has the bound of its total fetches over its
+total page times, so the 90% figure is reached only where most jobs run alone.
+Over 50,000 cycles, about 12 batches of four of that workload, the measured
+fraction can differ from the bound by the parts of the batches cut off at the
+two ends of the window.
+
 Ordering
 --------
 
