@@ -356,6 +356,9 @@ task_done         pv to sched     one member's pass over a page task is merged
 finish            sched to pv     a context has issued all its groups and has no
                                   task outstanding; pv normalizes and sends the
                                   result packet with the given header
+release           pv to sched     the last item of a finished context's packet
+                                  has been read from the output sums, so the
+                                  context can take a new job
 result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
@@ -562,12 +565,15 @@ In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
 Scheduler
 ---------
 
-fk_sched is split into ``fk_sched_ingress`` (q_in parsing and the packet
-check), ``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot
-table and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
-``fk_sched_batch`` (batch formation) and ``fk_sched_hint`` (the block-table
-hints). The top module keeps the array contexts and picks the next burst
-group.
+fk_sched is split into ``fk_sched_inbuf`` (the q_in input buffer and its
+credit check), ``fk_sched_ingress`` (q_in parsing and the packet check),
+``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot table
+and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
+``fk_sched_batch`` (batch formation), ``fk_sched_ctx`` (the array contexts,
+their fences and the next burst group) and ``fk_sched_hint`` (the block-table
+hints). The top module selects jobs from the slots, drives the round robin and
+forms the result headers. The header rules that both the input buffer and the
+parser apply are functions of ``fk_sched_pkg``.
 
 A header that shows on its own fields that its packet will be refused takes
 no job slot. Every other header takes a slot at once. The packet check is sent to fk_pgm in the
@@ -584,8 +590,13 @@ FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
 before admission. A slot keeps the anchor and depth returned by its check.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
-a leader only when its tenant has no context with requests left. Batch
-formation then runs for one cycle per joining member, with the round robin
+a leader only when its tenant has no context with requests left. Beside each
+tenant's deficit it keeps the owed credit, which is reset with the deficit.
+The sum of deficit, quantum and owed credit at the start of a turn takes one
+add of three terms, and the part above the cap of four quanta becomes the new
+owed credit.
+
+Batch formation then runs for one cycle per joining member, with the round robin
 and every issue held: each cycle the oldest ready job with the leader's
 tenant, head, anchor and depth enters a free context. The member limit comes
 from the number of backlogged tenants, counted a cycle earlier. When no job
@@ -604,6 +615,26 @@ count is zero and its outstanding task count is zero. The driver cannot
 finish before its last shared block, so the batch never refers to a context
 that has been given to another job. A shared block waits while any member
 still carried is fenced by a write.
+
+A finished context is freed by ``release``, once fk_pv has read the last item
+of its result packet from the output sums, and its job slot is freed by
+``result_done``, once the packet has left att_out. The output queue of fk_pv
+holds 8 beats, and three more are in its pipeline, so the release comes about
+ten cycles before the last beat leaves, and under backpressure on att_out the
+context is held until no more than those 11 beats remain to be sent. A new job
+in the context cannot overwrite the sums before its first page has been read
+from HBM. Results leave in the order of their finishes, so the slots of the
+results in flight wait in a queue of 16 in that order, and ``finish`` waits
+while the queue is full.
+
+The early release does not change the fraction of read-port cycles that carry
+K/V with eight contexts of 64-token jobs, 0.762 in the large build (``make
+test-top-beats64-large``) and 0.985 in the small build (``make
+test-top-beats64-small``). In the large build such a job holds its context for
+about 670 cycles, of which about 50 pass between its finish and its release.
+Its Q beats reach fk_qk about 310 cycles after admission, because fk_qk takes
+the 32 beats of one job in about 80 cycles and the jobs' loads wait in turn,
+and the first page task of the job waits for its Q.
 
 Hints to fk_btc leave one a cycle from a pending bit per context, set at
 admission or at the end of formation, and carry the context's first own
