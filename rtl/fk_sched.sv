@@ -541,14 +541,9 @@ module fk_sched
 
   // A context is released once fk_pv has read its result, and its job slot once the packet has
   // left att_out. Results leave in the order of their finishes, so the slots wait in that order.
-  typedef struct packed {
-    ctx_t ctx;
-    job_slot_t slot;
-  } sent_t;
-
   logic sent_valid;
-  sent_t sent_in;
-  sent_t sent_head;
+  result_sent_t sent_in;
+  result_sent_t sent_head;
   // the queue's own count is not needed beside its ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(SentDepth + 1)-1:0] sent_count;
@@ -557,7 +552,7 @@ module fk_sched
   assign sent_in = '{ctx: finish_ctx, slot: ctx_q[finish_ctx].slot};
 
   fk_fifo #(
-      .Width($bits(sent_t)),
+      .Width($bits(result_sent_t)),
       .Depth(SentDepth),
       .AcceptOnPop(1'b0)
   ) u_sent (

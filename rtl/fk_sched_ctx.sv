@@ -16,7 +16,7 @@ module fk_sched_ctx
     input logic [TenantIdxW-1:0] cur_tenant_i,
     input logic                  form_active_i,
 
-    // fences: writes outstanding in the job slots, and a command on a sequence's pages
+    // writes outstanding in the job slots, and commands on a sequence's pages
     input logic     [NumJobSlots-1:0]      slot_used_i,
     // only the sequence of a slot's header is compared here
     /* verilator lint_off UNUSEDSIGNAL */

@@ -112,6 +112,12 @@ package fk_sched_pkg;
     len_t [MaxMembers-1:0] ctx_len;
   } batch_form_t;
 
+  // a result packet that fk_pv has taken and that has not yet left att_out
+  typedef struct packed {
+    ctx_t ctx;
+    job_slot_t slot;
+  } result_sent_t;
+
   // header rules of q_in packets; the caller passes the torn-down bit of the header's tenant
   localparam int unsigned PacketMaxTokens = MaxBlocks * PageTokens;
 
