@@ -642,6 +642,15 @@ block. The first line of each newly accepted DECODE goes out when no context
 hint is pending. fk_btc keeps one such line request and allocates it after a
 translation or map miss and before the context windows' prefetch, unpinned.
 
+A job can wait for admission long enough for that line to be evicted, for
+example with four sequences a tenant and two lines a sequence, which need 64
+lines. The first group of the job would then wait a memory latency in fk_btc,
+and every group behind it with it. The first line of the next job of the
+tenant whose turn it is is therefore requested once more, ahead of the line
+of a newly accepted DECODE, when that tenant's running job has no more blocks
+left to issue than its weight, or no running job at all. A bit per job slot
+makes this happen once for each job.
+
 Fetch
 -----
 

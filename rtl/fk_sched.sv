@@ -642,6 +642,36 @@ module fk_sched
     end
   end
 
+  // The first line of a job is read at its acceptance, but a job may wait for admission long
+  // enough for that line to be evicted again. The next job of the tenant whose turn it is has
+  // its line read once more when its running job is within a quantum of its last request.
+  logic [NumContexts-1:0] ctx_ending;
+  logic [NumJobSlots-1:0] next_sent_q;
+  logic next_valid;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_ending[c] = ctx_issuing[c] && (ctx_q[c].tenant == tenant_t'(cur_tenant)) &&
+          ((ctx_q[c].blocks - ctx_q[c].next_block) <= num_blocks_t'(weights[cur_tenant]));
+    end
+  end
+
+  assign next_valid = (|ready_cur_vec) && (!work_vec[cur_tenant] || (|ctx_ending)) &&
+      !next_sent_q[admit_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_sent_q <= '0;
+    end else begin
+      if (next_valid) begin
+        next_sent_q[admit_idx] <= 1'b1;
+      end
+      if (ing_alloc_valid) begin
+        next_sent_q[ing_alloc_slot[SlotIdxW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
   fk_sched_hint u_hint (
       .clk_i,
       .rst_ni,
@@ -652,6 +682,8 @@ module fk_sched
       .blocks_i(ctx_blocks),
       .prefetch_valid_i(prefetch_valid),
       .prefetch_seq_i(prefetch_seq),
+      .next_valid_i(next_valid),
+      .next_seq_i(slot_hdr_q[admit_idx].seq),
       .hint_valid_o,
       .hint_o
   );

@@ -14,9 +14,11 @@ module fk_sched_hint
     input num_blocks_t [NumContexts-1:0] next_block_i,
     input num_blocks_t [NumContexts-1:0] blocks_i,
 
-    // first line of a newly accepted DECODE
+    // first line of a newly accepted DECODE, and of a job that is about to be admitted
     input logic prefetch_valid_i,
     input seq_t prefetch_seq_i,
+    input logic next_valid_i,
+    input seq_t next_seq_i,
 
     output logic      hint_valid_o,
     output btc_hint_t hint_o
@@ -25,10 +27,13 @@ module fk_sched_hint
   logic [NumContexts-1:0] pend_q;
   logic prefetch_pend_q;
   seq_t prefetch_seq_q;
+  logic next_pend_q;
+  seq_t next_seq_q;
   logic hint_valid_q;
   btc_hint_t hint_q;
 
-  // context windows first, then the line of a newly accepted DECODE
+  // context windows first, then the line of the next job to be admitted, then the line of a
+  // newly accepted DECODE
   logic take;
   ctx_t ctx;
   btc_hint_t hint_d;
@@ -46,6 +51,9 @@ module fk_sched_hint
       hint_d.seq = seq_i[ctx];
       hint_d.first_block = next_block_i[ctx][BlockW-1:0];
       hint_d.last_block = block_t'(blocks_i[ctx] - 1'b1);
+    end else if (next_pend_q) begin
+      hint_d.prefetch = 1'b1;
+      hint_d.seq = next_seq_q;
     end else begin
       hint_d.prefetch = 1'b1;
       hint_d.seq = prefetch_seq_q;
@@ -57,6 +65,8 @@ module fk_sched_hint
       pend_q <= '0;
       prefetch_pend_q <= 1'b0;
       prefetch_seq_q <= '0;
+      next_pend_q <= 1'b0;
+      next_seq_q <= '0;
       hint_valid_q <= 1'b0;
       hint_q <= '0;
     end else begin
@@ -64,10 +74,16 @@ module fk_sched_hint
       if (prefetch_valid_i) begin
         prefetch_pend_q <= 1'b1;
         prefetch_seq_q  <= prefetch_seq_i;
-      end else if (!take) begin
+      end else if (!take && !next_pend_q) begin
         prefetch_pend_q <= 1'b0;
       end
-      hint_valid_q <= take ? issuing_i[ctx] : prefetch_pend_q;
+      if (next_valid_i) begin
+        next_pend_q <= 1'b1;
+        next_seq_q  <= next_seq_i;
+      end else if (!take) begin
+        next_pend_q <= 1'b0;
+      end
+      hint_valid_q <= take ? issuing_i[ctx] : (next_pend_q || prefetch_pend_q);
       hint_q <= hint_d;
     end
   end
