@@ -570,9 +570,9 @@ credit check), ``fk_sched_ingress`` (q_in parsing and the packet check),
 ``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot table
 and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
 ``fk_sched_batch`` (batch formation), ``fk_sched_ctx`` (the array contexts,
-their fences and the next burst group) and ``fk_sched_hint`` (the block-table
-hints). The top module selects jobs from the slots, drives the round robin and
-forms the result headers. The header rules that both the input buffer and the
+their fences and the next burst group), ``fk_sched_result`` (the result
+headers, finish and err_result) and ``fk_sched_hint`` (the block-table hints).
+The top module selects jobs from the slots and drives the round robin. The header rules that both the input buffer and the
 parser apply are functions of ``fk_sched_pkg``.
 
 A header that shows on its own fields that its packet will be refused takes

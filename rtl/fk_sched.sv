@@ -100,7 +100,6 @@ module fk_sched
 
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SlotIdxW = $clog2(NumJobSlots);
-  localparam int unsigned SentDepth = 2 * NumContexts;
 
   // ingress and query buffer
   logic ing_alloc_valid;
@@ -235,17 +234,15 @@ module fk_sched
 
   logic finish_load;
   logic finish_fire;
-  logic sent_ready;
+  ctx_t finish_fire_ctx;
+  logic result_load;
+  job_slot_t result_done_slot;
 
   // registered outputs
   logic group_valid_q;
   group_req_t group_q;
   logic admit_valid_q;
   admit_t admit_q;
-  logic finish_valid_q;
-  finish_t finish_q;
-  logic err_valid_q;
-  res_hdr_t err_q;
   logic fill_done_valid_q;
   fill_done_t fill_done_q;
   logic fence_busy_q;
@@ -460,7 +457,7 @@ module fk_sched
       .task_done_i,
       .finish_load_i(finish_load),
       .finish_fire_i(finish_fire),
-      .finish_fire_ctx_i(finish_q.ctx),
+      .finish_fire_ctx_i(finish_fire_ctx),
       .release_valid_i,
       .release_ctx_i,
       .ctx_o(ctx_q),
@@ -475,51 +472,40 @@ module fk_sched
       .group_o(group_d)
   );
 
-  // result headers
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_hdr_t finish_hdr;
-  job_hdr_t result_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  res_hdr_t finish_res;
-  res_hdr_t slot_res;
+  // result packets
+  fk_sched_result u_result (
+      .clk_i,
+      .rst_ni,
+      .finish_i(ctx_finish),
+      .finish_ctx_i(finish_ctx),
+      .finish_error_i(ctx_q[finish_ctx].error),
+      .finish_slot_i(ctx_q[finish_ctx].slot),
+      .finish_hdr_i(slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
+      .result_i(|result_vec),
+      .result_hdr_i(slot_hdr_q[result_idx]),
+      .result_status_i(slot_status_q[result_idx]),
+      .ing_err_valid_i(ing_err_valid),
+      .ing_err_ready_o(ing_err_ready),
+      .ing_err_i(ing_err),
+      .finish_load_o(finish_load),
+      .finish_fire_o(finish_fire),
+      .finish_fire_ctx_o(finish_fire_ctx),
+      .result_load_o(result_load),
+      .finish_valid_o,
+      .finish_ready_i,
+      .finish_o,
+      .err_result_valid_o,
+      .err_result_ready_i,
+      .err_result_o,
+      .result_done_valid_i,
+      .result_done_ctx_i,
+      .result_done_slot_o(result_done_slot)
+  );
 
-  always_comb begin
-    finish_hdr = slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]];
-    finish_res = '0;
-    finish_res.pkt_type = PKT_DECODE;
-    finish_res.status = ctx_q[finish_ctx].error ? ST_MEM_ERROR : ST_OK;
-    finish_res.tenant = 8'(finish_hdr.tenant);
-    finish_res.head = 8'(finish_hdr.head);
-    finish_res.seq = 16'(finish_hdr.seq);
-    finish_res.position = 16'(finish_hdr.position);
-    finish_res.ctx_len = 16'(finish_hdr.ctx_len);
-    finish_res.block = 16'(finish_hdr.block);
-    finish_res.tag = finish_hdr.tag;
-
-    result_hdr = slot_hdr_q[result_idx];
-    slot_res = '0;
-    slot_res.pkt_type = result_hdr.fill ? PKT_FILL : PKT_DECODE;
-    slot_res.status = slot_status_q[result_idx];
-    slot_res.tenant = 8'(result_hdr.tenant);
-    slot_res.head = 8'(result_hdr.head);
-    slot_res.seq = 16'(result_hdr.seq);
-    slot_res.position = 16'(result_hdr.position);
-    slot_res.ctx_len = 16'(result_hdr.ctx_len);
-    slot_res.block = 16'(result_hdr.block);
-    slot_res.tag = result_hdr.tag;
-  end
-
-  logic err_free;
-  logic result_load;
   logic fill_sel;
   logic free_sel;
   status_e fill_status;
 
-  assign finish_fire = finish_valid_q && finish_ready_i;
-  assign finish_load = (!finish_valid_q || finish_ready_i) && ctx_finish && sent_ready;
-  assign err_free = !err_valid_q || err_result_ready_i;
-  assign ing_err_ready = err_free;
-  assign result_load = err_free && !ing_err_valid && (|result_vec);
   assign fill_sel = |fill_vec;
   assign free_sel = |done_vec;
 
@@ -538,34 +524,6 @@ module fk_sched
       alloc_pend[0] = 2'd2;
     end
   end
-
-  // A context is released once fk_pv has read its result, and its job slot once the packet has
-  // left att_out. Results leave in the order of their finishes, so the slots wait in that order.
-  logic sent_valid;
-  result_sent_t sent_in;
-  result_sent_t sent_head;
-  // the queue's own count is not needed beside its ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(SentDepth + 1)-1:0] sent_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign sent_in = '{ctx: finish_ctx, slot: ctx_q[finish_ctx].slot};
-
-  fk_fifo #(
-      .Width($bits(result_sent_t)),
-      .Depth(SentDepth),
-      .AcceptOnPop(1'b0)
-  ) u_sent (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(finish_load),
-      .in_ready_o(sent_ready),
-      .in_data_i(sent_in),
-      .out_valid_o(sent_valid),
-      .out_ready_i(result_done_valid_i),
-      .out_data_o(sent_head),
-      .count_o(sent_count)
-  );
 
   fk_sched_slots #(
       .Build(Build)
@@ -588,7 +546,7 @@ module fk_sched
       .enter_i(do_admit || do_join),
       .enter_idx_i(enter_idx),
       .result_done_i(result_done_valid_i),
-      .result_done_slot_i(sent_head.slot),
+      .result_done_slot_i(result_done_slot),
       .fill_i(fill_sel),
       .fill_idx_i(fill_idx),
       .fill_status_i(fill_status),
@@ -695,10 +653,6 @@ module fk_sched
       group_q <= '0;
       admit_valid_q <= 1'b0;
       admit_q <= '0;
-      finish_valid_q <= 1'b0;
-      finish_q <= '0;
-      err_valid_q <= 1'b0;
-      err_q <= '0;
       fill_done_valid_q <= 1'b0;
       fill_done_q <= '0;
       fence_busy_q <= 1'b0;
@@ -720,24 +674,6 @@ module fk_sched
         admit_q.slot <= job_slot_t'(enter_idx);
       end
 
-      if (finish_load) begin
-        finish_valid_q <= 1'b1;
-        finish_q.ctx   <= finish_ctx;
-        finish_q.hdr   <= finish_res;
-      end else if (finish_ready_i) begin
-        finish_valid_q <= 1'b0;
-      end
-
-      if (err_free && ing_err_valid) begin
-        err_valid_q <= 1'b1;
-        err_q <= ing_err;
-      end else if (result_load) begin
-        err_valid_q <= 1'b1;
-        err_q <= slot_res;
-      end else if (err_result_ready_i) begin
-        err_valid_q <= 1'b0;
-      end
-
       fill_done_valid_q <= fill_sel;
       if (fill_sel) begin
         fill_done_q.page  <= slot_page_q[fill_idx];
@@ -756,10 +692,6 @@ module fk_sched
   assign group_o = group_q;
   assign admit_valid_o = admit_valid_q;
   assign admit_o = admit_q;
-  assign finish_valid_o = finish_valid_q;
-  assign finish_o = finish_q;
-  assign err_result_valid_o = err_valid_q;
-  assign err_result_o = err_q;
   assign fill_done_valid_o = fill_done_valid_q;
   assign fill_done_o = fill_done_q;
   assign fence_busy_o = fence_busy_q;
@@ -772,10 +704,6 @@ module fk_sched
 
   // handshakes and invariants
   `FK_ASSERT_HANDSHAKE(group_hs, group_valid_o, group_ready_i, group_o)
-  `FK_ASSERT_HANDSHAKE(finish_hs, finish_valid_o, finish_ready_i, finish_o)
-  `FK_ASSERT_HANDSHAKE(err_result_hs, err_result_valid_o, err_result_ready_i, err_result_o)
-  `FK_ASSERT(result_done_expected,
-             result_done_valid_i |-> sent_valid && (sent_head.ctx == result_done_ctx_i))
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))

@@ -12,6 +12,7 @@ rtl/fk_sched_batch.sv
 rtl/fk_sched_slots.sv
 rtl/fk_sched_hint.sv
 rtl/fk_sched_ctx.sv
+rtl/fk_sched_result.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 dv/sched/tb_sched.sv
