@@ -1628,16 +1628,25 @@ of its jobs, each costing one unit, until its deficit is zero or none of its
 burst groups can be issued, and the turn then passes to the next backlogged
 tenant.
 
-A tenant that is no longer backlogged when its turn ends loses its deficit. A
-backlogged tenant that cannot spend its deficit, because its jobs wait for a
-context, for a write to be acknowledged or for admission, keeps it for its
-next turn, up to four quanta: after the increment at the start of a turn, the
-deficit is at most 4 x ``WEIGHT``. A tenant that has waited for many turns
-therefore issues at most 4 x ``WEIGHT`` burst groups in a row before another
-backlogged tenant is served. Four quanta make up the turns that a tenant
-misses while it waits for a context, so shares hold whether or not a tenant
-holds a context, and they bound the time for which a returning tenant keeps
-the read ports from the others.
+A tenant that is no longer backlogged when its turn ends loses its deficit
+and its owed credit. A backlogged tenant that cannot spend its deficit,
+because its jobs wait for a context, for a write to be acknowledged or for
+admission, keeps it for its next turn. After the increment at the start of a
+turn the deficit is at most 4 x ``WEIGHT``, and what the increment would add
+beyond that is kept as owed credit, up to 16 x ``WEIGHT``. The owed credit is
+added with the quantum at the start of each later turn, again up to 4 x
+``WEIGHT`` in the deficit. A tenant that has waited for many turns therefore
+issues at most 4 x ``WEIGHT`` burst groups in a row before another backlogged
+tenant is served, and it makes up the missed turns at up to three extra
+quanta a turn.
+
+A tenant waits for a context when all eight are held, for example by jobs
+that have issued their last request and wait for their data. The turn of such
+a tenant passes at once, so the tenants that hold contexts are served many
+short turns in a row. The owed credit gives those turns back once the waiting
+tenants hold contexts again, so shares hold whether or not a tenant holds a
+context, and the cap of four quanta bounds the time for which a returning
+tenant keeps the read ports from the others.
 
 Over 50,000 cycles, a backlogged tenant's share of the fetched K/V bytes is
 within 3% of its weight's share of the weights of all backlogged tenants.
@@ -1724,6 +1733,34 @@ the acceptance of its last beat, and the arrival of the line's read data (or
 the header's acceptance, when the line is held). A line is no longer held once
 the engine has read or written 32 other lines while no job held a context, for
 example for an APPEND to each of 32 other sequences.
+
+Performance
+~~~~~~~~~~~
+
+The read ports and the array have the same rate, one page-head block a page
+time. A page time is 16 cycles in the large build, where the array takes one
+token a cycle, and 64 cycles in the small build, where it takes one chunk a
+cycle. With a fixed memory latency of 200 cycles, no backpressure and jobs
+that run alone, at least 90% of the read-port cycles over 50,000 cycles carry
+K/V beats that the array consumes.
+
+Batching bounds that fraction from above. The array runs a shared page once
+for every member of its batch, so during shared blocks the array, not the
+read ports, sets the rate. A batch of m members that share S blocks and read
+P private blocks each takes S + m P page fetches and m (S + P) page times of
+the array. Even with the array busy in every cycle, the fraction of read-port
+cycles that carry K/V is therefore at most
+
+    (S + m P) / (m (S + P))
+
+which is also the number of page fetches per decoded block. With a 256-token
+prefix (S = 16) and 1,024-token contexts (P = 48), the bound is 208 / 256 =
+0.8125 for batches of four, 160 / 192 = 0.833 for three and 112 / 128 = 0.875
+for two. A mix of batch sizes has the bound of its total fetches over its
+total page times, so the 90% figure is reached only where most jobs run alone.
+Over 50,000 cycles, about 12 batches of four of that workload, the measured
+fraction can differ from the bound by the parts of the batches cut off at the
+two ends of the window.
 
 Ordering
 --------
