@@ -2049,14 +2049,16 @@ int fk_share_check(int tenant, long long bytes, long long total_bytes, double to
   return fabs(seen - expected) <= tolerance * expected;
 }
 
-/* a waiting tenant keeps at most four quanta after the increment of its turn */
+/* a waiting tenant keeps at most four quanta after the increment of its turn, and owes itself up to 16 more */
 #define DRR_QUANTA_CAP 4
+#define DRR_OWED_CAP 16
 
 static int g_drr_unit;
 static int g_drr_current;
 static int g_drr_weight[MAX_TENANTS];
 static long long g_drr_backlog[MAX_TENANTS];
 static long long g_drr_deficit[MAX_TENANTS];
+static long long g_drr_owed[MAX_TENANTS];
 static long long g_drr_bytes[MAX_TENANTS];
 static int g_drr_waiting[MAX_TENANTS];
 
@@ -2066,6 +2068,7 @@ void fk_drr_reset(int unit_bytes) {
   memset(g_drr_weight, 0, sizeof g_drr_weight);
   memset(g_drr_backlog, 0, sizeof g_drr_backlog);
   memset(g_drr_deficit, 0, sizeof g_drr_deficit);
+  memset(g_drr_owed, 0, sizeof g_drr_owed);
   memset(g_drr_bytes, 0, sizeof g_drr_bytes);
   memset(g_drr_waiting, 0, sizeof g_drr_waiting);
 }
@@ -2097,6 +2100,7 @@ int fk_drr_pick(void) {
       g_drr_bytes[t] += g_drr_unit;
       if (g_drr_backlog[t] == 0) {
         g_drr_deficit[t] = 0;
+        g_drr_owed[t] = 0;
       }
       return t;
     }
@@ -2106,9 +2110,13 @@ int fk_drr_pick(void) {
       t = (t + 1) % MAX_TENANTS;
     } while (g_drr_backlog[t] <= 0 || g_drr_weight[t] <= 0);
     g_drr_current = t;
-    g_drr_deficit[t] += (long long)g_drr_weight[t] * g_drr_unit;
-    if (g_drr_deficit[t] > DRR_QUANTA_CAP * (long long)g_drr_weight[t] * g_drr_unit) {
-      g_drr_deficit[t] = DRR_QUANTA_CAP * (long long)g_drr_weight[t] * g_drr_unit;
+    {
+      long long quantum = (long long)g_drr_weight[t] * g_drr_unit;
+      long long total = g_drr_deficit[t] + quantum + g_drr_owed[t];
+
+      g_drr_deficit[t] = total < DRR_QUANTA_CAP * quantum ? total : DRR_QUANTA_CAP * quantum;
+      total -= g_drr_deficit[t];
+      g_drr_owed[t] = total < DRR_OWED_CAP * quantum ? total : DRR_OWED_CAP * quantum;
     }
   }
   return NIL;

@@ -1183,6 +1183,7 @@ static void test_deficit_cap(void) {
   for (pick = 0; pick < 20; pick++) {
     CHECK_EQ(fk_drr_pick(), 1);
   }
+  /* the owed credit (capped at 16 quanta) comes back at up to three extra quanta a turn */
   fk_drr_wait(0, 0);
   for (pick = 0; pick < 40; pick++) {
     if (fk_drr_pick() == 0) {
@@ -1193,6 +1194,7 @@ static void test_deficit_cap(void) {
     }
   }
   CHECK_EQ(longest, 8);
+  CHECK_EQ(fk_drr_bytes(0), 36);
   CHECK_EQ(fk_drr_bytes(0) + fk_drr_bytes(1), 60);
 }
 
