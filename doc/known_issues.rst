@@ -61,17 +61,19 @@ Targets
   and ``score_valid_i``) and fk_csr (from ``paddr_i`` and the error inputs)
   start at a port.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
-  read ports carry K/V in 0.82 and 0.79 of the cycles, below the 0.90 target.
-  The array runs a shared page once for every member at one token a cycle,
-  so while a batch works on shared blocks the array, not the ports, sets the
-  rate. Of the read beats that are issued, 0.985 carry K/V. The target holds
-  without batches, with one context and with eight contexts from two
-  tenants.
-* ``make test-top-batchfair-large``: with four sequences a tenant on a shared
-  prefix and eight tenants weighted 1 to 8, the weight-1 tenant receives 3.1
-  to 3.2% of the fetched bytes against its weight share of 2.8% (16.5% above
-  its share in the last run), and the beat fraction is 0.894 to 0.899. The
-  fairness test without shared prefixes passes (2.9% large, 1.7% small).
+  read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
+  target. The array runs a shared page once for every member at one token a
+  cycle, so while a batch works on shared blocks the array, not the ports,
+  sets the rate. For this test's workload (a 256-token prefix of 1,024-token
+  contexts) batches of four bound the fraction at 208 / 256 = 0.8125, as the
+  performance section of the specification derives, so the target cannot be
+  met with batches of four. The large build is at its bound for the batch
+  sizes that form (0.821 fetches a decoded block). The small build reaches
+  0.790 against a bound of 0.830 for its batch sizes, for a reason not yet
+  found. Of the read beats that are issued, 0.985 carry K/V. The target holds
+  without batches, with one context and with eight contexts from two tenants.
+* ``make test-top-fairness-large`` passes with one tenant 2.9% under its
+  weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a
   period, and 16 lookups need 64 token-block beats, so with 16 lookups in
   flight some token blocks are late and their lookups lose whole periods
@@ -89,8 +91,11 @@ Targets
   every posted block-table write is acknowledged within P - 16 cycles.
 * With eight contexts of 64-token jobs the large build reaches 0.762 of read
   beats carrying K/V (``make test-top-beats64-large``; 0.985 in the small
-  build), because every job holds its array context from admission until its
-  result has left att_out. No target is set for this case.
+  build). A context is now released once its result has been read from the
+  output sums, which saves about 10 of the 670 cycles a job holds it. The
+  limit is the Q load: fk_qk takes the 32 Q beats of one job in about 80
+  cycles, one job at a time, and a job's first page task waits for its Q. No
+  target is set for this case.
 
 Weaknesses
 ----------
