@@ -73,23 +73,23 @@ module fk_qk
     array_tag_t tag;
   } issue_t;
 
-  typedef enum logic [2:0] {
-    LoadIdle,
-    LoadLast,
-    LoadLastMax,
-    LoadMax,
-    LoadWrite
-  } load_phase_e;
-
-  // q load: one head is staged, then written aligned
+  // q load: one head fills the stage while the one before waits in the hold to be written
   logic [BeatsPerHead-1:0][StreamDataW-1:0] stage_q;
+  logic [BeatsPerHead-1:0][StreamDataW-1:0] hold_q;
   logic [BeatsPerHead-1:0][7:0] beat_max_q;
   logic [7:0] beat_max;
   logic qload_fire;
-  load_phase_e load_phase_q;
-  ctx_t load_ctx_q;
-  head_t load_head_q;
-  logic [7:0] load_emax_q;
+  logic qload_last;
+  logic stage_full_q;
+  ctx_t stage_ctx_q;
+  head_t stage_head_q;
+  logic hold_take;
+  logic hold_full_q;
+  logic hold_max_valid_q;
+  logic [1:0] hold_max_pipe_q;
+  ctx_t hold_ctx_q;
+  head_t hold_head_q;
+  logic [7:0] hold_emax_q;
   logic [NumContexts-1:0] q_loaded_q;
   logic [NumContexts-1:0][QHeadsPerKv-1:0][7:0] emax_q;
 
@@ -112,8 +112,12 @@ module fk_qk
     end
   end
 
-  assign qload_ready_o = alive_q && load_phase_q == LoadIdle;
+  // A full stage moves to the hold in the cycle that the next head's first beat may enter,
+  // so beats keep arriving a cycle apart while the hold is free.
+  assign qload_ready_o = alive_q && !(stage_full_q && hold_full_q);
   assign qload_fire = qload_valid_i && qload_ready_o;
+  assign qload_last = qload_fire && qload_beat_i[1:0] == 2'(BeatsPerHead - 1);
+  assign hold_take = stage_full_q && !hold_full_q;
 
   always_comb begin
     for (int i = 0; i < ElemsPerBeat; i++) begin
@@ -146,10 +150,10 @@ module fk_qk
       logic [15:0] element;
       logic [ 7:0] exponent;
       logic [ 4:0] level;
-      element = stage_q[i/ElemsPerBeat][16*(i%ElemsPerBeat)+:16];
+      element = hold_q[i/ElemsPerBeat][16*(i%ElemsPerBeat)+:16];
       exponent = (element[14:7] == 8'd0) ? 8'd1 : element[14:7];
-      level = 5'(exponent + 8'd24 - load_emax_q);
-      if (9'(exponent) + 9'd24 < 9'(load_emax_q)) begin
+      level = 5'(exponent + 8'd24 - hold_emax_q);
+      if (9'(exponent) + 9'd24 < 9'(hold_emax_q)) begin
         aligned_row[i] = '0;
       end else begin
         aligned_row[i] = {element[15], element[14:7] != 8'd0, element[6:0], level};
@@ -176,10 +180,10 @@ module fk_qk
   logic [QRowAddrW-1:0] preload_addr;
   logic load_write;
 
-  assign load_write = (load_phase_q == LoadWrite) && !preload_read;
+  assign load_write = hold_max_valid_q && !preload_read;
   assign q_ram_req  = preload_read || load_write;
   assign q_ram_we   = !preload_read;
-  assign q_ram_addr = preload_read ? preload_addr : {load_ctx_q, load_head_q};
+  assign q_ram_addr = preload_read ? preload_addr : {hold_ctx_q, hold_head_q};
 
   fk_ram_1rw #(
       .Width(QRowW),
@@ -193,47 +197,54 @@ module fk_qk
       .rdata_o(q_ram_rdata)
   );
 
+  // The head's largest exponent is taken two cycles after the move to the hold, when the
+  // last beat's maximum has landed and before the next head's first beat overwrites it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_phase_q <= LoadIdle;
-      load_ctx_q <= '0;
-      load_head_q <= '0;
-      load_emax_q <= '0;
+      stage_full_q <= 1'b0;
+      stage_ctx_q <= '0;
+      stage_head_q <= '0;
+      hold_full_q <= 1'b0;
+      hold_max_valid_q <= 1'b0;
+      hold_max_pipe_q <= '0;
+      hold_ctx_q <= '0;
+      hold_head_q <= '0;
+      hold_emax_q <= '0;
       q_loaded_q <= '0;
       emax_q <= '0;
     end else begin
       if (admit_valid_i) begin
         q_loaded_q[admit_i.ctx] <= 1'b0;
       end
-      unique case (load_phase_q)
-        LoadIdle: begin
-          if (qload_fire && qload_beat_i[1:0] == 2'(BeatsPerHead - 1)) begin
-            load_phase_q <= LoadLast;
-            load_ctx_q   <= qload_ctx_i;
-            load_head_q  <= qload_beat_i[4:2];
-          end
+
+      // stage
+      if (qload_last) begin
+        stage_full_q <= 1'b1;
+        stage_ctx_q  <= qload_ctx_i;
+        stage_head_q <= qload_beat_i[4:2];
+      end else if (hold_take) begin
+        stage_full_q <= 1'b0;
+      end
+
+      // hold
+      hold_max_pipe_q <= {hold_max_pipe_q[0], hold_take};
+      if (hold_take) begin
+        hold_full_q <= 1'b1;
+        hold_ctx_q  <= stage_ctx_q;
+        hold_head_q <= stage_head_q;
+      end
+      if (hold_max_pipe_q[1]) begin
+        hold_max_valid_q <= 1'b1;
+        hold_emax_q <= head_max;
+        emax_q[hold_ctx_q][hold_head_q] <= head_max;
+      end
+      if (load_write) begin
+        hold_full_q <= 1'b0;
+        hold_max_valid_q <= 1'b0;
+        if (hold_head_q == head_t'(QHeadsPerKv - 1)) begin
+          q_loaded_q[hold_ctx_q] <= 1'b1;
         end
-        LoadLast: begin
-          load_phase_q <= LoadLastMax;
-        end
-        LoadLastMax: begin
-          load_phase_q <= LoadMax;
-        end
-        LoadMax: begin
-          load_emax_q <= head_max;
-          emax_q[load_ctx_q][load_head_q] <= head_max;
-          load_phase_q <= LoadWrite;
-        end
-        LoadWrite: begin
-          if (load_write) begin
-            load_phase_q <= LoadIdle;
-            if (load_head_q == head_t'(QHeadsPerKv - 1)) begin
-              q_loaded_q[load_ctx_q] <= 1'b1;
-            end
-          end
-        end
-        default: load_phase_q <= LoadIdle;
-      endcase
+      end
     end
   end
 
@@ -256,6 +267,9 @@ module fk_qk
   always_ff @(posedge clk_i) begin
     if (qload_fire) begin
       stage_q[qload_beat_i[1:0]] <= qload_data_i;
+    end
+    if (hold_take) begin
+      hold_q <= stage_q;
     end
     group_max_q <= group_max_d;
     if (max_group_q) begin
@@ -632,6 +646,9 @@ module fk_qk
       slot_fire |-> (slot_i.members[0].tokens <= 5'(PageTokens) && slot_i.members[1].tokens <= 5'(PageTokens) && slot_i.members[2].tokens <= 5'(PageTokens) && slot_i.members[3].tokens <= 5'(PageTokens)))
   `FK_ASSERT(qload_beats_in_order, qload_fire && qload_beat_i[1:0] != 2'd0 |-> qload_ctx_i == $past
                                    (qload_ctx_i) || !$past(qload_fire))
+  `FK_ASSERT(stage_not_overrun, qload_last |-> !stage_full_q || hold_take)
+  `FK_ASSERT(hold_written_once, hold_take |-> !hold_full_q && !hold_max_valid_q)
+  `FK_ASSERT(hold_max_after_take, hold_max_valid_q |-> hold_full_q)
   `FK_ASSERT(head_valid_matches, score_valid_q[HeadLatency-1] |-> head_valid_out[0])
   `FK_ASSERT(kread_valid_matches, kread_valid_q == issue_active)
   `FK_ASSERT(kread_slot_current, kread_valid_q |-> kread_slot_q == issue_pass.slot)
