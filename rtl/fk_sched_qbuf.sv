@@ -40,6 +40,8 @@ module fk_sched_qbuf
 );
 
   localparam int unsigned QueueW = $clog2(NumContexts);
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
 
   function automatic logic [AddrW-1:0] qbuf_addr(job_slot_t slot, logic [5:0] beat);
     return AddrW'(32'(slot) * QbufBeats + 32'(beat));
@@ -53,17 +55,18 @@ module fk_sched_qbuf
   logic [QueueW:0] queue_count_q;
   logic [4:0] load_beat_q;
 
-  // two-entry output buffer for Q beats
-  logic [1:0] out_valid_q;
-  logic out_rd_q;
-  logic out_wr_q;
-  ctx_t out_ctx_q[2];
-  logic [4:0] out_beat_q[2];
-  logic [StreamDataW-1:0] out_data_q[2];
+  // Output buffer for Q beats. Its depth covers the read in flight and the registered count,
+  // so a beat is read every cycle while fk_qk takes one every cycle.
+  logic [OutDepth-1:0] out_valid_q;
+  logic [OutPtrW-1:0] out_rd_q;
+  logic [OutPtrW-1:0] out_wr_q;
+  ctx_t out_ctx_q[OutDepth];
+  logic [4:0] out_beat_q[OutDepth];
+  logic [StreamDataW-1:0] out_data_q[OutDepth];
   logic load_inflight_q;
   ctx_t inflight_ctx_q;
   logic [4:0] inflight_beat_q;
-  logic [1:0] out_count;
+  logic [OutPtrW:0] out_count;
 
   logic ready_q;
   logic rd_pend_q;
@@ -79,14 +82,19 @@ module fk_sched_qbuf
   logic [AddrW-1:0] ram_addr;
   logic [StreamDataW-1:0] ram_rdata;
 
-  assign out_count = 2'(out_valid_q[0]) + 2'(out_valid_q[1]);
+  always_comb begin
+    out_count = '0;
+    for (int i = 0; i < OutDepth; i++) begin
+      out_count = out_count + (OutPtrW + 1)'(out_valid_q[i]);
+    end
+  end
 
   // port priority: kvdma, then Q loads, then the parser
   // kvdma reads are registered first and always win the port the next cycle
   assign qbuf_rd_ready_o = ready_q;
   assign rd_grant = rd_pend_q;
   assign load_issue = !rd_grant && (queue_count_q != '0) &&
-      ((32'(out_count) + 32'(load_inflight_q)) < 2);
+      ((32'(out_count) + 32'(load_inflight_q)) < OutDepth);
   assign wr_grant = wr_valid_i && !rd_grant && !load_issue;
   assign wr_ready_o = !rd_grant && !load_issue;
 
@@ -137,14 +145,14 @@ module fk_sched_qbuf
       inflight_ctx_q <= '0;
       inflight_beat_q <= '0;
       out_valid_q <= '0;
-      out_rd_q <= 1'b0;
-      out_wr_q <= 1'b0;
+      out_rd_q <= '0;
+      out_wr_q <= '0;
       qbuf_data_valid_o <= 1'b0;
       for (int i = 0; i < NumContexts; i++) begin
         queue_ctx_q[i]  <= '0;
         queue_slot_q[i] <= '0;
       end
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < OutDepth; i++) begin
         out_ctx_q[i]  <= '0;
         out_beat_q[i] <= '0;
       end
@@ -181,11 +189,11 @@ module fk_sched_qbuf
         out_valid_q[out_wr_q] <= 1'b1;
         out_ctx_q[out_wr_q] <= inflight_ctx_q;
         out_beat_q[out_wr_q] <= inflight_beat_q;
-        out_wr_q <= !out_wr_q;
+        out_wr_q <= (32'(out_wr_q) == OutDepth - 1) ? '0 : out_wr_q + 1'b1;
       end
       if (out_pop) begin
         out_valid_q[out_rd_q] <= 1'b0;
-        out_rd_q <= !out_rd_q;
+        out_rd_q <= (32'(out_rd_q) == OutDepth - 1) ? '0 : out_rd_q + 1'b1;
       end
     end
   end
