@@ -408,6 +408,9 @@ module tb;
   int q_beat;
   bit q_active;
   bit q_fired;
+  bit q_full_rate;
+  int q_first_fire;
+  int q_fastest_load;
 
   initial begin
     admit_valid = 1'b0;
@@ -429,10 +432,12 @@ module tb;
       end
       if (q_fired) begin
         qload_valid = 1'b0;
+        if (q_beat == 0) q_first_fire = cycle;
         q_beat++;
         if (q_beat == QBeats) begin
           q_active = 1'b0;
           ctx_loaded[q_ctx] = 1'b1;
+          if (cycle - q_first_fire < q_fastest_load) q_fastest_load = cycle - q_first_fire;
         end
       end
       if (!qload_valid) begin
@@ -443,7 +448,7 @@ module tb;
           ctx_admitted[q_ctx] = 1'b1;
           q_active = 1'b1;
           q_beat = 0;
-        end else if (q_active && rnd(0, 3) != 0) begin
+        end else if (q_active && (q_full_rate || rnd(0, 3) != 0)) begin
           qload_valid = 1'b1;
           qload_ctx   = ctx_t'(q_ctx);
           qload_beat  = 5'(q_beat);
@@ -899,6 +904,8 @@ module tb;
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
     if (!$value$plusargs("slot_delay=%d", slot_delay)) slot_delay = 2;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    q_full_rate = $test$plusargs("q_full_rate");
+    q_fastest_load = MaxCycles;
     errors = 0;
     epoch = 0;
     hold_until_loaded = 1'b0;
@@ -1017,6 +1024,15 @@ module tb;
     $display(
         "tb: %0d contexts launched, %0d dropped by the reset, %0d results checked, %0d header-only results, worst error %.3f of the bound",
         launched, dropped, completed, err_seen, am_worst_ratio());
+
+    // Q of a context taken a beat a cycle when the Q RAM port is free
+    if (q_full_rate) begin
+      $display("tb: fastest Q load %0d cycles for %0d beats", q_fastest_load + 1, QBeats);
+      if (q_fastest_load + 1 != QBeats) begin
+        $error("tb: no Q load was taken at one beat a cycle");
+        errors++;
+      end
+    end
     if (errors == 0 && err_seen > 0 && completed + dropped == launched) begin
       $display("TEST PASSED");
     end else begin
