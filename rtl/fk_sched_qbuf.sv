@@ -62,6 +62,7 @@ module fk_sched_qbuf
   logic [OutPtrW-1:0] out_wr_q;
   ctx_t out_ctx_q[OutDepth];
   logic [4:0] out_beat_q[OutDepth];
+  logic [OutDepth-1:0] out_last_q;
   logic [StreamDataW-1:0] out_data_q[OutDepth];
   logic load_inflight_q;
   ctx_t inflight_ctx_q;
@@ -129,8 +130,6 @@ module fk_sched_qbuf
   assign qload_ctx_o = out_ctx_q[out_rd_q];
   assign qload_beat_o = out_beat_q[out_rd_q];
   assign qload_data_o = out_data_q[out_rd_q];
-  assign load_done_valid_o = out_pop && (qload_beat_o == 5'(QBeats - 1));
-  assign load_done_ctx_o = qload_ctx_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,6 +144,9 @@ module fk_sched_qbuf
       inflight_ctx_q <= '0;
       inflight_beat_q <= '0;
       out_valid_q <= '0;
+      out_last_q <= '0;
+      load_done_valid_o <= 1'b0;
+      load_done_ctx_o <= '0;
       out_rd_q <= '0;
       out_wr_q <= '0;
       qbuf_data_valid_o <= 1'b0;
@@ -184,11 +186,19 @@ module fk_sched_qbuf
         load_beat_q <= load_beat_q + 1'b1;
       end
 
+      // the last beat's handshake is reported a cycle later, to keep fk_qk's ready off the
+      // scheduler's context state
+      load_done_valid_o <= out_pop && out_last_q[out_rd_q];
+      if (out_pop) begin
+        load_done_ctx_o <= qload_ctx_o;
+      end
+
       // output buffer
       if (out_push) begin
         out_valid_q[out_wr_q] <= 1'b1;
         out_ctx_q[out_wr_q] <= inflight_ctx_q;
         out_beat_q[out_wr_q] <= inflight_beat_q;
+        out_last_q[out_wr_q] <= inflight_beat_q == 5'(QBeats - 1);
         out_wr_q <= (32'(out_wr_q) == OutDepth - 1) ? '0 : out_wr_q + 1'b1;
       end
       if (out_pop) begin
