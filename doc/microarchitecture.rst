@@ -551,6 +551,43 @@ The products of p and v that feed the pass sums take the same form. A
 negative product is held as the ones' complement of its magnitude, and the
 pass sum adds the missing 1 as the carry into its low half.
 
+Q load
+------
+
+The Q of an admitted context leaves the query buffer of fk_sched as 32 beats
+of 32 BF16 elements, four beats a head, and the loads of the admitted contexts
+follow each other in admission order. The query buffer reads one Q beat a
+cycle from its single-port RAM into an output buffer of three beats, which
+covers the read in flight as well as the registered fill count. Reads of
+appended K/V for fk_kvdma take the RAM port first, then Q beats, then the
+parser's writes.
+
+fk_qk collects the four beats of a head in a stage register and takes the
+largest exponent of each beat over the two cycles after it. A complete head
+moves to a hold register in the cycle in which the first beat of the next head
+may enter the stage, so beats are taken one a cycle while the hold is free.
+The head's largest exponent is formed two cycles after the move, and from the
+cycle after that the head is aligned to it and written as one row of the Q RAM
+(eight rows a context). Preload reads of the Q buffers take the Q RAM port
+first, so a write can wait. While both the stage and the hold are full, Q beats
+are refused. A context's Q counts as loaded once its last head is written, and
+its passes are preloaded from then on.
+
+=============================== =====================================
+step of one head                cycle
+=============================== =====================================
+last beat taken into the stage  t
+move to the hold                h, from t + 1 while the hold is free
+largest exponent of the head    h + 2
+row written to the Q RAM        h + 3 or later, when no preload reads
+=============================== =====================================
+
+The largest exponents of the beats are kept in one register a beat. The next
+head's first beat enters at h at the earliest, and its maximum lands at h + 3,
+after the head in the hold has taken its own. While the Q RAM port is free,
+the 32 beats of a context are taken in 32 cycles (``make test-array``, seed 6,
+which drives Q beats at full rate).
+
 Command rings
 -------------
 
@@ -693,14 +730,14 @@ from HBM. Results leave in the order of their finishes, so the slots of the
 results in flight wait in a queue of 16 in that order, and ``finish`` waits
 while the queue is full.
 
-The early release does not change the fraction of read-port cycles that carry
-K/V with eight contexts of 64-token jobs, 0.762 in the large build (``make
-test-top-beats64-large``) and 0.985 in the small build (``make
-test-top-beats64-small``). In the large build such a job holds its context for
-about 670 cycles, of which about 50 pass between its finish and its release.
-Its Q beats reach fk_qk about 310 cycles after admission, because fk_qk takes
-the 32 beats of one job in about 80 cycles and the jobs' loads wait in turn,
-and the first page task of the job waits for its Q.
+With eight contexts of 64-token jobs, K/V is on the read ports in 0.941 of
+the cycles in the large build (``make test-top-beats64-large``) and 0.985 in
+the small build (``make test-top-beats64-small``). In the large build the
+first Q beat of a job reaches fk_qk a few cycles after its admission, and no
+page task waits for its Q. The figure is then held by the arrival of jobs
+rather than by the array, as fewer than eight contexts are busy. The parser's
+writes and the Q reads share the single RAM port of the query buffer, and
+q_in is refused in every cycle in which a Q beat is read.
 
 Hints to fk_btc leave one a cycle from a pending bit per context, set at
 admission or at the end of formation, and carry the context's first own
