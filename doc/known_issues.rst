@@ -89,13 +89,13 @@ Targets
   lookups that must hit all their blocks stop hitting between blocks 191 and
   239, and a later lookup never completes. The queue's bound assumes that
   every posted block-table write is acknowledged within P - 16 cycles.
-* With eight contexts of 64-token jobs the large build reaches 0.762 of read
-  beats carrying K/V (``make test-top-beats64-large``; 0.985 in the small
-  build). A context is now released once its result has been read from the
-  output sums, which saves about 10 of the 670 cycles a job holds it. The
-  limit is the Q load: fk_qk takes the 32 Q beats of one job in about 80
-  cycles, one job at a time, and a job's first page task waits for its Q. No
-  target is set for this case.
+* With eight contexts of 64-token jobs the large build reaches 0.941 of the
+  read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
+  the small build). The query buffer's single RAM port limits it: parser
+  writes and Q reads share the port, and q_in is refused in every cycle a Q
+  beat is read, so on average only about four of the eight contexts are busy.
+  Two banks by beat parity or a 1R1W RAM (about 72 fakeregfile_128x64
+  macros) would remove the limit. No target is set for this case.
 
 Weaknesses
 ----------
