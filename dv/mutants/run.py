@@ -54,15 +54,6 @@ def read_table(path):
     return list(csv.DictReader(io.StringIO("".join(lines))))
 
 
-def read_units(path):
-    units = []
-    for line in pathlib.Path(path).read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            units.append(line)
-    return units
-
-
 def waived(row):
     return row["note"].strip().lower().startswith("waived:")
 
@@ -346,9 +337,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--table", default="dv/mutants/table.csv")
     parser.add_argument("--ids", help="comma-separated row ids; all rows when left out")
-    parser.add_argument("--ci", action="store_true",
-                        help="rows of the units in --units only; fail unless each is killed or waived")
-    parser.add_argument("--units", default="dv/mutants/units_in_ci.txt")
+    parser.add_argument("--units", help="comma-separated units whose rows run; all rows when left out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run, in seconds")
     parser.add_argument("--full-timeout", type=int, default=1500)
@@ -372,15 +361,11 @@ def main():
     if len(waivers) > 2:
         print(f"run.py: {len(waivers)} waived rows ({', '.join(waivers)}); at most two are allowed", file=sys.stderr)
         return 1
-    if args.ci:
-        if not pathlib.Path(args.units).exists():
-            print(f"run.py: {args.units} is missing", file=sys.stderr)
-            return 1
-        units = read_units(args.units)
-        known = {row["unit"] for row in rows}
-        unknown = [unit for unit in units if unit not in known]
-        if not units or unknown:
-            print(f"run.py: {args.units} lists no unit, or units with no row: {unknown}", file=sys.stderr)
+    if args.units:
+        units = args.units.split(",")
+        unknown = [unit for unit in units if unit not in {row["unit"] for row in rows}]
+        if unknown:
+            print(f"run.py: units with no row: {unknown}", file=sys.stderr)
             return 1
         rows = [row for row in rows if row["unit"] in units]
     if args.ids:
