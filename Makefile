@@ -39,7 +39,8 @@ list-tests:
 model:
 	$(MAKE) -C model
 
-# proof jobs as file:task; a failed, undecided or timed-out job fails the target
+# proof jobs as file:task; a failed, undecided or timed-out job fails the target, and a passed
+# bounded job is reported with the depth of its task
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
@@ -49,9 +50,14 @@ formal:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found"; exit 1; }
 	@failed=""; for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$${job##*:}; start=$$(date +%s); \
+	  depth=$$(sed -n "s/^$$task: *depth *\([0-9]*\)/\1/p" formal/$$file.sby); \
+	  mode=$$(sed -n "s/^$$task: *mode *\([a-z]*\)/\1/p" formal/$$file.sby); \
 	  if (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$file-$$task $$file.sby $$task \
-	      > /dev/null 2>&1); then status=pass; else status=FAIL; failed="$$failed $$job"; fi; \
-	  echo "formal: $$status $$job ($$(( $$(date +%s) - start )) s," \
+	      > /dev/null 2>&1) && grep -q "^PASS" $(FORMAL_DIR)/$$file-$$task/status 2> /dev/null; then \
+	    status="pass"; \
+	    if [ "$$mode" = bmc ]; then status="pass, bounded at depth $$depth"; fi; \
+	  else status=FAIL; failed="$$failed $$job"; fi; \
+	  echo "formal: $$status: $$job ($$(( $$(date +%s) - start )) s," \
 	    "$(FORMAL_DIR)/$$file-$$task/logfile.txt)"; \
 	done; \
 	test -z "$$failed" || { echo "make formal: failed:$$failed"; exit 1; }
