@@ -138,17 +138,28 @@ endef
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call vl_top_test,$(name),large,$(TOP_SEED_$(name)))))
 $(foreach name,$(TOP_TESTS_SMALL),$(eval $(call vl_top_test,$(name),small,2$(TOP_SEED_$(name)))))
 
-# one coverage build of a testbench, called by dv/coverage.py with the VL_COV_ settings
-.PHONY: vl-cov-build print-top-tests coverage
+# one coverage build of a testbench, called by dv/coverage.py with the VL_COV_ settings; the
+# prefix keeps the build's make file named Vtb.mk whatever the top module
+.PHONY: vl-cov-build print-top-tests coverage coverage-units
+VL_COV_TOP ?= tb
+VL_COV_OPTIONS ?=
+vl-cov-build: VL_FLAGS += --prefix Vtb $(VL_COV_OPTIONS)
 vl-cov-build:
 	@test -n "$(VL_COV_BIN)" && test -n "$(VL_COV_LIST)" || { echo "vl-cov-build: VL_COV_BIN and VL_COV_LIST are needed"; exit 1; }
-	$(call vl_build,tb,$(VL_COV_LIST),$(VL_COV_C),$(VL_COV_BIN))
+	$(call vl_build,$(VL_COV_TOP),$(VL_COV_LIST),$(VL_COV_C),$(VL_COV_BIN))
 
 print-top-tests:
 	@echo "TOP_TESTS_LARGE = $(TOP_TESTS_LARGE)"
 	@echo "TOP_TESTS_SMALL = $(TOP_TESTS_SMALL)"
 	@$(foreach name,$(sort $(TOP_TESTS_LARGE) $(TOP_TESTS_SMALL)),echo "TOP_SEED_$(name) = $(TOP_SEED_$(name))";)
 
-# line and branch coverage of the unit and top-level tests, per unit; outside CI for now
+# line and branch coverage per unit against the target: of the unit and top-level tests, or of
+# the unit tests alone
+COVERAGE_JOBS ?=
+coverage_options = $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS))
+
 coverage:
-	$(PYTHON) dv/coverage.py
+	$(PYTHON) dv/coverage.py $(coverage_options) --work $(BUILD_DIR)/coverage
+
+coverage-units:
+	$(PYTHON) dv/coverage.py $(coverage_options) --benches units --work $(BUILD_DIR)/coverage-units

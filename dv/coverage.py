@@ -1,17 +1,23 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL, from the unit and top-level testbenches run in Verilator.
 
-Each testbench is built once per build with line coverage (which in Verilator also counts each
-arm of an if or case as a branch point), every run listed below writes its own coverage file,
-and the files are merged and reported per unit. The runs repeat the seeds and plusargs of the
-tests.mk files; a random initial state is Verilator's random reset with the run's seed. A
-testbench that does not build or a run that fails is reported and makes the exit status
-non-zero, and the figures then cover only the runs that completed.
+Each testbench is built once per variant (build, file list or parameters) with line coverage,
+which in Verilator also counts each arm of an if or case as a branch point. Every run listed
+below writes its own coverage file, and the files are merged and reported per unit and for the
+whole RTL against the coverage target. The runs repeat the seeds and plusargs of the tests.mk
+files, and a random initial state is Verilator's random reset with the run's seed.
+
+Lines and branch arms named in dv/coverage/exclusions.txt leave the figures, each with its
+reason. A unit below the target fails the check unless dv/coverage/misses.txt lists it with its
+reason. A testbench that does not build, a run that fails (other than a test listed in
+dv/known_failures.txt), a time-out, an exclusion whose anchor is gone and an unparsed report
+line also fail it.
 """
 
 import argparse
 import collections
 import concurrent.futures
+import fnmatch
 import os
 import pathlib
 import re
@@ -20,32 +26,62 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
+TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+MISSES = ROOT / "dv" / "coverage" / "misses.txt"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 
-# testbench: {build: file list}, C sources, runs as (build, seed, plusargs, random start)
+
+class Run:
+    def __init__(self, variant, seed, plusargs="", random_start=False, target=""):
+        self.variant = variant
+        self.seed = seed
+        self.plusargs = plusargs
+        self.random_start = random_start
+        self.target = target
+
+
+def both(filelists):
+    return {build: (filelist, "tb", "") for build, filelist in filelists.items()}
+
+
+# testbench: (variants as {name: (file list, top, extra Verilator options)}, C sources, runs)
 UNIT_BENCHES = {
-    "csr": ({"large": "dv/csr/tb_csr_large.f", "small": "dv/csr/tb_csr_small.f"}, "",
-            [("large", 11, "", False), ("small", 12, "", False)]),
-    "cmdq": ({"large": "dv/cmdq/tb_cmdq_large.f", "small": "dv/cmdq/tb_cmdq_small.f"}, "",
-             [("large", 31, "", False), ("small", 32, "", False), ("large", 33, "", True),
-              ("small", 34, "", True)]),
-    "rtree": ({"large": "dv/rtree/tb_rtree_large.f", "small": "dv/rtree/tb_rtree_small.f"}, "",
-              [("large", 21, "", False), ("small", 22, "", False), ("large", 23, "", True),
-               ("small", 24, "", True)]),
-    "pgm": ({"large": "dv/pgm/tb_pgm_large.f", "small": "dv/pgm/tb_pgm_small.f"}, "",
-            [("large", 1, "", False), ("large", 2, "", False), ("small", 3, "", False),
-             ("small", 4, "", False), ("small", 5, "", True), ("large", 6, "", True)]),
-    "sched": ({"large": "dv/sched/sched_large.f", "small": "dv/sched/sched_small.f"}, "",
-              [(b, s, "", False) for b in ("large", "small") for s in (1, 2, 3)] +
-              [("large", 1, "+fair", False), ("small", 1, "+fair", False), ("large", 4, "", True)]),
-    "kvdma": ({"large": "dv/kvdma/kvdma_large.f", "small": "dv/kvdma/kvdma_small.f"}, "",
-              [("large", 31, "", False), ("small", 32, "", False), ("large", 35, "+rotate", False),
-               ("small", 36, "+rotate", False), ("large", 33, "", True), ("small", 34, "", True)]),
-    "array": ({"large": "dv/array/array_large.f", "small": "dv/array/array_small.f"},
+    "csr": (both({"large": "dv/csr/tb_csr_large.f", "small": "dv/csr/tb_csr_small.f"}), "",
+            [Run("large", 11, target="test-csr"), Run("small", 12, target="test-csr")]),
+    "cmdq": (both({"large": "dv/cmdq/tb_cmdq_large.f", "small": "dv/cmdq/tb_cmdq_small.f"}), "",
+             [Run("large", 31), Run("small", 32), Run("large", 33, random_start=True),
+              Run("small", 34, random_start=True)]),
+    "rtree": (both({"large": "dv/rtree/tb_rtree_large.f", "small": "dv/rtree/tb_rtree_small.f"}), "",
+              [Run("large", 21), Run("small", 22), Run("large", 23, random_start=True),
+               Run("small", 24, random_start=True)]),
+    "pgm": (both({"large": "dv/pgm/tb_pgm_large.f", "small": "dv/pgm/tb_pgm_small.f"}), "",
+            [Run("large", 1), Run("large", 2), Run("small", 3), Run("small", 4),
+             Run("small", 5, random_start=True), Run("large", 6, random_start=True)]),
+    "pgm_alloc": ({"alloc": ("dv/pgm/tb_pgm_alloc.f", "tb_pgm_alloc", "")}, "",
+                  [Run("alloc", 7, target="test-pgm"), Run("alloc", 8, target="test-pgm")]),
+    "pgm_props": ({"single": ("dv/pgm_props/tb_pgm_props.f", "tb", "-GHeldReadErrors=0"),
+                   "held": ("dv/pgm_props/tb_pgm_props.f", "tb", "")}, "",
+                  [Run("single", s, target="test-pgm-props") for s in (1, 2, 3)] +
+                  [Run("held", s, target="test-pgm-props-step-writes") for s in (1, 2)]),
+    "ram": ({"behavioural": ("dv/ram/ram_behavioural.f", "tb", ""),
+             "macros": ("dv/ram/ram_macros.f", "tb", "")}, "",
+            [Run(v, s) for v in ("behavioural", "macros") for s in (1, 2)]),
+    "sched": (both({"large": "dv/sched/sched_large.f", "small": "dv/sched/sched_small.f"}), "",
+              [Run(b, s) for b in ("large", "small") for s in (1, 2, 3)] +
+              [Run(b, 1, m) for b in ("large", "small") for m in ("+fair", "+fair +batch", "+directed")] +
+              [Run("large", 4, random_start=True)]),
+    "kvdma": (both({"large": "dv/kvdma/kvdma_large.f", "small": "dv/kvdma/kvdma_small.f"}), "",
+              [Run("large", 31), Run("small", 32), Run("large", 35, "+rotate"), Run("small", 36, "+rotate"),
+               Run("large", 37, "+hammer"), Run("small", 38, "+hammer"), Run("large", 39, "+batch"),
+               Run("small", 40, "+batch"), Run("large", 33, random_start=True),
+               Run("small", 34, random_start=True), Run("large", 41, "+perf", target="test-kvdma-perf"),
+               Run("small", 42, "+perf", target="test-kvdma-perf")]),
+    "array": (both({"large": "dv/array/array_large.f", "small": "dv/array/array_small.f"}),
               "dv/array/array_model.c",
-              [(b, s, a, False) for b in ("large", "small")
-               for s, a in ((1, ""), (2, "+reset_at=3000 +backpressure=60"),
-                            (3, "+backpressure=0 +slot_delay=0"))] +
-              [("small", 4, "", True), ("large", 5, "", True)]),
+              [Run(b, s, a) for b in ("large", "small")
+               for s, a in ((1, ""), (2, "+reset_at=3000 +backpressure=60"), (3, "+backpressure=0 +slot_delay=0"))] +
+              [Run("small", 4, random_start=True), Run("large", 5, random_start=True)]),
 }
 
 # units by file name: the longest matching prefix wins, and shared files report on their own
@@ -58,16 +94,32 @@ def top_runs():
     names = {}
     out = subprocess.run(["make", "--no-print-directory", "-s", "print-top-tests"], cwd=ROOT,
                          capture_output=True, text=True)
+    if out.returncode != 0:
+        raise SystemExit(f"coverage.py: make print-top-tests failed: {out.stderr.strip()}")
     for line in out.stdout.splitlines():
         key, _, value = line.partition("=")
         names[key.strip()] = value.split()
     runs = []
     for build in ("large", "small"):
-        tests = names.get(f"TOP_TESTS_{build.upper()}", [])
-        for test in tests:
+        for test in names.get(f"TOP_TESTS_{build.upper()}", []):
             seed = names.get(f"TOP_SEED_{test}", ["1"])[0]
-            runs.append((build, int(seed if build == "large" else "2" + seed), f"+test={test}", True))
+            runs.append(Run(build, int(seed if build == "large" else "2" + seed), f"+test={test}", True,
+                            f"test-top-{test}-{build}"))
+    if not runs:
+        raise SystemExit("coverage.py: no top-level test was found")
     return runs
+
+
+def read_listed(path):
+    """Entries of a list file: the first word, then the reason."""
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                entries[name] = reason.strip()
+    return entries
 
 
 def run(command, log, timeout=None, env=None):
@@ -82,19 +134,35 @@ def run(command, log, timeout=None, env=None):
             return None
 
 
-def build(bench, build_name, filelist, c_sources, work, jobs):
-    log = work / "logs" / f"build-{bench}-{build_name}.log"
+def build(bench, variant, spec, c_sources, work, jobs, reuse, optimization):
+    filelist, top, options = spec
+    log = work / "logs" / f"build-{bench}-{variant}.log"
     if bench == "top":
         # the top-level builds are shared with make vl-top-BUILD, which has coverage on
-        binary = ROOT / "build" / "verilator" / f"top_{build_name}_cov" / "Vtb"
-        command = ["make", "--no-print-directory", f"vl-top-{build_name}", f"VL_JOBS={jobs}", "VL_COVERAGE=1"]
+        binary = ROOT / "build" / "verilator" / f"top_{variant}_cov" / "Vtb"
+        command = ["make", "--no-print-directory", f"vl-top-{variant}", f"VL_JOBS={jobs}", "VL_COVERAGE=1"]
     else:
-        binary = work / f"{bench}_{build_name}" / "Vtb"
+        binary = work / f"{bench}_{variant}" / "Vtb"
         command = ["make", "--no-print-directory", "vl-cov-build", f"VL_COV_BIN={binary.relative_to(ROOT)}",
-                   f"VL_COV_LIST={filelist}", f"VL_COV_C={c_sources}", f"VL_JOBS={jobs}", "VL_COVERAGE=1"]
+                   f"VL_COV_LIST={filelist}", f"VL_COV_C={c_sources}", f"VL_COV_TOP={top}",
+                   f"VL_COV_OPTIONS={options}", f"VL_JOBS={jobs}", f"VL_OPT={optimization}", "VL_COVERAGE=1"]
     start = time.monotonic()
+    if reuse and binary.exists():
+        return bench, variant, binary, 0.0, log
     code = run(command, log)
-    return bench, build_name, binary if code == 0 else None, time.monotonic() - start, log
+    return bench, variant, binary if code == 0 else None, time.monotonic() - start, log
+
+
+def simulate(bench, item, binary, work, timeout):
+    label = (f"{bench}-{item.variant}-{item.seed}"
+             f"{item.plusargs.replace('+', '_').replace('=', '-').replace(' ', '')}")
+    command = [str(binary), f"+verilator+seed+{item.seed}",
+               f"+verilator+coverage+file+{work / 'dat' / (label + '.dat')}"] + item.plusargs.split()
+    command.append("+verilator+rand+reset+2" if item.random_start else "+verilator+rand+reset+0")
+    log = work / "logs" / f"run-{label}.log"
+    start = time.monotonic()
+    code = run(command, log, timeout)
+    return label, code, time.monotonic() - start, log
 
 
 def unit_of(path):
@@ -106,60 +174,179 @@ def unit_of(path):
     return best or name
 
 
+def read_exclusions(path):
+    """Entries as (file pattern, first-line pattern, last-line pattern, reason), separated by ' | '."""
+    entries = []
+    problems = []
+    for number, line in enumerate(path.read_text().splitlines() if path.exists() else [], 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        if len(fields) != 4 or not all(fields):
+            problems.append(f"{path.name}:{number}: want 'files | first line | last line | reason'")
+            continue
+        entries.append((fields[0], re.compile(fields[1]), re.compile(fields[2]), fields[3]))
+    return entries, problems
+
+
+def excluded_lines(entries, sources):
+    """Excluded line numbers per source file; every entry must match in some file."""
+    lines = collections.defaultdict(set)
+    problems = []
+    for pattern, first, last, reason in entries:
+        matched = False
+        for source in sources:
+            if not fnmatch.fnmatch(source, pattern) or not (ROOT / source).exists():
+                continue
+            text = (ROOT / source).read_text().splitlines()
+            index = 0
+            while index < len(text):
+                if first.search(text[index]):
+                    end = next((j for j in range(index, len(text)) if last.search(text[j])), None)
+                    if end is None:
+                        problems.append(f"exclusion '{first.pattern}' in {source}: no line matches "
+                                        f"'{last.pattern}' after line {index + 1}")
+                        break
+                    lines[source].update(range(index + 1, end + 2))
+                    matched = True
+                    index = end
+                index += 1
+        if not matched:
+            problems.append(f"exclusion '{first.pattern}' matches no line of {pattern} ({reason})")
+    return lines, problems
+
+
 # arms of if, case and ?: ; Verilator's "block" points are statement blocks, counted as lines
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+OTHER_KINDS = {"block", "line", "toggle", "expr", "user", "fsm_arc", "fsm_state"}
 
 
-def report(info, out):
-    """Per unit: source lines hit, and branch arms taken by any instance in any run."""
-    lines = collections.defaultdict(lambda: [0, 0])
-    arms = {}
-    current = None
+def parse_info(info):
+    """Per source file: {line: hits} and {(line, block, kind): taken}, RTL files only."""
+    line_hits = collections.defaultdict(dict)
+    arms = collections.defaultdict(dict)
+    problems = []
     path = ""
-    for line in pathlib.Path(info).read_text().splitlines():
-        if line.startswith("SF:"):
-            path = line[3:]
-            current = unit_of(path) if path.startswith("rtl/") else None
-        elif current and line.startswith("DA:"):
-            count = int(line[3:].split(",")[1])
-            lines[current][1] += 1
-            lines[current][0] += count > 0
-        elif current and line.startswith("BRDA:"):
-            number, _, kind, taken = line[5:].split(",")
-            if kind in BRANCH_KINDS:
-                key = (current, path, number, kind)
-                arms[key] = arms.get(key, False) or taken not in ("-", "0")
+    for text in pathlib.Path(info).read_text().splitlines():
+        if text.startswith("SF:"):
+            path = text[3:]
+            if os.path.isabs(path):
+                try:
+                    path = str(pathlib.Path(path).relative_to(ROOT))
+                except ValueError:
+                    pass
+        elif text.startswith("DA:"):
+            if path.startswith("rtl/"):
+                number, count = text[3:].split(",")[:2]
+                line_hits[path][int(number)] = max(line_hits[path].get(int(number), 0), int(count))
+        elif text.startswith("BRDA:"):
+            fields = text[5:].split(",")
+            if len(fields) != 4:
+                problems.append(f"unparsed report line: {text}")
+                continue
+            number, block, kind, taken = fields
+            if kind not in BRANCH_KINDS and kind not in OTHER_KINDS:
+                problems.append(f"unknown branch kind {kind}: {text}")
+            elif path.startswith("rtl/") and kind in BRANCH_KINDS:
+                key = (int(number), block, kind)
+                arms[path][key] = arms[path].get(key, False) or taken not in ("-", "0")
+        elif text.startswith(("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")) or \
+                text == "end_of_record" or not text.strip():
+            continue
+        else:
+            problems.append(f"unparsed report line: {text}")
+    return line_hits, arms, problems
+
+
+def report(info, work, misses):
+    """Per unit: source lines hit and branch arms taken by any instance in any run, against the target."""
+    line_hits, arms, problems = parse_info(info)
+    entries, entry_problems = read_exclusions(EXCLUSIONS)
+    problems += entry_problems
+    excluded, match_problems = excluded_lines(entries, sorted(set(line_hits) | set(arms)))
+    problems += match_problems
+
+    lines = collections.defaultdict(lambda: [0, 0])
     branches = collections.defaultdict(lambda: [0, 0])
-    for (unit, _, _, _), hit in arms.items():
-        branches[unit][1] += 1
-        branches[unit][0] += hit
-    rows = []
-    total_l = [0, 0]
-    total_b = [0, 0]
-    for unit in sorted(set(lines) | set(branches)):
-        hl, nl = lines[unit]
-        hb, nb = branches[unit]
-        total_l = [total_l[0] + hl, total_l[1] + nl]
-        total_b = [total_b[0] + hb, total_b[1] + nb]
-        rows.append((unit, hl, nl, hb, nb))
-    rows.append(("all", total_l[0], total_l[1], total_b[0], total_b[1]))
-    text = [f"{'unit':10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}"]
+    left_out = collections.defaultdict(lambda: [0, 0])
+    missed_lines = collections.defaultdict(list)
+    for path, hits in line_hits.items():
+        unit = unit_of(path)
+        for number, count in sorted(hits.items()):
+            if number in excluded[path]:
+                left_out[unit][0] += 1
+                continue
+            lines[unit][1] += 1
+            lines[unit][0] += count > 0
+            if count == 0:
+                missed_lines[path].append(number)
+    for path, points in arms.items():
+        unit = unit_of(path)
+        for (number, block, kind), taken in sorted(points.items()):
+            if number in excluded[path]:
+                left_out[unit][1] += 1
+                continue
+            branches[unit][1] += 1
+            branches[unit][0] += taken
+            if not taken and number not in missed_lines[path]:
+                missed_lines[path].append(number)
+
+    rows = [(unit, *lines[unit], *branches[unit]) for unit in sorted(set(lines) | set(branches) | set(UNITS))]
+    total = [sum(row[i] for row in rows) for i in range(1, 5)]
+    rows.append(("all", *total))
+    failed = []
+    text = [f"{'unit':10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8} "
+            f"{'excluded':>9}  target {TARGET:.0f}%"]
     for unit, hl, nl, hb, nb in rows:
         pl = 100.0 * hl / nl if nl else 0.0
         pb = 100.0 * hb / nb if nb else 0.0
-        text.append(f"{unit:10} {hl:7}/{nl:<7} {pl:6.1f}% {hb:7}/{nb:<7} {pb:7.1f}%")
-    out.write_text("\n".join(text) + "\n")
-    return "\n".join(text)
+        low = [name for name, value, count in (("lines", pl, nl), ("branches", pb, nb))
+               if count and value < TARGET]
+        if not nl and not nb and unit in misses:
+            verdict = f"not measured, listed in {MISSES.relative_to(ROOT)}"
+        elif not nl and not nb:
+            verdict = "NOT MEASURED"
+            failed.append(f"{unit}: no run reached its files, and {MISSES.relative_to(ROOT)} does not list it")
+        elif not low:
+            verdict = "met"
+        elif unit in misses:
+            verdict = f"missed ({', '.join(low)}), listed in {MISSES.relative_to(ROOT)}"
+        else:
+            verdict = f"MISSED ({', '.join(low)})"
+            failed.append(f"{unit}: {' and '.join(low)} below {TARGET:.0f}% and not listed in "
+                          f"{MISSES.relative_to(ROOT)}")
+        skipped = left_out[unit] if unit != "all" else [sum(v[0] for v in left_out.values()),
+                                                        sum(v[1] for v in left_out.values())]
+        text.append(f"{unit:10} {hl:7}/{nl:<7} {pl:6.1f}% {hb:7}/{nb:<7} {pb:7.1f}% "
+                    f"{skipped[0]:4}/{skipped[1]:<4}  {verdict}")
+    text.append("excluded: lines / branch arms left out by the exclusions, each with its reason in "
+                f"{EXCLUSIONS.relative_to(ROOT)}")
+    (work / "summary.txt").write_text("\n".join(text) + "\n")
+
+    # uncovered lines and arms per file, for writing new cases
+    with open(work / "uncovered.txt", "w") as out:
+        for path in sorted(missed_lines):
+            numbers = sorted(missed_lines[path])
+            if numbers:
+                out.write(f"{path}: {' '.join(str(n) for n in numbers)}\n")
+    return "\n".join(text), failed, problems
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--work", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=2, help="benches built at once")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="runs at once; builds at once are this over --build-jobs")
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ jobs of each build")
+    parser.add_argument("--opt", default="-O0",
+                        help="C++ optimization of the unit benches, whose runs are short beside their builds")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run, in seconds")
-    parser.add_argument("--benches", help="comma-separated benches (units and top); all when left out")
-    parser.add_argument("--builds", default="large,small", help="comma-separated builds to run")
+    parser.add_argument("--benches", help="comma-separated benches ('units' for every unit bench, "
+                        "'top', or names); all when left out")
+    parser.add_argument("--builds", default="large,small",
+                        help="comma-separated builds of the benches that have large and small variants")
+    parser.add_argument("--reuse", action="store_true",
+                        help="run the testbenches already built in the work folder without building them again")
     parser.add_argument("--also", action="append", default=[],
                         help="a folder of coverage files from other runs to merge as well")
     args = parser.parse_args()
@@ -170,51 +357,74 @@ def main():
     if args.benches != "none":
         for old in (work / "dat").glob("*.dat"):
             old.unlink()
+    began = time.monotonic()
 
     benches = dict(UNIT_BENCHES)
-    benches["top"] = ({"large": "dv/top/tb_large.f", "small": "dv/top/tb_small.f"}, "dv/model/fk_model.c",
-                      top_runs())
+    wanted = None
     if args.benches:
-        wanted = [] if args.benches == "none" else args.benches.split(",")
+        wanted = set()
+        for name in args.benches.split(","):
+            wanted |= set(UNIT_BENCHES) if name == "units" else {name}
+        unknown = wanted - set(UNIT_BENCHES) - {"top", "none"}
+        if unknown:
+            print(f"coverage.py: no such bench: {', '.join(sorted(unknown))}", file=sys.stderr)
+            return 1
+    if wanted is None or "top" in wanted:
+        benches["top"] = ({"large": ("dv/top/tb_large.f", "tb", ""), "small": ("dv/top/tb_small.f", "tb", "")},
+                          "dv/model/fk_model.c", top_runs())
+    if wanted is not None:
         benches = {name: value for name, value in benches.items() if name in wanted}
     builds = args.builds.split(",")
-    benches = {name: (lists, c_sources, [r for r in runs if r[0] in builds])
-               for name, (lists, c_sources, runs) in benches.items()}
+    benches = {name: (variants, c_sources,
+                      [r for r in runs if r.variant in builds or r.variant not in ("large", "small")])
+               for name, (variants, c_sources, runs) in benches.items()}
+    for name, (variants, c_sources, runs) in benches.items():
+        for item in runs:
+            item.target = item.target or f"test-{name}"
 
+    known = read_listed(KNOWN_FAILURES)
+    misses = read_listed(MISSES)
     problems = []
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for bench, (lists, c_sources, runs) in benches.items():
-            for build_name in sorted({r[0] for r in runs}):
-                futures.append(pool.submit(build, bench, build_name, lists[build_name], c_sources, work,
-                                           args.build_jobs))
-        for future in concurrent.futures.as_completed(futures):
-            bench, build_name, binary, seconds, log = future.result()
-            print(f"{'built' if binary else 'BUILD FAILED':12} {bench} {build_name} ({seconds:.0f} s, {log})",
-                  flush=True)
-            if binary:
-                binaries[(bench, build_name)] = binary
-            else:
-                problems.append(f"{bench} {build_name}: the Verilator build failed ({log})")
+    expected = []
 
-    for bench, (lists, c_sources, runs) in benches.items():
-        for build_name, seed, plusargs, random_start in runs:
-            binary = binaries.get((bench, build_name))
-            label = f"{bench}-{build_name}-{seed}{plusargs.replace('+', '_').replace('=', '-').replace(' ', '')}"
-            if not binary:
-                problems.append(f"{label}: not run, its bench did not build")
-                continue
-            command = [str(binary), f"+verilator+seed+{seed}",
-                       f"+verilator+coverage+file+{work / 'dat' / (label + '.dat')}"] + plusargs.split()
-            command.append("+verilator+rand+reset+2" if random_start else "+verilator+rand+reset+0")
-            log = work / "logs" / f"run-{label}.log"
-            start = time.monotonic()
-            code = run(command, log, args.timeout)
-            status = "pass" if code == 0 else ("time-out" if code is None else "FAIL")
-            print(f"{status:12} {label} ({time.monotonic() - start:.0f} s, {log})", flush=True)
-            if code != 0:
-                problems.append(f"{label}: {status} ({log})")
+    # builds, and each bench's runs as soon as its build is there; the builds take --build-jobs
+    # cores each, so fewer of them run at once than runs
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // max(1, args.build_jobs)))
+    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    pending = set()
+    for bench, (variants, c_sources, runs) in benches.items():
+        for variant in sorted({r.variant for r in runs}):
+            pending.add(build_pool.submit(build, bench, variant, variants[variant], c_sources, work,
+                                          args.build_jobs, args.reuse, args.opt))
+    while pending:
+        done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        for future in done:
+            result = future.result()
+            if len(result) == 5:
+                bench, variant, binary, seconds, log = result
+                print(f"{'built' if binary else 'BUILD FAILED':12} {bench} {variant} ({seconds:.0f} s, {log})",
+                      flush=True)
+                runs = [r for r in benches[bench][2] if r.variant == variant]
+                if not binary:
+                    problems.append(f"{bench} {variant}: the Verilator build failed ({log})")
+                    problems += [f"{bench} {variant} seed {r.seed}: not run, its bench did not build" for r in runs]
+                    continue
+                for item in runs:
+                    task = run_pool.submit(simulate, bench, item, binary, work, args.timeout)
+                    task.item = item
+                    pending.add(task)
+            else:
+                label, code, seconds, log = result
+                item = future.item
+                status = "pass" if code == 0 else ("time-out" if code is None else "FAIL")
+                if code != 0 and item.target in known:
+                    status = "xfail"
+                    expected.append(f"{label}: {item.target} is a listed known failure")
+                elif code != 0:
+                    problems.append(f"{label}: {status} ({log})")
+                print(f"{status:12} {label} ({seconds:.0f} s, {log})", flush=True)
+    build_pool.shutdown()
+    run_pool.shutdown()
 
     dats = sorted(str(p) for p in (work / "dat").glob("*.dat"))
     for folder in args.also:
@@ -228,11 +438,17 @@ def main():
             run(["verilator_coverage", "--write-info", str(info), str(merged)], work / "logs" / "info.log") != 0:
         print("coverage.py: merging the coverage files failed", file=sys.stderr)
         return 1
-    print(report(info, work / "summary.txt"))
-    print(f"coverage.py: {len(dats)} runs merged; summary in {work / 'summary.txt'}")
-    for problem in problems:
+    run(["verilator_coverage", "--annotate", str(work / "annotated"), "--annotate-min", "1", str(merged)],
+        work / "logs" / "annotate.log")
+    text, failed, report_problems = report(info, work, misses)
+    print(text)
+    print(f"coverage.py: {len(dats)} runs merged in {time.monotonic() - began:.0f} s; summary in "
+          f"{work / 'summary.txt'}, uncovered lines in {work / 'uncovered.txt'}")
+    for line in expected:
+        print(f"coverage.py: {line}")
+    for problem in problems + report_problems + failed:
         print(f"coverage.py: {problem}")
-    return 1 if problems else 0
+    return 1 if problems or report_problems or failed else 0
 
 
 if __name__ == "__main__":
