@@ -79,10 +79,10 @@ VL_DIR = $(BUILD_DIR)/verilator
 VL_COVERAGE ?= 1
 VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
-  $(if $(VL_COVERAGE),--coverage-line)
+  $(if $(VL_COVERAGE),--coverage-line) dv/tb/fk_tb.vlt
 VL_OPT ?= -O1
 VL_TAG = $(if $(VL_COVERAGE),cov,sim)
-TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/top/*.sv dv/top/*.svh dv/model/fk_model.[ch]) rtl/fk_large.f rtl/fk_small.f
+TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.vlt dv/top/*.sv dv/top/*.svh dv/model/fk_model.[ch]) rtl/fk_large.f rtl/fk_small.f
 
 .PHONY: $(addprefix vl-top-,$(BUILDS))
 

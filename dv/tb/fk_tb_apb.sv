@@ -41,6 +41,7 @@ module fk_tb_apb
   // call right after a rising edge; the setup phase starts in the current cycle
   task automatic access (input bit write, input int unsigned addr, input bit [31:0] wdata, input bit [3:0] strb,
                          output bit [31:0] rdata, output bit slverr);
+    /*verilator no_inline_task*/
     int unsigned waits = 0;
     // claimed before any wait, so callers in parallel processes take turns
     while (busy) tick();

@@ -96,12 +96,14 @@ module fk_tb_hbm
   end
 
   function automatic beat_t peek(longint unsigned addr);
+    /*verilator no_inline_task*/
     longint unsigned key = addr >> 6;
     if (mem.exists(key)) return mem[key];
     return chunk_pattern(32'(key) ^ 32'(key >> 32));
   endfunction
 
   function automatic void poke(longint unsigned addr, beat_t data, bit [63:0] strb);
+    /*verilator no_inline_task*/
     longint unsigned key = addr >> 6;
     beat_t line = peek(addr);
     for (int i = 0; i < 64; i++) begin
@@ -111,6 +113,7 @@ module fk_tb_hbm
   endfunction
 
   function automatic void poke16(longint unsigned addr, bit [15:0] value);
+    /*verilator no_inline_task*/
     beat_t data = '0;
     bit [63:0] strb = '0;
     int unsigned byte_index = int'(addr & 63);
@@ -120,6 +123,7 @@ module fk_tb_hbm
   endfunction
 
   function automatic bit [15:0] peek16(longint unsigned addr);
+    /*verilator no_inline_task*/
     beat_t line = peek(addr);
     int unsigned byte_index = int'(addr & 63);
     return line[8*byte_index+:16];

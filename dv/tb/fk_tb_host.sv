@@ -64,22 +64,26 @@ module fk_tb_host
   end
 
   function automatic host_beat_t peek(longint unsigned addr);
+    /*verilator no_inline_task*/
     longint unsigned key = addr >> 4;
     if (mem.exists(key)) return mem[key];
     return '0;
   endfunction
 
   function automatic void poke(longint unsigned addr, host_beat_t data);
+    /*verilator no_inline_task*/
     mem[addr>>4] = data;
   endfunction
 
   function automatic void write_desc(longint unsigned addr, cmd_desc_t desc);
+    /*verilator no_inline_task*/
     for (int i = 0; i < 4; i++) begin
       poke(addr + 16 * i, desc[128*i+:128]);
     end
   endfunction
 
   function automatic void write_word(longint unsigned addr, bit [31:0] value);
+    /*verilator no_inline_task*/
     host_beat_t line = peek(addr);
     line[32*((addr>>2)&3)+:32] = value;
     poke(addr, line);

@@ -25,10 +25,12 @@ module fk_tb_qsrc
   bit enable = 1'b1;
 
   function automatic void send(fk_tb_packet packet);
+    /*verilator no_inline_task*/
     pending.push_back(packet);
   endfunction
 
   function automatic int unsigned backlog(int unsigned tenant);
+    /*verilator no_inline_task*/
     int unsigned count = 0;
     foreach (pending[i]) begin
       if (pending[i].tenant == tenant) count++;
@@ -38,6 +40,7 @@ module fk_tb_qsrc
   endfunction
 
   function automatic bit idle();
+    /*verilator no_inline_task*/
     return pending.size() == 0 && current == null;
   endfunction
 

@@ -503,38 +503,45 @@ module tb;
   int unsigned page_owner[int];
 
   function automatic void fail(string text);
+    /*verilator no_inline_task*/
     $error("%s", text);
     errors++;
   endfunction
 
   task automatic cycles(int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk_i);
   endtask
 
   // registers
   function automatic int unsigned treg(int unsigned tenant, logic [6:0] offset);
+    /*verilator no_inline_task*/
     return int'(TenantBase) + (tenant << TenantStrideLog2) + int'(offset);
   endfunction
 
   task automatic reg_write(int unsigned addr, bit [31:0] data);
+    /*verilator no_inline_task*/
     bit slverr;
     u_apb.write(addr, data, slverr);
     if (slverr) fail($sformatf("apb: write 0x%08h to 0x%04h refused", data, addr));
   endtask
 
   task automatic reg_read(int unsigned addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     bit slverr;
     u_apb.read(addr, data, slverr);
     if (slverr) fail($sformatf("apb: read of 0x%04h refused", addr));
   endtask
 
   task automatic reg_expect(int unsigned addr, bit [31:0] want, string what);
+    /*verilator no_inline_task*/
     bit [31:0] data;
     reg_read(addr, data);
     if (data != want) fail($sformatf("%s (0x%04h): 0x%08h, expected 0x%08h", what, addr, data, want));
   endtask
 
   task automatic reg_expect_error(bit write, int unsigned addr, bit [31:0] wdata, bit [3:0] strb, string what);
+    /*verilator no_inline_task*/
     bit [31:0] data;
     bit slverr;
     u_apb.access(write, addr, wdata, strb, data, slverr);
@@ -544,12 +551,14 @@ module tb;
 
   // reset and bring-up
   task automatic reset_block(int unsigned low_cycles);
+    /*verilator no_inline_task*/
     rst_ni <= 1'b0;
     cycles(low_cycles);
     rst_ni <= 1'b1;
   endtask
 
   task automatic wait_sweep();
+    /*verilator no_inline_task*/
     bit [31:0] status;
     int unsigned waited = 0;
     do begin
@@ -563,6 +572,7 @@ module tb;
   endtask
 
   task automatic configure_global(int unsigned head_count);
+    /*verilator no_inline_task*/
     heads = head_count;
     reg_write(RegKvBaseLo, 32'(KvBase));
     reg_write(RegKvBaseHi, 32'(KvBase >> 32));
@@ -578,6 +588,7 @@ module tb;
 
   task automatic configure_tenant(int unsigned tenant, int unsigned weight, int unsigned quota, int unsigned reserve,
                                   int unsigned domain, int unsigned pin_budget, int unsigned job_limit);
+    /*verilator no_inline_task*/
     reg_write(treg(tenant, TenWeight), weight);
     reg_write(treg(tenant, TenQuota), quota);
     reg_write(treg(tenant, TenReserve), reserve);
@@ -588,6 +599,7 @@ module tb;
   endtask
 
   task automatic apply_settings();
+    /*verilator no_inline_task*/
     bit [31:0] data;
     int unsigned polls = 0;
     reg_write(RegApply, 1);
@@ -602,6 +614,7 @@ module tb;
   endtask
 
   task automatic setup_ring(int unsigned tenant, int unsigned size_log2, bit irq_enable);
+    /*verilator no_inline_task*/
     longint unsigned sq = SqBase + RingStride * tenant;
     longint unsigned cq = CqBase + RingStride * tenant;
     reg_write(treg(tenant, TenSqBaseLo), 32'(sq));
@@ -619,12 +632,14 @@ module tb;
 
   // brings the block up with one tenant-independent setup
   task automatic bring_up(int unsigned head_count);
+    /*verilator no_inline_task*/
     wait_sweep();
     configure_global(head_count);
   endtask
 
   // commands
   task automatic submit(int unsigned tenant, cmd_desc_t desc, output int unsigned index);
+    /*verilator no_inline_task*/
     index = sq_tail[tenant];
     u_host.write_desc(SqBase + RingStride * tenant + 64 * index, desc);
     sq_tail[tenant] = (sq_tail[tenant] + 1) % ring_entries[tenant];
@@ -632,6 +647,7 @@ module tb;
   endtask
 
   task automatic collect(int unsigned tenant);
+    /*verilator no_inline_task*/
     bit [31:0] tail;
     reg_read(treg(tenant, TenCqTail), tail);
     if (tail[15:0] != 16'(cq_head[tenant]) && irq_enabled[tenant] && irq[tenant] !== 1'b1) begin
@@ -655,6 +671,7 @@ module tb;
   endtask
 
   task automatic wait_cpl(int unsigned tenant, int unsigned index, output cpl_entry_t entry);
+    /*verilator no_inline_task*/
     int key = int'(tenant * 65536 + index);
     while (!cpl_store.exists(
         key
@@ -667,16 +684,19 @@ module tb;
   endtask
 
   function automatic longint unsigned bt_addr(int unsigned seq, int unsigned block);
+    /*verilator no_inline_task*/
     return BtBase + longint'(seq) * BtSeqBytes + block * 2;
   endfunction
 
   function automatic int unsigned dut_page(int unsigned seq, int unsigned block);
+    /*verilator no_inline_task*/
     return int'(u_hbm.peek16(bt_addr(seq, block)));
   endfunction
 
   // applies a completed command to the model and compares
   task automatic model_cmd(int unsigned tenant, int unsigned opcode, int unsigned flags, int unsigned seq,
                            int unsigned seq_dst, int unsigned count, longint unsigned address, cpl_entry_t cpl);
+    /*verilator no_inline_task*/
     int first_block = 0;
     int last_block = 0;
     int want;
@@ -719,6 +739,7 @@ module tb;
   endtask
 
   task automatic bind_sequence(int unsigned seq);
+    /*verilator no_inline_task*/
     int length = fk_seq_spec_len(int'(seq));
     for (int b = 0; b < (length + 15) / 16; b++) begin
       if (fk_bind(int'(seq), b, int'(dut_page(seq, b))) != 0) begin
@@ -738,6 +759,7 @@ module tb;
 
   task automatic run_cmd(int unsigned tenant, int unsigned opcode, int unsigned flags, int unsigned seq,
                          int unsigned seq_dst, int unsigned count, longint unsigned address, output cpl_entry_t cpl);
+    /*verilator no_inline_task*/
     int unsigned index;
     cmd_desc_t desc;
     longint unsigned user_tag = {32'(tenant), 16'(opcode), 16'(seq)} ^ 64'h5a5a_0000_0000_0000;
@@ -754,6 +776,7 @@ module tb;
 
   task automatic cmd_expect(int unsigned tenant, int unsigned opcode, int unsigned flags, int unsigned seq,
                             int unsigned seq_dst, int unsigned count, int unsigned want_status);
+    /*verilator no_inline_task*/
     cpl_entry_t cpl;
     run_cmd(tenant, opcode, flags, seq, seq_dst, count, 0, cpl);
     if (cpl.status != 8'(want_status)) begin
@@ -771,6 +794,7 @@ module tb;
 
   task automatic prefix_cmd(int unsigned tenant, int unsigned seq, int unsigned count, longint unsigned address,
                             int unsigned token_seed, int unsigned want_status, output cpl_entry_t cpl);
+    /*verilator no_inline_task*/
     fk_tok_clear();
     for (int i = 0; i < int'(count); i += 4) begin
       host_beat_t line = '0;
@@ -792,22 +816,26 @@ module tb;
   // K/V and scales
   function automatic longint unsigned shadow_key(int unsigned page, int unsigned head, int unsigned token,
                                                  int unsigned chunk);
+    /*verilator no_inline_task*/
     return ((longint'(page) * 8 + head) * 16 + token) * 4 + chunk;
   endfunction
 
   function automatic void write_chunk(int unsigned page, int unsigned head, int unsigned token, int unsigned chunk,
                                       beat_t data);
+    /*verilator no_inline_task*/
     u_hbm.poke(kv_addr(Build, KvBase, heads, page, head, token, chunk), data, '1);
     kv_shadow[shadow_key(page, head, token, chunk)] = data;
   endfunction
 
   function automatic beat_t read_chunk(int unsigned page, int unsigned head, int unsigned token, int unsigned chunk);
+    /*verilator no_inline_task*/
     longint unsigned key = shadow_key(page, head, token, chunk);
     if (kv_shadow.exists(key)) return kv_shadow[key];
     return u_hbm.peek(kv_addr(Build, KvBase, heads, page, head, token, chunk));
   endfunction
 
   function automatic void write_scales(int unsigned page, int unsigned head, bit [15:0] k_scale, bit [15:0] v_scale);
+    /*verilator no_inline_task*/
     beat_t data = '0;
     bit [63:0] strb = '0;
     data[32*head+:32] = {v_scale, k_scale};
@@ -817,6 +845,7 @@ module tb;
   endfunction
 
   function automatic bit [31:0] read_scales(int unsigned page, int unsigned head);
+    /*verilator no_inline_task*/
     beat_t data;
     if (scale_shadow.exists(longint'(page) * 8 + head)) return scale_shadow[longint'(page)*8+head];
     data = u_hbm.peek(HdrBase + longint'(page) * HeaderBytes + 64);
@@ -898,6 +927,7 @@ module tb;
 
   // writes K/V of tokens first..last-1 of every head at the pages the engine mapped
   task automatic preload(int unsigned seq, int unsigned first, int unsigned last, int unsigned mode, int unsigned seed);
+    /*verilator no_inline_task*/
     for (int unsigned t = first; t < last; t++) begin
       int unsigned page = dut_page(seq, t / 16);
       for (int unsigned h = 0; h < heads; h++) begin
@@ -915,6 +945,7 @@ module tb;
   function automatic fk_tb_expect decode_expect(int unsigned tenant, int unsigned seq, int unsigned head,
                                                 int unsigned position, int unsigned ctx_len, bit append,
                                                 int unsigned tag);
+    /*verilator no_inline_task*/
     fk_tb_expect e = new;
     e.pkt_type = PKT_DECODE;
     e.tenant = tenant;
@@ -943,6 +974,7 @@ module tb;
   task automatic send_decode(int unsigned tenant, int unsigned seq, int unsigned head, int unsigned position,
                              int unsigned ctx_len, bit append, int unsigned mode, int unsigned seed,
                              bit check_output = 1'b1);
+    /*verilator no_inline_task*/
     fk_tb_packet p = new;
     fk_tb_expect e;
     bit [15:0] k_scale = kscale_content(mode, seed + head, position / 16);
@@ -980,6 +1012,7 @@ module tb;
   // FILL of one block with content by mode; H page-head blocks in the build's layout
   task automatic send_fill(int unsigned tenant, int unsigned seq, int unsigned block, int unsigned mode,
                            int unsigned seed, int unsigned want_status);
+    /*verilator no_inline_task*/
     fk_tb_packet p = new;
     fk_tb_expect e = new;
     beat_t scale_beat = '0;
@@ -1033,11 +1066,13 @@ module tb;
 
   // waits until every expected result has arrived
   task automatic drain(string what);
+    /*verilator no_inline_task*/
     while (sb.pending() != 0 || !u_qsrc.idle()) cycles(16);
   endtask
 
   // compares HBM with everything the testbench expects the engine to have written or kept
   task automatic check_memory();
+    /*verilator no_inline_task*/
     int unsigned mismatches = 0;
     foreach (kv_shadow[key]) begin
       longint unsigned chunk = key % 4;
@@ -1058,6 +1093,7 @@ module tb;
   endtask
 
   task automatic check_page_counts();
+    /*verilator no_inline_task*/
     bit [31:0] data;
     if (!model_on) return;
     reg_expect(RegPagesFree, fk_pages(PS_FREE), "PAGES_FREE");
@@ -1068,6 +1104,7 @@ module tb;
   endtask
 
   task automatic check_usage(int unsigned tenant);
+    /*verilator no_inline_task*/
     if (!model_on) return;
     reg_expect(treg(tenant, TenUsage), fk_tenant_usage(int'(tenant)), $sformatf("USAGE of tenant %0d", tenant));
   endtask
@@ -1083,6 +1120,7 @@ module tb;
 
   // one tenant with a ring, ready for commands and packets
   task automatic standard_tenant(int unsigned tenant, int unsigned weight, int unsigned quota, int unsigned job_limit);
+    /*verilator no_inline_task*/
     configure_tenant(tenant, weight, quota, 0, tenant, 64, job_limit);
     setup_ring(tenant, 4, 1'b1);
   endtask
