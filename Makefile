@@ -81,6 +81,8 @@ VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -
   --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000 \
   $(if $(VL_COVERAGE),--coverage-line) dv/tb/fk_tb.vlt
 VL_OPT ?= -O1
+VL_OPT_SLOW ?= -O0
+VL_OPT_TESTS ?= -O0
 VL_TAG = $(if $(VL_COVERAGE),cov,sim)
 TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.vlt dv/top/*.sv dv/top/*.svh dv/model/fk_model.[ch]) rtl/fk_large.f rtl/fk_small.f
 
@@ -89,13 +91,14 @@ TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.vlt dv/top/*.sv d
 $(addprefix vl-top-,$(BUILDS)): vl-top-%:
 	$(MAKE) --no-print-directory $(VL_DIR)/top_$*_$(VL_TAG)/Vtb
 
-# $(call vl_build,TOP,FILELIST,C_SOURCES,OUTPUT): one Verilator build, its log beside the binary
-# The initial blocks of the top-level testbench, with every task they call inlined, make one
-# coroutine of several hundred thousand lines that the compiler takes far longer to optimize
-# than the design itself. Files holding an initial-block coroutine of more than VL_BIG_LINES lines
-# are therefore compiled without optimization and without the precompiled header, which must
-# match the optimization level.
-VL_BIG_LINES ?= 50000
+# Code that runs once (Verilator's __Slow files, such as the coverage registration and the initial
+# settling) is compiled at VL_OPT_SLOW. At -O1 the top-level testbench's coverage registration,
+# about 18,000 calls in one file, took 14 minutes to compile on a loaded machine.
+# The test code of a testbench forms coroutines of several thousand lines (one per initial block
+# and fork branch), which the compiler optimizes far more slowly than their size suggests. Files
+# holding an initial-block coroutine of more than VL_BIG_LINES lines are compiled at VL_OPT_TESTS
+# and without the precompiled header, which must match the optimization level.
+VL_BIG_LINES ?= 2000
 vl_big_files = awk 'FNR == 1 { inside = 0 } /^VlCoroutine .*_eval_initial/ { inside = 1; lines = 0; next } \
   /^[A-Za-z].*\) \{$$/ { inside = 0 } inside && ++lines == $(VL_BIG_LINES) { print FILENAME; nextfile }'
 
@@ -103,14 +106,15 @@ vl_big_files = awk 'FNR == 1 { inside = 0 } /^VlCoroutine .*_eval_initial/ { ins
 vl_build = mkdir -p $(dir $(4)) && start=$$(date +%s) && \
   { $(VERILATOR) $(VL_FLAGS) --top-module $(1) -f $(2) $(3) --Mdir $(dir $(4)) -o $(notdir $(4)) && \
     $(vl_big_files) $(dir $(4))*.cpp | xargs -r -n1 basename | sed 's/\.cpp$$/.o/' | \
-      awk '{ print $$1 ": private override OPT_FAST = -O0"; print $$1 ": private override VK_PCH_I_FAST ="; }' \
+      awk '{ print $$1 ": private override OPT_FAST = $(VL_OPT_TESTS)"; print $$1 ": private override VK_PCH_I_FAST ="; }' \
       > $(dir $(4))unoptimized.mk && \
     $(MAKE) --no-print-directory -C $(dir $(4)) -f Vtb.mk -f unoptimized.mk -j $(VL_JOBS) \
-      OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)); \
+      OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)); \
   } > $(dir $(4))build.log 2>&1 || { tail -n 30 $(dir $(4))build.log; exit 1; }; \
   times > $(dir $(4))times.txt; \
   echo "verilator build of $(2): $$(( $$(date +%s) - start )) s wall, CPU (user, system) of the build's" \
-    "processes $$(tail -n 1 $(dir $(4))times.txt), $$(( $$(grep -c . $(dir $(4))unoptimized.mk) / 2 )) files unoptimized"
+    "processes $$(tail -n 1 $(dir $(4))times.txt), $$(( $$(grep -c . $(dir $(4))unoptimized.mk) / 2 )) files" \
+    "at $(VL_OPT_TESTS), load average $$(cut -d' ' -f1-3 /proc/loadavg)"
 
 $(VL_DIR)/top_%_sim/Vtb: $(TOP_SOURCES)
 	$(call vl_build,tb,dv/top/tb_$*.f,dv/model/fk_model.c,$@)
