@@ -136,6 +136,19 @@ endef
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call vl_top_test,$(name),large,$(TOP_SEED_$(name)))))
 $(foreach name,$(TOP_TESTS_SMALL),$(eval $(call vl_top_test,$(name),small,2$(TOP_SEED_$(name)))))
 
+# every top-level test of one build in Verilator and in the simulator, and a table of both results
+VL_RUN_JOBS ?= 2
+VL_RUN_TIMEOUT ?= 1800
+VL_COMPARE_FLAGS ?=
+
+.PHONY: vl-test-top-all
+vl-test-top-all:
+	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "vl-test-top-all: BUILD is large or small"; exit 1; }
+	$(MAKE) --no-print-directory $(VL_DIR)/top_$(BUILD)_$(VL_TAG)/Vtb
+	$(PYTHON) dv/top/vl_compare.py --build $(BUILD) --jobs $(VL_RUN_JOBS) --timeout $(VL_RUN_TIMEOUT) \
+	  --logs $(VL_DIR)/runs --table $(VL_DIR)/compare-$(BUILD).txt $(VL_COMPARE_FLAGS) \
+	  $(TOP_TESTS_$(if $(filter small,$(BUILD)),SMALL,LARGE))
+
 # one coverage build of a testbench, called by dv/coverage.py with the VL_COV_ settings
 .PHONY: vl-cov-build print-top-tests coverage
 vl-cov-build:
