@@ -364,7 +364,8 @@ def main():
             old.unlink()
     began = time.monotonic()
 
-    benches = dict(UNIT_BENCHES)
+    # the top-level benches first, whose builds take longest
+    benches = {}
     wanted = None
     if args.benches:
         wanted = set()
@@ -377,6 +378,7 @@ def main():
     if wanted is None or "top" in wanted:
         benches["top"] = ({"large": ("dv/top/tb_large.f", "tb", ""), "small": ("dv/top/tb_small.f", "tb", "")},
                           "dv/model/fk_model.c", top_runs())
+    benches.update(UNIT_BENCHES)
     if wanted is not None:
         benches = {name: value for name, value in benches.items() if name in wanted}
     builds = args.builds.split(",")
