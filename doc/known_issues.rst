@@ -12,13 +12,39 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* Line and branch coverage and the proofs are not in CI. ``make coverage``
-  has not completed a full run. Its parts that were run (the small build's
-  unit tests other than fk_pgm's, eight small top-level tests, and the smoke,
-  decode and ring tests of the large build) gave 92.3% of lines and 95.5% of
-  branch arms, with fk_pgm at 79.5% of lines and the RAM wrappers at 14.7%
-  because their macro branch is not yet excluded. ``make formal`` takes
-  about 7 to 12 minutes on a loaded machine.
+* ``make coverage`` has not completed a full run, and CI runs
+  ``make coverage-units``, which covers the unit tests alone. The top-level
+  part adds two Verilator builds (13 minutes and 6.5 CPU minutes for the
+  small build on a loaded machine) and about a hundred runs, which would take
+  the CI past its half hour. fk_top is held by no unit testbench and is
+  therefore not measured in CI (listed in ``dv/coverage/misses.txt``). fk_btc
+  is measured through fk_sched's testbench only.
+* The unit coverage figures in the README are of the RTL at commit 2977999.
+  The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
+  merged since, have not been measured.
+* The requirements ask the coverage step for the test plan's cover points. No
+  cover points are defined, so ``make coverage-units`` checks line and branch
+  figures only.
+* Verilator reports several matches for the ``unique case ($urandom % 4)`` in
+  fk_pgm's testbench, because it evaluates the selector again for the
+  uniqueness check. The coverage runs of that testbench therefore run with
+  assertions off (``+verilator+noassert``). The simulator's runs of
+  ``make test-pgm`` keep them.
+* Five of the six Verilator runs of fk_pgm's testbench fail in
+  ``make coverage-units`` (listed with their errors in
+  ``dv/coverage/known_failures.txt``), so fk_pgm's figures come from one run
+  of that testbench, the allocator bench and the property bench. Verilator
+  draws other random numbers than the simulator from the same seed, and the
+  failures are in the random operations and in APPENDs after them: tenant
+  usage and page counts that differ from the model, and an APPEND that
+  completes with ST_NO_SPACE or ST_QUOTA where the model expects ST_OK. It has
+  not been decided whether the model, the testbench or fk_pgm is at fault.
+* Verilator 5.052 counts the arms of functions that return from inside an if
+  or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
+  shows zero although the function runs 940,968 times, and several arms of
+  ``header_refusal`` and ``header_range`` show zero while a statement inside
+  them is counted. These lines stay in the figures as missed, and fk_sched
+  still meets the target.
 * The proof of the page manager (``make formal``, doc/formal.rst) is bounded
   at depth 22, and no page returns to the free list before cycle 31, so no
   double allocation and clean reuse are proved only for first hand-outs.

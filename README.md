@@ -64,8 +64,28 @@ software is `sw/fk_regs.h`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab coverage-units mutants formal
 ```
+
+`.ci/run` runs `make formal`, which uses one core for most of its time, beside
+the other targets, and reports the time of each step. A step that fails or
+cannot run fails CI after every step has run. The coverage step of CI covers
+the unit tests only. `make coverage` adds the top-level tests of both builds,
+whose two Verilator builds and about a hundred runs would take the CI past
+its half hour, and is run outside CI.
+
+The steps that were timed, on a machine of 8 cores shared with other work at
+a load average of 25 to 60:
+
+| step | wall time | CPU time | jobs |
+|---|---|---|---|
+| `make coverage-units`, builds of 20 unit testbenches | not timed as one step | 54 min | 2 to 4 |
+| `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
+| `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
+| `make formal`, two proofs | 5.8 min | 4.5 min | 1 |
+| `make coverage`, Verilator build of the small top-level testbench | 13 min | 6.5 min | 2 |
+
+`make lint`, `make test` and `make elab` were not timed here.
 
 | target | what it does |
 |---|---|
@@ -73,10 +93,12 @@ make lint test elab
 | `make test` | every unit and top-level test on fixed seeds, in parallel; listed known failures are reported but do not fail it |
 | `make elab` | elaboration check of each build: no latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
-| `make formal` | SymbiYosys proofs of the page manager's free list and page conservation (outside CI) |
+| `make formal` | SymbiYosys proofs of the page manager's free list and page conservation; each bounded proof is reported with its depth |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
 | `make synth` | synthesis of the whole large build (outside CI) |
-| `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, per unit (outside CI) |
+| `make coverage-units` | line and branch coverage of the unit tests in Verilator, per unit and for the whole RTL, against 90% |
+| `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
+| `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench; `make vl-test-top-NAME-BUILD` runs one test on it |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
@@ -104,11 +126,54 @@ it. Targets are those of the requirements.
 | the same at the block's ports, nine lookups beside decode traffic | identical, all 56 verify reads at the same cycles | identical, all 56 verify reads at the same cycles | identical | `make test-top-treeiso-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 
-`make test` registers 103 targets. The tests that fail are listed, with their
+`make test` registers 102 targets. The tests that fail are listed, with their
 reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`, among them the
-two missed targets above. The 30 rows of the mutant table are run by
-`make test-mutants` for the units in `dv/mutants/units_in_ci.txt`. Place and
+two missed targets above. All 30 rows of the mutant table are run by
+`make mutants`. In its last run 28 rows were killed and the two waived rows
+survived. Place and
 route and the equivalence check have not yet given a result.
+
+### Coverage
+
+`make coverage-units` builds every unit testbench in Verilator with line
+coverage, runs the seeds and options of the unit test targets, and reports the
+lines and branch arms (if, else and case) reached per unit and over the whole
+RTL, against a target of 90% of each. Verilator counts one line for each
+block of statements, so the line counts are well below those of the source
+files. The figures below are of the RTL at commit 2977999 and come from the
+unit benches' 55 runs that passed. Five of the six Verilator runs of fk_pgm's
+testbench fail (see `doc/known_issues.rst`). The write-port split of fk_kvdma
+and the generated CRC table of fk_rtree, merged since, have not been measured.
+
+| unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
+|---|---|---|---|---|---|---|
+| fk_btc | 280 of 281 | 99.6% | 109 of 110 | 99.1% | 0 / 0 | yes |
+| fk_cmdq | 352 of 352 | 100.0% | 132 of 132 | 100.0% | 0 / 0 | yes |
+| fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
+| fk_fifo | 16 of 16 | 100.0% | 18 of 18 | 100.0% | 0 / 0 | yes |
+| fk_kvdma | 892 of 895 | 99.7% | 592 of 595 | 99.5% | 0 / 0 | yes |
+| fk_lru | 104 of 106 | 98.1% | 89 of 93 | 95.7% | 0 / 0 | yes |
+| fk_pgm | 1,535 of 1,539 | 99.7% | 1,460 of 1,469 | 99.4% | 0 / 0 | yes |
+| fk_pv | 532 of 537 | 99.1% | 147 of 150 | 98.0% | 0 / 0 | yes |
+| fk_qk | 357 of 358 | 99.7% | 119 of 119 | 100.0% | 14 / 0 | yes |
+| fk_ram | 94 of 94 | 100.0% | 82 of 82 | 100.0% | 64 / 30 | yes |
+| fk_rtree | 467 of 467 | 100.0% | 413 of 414 | 99.8% | 25 / 2 | yes |
+| fk_sched | 793 of 822 | 96.5% | 263 of 269 | 97.8% | 0 / 0 | yes |
+| fk_smx | 234 of 235 | 99.6% | 46 of 46 | 100.0% | 0 / 0 | yes |
+| fk_top | not measured | | not measured | | | no unit testbench |
+| whole RTL | 5,911 of 5,957 | 99.2% | 3,516 of 3,543 | 99.2% | 103 / 32 | yes |
+
+The excluded lines, each with its reason, are listed in
+`dv/coverage/exclusions.txt`. They are constant functions, which the
+elaborator evaluates for parameters and no simulation calls at run time (the
+macro choice of the RAM wrappers and the size of the carry-save tree), and
+the default arms of two state registers. At commit 2977999 the constant
+functions of fk_rtree's CRC masks were excluded as well. A generated table
+has replaced them since. A unit below the target
+fails the check unless `dv/coverage/misses.txt` lists it with its reason, and
+a failing coverage run fails it unless `dv/coverage/known_failures.txt` lists
+it. fk_top is not held by any unit testbench. `make coverage` adds the
+top-level tests of both builds but has not completed a run.
 
 ### Synthesis
 
