@@ -12,16 +12,16 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* ``make coverage`` has not completed a full run, and CI runs
-  ``make coverage-units``, which covers the unit tests alone. The top-level
-  part adds two Verilator builds (13 minutes and 6.5 CPU minutes for the
-  small build on a loaded machine) and about a hundred runs, which would take
-  the CI past its half hour. fk_top is held by no unit testbench and is
-  therefore not measured in CI (listed in ``dv/coverage/misses.txt``). fk_btc
-  is measured through fk_sched's testbench only.
+* CI runs ``make coverage-units``, which covers the unit tests alone. The
+  top-level part of ``make coverage`` (two Verilator builds and 89 runs) took
+  42 minutes and 67 CPU minutes on a loaded machine, which would take the CI
+  past its half hour. Its unit and top-level parts were run on different
+  commits (2977999 and 06fc4dd), and one run of the whole target has not
+  completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
+  testbench only.
 * The unit coverage figures in the README are of the RTL at commit 2977999.
   The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
-  merged since, have not been measured.
+  merged since, are measured only by the top-level part.
 * The requirements ask the coverage step for the test plan's cover points. No
   cover points are defined, so ``make coverage-units`` checks line and branch
   figures only.

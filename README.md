@@ -71,8 +71,8 @@ make lint test elab coverage-units mutants formal
 the other targets, and reports the time of each step. A step that fails or
 cannot run fails CI after every step has run. The coverage step of CI covers
 the unit tests only. `make coverage` adds the top-level tests of both builds,
-whose two Verilator builds and about a hundred runs would take the CI past
-its half hour, and is run outside CI.
+whose two Verilator builds and 89 runs would take the CI past its half hour,
+and is run outside CI.
 
 The steps that were timed, on a machine of 8 cores shared with other work at
 a load average of 25 to 60:
@@ -83,7 +83,7 @@ a load average of 25 to 60:
 | `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
 | `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
 | `make formal`, two proofs | 5.8 min | 4.5 min | 1 |
-| `make coverage`, Verilator build of the small top-level testbench | 13 min | 6.5 min | 2 |
+| `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
 
 `make lint`, `make test` and `make elab` were not timed here.
 
@@ -172,8 +172,16 @@ functions of fk_rtree's CRC masks were excluded as well. A generated table
 has replaced them since. A unit below the target
 fails the check unless `dv/coverage/misses.txt` lists it with its reason, and
 a failing coverage run fails it unless `dv/coverage/known_failures.txt` lists
-it. fk_top is not held by any unit testbench. `make coverage` adds the
-top-level tests of both builds but has not completed a run.
+it. fk_top holds only instances and their connections, which give Verilator
+no line or branch point.
+
+`make coverage` adds the 89 top-level tests of both builds. Its top-level
+part alone, run at commit 06fc4dd, reached 98.6% of lines (5,827 of 5,909)
+and 97.6% of branch arms (2,996 of 3,070) over the whole RTL, and at least
+90% of each in every unit, the lowest being fk_lru's branch arms (20 of 22)
+and fk_sched's (95.2%). The 83 tests that passed were merged, and the six
+that fail are listed in `dv/known_failures.txt`. The unit and top-level parts
+have not been run together on one commit.
 
 ### Synthesis
 
