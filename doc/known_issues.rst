@@ -19,6 +19,11 @@ Features and checks not yet in place
   commits (2977999 and 06fc4dd), and one run of the whole target has not
   completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
   testbench only.
+* The half-hour aim of the whole CI run has not been shown, because
+  ``make test`` was not run in full on the shared machine and ``.ci/run`` was
+  not run as a whole. The lint, elaboration, coverage, mutant and proof steps
+  took about 90 CPU minutes together, measured step by step (README, Building
+  and testing).
 * The unit coverage figures in the README are of the RTL at commit 2977999.
   The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
   merged since, are measured only by the top-level part.

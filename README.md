@@ -74,19 +74,6 @@ the unit tests only. `make coverage` adds the top-level tests of both builds,
 whose two Verilator builds and 89 runs would take the CI past its half hour,
 and is run outside CI.
 
-The steps that were timed, on a machine of 8 cores shared with other work at
-a load average of 25 to 60:
-
-| step | wall time | CPU time | jobs |
-|---|---|---|---|
-| `make coverage-units`, builds of 20 unit testbenches | not timed as one step | 54 min | 2 to 4 |
-| `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
-| `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
-| `make formal`, two proofs | 5.8 min | 4.5 min | 1 |
-| `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
-
-`make lint`, `make test` and `make elab` were not timed here.
-
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
@@ -100,6 +87,21 @@ a load average of 25 to 60:
 | `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
 | `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench; `make vl-test-top-NAME-BUILD` runs one test on it |
+
+The steps that were timed, on a machine of 8 cores shared with other work at
+a load average of 25 to 60:
+
+| step | wall time | CPU time | jobs |
+|---|---|---|---|
+| `make lint`, both builds | 48 s | 48 s | 1 |
+| `make elab`, both builds | 5.5 s | 5.3 s | 1 |
+| `make coverage-units`, builds of 20 unit testbenches | not timed as one step | 54 min | 2 to 4 |
+| `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
+| `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
+| `make formal`, two proofs | 5.8 min | 4.5 min | 1 |
+| `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
+
+`make test` was not timed here, and `.ci/run` was not run as a whole.
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
