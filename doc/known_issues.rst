@@ -60,8 +60,12 @@ Features and checks not yet in place
   than two rows a bank, so the parked-write hold is not exercised there.
 * The top-level testbench builds in Verilator and gives the same result as
   the simulator on smoke, decode and ring in both builds, but the ten-minute
-  build target was not shown. On a machine with a load average of 35 to 55
-  the small build took 25 to 38 minutes and the large build 42 minutes.
+  build target was not shown. In the coverage run of commit 06fc4dd, with two
+  compile jobs each on a machine with a load average of 25 to 40, the small
+  build took 13 minutes and the large build 17 minutes.
+* The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
+  across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
+  have no planted fault.
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
