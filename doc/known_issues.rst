@@ -12,10 +12,11 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* CI runs ``make coverage-units``, which covers the unit tests alone. The
-  top-level part of ``make coverage`` (two Verilator builds and 89 runs) took
-  42 minutes and 67 CPU minutes on a loaded machine, which would take the CI
-  past its half hour. Its unit and top-level parts were run on different
+* Coverage is not in CI. ``make coverage-units`` took 54 CPU minutes to
+  build the unit testbenches and 17 minutes to run them, and the top-level
+  part of ``make coverage`` (two Verilator builds and 89 runs) took 42 minutes
+  and 67 CPU minutes, on a loaded machine, which would take the CI well past
+  its half hour. The unit and top-level parts were run on different
   commits (2977999 and 06fc4dd), and one run of the whole target has not
   completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
   testbench only.
@@ -27,9 +28,11 @@ Features and checks not yet in place
 * The unit coverage figures in the README are of the RTL at commit 2977999.
   The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
   merged since, are measured only by the top-level part.
-* The requirements ask the coverage step for the test plan's cover points. No
-  cover points are defined, so ``make coverage-units`` checks line and branch
-  figures only.
+* The test plan's cover points (doc/test_plan.rst) are cover properties of
+  the top-level testbench, printed at the end of every top-level run. The
+  coverage targets count line and branch figures only and do not collect the
+  cover points, so a cover point that no test reaches is found only by
+  reading the runs' output.
 * Verilator reports several matches for the ``unique case ($urandom % 4)`` in
   fk_pgm's testbench, because it evaluates the selector again for the
   uniqueness check. The coverage runs of that testbench therefore run with

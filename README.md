@@ -64,15 +64,15 @@ software is `sw/fk_regs.h`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab coverage-units mutants formal
+make lint test elab mutants formal
 ```
 
 `.ci/run` runs `make formal`, which uses one core for most of its time, beside
 the other targets, and reports the time of each step. A step that fails or
-cannot run fails CI after every step has run. The coverage step of CI covers
-the unit tests only. `make coverage` adds the top-level tests of both builds,
-whose two Verilator builds and 89 runs would take the CI past its half hour,
-and is run outside CI.
+cannot run fails CI after every step has run. Coverage is measured outside
+CI, by `make coverage-units` (unit tests) and `make coverage` (unit and
+top-level tests of both builds), because their Verilator builds and runs
+would take the CI well past its half hour (see the times below).
 
 | target | what it does |
 |---|---|
