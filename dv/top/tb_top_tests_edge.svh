@@ -751,9 +751,8 @@ task automatic test_reset_first();
   edge_traffic(301);
   u_sink.set_backpressure(30);
   reg_write(RegVerifyWait, 600);
-  while (!(att_out_tvalid && !att_in_body)) cycles(1);
-  cycles(3);
-  if (!att_in_body) fail("rstfirst: no result packet was in flight at the reset");
+  // the sink's random ready can hold a header beat for several cycles, so wait for the body itself
+  while (!att_in_body) cycles(1);
   edge_reset("with a result in flight");
   u_host.write_desc(0, make_desc(OP_OPEN, 0, 3, 0, 0, 0, 64'h3a3a));
   rst_ni <= 1'b1;
