@@ -511,11 +511,13 @@ module fk_pgm_formal
     end
   end
 
+  // a PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back
   fk_pgm #(
       .Build     (BUILD_SMALL),
       .NumTenants(NumTenants),
       .NumSeqs   (NumSeqs),
-      .NumPages  (NumPages)
+      .NumPages  (NumPages),
+      .PostDepth (16)
   ) dut (
       .clk_i,
       .rst_ni,

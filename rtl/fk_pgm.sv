@@ -8,6 +8,7 @@ module fk_pgm
     parameter int unsigned NumTenants = num_tenants(Build),
     parameter int unsigned NumSeqs = num_seqs(Build),
     parameter int unsigned NumPages = num_pages(Build),
+    parameter int unsigned PostDepth = 4096,
     localparam int unsigned RamBuffer = 24,
     localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
@@ -110,9 +111,8 @@ module fk_pgm
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned NodeDepth = 8;
   localparam int unsigned MapAhead = 7;
-  // one step write per lookup in any period less 7 cycles, and the writes of one such window can
-  // still wait for write trackers that the previous window's writes hold
-  localparam int unsigned StepMapDepth = 2 * NumLookups;
+  localparam int unsigned PostCountW = $clog2(PostDepth + 1);
+  localparam int unsigned PostEntryW = SeqW + BlockW + PageW;
 
   // the same threshold is fk_lru's HoldParked
   localparam int unsigned HoldParked = 2;
@@ -196,11 +196,10 @@ module fk_pgm
   logic fill_full;
   logic child_full;
   logic node_full;
-  logic step_map_full;
   logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
   logic [$clog2(QueueDepth+1)-1:0] child_count_unused;
   logic [$clog2(8+1)-1:0] fill_count_unused;
-  logic [$clog2(StepMapDepth+1)-1:0] step_map_count_unused;
+  logic [PostCountW-1:0] step_map_count;
   logic [$clog2(MapAhead+2)-1:0] tag_count;
   logic map_wait_q;
   map_src_e map_held_q;
@@ -351,7 +350,8 @@ module fk_pgm
   fk_pgm_cmd #(
       .Build     (Build),
       .NumTenants(NumTenants),
-      .NumSeqs   (NumSeqs)
+      .NumSeqs   (NumSeqs),
+      .PostDepth (PostDepth)
   ) u_cmd (
       .clk_i,
       .rst_ni,
@@ -384,8 +384,10 @@ module fk_pgm
       .map_o              (cmd_map),
       .map_rsp_valid_i    (cmd_map_rsp_valid),
       .map_rsp_i,
-      .post_push_i        (step_map_push && (!step_map_full || step_map_pop)),
+      .post_push_i        (step_map_push),
       .post_seq_i         (step_map.seq),
+      .post_pop_i         (step_map_pop),
+      .post_count_i       (step_map_count),
       .map_write_issued_i,
       .map_write_acked_i,
       .map_post_acked_i,
@@ -519,26 +521,28 @@ module fk_pgm
   assign node_empty = !node_fifo_out_valid;
   assign node_full  = !node_fifo_in_ready;
 
-  logic step_map_fifo_in_ready;
-  logic step_map_fifo_out_valid;
+  // block-table writes of node steps; fk_pgm_cmd holds a lookup's start until the queue has
+  // room for every block it can map
+  logic step_map_valid;
+  logic [PostEntryW-1:0] step_map_entry;
 
-  fk_fifo #(
-      .Width($bits(map_req_t)),
-      .Depth(StepMapDepth)
-  ) u_step_map_fifo (
+  fk_pgm_post_queue #(
+      .Width(PostEntryW),
+      .Depth(PostDepth)
+  ) u_post_queue (
       .clk_i,
       .rst_ni,
-      .in_valid_i (step_map_push),
-      .in_ready_o (step_map_fifo_in_ready),
-      .in_data_i  (step_map),
-      .out_valid_o(step_map_fifo_out_valid),
+      .push_i     (step_map_push),
+      .push_data_i({step_map.seq, step_map.block, step_map.page}),
+      .out_valid_o(step_map_valid),
       .out_ready_i(step_map_pop),
-      .out_data_o (step_map_head),
-      .count_o    (step_map_count_unused)
+      .out_data_o (step_map_entry),
+      .count_o    (step_map_count)
   );
 
-  assign step_map_empty = !step_map_fifo_out_valid;
-  assign step_map_full = !step_map_fifo_in_ready;
+  assign step_map_empty = !step_map_valid;
+  assign step_map_head.op = MAP_POST;
+  assign {step_map_head.seq, step_map_head.block, step_map_head.page} = step_map_entry;
 
   // commands, teardown and checks wait for the charge table sweep
   assign cmd_ready_o = engine_cmd_ready && !sweeping;
@@ -908,7 +912,8 @@ module fk_pgm
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
   `FK_ASSERT(fill_done_no_overflow, fill_done_valid_i |-> !fill_full)
   `FK_ASSERT(child_no_overflow, child_push |-> !child_full)
-  `FK_ASSERT(step_map_no_overflow, step_map_push |-> !step_map_full)
+  `FK_ASSERT(step_map_no_overflow, step_map_push |-> 32'(step_map_count) < PostDepth)
+  `FK_ASSERT(step_map_posts_only, step_map_push |-> step_map.op == MAP_POST)
   `FK_ASSERT(node_no_overflow, node_push |-> !node_full)
   `FK_ASSERT(usage_within_used,
              1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])

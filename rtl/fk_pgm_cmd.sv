@@ -7,7 +7,11 @@ module fk_pgm_cmd
     parameter build_e Build = BUILD_LARGE,
     parameter int unsigned NumTenants = num_tenants(Build),
     parameter int unsigned NumSeqs = num_seqs(Build),
-    localparam int unsigned WriteCountW = 8
+    parameter int unsigned PostDepth = 4096,
+    localparam int unsigned WriteCountW = 8,
+    localparam int unsigned PostCountW = $clog2(PostDepth + 1),
+    // posts in the queue or in fk_btc's ring of 32, with a sign bit for the compare
+    localparam int unsigned PostTicketW = $clog2(PostDepth + 64) + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,9 +56,11 @@ module fk_pgm_cmd
     input  logic     map_rsp_valid_i,
     input  map_rsp_t map_rsp_i,
 
-    // block-table writes: posts as they are queued, and the write counts of fk_btc
+    // block-table writes: posts as they are queued and taken, and the write counts of fk_btc
     input logic                   post_push_i,
     input seq_t                   post_seq_i,
+    input logic                   post_pop_i,
+    input logic [ PostCountW-1:0] post_count_i,
     input logic [WriteCountW-1:0] map_write_issued_i,
     input logic [WriteCountW-1:0] map_write_acked_i,
     input logic [WriteCountW-1:0] map_post_acked_i,
@@ -111,12 +117,13 @@ module fk_pgm_cmd
 
   typedef logic [BlockCountW-1:0] block_count_t;
   typedef logic [WriteCountW-1:0] write_count_t;
+  typedef logic [PostTicketW-1:0] post_ticket_t;
 
   // a completion and the write count it waits for
   typedef struct packed {
     cmd_rsp_t rsp;
     logic post;
-    write_count_t ticket;
+    post_ticket_t ticket;
   } cpl_hold_t;
 
   typedef enum logic [3:0] {
@@ -152,9 +159,19 @@ module fk_pgm_cmd
   tenant_t [NumLookups-1:0] lookup_tenant_q;
   len_t [NumLookups-1:0] lookup_tokens_q;
   block_count_t [NumLookups-1:0] lookup_resv_q;
-  write_count_t [NumLookups-1:0] lookup_post_q;
+  post_ticket_t [NumLookups-1:0] lookup_post_q;
   logic [NumLookups-1:0] lookup_post_wait_q;
-  write_count_t posts_q;
+  post_ticket_t posts_q;
+  write_count_t post_acked_seen_q;
+  post_ticket_t post_acked_q;
+
+  // post queue room: every lookup holds a place for each block it has yet to map
+  typedef logic [PostCountW-1:0] post_count_t;
+  block_count_t [NumLookups-1:0] lookup_unposted_q;
+  post_count_t post_room_q;
+  logic post_room_ok;
+  logic lookup_issue;
+  logic issue_wait_q;
 
   // completions held for their block-table writes, oldest in slot zero
   cpl_hold_t [CplSlots-1:0] cpl_slot_q;
@@ -468,7 +485,10 @@ module fk_pgm_cmd
   assign page_hold_valid_o = page_hold_q;
   assign page_hold_seq_o = cmd_q.seq;
 
-  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free;
+  // a lookup starts once a slot is free and the post queue can take every block it may map
+  assign post_room_ok = 32'(post_room_q) >= 32'(need_q);
+  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok;
+  assign lookup_issue = lookup_valid_o && lookup_ready_i;
   always_comb begin
     lookup_o.lookup = free_lookup;
     lookup_o.cmd = cmd_q.id;
@@ -583,10 +603,18 @@ module fk_pgm_cmd
     return !distance[WriteCountW-1];
   endfunction
 
+  // Posts are numbered wider than fk_btc's count, because a lookup's last post can wait behind
+  // a whole queue of others. The count's steps are added up one cycle late.
+  function automatic logic post_reached(post_ticket_t acked, post_ticket_t ticket);
+    post_ticket_t distance;
+    distance = acked - ticket;
+    return !distance[PostTicketW-1];
+  endfunction
+
   always_comb begin
     cpl_entry.rsp = cpl_new;
     cpl_entry.post = (state_q == S_LOOKUP_DONE);
-    cpl_entry.ticket = map_write_issued_i;
+    cpl_entry.ticket = post_ticket_t'(map_write_issued_i);
     cpl_entry_wait = 1'b1;
     if (state_q == S_LOOKUP_DONE) begin
       cpl_entry.ticket = lookup_post_q[lookup_done_i.lookup];
@@ -600,8 +628,8 @@ module fk_pgm_cmd
     cpl_pop_index = '0;
     cpl_count = '0;
     for (int i = CplSlots - 1; i >= 0; i--) begin
-      cpl_reached[i] = count_reached(cpl_slot_q[i].post ? map_post_acked_i : map_write_acked_i,
-                                     cpl_slot_q[i].ticket);
+      cpl_reached[i] = cpl_slot_q[i].post ? post_reached(post_acked_q, cpl_slot_q[i].ticket) :
+          count_reached(map_write_acked_i, write_count_t'(cpl_slot_q[i].ticket));
       cpl_ready[i] = cpl_valid_q[i] && (!cpl_wait_q[i] || cpl_reached[i]);
       if (cpl_ready[i]) begin
         cpl_pop = 1'b1;
@@ -664,6 +692,11 @@ module fk_pgm_cmd
       lookup_post_q <= '0;
       lookup_post_wait_q <= '0;
       posts_q <= '0;
+      post_acked_seen_q <= '0;
+      post_acked_q <= '0;
+      lookup_unposted_q <= '0;
+      post_room_q <= post_count_t'(PostDepth);
+      issue_wait_q <= 1'b0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -705,14 +738,35 @@ module fk_pgm_cmd
 
       // posts in the order fk_btc numbers them, and the last one of each lookup
       if (post_push_i) begin
-        posts_q <= posts_q + 1'b1;
+        posts_q <= posts_q + post_ticket_t'(1);
+      end
+      post_acked_seen_q <= map_post_acked_i;
+      post_acked_q <= post_acked_q + post_ticket_t'(write_count_t'(map_post_acked_i -
+                                                                   post_acked_seen_q));
+      for (int i = 0; i < NumLookups; i++) begin
+        if (post_owner[i]) begin
+          lookup_post_q[i] <= posts_q + post_ticket_t'(1);
+          lookup_post_wait_q[i] <= 1'b1;
+        end else if (post_reached(post_acked_q, lookup_post_q[i])) begin
+          lookup_post_wait_q[i] <= 1'b0;
+        end
+      end
+
+      // queue room comes back as posts leave and when a lookup ends short of its last block
+      begin
+        post_count_t room_next;
+        room_next = post_room_q + post_count_t'(post_pop_i);
+        if (lookup_issue) begin
+          room_next = room_next - post_count_t'(need_q);
+        end
+        if (state_q == S_LOOKUP_DONE) begin
+          room_next = room_next + post_count_t'(lookup_unposted_q[lookup_done_i.lookup]);
+        end
+        post_room_q <= room_next;
       end
       for (int i = 0; i < NumLookups; i++) begin
         if (post_owner[i]) begin
-          lookup_post_q[i] <= posts_q + 1'b1;
-          lookup_post_wait_q[i] <= 1'b1;
-        end else if (count_reached(map_post_acked_i, lookup_post_q[i])) begin
-          lookup_post_wait_q[i] <= 1'b0;
+          lookup_unposted_q[i] <= lookup_unposted_q[i] - block_count_t'(1);
         end
       end
 
@@ -828,10 +882,12 @@ module fk_pgm_cmd
           end
         end
 
-        // prefix walk is handed to the tree
+        // Prefix walk is handed to the tree. While it waits for a slot or for queue room, the
+        // completions of other lookups are taken, because they free both.
         S_PREFIX_ISSUE: begin
-          if (lookup_ready_i && lookup_free) begin
+          if (lookup_issue) begin
             lookup_busy_q[free_lookup] <= 1'b1;
+            lookup_unposted_q[free_lookup] <= need_q;
             lookup_seq_q[free_lookup] <= cmd_q.seq;
             lookup_tenant_q[free_lookup] <= cmd_q.tenant;
             lookup_tokens_q[free_lookup] <= count_len;
@@ -840,6 +896,9 @@ module fk_pgm_cmd
             lookup_post_wait_q[free_lookup] <= 1'b0;
             resv_q <= '0;
             state_q <= S_IDLE;
+          end else if (!lookup_valid_o && lookup_done_valid_i && cpl_space) begin
+            issue_wait_q <= 1'b1;
+            state_q <= S_LOOKUP_DONE;
           end
         end
 
@@ -858,8 +917,10 @@ module fk_pgm_cmd
             seq_spec_q[seq] <= mapped_len;
             lookup_busy_q[id] <= 1'b0;
             lookup_resv_q[id] <= '0;
+            lookup_unposted_q[id] <= '0;
           end
-          state_q <= teardown_q ? S_TD_WAIT : S_IDLE;
+          issue_wait_q <= 1'b0;
+          state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
         end
 
         // fence: no job slot and no write outstanding on the sequence; checks then see the hold
@@ -1030,6 +1091,30 @@ module fk_pgm_cmd
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
   `FK_ASSERT(post_before_lookup_done,
              state_q == S_LOOKUP_DONE |-> !post_owner[lookup_done_i.lookup])
+
+  // every queued or reserved place is counted once, so a post always finds room
+  function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);
+    int unsigned total;
+    total = 0;
+    for (int i = 0; i < NumLookups; i++) begin
+      total += 32'(unposted[i]);
+    end
+    return total;
+  endfunction
+
+  logic [NumLookups-1:0] post_reserved;
+
+  always_comb begin
+    for (int i = 0; i < NumLookups; i++) begin
+      post_reserved[i] = post_owner[i] && (lookup_unposted_q[i] != '0);
+    end
+  end
+
+  `FK_ASSERT(post_room_reserved, post_push_i |-> |post_reserved)
+  `FK_ASSERT(post_room_conserved,
+             32'(post_count_i) + unposted_total(lookup_unposted_q) + 32'(post_room_q) == PostDepth)
+  `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
+  `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;

@@ -16,6 +16,7 @@ rtl/fk_pgm_check.sv
 rtl/fk_pgm_decode.sv
 rtl/fk_pgm_walk.sv
 rtl/fk_pgm_spec.sv
+rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
