@@ -220,12 +220,13 @@ module fk_pgm
   page_count_t [NumTenants-1:0] used_q;
   page_count_t [NumTenants-1:0] usage_q;
   page_count_t [NumTenants-1:0] pinned_q;
+  page_count_t [NumTenants-1:0] excess_q;
   sum_t [NumGroups-1:0] excess_group_q;
   sum_t [NumGroups-1:0] reserve_group_q;
   sum_t excess_sum_q;
   sum_t reserve_sum_q;
   sum_t pool;
-  logic [1:0] settle_q;
+  logic [2:0] settle_q;
 
   // eviction
   logic evict_mode_q;
@@ -836,33 +837,38 @@ module fk_pgm
           end
         end
       end
-      // sums below trail the counters by two cycles
+      // sums below trail the counters by three cycles
       if (acct_valid || usage_dec) begin
-        settle_q <= 2'd3;
+        settle_q <= 3'd4;
       end else if (settle_q != '0) begin
-        settle_q <= settle_q - 2'd1;
+        settle_q <= settle_q - 3'd1;
       end
     end
   end
 
   assign acct_settled = (settle_q == '0) && !acct_valid;
 
+  // Usage above reserve is registered per tenant before the group sums, because the compare,
+  // subtract and eight-way sum of one cycle missed the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      excess_q <= '0;
       excess_group_q <= '0;
       reserve_group_q <= '0;
       excess_sum_q <= '0;
       reserve_sum_q <= '0;
     end else begin
+      for (int t = 0; t < NumTenants; t++) begin
+        excess_q[t] <= (used_q[t] > tenant_cfg_i[t].reserve) ?
+            page_count_t'(used_q[t] - tenant_cfg_i[t].reserve) : '0;
+      end
       for (int g = 0; g < NumGroups; g++) begin
         sum_t excess;
         sum_t reserves;
         excess   = '0;
         reserves = '0;
         for (int i = 0; i < 8; i++) begin
-          if (used_q[g*8+i] > tenant_cfg_i[g*8+i].reserve) begin
-            excess = excess + sum_t'(page_count_t'(used_q[g*8+i] - tenant_cfg_i[g*8+i].reserve));
-          end
+          excess   = excess + sum_t'(excess_q[g*8+i]);
           reserves = reserves + sum_t'(tenant_cfg_i[g*8+i].reserve);
         end
         excess_group_q[g]  <= excess;
