@@ -74,21 +74,24 @@ module fk_pgm_pipe
 
   typedef logic [SetAddrW-1:0] set_addr_t;
 
-  // two independent set hashes of the tenant and page pair
+  // Each set bit is the parity of three page bits and two tenant bits, on other taps in each
+  // bank, so the pairs of many tenants on a run of pages spread over the sets of both banks.
   function automatic set_addr_t hash0(tenant_t tenant, page_t page);
-    logic [31:0] key;
-    key = {10'd0, tenant, page};
-    return set_addr_t'(key) ^ set_addr_t'(key >> SetAddrW) ^ set_addr_t'(key >> (2 * SetAddrW));
+    set_addr_t set;
+    for (int j = 0; j < SetAddrW; j++) begin
+      set[j] = page[j] ^ page[(j+8)%PageW] ^ page[(j+9)%PageW] ^ tenant[(5*j)%TenantW] ^
+          tenant[(5*j+5)%TenantW];
+    end
+    return set;
   endfunction
 
   function automatic set_addr_t hash1(tenant_t tenant, page_t page);
-    logic [15:0] key;
-    set_addr_t reversed;
-    key = {page[7:0], page[15:8]} ^ {tenant, 10'd0} ^ {10'd0, tenant};
-    for (int i = 0; i < SetAddrW; i++) begin
-      reversed[i] = key[SetAddrW-1-i];
+    set_addr_t set;
+    for (int j = 0; j < SetAddrW; j++) begin
+      set[j] = page[j] ^ page[(j+7)%PageW] ^ page[(j+15)%PageW] ^ tenant[(5*j)%TenantW] ^
+          tenant[(5*j+1)%TenantW];
     end
-    return reversed ^ set_addr_t'(key >> SetAddrW);
+    return set;
   endfunction
 
   // stage one registers
