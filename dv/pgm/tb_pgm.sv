@@ -756,6 +756,9 @@ module tb;
     int evictable;
     int usage[NumTenants];
     int pins[NumTenants];
+    // A background eviction between its pop and the page's return to FREE, or a node removal
+    // still queued, keeps the LRU list, the counts and the tree apart for a few cycles.
+    while (dut.evict_busy_q || dut.evict_pending_q || !dut.node_empty) @(posedge clk);
     model_pages();
     pinned = 0;
     referenced = 0;
@@ -1934,6 +1937,63 @@ module tb;
     compare_state("late acknowledgements released");
   endtask
 
+  // Sixteen lookups of 260 blocks, one for each tenant, hit a filled chain while posted
+  // block-table writes are acknowledged 300 to 400 cycles late. The posts pile up far beyond two
+  // per lookup, the last lookup starts only once the queue has room for all of its blocks, and
+  // the 3,900 charge pairs of the other fifteen tenants must all find a place.
+  int unsigned post_queue_peak;
+
+  always @(posedge clk) begin
+    if (rst_n && 32'(dut.step_map_count) > post_queue_peak) begin
+      post_queue_peak = 32'(dut.step_map_count);
+    end
+  end
+
+  task automatic case_long_lookups();
+    localparam int unsigned Blocks = 260;
+    localparam int unsigned FirstSeq = 31;
+    cmd_rsp_t response;
+    cmd_id_t ids[NumLookups];
+    int unsigned start;
+    model_open(0, FirstSeq);
+    run_prefix(0, FirstSeq, 16 * Blocks, 9000, response);
+    if (response.hits != 0) fail("first long prefix hit");
+    for (int b = 0; b < Blocks; b++) begin
+      fill(bt_page(FirstSeq, b));
+    end
+    settle();
+    for (int i = 0; i < NumLookups; i++) begin
+      model_open((i + 1) % NumLookups, FirstSeq + 1 + i);
+    end
+    post_ack_min = 300;
+    post_ack_max = 400;
+    post_queue_peak = 0;
+    start = cycle;
+    for (int i = 0; i < NumLookups; i++) begin
+      model_prefix((i + 1) % NumLookups, FirstSeq + 1 + i, 16 * Blocks, 9000, ids[i]);
+    end
+    for (int i = 0; i < NumLookups; i++) begin
+      model_prefix_done((i + 1) % NumLookups, FirstSeq + 1 + i, 16 * Blocks, ids[i], response);
+      if (response.hits != Blocks) begin
+        fail($sformatf("long lookup %0d hit %0d of %0d blocks", i, response.hits, Blocks));
+      end
+    end
+    $display("tb_pgm: 16 lookups of %0d blocks with late posts took %0d cycles, %0d posts queued at most",
+             Blocks, cycle - start, post_queue_peak);
+    if (post_queue_peak <= 2 * NumLookups) begin
+      fail($sformatf("only %0d posts queued at once with late acknowledgements", post_queue_peak));
+    end
+    post_ack_min = 1;
+    post_ack_max = 40;
+    settle();
+    compare_state("long lookups");
+    for (int i = 0; i <= NumLookups; i++) begin
+      model_free(int'(model[FirstSeq+i].owner), FirstSeq + i);
+    end
+    settle();
+    compare_state("long lookups released");
+  endtask
+
   // checks of one tenant answer within their bound while another frees 16,384 tokens
   task automatic case_check_bound();
     cmd_id_t free_id;
@@ -1957,7 +2017,9 @@ module tb;
         int'(free_id)
     )) begin
       check_rsp_t answer;
-      unique case ($urandom % 4)
+      int unsigned pick;
+      pick = $urandom % 4;
+      case (pick)
         0: begin
           do_check(CHECK_DECODE, 1, 21, 0, 40, 0, answer);
           if (answer.status != ST_OK) fail("DECODE check beside a FREE refused");
@@ -2356,6 +2418,7 @@ module tb;
     free_all();
     global_cfg.low_watermark  = '0;
     global_cfg.high_watermark = '0;
+    case_long_lookups();
     case_reset();
 
     if (errors == 0) begin
