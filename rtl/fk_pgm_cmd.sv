@@ -164,12 +164,13 @@ module fk_pgm_cmd
   post_ticket_t posts_q;
   write_count_t post_acked_seen_q;
   post_ticket_t post_acked_q;
+  write_count_t write_acked_q;
 
   // post queue room: every lookup holds a place for each block it has yet to map
   typedef logic [PostCountW-1:0] post_count_t;
   block_count_t [NumLookups-1:0] lookup_unposted_q;
   post_count_t post_room_q;
-  logic post_room_ok;
+  logic post_room_ok_q;
   logic lookup_issue;
   logic issue_wait_q;
 
@@ -485,9 +486,9 @@ module fk_pgm_cmd
   assign page_hold_valid_o = page_hold_q;
   assign page_hold_seq_o = cmd_q.seq;
 
-  // a lookup starts once a slot is free and the post queue can take every block it may map
-  assign post_room_ok = 32'(post_room_q) >= 32'(need_q);
-  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok;
+  // A lookup starts once a slot is free and the post queue can take every block it may map. The
+  // room is compared a cycle late, which is safe because it only falls when a lookup starts.
+  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok_q;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
   always_comb begin
     lookup_o.lookup = free_lookup;
@@ -629,7 +630,7 @@ module fk_pgm_cmd
     cpl_count = '0;
     for (int i = CplSlots - 1; i >= 0; i--) begin
       cpl_reached[i] = cpl_slot_q[i].post ? post_reached(post_acked_q, cpl_slot_q[i].ticket) :
-          count_reached(map_write_acked_i, write_count_t'(cpl_slot_q[i].ticket));
+          count_reached(write_acked_q, write_count_t'(cpl_slot_q[i].ticket));
       cpl_ready[i] = cpl_valid_q[i] && (!cpl_wait_q[i] || cpl_reached[i]);
       if (cpl_ready[i]) begin
         cpl_pop = 1'b1;
@@ -694,6 +695,8 @@ module fk_pgm_cmd
       posts_q <= '0;
       post_acked_seen_q <= '0;
       post_acked_q <= '0;
+      write_acked_q <= '0;
+      post_room_ok_q <= 1'b0;
       lookup_unposted_q <= '0;
       post_room_q <= post_count_t'(PostDepth);
       issue_wait_q <= 1'b0;
@@ -740,6 +743,8 @@ module fk_pgm_cmd
       if (post_push_i) begin
         posts_q <= posts_q + post_ticket_t'(1);
       end
+      // both acknowledged counts are registered, so no input reaches cpl_o in one cycle
+      write_acked_q <= map_write_acked_i;
       post_acked_seen_q <= map_post_acked_i;
       post_acked_q <= post_acked_q + post_ticket_t'(write_count_t'(map_post_acked_i -
                                                                    post_acked_seen_q));
@@ -763,6 +768,7 @@ module fk_pgm_cmd
           room_next = room_next + post_count_t'(lookup_unposted_q[lookup_done_i.lookup]);
         end
         post_room_q <= room_next;
+        post_room_ok_q <= 32'(post_room_q) >= 32'(need_q);
       end
       for (int i = 0; i < NumLookups; i++) begin
         if (post_owner[i]) begin
@@ -1114,6 +1120,7 @@ module fk_pgm_cmd
   `FK_ASSERT(post_room_conserved,
              32'(post_count_i) + unposted_total(lookup_unposted_q) + 32'(post_room_q) == PostDepth)
   `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
+  `FK_ASSERT(lookup_start_has_room, lookup_issue |-> 32'(post_room_q) >= 32'(need_q))
   `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
 
   // page releases and remaps that a job of the sequence could meet
