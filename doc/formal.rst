@@ -94,6 +94,11 @@ or miss. A FILL completion may name any page that the unit has initialized,
 not only the target of a checked FILL packet. FILL completions may arrive as
 fast as the unit's queue accepts them.
 
+The unit is built with a post queue of 16 entries instead of 4,096. A PREFIX
+of at most 255 tokens maps at most 16 blocks, so a lookup still starts only
+when the queue has room for them, but the queue's RAM stays small enough for
+the solver.
+
 Properties
 ----------
 

@@ -1364,6 +1364,27 @@ An eviction removes the page's node from the tree, lowers the parent node's
 child count, and returns the page to FREE. The page's generation advances, so
 a lookup that matched the old node can no longer hit the page.
 
+Block-table writes of lookups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block that a lookup maps is written to the sequence's block table in
+HBM as a write of its own entry. The engine queues up to 4,096 of these
+writes, and a lookup holds one place in the queue for every block that it has
+not yet mapped. A PREFIX of n tokens therefore starts its lookup only when the
+queued writes, the places held by the lookups in flight and ceil(n / 16)
+together come to at most 4,096. A lookup that ends before its last block
+returns its remaining places when it completes.
+
+Once a lookup has started, its blocks are mapped on the schedule of
+`Lookup timing`_ whatever the write latency, and no write is ever dropped.
+When block-table write responses are slower than the limit in `Latency`_, or
+the lookups in flight map blocks faster than the HBM write port takes their
+writes, the writes wait in the queue and later PREFIX commands wait to start.
+Each PREFIX completion still waits for the response to the last write of its
+lookup (see `Ordering`_). While a PREFIX waits to start, the commands behind
+it wait as well, and the completions of the lookups in flight are still
+returned.
+
 Radix tree
 ----------
 

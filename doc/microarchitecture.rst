@@ -144,19 +144,20 @@ from fk_rtree always has the cycle it arrives in. The other sources are served
 in this order: parent child counts, evictions, filled bits, commands and
 background pops.
 
-================ ===============================================================
-module           contents
-================ ===============================================================
-fk_pgm_cmd       sequence table, charge reservation, fences, lookups in flight,
-                 completions, teardown
-fk_pgm_decode    command checks in the specification's order, quota and pool
-                 check
-fk_pgm_walk      block walks of FREE, FORK, PIN and UNPIN
-fk_pgm_spec      APPEND with copy-on-write, COMMIT and the speculative record
-fk_pgm_check     packet checks
-fk_pgm_pipe      page records, charge pairs, shared bits, page-state counts
-fk_pgm_alloc     free list, never-used pages, lookup reserve, spare page
-================ ===============================================================
+================== ===============================================================
+module             contents
+================== ===============================================================
+fk_pgm_cmd         sequence table, charge reservation, fences, lookups in flight,
+                   completions, teardown
+fk_pgm_decode      command checks in the specification's order, quota and pool
+                   check
+fk_pgm_walk        block walks of FREE, FORK, PIN and UNPIN
+fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
+fk_pgm_check       packet checks
+fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
+fk_pgm_alloc       free list, never-used pages, lookup reserve, spare page
+fk_pgm_post_queue  block-table entries of node steps on their way to fk_btc
+================== ===============================================================
 
 A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
@@ -183,7 +184,12 @@ spare register before it evicts.
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and
 only an acquire can find the table's two candidate sets full, which makes it
-a miss. The pipeline also writes a shared bit (more than one reference, or a
+a miss. Each bit of a candidate set's address is the parity of three
+page bits and two tenant bits, on different taps in the two banks. Tenants
+that share a prefix hold pairs on one run of consecutive pages, and a hash
+that adds the tenant to the page number at fixed bit positions stacks these
+pairs into a few sets, so the taps spread every tenant's pairs over all
+address bits. The pipeline also writes a shared bit (more than one reference, or a
 filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
@@ -196,16 +202,17 @@ fakeram macros. No array of the page manager over 64 Kbit is built from
 register-file macros. The shared bits (one bit a page, 64 Kbit in the large
 build) stay on ``fk_ram_1r1w``.
 
-============ ============ ============= ============= ====================== ==============
-array        module       large         small         scheme                 macros (large)
-============ ============ ============= ============= ====================== ==============
-free list    fk_pgm_alloc 32,768 x 32   8,192 x 32    two-page lines         16
-page records fk_pgm_pipe  65,536 x 115  16,384 x 115  8 banks, 24 parked     96
-charge set 0 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, 16 parked     16
-charge set 1 fk_pgm_pipe  8,192 x 136   2,048 x 136   4 banks, 16 parked     16
-prev links   fk_lru       65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-next links   fk_lru       65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-============ ============ ============= ============= ====================== ==============
+============ ================= ============= ============= ====================== ==============
+array        module            large         small         scheme                 macros (large)
+============ ================= ============= ============= ====================== ==============
+free list    fk_pgm_alloc      32,768 x 32   8,192 x 32    two-page lines         16
+page records fk_pgm_pipe       65,536 x 115  16,384 x 115  8 banks, 24 parked     96
+charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
+charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
+prev links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
+next links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
+post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    2 banks, reads wait    2
+============ ================= ============= ============= ====================== ==============
 
 Every large-build array above is tiled from fakeram7_2048x39, which
 ``fk_ram_1rw`` picks as the shape of smallest area. Synthesis of the large
@@ -215,7 +222,7 @@ figures below.
 ====== ======================= ======= ========= =============
 unit   macros                  cells   registers slack, 2.5 ns
 ====== ======================= ======= ========= =============
-fk_pgm 144 fakeram7_2048x39,   346,663 76,600    +9 ps
+fk_pgm 146 fakeram7_2048x39,   339,225 78,021    +43 ps
        8 fakeram_256x64,
        72 fakeregfile_128x64
 fk_lru 64 fakeram7_2048x39     14,115  1,571     0 ps
@@ -421,13 +428,42 @@ Block-table writes of lookups
 -----------------------------
 
 Every ACQUIRE or ALLOC that succeeds maps one block, and fk_pgm pushes the
-entry into its step-map queue from the last stage of the record pipeline. The
-slot schedule places a slot's two step-port cycles 7 cycles apart, and a
-lookup maps at most one block per period, so in any P - 7 cycles at most 16 entries are
-pushed. The queue holds 32 entries, the entries of two such windows, because
-the entries of one window can still wait for write trackers that the
-previous window's writes hold. ``step_map_no_overflow`` asserts that it never
-overflows.
+entry into its post queue (``fk_pgm_post_queue``) from the last stage of the
+record pipeline. Node steps are never refused, so the queue must take every
+entry that arrives, however slowly fk_btc drains it. fk_pgm_cmd therefore
+hands a lookup to fk_rtree only once the queue can take every block that the
+lookup may map. It keeps a count of free places (4,096 after reset) and, for
+each lookup in flight, the number of blocks that it has not yet mapped.
+
+=========================== ==========================================
+event                       places
+=========================== ==========================================
+lookup start                ceil(n / 16) taken from the free count
+entry pushed                one moves from its lookup to the queue
+entry taken by fk_btc       one returned to the free count
+lookup completion           the lookup's unmapped blocks returned
+=========================== ==========================================
+
+``post_room_conserved`` asserts that queued entries, places held by lookups
+and free places add up to the depth in every cycle, and
+``step_map_no_overflow`` that a pushed entry always finds room. The queue
+holds 4,096 entries (sequence, block and page) in two single-port banks, even
+entries in one and odd entries in the other, with a pair of output registers.
+A write always takes its bank, and a read that meets a write on the same bank
+waits a cycle. An entry that finds the queue empty goes straight to the
+output registers, so while fk_btc keeps up a post is offered in the cycle
+after the record pipeline, as with a register FIFO.
+
+While the command engine waits to start a lookup, for a free lookup context
+or for queue room, it still takes the completions of lookups in flight,
+because these free both. Otherwise a seventeenth PREFIX would hold the
+engine while the sixteen completions that free a context could not be taken.
+
+Posts are numbered in the order they enter the queue, which is the order in
+which fk_btc takes and acknowledges them. fk_btc's 8-bit count of
+acknowledged posts is widened in fk_pgm_cmd by adding up its steps, one cycle
+late, so the number of a lookup's last post can still be compared when up to
+4,096 posts wait ahead of it.
 
 fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
 before any command access. A POST takes no place in the tag queue and gets no
@@ -463,7 +499,7 @@ Requests keep their order where they meet on one line: a POST taken before a
 READ or WRITE leaves first, and a POST taken after one waits for it only when
 both are on the same line. A READ or WRITE that misses allocates a line and
 waits for it, while POSTs to other lines go past it.
-=======
+
 Output sums
 -----------
 
