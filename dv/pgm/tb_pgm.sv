@@ -1987,9 +1987,18 @@ module tb;
     post_ack_max = 40;
     settle();
     compare_state("long lookups");
+
+    // a second sequence of tenant 1 raises its pairs to two references, and one is released
+    model_open(1, FirstSeq - 1);
+    run_prefix(1, FirstSeq - 1, 16 * Blocks, 9000, response);
+    if (response.hits != Blocks) fail($sformatf("second lookup of tenant 1 hit %0d", response.hits));
+    model_free(1, FirstSeq + 1);
+    settle();
+    compare_state("long lookups, one of two sequences released");
     for (int i = 0; i <= NumLookups; i++) begin
-      model_free(int'(model[FirstSeq+i].owner), FirstSeq + i);
+      if (i != 1) model_free(int'(model[FirstSeq+i].owner), FirstSeq + i);
     end
+    model_free(1, FirstSeq - 1);
     settle();
     compare_state("long lookups released");
   endtask
