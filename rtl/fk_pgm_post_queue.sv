@@ -41,8 +41,8 @@ module fk_pgm_post_queue #(
   logic enter_slot;
   logic [Width-1:0] enter_data;
 
-  // An entry that finds the queue empty goes straight to the output registers, so a post
-  // leaves one cycle after its node step as it did without the RAM.
+  // An entry that finds the queue empty goes straight to the output registers, so it is
+  // offered in the cycle after it arrives.
   assign pop = out_valid_o && out_ready_i;
   assign bypass = push_i && (ram_count_q == '0) && !read_arriving_q &&
       (32'(out_count_q) < OutDepth);
