@@ -1825,15 +1825,13 @@ module tb;
     end
   end
 
-  // A page outside the tree may still hold generation 0, so its acquires carry 128, which no
-  // page of this bench reaches.
   function automatic gen_t stale_gen(page_t page);
     foreach (nodes[key]) begin
       if (nodes[key].page == page) begin
         return nodes[key].gen + gen_t'(128);
       end
     end
-    return gen_t'(128);
+    return '0;
   endfunction
 
   task automatic bank_steps();
