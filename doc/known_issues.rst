@@ -12,13 +12,44 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* Line and branch coverage and the proofs are not in CI. ``make coverage``
-  has not completed a full run. Its parts that were run (the small build's
-  unit tests other than fk_pgm's, eight small top-level tests, and the smoke,
-  decode and ring tests of the large build) gave 92.3% of lines and 95.5% of
-  branch arms, with fk_pgm at 79.5% of lines and the RAM wrappers at 14.7%
-  because their macro branch is not yet excluded. ``make formal`` takes
-  about 7 to 12 minutes on a loaded machine.
+* CI runs ``make coverage-units``, which covers the unit tests alone. The
+  top-level part of ``make coverage`` (two Verilator builds and 89 runs) took
+  42 minutes and 67 CPU minutes on a loaded machine, which would take the CI
+  past its half hour. Its unit and top-level parts were run on different
+  commits (2977999 and 06fc4dd), and one run of the whole target has not
+  completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
+  testbench only.
+* The half-hour aim of the whole CI run has not been shown, because
+  ``make test`` was not run in full on the shared machine and ``.ci/run`` was
+  not run as a whole. The lint, elaboration, coverage, mutant and proof steps
+  took about 90 CPU minutes together, measured step by step (README, Building
+  and testing).
+* The unit coverage figures in the README are of the RTL at commit 2977999.
+  The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
+  merged since, are measured only by the top-level part.
+* The requirements ask the coverage step for the test plan's cover points. No
+  cover points are defined, so ``make coverage-units`` checks line and branch
+  figures only.
+* Verilator reports several matches for the ``unique case ($urandom % 4)`` in
+  fk_pgm's testbench, because it evaluates the selector again for the
+  uniqueness check. The coverage runs of that testbench therefore run with
+  assertions off (``+verilator+noassert``). The simulator's runs of
+  ``make test-pgm`` keep them.
+* Five of the six Verilator runs of fk_pgm's testbench fail in
+  ``make coverage-units`` (listed with their errors in
+  ``dv/coverage/known_failures.txt``), so fk_pgm's figures come from one run
+  of that testbench, the allocator bench and the property bench. Verilator
+  draws other random numbers than the simulator from the same seed, and the
+  failures are in the random operations and in APPENDs after them: tenant
+  usage and page counts that differ from the model, and an APPEND that
+  completes with ST_NO_SPACE or ST_QUOTA where the model expects ST_OK. It has
+  not been decided whether the model, the testbench or fk_pgm is at fault.
+* Verilator 5.052 counts the arms of functions that return from inside an if
+  or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
+  shows zero although the function runs 940,968 times, and several arms of
+  ``header_refusal`` and ``header_range`` show zero while a statement inside
+  them is counted. These lines stay in the figures as missed, and fk_sched
+  still meets the target.
 * The proof of the page manager (``make formal``, doc/formal.rst) is bounded
   at depth 22, and no page returns to the free list before cycle 31, so no
   double allocation and clean reuse are proved only for first hand-outs.
@@ -29,8 +60,12 @@ Features and checks not yet in place
   than two rows a bank, so the parked-write hold is not exercised there.
 * The top-level testbench builds in Verilator and gives the same result as
   the simulator on smoke, decode and ring in both builds, but the ten-minute
-  build target was not shown. On a machine with a load average of 35 to 55
-  the small build took 25 to 38 minutes and the large build 42 minutes.
+  build target was not shown. In the coverage run of commit 06fc4dd, with two
+  compile jobs each on a machine with a load average of 25 to 40, the small
+  build took 13 minutes and the large build 17 minutes.
+* The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
+  across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
+  have no planted fault.
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
@@ -38,46 +73,64 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock.
-  The last run missed it by 300 ps, by the synthesis estimate of the layout,
-  on a carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``).
-  The best figure of the five runs was -125 ps, on the path from
-  ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
-  registered. Earlier runs also named paths in fk_pgm (``used_q`` and
-  fk_csr's ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
+* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock. The
+  last run missed it by 300 ps, by the synthesis estimate of the layout, on a
+  carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``), which
+  has since been split over two stages. The whole build has not been
+  synthesized since. The best figure of the five runs was -125 ps, on the path
+  from ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
+  registered. Earlier runs also named paths in fk_pgm (``used_q`` and fk_csr's
+  ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
 * Unit synthesis of fk_cmdq (large build, ``make synth-unit UNIT=fk_cmdq``)
   misses 2.5 ns by 66 ps on the combinational path from ``enable_i`` to
   ``tok_fetch_ready_o``, which the half-period port budgets leave almost no
-  time. fk_kvdma meets it by 6 ps, fk_pv by 6 ps (before its last two
-  changes), fk_pgm by 9 ps, fk_rtree by 14 ps, fk_smx by 2 ps and fk_lru by
-  0 ps. fk_qk was not synthesized alone after its Q select copies were kept.
+  time. fk_pv meets it by 12 ps, fk_qk by 20 ps, fk_smx by 5 ps, fk_btc by 28
+  ps and fk_csr by 11 ps. fk_kvdma met it by 6 ps, fk_pgm by 9 ps, fk_rtree by
+  14 ps and fk_lru by 0 ps before the RAM wrappers kept copies of their read
+  selects. Synthesis gives the spare time of a path up for area, so these
+  figures stay small however short the logic is, and a unit run does not see
+  the wire load of the whole build. With ``CLOCK_MARGIN=150``, which asks every
+  path for 150 ps more, fk_pv, fk_qk, fk_smx, fk_btc and fk_csr still meet the
+  clock (by 2, 51, 1, 25 and 9 ps). The ports of a unit are timed against half
+  the period on each side, and the worst paths of fk_smx (from ``score_i``
+  and ``score_valid_i``) and fk_csr (from ``paddr_i`` and the error inputs)
+  start at a port.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
-  read ports carry K/V in 0.82 and 0.79 of the cycles, below the 0.90 target.
-  The array runs a shared page once for every member at one token a cycle,
-  so while a batch works on shared blocks the array, not the ports, sets the
-  rate. Of the read beats that are issued, 0.985 carry K/V. The target holds
-  without batches, with one context and with eight contexts from two
-  tenants.
-* ``make test-top-batchfair-large``: with four sequences a tenant on a shared
-  prefix and eight tenants weighted 1 to 8, the weight-1 tenant receives 3.1
-  to 3.2% of the fetched bytes against its weight share of 2.8% (16.5% above
-  its share in the last run), and the beat fraction is 0.894 to 0.899. The
-  fairness test without shared prefixes passes (2.9% large, 1.7% small).
-* ``make test-top-nodestep-large`` and ``-small``: the command path starts the
-  16 lookups of one round over more than one step period, so at most 15 are in
-  flight at once, and at the shortest step period the host read port cannot
-  return 16 token blocks a period (four beats each, at most four token reads
-  outstanding), so lookups fall behind their slots. The per-node cost with 16
-  lookups in flight holds in ``make test-rtree``.
+  read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
+  target. The array runs a shared page once for every member at one token a
+  cycle, so while a batch works on shared blocks the array, not the ports,
+  sets the rate. For this test's workload (a 256-token prefix of 1,024-token
+  contexts) batches of four bound the fraction at 208 / 256 = 0.8125, as the
+  performance section of the specification derives, so the target cannot be
+  met with batches of four. The large build is at its bound for the batch
+  sizes that form (0.821 fetches a decoded block). The small build reaches
+  0.790 against a bound of 0.830 for its batch sizes, for a reason not yet
+  found. Of the read beats that are issued, 0.985 carry K/V. The target holds
+  without batches, with one context and with eight contexts from two tenants.
+* ``make test-top-fairness-large`` passes with one tenant 2.9% under its
+  weight share, against the 3% limit.
+* At the shortest step period (P = 48) the host read port carries 48 beats a
+  period, and 16 lookups need 64 token-block beats, so with 16 lookups in
+  flight some token blocks are late and their lookups lose whole periods
+  (``make test-top-nodestep-large``: two blocks late a round, as the
+  specification's token-block rule predicts). One node a period holds for
+  about nine lookups at a host read latency of 20 cycles, and for 16 at the
+  reset value of ``VERIFY_WAIT``. Sixteen PREFIX commands rung together do
+  not all take their first node step within one period at P = 48, because
+  fk_pgm starts one command every five cycles and 16 descriptors with their
+  block-0 token blocks need 96 host beats.
 * ``make test-top-shared1024-large``: with 16 lookups of 240 blocks each in
   flight, fk_pgm's step-map queue still overflows (``step_map_no_overflow``),
   lookups that must hit all their blocks stop hitting between blocks 191 and
   239, and a later lookup never completes. The queue's bound assumes that
   every posted block-table write is acknowledged within P - 16 cycles.
-* With eight contexts of 64-token jobs the large build reaches 0.762 of read
-  beats carrying K/V (``make test-top-beats64-large``; 0.985 in the small
-  build), because every job holds its array context from admission until its
-  result has left att_out. No target is set for this case.
+* With eight contexts of 64-token jobs the large build reaches 0.941 of the
+  read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
+  the small build). The query buffer's single RAM port limits it: parser
+  writes and Q reads share the port, and q_in is refused in every cycle a Q
+  beat is read, so on average only about four of the eight contexts are busy.
+  Two banks by beat parity or a 1R1W RAM (about 72 fakeregfile_128x64
+  macros) would remove the limit. No target is set for this case.
 
 Weaknesses
 ----------
@@ -113,11 +166,7 @@ Weaknesses
   specification states.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
-  ``-large``). The top-level race test does not reach a DECODE held by a
-  rolled-back COMMIT, which only the unit tests of fk_pgm and fk_sched reach.
-  No top-level test issues a speculative APPEND of no tokens into a shared,
-  partly filled last page followed by COMMIT(0), whose rollback only
-  ``make test-pgm`` covers.
+  ``-large``).
 * Once 32 posted block-table writes are unacknowledged (B responses slower
   than about two step periods), a POST waiting in fk_btc's completion stage
   also holds back command WRITEs until the oldest POST is acknowledged.
@@ -125,9 +174,17 @@ Weaknesses
   and the 64 ids are shared by all tenants.
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
-  port taking each header beat when it is offered. The header-write and
-  token-block limits of the exact latency are not tested at their edges, and
-  the verify-read limit was checked at one latency only.
+  port taking each header beat when it is offered.
+* While the host port is short of bandwidth, a tenant's lookup latency can
+  depend on other tenants' lookups in two ways that no test covers: a lookup
+  that ends early (NO_SPACE, MEM_ERROR or teardown) stops its token reads,
+  and a header write held by the HBM write port delays its lookup's next
+  token read. Either can move the late periods of other lookups. Tree
+  contents decide the second, so isolation holds exactly only while the
+  host port meets every token-block deadline.
+* Failed descriptor reads behind the first fault of a ring are discarded and
+  not counted, as the specification states, so RING_FAULT_COUNT counts
+  faults, not failed reads.
 * The acquire that finds both candidate charge sets full is tested with those
   sets forced full in the record pipeline, because the testbench does not
   control the charge-table hash. The pool-edge cases of APPEND,
@@ -141,16 +198,22 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* ``make elab`` passes with warnings that reads of arrays whose depth is not
-  a power of two (fk_fifo with 22 entries, fk_kvdma_wq, fk_kvdma_wr's request
-  tables) can index past their end. The indices come from queues that hold
-  only valid entries, and fk_kvdma_wq and fk_kvdma_handoff assert it, but the
-  other reads carry no such assertion.
-* Files over the 600-line guideline: fk_kvdma_wr.sv (692 lines) and
-  fk_sched_ingress.sv (612 lines).
-* ``make lint`` of fk_rtree alone takes about 90 seconds in Verilator, spent
-  in the constant functions of fk_rtree_crc. The fk_pgm unit bench stops in
-  Verilator on ``unique case ($urandom % 4)``.
+* ``make elab`` passes with nine warnings in each build that reads of arrays
+  whose depth is not a power of two can index past their end. Every one of
+  these reads is asserted in the module that reads it. Six are in
+  fk_kvdma_handoff (the slot tables, indexed by a binary handle from the
+  ready queue or by the slot of the array's page-buffer request), where a
+  one-hot index would take 40 x 40 bits and a default value would add a gate
+  on the slot output or the page-buffer address path. Three are in
+  fk_kvdma_wq (the entry tables, indexed by a binary entry number from the
+  per-bank order queues), where one-hot entries would add about 750 flops in
+  each of eight queues of the large build.
+* rtl/fk_pgm_cmd.sv has 1,045 lines, about 770 of them logic (lines that are
+  not blank, comments, declarations or assertions), past the 600-line
+  guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
+  lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
+  the write port, because the write sources have no interface struct.
+* The fk_pgm unit bench stops in Verilator on ``unique case ($urandom % 4)``.
 
 Tests
 -----

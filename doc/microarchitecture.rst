@@ -363,6 +363,9 @@ task_done         pv to sched     one member's pass over a page task is merged
 finish            sched to pv     a context has issued all its groups and has no
                                   task outstanding; pv normalizes and sends the
                                   result packet with the given header
+release           pv to sched     the last item of a finished context's packet
+                                  has been read from the output sums, so the
+                                  context can take a new job
 result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
 ================= =============== ==============================================
@@ -377,7 +380,7 @@ node step is placed a fixed number of cycles before the slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
 cycles, and no lookup waits on another.
 
-==================================== ========================
+==================================== ======================================
 part of the node step of slot c      cycle, from the slot's table read t
 ==================================== ======================================
 table read of both candidate sets    t
@@ -399,6 +402,15 @@ step port to fk_pgm is never contended. Node commands take a table cycle in
 which no lookup reads or writes. A new ``VERIFY_WAIT`` is taken when the
 counter wraps. Each slot's position is derived from the one counter, so the
 slots stay apart when the period changes.
+
+A lookup keeps two token-block buffers, one for each parity of the block
+number. It fetches blocks 0 and 1 when it is started and block b + 2 in the
+cycle after the step of block b ends, when that block's buffer becomes free.
+The fetch goes to fk_cmdq by a round-robin pick over the lookups, and the
+block is fingerprinted 3 cycles after its last beat. A step whose block is not
+fingerprinted at the slot's table read does not start and waits for the same
+cycle of the next period, so a late token block moves the rest of the walk by
+whole periods without touching the cycles of other slots.
 
 A step holds its ACQUIRE or ALLOC back by one period when its verify data has
 not arrived, or when the header token beat of its previous block is still in
@@ -468,8 +480,12 @@ late, so the number of a lookup's last post can still be compared when up to
 fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
 before any command access. A POST takes no place in the tag queue and gets no
 answer, so it never waits behind the answers of earlier requests. fk_btc
-takes POSTs into a two-entry buffer beside the register that holds the one
-READ or WRITE in progress, and both feed one completion stage.
+takes every request into an input register first, so that its ready signal
+depends on no field of the request. From there a POST moves into a two-entry
+buffer beside the register that holds the one READ or WRITE in progress, and
+both feed one completion stage. A request waits in the input register until
+its own buffer has room, and every request behind it waits too, as it would on
+the channel.
 
 A line is idle when no job pins it, no write to it is outstanding and no
 translation is reading it.
@@ -542,13 +558,91 @@ large 32 by 2,048 bits fakeram7_64x256 (32 rows of   32
                        64 used)
 small 128 by 512 bits  fakeram7_128x64              32
 ===== ================ ============================ =======
-=======
+
+Merge lanes
+~~~~~~~~~~~
+
+A merge row is taken by 64 merge lanes in the large build (16 in the small
+build) and one more for l. Each lane is a pipeline of eight stages:
+
+===== ==========================================================================
+stage work
+===== ==========================================================================
+1     partial products of the page sum's magnitude and v_scale, reduced to a
+      sum and a carry word, whose low 20 bits are added
+2     high 28 bits of the product, with the carry of the low part
+3, 4  leading zeros of the scaled page sum, then normalization
+5     page and old sum ordered by magnitude
+6     smaller value aligned and added to the larger
+7, 8  leading zeros of the sum, then normalization and rounding to FP32
+===== ==========================================================================
+
+A negative page sum enters the product as its ones' complement, with v_scale
+added as one more partial product for the missing 1, so no stage holds both a
+negation and a product. Every lane has its own copy of the v_scale register,
+loaded a cycle before the row reaches the lane, because one register would
+drive the multipliers of all lanes.
+
+The products of p and v that feed the pass sums take the same form. A
+negative product is held as the ones' complement of its magnitude, and the
+pass sum adds the missing 1 as the carry into its low half.
+
+Q load
+------
+
+The Q of an admitted context leaves the query buffer of fk_sched as 32 beats
+of 32 BF16 elements, four beats a head, and the loads of the admitted contexts
+follow each other in admission order. The query buffer reads one Q beat a
+cycle from its single-port RAM into an output buffer of three beats, which
+covers the read in flight as well as the registered fill count. Reads of
+appended K/V for fk_kvdma take the RAM port first, then Q beats, then the
+parser's writes.
+
+fk_qk collects the four beats of a head in a stage register and takes the
+largest exponent of each beat over the two cycles after it. A complete head
+moves to a hold register in the cycle in which the first beat of the next head
+may enter the stage, so beats are taken one a cycle while the hold is free.
+The head's largest exponent is formed two cycles after the move, and from the
+cycle after that the head is aligned to it and written as one row of the Q RAM
+(eight rows a context). Preload reads of the Q buffers take the Q RAM port
+first, so a write can wait. While both the stage and the hold are full, Q beats
+are refused. A context's Q counts as loaded once its last head is written, and
+its passes are preloaded from then on.
+
+=============================== =====================================
+step of one head                cycle
+=============================== =====================================
+last beat taken into the stage  t
+move to the hold                h, from t + 1 while the hold is free
+largest exponent of the head    h + 2
+row written to the Q RAM        h + 3 or later, when no preload reads
+=============================== =====================================
+
+The largest exponents of the beats are kept in one register a beat. The next
+head's first beat enters at h at the earliest, and its maximum lands at h + 3,
+after the head in the hold has taken its own. While the Q RAM port is free,
+the 32 beats of a context are taken in 32 cycles (``make test-array``, seed 6,
+which drives Q beats at full rate).
+
 Command rings
 -------------
 
-fk_cmdq fetches one descriptor at a time for each tenant, round robin over the
-tenants whose SQ holds descriptors and whose CQ has room, and a tenant's next
-fetch waits until its landed descriptor has started. A command takes one of 64
+fk_cmdq reads descriptors ahead of their start into a queue of four entries
+per tenant, one RAM of 4 T entries addressed by tenant and slot. A tenant may
+issue a read while its SQ holds descriptors that are not yet being read, its
+CQ has room and its reads outstanding plus its waiting descriptors number
+fewer than four. Each cycle one such tenant is picked round robin, so a ring
+that is rung with many descriptors gets back-to-back reads in the turns that
+other rings leave. A landed descriptor waits in its tenant's queue. The start stage is a
+three-stage pipeline: a round-robin pick over the tenants with a waiting
+descriptor reads the tenant's oldest entry, the next stage makes the local
+checks (opcode, sequence range, teardown, busy sequence), and the last stage
+hands the command to fk_pgm or writes a local completion. A tenant occupies at
+most one stage, so its entries start in ring order, and the busy check of the
+middle stage also compares against the command handed on in the same cycle.
+Descriptors of different tenants are handed on one a cycle while fk_pgm takes
+them. A descriptor read that returns after its ring has faulted is
+dropped and gives back its CQ slot. A command takes one of 64
 command ids when it starts, and the id holds the descriptor's ring index and
 user tag until the command's completion write is acknowledged. Completions
 from fk_pgm and from the local checks are queued by id, and each is written by
@@ -556,8 +650,11 @@ one 16-byte AW and W with a single AXI ID, so write responses return in issue
 order and ``CQ_TAIL`` follows them in CQ index order.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
-with at most four reads of each kind outstanding, and both are 64-byte bursts
-of four beats. ``host_rready_o`` is a register, so it cannot depend on the ID
+with at most 16 reads of each kind outstanding. A descriptor read is a burst
+of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
+fetches from fk_rtree enter a two-entry queue whose ready is a register, so
+no path runs from fk_rtree's arbiter through the address channel and back,
+and they go ahead of descriptor reads for the address register. ``host_rready_o`` is a register, so it cannot depend on the ID
 of the beat it takes. A descriptor beat is written into the descriptor buffer
 in the cycle it is taken. A token beat is written into the token block
 register that fk_rtree reads, unless that register still holds an earlier
@@ -587,23 +684,35 @@ so the held completions take the first CQ indices of the new ring.
 Shared parts
 ------------
 
+``fk_rr_pick`` is the rotating-priority pick of the design, used for the
+token fetches of the lookups and for the descriptor reads and command starts
+of the tenants. It grants the lowest requester above the last grant, or else
+the lowest requester.
+
 ``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
-taken while full in the cycle of a pop. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
+taken while full in the cycle of a pop. Where ``Depth`` is not a power of two,
+the read pointer is one-hot, so no read can pass the last entry. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
 ``fk_ram_1r1w_banked`` (see `Page manager RAMs`_) wrap every RAM. All three
 have a read latency of one cycle and keep their read data until the next read.
 In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
-(single port) and fakeregfile (one read, one write) macros.
+(single port) and fakeregfile (one read, one write) macros. ``fk_ram_1rw`` and
+``fk_ram_1r1w`` then keep a copy of their read-select registers for every 64
+bits of read data, so that the output multiplexers of a wide RAM are not driven
+from one register.
 
 Scheduler
 ---------
 
-fk_sched is split into ``fk_sched_ingress`` (q_in parsing and the packet
-check), ``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot
-table and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
-``fk_sched_batch`` (batch formation) and ``fk_sched_hint`` (the block-table
-hints). The top module keeps the array contexts and picks the next burst
-group.
+fk_sched is split into ``fk_sched_inbuf`` (the q_in input buffer and its
+credit check), ``fk_sched_ingress`` (q_in parsing and the packet check),
+``fk_sched_qbuf`` (the job-slot RAM), ``fk_sched_slots`` (the job-slot table
+and the per-tenant credits), ``fk_sched_wdrr`` (the deficits),
+``fk_sched_batch`` (batch formation), ``fk_sched_ctx`` (the array contexts,
+their fences and the next burst group), ``fk_sched_result`` (the result
+headers, finish and err_result) and ``fk_sched_hint`` (the block-table hints).
+The top module selects jobs from the slots and drives the round robin. The header rules that both the input buffer and the
+parser apply are functions of ``fk_sched_pkg``.
 
 A header that shows on its own fields that its packet will be refused takes
 no job slot. Every other header takes a slot at once. The packet check is sent to fk_pgm in the
@@ -620,8 +729,13 @@ FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
 before admission. A slot keeps the anchor and depth returned by its check.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
-a leader only when its tenant has no context with requests left. Batch
-formation then runs for one cycle per joining member, with the round robin
+a leader only when its tenant has no context with requests left. Beside each
+tenant's deficit it keeps the owed credit, which is reset with the deficit.
+The sum of deficit, quantum and owed credit at the start of a turn takes one
+add of three terms, and the part above the cap of four quanta becomes the new
+owed credit.
+
+Batch formation then runs for one cycle per joining member, with the round robin
 and every issue held: each cycle the oldest ready job with the leader's
 tenant, head, anchor and depth enters a free context. The member limit comes
 from the number of backlogged tenants, counted a cycle earlier. When no job
@@ -641,11 +755,40 @@ finish before its last shared block, so the batch never refers to a context
 that has been given to another job. A shared block waits while any member
 still carried is fenced by a write.
 
+A finished context is freed by ``release``, once fk_pv has read the last item
+of its result packet from the output sums, and its job slot is freed by
+``result_done``, once the packet has left att_out. The output queue of fk_pv
+holds 8 beats, and three more are in its pipeline, so the release comes about
+ten cycles before the last beat leaves, and under backpressure on att_out the
+context is held until no more than those 11 beats remain to be sent. A new job
+in the context cannot overwrite the sums before its first page has been read
+from HBM. Results leave in the order of their finishes, so the slots of the
+results in flight wait in a queue of 16 in that order, and ``finish`` waits
+while the queue is full.
+
+With eight contexts of 64-token jobs, K/V is on the read ports in 0.941 of
+the cycles in the large build (``make test-top-beats64-large``) and 0.985 in
+the small build (``make test-top-beats64-small``). In the large build the
+first Q beat of a job reaches fk_qk a few cycles after its admission, and no
+page task waits for its Q. The figure is then held by the arrival of jobs
+rather than by the array, as fewer than eight contexts are busy. The parser's
+writes and the Q reads share the single RAM port of the query buffer, and
+q_in is refused in every cycle in which a Q beat is read.
+
 Hints to fk_btc leave one a cycle from a pending bit per context, set at
 admission or at the end of formation, and carry the context's first own
 block. The first line of each newly accepted DECODE goes out when no context
 hint is pending. fk_btc keeps one such line request and allocates it after a
 translation or map miss and before the context windows' prefetch, unpinned.
+
+A job can wait for admission long enough for that line to be evicted, for
+example with four sequences a tenant and two lines a sequence, which need 64
+lines. The first group of the job would then wait a memory latency in fk_btc,
+and every group behind it with it. The first line of the next job of the
+tenant whose turn it is is therefore requested once more, ahead of the line
+of a newly accepted DECODE, when that tenant's running job has no more blocks
+left to issue than its weight, or no running job at all. A bit per job slot
+makes this happen once for each job.
 
 Fetch
 -----
@@ -766,3 +909,67 @@ even entries (bank 0) for 400 cycles of every pass while the data arrives in
 the same runs. RREADY then falls, and every landed word is compared with the
 memory model. When RREADY is low, metadata and verify reads on lane 0 wait as
 well, which the readers of the array never cause.
+
+Write port
+----------
+
+fk_kvdma drives the HBM write port for five sources. Each source holds its
+next request and the beat it offers, and ``fk_kvdma_mover`` grants one burst
+at a time, round robin from the source after the one last granted. The AXI ID
+of a burst is the source number times eight plus an index of the source's
+own, and a B response is returned to the source that its ID names. The mover
+registers the AW, passes the W beats through a two-entry queue, and grants
+again once the AW has been accepted and the last beat has entered the queue.
+
+================= ====== ======= ================================ ================
+source            number index   bursts                           answered by
+================= ====== ======= ================================ ================
+append            0      context one beat for each chunk (large    ``wr_done``
+                                 build) or one 4-beat burst
+                                 (small build), then the scale
+                                 beat if the token carries scales
+FILL              1      context 16-beat bursts of the packet,    ``wr_done``
+                                 and its scale beat
+header            2      0       one beat with byte strobes       ``hdr_wr_rsp``
+block-table line  3      0       one beat with byte strobes       ``line_wr_rsp``
+copy              4      0       16-beat bursts of the page, then ``copy_done``
+                                 the 2-beat header
+================= ====== ======= ================================ ================
+
+================ ==============================================================
+module           contents
+================ ==============================================================
+fk_kvdma_wr      the sources and the mover, ``wr_done`` and the write-error
+                 pulse
+fk_kvdma_mover   round robin over the request table, AW register, W queue,
+                 routing of B responses
+fk_kvdma_append  two append contexts
+fk_kvdma_fill    four FILL contexts
+fk_kvdma_meta    one single-beat metadata writer with its tag queue, built
+                 once for headers and once for block-table lines
+fk_kvdma_copy    page copies through a one-burst buffer
+================ ==============================================================
+
+An append context forms the page-head block and adds the K/V and header bases
+in four cycles, then reads the token's four beats from the job slot over
+``qbuf_rd``, one context at a time and in order. In the large build chunk c
+is written to sub-block c at the token's place, and in the small build the
+four chunks are one burst. A token that carries scales also writes the K and
+V scale of its head into beat 1 of the header, with a strobe on bytes 4h to
+4h+3. The context reports ``wr_done`` once every one of its writes has its B
+response, with the error flag set if any response was an error.
+
+A FILL beat that is a scale beat, or the first beat of a page-head block,
+opens one of four FILL contexts, and the beats are passed through a burst at a
+time. The context reports ``wr_done`` when the last burst of its block has
+been issued and every burst has its B response.
+
+A header or block-table write waits in a register until its beat is taken,
+and its tag waits in a four-entry queue for the B response. Responses of one
+source come back in order, because each of these sources has a single ID.
+
+The mover asserts that a request and its fields are held until granted, that
+at most one source is granted and one owns the burst, that a beat is taken
+only from the owner while it offers one, and that the owner holds its beat
+until it is taken. Every B response with an error also raises the write-error
+pulse that fk_csr counts.

@@ -75,13 +75,13 @@ module fk_cmdq
   localparam int unsigned IdxW = 12;
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
-  localparam int unsigned UsedW = IdxW + 1;
   localparam int unsigned BaseW = HostAddrW - 6;
   localparam int unsigned NumIds = 2 ** CmdIdW;
   localparam int unsigned OutstandingW = 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
 
   typedef logic [IdxW-1:0] idx_t;
-  typedef logic [UsedW-1:0] used_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [SeqIdxW-1:0] seq_idx_t;
 
@@ -113,21 +113,16 @@ module fk_cmdq
     tenant_idx_t tenant;
   } b_meta_t;
 
-  function automatic idx_t ring_mask(logic [3:0] size_log2);
-    return ~(idx_t'('1) << size_log2);
-  endfunction
-
   // ring registers and counters
   logic [NumTenants-1:0][BaseW-1:0] sq_base_q;
   logic [NumTenants-1:0][BaseW-1:0] cq_base_q;
-  logic [NumTenants-1:0][3:0] size_q;
-  idx_t [NumTenants-1:0] sq_tail_q;
-  idx_t [NumTenants-1:0] sq_head_q;
   idx_t [NumTenants-1:0] cq_alloc_q;
   logic [NumTenants-1:0] phase_q;
   logic [NumTenants-1:0] fault_q;
-  used_t [NumTenants-1:0] used_q;
-  logic [NumTenants-1:0] fetching_q;
+  logic [NumTenants-1:0] can_fetch;
+  idx_t [NumTenants-1:0] fetch_index;
+  logic [NumTenants-1:0][QueueW-1:0] land_slot;
+  logic [NumTenants-1:0][QueueW-1:0] start_slot;
   logic [NumTenants-1:0] pending_q;
   logic [NumTenants-1:0] blocked_q;
   logic [NumTenants-1:0] hold_q;
@@ -137,6 +132,7 @@ module fk_cmdq
   tenant_idx_t fetch_tenant;
   logic land_ok;
   logic land_fault;
+  logic land_drop;
   tenant_idx_t land_tenant;
   logic cpl_hold;
   logic replay_push;
@@ -165,6 +161,7 @@ module fk_cmdq
       .fetch_tenant_i (fetch_tenant),
       .land_ok_i      (land_ok),
       .land_fault_i   (land_fault),
+      .land_drop_i    (land_drop),
       .land_tenant_i  (land_tenant),
       .disp_done_i    (disp_done),
       .disp_tenant_i  (disp_tenant_q),
@@ -178,43 +175,35 @@ module fk_cmdq
       .b_tenant_i     (b_tenant),
       .sq_base_o      (sq_base_q),
       .cq_base_o      (cq_base_q),
-      .size_o         (size_q),
-      .sq_tail_o      (sq_tail_q),
-      .sq_head_o      (sq_head_q),
       .cq_alloc_o     (cq_alloc_q),
       .phase_o        (phase_q),
       .fault_o        (fault_q),
-      .used_o         (used_q),
-      .fetching_o     (fetching_q),
+      .can_fetch_o    (can_fetch),
+      .fetch_index_o  (fetch_index),
+      .land_slot_o    (land_slot),
+      .start_slot_o   (start_slot),
       .pending_o      (pending_q),
       .hold_o         (hold_q),
       .held_o         (held_q)
   );
 
-  // descriptor fetch, round robin over tenants
+  // descriptor reads, up to four a tenant ahead of their start, round robin over tenants
   logic [NumTenants-1:0] fetch_ok;
+  logic fetch_any;
   tenant_idx_t fetch_last_q;
 
-  for (genvar t = 0; t < NumTenants; t++) begin : g_fetch_ok
-    assign fetch_ok[t] = enable_i && !fault_q[t] && !held_q[t] && !fetching_q[t] &&
-        (sq_head_q[t] != sq_tail_q[t]) && (used_q[t] < used_t'(ring_mask(
-        size_q[t]
-    )));
-  end
+  assign fetch_ok = can_fetch & ~held_q & {NumTenants{enable_i}};
 
-  always_comb begin
-    tenant_idx_t candidate;
-    logic found;
-    fetch_tenant = '0;
-    found = 1'b0;
-    for (int i = 1; i <= NumTenants; i++) begin
-      candidate = fetch_last_q + tenant_idx_t'(i);
-      if (fetch_ok[candidate] && !found) begin
-        fetch_tenant = candidate;
-        found = 1'b1;
-      end
-    end
-  end
+  fk_rr_pick #(
+      .Width(NumTenants)
+  ) u_fetch_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(fetch_ok),
+      .last_i   (fetch_last_q),
+      .valid_o  (fetch_any),
+      .pick_o   (fetch_tenant)
+  );
 
   // host reads: descriptors and token blocks
   logic desc_ready;
@@ -227,7 +216,7 @@ module fk_cmdq
   cmd_desc_t land_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fetch_issue = (|fetch_ok) && desc_ready;
+  assign fetch_issue = fetch_any && desc_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,7 +248,7 @@ module fk_cmdq
       .desc_ready_o (desc_ready),
       .desc_issue_i (fetch_issue),
       .desc_tenant_i(fetch_tenant),
-      .desc_index_i (sq_head_q[fetch_tenant]),
+      .desc_index_i (fetch_index[fetch_tenant]),
       .desc_base_i  ({sq_base_q[fetch_tenant], 6'b0}),
       .tok_fetch_valid_i,
       .tok_fetch_ready_o,
@@ -275,8 +264,10 @@ module fk_cmdq
       .tok_error_o  (tok_error)
   );
 
-  assign land_ok = land_valid && !land_error;
-  assign land_fault = land_valid && land_error;
+  // reads that land after a fault of their ring are dropped, as never fetched
+  assign land_ok = land_valid && !land_error && !fault_q[land_tenant];
+  assign land_fault = land_valid && land_error && !fault_q[land_tenant];
+  assign land_drop = land_valid && fault_q[land_tenant];
 
   // landed descriptors wait here for their start
   pending_t land_pending;
@@ -299,40 +290,57 @@ module fk_cmdq
 
   fk_ram_1r1w #(
       .Width($bits(pending_t)),
-      .Depth(NumTenants)
+      .Depth(NumTenants * QueueDepth)
   ) u_pending (
       .clk_i,
       .we_i   (land_ok),
-      .waddr_i(land_tenant),
+      .waddr_i({land_tenant, land_slot[land_tenant]}),
       .wdata_i(land_pending),
       .re_i   (disp_read),
-      .raddr_i(disp_pick),
+      .raddr_i({disp_pick, start_slot[disp_pick]}),
       .rdata_o(disp_pending)
   );
 
-  // start: one tenant at a time, checked the cycle after its descriptor is read
+  // start: read, check, then hand on; a tenant is in at most one stage, so its next entry is
+  // read only once its start slot has moved
   logic [NumTenants-1:0] disp_ok;
+  logic [NumTenants-1:0] in_pipe;
   tenant_idx_t disp_last_q;
-  logic disp_busy_q;
-  logic disp_eval_q;
+  logic eval_valid_q;
+  tenant_idx_t eval_tenant_q;
+  logic check_q;
+  pending_t check_data_q;
+  logic check_free;
+  logic disp_blocked;
   logic [NumIds-1:0] id_free_q;
   cmd_id_t free_id;
   logic [NumSeqs-1:0] seq_busy_q;
-
-  assign disp_ok = pending_q & ~blocked_q;
+  logic disp_any;
 
   always_comb begin
-    tenant_idx_t candidate;
-    logic found;
-    disp_pick = '0;
-    found = 1'b0;
-    for (int i = 1; i <= NumTenants; i++) begin
-      candidate = disp_last_q + tenant_idx_t'(i);
-      if (disp_ok[candidate] && !found) begin
-        disp_pick = candidate;
-        found = 1'b1;
-      end
+    in_pipe = '0;
+    if (eval_valid_q) begin
+      in_pipe[eval_tenant_q] = 1'b1;
     end
+    if (check_q) begin
+      in_pipe[disp_tenant_q] = 1'b1;
+    end
+  end
+
+  assign disp_ok = pending_q & ~blocked_q & ~in_pipe;
+
+  fk_rr_pick #(
+      .Width(NumTenants)
+  ) u_disp_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(disp_ok),
+      .last_i   (disp_last_q),
+      .valid_o  (disp_any),
+      .pick_o   (disp_pick)
+  );
+
+  always_comb begin
     free_id = '0;
     for (int i = NumIds - 1; i >= 0; i--) begin
       if (id_free_q[i]) begin
@@ -341,14 +349,19 @@ module fk_cmdq
     end
   end
 
-  assign disp_read = (|disp_ok) && !disp_busy_q;
+  // the read data stays until the next read, so a read waits while the checked entry cannot move
+  logic eval_move;
+
+  assign check_free = !check_q || disp_done || disp_blocked;
+  assign eval_move  = eval_valid_q && check_free;
+  assign disp_read  = disp_any && (!eval_valid_q || check_free);
 
   // checks made here, ahead of fk_pgm's, registered before the decision
   logic fork_op;
   logic known_op;
   logic seq_in_range;
   logic seq_wait;
-  logic check_q;
+  logic sent_seq_match;
   logic fork_q;
   logic local_q;
   logic wait_q;
@@ -356,22 +369,30 @@ module fk_cmdq
   logic cmd_free;
   logic cpl_push_free;
   logic cpl_recent_q;
-  logic disp_blocked;
+  logic cmd_send;
 
   assign known_op = (disp_pending.opcode >= OP_OPEN) && (disp_pending.opcode <= OP_UNPIN);
   assign fork_op = disp_pending.opcode == OP_FORK;
   assign seq_in_range = (disp_pending.seq < 16'(NumSeqs)) &&
       (!fork_op || (disp_pending.seq_dst < 16'(NumSeqs)));
+
+  // the command handed on in this cycle marks its sequences busy only from the next one
+  assign sent_seq_match = cmd_send && (
+      (disp_pending.seq == check_data_q.seq) ||
+      (fork_q && (disp_pending.seq == check_data_q.seq_dst)) ||
+      (fork_op && (disp_pending.seq_dst == check_data_q.seq)) ||
+      (fork_op && fork_q && (disp_pending.seq_dst == check_data_q.seq_dst)));
   assign seq_wait = seq_busy_q[seq_idx_t'(disp_pending.seq)] ||
-      (fork_op && seq_busy_q[seq_idx_t'(disp_pending.seq_dst)]);
+      (fork_op && seq_busy_q[seq_idx_t'(disp_pending.seq_dst)]) || sent_seq_match;
 
   always_ff @(posedge clk_i) begin
-    if (disp_eval_q && !check_q) begin
+    if (eval_move) begin
+      check_data_q <= disp_pending;
       fork_q <= fork_op;
-      local_q <= !known_op || teardown_mask_i[disp_tenant_q] || !seq_in_range;
+      local_q <= !known_op || teardown_mask_i[eval_tenant_q] || !seq_in_range;
       wait_q <= seq_wait;
       local_status_q <= !known_op ? ST_BAD_OPCODE :
-          (teardown_mask_i[disp_tenant_q] ? ST_TORN_DOWN : ST_BAD_SEQ);
+          (teardown_mask_i[eval_tenant_q] ? ST_TORN_DOWN : ST_BAD_SEQ);
     end
   end
 
@@ -384,23 +405,22 @@ module fk_cmdq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_last_q <= '0;
-      disp_busy_q <= 1'b0;
-      disp_eval_q <= 1'b0;
+      eval_valid_q <= 1'b0;
+      eval_tenant_q <= '0;
       disp_tenant_q <= '0;
       blocked_q <= '0;
       check_q <= 1'b0;
       cpl_recent_q <= 1'b0;
     end else begin
       if (disp_read) begin
-        disp_busy_q   <= 1'b1;
         disp_last_q   <= disp_pick;
-        disp_tenant_q <= disp_pick;
+        eval_tenant_q <= disp_pick;
       end
-      disp_eval_q <= disp_read;
-      check_q <= disp_eval_q || (check_q && !disp_done && !disp_blocked);
-      if (disp_done || disp_blocked) begin
-        disp_busy_q <= 1'b0;
+      eval_valid_q <= disp_read || (eval_valid_q && !eval_move);
+      if (eval_move) begin
+        disp_tenant_q <= eval_tenant_q;
       end
+      check_q <= eval_move || (check_q && !disp_done && !disp_blocked);
       // a blocked tenant retries after any completion from fk_pgm, also one that came while the
       // check was registered counts too, or the retry could wait for a completion never sent
       cpl_recent_q <= cpl_valid_i;
@@ -415,7 +435,6 @@ module fk_cmdq
   // commands to fk_pgm
   logic cmd_valid_q;
   cmd_req_t cmd_q;
-  logic cmd_send;
 
   assign cmd_send = disp_done && !local_q;
 
@@ -432,13 +451,13 @@ module fk_cmdq
   always_ff @(posedge clk_i) begin
     if (cmd_send) begin
       cmd_q.id <= free_id;
-      cmd_q.opcode <= opcode_e'(disp_pending.opcode);
-      cmd_q.speculative <= disp_pending.flags[CmdFlagSpeculative];
+      cmd_q.opcode <= opcode_e'(check_data_q.opcode);
+      cmd_q.speculative <= check_data_q.flags[CmdFlagSpeculative];
       cmd_q.tenant <= tenant_t'(disp_tenant_q);
-      cmd_q.seq <= SeqW'(disp_pending.seq);
-      cmd_q.seq_dst <= SeqW'(disp_pending.seq_dst);
-      cmd_q.count <= disp_pending.count;
-      cmd_q.address <= disp_pending.address;
+      cmd_q.seq <= SeqW'(check_data_q.seq);
+      cmd_q.seq_dst <= SeqW'(check_data_q.seq_dst);
+      cmd_q.count <= check_data_q.count;
+      cmd_q.address <= check_data_q.address;
     end
   end
 
@@ -471,9 +490,9 @@ module fk_cmdq
         end
       end
       if (cmd_send) begin
-        seq_busy_q[seq_idx_t'(disp_pending.seq)] <= 1'b1;
+        seq_busy_q[seq_idx_t'(check_data_q.seq)] <= 1'b1;
         if (fork_q) begin
-          seq_busy_q[seq_idx_t'(disp_pending.seq_dst)] <= 1'b1;
+          seq_busy_q[seq_idx_t'(check_data_q.seq_dst)] <= 1'b1;
         end
       end
     end
@@ -482,8 +501,8 @@ module fk_cmdq
   always_ff @(posedge clk_i) begin
     if (disp_done) begin
       id_tenant_q[free_id] <= disp_tenant_q;
-      id_seq_q[free_id] <= seq_idx_t'(disp_pending.seq);
-      id_seq_dst_q[free_id] <= seq_idx_t'(disp_pending.seq_dst);
+      id_seq_q[free_id] <= seq_idx_t'(check_data_q.seq);
+      id_seq_dst_q[free_id] <= seq_idx_t'(check_data_q.seq_dst);
       id_fork_q[free_id] <= fork_q;
     end
   end
@@ -499,7 +518,7 @@ module fk_cmdq
       .clk_i,
       .we_i   (disp_done),
       .waddr_i(free_id),
-      .wdata_i({disp_pending.ring_index, disp_pending.user_tag}),
+      .wdata_i({check_data_q.ring_index, check_data_q.user_tag}),
       .re_i   (tag_read),
       .raddr_i(tag_raddr),
       .rdata_o(cpl_tag)
@@ -709,6 +728,9 @@ module fk_cmdq
   end
 
   `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
+  `FK_ASSERT(one_stage_a_tenant, eval_valid_q && check_q |-> eval_tenant_q != disp_tenant_q)
+  `FK_ASSERT(sent_sequence_free, cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] &&
+             !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
   `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
   `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
   `FK_ASSERT(held_id_in_use, held_id_q == (held_id_q & ~id_free_q))

@@ -4,6 +4,7 @@ rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 rtl/fk_fifo.sv
+rtl/fk_rr_pick.sv
 rtl/fk_csr.sv
 rtl/fk_cmdq_rd.sv
 rtl/fk_cmdq_ring.sv
@@ -20,6 +21,7 @@ rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
 rtl/fk_rtree_pkg.sv
+rtl/fk_rtree_crc_pkg.sv
 rtl/fk_rtree_crc.sv
 rtl/fk_rtree_table.sv
 rtl/fk_rtree_hdr.sv
@@ -28,15 +30,19 @@ rtl/fk_rtree_mem.sv
 rtl/fk_rtree_ctx.sv
 rtl/fk_rtree.sv
 rtl/fk_sched_pkg.sv
+rtl/fk_sched_inbuf.sv
 rtl/fk_sched_ingress.sv
 rtl/fk_sched_qbuf.sv
 rtl/fk_sched_wdrr.sv
 rtl/fk_sched_batch.sv
 rtl/fk_sched_slots.sv
 rtl/fk_sched_hint.sv
+rtl/fk_sched_ctx.sv
+rtl/fk_sched_result.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
 rtl/fk_kvdma_add.sv
+rtl/fk_kvdma_first.sv
 rtl/fk_kvdma_block.sv
 rtl/fk_kvdma_outq.sv
 rtl/fk_kvdma_wq.sv
@@ -46,6 +52,9 @@ rtl/fk_kvdma_fill.sv
 rtl/fk_kvdma_lane.sv
 rtl/fk_kvdma_issue.sv
 rtl/fk_kvdma_handoff.sv
+rtl/fk_kvdma_mover.sv
+rtl/fk_kvdma_append.sv
+rtl/fk_kvdma_meta.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 rtl/fk_qk_add.sv

@@ -45,6 +45,10 @@ module fk_tb_host
   longint unsigned wr_err_lo;
   longint unsigned wr_err_hi;
   int unsigned wr_err_count;
+  // reads inside a window wait until the testbench sets their due cycle
+  localparam longint unsigned HeldDue = 64'hffff_ffff_ffff_ffff;
+  longint unsigned hold_lo;
+  longint unsigned hold_hi;
   longint unsigned cycle;
   longint unsigned read_bursts;
   longint unsigned write_bursts;
@@ -64,22 +68,26 @@ module fk_tb_host
   end
 
   function automatic host_beat_t peek(longint unsigned addr);
+    /*verilator no_inline_task*/
     longint unsigned key = addr >> 4;
     if (mem.exists(key)) return mem[key];
     return '0;
   endfunction
 
   function automatic void poke(longint unsigned addr, host_beat_t data);
+    /*verilator no_inline_task*/
     mem[addr>>4] = data;
   endfunction
 
   function automatic void write_desc(longint unsigned addr, cmd_desc_t desc);
+    /*verilator no_inline_task*/
     for (int i = 0; i < 4; i++) begin
       poke(addr + 16 * i, desc[128*i+:128]);
     end
   endfunction
 
   function automatic void write_word(longint unsigned addr, bit [31:0] value);
+    /*verilator no_inline_task*/
     host_beat_t line = peek(addr);
     line[32*((addr>>2)&3)+:32] = value;
     poke(addr, line);
@@ -110,6 +118,11 @@ module fk_tb_host
     wr_err_count = count;
   endfunction
 
+  function automatic void hold_reads(longint unsigned lo, longint unsigned hi);
+    hold_lo = lo;
+    hold_hi = hi;
+  endfunction
+
   function automatic bit chance(int unsigned percent);
     return percent >= 100 || $urandom_range(0, 99) < percent;
   endfunction
@@ -137,7 +150,9 @@ module fk_tb_host
           resp = AxiSlverr;
           rd_err_count--;
         end
-        rd_sched.push(int'(arid_i), addr, int'(arlen_i), cycle + $urandom_range(min_latency, max_latency), resp);
+        rd_sched.push(int'(arid_i), addr, int'(arlen_i),
+                      (addr >= hold_lo && addr < hold_hi) ? HeldDue : cycle + $urandom_range(min_latency, max_latency),
+                      resp);
         read_bursts++;
       end
       arready_o <= chance(ready_percent);
