@@ -965,8 +965,11 @@ time. The context reports ``wr_done`` when the last burst of its block has
 been issued and every burst has its B response.
 
 A header or block-table write waits in a register until its beat is taken,
-and its tag waits in a four-entry queue for the B response. Responses of one
-source come back in order, because each of these sources has a single ID.
+and its tag waits in a 16-entry queue for the B response, so up to 16 writes
+of each kind are outstanding. Four were too few for the block-table writes of
+16 long lookups at the shortest step period, which then left one write about
+every 11 cycles. Responses of one source come back in order, because each of
+these sources has a single ID.
 
 The mover asserts that a request and its fields are held until granted, that
 at most one source is granted and one owns the burst, that a beat is taken

@@ -75,7 +75,7 @@ module fk_kvdma_wr
 );
 
   localparam int unsigned NumSources = 5;
-  localparam int unsigned MdTagDepth = 4;
+  localparam int unsigned MdTagDepth = 16;
 
   // request table, write beats and responses, one row a source
   logic [NumSources-1:0] req_valid;
