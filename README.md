@@ -77,10 +77,18 @@ make lint test elab
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner |
 | `make synth` | synthesis of the whole large build (outside CI) |
 | `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, per unit (outside CI) |
-| `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench; `make vl-test-top-NAME-BUILD` runs one test on it |
+| `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
+| `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
+
+The Verilator builds of the testbenches keep the top-level testbench's
+register, command and memory-model tasks out of line, so each is compiled once
+rather than in every test that calls it, and count no coverage on testbench
+files (`dv/tb/fk_tb.vlt`). Code that runs once and files holding a test
+coroutine of more than 2,000 lines are compiled at -O0, the rest of the model
+at -O1. `VL_JOBS` sets the number of compile jobs (4 by default).
 
 ## Measured results
 
