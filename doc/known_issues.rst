@@ -27,10 +27,25 @@ Features and checks not yet in place
   not tried. The proof and its bench use a model of the banked RAM wrapper
   that never parks a write, because the wrapper does not build with fewer
   than two rows a bank, so the parked-write hold is not exercised there.
-* The top-level testbench builds in Verilator and gives the same result as
-  the simulator on smoke, decode and ring in both builds, but the ten-minute
-  build target was not shown. On a machine with a load average of 35 to 55
-  the small build took 25 to 38 minutes and the large build 42 minutes.
+* The top-level testbench gives the simulator's result in Verilator on every
+  top-level test (``make vl-test-top-all BUILD=large`` and ``BUILD=small``).
+  Of the 46 tests of the large build 42 pass in both, and shared1024,
+  batchfair, nodestep and batchperf fail in both, as listed in
+  ``dv/known_failures.txt``. Of the 43 tests of the small build 41 pass in
+  both, and nodestep and batchperf fail in both.
+* The ten-minute target of the top-level testbench's Verilator build was
+  measured only on a shared machine. There ``make vl-top-small`` took 9.4
+  minutes with three compile jobs at a load average of 45 to 62, and
+  ``make vl-top-large`` 12.3 minutes with two jobs at 33 to 50. The builds
+  used 7.1 and 8.1 minutes of CPU time, of which Verilator itself took 47 and
+  54 seconds and the largest file (the test coroutines, compiled at -O0)
+  36 and 43 seconds. A build on an idle machine was not run.
+* The random top-level tests took five to nine times the wall-clock time in
+  Verilator that they took in the simulator in the small build, and
+  ``vl-test-top-random3-small`` took 1,339 seconds at a load average of about
+  40, against the limit of 1,800 seconds a run in ``make vl-test-top-all``.
+  Other long tests (midreset, exhaustfull) took five to seven times as long.
+  Where the time goes was not looked into.
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
