@@ -1,12 +1,9 @@
 #!/usr/bin/env python3
 """Run top-level tests in Verilator and in the simulator and compare their pass or fail.
 
-Each test runs through its own make targets, vl-test-top-NAME-BUILD on the Verilator build and
-test-top-NAME-BUILD on the simulator, so both take the seed and arguments that make gives them.
-A Verilator run passes when it exits 0 and prints the testbench's pass line. A run that times
-out or does not start counts as a failure. The table goes to stdout and to --table. The script
-exits 1 when a result differs between the two and the difference is not listed in --known, or
-when a listed difference no longer occurs.
+A Verilator run passes when it exits 0 and prints the testbench's pass line; a time-out is a
+failure. The exit status is 1 when a result differs and the difference is not listed in --known,
+or when a listed difference no longer occurs.
 """
 
 import argparse
