@@ -33,13 +33,14 @@ Features and checks not yet in place
   batchfair, nodestep and batchperf fail in both, as listed in
   ``dv/known_failures.txt``. Of the 43 tests of the small build 41 pass in
   both, and nodestep and batchperf fail in both.
-* The ten-minute target of the top-level testbench's Verilator build was
-  measured only on a shared machine. There ``make vl-top-small`` took 9.4
-  minutes with three compile jobs at a load average of 45 to 62, and
-  ``make vl-top-large`` 12.3 minutes with two jobs at 33 to 50. The builds
-  used 7.1 and 8.1 minutes of CPU time, of which Verilator itself took 47 and
-  54 seconds and the largest file (the test coroutines, compiled at -O0)
-  36 and 43 seconds. A build on an idle machine was not run.
+* The Verilator build of the top-level testbench was timed only on a shared
+  machine, never an idle one. With four compile jobs ``make vl-top-small``
+  took 2.2 minutes at a load average of 5 to 18 and ``make vl-top-large``
+  6.5 minutes while the load average rose from 5 to 61. With fewer jobs at a
+  higher load the small build took 9.4 minutes (three jobs, 45 to 62) and
+  the large build 12.3 minutes (two jobs, 33 to 50). A build takes 7 to 10
+  minutes of CPU time, of which Verilator itself takes under a minute and the
+  largest file (the test coroutines, compiled at -O0) about 40 seconds.
 * The random top-level tests took five to nine times the wall-clock time in
   Verilator that they took in the simulator in the small build, and
   ``vl-test-top-random3-small`` took 1,339 seconds at a load average of about
