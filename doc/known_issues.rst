@@ -35,7 +35,7 @@ Features and checks not yet in place
   both, and nodestep and batchperf fail in both.
 * The Verilator build of the top-level testbench was timed only on a shared
   machine, never an idle one. With four compile jobs ``make vl-top-small``
-  took 2.2 minutes at a load average of 5 to 18 and ``make vl-top-large``
+  took 2.2 minutes at a load average of 8 to 18 and ``make vl-top-large``
   6.5 minutes while the load average rose from 5 to 61. With fewer jobs at a
   higher load the small build took 9.4 minutes (three jobs, 45 to 62) and
   the large build 12.3 minutes (two jobs, 33 to 50). A build takes 7 to 10
