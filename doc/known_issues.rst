@@ -61,11 +61,28 @@ Features and checks not yet in place
   not tried. The proof and its bench use a model of the banked RAM wrapper
   that never parks a write, because the wrapper does not build with fewer
   than two rows a bank, so the parked-write hold is not exercised there.
-* The top-level testbench builds in Verilator and gives the same result as
-  the simulator on smoke, decode and ring in both builds, but the ten-minute
-  build target was not shown. In the coverage run of commit 06fc4dd, with two
-  compile jobs each on a machine with a load average of 25 to 40, the small
-  build took 13 minutes and the large build 17 minutes.
+* The top-level testbench gave the simulator's result in Verilator on every
+  top-level test of both builds (``make vl-test-top-all BUILD=large`` and
+  ``BUILD=small``), but on a tree from before the merges of the scheduler's
+  owed credit, the command path's reads ahead, the post queue of lookup
+  writes, the Q load and the new edge tests. Of the 46 tests of the large
+  build 42 passed in both, and shared1024, batchfair, nodestep and batchperf
+  failed in both, which was then their state in the simulator too. The tests
+  have not been run in Verilator on the merged tree.
+* The Verilator build of the top-level testbench was timed only on a shared
+  machine, never an idle one. With four compile jobs ``make vl-top-small``
+  took 2.2 minutes at a load average of 8 to 18 and ``make vl-top-large``
+  6.5 minutes while the load average rose from 5 to 61. With fewer jobs at a
+  higher load the small build took 9.4 minutes (three jobs, 45 to 62) and
+  the large build 12.3 minutes (two jobs, 33 to 50). A build takes 7 to 10
+  minutes of CPU time, of which Verilator itself takes under a minute and the
+  largest file (the test coroutines, compiled at -O0) about 40 seconds.
+* The random top-level tests took five to nine times the wall-clock time in
+  Verilator that they took in the simulator in the small build, and
+  ``vl-test-top-random3-small`` took 1,339 seconds at a load average of about
+  40, against the limit of 1,800 seconds a run in ``make vl-test-top-all``.
+  Other long tests (midreset, exhaustfull) took five to seven times as long.
+  Where the time goes was not looked into.
 * The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
   across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
   have no planted fault.
