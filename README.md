@@ -122,18 +122,19 @@ it. Targets are those of the requirements.
 | result | large | small | target | measured by |
 |---|---|---|---|---|
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.984 | at least 0.90 | `make test-top-perf-large`, `-small` |
-| the same with eight contexts from two tenants | 0.983 | 0.983 | at least 0.90 | `make test-top-perfmix-large`, `-small` |
+| the same with eight contexts from two tenants | 0.984 | 0.984 | at least 0.90 | `make test-top-perfmix-large`, `-small` |
 | the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
-| the same with batches of four on a shared prefix | 0.820 | 0.790 | at least 0.90 (missed) | `make test-top-batchperf-large`, `-small` |
-| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.9% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
-| the same with four sequences a tenant on a shared prefix | 16.5% | 1.7% | within 3% (missed in the large build) | `make test-top-batchfair-large`, `-small` |
+| the same with batches of four on a 256-token prefix of 1,024-token contexts, where the array runs a shared page once a member (bound 0.8125 with batches of four) | 0.814 | 0.789 | at least 0.90 (missed) | `make test-top-batchperf-large`, `-small` |
+| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.2% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
+| the same with four sequences a tenant on a shared prefix | 2.2% | 1.4% | within 3% | `make test-top-batchfair-large`, `-small` |
 | page-head fetches of a batch compared with the model's count, 324 blocks | 0 differ | 0 differ | one fetch a batch | `make test-top-batch-large`, `-small` |
-| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.270 | 0.270 | at most 1 | `make test-array` |
+| worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
-| read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.762 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
+| read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 48 / 10 | 50 and 50 / 48 and 48 | 50 and 50 / 48 and 48 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 48), hits equal to misses | `make test-rtree` |
-| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 602 and 602 | 608 and 608 | identical | `make test-rtree` |
+| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 608 and 608 | 608 and 608 | identical | `make test-rtree` |
 | the same at the block's ports, nine lookups beside decode traffic | identical, all 56 verify reads at the same cycles | identical, all 56 verify reads at the same cycles | identical | `make test-top-treeiso-large`, `-small` |
+| 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 48 | 16, none late / 16, two late | 16, none late / 16, two late | one node a period while the host port meets every token-block deadline (the specification's condition, nine lookups at P = 48: none late) | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 
 `make test` registers 102 targets. The tests that fail are listed, with their
