@@ -139,11 +139,6 @@ Targets
   not all take their first node step within one period at P = 48, because
   fk_pgm starts one command every five cycles and 16 descriptors with their
   block-0 token blocks need 96 host beats.
-* ``make test-top-shared1024-large``: with 16 lookups of 240 blocks each in
-  flight, fk_pgm's step-map queue still overflows (``step_map_no_overflow``),
-  lookups that must hit all their blocks stop hitting between blocks 191 and
-  239, and a later lookup never completes. The queue's bound assumes that
-  every posted block-table write is acknowledged within P - 16 cycles.
 * With eight contexts of 64-token jobs the large build reaches 0.941 of the
   read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
   the small build). The query buffer's single RAM port limits it: parser
