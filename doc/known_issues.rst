@@ -178,7 +178,17 @@ Weaknesses
   to eight cycles a block), a COMMIT holds at most two entries and is not
   pipelined, and each copy-on-write waits for its copy. A block-table access
   that keeps failing holds its command and every command behind it, as the
-  specification states.
+  specification states. A PREFIX that waits for a lookup slot or for room in
+  the post queue of lookup block-table writes also holds every command behind
+  it, and PREFIX commands start one every five cycles.
+* A lookup starts only while the blocks that lookups in flight may still map,
+  the queued block-table writes and its own blocks come to at most 4,096
+  places of the post queue, so 16 lookups of more than 256 blocks are not all
+  in flight at once.
+* The hash taps of the charge table were chosen and checked with a model of
+  the table that is not part of the repository. Over shared-prefix, strided
+  and random charge pairs up to a third of the pool it gave no failed
+  acquire, against about 48,000 for the previous hash.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
@@ -228,7 +238,6 @@ Weaknesses
   guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
   lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
   the write port, because the write sources have no interface struct.
-* The fk_pgm unit bench stops in Verilator on ``unique case ($urandom % 4)``.
 
 Tests
 -----
