@@ -137,12 +137,12 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 48 | 16, none late / 16, two late | 16, none late / 16, two late | one node a period while the host port meets every token-block deadline (the specification's condition, nine lookups at P = 48: none late) | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 
-`make test` registers 102 targets. The tests that fail are listed, with their
-reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`, among them the
-two missed targets above. All 30 rows of the mutant table are run by
-`make mutants`. In its last run 28 rows were killed and the two waived rows
-survived. Place and
-route and the equivalence check have not yet given a result.
+`make test` registers 116 targets. The tests that fail are listed, with their
+reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
+two batched-performance tests of the missed target above. All 30 rows of the
+mutant table are run by `make mutants`. In its last run 28 rows were killed
+and the two waived rows survived. Place and route and the equivalence check
+have not yet given a result.
 
 ### Coverage
 
