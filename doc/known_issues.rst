@@ -31,8 +31,9 @@ Features and checks not yet in place
 * The test plan's cover points (doc/test_plan.rst) are cover properties of
   the top-level testbench, printed at the end of every top-level run. The
   coverage targets count line and branch figures only and do not collect the
-  cover points, so a cover point that no test reaches is found only by
-  reading the runs' output.
+  cover points. ``dv/top/cover_table.py`` sums them over the logs of
+  ``make test``, and every one was hit at commit 709b8ae, but no CI step
+  fails when one is not.
 * Verilator reports several matches for the ``unique case ($urandom % 4)`` in
   fk_pgm's testbench, because it evaluates the selector again for the
   uniqueness check. The coverage runs of that testbench therefore run with

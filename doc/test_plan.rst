@@ -385,146 +385,181 @@ memory responses against these cycles.
 Cover points hit
 ----------------
 
-The table lists the runs in which each cover point was hit. It comes from the
-runs of the edge tests (specnull, commithold, verifyedge, hdredge, tokedge,
-tokissue, rstfirst) and of nodestep, each in both builds. The other top-level
-tests were not run for this table, so a cover point that only they reach shows
-as not hit in these runs. The coverage run counts them over every test.
+Every cover point was hit in the runs of ``make test`` at commit 709b8ae,
+which ran the 103 top-level tests of both builds. The table gives the hits of
+each cover point summed over those runs and the number of tests that hit it.
+It is generated from the runs' logs by ``dv/top/cover_table.py``
+(``python3 dv/top/cover_table.py build/logs/test-top-*.log``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 40 30 30
 
    * - cover point
-     - hit in
+     - hits
+     - tests that hit it, of 103
    * - ``decode_ok``
-     - commithold (large and small), rstfirst (large and small), specnull
-       (large and small)
+     - 5,417
+     - 65
    * - ``decode_append``
-     - commithold (large and small), rstfirst (large and small), specnull
-       (large and small)
+     - 3,419
+     - 27
    * - ``decode_append_page_start``
-     - not hit in these runs
+     - 237
+     - 14
    * - ``decode_masked_row``
-     - not hit in these runs
+     - 507
+     - 10
    * - ``decode_single_token``
-     - not hit in these runs
+     - 210
+     - 18
    * - ``four_decodes_one_tenant``
-     - not hit in these runs
+     - 90
+     - 14
    * - ``eight_tenants_active``
-     - not hit in these runs
+     - 69
+     - 4
    * - ``fill_accepted``
-     - nodestep (large and small), verifyedge (large and small)
+     - 1,643
+     - 48
    * - ``header_waits_for_credit``
-     - commithold (large and small), nodestep (large and small), rstfirst
-       (large and small), specnull (large and small), verifyedge (large and
-       small)
+     - 39,829
+     - 83
    * - ``body_stall``
-     - nodestep (large and small), rstfirst (large and small), specnull (large
-       and small), verifyedge (large and small)
+     - 141,683
+     - 75
    * - ``result_backpressure``
-     - rstfirst (large and small)
+     - 60,224
+     - 10
    * - ``result_bad_type``
-     - not hit in these runs
+     - 10
+     - 2
    * - ``result_bad_length``
-     - not hit in these runs
+     - 139
+     - 12
    * - ``result_bad_arg``
-     - not hit in these runs
+     - 22
+     - 6
    * - ``result_torn_down``
-     - not hit in these runs
+     - 26
+     - 3
    * - ``result_bad_seq``
-     - not hit in these runs
+     - 124
+     - 10
    * - ``result_bad_position``
-     - not hit in these runs
+     - 8
+     - 2
    * - ``result_shared_page``
-     - not hit in these runs
+     - 375
+     - 11
    * - ``result_mem_error``
-     - not hit in these runs
+     - 18
+     - 6
    * - ``command_speculative_append``
-     - commithold (large and small), specnull (large and small)
+     - 355
+     - 23
    * - ``command_commit``
-     - commithold (large and small), specnull (large and small)
+     - 365
+     - 21
    * - ``command_fork``
-     - commithold (large and small), specnull (large and small)
+     - 169
+     - 26
    * - ``command_pin``
-     - not hit in these runs
+     - 183
+     - 18
    * - ``command_long_prefix``
-     - not hit in these runs
+     - 74
+     - 3
    * - ``completion_command_refused``
-     - specnull (large and small)
+     - 151
+     - 17
    * - ``completion_ring_full``
-     - not hit in these runs
+     - 5
+     - 2
    * - ``completion_no_space``
-     - not hit in these runs
+     - 14
+     - 3
    * - ``completion_quota``
-     - not hit in these runs
+     - 19
+     - 5
    * - ``completion_aborted``
-     - not hit in these runs
+     - 6
+     - 2
    * - ``completion_mem_error``
-     - not hit in these runs
+     - 10
+     - 6
    * - ``hbm_read_error``
-     - not hit in these runs
+     - 426
+     - 8
    * - ``hbm_write_error``
-     - not hit in these runs
+     - 6
+     - 4
    * - ``host_read_error``
-     - not hit in these runs
+     - 24
+     - 6
    * - ``host_write_error``
-     - not hit in these runs
+     - 4
+     - 4
    * - ``hbm_read_interleaved``
-     - commithold (small), rstfirst (large and small), specnull (large and
-       small)
+     - 770,770
+     - 46
    * - ``hbm_write_backpressure``
-     - not hit in these runs
+     - 13,300
+     - 10
    * - ``hbm_every_lane_beat``
-     - commithold (large and small), hdredge (small), nodestep (small),
-       rstfirst (large and small), specnull (large and small), tokedge (small),
-       tokissue (small), verifyedge (small)
+     - 2,362,678
+     - 77
    * - ``verify_read``
-     - hdredge (large and small), nodestep (large and small), rstfirst (large
-       and small), tokedge (large and small), tokissue (large and small),
-       verifyedge (large and small)
+     - 10,468
+     - 57
    * - ``verify_data_at_limit``
-     - verifyedge (large and small)
+     - 20
+     - 4
    * - ``verify_data_late``
-     - rstfirst (large and small), verifyedge (large and small)
+     - 180
+     - 12
    * - ``sixteen_lookups_in_a_period``
-     - nodestep (large and small)
+     - 136
+     - 3
    * - ``token_reads_four_outstanding``
-     - nodestep (large and small), rstfirst (large and small), verifyedge
-       (large and small)
+     - 4,578
+     - 23
    * - ``same_token_block_twice``
-     - not hit in these runs
+     - 6,188
+     - 12
    * - ``header_token_write``
-     - hdredge (large and small), nodestep (large and small), rstfirst (large
-       and small), tokedge (large and small), tokissue (large and small),
-       verifyedge (large and small)
+     - 4,021
+     - 57
    * - ``page_copy_read``
-     - commithold (large and small), specnull (large and small)
+     - 103
+     - 17
    * - ``pages_free_zero``
-     - not hit in these runs
+     - 2
+     - 1
    * - ``pages_evictable``
-     - hdredge (large and small), nodestep (large and small), rstfirst (large
-       and small), tokedge (large and small), tokissue (large and small),
-       verifyedge (large and small)
+     - 2,004
+     - 33
    * - ``pages_pinned``
-     - not hit in these runs
+     - 60
+     - 12
    * - ``domain_shared``
-     - not hit in these runs
+     - 124
+     - 18
    * - ``tenant_irq``
-     - commithold (large and small), hdredge (large and small), nodestep (large
-       and small), rstfirst (large and small), specnull (large and small),
-       tokedge (large and small), tokissue (large and small), verifyedge (large
-       and small)
+     - 128,750
+     - 100
    * - ``error_irq``
-     - not hit in these runs
+     - 16
+     - 4
    * - ``apb_error``
-     - not hit in these runs
+     - 21
+     - 3
    * - ``teardown_started``
-     - not hit in these runs
+     - 5
+     - 5
    * - ``reset_in_traffic``
-     - rstfirst (large and small)
+     - 10
+     - 6
    * - ``access_first_cycle_after_reset``
-     - commithold (large and small), hdredge (large and small), nodestep (large
-       and small), rstfirst (large and small), specnull (large and small),
-       tokedge (large and small), tokissue (large and small), verifyedge (large
-       and small)
+     - 119
+     - 103
