@@ -617,6 +617,10 @@ module tb;
           join_none
         end
         do_step(request_step, answer);
+        if ($test$plusargs("verbose")) begin
+          $display("%0d: lookup %0d t%0d s%0d block %0d acquires page %0d: hit %0d", cycle,
+                   request.lookup, request.tenant, request.seq, i, request_step.page, answer.hit);
+        end
         if (answer.hit) begin
           result.hits++;
           result.mapped++;
@@ -629,6 +633,10 @@ module tb;
       missed = 1;
       request_step.op = STEP_ALLOC;
       do_step(request_step, answer);
+      if ($test$plusargs("verbose")) begin
+        $display("%0d: lookup %0d t%0d s%0d block %0d allocates page %0d: no space %0d", cycle,
+                 request.lookup, request.tenant, request.seq, i, answer.page, answer.no_space);
+      end
       if (answer.no_space) begin
         result.status = ST_NO_SPACE;
         break;
@@ -2028,7 +2036,7 @@ module tb;
       check_rsp_t answer;
       int unsigned pick;
       pick = $urandom % 4;
-      case (pick)
+      unique case (pick)
         0: begin
           do_check(CHECK_DECODE, 1, 21, 0, 40, 0, answer);
           if (answer.status != ST_OK) fail("DECODE check beside a FREE refused");
