@@ -56,11 +56,8 @@ UNIT_BENCHES = {
     "rtree": (both({"large": "dv/rtree/tb_rtree_large.f", "small": "dv/rtree/tb_rtree_small.f"}), "",
               [Run("large", 21), Run("small", 22), Run("large", 23, random_start=True),
                Run("small", 24, random_start=True)]),
-    # Verilator evaluates the selector of tb_pgm's unique case ($urandom % 4) again for the
-    # uniqueness check and reports several matches, so these runs go without assertions. The
-    # simulator's runs of make test-pgm keep them.
     "pgm": (both({"large": "dv/pgm/tb_pgm_large.f", "small": "dv/pgm/tb_pgm_small.f"}), "",
-            [Run(b, s, "+verilator+noassert", r) for b, s, r in
+            [Run(b, s, "", r) for b, s, r in
              (("large", 1, False), ("large", 2, False), ("small", 3, False), ("small", 4, False),
               ("small", 5, True), ("large", 6, True))]),
     "pgm_alloc": ({"alloc": ("dv/pgm/tb_pgm_alloc.f", "tb_pgm_alloc", "")}, "",
