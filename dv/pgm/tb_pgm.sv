@@ -680,28 +680,14 @@ module tb;
     end
   end
 
-  // The handshake is sampled in a block without timing controls, and the walks start at the next
-  // falling edge. Verilator runs a block that forks as a suspended process and can resume it
-  // after the edge's nonblocking updates, where it would see the next lookup's valid and start
-  // walks that fk_pgm has not issued.
-  lookup_req_t accepted_lookups[$];
-
   always @(posedge clk) begin
     if (rst_n && lookup_valid && lookup_ready) begin
-      accepted_lookups.push_back(lookup);
+      lookup_req_t request;
+      request = lookup;
       walks_active++;
-    end
-  end
-
-  initial begin
-    forever begin
-      @(negedge clk);
-      while (accepted_lookups.size() != 0) begin
-        automatic lookup_req_t request = accepted_lookups.pop_front();
-        fork
-          walk(request);
-        join_none
-      end
+      fork
+        walk(request);
+      join_none
     end
   end
 
