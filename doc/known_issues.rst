@@ -30,20 +30,15 @@ Features and checks not yet in place
 * The requirements ask the coverage step for the test plan's cover points. No
   cover points are defined, so ``make coverage-units`` checks line and branch
   figures only.
-* Verilator reports several matches for the ``unique case ($urandom % 4)`` in
-  fk_pgm's testbench, because it evaluates the selector again for the
-  uniqueness check. The coverage runs of that testbench therefore run with
-  assertions off (``+verilator+noassert``). The simulator's runs of
-  ``make test-pgm`` keep them.
-* Five of the six Verilator runs of fk_pgm's testbench fail in
-  ``make coverage-units`` (listed with their errors in
-  ``dv/coverage/known_failures.txt``), so fk_pgm's figures come from one run
-  of that testbench, the allocator bench and the property bench. Verilator
-  draws other random numbers than the simulator from the same seed, and the
-  failures are in the random operations and in APPENDs after them: tenant
-  usage and page counts that differ from the model, and an APPEND that
-  completes with ST_NO_SPACE or ST_QUOTA where the model expects ST_OK. It has
-  not been decided whether the model, the testbench or fk_pgm is at fault.
+* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
+  (listed with their errors in ``dv/coverage/known_failures.txt``), so
+  fk_pgm's figures come from the allocator bench and the property bench. The
+  runs have assertions on, and five stop on fk_pgm_cmd's assertion
+  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
+  steps of one lookup arrive twice or out of block order. The simulator's
+  runs of the same testbench pass on seeds 1 to 6 and 10 to 44 of both
+  builds. It has not been decided whether the testbench, Verilator's
+  scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
