@@ -36,8 +36,8 @@ Features and checks not yet in place
   runs have assertions on, and five stop on fk_pgm_cmd's assertion
   ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
   steps of one lookup arrive twice or out of block order. The simulator's
-  runs of the same testbench pass on seeds 1 to 6 and 10 to 44 of both
-  builds. It has not been decided whether the testbench, Verilator's
+  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
+  seeds 11 to 45 of both builds. It has not been decided whether the testbench, Verilator's
   scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
