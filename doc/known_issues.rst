@@ -89,28 +89,24 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock. The
-  last run missed it by 300 ps, by the synthesis estimate of the layout, on a
-  carry chain in fk_pv's merge lanes (``scale_int_q`` to ``scaled_q``), which
-  has since been split over two stages. The whole build has not been
-  synthesized since. The best figure of the five runs was -125 ps, on the path
-  from ``host_rid_i`` to ``host_rready_o`` in fk_cmdq, which has since been
-  registered. Earlier runs also named paths in fk_pgm (``used_q`` and fk_csr's
-  ``active_q`` to ``excess_group_q``, -133 ps) and fk_kvdma.
-* Unit synthesis of fk_cmdq (large build, ``make synth-unit UNIT=fk_cmdq``)
-  misses 2.5 ns by 66 ps on the combinational path from ``enable_i`` to
-  ``tok_fetch_ready_o``, which the half-period port budgets leave almost no
-  time. fk_pv meets it by 12 ps, fk_qk by 20 ps, fk_smx by 5 ps, fk_btc by 28
-  ps and fk_csr by 11 ps. fk_kvdma met it by 6 ps, fk_pgm by 9 ps, fk_rtree by
-  14 ps and fk_lru by 0 ps before the RAM wrappers kept copies of their read
-  selects. Synthesis gives the spare time of a path up for area, so these
-  figures stay small however short the logic is, and a unit run does not see
-  the wire load of the whole build. With ``CLOCK_MARGIN=150``, which asks every
-  path for 150 ps more, fk_pv, fk_qk, fk_smx, fk_btc and fk_csr still meet the
-  clock (by 2, 51, 1, 25 and 9 ps). The ports of a unit are timed against half
-  the period on each side, and the worst paths of fk_smx (from ``score_i``
-  and ``score_valid_i``) and fk_csr (from ``paddr_i`` and the error inputs)
-  start at a port.
+* ``make synth`` (whole large build, slow corner) meets the 2.5 ns clock with
+  28 ps to spare, by the synthesis estimate of the layout only, because place
+  and route has not been run. Synthesis gives the spare time of a path up for
+  area, so the figure says little about the margin left for the layout. The
+  latest paths are in fk_pgm's command engine (``cmd_q`` to ``state_q``) and
+  from fk_sched's context table to the owed credit of the round robin
+  (36 ps).
+* Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
+  43 ps, fk_cmdq by 24 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  fk_rtree by 10 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
+  fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
+  9 ps). The ports of a unit are timed against half the period on each side,
+  and the worst unit paths of fk_smx (from ``score_i``) and fk_csr (from
+  ``paddr_i`` to ``prdata_q``, which the specification's reads without wait
+  states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
+  ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
+  unit run.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
   read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
   target. The array runs a shared page once for every member at one token a

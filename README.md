@@ -199,28 +199,30 @@ have not been run together on one commit.
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
 modules so that each is counted on its own. The last run, of the RTL at
-commit 9490e64, gave 2,697,320 cells and 507,374 registers and missed the
-clock by 300 ps by the synthesis estimate of the layout, on a carry chain in
-fk_pv's merge lanes (`scale_int_q` to `scaled_q`). The best figure of an
-earlier run was -125 ps, whose worst path, from `host_rid_i` to
-`host_rready_o` in fk_cmdq, has since been registered. The remaining paths
-are listed in `doc/known_issues.rst`.
+commit 5755d8a (the RTL of this tree), gave 2,657,000 cells and 518,104
+registers and met the clock with 28 ps to spare by the synthesis estimate of
+the layout. The latest path runs in fk_pgm's command engine (`cmd_q` to
+`state_q`), followed by fk_sched's context table to the owed credit of the
+round robin (36 ps). The run took 12 minutes with four threads and 8.9 GB of
+memory. The run before it, at commit 2a6512c, met the clock by 20 ps on the
+path from fk_csr's `active_q` to fk_pgm's `excess_group_q`, which has since
+been registered.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
-| fk_pv | 1,068,481 | 184,594 | 32 fakeram7_64x256 |
-| fk_qk | 611,997 | 77,259 | 7 fakeram7_64x256 |
-| fk_pgm | 345,938 | 77,540 | 144 fakeram7_2048x39, 8 fakeram_256x64, 72 fakeregfile_128x64 |
-| fk_kvdma | 301,745 | 89,494 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
-| fk_cmdq | 111,448 | 22,044 | 6 fakeregfile_64x64 |
-| fk_sched | 75,735 | 13,104 | 10 fakeram7_256x256 |
-| fk_rtree | 62,871 | 11,802 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
-| fk_smx | 50,721 | 16,378 | none |
-| fk_csr | 30,675 | 9,537 | none |
-| fk_btc | 21,791 | 4,051 | 2 fakeram7_64x256 |
-| fk_lru | 15,843 | 1,571 | 64 fakeram7_2048x39 |
-| fk_top | 75 | 0 | none |
-| total | 2,697,320 | 507,374 | 669 |
+| fk_pv | 1,010,854 | 189,046 | 32 fakeram7_64x256 |
+| fk_qk | 614,908 | 79,375 | 7 fakeram7_64x256 |
+| fk_pgm | 339,280 | 78,080 | 146 fakeram7_2048x39, 8 fakeram_256x64, 72 fakeregfile_128x64 |
+| fk_kvdma | 307,141 | 90,146 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
+| fk_cmdq | 116,775 | 23,079 | 7 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| fk_sched | 87,458 | 14,566 | 10 fakeram7_256x256 |
+| fk_rtree | 61,543 | 11,868 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
+| fk_smx | 51,122 | 16,732 | none |
+| fk_csr | 30,625 | 9,537 | none |
+| fk_btc | 20,691 | 4,104 | 2 fakeram7_64x256 |
+| fk_lru | 16,586 | 1,571 | 64 fakeram7_2048x39 |
+| fk_top | 17 | 0 | none |
+| total | 2,657,000 | 518,104 | 674 |
 
 Cells include the macros. The macro names give their shape as rows by bits
 (fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
