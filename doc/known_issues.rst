@@ -47,7 +47,8 @@ Features and checks not yet in place
   ``pgm_props-single-2``) stops on fk_pgm_pipe's assertion
   ``one_charge_place`` (a tenant and page pair held in two places of the
   charge table), while the simulator passes that bench on seeds 1 to 12. It
-  passed in Verilator before the charge-set hashes changed.
+  passed in Verilator at commit 2977999, before the post queue and the new
+  charge-set hashes were merged.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
