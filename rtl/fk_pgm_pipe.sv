@@ -754,7 +754,10 @@ module fk_pgm_pipe
   `FK_ASSERT(no_child_underflow,
              s1_valid_q && apply && s1_q.child_dec |-> old_rec.rec.children != '0)
   `FK_ASSERT(release_has_charge, s1_valid_q && s1_q.charge_dec |-> charge_hit)
-  `FK_ASSERT(one_charge_place, s1_valid_q |-> !(slot_hit && table_hit))
+  // Only a charge operation reads its pair's sets, so slot and table hits of any other operation
+  // (a pop above all) compare stale words of other pages and sets.
+  `FK_ASSERT(one_charge_place,
+             s1_valid_q && (s1_q.charge_inc || s1_q.charge_dec) |-> !(slot_hit && table_hit))
   `FK_ASSERT(allocation_charge_placed, s1_valid_q && s1_q.alloc && s1_q.charge_inc |-> !charge_full)
   `FK_ASSERT(free_page_uncharged,
              s1_valid_q && apply && new_state == PS_FREE |-> !new_rec.charge_valid)
