@@ -9,3 +9,4 @@ test-pgm:
 	$(call sim_test_random_state,dv/pgm/tb_pgm_large.f,,tb,6,fk_lru,)
 	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,7,)
 	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,8,)
+	$(call sim_test,dv/pgm/tb_pgm_pipe_charge.f,,tb_pgm_pipe_charge,9,)
