@@ -42,13 +42,7 @@ Features and checks not yet in place
   steps of one lookup arrive twice or out of block order. The simulator's
   runs of the same testbench pass on the seeds of ``make test-pgm`` and on
   seeds 11 to 45 of both builds. It has not been decided whether the
-  testbench, Verilator's scheduling or fk_pgm is at fault. In the same way,
-  the Verilator run of the property bench on seed 2 (coverage run
-  ``pgm_props-single-2``) stops on fk_pgm_pipe's assertion
-  ``one_charge_place`` (a tenant and page pair held in two places of the
-  charge table), while the simulator passes that bench on seeds 1 to 12. It
-  passed in Verilator at commit 2977999, before the post queue and the new
-  charge-set hashes were merged.
+  testbench, Verilator's scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
