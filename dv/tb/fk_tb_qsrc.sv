@@ -77,7 +77,8 @@ module fk_tb_qsrc
       beat_index = 0;
     end else begin
       automatic bit accepted = tvalid_o && tready_i;
-      if (accepted) begin
+      // a flush at the end of a test can drop the packet whose beat is still offered
+      if (accepted && current != null) begin
         beats_sent++;
         beat_index++;
         if (beat_index == current.beats.size()) begin
