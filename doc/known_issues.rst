@@ -20,11 +20,12 @@ Features and checks not yet in place
   commits (2977999 and 06fc4dd), and one run of the whole target has not
   completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
   testbench only.
-* The half-hour aim of the whole CI run has not been shown, because
-  ``make test`` was not run in full on the shared machine and ``.ci/run`` was
-  not run as a whole. The lint, elaboration, coverage, mutant and proof steps
-  took about 90 CPU minutes together, measured step by step (README, Building
-  and testing).
+* ``.ci/run`` took 33 minutes on a clean clone at commit 81234d8, on the
+  shared 8-core machine at a load average of about 40, against the half-hour
+  aim. The proof of the page manager (``make formal``, bounded at depth 22)
+  set the time at 1,979 seconds, beside ``make test`` (1,349 seconds). The
+  proof took under six minutes before its harness gained the post queue of
+  lookup block-table writes.
 * The unit coverage figures in the README are of the RTL at commit 2977999.
   The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
   merged since, are measured only by the top-level part.

@@ -99,10 +99,11 @@ a load average of 25 to 60:
 | `make coverage-units`, builds of 20 unit testbenches | not timed as one step | 54 min | 2 to 4 |
 | `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
 | `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
-| `make formal`, two proofs | 5.8 min | 4.5 min | 1 |
+| `make formal`, two proofs, beside the CI's other steps | 33 min | not measured | 1 |
 | `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
 
-`make test` was not timed here, and `.ci/run` was not run as a whole.
+`make test` took 22.5 minutes and the whole of `.ci/run` 33 minutes, on a
+clean clone at a load average of about 40.
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
