@@ -147,53 +147,56 @@ have not yet given a result.
 
 ### Coverage
 
-`make coverage-units` builds every unit testbench in Verilator with line
-coverage, runs the seeds and options of the unit test targets, and reports the
-lines and branch arms (if, else and case) reached per unit and over the whole
-RTL, against a target of 90% of each. Verilator counts one line for each
-block of statements, so the line counts are well below those of the source
-files. The figures below are of the RTL at commit 2977999 and come from the
-unit benches' 55 runs that passed. Five of the six Verilator runs of fk_pgm's
-testbench fail (see `doc/known_issues.rst`). The write-port split of fk_kvdma
-and the generated CRC table of fk_rtree, merged since, have not been measured.
+`make coverage` builds every unit testbench and the top-level testbench of
+both builds in Verilator with line coverage, runs the seeds and options of
+the unit test targets and every top-level test, merges the results and
+reports the lines and branch arms (if, else and case) reached per unit and
+over the whole RTL, against a target of 90% of each. `make coverage-units`
+does the same for the unit testbenches alone. Verilator counts one line for
+each block of statements, so the line counts are well below those of the
+source files. The last run of `make coverage`, of the RTL at commit 00fb558
+before the charge-place assertion of fk_pgm_pipe was narrowed, merged 153
+runs in 54 minutes (145 CPU minutes) and gave the figures below.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
 |---|---|---|---|---|---|---|
-| fk_btc | 280 of 281 | 99.6% | 109 of 110 | 99.1% | 0 / 0 | yes |
-| fk_cmdq | 352 of 352 | 100.0% | 132 of 132 | 100.0% | 0 / 0 | yes |
-| fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
-| fk_fifo | 16 of 16 | 100.0% | 18 of 18 | 100.0% | 0 / 0 | yes |
-| fk_kvdma | 892 of 895 | 99.7% | 592 of 595 | 99.5% | 0 / 0 | yes |
-| fk_lru | 104 of 106 | 98.1% | 89 of 93 | 95.7% | 0 / 0 | yes |
-| fk_pgm | 1,535 of 1,539 | 99.7% | 1,460 of 1,469 | 99.4% | 0 / 0 | yes |
-| fk_pv | 532 of 537 | 99.1% | 147 of 150 | 98.0% | 0 / 0 | yes |
-| fk_qk | 357 of 358 | 99.7% | 119 of 119 | 100.0% | 14 / 0 | yes |
-| fk_ram | 94 of 94 | 100.0% | 82 of 82 | 100.0% | 64 / 30 | yes |
-| fk_rtree | 467 of 467 | 100.0% | 413 of 414 | 99.8% | 25 / 2 | yes |
-| fk_sched | 793 of 822 | 96.5% | 263 of 269 | 97.8% | 0 / 0 | yes |
-| fk_smx | 234 of 235 | 99.6% | 46 of 46 | 100.0% | 0 / 0 | yes |
-| fk_top | not measured | | not measured | | | no unit testbench |
-| whole RTL | 5,911 of 5,957 | 99.2% | 3,516 of 3,543 | 99.2% | 103 / 32 | yes |
+| fk_btc | 288 of 288 | 100.0% | 270 of 270 | 100.0% | 0 / 0 | yes |
+| fk_cmdq | 338 of 338 | 100.0% | 357 of 357 | 100.0% | 0 / 0 | yes |
+| fk_csr | 255 of 255 | 100.0% | 226 of 226 | 100.0% | 0 / 0 | yes |
+| fk_fifo | 27 of 27 | 100.0% | 24 of 24 | 100.0% | 0 / 0 | yes |
+| fk_kvdma | 848 of 851 | 99.6% | 851 of 855 | 99.5% | 0 / 0 | yes |
+| fk_lru | 105 of 106 | 99.1% | 90 of 93 | 96.8% | 0 / 0 | yes |
+| fk_pgm | 1,601 of 1,610 | 99.4% | 1,525 of 1,539 | 99.1% | 0 / 0 | yes |
+| fk_pv | 551 of 556 | 99.1% | 429 of 437 | 98.2% | 0 / 0 | yes |
+| fk_qk | 367 of 367 | 100.0% | 249 of 249 | 100.0% | 14 / 0 | yes |
+| fk_ram | 97 of 97 | 100.0% | 83 of 83 | 100.0% | 64 / 30 | yes |
+| fk_rr_pick | 9 of 9 | 100.0% | 8 of 8 | 100.0% | 0 / 0 | yes |
+| fk_rtree | 457 of 457 | 100.0% | 485 of 486 | 99.8% | 2 / 2 | yes |
+| fk_sched | 821 of 821 | 100.0% | 660 of 661 | 99.8% | 0 / 0 | yes |
+| fk_smx | 244 of 245 | 99.6% | 199 of 200 | 99.5% | 0 / 0 | yes |
+| fk_top | not measured | | not measured | | | no line or branch point |
+| whole RTL | 6,008 of 6,027 | 99.7% | 5,456 of 5,488 | 99.4% | 80 / 32 | yes |
 
 The excluded lines, each with its reason, are listed in
 `dv/coverage/exclusions.txt`. They are constant functions, which the
 elaborator evaluates for parameters and no simulation calls at run time (the
 macro choice of the RAM wrappers and the size of the carry-save tree), and
-the default arms of two state registers. At commit 2977999 the constant
-functions of fk_rtree's CRC masks were excluded as well. A generated table
-has replaced them since. A unit below the target
-fails the check unless `dv/coverage/misses.txt` lists it with its reason, and
-a failing coverage run fails it unless `dv/coverage/known_failures.txt` lists
-it. fk_top holds only instances and their connections, which give Verilator
-no line or branch point.
+the default arms of two state registers. A unit below the target fails the
+check unless `dv/coverage/misses.txt` lists it with its reason, and a failing
+run fails it unless `dv/known_failures.txt` or `dv/coverage/known_failures.txt`
+lists it. fk_top holds only instances and their connections, which give
+Verilator no line or branch point.
 
-`make coverage` adds the 89 top-level tests of both builds. Its top-level
-part alone, run at commit 06fc4dd, reached 98.6% of lines (5,827 of 5,909)
-and 97.6% of branch arms (2,996 of 3,070) over the whole RTL, and at least
-90% of each in every unit, the lowest being fk_lru's branch arms (20 of 22)
-and fk_sched's (95.2%). The 83 tests that passed were merged, and the six
-that fail are listed in `dv/known_failures.txt`. The unit and top-level parts
-have not been run together on one commit.
+That run ended with three failing runs that were not listed, so the target
+failed. The property bench's run on seed 2 stopped on the charge-place
+assertion, which has since been limited to charge operations. The large
+build's beats64 test passed and then dereferenced a packet that its q_in
+source had flushed, as Verilator evaluates one more clock edge after
+`$finish`, which the source has since been changed to allow. The first run of
+fk_pgm's unit bench failed, as its other five runs did and as listed in
+`dv/coverage/known_failures.txt` (see `doc/known_issues.rst`). Every other
+top-level test of both builds passed in Verilator, except the two listed
+batched-performance tests.
 
 ### Synthesis
 
