@@ -12,23 +12,20 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* Coverage is not in CI. ``make coverage-units`` took 54 CPU minutes to
-  build the unit testbenches and 17 minutes to run them, and the top-level
-  part of ``make coverage`` (two Verilator builds and 89 runs) took 42 minutes
-  and 67 CPU minutes, on a loaded machine, which would take the CI well past
-  its half hour. The unit and top-level parts were run on different
-  commits (2977999 and 06fc4dd), and one run of the whole target has not
-  completed. fk_btc is measured in ``make coverage-units`` through fk_sched's
-  testbench only.
+* Coverage is not in CI. The last ``make coverage`` (unit and top-level
+  tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
+  loaded machine, which would take the CI well past its half hour. It met 90%
+  of lines and branch arms in every unit (99.7% and 99.4% over the RTL) but
+  failed on three runs that were not listed, two of whose causes have since
+  been fixed (README, Coverage). It has not been run again since those fixes.
+  fk_btc is measured in ``make coverage-units`` through fk_sched's testbench
+  only.
 * ``.ci/run`` took 33 minutes on a clean clone at commit 81234d8, on the
   shared 8-core machine at a load average of about 40, against the half-hour
   aim. The proof of the page manager (``make formal``, bounded at depth 22)
   set the time at 1,979 seconds, beside ``make test`` (1,349 seconds). The
   proof took under six minutes before its harness gained the post queue of
   lookup block-table writes.
-* The unit coverage figures in the README are of the RTL at commit 2977999.
-  The write-port split of fk_kvdma and the generated CRC table of fk_rtree,
-  merged since, are measured only by the top-level part.
 * The test plan's cover points (doc/test_plan.rst) are cover properties of
   the top-level testbench, printed at the end of every top-level run. The
   coverage targets count line and branch figures only and do not collect the

@@ -154,7 +154,7 @@ reports the lines and branch arms (if, else and case) reached per unit and
 over the whole RTL, against a target of 90% of each. `make coverage-units`
 does the same for the unit testbenches alone. Verilator counts one line for
 each block of statements, so the line counts are well below those of the
-source files. The last run of `make coverage`, of the RTL at commit 00fb558
+source files. The last run of `make coverage`, of the RTL at commit 248b26c
 before the charge-place assertion of fk_pgm_pipe was narrowed, merged 153
 runs in 54 minutes (145 CPU minutes) and gave the figures below.
 
