@@ -57,12 +57,12 @@ Features and checks not yet in place
   than two rows a bank, so the parked-write hold is not exercised there.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
-  ``BUILD=small``), but on a tree from before the merges of the scheduler's
-  owed credit, the command path's reads ahead, the post queue of lookup
-  writes, the Q load and the new edge tests. Of the 46 tests of the large
-  build 42 passed in both, and shared1024, batchfair, nodestep and batchperf
-  failed in both, which was then their state in the simulator too. The tests
-  have not been run in Verilator on the merged tree.
+  ``BUILD=small``) on a tree from before the last merges of the scheduler,
+  command path, post queue and Q load. On the merged RTL the tests ran in
+  Verilator only as part of ``make coverage`` (commit 248b26c), where every
+  top-level test passed except the two listed batched-performance tests and
+  the large build's beats64 test, which passed and then failed at
+  ``$finish`` on a q_in source fault that has since been fixed.
 * The Verilator build of the top-level testbench was timed only on a shared
   machine, never an idle one. With four compile jobs ``make vl-top-small``
   took 2.2 minutes at a load average of 8 to 18 and ``make vl-top-large``
