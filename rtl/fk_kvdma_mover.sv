@@ -66,7 +66,7 @@ module fk_kvdma_mover
   logic w_active_q;
   logic [NumSources-1:0] owner_q;
   logic [7:0] w_beat_q;
-  logic [SourceW-1:0] rr_q;
+  logic [SourceW-1:0] last_q;
   logic [SourceW-1:0] pick;
   logic [NumSources-1:0] pick_onehot;
   logic pick_valid;
@@ -78,18 +78,18 @@ module fk_kvdma_mover
   w_beat_t w_buf_head;
 
   // round robin from the source after the last one granted
-  always_comb begin
-    pick_valid  = 1'b0;
-    pick        = '0;
-    pick_onehot = '0;
-    for (int k = 2 * NumSources - 1; k >= 0; k--) begin
-      if (k >= int'(rr_q) && req_valid_i[k%NumSources]) begin
-        pick_valid  = 1'b1;
-        pick        = SourceW'(k % NumSources);
-        pick_onehot = NumSources'(1) << (k % NumSources);
-      end
-    end
-  end
+  fk_rr_pick #(
+      .Width(NumSources)
+  ) u_pick (
+      .clk_i,
+      .rst_ni,
+      .request_i(req_valid_i),
+      .last_i   (last_q),
+      .valid_o  (pick_valid),
+      .pick_o   (pick)
+  );
+
+  assign pick_onehot = NumSources'(1) << pick;
 
   assign grant_o = (!busy_q && pick_valid) ? pick_onehot : '0;
 
@@ -137,7 +137,7 @@ module fk_kvdma_mover
       w_active_q <= 1'b0;
       owner_q <= '0;
       w_beat_q <= '0;
-      rr_q <= '0;
+      last_q <= SourceW'(NumSources - 1);
     end else begin
       if (!busy_q && pick_valid) begin
         busy_q <= 1'b1;
@@ -148,7 +148,7 @@ module fk_kvdma_mover
         w_active_q <= 1'b1;
         owner_q <= pick_onehot;
         w_beat_q <= '0;
-        rr_q <= (pick == SourceW'(NumSources - 1)) ? '0 : pick + SourceW'(1);
+        last_q <= pick;
       end else begin
         if (aw_valid_q && awready_i) begin
           aw_valid_q <= 1'b0;

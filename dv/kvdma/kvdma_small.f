@@ -15,6 +15,7 @@ rtl/fk_kvdma_fill.sv
 rtl/fk_kvdma_lane.sv
 rtl/fk_kvdma_issue.sv
 rtl/fk_kvdma_handoff.sv
+rtl/fk_rr_pick.sv
 rtl/fk_kvdma_mover.sv
 rtl/fk_kvdma_append.sv
 rtl/fk_kvdma_meta.sv
