@@ -55,9 +55,11 @@ module fk_cmdq_rd
   // only the first half of a descriptor holds fields, so reads stop there
   localparam int unsigned DescBeats = DescBytes / 2 / (HostDataW / 8);
   localparam int unsigned DescReads = 16;
-  localparam int unsigned TokReads = 16;
+  // both token blocks of every lookup, so a token read never waits for another lookup's
+  localparam int unsigned TokReads = 2 * NumLookups;
   localparam int unsigned TokInDepth = 2;
-  localparam int unsigned ReadCountW = $clog2(TokReads + 1);
+  localparam int unsigned ReadCountW = $clog2(DescReads + 1);
+  localparam int unsigned TokCountW = $clog2(TokReads + 1);
   localparam logic [HostIdW-1:0] DescId = HostIdW'(0);
   localparam logic [HostIdW-1:0] TokId = HostIdW'(1);
   localparam int unsigned TokSkidDepth = 2;
@@ -140,7 +142,7 @@ module fk_cmdq_rd
   logic desc_meta_valid;
   logic tok_meta_valid;
   logic [ReadCountW-1:0] desc_meta_count_unused;
-  logic [ReadCountW-1:0] tok_meta_count_unused;
+  logic [TokCountW-1:0] tok_meta_count_unused;
   logic [TenantIdxW+IdxW-1:0] desc_meta;
   logic tok_meta_pop;
   logic [LookupW+BlockW-1:0] tok_meta;

@@ -108,10 +108,11 @@ module fk_rtree
   logic [NumLookups-1:0] ctx_insert;
   logic [NumLookups-1:0] ctx_insert_bank;
   logic [NumLookups-1:0] ctx_verify_req;
-  logic [NumLookups-1:0] ctx_fetch_req;
+  logic [NumLookups-1:0] ctx_fetch_start;
+  logic [NumLookups-1:0] ctx_fetch_point;
   logic [NumLookups-1:0] ctx_pend_alloc;
   logic [NumLookups-1:0] ctx_hdr_busy;
-  logic [NumLookups-1:0] ctx_slot;
+  logic [1:0] ctx_blk_low[NumLookups];
   step_req_t ctx_step_req[NumLookups];
   logic [1:0] ctx_insert_way[NumLookups];
   set_idx_t ctx_insert_set[NumLookups];
@@ -124,8 +125,8 @@ module fk_rtree
   ctx_info_t ctx_info[NumLookups];
   count_t ctx_blk[NumLookups];
 
-  for (genvar c = 0; c < NumLookups; c++) begin : g_slot
-    assign ctx_slot[c] = ctx_blk[c][0];
+  for (genvar c = 0; c < NumLookups; c++) begin : g_blk_low
+    assign ctx_blk_low[c] = ctx_blk[c][1:0];
   end
 
   // one starting, inserting, stepping or finishing lookup a cycle, by the slot schedule
@@ -227,10 +228,11 @@ module fk_rtree
       .clk_i,
       .rst_ni,
       .hdr_base_i    (global_cfg_i.hdr_base),
-      .fetch_req_i   (ctx_fetch_req),
+      .fetch_start_i (ctx_fetch_start),
+      .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
       .info_i        (ctx_info),
-      .slot_i        (ctx_slot),
+      .blk_low_i     (ctx_blk_low),
       .verify_req_i  (ctx_verify_req),
       .verify_page_i (ctx_verify_page),
       .pend_alloc_i  (ctx_pend_alloc),
@@ -377,7 +379,8 @@ module fk_rtree
         .insert_entry_o  (ctx_insert_entry[c]),
         .verify_req_o    (ctx_verify_req[c]),
         .verify_page_o   (ctx_verify_page[c]),
-        .fetch_req_o     (ctx_fetch_req[c]),
+        .fetch_start_o   (ctx_fetch_start[c]),
+        .fetch_point_o   (ctx_fetch_point[c]),
         .fetch_o         (ctx_fetch[c]),
         .key_o           (ctx_key[c]),
         .fp_o            (ctx_fp[c]),

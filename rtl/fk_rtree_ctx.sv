@@ -83,7 +83,8 @@ module fk_rtree_ctx
     output node_entry_t                  insert_entry_o,
     output logic                         verify_req_o,
     output page_t                        verify_page_o,
-    output logic                         fetch_req_o,
+    output logic                         fetch_start_o,
+    output logic                         fetch_point_o,
     output tok_fetch_req_t               fetch_o,
     output node_key_t                    key_o,
     output fingerprint_t                 fp_o,
@@ -140,7 +141,6 @@ module fk_rtree_ctx
   logic miss_q;
   logic stop_q;
   logic hdr_queued_q;
-  logic hdr_slot_q;
   logic [HdrOutW-1:0] hdr_out_q;
 
   // one node step
@@ -180,7 +180,7 @@ module fk_rtree_ctx
   assign full_block = blk_q < info_q.full_blocks;
   assign torn_down = teardown_mask_i[TenantIdxW'(info_q.tenant)];
   assign quiet = (fetch_out_q == '0) && !hdr_queued_q && (hdr_out_q == '0);
-  assign want_finish = (status_q != ST_OK) || (blk_q == info_q.blocks) || torn_down;
+  assign want_finish = blk_q == info_q.blocks;
 
   logic accept;
   logic rsp_here;
@@ -204,6 +204,7 @@ module fk_rtree_ctx
 
   // decisions, each in a cycle the slot owns
   logic ctx_start;
+  logic ctx_stop;
   logic ctx_finish;
   logic ctx_drain;
   logic hit;
@@ -214,6 +215,7 @@ module fk_rtree_ctx
 
   assign ctx_start  = (state_q == CtxWait) && at_start && !want_finish && tok_ready_q[cur];
   assign ctx_drain  = (state_q == CtxWait) && at_start && want_finish;
+  assign ctx_stop   = (state_q == CtxWait) && at_start && !want_finish && torn_down;
   assign ctx_finish = (state_q == CtxDrain) && at_start && quiet;
 
   // a step whose verify data or header queue entry is late waits a whole period
@@ -311,7 +313,6 @@ module fk_rtree_ctx
       miss_q <= 1'b0;
       stop_q <= 1'b0;
       hdr_queued_q <= 1'b0;
-      hdr_slot_q <= 1'b0;
       hdr_out_q <= '0;
     end else begin
       if (accept) begin
@@ -335,7 +336,7 @@ module fk_rtree_ctx
         slot_busy_q[fetch_blk_q[0]] <= 1'b1;
       end
       fetch_out_q <= fetch_out_q + 2'(fetch_here) - 2'(tok_here);
-      if (tok_here && tok_error_i) begin
+      if (tok_here && tok_error_i && (status_q == ST_OK)) begin
         status_q <= ST_MEM_ERROR;
       end
       if (crc_here) begin
@@ -345,18 +346,22 @@ module fk_rtree_ctx
       // header writes
       if (hdr_issue_here) begin
         hdr_queued_q <= 1'b1;
-        hdr_slot_q   <= cur;
       end else if (hq_pop_i && (hq_pop_ctx_i == lookup_t'(Index))) begin
         hdr_queued_q <= 1'b0;
       end
       hdr_out_q <= hdr_out_q + HdrOutW'(hdr_issue_here) - HdrOutW'(hdr_done_here);
 
-      // step outcome
-      if (rsp_here && pend_alloc_q && step_rsp_i.no_space) begin
-        status_q <= ST_NO_SPACE;
-      end
-      if (step_ready && verror_q) begin
-        status_q <= ST_MEM_ERROR;
+      // step outcome, the first failure kept
+      if (status_q == ST_OK) begin
+        if (ctx_stop) begin
+          status_q <= ST_ABORTED;
+        end
+        if (rsp_here && pend_alloc_q && step_rsp_i.no_space) begin
+          status_q <= ST_NO_SPACE;
+        end
+        if (step_ready && verror_q) begin
+          status_q <= ST_MEM_ERROR;
+        end
       end
 
       // next block, with the page of an allocation answered in this cycle
@@ -374,7 +379,10 @@ module fk_rtree_ctx
           if (alloc_taken) begin
             mapped_q <= mapped_q + 1'b1;
           end
-          parent_q <= (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
+          // a stopped lookup keeps its last key, as it may never have allocated a page
+          if (status_q == ST_OK) begin
+            parent_q <= (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
+          end
           miss_q   <= 1'b1;
           if (!inserted_q) begin
             stop_q <= 1'b1;
@@ -542,10 +550,14 @@ module fk_rtree_ctx
   assign verify_req_o = ctx_verify_req;
   assign verify_page_o = match_page_q;
 
-  // a slot whose tokens wait in the header queue is not refilled
-  assign fetch_req_o = (state_q != CtxIdle) && (state_q != CtxDrain) && (status_q == ST_OK) &&
-      !torn_down && (fetch_blk_q < info_q.blocks) && !slot_busy_q[fetch_blk_q[0]] &&
-      !(hdr_queued_q && (hdr_slot_q == fetch_blk_q[0]));
+  // Blocks 0 and 1 are read when the lookup starts, every later block only in the cycle of the
+  // slot's table read. A stopped lookup keeps reading, so no other slot's reads move.
+  logic fetch_due;
+
+  assign fetch_due = (state_q != CtxIdle) && (state_q != CtxDrain) &&
+      (fetch_blk_q < info_q.blocks) && !slot_busy_q[fetch_blk_q[0]];
+  assign fetch_start_o = fetch_due && (fetch_blk_q < count_t'(2));
+  assign fetch_point_o = fetch_due && (fetch_blk_q >= count_t'(2)) && at_start;
   assign fetch_o = '{
           lookup: lookup_t'(Index),
           block: block_t'(fetch_blk_q),
@@ -556,13 +568,7 @@ module fk_rtree_ctx
   always_comb begin
     done_o.lookup = lookup_t'(Index);
     done_o.cmd = info_q.cmd;
-    if (status_q != ST_OK) begin
-      done_o.status = status_q;
-    end else if (blk_q == info_q.blocks) begin
-      done_o.status = ST_OK;
-    end else begin
-      done_o.status = ST_ABORTED;
-    end
+    done_o.status = status_q;
     done_o.mapped = (BlockW + 1)'(mapped_q);
 
     // a failed lookup releases what it mapped, so it reports no hit and no anchor

@@ -11,16 +11,17 @@ module fk_rtree_hdr
 
     input hbm_addr_t hdr_base_i,
 
-    // copy of the lookups' token blocks, by lookup and slot
-    input logic                  tok_we_i,
-    input logic      [LookupW:0] tok_waddr_i,
-    input hbm_data_t             tok_wdata_i,
+    // Copy of the lookups' token blocks, by lookup and the two low bits of the block. Four
+    // blocks a lookup, so a queued header beat is never overwritten by a later token fetch.
+    input logic                    tok_we_i,
+    input logic      [LookupW+1:0] tok_waddr_i,
+    input hbm_data_t               tok_wdata_i,
 
-    // a page allocated for the block in a lookup's slot
-    input logic    push_i,
-    input lookup_t push_ctx_i,
-    input logic    push_slot_i,
-    input page_t   push_page_i,
+    // a page allocated for a block of a lookup
+    input logic          push_i,
+    input lookup_t       push_ctx_i,
+    input logic    [1:0] push_blk_i,
+    input page_t         push_page_i,
 
     // the entry has left the queue and its slot may be refilled
     output logic    pop_o,
@@ -33,7 +34,7 @@ module fk_rtree_hdr
 
   typedef struct packed {
     lookup_t ctx;
-    logic slot;
+    logic [1:0] blk;
     page_t page;
   } hdr_item_t;
 
@@ -54,20 +55,20 @@ module fk_rtree_hdr
 
   fk_ram_1r1w #(
       .Width(HbmDataW),
-      .Depth(2 * NumLookups)
+      .Depth(4 * NumLookups)
   ) u_tokens (
       .clk_i,
       .we_i   (tok_we_i),
       .waddr_i(tok_waddr_i),
       .wdata_i(tok_wdata_i),
       .re_i   (pop_o),
-      .raddr_i({head.ctx, head.slot}),
+      .raddr_i({head.ctx, head.blk}),
       .rdata_o(tokens)
   );
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      mem_q[wr_q[PtrW-1:0]] <= '{ctx: push_ctx_i, slot: push_slot_i, page: push_page_i};
+      mem_q[wr_q[PtrW-1:0]] <= '{ctx: push_ctx_i, blk: push_blk_i, page: push_page_i};
     end
     if (pop_o) begin
       page_q <= head.page;

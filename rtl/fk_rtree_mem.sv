@@ -10,10 +10,11 @@ module fk_rtree_mem
     input hbm_addr_t hdr_base_i,
 
     // per lookup
-    input logic           [NumLookups-1:0] fetch_req_i,
+    input logic           [NumLookups-1:0] fetch_start_i,
+    input logic           [NumLookups-1:0] fetch_point_i,
     input tok_fetch_req_t                  fetch_i      [NumLookups],
     input ctx_info_t                       info_i       [NumLookups],
-    input logic           [NumLookups-1:0] slot_i,
+    input logic           [         1:0]   blk_low_i    [NumLookups],
     input logic           [NumLookups-1:0] verify_req_i,
     input page_t                           verify_page_i[NumLookups],
     input logic           [NumLookups-1:0] pend_alloc_i,
@@ -65,37 +66,56 @@ module fk_rtree_mem
     output md_wr_req_t hdr_wr_o
 );
 
-  // token fetch, round robin over lookups
+  // token fetch: a slot at its table read goes first, then a round robin over starting lookups
   logic fetch_valid_q;
   tok_fetch_req_t fetch_q;
   lookup_t fetch_ctx;
-  lookup_t fetch_last_q;
-
-  logic fetch_any;
+  lookup_t start_ctx;
+  lookup_t point_ctx;
+  lookup_t start_last_q;
+  logic start_any;
+  logic point_any;
+  logic fetch_free;
 
   fk_rr_pick #(
       .Width(NumLookups)
-  ) u_fetch_pick (
+  ) u_start_pick (
       .clk_i,
       .rst_ni,
-      .request_i(fetch_req_i),
-      .last_i   (fetch_last_q),
-      .valid_o  (fetch_any),
-      .pick_o   (fetch_ctx)
+      .request_i(fetch_start_i),
+      .last_i   (start_last_q),
+      .valid_o  (start_any),
+      .pick_o   (start_ctx)
   );
 
-  assign fetch_load_o = fetch_any && (!fetch_valid_q || tok_fetch_ready_i);
-  assign fetch_ctx_o  = fetch_ctx;
+  always_comb begin
+    point_ctx = '0;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (fetch_point_i[c]) begin
+        point_ctx = lookup_t'(c);
+      end
+    end
+  end
+
+  assign point_any = |fetch_point_i;
+  assign fetch_free = !fetch_valid_q || tok_fetch_ready_i;
+  assign fetch_ctx = point_any ? point_ctx : start_ctx;
+  assign fetch_load_o = (point_any || start_any) && fetch_free;
+  assign fetch_ctx_o = fetch_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
-      fetch_last_q  <= '0;
-    end else if (fetch_load_o) begin
-      fetch_valid_q <= 1'b1;
-      fetch_last_q  <= fetch_ctx;
-    end else if (tok_fetch_ready_i) begin
-      fetch_valid_q <= 1'b0;
+      start_last_q  <= '0;
+    end else begin
+      if (fetch_load_o) begin
+        fetch_valid_q <= 1'b1;
+      end else if (tok_fetch_ready_i) begin
+        fetch_valid_q <= 1'b0;
+      end
+      if (fetch_load_o && !point_any) begin
+        start_last_q <= start_ctx;
+      end
     end
   end
 
@@ -113,9 +133,11 @@ module fk_rtree_mem
   hbm_data_t tok_masked;
   lookup_t tok_ctx;
   logic [LookupW:0] tok_addr;
+  logic [LookupW+1:0] tok_hdr_addr;
 
-  assign tok_ctx  = tok_data_i.lookup;
+  assign tok_ctx = tok_data_i.lookup;
   assign tok_addr = {tok_ctx, tok_data_i.block[0]};
+  assign tok_hdr_addr = {tok_ctx, tok_data_i.block[1:0]};
 
   always_comb begin
     tok_masked = tok_data_i.tokens;
@@ -216,7 +238,7 @@ module fk_rtree_mem
       .waddr_i(tok_addr),
       .wdata_i(tok_masked),
       .re_i   (verify_rsp_valid_i),
-      .raddr_i({vrsp_ctx, slot_i[vrsp_ctx]}),
+      .raddr_i({vrsp_ctx, blk_low_i[vrsp_ctx][0]}),
       .rdata_o(tok_verify)
   );
 
@@ -234,11 +256,11 @@ module fk_rtree_mem
       .rst_ni,
       .hdr_base_i,
       .tok_we_i   (tok_data_valid_i),
-      .tok_waddr_i(tok_addr),
+      .tok_waddr_i(tok_hdr_addr),
       .tok_wdata_i(tok_masked),
       .push_i     (hq_push_o),
       .push_ctx_i (hq_push_ctx_o),
-      .push_slot_i(slot_i[hq_push_ctx_o]),
+      .push_blk_i (blk_low_i[hq_push_ctx_o]),
       .push_page_i(rsp_page_i),
       .pop_o      (hq_pop_o),
       .pop_ctx_o  (hq_pop_ctx_o),
@@ -250,5 +272,6 @@ module fk_rtree_mem
   `FK_ASSERT_HANDSHAKE(tok_data_hs, tok_data_valid_i, tok_data_ready_o, tok_data_i)
   `FK_ASSERT_HANDSHAKE(tok_fetch_hold, tok_fetch_valid_o, tok_fetch_ready_i, tok_fetch_o)
   `FK_ASSERT_HANDSHAKE(verify_hold, verify_valid_o, verify_ready_i, verify_o)
+  `FK_ASSERT(one_point, $onehot0(fetch_point_i))
 
 endmodule

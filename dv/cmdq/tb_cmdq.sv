@@ -554,7 +554,7 @@ module tb;
       end
       if (rvalid && rready && rlast && rid == HostIdW'(1)) tok_outstanding--;
       if (tok_outstanding > tok_outstanding_max) tok_outstanding_max = tok_outstanding;
-      if (tok_outstanding > 16) fail("more than 16 token-block reads outstanding");
+      if (tok_outstanding > 2 * NumLookups) fail("more than two token-block reads a lookup outstanding");
     end
   end
 

@@ -176,6 +176,8 @@ module tb;
   bit verify_error_knob = 0;
   bit tok_error_knob = 0;
   int tok_error_block = -1;
+  int tok_error_lookup = -1;
+  int no_space_block[NumLookups] = '{default: -1};
   int verify_error_read = -1;
   int evict_on_acquire = -1;
 
@@ -310,7 +312,8 @@ module tb;
       STEP_ALLOC: begin
         trk[c].allocs++;
         if (trk[c].first_miss < 0) trk[c].first_miss = b;
-        if (no_space_knob || free_q.size() == 0) begin
+        if (no_space_knob || free_q.size() == 0 || (no_space_block[c] >= 0 && b >= no_space_block[c]))
+        begin
           r.no_space = 1'b1;
         end else begin
           int p = free_q.pop_front();
@@ -389,6 +392,16 @@ module tb;
   int tok_ready_pct = 100;
   int tok_lat = 6;
 
+  // a host port short of bandwidth returns one token block every tok_gap cycles, in order
+  int tok_gap = 1;
+  longint unsigned tok_last_due = 0;
+  typedef struct {
+    longint unsigned at;
+    int lookup;
+    int block;
+  } fetch_log_t;
+  fetch_log_t fetch_log[$];
+
   // one token block of lookup 0 returned on a chosen cycle: it must be presented 3 cycles before
   // the table read of its step, and that read comes 4 cycles before the step's verify request,
   // two periods after the verify request of block b - 2
@@ -400,6 +413,7 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_q.delete();
+      tok_last_due = 0;
       tok_data_valid <= 1'b0;
     end else begin
       if (tok_fetch_valid && tok_fetch_ready) begin
@@ -413,12 +427,16 @@ module tb;
         if (b >= trk[tok_fetch.lookup].blocks)
           fail($sformatf("token fetch past the prompt: lookup %0d block %0d", tok_fetch.lookup, b));
         it.due = cycle + tok_lat;
+        if (tok_gap > 1 && it.due < tok_last_due + tok_gap) it.due = tok_last_due + tok_gap;
+        tok_last_due = it.due;
         if (tok_fetch.lookup == 0 && b == tok_late_block) begin
           it.due = trk[0].verify_at[b-2] + 2 * StepCycles - 8 + tok_late_cycles;
         end
+        fetch_log.push_back('{at: cycle, lookup: tok_fetch.lookup, block: b});
         it.rsp.lookup = tok_fetch.lookup;
         it.rsp.block = tok_fetch.block;
-        it.rsp.error = tok_error_knob || (b == tok_error_block);
+        it.rsp.error = tok_error_knob ||
+            ((b == tok_error_block) && (tok_error_lookup < 0 || tok_error_lookup == tok_fetch.lookup));
         it.rsp.tokens = prompt_blk.exists(p) && b < prompt_blk[p].size() ? prompt_blk[p][b] : '1;
         tok_q.push_back(it);
       end
@@ -622,7 +640,7 @@ module tb;
              i,
              trk[c].verify_at[i] - trk[c].verify_at[i-1]
              ));
-      if (exp_status == ST_OK) check_latency(c, 0);
+      check_latency(c, 0);
     end
   endtask
 
@@ -915,6 +933,10 @@ module tb;
     isolation_run(0);
     isolation_run(1);
     isolation_compare();
+    $display("rtree: isolation with the host port short of bandwidth");
+    short_port_run(0);
+    short_port_run(1);
+    short_port_compare();
 
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
@@ -1187,6 +1209,126 @@ module tb;
           round, iso_latency[0][round][0], iso_latency[1][round][0], iso_hits[0], iso_hits[1]);
     end
     if (iso_steps[0] != iso_steps[1]) fail("tenant 0 verify reads at different cycles");
+  endtask
+
+  // Sixteen lookups at P = 48 on a host port that returns one token block every four cycles,
+  // so token blocks are late. In run 0 the other tenants miss, and four of them end early
+  // (NO_SPACE, a token error, a verify error and teardown). In run 1 they hit all their blocks.
+  // Tenant 0 must see the same cycles in both, and the token reads of every slot must match.
+  longint unsigned short_latency[2];
+  longint unsigned short_steps[2][$];
+  fetch_log_t short_fetches[2][$];
+  int short_hits[2];
+  int short_late[2];
+
+  task automatic short_port_run(int hit);
+    int blocks[NumLookups];
+    do_reset();
+    reset_end = cycle;
+    short_hits[hit] = 0;
+    short_late[hit] = 0;
+    for (int c = 0; c < NumLookups; c++) blocks[c] = (c == 0) ? 8 : 9 + c % 4;
+    void'(new_prompt(400, blocks[0]));
+    for (int c = 1; c < NumLookups; c++) void'(new_prompt(400 + c, blocks[c]));
+
+    // tenant 0's chain is in the tree in both runs, the others' only in run 1
+    start_lookup(0, 400, 0, 0, blocks[0] * 16);
+    for (int c = 1; c < NumLookups; c++) begin
+      if (hit) start_lookup(c, 400 + c, c, c, blocks[c] * 16);
+    end
+    for (int c = 0; c < NumLookups; c++) begin
+      if (c == 0 || hit) begin
+        wait_done(c);
+        fill_nodes(c);
+      end
+    end
+    // the period changes at the same cycle in both runs, so the slots keep their phase
+    if (cycle > reset_end + IsoStart - 1000) fail("short-port set-up ran past the measured start");
+    while (cycle < reset_end + IsoStart - 1000) @(posedge clk);
+    global_cfg.verify_wait = 10;
+    StepCycles = MinVerifyWait + 2;
+    verify_lat = StepCycles - 22;
+    while (cycle < reset_end + IsoStart) @(posedge clk);
+
+    check_timing = 0;
+    tok_gap = 4;
+    tok_lat = 20;
+    fetch_log.delete();
+    if (!hit) begin
+      no_space_block[3] = 2;
+      tok_error_block = 4;
+      tok_error_lookup = 5;
+    end
+    fork
+      begin
+        for (int c = 0; c < NumLookups; c++) start_lookup(c, 400 + c, c, c, blocks[c] * 16);
+      end
+      begin
+        if (!hit) begin
+          repeat (300) @(posedge clk);
+          teardown_mask[7] = 1'b1;
+        end
+      end
+    join
+    for (int c = 0; c < NumLookups; c++) wait_done(c);
+    teardown_mask = '0;
+    no_space_block[3] = -1;
+    tok_error_block = -1;
+    tok_error_lookup = -1;
+
+    check_done(0, ST_OK, blocks[0], 0);
+    for (int c = 1; c < NumLookups; c++) begin
+      status_e expected = ST_OK;
+      if (!hit && c == 3) expected = ST_NO_SPACE;
+      if (!hit && c == 5) expected = ST_MEM_ERROR;
+      if (!hit && c == 7) expected = ST_ABORTED;
+      check_done(c, expected, hit ? blocks[c] : 0, -1);
+      short_hits[hit] += trk[c].hit_of.num();
+    end
+    for (int c = 0; c < NumLookups; c++) begin
+      if (trk[c].verify_at.size() != blocks[c])
+        fail($sformatf("short port: lookup %0d made %0d verify reads for %0d blocks", c,
+                       trk[c].verify_at.size(), blocks[c]));
+      for (int i = 1; i < trk[c].verify_at.size(); i++)
+      short_late[hit] += int'((trk[c].verify_at[i] - trk[c].verify_at[i-1]) / StepCycles) - 1;
+    end
+    short_latency[hit] = trk[0].done_at - trk[0].accept_at;
+    short_steps[hit] = {};
+    for (int i = 0; i < trk[0].verify_at.size(); i++)
+    short_steps[hit].push_back(trk[0].verify_at[i] - reset_end);
+    short_fetches[hit] = {};
+    foreach (fetch_log[i]) begin
+      fetch_log_t f = fetch_log[i];
+      f.at = f.at - reset_end;
+      short_fetches[hit].push_back(f);
+    end
+    tok_gap = 1;
+    tok_lat = 6;
+    check_timing = 1;
+    set_verify_wait(VerifyWait);
+  endtask
+
+  task automatic short_port_compare();
+    int mismatches = 0;
+    if (short_hits[0] == short_hits[1]) fail("short-port runs did not differ in other tenants' hits");
+    if (short_late[0] == 0) fail("short port: no step was delayed, so the port was not short");
+    if (short_latency[0] != short_latency[1])
+      fail($sformatf("short port: tenant 0 latency %0d in one run, %0d in the other",
+                     short_latency[0], short_latency[1]));
+    if (short_steps[0] != short_steps[1]) fail("short port: tenant 0 verify reads at different cycles");
+    if (short_fetches[0].size() != short_fetches[1].size()) begin
+      fail($sformatf("short port: %0d token reads in one run, %0d in the other", short_fetches[0].size(),
+                     short_fetches[1].size()));
+    end else begin
+      foreach (short_fetches[0][i]) begin
+        if (short_fetches[0][i] != short_fetches[1][i]) mismatches++;
+      end
+      if (mismatches != 0) fail($sformatf("short port: %0d token reads at different cycles", mismatches));
+    end
+    $display(
+        "test-rtree: short host port at P = 48, tenant 0 latency %0d and %0d cycles, %0d and %0d periods lost to late blocks, %0d token reads (others hit %0d and %0d blocks)",
+        short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
+        short_hits[0], short_hits[1]);
   endtask
 
   // random distinct prompts until the table holds the given share of its entries
