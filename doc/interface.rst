@@ -1516,7 +1516,8 @@ parts:
 The lookup's completion is therefore returned to the command path exactly
 S + (B + 1) x P cycles after the lookup is started, while no step is delayed
 (see `Token blocks`_). A PREFIX stopped by an error or by teardown completes
-at the end of the period that follows its last node step. S depends only on
+at the same cycle as it would have completed without the stop, with the
+status of the stop (see `Stopped lookups`_). S depends only on
 the cycle at which the lookup starts, on the slot it takes and on the cycle
 at which the last beat of block 0's token block is accepted on the host port.
 It does not depend on tree contents, on the hits and misses of other lookups,
@@ -1563,22 +1564,28 @@ Token blocks
 ^^^^^^^^^^^^
 
 A lookup reads the token block of every block of its prompt from host memory,
-whether the block hits or misses, with one burst of four beats (64 bytes).
-It issues the reads of blocks 0 and 1 when it is started, and the read of
-block b + 2 when the node step of block b ends, so it has at most two
-token-block reads outstanding. Token-block reads go ahead of descriptor reads
-on the host read address channel, and the engine takes up to 16 token-block
-reads outstanding, so the bandwidth of the host read port, not its latency,
-limits the lookups.
+whether the block hits or misses, with one burst of four beats (64 bytes). It
+holds two token blocks at a time, so it has at most two token-block reads
+outstanding, and the engine takes two reads of every slot (32) outstanding.
+Token-block reads go ahead of descriptor reads on the host read address
+channel.
 
+The reads of blocks 0 and 1 are issued when the lookup is started. When
+several lookups start together, their reads of blocks 0 and 1 are issued in
+turn, rotating over the slots, and a read of a later block (below) goes
+first in its cycle.
+
+Every later read is presented in a cycle that belongs to the lookup's slot.
 The node step of block b begins with its table read, 6 cycles before its
 verify read is presented on the HBM read port. Let T(b) be that cycle. The
-read of the token block of block b + 2 is presented on the host port at
-T(b) + P + 3, three cycles after the node step of block b ends (T(b + 1) + 3
-while the lookup's steps keep their period), or later while other
-token-block reads wait ahead of it, while
-``host_arready_i`` is low, or while the header token beat of a miss in block b
-still waits for the HBM write port.
+slots' table reads fall 2 cycles apart, and each slot owns the cycle 3 cycles
+after each of its table-read cycles, whether or not it starts a step there.
+The read of the token block of block b + 2 is presented on the host port in
+the first owned cycle of the lookup's slot after the node step of block b
+ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps keep their
+period). No other lookup's read is presented in that cycle, and an owned cycle
+that its slot does not use is left unused by the other slots. The read is
+presented later only while ``host_arready_i`` is low, by up to one period.
 
 The node step of block b begins at the first table read of the lookup's slot
 that comes at least 4 cycles after the last beat of block b's token block has
@@ -1605,22 +1612,44 @@ in adjacent slots with no descriptor reads while R + 2 L + 5 is at most P. At
 P = 48 and R = 24 (a host read latency of 20 cycles) that is 9 lookups.
 Sixteen lookups at one node a period need 64 beats a period, which the port
 cannot carry at P = 48, so some of their token blocks are late at that
-period, whatever the latency.
+period, whatever the latency. A late token block delays its own lookup only,
+by whole periods, and leaves the lookup's slot and schedule otherwise
+unchanged.
 
-A late token block delays its own lookup only, by whole periods, and leaves
-the lookup's slot and schedule otherwise unchanged. Every lookup reads one
-token block for each of its blocks, whether it hits or misses, at the ends of
-node steps that follow the fixed schedule. The token-block traffic on the host
-port therefore depends on the number, lengths and start cycles of the
-lookups, on the descriptor reads and on host memory, and not on the contents
-of the tree, so a tenant's D, like its S, does not depend on other tenants'
-tree contents. Two exceptions hold only while the port is short of
-bandwidth: a lookup that ends early (an error, such as NO_SPACE, or teardown)
-stops its token-block reads, and a header write that the HBM write port has
-not accepted when its lookup's next token-block read is due delays that read.
-Either can move the late periods of other lookups. While the condition above
-holds for every read, no token block is late, D counts late verify reads
-only, and the latency is exact.
+Stopped lookups
+^^^^^^^^^^^^^^^
+
+A lookup is stopped by its first failure: a miss that finds no free page
+(NO_SPACE), a read error of a token block or of a verify read (MEM_ERROR), or
+teardown of its tenant seen at the table-read cycle of a block (ABORTED). A
+stopped lookup maps, inserts and writes nothing more, but it keeps its slot
+and walks on to its last block on the schedule of `Lookup timing`_. It reads
+the token block of every remaining block at the cycle given under `Token
+blocks`_, makes the verify read of every remaining block in its slot's cycle
+and discards the data. Its completion carries the status of the first
+failure and the blocks mapped before it, and it is returned when the walk of
+all B blocks ends, S + (B + 1 + D) x P cycles after the lookup started. A
+teardown therefore waits for the whole walk of every PREFIX of the tenant in
+flight.
+
+Isolation
+^^^^^^^^^
+
+The reads that a lookup presents on the host port, and their cycles, follow
+from its start cycle, its slot, its length, the period and the arrival times
+of its own token blocks and verify data. They do not depend on its hits,
+misses and inserts, on whether it is stopped, or on any other lookup,
+because a hit and a miss take the same cycles, a stopped lookup keeps
+reading, and each slot presents its later reads in cycles of its own. A
+header token beat that waits for the HBM write port does not delay a
+token-block read. A beat that the port has not taken when the next step of
+its lookup maps its block holds that step for a period, which the header
+write limit under `Latency`_ rules out. The token-block traffic on the host
+port is therefore set by the number, lengths and start cycles of the
+lookups, the descriptor reads and host memory, whatever the bandwidth of the
+port. While the HBM writes of lookups keep within their limits, a tenant's D
+and completion cycle, like its S, do not depend on other tenants' tree
+contents or on the outcomes of their lookups.
 
 Decode and scheduling
 ---------------------
@@ -1881,7 +1910,8 @@ of t's state:
 #. Descriptors of t fetched from then on complete with TORN_DOWN. The ring
    keeps being served, so every descriptor gets its completion. A PREFIX in
    flight stops at its next node step and ends with ABORTED, releasing what
-   it mapped (see `Command checks`_). Other commands in flight complete
+   it mapped (see `Command checks`_), once its walk reaches its last block
+   (see `Stopped lookups`_). Other commands in flight complete
    normally.
 #. Every open sequence of t is freed as by FREE, in ascending sequence
    number.

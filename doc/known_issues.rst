@@ -190,13 +190,25 @@ Weaknesses
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
-* While the host port is short of bandwidth, a tenant's lookup latency can
-  depend on other tenants' lookups in two ways that no test covers: a lookup
-  that ends early (NO_SPACE, MEM_ERROR or teardown) stops its token reads,
-  and a header write held by the HBM write port delays its lookup's next
-  token read. Either can move the late periods of other lookups. Tree
-  contents decide the second, so isolation holds exactly only while the
-  host port meets every token-block deadline.
+* A header token beat that the HBM write port still holds when the next
+  step of its lookup allocates or acquires (past the write limit of the
+  specification) holds that step for a period, so the lookup's later token
+  reads move by whole periods within its own slot's cycles. The cycles of
+  other lookups' reads do not move, but a host memory that answers in order
+  and is short of bandwidth can then return their data at other cycles.
+  Only misses write headers, so a tenant's lookup latency is independent of
+  other tenants' trees on a short host port only while header writes keep
+  within their limit. The header queue also serves the lookups in the order
+  of their allocations, so one tenant's waiting beats delay another's.
+  The unit test covers the host port short of bandwidth with the write port
+  always ready (``make test-rtree``), and no test holds the write port there.
+* A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
+  and makes the verify reads of all its remaining blocks, and it keeps its
+  lookup slot, its mapped pages and its places in the post queue of
+  block-table writes until its walk would have ended. A teardown waits for
+  the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
+  for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
+  pages of a lookup stopped by NO_SPACE return to the pool only then.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.

@@ -404,18 +404,30 @@ counter wraps. Each slot's position is derived from the one counter, so the
 slots stay apart when the period changes.
 
 A lookup keeps two token-block buffers, one for each parity of the block
-number. It fetches blocks 0 and 1 when it is started and block b + 2 in the
-cycle after the step of block b ends, when that block's buffer becomes free.
-The fetch goes to fk_cmdq by a round-robin pick over the lookups, and the
-block is fingerprinted 3 cycles after its last beat. A step whose block is not
+number. It fetches blocks 0 and 1 when it is started, through a round-robin
+pick over the starting lookups. Block b + 2 is fetched only in the cycle of
+the slot's table read that follows the end of the step of block b, when that
+block's buffer has just become free. The slots' table reads are 2 cycles
+apart, so these fetches never meet, and they go ahead of the round robin. A
+slot that has nothing to fetch in its cycle leaves it unused. The block is
+fingerprinted 3 cycles after its last beat. A step whose block is not
 fingerprinted at the slot's table read does not start and waits for the same
 cycle of the next period, so a late token block moves the rest of the walk by
 whole periods without touching the cycles of other slots.
 
+A lookup that fails or is torn down sets its status and walks on to its last
+block in the same states, with its step requests, inserts and header writes
+suppressed by the status. Its token fetches and verify reads therefore stay
+where a successful walk would have put them, and it completes when that walk
+would have.
+
 A step holds its ACQUIRE or ALLOC back by one period when its verify data has
 not arrived, or when the header token beat of its previous block is still in
-the header queue. The header queue holds at most one entry per slot and
-issues one beat every two cycles, so with a period of 48 or more an entry has
+the header queue. The header queue keeps its own copy of the token blocks,
+four a lookup by the two low bits of the block number, so a beat that waits
+never holds back a token fetch: block b + 4 cannot be fetched before the step
+of block b + 1, which waits for the beat of block b. The queue holds at most
+one entry per slot and issues one beat every two cycles, so with a period of 48 or more an entry has
 left it before the slot's next ACQUIRE or ALLOC whenever the write port takes
 each beat as it is offered. Between the compare and its insert, a slot follows every
 table write into its two candidate sets, and the insert decision also counts
@@ -650,7 +662,9 @@ one 16-byte AW and W with a single AXI ID, so write responses return in issue
 order and ``CQ_TAIL`` follows them in CQ index order.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
-with at most 16 reads of each kind outstanding. A descriptor read is a burst
+with at most 16 descriptor reads and 32 token-block reads outstanding. The
+32 cover both token blocks of every lookup, so a token fetch never waits for
+the read count. A descriptor read is a burst
 of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
 fetches from fk_rtree enter a two-entry queue whose ready is a register, so
 no path runs from fk_rtree's arbiter through the address channel and back,
