@@ -1808,9 +1808,12 @@ prefix (S = 16) and 1,024-token contexts (P = 48), the bound is 208 / 256 =
 0.8125 for batches of four, 160 / 192 = 0.833 for three and 112 / 128 = 0.875
 for two. A mix of batch sizes has the bound of its total fetches over its
 total page times, so the 90% figure is reached only where most jobs run alone.
-Over 50,000 cycles, about 12 batches of four of that workload, the measured
-fraction can differ from the bound by the parts of the batches cut off at the
-two ends of the window.
+A batch of four of that workload takes 256 page times, 4,096 cycles in the
+large build and 16,384 in the small build, so 50,000 cycles hold about 12
+batches in the large build and three in the small build. The fraction
+measured over such a window follows the share of shared and private blocks
+that it holds, so it can differ from the bound, most in the small build, even
+while the array is busy in every cycle.
 
 Ordering
 --------
