@@ -1585,7 +1585,7 @@ the first owned cycle of the lookup's slot after the node step of block b
 ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps keep their
 period). No other lookup's read is presented in that cycle, and an owned cycle
 that its slot does not use is left unused by the other slots. The read is
-presented later only while ``host_arready_i`` is low, by up to one period.
+presented later only while ``host_arready_i`` is low.
 
 The node step of block b begins at the first table read of the lookup's slot
 that comes at least 4 cycles after the last beat of block b's token block has
@@ -1635,13 +1635,14 @@ flight.
 Isolation
 ^^^^^^^^^
 
-The reads that a lookup presents on the host port, and their cycles, follow
-from its start cycle, its slot, its length, the period and the arrival times
-of its own token blocks and verify data. They do not depend on its hits,
+The cycle at which a lookup presents the read of block 2 or a later block
+follows from its slot, its length, the period and the arrival times of its
+own token blocks and verify data. It does not depend on the lookup's hits,
 misses and inserts, on whether it is stopped, or on any other lookup,
 because a hit and a miss take the same cycles, a stopped lookup keeps
-reading, and each slot presents its later reads in cycles of its own. A
-header token beat that waits for the HBM write port does not delay a
+reading, and each slot presents these reads in cycles of its own. The reads
+of blocks 0 and 1 wait only for each other, rotating over the slots, and for
+the later reads of other slots. A header token beat that waits for the HBM write port does not delay a
 token-block read. A beat that the port has not taken when the next step of
 its lookup maps its block holds that step for a period, which the header
 write limit under `Latency`_ rules out. The token-block traffic on the host
