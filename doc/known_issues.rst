@@ -95,8 +95,10 @@ Targets
   from fk_sched's context table to the owed credit of the round robin
   (36 ps).
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  43 ps, fk_cmdq by 24 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
-  fk_rtree by 10 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  43 ps, fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  fk_rtree by 9 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  fk_cmdq and fk_rtree were run again after their token reads moved to the
+  slots' own cycles, the others before.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
   fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
   9 ps). The ports of a unit are timed against half the period on each side,
