@@ -77,6 +77,9 @@ Features and checks not yet in place
   40, against the limit of 1,800 seconds a run in ``make vl-test-top-all``.
   Other long tests (midreset, exhaustfull) took five to seven times as long.
   Where the time goes was not looked into.
+* The slot-owned token reads and the full walk of a stopped lookup changed
+  the lookup schedule after the design review, and they have not been
+  through a review of their own.
 * The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
   across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
   have no planted fault.
