@@ -77,6 +77,9 @@ Features and checks not yet in place
   40, against the limit of 1,800 seconds a run in ``make vl-test-top-all``.
   Other long tests (midreset, exhaustfull) took five to seven times as long.
   Where the time goes was not looked into.
+* The slot-owned token reads and the full walk of a stopped lookup changed
+  the lookup schedule after the design review, and they have not been
+  through a review of their own.
 * The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
   across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
   have no planted fault.
@@ -95,8 +98,10 @@ Targets
   from fk_sched's context table to the owed credit of the round robin
   (36 ps).
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  43 ps, fk_cmdq by 24 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
-  fk_rtree by 10 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  43 ps, fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  fk_rtree by 9 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  fk_cmdq and fk_rtree were run again after their token reads moved to the
+  slots' own cycles, the others before.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
   fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
   9 ps). The ports of a unit are timed against half the period on each side,
@@ -106,17 +111,24 @@ Targets
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
-  read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
-  target. The array runs a shared page once for every member at one token a
-  cycle, so while a batch works on shared blocks the array, not the ports,
-  sets the rate. For this test's workload (a 256-token prefix of 1,024-token
-  contexts) batches of four bound the fraction at 208 / 256 = 0.8125, as the
-  performance section of the specification derives, so the target cannot be
-  met with batches of four. The large build is at its bound for the batch
-  sizes that form (0.821 fetches a decoded block). The small build reaches
-  0.790 against a bound of 0.830 for its batch sizes, for a reason not yet
-  found. Of the read beats that are issued, 0.985 carry K/V. The target holds
-  without batches, with one context and with eight contexts from two tenants.
+  read ports carry K/V in 0.814 and 0.789 of the cycles of the window, below
+  the 0.90 target. The array runs a shared page once for every member at one
+  token a cycle, so while a batch works on shared blocks the array, not the
+  ports, sets the rate. For this test's workload (a 256-token prefix of
+  1,024-token contexts) batches of four bound the fraction at 208 / 256 =
+  0.8125, as the performance section of the specification derives, so the
+  target cannot be met with batches of four. Over the whole run the two
+  builds fetch 0.824 and 0.830 pages a decoded block. In both builds the
+  array read K from the page buffer in every cycle of the window, and the
+  pages fetched in the window per block decoded in it (0.814 and 0.789) equal
+  the window's fraction. These figures come from a probe of the array's
+  page-buffer reads that was not committed. The small build's lower figure
+  comes from the place of its window, not from idle array cycles. A batch of
+  four takes 16,384 cycles there, so the window holds about three batches,
+  and the same test with its window started 4,096 or 8,192 cycles later
+  measured 0.833, again with the array busy in every cycle. Of the read
+  beats that are issued, 0.985 carry K/V. The target holds without batches,
+  with one context and with eight contexts from two tenants.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a
@@ -190,13 +202,25 @@ Weaknesses
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
-* While the host port is short of bandwidth, a tenant's lookup latency can
-  depend on other tenants' lookups in two ways that no test covers: a lookup
-  that ends early (NO_SPACE, MEM_ERROR or teardown) stops its token reads,
-  and a header write held by the HBM write port delays its lookup's next
-  token read. Either can move the late periods of other lookups. Tree
-  contents decide the second, so isolation holds exactly only while the
-  host port meets every token-block deadline.
+* A header token beat that the HBM write port still holds when the next
+  step of its lookup allocates or acquires (past the write limit of the
+  specification) holds that step for a period, so the lookup's later token
+  reads move by whole periods within its own slot's cycles. The cycles of
+  other lookups' reads do not move, but a host memory that answers in order
+  and is short of bandwidth can then return their data at other cycles.
+  Only misses write headers, so a tenant's lookup latency is independent of
+  other tenants' trees on a short host port only while header writes keep
+  within their limit. The header queue also serves the lookups in the order
+  of their allocations, so one tenant's waiting beats delay another's.
+  The unit test covers the host port short of bandwidth with the write port
+  always ready (``make test-rtree``), and no test holds the write port there.
+* A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
+  and makes the verify reads of all its remaining blocks, and it keeps its
+  lookup slot, its mapped pages and its places in the post queue of
+  block-table writes until its walk would have ended. A teardown waits for
+  the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
+  for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
+  pages of a lookup stopped by NO_SPACE return to the pool only then.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
