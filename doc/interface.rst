@@ -1783,6 +1783,15 @@ Over 50,000 cycles, about 12 batches of four of that workload, the measured
 fraction can differ from the bound by the parts of the batches cut off at the
 two ends of the window.
 
+A workload with batches is therefore measured by the array's use, not by the
+ports. Over 50,000 cycles, the array must consume K/V in at least 90% of the
+cycles and at least 90% of the read beats must carry K/V that the array
+consumes. Every page-head block that arrives stands for one page time of the
+array for each member that its page task carries. The page fetches per
+decoded block must be those of `Admission and batches`_ for the batches that
+form, and every result must meet `Numerics`_. The fraction of read-port
+cycles that carry K/V is reported beside its bound, with no target.
+
 Ordering
 --------
 

@@ -294,6 +294,10 @@ well are named where the top level does not reach it in full.
      - Admission and batches
      - batch, batchperf
      - ``four_decodes_one_tenant``
+   * - array use, read beats and page fetches with batches of four
+     - Performance
+     - batchperf
+     - ``four_decodes_one_tenant``
    * - read beats that carry K/V, first K/V read after a DECODE
      - Block-table reads
      - perf, perfmix, beats64, latency
@@ -381,6 +385,61 @@ memory responses against these cycles.
      - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at
        ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one
        cycle later every step waits exactly one period.
+
+Batched throughput
+------------------
+
+``batchperf`` feeds two tenants, weighted 1 and 3, with DECODEs of
+1,024-token contexts that share a 256-token prefix, so that batches of up to
+four form, and measures a window of 50,000 cycles that starts 8,000 cycles
+after the first DECODE. The batches are found at the read ports. A tenant
+issues one batch at a time, so a batch runs from the fetch of the tenant's
+shared block 0 to the next such fetch, and its members are the sequences whose
+first private block is fetched in between. These batches are given to the
+model, whose fetch count must equal the fetches of every page-head block, and
+their members must equal the results, every one of which is compared with the
+model.
+
+The array's use is taken from the K/V beats that arrive in the window. Each
+beat counts one page time over the 64 beats of a page-head block, times the
+members of the batch whose fetch it belongs to (one for a private block). The
+figure counts K/V when it arrives, so it can differ from the array's own busy
+cycles by the page-head blocks held in the page buffers at the two ends of
+the window. The pass rule is that of the Performance section of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 18 24
+
+   * - figure
+     - large
+     - small
+     - rule
+   * - cycles in which the array consumes K/V
+     - 0.995
+     - 0.963
+     - at least 0.90
+   * - read beats that carry K/V
+     - 0.985
+     - 0.985
+     - at least 0.90
+   * - page fetches per decoded block, ports and model
+     - 0.824 and 0.824
+     - 0.830 and 0.830
+     - equal
+   * - read-port cycles that carry K/V, and their bound
+     - 0.814 and 0.824
+     - 0.789 and 0.830
+     - reported
+   * - batches of one, two, three and four members
+     - 3, 2, 8, 22
+     - 2, 2, 2, 8
+     - reported
+
+The figures are those of ``make test-top-batchperf-large`` and
+``make test-top-batchperf-small``. The bound is the page fetches per decoded
+block.
 
 Cover points hit
 ----------------

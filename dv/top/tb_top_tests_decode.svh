@@ -1704,17 +1704,94 @@ task automatic test_check_latency();
   check_usage(0);
 endtask
 
-// two tenants weighted 1 and 3, so batches of four can form; shares, beat fraction and what batching saved
+// K/V address reads of the batchperf window, kept apart from the lookup monitors
+bit kv_ar_log_on;
+longint unsigned kv_ar_addr[$];
+
+always @(posedge clk_i) begin
+  if (rst_ni && kv_ar_log_on) begin
+    for (int lane = 0; lane < int'(NumLanes); lane++) begin
+      if (hbm_rd_arvalid[lane] && hbm_rd_arready[lane] && is_kv_addr(longint'(hbm_rd_araddr[lane]))) begin
+        kv_ar_addr.push_back(longint'(hbm_rd_araddr[lane]));
+      end
+    end
+  end
+end
+
+// one batch as seen at the read ports: the fetch of its shared block 0 and the first private fetch of each member
+typedef struct {
+  int unsigned tenant;
+  int unsigned seqs[$];
+} port_batch_t;
+
+// Splits every tenant's K/V reads into batches. A tenant issues one batch at a time, so its reads run from
+// the fetch of shared block 0 through the private blocks of the members to the next shared block 0.
+task automatic infer_batches(int unsigned prefix_blocks, int unsigned first_seq[2], ref port_batch_t batches[$],
+                             ref int unsigned fetch_batch[int][$]);
+  int unsigned shared_block[int];
+  int unsigned first_private[int];
+  int current[2] = '{-1, -1};
+  for (int unsigned t = 0; t < 2; t++) begin
+    for (int unsigned b = 0; b < prefix_blocks; b++) shared_block[int'(dut_page(first_seq[t], b))] = b;
+    for (int unsigned s = 0; s < 4; s++) first_private[int'(dut_page(first_seq[t] + s, prefix_blocks))] = first_seq[t] + s;
+  end
+  batches.delete();
+  fetch_batch.delete();
+  foreach (kv_ar_addr[i]) begin
+    int unsigned page = kv_addr_page(kv_ar_addr[i]);
+    int unsigned tenant;
+    if ((kv_ar_addr[i] - KvBase) % PageHeadBytes != 0) continue;
+    if (!page_owner.exists(int'(page))) continue;
+    tenant = page_owner[int'(page)];
+    if (shared_block.exists(int'(page)) && shared_block[int'(page)] == 0) begin
+      port_batch_t batch;
+      batch.tenant = tenant;
+      batches.push_back(batch);
+      current[tenant] = batches.size() - 1;
+    end
+    if (shared_block.exists(int'(page))) begin
+      if (current[tenant] < 0) begin
+        fail($sformatf("batchperf: shared block %0d of tenant %0d fetched before its block 0", shared_block[int'(page)],
+                       tenant));
+        continue;
+      end
+      fetch_batch[int'(page)].push_back(current[tenant]);
+    end else if (first_private.exists(int'(page))) begin
+      if (current[tenant] < 0) fail($sformatf("batchperf: private blocks of seq %0d fetched outside a batch", first_private[int'(page)]));
+      else batches[current[tenant]].seqs.push_back(first_private[int'(page)]);
+    end
+  end
+endtask
+
+// two tenants weighted 1 and 3, so batches of four can form; array use, beats, fetches, results and shares
 task automatic test_batch_perf();
   localparam int unsigned Window = 50000;
   localparam int unsigned Prefix = 256;
   localparam int unsigned Context = 1024;
+  localparam int unsigned BeatsPerFetch = PageHeadBytes / 64;
+  int unsigned page_time = (Build == BUILD_LARGE) ? 16 : 64;
+  int unsigned first_seq[2] = '{101, 106};
   longint unsigned bytes[2];
   longint unsigned total = 0;
-  longint unsigned start_beats;
-  real fraction;
-  real per_block;
+  longint unsigned start_kv_beats;
+  longint unsigned start_read_beats;
+  longint unsigned window_kv_beats;
+  longint unsigned window_read_beats;
+  longint unsigned beats_before[int];
+  longint unsigned beats_after[int];
+  real array_cycles = 0.0;
+  real array_fraction;
+  real port_fraction;
+  real kv_of_reads;
+  real port_per_block;
+  real model_per_block;
+  longint unsigned model_fetches = 0;
   int unsigned decodes;
+  int unsigned compared;
+  int unsigned members = 0;
+  int unsigned sizes[5] = '{0, 0, 0, 0, 0};
+  port_batch_t batches[$];
+  int unsigned fetch_batch[int][$];
 
   start_block(1);
   fk_share_reset();
@@ -1725,40 +1802,91 @@ task automatic test_batch_perf();
   apply_settings();
   fast_lookups(1'b1);
   for (int unsigned t = 0; t < 2; t++) begin
-    shared_prefix(t, 100 + 5 * t, 101 + 5 * t, Prefix, TokBase + 64'h1_0000 * t, 40 + t, 710 + t);
+    shared_prefix(t, first_seq[t] - 1, first_seq[t], Prefix, TokBase + 64'h1_0000 * t, 40 + t, 710 + t);
   end
   fast_lookups(1'b0);
   for (int unsigned t = 0; t < 2; t++) begin
-    for (int unsigned s = 0; s < 4; s++) extend_sequence(t, 101 + 5 * t + s, Prefix, Context, 700 + t);
+    for (int unsigned s = 0; s < 4; s++) extend_sequence(t, first_seq[t] + s, Prefix, Context, 700 + t);
   end
   u_hbm.set_ordering(1'b0, 1'b0);
   u_hbm.set_backpressure(100, 100, 100);
   u_sink.set_backpressure(100);
 
+  // every K/V read from the first DECODE on is logged and later split into batches
   u_hbm.clear_stats(KvBase, KvBase + longint'(NumPages) * PageHeadBytes);
+  fk_fetch_reset();
+  kv_ar_addr.delete();
+  kv_ar_log_on = 1'b1;
   decodes = sb.matched;
+  compared = sb.output_checks;
   feeding = 1'b1;
   for (int unsigned t = 0; t < 2; t++) begin
     fork
       automatic int unsigned tenant = t;
-      feed_shared(tenant, 101 + 5 * tenant, Context, JobSlots / 2);
+      feed_shared(tenant, first_seq[tenant], Context, JobSlots / 2);
     join_none
   end
   cycles(8000);
-  start_beats = u_hbm.window_beats;
-  for (int unsigned t = 0; t < 2; t++) bytes[t] = 0;
-  foreach (u_hbm.page_beats[page]) if (page_owner.exists(page)) bytes[page_owner[page]] -= 64 * u_hbm.page_beats[page];
+
+  // the window
+  start_kv_beats = u_hbm.window_beats;
+  start_read_beats = u_hbm.read_beats;
+  foreach (u_hbm.page_beats[page]) beats_before[page] = u_hbm.page_beats[page];
   cycles(Window);
-  fraction = real'(u_hbm.window_beats - start_beats) / real'(NumLanes * Window);
-  foreach (u_hbm.page_beats[page]) begin
-    if (page_owner.exists(page)) bytes[page_owner[page]] += 64 * u_hbm.page_beats[page];
-    else fail($sformatf("batchperf: K/V of page %0d read, which no tenant maps", page));
-  end
+  window_kv_beats = u_hbm.window_beats - start_kv_beats;
+  window_read_beats = u_hbm.read_beats - start_read_beats;
+  foreach (u_hbm.page_beats[page]) beats_after[page] = u_hbm.page_beats[page];
   feeding = 1'b0;
   drain("batchperf");
+  kv_ar_log_on = 1'b0;
   decodes = sb.matched - decodes;
-  per_block = real'(u_hbm.window_beats) / real'(PageHeadBytes / 64) / real'(decodes * Context / 16);
+  compared = sb.output_checks - compared;
 
+  // batches from the read order, given to the model for its fetch count
+  infer_batches(Prefix / 16, first_seq, batches, fetch_batch);
+  foreach (batches[k]) begin
+    fk_batch_begin();
+    if (batches[k].seqs.size() == 0 || batches[k].seqs.size() > 4) begin
+      fail($sformatf("batchperf: batch %0d of tenant %0d has %0d members", k, batches[k].tenant, batches[k].seqs.size()));
+    end
+    foreach (batches[k].seqs[m]) begin
+      if (fk_batch_member(int'(batches[k].seqs[m]), int'(Context)) != 0) begin
+        fail($sformatf("batchperf: seq %0d cannot join batch %0d in the model", batches[k].seqs[m], k));
+      end
+    end
+    fk_batch_end();
+    members += batches[k].seqs.size();
+    if (batches[k].seqs.size() <= 4) sizes[batches[k].seqs.size()]++;
+  end
+  check_fetches("batchperf");
+  foreach (page_owner[page]) model_fetches += longint'(fk_fetch_count(page));
+  if (members != decodes) fail($sformatf("batchperf: %0d batch members read at the ports, %0d results", members, decodes));
+
+  // The array runs a page-head block once for every member its fetch serves, one page time each, so every K/V
+  // beat that arrives in the window stands for members x page time / beats-per-fetch array cycles.
+  foreach (beats_after[page]) begin
+    longint unsigned from = beats_before.exists(page) ? beats_before[page] : 0;
+    for (longint unsigned n = from; n < beats_after[page]; n++) begin
+      int unsigned weight = 1;
+      if (fetch_batch.exists(page)) begin
+        if (n / BeatsPerFetch < fetch_batch[page].size()) weight = batches[fetch_batch[page][n / BeatsPerFetch]].seqs.size();
+        else fail($sformatf("batchperf: page %0d read more often than its batches", page));
+      end
+      array_cycles += real'(weight * page_time) / real'(BeatsPerFetch);
+    end
+  end
+  array_fraction = array_cycles / real'(Window);
+  port_fraction = real'(window_kv_beats) / real'(NumLanes * Window);
+  kv_of_reads = (window_read_beats == 0) ? 0.0 : real'(window_kv_beats) / real'(window_read_beats);
+  port_per_block = real'(u_hbm.window_beats) / real'(BeatsPerFetch) / real'(decodes * Context / 16);
+  model_per_block = real'(model_fetches) / real'(members * Context / 16);
+
+  foreach (bytes[t]) bytes[t] = 0;
+  foreach (beats_after[page]) begin
+    longint unsigned from = beats_before.exists(page) ? beats_before[page] : 0;
+    if (page_owner.exists(page)) bytes[page_owner[page]] += 64 * (beats_after[page] - from);
+    else fail($sformatf("batchperf: K/V of page %0d read, which no tenant maps", page));
+  end
   foreach (bytes[t]) total += bytes[t];
   for (int t = 0; t < 2; t++) begin
     $display("batchperf: %s tenant %0d weight %0d share %0.4f expected %0.4f", BuildName, t, 1 + 2 * t,
@@ -1767,11 +1895,18 @@ task automatic test_batch_perf();
       fail($sformatf("batchperf: tenant %0d share is not within 3%% of its weight share", t));
     end
   end
-  $display("batchperf: %s kv_beat_fraction=%0.3f, %0d decodes checked, %0.3f page fetches per decoded block, %0.3f of all read beats K/V (make test-top-batchperf-%s)",
-           BuildName, fraction, decodes, per_block, real'(u_hbm.window_beats) / real'(u_hbm.read_beats), BuildName);
-  if (fraction < 0.90) fail($sformatf("batchperf: kv_beat_fraction %0.3f is below the target 0.90", fraction));
-  if (per_block >= 1.0) fail("batchperf: every decoded block was fetched on its own, so no batch formed");
-  if (sb.output_checks == 0) fail("batchperf: no output was compared");
+  $display("batchperf: %s build, %0d batches of one to four members: %0d %0d %0d %0d, %0d decodes, %0d outputs compared",
+           BuildName, batches.size(), sizes[1], sizes[2], sizes[3], sizes[4], decodes, compared);
+  $display("batchperf: %s build, array consuming K/V %0.3f of the window (at least 0.90), K/V in %0.3f of the read beats (at least 0.90)",
+           BuildName, array_fraction, kv_of_reads);
+  $display("batchperf: %s build, page fetches per decoded block %0.3f at the ports, %0.3f in the model",
+           BuildName, port_per_block, model_per_block);
+  $display("batchperf: %s build, port cycles carrying K/V %0.3f, bound %0.3f (make test-top-batchperf-%s)", BuildName,
+           port_fraction, model_per_block, BuildName);
+  if (array_fraction < 0.90) fail($sformatf("batchperf: the array consumes K/V in %0.3f of the window, below 0.90", array_fraction));
+  if (kv_of_reads < 0.90) fail($sformatf("batchperf: %0.3f of the read beats carry K/V, below 0.90", kv_of_reads));
+  if (port_per_block >= 1.0) fail("batchperf: every decoded block was fetched on its own, so no batch formed");
+  if (compared != decodes) fail($sformatf("batchperf: %0d of %0d results compared with the model", compared, decodes));
 endtask
 
 // FREE whose block-table read fails completes in full and reports MEM_ERROR
