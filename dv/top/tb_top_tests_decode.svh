@@ -950,11 +950,123 @@ typedef struct {
   int unsigned delay;
 } node_lookup_t;
 
-// Checks every step of every lookup against the schedule of the token-block deadlines: a step begins at the
-// first table read of its slot that is a period or more after the step before and 4 or more cycles after its
-// token block's last beat, each step reads the header of the page it matched (page 0 when nothing matched),
-// and the lookup holds its slot until a period after its last step. The table read
-// is 6 cycles before the step's verify read, and the token block of block b is read once step b - 2 has ended. Returns the lookups in flight together and the token blocks that came late.
+// header beat-0 reads of the log by slot: the table read 6 cycles before each and the page it reads
+task automatic verify_slots(int unsigned period, ref longint unsigned slot_reads[int][$],
+                            ref longint unsigned slot_pages[int][$]);
+  slot_reads.delete();
+  slot_pages.delete();
+  foreach (ar_log_addr[i]) begin
+    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0 && ar_log_len[i] == 0) begin
+      slot_reads[int'(ar_log_cycle[i] % period)].push_back(ar_log_cycle[i] - 6);
+      slot_pages[int'(ar_log_cycle[i] % period)].push_back((ar_log_addr[i] - HdrBase) / HeaderBytes);
+    end
+  end
+endtask
+
+// token-block reads of one lookup by block, from the host-port log
+task automatic lookup_token_blocks(string what, ref node_lookup_t lookup);
+  lookup.token_ar.delete();
+  lookup.token_last.delete();
+  for (int unsigned b = 0; b < lookup.blocks; b++) begin
+    lookup.token_ar.push_back(0);
+    lookup.token_last.push_back(0);
+  end
+  foreach (tok_ar_addr[k]) begin
+    if (tok_ar_addr[k] >= lookup.address && tok_ar_addr[k] < lookup.address + 64 * lookup.blocks) begin
+      longint unsigned block = (tok_ar_addr[k] - lookup.address) / 64;
+      if (lookup.token_ar[block] != 0) fail($sformatf("%s: block %0d's token block read twice", what, block));
+      lookup.token_ar[block]   = tok_ar_cycle[k];
+      lookup.token_last[block] = tok_last_cycle[k];
+    end
+  end
+endtask
+
+// Finds the one slot whose table reads follow the schedule from the lookup's own token blocks: a step begins
+// at the first table read of its slot that is a period or more after the step before and 4 or more cycles
+// after its token block's last beat, it reads the header of the page it matched (page 0 when nothing
+// matched), and the lookup holds its slot until a period after its last step. Gives -1 when no slot fits.
+task automatic follow_lookup_slot(string what, int unsigned period, ref longint unsigned slot_reads[int][$],
+                                  ref longint unsigned slot_pages[int][$], ref node_lookup_t lookup,
+                                  output int found);
+  int best_steps = -1;
+  string best_note = "";
+  found = -1;
+  lookup.table_read.delete();
+  lookup.late_blocks = 0;
+  lookup.delay = 0;
+  for (int unsigned b = 0; b < lookup.blocks; b++) begin
+    if (lookup.token_last[b] == 0) begin
+      fail($sformatf("%s: lookup of %0d blocks: no token block read for block %0d", what, lookup.blocks, b));
+    end
+  end
+
+  // the one slot whose reads follow the schedule from the lookup's own token blocks
+  foreach (slot_reads[slot]) begin
+    longint unsigned steps[$];
+    int unsigned k = 0;
+    string note = "";
+    bit ok = 1'b1;
+    for (int unsigned b = 0; b < lookup.blocks && ok; b++) begin
+      longint unsigned want = lookup.token_last[b] + 4;
+      if (b > 0 && steps[b-1] + period > want) want = steps[b-1] + period;
+      while (k < slot_reads[slot].size() && slot_reads[slot][k] < want) begin
+        if (b > 0) begin
+          ok = 1'b0;
+          note = $sformatf("step %0d expected at %0d after step %0d, the slot read at %0d", b, want - steps[b-1], b - 1,
+                           slot_reads[slot][k] - steps[b-1]);
+        end
+        k++;
+      end
+      if (!ok) break;
+      if (k == slot_reads[slot].size() || slot_reads[slot][k] >= want + period) begin
+        ok = 1'b0;
+        note = $sformatf("step %0d expected at %0d, no slot read there", b, want);
+      end else if (b == 0 && k > 0 && slot_reads[slot][k-1] + 2 * period > slot_reads[slot][k]) begin
+        ok = 1'b0;
+        note = "the slot was held by another lookup when step 0 was due";
+      end else if (slot_pages[slot][k] != lookup.verify_page[b]) begin
+        ok = 1'b0;
+        note = $sformatf("step %0d read the header of page %0d, expected %0d", b, slot_pages[slot][k],
+                         lookup.verify_page[b]);
+      end else if (b >= 2 && lookup.token_ar[b] < steps[b-2] + period) begin
+        ok = 1'b0;
+        note = $sformatf("token block %0d read before step %0d ended", b, b - 2);
+      end else begin
+        steps.push_back(slot_reads[slot][k]);
+        k++;
+      end
+    end
+    // the slot is the lookup's until one period after its last step
+    if (ok && k < slot_reads[slot].size() && slot_reads[slot][k] < steps[$] + 2 * period) begin
+      ok = 1'b0;
+      note = "the slot read again within two periods of the last step";
+    end
+    if (ok) begin
+      if (found >= 0) fail($sformatf("%s: lookup of %0d blocks fits two slots", what, lookup.blocks));
+      found = int'(slot);
+      lookup.table_read = steps;
+    end else if (int'(steps.size()) > best_steps) begin
+      best_steps = steps.size();
+      best_note  = note;
+    end
+  end
+  if (found < 0) begin
+    fail($sformatf("%s: lookup of %0d blocks: no slot follows the token-block schedule; best slot: %0d steps, %s",
+                   what, lookup.blocks, best_steps, best_note));
+    return;
+  end
+
+  // token blocks that missed T(b - 1) + P - 4, and the periods the steps lost
+  for (int unsigned b = 1; b < lookup.blocks; b++) begin
+    if (lookup.token_last[b] + 4 > lookup.table_read[b-1] + period) lookup.late_blocks++;
+    lookup.delay += int'((lookup.table_read[b] - lookup.table_read[b-1]) / period) - 1;
+  end
+endtask
+
+// Checks every step of every lookup against the schedule of the token-block deadlines, and that every slot
+// read belongs to one of the lookups. The table read is 6 cycles before the step's verify read, and the
+// token block of block b is read once step b - 2 has ended. Returns the lookups in flight together and the
+// token blocks that came late.
 task automatic node_step_schedule(string what, int unsigned period, ref node_lookup_t lookups[$],
                                   output int unsigned in_flight, output int unsigned late_total);
   longint unsigned slot_reads[int][$];
@@ -962,108 +1074,17 @@ task automatic node_step_schedule(string what, int unsigned period, ref node_loo
   int unsigned slot_used[int];
   longint unsigned latest_start = 0;
 
-  foreach (ar_log_addr[i]) begin
-    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0 && ar_log_len[i] == 0) begin
-      slot_reads[int'(ar_log_cycle[i] % period)].push_back(ar_log_cycle[i] - 6);
-      slot_pages[int'(ar_log_cycle[i] % period)].push_back((ar_log_addr[i] - HdrBase) / HeaderBytes);
-    end
-  end
+  verify_slots(period, slot_reads, slot_pages);
   foreach (slot_reads[slot]) slot_used[slot] = 0;
-
-  // token-block reads of each lookup by block
-  foreach (lookups[i]) begin
-    lookups[i].token_ar.delete();
-    lookups[i].token_last.delete();
-    for (int unsigned b = 0; b < lookups[i].blocks; b++) begin
-      lookups[i].token_ar.push_back(0);
-      lookups[i].token_last.push_back(0);
-    end
-    foreach (tok_ar_addr[k]) begin
-      if (tok_ar_addr[k] >= lookups[i].address && tok_ar_addr[k] < lookups[i].address + 64 * lookups[i].blocks) begin
-        longint unsigned block = (tok_ar_addr[k] - lookups[i].address) / 64;
-        if (lookups[i].token_ar[block] != 0) fail($sformatf("%s: block %0d's token block read twice", what, block));
-        lookups[i].token_ar[block]   = tok_ar_cycle[k];
-        lookups[i].token_last[block] = tok_last_cycle[k];
-      end
-    end
-  end
-
   late_total = 0;
   foreach (lookups[i]) begin
-    int found = -1;
-    int best_steps = -1;
-    string best_note = "";
-    lookups[i].table_read.delete();
-    lookups[i].late_blocks = 0;
-    lookups[i].delay = 0;
-    for (int unsigned b = 0; b < lookups[i].blocks; b++) begin
-      if (lookups[i].token_last[b] == 0) begin
-        fail($sformatf("%s: lookup of %0d blocks: no token block read for block %0d", what, lookups[i].blocks, b));
-      end
-    end
-
-    // the one slot whose reads follow the schedule from the lookup's own token blocks
-    foreach (slot_reads[slot]) begin
-      longint unsigned steps[$];
-      int unsigned k = 0;
-      string note = "";
-      bit ok = 1'b1;
-      for (int unsigned b = 0; b < lookups[i].blocks && ok; b++) begin
-        longint unsigned want = lookups[i].token_last[b] + 4;
-        if (b > 0 && steps[b-1] + period > want) want = steps[b-1] + period;
-        while (k < slot_reads[slot].size() && slot_reads[slot][k] < want) begin
-          if (b > 0) begin
-            ok = 1'b0;
-            note = $sformatf("step %0d expected at %0d after step %0d, the slot read at %0d", b, want - steps[b-1], b - 1,
-                             slot_reads[slot][k] - steps[b-1]);
-          end
-          k++;
-        end
-        if (!ok) break;
-        if (k == slot_reads[slot].size() || slot_reads[slot][k] >= want + period) begin
-          ok = 1'b0;
-          note = $sformatf("step %0d expected at %0d, no slot read there", b, want);
-        end else if (b == 0 && k > 0 && slot_reads[slot][k-1] + 2 * period > slot_reads[slot][k]) begin
-          ok = 1'b0;
-          note = "the slot was held by another lookup when step 0 was due";
-        end else if (slot_pages[slot][k] != lookups[i].verify_page[b]) begin
-          ok = 1'b0;
-          note = $sformatf("step %0d read the header of page %0d, expected %0d", b, slot_pages[slot][k],
-                           lookups[i].verify_page[b]);
-        end else if (b >= 2 && lookups[i].token_ar[b] < steps[b-2] + period) begin
-          ok = 1'b0;
-          note = $sformatf("token block %0d read before step %0d ended", b, b - 2);
-        end else begin
-          steps.push_back(slot_reads[slot][k]);
-          k++;
-        end
-      end
-      // the slot is the lookup's until one period after its last step
-      if (ok && k < slot_reads[slot].size() && slot_reads[slot][k] < steps[$] + 2 * period) begin
-        ok = 1'b0;
-        note = "the slot read again within two periods of the last step";
-      end
-      if (ok) begin
-        if (found >= 0) fail($sformatf("%s: lookup of %0d blocks fits two slots", what, lookups[i].blocks));
-        found = int'(slot);
-        lookups[i].table_read = steps;
-      end else if (int'(steps.size()) > best_steps) begin
-        best_steps = steps.size();
-        best_note  = note;
-      end
-    end
-    if (found < 0) begin
-      fail($sformatf("%s: lookup of %0d blocks: no slot follows the token-block schedule; best slot: %0d steps, %s",
-                     what, lookups[i].blocks, best_steps, best_note));
-      continue;
-    end
+    node_lookup_t lookup = lookups[i];
+    int found;
+    lookup_token_blocks(what, lookup);
+    follow_lookup_slot(what, period, slot_reads, slot_pages, lookup, found);
+    lookups[i] = lookup;
+    if (found < 0) continue;
     slot_used[found] += lookups[i].blocks;
-
-    // token blocks that missed T(b - 1) + P - 4, and the periods the steps lost
-    for (int unsigned b = 1; b < lookups[i].blocks; b++) begin
-      if (lookups[i].token_last[b] + 4 > lookups[i].table_read[b-1] + period) lookups[i].late_blocks++;
-      lookups[i].delay += int'((lookups[i].table_read[b] - lookups[i].table_read[b-1]) / period) - 1;
-    end
     late_total += lookups[i].late_blocks;
     if (lookups[i].token_ar[0] > latest_start) latest_start = lookups[i].token_ar[0];
   end
