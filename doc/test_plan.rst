@@ -93,10 +93,15 @@ same cover properties for the coverage run.
      - its data arrives exactly ``VERIFY_WAIT`` - 21 cycles after the AR
    * - ``verify_data_late``
      - its data arrives later than that
+   * - ``verify_read_error``
+     - its data comes with a response other than OKAY
    * - ``sixteen_lookups_in_a_period``
      - 16 verify reads within one step period
    * - ``token_reads_four_outstanding``
      - four token-block reads outstanding on the host port
+   * - ``token_read_error``
+     - a token-block read on the host port ends with a response other than
+       OKAY
    * - ``same_token_block_twice``
      - a token-block read of an address that another outstanding read has
    * - ``header_token_write``
@@ -225,6 +230,11 @@ well are named where the top level does not reach it in full.
      - Command checks
      - freeerr
      - ``completion_mem_error``
+   * - PREFIX of misses whose token-block read fails after blocks are
+       mapped, at the shortest period: the sequence is left open and empty
+     - Command checks
+     - prefixerr, treeisofast
+     - ``token_read_error``, ``completion_mem_error``
    * - page conservation and state counts against the model
      - Page states
      - every test that ends with the page counts, lrurace
@@ -272,6 +282,12 @@ well are named where the top level does not reach it in full.
      - Latency
      - treeiso
      - ``verify_read``
+   * - the same at the shortest period with 16 lookups in flight, the host
+       port short of token-block bandwidth and other tenants' lookups that
+       end early
+     - Latency, Token blocks
+     - treeisofast
+     - ``token_read_error``, ``verify_read_error``
    * - verify-read limit at three step periods, at the limit and one cycle
        past it
      - Latency
@@ -381,6 +397,24 @@ memory responses against these cycles.
        stays where fast responses put it. Past it the lookup must still
        complete with the model's result, and the specification promises no
        latency.
+   * - treeisofast
+     - Two runs from reset at P = 48 with a host read latency of 20 cycles,
+       each with 16 lookups rung 10 cycles apart in four tenants, six of them
+       of tenant 0 (hits, partial hits and misses). Every tenant first
+       prepares a filled prompt of 12 blocks with the same commands in both
+       runs. Tenant 0's prompt is the same in both, and those of tenants 1 to
+       3 differ from what they look up later in run 0 (misses with inserts)
+       and equal it in run 1 (hits), so the runs differ only in those
+       tenants' tree contents. In both runs a token-block read of one lookup
+       of tenant 3 fails, and the verify read of one prepared page of tenant
+       2 fails, which only a hit reads, so a lookup of tenant 2 ends early in
+       run 1 alone. Every lookup of tenant 0 must take the same cycles from
+       doorbell to completion write, and its verify reads, found by the step
+       schedule above, must be at the same cycles in both runs. The runs must
+       have all 16 lookups in flight together, some token blocks of tenant 0
+       late and no verify data past its limit. The block-table entries start
+       as 0xFFFF, so the blocks that a failed lookup mapped are seen in HBM
+       and given to the model.
    * - verifyedge
      - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at
        ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one
@@ -445,7 +479,9 @@ Cover points hit
 ----------------
 
 Every cover point was hit in the runs of ``make test`` at commit 709b8ae,
-which ran the 103 top-level tests of both builds. The table gives the hits of
+which ran the 103 top-level tests of both builds. ``token_read_error`` and
+``verify_read_error`` were added later and are not in the table. The runs of
+``make test-top-treeisofast-large`` and ``-small`` hit both. The table gives the hits of
 each cover point summed over those runs and the number of tests that hit it.
 It is generated from the runs' logs by ``dv/top/cover_table.py``
 (``python3 dv/top/cover_table.py build/logs/test-top-*.log``).

@@ -1127,6 +1127,7 @@ module tb;
 
   `include "tb_top_tests.svh"
   `include "tb_top_tests_decode.svh"
+  `include "tb_top_tests_lookup.svh"
   `include "tb_top_tests_race.svh"
   `include "tb_top_tests_edge.svh"
   `include "tb_top_cover.svh"

@@ -7,7 +7,7 @@ function automatic void cover_hit(string name);
   else cover_hits[name] = 1;
 endfunction
 
-localparam int unsigned CoverNames = 55;
+localparam int unsigned CoverNames = 57;
 string cover_name[CoverNames] = '{
     "decode_ok",
     "decode_append",
@@ -50,7 +50,9 @@ string cover_name[CoverNames] = '{
     "verify_data_at_limit",
     "verify_data_late",
     "sixteen_lookups_in_a_period",
+    "verify_read_error",
     "token_reads_four_outstanding",
+    "token_read_error",
     "same_token_block_twice",
     "header_token_write",
     "page_copy_read",
@@ -269,6 +271,7 @@ always @(posedge clk_i or negedge rst_ni) begin
     if (host_rvalid && host_rready) begin
       if (cover_host_open[host_rid].size() != 0) begin
         automatic bit token = !cover_in_sq(cover_host_open[host_rid][0]);
+        if (token && host_rresp != 2'b00 && host_rlast) cover_hit("token_read_error");
         if (!token && cover_host_beat[host_rid] == 0) begin
           cmd_desc_t desc;
           desc = '0;
@@ -397,6 +400,7 @@ always @(posedge clk_i or negedge rst_ni) begin
         automatic longint unsigned limit = longint'(period) - 2 - 21;
         if (wait_cycles == limit) cover_hit("verify_data_at_limit");
         if (wait_cycles > limit) cover_hit("verify_data_late");
+        if (hbm_rd_rresp[lane] != 2'b00) cover_hit("verify_read_error");
         cover_verify_ar[lane].delete(int'(hbm_rd_rid[lane]));
       end
     end

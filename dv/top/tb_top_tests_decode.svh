@@ -645,6 +645,8 @@ task automatic run_decode_test(string name);
     "batchfair": test_batch_fair();
     "nodestep": test_node_step();
     "treeiso": test_tree_isolation();
+    "treeisofast": test_tree_isolation_fast();
+    "prefixerr": test_prefix_error();
     "lrurace": test_lru_race();
     "checklat": test_check_latency();
     "batchperf": test_batch_perf();

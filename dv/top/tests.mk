@@ -49,6 +49,7 @@ TOP_SEED_teardown := 115
 
 # decode path, batching and the radix tree
 DECODE_TESTS := perfmix beats64 latency scorerange pktorder batch batchfair nodestep treeiso lrurace checklat batchperf freeerr
+DECODE_TESTS += treeisofast prefixerr
 TOP_TESTS_LARGE += $(DECODE_TESTS)
 TOP_TESTS_SMALL += $(DECODE_TESTS)
 TOP_SEED_perfmix := 141
@@ -64,6 +65,8 @@ TOP_SEED_lrurace := 150
 TOP_SEED_checklat := 151
 TOP_SEED_batchperf := 152
 TOP_SEED_freeerr := 153
+TOP_SEED_treeisofast := 154
+TOP_SEED_prefixerr := 155
 
 # DECODE packets beside a copying APPEND and a rolled-back COMMIT
 TOP_TESTS_LARGE += race
