@@ -1131,7 +1131,6 @@ module tb;
   `include "tb_top_tests_race.svh"
   `include "tb_top_tests_edge.svh"
   `include "tb_top_cover.svh"
-  `include "tb_top_array.svh"
 
   initial begin
     longint unsigned budget;
