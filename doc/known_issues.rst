@@ -110,25 +110,6 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
-* With batches of four (``make test-top-batchperf-large`` and ``-small``) the
-  read ports carry K/V in 0.814 and 0.789 of the cycles of the window, below
-  the 0.90 target. The array runs a shared page once for every member at one
-  token a cycle, so while a batch works on shared blocks the array, not the
-  ports, sets the rate. For this test's workload (a 256-token prefix of
-  1,024-token contexts) batches of four bound the fraction at 208 / 256 =
-  0.8125, as the performance section of the specification derives, so the
-  target cannot be met with batches of four. Over the whole run the two
-  builds fetch 0.824 and 0.830 pages a decoded block. In both builds the
-  array read K from the page buffer in every cycle of the window, and the
-  pages fetched in the window per block decoded in it (0.814 and 0.789) equal
-  the window's fraction. These figures come from a probe of the array's
-  page-buffer reads that was not committed. The small build's lower figure
-  comes from the place of its window, not from idle array cycles. A batch of
-  four takes 16,384 cycles there, so the window holds about three batches,
-  and the same test with its window started 4,096 or 8,192 cycles later
-  measured 0.833, again with the array busy in every cycle. Of the read
-  beats that are issued, 0.985 carry K/V. The target holds without batches,
-  with one context and with eight contexts from two tenants.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a
