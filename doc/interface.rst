@@ -1483,7 +1483,7 @@ All lookups follow one step period of P = ``VERIFY_WAIT`` + 2 cycles, where a
 ``VERIFY_WAIT`` below 46 acts as 46. The period runs without a break from the
 end of reset. Each of the 16 lookup slots owns fixed cycles in every period:
 one node-table read, one node-table write, one verify read and two node steps
-on the page records. A lookup keeps its slot from its first node step to its
+on the page records. A lookup keeps its slot from its start to its
 completion and advances one block per period while its token blocks and
 verify data arrive in time, so every block costs P cycles whether it hits or
 misses. The other users of the node table and of the
@@ -1500,6 +1500,13 @@ A step whose key matched no node reads the header of page 0. The data of
 every verify read other than a filled node's is discarded, so a miss costs the
 same as a hit.
 
+A PREFIX that has passed its checks starts its lookup in the lowest-numbered
+free slot. The slots are shared by all tenants with no limit per tenant. A
+PREFIX that finds no free slot waits until one is freed, and the commands
+behind it wait as well. A slot is freed when the completion of its PREFIX is
+queued, which for a failed PREFIX comes after its release (see `Stopped
+lookups`_).
+
 Latency
 ^^^^^^^
 
@@ -1515,9 +1522,10 @@ parts:
 
 The lookup's completion is therefore returned to the command path exactly
 S + (B + 1) x P cycles after the lookup is started, while no step is delayed
-(see `Token blocks`_). A PREFIX stopped by an error or by teardown completes
-at the same cycle as it would have completed without the stop, with the
-status of the stop (see `Stopped lookups`_). S depends only on
+(see `Token blocks`_). The lookup of a PREFIX stopped by an error or by
+teardown ends at the same cycle as it would have ended without the stop, with
+the status of the stop. A PREFIX whose lookup mapped blocks before the stop
+completes later, after their release (see `Stopped lookups`_). S depends only on
 the cycle at which the lookup starts, on the slot it takes and on the cycle
 at which the last beat of block 0's token block is accepted on the host port.
 It does not depend on tree contents, on the hits and misses of other lookups,
@@ -1544,8 +1552,31 @@ token block                 last beat accepted on the host port by the
                             deadline given under `Token blocks`_
 =========================== ==================================================
 
+The two write limits count from the end of the node step, so they include
+the time that the write waits in the engine for the HBM write port, as well
+as the response time of the memory. No cycle of that port is reserved for
+lookups, and their writes share it with DECODE appends, copies and FILL
+writes.
+
+A step that maps a block queues the block's entry write in the cycle in which
+the page records answer the step, before the step ends. A step that allocates
+a page queues the page's header beat 0 in the same cycle. The beat carries the
+token IDs of the lookup's own token-block read, which the engine keeps for
+four blocks a lookup, so host memory is not read again. The entry writes of
+lookups go to the block-table port ahead of command accesses and use the
+places that the lookup reserved when it started (see `Block-table writes of
+lookups`_), so a step never waits for room in that queue. FORK, COMMIT and
+the other commands do not use these places. A lookup has at most one header
+beat waiting for the HBM write port and at most 31 header writes without a
+response. A step that finds its lookup's previous beat still waiting, or 31
+writes without a response, waits for the same point of the next period.
+
 The engine writes the block-table entries of a lookup without reading their
-lines from HBM, so a failed line read never loses one of them.
+lines from HBM, so a failed line read never loses one of them. An error
+response to a lookup's header beat or entry write is counted as a write error
+(``MEM_WRITE``) and the write is not repeated. The lookup's status does not
+change, its completion waits for the response as for one without error, and
+the data in HBM is undefined.
 
 When a verify read's data is late, its step waits for the same point of the
 next period, and the lookup continues one period later in its own slot.
@@ -1583,9 +1614,15 @@ after each of its table-read cycles, whether or not it starts a step there.
 The read of the token block of block b + 2 is presented on the host port in
 the first owned cycle of the lookup's slot after the node step of block b
 ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps keep their
-period). No other lookup's read is presented in that cycle, and an owned cycle
-that its slot does not use is left unused by the other slots. The read is
-presented later only while ``host_arready_i`` is low.
+period). No other lookup's read of a later block is presented in that cycle.
+Reads of blocks 0 and 1 take any cycle in which no slot's read of a later
+block is due, owned cycles that their slot leaves unused included.
+
+While ``host_arready_i`` is low, the read presented on the host port is held
+and up to three token-block reads wait behind it in the engine. A read of a
+later block that finds these three places taken when it is due is presented
+one period later, in its slot's next owned cycle, and its block is then late
+by the rule below. The read is presented later only in these two cases.
 
 The node step of block b begins at the first table read of the lookup's slot
 that comes at least 4 cycles after the last beat of block b's token block has
@@ -1601,7 +1638,8 @@ where D is the number of periods by which its steps were delayed by late
 token blocks and late verify reads.
 
 With L lookups in flight the host port returns 4 L token-block beats a
-period, beside 2 beats for every descriptor read. It returns at most one beat
+period, beside 2 beats for every descriptor read (bytes 0 to 31 of the
+descriptor, see `Command rings`_). It returns at most one beat
 a cycle, so the deadline can be met for every lookup only while 4 L + 2 D_r
 is at most P, where D_r is the number of descriptor reads whose data returns
 in that period. This is necessary but not sufficient, because the reads must
@@ -1632,6 +1670,39 @@ all B blocks ends, S + (B + 1 + D) x P cycles after the lookup started. A
 teardown therefore waits for the whole walk of every PREFIX of the tenant in
 flight.
 
+The status is that of the first failure, and a later failure does not change
+it. A lookup stopped by NO_SPACE or MEM_ERROR before its tenant's teardown
+therefore ends with that status, not ABORTED. A read error on a token block
+or verify read of a lookup that is already stopped is still counted in
+``MEM_ERR_COUNT`` and sets ``ERR_STATUS.MEM_READ`` (see `Errors`_).
+
+After the stop, the lookup still fingerprints every token block and reads the
+node table in its slot's cycles, but it takes no page and inserts no node.
+Each verify read reads the header of the page of a node that matches the key
+that the lookup forms, or of page 0 when none matches. That key follows the
+blocks mapped before the stop and the tree contents, so the address of these
+reads is not specified, and a testbench checks their cycle only.
+
+When the lookup of a failed PREFIX has mapped blocks, the PREFIX releases them
+as `Command checks`_ describes, starting when the lookup ends. The releases
+of failed PREFIX commands run one at a time, the lowest-numbered slot first,
+and take the page-record cycles that lookups leave, as FREE does. The PREFIX
+keeps its slot until its release has ended, and its completion is written
+after the release and after the responses to the lookup's block-table entry
+writes. While a release waits or runs, no command of any tenant starts. The
+release takes a time that depends on the number of blocks, the block-table
+reads and the other users of the page records, so the completion cycle of
+such a PREFIX is not specified. A failed PREFIX whose lookup mapped nothing
+completes, and frees its slot, as one that succeeds does.
+
+The pages of misses come from the FREE pages, on which the misses of every
+tenant draw. ``LOOKUP_RESERVE`` and background eviction keep them (see
+`Allocation and eviction`_), and check 10 counts charges, not pages, so a
+PREFIX that has passed its checks is not promised a page for each miss.
+Background eviction runs one eviction at a time, in page-record cycles that
+no lookup step, child-count update, eviction in progress, filled bit or
+command takes.
+
 Isolation
 ^^^^^^^^^
 
@@ -1640,17 +1711,28 @@ follows from its slot, its length, the period and the arrival times of its
 own token blocks and verify data. It does not depend on the lookup's hits,
 misses and inserts, on whether it is stopped, or on any other lookup,
 because a hit and a miss take the same cycles, a stopped lookup keeps
-reading, and each slot presents these reads in cycles of its own. The reads
+reading, and each slot presents these reads in cycles of its own. The one
+exception is a read held back a period while ``host_arready_i`` is low (see
+`Token blocks`_). The reads
 of blocks 0 and 1 wait only for each other, rotating over the slots, and for
 the later reads of other slots. A header token beat that waits for the HBM write port does not delay a
 token-block read. A beat that the port has not taken when the next step of
 its lookup maps its block holds that step for a period, which the header
 write limit under `Latency`_ rules out. The token-block traffic on the host
 port is therefore set by the number, lengths and start cycles of the
-lookups, the descriptor reads and host memory, whatever the bandwidth of the
-port. While the HBM writes of lookups keep within their limits, a tenant's D
-and completion cycle, like its S, do not depend on other tenants' tree
-contents or on the outcomes of their lookups.
+lookups, the descriptor reads and host memory.
+
+The start cycles of lookups and the descriptor reads follow the command
+path, where the outcomes of earlier commands move the start of later ones
+(the length of a FREE, the release of a failed PREFIX, the wait for a slot).
+The reads of blocks 0 and 1 and the descriptor reads of other tenants can
+therefore follow those tenants' tree contents. While the host port returns
+every token block by its deadline and the HBM writes of lookups keep within
+their limits, a tenant's D and completion cycle, like its S, do not depend on
+other tenants' tree contents or on the outcomes of their lookups. On a host
+port short of bandwidth, such reads can move the data of a tenant's token
+block past its deadline, and its D can then differ between two runs that
+differ only in other tenants' tree contents.
 
 Decode and scheduling
 ---------------------
@@ -1922,13 +2004,26 @@ of t's state:
    answered with TORN_DOWN. Packets in an array context finish normally.
 #. Descriptors of t fetched from then on complete with TORN_DOWN. The ring
    keeps being served, so every descriptor gets its completion. A PREFIX in
-   flight stops at its next node step and ends with ABORTED, releasing what
-   it mapped (see `Command checks`_), once its walk reaches its last block
-   (see `Stopped lookups`_). Other commands in flight complete
-   normally.
-#. Every open sequence of t is freed as by FREE, in ascending sequence
-   number.
+   flight stops at the table read of its next block and ends with ABORTED,
+   releasing what it mapped (see `Command checks`_), once its walk reaches
+   its last block (see `Stopped lookups`_). A PREFIX that has passed its
+   checks and still waits for a slot takes one and stops at block 0, so it
+   also walks all its blocks. A lookup that an earlier failure has stopped
+   keeps its status. A lookup that is past the table read of its last block
+   is not stopped, and when its PREFIX completes with OK, step 4 frees the
+   sequence. Other commands in flight complete normally.
+#. Once every lookup of t has completed and no release of a failed PREFIX
+   waits or runs, every open sequence of t is freed as by FREE, in
+   ascending sequence number.
 #. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
+
+The command path takes the teardown once the command that it is running has
+ended, and from then until step 4 ends no command of any tenant starts.
+``TEARDOWN.BUSY`` therefore stays high for the wait for a slot and the whole
+walk, S + (B + 1 + D) x P, of every PREFIX of t in flight, for the releases
+of failed PREFIX commands and for the frees of step 4. Because D and the wait
+for a slot follow host memory and the other lookups in flight, no bound is
+given.
 
 Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
 settings and ring registers are unchanged, so the tenant can be used again.
