@@ -4,9 +4,9 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults that they could show. A second review of the plan added six more
-cases. Every finding below held for the plan, and the plan was changed as the
-fix column says. The specification (``doc/interface.rst``) states the
-resulting rules.
+cases. Every finding of those reviews held for the plan, and the plan was
+changed as the fix column says. The specification (``doc/interface.rst``)
+states the resulting rules.
 
 The last column names the test or run that covers each finding. A test marked
 "not yet written" is planned and does not exist in the repository yet, so the
@@ -306,3 +306,107 @@ Second review
      - ``make test-top-pins-large`` and ``test-top-pins-small`` (pass), the
        fk_pgm unit test (pins after FORK and copy-on-write) and the C model's
        tests
+
+Lookup timing
+-------------
+
+The slot-owned token reads, the full walk of a stopped lookup and lookup
+isolation on a short host port changed the lookup schedule after the plan.
+Each case below was worked through the RTL and holds. None of them is fixed,
+so each is listed under Weaknesses in the known issues, and the
+specification states what the design does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - F1
+     - At P = 48 with the FREE pages near the low watermark, tenant U at its
+       quota has 15 PREFIX commands of new 1,024-block prompts in flight.
+       Their misses take 15 pages a period, more than background eviction
+       returns one at a time in the cycles that steps, child-count updates
+       and commands leave, so the FREE pages run out and tenant T, within its
+       reserve, ends with NO_SPACE on its first miss while thousands of pages
+       are EVICTABLE. When U's prompts hit, T succeeds.
+     - high
+     - None yet. Each slot would need its own eviction cycles every period
+       into a reserve of its own, with NO_SPACE only when the LRU list is
+       empty, which takes about 64 page-record cycles a period and so a
+       longer shortest period or banked page records.
+     - none: listed in known issues
+   * - F2
+     - A PREFIX of 1,024 blocks fails on the verify read of block 1,023. Its
+       lookup ends at the unstopped cycle, but the PREFIX then releases 1,023
+       blocks, one page-record operation each in the cycles that lookups
+       leave (at least 64 periods at P = 48 while all 16 slots step), and
+       completes only after that, later again when other tenants' misses
+       drive eviction into the same cycles. Its slot and every command of every tenant wait for the
+       release.
+     - high
+     - None yet. The specification no longer gives the unstopped cycle for a
+       PREFIX that mapped blocks. Completing at that cycle and releasing with
+       the sequence held busy would restore it.
+     - none: listed in known issues
+   * - F3
+     - At P = 48 and a host read latency of 20 cycles (R = 24) on an in-order
+       host memory, lookups in slots 0 to 8 leave T in slot 8 one cycle of
+       slack. Tenant U rings PREFIX, FREE, OPEN and PREFIX on one sequence.
+       Its first PREFIX maps nothing in one run and 64 blocks in the other,
+       so the FREE releases nothing or 64 pages, and the block 0 and 1 reads
+       of U's second PREFIX come at different cycles. Where they land just
+       ahead of the slots' reads, T's token block is late and its latency
+       is one period longer.
+     - high
+     - None yet. The specification now limits isolation to a host port that
+       meets every token-block deadline. Presenting start and descriptor
+       reads in owned or reserved cycles, with a shortest period of about 80
+       cycles at R = 24, would restore it.
+     - none: listed in known issues
+   * - F4
+     - At P = 48 with write responses after 20 cycles, a header beat may wait
+       at most 12 cycles for the HBM write port. When U's 15 lookups miss,
+       their header and entry writes with the decode appends fill the port,
+       and a copy or FILL burst ahead of T's header beat holds it past the
+       limit, so T's next step waits a period. When U's lookups hit, it does
+       not.
+     - medium
+     - None yet. The specification now states that the write limits include
+       the wait for the write port. Owned write cycles for every slot, with
+       lookup writes ahead of K/V at burst boundaries, would remove it.
+     - none: listed in known issues
+   * - F5
+     - A PREFIX of a new 32-block prompt inserts blocks 0 to 9 as unfilled
+       nodes and fails with NO_SPACE at block 10. The nodes are released
+       unfilled, and no sequence maps them, so no FILL can fill them. Every
+       later PREFIX of the prompt in the domain matches node 0, misses and
+       inserts nothing below it until node 0 is evicted.
+     - medium
+     - None yet. A failed PREFIX could remove the nodes it inserted, or an
+       insert could replace a matching unfilled node whose page has no
+       reference.
+     - none: listed in known issues
+   * - F6
+     - A PREFIX of T passes its checks just before the TEARDOWN write, waits
+       for a slot behind other tenants' 1,024-block walks, then walks its own
+       1,024 blocks stopped. At P = 258 ``TEARDOWN.BUSY`` stays high about
+       1.3 ms, other teardowns are refused, no command of any tenant starts
+       and T's prompt keeps being read from host memory.
+     - medium
+     - None yet. The specification now states what the teardown waits for
+       and that no bound is given. Ending a PREFIX that has no slot at once
+       with ABORTED would bound the wait.
+     - none: listed in known issues
+   * - F7
+     - The shared pool has 1,000 free pages and every reserve is 0. U's
+       PREFIX of 600 blocks stops at block 0 and keeps its 600 reserved
+       charges for its whole walk (about 28,800 cycles at P = 48), and A's
+       APPEND of 500 pages is refused with NO_SPACE meanwhile.
+     - low
+     - None yet. The charges of unmapped blocks could be returned at the
+       stop.
+     - none: listed in known issues
