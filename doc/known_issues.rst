@@ -77,9 +77,6 @@ Features and checks not yet in place
   40, against the limit of 1,800 seconds a run in ``make vl-test-top-all``.
   Other long tests (midreset, exhaustfull) took five to seven times as long.
   Where the time goes was not looked into.
-* The slot-owned token reads and the full walk of a stopped lookup changed
-  the lookup schedule after the design review, and they have not been
-  through a review of their own.
 * The whole mutant table runs in CI (``make mutants``). Its 30 rows were drawn
   across the units and fall in eight of them, so fk_lru, fk_btc and fk_smx
   have no planted fault.
@@ -233,6 +230,53 @@ Weaknesses
   guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
   lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
   the write port, because the write sources have no interface struct.
+* Misses of every tenant draw on the same FREE pages, and background eviction
+  returns pages one at a time in the page-record cycles that lookup steps,
+  child-count updates, filled bits and commands leave. At P = 48, 15 lookups
+  of a tenant at its quota that miss every block take pages faster than that,
+  so a PREFIX of a tenant within its reserve can end with NO_SPACE while
+  thousands of pages are EVICTABLE, and only when the other tenant's prompts
+  miss. This breaks the requirement that a tenant at its quota cannot make
+  another tenant's allocation fail (F1 in doc/design_review.rst).
+* A lookup miss takes its page only from the pages staged for misses, never
+  from the one FREE page that is held for the next command allocation, so a
+  miss can end with NO_SPACE while a page is FREE. The specification lets a
+  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc,
+  and no test checks it.
+* A failed PREFIX that mapped blocks completes only after it has released
+  them, and the release takes a time that follows the number of blocks and the
+  other users of the page records, so its completion cycle is not fixed (F2 in
+  doc/design_review.rst). Its slot stays taken and no command of any tenant
+  starts while a release waits or runs, so the start of other tenants'
+  commands and lookups can follow one tenant's failures.
+* On a host port short of bandwidth, a tenant's D can depend on other tenants'
+  tree contents. The reads of blocks 0 and 1 and the descriptor reads are
+  presented when commands start, and the start of a command follows the
+  outcomes of earlier ones (the length of a FREE or of a release), so these
+  reads can delay another lookup's token block past its deadline (F3 in
+  doc/design_review.rst).
+* The HBM write port has no cycles reserved for lookups, and only misses write
+  header beats. Other tenants' misses, with decode appends and copy or FILL
+  bursts, can hold a header beat past its limit at P = 48, which moves the
+  lookup's later steps by a period in one run and not in another (F4 in
+  doc/design_review.rst).
+* The nodes that a failed PREFIX inserted stay unfilled once released, because
+  no sequence maps their pages for a FILL. Every later PREFIX of the same
+  prompt in the domain matches the first of them, misses and inserts nothing
+  below it, so the prompt is not shared until that node is evicted, which
+  above the low watermark may never happen (F5 in doc/design_review.rst).
+* A teardown waits for a PREFIX of the tenant that waits for a slot, then for
+  its whole stopped walk, and no command of any tenant starts meanwhile.
+  At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the
+  specification gives no bound (F6 in doc/design_review.rst).
+* The 16 lookup slots have no limit per tenant, so one tenant can hold all of
+  them for up to 1,025 periods each. Another tenant's PREFIX, with every
+  command behind it, then waits for a slot as long as the shortest of those
+  walks lasts.
+* A stopped lookup keeps the reserved charges of the blocks it will not map
+  until its walk ends, so at P = 48 a PREFIX of 600 blocks stopped at block 0
+  holds 600 charges for about 28,800 cycles and can make another tenant's
+  APPEND fail its charge check (F7 in doc/design_review.rst).
 
 Tests
 -----
