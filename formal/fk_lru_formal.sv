@@ -257,7 +257,8 @@ module fk_lru_formal
           (rank_q[c] < rank_q[parent_q[c]]);
     end
 
-    // the pipeline of fk_lru against the requests taken
+    // The pipeline of fk_lru against the requests taken. Links of a page that is not on the
+    // list may never have been written, so the simulator compares them with ===.
     stage_matches = (dut.b_valid_q == last_valid_q) &&
         (!last_valid_q || (dut.b_op_q == last_op_q && dut.b_page_q == last_page_q &&
                            dut.b_drop_q == last_drop_q)) &&
@@ -265,12 +266,12 @@ module fk_lru_formal
         (dut.popped_valid_q == (pop_valid_q[1] && !pop_empty_q[1])) &&
         (!dut.popped_valid_q || dut.popped_page_q == pop_page_q[1]);
     forward_matches =
-        (!dut.prev_fwd_valid_q || dut.u_prev_ram.mem_q[dut.prev_fwd_addr_q] == dut.prev_fwd_data_q) &&
-        (!dut.next_fwd_valid_q || dut.u_next_ram.mem_q[dut.next_fwd_addr_q] == dut.next_fwd_data_q);
+        (!dut.prev_fwd_valid_q || dut.u_prev_ram.mem_q[dut.prev_fwd_addr_q] === dut.prev_fwd_data_q) &&
+        (!dut.next_fwd_valid_q || dut.u_next_ram.mem_q[dut.next_fwd_addr_q] === dut.next_fwd_data_q);
     links_read_right = !dut.b_valid_q ||
-        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page == dut.u_prev_ram.mem_q[dut.b_page_q] &&
-         dut.next_of_page == dut.u_next_ram.mem_q[dut.b_page_q]) ||
-        (dut.b_op_q == LRU_POP && dut.next_of_page == dut.u_next_ram.mem_q[dut.head_q]) ||
+        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === dut.u_prev_ram.mem_q[dut.b_page_q] &&
+         dut.next_of_page === dut.u_next_ram.mem_q[dut.b_page_q]) ||
+        (dut.b_op_q == LRU_POP && dut.next_of_page === dut.u_next_ram.mem_q[dut.head_q]) ||
         (dut.b_op_q == LRU_INSERT);
   end
 
@@ -316,7 +317,7 @@ module fk_lru_formal
   `FK_ASSERT(children_ahead_of_parent, &children_ahead)
   `FK_ASSERT(stage_matches_requests, stage_matches)
   `FK_ASSERT(forward_matches_ram, forward_matches)
-  `FK_ASSERT(links_read_right, links_read_right)
+  `FK_ASSERT(read_links_match_ram, links_read_right)
 `endif
 
   logic unused;
