@@ -281,7 +281,7 @@ module fk_lru_formal
   assign unlink_middle = take && op == LRU_UNLINK && !unlink_drop && rank_q[page_i] != '0 &&
       count_t'(rank_q[page_i]) != count - count_t'(1);
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
       cover (evict && count == count_t'(NumPages));
       cover (take && op == LRU_UNLINK && unlink_drop);
@@ -291,7 +291,7 @@ module fk_lru_formal
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
       assert (&ranks_distinct);
       assert (count_right);
