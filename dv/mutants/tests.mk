@@ -16,3 +16,12 @@ test-mutants:
 mutant-sim:
 	@test -n "$(MUTANT_FILELIST)" && test -n "$(MUTANT_SEED)" || { echo "mutant-sim: MUTANT_FILELIST and MUTANT_SEED are needed"; exit 1; }
 	$(call sim_test,$(MUTANT_FILELIST),$(MUTANT_C),tb,$(MUTANT_SEED),$(MUTANT_ARGS))
+
+# waived rows proved equivalent to the RTL, each on its own unit at the small build
+EQUIV_MUTANTS := m19 m26
+EQUIV_TIMEOUT ?= 1800
+
+.PHONY: mutants-equiv
+
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv.py --timeout $(EQUIV_TIMEOUT) --work $(BUILD_DIR)/mutants-equiv $(EQUIV_MUTANTS)
