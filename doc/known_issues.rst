@@ -243,6 +243,7 @@ Weaknesses
 Tests
 -----
 
-* Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent, with
-  their reasons in the table. The waiver of m26 rests on reasoning, and its
-  equivalence run did not finish.
+* Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
+  is proved equivalent to the RTL by eqy on its own unit of the small build
+  (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
+  table still runs them, and they survive their tests.
