@@ -16,4 +16,7 @@ rtl/fk_sched_ctx.sv
 rtl/fk_sched_result.sv
 rtl/fk_sched.sv
 rtl/fk_btc.sv
+dv/sched/fk_sched_wdrr_props.sv
+dv/sched/fk_sched_wdrr_props_all.sv
+dv/sched/fk_sched_wdrr_bind.sv
 dv/sched/tb_sched.sv
