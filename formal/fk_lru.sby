@@ -8,6 +8,7 @@ prove: depth 6
 cover: mode cover
 cover: depth 14
 multiclock off
+timeout 300
 
 [engines]
 smtbmc bitwuzla
