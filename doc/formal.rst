@@ -209,3 +209,144 @@ What is left out
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.
 * The timing of lookups, whose fixed schedule the environment does not keep.
+
+LRU list
+--------
+
+``formal/fk_lru_formal.sv`` drives fk_lru alone with 4 pages, the smallest
+list on which an unlink, an insert and a pop of different pages can meet in
+the two stages. The banked link RAMs need two rows per bank, so the job reads
+``formal/fk_lru_ram.sv`` instead, a word array with the wrapper's ports and
+read timing that returns the old word when a read meets a write to it and
+never parks a write. Its words start with any value.
+
+Every input is a free choice. The harness passes on only the requests that
+fk_pgm can make:
+
+============ ==================================================================
+request      passed on when
+============ ==================================================================
+INSERT p     p is not on the list and its pop is not awaiting its answer,
+             every child of p is on the list, and the parent of p is not
+UNLINK p     p is on the list and its parent is not, or p was popped and the
+             answer has not yet come back (fk_lru must drop this unlink)
+POP          always, also on an empty list
+============ ==================================================================
+
+The tree is a parent or none for every page, loaded during reset. An evicted
+page leaves the tree, so its parent may enter the list afterwards. A shadow of
+the list gives every page on it a rank, 0 at the head, updated as each request
+is taken. A copy one cycle older is what the second stage has applied, and it
+is compared with the head, the tail and the link RAMs.
+
+======================== ======================================================
+property                 statement, on every cycle out of reset
+======================== ======================================================
+pop_answers_in_order     a pop is answered two cycles later with the page that
+                         was at the head when it was taken, or with empty
+head_is_oldest,          the head and tail registers name the pages of rank 0
+tail_is_newest           and of the last rank
+next_and_prev_agree      for every two pages of consecutive ranks, the next
+                         link of the first names the second and the previous
+                         link of the second names the first
+count_matches_list       the count equals the number of pages in the shadow
+pop_takes_a_leaf         a popped page has no child on the list
+children_ahead_of_parent a child on the list is nearer the head than its parent
+======================== ======================================================
+
+The remaining assertions (``stage_matches_requests``, ``forward_matches_ram``,
+``read_links_match_ram`` and ``shadow_ranks_distinct``) tie the second stage,
+the write forwarding and the read data to the shadow, which makes the set
+inductive. Because every answer must match the shadow, no page is lost,
+duplicated or taken out of order. Leaf-first eviction rests on the insertion
+rule of the table, which fk_pgm keeps because FREE releases the last block
+first and a parent holds at least as many references as its children.
+
+The ``prove`` task proves every property for all time by k-induction at depth
+6. The ``cover`` task reaches a pop of the full list, an unlink from the
+middle of the list and a dropped unlink within 6 cycles of reset.
+``make test-lru`` runs the same harness in the simulator with random requests
+for 40,000 cycles, at 4 pages and at 16, with the properties as concurrent
+assertions and with link RAMs that start with random words.
+
+Deficit round robin
+-------------------
+
+``formal/fk_sched_wdrr_formal.sv`` drives fk_sched_wdrr of the small build
+(16 tenants) and binds ``dv/sched/fk_sched_wdrr_props.sv`` into it for one
+watched tenant t. Weights of 0 to 3 and t are loaded during reset and held
+after it. Backlog, grants and advances are free choices, except that a grant
+needs credit and never comes with an advance, as in fk_sched.
+
+A tenant's cap is 4 max(w, 1). Every deficit stays within its cap, a turn
+gives at most its cap in grants, and every advance while t waits moves to a
+tenant nearer t in turn order. While t is backlogged and not current, t
+therefore gets the turn, with credit, within
+
+* B(t) = sum over u != t of 4 max(w_u, 1) grants to other tenants, and
+* N - 1 advances, N being the number of tenants.
+
+With the weights 1 to 8 of the fairness test, for instance, tenant 0 (weight
+1) waits at most 4 (2 + 3 + ... + 8) = 140 grants.
+
+========================= =====================================================
+property                  statement, on every cycle out of reset
+========================= =====================================================
+deficit_within_cap        every deficit is at most its tenant's cap
+turn_grants_within_cap    the grants of the current turn and the current
+                          deficit sum to at most the current tenant's cap
+new_turn_has_credit       the tenant current after an advance has credit
+waiting_advances_in_bound while t waits, the advances are fewer than N - 1
+advances_ahead_fit_bound  while t waits, the advances so far and the distance
+                          to t in turn order sum to at most N - 1
+waiting_grants_in_bound   while t waits, the grants to other tenants are at
+                          most B(t)
+turns_ahead_fit_bound     while t waits, the grants so far, the current deficit
+                          and the caps of the tenants between the current one
+                          and t sum to at most B(t)
+========================= =====================================================
+
+The ``prove`` task proves the first five for all time by k-induction at depth
+2. B(t) follows from them, because t waits through at most one turn of each
+other tenant, and each such turn gives at most that tenant's cap. The last two
+state B(t) directly and are checked in simulation only. Their task
+(``grants``) did not end within its 300-second limit with smtbmc, and abc pdr
+had not ended after several minutes, so it is not in ``make formal``. The
+checks stop until the next reset when a weight changes out of reset, because
+the caps then no longer bound the deficits already granted.
+
+In ``make test-sched``, ``dv/sched/fk_sched_wdrr_bind.sv`` binds one checker
+for every tenant into the scheduler of both builds, with all seven properties
+as concurrent assertions.
+
+Waived mutants
+--------------
+
+Mutants m19 (fk_sched_ingress) and m26 (fk_pgm_spec) survive their tests and
+are waived. ``make mutants-equiv`` (``dv/mutants/equiv.py``) copies the
+mutated file of each into ``build/mutants-equiv``, checks that the table's
+line still holds the old text, and runs eqy with the job in ``formal/eqy``.
+The job reads the unit of the small build as it ships and as mutated,
+replaces case tables by logic (eqy's strategies refuse the ROMs that Yosys
+would otherwise make of them), maps memories to registers and proves every
+partition with the sat strategy, or with smtbmc where it holds a memory. A
+mutant passes only when eqy ends with PASS.
+
+Results
+-------
+
+===================== ================= =========================== ========
+job                   target            result                      time
+===================== ================= =========================== ========
+fk_lru prove          ``formal``        pass, unbounded             7 s
+fk_lru cover          ``formal``        pass, all covers by cycle 6 7 s
+fk_sched_wdrr prove   ``formal``        pass, unbounded             6 s
+fk_sched_wdrr grants  none              time-out after 300 s        300 s
+fk_lru prove, 8 pages none              time-out after 300 s        300 s
+m19 (eqy)             ``mutants-equiv`` pass, equivalent            13.5 min
+m26 (eqy)             ``mutants-equiv`` pass, equivalent            2.1 min
+===================== ================= =========================== ========
+
+The times are wall-clock times on the shared machine. The three jobs in
+``make formal`` took 20 s together. m19 ran with one eqy job at a time and
+used 3,564 partitions, and m26 ran with two.
