@@ -86,6 +86,7 @@ would take the CI well past its half hour (see the times below).
 | `make coverage-units` | line and branch coverage of the unit tests in Verilator, per unit and for the whole RTL, against 90% (outside CI) |
 | `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
 | `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
+| `make mutants-equiv` | eqy's equivalence proofs of the waived mutants m19 and m26, each on its own unit (outside CI) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
@@ -140,7 +141,8 @@ it. Targets are those of the requirements.
 
 `make test` registers 116 targets. The tests that fail are listed, with their
 reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
-two batched-performance tests of the missed target above. All 30 rows of the
+two batched-performance tests of the missed target above and
+`test-lru-unwritten`, in which an unknown LRU head fails a RAM assertion. All 30 rows of the
 mutant table are run by `make mutants`. In its last run 28 rows were killed
 and the two waived rows survived. Place and route and the equivalence check
 have not yet given a result.
