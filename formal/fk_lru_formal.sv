@@ -1,7 +1,7 @@
 `include "fk_assert.svh"
 
-// Every input is a free choice of the proof (or random in dv/lru). The harness passes on only
-// the requests that fk_pgm can make, and keeps a shadow of the list as a rank per page.
+// The harness passes on only the requests that fk_pgm can make, and keeps a shadow of the list
+// as a rank per page.
 module fk_lru_formal
   import fk_pkg::*;
 #(

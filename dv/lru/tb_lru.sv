@@ -1,5 +1,3 @@
-// The harness of the LRU proof, driven by random requests, so that its properties also run as
-// concurrent assertions. Resets come at random in mid-traffic.
 module tb;
   import fk_pkg::*;
 

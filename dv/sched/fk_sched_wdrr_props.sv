@@ -1,10 +1,8 @@
 `include "fk_assert.svh"
 
-// Progress of the deficit round robin for one watched tenant t. While t is backlogged and not
-// current, the checker counts the grants to other tenants and the advances. Every deficit stays
-// within its cap of 4 * max(weight, 1), so t gets the turn, with credit, after at most the sum of
-// the other tenants' caps in grants and NumTenants - 1 advances. The other assertions are the
-// inductive form of those bounds.
+// While the watched tenant t is backlogged and not current, it must get the turn, with credit,
+// within the sum of the other tenants' caps (4 * max(weight, 1)) in grants and NumTenants - 1
+// advances.
 module fk_sched_wdrr_props
   import fk_pkg::*;
   import fk_sched_pkg::*;
