@@ -55,6 +55,19 @@ Features and checks not yet in place
   not tried. The proof and its bench use a model of the banked RAM wrapper
   that never parks a write, because the wrapper does not build with fewer
   than two rows a bank, so the parked-write hold is not exercised there.
+* No proof covers the landing order of fk_kvdma (R beats of several IDs
+  reaching the page buffer in request order, none lost or duplicated) or the
+  completion rings of fk_cmdq (no entry lost or duplicated, order per tenant,
+  the phase bit across a wrap). Both rest on their unit tests
+  (``make test-kvdma``, ``make test-cmdq``) only.
+* The round-robin proof (``make formal``) proves by induction the per-turn
+  cap, the credit of a new turn and the bound of N - 1 advances, from which
+  the grant bound B(t) of doc/formal.rst follows. B(t) itself is checked in
+  ``make test-sched`` only, because its inductive task did not end within 300
+  seconds with smtbmc, nor after several minutes with abc pdr. The proof runs
+  with weights of 0 to 3.
+* The LRU proof runs at 4 pages and with a model of the link RAMs that never
+  parks a write. The same proof at 8 pages did not end within 300 seconds.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
