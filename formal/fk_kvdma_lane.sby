@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 32
 multiclock off
 timeout 300
 
@@ -14,7 +14,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_kvdma_lane_formal fk_pkg.sv fk_fifo.sv fk_ram_1rw.sv fk_kvdma_first.sv fk_kvdma_wq.sv fk_kvdma_pbuf.sv fk_kvdma_lane.sv fakeram7_64x256.v fk_kvdma_lane_formal.sv
+read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_kvdma_lane_formal fk_pkg.sv fk_fifo.sv fk_ram_1rw.sv fk_kvdma_first.sv fk_kvdma_wq.sv fk_kvdma_pbuf.sv fk_kvdma_lane.sv fakeram7_64x256.v fk_kvdma_lane_props.sv fk_kvdma_lane_bind.sv fk_kvdma_lane_formal.sv
 prep -top fk_kvdma_lane_formal
 async2sync
 
@@ -28,4 +28,6 @@ async2sync
 ../rtl/fk_kvdma_lane.sv
 ../rtl/fk_assert.svh
 ../rtl/macros/fakeram7_64x256.v
+../dv/kvdma/fk_kvdma_lane_props.sv
+../dv/kvdma/fk_kvdma_lane_bind.sv
 fk_kvdma_lane_formal.sv

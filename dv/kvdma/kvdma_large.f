@@ -20,4 +20,6 @@ rtl/fk_kvdma_append.sv
 rtl/fk_kvdma_meta.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
+dv/kvdma/fk_kvdma_lane_props.sv
+dv/kvdma/fk_kvdma_lane_bind.sv
 dv/kvdma/tb_kvdma.sv
