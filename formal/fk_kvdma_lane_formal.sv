@@ -191,23 +191,22 @@ module fk_kvdma_lane_formal
   assign held_beat_allowed = !held_q || (dut.u_landing.issued_q[held_tag_q] &&
                                          dut.u_landing.taken_q[held_tag_q] < count_t'(BurstBeats));
 
-  // a burst completes while another has landed part of its beats
-  logic interleaved_done;
+  // two bursts have landed part of their beats at once
+  logic [NumTags-1:0] part_landed;
+  logic interleaved;
 
   always_comb begin
-    interleaved_done = 1'b0;
     for (int i = 0; i < NumTags; i++) begin
-      if (dut.u_landing.busy_q[i] && dut.u_landing.landed_q[i] != '0) begin
-        interleaved_done |= burst_done_valid;
-      end
+      part_landed[i] = dut.u_landing.busy_q[i] && dut.u_landing.landed_q[i] != '0;
     end
+    interleaved = (part_landed & (part_landed - NumTags'(1))) != '0;
   end
 
   always_comb begin
     if (rst_ni) begin
       assert (held_beat_allowed);
       cover (burst_done_valid);
-      cover (interleaved_done);
+      cover (interleaved);
     end
   end
 
