@@ -319,6 +319,58 @@ In ``make test-sched``, ``dv/sched/fk_sched_wdrr_bind.sv`` binds one checker
 for every tenant into the scheduler of both builds, with all seven properties
 as concurrent assertions.
 
+K/V read landing
+----------------
+
+fk_kvdma_lane owns the reordering of read data. Each K/V burst takes a tag,
+which is its AXI ID, and the tag table holds the burst's segment, slot, group
+and the count of its beats landed so far. A beat is written to entry
+(segment, beat), so the beats of bursts that return interleaved across IDs
+land in request order within each burst.
+
+``formal/fk_kvdma_lane_formal.sv`` drives one lane of the small build with 4
+segments and its 32 tags. Pushes of K/V bursts (any segment, slot and group)
+and AR ready are free choices, and the lane's room is obeyed. R beats are free
+too: any burst whose AR has been taken may return its next beat, with any data
+and error, held until taken, and RLAST marks its sixteenth beat. Scale,
+metadata, verify reads and appended-token overrides are off, and the array
+reads are free. The RAM macro of the page buffer is a black box, since no
+property reads the stored data.
+
+``dv/kvdma/fk_kvdma_lane_props.sv`` is bound into the lane
+(``dv/kvdma/fk_kvdma_lane_bind.sv``). It keeps a shadow of every tag, taken at
+the push and counted as a beat leaves the first landing stage, and follows
+each beat taken at the port through the two landing stages.
+
+========================== ====================================================
+property                   statement, on every cycle out of reset
+========================== ====================================================
+beat_lands_in_place        every K/V beat taken at the port reaches the page
+                           buffer's write queue two cycles later, exactly
+                           once, at entry (segment, index of the beat in its
+                           burst), with its burst's slot and group, its data
+                           and its error, and nothing else is pushed
+burst_done_once            a burst is reported done exactly once, with its
+                           sixteenth beat
+push_takes_free_tag        a burst never takes a tag that is in use
+ar_requests_once           every AR of a K/V burst names a tag in use whose
+                           burst has not been requested yet
+beat_of_issued_burst       every K/V beat at the port belongs to a requested
+                           burst and has RLAST on its sixteenth beat (in the
+                           proof an assumption, in simulation a check of the
+                           memory model)
+========================== ====================================================
+
+The remaining assertions (``tags_match_shadow``, ``tag_table_matches_shadow``,
+``first_stage_matches_shadow`` and ``requests_waiting_match_shadow``) tie the
+tag table, the first landing stage, the request queue and the AR register to
+the shadow, which makes the set inductive. The ``prove`` task proves every
+property for all time by k-induction at depth 3. The ``cover`` task reaches
+two bursts with beats landed at once 8 cycles after reset, and a completed
+burst after 21. In ``make test-kvdma`` the checker is
+bound into every lane of both builds, where it also sees scale, metadata and
+verify reads and overrides on the other IDs.
+
 Waived mutants
 --------------
 
@@ -338,15 +390,17 @@ Results
 ===================== ================= =========================== ========
 job                   target            result                      time
 ===================== ================= =========================== ========
-fk_lru prove          ``formal``        pass, unbounded             7 s
-fk_lru cover          ``formal``        pass, all covers by cycle 6 7 s
-fk_sched_wdrr prove   ``formal``        pass, unbounded             6 s
+fk_lru prove          ``formal``        pass, unbounded             5 s
+fk_lru cover          ``formal``        pass, all covers by cycle 6 4 s
+fk_sched_wdrr prove   ``formal``        pass, unbounded             4 s
+fk_kvdma_lane prove   ``formal``        pass, unbounded             27 s
+fk_kvdma_lane cover   ``formal``        pass, both covers by 21     157 s
 fk_sched_wdrr grants  none              time-out after 300 s        300 s
 fk_lru prove, 8 pages none              time-out after 300 s        300 s
 m19 (eqy)             ``mutants-equiv`` pass, equivalent            13.5 min
 m26 (eqy)             ``mutants-equiv`` pass, equivalent            2.1 min
 ===================== ================= =========================== ========
 
-The times are wall-clock times on the shared machine. The three jobs in
-``make formal`` took 20 s together. m19 ran with one eqy job at a time and
-used 3,564 partitions, and m26 ran with two.
+The times are wall-clock times on the shared machine. The five jobs of
+``make formal`` took 3.3 minutes and 3.2 CPU minutes together. m19 ran with
+one eqy job at a time and used 3,564 partitions, and m26 ran with two.
