@@ -6,4 +6,6 @@ rtl/fk_rr_pick.sv
 rtl/fk_cmdq_rd.sv
 rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
+dv/cmdq/fk_cmdq_ring_props.sv
+dv/cmdq/fk_cmdq_ring_bind.sv
 dv/cmdq/tb_cmdq.sv
