@@ -371,6 +371,67 @@ burst after 21. In ``make test-kvdma`` the checker is
 bound into every lane of both builds, where it also sees scale, metadata and
 verify reads and overrides on the other IDs.
 
+Command rings
+-------------
+
+fk_cmdq_ring keeps the ring counters of every tenant. A completion reaches the
+write stage of fk_cmdq, where it either takes the next completion slot of its
+tenant (``cpl_alloc``) or, while the ring is held after a failed write, is
+held for replay. The slot index and the phase bit written into the entry come
+from the ring.
+
+``formal/fk_cmdq_ring_formal.sv`` drives fk_cmdq_ring of the small build for
+tenants 0 and 1 with the events that fk_cmdq makes, each a free choice where
+it is allowed:
+
+================ ==============================================================
+event            allowed when
+================ ==============================================================
+fetch            ``can_fetch`` of the tenant is set
+land             a descriptor read of the tenant is outstanding; it lands, or
+                 fails and faults the ring, or is dropped on a faulted ring
+start            a landed descriptor of the tenant waits
+write stage      a started or replayed command of the tenant waits for it, and
+                 fewer than 8 write responses are outstanding; the completion
+                 is held while the ring is held, and takes a slot otherwise
+write response   a slot of the tenant waits for it, with or without error
+replay           a held completion of the tenant waits and its ring is not held
+register access  any ring register of tenant 0 or 1, read or write, any data,
+                 ring sizes of 4 or 8 entries
+================ ==============================================================
+
+``dv/cmdq/fk_cmdq_ring_props.sv`` is bound into the ring
+(``dv/cmdq/fk_cmdq_ring_bind.sv``) and counts, for every tenant, the slots
+taken since the ring was last set up and the slots not yet consumed by
+CQ_HEAD writes.
+
+========================== ====================================================
+property                   statement, on every cycle out of reset
+========================== ====================================================
+completion_slots_in_order  the next slot is the count of slots taken since
+                           the last setup, modulo the ring size
+phase_turns_at_wrap        the phase bit is 1 on the first pass of the ring
+                           and turns over at every wrap
+no_slot_reused_unconsumed  the slots taken and not consumed number at most the
+                           ring size less one and equal CQ_ALLOC less CQ_HEAD
+========================== ====================================================
+
+The harness also asserts that the ring's counters of descriptor reads, landed
+descriptors, commands in flight, held completions and used slots match the
+commands of each step, which makes the set inductive, and that the other 14
+tenants keep their reset state. The ``prove`` task proves every property for
+all time by k-induction at depth 3. The ``cover`` task reaches a slot taken
+after a 4-entry ring has wrapped and its host has consumed entries 11 cycles
+after reset, and wraps of both rings after 13. ``make test-cmdq`` binds the checker into
+the ring of both builds for all tenants.
+
+Together with the write stage of fk_cmdq, which writes the slot and phase that
+it takes from the ring into the entry, this makes every completion of a tenant
+take its own slot in ring order with the right phase. The proof does not cover
+the write stage itself, the order in which completions of one tenant reach
+it, or the AXI writes, which ``make test-cmdq`` checks against its model of
+host memory.
+
 Waived mutants
 --------------
 
@@ -395,12 +456,16 @@ fk_lru cover          ``formal``        pass, all covers by cycle 6 4 s
 fk_sched_wdrr prove   ``formal``        pass, unbounded             4 s
 fk_kvdma_lane prove   ``formal``        pass, unbounded             27 s
 fk_kvdma_lane cover   ``formal``        pass, both covers by 21     157 s
+fk_cmdq_ring prove    ``formal``        pass, unbounded             14 s
+fk_cmdq_ring cover    ``formal``        pass, both covers by 13     16 s
 fk_sched_wdrr grants  none              time-out after 300 s        300 s
 fk_lru prove, 8 pages none              time-out after 300 s        300 s
 m19 (eqy)             ``mutants-equiv`` pass, equivalent            13.5 min
 m26 (eqy)             ``mutants-equiv`` pass, equivalent            2.1 min
 ===================== ================= =========================== ========
 
-The times are wall-clock times on the shared machine. The five jobs of
-``make formal`` took 3.3 minutes and 3.2 CPU minutes together. m19 ran with
-one eqy job at a time and used 3,564 partitions, and m26 ran with two.
+The times are wall-clock times on the shared machine, each from a run of
+``make formal`` with ``FORMAL_JOBS`` set to the jobs named. The first five
+took 3.3 minutes and 3.2 CPU minutes together, and the two ring jobs 30
+seconds and 0.5 CPU minutes. m19 ran with one eqy job at a time and used
+3,564 partitions, and m26 ran with two.
