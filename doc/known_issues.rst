@@ -55,11 +55,15 @@ Features and checks not yet in place
   not tried. The proof and its bench use a model of the banked RAM wrapper
   that never parks a write, because the wrapper does not build with fewer
   than two rows a bank, so the parked-write hold is not exercised there.
-* No proof covers the landing order of fk_kvdma (R beats of several IDs
-  reaching the page buffer in request order, none lost or duplicated) or the
-  completion rings of fk_cmdq (no entry lost or duplicated, order per tenant,
-  the phase bit across a wrap). Both rest on their unit tests
-  (``make test-kvdma``, ``make test-cmdq``) only.
+* The landing proof of fk_kvdma (doc/formal.rst) covers one lane of the
+  small build with 4 segments and K/V bursts only. Scale, metadata and verify
+  reads and appended-token overrides are off in it, and the page buffer's
+  writes from its queue into the banks are not in it. The bound checker runs
+  with all of them in ``make test-kvdma``.
+* The command ring proof covers the slot and phase counters of fk_cmdq_ring
+  for two tenants with rings of 4 and 8 entries. The write stage of fk_cmdq,
+  the order in which completions of one tenant reach it and the AXI writes of
+  the entries are checked in ``make test-cmdq`` only.
 * The round-robin proof (``make formal``) proves by induction the per-turn
   cap, the credit of a new turn and the bound of N - 1 advances, from which
   the grant bound B(t) of doc/formal.rst follows. B(t) itself is checked in
