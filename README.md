@@ -139,7 +139,7 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 48 | 16, none late / 16, two late | 16, none late / 16, two late | one node a period while the host port meets every token-block deadline (the specification's condition, nine lookups at P = 48: none late) | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
 
-`make test` registers 116 targets. The tests that fail are listed, with their
+`make test` registers 118 targets. The tests that fail are listed, with their
 reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
 two batched-performance tests of the missed target above and
 `test-lru-unwritten`, in which an unknown LRU head fails a RAM assertion. All 30 rows of the
