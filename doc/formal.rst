@@ -451,21 +451,21 @@ Results
 ===================== ================= =========================== ========
 job                   target            result                      time
 ===================== ================= =========================== ========
-fk_lru prove          ``formal``        pass, unbounded             5 s
-fk_lru cover          ``formal``        pass, all covers by cycle 6 4 s
-fk_sched_wdrr prove   ``formal``        pass, unbounded             4 s
-fk_kvdma_lane prove   ``formal``        pass, unbounded             27 s
-fk_kvdma_lane cover   ``formal``        pass, both covers by 21     157 s
-fk_cmdq_ring prove    ``formal``        pass, unbounded             14 s
-fk_cmdq_ring cover    ``formal``        pass, both covers by 13     16 s
+fk_lru prove          ``formal``        pass, unbounded             4 s
+fk_lru cover          ``formal``        pass, all covers by cycle 6 11 s
+fk_sched_wdrr prove   ``formal``        pass, unbounded             13 s
+fk_kvdma_lane prove   ``formal``        pass, unbounded             117 s
+fk_kvdma_lane cover   ``formal``        pass, both covers by 21     120 s
+fk_cmdq_ring prove    ``formal``        pass, unbounded             6 s
+fk_cmdq_ring cover    ``formal``        pass, both covers by 13     13 s
 fk_sched_wdrr grants  none              time-out after 300 s        300 s
 fk_lru prove, 8 pages none              time-out after 300 s        300 s
 m19 (eqy)             ``mutants-equiv`` pass, equivalent            13.5 min
 m26 (eqy)             ``mutants-equiv`` pass, equivalent            2.1 min
 ===================== ================= =========================== ========
 
-The times are wall-clock times on the shared machine, each from a run of
-``make formal`` with ``FORMAL_JOBS`` set to the jobs named. The first five
-took 3.3 minutes and 3.2 CPU minutes together, and the two ring jobs 30
-seconds and 0.5 CPU minutes. m19 ran with one eqy job at a time and used
-3,564 partitions, and m26 ran with two.
+The times are wall-clock times on the shared machine. The first seven rows
+are one run of ``make formal`` with ``FORMAL_JOBS`` set to those jobs, which
+took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
+an earlier run on a less loaded machine. m19 ran with one eqy job at a time
+and used 3,564 partitions, and m26 ran with two.
