@@ -460,12 +460,13 @@ fk_cmdq_ring prove    ``formal``        pass, unbounded             6 s
 fk_cmdq_ring cover    ``formal``        pass, both covers by 13     13 s
 fk_sched_wdrr grants  none              time-out after 300 s        300 s
 fk_lru prove, 8 pages none              time-out after 300 s        300 s
-m19 (eqy)             ``mutants-equiv`` pass, equivalent            13.5 min
-m26 (eqy)             ``mutants-equiv`` pass, equivalent            2.1 min
+m19 (eqy)             ``mutants-equiv`` pass, equivalent            7.7 min
+m26 (eqy)             ``mutants-equiv`` pass, equivalent            69 s
 ===================== ================= =========================== ========
 
 The times are wall-clock times on the shared machine. The first seven rows
 are one run of ``make formal`` with ``FORMAL_JOBS`` set to those jobs, which
 took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
-an earlier run on a less loaded machine. m19 ran with one eqy job at a time
-and used 3,564 partitions, and m26 ran with two.
+an earlier run on a less loaded machine. The last two rows are one run of
+``make mutants-equiv`` with two eqy jobs, which took 8.8 minutes. The job of
+m19 has 3,564 partitions.
