@@ -55,6 +55,23 @@ Features and checks not yet in place
   not tried. The proof and its bench use a model of the banked RAM wrapper
   that never parks a write, because the wrapper does not build with fewer
   than two rows a bank, so the parked-write hold is not exercised there.
+* The landing proof of fk_kvdma (doc/formal.rst) covers one lane of the
+  small build with 4 segments and K/V bursts only. Scale, metadata and verify
+  reads and appended-token overrides are off in it, and the page buffer's
+  writes from its queue into the banks are not in it. The bound checker runs
+  with all of them in ``make test-kvdma``.
+* The command ring proof covers the slot and phase counters of fk_cmdq_ring
+  for two tenants with rings of 4 and 8 entries. The write stage of fk_cmdq,
+  the order in which completions of one tenant reach it and the AXI writes of
+  the entries are checked in ``make test-cmdq`` only.
+* The round-robin proof (``make formal``) proves by induction the per-turn
+  cap, the credit of a new turn and the bound of N - 1 advances, from which
+  the grant bound B(t) of doc/formal.rst follows. B(t) itself is checked in
+  ``make test-sched`` only, because its inductive task did not end within 300
+  seconds with smtbmc, nor after several minutes with abc pdr. The proof runs
+  with weights of 0 to 3.
+* The LRU proof runs at 4 pages and with a model of the link RAMs that never
+  parks a write. The same proof at 8 pages did not end within 300 seconds.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
@@ -154,6 +171,17 @@ Weaknesses
 * The LRU links use 16 of the 39 bits of each fakeram7_2048x39, because
   banking needs separate words. The large build's output-sum banks in fk_pv
   use half the rows of their 32 macros.
+* When an unlink empties the LRU list, fk_lru loads its head with the next
+  link of the unlinked page, which was never written if that page was alone
+  on the list. The head is then unknown in the simulator, and a pop of the
+  empty list reads the next-link RAM at an unknown address and fails the
+  RAM's ``raddr_in_range`` assertion (``make test-lru-unwritten``, listed in
+  ``dv/known_failures.txt``). Stimulus: insert page 0 into the empty list,
+  unlink page 0, pop. Expected: an empty answer and no assertion. Seen: the
+  empty answer, and the assertion fails at the pop. The hardware reads some
+  word and answers correctly, because the count is zero and the next insert
+  sets the head. fk_pgm pops only when fk_lru reports a non-empty list, so
+  the unit and top-level tests do not reach it.
 * fk_pgm runs one command at a time. An APPEND maps one block at a time (five
   to eight cycles a block), a COMMIT holds at most two entries and is not
   pipelined, and each copy-on-write waits for its copy. A block-table access
@@ -281,6 +309,7 @@ Weaknesses
 Tests
 -----
 
-* Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent, with
-  their reasons in the table. The waiver of m26 rests on reasoning, and its
-  equivalence run did not finish.
+* Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
+  is proved equivalent to the RTL by eqy on its own unit of the small build
+  (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
+  table still runs them, and they survive their tests.
