@@ -52,9 +52,6 @@ module fk_pgm_formal
     input logic                end_abort_i,
     input logic                node_ready_i,
 
-    // parked words of fk_lru's link RAMs above its threshold
-    input logic lru_parked_high_i,
-
     // block-table map port
     input logic                map_ready_i,
     input logic                map_answer_i,
@@ -551,7 +548,7 @@ module fk_pgm_formal
       .lru_rsp_valid_i    (lru_rsp_valid),
       .lru_rsp_i          (lru_rsp),
       .lru_empty_i        (lru_empty),
-      .lru_parked_high_i,
+      .lru_parked_high_i  (lru_parked_high),
       .map_req_valid_o    (map_req_valid),
       .map_req_ready_i    (map_ready),
       .map_req_o          (map_req),
@@ -812,6 +809,6 @@ module fk_pgm_formal
   logic unused;
   assign unused = ^{node_cmd, fence_valid, fence_seq, check_rsp_valid, check_rsp, copy,
                     tenant_usage, tenant_pinned, cpl.status, cpl.hits, cpl.anchor,
-                    page_hold_valid, page_hold_seq, lru_parked_high};
+                    page_hold_valid, page_hold_seq};
 
 endmodule

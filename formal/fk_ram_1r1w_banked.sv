@@ -1,8 +1,9 @@
 `include "fk_assert.svh"
 
-// The shipped banked wrapper needs at least two rows per bank, which the 8-page records and the
-// two charge sets of the proof configuration do not have. The harness therefore reads this word
-// array with the wrapper's ports and read timing, and never parks a write.
+// The shipped wrapper needs two rows a bank, which the 8 page records, the 8 LRU links and the
+// two charge sets of the proof configuration do not have. This model keeps its parking rule and
+// level with a parked flag per word instead of a buffer of entries. The wrapper never parks one
+// word twice, so the two agree on every read and on the level while BufferDepth is at least Depth.
 module fk_ram_1r1w_banked #(
     parameter int unsigned Width = 64,
     parameter int unsigned Depth = 1024,
@@ -22,10 +23,48 @@ module fk_ram_1r1w_banked #(
     output logic [LevelW-1:0] level_o
 );
 
+  localparam int unsigned BankW = $clog2(Banks);
+
+  typedef logic [BankW-1:0] bank_t;
+
+  function automatic bank_t bank_of(logic [AddrW-1:0] addr);
+    return bank_t'(32'(addr) % Banks);
+  endfunction
+
   logic [Depth-1:0][Width-1:0] mem_q;
   logic [Width-1:0] rdata_q;
+  logic [Depth-1:0] parked_q;
 
-  // a read in the cycle of a write to its word returns the old word
+  logic write_hit;
+  logic direct;
+  logic park;
+  logic [Banks-1:0] bank_busy;
+  logic [Banks-1:0] bank_taken;
+  logic [Depth-1:0] drain;
+
+  // same choice as the wrapper: a write that meets a read of its bank, or finds an older write of
+  // its word parked, is parked, and every bank that is neither read nor written drains one word
+  always_comb begin
+    write_hit = parked_q[waddr_i];
+    direct = we_i && !write_hit && !(re_i && bank_of(raddr_i) == bank_of(waddr_i));
+    park = we_i && !write_hit && !direct;
+    for (int b = 0; b < Banks; b++) begin
+      bank_busy[b] = (re_i && bank_of(raddr_i) == bank_t'(b)) ||
+          (direct && bank_of(waddr_i) == bank_t'(b));
+    end
+    drain = '0;
+    bank_taken = '0;
+    for (int w = 0; w < Depth; w++) begin
+      if (parked_q[w] && !bank_busy[bank_of(AddrW'(w))] && !bank_taken[bank_of(AddrW'(w))] &&
+          !(we_i && write_hit && waddr_i == AddrW'(w))) begin
+        drain[w] = 1'b1;
+        bank_taken[bank_of(AddrW'(w))] = 1'b1;
+      end
+    end
+  end
+
+  // A parked word is read from the buffer and a drained one from its bank, so the array can hold
+  // every word from its write on. A read in the cycle of a write to its word returns the old word.
   always_ff @(posedge clk_i) begin
     if (re_i) begin
       rdata_q <= mem_q[raddr_i];
@@ -35,13 +74,29 @@ module fk_ram_1r1w_banked #(
     end
   end
 
-  assign rdata_o = rdata_q;
-  assign level_o = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= '0;
+    end else begin
+      parked_q <= parked_q & ~drain;
+      if (park) begin
+        parked_q[waddr_i] <= 1'b1;
+      end
+    end
+  end
 
+  assign rdata_o = rdata_q;
+
+  always_comb begin
+    level_o = '0;
+    for (int w = 0; w < Depth; w++) begin
+      level_o += LevelW'(parked_q[w]);
+    end
+  end
+
+  `FK_ASSERT(no_buffer_overflow, park |-> 32'(level_o) < BufferDepth)
   `FK_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))
   `FK_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < Depth))
-
-  logic unused;
-  assign unused = ^{Banks, rst_ni};
+  `FK_ASSERT_INIT(buffer_holds_every_word, BufferDepth >= Depth)
 
 endmodule

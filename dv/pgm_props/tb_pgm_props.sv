@@ -40,7 +40,6 @@ module tb;
   logic end_early;
   logic end_abort;
   logic node_ready;
-  logic lru_parked_high;
   logic map_ready;
   logic map_answer;
   logic map_error;
@@ -98,7 +97,6 @@ module tb;
       .end_early_i      (end_early),
       .end_abort_i      (end_abort),
       .node_ready_i     (node_ready),
-      .lru_parked_high_i(lru_parked_high),
       .map_ready_i      (map_ready),
       .map_answer_i     (map_answer),
       .map_error_i      (map_error),
@@ -169,7 +167,6 @@ module tb;
     end_early = chance(24);
     end_abort = chance(2);
     node_ready = !chance(4);
-    lru_parked_high = chance(16);
     map_ready = !chance(4);
     map_answer = chance(2);
     map_error = chance(20);
@@ -207,6 +204,8 @@ module tb;
   int unsigned held_read_errors;
   int unsigned posts_over_errors;
   int unsigned page_holds;
+  int unsigned parked_records;
+  int unsigned parked_links;
 
   always @(posedge clk) begin
     if (harness.rst_ni) begin
@@ -225,6 +224,8 @@ module tb;
       posts_over_errors <= posts_over_errors + 32'(harness.post_take &&
           harness.read_error_q[harness.post_seq][harness.post_block]);
       page_holds <= page_holds + 32'(harness.page_hold_valid);
+      parked_records <= parked_records + 32'(harness.dut.pipe_parked != '0);
+      parked_links <= parked_links + 32'(harness.lru_parked_high);
     end
   end
 
@@ -247,6 +248,8 @@ module tb;
     held_read_errors = 0;
     posts_over_errors = 0;
     page_holds = 0;
+    parked_records = 0;
+    parked_links = 0;
     choose(1'b1);
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -258,11 +261,13 @@ module tb;
     $display("tb_pgm_props: %0d completions, %0d forks, %0d posts, %0d page-hold cycles",
              completions, forks, posts, page_holds);
     $display("tb_pgm_props: %0d cycles with a completion held for its writes", held_completions);
+    $display("tb_pgm_props: %0d cycles with a parked record, %0d with fk_lru's parked level high",
+             parked_records, parked_links);
     $display("tb_pgm_props: %0d held read errors, %0d posts onto entries with a read error",
              held_read_errors, posts_over_errors);
     // a run that never reuses a page, hits a node or evicts does not reach the properties
     if (reuses == 0 || hits == 0 || evictions == 0 || forks == 0 || posts == 0 ||
-        held_completions == 0 || page_holds == 0) begin
+        held_completions == 0 || page_holds == 0 || parked_records == 0) begin
       $error("tb_pgm_props: FAIL, the environment did not reach every case it is meant to");
     end else if (HeldReadErrors && posts_over_errors == 0) begin
       $error("tb_pgm_props: FAIL, no post replaced an entry held with a read error");
