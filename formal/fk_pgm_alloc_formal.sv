@@ -27,9 +27,6 @@ module fk_pgm_alloc_formal
   logic reserve_pop;
   logic spare_take;
 
-  // pages handed out and not yet returned
-  logic [NumPages-1:0] out_q;
-
   // the first cycle is always in reset, later resets come at any time
   logic started_q = 1'b0;
   logic rst_ni;
@@ -40,7 +37,7 @@ module fk_pgm_alloc_formal
 
   // the environment only returns a page that it holds, and takes only what is offered
   assign push_page = page_t'(push_index_i);
-  assign push_valid = push_valid_i && out_q[push_index_i];
+  assign push_valid = push_valid_i && dut.u_props.out_q[push_index_i];
   assign reserve_pop = reserve_pop_i && reserve_valid;
   assign spare_take = spare_take_i && spare_valid;
 
@@ -67,47 +64,7 @@ module fk_pgm_alloc_formal
       .source_count_o (source_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q <= '0;
-    end else begin
-      if (reserve_pop) begin
-        out_q[reserve_page[2:0]] <= 1'b1;
-      end
-      if (spare_take) begin
-        out_q[spare_page[2:0]] <= 1'b1;
-      end
-      if (push_valid) begin
-        out_q[push_index_i] <= 1'b0;
-      end
-    end
-  end
-
-  // pages inside the allocator: free list, never used, in flight, reserve and spare
-  logic [4:0] held;
-  logic [4:0] outstanding;
-  always_comb begin
-    held = 5'(source_count) + 5'(dut.fill_valid_q) + 5'(dut.reserve_count) + 5'(spare_valid);
-    outstanding = '0;
-    for (int p = 0; p < NumPages; p++) begin
-      outstanding = outstanding + 5'(out_q[p]);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      // page conservation
-      assert (held + outstanding == 5'(NumPages));
-      // no double allocation
-      assert (!(reserve_pop && out_q[reserve_page[2:0]]));
-      assert (!(spare_take && out_q[spare_page[2:0]]));
-      assert (!(reserve_pop && spare_take && reserve_page == spare_page));
-      assert (!reserve_valid || reserve_page < page_t'(NumPages));
-      assert (!spare_valid || spare_page < page_t'(NumPages));
-    end
-  end
-
   logic unused_outputs;
-  assign unused_outputs = ^{reserve_fresh, reserve_short, spare_fresh, source_empty};
+  assign unused_outputs = ^{reserve_fresh, reserve_short, spare_fresh, source_empty, source_count};
 
 endmodule

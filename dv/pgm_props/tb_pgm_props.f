@@ -1,20 +1,2 @@
-+incdir+rtl
-rtl/fk_pkg.sv
-rtl/fk_ram_1rw.sv
-rtl/fk_ram_1r1w.sv
-formal/fk_ram_1r1w_banked.sv
-rtl/fk_pgm_pkg.sv
-rtl/fk_fifo.sv
-rtl/fk_pgm_alloc.sv
-rtl/fk_pgm_pipe.sv
-rtl/fk_pgm_check.sv
-rtl/fk_pgm_decode.sv
-rtl/fk_pgm_walk.sv
-rtl/fk_pgm_spec.sv
-rtl/fk_pgm_post_queue.sv
-rtl/fk_pgm_cmd.sv
-rtl/fk_pgm.sv
-rtl/fk_lru.sv
-formal/fk_pgm_formal_tree.sv
-formal/fk_pgm_formal.sv
+-F formal/fk_pgm_formal.f
 dv/pgm_props/tb_pgm_props.sv
