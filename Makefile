@@ -40,7 +40,7 @@ model:
 	$(MAKE) -C model
 
 # proof jobs as file:task; a failed, undecided or timed-out job fails the target, and a passed
-# bounded job is reported with the depth of its task
+# job is reported with the depth of its task, or as unbounded with its method
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
@@ -54,8 +54,12 @@ formal:
 	  mode=$$(sed -n "s/^$$task: *mode *\([a-z]*\)/\1/p" formal/$$file.sby); \
 	  if (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$$file-$$task $$file.sby $$task \
 	      > /dev/null 2>&1) && grep -q "^PASS" $(FORMAL_DIR)/$$file-$$task/status 2> /dev/null; then \
-	    status="pass"; \
-	    if [ "$$mode" = bmc ]; then status="pass, bounded at depth $$depth"; fi; \
+	    log=$(FORMAL_DIR)/$$file-$$task/logfile.txt; status="pass"; \
+	    if [ "$$mode" = bmc ]; then status="pass, bounded at depth $$depth"; \
+	    elif [ "$$mode" = cover ]; then status="pass, every cover reached within depth $$depth"; \
+	    elif grep -q "returned pass for induction" $$log; then \
+	      status="pass, unbounded (k-induction, k = $$depth)"; \
+	    elif grep -q "(abc pdr) returned pass" $$log; then status="pass, unbounded (pdr)"; fi; \
 	  else status=FAIL; failed="$$failed $$job"; fi; \
 	  echo "formal: $$status: $$job ($$(( $$(date +%s) - start )) s," \
 	    "$(FORMAL_DIR)/$$file-$$task/logfile.txt)"; \
