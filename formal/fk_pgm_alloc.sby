@@ -4,13 +4,13 @@ bmc
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 1
 bmc: mode bmc
 bmc: depth 24
 multiclock off
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_alloc_formal -F formal/fk_pgm_alloc.f

@@ -96,9 +96,9 @@ module fk_pgm_alloc_props
     end
   end
 
-  // places of every page; with the pages held and handed out summing to NumPages and every slot
-  // in range, a page found in some place is found in exactly one
+  // places of every page, each found at least once and never twice
   logic [NumPages-1:0] placed;
+  logic [NumPages-1:0] placed_twice;
   tally_t held;
   tally_t handed_out;
   logic slots_in_range;
@@ -106,15 +106,24 @@ module fk_pgm_alloc_props
   always_comb begin
     handed_out = '0;
     for (int x = 0; x < NumPages; x++) begin
-      placed[x] = out_q[x] || 32'(fresh_next_i) <= x ||
-          (fill_valid_i && fill_page_i == page_t'(x)) ||
-          (spare_valid_i && spare_page_held_i == page_t'(x));
+      logic found;
+      found = out_q[x];
+      placed_twice[x] = 1'b0;
+      placed_twice[x] |= found && 32'(fresh_next_i) <= x;
+      found |= 32'(fresh_next_i) <= x;
+      placed_twice[x] |= found && fill_valid_i && fill_page_i == page_t'(x);
+      found |= fill_valid_i && fill_page_i == page_t'(x);
+      placed_twice[x] |= found && spare_valid_i && spare_page_held_i == page_t'(x);
+      found |= spare_valid_i && spare_page_held_i == page_t'(x);
       for (int p = 0; p < NumPages; p++) begin
-        placed[x] |= list_live[p] && list_value[p] == page_t'(x);
+        placed_twice[x] |= found && list_live[p] && list_value[p] == page_t'(x);
+        found |= list_live[p] && list_value[p] == page_t'(x);
       end
       for (int e = 0; e < ReserveDepth; e++) begin
-        placed[x] |= reserve_live[e] && reserve_value[e] == page_t'(x);
+        placed_twice[x] |= found && reserve_live[e] && reserve_value[e] == page_t'(x);
+        found |= reserve_live[e] && reserve_value[e] == page_t'(x);
       end
+      placed[x] = found;
       handed_out += tally_t'(out_q[x]);
     end
     held = tally_t'(list_count_i) + tally_t'(NumPages) - tally_t'(fresh_next_i) +
@@ -143,12 +152,14 @@ module fk_pgm_alloc_props
       !(fill_valid_i && !fill_to_reserve_i && spare_valid_i);
   assign last_line_current = !last_valid_i || last_i == list_mem_i[last_line_i];
 
-  // the line at the RAM output can go stale once the newest line register holds it
+  // The line at the RAM output belongs to the read pointer, and its pages from the read pointer
+  // on are still in the list. The line is rewritten only after the read pointer has left it.
   always_comb begin
-    head_line_current = 1'b1;
+    head_line_current = !head_valid_i ||
+        (head_line_i == list_read_ptr_i[AddrW-1:1] &&
+         32'(list_count_i) >= (list_read_ptr_i[0] ? 1 : 2));
     for (int h = 0; h < 2; h++) begin
-      if (head_valid_i && !(last_valid_i && last_line_i == head_line_i) &&
-          list_live[2*head_line_i+h] &&
+      if (head_valid_i && list_live[2*head_line_i+h] &&
           !(list_write_ptr_i[0] && AddrW'(2 * head_line_i + h) == list_write_ptr_i - AddrW'(1))) begin
         head_line_current &= head_i[h] == list_mem_i[head_line_i][h*PageW+:PageW];
       end
@@ -160,6 +171,7 @@ module fk_pgm_alloc_props
     if (rst_ni) begin
       assert (held + handed_out == tally_t'(NumPages));
       assert (placed == '1);
+      assert (placed_twice == '0);
       assert (slots_in_range);
       assert (pointers_agree);
       assert (last_line_current);
@@ -174,6 +186,7 @@ module fk_pgm_alloc_props
 
   `FK_ASSERT(alloc_pages_conserved, 1'b1 |-> held + handed_out == tally_t'(NumPages))
   `FK_ASSERT(alloc_every_page_placed, 1'b1 |-> placed == '1)
+  `FK_ASSERT(alloc_no_page_placed_twice, 1'b1 |-> placed_twice == '0)
   `FK_ASSERT(alloc_slots_in_range, 1'b1 |-> slots_in_range)
   `FK_ASSERT(alloc_pointers_agree, 1'b1 |-> pointers_agree)
   `FK_ASSERT(alloc_last_line_current, 1'b1 |-> last_line_current)
