@@ -44,7 +44,7 @@ model:
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
-FORMAL_JOBS := fk_pgm_alloc:bmc fk_pgm_formal:bmc
+FORMAL_JOBS := fk_pgm_alloc:prove fk_pgm_formal:bmc
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found"; exit 1; }

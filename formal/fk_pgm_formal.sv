@@ -727,6 +727,13 @@ module fk_pgm_formal
       !(map_push && map_count_q == MapDepth) &&
       !(map_rsp_valid && map_head.op == MAP_READ && !table_valid_q[map_head.seq][map_head.block]);
 
+  // bounds of the environment's own queues and counts
+  logic model_bounded;
+
+  assign model_bounded = 32'(map_count_q) <= MapDepth &&
+      32'(write_count_t'(write_issued_q - write_acked_q)) <= WritesInFlight &&
+      32'(write_count_t'(posts_taken_q - post_acked_q)) <= WritesInFlight;
+
   // a posted mapping names a page in use
   logic post_page_out;
 
@@ -780,6 +787,7 @@ module fk_pgm_formal
       assert (post_page_out);
       assert (cpl_after_writes);
       assert (model_in_range);
+      assert (model_bounded);
     end
   end
 `endif
@@ -805,6 +813,7 @@ module fk_pgm_formal
       completion_after_writes,
       cpl_valid |-> !write_waiting[cpl_seq] && !post_waiting[cpl_seq] && !(id_fork_q[cpl_seq] && write_waiting[id_seq_dst_q[cpl_seq]]))
   `FK_ASSERT(environment_in_model, 1'b1 |-> model_in_range)
+  `FK_ASSERT(environment_bounded, 1'b1 |-> model_bounded)
 
   logic unused;
   assign unused = ^{node_cmd, fence_valid, fence_seq, check_rsp_valid, check_rsp, copy,
