@@ -2,36 +2,84 @@ Formal Proofs
 =============
 
 Page conservation and the allocation rules of the page manager are checked
-with SymbiYosys by bounded model checking of the RTL as it ships, in a small
-configuration. ``make formal`` runs every proof job listed below. A job that
-fails, ends undecided, runs past its time limit or cannot start fails the
-target.
+with SymbiYosys on the RTL as it ships, in a small configuration of 8 pages.
+The free list is proved for every reachable state. The whole unit is checked
+by bounded model checking. ``make formal`` runs every proof job listed in the
+Makefile's ``FORMAL_JOBS``. A job that fails, ends undecided, runs past its
+time limit or cannot start fails the target. A passed job is reported with its
+depth when bounded, and with its method and induction depth when unbounded.
+
+Each harness reads its sources from one file list, ``formal/fk_pgm_alloc.f``
+for the free list and ``formal/fk_pgm_formal.f`` for the unit. The property
+bench (``dv/pgm_props``) reads the second list too, so a source file added to
+fk_pgm is added there once.
 
 Free list
 ---------
 
 ``formal/fk_pgm_alloc_formal.sv`` drives fk_pgm_alloc alone with 8 pages.
-Its environment returns only pages that it holds and takes only the pages
-that are offered. The job checks that the pages inside the allocator and the
-pages handed out always sum to 8, that no page is handed out twice, and that
-every page offered is in range.
+Its environment returns only pages that are handed out and takes only the
+pages that are offered, and the lookup reserve target is a free input at every
+cycle. The checker ``formal/fk_pgm_alloc_props.sv`` is bound into every
+instance of fk_pgm_alloc by ``formal/fk_pgm_alloc_bind.sv``. It follows the
+pages handed out through the allocator's ports and reads the allocator's
+registers, the free-list RAM and the reserve FIFO's storage.
+
+=========================== ===================================================
+property                    statement, on every cycle out of reset
+=========================== ===================================================
+alloc_pages_conserved       the pages held (free list, never-used range,
+                            refill in flight, lookup reserve and spare page)
+                            and the pages handed out sum to the page count
+alloc_every_page_placed     every page is held in one of those places or is
+                            handed out
+alloc_no_page_placed_twice  no page is in two places, or twice in one
+alloc_slots_in_range        every held entry names a page below the page count
+alloc_reserve_page_not_out, a page offered by the lookup reserve or the spare
+alloc_spare_page_not_out,   slot is not handed out, and the two are never
+alloc_takes_distinct        taken as one page in the same cycle
+alloc_returned_page_was_out a returned page is handed out
+alloc_pointers_agree        the free-list and reserve pointers agree with their
+                            counts, a refill never finds the reserve full and
+                            never meets a valid spare page
+alloc_last_line_current,    the registered copies of the newest free-list line
+alloc_head_line_current     and of the line at the RAM output equal the RAM
+                            for every page still in the list, and the line at
+                            the RAM output belongs to the read pointer
+=========================== ===================================================
+
+The first six are the statements of conservation and of no double allocation.
+The last three tie the registers to the RAM contents, which together with the
+first six make an inductive invariant. The proof (task ``prove``) is
+k-induction with k = 1, so it holds on every reachable state and not only
+within a bound. ``alloc_returned_page_was_out`` is assumed by this harness's
+environment and checked as an assertion in the unit harness below, where
+fk_pgm_pipe returns the pages.
 
 Page manager harness
 --------------------
 
 ``formal/fk_pgm_formal.sv`` instantiates fk_pgm and fk_lru with 8 pages, 2
 sequences and 8 tenant slots, and drives every other port from an environment
-whose choices are free inputs of the proof. The banked RAM wrapper needs at
-least two rows per bank, which the 8 page records, the 8 LRU links and the two
-charge sets of this configuration do not have, so the harness replaces it by
-``formal/fk_ram_1r1w_banked.sv``. That model has the wrapper's ports and read
-timing, returns the old word when a read meets a write, and never parks a
-write, so its level is always zero. Tenants 0 and 1 are configured and send
-commands and packet checks. The other six have zero quota and reserve and send
-nothing. Eight slots are kept because fk_pgm sums usage and reserves over
+whose choices are free inputs of the proof. Tenants 0 and 1 are configured and
+send commands and packet checks. The other six have zero quota and reserve and
+send nothing. Eight slots are kept because fk_pgm sums usage and reserves over
 groups of eight tenants. The environment keeps the rules that the specification
 and the microarchitecture description state for the neighbouring units, and is
 looser where the table says so.
+
+The banked RAM wrapper needs at least two rows a bank, which the 8 page
+records, the 8 LRU links and the two charge sets of this configuration do not
+have, so the harness replaces it by ``formal/fk_ram_1r1w_banked.sv``. The model
+has the wrapper's ports and read timing and keeps its parking rule: a write
+that meets a read of its bank, or finds an older write of its word parked, is
+parked, and a bank that is neither read nor written drains one parked word a
+cycle. The model keeps a parked flag per word instead of a buffer of entries.
+The wrapper never parks one word twice, so the two return the same read data
+and the same level as long as the buffer holds at least as many entries as the
+RAM has words, which is true of all three RAMs here. The parked levels of the
+record RAM and of fk_lru's link RAMs therefore come from the unit's own
+traffic, and so does the page hold they raise.
 
 ================ ===============================================================
 port             environment
@@ -75,8 +123,7 @@ map_count        The WRITE count issued advances with every WRITE that takes
                  effect, in the cycle of its answer. The two counts passed
                  advance by at most one a cycle each, at free cycles, and
                  never pass the WRITEs issued or the POSTs taken.
-lru parked       ``lru_parked_high_i`` is a free choice at every cycle,
-                 because the RAM model never parks a link write.
+lru parked       Taken from fk_lru's own parked level.
 page hold        Observed only. Nothing in the harness obeys it.
 check            Any kind, tenant 0 or 1, sequence 0 to 3, position and length
                  0 to 127 and block 0 to 7, held until taken.
@@ -147,64 +194,103 @@ page is reused only with no reference, no pin and no child.
 (Ordering, a command and its block-table writes) in terms of the counts that
 fk_btc reports.
 
+The allocator checker of the previous section is bound into this harness too.
+Here ``alloc_returned_page_was_out`` is a property of the unit, checked against
+the pages that the record pipeline returns, and the other ``alloc_`` properties
+are checked with the unit's own reserve target and takes.
+
 Results
 -------
 
-The times below are wall-clock times on a shared eight-core machine, with
-Yosys's read_slang and smtbmc on bitwuzla. The first three rows are runs of
-the harness as it stands. The last row is a run made while every block-table
-write was still answered at the map port, which was not repeated.
+The runs below were made on the shared eight-core machine at a load average
+of about 28, with Yosys's read_slang, smtbmc on bitwuzla and abc pdr. CPU is
+the user and system time of the run. Only the first two jobs are in
+``FORMAL_JOBS``.
 
-=================== ========== ============================== ============
-job                 target     result                         time
-=================== ========== ============================== ============
-fk_pgm_alloc bmc    ``formal`` pass, depth 12                 7 s
-fk_pgm_formal bmc   ``formal`` pass, depth 22                 6.7 min
-fk_pgm_formal cover none       no cover reached in 24 cycles  2.9 min
-same, depth 32      none       first return at cycle 31       18 min
-=================== ========== ============================== ============
+==================== ========== ================================ ======== ========
+job                  target     result                           wall     CPU
+==================== ========== ================================ ======== ========
+fk_pgm_alloc prove   ``formal`` pass, unbounded (k-induction,    4.3 min  2.2 min
+                                k = 1)
+fk_pgm_formal bmc    ``formal`` pass, bounded at depth 22        16.8 min 8.0 min
+fk_pgm_formal prove  none       induction fails, see below       5.3 min  3.4 min
+fk_pgm_formal pdr    none       undecided, stopped at 30 min     30 min   not
+                                                                          measured
+==================== ========== ================================ ======== ========
 
-The bounded job checks every property on every trace of up to 22 cycles from
-reset. Its time grows by about half with each added cycle, and under load it
-has taken up to 17 minutes. The cover task looks for a page's return to the
-free list and for the reuse of a returned page, and found neither within 24
-cycles of reset. The run to depth 32 found the first return 31 cycles after
-reset and was stopped there, with no reuse within 31 cycles. Within the bound
-the properties are therefore checked on the first pages handed out by lookups
-and commands, on the refills of the lookup reserve and the spare page, and on
-the record and count updates of those allocations, but never on a returned or
-reused page. Returns and reuse are checked in simulation only. An unbounded run
-with abc pdr, also made before the map port took POSTs, was stopped after 40
-minutes at frame 20, with no property proved or refuted, so the proof stays
-bounded.
+The bounded job checks every property, the allocator checker's included, on
+every trace of up to 22 cycles from reset. Its time grows by about half with
+each added cycle. Before the RAM model parked writes and before the allocator
+checker was bound in, the same depth took 6.7 minutes on a quieter machine.
+
+A cover task (``cover``) looks for a page's return to the free list and for
+the reuse of a returned page. On the harness before the RAM model parked
+writes it found neither within 24 cycles of reset (2.9 minutes), and a run to
+depth 32 (18 minutes) found the first return 31 cycles after reset and no
+reuse. These runs were not repeated. Within the bound the properties are
+therefore checked on the first pages handed out by lookups and commands, on
+the refills of the lookup reserve and the spare page, and on the record and
+count updates of those allocations, but never on a returned or reused page.
+In the unit, returns and reuse are checked in simulation only. In the free
+list they are covered by its unbounded proof, under the assumption that only
+handed-out pages come back, which the unit's bounded job and the property
+bench check.
+
+A bounded proof of the unit that reaches two complete free-and-reallocate
+cycles of one page is out of reach at 8 pages. The allocator keeps at least 8
+pages staged in its lookup reserve, so a returned page is handed out again
+only after every page staged before it, and two such cycles take at least ten
+hand-outs. The reserve depth of 32 and the staging minimum are local
+parameters of fk_pgm_alloc, and the node-step latency is a constant of fk_pkg
+that fk_rtree's schedule is built on, so the harness cannot shrink them
+without changing the logic under proof. The post queue is the only queue of
+the unit that the harness sizes, at 16 entries.
+
+Unbounded proof of the unit
+---------------------------
+
+The unit harness has two unbounded tasks, neither of which finishes. With
+k-induction (task ``prove``, k = 4) the induction step fails on states that no
+run reaches, because only the free list has an inductive invariant. The first
+failing state held 9 entries in the environment's block-table queue of 8,
+which ``model_bounded`` now excludes. The next one sends a completion while the environment still counts a WRITE
+of its sequence as not passed (``completion_after_writes``), which ties
+fk_pgm_cmd's completion slots to the counts of fk_btc. Every register of
+fk_pgm_cmd, the record pipeline, fk_lru and the environment that the
+properties depend on would need an invariant of its own, as the free list has.
+abc pdr (task ``pdr``) was stopped after 30 minutes at frame 17, with no
+property proved or refuted. An earlier PDR run, before the map port took
+POSTs, was stopped after 40 minutes at frame 20.
 
 Simulation of the properties
 ----------------------------
 
-``dv/pgm_props`` runs the same harness in the simulator for 100,000 cycles a
-seed, with the free inputs drawn at random and resets in mid-traffic. The
-unit's own assertions run too. Each seed must reuse pages, hit tree nodes,
-evict, fork, post block-table entries, hold a completion for its writes and
-raise the page hold, or it fails. ``make test-pgm-props`` fails block-table
-reads one at a time. It passes three seeds in about 6 seconds, and its first
-seed hands out 1,197 pages, reuses 865, hits 56 nodes, evicts 123 and posts
-589 entries.
+``dv/pgm_props`` runs the same harness, with the allocator checker bound in,
+in the simulator for 100,000 cycles a seed, with the free inputs drawn at
+random and resets in mid-traffic. The unit's own assertions run too. Each seed
+must reuse pages, hit tree nodes, evict, fork, post block-table entries, hold
+a completion for its writes, raise the page hold and park a record write, or
+it fails. ``make test-pgm-props`` fails block-table reads one at a time and
+runs three seeds. Its first seed hands out 1,265 pages, reuses 945, hits 43
+nodes, evicts 94, posts 601 entries and has a parked record write in 276
+cycles. fk_lru's parked level did not pass its threshold in any seed.
 
 ``make test-pgm-props-step-writes`` holds a read error on an entry until a
 WRITE or a lookup's POST replaces it, as a line held with a read error does,
 so that the commands and checks that read the entry fail again. Each seed
 must post at least one entry that holds a read error, after which every
-property must still hold and the entry's reads return the posted page. It passes
-two seeds in about 4 seconds, and its first seed answers 846 reads with a
-held error and posts 55 entries onto entries that hold one.
+property must still hold and the entry's reads return the posted page. It runs
+two seeds, and its first seed answers 925 reads with a held error and posts
+40 entries onto entries that hold one. Both targets together pass their five
+seeds in 20 seconds.
 
 What is left out
 ----------------
 
 * The shipped sizes. The proof runs at 8 pages and 2 sequences only.
-* Parked writes of the banked RAMs. The RAM model never parks a write, so the
-  record pipeline's own parked level is always zero, and only fk_lru's level
-  is driven, as a free choice.
+* The banked RAM wrapper itself. The model parks writes by the wrapper's rule
+  but is not the wrapper's code, and fk_lru's parked level did not rise past
+  its threshold in any seed of the property bench.
 * The node table's sets and ways, sharing domains and token comparison, which
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.

@@ -47,14 +47,20 @@ Features and checks not yet in place
   ``header_refusal`` and ``header_range`` show zero while a statement inside
   them is counted. These lines stay in the figures as missed, and fk_sched
   still meets the target.
-* The proof of the page manager (``make formal``, doc/formal.rst) is bounded
-  at depth 22, and no page returns to the free list before cycle 31, so no
-  double allocation and clean reuse are proved only for first hand-outs.
-  Returns and reuse are checked in simulation (``make test-pgm-props``). An
-  unbounded run (abc pdr) did not finish in 40 minutes, and k-induction was
-  not tried. The proof and its bench use a model of the banked RAM wrapper
-  that never parks a write, because the wrapper does not build with fewer
-  than two rows a bank, so the parked-write hold is not exercised there.
+* The page manager's conservation and no double allocation are proved for
+  every reachable state only in the free list (fk_pgm_alloc, k-induction). The
+  unit harness is bounded at depth 22 (``make formal``, doc/formal.rst), and no
+  page returns to the free list before cycle 31, so in the unit the properties
+  are proved only for first hand-outs. Returns and reuse in the unit are
+  checked in simulation (``make test-pgm-props``). k-induction of the unit
+  failed at once on a state that no run reaches, because only the free list
+  has an inductive invariant, and abc pdr did not finish (doc/formal.rst,
+  Unbounded proof of the unit). A bounded proof deep enough for two complete
+  free-and-reallocate cycles of one page is out of reach at 8 pages. The
+  allocator stages every free page in its lookup reserve (its reserve depth of
+  32 and staging minimum of 8 are local parameters, which a harness cannot
+  lower), so a returned page is handed out again only after every page staged
+  before it, and two such cycles of one page take at least ten hand-outs.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
