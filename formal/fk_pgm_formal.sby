@@ -2,6 +2,7 @@
 bmc
 cover
 prove
+pdr
 
 [options]
 bmc: mode bmc
@@ -10,10 +11,14 @@ cover: mode cover
 cover: depth 24
 prove: mode prove
 prove: depth 4
+pdr: mode prove
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
 read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_formal -F formal/fk_pgm_formal.f
