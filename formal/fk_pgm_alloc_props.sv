@@ -32,7 +32,7 @@ module fk_pgm_alloc_props
     input page_count_t                 list_count_i,
     input page_count_t                 fresh_next_i,
     input page_t                       tail_i,
-    input logic        [2*PageW-1:0]   list_mem_i      [NumLines],
+    input logic        [  2*PageW-1:0] list_mem_i      [NumLines],
     input logic                        last_valid_i,
     input logic        [LineAddrW-1:0] last_line_i,
     input page_t       [          1:0] last_i,
@@ -41,15 +41,15 @@ module fk_pgm_alloc_props
     input page_t       [          1:0] head_i,
 
     // refill, reserve and spare
-    input logic                          fill_valid_i,
-    input logic                          fill_to_reserve_i,
-    input page_t                         fill_page_i,
-    input logic        [     PageW:0]    reserve_mem_i  [ReserveDepth],
-    input logic        [ReservePtrW-1:0] reserve_read_ptr_i,
-    input logic        [ReservePtrW-1:0] reserve_write_ptr_i,
-    input logic        [ReserveCntW-1:0] reserve_count_i,
-    input logic                          spare_valid_i,
-    input page_t                         spare_page_held_i
+    input logic                    fill_valid_i,
+    input logic                    fill_to_reserve_i,
+    input page_t                   fill_page_i,
+    input logic  [        PageW:0] reserve_mem_i      [ReserveDepth],
+    input logic  [ReservePtrW-1:0] reserve_read_ptr_i,
+    input logic  [ReservePtrW-1:0] reserve_write_ptr_i,
+    input logic  [ReserveCntW-1:0] reserve_count_i,
+    input logic                    spare_valid_i,
+    input page_t                   spare_page_held_i
 );
 
   typedef logic [AddrW-1:0] page_idx_t;

@@ -41,6 +41,7 @@ module fk_ram_1r1w_banked #(
   logic [Banks-1:0] bank_busy;
   logic [Banks-1:0] bank_taken;
   logic [Depth-1:0] drain;
+  bank_t [Depth-1:0] word_bank;
 
   // same choice as the wrapper: a write that meets a read of its bank, or finds an older write of
   // its word parked, is parked, and every bank that is neither read nor written drains one word
@@ -55,10 +56,11 @@ module fk_ram_1r1w_banked #(
     drain = '0;
     bank_taken = '0;
     for (int w = 0; w < Depth; w++) begin
-      if (parked_q[w] && !bank_busy[bank_of(AddrW'(w))] && !bank_taken[bank_of(AddrW'(w))] &&
+      word_bank[w] = bank_of(AddrW'(w));
+      if (parked_q[w] && !bank_busy[word_bank[w]] && !bank_taken[word_bank[w]] &&
           !(we_i && write_hit && waddr_i == AddrW'(w))) begin
         drain[w] = 1'b1;
-        bank_taken[bank_of(AddrW'(w))] = 1'b1;
+        bank_taken[word_bank[w]] = 1'b1;
       end
     end
   end
