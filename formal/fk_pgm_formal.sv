@@ -749,18 +749,25 @@ module fk_pgm_formal
 
   // reach of the environment
   logic [NumPages-1:0] freed_q;
+  logic [NumPages-1:0] freed_twice_q;
   logic reuse;
+  logic second_reuse;
   logic acquire_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_q <= '0;
+      freed_twice_q <= '0;
     end else if (free_push) begin
       freed_q[free_page] <= 1'b1;
+      freed_twice_q[free_page] <= freed_twice_q[free_page] || freed_q[free_page];
     end
   end
 
+  // two complete free-and-reallocate cycles of one page
   assign reuse = (reserve_take && freed_q[reserve_page]) || (spare_take && freed_q[spare_page]);
+  assign second_reuse = (reserve_take && freed_twice_q[reserve_page]) ||
+      (spare_take && freed_twice_q[spare_page]);
   assign acquire_hit = step_rsp_valid && step_rsp.hit && u_tree.waiting_op_q[u_tree.answer_slot] ==
       STEP_ACQUIRE;
 
@@ -769,6 +776,7 @@ module fk_pgm_formal
     if (rst_ni) begin
       cover (free_push);
       cover (reuse);
+      cover (second_reuse);
     end
   end
 

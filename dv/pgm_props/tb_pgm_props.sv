@@ -195,6 +195,7 @@ module tb;
   int unsigned takes;
   int unsigned frees;
   int unsigned reuses;
+  int unsigned second_reuses;
   int unsigned hits;
   int unsigned evictions;
   int unsigned completions;
@@ -212,6 +213,7 @@ module tb;
       takes <= takes + 32'(harness.reserve_take) + 32'(harness.spare_take);
       frees <= frees + 32'(harness.free_push);
       reuses <= reuses + 32'(harness.reuse);
+      second_reuses <= second_reuses + 32'(harness.second_reuse);
       hits <= hits + 32'(harness.acquire_hit);
       evictions <= evictions + 32'(harness.dut.evict_done);
       completions <= completions + 32'(harness.cpl_valid);
@@ -239,6 +241,7 @@ module tb;
     takes = 0;
     frees = 0;
     reuses = 0;
+    second_reuses = 0;
     hits = 0;
     evictions = 0;
     completions = 0;
@@ -258,6 +261,7 @@ module tb;
     $display(
         "tb_pgm_props: %0d pages handed out, %0d returned, %0d reused, %0d hits, %0d evictions",
         takes, frees, reuses, hits, evictions);
+    $display("tb_pgm_props: %0d hand-outs of a page returned twice before", second_reuses);
     $display("tb_pgm_props: %0d completions, %0d forks, %0d posts, %0d page-hold cycles",
              completions, forks, posts, page_holds);
     $display("tb_pgm_props: %0d cycles with a completion held for its writes", held_completions);
@@ -266,8 +270,8 @@ module tb;
     $display("tb_pgm_props: %0d held read errors, %0d posts onto entries with a read error",
              held_read_errors, posts_over_errors);
     // a run that never reuses a page, hits a node or evicts does not reach the properties
-    if (reuses == 0 || hits == 0 || evictions == 0 || forks == 0 || posts == 0 ||
-        held_completions == 0 || page_holds == 0 || parked_records == 0) begin
+    if (reuses == 0 || second_reuses == 0 || hits == 0 || evictions == 0 || forks == 0 ||
+        posts == 0 || held_completions == 0 || page_holds == 0 || parked_records == 0) begin
       $error("tb_pgm_props: FAIL, the environment did not reach every case it is meant to");
     end else if (HeldReadErrors && posts_over_errors == 0) begin
       $error("tb_pgm_props: FAIL, no post replaced an entry held with a read error");
