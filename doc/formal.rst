@@ -223,8 +223,9 @@ every trace of up to 22 cycles from reset. Its time grows by about half with
 each added cycle. Before the RAM model parked writes and before the allocator
 checker was bound in, the same depth took 6.7 minutes on a quieter machine.
 
-A cover task (``cover``) looks for a page's return to the free list and for
-the reuse of a returned page. On the harness before the RAM model parked
+A cover task (``cover``) looks for a page's return to the free list, for the
+reuse of a returned page, and for a page handed out after its second return,
+which ends two complete free-and-reallocate cycles of that page. On the harness before the RAM model parked
 writes it found neither within 24 cycles of reset (2.9 minutes), and a run to
 depth 32 (18 minutes) found the first return 31 cycles after reset and no
 reuse. These runs were not repeated. Within the bound the properties are
@@ -268,11 +269,12 @@ Simulation of the properties
 ``dv/pgm_props`` runs the same harness, with the allocator checker bound in,
 in the simulator for 100,000 cycles a seed, with the free inputs drawn at
 random and resets in mid-traffic. The unit's own assertions run too. Each seed
-must reuse pages, hit tree nodes, evict, fork, post block-table entries, hold
-a completion for its writes, raise the page hold and park a record write, or
-it fails. ``make test-pgm-props`` fails block-table reads one at a time and
-runs three seeds. Its first seed hands out 1,265 pages, reuses 945, hits 43
-nodes, evicts 94, posts 601 entries and has a parked record write in 276
+must reuse pages, hand out a page after its second return, hit tree nodes,
+evict, fork, post block-table entries, hold a completion for its writes, raise
+the page hold and park a record write, or it fails. ``make test-pgm-props``
+fails block-table reads one at a time and runs three seeds. Its first seed
+hands out 1,265 pages, reuses 945 (701 of them after a second return), hits
+43 nodes, evicts 94, posts 601 entries and has a parked record write in 276
 cycles. fk_lru's parked level did not pass its threshold in any seed.
 
 ``make test-pgm-props-step-writes`` holds a read error on an entry until a
