@@ -48,9 +48,10 @@ alloc_head_line_current     and of the line at the RAM output equal the RAM
                             the RAM output belongs to the read pointer
 =========================== ===================================================
 
-The first six are the statements of conservation and of no double allocation.
-The last three tie the registers to the RAM contents, which together with the
-first six make an inductive invariant. The proof (task ``prove``) is
+The rows down to ``alloc_returned_page_was_out`` state conservation and no
+double allocation. The last two rows tie the pointers and the registered
+copies to the RAM contents, and with them the whole set is an inductive
+invariant. The proof (task ``prove``) is
 k-induction with k = 1, so it holds on every reachable state and not only
 within a bound. ``alloc_returned_page_was_out`` is assumed by this harness's
 environment and checked as an assertion in the unit harness below, where

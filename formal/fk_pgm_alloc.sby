@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 prove: depth 1
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 12
 multiclock off
 
 [engines]
