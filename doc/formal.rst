@@ -204,16 +204,17 @@ Results
 -------
 
 The runs below were made on the shared eight-core machine at a load average
-of about 28, with Yosys's read_slang, smtbmc on bitwuzla and abc pdr. CPU is
-the user and system time of the run. Only the first two jobs are in
-``FORMAL_JOBS``.
+of about 29, with Yosys's read_slang, smtbmc on bitwuzla and abc pdr. Only the
+first two jobs are in ``FORMAL_JOBS``. ``make formal`` ran both in 18.0
+minutes and 10.8 CPU minutes (user and system time), with a peak of 1.1 GB.
+The CPU column gives the time of a separate run of the job.
 
 ==================== ========== ================================ ======== ========
 job                  target     result                           wall     CPU
 ==================== ========== ================================ ======== ========
-fk_pgm_alloc prove   ``formal`` pass, unbounded (k-induction,    4.3 min  2.2 min
+fk_pgm_alloc prove   ``formal`` pass, unbounded (k-induction,    2.2 min  2.2 min
                                 k = 1)
-fk_pgm_formal bmc    ``formal`` pass, bounded at depth 22        16.8 min 8.0 min
+fk_pgm_formal bmc    ``formal`` pass, bounded at depth 22        15.9 min 8.0 min
 fk_pgm_formal prove  none       induction fails, see below       5.3 min  3.4 min
 fk_pgm_formal pdr    none       undecided, stopped at 30 min     30 min   not
                                                                           measured
@@ -226,17 +227,18 @@ checker was bound in, the same depth took 6.7 minutes on a quieter machine.
 
 A cover task (``cover``) looks for a page's return to the free list, for the
 reuse of a returned page, and for a page handed out after its second return,
-which ends two complete free-and-reallocate cycles of that page. On the harness before the RAM model parked
-writes it found neither within 24 cycles of reset (2.9 minutes), and a run to
-depth 32 (18 minutes) found the first return 31 cycles after reset and no
-reuse. These runs were not repeated. Within the bound the properties are
-therefore checked on the first pages handed out by lookups and commands, on
-the refills of the lookup reserve and the spare page, and on the record and
-count updates of those allocations, but never on a returned or reused page.
-In the unit, returns and reuse are checked in simulation only. In the free
-list they are covered by its unbounded proof, under the assumption that only
-handed-out pages come back, which the unit's bounded job and the property
-bench check.
+which ends two complete free-and-reallocate cycles of that page. With the
+harness as it stands, the task run by hand with the return as its only cover
+found none within 33 cycles of reset (23 minutes, 15.5 CPU minutes, depth
+33). An earlier harness, whose map port answered every block-table write,
+returned its first page 31 cycles after reset. Within the bound the
+properties are therefore checked on the first pages handed out by lookups and
+commands, on the refills of the lookup reserve and the spare page, and on the
+record and count updates of those allocations, but never on a returned or
+reused page. In the unit, returns and reuse are checked in simulation only.
+In the free list they are covered by its unbounded proof, under the
+assumption that only handed-out pages come back, which the unit's bounded job
+and the property bench check.
 
 A bounded proof of the unit that reaches two complete free-and-reallocate
 cycles of one page is out of reach at 8 pages. The allocator keeps at least 8
