@@ -12,7 +12,9 @@ depth when bounded, and with its method and induction depth when unbounded.
 Each harness reads its sources from one file list, ``formal/fk_pgm_alloc.f``
 for the free list and ``formal/fk_pgm_formal.f`` for the unit. The property
 bench (``dv/pgm_props``) reads the second list too, so a source file added to
-fk_pgm is added there once.
+fk_pgm is added there once. The lists name files from the top of the
+repository, and each proof job copies ``rtl`` and ``formal`` into its work
+folder, so the same paths hold there.
 
 Free list
 ---------

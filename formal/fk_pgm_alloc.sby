@@ -13,7 +13,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_alloc_formal -F formal/fk_pgm_alloc.f
+read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_alloc_formal -f formal/fk_pgm_alloc.f
 prep -top fk_pgm_alloc_formal
 async2sync
 

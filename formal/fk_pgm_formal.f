@@ -1,21 +1,21 @@
-+incdir+../rtl
-../rtl/fk_pkg.sv
-../rtl/fk_pgm_pkg.sv
-../rtl/fk_ram_1r1w.sv
-../rtl/fk_ram_1rw.sv
-../rtl/fk_fifo.sv
-../rtl/fk_pgm_alloc.sv
-../rtl/fk_pgm_pipe.sv
-../rtl/fk_pgm_check.sv
-../rtl/fk_pgm_decode.sv
-../rtl/fk_pgm_walk.sv
-../rtl/fk_pgm_spec.sv
-../rtl/fk_pgm_post_queue.sv
-../rtl/fk_pgm_cmd.sv
-../rtl/fk_pgm.sv
-../rtl/fk_lru.sv
-fk_ram_1r1w_banked.sv
-fk_pgm_alloc_props.sv
-fk_pgm_alloc_bind.sv
-fk_pgm_formal_tree.sv
-fk_pgm_formal.sv
++incdir+rtl
+rtl/fk_pkg.sv
+rtl/fk_pgm_pkg.sv
+rtl/fk_ram_1r1w.sv
+rtl/fk_ram_1rw.sv
+rtl/fk_fifo.sv
+rtl/fk_pgm_alloc.sv
+rtl/fk_pgm_pipe.sv
+rtl/fk_pgm_check.sv
+rtl/fk_pgm_decode.sv
+rtl/fk_pgm_walk.sv
+rtl/fk_pgm_spec.sv
+rtl/fk_pgm_post_queue.sv
+rtl/fk_pgm_cmd.sv
+rtl/fk_pgm.sv
+rtl/fk_lru.sv
+formal/fk_ram_1r1w_banked.sv
+formal/fk_pgm_alloc_props.sv
+formal/fk_pgm_alloc_bind.sv
+formal/fk_pgm_formal_tree.sv
+formal/fk_pgm_formal.sv

@@ -21,7 +21,7 @@ prove: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_formal -F formal/fk_pgm_formal.f
+read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_formal -f formal/fk_pgm_formal.f
 prep -top fk_pgm_formal
 async2sync
 

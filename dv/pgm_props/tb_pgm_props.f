@@ -1,2 +1,2 @@
--F formal/fk_pgm_formal.f
+-f formal/fk_pgm_formal.f
 dv/pgm_props/tb_pgm_props.sv
