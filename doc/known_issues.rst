@@ -60,7 +60,12 @@ Features and checks not yet in place
   allocator stages every free page in its lookup reserve (its reserve depth of
   32 and staging minimum of 8 are local parameters, which a harness cannot
   lower), so a returned page is handed out again only after every page staged
-  before it, and two such cycles of one page take at least ten hand-outs.
+  before it, and two such cycles of one page take at least ten hand-outs. The
+  proof and the property bench use a model of the banked RAM wrapper that
+  parks writes by the wrapper's rule, because the wrapper does not build with
+  fewer than two rows a bank. In the property bench record writes park, but
+  fk_lru's parked level never passed its threshold, so the page hold it raises
+  is not exercised there.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
