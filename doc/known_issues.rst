@@ -51,8 +51,9 @@ Features and checks not yet in place
   every reachable state only in the free list (fk_pgm_alloc, k-induction). The
   unit harness is bounded at depth 22 (``make formal``, doc/formal.rst), and a
   cover run found no page returned to the free list within 33 cycles of reset,
-  so in the unit the properties are proved only for first hand-outs. Returns and reuse in the unit are
-  checked in simulation (``make test-pgm-props``). k-induction of the unit
+  so in the unit the properties are proved only for first hand-outs. Returns
+  and reuse in the unit are checked in simulation (``make test-pgm-props``).
+  k-induction of the unit
   failed at once on a state that no run reaches, because only the free list
   has an inductive invariant, and abc pdr did not finish (doc/formal.rst,
   Unbounded proof of the unit). A bounded proof deep enough for two complete
