@@ -205,18 +205,20 @@ are checked with the unit's own reserve target and takes.
 Results
 -------
 
-The runs below were made on the shared eight-core machine at a load average
-of about 29, with Yosys's read_slang, smtbmc on bitwuzla and abc pdr. Only the
-first two jobs are in ``FORMAL_JOBS``. ``make formal`` ran both in 18.0
-minutes and 10.8 CPU minutes (user and system time), with a peak of 1.1 GB.
-The CPU column gives the time of a separate run of the job.
+The runs below were made on the shared eight-core machine, with Yosys's
+read_slang, smtbmc on bitwuzla and abc pdr. Only the first two jobs are in
+``FORMAL_JOBS``. ``make formal`` ran both in 9.7 minutes and 9.4 CPU minutes
+(user and system time) at a load average of about 18, and in 18.0 minutes and
+10.8 CPU minutes at about 29, with a peak of 1.1 GB. The wall time of the
+first two rows is from the first of these runs, and every other figure from a
+separate run of the job at a load average of about 28.
 
 ==================== ========== ================================ ======== ========
 job                  target     result                           wall     CPU
 ==================== ========== ================================ ======== ========
-fk_pgm_alloc prove   ``formal`` pass, unbounded (k-induction,    2.2 min  2.2 min
+fk_pgm_alloc prove   ``formal`` pass, unbounded (k-induction,    1.5 min  2.2 min
                                 k = 1)
-fk_pgm_formal bmc    ``formal`` pass, bounded at depth 22        15.9 min 8.0 min
+fk_pgm_formal bmc    ``formal`` pass, bounded at depth 22        8.2 min  8.0 min
 fk_pgm_formal prove  none       induction fails, see below       5.3 min  3.4 min
 fk_pgm_formal pdr    none       undecided, stopped at 30 min     30 min   not
                                                                           measured
