@@ -52,9 +52,6 @@ module fk_pgm_formal
     input logic                end_abort_i,
     input logic                node_ready_i,
 
-    // parked words of fk_lru's link RAMs above its threshold
-    input logic lru_parked_high_i,
-
     // block-table map port
     input logic                map_ready_i,
     input logic                map_answer_i,
@@ -551,7 +548,7 @@ module fk_pgm_formal
       .lru_rsp_valid_i    (lru_rsp_valid),
       .lru_rsp_i          (lru_rsp),
       .lru_empty_i        (lru_empty),
-      .lru_parked_high_i,
+      .lru_parked_high_i  (lru_parked_high),
       .map_req_valid_o    (map_req_valid),
       .map_req_ready_i    (map_ready),
       .map_req_o          (map_req),
@@ -730,6 +727,13 @@ module fk_pgm_formal
       !(map_push && map_count_q == MapDepth) &&
       !(map_rsp_valid && map_head.op == MAP_READ && !table_valid_q[map_head.seq][map_head.block]);
 
+  // bounds of the environment's own queues and counts
+  logic model_bounded;
+
+  assign model_bounded = 32'(map_count_q) <= MapDepth &&
+      32'(write_count_t'(write_issued_q - write_acked_q)) <= WritesInFlight &&
+      32'(write_count_t'(posts_taken_q - post_acked_q)) <= WritesInFlight;
+
   // a posted mapping names a page in use
   logic post_page_out;
 
@@ -745,18 +749,25 @@ module fk_pgm_formal
 
   // reach of the environment
   logic [NumPages-1:0] freed_q;
+  logic [NumPages-1:0] freed_twice_q;
   logic reuse;
+  logic second_reuse;
   logic acquire_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_q <= '0;
+      freed_twice_q <= '0;
     end else if (free_push) begin
       freed_q[free_page] <= 1'b1;
+      freed_twice_q[free_page] <= freed_twice_q[free_page] || freed_q[free_page];
     end
   end
 
+  // two complete free-and-reallocate cycles of one page
   assign reuse = (reserve_take && freed_q[reserve_page]) || (spare_take && freed_q[spare_page]);
+  assign second_reuse = (reserve_take && freed_twice_q[reserve_page]) ||
+      (spare_take && freed_twice_q[spare_page]);
   assign acquire_hit = step_rsp_valid && step_rsp.hit && u_tree.waiting_op_q[u_tree.answer_slot] ==
       STEP_ACQUIRE;
 
@@ -765,6 +776,7 @@ module fk_pgm_formal
     if (rst_ni) begin
       cover (free_push);
       cover (reuse);
+      cover (second_reuse);
     end
   end
 
@@ -783,6 +795,7 @@ module fk_pgm_formal
       assert (post_page_out);
       assert (cpl_after_writes);
       assert (model_in_range);
+      assert (model_bounded);
     end
   end
 `endif
@@ -808,10 +821,11 @@ module fk_pgm_formal
       completion_after_writes,
       cpl_valid |-> !write_waiting[cpl_seq] && !post_waiting[cpl_seq] && !(id_fork_q[cpl_seq] && write_waiting[id_seq_dst_q[cpl_seq]]))
   `FK_ASSERT(environment_in_model, 1'b1 |-> model_in_range)
+  `FK_ASSERT(environment_bounded, 1'b1 |-> model_bounded)
 
   logic unused;
   assign unused = ^{node_cmd, fence_valid, fence_seq, check_rsp_valid, check_rsp, copy,
                     tenant_usage, tenant_pinned, cpl.status, cpl.hits, cpl.anchor,
-                    page_hold_valid, page_hold_seq, lru_parked_high};
+                    page_hold_valid, page_hold_seq};
 
 endmodule
