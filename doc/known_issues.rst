@@ -183,17 +183,6 @@ Weaknesses
 * The LRU links use 16 of the 39 bits of each fakeram7_2048x39, because
   banking needs separate words. The large build's output-sum banks in fk_pv
   use half the rows of their 32 macros.
-* When an unlink empties the LRU list, fk_lru loads its head with the next
-  link of the unlinked page, which was never written if that page was alone
-  on the list. The head is then unknown in the simulator, and a pop of the
-  empty list reads the next-link RAM at an unknown address and fails the
-  RAM's ``raddr_in_range`` assertion (``make test-lru-unwritten``, listed in
-  ``dv/known_failures.txt``). Stimulus: insert page 0 into the empty list,
-  unlink page 0, pop. Expected: an empty answer and no assertion. Seen: the
-  empty answer, and the assertion fails at the pop. The hardware reads some
-  word and answers correctly, because the count is zero and the next insert
-  sets the head. fk_pgm pops only when fk_lru reports a non-empty list, so
-  the unit and top-level tests do not reach it.
 * fk_pgm runs one command at a time. An APPEND maps one block at a time (five
   to eight cycles a block), a COMMIT holds at most two entries and is not
   pipelined, and each copy-on-write waits for its copy. A block-table access

@@ -80,6 +80,7 @@ module fk_lru
   addr_t prev_of_page;
   addr_t next_of_page;
   logic b_list_empty;
+  logic b_last;
   logic b_is_head;
   logic b_is_tail;
   logic b_drop;
@@ -134,6 +135,9 @@ module fk_lru
   // second stage: apply the operation to head, tail and links
   always_comb begin
     b_list_empty = (b_count_q == '0);
+    // An operation that empties the list leaves head and tail as they are, because the
+    // links of the last page may never have been written.
+    b_last = (b_count_q == count_t'(1));
     b_is_head = (b_page_q == head_q);
     b_is_tail = (b_page_q == tail_q);
     b_drop = b_drop_q;
@@ -165,14 +169,18 @@ module fk_lru
         end
         LRU_UNLINK: begin
           if (b_is_head) begin
-            head_d = next_of_page;
+            if (!b_last) begin
+              head_d = next_of_page;
+            end
           end else begin
             next_we = 1'b1;
             next_waddr = prev_of_page;
             next_wdata = next_of_page;
           end
           if (b_is_tail) begin
-            tail_d = prev_of_page;
+            if (!b_last) begin
+              tail_d = prev_of_page;
+            end
           end else begin
             prev_we = 1'b1;
             prev_waddr = next_of_page;
@@ -180,7 +188,7 @@ module fk_lru
           end
         end
         LRU_POP: begin
-          if (!b_list_empty) begin
+          if (!b_list_empty && !b_last) begin
             head_d = next_of_page;
           end
         end
