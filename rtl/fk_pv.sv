@@ -363,16 +363,22 @@ module fk_pv
     return ChunkDims * (row / 16) + MergeLanes * ((row / 2) % 2) + lane;
   endfunction
 
+  // a result beat is one chunk of one head
+  localparam int unsigned ChunkIdxW = $clog2(ChunksPerToken);
+
+  typedef struct packed {
+    head_t head;
+    logic [ChunkIdxW-1:0] chunk;
+  } result_beat_t;
+
+  `FK_ASSERT_INIT(result_beat_fields_on, $bits(result_beat_t) == 5)
+
   // first row of a result beat
-  function automatic logic [RowW-1:0] beat_row(input logic [4:0] beat);
-    int head;
-    int chunk;
-    head  = int'(beat) / ChunksPerToken;
-    chunk = int'(beat) % ChunksPerToken;
+  function automatic logic [RowW-1:0] beat_row(input result_beat_t beat);
     if (MergeLanes > ElemsPerBeat) begin
-      return RowW'(4 * (head / 2) + chunk);
+      return RowW'({beat.head[HeadW-1:1], beat.chunk});
     end
-    return RowW'(16 * chunk + 4 * (head / 2) + ((head % 2) ^ (chunk % 2)));
+    return RowW'({beat.chunk, beat.head[HeadW-1:1], 1'b0, beat.head[0] ^ beat.chunk[0]});
   endfunction
 
   typedef struct packed {
@@ -455,7 +461,7 @@ module fk_pv
   logic [RowW-1:0] out_row;
 
   assign write_tag = wtag_q[WriteDelay-1];
-  assign out_row = beat_row(out_rd_beat);
+  assign out_row = beat_row(result_beat_t'(out_rd_beat));
   assign out_rd_free = out_row[0] != bank_phase_q[0];
 
   always_comb begin

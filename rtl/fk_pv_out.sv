@@ -47,6 +47,14 @@ module fk_pv_out
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned BeatsPerHead = HeadDim / ElemsPerBeat;
+  localparam int unsigned HeadBeatW = $clog2(BeatsPerHead);
+
+  typedef struct packed {
+    head_t head;
+    logic [HeadBeatW-1:0] part;
+  } result_beat_t;
+
+  `FK_ASSERT_INIT(result_beat_fields_on, $bits(result_beat_t) == 5 && BeatsPerHead == 2 ** HeadBeatW)
 
   typedef enum logic [2:0] {
     OutIdle,
@@ -292,9 +300,15 @@ module fk_pv_out
   logic [ElemsPerBeat-1:0][32:0] prod_q;
   logic [ElemsPerBeat-1:0][ 9:0] exp_1_q;
   logic [ElemsPerBeat-1:0] sign_1_q, zero_1_q;
+  result_beat_t item_2_beat;
   head_t beat_head;
 
-  assign beat_head = head_t'(item_2_q.beat / 5'(BeatsPerHead));
+  assign item_2_beat = item_2_q.beat;
+  assign beat_head = item_2_beat.head;
+
+  // every beat of a head takes the same reciprocal
+  logic unused_beat_part;
+  assign unused_beat_part = ^item_2_beat.part;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < ElemsPerBeat; i++) begin
