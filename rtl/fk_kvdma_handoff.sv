@@ -277,8 +277,40 @@ module fk_kvdma_handoff
     end
   end
 
+  // Reads by handle go through views padded with empty entries to a power of two, so that
+  // every handle value reads the same in simulation as in the netlist.
+  localparam int unsigned HandleSpan = 2 ** HandleW;
+
+  typedef struct packed {
+    head_t head;
+    member_t [MaxMembers-1:0] members;
+    bf16_t k_scale;
+    bf16_t v_scale;
+    logic error;
+  } slot_info_t;
+
+  slot_info_t [HandleSpan-1:0] info_view;
+  logic [HandleSpan-1:0][GroupsPerTask-1:0][SegmentW-1:0] segment_view;
+
+  for (genvar h = 0; h < HandleSpan; h++) begin : g_view
+    if (h < NumHandles) begin : g_slot
+      assign info_view[h] = '{
+              head: slot_head_q[h],
+              members: slot_members_q[h],
+              k_scale: slot_kscale_q[h],
+              v_scale: slot_vscale_q[h],
+              error: slot_error_q[h]
+          };
+      assign segment_view[h] = slot_segment_q[h];
+    end else begin : g_empty
+      assign info_view[h] = '0;
+      assign segment_view[h] = '0;
+    end
+  end
+
   // complete slots to the array
   pbuf_slot_t ready_slot;
+  slot_info_t ready_info;
   logic ready_pop;
   logic ready_valid;
   logic ready_queue_ready;
@@ -305,13 +337,14 @@ module fk_kvdma_handoff
   logic slot_out_valid;
 
   assign ready_pop = ready_valid && slot_out_ready;
+  assign ready_info = info_view[handle_index(ready_slot)];
   assign slot_out_in = '{
           slot: ready_slot,
-          head: slot_head_q[handle_index(ready_slot)],
-          members: slot_members_q[handle_index(ready_slot)],
-          k_scale: slot_kscale_q[handle_index(ready_slot)],
-          v_scale: slot_vscale_q[handle_index(ready_slot)],
-          error: slot_error_q[handle_index(ready_slot)]
+          head: ready_info.head,
+          members: ready_info.members,
+          k_scale: ready_info.k_scale,
+          v_scale: ready_info.v_scale,
+          error: ready_info.error
       };
 
   fk_kvdma_outq #(
@@ -333,8 +366,8 @@ module fk_kvdma_handoff
   logic [SegmentW-1:0] kread_segment;
   logic [SegmentW-1:0] vread_segment;
 
-  assign kread_segment = slot_segment_q[handle_index(kread_i.slot)][group_of(kread_i.token)];
-  assign vread_segment = slot_segment_q[handle_index(vread_i.slot)][group_of(vread_i.token)];
+  assign kread_segment = segment_view[handle_index(kread_i.slot)][group_of(kread_i.token)];
+  assign vread_segment = segment_view[handle_index(vread_i.slot)][group_of(vread_i.token)];
 
   if (NumLanes > 1) begin : g_large_read
     logic unused_chunks;

@@ -77,6 +77,26 @@ module fk_kvdma_wq
     end
   end
 
+  // Reads by entry number go through views padded with empty entries to a power of two, so
+  // that every index reads the same in simulation as in the netlist.
+  localparam int unsigned EntrySpan = 2 ** IndexW;
+
+  logic [PartW-1:0] low_view[EntrySpan];
+  logic [PartW-1:0] high_view[EntrySpan];
+  meta_t meta_view[EntrySpan];
+
+  for (genvar i = 0; i < EntrySpan; i++) begin : g_view
+    if (i < Depth) begin : g_entry
+      assign low_view[i]  = low_q[i];
+      assign high_view[i] = high_q[i];
+      assign meta_view[i] = meta_q[i];
+    end else begin : g_empty
+      assign low_view[i]  = '0;
+      assign high_view[i] = '0;
+      assign meta_view[i] = '0;
+    end
+  end
+
   // order of each bank
   logic [1:0][CountW-1:0] order_count;
 
@@ -97,9 +117,9 @@ module fk_kvdma_wq
     );
 
     assign wr_valid_o[b] = order_valid[b] && !bank_read_i[b];
-    assign wr_addr_o[b]  = meta_q[head_index[b]].addr;
-    assign wr_slot_o[b]  = meta_q[head_index[b]].slot;
-    assign wr_data_o[b]  = {high_q[head_index[b]], low_q[head_index[b]]};
+    assign wr_addr_o[b]  = meta_view[head_index[b]].addr;
+    assign wr_slot_o[b]  = meta_view[head_index[b]].slot;
+    assign wr_data_o[b]  = {high_view[head_index[b]], low_view[head_index[b]]};
   end
 
   // Room is kept for the beats that the landing pipeline may still push after this cycle,

@@ -41,7 +41,8 @@ module fk_sched_qbuf
 
   localparam int unsigned QueueW = $clog2(NumContexts);
   localparam int unsigned OutDepth = 3;
-  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutEntries = 4;
+  localparam int unsigned OutPtrW = $clog2(OutEntries);
 
   function automatic logic [AddrW-1:0] qbuf_addr(job_slot_t slot, logic [5:0] beat);
     return AddrW'(32'(slot) * QbufBeats + 32'(beat));
@@ -55,15 +56,16 @@ module fk_sched_qbuf
   logic [QueueW:0] queue_count_q;
   logic [4:0] load_beat_q;
 
-  // Output buffer for Q beats. Its depth covers the read in flight and the registered count,
-  // so a beat is read every cycle while fk_qk takes one every cycle.
-  logic [OutDepth-1:0] out_valid_q;
+  // Output buffer for Q beats. Three beats cover the read in flight and the registered count,
+  // so a beat is read every cycle while fk_qk takes one every cycle. The buffer has four
+  // entries so that its pointers wrap by themselves and no read can pass its end.
+  logic [OutEntries-1:0] out_valid_q;
   logic [OutPtrW-1:0] out_rd_q;
   logic [OutPtrW-1:0] out_wr_q;
-  ctx_t out_ctx_q[OutDepth];
-  logic [4:0] out_beat_q[OutDepth];
-  logic [OutDepth-1:0] out_last_q;
-  logic [StreamDataW-1:0] out_data_q[OutDepth];
+  ctx_t out_ctx_q[OutEntries];
+  logic [4:0] out_beat_q[OutEntries];
+  logic [OutEntries-1:0] out_last_q;
+  logic [StreamDataW-1:0] out_data_q[OutEntries];
   logic load_inflight_q;
   ctx_t inflight_ctx_q;
   logic [4:0] inflight_beat_q;
@@ -85,7 +87,7 @@ module fk_sched_qbuf
 
   always_comb begin
     out_count = '0;
-    for (int i = 0; i < OutDepth; i++) begin
+    for (int i = 0; i < OutEntries; i++) begin
       out_count = out_count + (OutPtrW + 1)'(out_valid_q[i]);
     end
   end
@@ -154,7 +156,7 @@ module fk_sched_qbuf
         queue_ctx_q[i]  <= '0;
         queue_slot_q[i] <= '0;
       end
-      for (int i = 0; i < OutDepth; i++) begin
+      for (int i = 0; i < OutEntries; i++) begin
         out_ctx_q[i]  <= '0;
         out_beat_q[i] <= '0;
       end
@@ -199,11 +201,11 @@ module fk_sched_qbuf
         out_ctx_q[out_wr_q] <= inflight_ctx_q;
         out_beat_q[out_wr_q] <= inflight_beat_q;
         out_last_q[out_wr_q] <= inflight_beat_q == 5'(QBeats - 1);
-        out_wr_q <= (32'(out_wr_q) == OutDepth - 1) ? '0 : out_wr_q + 1'b1;
+        out_wr_q <= out_wr_q + 1'b1;
       end
       if (out_pop) begin
         out_valid_q[out_rd_q] <= 1'b0;
-        out_rd_q <= (32'(out_rd_q) == OutDepth - 1) ? '0 : out_rd_q + 1'b1;
+        out_rd_q <= out_rd_q + 1'b1;
       end
     end
   end
