@@ -213,16 +213,6 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* ``make elab`` passes with nine warnings in each build that reads of arrays
-  whose depth is not a power of two can index past their end. Every one of
-  these reads is asserted in the module that reads it. Six are in
-  fk_kvdma_handoff (the slot tables, indexed by a binary handle from the
-  ready queue or by the slot of the array's page-buffer request), where a
-  one-hot index would take 40 x 40 bits and a default value would add a gate
-  on the slot output or the page-buffer address path. Three are in
-  fk_kvdma_wq (the entry tables, indexed by a binary entry number from the
-  per-bank order queues), where one-hot entries would add about 750 flops in
-  each of eight queues of the large build.
 * rtl/fk_pgm_cmd.sv has 1,045 lines, about 770 of them logic (lines that are
   not blank, comments, declarations or assertions), past the 600-line
   guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port

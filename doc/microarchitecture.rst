@@ -593,8 +593,10 @@ Q load
 The Q of an admitted context leaves the query buffer of fk_sched as 32 beats
 of 32 BF16 elements, four beats a head, and the loads of the admitted contexts
 follow each other in admission order. The query buffer reads one Q beat a
-cycle from its single-port RAM into an output buffer of three beats, which
-covers the read in flight as well as the registered fill count. Reads of
+cycle from its single-port RAM into an output buffer that holds at most three
+beats, which covers the read in flight as well as the registered fill count.
+The buffer has four entries, so that its pointers wrap without a compare and
+no read can pass its end. Reads of
 appended K/V for fk_kvdma take the RAM port first, then Q beats, then the
 parser's writes.
 
