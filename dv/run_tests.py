@@ -11,6 +11,7 @@ import concurrent.futures
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -45,19 +46,30 @@ def run_one(target, log_dir, timeout):
     status_dir.mkdir(parents=True)
     env = dict(os.environ, SIM_STATUS_DIR=str(status_dir.resolve()))
     start = time.monotonic()
+    cpu = 0.0
     with log.open("w") as out:
-        try:
-            proc = subprocess.run(["make", "--no-print-directory", target], stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=timeout, env=env)
-            status = "pass" if proc.returncode == 0 else "fail"
-        except subprocess.TimeoutExpired:
-            out.write(f"\nrun_tests: time-out after {timeout} s\n")
-            status = "fail"
+        proc = subprocess.Popen(["make", "--no-print-directory", target], stdout=out,
+                                stderr=subprocess.STDOUT, env=env, start_new_session=True)
+        # reap the target here rather than through Popen, so that the CPU time of its process
+        # tree is known
+        timed_out = False
+        while True:
+            pid, code, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if not timed_out and time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                out.write(f"\nrun_tests: time-out after {timeout} s\n")
+                timed_out = True
+            time.sleep(0.2)
+        proc.returncode = os.waitstatus_to_exitcode(code)
+        cpu = usage.ru_utime + usage.ru_stime
+        status = "pass" if proc.returncode == 0 and not timed_out else "fail"
     if build_refused(status_dir):
         status = "build"
         with log.open("a") as out:
             out.write("\nrun_tests: the simulator refused to build this test\n")
-    return target, status, time.monotonic() - start, log
+    return target, status, time.monotonic() - start, cpu, log
 
 
 def main():
@@ -74,15 +86,18 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
 
     results = []
+    total_cpu = 0.0
+    began = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, log_dir, args.timeout) for t in args.targets]
         for future in concurrent.futures.as_completed(futures):
-            target, status, seconds, log = future.result()
+            target, status, seconds, cpu, log = future.result()
             tag = "BUILD" if status == "build" else status.upper()
             if target in known:
                 tag = "XFAIL" if status != "pass" else "XPASS"
-            print(f"{tag:5} {target} ({seconds:.0f} s, {log})", flush=True)
+            print(f"{tag:5} {target} ({seconds:.0f} s, {cpu:.0f} s CPU, {log})", flush=True)
             results.append((target, status))
+            total_cpu += cpu
 
     for target in known:
         if target not in args.targets:
@@ -100,7 +115,8 @@ def main():
         print(f"known issues: {len(expected)} listed tests failed as listed in {args.known}")
     if refused:
         print(f"build errors (counted as failures): {' '.join(sorted(refused))}")
-    print(f"test: {passed} passed, {len(failed)} failed")
+    print(f"test: {passed} passed, {len(failed)} failed, {time.monotonic() - began:.0f} s, "
+          f"{total_cpu / 60:.1f} CPU minutes (user and system) with {args.jobs} jobs")
     return 1 if failed else 0
 
 
