@@ -12,6 +12,14 @@ reason. A unit below the target fails the check unless dv/coverage/misses.txt li
 reason. A testbench that does not build, a run that fails (other than a test listed in
 dv/known_failures.txt or a run listed in dv/coverage/known_failures.txt), a time-out, an
 exclusion whose anchor is gone and an unparsed report line also fail it.
+
+The top-level runs also count the test plan's cover points, which every run of the top-level
+testbench prints at its end. A cover point that no passing run hits fails the check, as does a
+top-level run that prints no count or an unknown name.
+
+By default only the runs chosen for CI are made: the unit runs marked below and the top-level
+runs of dv/coverage/top_runs.txt. --full makes every unit run and every top-level test of both
+builds.
 """
 
 import argparse
@@ -21,8 +29,10 @@ import fnmatch
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -31,59 +41,102 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 MISSES = ROOT / "dv" / "coverage" / "misses.txt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 KNOWN_RUNS = ROOT / "dv" / "coverage" / "known_failures.txt"
+TOP_RUNS = ROOT / "dv" / "coverage" / "top_runs.txt"
+COVER_POINTS = ROOT / "dv" / "top" / "tb_top_cover.svh"
+
+
+class Slots:
+    """Cores shared by the builds and runs, so that together they never use more than --jobs."""
+
+    def __init__(self, count):
+        self.free = count
+        self.lock = threading.Condition()
+
+    def take(self, count):
+        with self.lock:
+            self.lock.wait_for(lambda: self.free >= count)
+            self.free -= count
+
+    def give(self, count):
+        with self.lock:
+            self.free += count
+            self.lock.notify_all()
+
+
+SLOTS = None
+
+
+def with_slots(count, function, *arguments):
+    SLOTS.take(count)
+    try:
+        return function(*arguments)
+    finally:
+        SLOTS.give(count)
 
 
 class Run:
-    def __init__(self, variant, seed, plusargs="", random_start=False, target=""):
+    def __init__(self, variant, seed, plusargs="", random_start=False, target="", ci=True):
         self.variant = variant
         self.seed = seed
         self.plusargs = plusargs
         self.random_start = random_start
         self.target = target
+        self.ci = ci
 
 
 def both(filelists):
     return {build: (filelist, "tb", "") for build, filelist in filelists.items()}
 
 
-# testbench: (variants as {name: (file list, top, extra Verilator options)}, C sources, runs)
+# testbench: (variants as {name: (file list, top, extra Verilator options)}, C sources, runs).
+# Runs with ci=False are made by --full only. The CI runs were chosen by what each adds to the
+# lines and branch arms of the others, against the CPU time of its build and run.
+def ci_runs(runs, chosen):
+    """Runs, with ci set only for the labels (variant-seed, as in the log names) in chosen."""
+    for item in runs:
+        item.ci = f"{item.variant}-{item.seed}{item.plusargs.replace('+', '_').replace('=', '-').replace(' ', '')}" \
+            in chosen
+    return runs
+
+
 UNIT_BENCHES = {
     "csr": (both({"large": "dv/csr/tb_csr_large.f", "small": "dv/csr/tb_csr_small.f"}), "",
-            [Run("large", 11, target="test-csr"), Run("small", 12, target="test-csr")]),
+            ci_runs([Run("large", 11, target="test-csr"), Run("small", 12, target="test-csr")], {"small-12"})),
     "cmdq": (both({"large": "dv/cmdq/tb_cmdq_large.f", "small": "dv/cmdq/tb_cmdq_small.f"}), "",
-             [Run("large", 31), Run("small", 32), Run("large", 33, random_start=True),
-              Run("small", 34, random_start=True)]),
+             ci_runs([Run("large", 31), Run("small", 32), Run("large", 33, random_start=True),
+                      Run("small", 34, random_start=True)], {"small-32"})),
     "rtree": (both({"large": "dv/rtree/tb_rtree_large.f", "small": "dv/rtree/tb_rtree_small.f"}), "",
-              [Run("large", 21), Run("small", 22), Run("large", 23, random_start=True),
-               Run("small", 24, random_start=True)]),
+              ci_runs([Run("large", 21), Run("small", 22), Run("large", 23, random_start=True),
+                       Run("small", 24, random_start=True)], {"small-22"})),
     "pgm": (both({"large": "dv/pgm/tb_pgm_large.f", "small": "dv/pgm/tb_pgm_small.f"}), "",
-            [Run(b, s, "", r) for b, s, r in
-             (("large", 1, False), ("large", 2, False), ("small", 3, False), ("small", 4, False),
-              ("small", 5, True), ("large", 6, True))]),
+            ci_runs([Run(b, s, "", r) for b, s, r in
+                     (("large", 1, False), ("large", 2, False), ("small", 3, False), ("small", 4, False),
+                      ("small", 5, True), ("large", 6, True))], {"small-5"})),
     "pgm_alloc": ({"alloc": ("dv/pgm/tb_pgm_alloc.f", "tb_pgm_alloc", "")}, "",
-                  [Run("alloc", 7, target="test-pgm"), Run("alloc", 8, target="test-pgm")]),
+                  ci_runs([Run("alloc", 7, target="test-pgm"), Run("alloc", 8, target="test-pgm")], {"alloc-8"})),
     "pgm_props": ({"single": ("dv/pgm_props/tb_pgm_props.f", "tb", "-GHeldReadErrors=0"),
                    "held": ("dv/pgm_props/tb_pgm_props.f", "tb", "")}, "",
-                  [Run("single", s, target="test-pgm-props") for s in (1, 2, 3)] +
-                  [Run("held", s, target="test-pgm-props-step-writes") for s in (1, 2)]),
+                  ci_runs([Run("single", s, target="test-pgm-props") for s in (1, 2, 3)] +
+                          [Run("held", s, target="test-pgm-props-step-writes") for s in (1, 2)], {"held-2"})),
     "ram": ({"behavioural": ("dv/ram/ram_behavioural.f", "tb", ""),
              "macros": ("dv/ram/ram_macros.f", "tb", "")}, "",
-            [Run(v, s) for v in ("behavioural", "macros") for s in (1, 2)]),
+            ci_runs([Run(v, s) for v in ("behavioural", "macros") for s in (1, 2)], {"macros-2"})),
     "sched": (both({"large": "dv/sched/sched_large.f", "small": "dv/sched/sched_small.f"}), "",
-              [Run(b, s) for b in ("large", "small") for s in (1, 2, 3)] +
-              [Run(b, 1, m) for b in ("large", "small") for m in ("+fair", "+fair +batch", "+directed")] +
-              [Run("large", 4, random_start=True)]),
+              ci_runs([Run(b, s) for b in ("large", "small") for s in (1, 2, 3)] +
+                      [Run(b, 1, m) for b in ("large", "small") for m in ("+fair", "+fair +batch", "+directed")] +
+                      [Run("large", 4, random_start=True)], {"small-1", "small-2", "small-1_directed"})),
     "kvdma": (both({"large": "dv/kvdma/kvdma_large.f", "small": "dv/kvdma/kvdma_small.f"}), "",
-              [Run("large", 31), Run("small", 32), Run("large", 35, "+rotate"), Run("small", 36, "+rotate"),
-               Run("large", 37, "+hammer"), Run("small", 38, "+hammer"), Run("large", 39, "+batch"),
-               Run("small", 40, "+batch"), Run("large", 33, random_start=True),
-               Run("small", 34, random_start=True), Run("large", 41, "+perf", target="test-kvdma-perf"),
-               Run("small", 42, "+perf", target="test-kvdma-perf")]),
+              ci_runs([Run("large", 31), Run("small", 32), Run("large", 35, "+rotate"), Run("small", 36, "+rotate"),
+                       Run("large", 37, "+hammer"), Run("small", 38, "+hammer"), Run("large", 39, "+batch"),
+                       Run("small", 40, "+batch"), Run("large", 33, random_start=True),
+                       Run("small", 34, random_start=True), Run("large", 41, "+perf", target="test-kvdma-perf"),
+                       Run("small", 42, "+perf", target="test-kvdma-perf")], {"large-39_batch", "large-33"})),
     "array": (both({"large": "dv/array/array_large.f", "small": "dv/array/array_small.f"}),
               "dv/array/array_model.c",
-              [Run(b, s, a) for b in ("large", "small")
-               for s, a in ((1, ""), (2, "+reset_at=3000 +backpressure=60"), (3, "+backpressure=0 +slot_delay=0"))] +
-              [Run("small", 4, random_start=True), Run("large", 5, random_start=True)]),
+              ci_runs([Run(b, s, a) for b in ("large", "small")
+                       for s, a in ((1, ""), (2, "+reset_at=3000 +backpressure=60"),
+                                    (3, "+backpressure=0 +slot_delay=0"))] +
+                      [Run("small", 4, random_start=True), Run("large", 5, random_start=True)], {"small-4"})),
 }
 
 # units by file name: the longest matching prefix wins, and shared files report on their own
@@ -91,8 +144,10 @@ UNITS = ["fk_csr", "fk_cmdq", "fk_rtree", "fk_pgm", "fk_lru", "fk_sched", "fk_bt
          "fk_qk", "fk_smx", "fk_pv", "fk_top", "fk_fifo", "fk_ram"]
 
 
-def top_runs():
-    """The top-level tests and seeds of dv/top/tests.mk, read from make's own variables."""
+def top_runs(full):
+    """The top-level tests of dv/coverage/top_runs.txt, with the seeds of dv/top/tests.mk read from
+    make's own variables: those run in Verilator for line and branch coverage (every test of
+    both builds with full) and those run in the simulator for the cover points."""
     names = {}
     out = subprocess.run(["make", "--no-print-directory", "-s", "print-top-tests"], cwd=ROOT,
                          capture_output=True, text=True)
@@ -109,7 +164,85 @@ def top_runs():
                             f"test-top-{test}-{build}"))
     if not runs:
         raise SystemExit("coverage.py: no top-level test was found")
-    return runs
+    targets = {item.target: item for item in runs}
+    lines, cover = [], []
+    for name, reason in read_listed(TOP_RUNS).items():
+        kind = reason.split()[0] if reason else ""
+        if f"test-top-{name}" not in targets or kind not in ("lines", "cover", "both"):
+            raise SystemExit(f"coverage.py: {TOP_RUNS.relative_to(ROOT)}: want 'NAME-BUILD lines|cover|both "
+                             f"reason' with a top-level test, not '{name} {reason}'")
+        if kind in ("lines", "both"):
+            lines.append(targets[f"test-top-{name}"])
+        if kind in ("cover", "both"):
+            cover.append(f"test-top-{name}")
+    return (runs if full else lines), cover
+
+
+def simulate_top(target, work, timeout):
+    """One top-level test in the simulator, through its make target, for the cover points."""
+    log = work / "logs" / f"sim-{target}.log"
+    start = time.monotonic()
+    code, cpu = run(["make", "--no-print-directory", target], log, timeout)
+    return target, code, time.monotonic() - start, cpu, log
+
+
+def cover_point_names():
+    """The cover points of the top-level testbench, in the order it prints them."""
+    text = COVER_POINTS.read_text()
+    match = re.search(r"CoverNames = (\d+);\s*string cover_name\[CoverNames\] = '\{(.*?)\};", text, re.S)
+    if not match:
+        raise SystemExit(f"coverage.py: no cover point list found in {COVER_POINTS.relative_to(ROOT)}")
+    names = re.findall(r'"(\w+)"', match.group(2))
+    if len(names) != int(match.group(1)) or len(set(names)) != len(names):
+        raise SystemExit(f"coverage.py: the cover point list of {COVER_POINTS.relative_to(ROOT)} does not "
+                         f"hold {match.group(1)} distinct names")
+    return names
+
+
+def read_cover_counts(log):
+    """Cover counts printed at the end of a top-level run, {name: count}."""
+    counts = {}
+    for line in pathlib.Path(log).read_text(errors="replace").splitlines():
+        match = re.match(r"cover: (\w+) (\d+)$", line.strip())
+        if match:
+            counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    return counts
+
+
+def cover_report(names, hits, runs, work):
+    """Table of the cover points over the passing top-level runs; a point not hit fails."""
+    text = [f"{'cover point':36} {'hits':>12} {'runs':>5}  of {runs} passing top-level runs"]
+    failed = []
+    for name in names:
+        count, tests = hits.get(name, (0, 0))
+        text.append(f"{name:36} {count:12,} {tests:5}  {'hit' if count else 'NOT HIT'}")
+        if not count:
+            failed.append(f"cover point {name} is not hit by any passing top-level run")
+    (work / "cover_points.txt").write_text("\n".join(text) + "\n")
+    return "\n".join(text), failed
+
+
+def normalize(dats, folder):
+    """Copies of the coverage files without the instance path and module name of each point.
+
+    The points of one source line then have the same name in every testbench, build and
+    instance, so that merging adds their counts; left as they are, the lcov report lists a
+    point once per name, and its arms would be counted once per testbench.
+    """
+    folder.mkdir(parents=True, exist_ok=True)
+    for old in folder.glob("*.dat"):
+        old.unlink()
+    copies = []
+    for number, source in enumerate(dats):
+        target = folder / f"{number:04d}-{pathlib.Path(source).name}"
+        with open(source, errors="surrogateescape") as text, open(target, "w", errors="surrogateescape") as out:
+            for line in text:
+                if line.startswith("C '"):
+                    line = re.sub("\x01h\x02[^\x01']*", "", line)
+                    line = re.sub("(\x01page\x02[^/\x01']*)/[^\x01']*", r"\1", line)
+                out.write(line)
+        copies.append(str(target))
+    return copies
 
 
 def read_listed(path):
@@ -124,16 +257,27 @@ def read_listed(path):
     return entries
 
 
-def run(command, log, timeout=None, env=None):
+def run(command, log, timeout=None):
+    """Exit code (None after a time-out) and CPU seconds (user and system) of the command's tree."""
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")
         out.flush()
-        try:
-            return subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
-                                  env=env).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\ncoverage.py: time-out after {timeout} s\n")
-            return None
+        start = time.monotonic()
+        proc = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        # reaped here rather than through Popen, so that wait4 gives the CPU time
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout and not timed_out and time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                out.write(f"\ncoverage.py: time-out after {timeout} s\n")
+                timed_out = True
+            time.sleep(0.2)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        return (None if timed_out else proc.returncode), cpu
 
 
 def build(bench, variant, spec, c_sources, work, jobs, reuse, optimization):
@@ -150,9 +294,9 @@ def build(bench, variant, spec, c_sources, work, jobs, reuse, optimization):
                    f"VL_COV_OPTIONS={options}", f"VL_JOBS={jobs}", f"VL_OPT={optimization}", "VL_COVERAGE=1"]
     start = time.monotonic()
     if reuse and binary.exists():
-        return bench, variant, binary, 0.0, log
-    code = run(command, log)
-    return bench, variant, binary if code == 0 else None, time.monotonic() - start, log
+        return bench, variant, binary, 0.0, 0.0, log
+    code, cpu = run(command, log)
+    return bench, variant, binary if code == 0 else None, time.monotonic() - start, cpu, log
 
 
 def simulate(bench, item, binary, work, timeout):
@@ -163,8 +307,8 @@ def simulate(bench, item, binary, work, timeout):
     command.append("+verilator+rand+reset+2" if item.random_start else "+verilator+rand+reset+0")
     log = work / "logs" / f"run-{label}.log"
     start = time.monotonic()
-    code = run(command, log, timeout)
-    return label, code, time.monotonic() - start, log
+    code, cpu = run(command, log, timeout)
+    return label, code, time.monotonic() - start, cpu, log
 
 
 def unit_of(path):
@@ -351,6 +495,10 @@ def main():
                         help="run the testbenches already built in the work folder without building them again")
     parser.add_argument("--also", action="append", default=[],
                         help="a folder of coverage files from other runs to merge as well")
+    parser.add_argument("--annotate", action="store_true",
+                        help="also write the sources annotated with their counts into the work folder")
+    parser.add_argument("--full", action="store_true",
+                        help="every unit run and every top-level test of both builds, not only those chosen for CI")
     args = parser.parse_args()
     os.chdir(ROOT)
     work = (ROOT / args.work).resolve()
@@ -372,16 +520,20 @@ def main():
         if unknown:
             print(f"coverage.py: no such bench: {', '.join(sorted(unknown))}", file=sys.stderr)
             return 1
+    cover_targets = []
     if wanted is None or "top" in wanted:
+        line_runs, cover_targets = top_runs(args.full)
         benches["top"] = ({"large": ("dv/top/tb_large.f", "tb", ""), "small": ("dv/top/tb_small.f", "tb", "")},
-                          "dv/model/fk_model.c", top_runs())
+                          "dv/model/fk_model.c", line_runs)
     benches.update(UNIT_BENCHES)
     if wanted is not None:
         benches = {name: value for name, value in benches.items() if name in wanted}
     builds = args.builds.split(",")
     benches = {name: (variants, c_sources,
-                      [r for r in runs if r.variant in builds or r.variant not in ("large", "small")])
+                      [r for r in runs if (r.variant in builds or r.variant not in ("large", "small")) and
+                       (r.ci or args.full)])
                for name, (variants, c_sources, runs) in benches.items()}
+    benches = {name: value for name, value in benches.items() if value[2]}
     for name, (variants, c_sources, runs) in benches.items():
         for item in runs:
             item.target = item.target or f"test-{name}"
@@ -391,35 +543,72 @@ def main():
     misses = read_listed(MISSES)
     problems = []
     expected = []
+    cpu = collections.Counter()
+    cover_names = cover_point_names() if cover_targets else []
+    cover_hits = {}
+    cover_runs = 0
 
     # builds, and each bench's runs as soon as its build is there; the builds take --build-jobs
     # cores each, so fewer of them run at once than runs
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // max(1, args.build_jobs)))
+    global SLOTS
+    build_jobs = max(1, min(args.build_jobs, args.jobs))
+    SLOTS = Slots(args.jobs)
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // build_jobs))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     pending = set()
+
+    # the simulator runs of the cover points share the cores with the first builds
+    for target in cover_targets:
+        task = run_pool.submit(with_slots, 1, simulate_top, target, work, args.timeout)
+        task.cover = True
+        pending.add(task)
     for bench, (variants, c_sources, runs) in benches.items():
         for variant in sorted({r.variant for r in runs}):
-            pending.add(build_pool.submit(build, bench, variant, variants[variant], c_sources, work,
-                                          args.build_jobs, args.reuse, args.opt))
+            pending.add(build_pool.submit(with_slots, build_jobs, build, bench, variant, variants[variant],
+                                          c_sources, work, build_jobs, args.reuse, args.opt))
     while pending:
         done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
         for future in done:
             result = future.result()
-            if len(result) == 5:
-                bench, variant, binary, seconds, log = result
-                print(f"{'built' if binary else 'BUILD FAILED':12} {bench} {variant} ({seconds:.0f} s, {log})",
+            if getattr(future, "cover", False):
+                target, code, seconds, used, log = result
+                cpu["cover runs"] += used
+                status = "pass" if code == 0 else ("time-out" if code is None else "FAIL")
+                if code == 0:
+                    counts = read_cover_counts(log)
+                    unknown = sorted(set(counts) - set(cover_names))
+                    if not counts or unknown:
+                        problems.append(f"{target}: " + (f"unknown cover points {', '.join(unknown)}" if unknown
+                                                         else "no cover count printed") + f" ({log})")
+                    cover_runs += 1
+                    for name, count in counts.items():
+                        total, tests = cover_hits.get(name, (0, 0))
+                        cover_hits[name] = (total + count, tests + (count > 0))
+                elif target in known:
+                    status = "xfail"
+                    expected.append(f"{target}: a listed known failure, its cover points are not counted")
+                else:
+                    problems.append(f"{target}: {status} in the simulator ({log})")
+                print(f"{status:12} {target} in the simulator ({seconds:.0f} s, {used:.0f} CPU s, {log})",
                       flush=True)
+            elif len(result) == 6:
+                bench, variant, binary, seconds, used, log = result
+                cpu["builds"] += used
+                print(f"{'built' if binary else 'BUILD FAILED':12} {bench} {variant} ({seconds:.0f} s, "
+                      f"{used:.0f} CPU s, {log})", flush=True)
                 runs = [r for r in benches[bench][2] if r.variant == variant]
                 if not binary:
                     problems.append(f"{bench} {variant}: the Verilator build failed ({log})")
                     problems += [f"{bench} {variant} seed {r.seed}: not run, its bench did not build" for r in runs]
                     continue
                 for item in runs:
-                    task = run_pool.submit(simulate, bench, item, binary, work, args.timeout)
+                    task = run_pool.submit(with_slots, 1, simulate, bench, item, binary, work, args.timeout)
                     task.item = item
+                    task.bench = bench
                     pending.add(task)
             else:
-                label, code, seconds, log = result
+                label, code, seconds, used, log = result
+                cpu["runs"] += used
                 item = future.item
                 status = "pass" if code == 0 else ("time-out" if code is None else "FAIL")
                 if code != 0 and item.target in known:
@@ -430,7 +619,13 @@ def main():
                     expected.append(f"{label}: listed in {KNOWN_RUNS.relative_to(ROOT)}")
                 elif code != 0:
                     problems.append(f"{label}: {status} ({log})")
-                print(f"{status:12} {label} ({seconds:.0f} s, {log})", flush=True)
+                elif item.target in known or label in known_runs:
+                    status = "xpass"
+                    expected.append(f"{label}: listed as failing, but passed")
+                if code != 0:
+                    # a failing run counts no coverage
+                    (work / "dat" / f"{label}.dat").unlink(missing_ok=True)
+                print(f"{status:12} {label} ({seconds:.0f} s, {used:.0f} CPU s, {log})", flush=True)
     build_pool.shutdown()
     run_pool.shutdown()
 
@@ -440,18 +635,29 @@ def main():
     if not dats:
         print("coverage.py: no coverage file was written", file=sys.stderr)
         return 1
+    dats = normalize(dats, work / "normalized")
     merged = work / "merged.dat"
     info = work / "merged.info"
-    if run(["verilator_coverage", "--write", str(merged)] + dats, work / "logs" / "merge.log") != 0 or \
-            run(["verilator_coverage", "--write-info", str(info), str(merged)], work / "logs" / "info.log") != 0:
-        print("coverage.py: merging the coverage files failed", file=sys.stderr)
-        return 1
-    run(["verilator_coverage", "--annotate", str(work / "annotated"), "--annotate-min", "1", str(merged)],
-        work / "logs" / "annotate.log")
+    for command, name in ((["verilator_coverage", "--write", str(merged)] + dats, "merge"),
+                          (["verilator_coverage", "--write-info", str(info), str(merged)], "info")):
+        code, used = run(command, work / "logs" / f"{name}.log")
+        cpu["merge"] += used
+        if code != 0:
+            print(f"coverage.py: merging the coverage files failed ({work / 'logs' / name}.log)", file=sys.stderr)
+            return 1
+    if args.annotate:
+        run(["verilator_coverage", "--annotate", str(work / "annotated"), "--annotate-min", "1", str(merged)],
+            work / "logs" / "annotate.log")
     text, failed, report_problems = report(info, work, misses)
     print(text)
-    print(f"coverage.py: {len(dats)} runs merged in {time.monotonic() - began:.0f} s; summary in "
-          f"{work / 'summary.txt'}, uncovered lines in {work / 'uncovered.txt'}")
+    if cover_names:
+        cover_text, cover_failed = cover_report(cover_names, cover_hits, cover_runs, work)
+        print(cover_text)
+        failed += cover_failed
+    print(f"coverage.py: {len(dats)} runs merged in {time.monotonic() - began:.0f} s, "
+          f"{sum(cpu.values()) / 60:.1f} CPU minutes (Verilator builds {cpu['builds'] / 60:.1f}, their runs "
+          f"{cpu['runs'] / 60:.1f}, simulator runs of the cover points {cpu['cover runs'] / 60:.1f}, merge "
+          f"{cpu['merge'] / 60:.1f}); summary in {work / 'summary.txt'}, uncovered lines in {work / 'uncovered.txt'}")
     for line in expected:
         print(f"coverage.py: {line}")
     for problem in problems + report_problems + failed:
