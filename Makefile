@@ -29,9 +29,12 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(call elab_check,rtl/fk_$*.f,fk_top)
 
+# parallel test targets; all cores when left empty
+TEST_JOBS ?=
+
 test:
 	@test -n "$(strip $(TESTS))" || { echo "make test: no test is registered"; exit 1; }
-	$(PYTHON) dv/run_tests.py $(TESTS)
+	$(PYTHON) dv/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) $(TESTS)
 
 list-tests:
 	@echo $(TESTS)
@@ -170,13 +173,18 @@ print-top-tests:
 	@echo "TOP_TESTS_SMALL = $(TOP_TESTS_SMALL)"
 	@$(foreach name,$(sort $(TOP_TESTS_LARGE) $(TOP_TESTS_SMALL)),echo "TOP_SEED_$(name) = $(TOP_SEED_$(name))";)
 
-# line and branch coverage per unit against the target: of the unit and top-level tests, or of
-# the unit tests alone
+# line and branch coverage per unit against the target, and the cover points: the runs chosen
+# for CI, every unit and top-level run of both builds, or the unit runs alone
 COVERAGE_JOBS ?=
 coverage_options = $(if $(COVERAGE_JOBS),--jobs $(COVERAGE_JOBS))
+
+.PHONY: coverage-full
 
 coverage:
 	$(PYTHON) dv/coverage.py $(coverage_options) --work $(BUILD_DIR)/coverage
 
+coverage-full:
+	$(PYTHON) dv/coverage.py $(coverage_options) --full --work $(BUILD_DIR)/coverage-full
+
 coverage-units:
-	$(PYTHON) dv/coverage.py $(coverage_options) --benches units --work $(BUILD_DIR)/coverage-units
+	$(PYTHON) dv/coverage.py $(coverage_options) --full --benches units --work $(BUILD_DIR)/coverage-units
