@@ -12,35 +12,34 @@ Features and checks not yet in place
 * Place and route (``make pnr``), the equivalence check of the netlists and
   the gate-level simulation from an unknown state have not been run.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* Coverage is not in CI. The last ``make coverage`` (unit and top-level
-  tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
-  loaded machine, which would take the CI well past its half hour. It met 90%
-  of lines and branch arms in every unit (99.7% and 99.4% over the RTL) but
-  failed on three runs that were not listed, two of whose causes have since
-  been fixed (README, Coverage). It has not been run again since those fixes.
-  fk_btc is measured in ``make coverage-units`` through fk_sched's testbench
-  only.
-* ``.ci/run`` took 33 minutes on a clean clone at commit 81234d8, on the
-  shared 8-core machine at a load average of about 40, against the half-hour
-  aim. The proof of the page manager (``make formal``, bounded at depth 22)
-  set the time at 1,979 seconds, beside ``make test`` (1,349 seconds). The
-  proof took under six minutes before its harness gained the post queue of
-  lookup block-table writes.
-* The test plan's cover points (doc/test_plan.rst) are cover properties of
-  the top-level testbench, printed at the end of every top-level run. The
-  coverage targets count line and branch figures only and do not collect the
-  cover points. ``dv/top/cover_table.py`` sums them over the logs of
-  ``make test``, and every one was hit at commit 709b8ae, but no CI step
-  fails when one is not.
-* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
-  (listed with their errors in ``dv/coverage/known_failures.txt``), so
-  fk_pgm's figures come from the allocator bench and the property bench. The
-  runs have assertions on, and five stop on fk_pgm_cmd's assertion
-  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
-  steps of one lookup arrive twice or out of block order. The simulator's
-  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
-  seeds 11 to 45 of both builds. It has not been decided whether the
-  testbench, Verilator's scheduling or fk_pgm is at fault.
+* The whole ``.ci/run`` has been timed only on the shared 8-core machine,
+  with three cores (``CI_JOBS=2`` and the proofs beside), where it took 54.5
+  minutes and 118 CPU minutes at a load average of 18 to 29 (README,
+  Building and testing). Whether it meets the half-hour aim on 8 free cores
+  has not been measured. ``make test`` takes 76 of the 118 CPU minutes.
+* All six Verilator runs of fk_pgm's testbench fail (listed with their errors
+  in ``dv/coverage/known_failures.txt``). ``make coverage`` makes one of them
+  (pgm-small-5), which is reported as a listed failure and counts no
+  coverage, so fk_pgm's figures come from the allocator bench and the
+  property bench. The runs have assertions on, and five stop on fk_pgm_cmd's
+  assertion ``lookup_charge_reserved`` and one on ``post_room_reserved``,
+  after the node steps of one lookup arrive twice or out of block order. The
+  simulator's runs of the same testbench pass on the seeds of
+  ``make test-pgm`` and on seeds 11 to 45 of both builds. It has not been
+  decided whether the testbench, Verilator's scheduling or fk_pgm is at
+  fault. Once a run passes, ``make coverage`` reports it as passing while
+  listed, and its line can be removed.
+* ``make coverage`` counts the test plan's cover points in the simulator,
+  from the 15 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
+  top-level test in Verilator, because the unit testbenches reach the target
+  in every unit. Those 15 tests also run in ``make test``. In Verilator the
+  cover point ``apb_error`` read 0 in the twelve top-level tests of the small
+  build that were run there, among them smoke, where the simulator counts ten
+  hits and the testbench sees every expected PSLVERR. The cause, probably
+  the sampling of the cover property's operands at the clock edge, was not
+  looked into.
+* fk_top gives Verilator no line or branch point (it holds only instances),
+  so it has no coverage figure (``dv/coverage/misses.txt``).
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
@@ -59,10 +58,13 @@ Features and checks not yet in place
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
   command path, post queue and Q load. On the merged RTL the tests ran in
-  Verilator only as part of ``make coverage`` (commit 248b26c), where every
+  Verilator as part of a complete coverage run (commit 248b26c), where every
   top-level test passed except the two listed batched-performance tests and
   the large build's beats64 test, which passed and then failed at
-  ``$finish`` on a q_in source fault that has since been fixed.
+  ``$finish`` on a q_in source fault that has since been fixed. On the
+  current RTL only twelve tests of the small build have run in Verilator
+  (smoke, ring, decode, accuracy, drafts, prefix, l1, quota, perf, fairness,
+  reset and axierr), and all passed.
 * The Verilator build of the top-level testbench was timed only on a shared
   machine, never an idle one. With four compile jobs ``make vl-top-small``
   took 2.2 minutes at a load average of 8 to 18 and ``make vl-top-large``

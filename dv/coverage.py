@@ -13,9 +13,9 @@ reason. A testbench that does not build, a run that fails (other than a test lis
 dv/known_failures.txt or a run listed in dv/coverage/known_failures.txt), a time-out, an
 exclusion whose anchor is gone and an unparsed report line also fail it.
 
-The top-level runs also count the test plan's cover points, which every run of the top-level
-testbench prints at its end. A cover point that no passing run hits fails the check, as does a
-top-level run that prints no count or an unknown name.
+The top-level tests of dv/coverage/top_runs.txt marked for the cover points run in the
+simulator, and the counts that each prints at its end are summed. A cover point of the test plan
+that no passing run hits fails the check, as does a run that prints no count or an unknown name.
 
 By default only the runs chosen for CI are made: the unit runs marked below and the top-level
 runs of dv/coverage/top_runs.txt. --full makes every unit run and every top-level test of both

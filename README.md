@@ -64,56 +64,71 @@ software is `sw/fk_regs.h`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants formal
+make lint elab test coverage mutants formal
 ```
 
-`.ci/run` runs `make formal`, which uses one core for most of its time, beside
-the other targets, and reports the time of each step. A step that fails or
-cannot run fails CI after every step has run. Coverage is measured outside
-CI, by `make coverage-units` (unit tests) and `make coverage` (unit and
-top-level tests of both builds), because their Verilator builds and runs
-would take the CI well past its half hour (see the times below).
+`.ci/run` installs what the checks use and runs the targets one after the
+other, with `make formal` beside them, because the proofs use one core for most
+of their time. A step that fails or cannot run fails CI after every step has
+run. At the end it prints the wall time of each step and its CPU time (user and
+system time of every process the step waited for). It puts `/usr/local/bin`
+on a `PATH` that lacks it, where the machine image installs the tools, and
+installs NumPy and ml-dtypes into a virtual environment under `/tmp`, because
+the distribution's Python refuses a plain `pip install`. `CI_JOBS` sets the
+parallel jobs of the test, coverage and mutant steps (all cores when unset),
+and `.ci/run --setup` stops once the packages are installed and the Python
+checks of the model have run.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | every unit and top-level test on fixed seeds, in parallel; listed known failures are reported but do not fail it |
+| `make test` | every unit and top-level test on fixed seeds, in parallel (`TEST_JOBS`); listed known failures are reported but do not fail it |
 | `make elab` | elaboration check of each build: no latch, combinational loop, undriven or multiply driven net |
-| `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
+| `make coverage` | line and branch coverage in Verilator of the unit testbench runs chosen for CI, per unit and over the RTL, against 90%, and the test plan's cover points from top-level tests in the simulator |
+| `make coverage-full` | the same over every unit run and every top-level test of both builds in Verilator (outside CI) |
+| `make coverage-units` | every unit run alone (outside CI) |
+| `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
 | `make formal` | SymbiYosys proofs of the page manager's free list and page conservation; each bounded proof is reported with its depth |
+| `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
 | `make synth` | synthesis of the whole large build (outside CI) |
-| `make coverage-units` | line and branch coverage of the unit tests in Verilator, per unit and for the whole RTL, against 90% (outside CI) |
-| `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
-| `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-The steps that were timed, on a machine of 8 cores shared with other work at
-a load average of 25 to 60:
+One `.ci/run` on a clean clone of this tree (commit ad48f13, from an empty
+environment with `CI_JOBS=2`, so that it used three cores with the proofs)
+took 54.5 minutes and 118 CPU minutes, on a machine of 8 cores shared with
+other work at a load average of 18 to 29. CI must finish within 120 minutes
+on a machine of as few as 2 cores, so the CPU time of the whole run is kept
+under 150 minutes. The whole run on 8 free cores has not been timed.
 
-| step | wall time | CPU time | jobs |
-|---|---|---|---|
-| `make lint`, both builds | 48 s | 48 s | 1 |
-| `make elab`, both builds | 5.5 s | 5.3 s | 1 |
-| `make coverage-units`, builds of 20 unit testbenches | not timed as one step | 54 min | 2 to 4 |
-| `make coverage-units`, 60 runs | 17 min | 13 min | 3 |
-| `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
-| `make formal`, two proofs, beside the CI's other steps | 33 min | not measured | 1 |
-| `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
+| step | wall time | CPU time (user and system) |
+|---|---|---|
+| `make lint`, both builds | 2.2 min | 1.1 min |
+| `make elab`, both builds | 13 s | 6 s |
+| `make test`, 116 targets | 33.6 min | 75.7 min |
+| `make coverage`, 10 Verilator builds, 13 runs and 15 simulator runs | 15.1 min | 25.7 min |
+| `make mutants`, 26 of 30 rows | 3.3 min | 9.0 min |
+| `make formal`, two proofs, beside the steps above | 9.6 min | 7.5 min |
+| whole run | 54.5 min | 118 min |
 
-`make test` took 22.5 minutes and the whole of `.ci/run` 33 minutes, on a
-clean clone at a load average of about 40.
+In that run `make mutants` failed, because four rows still gave the line
+numbers from before the Q buffer and fk_pv_out gained lines. They now give
+the new line numbers. `make mutants` on the fixed table afterwards
+(`MUTANT_JOBS=3`, load average 13 to 18) killed or waived all 30 rows in 4.1
+minutes and 11.7 CPU minutes, which puts the whole run at about 121 CPU
+minutes.
 
 The tools and which one runs each step are listed in `tools/README.rst`.
-Python checks need NumPy and ml-dtypes, which `.ci/run` installs.
 
 The Verilator builds of the testbenches keep the top-level testbench's
 register, command and memory-model tasks out of line, so each is compiled once
 rather than in every test that calls it, and count no coverage on testbench
-files (`dv/tb/fk_tb.vlt`). Code that runs once and files holding a test
-coroutine of more than 2,000 lines are compiled at -O0, the rest of the model
-at -O1. `VL_JOBS` sets the number of compile jobs (4 by default).
+files (`dv/tb/fk_tb.vlt`). The unit testbenches of `make coverage` are
+compiled at -O0, because their runs are short beside their builds. In the
+top-level builds, code that runs once and files holding a test coroutine of
+more than 2,000 lines are compiled at -O0, the rest of the model at -O1.
+`VL_JOBS` sets the number of compile jobs (4 by default).
 
 ## Measured results
 
@@ -147,56 +162,78 @@ have not yet given a result.
 
 ### Coverage
 
-`make coverage` builds every unit testbench and the top-level testbench of
-both builds in Verilator with line coverage, runs the seeds and options of
-the unit test targets and every top-level test, merges the results and
-reports the lines and branch arms (if, else and case) reached per unit and
-over the whole RTL, against a target of 90% of each. `make coverage-units`
-does the same for the unit testbenches alone. Verilator counts one line for
-each block of statements, so the line counts are well below those of the
-source files. The last run of `make coverage`, of the RTL at commit 248b26c
-before the charge-place assertion of fk_pgm_pipe was narrowed, merged 153
-runs in 54 minutes (145 CPU minutes) and gave the figures below.
+`make coverage` builds the unit testbenches in Verilator with line coverage,
+makes the runs chosen for CI, merges their results and reports the lines and
+branch arms (if, else, case and the arms of ?:) reached per unit and over the
+whole RTL, against a target of 90% of each. A point counts as reached when any
+testbench, build or instance reached it, because the points are merged by
+their place in the source. Verilator counts one line for each block of
+statements, so the line counts are well below those of the source files.
+
+The runs were chosen by measuring what each adds to the others against the
+CPU time of its build and run (`dv/coverage.py` marks them). Twelve runs of nine
+builds reach the target in every unit: one seed each of the small build's
+fk_csr, fk_cmdq and fk_rtree benches, the allocator and property benches of
+fk_pgm, the RAM bench, three runs of fk_sched's small bench, two of fk_kvdma's
+large bench (whose four lanes have logic of their own) and one of the
+attention array's small bench. One run of fk_pgm's own bench is made as
+well. It fails in Verilator and is listed in `dv/coverage/known_failures.txt`
+(see `doc/known_issues.rst`), so it counts no coverage today. No top-level
+test runs in Verilator, because the unit testbenches reach the target
+without it. `make coverage-full` makes every unit run and every top-level
+test of both builds in Verilator.
+
+`make coverage` also checks the test plan's cover points. It runs the
+top-level tests of `dv/coverage/top_runs.txt` in the simulator, sums the count
+of each cover point that every run prints at its end, and fails if a cover
+point is not hit by a passing run. The 15 tests were picked one at a time,
+each for the most points not yet hit per CPU second, from the simulator's
+counts in every top-level test of the small build, and hit all 55 points.
+
+The last run of `make coverage`, in the CI run above, made 12 runs that
+passed and the listed failing run of fk_pgm's bench, in 25.7 CPU minutes
+(Verilator builds 18.4, their runs 2.8, the simulator runs of the cover points
+4.5). Every cover point was hit, and every unit met the target.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
 |---|---|---|---|---|---|---|
-| fk_btc | 288 of 288 | 100.0% | 270 of 270 | 100.0% | 0 / 0 | yes |
-| fk_cmdq | 338 of 338 | 100.0% | 357 of 357 | 100.0% | 0 / 0 | yes |
-| fk_csr | 255 of 255 | 100.0% | 226 of 226 | 100.0% | 0 / 0 | yes |
-| fk_fifo | 27 of 27 | 100.0% | 24 of 24 | 100.0% | 0 / 0 | yes |
-| fk_kvdma | 848 of 851 | 99.6% | 851 of 855 | 99.5% | 0 / 0 | yes |
-| fk_lru | 105 of 106 | 99.1% | 90 of 93 | 96.8% | 0 / 0 | yes |
-| fk_pgm | 1,601 of 1,610 | 99.4% | 1,525 of 1,539 | 99.1% | 0 / 0 | yes |
-| fk_pv | 551 of 556 | 99.1% | 429 of 437 | 98.2% | 0 / 0 | yes |
-| fk_qk | 367 of 367 | 100.0% | 249 of 249 | 100.0% | 14 / 0 | yes |
-| fk_ram | 97 of 97 | 100.0% | 83 of 83 | 100.0% | 64 / 30 | yes |
-| fk_rr_pick | 9 of 9 | 100.0% | 8 of 8 | 100.0% | 0 / 0 | yes |
-| fk_rtree | 457 of 457 | 100.0% | 485 of 486 | 99.8% | 2 / 2 | yes |
-| fk_sched | 821 of 821 | 100.0% | 660 of 661 | 99.8% | 0 / 0 | yes |
-| fk_smx | 244 of 245 | 99.6% | 199 of 200 | 99.5% | 0 / 0 | yes |
+| fk_btc | 287 of 288 | 99.7% | 111 of 112 | 99.1% | 0 / 0 | yes |
+| fk_cmdq | 338 of 338 | 100.0% | 130 of 130 | 100.0% | 0 / 0 | yes |
+| fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
+| fk_fifo | 27 of 27 | 100.0% | 12 of 12 | 100.0% | 0 / 0 | yes |
+| fk_kvdma | 822 of 841 | 97.7% | 288 of 304 | 94.7% | 0 / 0 | yes |
+| fk_lru | 104 of 106 | 98.1% | 20 of 22 | 90.9% | 0 / 0 | yes |
+| fk_pgm | 1,565 of 1,610 | 97.2% | 448 of 478 | 93.7% | 0 / 0 | yes |
+| fk_pv | 547 of 552 | 99.1% | 149 of 154 | 96.8% | 0 / 0 | yes |
+| fk_qk | 365 of 367 | 99.5% | 113 of 116 | 97.4% | 14 / 0 | yes |
+| fk_ram | 97 of 97 | 100.0% | 47 of 47 | 100.0% | 64 / 4 | yes |
+| fk_rr_pick | 9 of 9 | 100.0% | 6 of 6 | 100.0% | 0 / 0 | yes |
+| fk_rtree | 457 of 457 | 100.0% | 219 of 220 | 99.5% | 2 / 0 | yes |
+| fk_sched | 811 of 821 | 98.8% | 267 of 278 | 96.0% | 0 / 0 | yes |
+| fk_smx | 244 of 245 | 99.6% | 48 of 48 | 100.0% | 0 / 0 | yes |
 | fk_top | not measured | | not measured | | | no line or branch point |
-| whole RTL | 6,008 of 6,027 | 99.7% | 5,456 of 5,488 | 99.4% | 80 / 32 | yes |
+| whole RTL | 5,928 of 6,013 | 98.6% | 1,904 of 1,973 | 96.5% | 80 / 4 | yes |
+
+fk_lru meets the branch target by one arm. Its figures come from the
+property bench of fk_pgm alone, as fk_lru has no bench of its own and fk_pgm's
+own bench fails in Verilator.
 
 The excluded lines, each with its reason, are listed in
 `dv/coverage/exclusions.txt`. They are constant functions, which the
 elaborator evaluates for parameters and no simulation calls at run time (the
 macro choice of the RAM wrappers and the size of the carry-save tree), and
 the default arms of two state registers. A unit below the target fails the
-check unless `dv/coverage/misses.txt` lists it with its reason, and a failing
-run fails it unless `dv/known_failures.txt` or `dv/coverage/known_failures.txt`
-lists it. fk_top holds only instances and their connections, which give
-Verilator no line or branch point.
+check unless `dv/coverage/misses.txt` lists it with its reason. A run that
+fails counts no coverage and fails the check unless `dv/known_failures.txt`
+or `dv/coverage/known_failures.txt` lists it. A listed run that passes is
+reported, so that its line can be removed. fk_top holds only instances and
+their connections, which give Verilator no line or branch point.
 
-That run ended with three failing runs that were not listed, so the target
-failed. The property bench's run on seed 2 stopped on the charge-place
-assertion, which has since been limited to charge operations. The large
-build's beats64 test passed and then dereferenced a packet that its q_in
-source had flushed, as Verilator evaluates one more clock edge after
-`$finish`, which the source has since been changed to allow. The first run of
-fk_pgm's unit bench failed, as its other five runs did and as listed in
-`dv/coverage/known_failures.txt` (see `doc/known_issues.rst`). Every other
-top-level test of both builds passed in Verilator, except the two listed
-batched-performance tests.
+Earlier coverage runs merged the points under their instance names. The
+report then gave more branch arms for the same source the more testbenches
+were merged (for fk_cmdq 130 arms from one testbench, 357 from its own bench
+and the top-level bench together), so their arm counts (5,488 over the RTL)
+are not comparable with the figures above.
 
 ### Synthesis
 
