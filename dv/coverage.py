@@ -118,6 +118,9 @@ UNIT_BENCHES = {
                    "held": ("dv/pgm_props/tb_pgm_props.f", "tb", "")}, "",
                   ci_runs([Run("single", s, target="test-pgm-props") for s in (1, 2, 3)] +
                           [Run("held", s, target="test-pgm-props-step-writes") for s in (1, 2)], {"held-2"})),
+    "lru": ({"pages4": ("dv/lru/tb_lru.f", "tb", ""), "pages16": ("dv/lru/tb_lru_16.f", "tb", "")}, "",
+            ci_runs([Run("pages4", 51, random_start=True, target="test-lru"),
+                     Run("pages16", 52, random_start=True, target="test-lru")], {"pages4-51", "pages16-52"})),
     "ram": ({"behavioural": ("dv/ram/ram_behavioural.f", "tb", ""),
              "macros": ("dv/ram/ram_macros.f", "tb", "")}, "",
             ci_runs([Run(v, s) for v in ("behavioural", "macros") for s in (1, 2)], {"macros-2"})),
