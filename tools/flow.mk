@@ -24,8 +24,26 @@ MACRO_BOXES = $(foreach stub,$(MACRO_STUBS),--ours $(stub) --blackbox $(basename
 # $(call elab_check,FILELIST,TOP)
 elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches $(MACRO_BOXES) -f $(1)
 
+# $(call equiv_check,UNIT,FILELIST,NETLIST,OUTDIR,STAGES,PARAMS): eqcheck of one unit's netlist
+# against its RTL, run by equiv.sh; its exit code is eqcheck's own
+EQUIV_THREADS ?= 2
+EQUIV_WALL_S ?= 3600
+EQUIV_MEM_GB ?= 6
+equiv_check = EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) EQUIV_MEM_GB=$(EQUIV_MEM_GB) \
+  EQUIV_PARAMS="$(6)" tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# $(call gate_sim,FILELIST,NETLIST,TOP,SEED,EXTRA): a netlist with the kit's RVT cell models,
+# timing checks and specify paths off, four-state from x
+GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_THREADS ?= 1
+gate_sim = $(SIM_RUN) -nospecify --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+  $(GATE_CELL_MODELS) $(2) -f $(1) --top $(3) --seed $(4) $(5)
+
 SIM_VERSION_CMD = $(SIM) --version
 SYNTH_VERSION_CMD = $(SYNTH) --version
+EQUIV_VERSION_CMD = $(EQUIV) --version
 
 check-tools:
 	@for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "check-tools: $$tool is not installed"; exit 1; }; done
+

@@ -1,6 +1,7 @@
 # Synthesis of one module at the slow ASAP7 corner, run by synth.sh.
 # argv: TOP FILELIST OUTDIR THREADS; SYNTH_LIBS and SYNTH_STUBS name the Liberty files and the
-# port stubs of the RAM macros, SYNTH_KEEP the modules that stay.
+# port stubs of the RAM macros, SYNTH_KEEP the modules that stay, SYNTH_PARAMS the top's
+# parameters as NAME=VALUE words.
 lassign $argv top filelist outdir threads
 
 set_thread_count $threads
@@ -11,6 +12,11 @@ set_design_rules -same_polarity
 
 # file list: +incdir+ lines and source files
 set options [list -top $top -define SYNTHESIS=1]
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach parameter $::env(SYNTH_PARAMS) {
+    lappend options -parameter $parameter
+  }
+}
 set sources $::env(SYNTH_STUBS)
 set handle [open $filelist]
 foreach line [split [read $handle] "\n"] {
@@ -22,6 +28,12 @@ foreach line [split [read $handle] "\n"] {
     foreach dir [lrange [split $line "+"] 2 end] {
       if {$dir ne ""} {
         lappend options -include $dir
+      }
+    }
+  } elseif {[string match "+define+*" $line]} {
+    foreach macro [lrange [split $line "+"] 2 end] {
+      if {$macro ne ""} {
+        lappend options -define $macro
       }
     }
   } else {
@@ -37,7 +49,13 @@ if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
 }
 
 read_sdc syn/fk.sdc
-synthesize
+
+# SYNTH_STAGES keeps the stages of the build, which the equivalence check takes as hints
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $outdir/$top.v
 report_cell_usage > $outdir/$top.stat
