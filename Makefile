@@ -79,6 +79,58 @@ synth-unit:
 synth:
 	tools/synth.sh fk_top rtl/fk_large.f $(SYNTH_DIR)/large/fk_top
 
+# Equivalence of each unit's netlist with its RTL, outside CI; only a proof passes. equiv takes
+# the routed netlist of the layout, equiv-synth synthesizes the unit itself and keeps the stages
+# of synthesis, which later guide the proof of the routed netlist too. A unit laid out at a
+# reduced size takes its parameters (FK_PARAMS_<unit>) on both sides.
+EQUIV_UNITS ?= fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pgm fk_qk fk_pv
+EQUIV_BUILD = $(or $(BUILD),large)
+EQUIV_DIR = $(BUILD_DIR)/equiv/$(EQUIV_BUILD)
+PNR_RESULTS ?= $(BUILD_DIR)/pnr/results/asap7
+EQUIV_NETLIST ?= $(PNR_RESULTS)/$(UNIT)_$(EQUIV_BUILD)/base/6_final.v
+
+.PHONY: equiv equiv-synth equiv-all equiv-synth-all
+
+equiv equiv-synth:
+	@test -n "$(filter $(UNIT),$(EQUIV_UNITS))" || { echo "$@: UNIT is one of $(EQUIV_UNITS)"; exit 1; }
+	@test -f rtl/fk_$(EQUIV_BUILD).f || { echo "$@: BUILD is large or small"; exit 1; }
+	$(if $(filter equiv-synth,$@),SYNTH_STAGES=$(abspath $(EQUIV_DIR)/$(UNIT)/synth/stages) \
+	  SYNTH_PARAMS="$(FK_PARAMS_$(UNIT))" tools/synth.sh $(UNIT) rtl/fk_$(EQUIV_BUILD).f $(EQUIV_DIR)/$(UNIT)/synth)
+	$(call equiv_check,$(UNIT),rtl/fk_$(EQUIV_BUILD).f,$(if $(filter equiv-synth,$@),$(EQUIV_DIR)/$(UNIT)/synth/$(UNIT).v,$(EQUIV_NETLIST)),$(EQUIV_DIR)/$(UNIT)/$(if $(filter equiv-synth,$@),synth-proof,routed-proof),$(EQUIV_DIR)/$(UNIT)/synth/stages,$(FK_PARAMS_$(UNIT)))
+
+# every unit, each to its end, then a table of the results
+equiv-all equiv-synth-all:
+	@mkdir -p $(EQUIV_DIR)
+	@table=$(EQUIV_DIR)/$(patsubst %-all,%,$@).txt; : > $$table; failed=""; \
+	for unit in $(EQUIV_UNITS); do \
+	  $(MAKE) --no-print-directory $(patsubst %-all,%,$@) UNIT=$$unit || failed="$$failed $$unit"; \
+	  cat $(EQUIV_DIR)/$$unit/$(if $(filter equiv-all,$@),routed-proof,synth-proof)/result.txt >> $$table 2> /dev/null || \
+	    echo "$$unit did not run" >> $$table; \
+	done; \
+	cat $$table; \
+	test -z "$$failed" || { echo "$@: failed:$$failed"; exit 1; }
+
+# Gate-level runs of the small build's synthesized netlist (make synth-unit UNIT=fk_top BUILD=small)
+# with the cell models of the PDK, four-state from x, outside CI. gate-smoke runs the top-level
+# smoke test, gate-xreset leaves reset with idle neighbours. Both check that every control output
+# is known from the first cycle after reset.
+GATE_NETLIST ?= $(SYNTH_DIR)/small/fk_top/fk_top.v
+GATE_DIR = $(BUILD_DIR)/gate
+
+.PHONY: gate-smoke gate-xreset
+
+gate-smoke gate-xreset:
+	@test -f $(GATE_NETLIST) || { echo "$@: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@# the copy's top takes the testbench's Build parameter and ignores it
+	sed 's/^module fk_top(/module fk_top #(parameter int unsigned Build = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$@-netlist.v
+	@grep -q "^module fk_top #(parameter" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_top in $(GATE_NETLIST)"; exit 1; }
+	set -o pipefail; start=$$(date +%s); \
+	$(if $(filter gate-smoke,$@),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_smoke),+test=smoke),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,)) \
+	  2>&1 | tee $(GATE_DIR)/$@.log; \
+	echo "$@: $$(( $$(date +%s) - start )) s"
+	@grep -Eq "^gate: [1-9][0-9]* cycles out of reset" $(GATE_DIR)/$@.log || { echo "$@: no cycle out of reset was checked"; exit 1; }
+
 # top-level testbench in Verilator, for coverage and as a second simulator; not part of CI
 VL_JOBS ?= 4
 VL_DIR = $(BUILD_DIR)/verilator

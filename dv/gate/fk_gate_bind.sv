@@ -1,0 +1,21 @@
+bind fk_top fk_gate_known u_gate_known (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .host_awvalid_o  (host_awvalid_o),
+    .host_wvalid_o   (host_wvalid_o),
+    .host_bready_o   (host_bready_o),
+    .host_arvalid_o  (host_arvalid_o),
+    .host_rready_o   (host_rready_o),
+    .irq_o           (irq_o),
+    .err_irq_o       (err_irq_o),
+    .hbm_rd_arvalid_o(hbm_rd_arvalid_o),
+    .hbm_rd_rready_o (hbm_rd_rready_o),
+    .hbm_wr_awvalid_o(hbm_wr_awvalid_o),
+    .hbm_wr_wvalid_o (hbm_wr_wvalid_o),
+    .hbm_wr_bready_o (hbm_wr_bready_o),
+    .q_in_tready_o   (q_in_tready_o),
+    .q_credit_o      (q_credit_o),
+    .att_out_tvalid_o(att_out_tvalid_o)
+);
