@@ -21,7 +21,10 @@ task automatic race_command(int unsigned opcode, int unsigned flags, int unsigne
   fork
     while (race_counting) begin
       @(posedge clk_i);
+`ifndef FK_GATE_LEVEL
+      // a netlist keeps fk_sched's ports but not this internal name, so gate-level runs count none
       if (u_dut.u_sched.ctx_held != '0) race_held++;
+`endif
     end
   join_none
   wait_cpl(0, index, cpl);
