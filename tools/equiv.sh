@@ -66,7 +66,7 @@ awk '
   skip { if ($0 ~ /\);[ \t]*$/) skip = 0; next }
   { print }
 ' "$netlist" >"$work/in/net.v"
-cells=$(grep -cE '^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[^ \t(]+[ \t]*\(' "$work/in/net.v" || true)
+cells=$(awk '$1 ~ /^[A-Za-z_][A-Za-z0-9_]*$/ && $1 !~ /^(module|endmodule|input|output|inout|wire|assign|reg|supply0|supply1|tri)$/ && NF >= 2 && $2 !~ /^[.[(]/ { n++ } END { print n + 0 }' "$work/in/net.v")
 removed=$(grep -cE '^[ \t]*(FILLER|FILLERxp5|TAPCELL|DECAP)[A-Za-z0-9_]*[ \t]' "$netlist" || true)
 
 # the stages of a synthesis of the same text guide the search; without them it runs unguided
