@@ -91,20 +91,24 @@ EQUIV_NETLIST ?= $(PNR_RESULTS)/$(UNIT)_$(EQUIV_BUILD)/base/6_final.v
 
 .PHONY: equiv equiv-synth equiv-all equiv-synth-all
 
+# a unit takes the large build's sizes unless its parameters say otherwise
+equiv_params = $(or $(FK_PARAMS_$(UNIT)),$(if $(filter small,$(EQUIV_BUILD)),Build=fk_pkg::BUILD_SMALL))
+
 equiv equiv-synth:
 	@test -n "$(filter $(UNIT),$(EQUIV_UNITS))" || { echo "$@: UNIT is one of $(EQUIV_UNITS)"; exit 1; }
 	@test -f rtl/fk_$(EQUIV_BUILD).f || { echo "$@: BUILD is large or small"; exit 1; }
 	$(if $(filter equiv-synth,$@),SYNTH_STAGES=$(abspath $(EQUIV_DIR)/$(UNIT)/synth/stages) \
-	  SYNTH_PARAMS="$(FK_PARAMS_$(UNIT))" tools/synth.sh $(UNIT) rtl/fk_$(EQUIV_BUILD).f $(EQUIV_DIR)/$(UNIT)/synth)
-	$(call equiv_check,$(UNIT),rtl/fk_$(EQUIV_BUILD).f,$(if $(filter equiv-synth,$@),$(EQUIV_DIR)/$(UNIT)/synth/$(UNIT).v,$(EQUIV_NETLIST)),$(EQUIV_DIR)/$(UNIT)/$(if $(filter equiv-synth,$@),synth-proof,routed-proof),$(EQUIV_DIR)/$(UNIT)/synth/stages,$(FK_PARAMS_$(UNIT)))
+	  SYNTH_PARAMS="$(equiv_params)" tools/synth.sh $(UNIT) rtl/fk_$(EQUIV_BUILD).f $(EQUIV_DIR)/$(UNIT)/synth)
+	$(call equiv_check,$(UNIT),rtl/fk_$(EQUIV_BUILD).f,$(if $(filter equiv-synth,$@),$(EQUIV_DIR)/$(UNIT)/synth/$(UNIT).v,$(EQUIV_NETLIST)),$(EQUIV_DIR)/$(UNIT)/$(if $(filter equiv-synth,$@),synth-proof,routed-proof),$(EQUIV_DIR)/$(UNIT)/synth/stages,$(equiv_params))
 
 # every unit, each to its end, then a table of the results
 equiv-all equiv-synth-all:
 	@mkdir -p $(EQUIV_DIR)
 	@table=$(EQUIV_DIR)/$(patsubst %-all,%,$@).txt; : > $$table; failed=""; \
 	for unit in $(EQUIV_UNITS); do \
+	  result=$(EQUIV_DIR)/$$unit/$(if $(filter equiv-all,$@),routed-proof,synth-proof)/result.txt; rm -f $$result; \
 	  $(MAKE) --no-print-directory $(patsubst %-all,%,$@) UNIT=$$unit || failed="$$failed $$unit"; \
-	  cat $(EQUIV_DIR)/$$unit/$(if $(filter equiv-all,$@),routed-proof,synth-proof)/result.txt >> $$table 2> /dev/null || \
+	  cat $$result >> $$table 2> /dev/null || \
 	    echo "$$unit did not run" >> $$table; \
 	done; \
 	cat $$table; \
