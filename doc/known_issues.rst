@@ -9,9 +9,20 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
-* Place and route (``make pnr``), the equivalence check of the netlists and
-  the gate-level simulation from an unknown state have not been run.
+* Place and route (``make pnr``) has not been run in this tree.
   ``syn/config.mk`` is a starting point that has not been through the flow.
+* The routed netlists of fk_lru, fk_smx, fk_rtree, fk_sched, fk_cmdq,
+  fk_kvdma, fk_pgm, fk_qk and fk_pv have not been proved equal to their RTL
+  (``make equiv``), because the layout had not written them or their check had
+  not ended in time. The synthesized netlists of fk_sched, fk_cmdq, fk_kvdma,
+  fk_pgm, fk_qk and fk_pv have no result of ``make equiv-synth`` either. A
+  proof holds for the routed netlist that it read, so a new layout run needs a
+  new ``make equiv-all``.
+* ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
+  fk_top at the large build's sizes, because each unit's ``Build`` parameter
+  defaults to the large build whatever the file list defines. The
+  equivalence targets give such a unit the small build's ``Build`` on both
+  sides, and ``make synth-unit`` does not.
 * Coverage is not in CI. The last ``make coverage`` (unit and top-level
   tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
   loaded machine, which would take the CI well past its half hour. It met 90%
@@ -139,6 +150,24 @@ Targets
 
 Weaknesses
 ----------
+
+* The top-level decode test fails on the small build's synthesized netlist
+  when it starts from x, while ``make gate-smoke`` and ``make gate-xreset``
+  pass on it. With the netlist of ``make synth-unit UNIT=fk_top BUILD=small``
+  and the command of ``make gate-smoke`` run with ``+test=decode`` and seed
+  2103, the testbench expects the model's attention outputs on ``att_out``
+  and sees beats whose data is unknown, the first at simulation time 613,100
+  (tag 1, sequence 3, context length 1: 984 of 1,024 elements outside the
+  bound, read as 0).
+  A probe of the kept units' ports found no unknown value on a valid input
+  of fk_pv (admit, probabilities, finish) nor on fk_qk's scores, so the x
+  arises inside fk_pv. The same test passes from x on the RTL, both as
+  simulated by ``make test`` and with the macro mapping of synthesis and the
+  models of ``dv/macros``, so it is either a gate-level pessimism about an
+  x that the RTL masks, or a register of fk_pv whose unknown start value
+  reaches the output. Starting the cell models' registers at 0
+  (``-initreg 0``) did not change the result. It has not been localized
+  further.
 
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load

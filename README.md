@@ -83,6 +83,9 @@ would take the CI well past its half hour (see the times below).
 | `make formal` | SymbiYosys proofs of the page manager's free list and page conservation; each bounded proof is reported with its depth |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
 | `make synth` | synthesis of the whole large build (outside CI) |
+| `make equiv UNIT=fk_lru BUILD=large` | equivalence of one unit's routed netlist (under `PNR_RESULTS`, by default `build/pnr/results/asap7`) with its RTL; `make equiv-all` proves every unit and writes a table (outside CI) |
+| `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
+| `make gate-smoke`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke test, and a reset with idle neighbours (outside CI) |
 | `make coverage-units` | line and branch coverage of the unit tests in Verilator, per unit and for the whole RTL, against 90% (outside CI) |
 | `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
 | `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
@@ -101,6 +104,9 @@ a load average of 25 to 60:
 | `make mutants`, 30 rows | 2.9 min | 8.5 min | 3 |
 | `make formal`, two proofs, beside the CI's other steps | 33 min | not measured | 1 |
 | `make coverage`, top-level part: two Verilator builds and 89 runs | 42 min | 67 min | 4 |
+| `make synth-unit UNIT=fk_top BUILD=small`, 4.4 GB | 17.7 min | 15.8 min | 2 threads |
+| `make gate-smoke`, 2.0 GB | 1.3 min | 35 s | 1 |
+| `make gate-xreset`, 2.0 GB | 41 s | 25 s | 1 |
 
 `make test` took 22.5 minutes and the whole of `.ci/run` 33 minutes, on a
 clean clone at a load average of about 40.
@@ -142,8 +148,8 @@ it. Targets are those of the requirements.
 reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
 two batched-performance tests of the missed target above. All 30 rows of the
 mutant table are run by `make mutants`. In its last run 28 rows were killed
-and the two waived rows survived. Place and route and the equivalence check
-have not yet given a result.
+and the two waived rows survived. Place and route has not yet given a result
+in this tree. The equivalence checks and the gate-level runs are given below.
 
 ### Coverage
 
@@ -238,3 +244,64 @@ pages of scores. In fk_pgm most registers are the per-sequence lengths
 (speculative, pinned, committed) and the parked-write buffers of the banked
 RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
 and in fk_csr the shadow and active settings.
+
+### Equivalence
+
+Each unit's netlist is proved equal to its RTL by the equivalence checker,
+unit by unit, with the RAM macros compared at their pins. The claim is one
+way from power-up: every start state of the netlist behaves as some start
+state of the RTL, registers need not pair one to one, and where the RTL gives
+x the netlist must agree whatever value it takes. Clock-domain crossings are
+not judged, as the engine has one clock. Only a proof passes. A difference,
+an undecided proof, a budget that runs out or a job that does not start fails
+the target, which returns the checker's exit code.
+
+`make equiv-synth` synthesizes the unit as `make synth-unit` does and keeps
+the stages of synthesis, which guide the search; `make equiv` then proves the
+routed netlist of the layout with the same stages as hints. Fill, tap and
+decap cells, which carry no logic, are left out of the copy that is proved.
+Both targets ran with one thread and a budget of 3,600 s and 6 GB. fk_qk and
+fk_pv are proved at the small build's sizes (`Build` of the small build),
+the reduced size at which they are laid out.
+
+| unit | synthesized cells | result | run time | routed cells | result | run time |
+|---|---|---|---|---|---|---|
+| fk_lru | 14,506 | equivalent (exit 0) | 27 s |  | not run |  |
+| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,570 | equivalent (exit 0) | 58 s |
+| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 64,764 | equivalent (exit 0) | 335 s |
+| fk_smx | 50,596 | equivalent (exit 0) | 161 s |  | not run |  |
+| fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
+| fk_sched |  | not run |  |  | not run |  |
+| fk_cmdq |  | not run |  |  | not run |  |
+| fk_kvdma |  | not run |  |  | not run |  |
+| fk_pgm |  | not run |  |  | not run |  |
+| fk_qk (small sizes) |  | not run |  |  | not run |  |
+| fk_pv (small sizes) |  | not run |  |  | not run |  |
+
+Cells are those of the netlist that was proved, buffers and tie cells
+included. The routed netlists came from a layout run of the same RTL with
+the layout's constraints. A unit whose row reads "not run" had no routed
+netlist yet, or its check had not been run, when these figures were taken;
+such a unit is not proved.
+
+### Gate-level simulation
+
+The small build's synthesized netlist (`make synth-unit UNIT=fk_top
+BUILD=small`: 1,318,229 cells, 305,644 of them registers) runs in the
+simulator with the PDK's RVT cell models, with specify blocks and timing
+checks off and the RAM models of `dv/macros`. Both runs are four-state and
+start from x, with no random initial state. A bound checker
+(`dv/gate/fk_gate_known.sv`) asserts from the first clock edge after reset
+that every valid, ready, interrupt, `pready_o` and `pslverr_o` output of
+fk_top, and `q_credit_o`, is known, and that the handshake outputs are low
+from the second edge in reset. The netlist's top gets a `Build` parameter in
+the copy that is simulated, so the top-level testbench binds to it unchanged.
+
+| target | what runs | result | wall time |
+|---|---|---|---|
+| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,214 cycles out of reset checked | 68 s |
+| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 41 s |
+
+The top-level decode test (`+test=decode`, seed 2103), which is not one of
+these targets, fails on the same netlist from x. Its attention output carries
+unknown data. See `doc/known_issues.rst`.
