@@ -11,7 +11,7 @@ Features and checks not yet in place
 
 * Place and route (``make pnr``) has not been run in this tree.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* The routed netlists of fk_lru, fk_smx, fk_rtree, fk_sched, fk_cmdq,
+* The routed netlists of fk_lru, fk_btc, fk_rtree, fk_sched, fk_cmdq,
   fk_kvdma, fk_pgm, fk_qk and fk_pv have not been proved equal to their RTL
   (``make equiv``), because the layout had not written them or their check had
   not ended in time. The synthesized netlists of fk_sched, fk_cmdq, fk_kvdma,
@@ -161,13 +161,18 @@ Weaknesses
   bound, read as 0).
   A probe of the kept units' ports found no unknown value on a valid input
   of fk_pv (admit, probabilities, finish) nor on fk_qk's scores, so the x
-  arises inside fk_pv. The same test passes from x on the RTL, both as
-  simulated by ``make test`` and with the macro mapping of synthesis and the
-  models of ``dv/macros``, so it is either a gate-level pessimism about an
-  x that the RTL masks, or a register of fk_pv whose unknown start value
-  reaches the output. Starting the cell models' registers at 0
-  (``-initreg 0``) did not change the result. It has not been localized
-  further.
+  arises inside fk_pv. Probes of fk_pv's registers show the first stages of
+  the reciprocal of l (fk_pv_recip in fk_pv_out) going from known to x at
+  time 596,100, and every later change to x follows from there, while the
+  registers of l (``l_q``), of its merge lane and of the finished packet
+  (``fin_q``) never went from known to x. The x therefore arises in the read
+  of ``l_q`` at the reciprocal's input or in the simulation of the netlist
+  itself, and it has not been localized further. The same test passes from x
+  on the RTL, both as simulated by ``make test`` and with the macro mapping
+  of synthesis and the models of ``dv/macros``. Starting the cell models'
+  registers at 0 (``-initreg 0``) did not change the result. The equivalence
+  proof of fk_pv, which would rule out a fault of synthesis, is listed above
+  with the other checks.
 
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load

@@ -260,21 +260,22 @@ the target, which returns the checker's exit code.
 the stages of synthesis, which guide the search; `make equiv` then proves the
 routed netlist of the layout with the same stages as hints. Fill, tap and
 decap cells, which carry no logic, are left out of the copy that is proved.
-Both targets ran with one thread and a budget of 3,600 s and 6 GB. fk_qk and
-fk_pv are proved at the small build's sizes (`Build` of the small build),
-the reduced size at which they are laid out.
+Both targets ran with one thread and a budget of 3,600 s and 6 GB. A unit
+that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
+at the small build's sizes) is proved at that size, with the same
+parameters on both sides.
 
 | unit | synthesized cells | result | run time | routed cells | result | run time |
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s |  | not run |  |
-| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,570 | equivalent (exit 0) | 58 s |
+| fk_btc | 20,719 | equivalent (exit 0) | 48 s |  | not run |  |
 | fk_csr | 30,481 | equivalent (exit 0) | 237 s | 64,764 | equivalent (exit 0) | 335 s |
-| fk_smx | 50,596 | equivalent (exit 0) | 161 s |  | not run |  |
+| fk_smx | 50,596 | equivalent (exit 0) | 161 s | 69,604 | equivalent (exit 0) | 202 s |
 | fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
 | fk_sched |  | not run |  |  | not run |  |
 | fk_cmdq |  | not run |  |  | not run |  |
-| fk_kvdma |  | not run |  |  | not run |  |
-| fk_pgm |  | not run |  |  | not run |  |
+| fk_kvdma (small sizes) |  | not run |  |  | not run |  |
+| fk_pgm (small sizes) |  | not run |  |  | not run |  |
 | fk_qk (small sizes) |  | not run |  |  | not run |  |
 | fk_pv (small sizes) |  | not run |  |  | not run |  |
 
