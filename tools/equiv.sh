@@ -2,6 +2,7 @@
 # Prove one unit's netlist equal to its RTL with eqcheck, the RAM macros compared at their pins.
 # usage: tools/equiv.sh UNIT FILELIST NETLIST OUTDIR [STAGES]
 # STAGES is the --stages folder of a synthesis of the same text, used as hints where it exists.
+# EQUIV_GOLDEN_X=dont_care lets an x of the RTL match any value of the netlist (free unless given).
 # EQUIV_THREADS (2), EQUIV_WALL_S (3600), EQUIV_MEM_GB (6) bound the run; EQUIV_PARAMS holds
 # NAME=VALUE words for the unit's parameters, which both sides must share.
 # Prints one result line and exits with eqcheck's own code (only 0 is a pass).
@@ -88,7 +89,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${liblist%, }]
 mode: replace
-golden_x: free
+golden_x: ${EQUIV_GOLDEN_X:-free}
 coarse_cells: true
 clock: ['clk_i']
 report_json: 'report.json'
@@ -114,7 +115,7 @@ case $code in
   4) word="job or reference refused" ;;
   *) word="did not run" ;;
 esac
-echo "$unit $cells cells ($removed fill, tap and decap cells left out), $guide, exit $code ($word), ${seconds} s" |
+echo "$unit $cells cells ($removed fill, tap and decap cells left out), $guide, golden_x ${EQUIV_GOLDEN_X:-free}, exit $code ($word), ${seconds} s" |
   tee "$work/result.txt"
 [ "$code" -eq 0 ] || tail -n 15 "$work/run.log" >&2
 exit "$code"
