@@ -3,6 +3,7 @@
 # usage: tools/equiv.sh UNIT FILELIST NETLIST OUTDIR [STAGES]
 # STAGES is the --stages folder of a synthesis of the same text, used as hints where it exists.
 # EQUIV_GOLDEN_X=dont_care lets an x of the RTL match any value of the netlist (free unless given).
+# EQUIV_RESET=rst_ni=0 compares both sides from reset on rather than from every power-up state.
 # EQUIV_THREADS (2), EQUIV_WALL_S (3600), EQUIV_MEM_GB (6) bound the run; EQUIV_PARAMS holds
 # NAME=VALUE words for the unit's parameters, which both sides must share.
 # Prints one result line and exits with eqcheck's own code (only 0 is a pass).
@@ -99,6 +100,9 @@ budget_wall_s: ${EQUIV_WALL_S:-3600}
 budget_rss_gb: ${EQUIV_MEM_GB:-6}
 $hints
 EOF
+if [ -n "${EQUIV_RESET:-}" ]; then
+  echo "reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}" >>"$work/job.yaml"
+fi
 
 start=$(date +%s)
 set +e
@@ -115,7 +119,7 @@ case $code in
   4) word="job or reference refused" ;;
   *) word="did not run" ;;
 esac
-echo "$unit $cells cells ($removed fill, tap and decap cells left out), $guide, golden_x ${EQUIV_GOLDEN_X:-free}, exit $code ($word), ${seconds} s" |
+echo "$unit $cells cells ($removed fill, tap and decap cells left out), $guide, golden_x ${EQUIV_GOLDEN_X:-free}, ${EQUIV_RESET:+from reset $EQUIV_RESET, }exit $code ($word), ${seconds} s" |
   tee "$work/result.txt"
 [ "$code" -eq 0 ] || tail -n 15 "$work/run.log" >&2
 exit "$code"

@@ -30,8 +30,10 @@ EQUIV_THREADS ?= 2
 EQUIV_WALL_S ?= 3600
 EQUIV_MEM_GB ?= 6
 EQUIV_GOLDEN_X ?= free
+EQUIV_RESET ?=
 equiv_check = EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) EQUIV_MEM_GB=$(EQUIV_MEM_GB) \
-  EQUIV_GOLDEN_X=$(EQUIV_GOLDEN_X) EQUIV_PARAMS="$(6)" tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+  EQUIV_GOLDEN_X=$(EQUIV_GOLDEN_X) EQUIV_RESET=$(EQUIV_RESET) EQUIV_PARAMS="$(6)" \
+  tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # $(call gate_sim,FILELIST,NETLIST,TOP,SEED,EXTRA): a netlist with the kit's RVT cell models,
 # timing checks and specify paths off, four-state from x
