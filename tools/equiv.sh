@@ -101,7 +101,7 @@ budget_rss_gb: ${EQUIV_MEM_GB:-6}
 $hints
 EOF
 if [ -n "${EQUIV_RESET:-}" ]; then
-  echo "reset: {${EQUIV_RESET%%=*}: ${EQUIV_RESET#*=}}" >>"$work/job.yaml"
+  printf 'reset: {%s: %s}\nreset_cycles: 1\n' "${EQUIV_RESET%%=*}" "${EQUIV_RESET#*=}" >>"$work/job.yaml"
 fi
 
 start=$(date +%s)
