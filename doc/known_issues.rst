@@ -11,13 +11,13 @@ Features and checks not yet in place
 
 * Place and route (``make pnr``) has not been run in this tree.
   ``syn/config.mk`` is a starting point that has not been through the flow.
-* The routed netlists of fk_lru, fk_btc, fk_rtree, fk_sched, fk_cmdq,
-  fk_kvdma, fk_pgm, fk_qk and fk_pv have not been proved equal to their RTL
-  (``make equiv``), because the layout had not written them or their check had
-  not ended in time. The synthesized netlists of fk_sched, fk_cmdq, fk_kvdma,
-  fk_pgm, fk_qk and fk_pv have no result of ``make equiv-synth`` either. A
-  proof holds for the routed netlist that it read, so a new layout run needs a
-  new ``make equiv-all``.
+* The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm, fk_qk and fk_pv
+  have not been proved equal to their RTL (``make equiv``), because the layout
+  had not written them or their check had not ended in time. The synthesized
+  netlists of fk_kvdma and fk_pgm have no result of ``make equiv-synth``
+  either. Checks that ended without a proof: fk_sched, fk_pv and fk_kvdma
+  (README, Equivalence). A proof holds for the routed netlist that it read, so
+  a new layout run needs a new ``make equiv-all``.
 * ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
   fk_top at the large build's sizes, because each unit's ``Build`` parameter
   defaults to the large build whatever the file list defines. The
@@ -151,6 +151,28 @@ Targets
 Weaknesses
 ----------
 
+* The equivalence check of fk_sched's synthesized netlist ended with no answer
+  (exit 2) after 2,333 s. The checker found no relation between the registers
+  from every power-up state and asks for the reset to be named, because
+  synthesis may give a state machine other codes. A run from reset on
+  (``EQUIV_RESET=rst_ni=0``) had not ended by the time of writing, so fk_sched
+  is not proved.
+* The equivalence check of fk_kvdma's routed netlist, at the small build's
+  sizes, ended with no answer (exit 2) after 1,857 s without hints, as its
+  synthesized netlist had not been checked. The checker asks for the reset to
+  be named and notes that a difference may rest on an x of the RTL, so that
+  ``golden_x: dont_care`` may pass; the reads below put such x into fk_kvdma's
+  reference. Neither setting has been tried on it.
+* Synthesis warns (SV-276) that these reads can pass the end of their arrays,
+  where simulation gives x and the netlist any value: ``out_valid_q``,
+  ``out_ctx_q``, ``out_beat_q`` and ``out_data_q`` in rtl/fk_sched_qbuf.sv
+  (lines 129 to 132) and ``out_last_q`` (line 191), all of three entries;
+  ``slot_head_q``, ``slot_members_q``, ``slot_kscale_q``, ``slot_vscale_q``,
+  ``slot_error_q`` (lines 310 to 314) and ``slot_segment_q`` (line 336) in
+  rtl/fk_kvdma_handoff.sv; ``meta_q``, ``high_q`` and ``low_q`` in
+  rtl/fk_kvdma_wq.sv (lines 100 and 102). It has not been shown whether an
+  index can reach past the end. The x of such a read in the reference can keep
+  an equivalence proof from closing.
 * The top-level decode test fails on the small build's synthesized netlist
   when it starts from x, while ``make gate-smoke`` and ``make gate-xreset``
   pass on it. With the netlist of ``make synth-unit UNIT=fk_top BUILD=small``
@@ -171,8 +193,9 @@ Weaknesses
   on the RTL, both as simulated by ``make test`` and with the macro mapping
   of synthesis and the models of ``dv/macros``. Starting the cell models'
   registers at 0 (``-initreg 0``) did not change the result. The equivalence
-  proof of fk_pv, which would rule out a fault of synthesis, is listed above
-  with the other checks.
+  check of fk_pv's synthesized netlist at the small build's sizes ran out of
+  its 3,600 s budget with 889 compare points undecided (exit 2), so a fault of
+  synthesis is not ruled out.
 
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load

@@ -260,30 +260,35 @@ the target, which returns the checker's exit code.
 the stages of synthesis, which guide the search; `make equiv` then proves the
 routed netlist of the layout with the same stages as hints. Fill, tap and
 decap cells, which carry no logic, are left out of the copy that is proved.
-Both targets ran with one thread and a budget of 3,600 s and 6 GB. A unit
+`EQUIV_RESET=rst_ni=0` compares from reset on instead, which says less, and
+`EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any value; each result
+line names the settings it ran with, and the table below used neither. Both
+targets ran with one thread and a budget of 3,600 s and 6 GB. A unit
 that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
 
 | unit | synthesized cells | result | run time | routed cells | result | run time |
 |---|---|---|---|---|---|---|
-| fk_lru | 14,506 | equivalent (exit 0) | 27 s |  | not run |  |
-| fk_btc | 20,719 | equivalent (exit 0) | 48 s |  | not run |  |
-| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 64,764 | equivalent (exit 0) | 335 s |
+| fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
+| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
+| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 91 s |
 | fk_smx | 50,596 | equivalent (exit 0) | 161 s | 69,604 | equivalent (exit 0) | 202 s |
 | fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
-| fk_sched |  | not run |  |  | not run |  |
-| fk_cmdq |  | not run |  |  | not run |  |
-| fk_kvdma (small sizes) |  | not run |  |  | not run |  |
+| fk_sched | 77,281 | no answer (exit 2) | 2333 s |  | not run |  |
+| fk_cmdq | 122,061 | equivalent (exit 0) | 649 s |  | not run |  |
+| fk_kvdma (small sizes) |  | not run |  | 146,651 | no answer (exit 2) | 1857 s |
 | fk_pgm (small sizes) |  | not run |  |  | not run |  |
-| fk_qk (small sizes) |  | not run |  |  | not run |  |
-| fk_pv (small sizes) |  | not run |  |  | not run |  |
+| fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s |  | not run |  |
+| fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s |  | not run |  |
 
 Cells are those of the netlist that was proved, buffers and tie cells
 included. The routed netlists came from a layout run of the same RTL with
 the layout's constraints. A unit whose row reads "not run" had no routed
 netlist yet, or its check had not been run, when these figures were taken;
-such a unit is not proved.
+such a unit is not proved. The check of fk_sched and the reads that can
+pass the end of an array, which put x into the reference, are listed in
+`doc/known_issues.rst`.
 
 ### Gate-level simulation
 
