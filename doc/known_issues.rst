@@ -161,10 +161,11 @@ Weaknesses
   sizes, ended with no answer (exit 2) after 1,857 s without hints, as its
   synthesized netlist had not been checked. The checker asks for the reset to
   be named and notes that a difference may rest on an x of the RTL, so that
-  ``golden_x: dont_care`` may pass; the reads below put such x into fk_kvdma's
-  reference. Neither setting has been tried on it.
-* Synthesis warns (SV-276) that these reads can pass the end of their arrays,
-  where simulation gives x and the netlist any value: ``out_valid_q``,
+  letting an x of the RTL match any value (``EQUIV_GOLDEN_X=dont_care``) may
+  pass; the reads below put such x into fk_kvdma's reference. Neither setting
+  has been tried on it.
+* Synthesis warns that these reads can pass the end of their arrays, where
+  simulation gives x and the netlist any value: ``out_valid_q``,
   ``out_ctx_q``, ``out_beat_q`` and ``out_data_q`` in rtl/fk_sched_qbuf.sv
   (lines 129 to 132) and ``out_last_q`` (line 191), all of three entries;
   ``slot_head_q``, ``slot_members_q``, ``slot_kscale_q``, ``slot_vscale_q``,
@@ -192,7 +193,7 @@ Weaknesses
   itself, and it has not been localized further. The same test passes from x
   on the RTL, both as simulated by ``make test`` and with the macro mapping
   of synthesis and the models of ``dv/macros``. Starting the cell models'
-  registers at 0 (``-initreg 0``) did not change the result. The equivalence
+  registers at 0 did not change the result. The equivalence
   check of fk_pv's synthesized netlist at the small build's sizes ran out of
   its 3,600 s budget with 889 compare points undecided (exit 2), so a fault of
   synthesis is not ruled out.
