@@ -9,8 +9,7 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
-* Place and route (``make pnr``), the equivalence check of the netlists and
-  the gate-level simulation from an unknown state have not been run.
+* Place and route (``make pnr``) has not been run in this tree.
   ``syn/config.mk`` is a starting point that has not been through the flow.
 * The whole ``.ci/run`` has been timed only on the shared 8-core machine,
   with three cores (``CI_JOBS=2`` and the proofs beside), where it took 54.5
@@ -40,6 +39,47 @@ Features and checks not yet in place
   looked into.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
+* The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm, fk_qk and fk_pv
+  have not been proved equal to their RTL (``make equiv``), because the layout
+  had not written them or their check had not ended in time. The synthesized
+  netlists of fk_kvdma and fk_pgm have no result of ``make equiv-synth``
+  either. Checks that ended without a proof: fk_sched, fk_pv and fk_kvdma
+  (README, Equivalence). A proof holds for the routed netlist that it read, so
+  a new layout run needs a new ``make equiv-all``.
+* ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
+  fk_top at the large build's sizes, because each unit's ``Build`` parameter
+  defaults to the large build whatever the file list defines. The
+  equivalence targets give such a unit the small build's ``Build`` on both
+  sides, and ``make synth-unit`` does not.
+* Coverage is not in CI. The last ``make coverage`` (unit and top-level
+  tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
+  loaded machine, which would take the CI well past its half hour. It met 90%
+  of lines and branch arms in every unit (99.7% and 99.4% over the RTL) but
+  failed on three runs that were not listed, two of whose causes have since
+  been fixed (README, Coverage). It has not been run again since those fixes.
+  fk_btc is measured in ``make coverage-units`` through fk_sched's testbench
+  only.
+* ``.ci/run`` took 33 minutes on a clean clone at commit 81234d8, on the
+  shared 8-core machine at a load average of about 40, against the half-hour
+  aim. The proof of the page manager (``make formal``, bounded at depth 22)
+  set the time at 1,979 seconds, beside ``make test`` (1,349 seconds). The
+  proof took under six minutes before its harness gained the post queue of
+  lookup block-table writes.
+* The test plan's cover points (doc/test_plan.rst) are cover properties of
+  the top-level testbench, printed at the end of every top-level run. The
+  coverage targets count line and branch figures only and do not collect the
+  cover points. ``dv/top/cover_table.py`` sums them over the logs of
+  ``make test``, and every one was hit at commit 709b8ae, but no CI step
+  fails when one is not.
+* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
+  (listed with their errors in ``dv/coverage/known_failures.txt``), so
+  fk_pgm's figures come from the allocator bench and the property bench. The
+  runs have assertions on, and five stop on fk_pgm_cmd's assertion
+  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
+  steps of one lookup arrive twice or out of block order. The simulator's
+  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
+  seeds 11 to 45 of both builds. It has not been decided whether the
+  testbench, Verilator's scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
@@ -160,6 +200,53 @@ Targets
 
 Weaknesses
 ----------
+
+* The equivalence check of fk_sched's synthesized netlist ended with no answer
+  (exit 2) after 2,333 s. The checker found no relation between the registers
+  from every power-up state and asks for the reset to be named, because
+  synthesis may give a state machine other codes. A run from reset on
+  (``EQUIV_RESET=rst_ni=0``) had not ended by the time of writing, so fk_sched
+  is not proved.
+* The equivalence check of fk_kvdma's routed netlist, at the small build's
+  sizes, ended with no answer (exit 2) after 1,857 s without hints, as its
+  synthesized netlist had not been checked. The checker asks for the reset to
+  be named and notes that a difference may rest on an x of the RTL, so that
+  letting an x of the RTL match any value (``EQUIV_GOLDEN_X=dont_care``) may
+  pass; the reads below put such x into fk_kvdma's reference. Neither setting
+  has been tried on it.
+* Synthesis warns that these reads can pass the end of their arrays, where
+  simulation gives x and the netlist any value: ``out_valid_q``,
+  ``out_ctx_q``, ``out_beat_q`` and ``out_data_q`` in rtl/fk_sched_qbuf.sv
+  (lines 129 to 132) and ``out_last_q`` (line 191), all of three entries;
+  ``slot_head_q``, ``slot_members_q``, ``slot_kscale_q``, ``slot_vscale_q``,
+  ``slot_error_q`` (lines 310 to 314) and ``slot_segment_q`` (line 336) in
+  rtl/fk_kvdma_handoff.sv; ``meta_q``, ``high_q`` and ``low_q`` in
+  rtl/fk_kvdma_wq.sv (lines 100 and 102). It has not been shown whether an
+  index can reach past the end. The x of such a read in the reference can keep
+  an equivalence proof from closing.
+* The top-level decode test fails on the small build's synthesized netlist
+  when it starts from x, while ``make gate-smoke`` and ``make gate-xreset``
+  pass on it. With the netlist of ``make synth-unit UNIT=fk_top BUILD=small``
+  and the command of ``make gate-smoke`` run with ``+test=decode`` and seed
+  2103, the testbench expects the model's attention outputs on ``att_out``
+  and sees beats whose data is unknown, the first at simulation time 613,100
+  (tag 1, sequence 3, context length 1: 984 of 1,024 elements outside the
+  bound, read as 0).
+  A probe of the kept units' ports found no unknown value on a valid input
+  of fk_pv (admit, probabilities, finish) nor on fk_qk's scores, so the x
+  arises inside fk_pv. Probes of fk_pv's registers show the first stages of
+  the reciprocal of l (fk_pv_recip in fk_pv_out) going from known to x at
+  time 596,100, and every later change to x follows from there, while the
+  registers of l (``l_q``), of its merge lane and of the finished packet
+  (``fin_q``) never went from known to x. The x therefore arises in the read
+  of ``l_q`` at the reciprocal's input or in the simulation of the netlist
+  itself, and it has not been localized further. The same test passes from x
+  on the RTL, both as simulated by ``make test`` and with the macro mapping
+  of synthesis and the models of ``dv/macros``. Starting the cell models'
+  registers at 0 did not change the result. The equivalence
+  check of fk_pv's synthesized netlist at the small build's sizes ran out of
+  its 3,600 s budget with 889 compare points undecided (exit 2), so a fault of
+  synthesis is not ruled out.
 
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load

@@ -93,6 +93,9 @@ checks of the model have run.
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
 | `make synth` | synthesis of the whole large build (outside CI) |
 | `make mutants-equiv` | eqy's equivalence proofs of the waived mutants m19 and m26, each on its own unit (outside CI) |
+| `make equiv UNIT=fk_lru BUILD=large` | equivalence of one unit's routed netlist (under `PNR_RESULTS`, by default `build/pnr/results/asap7`) with its RTL; `make equiv-all` proves every unit and writes a table (outside CI) |
+| `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
+| `make gate-smoke`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke test, and a reset with idle neighbours (outside CI) |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
@@ -160,8 +163,8 @@ reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
 two batched-performance tests of the missed target above and
 `test-lru-unwritten`, in which an unknown LRU head fails a RAM assertion. All 30 rows of the
 mutant table are run by `make mutants`. In its last run 28 rows were killed
-and the two waived rows survived. Place and route and the equivalence check
-have not yet given a result.
+and the two waived rows survived. Place and route has not yet given a result
+in this tree. The equivalence checks and the gate-level runs are given below.
 
 ### Coverage
 
@@ -278,3 +281,70 @@ pages of scores. In fk_pgm most registers are the per-sequence lengths
 (speculative, pinned, committed) and the parked-write buffers of the banked
 RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
 and in fk_csr the shadow and active settings.
+
+### Equivalence
+
+Each unit's netlist is proved equal to its RTL by the equivalence checker,
+unit by unit, with the RAM macros compared at their pins. The claim is one
+way from power-up: every start state of the netlist behaves as some start
+state of the RTL, registers need not pair one to one, and where the RTL gives
+x the netlist must agree whatever value it takes. Clock-domain crossings are
+not judged, as the engine has one clock. Only a proof passes. A difference,
+an undecided proof, a budget that runs out or a job that does not start fails
+the target, which returns the checker's exit code.
+
+`make equiv-synth` synthesizes the unit as `make synth-unit` does and keeps
+the stages of synthesis, which guide the search; `make equiv` then proves the
+routed netlist of the layout with the same stages as hints. Fill, tap and
+decap cells, which carry no logic, are left out of the copy that is proved.
+`EQUIV_RESET=rst_ni=0` compares from reset on instead, which says less, and
+`EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any value; each result
+line names the settings it ran with, and the table below used neither. Both
+targets ran with one thread and a budget of 3,600 s and 6 GB. A unit
+that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
+at the small build's sizes) is proved at that size, with the same
+parameters on both sides.
+
+| unit | synthesized cells | result | run time | routed cells | result | run time |
+|---|---|---|---|---|---|---|
+| fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
+| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
+| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 91 s |
+| fk_smx | 50,596 | equivalent (exit 0) | 161 s | 69,604 | equivalent (exit 0) | 202 s |
+| fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
+| fk_sched | 77,281 | no answer (exit 2) | 2333 s |  | not run |  |
+| fk_cmdq | 122,061 | equivalent (exit 0) | 649 s |  | not run |  |
+| fk_kvdma (small sizes) |  | not run |  | 146,651 | no answer (exit 2) | 1857 s |
+| fk_pgm (small sizes) |  | not run |  |  | not run |  |
+| fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s |  | not run |  |
+| fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s |  | not run |  |
+
+Cells are those of the netlist that was proved, buffers and tie cells
+included. The routed netlists came from a layout run of the same RTL with
+the layout's constraints. A unit whose row reads "not run" had no routed
+netlist yet, or its check had not been run, when these figures were taken;
+such a unit is not proved. The check of fk_sched and the reads that can
+pass the end of an array, which put x into the reference, are listed in
+`doc/known_issues.rst`.
+
+### Gate-level simulation
+
+The small build's synthesized netlist (`make synth-unit UNIT=fk_top
+BUILD=small`: 1,318,229 cells, 305,644 of them registers) runs in the
+simulator with the PDK's RVT cell models, with specify blocks and timing
+checks off and the RAM models of `dv/macros`. Both runs are four-state and
+start from x, with no random initial state. A bound checker
+(`dv/gate/fk_gate_known.sv`) asserts from the first clock edge after reset
+that every valid, ready, interrupt, `pready_o` and `pslverr_o` output of
+fk_top, and `q_credit_o`, is known, and that the handshake outputs are low
+from the second edge in reset. The netlist's top gets a `Build` parameter in
+the copy that is simulated, so the top-level testbench binds to it unchanged.
+
+| target | what runs | result | wall time |
+|---|---|---|---|
+| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,214 cycles out of reset checked | 68 s |
+| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 41 s |
+
+The top-level decode test (`+test=decode`, seed 2103), which is not one of
+these targets, fails on the same netlist from x. Its attention output carries
+unknown data. See `doc/known_issues.rst`.
