@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Synthesize one module at the slow ASAP7 corner and print its slack line.
 # usage: tools/synth.sh TOP FILELIST OUTDIR
-# SYNTH_THREADS sets the thread count (default 2)
+# SYNTH_THREADS sets the thread count (default 2), SYNTH_PARAMS the top's parameters (NAME=VALUE ...)
 set -euo pipefail
 top=$1
 filelist=$2

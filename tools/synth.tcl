@@ -1,6 +1,7 @@
 # Synthesis of one module at the slow ASAP7 corner, run by synth.sh.
 # argv: TOP FILELIST OUTDIR THREADS; SYNTH_LIBS and SYNTH_STUBS name the Liberty files and the
-# port stubs of the RAM macros, SYNTH_KEEP the modules that stay.
+# port stubs of the RAM macros, SYNTH_KEEP the modules that stay, SYNTH_PARAMS the top's
+# parameters as NAME=VALUE words.
 lassign $argv top filelist outdir threads
 
 set_thread_count $threads
@@ -11,6 +12,11 @@ set_design_rules -same_polarity
 
 # file list: +incdir+ lines and source files
 set options [list -top $top -define SYNTHESIS=1]
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach parameter $::env(SYNTH_PARAMS) {
+    lappend options -parameter $parameter
+  }
+}
 set sources $::env(SYNTH_STUBS)
 set handle [open $filelist]
 foreach line [split [read $handle] "\n"] {
