@@ -180,3 +180,37 @@ coverage:
 
 coverage-units:
 	$(PYTHON) dv/coverage.py $(coverage_options) --benches units --work $(BUILD_DIR)/coverage-units
+
+# Place and route of each unit under the stock OpenROAD flow, from its own synthesis with the
+# parameters of syn/units.mk; outside CI. Every unit is run, and the report fails on any miss.
+include syn/units.mk
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_BUILD = $(or $(BUILD),large)
+PNR_TARGET ?= finish
+pnr_nickname = $(1)_$(PNR_BUILD)
+pnr_netlist = $(PNR_DIR)/synth/$(call pnr_nickname,$(1))
+
+.PHONY: pnr pnr-unit pnr-report
+
+pnr:
+	@failed=""; for unit in $(FK_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report; \
+	test -z "$$failed" || { echo "make pnr: the flow stopped on:$$failed"; exit 1; }
+
+pnr-unit:
+	@test -n "$(filter $(UNIT),$(FK_UNITS))" || { echo "pnr-unit: UNIT is one of $(FK_UNITS)"; exit 1; }
+	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PARAMS="$(FK_PARAMS_$(UNIT))" \
+	  tools/synth.sh $(UNIT) rtl/fk_$(PNR_BUILD).f $(call pnr_netlist,$(UNIT))
+	mkdir -p $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))
+	cp -p $(call pnr_netlist,$(UNIT))/$(UNIT).v $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.v
+	cp -p syn/fk.sdc $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.sdc
+	start=$$(date +%s); \
+	$(call pnr_flow,syn/config.mk,$(PNR_DIR),FK_UNIT=$(UNIT) FK_BUILD=$(PNR_BUILD) $(PNR_TARGET),$(call pnr_nickname,$(UNIT))) \
+	  > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).seconds; \
+	tail -n 5 $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log; exit $$status
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py --work $(PNR_DIR) --build $(PNR_BUILD) $(or $(UNIT),$(FK_UNITS))

@@ -1,18 +1,20 @@
-# OpenROAD flow settings for the ASAP7 layout of fk_top.
-# Used as DESIGN_CONFIG of the flow's Makefile; FK_BUILD selects the build (large by default).
+# Flow settings for the ASAP7 layout of one unit, the DESIGN_CONFIG of the flow's Makefile.
+# FK_UNIT names the unit (fk_lru unless given) and FK_BUILD the build (large unless given).
 
 FK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+FK_UNIT ?= fk_lru
 FK_BUILD ?= large
+include $(FK_ROOT)/syn/units.mk
+FK_PARAMS = $(FK_PARAMS_$(FK_UNIT))
 
 export PLATFORM = asap7
-export DESIGN_NAME = fk_top
-export DESIGN_NICKNAME = fk_top_$(FK_BUILD)
+export DESIGN_NAME = $(FK_UNIT)
+export DESIGN_NICKNAME = $(FK_UNIT)_$(FK_BUILD)
 
-# sources, and the netlist that make synth (or make synth-unit UNIT=fk_top) writes
+# the netlist of synthesis, with FK_PARAMS applied (make pnr-unit writes it)
 export VERILOG_FILES = $(addprefix $(FK_ROOT)/,$(filter %.sv,$(shell cat $(FK_ROOT)/rtl/fk_$(FK_BUILD).f)))
 export VERILOG_INCLUDE_DIRS = $(FK_ROOT)/rtl
-export VERILOG_DEFINES = -D SYNTHESIS
-export SYNTH_NETLIST_FILES = $(FK_ROOT)/build/synth/$(FK_BUILD)/fk_top/fk_top.v
+export SYNTH_NETLIST_FILES = $(FK_ROOT)/build/pnr/synth/$(DESIGN_NICKNAME)/$(FK_UNIT).v
 export SDC_FILE = $(FK_ROOT)/syn/fk.sdc
 
 # RAM macros behind fk_ram_1rw and fk_ram_1r1w
@@ -28,8 +30,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan starting point, to be set from the first placement
-export CORE_UTILIZATION = 40
+# floorplan
+export CORE_UTILIZATION = $(or $(FK_UTILIZATION_$(FK_UNIT)),$(FK_UTILIZATION_DEFAULT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = 0.60
+
+# the reset is timed from the clock tree on, once it has been buffered
+export PRE_CTS_TCL = $(FK_ROOT)/syn/time_reset.tcl
+
+# slack by corner, read by make pnr-report
+export POST_FINAL_REPORT_TCL = $(FK_ROOT)/syn/corner_report.tcl

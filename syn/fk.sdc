@@ -1,6 +1,6 @@
 # 400 MHz, one clock for the whole engine
-set clk_period 2500
-create_clock -name clk -period $clk_period [get_ports clk_i]
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # CLOCK_MARGIN (ps, default 0) adds to the uncertainty, so a run with it shows whether every
 # path still has that much time to spare once synthesis is pressed for it
@@ -8,14 +8,29 @@ set clock_margin 0
 if {[info exists ::env(CLOCK_MARGIN)]} {
   set clock_margin $::env(CLOCK_MARGIN)
 }
-set_clock_uncertainty [expr {100 + $clock_margin}] [get_clocks clk]
+set_clock_uncertainty -setup [expr {100 + $clock_margin}] [get_clocks clk]
 
-# ports are timed against registers of the neighbours: half the period on each side
-set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay -max [expr {$clk_period * 0.5}] -clock clk $non_clock_inputs
-set_input_delay -min 50 -clock clk $non_clock_inputs
-set_output_delay -max [expr {$clk_period * 0.5}] -clock clk [all_outputs]
-set_output_delay -min 50 -clock clk [all_outputs]
+# jitter does not reach a hold check, which launches and captures on the same edge
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# the asynchronous reset is not timed before placement
+# port budgets
+# Most unit ports face a register of the neighbouring unit, but some paths between units pass
+# logic on both sides (a ready computed from a FIFO count, a request decoded before its table
+# read). Each side gets half the period, the wire between the units included, so such a path
+# meets the clock when both units meet their own budgets. The early budgets are the neighbour's
+# clock-to-output at the fast corner (inputs) and its hold time with no credit for the wire
+# (outputs).
+set input_budget [expr {$clock_period * 0.5}]
+set output_budget [expr {$clock_period * 0.5}]
+set input_early 30
+set output_early -20
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_budget -clock clk $data_inputs
+set_input_delay -min $input_early -clock clk $data_inputs
+set_output_delay -max $output_budget -clock clk [all_outputs]
+set_output_delay -min $output_early -clock clk [all_outputs]
+
+# The asynchronous reset is not timed until the layout has buffered it. The clock tree step
+# takes this exception back and times rst_ni as an input from then on.
 set_false_path -from [get_ports rst_ni]

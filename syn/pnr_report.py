@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Per-unit results of make pnr, read from the flow's reports; exits 1 on any miss."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+STAGE_METRICS = {
+    "cells": "finish__design__instance__count__stdcell",
+    "macros": "finish__design__instance__count__macros",
+    "area": "finish__design__instance__area",
+    "utilization": "finish__design__instance__utilization",
+}
+SLACK_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s*\((MET|VIOLATED)\)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def unit_params(units_mk):
+    params = {}
+    for line in units_mk.read_text().splitlines():
+        match = re.match(r"^FK_PARAMS_(\w+)\s*:?=\s*(.*)$", line)
+        if match:
+            params[match.group(1)] = match.group(2).strip()
+    return params
+
+
+def read_sections(path):
+    """Sections of the corner report as lists of lines, and the unrouted count."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    sections = {}
+    unrouted = None
+    current = None
+    for line in path.read_text().splitlines():
+        if line.startswith("section "):
+            current = line[len("section "):]
+            sections[current] = []
+        elif line.startswith("end "):
+            if current != line[len("end "):]:
+                raise ReportError(f"{path}: unmatched line '{line}'")
+            current = None
+        elif line.startswith("unrouted nets "):
+            unrouted = int(line.split()[-1])
+        elif current is not None:
+            sections[current].append(line)
+        elif line.strip():
+            raise ReportError(f"{path}: line outside a section '{line}'")
+    if unrouted is None:
+        raise ReportError(f"{path}: no unrouted net count")
+    return sections, unrouted
+
+
+def slacks(lines, title, path):
+    """Slack of each endpoint row of a report_checks -format end table."""
+    values = []
+    for line in lines:
+        text = line.strip()
+        if not text or text.startswith("Endpoint") or set(text) <= set("- ") or text == "No paths found.":
+            continue
+        match = SLACK_LINE.match(text)
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{text}' in section '{title}'")
+        values.append(float(match.group(4)))
+    return values
+
+
+def section(sections, title, path):
+    if title not in sections:
+        raise ReportError(f"{path}: no section '{title}'")
+    return sections[title]
+
+
+def drc_count(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def unit_result(work, nickname):
+    reports = work / "reports" / "asap7" / nickname / "base"
+    logs = work / "logs" / "asap7" / nickname / "base"
+    metrics_path = logs / "6_report.json"
+    if not metrics_path.is_file():
+        raise ReportError(f"missing report {metrics_path}")
+    metrics = json.loads(metrics_path.read_text())
+    result = {}
+    for name, key in STAGE_METRICS.items():
+        if key not in metrics:
+            raise ReportError(f"{metrics_path}: no metric {key}")
+        result[name] = float(metrics[key])
+
+    corners = reports / "6_corners.rpt"
+    sections, result["unrouted"] = read_sections(corners)
+    worst_setup = slacks(section(sections, "setup WC worst", corners), "setup WC worst", corners)
+    negative = slacks(section(sections, "setup WC negative", corners), "setup WC negative", corners)
+    worst_hold = slacks(section(sections, "hold BC worst", corners), "hold BC worst", corners)
+    if not worst_setup or not worst_hold:
+        raise ReportError(f"{corners}: no timed endpoint")
+    result["setup_wns"] = min(worst_setup)
+    result["setup_tns"] = sum(value for value in negative if value < 0)
+    result["hold_wns"] = min(worst_hold)
+    result["drc"] = drc_count(reports / "5_route_drc.rpt")
+
+    seconds = work / f"{nickname}.seconds"
+    result["minutes"] = float(seconds.read_text()) / 60 if seconds.is_file() else None
+    return result
+
+
+def misses(result):
+    found = []
+    if result["setup_wns"] < 0:
+        found.append("setup")
+    if result["hold_wns"] < 0:
+        found.append("hold")
+    if result["drc"]:
+        found.append("drc")
+    if result["unrouted"]:
+        found.append("unrouted")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", required=True, type=Path, help="the flow's WORK_HOME")
+    parser.add_argument("--build", default="large")
+    parser.add_argument("--units-mk", type=Path, default=Path(__file__).with_name("units.mk"))
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    params = unit_params(args.units_mk)
+    header = ("unit", "size", "cells", "macros", "area um2", "util %", "WNS WC ps", "TNS WC ps",
+              "hold BC ps", "DRC", "unrouted", "minutes", "result")
+    print("| " + " | ".join(header) + " |")
+    print("|" + "---|" * len(header))
+    failed = False
+    for unit in args.units:
+        nickname = f"{unit}_{args.build}"
+        size = params.get(unit) or "full"
+        try:
+            result = unit_result(args.work, nickname)
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            failed = True
+            print(f"| {unit} | {size} | " + " | ".join([""] * (len(header) - 3)) + f" | FAIL: {error} |")
+            continue
+        missed = misses(result)
+        failed = failed or bool(missed)
+        minutes = f"{result['minutes']:.1f}" if result["minutes"] is not None else "not timed"
+        row = (unit, size, f"{result['cells']:.0f}", f"{result['macros']:.0f}", f"{result['area']:.0f}",
+               f"{result['utilization'] * 100:.1f}", f"{result['setup_wns']:.1f}", f"{result['setup_tns']:.1f}",
+               f"{result['hold_wns']:.1f}", str(result["drc"]), str(result["unrouted"]), minutes,
+               "FAIL: " + ", ".join(missed) if missed else "pass")
+        print("| " + " | ".join(row) + " |")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
