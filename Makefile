@@ -183,6 +183,8 @@ coverage-units:
 
 # Place and route of each unit under the stock OpenROAD flow, from its own synthesis with the
 # parameters of syn/units.mk; outside CI. Every unit is run, and the report fails on any miss.
+# A unit's earlier results are removed first, because the flow is told (-o) that the netlist it
+# starts from is up to date.
 include syn/units.mk
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_BUILD = $(or $(BUILD),large)
@@ -203,6 +205,7 @@ pnr-unit:
 	@test -n "$(filter $(UNIT),$(FK_UNITS))" || { echo "pnr-unit: UNIT is one of $(FK_UNITS)"; exit 1; }
 	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PARAMS="$(FK_PARAMS_$(UNIT))" \
 	  tools/synth.sh $(UNIT) rtl/fk_$(PNR_BUILD).f $(call pnr_netlist,$(UNIT))
+	rm -rf $(foreach folder,objects logs reports results,$(PNR_DIR)/$(folder)/asap7/$(call pnr_nickname,$(UNIT)))
 	mkdir -p $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))
 	cp -p $(call pnr_netlist,$(UNIT))/$(UNIT).v $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.v
 	cp -p syn/fk.sdc $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.sdc

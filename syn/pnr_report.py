@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Per-unit results of make pnr, read from the flow's reports; exits 1 on any miss."""
+"""Per-unit results of make pnr, read from the flow's reports; exits 1 on any miss.
+
+Cells are the standard cells of the routed unit without taps and fill, macros apart.
+"""
 
 import argparse
 import json
@@ -9,11 +12,14 @@ from pathlib import Path
 
 STAGE_METRICS = {
     "cells": "finish__design__instance__count__stdcell",
+    "taps": "finish__design__instance__count__class:tap_cell",
     "macros": "finish__design__instance__count__macros",
     "area": "finish__design__instance__area",
     "utilization": "finish__design__instance__utilization",
 }
-SLACK_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s*\((MET|VIOLATED)\)$")
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+SLACK_LINE = re.compile(rf"^(\S+)(?:\s+\([^)]*\))?\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s*\((MET|VIOLATED)\)$")
+TABLE_LINE = re.compile(r"^((max|min)_delay/\w+ group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$")
 
 
 class ReportError(Exception):
@@ -60,7 +66,7 @@ def slacks(lines, title, path):
     values = []
     for line in lines:
         text = line.strip()
-        if not text or text.startswith("Endpoint") or set(text) <= set("- ") or text == "No paths found.":
+        if not text or TABLE_LINE.match(text):
             continue
         match = SLACK_LINE.match(text)
         if not match:
@@ -78,7 +84,13 @@ def section(sections, title, path):
 def drc_count(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+    count = 0
+    for line in path.read_text().splitlines():
+        if line.startswith("violation type"):
+            count += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    return count
 
 
 def unit_result(work, nickname):
@@ -93,6 +105,7 @@ def unit_result(work, nickname):
         if key not in metrics:
             raise ReportError(f"{metrics_path}: no metric {key}")
         result[name] = float(metrics[key])
+    result["cells"] -= result["taps"]
 
     corners = reports / "6_corners.rpt"
     sections, result["unrouted"] = read_sections(corners)

@@ -5,11 +5,14 @@
 
 FK_UNITS := fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pgm fk_qk fk_pv
 
-FK_PARAMS_fk_qk := Build=BUILD_SMALL
-FK_PARAMS_fk_pv := Build=BUILD_SMALL
+FK_PARAMS_fk_kvdma := Build=fk_pkg::BUILD_SMALL
+FK_PARAMS_fk_pgm := Build=fk_pkg::BUILD_SMALL
+FK_PARAMS_fk_qk := Build=fk_pkg::BUILD_SMALL
+FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL
 
 FK_UTILIZATION_DEFAULT := 45
-FK_UTILIZATION_fk_lru := 40
+FK_UTILIZATION_fk_csr := 15
+FK_UTILIZATION_fk_lru := 60
 FK_UTILIZATION_fk_rtree := 40
 FK_UTILIZATION_fk_pgm := 40
 FK_UTILIZATION_fk_kvdma := 40
