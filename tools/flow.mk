@@ -33,13 +33,13 @@ check-tools:
 # $(call pnr_flow,CONFIG,WORK_HOME,TARGETS,NETLIST_DIR): the stock OpenROAD flow run by the router
 # on a netlist of synthesis. The flow's own synthesis step is marked as done (-o), so each call
 # goes on from the netlist and SDC that the caller has copied into the results folder.
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 has the router give the virtual clock of the port delays the
-# insertion delay of the clock tree at every step (align_virtual_clocks -follow).
+# pnr_align_clocks.tcl, run after the floorplan, has the router give the virtual clock of the
+# port delays the insertion delay of the clock tree at every later step.
 PNR_THREADS ?= 4
 pnr_results = $(abspath $(2))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align_clocks.tcl) \
   -o $(call pnr_results,$(4),$(2))/1_2_yosys.v -o $(call pnr_results,$(4),$(2))/1_2_yosys.sdc $(3)
 
 ROUTER_VERSION_CMD = $(ROUTER) --version
