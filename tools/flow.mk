@@ -33,14 +33,10 @@ check-tools:
 # $(call pnr_flow,CONFIG,WORK_HOME,TARGETS,NETLIST_DIR): the stock OpenROAD flow run by the router
 # on a netlist of synthesis. The flow's own synthesis step is marked as done (-o), so each call
 # goes on from the netlist and SDC that the caller has copied into the results folder.
-# pnr_align_clocks.tcl, run after the floorplan, has the router give the virtual clock of the
-# port delays the insertion delay of the clock tree at every later step, and pnr_port_latency.tcl,
-# after the clock tree, splits that latency into one for hold and one for setup.
 PNR_THREADS ?= 4
 pnr_results = $(abspath $(2))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
-  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align_clocks.tcl) POST_CTS_TCL=$(abspath tools/pnr_port_latency.tcl) \
   -o $(call pnr_results,$(4),$(2))/1_2_yosys.v -o $(call pnr_results,$(4),$(2))/1_2_yosys.sdc $(3)
 
 ROUTER_VERSION_CMD = $(ROUTER) --version
