@@ -9,9 +9,25 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
-* Place and route (``make pnr``), the equivalence check of the netlists and
-  the gate-level simulation from an unknown state have not been run.
-  ``syn/config.mk`` is a starting point that has not been through the flow.
+* ``make pnr`` has not been run as one target. Its units were run one by
+  one (``make pnr-unit``), and the README gives their results. fk_qk and
+  fk_pv have not been laid out, fk_cmdq's layout did not finish in time for
+  this list, and fk_rtree's run was stopped in the clock tree step (see
+  Targets). The equivalence check of the routed netlists and the gate-level
+  simulation from an unknown state have not been run.
+* fk_btc, fk_smx, fk_lru and fk_rtree were laid out with an earlier version
+  of ``syn/fk.sdc``, in which the ports were timed against a virtual clock
+  that the router gave the tree's earliest arrival (fast corner) and latest
+  arrival (slow corner) together. A port path then sees the spread between
+  the corners as skew (120 to 350 ps), which is stricter than the present
+  SDC, where port delays count from a flip-flop's clock pin at each corner.
+  fk_btc and fk_smx met every target under the stricter constraints and
+  have not been run again.
+* fk_kvdma and fk_pgm were laid out with the small build's parameters only
+  (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
+  take well past the 30 minutes that a unit may take on the shared machine.
+  Paths whose depth grows with the number of ports, tenants, sequences or
+  pages are shallower there than at full size.
 * Coverage is not in CI. The last ``make coverage`` (unit and top-level
   tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
   loaded machine, which would take the CI well past its half hour. It met 90%
@@ -105,6 +121,24 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
+* fk_rtree does not meet setup in the layout (``make pnr-unit
+  UNIT=fk_rtree``, full size). The run was stopped after 33 minutes in the
+  clock tree step, whose setup repair ended at -1,907 ps at the slow corner
+  and whose hold repair stood at -291 ps with 25,278 buffers inserted. The
+  run used the earlier SDC described above. The worst path runs from the
+  input ``global_cfg_i.hdr_base`` (bit 101) through the address adder of
+  fk_rtree_mem to ``u_mem.verify_q``, 24 logic levels after the input's
+  1,250 ps budget (-6,562 ps after placement, before repair). ``hdr_base``
+  is a setting that changes only between jobs, so registering it in
+  fk_rtree, or registering the sum one stage earlier, would start the adder
+  at a register. fk_rtree is not changed here.
+* fk_pgm, laid out with the small build's parameters (``make pnr-unit
+  UNIT=fk_pgm``), misses setup after the clock tree step by -566 ps at the
+  slow corner. The worst path runs from the input
+  ``global_cfg_i`` (bit 4) through an adder and ten logic levels to the chip
+  enable of a macro of ``u_alloc.u_list_ram``. Registering ``global_cfg_i``
+  in fk_pgm, whose settings change only between jobs, would remove the
+  input's 1,250 ps budget from the path. fk_pgm is not changed here.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
   read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
   target. The array runs a shared page once for every member at one token a

@@ -83,6 +83,9 @@ would take the CI well past its half hour (see the times below).
 | `make formal` | SymbiYosys proofs of the page manager's free list and page conservation; each bounded proof is reported with its depth |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
 | `make synth` | synthesis of the whole large build (outside CI) |
+| `make pnr` | place and route of every unit, then `make pnr-report` (outside CI) |
+| `make pnr-unit UNIT=fk_lru` | synthesis and place and route of one unit |
+| `make pnr-report` | the layout results of every unit (or of `UNIT`), failing on any miss |
 | `make coverage-units` | line and branch coverage of the unit tests in Verilator, per unit and for the whole RTL, against 90% (outside CI) |
 | `make coverage` | the same over the unit and top-level tests of both builds (outside CI) |
 | `make mutants` | every row of the mutant table, each planted in a copy of the tree and run against its test (also `make test-mutants`) |
@@ -142,8 +145,8 @@ it. Targets are those of the requirements.
 reasons, in `dv/known_failures.txt` and `doc/known_issues.rst`. They are the
 two batched-performance tests of the missed target above. All 30 rows of the
 mutant table are run by `make mutants`. In its last run 28 rows were killed
-and the two waived rows survived. Place and route and the equivalence check
-have not yet given a result.
+and the two waived rows survived. The layout results are given below
+(Layout), and the equivalence check has not yet given a result.
 
 ### Coverage
 
@@ -238,3 +241,63 @@ pages of scores. In fk_pgm most registers are the per-sequence lengths
 (speculative, pinned, committed) and the parked-write buffers of the banked
 RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
 and in fk_csr the shadow and active settings.
+
+### Layout
+
+`make pnr` lays out the large build unit by unit, because the whole block
+(2.66 million cells) is far past the 40,000 cells that a whole-block layout
+may have. Each unit is synthesized again with its layout parameters and taken
+through the stock OpenROAD flow for ASAP7, run by the router, from floorplan
+to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
+`make pnr-report UNIT=fk_lru`). `syn/config.mk` selects the unit by
+`FK_UNIT` and the build by `FK_BUILD`, every unit is constrained by
+`syn/fk.sdc`, and `syn/units.mk` holds the order of the units, their
+floorplan utilization and the parameters of the units laid out at a reduced
+size (`FK_PARAMS_<unit>`). The routed netlist of a unit is
+`build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make pnr-report`
+reads the flow's reports and fails on a missing report, a line it cannot
+parse, negative setup slack at the slow corner (WC), negative hold slack at
+the fast corner (BC), a routing DRC violation or an unrouted net.
+
+The 2.5 ns clock carries 100 ps of setup uncertainty and 20 ps of hold
+uncertainty. Every input and output gets half the period as its late budget,
+so that a path between two units with logic on both sides still meets the
+clock, and the early budgets are 30 ps on inputs and -20 ps on outputs. Port
+delays count from the clock's arrival at one flip-flop of the unit, at each
+corner, because the neighbours' registers sit behind the same tree. The reset
+is not timed before placement, as it is not yet buffered. From the clock
+tree on, rst_ni is timed as an input at the recovery and removal checks of
+every register.
+
+fk_kvdma, fk_pgm, fk_qk and fk_pv are laid out with the small build's
+parameters (`Build = BUILD_SMALL`), because at full size (307,000 to
+1,011,000 cells) a run would take well past the 30 minutes that a unit may
+take on the shared 8-core machine at four threads (fk_kvdma's 121,000 cells
+at the small size took 24 minutes). fk_kvdma then has one read port where the
+large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
+16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
+lanes, tenants or table entries are shallower there than at full size, so a
+reduced layout says less about them. fk_csr's floorplan is set at 15%
+utilization so that its 7,224 pins fit along the edge of the die, and most
+of fk_lru's area is its 64 RAM macros.
+
+The results below are those of `make pnr-report` after `make pnr-unit` of
+each unit (times are wall-clock minutes of the flow, with two threads on the
+shared machine at a load average of 25 to 35). Cells are the standard cells
+of the routed unit without taps and fill.
+
+| unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fk_lru | full | 23,048 | 64 | 221,664 | 61.0% | 80.3 | 0.0 | 15.0 | 0 | 0 | 10.0 | pass |
+| fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | pass |
+| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 5.4 | pass |
+| fk_smx | full | 69,604 | 0 | 9,739 | 54.5% | 253.7 | 0.0 | 2.6 | 0 | 0 | 10.0 | pass |
+| fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | pass |
+| fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | pass |
+
+fk_btc and fk_smx were laid out under an earlier version of the SDC, which
+timed the ports against a virtual clock holding both the earliest (fast
+corner) and the latest (slow corner) arrival of the tree, a stricter check
+than the present one. fk_rtree's run was stopped after 33 minutes in the
+clock tree step, and fk_pgm misses setup. Both are described in
+`doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
