@@ -15,14 +15,14 @@ Features and checks not yet in place
   this list, and fk_rtree's run was stopped in the clock tree step (see
   Targets). The equivalence check of the routed netlists and the gate-level
   simulation from an unknown state have not been run.
-* fk_btc, fk_smx, fk_lru and fk_rtree were laid out with an earlier version
-  of ``syn/fk.sdc``, in which the ports were timed against a virtual clock
-  that the router gave the tree's earliest arrival (fast corner) and latest
+* fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
+  ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
+  the router gave the tree's earliest arrival (fast corner) and latest
   arrival (slow corner) together. A port path then sees the spread between
-  the corners as skew (120 to 350 ps), which is stricter than the present
-  SDC, where port delays count from a flip-flop's clock pin at each corner.
-  fk_btc and fk_smx met every target under the stricter constraints and
-  have not been run again.
+  the corners as skew (about 120 ps in fk_btc and fk_smx), which is stricter
+  than the present SDC, where port delays count from a flip-flop's clock pin
+  at each corner. fk_btc and fk_smx met every target under the stricter
+  constraints and have not been run again.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -134,9 +134,9 @@ Targets
   at a register. fk_rtree is not changed here.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
   UNIT=fk_pgm``), misses setup after the clock tree step by -566 ps at the
-  slow corner. The worst path runs from the input
-  ``global_cfg_i`` (bit 4) through an adder and ten logic levels to the chip
-  enable of a macro of ``u_alloc.u_list_ram``. Registering ``global_cfg_i``
+  slow corner. The worst path runs from the input ``global_cfg_i`` (bit 4)
+  through an adder and ten logic levels to the chip enable of a macro of
+  ``u_alloc.u_list_ram``. Registering ``global_cfg_i``
   in fk_pgm, whose settings change only between jobs, would remove the
   input's 1,250 ps budget from the path. fk_pgm is not changed here.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
