@@ -282,9 +282,9 @@ utilization so that its 7,224 pins fit along the edge of the die, and most
 of fk_lru's area is its 64 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
-each unit (times are wall-clock minutes of the flow, with two threads on the
-shared machine at a load average of 25 to 35). Cells are the standard cells
-of the routed unit without taps and fill.
+each unit. The times are wall-clock minutes of the flow, with two threads on
+the shared machine at load averages between 10 and 30. Cells are the standard
+cells of the routed unit without taps and fill.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
