@@ -133,12 +133,18 @@ Targets
   fk_rtree, or registering the sum one stage earlier, would start the adder
   at a register. fk_rtree is not changed here.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
-  UNIT=fk_pgm``), misses setup after the clock tree step by -566 ps at the
-  slow corner. The worst path runs from the input ``global_cfg_i`` (bit 4)
-  through an adder and ten logic levels to the chip enable of a macro of
-  ``u_alloc.u_list_ram``. Registering ``global_cfg_i``
-  in fk_pgm, whose settings change only between jobs, would remove the
-  input's 1,250 ps budget from the path. fk_pgm is not changed here.
+  UNIT=fk_pgm``, one run of 33 minutes), misses setup and is not cleanly
+  routed. Setup stood at -524 ps at the slow corner after global routing
+  (4,300 failing endpoints), detailed routing ended with 2,380 DRC
+  violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
+  keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
+  report stopped because extraction found 29 faults in the layout. A lower
+  floorplan utilization than 40% may relieve the routing, which was not
+  tried. The worst path runs from the input ``global_cfg_i`` (bit 4) through
+  an adder and ten logic levels to the chip enable of a macro of
+  ``u_alloc.u_list_ram``. Registering ``global_cfg_i`` in fk_pgm, whose
+  settings change only between jobs, would remove the input's 1,250 ps
+  budget from the path. fk_pgm is not changed here.
 * With batches of four (``make test-top-batchperf-large`` and ``-small``) the
   read ports carry K/V in 0.820 and 0.790 of the cycles, below the 0.90
   target. The array runs a shared page once for every member at one token a

@@ -299,5 +299,6 @@ fk_btc and fk_smx were laid out under an earlier version of the SDC, which
 timed the ports against a virtual clock holding both the earliest (fast
 corner) and the latest (slow corner) arrival of the tree, a stricter check
 than the present one. fk_rtree's run was stopped after 33 minutes in the
-clock tree step, and fk_pgm misses setup. Both are described in
+clock tree step, and fk_pgm (small build) ended with setup missed by
+524 ps and 2,380 routing DRC violations. Both are described in
 `doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
