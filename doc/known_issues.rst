@@ -11,9 +11,8 @@ Features and checks not yet in place
 
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``), and the README gives their results. fk_qk and
-  fk_pv have not been laid out, fk_cmdq's layout did not finish in time for
-  this list, and fk_rtree's run was stopped in the clock tree step (see
-  Targets). The equivalence check of the routed netlists and the gate-level
+  fk_pv have not been laid out, and fk_rtree's run was stopped in the clock
+  tree step (see Targets). The equivalence check of the routed netlists and the gate-level
   simulation from an unknown state have not been run.
 * fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
   ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
@@ -132,6 +131,14 @@ Targets
   is a setting that changes only between jobs, so registering it in
   fk_rtree, or registering the sum one stage earlier, would start the adder
   at a register. fk_rtree is not changed here.
+* fk_cmdq misses setup in the layout at full size (``make pnr-unit
+  UNIT=fk_cmdq``, one run): -238.7 ps at the slow corner, -739 ns in total.
+  Hold at the fast corner, routing and DRC are clean. The worst path runs
+  from the input ``ring_reg_i`` (bit 45) through 27 logic levels to the
+  occupancy count ``u_ring.used_q[7]`` of fk_cmdq_ring, after the input's
+  1,250 ps budget. Registering ``ring_reg_i`` in fk_cmdq before it is
+  decoded would start the path at a register, at the cost of one cycle on
+  a ring register write. fk_cmdq is not changed here.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
   UNIT=fk_pgm``, one run of 33 minutes), misses setup and is not cleanly
   routed. Setup stood at -524 ps at the slow corner after global routing
