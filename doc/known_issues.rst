@@ -9,8 +9,23 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
-* Place and route (``make pnr``) has not been run in this tree.
-  ``syn/config.mk`` is a starting point that has not been through the flow.
+* ``make pnr`` has not been run as one target. Its units were run one by
+  one (``make pnr-unit``), and the README gives their results. fk_qk and
+  fk_pv have not been laid out, and fk_rtree's run was stopped in the clock
+  tree step (see Targets).
+* fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
+  ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
+  the router gave the tree's earliest arrival (fast corner) and latest
+  arrival (slow corner) together. A port path then sees the spread between
+  the corners as skew (about 120 ps in fk_btc and fk_smx), which is stricter
+  than the present SDC, where port delays count from a flip-flop's clock pin
+  at each corner. fk_btc and fk_smx met every target under the stricter
+  constraints and have not been run again.
+* fk_kvdma and fk_pgm were laid out with the small build's parameters only
+  (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
+  take well past the 30 minutes that a unit may take on the shared machine.
+  Paths whose depth grows with the number of ports, tenants, sequences or
+  pages are shallower there than at full size.
 * The whole ``.ci/run`` has been timed only on the shared 8-core machine,
   with three cores (``CI_JOBS=2`` and the proofs beside), where it took 54.5
   minutes and 118 CPU minutes at a load average of 18 to 29 (README,
@@ -178,6 +193,38 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
+* fk_rtree does not meet setup in the layout (``make pnr-unit
+  UNIT=fk_rtree``, full size). The run was stopped after 33 minutes in the
+  clock tree step, whose setup repair ended at -1,907 ps at the slow corner
+  and whose hold repair stood at -291 ps with 25,278 buffers inserted. The
+  run used the earlier SDC described above. The worst path runs from the
+  input ``global_cfg_i.hdr_base`` (bit 101) through the address adder of
+  fk_rtree_mem to ``u_mem.verify_q``, 24 logic levels after the input's
+  1,250 ps budget (-6,562 ps after placement, before repair). ``hdr_base``
+  is a setting that changes only between jobs, so registering it in
+  fk_rtree, or registering the sum one stage earlier, would start the adder
+  at a register. fk_rtree is not changed here.
+* fk_cmdq misses setup in the layout at full size (``make pnr-unit
+  UNIT=fk_cmdq``, one run): -238.7 ps at the slow corner, -739 ns in total.
+  Hold at the fast corner, routing and DRC are clean. The worst path runs
+  from the input ``ring_reg_i`` (bit 45) through 27 logic levels to the
+  occupancy count ``u_ring.used_q[7]`` of fk_cmdq_ring, after the input's
+  1,250 ps budget. Registering ``ring_reg_i`` in fk_cmdq before it is
+  decoded would start the path at a register, at the cost of one cycle on
+  a ring register write. fk_cmdq is not changed here.
+* fk_pgm, laid out with the small build's parameters (``make pnr-unit
+  UNIT=fk_pgm``, one run of 33 minutes), misses setup and is not cleanly
+  routed. Setup stood at -524 ps at the slow corner after global routing
+  (4,300 failing endpoints), detailed routing ended with 2,380 DRC
+  violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
+  keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
+  report stopped because extraction found 29 faults in the layout. A lower
+  floorplan utilization than 40% may relieve the routing, which was not
+  tried. The worst path runs from the input ``global_cfg_i`` (bit 4) through
+  an adder and ten logic levels to the chip enable of a macro of
+  ``u_alloc.u_list_ram``. Registering ``global_cfg_i`` in fk_pgm, whose
+  settings change only between jobs, would remove the input's 1,250 ps
+  budget from the path. fk_pgm is not changed here.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a
