@@ -543,8 +543,10 @@ module tb;
     end
   end
 
-  task automatic present_full_sets(lookup_t lookup);
-    @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == lookup));
+  lookup_t full_sets_lookup;
+
+  task automatic present_full_sets();
+    @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == full_sets_lookup));
     #1;
     force dut.u_pipe.charge0_rdata = full_sets;
     force dut.u_pipe.charge1_rdata = full_sets;
@@ -612,8 +614,11 @@ module tb;
         end
         if (charge_full_next) begin
           charge_full_next = 0;
+          // The lookup goes to the hook through a module variable. Verilator 5.052 keeps any walk
+          // variable that a forked process reads in one place shared by all walks in flight.
+          full_sets_lookup = request.lookup;
           fork
-            present_full_sets(request.lookup);
+            present_full_sets();
           join_none
         end
         do_step(request_step, answer);
