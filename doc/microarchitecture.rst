@@ -147,10 +147,13 @@ background pops.
 ================== ===============================================================
 module             contents
 ================== ===============================================================
-fk_pgm_cmd         sequence table, charge reservation, fences, lookups in flight,
-                   completions, teardown
+fk_pgm_cmd         command sequencing, sequence table, charge reservation, fences,
+                   payload RAMs, teardown
+fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering
+fk_pgm_cmd_cpl     completions held for their block-table writes
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
+fk_pgm_cmd_engine  the two engines below and their shared map and record ports
 fk_pgm_walk        block walks of FREE, FORK, PIN and UNPIN
 fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
@@ -472,10 +475,10 @@ because these free both. Otherwise a seventeenth PREFIX would hold the
 engine while the sixteen completions that free a context could not be taken.
 
 Posts are numbered in the order they enter the queue, which is the order in
-which fk_btc takes and acknowledges them. fk_btc's 8-bit count of
-acknowledged posts is widened in fk_pgm_cmd by adding up its steps, one cycle
-late, so the number of a lookup's last post can still be compared when up to
-4,096 posts wait ahead of it.
+which fk_btc takes and acknowledges them. fk_btc's 8-bit count of acknowledged
+posts is widened in fk_pgm_cmd_lookup by adding up its steps, one cycle late,
+so the number of a lookup's last post can still be compared when up to 4,096
+posts wait ahead of it.
 
 fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
 before any command access. A POST takes no place in the tag queue and gets no

@@ -112,19 +112,9 @@ module fk_pgm_cmd
   localparam int unsigned BlockCountW = BlockW + 1;
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
-  localparam int unsigned CplSlots = 4;
-  localparam int unsigned CplIdxW = $clog2(CplSlots);
 
   typedef logic [BlockCountW-1:0] block_count_t;
-  typedef logic [WriteCountW-1:0] write_count_t;
   typedef logic [PostTicketW-1:0] post_ticket_t;
-
-  // a completion and the write count it waits for
-  typedef struct packed {
-    cmd_rsp_t rsp;
-    logic post;
-    post_ticket_t ticket;
-  } cpl_hold_t;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -154,44 +144,25 @@ module fk_pgm_cmd
   logic    [NumSeqs-1:0][SpecEntries-1:0] seq_entry_valid_q;
 
   // lookups in flight
-  logic [NumLookups-1:0] lookup_busy_q;
-  seq_t [NumLookups-1:0] lookup_seq_q;
-  tenant_t [NumLookups-1:0] lookup_tenant_q;
-  len_t [NumLookups-1:0] lookup_tokens_q;
-  block_count_t [NumLookups-1:0] lookup_resv_q;
-  post_ticket_t [NumLookups-1:0] lookup_post_q;
-  logic [NumLookups-1:0] lookup_post_wait_q;
-  post_ticket_t posts_q;
-  write_count_t post_acked_seen_q;
-  post_ticket_t post_acked_q;
-  write_count_t write_acked_q;
-
-  // post queue room: every lookup holds a place for each block it has yet to map
-  typedef logic [PostCountW-1:0] post_count_t;
-  block_count_t [NumLookups-1:0] lookup_unposted_q;
-  post_count_t post_room_q;
-  logic post_room_ok_q;
   logic lookup_issue;
+  logic lookup_done_take;
   logic issue_wait_q;
+  logic post_room_ok;
+  seq_t done_seq;
+  tenant_t done_tenant;
+  len_t done_tokens;
+  block_count_t done_resv;
+  post_ticket_t done_post;
+  logic done_post_wait;
+  post_ticket_t post_acked;
 
-  // completions held for their block-table writes, oldest in slot zero
-  cpl_hold_t [CplSlots-1:0] cpl_slot_q;
-  logic [CplSlots-1:0] cpl_valid_q;
-  logic [CplSlots-1:0] cpl_wait_q;
+  // completions
   logic cpl_push;
   cmd_rsp_t cpl_new;
-  cpl_hold_t cpl_entry;
-  logic cpl_entry_wait;
-  logic [CplSlots-1:0] cpl_reached;
-  logic [CplSlots-1:0] cpl_ready;
-  logic cpl_pop;
-  logic [CplIdxW-1:0] cpl_pop_index;
-  logic [CplIdxW:0] cpl_count;
-  logic [CplIdxW-1:0] cpl_tail;
+  logic cpl_post;
+  post_ticket_t cpl_ticket;
+  logic cpl_wait;
   logic cpl_space;
-  cpl_hold_t [CplSlots:0] cpl_from;
-  logic [CplSlots:0] cpl_from_valid;
-  logic [CplSlots:0] cpl_from_wait;
 
   state_e state_q;
   state_e ret_q;
@@ -224,23 +195,14 @@ module fk_pgm_cmd
   logic reserve_take;
 
   // block walker and speculation engine
-  walk_req_t walk_req;
   logic walk_done;
   logic walk_map_error;
-  logic walk_map_valid;
-  map_req_t walk_map;
-  logic walk_uop_valid;
-  uop_t walk_uop;
   logic spec_done;
   logic spec_copy_needed;
   status_e spec_status;
   logic spec_applied;
   spec_entry_t [SpecEntries-1:0] spec_result;
   logic [SpecEntries-1:0] spec_valid_result;
-  logic spec_map_valid;
-  map_req_t spec_map;
-  logic spec_uop_valid;
-  uop_t spec_uop;
   logic spec_fence_valid;
   logic spec_fence_passed;
   logic walking;
@@ -337,128 +299,51 @@ module fk_pgm_cmd
       .pool_ok_o      (pool_ok)
   );
 
-  always_comb begin
-    free_lookup = '0;
-    lookup_free = 1'b0;
-    for (int i = NumLookups - 1; i >= 0; i--) begin
-      if (!lookup_busy_q[i]) begin
-        free_lookup = lookup_t'(i);
-        lookup_free = 1'b1;
-      end
-    end
-  end
-
   assign tenant_index = cmd_q.tenant[TenantIdxW-1:0];
-
-  always_comb begin
-    tenant_lookup_busy = '0;
-    for (int i = 0; i < NumLookups; i++) begin
-      if (lookup_busy_q[i]) begin
-        tenant_lookup_busy[lookup_tenant_q[i][TenantIdxW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  // the lookup whose node step queued a post
-  logic [NumLookups-1:0] post_owner;
-
-  always_comb begin
-    for (int i = 0; i < NumLookups; i++) begin
-      post_owner[i] = post_push_i && lookup_busy_q[i] && (lookup_seq_q[i] == post_seq_i);
-    end
-  end
 
   assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
       pool_ok;
 
-  // engines
+  // block walks and speculative appends
   assign walking = (state_q == S_WALK);
 
-  always_comb begin
-    walk_req = '0;
-    walk_req.tenant = cmd_q.tenant;
-    walk_req.seq = cmd_q.seq;
-    walk_req.seq_dst = cmd_q.seq_dst;
-    walk_req.pinned_blocks = blocks_of(pinned_q);
-    walk_req.spec = spec_q;
-    walk_req.spec_valid = spec_valid_q;
-    unique case (cmd_q.opcode)
-      OP_FORK: begin
-        walk_req.op = WALK_FORK;
-        walk_req.first = '0;
-        walk_req.count = blocks_of(len_q);
-      end
-      OP_PIN: begin
-        walk_req.op = WALK_PIN;
-        walk_req.first = blocks_of(pinned_q);
-        walk_req.count = blocks_of(new_len_q) - blocks_of(pinned_q);
-      end
-      OP_UNPIN: begin
-        walk_req.op = WALK_UNPIN;
-        walk_req.first = blocks_of(pinned_q) - block_count_t'(1);
-        walk_req.count = blocks_of(pinned_q) - blocks_of(new_len_q);
-      end
-      default: begin
-        walk_req.op = WALK_FREE;
-        walk_req.first = blocks_of(len_q) - block_count_t'(1);
-        walk_req.count = blocks_of(len_q);
-      end
-    endcase
-  end
-
-  fk_pgm_walk #(
+  fk_pgm_cmd_engine #(
       .Build(Build)
-  ) u_walk (
+  ) u_engine (
       .clk_i,
       .rst_ni,
-      .start_i        (engine_start_q && walking),
-      .req_i          (walk_req),
-      .done_o         (walk_done),
-      .map_error_o    (walk_map_error),
-      .map_valid_o    (walk_map_valid),
-      .map_ready_i    (map_ready_i && walking),
-      .map_o          (walk_map),
-      .map_rsp_valid_i(map_rsp_valid_i && walking),
+      .walk_start_i    (engine_start_q && walking),
+      .spec_start_i    (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
+      .walking_i       (walking),
+      .probe_i         (state_q == S_PROBE),
+      .cmd_i           (cmd_q),
+      .len_i           (len_q),
+      .committed_i     (committed_q),
+      .pinned_i        (pinned_q),
+      .new_len_i       (new_len_q),
+      .spec_i          (spec_q),
+      .spec_valid_i    (spec_valid_q),
+      .walk_done_o     (walk_done),
+      .walk_map_error_o(walk_map_error),
+      .spec_done_o     (spec_done),
+      .copy_needed_o   (spec_copy_needed),
+      .spec_status_o   (spec_status),
+      .spec_applied_o  (spec_applied),
+      .spec_o          (spec_result),
+      .spec_valid_o    (spec_valid_result),
+      .map_valid_o,
+      .map_ready_i,
+      .map_o,
+      .map_rsp_valid_i,
       .map_rsp_i,
-      .uop_valid_o    (walk_uop_valid),
-      .uop_ready_i    (uop_ready_i && walking),
-      .uop_o          (walk_uop),
-      .uop_rsp_valid_i(uop_rsp_valid_i && walking)
-  );
-
-  fk_pgm_spec #(
-      .Build(Build)
-  ) u_spec (
-      .clk_i,
-      .rst_ni,
-      .start_i        (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
-      .probe_i        (state_q == S_PROBE),
-      .cmd_i          (cmd_q),
-      .len_i          (len_q),
-      .committed_i    (committed_q),
-      .pinned_i       (pinned_q),
-      .new_len_i      (new_len_q),
-      .spec_i         (spec_q),
-      .spec_valid_i   (spec_valid_q),
-      .done_o         (spec_done),
-      .copy_needed_o  (spec_copy_needed),
-      .status_o       (spec_status),
-      .applied_o      (spec_applied),
-      .spec_o         (spec_result),
-      .spec_valid_o   (spec_valid_result),
-      .map_valid_o    (spec_map_valid),
-      .map_ready_i    (map_ready_i && !walking),
-      .map_o          (spec_map),
-      .map_rsp_valid_i(map_rsp_valid_i && !walking),
-      .map_rsp_i,
-      .uop_valid_o    (spec_uop_valid),
-      .uop_ready_i    (uop_ready_i && !walking),
-      .uop_o          (spec_uop),
-      .uop_rsp_valid_i(uop_rsp_valid_i && !walking),
+      .uop_valid_o,
+      .uop_ready_i,
+      .uop_o,
+      .uop_rsp_valid_i,
       .uop_rsp_i,
-      .fence_valid_o  (spec_fence_valid),
+      .fence_valid_o   (spec_fence_valid),
       .fence_busy_i,
-      .fence_passed_o (spec_fence_passed),
+      .fence_passed_o  (spec_fence_passed),
       .copy_valid_o,
       .copy_ready_i,
       .copy_o,
@@ -477,10 +362,6 @@ module fk_pgm_cmd
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
-  assign map_valid_o = walking ? walk_map_valid : spec_map_valid;
-  assign map_o = walking ? walk_map : spec_map;
-  assign uop_valid_o = walking ? walk_uop_valid : spec_uop_valid;
-  assign uop_o = walking ? walk_uop : spec_uop;
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
   assign fence_seq_o = cmd_q.seq;
   assign page_hold_valid_o = page_hold_q;
@@ -488,8 +369,44 @@ module fk_pgm_cmd
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
   // room is compared a cycle late, which is safe because it only falls when a lookup starts.
-  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok_q;
+  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
+  assign lookup_done_take = (state_q == S_LOOKUP_DONE);
+
+  fk_pgm_cmd_lookup #(
+      .NumTenants(NumTenants),
+      .PostDepth (PostDepth)
+  ) u_lookup (
+      .clk_i,
+      .rst_ni,
+      .issue_i         (lookup_issue),
+      .issue_seq_i     (cmd_q.seq),
+      .issue_tenant_i  (cmd_q.tenant),
+      .issue_tokens_i  (count_len),
+      .issue_resv_i    (resv_q),
+      .need_i          (need_q),
+      .free_lookup_o   (free_lookup),
+      .free_o          (lookup_free),
+      .room_ok_o       (post_room_ok),
+      .done_valid_i    (lookup_done_valid_i),
+      .done_take_i     (lookup_done_take),
+      .done_lookup_i   (lookup_done_i.lookup),
+      .done_seq_o      (done_seq),
+      .done_tenant_o   (done_tenant),
+      .done_tokens_o   (done_tokens),
+      .done_resv_o     (done_resv),
+      .done_post_o     (done_post),
+      .done_post_wait_o(done_post_wait),
+      .lookup_charged_i,
+      .lookup_charged_id_i,
+      .post_push_i,
+      .post_seq_i,
+      .post_pop_i,
+      .post_count_i,
+      .map_post_acked_i,
+      .post_acked_o    (post_acked),
+      .tenant_busy_o   (tenant_lookup_busy)
+  );
   always_comb begin
     lookup_o.lookup = free_lookup;
     lookup_o.cmd = cmd_q.id;
@@ -550,7 +467,7 @@ module fk_pgm_cmd
     end
     if (state_q == S_LOOKUP_DONE) begin
       anchor_we = 1'b1;
-      anchor_waddr = lookup_seq_q[lookup_done_i.lookup];
+      anchor_waddr = done_seq;
       anchor_wdata = lookup_done_i.anchor;
       anchor_depth_wdata = lookup_done_i.hits;
     end
@@ -570,9 +487,9 @@ module fk_pgm_cmd
       acct_delta_o = -page_count_t'(resv_q);
     end
     if (state_q == S_LOOKUP_DONE) begin
-      acct_valid_o = (lookup_resv_q[lookup_done_i.lookup] != '0);
-      acct_delta_tenant_o = lookup_tenant_q[lookup_done_i.lookup];
-      acct_delta_o = -page_count_t'(lookup_resv_q[lookup_done_i.lookup]);
+      acct_valid_o = (done_resv != '0);
+      acct_delta_tenant_o = done_tenant;
+      acct_delta_o = -page_count_t'(done_resv);
     end
   end
 
@@ -595,85 +512,33 @@ module fk_pgm_cmd
     end
   end
 
-  // A command's completion waits for every WRITE issued up to its finish, and a PREFIX's for the
-  // last POST of its lookup. Both counts pass a number only once every earlier one is
-  // acknowledged, so a completion never waits for a write issued after it.
-  function automatic logic count_reached(write_count_t acked, write_count_t ticket);
-    write_count_t distance;
-    distance = acked - ticket;
-    return !distance[WriteCountW-1];
-  endfunction
-
-  // Posts are numbered wider than fk_btc's count, because a lookup's last post can wait behind
-  // a whole queue of others. The count's steps are added up one cycle late.
-  function automatic logic post_reached(post_ticket_t acked, post_ticket_t ticket);
-    post_ticket_t distance;
-    distance = acked - ticket;
-    return !distance[PostTicketW-1];
-  endfunction
-
+  // a command waits for the WRITEs issued up to its finish, a lookup for its last POST
   always_comb begin
-    cpl_entry.rsp = cpl_new;
-    cpl_entry.post = (state_q == S_LOOKUP_DONE);
-    cpl_entry.ticket = post_ticket_t'(map_write_issued_i);
-    cpl_entry_wait = 1'b1;
+    cpl_post   = (state_q == S_LOOKUP_DONE);
+    cpl_ticket = post_ticket_t'(map_write_issued_i);
+    cpl_wait   = 1'b1;
     if (state_q == S_LOOKUP_DONE) begin
-      cpl_entry.ticket = lookup_post_q[lookup_done_i.lookup];
-      cpl_entry_wait   = lookup_post_wait_q[lookup_done_i.lookup];
+      cpl_ticket = done_post;
+      cpl_wait   = done_post_wait;
     end
   end
 
-  // the oldest completion whose writes are acknowledged leaves
-  always_comb begin
-    cpl_pop = 1'b0;
-    cpl_pop_index = '0;
-    cpl_count = '0;
-    for (int i = CplSlots - 1; i >= 0; i--) begin
-      cpl_reached[i] = cpl_slot_q[i].post ? post_reached(post_acked_q, cpl_slot_q[i].ticket) :
-          count_reached(write_acked_q, write_count_t'(cpl_slot_q[i].ticket));
-      cpl_ready[i] = cpl_valid_q[i] && (!cpl_wait_q[i] || cpl_reached[i]);
-      if (cpl_ready[i]) begin
-        cpl_pop = 1'b1;
-        cpl_pop_index = CplIdxW'(i);
-      end
-      if (cpl_valid_q[i]) begin
-        cpl_count = cpl_count + 1'b1;
-      end
-    end
-    cpl_tail  = CplIdxW'(cpl_count - (CplIdxW + 1)'(cpl_pop));
-    cpl_space = !cpl_valid_q[CplSlots-1];
-  end
-
-  // slots above the one that leaves move down, an empty slot past the top
-  assign cpl_from = {cpl_hold_t'('0), cpl_slot_q};
-  assign cpl_from_valid = {1'b0, cpl_valid_q};
-  assign cpl_from_wait = {1'b0, cpl_wait_q & ~cpl_reached};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_slot_q  <= '0;
-      cpl_valid_q <= '0;
-      cpl_wait_q  <= '0;
-    end else begin
-      for (int i = 0; i < CplSlots; i++) begin
-        if (cpl_pop && i >= 32'(cpl_pop_index)) begin
-          cpl_slot_q[i]  <= cpl_from[i+1];
-          cpl_valid_q[i] <= cpl_from_valid[i+1];
-          cpl_wait_q[i]  <= cpl_from_wait[i+1];
-        end else begin
-          cpl_wait_q[i] <= cpl_from_wait[i];
-        end
-      end
-      if (cpl_push) begin
-        cpl_slot_q[cpl_tail]  <= cpl_entry;
-        cpl_valid_q[cpl_tail] <= 1'b1;
-        cpl_wait_q[cpl_tail]  <= cpl_entry_wait;
-      end
-    end
-  end
-
-  assign cpl_valid_o = cpl_pop;
-  assign cpl_o = cpl_slot_q[cpl_pop_index].rsp;
+  fk_pgm_cmd_cpl #(
+      .PostDepth(PostDepth)
+  ) u_cpl (
+      .clk_i,
+      .rst_ni,
+      .push_i      (cpl_push),
+      .rsp_i       (cpl_new),
+      .post_i      (cpl_post),
+      .ticket_i    (cpl_ticket),
+      .wait_i      (cpl_wait),
+      .space_o     (cpl_space),
+      .map_write_acked_i,
+      .post_acked_i(post_acked),
+      .cpl_valid_o,
+      .cpl_o
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -685,20 +550,6 @@ module fk_pgm_cmd
         seq_pinned_q[s] <= '0;
         seq_entry_valid_q[s] <= '0;
       end
-      lookup_busy_q <= '0;
-      lookup_seq_q <= '0;
-      lookup_tenant_q <= '0;
-      lookup_tokens_q <= '0;
-      lookup_resv_q <= '0;
-      lookup_post_q <= '0;
-      lookup_post_wait_q <= '0;
-      posts_q <= '0;
-      post_acked_seen_q <= '0;
-      post_acked_q <= '0;
-      write_acked_q <= '0;
-      post_room_ok_q <= 1'b0;
-      lookup_unposted_q <= '0;
-      post_room_q <= post_count_t'(PostDepth);
       issue_wait_q <= 1'b0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
@@ -730,50 +581,9 @@ module fk_pgm_cmd
     end else begin
       engine_start_q <= 1'b0;
 
-      // charges made by lookup steps consume that lookup's reservation
-      if (lookup_charged_i) begin
-        lookup_resv_q[lookup_charged_id_i] <= lookup_resv_q[lookup_charged_id_i] -
-            block_count_t'(1);
-      end
+      // command charges consume the command's reservation
       if (uop_rsp_valid_i && uop_rsp_i.new_pair && resv_q != '0) begin
         resv_q <= resv_q - block_count_t'(1);
-      end
-
-      // posts in the order fk_btc numbers them, and the last one of each lookup
-      if (post_push_i) begin
-        posts_q <= posts_q + post_ticket_t'(1);
-      end
-      // both acknowledged counts are registered, so no input reaches cpl_o in one cycle
-      write_acked_q <= map_write_acked_i;
-      post_acked_seen_q <= map_post_acked_i;
-      post_acked_q <= post_acked_q + post_ticket_t'(write_count_t'(map_post_acked_i -
-                                                                   post_acked_seen_q));
-      for (int i = 0; i < NumLookups; i++) begin
-        if (post_owner[i]) begin
-          lookup_post_q[i] <= posts_q + post_ticket_t'(1);
-          lookup_post_wait_q[i] <= 1'b1;
-        end else if (post_reached(post_acked_q, lookup_post_q[i])) begin
-          lookup_post_wait_q[i] <= 1'b0;
-        end
-      end
-
-      // queue room comes back as posts leave and when a lookup ends short of its last block
-      begin
-        post_count_t room_next;
-        room_next = post_room_q + post_count_t'(post_pop_i);
-        if (lookup_issue) begin
-          room_next = room_next - post_count_t'(need_q);
-        end
-        if (state_q == S_LOOKUP_DONE) begin
-          room_next = room_next + post_count_t'(lookup_unposted_q[lookup_done_i.lookup]);
-        end
-        post_room_q <= room_next;
-        post_room_ok_q <= 32'(post_room_q) >= 32'(need_q);
-      end
-      for (int i = 0; i < NumLookups; i++) begin
-        if (post_owner[i]) begin
-          lookup_unposted_q[i] <= lookup_unposted_q[i] - block_count_t'(1);
-        end
       end
 
       if (teardown_valid_i && teardown_ready_o) begin
@@ -892,15 +702,7 @@ module fk_pgm_cmd
         // completions of other lookups are taken, because they free both.
         S_PREFIX_ISSUE: begin
           if (lookup_issue) begin
-            lookup_busy_q[free_lookup] <= 1'b1;
-            lookup_unposted_q[free_lookup] <= need_q;
-            lookup_seq_q[free_lookup] <= cmd_q.seq;
-            lookup_tenant_q[free_lookup] <= cmd_q.tenant;
-            lookup_tokens_q[free_lookup] <= count_len;
-            lookup_resv_q[free_lookup] <= resv_q;
-            lookup_post_q[free_lookup] <= posts_q;
-            lookup_post_wait_q[free_lookup] <= 1'b0;
-            resv_q <= '0;
+            resv_q  <= '0;
             state_q <= S_IDLE;
           end else if (!lookup_valid_o && lookup_done_valid_i && cpl_space) begin
             issue_wait_q <= 1'b1;
@@ -910,20 +712,13 @@ module fk_pgm_cmd
 
         S_LOOKUP_DONE: begin
           begin
-            lookup_t id;
-            seq_t seq;
             len_t mapped_len;
-            id = lookup_done_i.lookup;
-            seq = lookup_seq_q[id];
             mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
-            if (lookup_done_i.status == ST_OK || mapped_len > lookup_tokens_q[id]) begin
-              mapped_len = lookup_tokens_q[id];
+            if (lookup_done_i.status == ST_OK || mapped_len > done_tokens) begin
+              mapped_len = done_tokens;
             end
-            seq_committed_q[seq] <= mapped_len;
-            seq_spec_q[seq] <= mapped_len;
-            lookup_busy_q[id] <= 1'b0;
-            lookup_resv_q[id] <= '0;
-            lookup_unposted_q[id] <= '0;
+            seq_committed_q[done_seq] <= mapped_len;
+            seq_spec_q[done_seq] <= mapped_len;
           end
           issue_wait_q <= 1'b0;
           state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
@@ -1087,40 +882,9 @@ module fk_pgm_cmd
 
   `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
-  `FK_ASSERT(lookup_done_known, lookup_done_valid_i |-> lookup_busy_q[lookup_done_i.lookup])
-  `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> lookup_resv_q[lookup_charged_id_i] != '0)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
-  `FK_ASSERT(engines_exclusive, !(walk_map_valid && spec_map_valid))
-  `FK_ASSERT(cpl_no_overflow, cpl_push |-> !cpl_valid_q[CplSlots-1] || cpl_pop)
-  `FK_ASSERT(cpl_slots_packed, (cpl_valid_q & (cpl_valid_q + 1'b1)) == '0)
-  `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
-  `FK_ASSERT(post_before_lookup_done,
-             state_q == S_LOOKUP_DONE |-> !post_owner[lookup_done_i.lookup])
-
-  // every queued or reserved place is counted once, so a post always finds room
-  function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);
-    int unsigned total;
-    total = 0;
-    for (int i = 0; i < NumLookups; i++) begin
-      total += 32'(unposted[i]);
-    end
-    return total;
-  endfunction
-
-  logic [NumLookups-1:0] post_reserved;
-
-  always_comb begin
-    for (int i = 0; i < NumLookups; i++) begin
-      post_reserved[i] = post_owner[i] && (lookup_unposted_q[i] != '0);
-    end
-  end
-
-  `FK_ASSERT(post_room_reserved, post_push_i |-> |post_reserved)
-  `FK_ASSERT(post_room_conserved,
-             32'(post_count_i) + unposted_total(lookup_unposted_q) + 32'(post_room_q) == PostDepth)
   `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
-  `FK_ASSERT(lookup_start_has_room, lookup_issue |-> 32'(post_room_q) >= 32'(need_q))
   `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
 
   // page releases and remaps that a job of the sequence could meet

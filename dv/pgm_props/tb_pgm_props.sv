@@ -220,7 +220,7 @@ module tb;
                            harness.dut.u_cmd.cmd_q.opcode == OP_FORK);
       posts <= posts + 32'(harness.post_take);
       held_completions <= held_completions +
-          32'(|(harness.dut.u_cmd.cpl_valid_q & harness.dut.u_cmd.cpl_wait_q));
+          32'(|(harness.dut.u_cmd.u_cpl.valid_q & harness.dut.u_cmd.u_cpl.wait_q));
       held_read_errors <= held_read_errors + 32'(harness.map_rsp_valid && harness.head_read_error);
       posts_over_errors <= posts_over_errors + 32'(harness.post_take &&
           harness.read_error_q[harness.post_seq][harness.post_block]);
