@@ -147,8 +147,10 @@ background pops.
 ================== ===============================================================
 module             contents
 ================== ===============================================================
-fk_pgm_cmd         command sequencing, sequence table, charge reservation, fences,
-                   payload RAMs, teardown
+fk_pgm_cmd         command sequencing, charge reservation, fences, payload RAMs,
+                   teardown
+fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
+                   ends
 fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering
 fk_pgm_cmd_cpl     completions held for their block-table writes
 fk_pgm_decode      command checks in the specification's order, quota and pool

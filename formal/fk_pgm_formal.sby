@@ -13,7 +13,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_formal fk_pkg.sv fk_pgm_pkg.sv fk_ram_1r1w.sv fk_ram_1rw.sv fk_ram_1r1w_banked.sv fk_fifo.sv fk_pgm_alloc.sv fk_pgm_pipe.sv fk_pgm_check.sv fk_pgm_decode.sv fk_pgm_walk.sv fk_pgm_spec.sv fk_pgm_post_queue.sv fk_pgm_cmd_engine.sv fk_pgm_cmd_lookup.sv fk_pgm_cmd_cpl.sv fk_pgm_cmd.sv fk_pgm.sv fk_lru.sv fk_pgm_formal_tree.sv fk_pgm_formal.sv
+read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_pgm_formal fk_pkg.sv fk_pgm_pkg.sv fk_ram_1r1w.sv fk_ram_1rw.sv fk_ram_1r1w_banked.sv fk_fifo.sv fk_pgm_alloc.sv fk_pgm_pipe.sv fk_pgm_check.sv fk_pgm_decode.sv fk_pgm_walk.sv fk_pgm_spec.sv fk_pgm_post_queue.sv fk_pgm_cmd_seq.sv fk_pgm_cmd_engine.sv fk_pgm_cmd_lookup.sv fk_pgm_cmd_cpl.sv fk_pgm_cmd.sv fk_pgm.sv fk_lru.sv fk_pgm_formal_tree.sv fk_pgm_formal.sv
 prep -top fk_pgm_formal
 async2sync
 
@@ -31,6 +31,7 @@ fk_ram_1r1w_banked.sv
 ../rtl/fk_pgm_walk.sv
 ../rtl/fk_pgm_spec.sv
 ../rtl/fk_pgm_post_queue.sv
+../rtl/fk_pgm_cmd_seq.sv
 ../rtl/fk_pgm_cmd_engine.sv
 ../rtl/fk_pgm_cmd_lookup.sv
 ../rtl/fk_pgm_cmd_cpl.sv

@@ -17,6 +17,7 @@ rtl/fk_pgm_decode.sv
 rtl/fk_pgm_walk.sv
 rtl/fk_pgm_spec.sv
 rtl/fk_pgm_post_queue.sv
+rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv
 rtl/fk_pgm_cmd_cpl.sv

@@ -136,12 +136,20 @@ module fk_pgm_cmd
   } state_e;
 
   // sequence table
-  logic    [NumSeqs-1:0] seq_valid_q;
-  tenant_t [NumSeqs-1:0] seq_owner_q;
-  len_t    [NumSeqs-1:0] seq_committed_q;
-  len_t    [NumSeqs-1:0] seq_spec_q;
-  len_t    [NumSeqs-1:0] seq_pinned_q;
-  logic    [NumSeqs-1:0][SpecEntries-1:0] seq_entry_valid_q;
+  logic    [NumSeqs-1:0] seq_valid;
+  tenant_t [NumSeqs-1:0] seq_owner;
+  len_t    [NumSeqs-1:0] seq_spec;
+  len_t lookup_mapped_len;
+  logic rec_read;
+  logic rec_valid;
+  tenant_t rec_owner;
+  len_t rec_committed;
+  len_t rec_spec;
+  len_t rec_pinned;
+  logic [SpecEntries-1:0] rec_entry_valid;
+  logic dst_valid;
+  tenant_t dst_owner;
+  len_t dst_spec;
 
   // lookups in flight
   logic lookup_issue;
@@ -267,6 +275,54 @@ module fk_pgm_cmd
   assign dst_index = cmd_q.seq_dst[SeqIdxW-1:0];
   assign count_len = len_t'(cmd_q.count);
 
+  // sequence table, written when a command finishes and when a lookup ends, and read with the
+  // payload RAMs
+  assign rec_read = (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) ||
+      (state_q == S_DECODE_TEARDOWN);
+
+  always_comb begin
+    lookup_mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
+    if (lookup_done_i.status == ST_OK || lookup_mapped_len > done_tokens) begin
+      lookup_mapped_len = done_tokens;
+    end
+  end
+
+  fk_pgm_cmd_seq #(
+      .Build  (Build),
+      .NumSeqs(NumSeqs)
+  ) u_seq (
+      .clk_i,
+      .rst_ni,
+      .finish_i         ((state_q == S_FINISH) && (status_q == ST_OK || engine_ran_q)),
+      .opcode_i         (cmd_q.opcode),
+      .seq_i            (seq_index),
+      .dst_i            (dst_index),
+      .tenant_i         (cmd_q.tenant),
+      .speculative_i    (cmd_q.speculative),
+      .len_i            (len_q),
+      .new_len_i        (new_len_q),
+      .applied_i        (spec_applied),
+      .entry_valid_i    (spec_valid_result),
+      .lookup_done_i    (state_q == S_LOOKUP_DONE),
+      .lookup_seq_i     (done_seq),
+      .lookup_len_i     (lookup_mapped_len),
+      .read_i           (rec_read),
+      .read_seq_i       ((state_q == S_DECODE_TEARDOWN) ? seq_index : cmd_i.seq[SeqIdxW-1:0]),
+      .read_dst_i       ((state_q == S_DECODE_TEARDOWN) ? dst_index : cmd_i.seq_dst[SeqIdxW-1:0]),
+      .rec_valid_o      (rec_valid),
+      .rec_owner_o      (rec_owner),
+      .rec_committed_o  (rec_committed),
+      .rec_spec_o       (rec_spec),
+      .rec_pinned_o     (rec_pinned),
+      .rec_entry_valid_o(rec_entry_valid),
+      .dst_valid_o      (dst_valid),
+      .dst_owner_o      (dst_owner),
+      .dst_spec_o       (dst_spec),
+      .valid_o          (seq_valid),
+      .owner_o          (seq_owner),
+      .spec_o           (seq_spec)
+  );
+
   fk_pgm_decode #(
       .Build     (Build),
       .NumTenants(NumTenants),
@@ -275,15 +331,15 @@ module fk_pgm_cmd
       .cmd_i          (cmd_q),
       .teardown_i     (teardown_q),
       .teardown_mask_i,
-      .seq_valid_i    (seq_valid_q[seq_index]),
-      .seq_owner_i    (seq_owner_q[seq_index]),
-      .seq_committed_i(seq_committed_q[seq_index]),
-      .seq_spec_i     (seq_spec_q[seq_index]),
-      .seq_pinned_i   (seq_pinned_q[seq_index]),
-      .seq_recorded_i (|seq_entry_valid_q[seq_index]),
-      .dst_valid_i    (seq_valid_q[dst_index]),
-      .dst_owner_i    (seq_owner_q[dst_index]),
-      .dst_spec_i     (seq_spec_q[dst_index]),
+      .seq_valid_i    (rec_valid),
+      .seq_owner_i    (rec_owner),
+      .seq_committed_i(rec_committed),
+      .seq_spec_i     (rec_spec),
+      .seq_pinned_i   (rec_pinned),
+      .seq_recorded_i (|rec_entry_valid),
+      .dst_valid_i    (dst_valid),
+      .dst_owner_i    (dst_owner),
+      .dst_spec_i     (dst_spec),
       .status_o       (decode_status),
       .step_o         (decode_step),
       .need_o         (decode_need),
@@ -418,9 +474,9 @@ module fk_pgm_cmd
   end
 
   assign acct_tenant_o = cmd_q.tenant;
-  assign seq_valid_o = seq_valid_q;
-  assign seq_owner_o = seq_owner_q;
-  assign seq_spec_len_o = seq_spec_q;
+  assign seq_valid_o = seq_valid;
+  assign seq_owner_o = seq_owner;
+  assign seq_spec_len_o = seq_spec;
   assign hold_o = hold_q;
   assign anchor_we_o = anchor_we;
   assign anchor_seq_o = anchor_waddr;
@@ -542,14 +598,6 @@ module fk_pgm_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < NumSeqs; s++) begin
-        seq_valid_q[s] <= 1'b0;
-        seq_owner_q[s] <= '0;
-        seq_committed_q[s] <= '0;
-        seq_spec_q[s] <= '0;
-        seq_pinned_q[s] <= '0;
-        seq_entry_valid_q[s] <= '0;
-      end
       issue_wait_q <= 1'b0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
@@ -619,11 +667,11 @@ module fk_pgm_cmd
 
         S_DECODE: begin
           // lengths of the sequence and its payload, read at acceptance
-          len_q <= seq_spec_q[seq_index];
-          committed_q <= seq_committed_q[seq_index];
-          pinned_q <= seq_pinned_q[seq_index];
+          len_q <= rec_spec;
+          committed_q <= rec_committed;
+          pinned_q <= rec_pinned;
           spec_q <= spec_ram_rdata;
-          spec_valid_q <= seq_entry_valid_q[seq_index];
+          spec_valid_q <= rec_entry_valid;
           anchor_q <= anchor_rdata;
           anchor_depth_q <= anchor_depth_rdata;
           status_q <= decode_status;
@@ -711,15 +759,6 @@ module fk_pgm_cmd
         end
 
         S_LOOKUP_DONE: begin
-          begin
-            len_t mapped_len;
-            mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
-            if (lookup_done_i.status == ST_OK || mapped_len > done_tokens) begin
-              mapped_len = done_tokens;
-            end
-            seq_committed_q[done_seq] <= mapped_len;
-            seq_spec_q[done_seq] <= mapped_len;
-          end
           issue_wait_q <= 1'b0;
           state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
         end
@@ -787,49 +826,6 @@ module fk_pgm_cmd
           if (teardown_q) begin
             scan_q <= scan_q + seq_t'(1);
           end
-          if (status_q == ST_OK || engine_ran_q) begin
-            unique case (cmd_q.opcode)
-              OP_OPEN: begin
-                seq_valid_q[seq_index] <= 1'b1;
-                seq_owner_q[seq_index] <= cmd_q.tenant;
-                seq_committed_q[seq_index] <= '0;
-                seq_spec_q[seq_index] <= '0;
-                seq_pinned_q[seq_index] <= '0;
-                seq_entry_valid_q[seq_index] <= '0;
-              end
-              OP_APPEND: begin
-                if (spec_applied) begin
-                  seq_spec_q[seq_index] <= new_len_q;
-                  if (!cmd_q.speculative) begin
-                    seq_committed_q[seq_index] <= new_len_q;
-                  end
-                  seq_entry_valid_q[seq_index] <= spec_valid_result;
-                end
-              end
-              OP_COMMIT: begin
-                seq_committed_q[seq_index] <= new_len_q;
-                seq_spec_q[seq_index] <= new_len_q;
-                seq_entry_valid_q[seq_index] <= '0;
-              end
-              OP_FORK: begin
-                seq_committed_q[dst_index] <= len_q;
-                seq_spec_q[dst_index] <= len_q;
-                seq_pinned_q[dst_index] <= '0;
-                seq_entry_valid_q[dst_index] <= '0;
-              end
-              OP_FREE: begin
-                seq_valid_q[seq_index] <= 1'b0;
-                seq_committed_q[seq_index] <= '0;
-                seq_spec_q[seq_index] <= '0;
-                seq_pinned_q[seq_index] <= '0;
-                seq_entry_valid_q[seq_index] <= '0;
-              end
-              OP_PIN, OP_UNPIN: begin
-                seq_pinned_q[seq_index] <= new_len_q;
-              end
-              default: ;
-            endcase
-          end
         end
 
         // teardown: wait for the tenant's lookups, then free its sequences
@@ -846,8 +842,8 @@ module fk_pgm_cmd
         S_TD_SCAN: begin
           if (32'(scan_q) >= NumSeqs) begin
             state_q <= S_TD_DONE;
-          end else if (seq_valid_q[scan_q[SeqIdxW-1:0]] &&
-                       seq_owner_q[scan_q[SeqIdxW-1:0]] == teardown_tenant_q) begin
+          end else if (seq_valid[scan_q[SeqIdxW-1:0]] &&
+                       seq_owner[scan_q[SeqIdxW-1:0]] == teardown_tenant_q) begin
             cmd_q <= '0;
             cmd_q.opcode <= OP_FREE;
             cmd_q.seq <= scan_q;

@@ -150,10 +150,10 @@ module tb;
     cmd_seq = 1'($urandom_range(1));
     cmd_seq_dst = 1'($urandom_range(1));
     cmd_tenant = 1'($urandom_range(1));
-    if (harness.dut.u_cmd.seq_valid_q[cmd_seq] && !chance(8)) begin
-      cmd_tenant = 1'(harness.dut.u_cmd.seq_owner_q[cmd_seq]);
+    if (harness.dut.u_cmd.u_seq.valid_q[cmd_seq] && !chance(8)) begin
+      cmd_tenant = 1'(harness.dut.u_cmd.u_seq.owner_q[cmd_seq]);
     end
-    if (!harness.dut.u_cmd.seq_valid_q[cmd_seq] && chance(2)) begin
+    if (!harness.dut.u_cmd.u_seq.valid_q[cmd_seq] && chance(2)) begin
       cmd_opcode = 3'(OP_OPEN - 1);
     end
     cmd_count = chance(2) ? 8'($urandom_range(20)) : 8'($urandom_range(130));
