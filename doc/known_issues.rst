@@ -32,15 +32,6 @@ Features and checks not yet in place
   cover points. ``dv/top/cover_table.py`` sums them over the logs of
   ``make test``, and every one was hit at commit 709b8ae, but no CI step
   fails when one is not.
-* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
-  (listed with their errors in ``dv/coverage/known_failures.txt``), so
-  fk_pgm's figures come from the allocator bench and the property bench. The
-  runs have assertions on, and five stop on fk_pgm_cmd's assertion
-  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
-  steps of one lookup arrive twice or out of block order. The simulator's
-  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
-  seeds 11 to 45 of both builds. It has not been decided whether the
-  testbench, Verilator's scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of

@@ -192,11 +192,11 @@ failed. The property bench's run on seed 2 stopped on the charge-place
 assertion, which has since been limited to charge operations. The large
 build's beats64 test passed and then dereferenced a packet that its q_in
 source had flushed, as Verilator evaluates one more clock edge after
-`$finish`, which the source has since been changed to allow. The first run of
-fk_pgm's unit bench failed, as its other five runs did and as listed in
-`dv/coverage/known_failures.txt` (see `doc/known_issues.rst`). Every other
-top-level test of both builds passed in Verilator, except the two listed
-batched-performance tests.
+`$finish`, which the source has since been changed to allow. All six runs of
+fk_pgm's unit bench failed, as then listed, because the testbench's lookup
+walks shared one copy of their request in Verilator, which has since been
+mended. Every other top-level test of both builds passed in Verilator,
+except the two listed batched-performance tests.
 
 ### Synthesis
 
