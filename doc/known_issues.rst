@@ -84,9 +84,12 @@ Targets
   area, so the figure says little about the margin left for the layout. The
   latest paths are in fk_pgm's command engine (``cmd_q`` to ``state_q``) and
   from fk_sched's context table to the owed credit of the round robin
-  (36 ps).
+  (36 ps). fk_pgm_cmd now reads a command's sequence records into registers
+  as the command is taken, which takes the table's read multiplexer off that
+  path. The whole build has not been synthesized again since.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  43 ps, fk_cmdq by 24 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
+  20 ps), fk_cmdq by 24 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
   fk_rtree by 10 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
   fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
