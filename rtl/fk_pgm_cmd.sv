@@ -463,6 +463,7 @@ module fk_pgm_cmd
       .post_acked_o    (post_acked),
       .tenant_busy_o   (tenant_lookup_busy)
   );
+
   always_comb begin
     lookup_o.lookup = free_lookup;
     lookup_o.cmd = cmd_q.id;
