@@ -32,15 +32,6 @@ Features and checks not yet in place
   cover points. ``dv/top/cover_table.py`` sums them over the logs of
   ``make test``, and every one was hit at commit 709b8ae, but no CI step
   fails when one is not.
-* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
-  (listed with their errors in ``dv/coverage/known_failures.txt``), so
-  fk_pgm's figures come from the allocator bench and the property bench. The
-  runs have assertions on, and five stop on fk_pgm_cmd's assertion
-  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
-  steps of one lookup arrive twice or out of block order. The simulator's
-  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
-  seeds 11 to 45 of both builds. It has not been decided whether the
-  testbench, Verilator's scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
@@ -93,12 +84,15 @@ Targets
   area, so the figure says little about the margin left for the layout. The
   latest paths are in fk_pgm's command engine (``cmd_q`` to ``state_q``) and
   from fk_sched's context table to the owed credit of the round robin
-  (36 ps).
+  (36 ps). fk_pgm_cmd now reads a command's sequence records into registers
+  as the command is taken, which takes the table's read multiplexer off that
+  path. The whole build has not been synthesized again since.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  43 ps, fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
+  20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
   fk_rtree by 9 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
-  slots' own cycles, the others before.
+  slots' own cycles.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
   fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
   9 ps). The ports of a unit are timed against half the period on each side,
