@@ -174,6 +174,12 @@ module fk_pgm_cmd
   logic lookup_issue;
   logic issue_wait_q;
 
+  // a failed lookup's mapped blocks, released by the walker before its completion
+  logic release_start;
+  logic release_q;
+  logic release_wait_q;
+  lookup_rsp_t release_done_q;
+
   // completions held for their block-table writes, oldest in slot zero
   cpl_hold_t [CplSlots-1:0] cpl_slot_q;
   logic [CplSlots-1:0] cpl_valid_q;
@@ -404,6 +410,14 @@ module fk_pgm_cmd
         walk_req.count = blocks_of(len_q);
       end
     endcase
+    if (release_q) begin
+      walk_req = '0;
+      walk_req.op = WALK_FREE;
+      walk_req.tenant = lookup_tenant_q[release_done_q.lookup];
+      walk_req.seq = lookup_seq_q[release_done_q.lookup];
+      walk_req.first = release_done_q.mapped - block_count_t'(1);
+      walk_req.count = release_done_q.mapped;
+    end
   end
 
   fk_pgm_walk #(
@@ -476,6 +490,8 @@ module fk_pgm_cmd
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space;
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
+  assign release_start = (state_q == S_LOOKUP_DONE) && (lookup_done_i.status != ST_OK) &&
+      (lookup_done_i.mapped != '0);
 
   assign map_valid_o = walking ? walk_map_valid : spec_map_valid;
   assign map_o = walking ? walk_map : spec_map;
@@ -587,11 +603,18 @@ module fk_pgm_cmd
       cpl_push = 1'b1;
     end
     if (state_q == S_LOOKUP_DONE) begin
-      cpl_push = 1'b1;
+      cpl_push = !release_start;
       cpl_new.id = lookup_done_i.cmd;
       cpl_new.status = lookup_done_i.status;
       cpl_new.hits = 16'(lookup_done_i.hits);
       cpl_new.anchor = lookup_done_i.anchor;
+    end
+    if (walking && release_q && walk_done) begin
+      cpl_push = 1'b1;
+      cpl_new.id = release_done_q.cmd;
+      cpl_new.status = release_done_q.status;
+      cpl_new.hits = 16'(release_done_q.hits);
+      cpl_new.anchor = release_done_q.anchor;
     end
   end
 
@@ -700,6 +723,9 @@ module fk_pgm_cmd
       lookup_unposted_q <= '0;
       post_room_q <= post_count_t'(PostDepth);
       issue_wait_q <= 1'b0;
+      release_q <= 1'b0;
+      release_wait_q <= 1'b0;
+      release_done_q <= '0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -915,10 +941,7 @@ module fk_pgm_cmd
             len_t mapped_len;
             id = lookup_done_i.lookup;
             seq = lookup_seq_q[id];
-            mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
-            if (lookup_done_i.status == ST_OK || mapped_len > lookup_tokens_q[id]) begin
-              mapped_len = lookup_tokens_q[id];
-            end
+            mapped_len = (lookup_done_i.status == ST_OK) ? lookup_tokens_q[id] : '0;
             seq_committed_q[seq] <= mapped_len;
             seq_spec_q[seq] <= mapped_len;
             lookup_busy_q[id] <= 1'b0;
@@ -927,6 +950,16 @@ module fk_pgm_cmd
           end
           issue_wait_q <= 1'b0;
           state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
+
+          // The release walk starts once the lookup's block-table writes are acknowledged, so
+          // its reads never pass them. The state to go back to waits in ret_q.
+          if (release_start) begin
+            release_q <= 1'b1;
+            release_wait_q <= 1'b1;
+            release_done_q <= lookup_done_i;
+            ret_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
+            state_q <= S_WALK;
+          end
         end
 
         // fence: no job slot and no write outstanding on the sequence; checks then see the hold
@@ -951,7 +984,14 @@ module fk_pgm_cmd
         end
 
         S_WALK: begin
-          if (walk_done) begin
+          if (release_wait_q && !lookup_post_wait_q[release_done_q.lookup]) begin
+            release_wait_q <= 1'b0;
+            engine_start_q <= 1'b1;
+          end
+          if (walk_done && release_q) begin
+            release_q <= 1'b0;
+            state_q <= ret_q;
+          end else if (walk_done) begin
             if (walk_map_error) begin
               status_q <= ST_MEM_ERROR;
             end
