@@ -1626,9 +1626,10 @@ stopped lookup maps, inserts and writes nothing more, but it keeps its slot
 and walks on to its last block on the schedule of `Lookup timing`_. It reads
 the token block of every remaining block at the cycle given under `Token
 blocks`_, makes the verify read of every remaining block in its slot's cycle
-and discards the data. Its completion carries the status of the first
-failure and the blocks mapped before it, and it is returned when the walk of
-all B blocks ends, S + (B + 1 + D) x P cycles after the lookup started. A
+and discards the data. The lookup ends with the status of the first failure
+when the walk of all B blocks ends, S + (B + 1 + D) x P cycles after it
+started, and its PREFIX then releases the blocks mapped before the failure and
+completes with 0 hits and anchor 0xFFFF, as `Command checks`_ describes. A
 teardown therefore waits for the whole walk of every PREFIX of the tenant in
 flight.
 
