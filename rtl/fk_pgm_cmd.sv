@@ -177,7 +177,6 @@ module fk_pgm_cmd
   // a failed lookup's mapped blocks, released by the walker before its completion
   logic release_start;
   logic release_q;
-  logic release_wait_q;
   lookup_rsp_t release_done_q;
 
   // completions held for their block-table writes, oldest in slot zero
@@ -636,13 +635,15 @@ module fk_pgm_cmd
   endfunction
 
   always_comb begin
+    lookup_t id;
+    id = release_q ? release_done_q.lookup : lookup_done_i.lookup;
     cpl_entry.rsp = cpl_new;
-    cpl_entry.post = (state_q == S_LOOKUP_DONE);
+    cpl_entry.post = (state_q == S_LOOKUP_DONE) || release_q;
     cpl_entry.ticket = post_ticket_t'(map_write_issued_i);
     cpl_entry_wait = 1'b1;
-    if (state_q == S_LOOKUP_DONE) begin
-      cpl_entry.ticket = lookup_post_q[lookup_done_i.lookup];
-      cpl_entry_wait   = lookup_post_wait_q[lookup_done_i.lookup];
+    if (cpl_entry.post) begin
+      cpl_entry.ticket = lookup_post_q[id];
+      cpl_entry_wait   = lookup_post_wait_q[id];
     end
   end
 
@@ -724,7 +725,6 @@ module fk_pgm_cmd
       post_room_q <= post_count_t'(PostDepth);
       issue_wait_q <= 1'b0;
       release_q <= 1'b0;
-      release_wait_q <= 1'b0;
       release_done_q <= '0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
@@ -951,12 +951,12 @@ module fk_pgm_cmd
           issue_wait_q <= 1'b0;
           state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
 
-          // The release walk starts once the lookup's block-table writes are acknowledged, so
-          // its reads never pass them. The state to go back to waits in ret_q.
+          // The state to go back to after the release walk waits in ret_q. The walk's reads
+          // reach fk_btc behind the lookup's posts, which go ahead of command requests.
           if (release_start) begin
             release_q <= 1'b1;
-            release_wait_q <= 1'b1;
             release_done_q <= lookup_done_i;
+            engine_start_q <= 1'b1;
             ret_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
             state_q <= S_WALK;
           end
@@ -984,10 +984,6 @@ module fk_pgm_cmd
         end
 
         S_WALK: begin
-          if (release_wait_q && !lookup_post_wait_q[release_done_q.lookup]) begin
-            release_wait_q <= 1'b0;
-            engine_start_q <= 1'b1;
-          end
           if (walk_done && release_q) begin
             release_q <= 1'b0;
             state_q <= ret_q;
