@@ -2139,6 +2139,59 @@ module tb;
     free_all();
   endtask
 
+  // a PREFIX stopped by NO_SPACE releases the blocks it mapped before it completes
+  task automatic case_prefix_release();
+    cmd_rsp_t response;
+    cmd_id_t id;
+    int fill_pages;
+    int seq;
+    int evictable;
+    if (Build != BUILD_SMALL) return;
+    global_cfg.lookup_reserve = 0;
+    settle();
+    fill_pages = int'(page_counts.free_pages) + int'(page_counts.evictable) - 40;
+    seq = 26;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+
+    // lookup misses never evict, so all but two of the pages left are made evictable
+    settle();
+    for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
+      model_open(0, 45);
+      run_prefix(0, 45, (int'(page_counts.free_pages) - 3) * 16, 60000 + 1000 * round, response);
+      model_free(0, 45);
+      settle();
+    end
+    compare_state("pool filled to three free pages");
+    if (page_counts.free_pages != 3) begin
+      fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
+    end
+    evictable = int'(page_counts.evictable);
+
+    model_open(1, 46);
+    send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
+    wait_completion(id, response);
+    expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
+    if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
+    compare_state("failed PREFIX at its completion");
+    if (!dut.u_cmd.seq_valid_q[46] || dut.u_cmd.seq_committed_q[46] != '0 ||
+        dut.u_cmd.seq_spec_q[46] != '0) begin
+      fail("failed PREFIX left its sequence closed or not empty");
+    end
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != evictable + 3 ||
+        int'(page_counts.evictable) < evictable + 2) begin
+      fail($sformatf("failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
+                     page_counts.free_pages, page_counts.evictable, evictable + 3));
+    end
+    free_all();
+    global_cfg.lookup_reserve = 4;
+  endtask
 
   // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
   // the pipeline already knows the popped page
@@ -2422,6 +2475,7 @@ module tb;
     case_release_race();
     free_all();
     case_edges();
+    case_prefix_release();
     case_random(200);
     case_bank_steps();
     free_all();
