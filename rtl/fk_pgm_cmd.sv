@@ -174,10 +174,21 @@ module fk_pgm_cmd
   logic lookup_issue;
   logic issue_wait_q;
 
-  // a failed lookup's mapped blocks, released by the walker before its completion
+  // A failed lookup keeps its slot until the walker has released its mapped blocks, and its
+  // completion is written after the walk. Other lookups end meanwhile, and commands wait.
+  localparam int unsigned StatusW = $bits(status_e);
   logic release_start;
+  logic release_busy;
+  logic release_push;
+  logic lookup_done_go;
   logic release_q;
-  lookup_rsp_t release_done_q;
+  logic release_end_q;
+  lookup_t release_id_q;
+  lookup_t release_pick;
+  logic [NumLookups-1:0] release_pend_q;
+  logic [NumLookups-1:0][StatusW-1:0] release_status_q;
+  cmd_id_t [NumLookups-1:0] release_cmd_q;
+  logic [NumLookups-1:0][BlockW:0] release_mapped_q;
 
   // completions held for their block-table writes, oldest in slot zero
   cpl_hold_t [CplSlots-1:0] cpl_slot_q;
@@ -377,7 +388,7 @@ module fk_pgm_cmd
       pool_ok;
 
   // engines
-  assign walking = (state_q == S_WALK);
+  assign walking = (state_q == S_WALK) || release_q;
 
   always_comb begin
     walk_req = '0;
@@ -412,10 +423,10 @@ module fk_pgm_cmd
     if (release_q) begin
       walk_req = '0;
       walk_req.op = WALK_FREE;
-      walk_req.tenant = lookup_tenant_q[release_done_q.lookup];
-      walk_req.seq = lookup_seq_q[release_done_q.lookup];
-      walk_req.first = release_done_q.mapped - block_count_t'(1);
-      walk_req.count = release_done_q.mapped;
+      walk_req.tenant = lookup_tenant_q[release_id_q];
+      walk_req.seq = lookup_seq_q[release_id_q];
+      walk_req.first = release_mapped_q[release_id_q] - block_count_t'(1);
+      walk_req.count = release_mapped_q[release_id_q];
     end
   end
 
@@ -486,11 +497,28 @@ module fk_pgm_cmd
 
   // outputs
   // a teardown request is parked in a register, so no ready depends on another valid
-  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space;
+  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
+      !release_busy;
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
   assign release_start = (state_q == S_LOOKUP_DONE) && (lookup_done_i.status != ST_OK) &&
       (lookup_done_i.mapped != '0);
+  assign release_busy = release_q || (|release_pend_q);
+  assign release_push = release_end_q && cpl_space && (state_q != S_LOOKUP_DONE) &&
+      (state_q != S_FINISH);
+
+  // a completion slot is kept for the release walk's completion
+  assign lookup_done_go = lookup_done_valid_i &&
+      (release_busy ? !cpl_valid_q[CplSlots-2] : cpl_space);
+
+  always_comb begin
+    release_pick = '0;
+    for (int i = NumLookups - 1; i >= 0; i--) begin
+      if (release_pend_q[i]) begin
+        release_pick = lookup_t'(i);
+      end
+    end
+  end
 
   assign map_valid_o = walking ? walk_map_valid : spec_map_valid;
   assign map_o = walking ? walk_map : spec_map;
@@ -608,12 +636,10 @@ module fk_pgm_cmd
       cpl_new.hits = 16'(lookup_done_i.hits);
       cpl_new.anchor = lookup_done_i.anchor;
     end
-    if (walking && release_q && walk_done) begin
+    if (release_push) begin
       cpl_push = 1'b1;
-      cpl_new.id = release_done_q.cmd;
-      cpl_new.status = release_done_q.status;
-      cpl_new.hits = 16'(release_done_q.hits);
-      cpl_new.anchor = release_done_q.anchor;
+      cpl_new.id = release_cmd_q[release_id_q];
+      cpl_new.status = status_e'(release_status_q[release_id_q]);
     end
   end
 
@@ -635,15 +661,17 @@ module fk_pgm_cmd
   endfunction
 
   always_comb begin
-    lookup_t id;
-    id = release_q ? release_done_q.lookup : lookup_done_i.lookup;
     cpl_entry.rsp = cpl_new;
-    cpl_entry.post = (state_q == S_LOOKUP_DONE) || release_q;
+    cpl_entry.post = (state_q == S_LOOKUP_DONE) || release_push;
     cpl_entry.ticket = post_ticket_t'(map_write_issued_i);
     cpl_entry_wait = 1'b1;
-    if (cpl_entry.post) begin
-      cpl_entry.ticket = lookup_post_q[id];
-      cpl_entry_wait   = lookup_post_wait_q[id];
+    if (state_q == S_LOOKUP_DONE) begin
+      cpl_entry.ticket = lookup_post_q[lookup_done_i.lookup];
+      cpl_entry_wait   = lookup_post_wait_q[lookup_done_i.lookup];
+    end
+    if (release_push) begin
+      cpl_entry.ticket = lookup_post_q[release_id_q];
+      cpl_entry_wait   = lookup_post_wait_q[release_id_q];
     end
   end
 
@@ -725,7 +753,12 @@ module fk_pgm_cmd
       post_room_q <= post_count_t'(PostDepth);
       issue_wait_q <= 1'b0;
       release_q <= 1'b0;
-      release_done_q <= '0;
+      release_end_q <= 1'b0;
+      release_id_q <= '0;
+      release_pend_q <= '0;
+      release_status_q <= '0;
+      release_cmd_q <= '0;
+      release_mapped_q <= '0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -802,6 +835,22 @@ module fk_pgm_cmd
         end
       end
 
+      // release walks, one at a time
+      if (!release_q && (|release_pend_q)) begin
+        release_q <= 1'b1;
+        release_id_q <= release_pick;
+        release_pend_q[release_pick] <= 1'b0;
+        engine_start_q <= 1'b1;
+      end
+      if (release_q && walk_done) begin
+        release_end_q <= 1'b1;
+      end
+      if (release_push) begin
+        release_q <= 1'b0;
+        release_end_q <= 1'b0;
+        lookup_busy_q[release_id_q] <= 1'b0;
+      end
+
       if (teardown_valid_i && teardown_ready_o) begin
         td_pending_q <= 1'b1;
         td_pending_tenant_q <= teardown_tenant_i;
@@ -810,7 +859,7 @@ module fk_pgm_cmd
       unique case (state_q)
         S_IDLE: begin
           if (lookup_done_valid_i) begin
-            if (cpl_space) begin
+            if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
           end else if (td_pending_q) begin
@@ -928,7 +977,7 @@ module fk_pgm_cmd
             lookup_post_wait_q[free_lookup] <= 1'b0;
             resv_q <= '0;
             state_q <= S_IDLE;
-          end else if (!lookup_valid_o && lookup_done_valid_i && cpl_space) begin
+          end else if (!lookup_valid_o && lookup_done_go) begin
             issue_wait_q <= 1'b1;
             state_q <= S_LOOKUP_DONE;
           end
@@ -944,21 +993,19 @@ module fk_pgm_cmd
             mapped_len = (lookup_done_i.status == ST_OK) ? lookup_tokens_q[id] : '0;
             seq_committed_q[seq] <= mapped_len;
             seq_spec_q[seq] <= mapped_len;
-            lookup_busy_q[id] <= 1'b0;
+            lookup_busy_q[id] <= release_start;
             lookup_resv_q[id] <= '0;
             lookup_unposted_q[id] <= '0;
           end
           issue_wait_q <= 1'b0;
           state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
 
-          // The state to go back to after the release walk waits in ret_q. The walk's reads
-          // reach fk_btc behind the lookup's posts, which go ahead of command requests.
+          // the walk's reads reach fk_btc behind the lookup's posts, which go ahead of commands
           if (release_start) begin
-            release_q <= 1'b1;
-            release_done_q <= lookup_done_i;
-            engine_start_q <= 1'b1;
-            ret_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
-            state_q <= S_WALK;
+            release_pend_q[lookup_done_i.lookup] <= 1'b1;
+            release_status_q[lookup_done_i.lookup] <= lookup_done_i.status;
+            release_cmd_q[lookup_done_i.lookup] <= lookup_done_i.cmd;
+            release_mapped_q[lookup_done_i.lookup] <= lookup_done_i.mapped;
           end
         end
 
@@ -984,10 +1031,7 @@ module fk_pgm_cmd
         end
 
         S_WALK: begin
-          if (walk_done && release_q) begin
-            release_q <= 1'b0;
-            state_q <= ret_q;
-          end else if (walk_done) begin
+          if (walk_done) begin
             if (walk_map_error) begin
               status_q <= ST_MEM_ERROR;
             end
@@ -1076,10 +1120,10 @@ module fk_pgm_cmd
         // teardown: wait for the tenant's lookups, then free its sequences
         S_TD_WAIT: begin
           if (lookup_done_valid_i) begin
-            if (cpl_space) begin
+            if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
-          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]]) begin
+          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy) begin
             state_q <= S_TD_SCAN;
           end
         end
