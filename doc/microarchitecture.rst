@@ -151,7 +151,7 @@ fk_pgm_cmd         sequence table, charge reservation, fences, lookups in flight
                    completions, teardown
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
-fk_pgm_walk        block walks of FREE, FORK, PIN and UNPIN
+fk_pgm_walk        block walks of FREE, FORK, PIN, UNPIN and failed lookups
 fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
 fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
@@ -168,6 +168,20 @@ fails goes back to the write queue. fk_pgm_spec sends a failed write again in
 the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
 blocks, with its block-table model answering in one to four cycles.
+
+A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
+has them released by a FREE walk over those blocks, from the last to the
+first. fk_pgm_cmd takes the lookup's end like any other, sets the sequence's
+length to 0 and marks the lookup for release. The lookup keeps its slot until
+its walk ends, and its PREFIX's completion is written then, behind the
+lookup's block-table entry writes like every PREFIX completion. Releases run
+one at a time on the walker, beside the command engine, which goes on taking
+the ends of other lookups and starting PREFIX commands that wait for a slot,
+so a failed lookup does not delay the completions of others. No other command
+starts and no teardown frees a sequence while a release is marked or running,
+and one completion slot is kept free for it. The walk's reads reach fk_btc
+behind the lookup's entry writes, because step writes go ahead of command
+requests at the block-table port.
 
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the
