@@ -216,6 +216,25 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
+* The mapped blocks of a stopped lookup are released by the command engine's
+  walker, one lookup at a time. While a release is marked or running, no
+  command of any tenant starts and a teardown does not begin to free
+  sequences, so a failed PREFIX delays other tenants' commands (not their
+  lookups' completions) by the length of its walk. The length of that delay
+  has not been measured.
+* A FREE releases the pages superseded by a speculative copy-on-write after
+  all of the sequence's blocks. When the superseded page is a tree node below
+  the page of an earlier block, the parent becomes EVICTABLE ahead of its
+  child, and eviction can take a page that still has a child node. The
+  property test of the page manager (``make test-pgm-props``, seed 1) reaches
+  this since failed PREFIX commands release their blocks. The order was
+  found by reading that run's trace, and no directed test holds it yet.
+* In the unit test of the page manager (``make test-pgm``, small build,
+  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
+  counted free mapped two and ended with NO_SPACE, so one page counted free
+  was not taken by a miss. The specification says that a miss ends with
+  NO_SPACE only when the free list is empty. The page has not been traced
+  (it may be the spare page held for commands), and the test accepts it.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
