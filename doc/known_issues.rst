@@ -208,6 +208,13 @@ Weaknesses
   sequences, so a failed PREFIX delays other tenants' commands (not their
   lookups' completions) by the length of its walk. The length of that delay
   has not been measured.
+* A second PREFIX of a sequence whose first PREFIX is still in flight passes
+  the command checks, because the sequence's length is 0 until the first one
+  completes. Its lookup then posts block-table entries of the same sequence,
+  which the command engine counts against both lookups, and a release walk of
+  the first lookup would read the second one's entries. No test submits two
+  PREFIX commands of one sequence together, and this was found by reading the
+  command checks.
 * A FREE releases the pages superseded by a speculative copy-on-write after
   all of the sequence's blocks. When the superseded page is a tree node below
   the page of an earlier block, the parent becomes EVICTABLE ahead of its
