@@ -2186,8 +2186,12 @@ module tb;
     end
     if (int'(page_counts.free_pages) + int'(page_counts.evictable) != evictable + 3 ||
         int'(page_counts.evictable) < evictable + 2) begin
-      fail($sformatf("failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
-                     page_counts.free_pages, page_counts.evictable, evictable + 3));
+      fail($sformatf(
+           "failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
+           page_counts.free_pages,
+           page_counts.evictable,
+           evictable + 3
+           ));
     end
     free_all();
     global_cfg.lookup_reserve = 4;
