@@ -106,7 +106,7 @@ module fk_pgm_walk
   assign slot_free = !pend_valid_q || map_ready_i;
   assign load_write = active_q && slot_free && write_out_valid;
   assign load_read = active_q && slot_free && !write_out_valid && !rsp_read_failed &&
-      issued_q < req_q.count && 32'(sent_count) + 32'(pend_valid_q) < MaxOutstanding &&
+      !(|old_left_q) && issued_q < req_q.count && 32'(sent_count) + 32'(pend_valid_q) < MaxOutstanding &&
       32'(reads_total) + 32'(uop_count) < MaxOutstanding &&
       32'(sent_count) + 32'(pend_valid_q) + 32'(write_count) < MaxOutstanding;
 
@@ -138,7 +138,9 @@ module fk_pgm_walk
   assign rsp_read_failed = rsp_current && map_rsp_i.error;
   assign write_failed = map_rsp_valid_i && !sent_head.read && map_rsp_i.error;
 
-  // superseded pages of a freed sequence, after its blocks
+  // superseded pages of a freed sequence, ahead of its blocks
+  // A superseded page can be a tree node below the page of an earlier block, so it is released
+  // before any block to keep that parent behind it on the LRU list.
   assign blocks_done = answered_q == req_q.count;
   always_comb begin
     old_index = '0;
@@ -148,8 +150,7 @@ module fk_pgm_walk
       end
     end
   end
-  assign old_push = active_q && blocks_done && (|old_left_q) && !rsp_read_ok &&
-      32'(uop_count) < MaxOutstanding;
+  assign old_push = active_q && (|old_left_q) && 32'(uop_count) < MaxOutstanding;
 
   always_comb begin
     uop_in = '0;
@@ -297,6 +298,7 @@ module fk_pgm_walk
   `FK_ASSERT(write_no_overflow, write_in_valid |-> write_in_ready)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> sent_out_valid)
   `FK_ASSERT(start_when_idle, start_i |-> !active_q)
+  `FK_ASSERT(old_before_blocks, old_push |-> !rsp_read_ok && issued_q == '0)
   `FK_ASSERT(uop_rsp_expected, uop_rsp_valid_i |-> in_pipe_q != '0)
   `FK_ASSERT_HANDSHAKE(map_handshake, map_valid_o, map_ready_i, map_o)
 
