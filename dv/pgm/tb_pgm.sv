@@ -530,6 +530,10 @@ module tb;
   bit race_waiting;
   bit charge_full_next;
 
+  // The partial last block of the next lookups may hit a node, which the tree never offers, so
+  // a copy-on-write can supersede a tree page.
+  bit partial_hit_next;
+
   // The record pipeline reads both candidate charge sets of the acquire as full of other
   // tenants' pairs, in the cycle the acquire is in stage one.
   fk_pgm_pkg::charge_set_t full_sets;
@@ -598,7 +602,7 @@ module tb;
       request_step.tenant = request.tenant;
       request_step.seq = request.seq;
       request_step.block = block_t'(i);
-      if (!missed && full && nodes.exists(key) && nodes[key].filled) begin
+      if (!missed && (full || partial_hit_next) && nodes.exists(key) && nodes[key].filled) begin
         request_step.op   = STEP_ACQUIRE;
         request_step.page = nodes[key].page;
         request_step.gen  = nodes[key].gen;
@@ -2197,6 +2201,46 @@ module tb;
     global_cfg.lookup_reserve = 4;
   endtask
 
+  // FREE of a sequence whose draft copied a shared tree page below the page of block 0
+  task automatic case_free_superseded_node();
+    cmd_rsp_t response;
+    page_t parent;
+    page_t child;
+    evict_all();
+
+    model_open(0, 40);
+    run_prefix(0, 40, 32, 7000, response);
+    parent = bt_page(40, 0);
+    child  = bt_page(40, 1);
+    fill(parent);
+    fill(child);
+    model_free(0, 40);
+    settle();
+
+    partial_hit_next = 1;
+    model_open(0, 41);
+    run_prefix(0, 41, 20, 7000, response);
+    partial_hit_next = 0;
+    if (response.hits != 2 || bt_page(41, 1) != child) fail("partial block did not hit the child");
+    model_open(0, 42);
+    model_fork(0, 41, 42);
+    model_append(0, 41, 1, 1);
+    if (bt_page(41, 1) == child) fail("draft did not copy the shared tree page");
+    model_free(0, 42);
+    settle();
+    compare_state("draft copy of a tree page");
+
+    model_free(0, 41);
+    settle();
+    compare_state("draft copy of a tree page freed");
+    if (page_counts.evictable != 2) fail("freed tree pages are not both evictable");
+    if (u_lru.count_q != 2 || page_t'(u_lru.head_q) != child) begin
+      fail($sformatf("LRU head is page %0d, not the child page %0d", u_lru.head_q, child));
+    end
+    evict_all();
+    if (nodes.num() != 0) fail("eviction left nodes in the tree");
+  endtask
+
   // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
   // the pipeline already knows the popped page
   task automatic case_lru_race();
@@ -2414,6 +2458,7 @@ module tb;
     race_delay = 0;
     race_waiting = 0;
     charge_full_next = 0;
+    partial_hit_next = 0;
     map_error_seq = -1;
     map_write_error_seq = -1;
     map_write_error_count = 0;
@@ -2468,6 +2513,7 @@ module tb;
     case_pins();
     case_speculation();
     case_prefix();
+    case_free_superseded_node();
     case_quota();
     case_teardown();
     case_copy_error();
