@@ -1231,8 +1231,8 @@ Command effects
        anchor, pinned length 0 and an empty record.
    * - FREE
      - Drops every pin of the sequence (its pinned length becomes 0),
-       releases the pages from the last block to the first, then releases the
-       superseded pages of the speculative record, and closes the sequence.
+       releases the superseded pages of the speculative record, then releases
+       the pages from the last block to the first, and closes the sequence.
        The pages it releases, and the references and charges it drops, are
        those of a COMMIT(0) followed by the release of every block.
    * - PIN(n)
@@ -1362,8 +1362,12 @@ APPEND of a tenant within its reserve always finds its pages.
 The LRU list holds the EVICTABLE pages in the exact order in which they
 became evictable, the oldest at the head. A page leaves the list when a lookup
 hits it (it becomes REFERENCED) or when it is evicted. Eviction always takes
-the head. FREE releases the last block first, and a parent node always has
-as many references as its children or more, so the head is always a leaf.
+the head, which is always a leaf. A parent node always has as many references
+as its children or more, and FREE releases the deepest pages first, so a
+parent enters the list after its children. A superseded page belongs to the
+last committed block, and the recorded blocks after it hold new pages, which
+are never tree nodes. FREE therefore releases the superseded pages before
+every block.
 
 Background eviction evicts from the head while the list is not empty and
 either fewer than ``LOOKUP_RESERVE`` pages are FREE, or the FREE count has

@@ -163,7 +163,9 @@ A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
 destination's entry. A read that fails is issued again: the walker drops the
 answers of the reads issued after it and resumes at the failed block, so
-releases keep their order from the last block to the first. A write that
+releases keep their order from the last block to the first. A FREE queues
+the superseded pages of the speculative record before it issues the first
+read, so they reach the record pipeline ahead of every block. A write that
 fails goes back to the write queue. fk_pgm_spec sends a failed write again in
 the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
