@@ -215,13 +215,6 @@ Weaknesses
   the first lookup would read the second one's entries. No test submits two
   PREFIX commands of one sequence together, and this was found by reading the
   command checks.
-* A FREE releases the pages superseded by a speculative copy-on-write after
-  all of the sequence's blocks. When the superseded page is a tree node below
-  the page of an earlier block, the parent becomes EVICTABLE ahead of its
-  child, and eviction can take a page that still has a child node. The
-  property test of the page manager (``make test-pgm-props``, seed 1) reaches
-  this since failed PREFIX commands release their blocks. The order was
-  found by reading that run's trace, and no directed test holds it yet.
 * In the unit test of the page manager (``make test-pgm``, small build,
   ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
   counted free mapped two and ended with NO_SPACE, so one page counted free
@@ -231,6 +224,12 @@ Weaknesses
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
+* The tree of the property test of the page manager (``make test-pgm-props``)
+  lets the partial last block of a lookup hit a node, which the tree never
+  does, and the unit test (``make test-pgm``) uses the same freedom to free a
+  sequence whose draft copied a shared tree page. A superseded page is
+  therefore a tree node only in these two tests, and no top-level test
+  releases one.
 * The acquire that finds both candidate charge sets full is tested with those
   sets forced full in the record pipeline, because the testbench does not
   control the charge-table hash. The pool-edge cases of APPEND,
