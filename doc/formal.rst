@@ -53,7 +53,8 @@ lookup, step     One walk per sequence, in the order that fk_rtree runs it.
                  Until the first miss, a block may be an ACQUIRE of a page that
                  a walk inserted, with the generation it was inserted with and
                  with the previous block's page as parent (none at block 0).
-                 Every later block is an ALLOC. The page just allocated is
+                 This includes a partial last block, which fk_rtree never
+                 looks up. Every later block is an ALLOC. The page just allocated is
                  inserted while every earlier block is a node, never for a
                  partial last block and never after a block that was not
                  inserted. At most one step is sent a cycle. A walk ends with
