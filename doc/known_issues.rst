@@ -193,9 +193,28 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
+* A second PREFIX of a sequence whose first PREFIX is still in flight passes
+  the command checks, because the sequence's length is 0 until the first one
+  completes. Its lookup then posts block-table entries of the same sequence,
+  which the command engine counts against both lookups, and a release walk of
+  the first lookup would read the second one's entries. No test submits two
+  PREFIX commands of one sequence together, and this was found by reading the
+  command checks.
+* In the unit test of the page manager (``make test-pgm``, small build,
+  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
+  counted free mapped two and ended with NO_SPACE, so one page counted free
+  was not taken by a miss. The specification says that a miss ends with
+  NO_SPACE only when the free list is empty. The page has not been traced
+  (it may be the spare page held for commands), and the test accepts it.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
+* The tree of the property test of the page manager (``make test-pgm-props``)
+  lets the partial last block of a lookup hit a node, which the tree never
+  does, and the unit test (``make test-pgm``) uses the same freedom to free a
+  sequence whose draft copied a shared tree page. A superseded page is
+  therefore a tree node only in these two tests, and no top-level test
+  releases one.
 * The acquire that finds both candidate charge sets full is tested with those
   sets forced full in the record pipeline, because the testbench does not
   control the charge-table hash. The pool-edge cases of APPEND,
@@ -219,11 +238,13 @@ Weaknesses
   fk_kvdma_wq (the entry tables, indexed by a binary entry number from the
   per-bank order queues), where one-hot entries would add about 750 flops in
   each of eight queues of the large build.
-* rtl/fk_pgm_cmd.sv has 1,045 lines, about 770 of them logic (lines that are
+* rtl/fk_pgm_cmd.sv has 950 lines, about 640 of them logic (lines that are
   not blank, comments, declarations or assertions), past the 600-line
-  guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
-  lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
-  the write port, because the write sources have no interface struct.
+  guideline even with the sequence table, lookup table, completion slots and
+  engines in modules of their own, and rtl/fk_pgm.sv and rtl/fk_sched.sv are
+  at about 600. The port lists of fk_kvdma_mover, fk_kvdma_append and
+  fk_kvdma_meta repeat those of the write port, because the write sources
+  have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction
   returns pages one at a time in the page-record cycles that lookup steps,
   child-count updates, filled bits and commands leave. At P = 48, 15 lookups
@@ -240,9 +261,12 @@ Weaknesses
 * A failed PREFIX that mapped blocks completes only after it has released
   them, and the release takes a time that follows the number of blocks and the
   other users of the page records, so its completion cycle is not fixed (F2 in
-  doc/design_review.rst). Its slot stays taken and no command of any tenant
-  starts while a release waits or runs, so the start of other tenants'
-  commands and lookups can follow one tenant's failures.
+  doc/design_review.rst). Releases run on the command engine's walker, one
+  lookup at a time. The lookup's slot stays taken, no command of any tenant
+  starts and a teardown does not begin to free sequences while a release is
+  marked or running, so the start of other tenants' commands and lookups can
+  follow one tenant's failures (the completions of lookups already in flight
+  are not delayed). The length of that delay has not been measured.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 and the descriptor reads are
   presented when commands start, and the start of a command follows the

@@ -164,6 +164,22 @@ module fk_pgm_cmd
   logic done_post_wait;
   post_ticket_t post_acked;
 
+  // release walks of failed lookups
+  logic release_start;
+  logic release_busy;
+  logic release_walk;
+  logic release_walk_start;
+  seq_t release_seq;
+  tenant_t release_tenant;
+  block_count_t release_mapped;
+  logic release_end;
+  logic release_push;
+  cmd_id_t release_cmd;
+  status_e release_status;
+  post_ticket_t release_post;
+  logic release_post_wait;
+  logic lookup_done_go;
+
   // completions
   logic cpl_push;
   cmd_rsp_t cpl_new;
@@ -171,6 +187,7 @@ module fk_pgm_cmd
   post_ticket_t cpl_ticket;
   logic cpl_wait;
   logic cpl_space;
+  logic cpl_space_two;
 
   state_e state_q;
   state_e ret_q;
@@ -280,12 +297,8 @@ module fk_pgm_cmd
   assign rec_read = (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) ||
       (state_q == S_DECODE_TEARDOWN);
 
-  always_comb begin
-    lookup_mapped_len = len_t'({lookup_done_i.mapped, 4'b0000});
-    if (lookup_done_i.status == ST_OK || lookup_mapped_len > done_tokens) begin
-      lookup_mapped_len = done_tokens;
-    end
-  end
+  // a failed lookup's mapped blocks are released, so its sequence stays empty
+  assign lookup_mapped_len = (lookup_done_i.status == ST_OK) ? done_tokens : '0;
 
   fk_pgm_cmd_seq #(
       .Build  (Build),
@@ -361,14 +374,14 @@ module fk_pgm_cmd
       pool_ok;
 
   // block walks and speculative appends
-  assign walking = (state_q == S_WALK);
+  assign walking = (state_q == S_WALK) || release_walk;
 
   fk_pgm_cmd_engine #(
       .Build(Build)
   ) u_engine (
       .clk_i,
       .rst_ni,
-      .walk_start_i    (engine_start_q && walking),
+      .walk_start_i    ((engine_start_q || release_walk_start) && walking),
       .spec_start_i    (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
       .walking_i       (walking),
       .probe_i         (state_q == S_PROBE),
@@ -379,6 +392,10 @@ module fk_pgm_cmd
       .new_len_i       (new_len_q),
       .spec_i          (spec_q),
       .spec_valid_i    (spec_valid_q),
+      .release_i       (release_walk),
+      .release_tenant_i(release_tenant),
+      .release_seq_i   (release_seq),
+      .release_mapped_i(release_mapped),
       .walk_done_o     (walk_done),
       .walk_map_error_o(walk_map_error),
       .spec_done_o     (spec_done),
@@ -414,7 +431,8 @@ module fk_pgm_cmd
 
   // outputs
   // a teardown request is parked in a register, so no ready depends on another valid
-  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space;
+  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
+      !release_busy;
   assign teardown_ready_o = !td_pending_q && !teardown_q;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
@@ -429,30 +447,52 @@ module fk_pgm_cmd
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
   assign lookup_done_take = (state_q == S_LOOKUP_DONE);
 
+  // a completion slot is kept for a release walk's completion
+  assign lookup_done_go = lookup_done_valid_i && (release_busy ? cpl_space_two : cpl_space);
+  assign release_push = release_end && cpl_space && (state_q != S_LOOKUP_DONE) &&
+      (state_q != S_FINISH);
+
   fk_pgm_cmd_lookup #(
       .NumTenants(NumTenants),
       .PostDepth (PostDepth)
   ) u_lookup (
       .clk_i,
       .rst_ni,
-      .issue_i         (lookup_issue),
-      .issue_seq_i     (cmd_q.seq),
-      .issue_tenant_i  (cmd_q.tenant),
-      .issue_tokens_i  (count_len),
-      .issue_resv_i    (resv_q),
-      .need_i          (need_q),
-      .free_lookup_o   (free_lookup),
-      .free_o          (lookup_free),
-      .room_ok_o       (post_room_ok),
-      .done_valid_i    (lookup_done_valid_i),
-      .done_take_i     (lookup_done_take),
-      .done_lookup_i   (lookup_done_i.lookup),
-      .done_seq_o      (done_seq),
-      .done_tenant_o   (done_tenant),
-      .done_tokens_o   (done_tokens),
-      .done_resv_o     (done_resv),
-      .done_post_o     (done_post),
-      .done_post_wait_o(done_post_wait),
+      .issue_i             (lookup_issue),
+      .issue_seq_i         (cmd_q.seq),
+      .issue_tenant_i      (cmd_q.tenant),
+      .issue_tokens_i      (count_len),
+      .issue_resv_i        (resv_q),
+      .need_i              (need_q),
+      .free_lookup_o       (free_lookup),
+      .free_o              (lookup_free),
+      .room_ok_o           (post_room_ok),
+      .done_valid_i        (lookup_done_valid_i),
+      .done_take_i         (lookup_done_take),
+      .done_lookup_i       (lookup_done_i.lookup),
+      .done_cmd_i          (lookup_done_i.cmd),
+      .done_status_i       (lookup_done_i.status),
+      .done_mapped_i       (lookup_done_i.mapped),
+      .done_seq_o          (done_seq),
+      .done_tenant_o       (done_tenant),
+      .done_tokens_o       (done_tokens),
+      .done_resv_o         (done_resv),
+      .done_post_o         (done_post),
+      .done_post_wait_o    (done_post_wait),
+      .release_start_o     (release_start),
+      .release_busy_o      (release_busy),
+      .release_walk_o      (release_walk),
+      .release_walk_start_o(release_walk_start),
+      .release_seq_o       (release_seq),
+      .release_tenant_o    (release_tenant),
+      .release_mapped_o    (release_mapped),
+      .release_walk_done_i (release_walk && walk_done),
+      .release_end_o       (release_end),
+      .release_push_i      (release_push),
+      .release_cmd_o       (release_cmd),
+      .release_status_o    (release_status),
+      .release_post_o      (release_post),
+      .release_post_wait_o (release_post_wait),
       .lookup_charged_i,
       .lookup_charged_id_i,
       .post_push_i,
@@ -460,8 +500,8 @@ module fk_pgm_cmd
       .post_pop_i,
       .post_count_i,
       .map_post_acked_i,
-      .post_acked_o    (post_acked),
-      .tenant_busy_o   (tenant_lookup_busy)
+      .post_acked_o        (post_acked),
+      .tenant_busy_o       (tenant_lookup_busy)
   );
 
   always_comb begin
@@ -561,22 +601,31 @@ module fk_pgm_cmd
       cpl_push = 1'b1;
     end
     if (state_q == S_LOOKUP_DONE) begin
-      cpl_push = 1'b1;
+      cpl_push = !release_start;
       cpl_new.id = lookup_done_i.cmd;
       cpl_new.status = lookup_done_i.status;
       cpl_new.hits = 16'(lookup_done_i.hits);
       cpl_new.anchor = lookup_done_i.anchor;
     end
+    if (release_push) begin
+      cpl_push = 1'b1;
+      cpl_new.id = release_cmd;
+      cpl_new.status = release_status;
+    end
   end
 
   // a command waits for the WRITEs issued up to its finish, a lookup for its last POST
   always_comb begin
-    cpl_post   = (state_q == S_LOOKUP_DONE);
+    cpl_post   = (state_q == S_LOOKUP_DONE) || release_push;
     cpl_ticket = post_ticket_t'(map_write_issued_i);
     cpl_wait   = 1'b1;
     if (state_q == S_LOOKUP_DONE) begin
       cpl_ticket = done_post;
       cpl_wait   = done_post_wait;
+    end
+    if (release_push) begin
+      cpl_ticket = release_post;
+      cpl_wait   = release_post_wait;
     end
   end
 
@@ -591,6 +640,7 @@ module fk_pgm_cmd
       .ticket_i    (cpl_ticket),
       .wait_i      (cpl_wait),
       .space_o     (cpl_space),
+      .space_two_o (cpl_space_two),
       .map_write_acked_i,
       .post_acked_i(post_acked),
       .cpl_valid_o,
@@ -643,7 +693,7 @@ module fk_pgm_cmd
       unique case (state_q)
         S_IDLE: begin
           if (lookup_done_valid_i) begin
-            if (cpl_space) begin
+            if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
           end else if (td_pending_q) begin
@@ -753,7 +803,7 @@ module fk_pgm_cmd
           if (lookup_issue) begin
             resv_q  <= '0;
             state_q <= S_IDLE;
-          end else if (!lookup_valid_o && lookup_done_valid_i && cpl_space) begin
+          end else if (!lookup_valid_o && lookup_done_go) begin
             issue_wait_q <= 1'b1;
             state_q <= S_LOOKUP_DONE;
           end
@@ -832,10 +882,10 @@ module fk_pgm_cmd
         // teardown: wait for the tenant's lookups, then free its sequences
         S_TD_WAIT: begin
           if (lookup_done_valid_i) begin
-            if (cpl_space) begin
+            if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
-          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]]) begin
+          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy) begin
             state_q <= S_TD_SCAN;
           end
         end
@@ -883,6 +933,8 @@ module fk_pgm_cmd
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
   `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
   `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
+  `FK_ASSERT(release_walk_alone,
+             release_walk |-> state_q != S_WALK && state_q != S_SPEC && state_q != S_PROBE)
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;

@@ -18,6 +18,7 @@ module fk_pgm_cmd_cpl
     input  logic     [PostTicketW-1:0] ticket_i,
     input  logic                       wait_i,
     output logic                       space_o,
+    output logic                       space_two_o,
 
     // acknowledged WRITEs and POSTs
     input logic [WriteCountW-1:0] map_write_acked_i,
@@ -93,6 +94,7 @@ module fk_pgm_cmd_cpl
     end
     tail = CplIdxW'(count - (CplIdxW + 1)'(pop));
     space_o = !valid_q[CplSlots-1];
+    space_two_o = !valid_q[CplSlots-2];
   end
 
   // slots above the one that leaves move down, an empty slot past the top

@@ -22,6 +22,12 @@ module fk_pgm_cmd_engine
     input spec_entry_t [SpecEntries-1:0] spec_i,
     input logic        [SpecEntries-1:0] spec_valid_i,
 
+    // release of a failed lookup's mapped blocks
+    input logic               release_i,
+    input tenant_t            release_tenant_i,
+    input seq_t               release_seq_i,
+    input logic    [BlockW:0] release_mapped_i,
+
     // results
     output logic                          walk_done_o,
     output logic                          walk_map_error_o,
@@ -76,7 +82,7 @@ module fk_pgm_cmd_engine
   logic spec_uop_valid;
   uop_t spec_uop;
 
-  // block walks of FORK, PIN, UNPIN and FREE
+  // block walks of FORK, PIN, UNPIN, FREE and failed lookups
   always_comb begin
     walk_req = '0;
     walk_req.tenant = cmd_i.tenant;
@@ -107,6 +113,14 @@ module fk_pgm_cmd_engine
         walk_req.count = blocks_of(len_i);
       end
     endcase
+    if (release_i) begin
+      walk_req = '0;
+      walk_req.op = WALK_FREE;
+      walk_req.tenant = release_tenant_i;
+      walk_req.seq = release_seq_i;
+      walk_req.first = release_mapped_i - block_count_t'(1);
+      walk_req.count = release_mapped_i;
+    end
   end
 
   fk_pgm_walk #(
@@ -182,5 +196,7 @@ module fk_pgm_cmd_engine
   assign uop_o = walking_i ? walk_uop : spec_uop;
 
   `FK_ASSERT(engines_exclusive, !(walk_map_valid && spec_map_valid))
+  `FK_ASSERT(release_on_walker, release_i |-> walking_i)
+  `FK_ASSERT(release_not_empty, walk_start_i && release_i |-> release_mapped_i != '0)
 
 endmodule
