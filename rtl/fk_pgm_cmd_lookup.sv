@@ -291,7 +291,7 @@ module fk_pgm_cmd_lookup
   `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)
   `FK_ASSERT(release_push_after_walk, release_push_i |-> release_q && release_end_q)
   `FK_ASSERT(release_slot_held, release_q |-> busy_q[release_id_q])
-  `FK_ASSERT(release_pend_held, release_pend_q != '0 |-> (release_pend_q & ~busy_q) == '0)
+  `FK_ASSERT(release_pend_held, (release_pend_q & ~busy_q) == '0)
   `FK_ASSERT(release_done_other, done_take_i && release_q |-> done_lookup_i != release_id_q)
 
   // every queued or reserved place is counted once, so a post always finds room
@@ -313,8 +313,8 @@ module fk_pgm_cmd_lookup
   end
 
   `FK_ASSERT(post_room_reserved, post_push_i |-> |post_reserved)
-  `FK_ASSERT(post_room_conserved, 32'(post_count_i) + unposted_total(unposted_q
-             ) + 32'(room_q) == PostDepth)
+  `FK_ASSERT(post_room_conserved,
+             32'(post_count_i) + unposted_total(unposted_q) + 32'(room_q) == PostDepth)
   `FK_ASSERT(lookup_start_has_room, issue_i |-> 32'(room_q) >= 32'(need_i))
 
 endmodule
