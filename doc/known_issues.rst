@@ -200,12 +200,6 @@ Weaknesses
   the first lookup would read the second one's entries. No test submits two
   PREFIX commands of one sequence together, and this was found by reading the
   command checks.
-* In the unit test of the page manager (``make test-pgm``, small build,
-  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
-  counted free mapped two and ended with NO_SPACE, so one page counted free
-  was not taken by a miss. The specification says that a miss ends with
-  NO_SPACE only when the free list is empty. The page has not been traced
-  (it may be the spare page held for commands), and the test accepts it.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
@@ -256,8 +250,11 @@ Weaknesses
 * A lookup miss takes its page only from the pages staged for misses, never
   from the one FREE page that is held for the next command allocation, so a
   miss can end with NO_SPACE while a page is FREE. The specification lets a
-  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc,
-  and no test checks it.
+  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc.
+  In the unit test of the page manager (``make test-pgm``, small build,
+  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
+  counted free mapped two and ended with NO_SPACE. The test accepts this, and
+  the page left over has not been traced to the held one.
 * A failed PREFIX that mapped blocks completes only after it has released
   them, and the release takes a time that follows the number of blocks and the
   other users of the page records, so its completion cycle is not fixed (F2 in
