@@ -86,15 +86,6 @@ Features and checks not yet in place
   cover points. ``dv/top/cover_table.py`` sums them over the logs of
   ``make test``, and every one was hit at commit 709b8ae, but no CI step
   fails when one is not.
-* All six Verilator runs of fk_pgm's testbench fail in ``make coverage-units``
-  (listed with their errors in ``dv/coverage/known_failures.txt``), so
-  fk_pgm's figures come from the allocator bench and the property bench. The
-  runs have assertions on, and five stop on fk_pgm_cmd's assertion
-  ``lookup_charge_reserved`` and one on ``post_room_reserved``, after the node
-  steps of one lookup arrive twice or out of block order. The simulator's
-  runs of the same testbench pass on the seeds of ``make test-pgm`` and on
-  seeds 11 to 45 of both builds. It has not been decided whether the
-  testbench, Verilator's scheduling or fk_pgm is at fault.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
@@ -179,12 +170,15 @@ Targets
   area, so the figure says little about the margin left for the layout. The
   latest paths are in fk_pgm's command engine (``cmd_q`` to ``state_q``) and
   from fk_sched's context table to the owed credit of the round robin
-  (36 ps).
+  (36 ps). fk_pgm_cmd now reads a command's sequence records into registers
+  as the command is taken, which takes the table's read multiplexer off that
+  path. The whole build has not been synthesized again since.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  43 ps, fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
+  55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
+  20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
   fk_rtree by 9 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
-  slots' own cycles, the others before.
+  slots' own cycles.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
   fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
   9 ps). The ports of a unit are timed against half the period on each side,
@@ -364,9 +358,22 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
+* A second PREFIX of a sequence whose first PREFIX is still in flight passes
+  the command checks, because the sequence's length is 0 until the first one
+  completes. Its lookup then posts block-table entries of the same sequence,
+  which the command engine counts against both lookups, and a release walk of
+  the first lookup would read the second one's entries. No test submits two
+  PREFIX commands of one sequence together, and this was found by reading the
+  command checks.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
+* The tree of the property test of the page manager (``make test-pgm-props``)
+  lets the partial last block of a lookup hit a node, which the tree never
+  does, and the unit test (``make test-pgm``) uses the same freedom to free a
+  sequence whose draft copied a shared tree page. A superseded page is
+  therefore a tree node only in these two tests, and no top-level test
+  releases one.
 * The acquire that finds both candidate charge sets full is tested with those
   sets forced full in the record pipeline, because the testbench does not
   control the charge-table hash. The pool-edge cases of APPEND,
@@ -380,11 +387,13 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* rtl/fk_pgm_cmd.sv has 1,045 lines, about 770 of them logic (lines that are
+* rtl/fk_pgm_cmd.sv has 950 lines, about 640 of them logic (lines that are
   not blank, comments, declarations or assertions), past the 600-line
-  guideline, and rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600. The port
-  lists of fk_kvdma_mover, fk_kvdma_append and fk_kvdma_meta repeat those of
-  the write port, because the write sources have no interface struct.
+  guideline even with the sequence table, lookup table, completion slots and
+  engines in modules of their own, and rtl/fk_pgm.sv and rtl/fk_sched.sv are
+  at about 600. The port lists of fk_kvdma_mover, fk_kvdma_append and
+  fk_kvdma_meta repeat those of the write port, because the write sources
+  have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction
   returns pages one at a time in the page-record cycles that lookup steps,
   child-count updates, filled bits and commands leave. At P = 48, 15 lookups
@@ -396,14 +405,20 @@ Weaknesses
 * A lookup miss takes its page only from the pages staged for misses, never
   from the one FREE page that is held for the next command allocation, so a
   miss can end with NO_SPACE while a page is FREE. The specification lets a
-  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc,
-  and no test checks it.
+  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc.
+  In the unit test of the page manager (``make test-pgm``, small build,
+  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
+  counted free mapped two and ended with NO_SPACE. The test accepts this, and
+  the page left over has not been traced to the held one.
 * A failed PREFIX that mapped blocks completes only after it has released
   them, and the release takes a time that follows the number of blocks and the
   other users of the page records, so its completion cycle is not fixed (F2 in
-  doc/design_review.rst). Its slot stays taken and no command of any tenant
-  starts while a release waits or runs, so the start of other tenants'
-  commands and lookups can follow one tenant's failures.
+  doc/design_review.rst). Releases run on the command engine's walker, one
+  lookup at a time. The lookup's slot stays taken, no command of any tenant
+  starts and a teardown does not begin to free sequences while a release is
+  marked or running, so the start of other tenants' commands and lookups can
+  follow one tenant's failures (the completions of lookups already in flight
+  are not delayed). The length of that delay has not been measured.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 and the descriptor reads are
   presented when commands start, and the start of a command follows the

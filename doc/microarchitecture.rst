@@ -147,11 +147,17 @@ background pops.
 ================== ===============================================================
 module             contents
 ================== ===============================================================
-fk_pgm_cmd         sequence table, charge reservation, fences, lookups in flight,
-                   completions, teardown
+fk_pgm_cmd         command sequencing, charge reservation, fences, payload RAMs,
+                   teardown
+fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
+                   ends
+fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release
+                   marks of failed lookups
+fk_pgm_cmd_cpl     completions held for their block-table writes
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
-fk_pgm_walk        block walks of FREE, FORK, PIN and UNPIN
+fk_pgm_cmd_engine  the two engines below and their shared map and record ports
+fk_pgm_walk        block walks of FREE, FORK, PIN, UNPIN and failed lookups
 fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
 fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
@@ -163,11 +169,29 @@ A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
 destination's entry. A read that fails is issued again: the walker drops the
 answers of the reads issued after it and resumes at the failed block, so
-releases keep their order from the last block to the first. A write that
+releases keep their order from the last block to the first. A FREE queues
+the superseded pages of the speculative record before it issues the first
+read, so they reach the record pipeline ahead of every block. A write that
 fails goes back to the write queue. fk_pgm_spec sends a failed write again in
 the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
 blocks, with its block-table model answering in one to four cycles.
+
+A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
+has them released by a FREE walk over those blocks, from the last to the
+first. fk_pgm_cmd takes the lookup's end like any other and sets the
+sequence's length to 0, and fk_pgm_cmd_lookup marks the lookup for release.
+The lookup keeps its slot until its walk ends, and its PREFIX's completion is
+written then, behind the lookup's block-table entry writes like every PREFIX
+completion. fk_pgm_cmd_lookup starts the marked walks one at a time, lowest
+slot first, and fk_pgm_cmd_engine hands each to the walker as a FREE of the
+lookup's sequence. They run beside the command engine, which goes on taking
+the ends of other lookups and starting PREFIX commands that wait for a slot,
+so a failed lookup does not delay the completions of others. No other command
+starts and no teardown frees a sequence while a release is marked or running,
+and one completion slot is kept free for it. The walk's reads reach fk_btc
+behind the lookup's entry writes, because step writes go ahead of command
+requests at the block-table port.
 
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the
@@ -484,10 +508,10 @@ because these free both. Otherwise a seventeenth PREFIX would hold the
 engine while the sixteen completions that free a context could not be taken.
 
 Posts are numbered in the order they enter the queue, which is the order in
-which fk_btc takes and acknowledges them. fk_btc's 8-bit count of
-acknowledged posts is widened in fk_pgm_cmd by adding up its steps, one cycle
-late, so the number of a lookup's last post can still be compared when up to
-4,096 posts wait ahead of it.
+which fk_btc takes and acknowledges them. fk_btc's 8-bit count of acknowledged
+posts is widened in fk_pgm_cmd_lookup by adding up its steps, one cycle late,
+so the number of a lookup's last post can still be compared when up to 4,096
+posts wait ahead of it.
 
 fk_pgm offers the queue's head to fk_btc as a POST after any packet check and
 before any command access. A POST takes no place in the tag queue and gets no

@@ -530,6 +530,10 @@ module tb;
   bit race_waiting;
   bit charge_full_next;
 
+  // The partial last block of the next lookups may hit a node, which the tree never offers, so
+  // a copy-on-write can supersede a tree page.
+  bit partial_hit_next;
+
   // The record pipeline reads both candidate charge sets of the acquire as full of other
   // tenants' pairs, in the cycle the acquire is in stage one.
   fk_pgm_pkg::charge_set_t full_sets;
@@ -543,8 +547,10 @@ module tb;
     end
   end
 
-  task automatic present_full_sets(lookup_t lookup);
-    @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == lookup));
+  lookup_t full_sets_lookup;
+
+  task automatic present_full_sets();
+    @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == full_sets_lookup));
     #1;
     force dut.u_pipe.charge0_rdata = full_sets;
     force dut.u_pipe.charge1_rdata = full_sets;
@@ -598,7 +604,7 @@ module tb;
       request_step.tenant = request.tenant;
       request_step.seq = request.seq;
       request_step.block = block_t'(i);
-      if (!missed && full && nodes.exists(key) && nodes[key].filled) begin
+      if (!missed && (full || partial_hit_next) && nodes.exists(key) && nodes[key].filled) begin
         request_step.op   = STEP_ACQUIRE;
         request_step.page = nodes[key].page;
         request_step.gen  = nodes[key].gen;
@@ -612,8 +618,11 @@ module tb;
         end
         if (charge_full_next) begin
           charge_full_next = 0;
+          // The lookup goes to the hook through a module variable. Verilator 5.052 keeps any walk
+          // variable that a forked process reads in one place shared by all walks in flight.
+          full_sets_lookup = request.lookup;
           fork
-            present_full_sets(request.lookup);
+            present_full_sets();
           join_none
         end
         do_step(request_step, answer);
@@ -2139,6 +2148,103 @@ module tb;
     free_all();
   endtask
 
+  // a PREFIX stopped by NO_SPACE releases the blocks it mapped before it completes
+  task automatic case_prefix_release();
+    cmd_rsp_t response;
+    cmd_id_t id;
+    int fill_pages;
+    int seq;
+    int evictable;
+    if (Build != BUILD_SMALL) return;
+    global_cfg.lookup_reserve = 0;
+    settle();
+    fill_pages = int'(page_counts.free_pages) + int'(page_counts.evictable) - 40;
+    seq = 26;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+
+    // lookup misses never evict, so all but two of the pages left are made evictable
+    settle();
+    for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
+      model_open(0, 45);
+      run_prefix(0, 45, (int'(page_counts.free_pages) - 3) * 16, 60000 + 1000 * round, response);
+      model_free(0, 45);
+      settle();
+    end
+    compare_state("pool filled to three free pages");
+    if (page_counts.free_pages != 3) begin
+      fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
+    end
+    evictable = int'(page_counts.evictable);
+
+    model_open(1, 46);
+    send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
+    wait_completion(id, response);
+    expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
+    if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
+    compare_state("failed PREFIX at its completion");
+    if (!dut.u_cmd.u_seq.valid_q[46] || dut.u_cmd.u_seq.committed_q[46] != '0 ||
+        dut.u_cmd.u_seq.spec_q[46] != '0) begin
+      fail("failed PREFIX left its sequence closed or not empty");
+    end
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != evictable + 3 ||
+        int'(page_counts.evictable) < evictable + 2) begin
+      fail($sformatf(
+           "failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
+           page_counts.free_pages,
+           page_counts.evictable,
+           evictable + 3
+           ));
+    end
+    free_all();
+    global_cfg.lookup_reserve = 4;
+  endtask
+
+  // FREE of a sequence whose draft copied a shared tree page below the page of block 0
+  task automatic case_free_superseded_node();
+    cmd_rsp_t response;
+    page_t parent;
+    page_t child;
+    evict_all();
+
+    model_open(0, 40);
+    run_prefix(0, 40, 32, 7000, response);
+    parent = bt_page(40, 0);
+    child  = bt_page(40, 1);
+    fill(parent);
+    fill(child);
+    model_free(0, 40);
+    settle();
+
+    partial_hit_next = 1;
+    model_open(0, 41);
+    run_prefix(0, 41, 20, 7000, response);
+    partial_hit_next = 0;
+    if (response.hits != 2 || bt_page(41, 1) != child) fail("partial block did not hit the child");
+    model_open(0, 42);
+    model_fork(0, 41, 42);
+    model_append(0, 41, 1, 1);
+    if (bt_page(41, 1) == child) fail("draft did not copy the shared tree page");
+    model_free(0, 42);
+    settle();
+    compare_state("draft copy of a tree page");
+
+    model_free(0, 41);
+    settle();
+    compare_state("draft copy of a tree page freed");
+    if (page_counts.evictable != 2) fail("freed tree pages are not both evictable");
+    if (u_lru.count_q != 2 || page_t'(u_lru.head_q) != child) begin
+      fail($sformatf("LRU head is page %0d, not the child page %0d", u_lru.head_q, child));
+    end
+    evict_all();
+    if (nodes.num() != 0) fail("eviction left nodes in the tree");
+  endtask
 
   // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
   // the pipeline already knows the popped page
@@ -2357,6 +2463,7 @@ module tb;
     race_delay = 0;
     race_waiting = 0;
     charge_full_next = 0;
+    partial_hit_next = 0;
     map_error_seq = -1;
     map_write_error_seq = -1;
     map_write_error_count = 0;
@@ -2411,6 +2518,7 @@ module tb;
     case_pins();
     case_speculation();
     case_prefix();
+    case_free_superseded_node();
     case_quota();
     case_teardown();
     case_copy_error();
@@ -2422,6 +2530,7 @@ module tb;
     case_release_race();
     free_all();
     case_edges();
+    case_prefix_release();
     case_random(200);
     case_bank_steps();
     free_all();

@@ -148,10 +148,10 @@ module tb;
     cmd_seq = 1'($urandom_range(1));
     cmd_seq_dst = 1'($urandom_range(1));
     cmd_tenant = 1'($urandom_range(1));
-    if (harness.dut.u_cmd.seq_valid_q[cmd_seq] && !chance(8)) begin
-      cmd_tenant = 1'(harness.dut.u_cmd.seq_owner_q[cmd_seq]);
+    if (harness.dut.u_cmd.u_seq.valid_q[cmd_seq] && !chance(8)) begin
+      cmd_tenant = 1'(harness.dut.u_cmd.u_seq.owner_q[cmd_seq]);
     end
-    if (!harness.dut.u_cmd.seq_valid_q[cmd_seq] && chance(2)) begin
+    if (!harness.dut.u_cmd.u_seq.valid_q[cmd_seq] && chance(2)) begin
       cmd_opcode = 3'(OP_OPEN - 1);
     end
     cmd_count = chance(2) ? 8'($urandom_range(20)) : 8'($urandom_range(130));
@@ -221,7 +221,7 @@ module tb;
                            harness.dut.u_cmd.cmd_q.opcode == OP_FORK);
       posts <= posts + 32'(harness.post_take);
       held_completions <= held_completions +
-          32'(|(harness.dut.u_cmd.cpl_valid_q & harness.dut.u_cmd.cpl_wait_q));
+          32'(|(harness.dut.u_cmd.u_cpl.valid_q & harness.dut.u_cmd.u_cpl.wait_q));
       held_read_errors <= held_read_errors + 32'(harness.map_rsp_valid && harness.head_read_error);
       posts_over_errors <= posts_over_errors + 32'(harness.post_take &&
           harness.read_error_q[harness.post_seq][harness.post_block]);
