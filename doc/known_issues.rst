@@ -31,18 +31,6 @@ Features and checks not yet in place
   minutes and 118 CPU minutes at a load average of 18 to 29 (README,
   Building and testing). Whether it meets the half-hour aim on 8 free cores
   has not been measured. ``make test`` takes 76 of the 118 CPU minutes.
-* All six Verilator runs of fk_pgm's testbench fail (listed with their errors
-  in ``dv/coverage/known_failures.txt``). ``make coverage`` makes one of them
-  (pgm-small-5), which is reported as a listed failure and counts no
-  coverage, so fk_pgm's figures come from the allocator bench and the
-  property bench. The runs have assertions on, and five stop on fk_pgm_cmd's
-  assertion ``lookup_charge_reserved`` and one on ``post_room_reserved``,
-  after the node steps of one lookup arrive twice or out of block order. The
-  simulator's runs of the same testbench pass on the seeds of
-  ``make test-pgm`` and on seeds 11 to 45 of both builds. It has not been
-  decided whether the testbench, Verilator's scheduling or fk_pgm is at
-  fault. Once a run passes, ``make coverage`` reports it as passing while
-  listed, and its line can be removed.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 15 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
@@ -66,26 +54,6 @@ Features and checks not yet in place
   defaults to the large build whatever the file list defines. The
   equivalence targets give such a unit the small build's ``Build`` on both
   sides, and ``make synth-unit`` does not.
-* Coverage is not in CI. The last ``make coverage`` (unit and top-level
-  tests of both builds, 153 runs) took 54 minutes and 145 CPU minutes on a
-  loaded machine, which would take the CI well past its half hour. It met 90%
-  of lines and branch arms in every unit (99.7% and 99.4% over the RTL) but
-  failed on three runs that were not listed, two of whose causes have since
-  been fixed (README, Coverage). It has not been run again since those fixes.
-  fk_btc is measured in ``make coverage-units`` through fk_sched's testbench
-  only.
-* ``.ci/run`` took 33 minutes on a clean clone at commit 81234d8, on the
-  shared 8-core machine at a load average of about 40, against the half-hour
-  aim. The proof of the page manager (``make formal``, bounded at depth 22)
-  set the time at 1,979 seconds, beside ``make test`` (1,349 seconds). The
-  proof took under six minutes before its harness gained the post queue of
-  lookup block-table writes.
-* The test plan's cover points (doc/test_plan.rst) are cover properties of
-  the top-level testbench, printed at the end of every top-level run. The
-  coverage targets count line and branch figures only and do not collect the
-  cover points. ``dv/top/cover_table.py`` sums them over the logs of
-  ``make test``, and every one was hit at commit 709b8ae, but no CI step
-  fails when one is not.
 * Verilator 5.052 counts the arms of functions that return from inside an if
   or case inconsistently. Every arm of ``check_rank`` in fk_sched_ingress
   shows zero although the function runs 940,968 times, and several arms of
@@ -253,18 +221,9 @@ Weaknesses
   synthesized netlist had not been checked. The checker asks for the reset to
   be named and notes that a difference may rest on an x of the RTL, so that
   letting an x of the RTL match any value (``EQUIV_GOLDEN_X=dont_care``) may
-  pass; the reads below put such x into fk_kvdma's reference. Neither setting
-  has been tried on it.
-* Synthesis warns that these reads can pass the end of their arrays, where
-  simulation gives x and the netlist any value: ``out_valid_q``,
-  ``out_ctx_q``, ``out_beat_q`` and ``out_data_q`` in rtl/fk_sched_qbuf.sv
-  (lines 129 to 132) and ``out_last_q`` (line 191), all of three entries;
-  ``slot_head_q``, ``slot_members_q``, ``slot_kscale_q``, ``slot_vscale_q``,
-  ``slot_error_q`` (lines 310 to 314) and ``slot_segment_q`` (line 336) in
-  rtl/fk_kvdma_handoff.sv; ``meta_q``, ``high_q`` and ``low_q`` in
-  rtl/fk_kvdma_wq.sv (lines 100 and 102). It has not been shown whether an
-  index can reach past the end. The x of such a read in the reference can keep
-  an equivalence proof from closing.
+  pass. Neither setting has been tried on it. That netlist was laid out
+  before the table reads of fk_kvdma_handoff and fk_kvdma_wq were padded to a
+  power of two, which took such x out of the reference.
 * The top-level decode test fails on the small build's synthesized netlist
   when it starts from x, while ``make gate-smoke`` and ``make gate-xreset``
   pass on it. With the netlist of ``make synth-unit UNIT=fk_top BUILD=small``
