@@ -32,7 +32,7 @@ Features and checks not yet in place
   Building and testing). Whether it meets the half-hour aim on 8 free cores
   has not been measured. ``make test`` takes 76 of the 118 CPU minutes.
 * ``make coverage`` counts the test plan's cover points in the simulator,
-  from the 15 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
+  from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
   in every unit. Those 15 tests also run in ``make test``. In Verilator the
   cover point ``apb_error`` read 0 in the twelve top-level tests of the small

@@ -193,9 +193,11 @@ test of both builds in Verilator.
 `make coverage` also checks the test plan's cover points. It runs the
 top-level tests of `dv/coverage/top_runs.txt` in the simulator, sums the count
 of each cover point that every run prints at its end, and fails if a cover
-point is not hit by a passing run. The 15 tests were picked one at a time,
-each for the most points not yet hit per CPU second, from the simulator's
-counts in every top-level test of the small build, and hit all 55 points.
+point is not hit by a passing run. The first 15 tests were picked one at a
+time, each for the most points not yet hit per CPU second, from the
+simulator's counts in every top-level test of the small build, and hit the 55
+points of that time. The small build's treeisofast test was added for the
+two points of failed token-block and verify reads that came later.
 
 The last run of `make coverage`, in the CI run above, made 12 runs that
 passed and the listed failing run of fk_pgm's bench, in 25.7 CPU minutes
