@@ -4,6 +4,8 @@ module fk_pv
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
+    // heads given a datapath, fewer only in a reduced layout
+    parameter int unsigned NumHeads = QHeadsPerKv,
     localparam int unsigned NumLanes = num_lanes(Build)
 ) (
     input logic clk_i,
@@ -202,7 +204,7 @@ module fk_pv
   end
 
   always_ff @(posedge clk_i) begin
-    for (int h = 0; h < QHeadsPerKv; h++) begin
+    for (int h = 0; h < NumHeads; h++) begin
       for (int i = 0; i < DimsPerCycle; i++) begin
         fp8_t v;
         logic [3:0] v_int;
@@ -235,7 +237,7 @@ module fk_pv
       step_last_q  <= '0;
       step_chunk_q <= '0;
     end else begin
-      for (int h = 0; h < QHeadsPerKv; h++) begin
+      for (int h = 0; h < NumHeads; h++) begin
         for (int g = 0; g < StepGroups; g++) begin
           step_valid_q[h][g] <= data_q.valid;
           step_first_q[h][g] <= data_q.tag.first;
@@ -262,7 +264,7 @@ module fk_pv
   assign pass_end = term_tag_q.valid && term_tag_q.tag.last && term_tag_q.chunk == LastChunk;
 
   always_ff @(posedge clk_i) begin
-    for (int h = 0; h < QHeadsPerKv; h++) begin
+    for (int h = 0; h < NumHeads; h++) begin
       for (int i = 0; i < DimsPerCycle; i++) begin
         int g;
         g = i / StepDims;
@@ -292,7 +294,7 @@ module fk_pv
       end
     end
     if (term_tag_q.valid && term_tag_q.chunk == LastChunk) begin
-      for (int h = 0; h < QHeadsPerKv; h++) begin
+      for (int h = 0; h < NumHeads; h++) begin
         logic [LSumW-1:0] l_sum;
         l_sum = term_tag_q.tag.first ? LSumW'(term_tag_q.prob[h])
             : l_acc_q[h] + LSumW'(term_tag_q.prob[h]);
@@ -417,8 +419,13 @@ module fk_pv
 
   for (genvar r = 0; r < MergeRows; r++) begin : gen_snap_row
     for (genvar k = 0; k < MergeLanes; k++) begin : gen_snap_lane
-      assign snap_rows[r][k] = snap_q[row_head(r, k)][row_dim(r, k)];
-      assign snap_carry_rows[r][k] = snap_carry_q[row_head(r, k)][row_dim(r, k)];
+      if (row_head(r, k) < NumHeads) begin : gen_live
+        assign snap_rows[r][k] = snap_q[row_head(r, k)][row_dim(r, k)];
+        assign snap_carry_rows[r][k] = snap_carry_q[row_head(r, k)][row_dim(r, k)];
+      end else begin : gen_idle
+        assign snap_rows[r][k] = '0;
+        assign snap_carry_rows[r][k] = 1'b0;
+      end
     end
   end
 
@@ -513,6 +520,15 @@ module fk_pv
 
   assign l_head = head_t'(row_2_q);
 
+  logic [QHeadsPerKv-1:0][LSumW-1:0] l_page;
+
+  always_comb begin
+    l_page = '0;
+    for (int h = 0; h < NumHeads; h++) begin
+      l_page[h] = l_snap_q[h];
+    end
+  end
+
   for (genvar k = 0; k < MergeLanes; k++) begin : gen_lane
     head_t lane_head;
 
@@ -537,7 +553,7 @@ module fk_pv
       .Latency(LaneLatency)
   ) u_l_lane (
       .clk_i,
-      .page_i      (PageSumW'(l_snap_q[l_head])),
+      .page_i      (PageSumW'(l_page[l_head])),
       .scale_i     (LScale),
       .page_shift_i(row_info_2_q.page_shift[l_head]),
       .page_clear_i(row_info_2_q.page_clear[l_head]),

@@ -4,6 +4,8 @@ module fk_qk
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
+    // heads given a datapath, fewer only in a reduced layout
+    parameter int unsigned NumHeads = QHeadsPerKv,
     localparam int unsigned NumLanes = num_lanes(Build)
 ) (
     input logic clk_i,
@@ -563,50 +565,55 @@ module fk_qk
   end
 
   for (genvar h = 0; h < QHeadsPerKv; h++) begin : gen_head
-    q_elem_t [TermsPerHead-1:0] q_terms;
-    (* keep *) logic q_buffer_q;
-    (* keep *) logic [1:0] q_chunk_q;
+    if (h < NumHeads) begin : gen_live
+      q_elem_t [TermsPerHead-1:0] q_terms;
+      (* keep *) logic q_buffer_q;
+      (* keep *) logic [1:0] q_chunk_q;
 
-    // each head selects its Q terms with a copy of the buffer and chunk of its own, to
-    // keep the select's fanout small; keep stops synthesis from joining the copies
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        q_buffer_q <= 1'b0;
-        q_chunk_q  <= '0;
-      end else begin
-        q_buffer_q <= issue_q[PbufRdLat-1].buffer;
-        q_chunk_q  <= issue_q[PbufRdLat-1].chunk;
-      end
-    end
-
-    always_comb begin
-      for (int i = 0; i < TermsPerHead; i++) begin
-        if (NumGroups == 1) begin
-          q_terms[i] = qbuf_q[q_buffer_q][h][ChunkDims*q_chunk_q+i];
+      // each head selects its Q terms with a copy of the buffer and chunk of its own, to
+      // keep the select's fanout small; keep stops synthesis from joining the copies
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          q_buffer_q <= 1'b0;
+          q_chunk_q  <= '0;
         end else begin
-          q_terms[i] = qbuf_q[q_buffer_q][h][i];
+          q_buffer_q <= issue_q[PbufRdLat-1].buffer;
+          q_chunk_q  <= issue_q[PbufRdLat-1].chunk;
         end
       end
+
+      always_comb begin
+        for (int i = 0; i < TermsPerHead; i++) begin
+          if (NumGroups == 1) begin
+            q_terms[i] = qbuf_q[q_buffer_q][h][ChunkDims*q_chunk_q+i];
+          end else begin
+            q_terms[i] = qbuf_q[q_buffer_q][h][i];
+          end
+        end
+      end
+
+      `FK_ASSERT(q_select_matches, q_buffer_q == data.buffer && q_chunk_q == data.chunk)
+
+      fk_qk_head #(
+          .NumGroups(NumGroups),
+          .Latency  (HeadLatency)
+      ) u_head (
+          .clk_i,
+          .rst_ni,
+          .valid_i (data.valid),
+          .chunk_i (data.chunk),
+          .q_i     (q_terms),
+          .k_i     (k_terms),
+          .mult_i  (mult_q[data.buffer]),
+          .rshift_i(rshift_q[data.buffer][h]),
+          .negate_i(pass_q[data.buffer].negate),
+          .valid_o (head_valid_out[h]),
+          .score_o (head_score[h])
+      );
+    end else begin : gen_idle
+      assign head_valid_out[h] = 1'b0;
+      assign head_score[h] = '0;
     end
-
-    `FK_ASSERT(q_select_matches, q_buffer_q == data.buffer && q_chunk_q == data.chunk)
-
-    fk_qk_head #(
-        .NumGroups(NumGroups),
-        .Latency  (HeadLatency)
-    ) u_head (
-        .clk_i,
-        .rst_ni,
-        .valid_i (data.valid),
-        .chunk_i (data.chunk),
-        .q_i     (q_terms),
-        .k_i     (k_terms),
-        .mult_i  (mult_q[data.buffer]),
-        .rshift_i(rshift_q[data.buffer][h]),
-        .negate_i(pass_q[data.buffer].negate),
-        .valid_o (head_valid_out[h]),
-        .score_o (head_score[h])
-    );
   end
 
   // tags follow the heads
