@@ -7,8 +7,13 @@ FK_UNITS := fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pg
 
 FK_PARAMS_fk_kvdma := Build=fk_pkg::BUILD_SMALL
 FK_PARAMS_fk_pgm := Build=fk_pkg::BUILD_SMALL
-FK_PARAMS_fk_qk := Build=fk_pkg::BUILD_SMALL
-FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL
+# fk_qk and fk_pv keep 95,902 and 157,811 of their small build's 307,630 and 456,237 cells with
+# two heads and one. The heads are identical copies side by side, fed by the same K or V and
+# merged or emitted by logic that does not grow with them, so a path through one head or the
+# merge lanes has the same depth with fewer. Only the snapshot's row select in fk_pv is
+# narrower, as the rows of the missing heads read zero.
+FK_PARAMS_fk_qk := Build=fk_pkg::BUILD_SMALL NumHeads=2
+FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL NumHeads=1
 
 FK_UTILIZATION_DEFAULT := 45
 FK_UTILIZATION_fk_csr := 15
