@@ -36,6 +36,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# hold repair margin
+ifneq ($(FK_HOLD_MARGIN_$(FK_UNIT)),)
+export HOLD_SLACK_MARGIN = $(FK_HOLD_MARGIN_$(FK_UNIT))
+endif
+
 # the reset is timed from the clock tree on, once it has been buffered
 export PRE_CTS_TCL = $(FK_ROOT)/syn/time_reset.tcl
 

@@ -2,6 +2,7 @@
 # FK_PARAMS_<unit> is the parameter set of a unit laid out at a reduced size (empty at full size);
 # synthesis, the layout and the equivalence check of the routed netlist all read it from here.
 # FK_UTILIZATION_<unit> is the core utilization of the floorplan in percent, macros included.
+# FK_HOLD_MARGIN_<unit> is the hold slack in ps that timing repair aims for (0 unless given).
 
 FK_UNITS := fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pgm fk_qk fk_pv
 
@@ -21,3 +22,7 @@ FK_UTILIZATION_fk_lru := 60
 FK_UTILIZATION_fk_rtree := 40
 FK_UTILIZATION_fk_pgm := 40
 FK_UTILIZATION_fk_kvdma := 40
+
+# fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
+# detailed routing, which moved wires that hold repair had timed from the global route
+FK_HOLD_MARGIN_fk_pv := 30
