@@ -10,9 +10,8 @@ Features and checks not yet in place
 ------------------------------------
 
 * ``make pnr`` has not been run as one target. Its units were run one by
-  one (``make pnr-unit``), and the README gives their results. fk_qk and
-  fk_pv have not been laid out, and fk_rtree's run was stopped in the clock
-  tree step (see Targets).
+  one (``make pnr-unit``), and the README gives their results. fk_rtree's
+  run was stopped in the clock tree step (see Targets).
 * fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
   ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
   the router gave the tree's earliest arrival (fast corner) and latest
@@ -26,6 +25,13 @@ Features and checks not yet in place
   take well past the 30 minutes that a unit may take on the shared machine.
   Paths whose depth grows with the number of ports, tenants, sequences or
   pages are shallower there than at full size.
+* fk_qk and fk_pv were laid out with the small build's parameters and fewer
+  heads, two of eight in fk_qk and one in fk_pv (``NumHeads`` in
+  ``syn/units.mk``), because the small build alone leaves them at 307,630
+  and 456,237 cells. A path through a head or fk_pv's merge keeps its depth,
+  but the row select of fk_pv's snapshot reads only the rows of one head,
+  and the placement and wire lengths of eight heads side by side have not
+  been seen in a layout.
 * The whole ``.ci/run`` has been timed only on the shared 8-core machine,
   with three cores (``CI_JOBS=2`` and the proofs beside), where it took 54.5
   minutes and 118 CPU minutes at a load average of 18 to 29 (README,
@@ -219,6 +225,13 @@ Targets
   ``u_alloc.u_list_ram``. Registering ``global_cfg_i`` in fk_pgm, whose
   settings change only between jobs, would remove the input's 1,250 ps
   budget from the path. fk_pgm is not changed here.
+* fk_pv, laid out with the small build's parameters and one head (``make
+  pnr-unit UNIT=fk_pv``, first run of 19.8 minutes), missed hold at the fast
+  corner by 10.5 ps at ``wd_in[20]`` of the macro of output bank 0, a path
+  that repair after global routing had left without a violation. Setup met
+  by 302.3 ps at the slow corner, and routing and DRC are clean. A second
+  run repairs hold with a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
+  ``syn/units.mk``).
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a

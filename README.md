@@ -320,7 +320,17 @@ at the small size took 24 minutes). fk_kvdma then has one read port where the
 large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
 16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
 lanes, tenants or table entries are shallower there than at full size, so a
-reduced layout says less about them. fk_csr's floorplan is set at 15%
+reduced layout says less about them.
+
+At the small build's size fk_qk and fk_pv still synthesize to 307,630 and
+456,237 cells, so they are also laid out with fewer heads (`NumHeads` in
+`syn/units.mk`), two of the eight in fk_qk and one in fk_pv, which leaves
+95,902 and 157,811 cells. The heads are identical copies side by side. They
+take the same K or V data and controls, and the score output of fk_qk and the
+merge lanes and output of fk_pv do not grow with them, so a path through a
+head or the merge keeps the depth it has with all eight. The one exception is
+the row select of fk_pv's snapshot, which is narrower, because the rows of
+the heads that are not built read zero. fk_csr's floorplan is set at 15%
 utilization so that its 7,224 pins fit along the edge of the die, and most
 of fk_lru's area is its 64 RAM macros.
 
@@ -338,6 +348,8 @@ cells of the routed unit without taps and fill.
 | fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | pass |
 | fk_cmdq | full | 143,989 | 9 | 21,295 | 50.5% | -238.7 | -739,299.2 | 10.5 | 0 | 0 | 9.3 | setup missed |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | pass |
+| fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | pass |
+| fk_pv | small build, one head | 173,258 | 32 | 35,722 | 47.3% | 302.3 | 0.0 | -10.5 | 0 | 0 | 19.8 | hold missed |
 
 fk_btc and fk_smx were laid out under an earlier version of the SDC, which
 timed the ports against a virtual clock holding both the earliest (fast
@@ -345,7 +357,9 @@ corner) and the latest (slow corner) arrival of the tree, a stricter check
 than the present one. fk_rtree's run was stopped after 33 minutes in the
 clock tree step, fk_cmdq misses setup, and fk_pgm (small build) ended with
 setup missed by 524 ps and 2,380 routing DRC violations. They are described in
-`doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
+`doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each, side by
+side, at load averages between 30 and 46. fk_pv missed hold at the fast
+corner on a data input of an output bank's macro (`wd_in[20]` of bank 0).
 
 ### Equivalence
 
