@@ -225,13 +225,13 @@ Targets
   ``u_alloc.u_list_ram``. Registering ``global_cfg_i`` in fk_pgm, whose
   settings change only between jobs, would remove the input's 1,250 ps
   budget from the path. fk_pgm is not changed here.
-* fk_pv, laid out with the small build's parameters and one head (``make
-  pnr-unit UNIT=fk_pv``, first run of 19.8 minutes), missed hold at the fast
-  corner by 10.5 ps at ``wd_in[20]`` of the macro of output bank 0, a path
-  that repair after global routing had left without a violation. Setup met
-  by 302.3 ps at the slow corner, and routing and DRC are clean. A second
-  run repairs hold with a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
-  ``syn/units.mk``).
+* fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
+  with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
+  ``syn/units.mk``). Without it the first run missed hold at the fast corner
+  by 10.5 ps at ``wd_in[20]`` of the macro of output bank 0, after detailed
+  routing. The margin inserted 35,249 hold buffers, about a fifth of the
+  unit's cells, because many paths have less than 30 ps of hold slack at the
+  fast corner. A smaller margin has not been tried.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a

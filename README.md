@@ -349,17 +349,22 @@ cells of the routed unit without taps and fill.
 | fk_cmdq | full | 143,989 | 9 | 21,295 | 50.5% | -238.7 | -739,299.2 | 10.5 | 0 | 0 | 9.3 | setup missed |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | pass |
 | fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | pass |
-| fk_pv | small build, one head | 173,258 | 32 | 35,722 | 47.3% | 302.3 | 0.0 | -10.5 | 0 | 0 | 19.8 | hold missed |
+| fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | pass |
 
 fk_btc and fk_smx were laid out under an earlier version of the SDC, which
 timed the ports against a virtual clock holding both the earliest (fast
 corner) and the latest (slow corner) arrival of the tree, a stricter check
-than the present one. fk_rtree's run was stopped after 33 minutes in the
-clock tree step, fk_cmdq misses setup, and fk_pgm (small build) ended with
-setup missed by 524 ps and 2,380 routing DRC violations. They are described in
-`doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each, side by
-side, at load averages between 30 and 46. fk_pv missed hold at the fast
-corner on a data input of an output bank's macro (`wd_in[20]` of bank 0).
+than the present one. fk_rtree's run was stopped after 33 minutes in the clock
+tree step, fk_cmdq misses setup, and fk_pgm (small build) ended with setup
+missed by 524 ps and 2,380 routing DRC violations. They are described in
+`doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
+shared machine, their first runs side by side at load averages between 30 and
+46. The first run of fk_pv missed hold at the fast corner by 10.5 ps, on a
+data input of an output bank's macro (`wd_in[20]` of bank 0), with 173,258
+cells, setup met by 302.3 ps and a clean route in 19.8 minutes. Its row above
+is the second run, whose timing repair aims for 30 ps of hold slack
+(`FK_HOLD_MARGIN_fk_pv` in `syn/units.mk`) and inserted 35,249 hold buffers in
+the clock tree step, so it has 33,161 cells more than the first.
 
 ### Equivalence
 
