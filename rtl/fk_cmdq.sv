@@ -145,14 +145,32 @@ module fk_cmdq
   logic b_error;
   tenant_idx_t b_tenant;
 
+  // ring window access
+  // Registered before it is decoded, which adds a wait state to the access. The response still
+  // follows the write, so a later access or doorbell sees the new value.
+  logic ring_reg_valid_q;
+  ring_reg_req_t ring_reg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_reg_valid_q <= 1'b0;
+      ring_reg_q <= '0;
+    end else begin
+      ring_reg_valid_q <= ring_reg_valid_i;
+      if (ring_reg_valid_i) begin
+        ring_reg_q <= ring_reg_i;
+      end
+    end
+  end
+
   fk_cmdq_ring #(
       .Build(Build),
       .IdxW (IdxW)
   ) u_ring (
       .clk_i,
       .rst_ni,
-      .ring_reg_valid_i,
-      .ring_reg_i,
+      .ring_reg_valid_i(ring_reg_valid_q),
+      .ring_reg_i      (ring_reg_q),
       .ring_reg_rsp_valid_o,
       .ring_reg_rsp_o,
       .irq_o,
