@@ -89,6 +89,18 @@ module fk_rtree
     end
   end
 
+  // The base is written only while nothing is in flight, so a registered copy is used and the
+  // header address adders start at a register instead of the input.
+  hbm_addr_t hdr_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_base_q <= '0;
+    end else begin
+      hdr_base_q <= global_cfg_i.hdr_base;
+    end
+  end
+
   // teardown is seen a cycle late, to keep the port off the token fetch path
   logic [NumTenants-1:0] teardown_q;
 
@@ -227,7 +239,7 @@ module fk_rtree
   fk_rtree_mem u_mem (
       .clk_i,
       .rst_ni,
-      .hdr_base_i    (global_cfg_i.hdr_base),
+      .hdr_base_i    (hdr_base_q),
       .fetch_start_i (ctx_fetch_start),
       .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
