@@ -125,6 +125,24 @@ module fk_pgm
     MAP_FROM_CMD   = 2'd2
   } map_src_e;
 
+  // The settings can change at any time, and a copy one cycle late is used so that the
+  // allocator and the eviction threshold start at a register. Reset values are fk_csr's.
+  logic [4:0] reserve_target_q;
+  page_count_t low_watermark_q;
+  page_count_t high_watermark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_target_q <= 5'd16;
+      low_watermark_q <= page_count_t'(64);
+      high_watermark_q <= page_count_t'(128);
+    end else begin
+      reserve_target_q <= global_cfg_i.lookup_reserve;
+      low_watermark_q <= global_cfg_i.low_watermark;
+      high_watermark_q <= global_cfg_i.high_watermark;
+    end
+  end
+
   // pipeline
   logic uop_valid;
   uop_t uop;
@@ -310,7 +328,7 @@ module fk_pgm
   ) u_alloc (
       .clk_i,
       .rst_ni,
-      .reserve_target_i    (global_cfg_i.lookup_reserve),
+      .reserve_target_i    (reserve_target_q),
       .push_valid_i        (free_push),
       .push_page_i         (free_page),
       .reserve_pop_i       (reserve_pop),
@@ -677,9 +695,9 @@ module fk_pgm
       evict_pending_q <= 1'b0;
       evict_page_q <= '0;
     end else begin
-      if (counts.free_pages < global_cfg_i.low_watermark) begin
+      if (counts.free_pages < low_watermark_q) begin
         evict_mode_q <= 1'b1;
-      end else if (counts.free_pages >= global_cfg_i.high_watermark) begin
+      end else if (counts.free_pages >= high_watermark_q) begin
         evict_mode_q <= 1'b0;
       end
       if (issue_pop) begin
