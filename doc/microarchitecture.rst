@@ -45,8 +45,9 @@ Commands and lookups
 channel           direction       meaning
 ================= =============== ==============================================
 ring_reg          csr to cmdq     APB access to a tenant's ring window (offset
-                                  0x40 and up); one access at a time, answered
-                                  by ``ring_reg_rsp_valid`` a cycle or more later
+                                  0x40 and up); one access at a time, registered
+                                  by cmdq before it is decoded and answered by
+                                  ``ring_reg_rsp_valid`` two cycles later
 cmd               cmdq to pgm     one command, with an id that cmdq keeps until
                                   its completion; cmdq has already reserved
                                   completion-ring space and serialized commands
