@@ -188,37 +188,47 @@ Targets
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
 * fk_rtree does not meet setup in the layout (``make pnr-unit
-  UNIT=fk_rtree``, full size). The run was stopped after 33 minutes in the
-  clock tree step, whose setup repair ended at -1,907 ps at the slow corner
-  and whose hold repair stood at -291 ps with 25,278 buffers inserted. The
-  run used the earlier SDC described above. The worst path runs from the
-  input ``global_cfg_i.hdr_base`` (bit 101) through the address adder of
-  fk_rtree_mem to ``u_mem.verify_q``, 24 logic levels after the input's
-  1,250 ps budget (-6,562 ps after placement, before repair). ``hdr_base``
-  is a setting that changes only between jobs, so registering it in
-  fk_rtree, or registering the sum one stage earlier, would start the adder
-  at a register. fk_rtree is not changed here.
-* fk_cmdq misses setup in the layout at full size (``make pnr-unit
-  UNIT=fk_cmdq``, one run): -238.7 ps at the slow corner, -739 ns in total.
-  Hold at the fast corner, routing and DRC are clean. The worst path runs
-  from the input ``ring_reg_i`` (bit 45) through 27 logic levels to the
-  occupancy count ``u_ring.used_q[7]`` of fk_cmdq_ring, after the input's
-  1,250 ps budget. Registering ``ring_reg_i`` in fk_cmdq before it is
-  decoded would start the path at a register, at the cost of one cycle on
-  a ring register write. fk_cmdq is not changed here.
+  UNIT=fk_rtree``, full size, second run). ``hdr_base`` is now registered in
+  fk_rtree, so the header address adders start at a register and the first
+  run's worst path is gone. The clock tree step's setup repair ended at
+  -1,212 ps at the slow corner (1,315 failing endpoints, -1,269 ns in total),
+  with no hold violation. The routed unit ends at -678.4 ps at the slow
+  corner (-556 ns in total), with hold +11.3 ps at the fast corner, no DRC
+  violation and no unrouted net, in 25.8 minutes.
+  The worst path now runs from the token beat input ``tok_data_i`` (bit 526)
+  through the tail mask, which is selected by the beat's lookup context, and
+  the parity tree of fk_rtree_crc's first half to ``u_mem.u_crc.low_crc_q``,
+  after the input's 1,250 ps budget. The logic alone took 2.6 ns after
+  placement, before repair. ``tok_data_ready_o`` is tied high, so the beat can
+  be registered in fk_rtree_mem without a handshake change, at the cost of one
+  cycle on every token block, which must then be checked against the
+  specification's token-block rule. The mask may also need a stage of its own.
+  Neither is done here.
+* fk_cmdq meets setup and hold in the layout at full size but is not cleanly
+  routed (``make pnr-unit UNIT=fk_cmdq``, second run, 22.0 minutes): setup
+  +109.1 ps at the slow corner, hold +7.8 ps at the fast corner, no unrouted
+  net, and 388 routing DRC violations, all on M4 (194 metal spacing, 97
+  end-of-line spacing, 49 corner spacing and 48 end-of-line keep-out). The
+  router stopped after 7 rounds with 97 left in the last one. The ring window
+  access is now registered in fk_cmdq before it is decoded, which removed the
+  first run's worst path (from ``ring_reg_i`` to ``u_ring.used_q``, -238.7 ps)
+  and adds one wait state to every ring window access. The first run, at
+  50.5% utilization, had no DRC violation. A lower floorplan utilization has
+  not been tried.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
-  UNIT=fk_pgm``, one run of 33 minutes), misses setup and is not cleanly
-  routed. Setup stood at -524 ps at the slow corner after global routing
-  (4,300 failing endpoints), detailed routing ended with 2,380 DRC
+  UNIT=fk_pgm``), misses setup and is not cleanly routed in its first run at
+  40% utilization. Setup stood at -524 ps at the slow corner after global
+  routing (4,300 failing endpoints), detailed routing ended with 2,380 DRC
   violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
   keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
-  report stopped because extraction found 29 faults in the layout. A lower
-  floorplan utilization than 40% may relieve the routing, which was not
-  tried. The worst path runs from the input ``global_cfg_i`` (bit 4) through
-  an adder and ten logic levels to the chip enable of a macro of
-  ``u_alloc.u_list_ram``. Registering ``global_cfg_i`` in fk_pgm, whose
-  settings change only between jobs, would remove the input's 1,250 ps
-  budget from the path. fk_pgm is not changed here.
+  report stopped because extraction found 29 faults in the layout. The worst
+  path ran from the input ``global_cfg_i`` (bit 4, ``lookup_reserve``)
+  through an adder and ten logic levels to the chip enable of a macro of
+  ``u_alloc.u_list_ram``. ``lookup_reserve`` and the watermarks are now
+  registered in fk_pgm, and the floorplan is set at 30% utilization.
+  The second run with these changes (``make pnr-unit UNIT=fk_pgm``) had not
+  finished at the time of writing, so fk_pgm's layout result is still that of
+  the first run.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a

@@ -335,15 +335,20 @@ cells of the routed unit without taps and fill.
 | fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | pass |
 | fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 5.4 | pass |
 | fk_smx | full | 69,604 | 0 | 9,739 | 54.5% | 253.7 | 0.0 | 2.6 | 0 | 0 | 10.0 | pass |
+| fk_rtree | full | 94,601 | 116 | 341,645 | 40.7% | -678.4 | -556,306.1 | 11.3 | 0 | 0 | 25.8 | setup missed |
 | fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | pass |
-| fk_cmdq | full | 143,989 | 9 | 21,295 | 50.5% | -238.7 | -739,299.2 | 10.5 | 0 | 0 | 9.3 | setup missed |
+| fk_cmdq | full | 134,519 | 9 | 20,256 | 49.5% | 109.1 | 0.0 | 7.8 | 388 | 0 | 22.0 | DRC |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | pass |
 
 fk_btc and fk_smx were laid out under an earlier version of the SDC, which
 timed the ports against a virtual clock holding both the earliest (fast
 corner) and the latest (slow corner) arrival of the tree, a stricter check
-than the present one. fk_rtree's run was stopped after 33 minutes in the
-clock tree step, fk_cmdq misses setup, and fk_pgm (small build) ended with
+than the present one. fk_rtree and fk_cmdq were laid out a second time
+after their settings and ring window inputs were registered, with three
+threads each at load averages of up to 46, so their times are not comparable
+with the others. fk_rtree still misses setup, on a path from the token beat
+input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
+388 routing DRC violations. fk_pgm (small build) ended its first run with
 setup missed by 524 ps and 2,380 routing DRC violations. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
 
