@@ -214,8 +214,12 @@ Targets
   removed the first run's worst path (from ``ring_reg_i`` to
   ``u_ring.used_q``, -238.7 ps) and adds one wait state to every ring window
   access, which the specification allows (at least one wait state). The first
-  run, at 50.5% utilization, had no DRC violation. A lower floorplan
-  utilization has not been tried.
+  run, at 50.5% utilization, had no DRC violation. A run at 40% utilization
+  (``FK_UTILIZATION_fk_cmdq=40`` on the command line, not kept in
+  syn/units.mk) met setup after the clock tree step (+69 ps) but ended worse,
+  with 864 violations on M4 and M5 after 5 rounds (434 metal spacing and 152
+  shorts among them), and its final report stopped because extraction found
+  123 faults in the layout.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
   UNIT=fk_pgm``), misses setup and is not cleanly routed in its first run at
   40% utilization. Setup stood at -524 ps at the slow corner after global
