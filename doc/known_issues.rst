@@ -227,13 +227,18 @@ Targets
   violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
   keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
   report stopped because extraction found 29 faults in the layout. The worst
-  path ran from the input ``global_cfg_i`` (bit 4, ``lookup_reserve``)
-  through an adder and ten logic levels to the chip enable of a macro of
+  path ran from the input ``global_cfg_i`` (bit 4, ``lookup_reserve``) through
+  an adder and ten logic levels to the chip enable of a macro of
   ``u_alloc.u_list_ram``. ``lookup_reserve`` and the watermarks are now
-  registered in fk_pgm, and the floorplan is set at 30% utilization.
-  The second run with these changes (``make pnr-unit UNIT=fk_pgm``) had not
-  finished at the time of writing, so fk_pgm's layout result is still that of
-  the first run.
+  registered in fk_pgm, and the floorplan is set at 30% utilization. The
+  second run with these changes (``make pnr-unit UNIT=fk_pgm``) had not
+  finished at the time of writing. The first run's worst path is gone, but
+  setup still stood at -868 ps after placement and at -425 ps after the clock
+  tree step (-1,171 ns in total), where the worst path runs from the input
+  ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge1_ram``.
+  Inputs that are handshakes, such as ``step_valid_i`` and ``map_rsp_i``, are
+  not settings and were not registered. fk_pgm therefore still misses setup,
+  and its routing is not known.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a

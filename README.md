@@ -349,7 +349,8 @@ threads each at load averages of up to 46, so their times are not comparable
 with the others. fk_rtree still misses setup, on a path from the token beat
 input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
 388 routing DRC violations. fk_pgm (small build) ended its first run with
-setup missed by 524 ps and 2,380 routing DRC violations. They are described in
+setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
+at 30% utilization, had not finished. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
 
 ### Equivalence
