@@ -231,14 +231,17 @@ Targets
   an adder and ten logic levels to the chip enable of a macro of
   ``u_alloc.u_list_ram``. ``lookup_reserve`` and the watermarks are now
   registered in fk_pgm, and the floorplan is set at 30% utilization. The
-  second run with these changes (``make pnr-unit UNIT=fk_pgm``) had not
-  finished at the time of writing. The first run's worst path is gone, but
-  setup still stood at -868 ps after placement and at -425 ps after the clock
-  tree step (-1,171 ns in total), where the worst path runs from the input
-  ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge1_ram``.
-  Inputs that are handshakes, such as ``step_valid_i`` and ``map_rsp_i``, are
-  not settings and were not registered. fk_pgm therefore still misses setup,
-  and its routing is not known.
+  second run with these changes (``make pnr-unit UNIT=fk_pgm``, 16.7 minutes)
+  removed the first run's worst path but still misses. Setup stood at -425 ps
+  after the clock tree step and at -360.4 ps after global routing (-974 ns in
+  total), detailed routing stopped after 4 rounds with 2,088 violations,
+  mostly on M4 (906 metal spacing, 392 end-of-line spacing, 244 end-of-line
+  keep-out, 171 corner spacing and 147 shorts), and the final report stopped
+  again because extraction found 156 faults. The lower utilization hardly
+  relieved the routing. The worst path now runs from the input
+  ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge0_ram``.
+  ``step_valid_i`` is a handshake from fk_rtree, not a setting, and was not
+  registered.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
 * At the shortest step period (P = 48) the host read port carries 48 beats a

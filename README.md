@@ -350,7 +350,8 @@ with the others. fk_rtree still misses setup, on a path from the token beat
 input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
 388 routing DRC violations. fk_pgm (small build) ended its first run with
 setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
-at 30% utilization, had not finished. They are described in
+at 30% utilization, with setup missed by 360 ps after global routing and
+2,088 routing DRC violations. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv have not been laid out.
 
 ### Equivalence
