@@ -20,7 +20,7 @@ FK_UTILIZATION_DEFAULT := 45
 FK_UTILIZATION_fk_csr := 15
 FK_UTILIZATION_fk_lru := 60
 FK_UTILIZATION_fk_rtree := 40
-FK_UTILIZATION_fk_pgm := 40
+FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
 
 # fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
