@@ -12,6 +12,12 @@ Features and checks not yet in place
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``), and the README gives their results. fk_rtree's
   run was stopped in the clock tree step (see Targets).
+* fk_lru, fk_sched and fk_kvdma were laid out, and the routed netlist of
+  fk_lru proved equal to its RTL, before three later changes of their RTL: the
+  LRU head and tail kept when an operation empties the list, the four-entry
+  output buffer of fk_sched_qbuf, and the table reads of fk_kvdma_handoff and
+  fk_kvdma_wq through views padded to a power of two. Their layouts and the
+  proof have not been run again on the present RTL.
 * fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
   ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
   the router gave the tree's earliest arrival (fast corner) and latest

@@ -59,6 +59,30 @@ findings and their tests, `doc/models.rst` the protocol models,
 `doc/known_issues.rst` what is missing or failing. The register header for
 software is `sw/fk_regs.h`.
 
+## Release status
+
+This tree is not release 1.0, and no version register marks a release. The
+checks that hold it, each listed in `doc/known_issues.rst`:
+
+- Layout (`make pnr`): fk_rtree misses setup by 678 ps at the slow corner,
+  fk_cmdq ends with 388 routing DRC violations, and fk_pgm (small build)
+  misses setup by 360 ps with 2,088 routing DRC violations, each after two
+  attempts. The other eight units pass, three of them at reduced sizes.
+  fk_lru, fk_sched and fk_kvdma were laid out before their last RTL changes
+  and have not been laid out again.
+- Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc, fk_csr
+  and fk_smx are proved equal to their RTL. The other units have no proof of
+  their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
+  ran ended without an answer. The proved netlists were laid out before the
+  last RTL changes of this tree.
+- Gate-level simulation: `make gate-smoke` and `make gate-xreset` pass, and
+  the top-level decode test on the same netlist from an unknown state gives
+  unknown attention data.
+- The proof of the page manager as a unit is bounded at depth 22, short of
+  two complete reuse cycles of one page.
+- The review of the lookup timing found seven faults that are not fixed
+  (`doc/design_review.rst`), three of them of high severity.
+
 ## Building and testing
 
 The test command, which CI runs through `.ci/run`, is:
