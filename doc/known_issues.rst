@@ -38,11 +38,10 @@ Features and checks not yet in place
   but the row select of fk_pv's snapshot reads only the rows of one head,
   and the placement and wire lengths of eight heads side by side have not
   been seen in a layout.
-* The whole ``.ci/run`` has been timed only on the shared 8-core machine,
-  with three cores (``CI_JOBS=2`` and the proofs beside), where it took 54.5
-  minutes and 118 CPU minutes at a load average of 18 to 29 (README,
-  Building and testing). Whether it meets the half-hour aim on 8 free cores
-  has not been measured. ``make test`` takes 76 of the 118 CPU minutes.
+* ``.ci/run`` takes 142 CPU minutes with its default of four jobs, close to
+  its budget of 150 (README, Building and testing). ``make test`` takes 84 of
+  them, and eight jobs took the run to 149. It has not been timed on a machine
+  of two cores.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target

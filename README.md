@@ -99,7 +99,8 @@ system time of every process the step waited for). It puts `/usr/local/bin`
 on a `PATH` that lacks it, where the machine image installs the tools, and
 installs NumPy and ml-dtypes into a virtual environment under `/tmp`, because
 the distribution's Python refuses a plain `pip install`. `CI_JOBS` sets the
-parallel jobs of the test, coverage and mutant steps (all cores when unset),
+parallel jobs of the test, coverage and mutant steps (four, or the number of
+cores if fewer, when unset),
 and `.ci/run --setup` stops once the packages are installed and the Python
 checks of the model have run.
 
@@ -126,29 +127,22 @@ checks of the model have run.
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-One `.ci/run` on a clean clone of this tree (commit ad48f13, from an empty
-environment with `CI_JOBS=2`, so that it used three cores with the proofs)
-took 54.5 minutes and 118 CPU minutes, on a machine of 8 cores shared with
-other work at a load average of 18 to 29. CI must finish within 120 minutes
-on a machine of as few as 2 cores, so the CPU time of the whole run is kept
-under 150 minutes. The whole run on 8 free cores has not been timed.
+One `.ci/run` on a clean clone of this tree (commit 749ea6c, from an empty
+environment, with the default of four jobs and the proofs beside them) passed
+in 24.3 minutes and 142 CPU minutes, on a machine of 8 cores at a load
+average of 8 to 18. CI must finish within 120 minutes on a machine of as few
+as 2 cores, so the CPU time of the whole run is kept under 150 minutes. The
+same run with eight jobs took 25.1 minutes and 149 CPU minutes.
 
 | step | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint`, both builds | 2.2 min | 1.1 min |
-| `make elab`, both builds | 13 s | 6 s |
-| `make test`, 116 targets | 33.6 min | 75.7 min |
-| `make coverage`, 10 Verilator builds, 13 runs and 15 simulator runs | 15.1 min | 25.7 min |
-| `make mutants`, 26 of 30 rows | 3.3 min | 9.0 min |
-| `make formal`, two proofs, beside the steps above | 9.6 min | 7.5 min |
-| whole run | 54.5 min | 118 min |
-
-In that run `make mutants` failed, because four rows still gave the line
-numbers from before the Q buffer and fk_pv_out gained lines. They now give
-the new line numbers. `make mutants` on the fixed table afterwards
-(`MUTANT_JOBS=3`, load average 13 to 18) killed or waived all 30 rows in 4.1
-minutes and 11.7 CPU minutes, which puts the whole run at about 121 CPU
-minutes.
+| `make lint`, both builds | 56 s | 56 s |
+| `make elab`, both builds | 5 s | 5 s |
+| `make test`, 122 targets | 12.1 min | 83.6 min |
+| `make coverage`, 11 Verilator builds, 15 runs and 16 simulator runs | 9.0 min | 29.3 min |
+| `make mutants`, 30 rows | 2.2 min | 14.5 min |
+| `make formal`, 11 proof and cover jobs, beside the steps above | 13.8 min | 13.7 min |
+| whole run | 24.3 min | 142 min |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 
@@ -223,33 +217,30 @@ simulator's counts in every top-level test of the small build, and hit the 55
 points of that time. The small build's treeisofast test was added for the
 two points of failed token-block and verify reads that came later.
 
-The last run of `make coverage`, in the CI run above, made 12 runs that
-passed and the listed failing run of fk_pgm's bench, in 25.7 CPU minutes
-(Verilator builds 18.4, their runs 2.8, the simulator runs of the cover points
-4.5). Every cover point was hit, and every unit met the target.
+The last run of `make coverage`, in the CI run above, made 15 Verilator runs,
+all passing, among them one run of fk_pgm's own bench and both runs of
+fk_lru's bench, in 37.0 CPU minutes (Verilator builds 25.2, their runs 4.8,
+the simulator runs of the cover points 7.0). Every cover point was hit, and
+every unit met the target.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
 |---|---|---|---|---|---|---|
 | fk_btc | 287 of 288 | 99.7% | 111 of 112 | 99.1% | 0 / 0 | yes |
-| fk_cmdq | 338 of 338 | 100.0% | 130 of 130 | 100.0% | 0 / 0 | yes |
+| fk_cmdq | 346 of 346 | 100.0% | 134 of 134 | 100.0% | 0 / 0 | yes |
 | fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
 | fk_fifo | 27 of 27 | 100.0% | 12 of 12 | 100.0% | 0 / 0 | yes |
 | fk_kvdma | 822 of 841 | 97.7% | 288 of 304 | 94.7% | 0 / 0 | yes |
-| fk_lru | 104 of 106 | 98.1% | 20 of 22 | 90.9% | 0 / 0 | yes |
-| fk_pgm | 1,565 of 1,610 | 97.2% | 448 of 478 | 93.7% | 0 / 0 | yes |
-| fk_pv | 547 of 552 | 99.1% | 149 of 154 | 96.8% | 0 / 0 | yes |
+| fk_lru | 107 of 109 | 98.2% | 26 of 26 | 100.0% | 0 / 0 | yes |
+| fk_pgm | 1,682 of 1,688 | 99.6% | 504 of 508 | 99.2% | 0 / 0 | yes |
+| fk_pv | 551 of 556 | 99.1% | 149 of 154 | 96.8% | 0 / 0 | yes |
 | fk_qk | 365 of 367 | 99.5% | 113 of 116 | 97.4% | 14 / 0 | yes |
 | fk_ram | 97 of 97 | 100.0% | 47 of 47 | 100.0% | 64 / 4 | yes |
 | fk_rr_pick | 9 of 9 | 100.0% | 6 of 6 | 100.0% | 0 / 0 | yes |
-| fk_rtree | 457 of 457 | 100.0% | 219 of 220 | 99.5% | 2 / 0 | yes |
+| fk_rtree | 467 of 467 | 100.0% | 233 of 234 | 99.6% | 2 / 0 | yes |
 | fk_sched | 811 of 821 | 98.8% | 267 of 278 | 96.0% | 0 / 0 | yes |
 | fk_smx | 244 of 245 | 99.6% | 48 of 48 | 100.0% | 0 / 0 | yes |
 | fk_top | not measured | | not measured | | | no line or branch point |
-| whole RTL | 5,928 of 6,013 | 98.6% | 1,904 of 1,973 | 96.5% | 80 / 4 | yes |
-
-fk_lru meets the branch target by one arm. Its figures come from the
-property bench of fk_pgm alone, as fk_lru has no bench of its own and fk_pgm's
-own bench fails in Verilator.
+| whole RTL | 6,070 of 6,116 | 99.2% | 1,984 of 2,025 | 98.0% | 80 / 4 | yes |
 
 The excluded lines, each with its reason, are listed in
 `dv/coverage/exclusions.txt`. They are constant functions, which the
