@@ -219,8 +219,8 @@ two points of failed token-block and verify reads that came later.
 
 The last run of `make coverage`, in the CI run above, made 15 Verilator runs,
 all passing, among them one run of fk_pgm's own bench and both runs of
-fk_lru's bench, in 37.0 CPU minutes (Verilator builds 25.2, their runs 4.8,
-the simulator runs of the cover points 7.0). Every cover point was hit, and
+fk_lru's bench, in 29.3 CPU minutes (Verilator builds 19.7, their runs 4.3,
+the simulator runs of the cover points 5.3). Every cover point was hit, and
 every unit met the target.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
