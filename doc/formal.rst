@@ -312,9 +312,9 @@ LRU list
 ``formal/fk_lru_formal.sv`` drives fk_lru alone with 4 pages, the smallest
 list on which an unlink, an insert and a pop of different pages can meet in
 the two stages. The banked link RAMs need two rows per bank, so the job reads
-``formal/fk_lru_ram.sv`` instead, a word array with the wrapper's ports and
-read timing that returns the old word when a read meets a write to it and
-never parks a write. Its words start with any value.
+``formal/fk_ram_1r1w_banked.sv`` instead, the model of the page manager
+proof, which parks a write by the wrapper's rule (see Page manager harness).
+Its words start with any value.
 
 Every input is a free choice. The harness passes on only the requests that
 fk_pgm can make:

@@ -106,8 +106,8 @@ Features and checks not yet in place
   ``make test-sched`` only, because its inductive task did not end within 300
   seconds with smtbmc, nor after several minutes with abc pdr. The proof runs
   with weights of 0 to 3.
-* The LRU proof runs at 4 pages and with a model of the link RAMs that never
-  parks a write. The same proof at 8 pages did not end within 300 seconds.
+* The LRU proof runs at 4 pages. The same proof at 8 pages, then with a model
+  of the link RAMs that never parked a write, did not end within 300 seconds.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
