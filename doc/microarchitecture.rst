@@ -74,6 +74,10 @@ node_cmd          pgm to rtree    remove the node of an evicted page, or set the
                                   filled bit of a node; ``loc`` comes from the
                                   page record and the entry is changed only if it
                                   still holds that page
+frame             rtree to pgm,   the step period's down count (cycles to slot
+                  cmdq            0's next table read) and its length, both from
+                                  registers; a unit that reserves cycles in the
+                                  period places them from this count
 ================= =============== ==============================================
 
 Page state

@@ -521,6 +521,7 @@ module fk_pgm_formal
       .tenant_cfg_i       (tenant_cfg),
       .global_cfg_i       (global_cfg),
       .sweep_done_i       (sweep_done_q),
+      .frame_i            ('0),
       .teardown_valid_i   (teardown_valid_q),
       .teardown_ready_o   (teardown_ready),
       .teardown_tenant_i  (tenant_t'(teardown_tenant_q)),

@@ -51,6 +51,8 @@ module fk_cmdq
     output logic          [NumTenants-1:0] irq_o,
 
     input logic                  enable_i,
+
+    input frame_t frame_i,
     input logic [NumTenants-1:0] teardown_mask_i,
 
     // commands to fk_pgm
@@ -753,5 +755,9 @@ module fk_cmdq
   `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
   `FK_ASSERT(held_id_in_use, held_id_q == (held_id_q & ~id_free_q))
   `FK_ASSERT(b_expected, host_bvalid_i |-> b_meta_valid)
+
+  // the period frame places descriptor reads in host cycles that no lookup slot owns
+  logic frame_unused;
+  assign frame_unused = ^frame_i;
 
 endmodule

@@ -19,6 +19,7 @@ module fk_pgm
     input tenant_cfg_t [NumTenants-1:0] tenant_cfg_i,
     input global_cfg_t                  global_cfg_i,
     input logic                         sweep_done_i,
+    input frame_t                       frame_i,
 
     // teardown
     input  logic                     teardown_valid_i,
@@ -189,6 +190,9 @@ module fk_pgm
 
   // command engine
   logic cmd_uop_valid;
+  logic rel_uop_valid;
+  logic rel_uop_ready;
+  uop_t rel_uop;
   logic cmd_uop_ready;
   uop_t cmd_uop;
   logic cmd_map_valid;
@@ -398,6 +402,9 @@ module fk_pgm
       .uop_o              (cmd_uop),
       .uop_rsp_valid_i    (pipe_rsp_valid && pipe_rsp.src == SRC_CMD),
       .uop_rsp_i          (pipe_rsp),
+      .rel_uop_valid_o    (rel_uop_valid),
+      .rel_uop_ready_i    (rel_uop_ready),
+      .rel_uop_o          (rel_uop),
       .map_valid_o        (cmd_map_valid),
       .map_ready_i        (cmd_map_ready),
       .map_o              (cmd_map),
@@ -941,5 +948,14 @@ module fk_pgm
   `FK_ASSERT(node_no_overflow, node_push |-> !node_full)
   `FK_ASSERT(usage_within_used,
              1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])
+
+  // the period frame places the reserved cycles of the record pipeline
+  logic frame_unused;
+  assign frame_unused = ^frame_i;
+
+  // the release share is not yet served
+  logic rel_uop_unused;
+  assign rel_uop_ready = 1'b0;
+  assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
 
 endmodule

@@ -49,6 +49,11 @@ module fk_pgm_cmd
     input  logic     uop_rsp_valid_i,
     input  uop_rsp_t uop_rsp_i,
 
+    // releases of failed lookups, served in the release share of the record pipeline
+    output logic     rel_uop_valid_o,
+    input  logic     rel_uop_ready_i,
+    output uop_t     rel_uop_o,
+
     // block-table map port
     output logic     map_valid_o,
     input  logic     map_ready_i,
@@ -946,5 +951,11 @@ module fk_pgm_cmd
   `FK_ASSERT(spec_release_held, state_q == S_SPEC && uop_valid_o && uop_o.ref_dec |-> page_hold_q)
   `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold_q)
   `FK_ASSERT(page_hold_after_fence, $rose(page_hold_q) |-> $past(fence_busy_i) == 1'b0)
+
+  // releases still run on the command walker
+  logic rel_uop_ready_unused;
+  assign rel_uop_ready_unused = rel_uop_ready_i;
+  assign rel_uop_valid_o = 1'b0;
+  assign rel_uop_o = '0;
 
 endmodule

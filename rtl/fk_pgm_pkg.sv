@@ -28,7 +28,8 @@ package fk_pgm_pkg;
   typedef enum logic [1:0] {
     SRC_NONE = 2'd0,
     SRC_STEP = 2'd1,
-    SRC_CMD  = 2'd2
+    SRC_CMD  = 2'd2,
+    SRC_REL  = 2'd3
   } uop_src_e;
 
   // one operation of the record pipeline on one page

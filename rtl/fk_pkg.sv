@@ -416,6 +416,37 @@ package fk_pkg;
     gen_t gen;
   } step_rsp_t;
 
+  // Shortest step period, the largest of the budgets that sixteen lookup slots and the fixed
+  // shares of commands need in one period on the host read port, the node table and the page
+  // records. A VERIFY_WAIT below MinPeriod - 2 acts as MinPeriod - 2.
+  localparam int unsigned HostPeriodMin = 48;
+  localparam int unsigned NodePeriodMin = 48;
+  localparam int unsigned RecordPeriodMin = 48;
+  localparam int unsigned MinPeriod = (HostPeriodMin > NodePeriodMin) ?
+      ((HostPeriodMin > RecordPeriodMin) ? HostPeriodMin : RecordPeriodMin) :
+      ((NodePeriodMin > RecordPeriodMin) ? NodePeriodMin : RecordPeriodMin);
+
+  // lookup step period of fk_rtree, seen by every unit that reserves cycles in it; down counts
+  // the cycles to slot 0's next table read and period is the length of the period in progress
+  localparam int unsigned PeriodW = VerifyWaitW + 1;
+
+  typedef logic [PeriodW-1:0] period_t;
+
+  typedef struct packed {
+    period_t down;
+    period_t period;
+  } frame_t;
+
+  // cycles until slot s next reads the node table, from the same count for slot 0
+  function automatic period_t slot_ahead(period_t down, period_t period, int unsigned slot);
+    logic [PeriodW:0] ahead;
+    ahead = {1'b0, down} + (PeriodW + 1)'(2 * slot);
+    if (ahead > {1'b0, period}) begin
+      ahead = ahead - {1'b0, period};
+    end
+    return period_t'(ahead);
+  endfunction
+
   localparam int unsigned PgmStepLat = 4;
   localparam int unsigned LruPopLat = 2;
   localparam int unsigned PbufRdLat = 3;

@@ -58,8 +58,11 @@ module fk_rtree
     input  logic       hdr_wr_rsp_valid_i,
     // header write errors are counted by fk_kvdma, the lookup only waits for the response
     /* verilator lint_off UNUSEDSIGNAL */
-    input  md_wr_rsp_t hdr_wr_rsp_i
+    input  md_wr_rsp_t hdr_wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // step period, for the cycles that other units reserve in it
+    output frame_t frame_o
 );
 
   localparam int unsigned NumSets = NumPages / 8;
@@ -88,6 +91,8 @@ module fk_rtree
       down_q   <= down_next;
     end
   end
+
+  assign frame_o = '{down: down_q, period: period_q};
 
   // The base is written only while nothing is in flight, so a registered copy is used and the
   // header address adders start at a register instead of the input.

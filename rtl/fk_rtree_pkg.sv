@@ -3,16 +3,14 @@ package fk_rtree_pkg;
 
   localparam int unsigned NumWays = 4;
   localparam int unsigned CountW = BlockW + 1;
-  localparam int unsigned PeriodW = VerifyWaitW + 1;
   localparam int unsigned TokenW = 32;
   localparam int unsigned HdrOutW = 5;
 
   typedef logic [CountW-1:0] count_t;
-  typedef logic [PeriodW-1:0] period_t;
 
   // the step period is VERIFY_WAIT + 2; the owned cycles of two slots meet below a period of
   // 40, and below 44 a full header queue can hold a lookup's token beat past its next step
-  localparam int unsigned MinVerifyWait = 46;
+  localparam int unsigned MinVerifyWait = MinPeriod - 2;
 
   // cycles before a slot's next table read at which each late part of a node step is decided
   localparam int unsigned AheadStart = 1;
@@ -75,16 +73,6 @@ package fk_rtree_pkg;
       end
     end
     return way;
-  endfunction
-
-  // cycles until slot s next reads the table, from the same count for slot 0
-  function automatic period_t slot_ahead(period_t down, period_t period, int unsigned slot);
-    logic [PeriodW:0] ahead;
-    ahead = {1'b0, down} + (PeriodW + 1)'(2 * slot);
-    if (ahead > {1'b0, period}) begin
-      ahead = ahead - {1'b0, period};
-    end
-    return period_t'(ahead);
   endfunction
 
 endpackage

@@ -142,6 +142,7 @@ module fk_top
   tok_fetch_rsp_t tok_data;
 
   // page management
+  frame_t frame;
   logic lookup_valid;
   logic lookup_ready;
   lookup_req_t lookup;
@@ -342,6 +343,7 @@ module fk_top
       .ring_reg_rsp_o(ring_reg_rsp),
       .irq_o,
       .enable_i(sweep_done),
+      .frame_i(frame),
       .teardown_mask_i(teardown_mask),
       .cmd_valid_o(cmd_valid),
       .cmd_ready_i(cmd_ready),
@@ -365,6 +367,7 @@ module fk_top
       .tenant_cfg_i(tenant_cfg),
       .global_cfg_i(global_cfg),
       .sweep_done_i(sweep_done),
+      .frame_i(frame),
       .teardown_valid_i(teardown_valid),
       .teardown_ready_o(teardown_ready),
       .teardown_tenant_i(teardown_tenant),
@@ -471,7 +474,8 @@ module fk_top
       .hdr_wr_ready_i(hdr_wr_ready),
       .hdr_wr_o(hdr_wr),
       .hdr_wr_rsp_valid_i(hdr_wr_rsp_valid),
-      .hdr_wr_rsp_i(hdr_wr_rsp)
+      .hdr_wr_rsp_i(hdr_wr_rsp),
+      .frame_o(frame)
   );
 
   fk_sched #(

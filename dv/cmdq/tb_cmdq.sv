@@ -109,6 +109,7 @@ module tb;
       .ring_reg_rsp_o(ring_rsp),
       .irq_o(irq),
       .enable_i(enable),
+      .frame_i('0),
       .teardown_mask_i(teardown_mask),
       .cmd_valid_o(cmd_valid),
       .cmd_ready_i(cmd_ready),

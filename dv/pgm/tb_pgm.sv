@@ -86,6 +86,7 @@ module tb;
       .tenant_cfg_i(tenant_cfg),
       .global_cfg_i(global_cfg),
       .sweep_done_i(sweep_done),
+      .frame_i('0),
       .teardown_valid_i(teardown_valid),
       .teardown_ready_o(teardown_ready),
       .teardown_tenant_i(teardown_tenant),
