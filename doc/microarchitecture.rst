@@ -53,6 +53,10 @@ cmd               cmdq to pgm     one command, with an id that cmdq keeps until
                                   completion-ring space and serialized commands
                                   on the same sequence
 cpl               pgm to cmdq     completion of a command id, any order
+seq_release       pgm to cmdq     a sequence whose completion was written with
+                                  ``seq_hold`` set is no longer busy
+cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
+                                  sent
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
@@ -60,6 +64,8 @@ lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   node table is swept, and only an idle lookup
                                   context is named
 lookup_done       rtree to pgm    hits, blocks mapped, anchor and status of a walk
+lookup_stop       rtree to pgm    the first failure of a walk and the blocks
+                                  mapped before it, at the step that sees it
 tok_fetch         rtree to cmdq   fetch the 64 bytes of token IDs of one block
 step              rtree to pgm    a node step on the page records, at most one a
                                   cycle, answered exactly ``PgmStepLat`` cycles

@@ -61,6 +61,9 @@ module fk_cmdq
     output cmd_req_t cmd_o,
     input  logic     cpl_valid_i,
     input  cmd_rsp_t cpl_i,
+    input  logic                  seq_release_valid_i,
+    input  seq_t                  seq_release_i,
+    input  logic [NumTenants-1:0] cmd_hold_i,
 
     // token blocks for fk_rtree
     input  logic           tok_fetch_valid_i,
@@ -759,5 +762,10 @@ module fk_cmdq
   // the period frame places descriptor reads in host cycles that no lookup slot owns
   logic frame_unused;
   assign frame_unused = ^frame_i;
+
+  // completions release their sequences, and no tenant is held
+  logic seq_release_unused;
+  assign seq_release_unused = seq_release_valid_i ^ (^seq_release_i) ^ (^cmd_hold_i) ^
+      cpl_i.seq_hold;
 
 endmodule

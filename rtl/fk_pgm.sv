@@ -34,6 +34,9 @@ module fk_pgm
     input  cmd_req_t cmd_i,
     output logic     cpl_valid_o,
     output cmd_rsp_t cpl_o,
+    output logic                  seq_release_valid_o,
+    output seq_t                  seq_release_o,
+    output logic [NumTenants-1:0] cmd_hold_o,
 
     // lookups run by fk_rtree
     output logic        lookup_valid_o,
@@ -41,6 +44,8 @@ module fk_pgm
     output lookup_req_t lookup_o,
     input  logic        lookup_done_valid_i,
     input  lookup_rsp_t lookup_done_i,
+    input  logic         lookup_stop_valid_i,
+    input  lookup_stop_t lookup_stop_i,
 
     // node steps from fk_rtree, never refused, answered PgmStepLat cycles later
     input  logic      step_valid_i,
@@ -957,5 +962,12 @@ module fk_pgm
   logic rel_uop_unused;
   assign rel_uop_ready = 1'b0;
   assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
+
+  // sequences are released with their completions, and no tenant's commands are held
+  logic lookup_stop_unused;
+  assign seq_release_valid_o = 1'b0;
+  assign seq_release_o = '0;
+  assign cmd_hold_o = '0;
+  assign lookup_stop_unused = lookup_stop_valid_i ^ (^lookup_stop_i);
 
 endmodule

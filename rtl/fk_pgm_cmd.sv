@@ -602,6 +602,7 @@ module fk_pgm_cmd
     cpl_new.status = status_q;
     cpl_new.hits = '0;
     cpl_new.anchor = '1;
+    cpl_new.seq_hold = 1'b0;
     if (state_q == S_FINISH && !teardown_q) begin
       cpl_push = 1'b1;
     end

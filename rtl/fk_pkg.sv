@@ -345,6 +345,7 @@ package fk_pkg;
     status_e status;
     logic [15:0] hits;
     page_t anchor;
+    logic seq_hold;
   } cmd_rsp_t;
 
   // token blocks for PREFIX, fk_rtree asks fk_cmdq to fetch them
@@ -380,6 +381,13 @@ package fk_pkg;
     logic [BlockW:0] mapped;
     page_t anchor;
   } lookup_rsp_t;
+
+  // the first failure of a lookup, at the node step that sees it; the walk goes on to its end
+  typedef struct packed {
+    lookup_t lookup;
+    status_e status;
+    logic [BlockW:0] mapped;
+  } lookup_stop_t;
 
   // node steps against the page records; answered PgmStepLat cycles later, never refused
   typedef enum logic [1:0] {
@@ -422,6 +430,9 @@ package fk_pkg;
   localparam int unsigned HostPeriodMin = 48;
   localparam int unsigned NodePeriodMin = 48;
   localparam int unsigned RecordPeriodMin = 48;
+  // reads that the host read port carries in a period beside the token blocks of the slots
+  localparam int unsigned PeriodDescReads = 4;
+  localparam int unsigned PeriodLookupStarts = 4;
   localparam int unsigned MinPeriod = (HostPeriodMin > NodePeriodMin) ?
       ((HostPeriodMin > RecordPeriodMin) ? HostPeriodMin : RecordPeriodMin) :
       ((NodePeriodMin > RecordPeriodMin) ? NodePeriodMin : RecordPeriodMin);

@@ -24,6 +24,8 @@ module fk_rtree
     input  lookup_req_t lookup_i,
     output logic        lookup_done_valid_o,
     output lookup_rsp_t lookup_done_o,
+    output logic         lookup_stop_valid_o,
+    output lookup_stop_t lookup_stop_o,
 
     // node steps against the page records
     output logic      step_valid_o,
@@ -93,6 +95,10 @@ module fk_rtree
   end
 
   assign frame_o = '{down: down_q, period: period_q};
+
+  // stops are reported with the walk's end
+  assign lookup_stop_valid_o = 1'b0;
+  assign lookup_stop_o = '0;
 
   // The base is written only while nothing is in flight, so a registered copy is used and the
   // header address adders start at a register instead of the input.

@@ -134,6 +134,9 @@ module fk_top
   cmd_req_t cmd;
   logic cpl_valid;
   cmd_rsp_t cpl;
+  logic seq_release_valid;
+  seq_t seq_release;
+  logic [NumTenants-1:0] cmd_hold;
   logic tok_fetch_valid;
   logic tok_fetch_ready;
   tok_fetch_req_t tok_fetch;
@@ -148,6 +151,8 @@ module fk_top
   lookup_req_t lookup;
   logic lookup_done_valid;
   lookup_rsp_t lookup_done;
+  logic lookup_stop_valid;
+  lookup_stop_t lookup_stop;
   logic step_valid;
   step_req_t step;
   logic step_rsp_valid;
@@ -350,6 +355,9 @@ module fk_top
       .cmd_o(cmd),
       .cpl_valid_i(cpl_valid),
       .cpl_i(cpl),
+      .seq_release_valid_i(seq_release_valid),
+      .seq_release_i(seq_release),
+      .cmd_hold_i(cmd_hold),
       .tok_fetch_valid_i(tok_fetch_valid),
       .tok_fetch_ready_o(tok_fetch_ready),
       .tok_fetch_i(tok_fetch),
@@ -378,11 +386,16 @@ module fk_top
       .cmd_i(cmd),
       .cpl_valid_o(cpl_valid),
       .cpl_o(cpl),
+      .seq_release_valid_o(seq_release_valid),
+      .seq_release_o(seq_release),
+      .cmd_hold_o(cmd_hold),
       .lookup_valid_o(lookup_valid),
       .lookup_ready_i(lookup_ready),
       .lookup_o(lookup),
       .lookup_done_valid_i(lookup_done_valid),
       .lookup_done_i(lookup_done),
+      .lookup_stop_valid_i(lookup_stop_valid),
+      .lookup_stop_i(lookup_stop),
       .step_valid_i(step_valid),
       .step_i(step),
       .step_rsp_valid_o(step_rsp_valid),
@@ -452,6 +465,8 @@ module fk_top
       .lookup_i(lookup),
       .lookup_done_valid_o(lookup_done_valid),
       .lookup_done_o(lookup_done),
+      .lookup_stop_valid_o(lookup_stop_valid),
+      .lookup_stop_o(lookup_stop),
       .step_valid_o(step_valid),
       .step_o(step),
       .step_rsp_valid_i(step_rsp_valid),

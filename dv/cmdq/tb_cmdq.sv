@@ -116,6 +116,9 @@ module tb;
       .cmd_o(cmd),
       .cpl_valid_i(cpl_valid),
       .cpl_i(cpl),
+      .seq_release_valid_i(1'b0),
+      .seq_release_i('0),
+      .cmd_hold_i('0),
       .tok_fetch_valid_i(tok_fetch_valid),
       .tok_fetch_ready_o(tok_fetch_ready),
       .tok_fetch_i(tok_fetch),
@@ -328,6 +331,7 @@ module tb;
           r.status = status_e'($urandom_range(0, 3) == 0 ? ST_BAD_STATE : ST_OK);
           r.hits = 16'($urandom());
           r.anchor = page_t'($urandom());
+          r.seq_hold = 1'b0;
           descs[serial].status = r.status;
           descs[serial].hits = r.hits;
           descs[serial].anchor = r.anchor;

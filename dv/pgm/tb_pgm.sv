@@ -102,6 +102,8 @@ module tb;
       .lookup_o(lookup),
       .lookup_done_valid_i(lookup_done_valid),
       .lookup_done_i(lookup_done),
+      .lookup_stop_valid_i(1'b0),
+      .lookup_stop_i('0),
       .step_valid_i(step_valid),
       .step_i(step),
       .step_rsp_valid_o(step_rsp_valid),
