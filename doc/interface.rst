@@ -1629,11 +1629,11 @@ one period later, in its slot's next owned cycle, and its block is then late
 by the rule below. The read is presented later only in these two cases.
 
 The node step of block b begins at the first table read of the lookup's slot
-that comes at least 4 cycles after the last beat of block b's token block has
+that comes at least 5 cycles after the last beat of block b's token block has
 been accepted on the host port and, for b above 0, at least one period after
 T(b - 1). A lookup therefore keeps its period exactly while the last beat of
-the token block of every block b + 2 is accepted by T(b + 1) + P - 4, that is
-within P - 7 cycles of a read issued at T(b + 1) + 3. A token block accepted
+the token block of every block b + 2 is accepted by T(b + 1) + P - 5, that is
+within P - 8 cycles of a read issued at T(b + 1) + 3. A token block accepted
 later is late, and the step of its block, with every later step of the
 lookup, begins one period later or, if the block arrives later still, as
 many whole periods later as its arrival needs. The lookup keeps its slot
@@ -1650,7 +1650,7 @@ in that period. This is necessary but not sufficient, because the reads must
 also return early enough. A host memory that returns each read in request
 order, one beat a cycle, with its last beat accepted R cycles after the read
 is issued when nothing waits ahead of it, meets every deadline for L lookups
-in adjacent slots with no descriptor reads while R + 2 L + 5 is at most P. At
+in adjacent slots with no descriptor reads while R + 2 L + 6 is at most P. At
 P = 48 and R = 24 (a host read latency of 20 cycles) that is 9 lookups.
 Sixteen lookups at one node a period need 64 beats a period, which the port
 cannot carry at P = 48, so some of their token blocks are late at that

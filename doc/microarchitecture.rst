@@ -444,8 +444,9 @@ pick over the starting lookups. Block b + 2 is fetched only in the cycle of
 the slot's table read that follows the end of the step of block b, when that
 block's buffer has just become free. The slots' table reads are 2 cycles
 apart, so these fetches never meet, and they go ahead of the round robin. A
-slot that has nothing to fetch in its cycle leaves it unused. The block is
-fingerprinted 3 cycles after its last beat. A step whose block is not
+slot that has nothing to fetch in its cycle leaves it unused. Each token beat
+is registered at the port before its tail mask and the first half of the CRC,
+and the block is fingerprinted 4 cycles after its last beat. A step whose block is not
 fingerprinted at the slot's table read does not start and waits for the same
 cycle of the next period, so a late token block moves the rest of the walk by
 whole periods without touching the cycles of other slots.

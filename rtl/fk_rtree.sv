@@ -232,6 +232,9 @@ module fk_rtree
   // token blocks, verify reads and header writes
   logic fetch_load;
   lookup_t fetch_ctx;
+  logic tok_valid;
+  lookup_t tok_ctx;
+  logic tok_error;
   logic crc_valid;
   logic [LookupW:0] crc_tag;
   fingerprint_t crc_fp;
@@ -267,6 +270,9 @@ module fk_rtree
       .tok_data_valid_i,
       .tok_data_ready_o,
       .tok_data_i,
+      .tok_valid_o   (tok_valid),
+      .tok_ctx_o     (tok_ctx),
+      .tok_error_o   (tok_error),
       .crc_valid_o   (crc_valid),
       .crc_tag_o     (crc_tag),
       .crc_fp_o      (crc_fp),
@@ -357,9 +363,9 @@ module fk_rtree
         .step_rsp_i,
         .fetch_load_i    (fetch_load),
         .fetch_ctx_i     (fetch_ctx),
-        .tok_data_valid_i,
-        .tok_ctx_i       (tok_data_i.lookup),
-        .tok_error_i     (tok_data_i.error),
+        .tok_valid_i     (tok_valid),
+        .tok_ctx_i       (tok_ctx),
+        .tok_error_i     (tok_error),
         .crc_valid_i     (crc_valid),
         .crc_tag_i       (crc_tag),
         .crc_fp_i        (crc_fp),

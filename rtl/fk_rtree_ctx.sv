@@ -30,7 +30,7 @@ module fk_rtree_ctx
     // token blocks and their fingerprints
     input logic                     fetch_load_i,
     input lookup_t                  fetch_ctx_i,
-    input logic                     tok_data_valid_i,
+    input logic                     tok_valid_i,
     input lookup_t                  tok_ctx_i,
     input logic                     tok_error_i,
     input logic                     crc_valid_i,
@@ -195,7 +195,7 @@ module fk_rtree_ctx
   assign accept = lookup_valid_i && lookup_ready_i && (lookup_i.lookup == lookup_t'(Index));
   assign rsp_here = step_rsp_valid_i && (step_rsp_i.lookup == lookup_t'(Index));
   assign fetch_here = fetch_load_i && (fetch_ctx_i == lookup_t'(Index));
-  assign tok_here = tok_data_valid_i && (tok_ctx_i == lookup_t'(Index));
+  assign tok_here = tok_valid_i && (tok_ctx_i == lookup_t'(Index));
   assign crc_here = crc_valid_i && (crc_tag_i[LookupW:1] == lookup_t'(Index));
   assign vrsp_here = vrsp_valid_i && (vrsp_ctx_i == lookup_t'(Index));
   assign hdr_issue_here = hq_push_i && (hq_push_ctx_i == lookup_t'(Index));

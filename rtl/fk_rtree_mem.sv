@@ -30,6 +30,11 @@ module fk_rtree_mem
     output logic           tok_data_ready_o,
     input  tok_fetch_rsp_t tok_data_i,
 
+    // the token beat as registered
+    output logic    tok_valid_o,
+    output lookup_t tok_ctx_o,
+    output logic    tok_error_o,
+
     // fingerprints
     output logic                     crc_valid_o,
     output logic         [LookupW:0] crc_tag_o,
@@ -129,19 +134,42 @@ module fk_rtree_mem
   assign tok_fetch_o = fetch_q;
   assign tok_data_ready_o = 1'b1;
 
+  // The beat is registered before the tail mask and the CRC, so the port's input delay does not
+  // add to the mask select and the first CRC half.
+  logic tok_valid_q;
+  tok_fetch_rsp_t tok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_valid_q <= 1'b0;
+    end else begin
+      tok_valid_q <= tok_data_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_data_valid_i) begin
+      tok_q <= tok_data_i;
+    end
+  end
+
+  assign tok_valid_o = tok_valid_q;
+  assign tok_ctx_o = tok_q.lookup;
+  assign tok_error_o = tok_q.error;
+
   // tokens past the end of a partial last block are zero
   hbm_data_t tok_masked;
   lookup_t tok_ctx;
   logic [LookupW:0] tok_addr;
   logic [LookupW+1:0] tok_hdr_addr;
 
-  assign tok_ctx = tok_data_i.lookup;
-  assign tok_addr = {tok_ctx, tok_data_i.block[0]};
-  assign tok_hdr_addr = {tok_ctx, tok_data_i.block[1:0]};
+  assign tok_ctx = tok_q.lookup;
+  assign tok_addr = {tok_ctx, tok_q.block[0]};
+  assign tok_hdr_addr = {tok_ctx, tok_q.block[1:0]};
 
   always_comb begin
-    tok_masked = tok_data_i.tokens;
-    if ((count_t'(tok_data_i.block) == info_i[tok_ctx].full_blocks) &&
+    tok_masked = tok_q.tokens;
+    if ((count_t'(tok_q.block) == info_i[tok_ctx].full_blocks) &&
         (info_i[tok_ctx].tail_tokens != '0)) begin
       for (int i = 0; i < PageTokens; i++) begin
         if (i >= int'(info_i[tok_ctx].tail_tokens)) begin
@@ -156,7 +184,7 @@ module fk_rtree_mem
   ) u_crc (
       .clk_i,
       .rst_ni,
-      .valid_i(tok_data_valid_i),
+      .valid_i(tok_valid_q),
       .label_i(tok_addr),
       .data_i (tok_masked),
       .valid_o(crc_valid_o),
@@ -234,7 +262,7 @@ module fk_rtree_mem
       .Depth(2 * NumLookups)
   ) u_tok_verify (
       .clk_i,
-      .we_i   (tok_data_valid_i),
+      .we_i   (tok_valid_q),
       .waddr_i(tok_addr),
       .wdata_i(tok_masked),
       .re_i   (verify_rsp_valid_i),
@@ -255,7 +283,7 @@ module fk_rtree_mem
       .clk_i,
       .rst_ni,
       .hdr_base_i,
-      .tok_we_i   (tok_data_valid_i),
+      .tok_we_i   (tok_valid_q),
       .tok_waddr_i(tok_hdr_addr),
       .tok_wdata_i(tok_masked),
       .push_i     (hq_push_o),

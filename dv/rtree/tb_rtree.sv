@@ -402,7 +402,7 @@ module tb;
   } fetch_log_t;
   fetch_log_t fetch_log[$];
 
-  // one token block of lookup 0 returned on a chosen cycle: it must be presented 3 cycles before
+  // one token block of lookup 0 returned on a chosen cycle: it must be presented 4 cycles before
   // the table read of its step, and that read comes 4 cycles before the step's verify request,
   // two periods after the verify request of block b - 2
   int tok_late_block = -1;
@@ -430,7 +430,7 @@ module tb;
         if (tok_gap > 1 && it.due < tok_last_due + tok_gap) it.due = tok_last_due + tok_gap;
         tok_last_due = it.due;
         if (tok_fetch.lookup == 0 && b == tok_late_block) begin
-          it.due = trk[0].verify_at[b-2] + 2 * StepCycles - 8 + tok_late_cycles;
+          it.due = trk[0].verify_at[b-2] + 2 * StepCycles - 9 + tok_late_cycles;
         end
         fetch_log.push_back('{at: cycle, lookup: tok_fetch.lookup, block: b});
         it.rsp.lookup = tok_fetch.lookup;
