@@ -65,7 +65,11 @@ lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   context is named
 lookup_done       rtree to pgm    hits, blocks mapped, anchor and status of a walk
 lookup_stop       rtree to pgm    the first failure of a walk and the blocks
-                                  mapped before it, at the step that sees it
+                                  mapped before it, one cycle after the slot's
+                                  first start cycle (one cycle before its table
+                                  read) that follows the failure, so at most
+                                  one period after the step that sees it and
+                                  at least one period before ``lookup_done``
 tok_fetch         rtree to cmdq   fetch the 64 bytes of token IDs of one block
 step              rtree to pgm    a node step on the page records, at most one a
                                   cycle, answered exactly ``PgmStepLat`` cycles

@@ -96,10 +96,6 @@ module fk_rtree
 
   assign frame_o = '{down: down_q, period: period_q};
 
-  // stops are reported with the walk's end
-  assign lookup_stop_valid_o = 1'b0;
-  assign lookup_stop_o = '0;
-
   // The base is written only while nothing is in flight, so a registered copy is used and the
   // header address adders start at a register instead of the input.
   hbm_addr_t hdr_base_q;
@@ -127,6 +123,7 @@ module fk_rtree
   logic [NumLookups-1:0] ctx_idle;
   logic [NumLookups-1:0] ctx_start;
   logic [NumLookups-1:0] ctx_finish;
+  logic [NumLookups-1:0] ctx_stop;
   logic [NumLookups-1:0] ctx_step;
   logic [NumLookups-1:0] ctx_insert;
   logic [NumLookups-1:0] ctx_insert_bank;
@@ -145,6 +142,7 @@ module fk_rtree
   node_key_t ctx_key[NumLookups];
   fingerprint_t ctx_fp[NumLookups];
   lookup_rsp_t ctx_done[NumLookups];
+  lookup_stop_t ctx_stop_info[NumLookups];
   ctx_info_t ctx_info[NumLookups];
   count_t ctx_blk[NumLookups];
 
@@ -157,12 +155,14 @@ module fk_rtree
   lookup_t insert_ctx;
   lookup_t step_ctx;
   lookup_t finish_ctx;
+  lookup_t stop_ctx;
 
   always_comb begin
     start_ctx  = '0;
     insert_ctx = '0;
     step_ctx   = '0;
     finish_ctx = '0;
+    stop_ctx   = '0;
     for (int c = 0; c < NumLookups; c++) begin
       if (ctx_start[c]) begin
         start_ctx = lookup_t'(c);
@@ -175,6 +175,9 @@ module fk_rtree
       end
       if (ctx_finish[c]) begin
         finish_ctx = lookup_t'(c);
+      end
+      if (ctx_stop[c]) begin
+        stop_ctx = lookup_t'(c);
       end
     end
   end
@@ -343,6 +346,27 @@ module fk_rtree
   assign lookup_done_valid_o = done_valid_q;
   assign lookup_done_o = done_q;
 
+  // first failure of a lookup
+  logic stop_valid_q;
+  lookup_stop_t stop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_valid_q <= 1'b0;
+    end else begin
+      stop_valid_q <= |ctx_stop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|ctx_stop) begin
+      stop_q <= ctx_stop_info[stop_ctx];
+    end
+  end
+
+  assign lookup_stop_valid_o = stop_valid_q;
+  assign lookup_stop_o = stop_q;
+
   // fk_pgm keeps a context busy until its completion, so ready need not look at the request
   assign lookup_ready_o = table_sweep_done;
 
@@ -414,6 +438,8 @@ module fk_rtree
         .key_o           (ctx_key[c]),
         .fp_o            (ctx_fp[c]),
         .done_o          (ctx_done[c]),
+        .stop_o          (ctx_stop[c]),
+        .stop_info_o     (ctx_stop_info[c]),
         .info_o          (ctx_info[c]),
         .blk_o           (ctx_blk[c]),
         .pend_alloc_o    (ctx_pend_alloc[c]),
@@ -430,6 +456,7 @@ module fk_rtree
   `FK_ASSERT(one_read, $onehot0(ctx_start))
   `FK_ASSERT(one_write, $onehot0(ctx_insert))
   `FK_ASSERT(one_finish, $onehot0(ctx_finish))
+  `FK_ASSERT(one_stop, $onehot0(ctx_stop))
   `FK_ASSERT(read_apart_from_write, !((|ctx_start) && (|ctx_insert)))
   `FK_ASSERT(period_in_range, (down_q != '0) && (down_q <= period_q))
 

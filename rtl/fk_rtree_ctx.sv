@@ -89,6 +89,8 @@ module fk_rtree_ctx
     output node_key_t                    key_o,
     output fingerprint_t                 fp_o,
     output lookup_rsp_t                  done_o,
+    output logic                         stop_o,
+    output lookup_stop_t                 stop_info_o,
 
     // walk state
     output ctx_info_t info_o,
@@ -140,6 +142,7 @@ module fk_rtree_ctx
   page_t parent_q;
   logic miss_q;
   logic stop_q;
+  logic stop_sent_q;
   logic hdr_queued_q;
   logic [HdrOutW-1:0] hdr_out_q;
 
@@ -217,6 +220,15 @@ module fk_rtree_ctx
   assign ctx_drain  = (state_q == CtxWait) && at_start && want_finish;
   assign ctx_stop   = (state_q == CtxWait) && at_start && !want_finish && torn_down;
   assign ctx_finish = (state_q == CtxDrain) && at_start && quiet;
+
+  // The first failure is reported at the slot's next start cycle, after the page records have
+  // answered every step request of the block, so the count of mapped blocks is final.
+  logic stop_report;
+  status_e stop_status;
+
+  assign stop_status = (status_q != ST_OK) ? status_q : ST_ABORTED;
+  assign stop_report = (state_q != CtxIdle) && at_start && !stop_sent_q &&
+      ((status_q != ST_OK) || ctx_stop);
 
   // a step whose verify data or header queue entry is late waits a whole period
   logic step_ready;
@@ -312,6 +324,7 @@ module fk_rtree_ctx
       parent_q <= '0;
       miss_q <= 1'b0;
       stop_q <= 1'b0;
+      stop_sent_q <= 1'b0;
       hdr_queued_q <= 1'b0;
       hdr_out_q <= '0;
     end else begin
@@ -328,6 +341,10 @@ module fk_rtree_ctx
         parent_q <= '0;
         miss_q <= 1'b0;
         stop_q <= 1'b0;
+        stop_sent_q <= 1'b0;
+      end
+      if (stop_report) begin
+        stop_sent_q <= 1'b1;
       end
 
       // token blocks
@@ -580,6 +597,9 @@ module fk_rtree_ctx
     end
   end
 
+  assign stop_o = stop_report;
+  assign stop_info_o = '{lookup: lookup_t'(Index), status: stop_status, mapped: (BlockW + 1)'(mapped_q)};
+
   assign idle_o = state_q == CtxIdle;
   assign start_o = ctx_start;
   assign finish_o = ctx_finish;
@@ -598,5 +618,6 @@ module fk_rtree_ctx
   `FK_ASSERT(step_answered, step_o |-> !pend_alloc_q && !pend_acquire_q && !pend_insert_q)
   `FK_ASSERT(one_step_request, !(step_main && step_retry))
   `FK_ASSERT(ahead_in_period, ahead_q != '0)
+  `FK_ASSERT(stop_before_finish, finish_o && (status_q != ST_OK) |-> stop_sent_q)
 
 endmodule

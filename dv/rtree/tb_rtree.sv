@@ -38,6 +38,8 @@ module tb;
   lookup_req_t lookup;
   logic lookup_done_valid;
   lookup_rsp_t lookup_done;
+  logic lookup_stop_valid;
+  lookup_stop_t lookup_stop;
   logic step_valid;
   step_req_t step;
   logic step_rsp_valid;
@@ -75,6 +77,8 @@ module tb;
       .lookup_i(lookup),
       .lookup_done_valid_o(lookup_done_valid),
       .lookup_done_o(lookup_done),
+      .lookup_stop_valid_o(lookup_stop_valid),
+      .lookup_stop_o(lookup_stop),
       .step_valid_o(step_valid),
       .step_o(step),
       .step_rsp_valid_i(step_rsp_valid),
@@ -224,6 +228,8 @@ module tb;
     bit done;
     lookup_rsp_t rsp;
     longint unsigned done_at;
+    bit stopped;
+    lookup_stop_t stop;
     int first_miss;
   } track_t;
 
@@ -538,6 +544,25 @@ module tb;
       trk[c].done = 1;
       trk[c].rsp = lookup_done;
       trk[c].done_at = cycle;
+      if ((lookup_done.status != ST_OK) != trk[c].stopped)
+        fail($sformatf("lookup %0d ends with status 0x%02h, stop reported %0d", c, lookup_done.status,
+                       trk[c].stopped));
+      else if (trk[c].stopped && (trk[c].stop.status != lookup_done.status ||
+                                  trk[c].stop.mapped != lookup_done.mapped))
+        fail($sformatf("lookup %0d stop status 0x%02h mapped %0d, completion 0x%02h mapped %0d", c,
+                       trk[c].stop.status, trk[c].stop.mapped, lookup_done.status, lookup_done.mapped));
+    end
+  end
+
+  // first failures
+  always @(posedge clk) begin
+    if (rst_n && lookup_stop_valid) begin
+      automatic int c = lookup_stop.lookup;
+      if (!trk[c].active || trk[c].done || trk[c].stopped)
+        fail($sformatf("stop of lookup %0d, not walking or stopped before", c));
+      if (lookup_stop.status == ST_OK) fail($sformatf("stop of lookup %0d with status OK", c));
+      trk[c].stopped = 1;
+      trk[c].stop = lookup_stop;
     end
   end
 
@@ -555,6 +580,8 @@ module tb;
     trk[c].done = 0;
     trk[c].rsp = '0;
     trk[c].done_at = 0;
+    trk[c].stopped = 0;
+    trk[c].stop = '0;
   endfunction
 
   task automatic start_lookup(int c, int prompt, int tenant, int domain, int tokens);
