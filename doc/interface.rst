@@ -1590,8 +1590,8 @@ flight across the change has steps of both lengths.
 
 A lookup is in flight from the cycle in which the command path hands its
 PREFIX to the radix tree, 4 cycles before the read of its block 0 token
-block is presented on the host port when no other token-block read waits,
-until its completion. All 16 lookups can be in flight at once. The first node
+block is presented on the host port when that cycle is not owned by a slot
+and no other read of block 0 or 1 waits, until its completion. All 16 lookups can be in flight at once. The first node
 step of each waits for its own slot (the start wait S), so lookups that start
 close together need not have their first steps in the same period.
 
@@ -1605,12 +1605,8 @@ outstanding, and the engine takes two reads of every slot (32) outstanding.
 Token-block reads go ahead of descriptor reads on the host read address
 channel.
 
-The reads of blocks 0 and 1 are issued when the lookup is started. When
-several lookups start together, their reads of blocks 0 and 1 are issued in
-turn, rotating over the slots, and a read of a later block (below) goes
-first in its cycle.
-
-Every later read is presented in a cycle that belongs to the lookup's slot.
+Every read of block 2 or a later block is presented in a cycle that belongs
+to the lookup's slot.
 The node step of block b begins with its table read, 6 cycles before its
 verify read is presented on the HBM read port. Let T(b) be that cycle. The
 slots' table reads fall 2 cycles apart, and each slot owns the cycle 3 cycles
@@ -1618,9 +1614,19 @@ after each of its table-read cycles, whether or not it starts a step there.
 The read of the token block of block b + 2 is presented on the host port in
 the first owned cycle of the lookup's slot after the node step of block b
 ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps keep their
-period). No other lookup's read of a later block is presented in that cycle.
-Reads of blocks 0 and 1 take any cycle in which no slot's read of a later
-block is due, owned cycles that their slot leaves unused included.
+period). No other read is presented in an owned cycle, even when its slot
+leaves the cycle unused.
+
+The reads of blocks 0 and 1 and the descriptor reads (see `Command rings`_)
+are presented only in cycles that no slot owns. The reads of blocks 0 and 1
+are issued when the lookup is started, in turn over the lookups that have
+them to issue, rotating over the slots, and they go ahead of descriptor reads.
+At most four lookups are started in the P cycles that follow a table read of
+slot 0, and at most eight reads of blocks 0 and 1 are presented in the P
+cycles that begin 3 cycles after it. A lookup that would exceed either count
+waits for the next period. At most four descriptor reads are presented in
+one period. The unowned cycles of a period therefore carry at most twelve
+reads, which return at most 40 beats (see `Lookup timing`_).
 
 While ``host_arready_i`` is low, the read presented on the host port is held
 and up to three token-block reads wait behind it in the engine. A read of a

@@ -443,12 +443,22 @@ counter wraps. Each slot's position is derived from the one counter, so the
 slots stay apart when the period changes.
 
 A lookup keeps two token-block buffers, one for each parity of the block
-number. It fetches blocks 0 and 1 when it is started, through a round-robin
-pick over the starting lookups. Block b + 2 is fetched only in the cycle of
-the slot's table read that follows the end of the step of block b, when that
-block's buffer has just become free. The slots' table reads are 2 cycles
-apart, so these fetches never meet, and they go ahead of the round robin. A
-slot that has nothing to fetch in its cycle leaves it unused. Each token beat
+number. Block b + 2 is fetched only in the slot's start cycle (one cycle
+before its table read) that follows the end of the step of block b, when that
+block's buffer has just become free. The slots' start cycles are 2 cycles
+apart, so these fetches never meet. A slot that has nothing to fetch in its
+start cycle leaves it unused, and no other fetch takes it. Blocks 0 and 1 are
+fetched through a round-robin pick over the starting lookups, only in cycles
+that are no slot's start cycle and at most ``2 x PeriodLookupStarts`` times a
+period. fk_rtree accepts at most ``PeriodLookupStarts`` lookups a period by
+holding ``lookup_ready`` low.
+
+A token fetch reaches the host read address channel 3 cycles after its load
+(fk_cmdq's input queue and address register), so slot c owns the host issue
+cycle in which ``frame.down`` equals ``frame.period`` - 2 - 2c. fk_cmdq
+presents a descriptor read only in a cycle in which ``frame.period`` -
+``frame.down`` is odd, zero or above 32, and at most ``PeriodDescReads`` of them
+in a period. Each token beat
 is registered at the port before its tail mask and the first half of the CRC,
 and the block is fingerprinted 4 cycles after its last beat. A step whose block is not
 fingerprinted at the slot's table read does not start and waits for the same

@@ -96,6 +96,27 @@ module fk_rtree
 
   assign frame_o = '{down: down_q, period: period_q};
 
+  // The period's budgets count from the cycle after slot 0's table read. At most
+  // PeriodLookupStarts lookups start in one period, which bounds the reads of blocks 0 and 1.
+  localparam int unsigned StartCountW = $clog2(PeriodLookupStarts + 1);
+
+  logic period_start;
+  logic lookup_accept;
+  logic [StartCountW-1:0] starts_q;
+
+  assign period_start = down_q == period_q;
+  assign lookup_accept = lookup_valid_i && lookup_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starts_q <= '0;
+    end else if (period_start) begin
+      starts_q <= StartCountW'(lookup_accept);
+    end else if (lookup_accept) begin
+      starts_q <= starts_q + 1'b1;
+    end
+  end
+
   // The base is written only while nothing is in flight, so a registered copy is used and the
   // header address adders start at a register instead of the input.
   hbm_addr_t hdr_base_q;
@@ -121,6 +142,7 @@ module fk_rtree
 
   // lookup contexts
   logic [NumLookups-1:0] ctx_idle;
+  logic [NumLookups-1:0] ctx_owned;
   logic [NumLookups-1:0] ctx_start;
   logic [NumLookups-1:0] ctx_finish;
   logic [NumLookups-1:0] ctx_stop;
@@ -257,6 +279,8 @@ module fk_rtree
       .clk_i,
       .rst_ni,
       .hdr_base_i    (hdr_base_q),
+      .period_start_i(period_start),
+      .slot_owned_i  (|ctx_owned),
       .fetch_start_i (ctx_fetch_start),
       .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
@@ -368,7 +392,7 @@ module fk_rtree
   assign lookup_stop_o = stop_q;
 
   // fk_pgm keeps a context busy until its completion, so ready need not look at the request
-  assign lookup_ready_o = table_sweep_done;
+  assign lookup_ready_o = table_sweep_done && (starts_q != StartCountW'(PeriodLookupStarts));
 
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
     fk_rtree_ctx #(
@@ -421,6 +445,7 @@ module fk_rtree
         .wr_key_i        (wr_key),
         .wr_fp_i         (wr_fp),
         .idle_o          (ctx_idle[c]),
+        .owned_o         (ctx_owned[c]),
         .start_o         (ctx_start[c]),
         .finish_o        (ctx_finish[c]),
         .step_o          (ctx_step[c]),

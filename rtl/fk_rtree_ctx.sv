@@ -72,6 +72,7 @@ module fk_rtree_ctx
 
     // requests of this cycle
     output logic                         idle_o,
+    output logic                         owned_o,
     output logic                         start_o,
     output logic                         finish_o,
     output logic                         step_o,
@@ -601,6 +602,7 @@ module fk_rtree_ctx
   assign stop_info_o = '{lookup: lookup_t'(Index), status: stop_status, mapped: (BlockW + 1)'(mapped_q)};
 
   assign idle_o = state_q == CtxIdle;
+  assign owned_o = at_start;
   assign start_o = ctx_start;
   assign finish_o = ctx_finish;
   assign key_o = key;

@@ -10,6 +10,8 @@ module fk_rtree_mem
     input hbm_addr_t hdr_base_i,
 
     // per lookup
+    input logic                            period_start_i,
+    input logic                            slot_owned_i,
     input logic           [NumLookups-1:0] fetch_start_i,
     input logic           [NumLookups-1:0] fetch_point_i,
     input tok_fetch_req_t                  fetch_i      [NumLookups],
@@ -71,8 +73,16 @@ module fk_rtree_mem
     output md_wr_req_t hdr_wr_o
 );
 
-  // token fetch: a slot at its table read goes first, then a round robin over starting lookups
+  // Token fetch. A slot reads a later block in its own start cycle. The reads of blocks 0 and 1
+  // take, in turn over the starting lookups, only cycles that no slot owns, at most
+  // 2 x PeriodLookupStarts of them a period.
+  localparam int unsigned OpenReads = 2 * PeriodLookupStarts;
+  localparam int unsigned OpenCountW = $clog2(OpenReads + 1);
+
   logic fetch_valid_q;
+  logic [OpenCountW-1:0] open_reads_q;
+  logic open_load;
+  logic start_open;
   tok_fetch_req_t fetch_q;
   lookup_t fetch_ctx;
   lookup_t start_ctx;
@@ -104,22 +114,30 @@ module fk_rtree_mem
 
   assign point_any = |fetch_point_i;
   assign fetch_free = !fetch_valid_q || tok_fetch_ready_i;
+  assign start_open = !slot_owned_i && (open_reads_q != OpenCountW'(OpenReads));
+  assign open_load = !point_any && start_any && start_open && fetch_free;
   assign fetch_ctx = point_any ? point_ctx : start_ctx;
-  assign fetch_load_o = (point_any || start_any) && fetch_free;
+  assign fetch_load_o = (point_any && fetch_free) || open_load;
   assign fetch_ctx_o = fetch_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
       start_last_q  <= '0;
+      open_reads_q  <= '0;
     end else begin
       if (fetch_load_o) begin
         fetch_valid_q <= 1'b1;
       end else if (tok_fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
-      if (fetch_load_o && !point_any) begin
+      if (open_load) begin
         start_last_q <= start_ctx;
+      end
+      if (period_start_i) begin
+        open_reads_q <= OpenCountW'(open_load);
+      end else if (open_load) begin
+        open_reads_q <= open_reads_q + 1'b1;
       end
     end
   end
@@ -301,5 +319,7 @@ module fk_rtree_mem
   `FK_ASSERT_HANDSHAKE(tok_fetch_hold, tok_fetch_valid_o, tok_fetch_ready_i, tok_fetch_o)
   `FK_ASSERT_HANDSHAKE(verify_hold, verify_valid_o, verify_ready_i, verify_o)
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
+  `FK_ASSERT(point_owned, |fetch_point_i |-> slot_owned_i)
+  `FK_ASSERT(open_reads_bound, open_reads_q <= OpenCountW'(OpenReads))
 
 endmodule

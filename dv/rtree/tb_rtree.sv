@@ -63,6 +63,7 @@ module tb;
   md_wr_req_t hdr_wr;
   logic hdr_wr_rsp_valid;
   md_wr_rsp_t hdr_wr_rsp;
+  frame_t frame;
 
   fk_rtree #(
       .Build(Build)
@@ -101,7 +102,8 @@ module tb;
       .hdr_wr_ready_i(hdr_wr_ready),
       .hdr_wr_o(hdr_wr),
       .hdr_wr_rsp_valid_i(hdr_wr_rsp_valid),
-      .hdr_wr_rsp_i(hdr_wr_rsp)
+      .hdr_wr_rsp_i(hdr_wr_rsp),
+      .frame_o(frame)
   );
 
   int errors = 0;
@@ -416,6 +418,38 @@ module tb;
 
   always @(posedge clk) tok_fetch_ready <= rst_n && ($urandom_range(1, 100) <= tok_ready_pct);
 
+  // A fetch leaves 3 cycles before its host read, so slot c owns the fetch cycle in which the
+  // period's down count is P - 2c. Reads of blocks 0 and 1 take no owned cycle, at most eight
+  // of them a period, and at most four lookups start in a period.
+  bit fetch_held = 0;
+  int open_fetches = 0;
+  int period_starts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_held = 0;
+      open_fetches = 0;
+      period_starts = 0;
+    end else begin
+      automatic int gap = int'(frame.period) - int'(frame.down);
+      automatic bit owned = (gap % 2 == 0) && (gap <= 2 * (NumLookups - 1));
+      if (frame.down == frame.period) begin
+        open_fetches = 0;
+        period_starts = 0;
+      end
+      if (tok_fetch_valid && !fetch_held) begin
+        if ((tok_fetch.block >= 2) != owned)
+          fail($sformatf("fetch of block %0d in a cycle %0sowned by a slot", tok_fetch.block,
+                         owned ? "" : "not "));
+        if (tok_fetch.block < 2 && ++open_fetches > 2 * PeriodLookupStarts)
+          fail("more reads of blocks 0 and 1 in one period than the starts allow");
+      end
+      if (lookup_valid && lookup_ready && ++period_starts > PeriodLookupStarts)
+        fail("more lookups started in one period than allowed");
+      fetch_held = tok_fetch_valid && !tok_fetch_ready;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_q.delete();
@@ -674,7 +708,7 @@ module tb;
   // the verify read leaves three cycles after the table read; the walk ends one period after
   // its last step, and the first step waits at most a period for its slot
   localparam int unsigned VerifyAfterRead = 3;
-  localparam int unsigned TokToRead = 4;
+  localparam int unsigned TokToRead = 5;
 
   task automatic check_latency(int c, int late_steps);
     longint unsigned first_read = trk[c].verify_at[0] - VerifyAfterRead;
