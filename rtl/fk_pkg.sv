@@ -427,8 +427,8 @@ package fk_pkg;
   // Shortest step period, the largest of the budgets that sixteen lookup slots and the fixed
   // shares of commands need in one period on the host read port, the node table and the page
   // records. A VERIFY_WAIT below MinPeriod - 2 acts as MinPeriod - 2.
-  localparam int unsigned HostPeriodMin = 48;
-  localparam int unsigned NodePeriodMin = 48;
+  localparam int unsigned HostPeriodMin = 104;
+  localparam int unsigned NodePeriodMin = 80;
   localparam int unsigned RecordPeriodMin = 48;
   // reads that the host read port carries in a period beside the token blocks of the slots
   localparam int unsigned PeriodDescReads = 4;

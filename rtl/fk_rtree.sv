@@ -105,6 +105,14 @@ module fk_rtree
   logic [StartCountW-1:0] starts_q;
 
   assign period_start = down_q == period_q;
+
+  // node-command cycles of the period
+  period_t period_cycle;
+  logic node_slot;
+
+  assign period_cycle = period_q - down_q;
+  assign node_slot = (period_cycle >= period_t'(NodeCmdFirst)) &&
+      (period_cycle < period_t'(NodeCmdFirst + 2 * NodeCmds)) && !period_cycle[0];
   assign lookup_accept = lookup_valid_i && lookup_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +160,8 @@ module fk_rtree
   logic [NumLookups-1:0] ctx_verify_req;
   logic [NumLookups-1:0] ctx_fetch_start;
   logic [NumLookups-1:0] ctx_fetch_point;
-  logic [NumLookups-1:0] ctx_pend_alloc;
+  logic [NumLookups-1:0] ctx_hdr_push;
+  page_t ctx_hdr_page[NumLookups];
   logic [NumLookups-1:0] ctx_hdr_busy;
   logic [1:0] ctx_blk_low[NumLookups];
   step_req_t ctx_step_req[NumLookups];
@@ -234,6 +243,7 @@ module fk_rtree
       .insert_way_i  (ctx_insert_way[insert_ctx]),
       .insert_set_i  (ctx_insert_set[insert_ctx]),
       .insert_entry_i(ctx_insert_entry[insert_ctx]),
+      .node_slot_i   (node_slot),
       .node_cmd_valid_i,
       .node_cmd_ready_o,
       .node_cmd_i,
@@ -270,8 +280,6 @@ module fk_rtree
   lookup_t vrsp_ctx;
   logic vrsp_match;
   logic vrsp_error;
-  logic hq_push;
-  lookup_t hq_push_ctx;
   logic hq_pop;
   lookup_t hq_pop_ctx;
 
@@ -288,7 +296,6 @@ module fk_rtree
       .blk_low_i     (ctx_blk_low),
       .verify_req_i  (ctx_verify_req),
       .verify_page_i (ctx_verify_page),
-      .pend_alloc_i  (ctx_pend_alloc),
       .fetch_load_o  (fetch_load),
       .fetch_ctx_o   (fetch_ctx),
       .tok_fetch_valid_o,
@@ -315,12 +322,8 @@ module fk_rtree
       .vrsp_ctx_o    (vrsp_ctx),
       .vrsp_match_o  (vrsp_match),
       .vrsp_error_o  (vrsp_error),
-      .rsp_valid_i   (step_rsp_valid_i),
-      .rsp_lookup_i  (step_rsp_i.lookup),
-      .rsp_no_space_i(step_rsp_i.no_space),
-      .rsp_page_i    (step_rsp_i.page),
-      .hq_push_o     (hq_push),
-      .hq_push_ctx_o (hq_push_ctx),
+      .hdr_push_i    (ctx_hdr_push),
+      .hdr_page_i    (ctx_hdr_page),
       .hq_pop_o      (hq_pop),
       .hq_pop_ctx_o  (hq_pop_ctx),
       .hdr_wr_valid_o,
@@ -425,8 +428,6 @@ module fk_rtree
         .vrsp_ctx_i      (vrsp_ctx),
         .vrsp_match_i    (vrsp_match),
         .vrsp_error_i    (vrsp_error),
-        .hq_push_i       (hq_push),
-        .hq_push_ctx_i   (hq_push_ctx),
         .hq_pop_i        (hq_pop),
         .hq_pop_ctx_i    (hq_pop_ctx),
         .hdr_wr_rsp_valid_i,
@@ -467,7 +468,8 @@ module fk_rtree
         .stop_info_o     (ctx_stop_info[c]),
         .info_o          (ctx_info[c]),
         .blk_o           (ctx_blk[c]),
-        .pend_alloc_o    (ctx_pend_alloc[c]),
+        .hdr_push_o      (ctx_hdr_push[c]),
+        .hdr_page_o      (ctx_hdr_page[c]),
         .hdr_busy_o      (ctx_hdr_busy[c])
     );
   end

@@ -48,8 +48,6 @@ module fk_rtree_ctx
     input logic                  vrsp_error_i,
 
     // header writes
-    input logic                  hq_push_i,
-    input lookup_t               hq_push_ctx_i,
     input logic                  hq_pop_i,
     input lookup_t               hq_pop_ctx_i,
     input logic                  hdr_wr_rsp_valid_i,
@@ -96,7 +94,8 @@ module fk_rtree_ctx
     // walk state
     output ctx_info_t info_o,
     output count_t    blk_o,
-    output logic      pend_alloc_o,
+    output logic      hdr_push_o,
+    output page_t     hdr_page_o,
     output logic      hdr_busy_o
 );
 
@@ -202,7 +201,6 @@ module fk_rtree_ctx
   assign tok_here = tok_valid_i && (tok_ctx_i == lookup_t'(Index));
   assign crc_here = crc_valid_i && (crc_tag_i[LookupW:1] == lookup_t'(Index));
   assign vrsp_here = vrsp_valid_i && (vrsp_ctx_i == lookup_t'(Index));
-  assign hdr_issue_here = hq_push_i && (hq_push_ctx_i == lookup_t'(Index));
   assign hdr_done_here = hdr_wr_rsp_valid_i && (hdr_wr_rsp_tag_i == LookupW'(Index));
   assign verify_here = verify_issue_i && (verify_tag_i == LookupW'(Index));
 
@@ -308,6 +306,11 @@ module fk_rtree_ctx
   logic alloc_taken;
 
   assign alloc_taken = (rsp_here && pend_alloc_q) ? !step_rsp_i.no_space : alloc_ok_q;
+
+  // The header beat of a page allocated by the step is queued in the step's own header cycle,
+  // at its end, whether the page came from the first allocation or from the one after a failed
+  // acquire. A hit leaves the cycle unused.
+  assign hdr_issue_here = (state_q == CtxStep) && at_advance && !(hit && acquired_q) && alloc_taken;
 
   // walk progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -609,7 +612,8 @@ module fk_rtree_ctx
   assign fp_o = fp_q[cur];
   assign info_o = info_q;
   assign blk_o = blk_q;
-  assign pend_alloc_o = pend_alloc_q;
+  assign hdr_push_o = hdr_issue_here;
+  assign hdr_page_o = (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
   assign hdr_busy_o = hdr_queued_q || (hdr_out_q != '0);
 
   `FK_ASSERT(rsp_expected, rsp_here |-> pend_alloc_q || pend_acquire_q || pend_insert_q)
@@ -620,6 +624,8 @@ module fk_rtree_ctx
   `FK_ASSERT(step_answered, step_o |-> !pend_alloc_q && !pend_acquire_q && !pend_insert_q)
   `FK_ASSERT(one_step_request, !(step_main && step_retry))
   `FK_ASSERT(ahead_in_period, ahead_q != '0)
+  // fk_kvdma takes every header beat within its bound, so a step never finds one waiting
+  `FK_ASSERT(header_beat_gone, (state_q == CtxVerifyWait) && at_step |-> !hdr_queued_q)
   `FK_ASSERT(stop_before_finish, finish_o && (status_q != ST_OK) |-> stop_sent_q)
 
 endmodule

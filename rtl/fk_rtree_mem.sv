@@ -19,7 +19,6 @@ module fk_rtree_mem
     input logic           [         1:0]   blk_low_i    [NumLookups],
     input logic           [NumLookups-1:0] verify_req_i,
     input page_t                           verify_page_i[NumLookups],
-    input logic           [NumLookups-1:0] pend_alloc_i,
 
     // token fetch
     output logic    fetch_load_o,
@@ -59,12 +58,8 @@ module fk_rtree_mem
     output logic    vrsp_error_o,
 
     // token beats of new headers, for pages allocated by node steps
-    input  logic    rsp_valid_i,
-    input  lookup_t rsp_lookup_i,
-    input  logic    rsp_no_space_i,
-    input  page_t   rsp_page_i,
-    output logic    hq_push_o,
-    output lookup_t hq_push_ctx_o,
+    input  logic    [NumLookups-1:0] hdr_push_i,
+    input  page_t                    hdr_page_i   [NumLookups],
     output logic    hq_pop_o,
     output lookup_t hq_pop_ctx_o,
 
@@ -294,8 +289,19 @@ module fk_rtree_mem
   assign vrsp_error_o = vrsp_error_q;
 
   // header token beats of allocated pages
-  assign hq_push_ctx_o = rsp_lookup_i;
-  assign hq_push_o = rsp_valid_i && pend_alloc_i[rsp_lookup_i] && !rsp_no_space_i;
+  logic hq_push;
+  lookup_t hq_push_ctx;
+
+  always_comb begin
+    hq_push_ctx = '0;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (hdr_push_i[c]) begin
+        hq_push_ctx = lookup_t'(c);
+      end
+    end
+  end
+
+  assign hq_push = |hdr_push_i;
 
   fk_rtree_hdr u_hdr (
       .clk_i,
@@ -304,10 +310,10 @@ module fk_rtree_mem
       .tok_we_i   (tok_valid_q),
       .tok_waddr_i(tok_hdr_addr),
       .tok_wdata_i(tok_masked),
-      .push_i     (hq_push_o),
-      .push_ctx_i (hq_push_ctx_o),
-      .push_blk_i (blk_low_i[hq_push_ctx_o]),
-      .push_page_i(rsp_page_i),
+      .push_i     (hq_push),
+      .push_ctx_i (hq_push_ctx),
+      .push_blk_i (blk_low_i[hq_push_ctx]),
+      .push_page_i(hdr_page_i[hq_push_ctx]),
       .pop_o      (hq_pop_o),
       .pop_ctx_o  (hq_pop_ctx_o),
       .hdr_wr_valid_o,
@@ -319,6 +325,7 @@ module fk_rtree_mem
   `FK_ASSERT_HANDSHAKE(tok_fetch_hold, tok_fetch_valid_o, tok_fetch_ready_i, tok_fetch_o)
   `FK_ASSERT_HANDSHAKE(verify_hold, verify_valid_o, verify_ready_i, verify_o)
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
+  `FK_ASSERT(one_header_push, $onehot0(hdr_push_i))
   `FK_ASSERT(point_owned, |fetch_point_i |-> slot_owned_i)
   `FK_ASSERT(open_reads_bound, open_reads_q <= OpenCountW'(OpenReads))
 

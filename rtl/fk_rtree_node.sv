@@ -25,7 +25,8 @@ module fk_rtree_node
     input logic        [SetIdxW-1:0] insert_set_i,
     input node_entry_t               insert_entry_i,
 
-    // node removal and filled bits, in cycles the lookups leave
+    // node removal and filled bits, in the period's node-command cycles
+    input  logic      node_slot_i,
     input  logic      node_cmd_valid_i,
     output logic      node_cmd_ready_o,
     input  node_cmd_t node_cmd_i,
@@ -52,12 +53,6 @@ module fk_rtree_node
 
   typedef logic [SetIdxW-1:0] set_idx_t;
 
-  typedef enum logic [1:0] {
-    NcIdle,
-    NcRead,
-    NcCompare,
-    NcWrite
-  } nc_state_e;
 
   // candidate sets of a key
   function automatic set_idx_t fold(logic [31:0] value);
@@ -104,59 +99,51 @@ module fk_rtree_node
       .rd_entry_o(rd_entry)
   );
 
-  // node commands take a cycle that no lookup reads or writes in
-  nc_state_e nc_state_q;
-  node_cmd_t nc_q;
-  node_entry_t nc_entry_q;
-  node_entry_t nc_read_entry;
+  // Node commands run in a fixed pipeline: the set is read in the cycle of acceptance, the
+  // entry compared two cycles later and written back in the cycle after that. Commands come
+  // two cycles apart at most, so a command's read can miss the write of the one before it,
+  // which is forwarded at the compare.
   logic nc_read;
-  logic nc_write;
   logic rd_nc_q;
   logic cmp_nc_q;
+  logic nc_write_q;
+  node_cmd_t nc_rd_q;
+  node_cmd_t nc_cmp_q;
+  node_loc_t nc_wr_loc_q;
+  node_entry_t nc_entry_q;
+  node_entry_t nc_read_entry;
+  node_entry_t nc_cmp_entry;
+  logic nc_forward;
+  logic nc_change;
 
-  assign nc_read = (nc_state_q == NcRead) && !read_i && !insert_i;
-  assign nc_write = (nc_state_q == NcWrite) && !read_i && !insert_i;
-  assign nc_read_entry = rd_entry[nc_q.loc.bank][nc_q.loc.way];
-  assign node_cmd_ready_o = (nc_state_q == NcIdle) && sweep_done_o;
+  assign node_cmd_ready_o = node_slot_i && sweep_done_o;
+  assign nc_read = node_cmd_valid_i && node_cmd_ready_o;
+
+  assign nc_read_entry = rd_entry[nc_cmp_q.loc.bank][nc_cmp_q.loc.way];
+  assign nc_forward = wr_en_q && (wr_bank_q == nc_cmp_q.loc.bank) &&
+      (wr_way_q == nc_cmp_q.loc.way) && (wr_set_q == set_idx_t'(nc_cmp_q.loc.set));
+  assign nc_cmp_entry = nc_forward ? wr_entry_q : nc_read_entry;
+  assign nc_change = cmp_nc_q && nc_cmp_entry.valid && (nc_cmp_entry.page == nc_cmp_q.page);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nc_state_q <= NcIdle;
+      nc_write_q <= 1'b0;
     end else begin
-      unique case (nc_state_q)
-        NcIdle: begin
-          if (node_cmd_valid_i && node_cmd_ready_o) begin
-            nc_state_q <= NcRead;
-          end
-        end
-        NcRead: begin
-          if (nc_read) begin
-            nc_state_q <= NcCompare;
-          end
-        end
-        NcCompare: begin
-          if (cmp_nc_q) begin
-            nc_state_q <= (nc_read_entry.valid && (nc_read_entry.page == nc_q.page)) ?
-                NcWrite : NcIdle;
-          end
-        end
-        NcWrite: begin
-          if (nc_write) begin
-            nc_state_q <= NcIdle;
-          end
-        end
-        default: nc_state_q <= NcIdle;
-      endcase
+      nc_write_q <= nc_change;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (node_cmd_valid_i && node_cmd_ready_o) begin
-      nc_q <= node_cmd_i;
+    if (nc_read) begin
+      nc_rd_q <= node_cmd_i;
     end
-    if ((nc_state_q == NcCompare) && cmp_nc_q) begin
-      nc_entry_q <= nc_read_entry;
-      if (nc_q.op == NODE_REMOVE) begin
+    if (rd_nc_q) begin
+      nc_cmp_q <= nc_rd_q;
+    end
+    if (nc_change) begin
+      nc_wr_loc_q <= nc_cmp_q.loc;
+      nc_entry_q <= nc_cmp_entry;
+      if (nc_cmp_q.op == NODE_REMOVE) begin
         nc_entry_q.valid <= 1'b0;
       end else begin
         nc_entry_q.filled <= 1'b1;
@@ -188,8 +175,8 @@ module fk_rtree_node
       cmp_key_q <= read_key_i;
       cmp_fp_q <= read_fp_i;
     end else if (nc_read) begin
-      rd_set_q[0] <= set_idx_t'(nc_q.loc.set);
-      rd_set_q[1] <= set_idx_t'(nc_q.loc.set);
+      rd_set_q[0] <= set_idx_t'(node_cmd_i.loc.set);
+      rd_set_q[1] <= set_idx_t'(node_cmd_i.loc.set);
     end
     if (rd_en_q) begin
       cmp_set_q <= rd_set_q;
@@ -222,7 +209,7 @@ module fk_rtree_node
     if (!rst_ni) begin
       wr_en_q <= 1'b0;
     end else begin
-      wr_en_q <= insert_i || nc_write;
+      wr_en_q <= insert_i || nc_write_q;
     end
   end
 
@@ -232,10 +219,10 @@ module fk_rtree_node
       wr_way_q   <= insert_way_i;
       wr_set_q   <= insert_set_i;
       wr_entry_q <= insert_entry_i;
-    end else if (nc_write) begin
-      wr_bank_q  <= nc_q.loc.bank;
-      wr_way_q   <= nc_q.loc.way;
-      wr_set_q   <= set_idx_t'(nc_q.loc.set);
+    end else if (nc_write_q) begin
+      wr_bank_q  <= nc_wr_loc_q.bank;
+      wr_way_q   <= nc_wr_loc_q.way;
+      wr_set_q   <= set_idx_t'(nc_wr_loc_q.set);
       wr_entry_q <= nc_entry_q;
     end
   end
@@ -250,6 +237,9 @@ module fk_rtree_node
 
   `FK_ASSERT_HANDSHAKE(node_cmd_hs, node_cmd_valid_i, node_cmd_ready_o, node_cmd_i)
   `FK_ASSERT(read_or_insert, !(read_i && insert_i))
+  `FK_ASSERT(node_read_reserved, nc_read |-> !read_i && !insert_i)
+  `FK_ASSERT(node_write_reserved, nc_write_q |-> !read_i && !insert_i)
+  `FK_ASSERT(table_one_access, !(rd_en_q && wr_en_q))
   `FK_ASSERT(no_access_in_sweep, !sweep_done_o |-> !read_i && !insert_i)
 
 endmodule

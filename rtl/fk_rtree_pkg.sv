@@ -12,6 +12,15 @@ package fk_rtree_pkg;
   // 40, and below 44 a full header queue can hold a lookup's token beat past its next step
   localparam int unsigned MinVerifyWait = MinPeriod - 2;
 
+  // Node commands are accepted every other cycle from NodeCmdFirst cycles after a period's
+  // start: one for the eviction of each slot, then the filled bits and the removals of
+  // unfilled nodes that releases make. The lookups' table cycles run from 8 cycles before a
+  // period's start to cycle 29 of it.
+  localparam int unsigned NodeFillCmds = 2;
+  localparam int unsigned NodeReleaseCmds = 2;
+  localparam int unsigned NodeCmds = NumLookups + NodeFillCmds + NodeReleaseCmds;
+  localparam int unsigned NodeCmdFirst = 2 * NumLookups - 2;
+
   // cycles before a slot's next table read at which each late part of a node step is decided
   localparam int unsigned AheadStart = 1;
   localparam int unsigned AheadAdvance = 2;

@@ -8,8 +8,8 @@ module tb;
   localparam int unsigned SetBits = $clog2(NumSets);
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
-  localparam int unsigned VerifyWait = 48;
-  localparam int unsigned MinVerifyWait = 46;
+  localparam int unsigned VerifyWait = 104;
+  localparam int unsigned MinVerifyWait = 102;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 
@@ -1120,7 +1120,7 @@ module tb;
       end
       begin
         repeat (200) @(posedge clk);
-        global_cfg.verify_wait = 70;
+        global_cfg.verify_wait = VerifyWait + 22;
         repeat (300) @(posedge clk);
         global_cfg.verify_wait = 0;
         repeat (300) @(posedge clk);
@@ -1148,7 +1148,7 @@ module tb;
     void'(new_prompt(221, 8));
     start_lookup(0, 221, 2, 2, 8 * 16);
     while (trk[0].verify_at.size() < 3) @(posedge clk);
-    global_cfg.verify_wait = 60;
+    global_cfg.verify_wait = VerifyWait + 12;
     wait_done(0);
     global_cfg.verify_wait = VerifyWait;
     check_timing = 0;
@@ -1156,7 +1156,7 @@ module tb;
     check_timing = 1;
     for (int i = 1; i < trk[0].verify_at.size(); i++) begin
       automatic longint unsigned step = trk[0].verify_at[i] - trk[0].verify_at[i-1];
-      if (step == 62) switched = 1;
+      if (step == VerifyWait + 14) switched = 1;
       else if (step != StepCycles || switched)
         fail($sformatf("step %0d took %0d cycles across a period change", i, step));
     end
@@ -1205,8 +1205,8 @@ module tb;
 
   // tenant 0 (lookup 0) and tenants 1 to 15 start at the same cycles after reset in both runs;
   // beforehand the other tenants insert either unrelated prompts or the ones they look up
-  localparam int unsigned IsoStart = 20_000;
-  localparam int unsigned IsoRound = 8_000;
+  localparam int unsigned IsoStart = 50_000;
+  localparam int unsigned IsoRound = 20_000;
 
   longint unsigned iso_latency[2][2][$];
   longint unsigned iso_steps[2][$];
@@ -1272,8 +1272,8 @@ module tb;
     if (iso_steps[0] != iso_steps[1]) fail("tenant 0 verify reads at different cycles");
   endtask
 
-  // Sixteen lookups at P = 48 on a host port that returns one token block every four cycles,
-  // so token blocks are late. In run 0 the other tenants miss, and four of them end early
+  // Sixteen lookups at the shortest period on a host port that returns one token block every
+  // eight cycles, so token blocks are late. In run 0 the other tenants miss, and four of them end early
   // (NO_SPACE, a token error, a verify error and teardown). In run 1 they hit all their blocks.
   // Tenant 0 must see the same cycles in both, and the token reads of every slot must match.
   longint unsigned short_latency[2];
@@ -1312,7 +1312,7 @@ module tb;
     while (cycle < reset_end + IsoStart) @(posedge clk);
 
     check_timing = 0;
-    tok_gap = 4;
+    tok_gap = 8;
     tok_lat = 20;
     fetch_log.delete();
     if (!hit) begin
@@ -1387,8 +1387,8 @@ module tb;
       if (mismatches != 0) fail($sformatf("short port: %0d token reads at different cycles", mismatches));
     end
     $display(
-        "test-rtree: short host port at P = 48, tenant 0 latency %0d and %0d cycles, %0d and %0d periods lost to late blocks, %0d token reads (others hit %0d and %0d blocks)",
-        short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
+        "test-rtree: short host port at P = %0d, tenant 0 latency %0d and %0d cycles, %0d and %0d periods lost to late blocks, %0d token reads (others hit %0d and %0d blocks)",
+        StepCycles, short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
         short_hits[0], short_hits[1]);
   endtask
 
