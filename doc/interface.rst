@@ -1484,15 +1484,44 @@ Lookup timing
 ~~~~~~~~~~~~~
 
 All lookups follow one step period of P = ``VERIFY_WAIT`` + 2 cycles, where a
-``VERIFY_WAIT`` below 46 acts as 46. The period runs without a break from the
-end of reset. Each of the 16 lookup slots owns fixed cycles in every period:
-one node-table read, one node-table write, one verify read and two node steps
-on the page records. A lookup keeps its slot from its start to its
-completion and advances one block per period while its token blocks and
-verify data arrive in time, so every block costs P cycles whether it hits or
-misses. The other users of the node table and of the
-page records (node removal, filled bits, commands and eviction) take only the
-cycles that active lookups do not own.
+``VERIFY_WAIT`` below P_min - 2 acts as P_min - 2. The period runs without a
+break from the end of reset. Each of the 16 lookup slots owns fixed cycles in
+every period, whether or not a lookup holds the slot: one node-table read, one
+node-table write, one verify read, two node steps and one eviction on the
+page records, one node-table removal for the node of the page that its
+eviction takes, one issue cycle on the host read port (see `Token blocks`_)
+and one header-beat cycle on the HBM write port (see `Latency`_). A lookup
+keeps its slot from its start to its completion and advances one block per
+period while its token blocks and verify data arrive in time, so every block
+costs P cycles whether it hits or misses. The other users of these resources
+(node removals and filled bits, commands, releases, descriptor reads and the
+reads of blocks 0 and 1) take only cycles that no slot owns, and each has a
+fixed share of them in every period.
+
+The shortest period P_min is the largest of the budgets of three resources,
+each the cycles that the 16 slots and the fixed shares need in one period:
+
+================ =========================================================== ======
+resource         cycles of one period                                        budget
+================ =========================================================== ======
+host read port   return beats, one a cycle: 4 x 16 beats of the slots' token 104
+                 blocks, 4 x 8 beats of the reads of blocks 0 and 1 of the
+                 four lookups that may start in a period, 2 x 4 beats of
+                 the four descriptor reads of a period
+node table       38 cycles that hold the slots' 16 reads and 16 inserts, 2    80
+                 cycles for each of 20 node commands (16 removals of evicted
+                 nodes, one a slot, 2 filled bits and 2 removals of unfilled
+                 nodes that releases make) and 2 cycles of their pipeline
+page records     every reserved operation of every slot in the worst bank,   48
+                 counting the read and write cycles of the RAM as built, and
+                 the fixed share of commands
+================ =========================================================== ======
+
+Every access of the node table reads or writes both banks' cycle, so the
+node table's worst bank is either bank. With the budgets above P_min is 104.
+At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
+node step still takes its two table cycles and one verify read and no budget
+sets the period.
 
 A node step consists of its two table cycles (read both candidate sets, then
 compare) and ``VERIFY_WAIT`` further cycles, which cover the verify read
@@ -1717,33 +1746,68 @@ command takes.
 Isolation
 ^^^^^^^^^
 
-The cycle at which a lookup presents the read of block 2 or a later block
-follows from its slot, its length, the period and the arrival times of its
-own token blocks and verify data. It does not depend on the lookup's hits,
-misses and inserts, on whether it is stopped, or on any other lookup,
-because a hit and a miss take the same cycles, a stopped lookup keeps
-reading, and each slot presents these reads in cycles of its own. The one
-exception is a read held back a period while ``host_arready_i`` is low (see
-`Token blocks`_). The reads
-of blocks 0 and 1 wait only for each other, rotating over the slots, and for
-the later reads of other slots. A header token beat that waits for the HBM write port does not delay a
-token-block read. A beat that the port has not taken when the next step of
-its lookup maps its block holds that step for a period, which the header
-write limit under `Latency`_ rules out. The token-block traffic on the host
-port is therefore set by the number, lengths and start cycles of the
-lookups, the descriptor reads and host memory.
+Every operation reserves, on every shared resource, the cycles of its
+costliest outcome, and leaves them idle when a cheaper outcome needs less.
+Nothing whose amount follows tree contents or the outcome of a lookup runs in
+a cycle that another operation could use, and no hold follows the fill level
+of a buffer that such work fills. The shared resources are scheduled as
+follows, each in every period and whether or not a lookup holds the slot:
 
-The start cycles of lookups and the descriptor reads follow the command
-path, where the outcomes of earlier commands move the start of later ones
-(the length of a FREE, the release of a failed PREFIX, the wait for a slot).
-The reads of blocks 0 and 1 and the descriptor reads of other tenants can
-therefore follow those tenants' tree contents. While the host port returns
-every token block by its deadline and the HBM writes of lookups keep within
-their limits, a tenant's D and completion cycle, like its S, do not depend on
-other tenants' tree contents or on the outcomes of their lookups. On a host
-port short of bandwidth, such reads can move the data of a tenant's token
-block past its deadline, and its D can then differ between two runs that
-differ only in other tenants' tree contents.
+================== ============================================================
+resource           schedule
+================== ============================================================
+node table         each slot's read and insert cycles; one removal cycle a
+                   slot for the node of the page that the slot's eviction
+                   takes; two cycles for filled bits and two for removals of
+                   unfilled nodes by releases, at fixed places
+page records and   each slot's two node steps and one eviction (pop the LRU
+LRU links          head, remove its node, advance its generation, decrement
+                   its parent's child count), used by a miss that takes a
+                   staged page and left idle by a hit; a fixed share for
+                   commands and releases (see `Allocation and eviction`_)
+free-page supply   one eviction a slot, so the staged pages of misses are
+                   refilled at the rate at which misses take them
+host read port     one issue cycle a slot for its reads of block 2 and later;
+                   the reads of blocks 0 and 1 and the descriptor reads in the
+                   other cycles, at most eight and four a period, so the
+                   period returns every beat (see `Token blocks`_)
+HBM verify reads   one request a slot, at the head of its read port's address
+                   queue, with its data used ``VERIFY_WAIT`` cycles later
+HBM write port     one header-beat cycle a node step, used by a miss and left
+                   idle by a hit; fk_kvdma takes a header beat ahead of K/V
+                   writes at the next burst boundary (see `Writes`_)
+================== ============================================================
+
+A lookup's reads of block 2 and later blocks, its verify reads and its header
+writes are therefore placed by its slot, its length, the period and the
+arrival of its own token blocks and verify data. They do not depend on the
+lookup's hits, misses and inserts, on whether it is stopped, or on any other
+lookup, because a hit and a miss take the same cycles and a stopped lookup
+keeps reading. The header beat of a step leaves before the next step of its
+lookup, so a step never waits for the write port. The reads of blocks 0 and 1
+and the descriptor reads are placed by the start cycles of lookups and by the
+command path, whose commands also take reserved cycles of their costliest
+outcome (see `Command rings`_ and `Stopped lookups`_).
+
+A tenant's lookup latency (S, D and the completion cycle) and the cycles of
+its host reads, verify reads and header writes do not depend on other
+tenants' tree contents or on the outcomes of their lookups. The claim has one
+limit. Charges are per distinct page, so
+another tenant's hits and misses change that tenant's usage, and above its
+reserve a command of that tenant can end with another status in one run than
+in the other. A different status changes the length of that tenant's later
+commands on the shared command path (a failed PREFIX holds its sequence during
+its release, for example), and with it the start cycles of later commands of
+every tenant. The claim therefore covers runs in which the other tenants'
+commands end with the same statuses, which always holds while they stay
+within their reserves. Isolation within one sharing domain is not claimed,
+because the tenants of one domain share one tree.
+
+Note that the node table's sets are shared by all domains. Other tenants'
+nodes can fill both candidate sets of a tenant's key, so that the tenant's
+insert fails in one run and succeeds in the other, and a later PREFIX of the
+same prompt then misses where it would have hit. Its latency is the same
+either way, but its hit count and anchor differ.
 
 Decode and scheduling
 ---------------------

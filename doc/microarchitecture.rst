@@ -83,7 +83,9 @@ step              rtree to pgm    a node step on the page records, at most one a
 node_cmd          pgm to rtree    remove the node of an evicted page, or set the
                                   filled bit of a node; ``loc`` comes from the
                                   page record and the entry is changed only if it
-                                  still holds that page
+                                  still holds that page; ready only in the
+                                  period's node-command cycles (see `Lookup
+                                  schedule`_)
 frame             rtree to pgm,   the step period's down count (cycles to slot
                   cmdq            0's next table read) and its length, both from
                                   registers; a unit that reserves cycles in the
@@ -413,7 +415,7 @@ Lookup schedule
 ---------------
 
 fk_rtree runs every lookup on one step period of P cycles (P = ``VERIFY_WAIT``
-+ 2, at least 48), counted by a single down-counter from reset. Lookup slot c
++ 2, at least ``MinPeriod``), counted by a single down-counter from reset. Lookup slot c
 reads the node table in cycle 2c of every period, and each later part of its
 node step is placed a fixed number of cycles before the slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
@@ -437,10 +439,23 @@ next table read                      t + P
 Modulo P, the reads fall on cycles 2c, the writes on 2c - 7 and the two
 step-port cycles on 2c - 13 and 2c - 6. For P of 40 or more these are 64
 distinct cycles, so the table needs no arbitration between lookups and the
-step port to fk_pgm is never contended. Node commands take a table cycle in
-which no lookup reads or writes. A new ``VERIFY_WAIT`` is taken when the
-counter wraps. Each slot's position is derived from the one counter, so the
-slots stay apart when the period changes.
+step port to fk_pgm is never contended. A new ``VERIFY_WAIT`` is taken when
+the counter wraps. Each slot's position is derived from the one counter, so
+the slots stay apart when the period changes.
+
+Counted from the start of a period (the cycle in which ``frame.down`` equals
+``frame.period``), the table requests of the lookups fall in cycles P - 8 to
+29. Node commands are accepted in the ``NodeCmds`` (20) even cycles from 30
+on, whether or not a lookup is active, and in no other cycle. Each command
+reads its set in the cycle of acceptance, compares the entry two cycles later
+and requests the write of the changed entry in the cycle after that, so the
+last write request falls in cycle 71 and the node table needs a period of at
+least 80 (``NodePeriodMin``). A command's read can come before the write of
+the command accepted two cycles earlier, and the compare then takes that
+write's entry. fk_pgm places the removal for the eviction of slot c in
+command cycle 30 + 2c, the filled bits in cycles 62 and 64 and the removals
+of unfilled nodes by releases in cycles 66 and 68, so every command is
+accepted in the cycle it is presented.
 
 A lookup keeps two token-block buffers, one for each parity of the block
 number. Block b + 2 is fetched only in the slot's start cycle (one cycle
@@ -457,13 +472,15 @@ A token fetch reaches the host read address channel 3 cycles after its load
 (fk_cmdq's input queue and address register), so slot c owns the host issue
 cycle in which ``frame.down`` equals ``frame.period`` - 2 - 2c. fk_cmdq
 presents a descriptor read only in a cycle in which ``frame.period`` -
-``frame.down`` is odd, zero or above 32, and at most ``PeriodDescReads`` of them
-in a period. Each token beat
-is registered at the port before its tail mask and the first half of the CRC,
-and the block is fingerprinted 4 cycles after its last beat. A step whose block is not
-fingerprinted at the slot's table read does not start and waits for the same
-cycle of the next period, so a late token block moves the rest of the walk by
-whole periods without touching the cycles of other slots.
+``frame.down`` is odd, zero or above 32, and at most ``PeriodDescReads`` of
+them in a period.
+
+Each token beat is registered at the port before its tail mask and the first
+half of the CRC, and the block is fingerprinted 4 cycles after its last beat.
+A step whose block is not fingerprinted at the slot's table read does not
+start and waits for the same cycle of the next period, so a late token block
+moves the rest of the walk by whole periods without touching the cycles of
+other slots.
 
 A lookup that fails or is torn down sets its status and walks on to its last
 block in the same states, with its step requests, inserts and header writes
@@ -471,18 +488,25 @@ suppressed by the status. Its token fetches and verify reads therefore stay
 where a successful walk would have put them, and it completes when that walk
 would have.
 
-A step holds its ACQUIRE or ALLOC back by one period when its verify data has
-not arrived, or when the header token beat of its previous block is still in
-the header queue. The header queue keeps its own copy of the token blocks,
-four a lookup by the two low bits of the block number, so a beat that waits
-never holds back a token fetch: block b + 4 cannot be fetched before the step
-of block b + 1, which waits for the beat of block b. The queue holds at most
-one entry per slot and issues one beat every two cycles, so with a period of 48 or more an entry has
-left it before the slot's next ACQUIRE or ALLOC whenever the write port takes
-each beat as it is offered. Between the compare and its insert, a slot follows every
-table write into its two candidate sets, and the insert decision also counts
-the write of the same cycle, so two lookups never pick the same way and a key
-is never inserted twice. A lookup completes at the read cycle one period after
+The header token beat of a page that a step allocates is queued in the
+step's own header cycle, the slot's advance cycle 2 cycles before its next
+table read, whether the page came from the first allocation or from the one
+after a failed acquire. A hit leaves the cycle unused. The header cycles of
+the slots are 2 cycles apart and the queue issues one beat every two cycles,
+so while fk_kvdma takes each beat as it is offered, every beat is offered 3
+cycles after its header cycle whatever the other slots do. The header queue
+keeps its own copy of the token blocks, four a lookup by the two low bits of
+the block number, so a beat that waits never holds back a token fetch.
+fk_kvdma's bound on a header beat's wait is far below a period, so the next
+step of the lookup never finds the beat still queued, which an assertion
+checks. A step holds its ACQUIRE or ALLOC back by one period when its verify
+data has not arrived, or when its previous beat is still queued, which only a
+write port outside that bound can cause.
+
+Between the compare and its insert, a slot follows every table write into its
+two candidate sets, and the insert decision also counts the write of the same
+cycle, so two lookups never pick the same way and a key is never inserted
+twice. A lookup completes at the read cycle one period after
 its last step, once its token fetches are answered and its header writes
 acknowledged.
 
