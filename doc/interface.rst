@@ -1587,22 +1587,26 @@ token block                 last beat accepted on the host port by the
 
 The two write limits count from the end of the node step, so they include
 the time that the write waits in the engine for the HBM write port, as well
-as the response time of the memory. No cycle of that port is reserved for
-lookups, and their writes share it with DECODE appends, copies and FILL
-writes.
+as the response time of the memory. Header beats share the port with DECODE
+appends, copies and FILL writes, and they go ahead of those writes at the next
+burst boundary (see `Writes`_).
 
 A step that maps a block queues the block's entry write in the cycle in which
 the page records answer the step, before the step ends. A step that allocates
-a page queues the page's header beat 0 in the same cycle. The beat carries the
-token IDs of the lookup's own token-block read, which the engine keeps for
-four blocks a lookup, so host memory is not read again. The entry writes of
+a page queues the page's header beat 0 in the header cycle of its slot, 2
+cycles before the step ends, whichever of its two page-record operations took
+the page, and the beat is offered to the HBM write port 3 cycles later. A hit
+leaves the header cycle unused. The beat carries the token IDs of the
+lookup's own token-block read, which the engine keeps for four blocks a
+lookup, so host memory is not read again. The entry writes of
 lookups go to the block-table port ahead of command accesses and use the
 places that the lookup reserved when it started (see `Block-table writes of
 lookups`_), so a step never waits for room in that queue. FORK, COMMIT and
-the other commands do not use these places. A lookup has at most one header
-beat waiting for the HBM write port and at most 31 header writes without a
-response. A step that finds its lookup's previous beat still waiting, or 31
-writes without a response, waits for the same point of the next period.
+the other commands do not use these places. Because the HBM write port takes
+every header beat within its bound, which is far shorter than a period, a
+step never finds its lookup's previous beat still waiting. A lookup has at
+most 31 header writes without a response, and a step that finds 31 waits for
+the same point of the next period.
 
 The engine writes the block-table entries of a lookup without reading their
 lines from HBM, so a failed line read never loses one of them. An error

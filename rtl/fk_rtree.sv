@@ -113,6 +113,7 @@ module fk_rtree
   assign period_cycle = period_q - down_q;
   assign node_slot = (period_cycle >= period_t'(NodeCmdFirst)) &&
       (period_cycle < period_t'(NodeCmdFirst + 2 * NodeCmds)) && !period_cycle[0];
+
   assign lookup_accept = lookup_valid_i && lookup_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,6 +264,21 @@ module fk_rtree
   );
 
   assign sweep_done_o = table_sweep_done;
+
+  // a presented node command waits at most one period for its cycle
+  period_t node_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_wait_q <= '0;
+    end else if (node_cmd_valid_i && !node_cmd_ready_o && table_sweep_done) begin
+      if (node_wait_q != '1) begin
+        node_wait_q <= node_wait_q + 1'b1;
+      end
+    end else begin
+      node_wait_q <= '0;
+    end
+  end
 
   // token blocks, verify reads and header writes
   logic fetch_load;
@@ -486,5 +502,14 @@ module fk_rtree
   `FK_ASSERT(one_stop, $onehot0(ctx_stop))
   `FK_ASSERT(read_apart_from_write, !((|ctx_start) && (|ctx_insert)))
   `FK_ASSERT(period_in_range, (down_q != '0) && (down_q <= period_q))
+
+  // reserved schedules: a slot's table read and host read cycle are its own whether or not it
+  // holds a lookup, and node commands and the reads of blocks 0 and 1 take none of them
+  `FK_ASSERT(read_in_own_cycle, (ctx_start & ~ctx_owned) == '0)
+  `FK_ASSERT(point_in_own_cycle, (ctx_fetch_point & ~ctx_owned) == '0)
+  `FK_ASSERT(open_read_unowned, fetch_load && !(|ctx_fetch_point) |-> !(|ctx_owned))
+  `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
+  `FK_ASSERT(node_cmd_wait, node_wait_q < period_q)
+  `FK_ASSERT(starts_bound, starts_q <= StartCountW'(PeriodLookupStarts))
 
 endmodule
