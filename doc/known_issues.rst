@@ -339,18 +339,23 @@ Weaknesses
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
-* A header token beat that the HBM write port still holds when the next
-  step of its lookup allocates or acquires (past the write limit of the
-  specification) holds that step for a period, so the lookup's later token
-  reads move by whole periods within its own slot's cycles. The cycles of
-  other lookups' reads do not move, but a host memory that answers in order
-  and is short of bandwidth can then return their data at other cycles.
-  Only misses write headers, so a tenant's lookup latency is independent of
-  other tenants' trees on a short host port only while header writes keep
-  within their limit. The header queue also serves the lookups in the order
-  of their allocations, so one tenant's waiting beats delay another's.
-  The unit test covers the host port short of bandwidth with the write port
-  always ready (``make test-rtree``), and no test holds the write port there.
+* fk_rtree queues each header token beat in its slot's own header cycle, but
+  the beats leave through one queue, so a beat that the HBM write port holds
+  delays the beats of other lookups behind it. The specification has the port
+  take every header beat ahead of K/V writes at the next burst boundary, and
+  fk_rtree asserts that no step finds its previous beat still queued, but
+  fk_kvdma does not yet give header beats that precedence. Until it does, a
+  tenant's header write cycles can follow other tenants' misses and K/V
+  writes, and a beat held past a period fails the assertion. The unit test
+  holds the write port only in its load runs (``make test-rtree``), and no
+  top-level test holds it during lookups.
+* The node table's sets are shared by all sharing domains. Other tenants'
+  nodes can fill both candidate sets of a tenant's key, so its insert fails
+  in one run and succeeds in another, and a later PREFIX of the same prompt
+  then misses where it would have hit. Its latency is the same either way,
+  but its completion's hit count and anchor follow other tenants' tree
+  contents. This was found by reasoning over the insert rule, and no test
+  fills another tenant's candidate sets.
 * A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
   and makes the verify reads of all its remaining blocks, and it keeps its
   lookup slot, its mapped pages and its places in the post queue of

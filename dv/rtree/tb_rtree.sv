@@ -1388,7 +1388,7 @@ module tb;
     end
     $display(
         "test-rtree: short host port at P = %0d, tenant 0 latency %0d and %0d cycles, %0d and %0d periods lost to late blocks, %0d token reads (others hit %0d and %0d blocks)",
-        StepCycles, short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
+        MinVerifyWait + 2, short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
         short_hits[0], short_hits[1]);
   endtask
 

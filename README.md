@@ -173,12 +173,12 @@ it. Targets are those of the requirements.
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
 | read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
-| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 48 / 10 | 50 and 50 / 48 and 48 | 50 and 50 / 48 and 48 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 48), hits equal to misses | `make test-rtree` |
-| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 608 and 608 | 602 and 602 | identical | `make test-rtree` |
-| the same on a host port that returns one token block every four cycles, 16 lookups at P = 48, the others all hitting or all missing with four of them stopped early | 544 and 544, 29 periods lost to late blocks in each run | 586 and 586, 34 in each run | identical | `make test-rtree` |
+| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
+| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
+| the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
 | the same at the block's ports, nine lookups beside decode traffic | identical, all 56 verify reads at the same cycles | identical, all 56 verify reads at the same cycles | identical | `make test-top-treeiso-large`, `-small` |
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 48 | 16, none late / 16, two late | 16, none late / 16, two late | one node a period while the host port meets every token-block deadline (the specification's condition, nine lookups at P = 48: none late) | `make test-top-nodestep-large`, `-small` |
-| node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.3% | none set | `make test-rtree` |
+| node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
 `make test` registers 122 targets, and none of them is listed as failing
 (`dv/known_failures.txt` is empty). All 30 rows of the mutant table are run
