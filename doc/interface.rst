@@ -1681,21 +1681,19 @@ where D is the number of periods by which its steps were delayed by late
 token blocks and late verify reads.
 
 With L lookups in flight the host port returns 4 L token-block beats a
-period, beside 2 beats for every descriptor read (bytes 0 to 31 of the
-descriptor, see `Command rings`_). It returns at most one beat
-a cycle, so the deadline can be met for every lookup only while 4 L + 2 D_r
-is at most P, where D_r is the number of descriptor reads whose data returns
-in that period. This is necessary but not sufficient, because the reads must
-also return early enough. A host memory that returns each read in request
-order, one beat a cycle, with its last beat accepted R cycles after the read
-is issued when nothing waits ahead of it, meets every deadline for L lookups
-in adjacent slots with no descriptor reads while R + 2 L + 6 is at most P. At
-P = 48 and R = 24 (a host read latency of 20 cycles) that is 9 lookups.
-Sixteen lookups at one node a period need 64 beats a period, which the port
-cannot carry at P = 48, so some of their token blocks are late at that
-period, whatever the latency. A late token block delays its own lookup only,
-by whole periods, and leaves the lookup's slot and schedule otherwise
-unchanged.
+period, beside 4 beats for every read of block 0 or 1 and 2 beats for every
+descriptor read (bytes 0 to 31 of the descriptor, see `Command rings`_). It
+returns at most one beat a cycle. With the counts above these are at most 104
+beats a period, so at every period of P_min or more the port can carry them.
+This is necessary but not sufficient, because the reads must also return
+early enough. A host memory that returns each read in request order, one
+beat a cycle, with its last beat accepted R cycles after the read is issued
+when nothing waits ahead of it, meets every deadline for L lookups in
+adjacent slots with no other reads while R + 2 L + 6 is at most P. At P = 104
+and R = 24 (a host read latency of 20 cycles) that holds for all 16 lookups.
+A host memory that is slower or returns fewer beats makes token blocks late.
+A late token block delays its own lookup only, by whole periods, and leaves
+the lookup's slot and schedule otherwise unchanged.
 
 Stopped lookups
 ^^^^^^^^^^^^^^^

@@ -155,7 +155,7 @@ Targets
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
   55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
   20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
-  fk_rtree by 9 ps, fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  fk_rtree by 2 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
   slots' own cycles.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
@@ -178,11 +178,13 @@ Targets
   (bit 523) through the tail mask, which is selected by the beat's lookup
   context, and the parity tree of fk_rtree_crc's first half to
   ``u_mem.u_crc.low_crc_q``, after the input's 1,250 ps budget. The logic
-  alone took 2.6 ns after placement, before repair. ``tok_data_ready_o`` is
-  tied high, so the beat can be registered in fk_rtree_mem without a handshake
-  change, at the cost of one cycle on every token block, which must then be
-  checked against the specification's token-block rule. The mask may also need
-  a stage of its own. Neither is done here.
+  alone took 2.6 ns after placement, before repair. The beat is now
+  registered in fk_rtree_mem ahead of the mask and the CRC, which adds one
+  cycle to every token block in the specification's token-block rule. A unit
+  synthesis of that RTL (``make synth-unit UNIT=fk_rtree``, large build)
+  estimates the clock met with 2 ps to spare, its latest path on the 64-bit
+  token fetch address of a lookup slot, so the mask was given no stage of its
+  own. The unit has not been laid out again.
 * fk_cmdq meets setup and hold in the layout at full size but is not cleanly
   routed (``make pnr-unit UNIT=fk_cmdq``, second run, 22.0 minutes): setup
   +109.1 ps at the slow corner, hold +7.8 ps at the fast corner, no unrouted

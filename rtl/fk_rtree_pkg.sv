@@ -9,7 +9,7 @@ package fk_rtree_pkg;
   typedef logic [CountW-1:0] count_t;
 
   // the step period is VERIFY_WAIT + 2; the owned cycles of two slots meet below a period of
-  // 40, and below 44 a full header queue can hold a lookup's token beat past its next step
+  // 40, and below NodePeriodMin the node-command cycles reach the lookups' table cycles
   localparam int unsigned MinVerifyWait = MinPeriod - 2;
 
   // Node commands are accepted every other cycle from NodeCmdFirst cycles after a period's

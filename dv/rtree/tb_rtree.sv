@@ -978,6 +978,8 @@ module tb;
     // node commands and a VERIFY_WAIT change while every context is busy
     $display("rtree: node commands and a period change in traffic");
     busy_run();
+    $display("rtree: node commands in adjacent cycles");
+    node_pipeline_run();
 
     // a short VERIFY_WAIT gives the shortest period, also with every context busy
     $display("rtree: VERIFY_WAIT below the minimum");
@@ -1087,6 +1089,50 @@ module tb;
       occ[tree[key].bank*NumSets+tree[key].set][tree[key].way] = 1'b0;
       tree.delete(key);
     end
+  endtask
+
+  // Node commands in adjacent node-command cycles from the first of a period. The filled bit
+  // right behind the removal of the same node reads the set before the removal is written, and
+  // must still find the node gone, or a later lookup would hit a removed node.
+  localparam int unsigned FirstNodeCycle = 30;
+
+  task automatic node_pipeline_run();
+    key_t keys[$];
+    longint unsigned accepted[$];
+    do_reset();
+    void'(new_prompt(230, 4));
+    start_lookup(0, 230, 1, 1, 4 * 16);
+    wait_done(0);
+    check_done(0, ST_OK, 0, 4);
+    for (int b = 0; b < 4; b++) keys.push_back(block_key(0, b));
+    do @(posedge clk); while (int'(frame.period) - int'(frame.down) != FirstNodeCycle - 2);
+    for (int i = 0; i < 5; i++) begin
+      @(negedge clk);
+      node_cmd_valid = 1'b1;
+      node_cmd.op = (i == 2) ? NODE_REMOVE : NODE_SET_FILLED;
+      node_cmd.page = page_t'(tree[keys[i < 3 ? i : i - 1]].page);
+      node_cmd.loc.bank = tree[keys[i < 3 ? i : i - 1]].bank[0];
+      node_cmd.loc.set = SetW'(tree[keys[i < 3 ? i : i - 1]].set);
+      node_cmd.loc.way = WayW'(tree[keys[i < 3 ? i : i - 1]].way);
+      @(posedge clk);
+      while (!node_cmd_ready) @(posedge clk);
+      accepted.push_back(cycle);
+    end
+    @(negedge clk);
+    node_cmd_valid = 1'b0;
+    for (int i = 1; i < 5; i++)
+    if (accepted[i] - accepted[i-1] != 2)
+      fail($sformatf("node command %0d accepted %0d cycles after the one before", i,
+                     accepted[i] - accepted[i-1]));
+    tree[keys[0]].filled = 1;
+    tree[keys[1]].filled = 1;
+    occ[tree[keys[2]].bank*NumSets+tree[keys[2]].set][tree[keys[2]].way] = 1'b0;
+    tree.delete(keys[2]);
+    tree[keys[3]].filled = 1;
+    repeat (80) @(posedge clk);
+    start_lookup(1, 230, 2, 1, 4 * 16);
+    wait_done(1);
+    check_done(1, ST_OK, 2, 2);
   endtask
 
   task automatic busy_run();
