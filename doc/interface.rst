@@ -1517,8 +1517,9 @@ page records     every reserved operation of every slot in the worst bank,   48
                  the fixed share of commands
 ================ =========================================================== ======
 
-Every access of the node table reads or writes both banks' cycle, so the
-node table's worst bank is either bank. With the budgets above P_min is 104.
+The node table takes one access a cycle, a read of both banks or a write to
+one, so its budget counts every access and is the same for either bank. With
+the budgets above P_min is 104.
 At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
 node step still takes its two table cycles and one verify read and no budget
 sets the period.
@@ -1639,9 +1640,8 @@ Token-block reads go ahead of descriptor reads on the host read address
 channel.
 
 Every read of block 2 or a later block is presented in a cycle that belongs
-to the lookup's slot.
-The node step of block b begins with its table read, 6 cycles before its
-verify read is presented on the HBM read port. Let T(b) be that cycle. The
+to the lookup's slot. The node step of block b begins with its table read, 6
+cycles before its verify read is presented on the HBM read port. Let T(b) be that cycle. The
 slots' table reads fall 2 cycles apart, and each slot owns the cycle 3 cycles
 after each of its table-read cycles, whether or not it starts a step there.
 The read of the token block of block b + 2 is presented on the host port in
@@ -1656,7 +1656,7 @@ are issued when the lookup is started, in turn over the lookups that have
 them to issue, rotating over the slots, and they go ahead of descriptor reads.
 At most four lookups are started in the P cycles that follow a table read of
 slot 0, and at most eight reads of blocks 0 and 1 are presented in the P
-cycles that begin 3 cycles after it. A lookup that would exceed either count
+cycles that begin 4 cycles after it. A lookup that would exceed either count
 waits for the next period. At most four descriptor reads are presented in
 one period. The unowned cycles of a period therefore carry at most twelve
 reads, which return at most 40 beats (see `Lookup timing`_).

@@ -61,7 +61,9 @@ lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
                                   allocated and never inserted; ready once the
-                                  node table is swept, and only an idle lookup
+                                  node table is swept and while fewer than
+                                  ``PeriodLookupStarts`` lookups have started
+                                  in the period, and only an idle lookup
                                   context is named
 lookup_done       rtree to pgm    hits, blocks mapped, anchor and status of a walk
 lookup_stop       rtree to pgm    the first failure of a walk and the blocks

@@ -102,7 +102,7 @@ module fk_rtree_node
   // Node commands run in a fixed pipeline: the set is read in the cycle of acceptance, the
   // entry compared two cycles later and written back in the cycle after that. Commands come
   // two cycles apart at most, so a command's read can miss the write of the one before it,
-  // which is forwarded at the compare.
+  // which the table forwards to the compare.
   logic nc_read;
   logic rd_nc_q;
   logic cmp_nc_q;
@@ -112,18 +112,13 @@ module fk_rtree_node
   node_loc_t nc_wr_loc_q;
   node_entry_t nc_entry_q;
   node_entry_t nc_read_entry;
-  node_entry_t nc_cmp_entry;
-  logic nc_forward;
   logic nc_change;
 
   assign node_cmd_ready_o = node_slot_i && sweep_done_o;
   assign nc_read = node_cmd_valid_i && node_cmd_ready_o;
 
   assign nc_read_entry = rd_entry[nc_cmp_q.loc.bank][nc_cmp_q.loc.way];
-  assign nc_forward = wr_en_q && (wr_bank_q == nc_cmp_q.loc.bank) &&
-      (wr_way_q == nc_cmp_q.loc.way) && (wr_set_q == set_idx_t'(nc_cmp_q.loc.set));
-  assign nc_cmp_entry = nc_forward ? wr_entry_q : nc_read_entry;
-  assign nc_change = cmp_nc_q && nc_cmp_entry.valid && (nc_cmp_entry.page == nc_cmp_q.page);
+  assign nc_change = cmp_nc_q && nc_read_entry.valid && (nc_read_entry.page == nc_cmp_q.page);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +137,7 @@ module fk_rtree_node
     end
     if (nc_change) begin
       nc_wr_loc_q <= nc_cmp_q.loc;
-      nc_entry_q <= nc_cmp_entry;
+      nc_entry_q <= nc_read_entry;
       if (nc_cmp_q.op == NODE_REMOVE) begin
         nc_entry_q.valid <= 1'b0;
       end else begin
