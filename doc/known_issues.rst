@@ -348,7 +348,8 @@ Weaknesses
   fk_rtree asserts that no step finds its previous beat still queued, but
   fk_kvdma does not yet give header beats that precedence. Until it does, a
   tenant's header write cycles can follow other tenants' misses and K/V
-  writes, and a beat held past a period fails the assertion. The unit test
+  writes, and a beat held past a period fails the assertion (F4 in
+  doc/design_review.rst). The unit test
   holds the write port only in its load runs (``make test-rtree``), and no
   top-level test holds it during lookups.
 * The node table's sets are shared by all sharing domains. Other tenants'
@@ -426,17 +427,14 @@ Weaknesses
   marked or running, so the start of other tenants' commands and lookups can
   follow one tenant's failures (the completions of lookups already in flight
   are not delayed). The length of that delay has not been measured.
-* On a host port short of bandwidth, a tenant's D can depend on other tenants'
-  tree contents. The reads of blocks 0 and 1 and the descriptor reads are
-  presented when commands start, and the start of a command follows the
-  outcomes of earlier ones (the length of a FREE or of a release), so these
-  reads can delay another lookup's token block past its deadline (F3 in
-  doc/design_review.rst).
-* The HBM write port has no cycles reserved for lookups, and only misses write
-  header beats. Other tenants' misses, with decode appends and copy or FILL
-  bursts, can hold a header beat past its limit at P = 48, which moves the
-  lookup's later steps by a period in one run and not in another (F4 in
-  doc/design_review.rst).
+* The reads of blocks 0 and 1 and the descriptor reads take only host cycles
+  that no slot owns, at most eight and four a period, but they are presented
+  when commands start. Where the start of a command still follows the outcomes
+  of earlier ones (the length of a FREE or of a release), these reads move,
+  and on an in-order host memory they can delay another lookup's token block
+  past its deadline, so that tenant's D follows other tenants' tree contents
+  (F3 in doc/design_review.rst). fk_cmdq does not yet keep its descriptor
+  reads out of the owned cycles.
 * The nodes that a failed PREFIX inserted stay unfilled once released, because
   no sequence maps their pages for a FILL. Every later PREFIX of the same
   prompt in the domain matches the first of them, misses and inserts nothing
