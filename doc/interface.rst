@@ -1517,9 +1517,11 @@ page records     every reserved operation of every slot in the worst bank,   48
                  the fixed share of commands
 ================ =========================================================== ======
 
-The node table takes one access a cycle, a read of both banks or a write to
-one, so its budget counts every access and is the same for either bank. With
-the budgets above P_min is 104.
+As a formula, P_min = max(4 x 16 + 8 S + 2 D, 40 + 2 N, R), with S = 4
+lookup starts and D = 4 descriptor reads a period, N = 20 node commands a
+period and R the budget of the page records. The node table takes one access
+a cycle, a read of both banks or a write to one, so its budget counts every
+access and is the same for either bank. With the budgets above P_min is 104.
 At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
 node step still takes its two table cycles and one verify read and no budget
 sets the period.

@@ -417,9 +417,10 @@ Lookup schedule
 ---------------
 
 fk_rtree runs every lookup on one step period of P cycles (P = ``VERIFY_WAIT``
-+ 2, at least ``MinPeriod``), counted by a single down-counter from reset. Lookup slot c
-reads the node table in cycle 2c of every period, and each later part of its
-node step is placed a fixed number of cycles before the slot's next read. A
++ 2, at least ``MinPeriod``), counted by a single down-counter from reset.
+Lookup slot c reads the node table in cycle 2c of every period, and each
+later part of its node step is placed a fixed number of cycles before the
+slot's next read. A
 lookup keeps its slot for the whole walk, so a hit and a miss use the same
 cycles, and no lookup waits on another.
 
@@ -446,8 +447,8 @@ the counter wraps. Each slot's position is derived from the one counter, so
 the slots stay apart when the period changes.
 
 Counted from the start of a period (the cycle in which ``frame.down`` equals
-``frame.period``), the table requests of the lookups fall in cycles P - 8 to
-29. Node commands are accepted in the ``NodeCmds`` (20) even cycles from 30
+``frame.period``, the cycle after slot 0's read request), the table requests
+of the lookups fall in cycles P - 8 to 29, a cycle ahead of the RAM accesses. Node commands are accepted in the ``NodeCmds`` (20) even cycles from 30
 on, whether or not a lookup is active, and in no other cycle. Each command
 reads its set in the cycle of acceptance, compares the entry two cycles later
 and requests the write of the changed entry in the cycle after that, so the

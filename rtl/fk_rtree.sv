@@ -265,13 +265,20 @@ module fk_rtree
 
   assign sweep_done_o = table_sweep_done;
 
-  // a presented node command waits at most one period for its cycle
+  // A presented node command waits less than the period in which it was presented, because
+  // every period has its node-command cycles. The bound is taken at the start of the wait,
+  // since a shorter period can begin during it.
   period_t node_wait_q;
+  period_t node_wait_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       node_wait_q <= '0;
+      node_wait_limit_q <= '0;
     end else if (node_cmd_valid_i && !node_cmd_ready_o && table_sweep_done) begin
+      if (node_wait_q == '0) begin
+        node_wait_limit_q <= period_q;
+      end
       if (node_wait_q != '1) begin
         node_wait_q <= node_wait_q + 1'b1;
       end
@@ -509,7 +516,7 @@ module fk_rtree
   `FK_ASSERT(point_in_own_cycle, (ctx_fetch_point & ~ctx_owned) == '0)
   `FK_ASSERT(open_read_unowned, fetch_load && !(|ctx_fetch_point) |-> !(|ctx_owned))
   `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
-  `FK_ASSERT(node_cmd_wait, node_wait_q < period_q)
+  `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
   `FK_ASSERT(starts_bound, starts_q <= StartCountW'(PeriodLookupStarts))
 
 endmodule
