@@ -497,6 +497,11 @@ module tb;
     md_rd_rsp_t rsp;
   } vrsp_item_t;
 
+  // header writes of lookup 0, by cycle from the last reset, while log_hdr is set
+  bit log_hdr = 0;
+  longint unsigned hdr_log[$];
+  longint unsigned reset_end;
+
   vrsp_item_t vrsp_q[$];
   md_wr_rsp_t wrsp_q[$];
   longint unsigned wrsp_due[$];
@@ -552,6 +557,7 @@ module tb;
           if (hdr_wr.data != masked(prompt_blk[trk[c].prompt][b], valid))
             fail($sformatf("header write of page %0d has the wrong tokens", p));
           if (int'(hdr_wr.tag) != c) fail("header write tag");
+          if (c == 0 && log_hdr) hdr_log.push_back(cycle - reset_end);
         end
         if (hdr_wr.strb != '1) fail("header write strobes");
         hdr_mem[p] = hdr_wr.data;
@@ -1256,8 +1262,8 @@ module tb;
 
   longint unsigned iso_latency[2][2][$];
   longint unsigned iso_steps[2][$];
+  longint unsigned iso_hdr[2][$];
   int iso_hits[2];
-  longint unsigned reset_end;
 
   task automatic isolation_run(int full);
     do_reset();
@@ -1283,6 +1289,8 @@ module tb;
     if (cycle > reset_end + IsoStart) fail("isolation set-up ran past the measured start");
 
     // two rounds of lookups at fixed cycles, tenant 0 first each time
+    hdr_log = {};
+    log_hdr = 1;
     for (int round = 0; round < 2; round++) begin
       if (cycle > reset_end + IsoStart + round * IsoRound) fail("isolation round started late");
       while (cycle < reset_end + IsoStart + round * IsoRound) @(posedge clk);
@@ -1299,6 +1307,8 @@ module tb;
       iso_steps[full].push_back(trk[0].verify_at[i] - reset_end);
       if (round == 0) for (int t = 0; t < NumLookups; t++) fill_nodes(t);
     end
+    log_hdr = 0;
+    iso_hdr[full] = hdr_log;
   endtask
 
   task automatic isolation_compare();
@@ -1316,6 +1326,8 @@ module tb;
           round, iso_latency[0][round][0], iso_latency[1][round][0], iso_hits[0], iso_hits[1]);
     end
     if (iso_steps[0] != iso_steps[1]) fail("tenant 0 verify reads at different cycles");
+    if (iso_hdr[0].size() == 0) fail("tenant 0 wrote no header beat in the isolation rounds");
+    if (iso_hdr[0] != iso_hdr[1]) fail("tenant 0 header writes at different cycles");
   endtask
 
   // Sixteen lookups at the shortest period on a host port that returns one token block every
