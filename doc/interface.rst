@@ -1773,8 +1773,8 @@ free-page supply   one eviction a slot, so the staged pages of misses are
                    refilled at the rate at which misses take them
 host read port     one issue cycle a slot for its reads of block 2 and later;
                    the reads of blocks 0 and 1 and the descriptor reads in the
-                   other cycles, at most eight and four a period, so the
-                   period returns every beat (see `Token blocks`_)
+                   other cycles, at most eight and four a period, whose beats
+                   the shortest period has room for (see `Token blocks`_)
 HBM verify reads   one request a slot, at the head of its read port's address
                    queue, with its data used ``VERIFY_WAIT`` cycles later
 HBM write port     one header-beat cycle a node step, used by a miss and left
@@ -1796,13 +1796,12 @@ outcome (see `Command rings`_ and `Stopped lookups`_).
 A tenant's lookup latency (S, D and the completion cycle) and the cycles of
 its host reads, verify reads and header writes do not depend on other
 tenants' tree contents or on the outcomes of their lookups. The claim has one
-limit. Charges are per distinct page, so
-another tenant's hits and misses change that tenant's usage, and above its
-reserve a command of that tenant can end with another status in one run than
-in the other. A different status changes the length of that tenant's later
-commands on the shared command path (a failed PREFIX holds its sequence during
-its release, for example), and with it the start cycles of later commands of
-every tenant. The claim therefore covers runs in which the other tenants'
+limit. Charges are per distinct page, so another tenant's hits and misses
+change that tenant's usage, and above its reserve a command of that tenant
+can end with another status in one run than in the other. A different status
+changes the length of that tenant's later commands on the shared command path
+(a failed PREFIX holds its sequence during its release, for example), and
+with it the start cycles of later commands of every tenant. The claim therefore covers runs in which the other tenants'
 commands end with the same statuses, which always holds while they stay
 within their reserves. Isolation within one sharing domain is not claimed,
 because the tenants of one domain share one tree.
