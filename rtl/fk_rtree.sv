@@ -96,8 +96,7 @@ module fk_rtree
 
   assign frame_o = '{down: down_q, period: period_q};
 
-  // The period's budgets count from the cycle after slot 0's table read. At most
-  // PeriodLookupStarts lookups start in one period, which bounds the reads of blocks 0 and 1.
+  // lookup starts of the period, which bound the reads of blocks 0 and 1
   localparam int unsigned StartCountW = $clog2(PeriodLookupStarts + 1);
 
   logic period_start;
@@ -265,9 +264,8 @@ module fk_rtree
 
   assign sweep_done_o = table_sweep_done;
 
-  // A presented node command waits less than the period in which it was presented, because
-  // every period has its node-command cycles. The bound is taken at the start of the wait,
-  // since a shorter period can begin during it.
+  // a node command waits less than the period it was presented in, taken at the start of the
+  // wait because a shorter period can begin during it
   period_t node_wait_q;
   period_t node_wait_limit_q;
 

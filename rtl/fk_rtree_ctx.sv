@@ -220,8 +220,7 @@ module fk_rtree_ctx
   assign ctx_stop   = (state_q == CtxWait) && at_start && !want_finish && torn_down;
   assign ctx_finish = (state_q == CtxDrain) && at_start && quiet;
 
-  // The first failure is reported at the slot's next start cycle, after the page records have
-  // answered every step request of the block, so the count of mapped blocks is final.
+  // first failure, at the slot's next start cycle, when the block's step answers are all in
   logic stop_report;
   status_e stop_status;
 
@@ -307,9 +306,7 @@ module fk_rtree_ctx
 
   assign alloc_taken = (rsp_here && pend_alloc_q) ? !step_rsp_i.no_space : alloc_ok_q;
 
-  // The header beat of a page allocated by the step is queued in the step's own header cycle,
-  // at its end, whether the page came from the first allocation or from the one after a failed
-  // acquire. A hit leaves the cycle unused.
+  // header beat of a page the step allocated, in the step's own header cycle at its end
   assign hdr_issue_here = (state_q == CtxStep) && at_advance && !(hit && acquired_q) && alloc_taken;
 
   // walk progress

@@ -68,9 +68,8 @@ module fk_rtree_mem
     output md_wr_req_t hdr_wr_o
 );
 
-  // Token fetch. A slot reads a later block in its own start cycle. The reads of blocks 0 and 1
-  // take, in turn over the starting lookups, only cycles that no slot owns, at most
-  // 2 x PeriodLookupStarts of them a period.
+  // token fetch: later blocks in the slot's own start cycle, blocks 0 and 1 in turn in the
+  // cycles that no slot owns
   localparam int unsigned OpenReads = 2 * PeriodLookupStarts;
   localparam int unsigned OpenCountW = $clog2(OpenReads + 1);
 
@@ -147,8 +146,7 @@ module fk_rtree_mem
   assign tok_fetch_o = fetch_q;
   assign tok_data_ready_o = 1'b1;
 
-  // The beat is registered before the tail mask and the CRC, so the port's input delay does not
-  // add to the mask select and the first CRC half.
+  // the beat is registered at the port, so its input delay stays off the mask and the crc
   logic tok_valid_q;
   tok_fetch_rsp_t tok_q;
 

@@ -99,10 +99,8 @@ module fk_rtree_node
       .rd_entry_o(rd_entry)
   );
 
-  // Node commands run in a fixed pipeline: the set is read in the cycle of acceptance, the
-  // entry compared two cycles later and written back in the cycle after that. Commands come
-  // two cycles apart at most, so a command's read can miss the write of the one before it,
-  // which the table forwards to the compare.
+  // Node commands read their set when accepted and write back three cycles later. One that
+  // follows two cycles behind another reads before that write, which the table forwards.
   logic nc_read;
   logic rd_nc_q;
   logic cmp_nc_q;

@@ -12,10 +12,8 @@ package fk_rtree_pkg;
   // 40, and below NodePeriodMin the node-command cycles reach the lookups' table cycles
   localparam int unsigned MinVerifyWait = MinPeriod - 2;
 
-  // Node commands are accepted every other cycle from NodeCmdFirst cycles after a period's
-  // start: one for the eviction of each slot, then the filled bits and the removals of
-  // unfilled nodes that releases make. The lookups' table cycles run from 8 cycles before a
-  // period's start to cycle 29 of it.
+  // node-command cycles, every other cycle from NodeCmdFirst in a period: the slots'
+  // evictions, then filled bits and the removals of releases
   localparam int unsigned NodeFillCmds = 2;
   localparam int unsigned NodeReleaseCmds = 2;
   localparam int unsigned NodeCmds = NumLookups + NodeFillCmds + NodeReleaseCmds;
