@@ -277,9 +277,7 @@ module fk_rtree
       if (node_wait_q == '0) begin
         node_wait_limit_q <= period_q;
       end
-      if (node_wait_q != '1) begin
-        node_wait_q <= node_wait_q + 1'b1;
-      end
+      node_wait_q <= node_wait_q + 1'b1;
     end else begin
       node_wait_q <= '0;
     end
