@@ -1625,11 +1625,12 @@ node step lasts as long as the period in which it starts, so a lookup in
 flight across the change has steps of both lengths.
 
 A lookup is in flight from the cycle in which the command path hands its
-PREFIX to the radix tree, 4 cycles before the read of its block 0 token
-block is presented on the host port when that cycle is not owned by a slot
-and no other read of block 0 or 1 waits, until its completion. All 16 lookups can be in flight at once. The first node
-step of each waits for its own slot (the start wait S), so lookups that start
-close together need not have their first steps in the same period.
+PREFIX to the radix tree, 4 cycles before the read of its block 0 token block
+is presented on the host port when that cycle is not owned by a slot and no
+other read of block 0 or 1 waits, until its completion. All 16 lookups can be
+in flight at once. The first node step of each waits for its own slot (the
+start wait S), so lookups that start close together need not have their first
+steps in the same period.
 
 Token blocks
 ^^^^^^^^^^^^
@@ -1641,16 +1642,16 @@ outstanding, and the engine takes two reads of every slot (32) outstanding.
 Token-block reads go ahead of descriptor reads on the host read address
 channel.
 
-Every read of block 2 or a later block is presented in a cycle that belongs
-to the lookup's slot. The node step of block b begins with its table read, 6
-cycles before its verify read is presented on the HBM read port. Let T(b) be that cycle. The
-slots' table reads fall 2 cycles apart, and each slot owns the cycle 3 cycles
-after each of its table-read cycles, whether or not it starts a step there.
-The read of the token block of block b + 2 is presented on the host port in
-the first owned cycle of the lookup's slot after the node step of block b
-ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps keep their
-period). No other read is presented in an owned cycle, even when its slot
-leaves the cycle unused.
+Every read of block 2 or a later block is presented in a cycle that belongs to
+the lookup's slot. The node step of block b begins with its table read, 6
+cycles before its verify read is presented on the HBM read port. Let T(b) be
+that cycle. The slots' table reads fall 2 cycles apart, and each slot owns the
+cycle 3 cycles after each of its table-read cycles, whether or not it starts a
+step there. The read of the token block of block b + 2 is presented on the
+host port in the first owned cycle of the lookup's slot after the node step of
+block b ends, which is T(b) + P + 3 (T(b + 1) + 3 while the lookup's steps
+keep their period). No other read is presented in an owned cycle, even when
+its slot leaves the cycle unused.
 
 The reads of blocks 0 and 1 and the descriptor reads (see `Command rings`_)
 are presented only in cycles that no slot owns. The reads of blocks 0 and 1
@@ -1794,17 +1795,18 @@ command path, whose commands also take reserved cycles of their costliest
 outcome (see `Command rings`_ and `Stopped lookups`_).
 
 A tenant's lookup latency (S, D and the completion cycle) and the cycles of
-its host reads, verify reads and header writes do not depend on other
-tenants' tree contents or on the outcomes of their lookups. The claim has one
-limit. Charges are per distinct page, so another tenant's hits and misses
-change that tenant's usage, and above its reserve a command of that tenant
-can end with another status in one run than in the other. A different status
-changes the length of that tenant's later commands on the shared command path
-(a failed PREFIX holds its sequence during its release, for example), and
-with it the start cycles of later commands of every tenant. The claim therefore covers runs in which the other tenants'
-commands end with the same statuses, which always holds while they stay
-within their reserves. Isolation within one sharing domain is not claimed,
-because the tenants of one domain share one tree.
+its host reads, verify reads and header writes do not depend on other tenants'
+tree contents or on the outcomes of their lookups. The claim has one limit.
+Charges are per distinct page, so another tenant's hits and misses change that
+tenant's usage, and above its reserve a command of that tenant can end with
+another status in one run than in the other. A different status changes the
+length of that tenant's later commands on the shared command path (a failed
+PREFIX holds its sequence during its release, for example), and with it the
+start cycles of later commands of every tenant. The claim therefore covers
+runs in which the other tenants' commands end with the same statuses, which
+always holds while they stay within their reserves. Isolation within one
+sharing domain is not claimed, because the tenants of one domain share one
+tree.
 
 Note that the node table's sets are shared by all domains. Other tenants'
 nodes can fill both candidate sets of a tenant's key, so that the tenant's
