@@ -129,7 +129,11 @@ module fk_rtree_ctx
   ctx_info_t info_q;
   count_t blk_q;
   count_t fetch_blk_q;
-  host_addr_t fetch_addr_q;
+  logic [FetchLowW-1:0] fetch_low_q;
+  logic [HostAddrW-1:FetchLowW] fetch_high_q;
+  logic [HostAddrW-1:FetchLowW] fetch_high_inc_q;
+  logic fetch_carry_q;
+  logic [FetchLowW:0] fetch_low_next;
   logic [1:0] fetch_out_q;
   logic [1:0] slot_busy_q;
   logic [1:0] tok_ready_q;
@@ -482,10 +486,17 @@ module fk_rtree_ctx
       info_q.blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]) + count_t'(|lookup_i.tokens[TokW-1:0]);
       info_q.full_blocks <= count_t'(lookup_i.tokens[LenW-1:TokW]);
       info_q.tail_tokens <= lookup_i.tokens[TokW-1:0];
-      fetch_addr_q <= lookup_i.address;
-    end else if (fetch_here) begin
-      fetch_addr_q <= fetch_addr_q + host_addr_t'(PageTokens * TokenW / 8);
+      fetch_low_q <= lookup_i.address[FetchLowW-1:0];
+      fetch_high_q <= lookup_i.address[HostAddrW-1:FetchLowW];
+    end else begin
+      if (fetch_here) begin
+        fetch_low_q <= fetch_low_next[FetchLowW-1:0];
+      end
+      if (fetch_carry_q) begin
+        fetch_high_q <= fetch_high_inc_q;
+      end
     end
+    fetch_high_inc_q <= fetch_high_q + 1'b1;
 
     if (crc_here) begin
       fp_q[crc_tag_i[0]] <= crc_fp_i;
@@ -579,8 +590,21 @@ module fk_rtree_ctx
   assign fetch_o = '{
           lookup: lookup_t'(Index),
           block: block_t'(fetch_blk_q),
-          address: fetch_addr_q
+          address: {fetch_carry_q ? fetch_high_inc_q : fetch_high_q, fetch_low_q}
       };
+
+  // A fetch adds to the low half of the address only. A carry out of it is folded into the high
+  // half in the next cycle, which uses the increment registered meanwhile. A prompt spans at
+  // most 64 KB, so a lookup carries at most once.
+  assign fetch_low_next = {1'b0, fetch_low_q} + (FetchLowW + 1)'(PageTokens * TokenW / 8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_carry_q <= 1'b0;
+    end else begin
+      fetch_carry_q <= !accept && fetch_here && fetch_low_next[FetchLowW];
+    end
+  end
 
   // completion
   always_comb begin

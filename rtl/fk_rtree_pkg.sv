@@ -8,6 +8,9 @@ package fk_rtree_pkg;
 
   typedef logic [CountW-1:0] count_t;
 
+  // low half of a token fetch address, which covers the longest prompt
+  localparam int unsigned FetchLowW = 16;
+
   // the step period is VERIFY_WAIT + 2; the owned cycles of two slots meet below a period of
   // 40, and below NodePeriodMin the node-command cycles reach the lookups' table cycles
   localparam int unsigned MinVerifyWait = MinPeriod - 2;

@@ -149,7 +149,12 @@ module tb;
     return int'(fold(fp[63:32] ^ (32'(k) << 9)));
   endfunction
 
-  // prompts in host memory: prompt p, block b at (p << 24) + 64 b
+  // Prompts in host memory: prompt p, block b at (p << 24) + prompt_offset(p) + 64 b. The
+  // offsets put a 64 KB boundary after block 0 or after block 3 of some prompts.
+  function automatic int prompt_offset(int p);
+    return (p % 4 == 1) ? 'hFFC0 : (p % 4 == 3) ? 'hFF00 : 0;
+  endfunction
+
   hbm_data_t prompt_blk[int][$];
 
   function automatic hbm_data_t random_block();
@@ -459,7 +464,7 @@ module tb;
       if (tok_fetch_valid && tok_fetch_ready) begin
         tok_item_t it;
         automatic int p = int'(tok_fetch.address >> 24);
-        automatic int b = int'((tok_fetch.address & 64'hFF_FFFF) >> 6);
+        automatic int b = (int'(tok_fetch.address & 64'hFF_FFFF) - prompt_offset(p)) >> 6;
         if (tok_fetch.address[5:0] != 0) fail("token fetch not 64-byte aligned");
         if (b != int'(tok_fetch.block)) fail("token fetch address and block disagree");
         if (!trk[tok_fetch.lookup].active || trk[tok_fetch.lookup].prompt != p)
@@ -642,7 +647,7 @@ module tb;
     lookup.domain = domain_t'(domain);
     lookup.seq = seq_t'(c + 100);
     lookup.tokens = len_t'(tokens);
-    lookup.address = host_addr_t'(prompt) << 24;
+    lookup.address = (host_addr_t'(prompt) << 24) + host_addr_t'(prompt_offset(prompt));
     @(posedge clk);
     while (!lookup_ready) @(posedge clk);
     trk[c].accept_at = cycle;
