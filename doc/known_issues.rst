@@ -155,7 +155,7 @@ Targets
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
   55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
   20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
-  fk_rtree by 2 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
   slots' own cycles.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
@@ -182,9 +182,12 @@ Targets
   registered in fk_rtree_mem ahead of the mask and the CRC, which adds one
   cycle to every token block in the specification's token-block rule. A unit
   synthesis of that RTL (``make synth-unit UNIT=fk_rtree``, large build)
-  estimates the clock met with 2 ps to spare, its latest path on the 64-bit
+  estimated the clock met with 2 ps to spare, its latest path on the 64-bit
   token fetch address of a lookup slot, so the mask was given no stage of its
-  own. The unit has not been laid out again.
+  own. With that address added 16 bits at a time, the estimate is 7 ps to
+  spare, the latest path running from the node table's registered write set
+  through a slot's insert decision to the next write entry. The unit has not
+  been laid out again.
 * fk_cmdq meets setup and hold in the layout at full size but is not cleanly
   routed (``make pnr-unit UNIT=fk_cmdq``, second run, 22.0 minutes): setup
   +109.1 ps at the slow corner, hold +7.8 ps at the fast corner, no unrouted
