@@ -377,7 +377,7 @@ always @(posedge clk_i or negedge rst_ni) begin
     foreach (cover_verify_ar[lane]) cover_verify_ar[lane].delete();
     cover_verify_window.delete();
   end else begin
-    automatic int unsigned period = ((cover_verify_wait < 46) ? 46 : cover_verify_wait) + 2;
+    automatic int unsigned period = step_period(cover_verify_wait);
     cover_cycle++;
     if (psel && penable && pready && pwrite && !pslverr && paddr == RegVerifyWait) begin
       cover_verify_wait = int'(pwdata[9:0]);

@@ -888,9 +888,16 @@ task automatic test_batch_fair();
   u_qsrc.flush();
 endtask
 
+// a VERIFY_WAIT below the shortest acts as the shortest, which is two cycles less than the shortest period
+localparam int unsigned ShortestWait = MinPeriod - 2;
+
+function automatic int unsigned acting_wait(int unsigned verify_wait);
+  return (verify_wait < ShortestWait) ? ShortestWait : verify_wait;
+endfunction
+
 // verify reads are the beat-0 header reads; chains of them spaced exactly one step period are lookups
 function automatic int unsigned step_period(int unsigned verify_wait);
-  return ((verify_wait < 46) ? 46 : verify_wait) + 2;
+  return acting_wait(verify_wait) + 2;
 endfunction
 
 task automatic verify_chains(int unsigned period, output longint unsigned chain_first[$],
@@ -929,7 +936,7 @@ task automatic verify_lateness(int unsigned verify_wait, output int unsigned lat
       foreach (r_log_cycle[k]) begin
         if (r_log_cycle[k] > ar_log_cycle[i] && r_log_lane[k] == ar_log_lane[i] && r_log_id[k] == ar_log_id[i]) begin
           if (r_log_cycle[k] - ar_log_cycle[i] > worst) worst = r_log_cycle[k] - ar_log_cycle[i];
-          if (r_log_cycle[k] > ar_log_cycle[i] + step_period(verify_wait) - 2 - 21) late++;
+          if (r_log_cycle[k] > ar_log_cycle[i] + acting_wait(verify_wait) - 21) late++;
           break;
         end
       end
@@ -1246,6 +1253,7 @@ task automatic node_step_round(int unsigned round, int unsigned count, int unsig
 endtask
 
 task automatic test_node_step();
+  int unsigned adjacent_count = (MinPeriod - 24 - 5) / 2 > 16 ? 16 : (MinPeriod - 24 - 5) / 2;
   int unsigned late_total;
   int unsigned in_flight;
   bit adjacent_quiet;
@@ -1271,18 +1279,22 @@ task automatic test_node_step();
   if (in_flight != 16) fail($sformatf("nodestep: %0d lookups in flight together at P = 258, expected 16", in_flight));
   if (late_total != 0) fail($sformatf("nodestep: %0d token blocks late at P = 258", late_total));
 
-  // The shortest period: 16 lookups need 64 beats a period, so some token blocks are late, each delaying
-  // its own lookup by whole periods.
+  // The shortest period: while 16 lookups need more token beats a period than the period has cycles, some
+  // token blocks are late, each delaying its own lookup by whole periods.
   node_step_round(1, 16, 1, 20, 8, 1'b0, late_total, in_flight, adjacent_quiet);
-  if (late_total == 0) fail("nodestep: no token block late with 16 lookups at P = 48");
+  if (4 * 16 > MinPeriod && late_total == 0) begin
+    fail($sformatf("nodestep: no token block late with 16 lookups at P = %0d", MinPeriod));
+  end
 
-  // nine lookups in adjacent slots, with no descriptor reads, meet every deadline at P = 48 from a host
-  // memory that answers in order with a read latency of 20 cycles
-  node_step_round(2, 9, 1, 46, 8, 1'b1, late_total, in_flight, adjacent_quiet);
+  // lookups in adjacent slots, with no descriptor reads, meet every deadline at the shortest period from a
+  // host memory that answers in order 24 cycles after the read when nothing waits (R + 2 L + 5 <= P)
+  node_step_round(2, adjacent_count, 1, ShortestWait, 8, 1'b1, late_total, in_flight, adjacent_quiet);
   if (!adjacent_quiet) begin
-    fail("nodestep: the nine lookups at P = 48 did not step in adjacent slots without descriptor reads");
+    fail($sformatf("nodestep: the %0d lookups at P = %0d did not step in adjacent slots without descriptor reads",
+                   adjacent_count, MinPeriod));
   end else if (late_total != 0) begin
-    fail($sformatf("nodestep: %0d token blocks late with nine lookups at P = 48", late_total));
+    fail($sformatf("nodestep: %0d token blocks late with %0d lookups at P = %0d", late_total, adjacent_count,
+                   MinPeriod));
   end
   cycles(200);
   check_page_counts();

@@ -295,7 +295,7 @@ endtask
 
 // verify data at the limit, and one cycle late
 task automatic test_verify_edge();
-  int unsigned waits[3] = '{46, 120, 300};
+  int unsigned waits[3] = '{ShortestWait, ShortestWait + 74, ShortestWait + 254};
   cpl_entry_t  cpl;
 
   start_block(1);
@@ -367,7 +367,7 @@ endtask
 
 // lookup writes answered at their limit, and one cycle late
 task automatic test_header_edge();
-  localparam int unsigned VerifyWait = 100;
+  localparam int unsigned VerifyWait = ShortestWait + 54;
   localparam int unsigned Latency = 30;
   localparam int unsigned Runs = 5;
   int unsigned period = step_period(VerifyWait);
@@ -493,7 +493,7 @@ end
 
 // token blocks at their deadline, and one cycle late
 task automatic test_token_edge();
-  int unsigned waits[2] = '{46, 100};
+  int unsigned waits[2] = '{ShortestWait, ShortestWait + 54};
   localparam int unsigned Blocks = 6;
 
   start_block(1);
@@ -613,7 +613,7 @@ endtask
 // token-block read cycles
 task automatic test_token_issue();
   localparam int unsigned Blocks = 8;
-  localparam int unsigned VerifyWait = 100;
+  localparam int unsigned VerifyWait = ShortestWait + 54;
   longint unsigned address = TokBase + 64'h20_0000;
   longint unsigned verify[$];
   int unsigned period = step_period(VerifyWait);

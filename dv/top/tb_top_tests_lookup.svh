@@ -10,7 +10,7 @@ typedef struct {
 } iso_lookup_t;
 
 localparam int unsigned IsoStart = 20000;
-localparam int unsigned IsoVerifyWait = 46;
+localparam int unsigned IsoVerifyWait = ShortestWait;
 localparam int unsigned IsoPrepared = 12;
 localparam int unsigned IsoTokenErrorLookup = 4;
 localparam int unsigned IsoTokenErrorBlock = 5;
