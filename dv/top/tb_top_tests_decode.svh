@@ -891,6 +891,9 @@ endtask
 // a VERIFY_WAIT below the shortest acts as the shortest, which is two cycles less than the shortest period
 localparam int unsigned ShortestWait = MinPeriod - 2;
 
+// a node step begins at a table read this many cycles or more after the last beat of its token block
+localparam int unsigned TokenStepGap = 4;
+
 function automatic int unsigned acting_wait(int unsigned verify_wait);
   return (verify_wait < ShortestWait) ? ShortestWait : verify_wait;
 endfunction
@@ -1016,7 +1019,7 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
     string note = "";
     bit ok = 1'b1;
     for (int unsigned b = 0; b < lookup.blocks && ok; b++) begin
-      longint unsigned want = lookup.token_last[b] + 4;
+      longint unsigned want = lookup.token_last[b] + TokenStepGap;
       if (b > 0 && steps[b-1] + period > want) want = steps[b-1] + period;
       while (k < slot_reads[slot].size() && slot_reads[slot][k] < want) begin
         if (b > 0) begin
@@ -1065,9 +1068,9 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
     return;
   end
 
-  // token blocks that missed T(b - 1) + P - 4, and the periods the steps lost
+  // token blocks that missed T(b - 1) + P - TokenStepGap, and the periods the steps lost
   for (int unsigned b = 1; b < lookup.blocks; b++) begin
-    if (lookup.token_last[b] + 4 > lookup.table_read[b-1] + period) lookup.late_blocks++;
+    if (lookup.token_last[b] + TokenStepGap > lookup.table_read[b-1] + period) lookup.late_blocks++;
     lookup.delay += int'((lookup.table_read[b] - lookup.table_read[b-1]) / period) - 1;
   end
 endtask
@@ -1253,7 +1256,7 @@ task automatic node_step_round(int unsigned round, int unsigned count, int unsig
 endtask
 
 task automatic test_node_step();
-  int unsigned adjacent_count = (MinPeriod - 24 - 5) / 2 > 16 ? 16 : (MinPeriod - 24 - 5) / 2;
+  int unsigned adjacent_count = (MinPeriod - 25 - TokenStepGap) / 2 > 16 ? 16 : (MinPeriod - 25 - TokenStepGap) / 2;
   int unsigned late_total;
   int unsigned in_flight;
   bit adjacent_quiet;
@@ -1287,7 +1290,8 @@ task automatic test_node_step();
   end
 
   // lookups in adjacent slots, with no descriptor reads, meet every deadline at the shortest period from a
-  // host memory that answers in order 24 cycles after the read when nothing waits (R + 2 L + 5 <= P)
+  // host memory that answers in order 24 cycles after the read when nothing waits (R + 2 L + TokenStepGap + 1
+  // at most P)
   node_step_round(2, adjacent_count, 1, ShortestWait, 8, 1'b1, late_total, in_flight, adjacent_quiet);
   if (!adjacent_quiet) begin
     fail($sformatf("nodestep: the %0d lookups at P = %0d did not step in adjacent slots without descriptor reads",

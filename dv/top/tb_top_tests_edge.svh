@@ -480,8 +480,9 @@ always @(posedge clk_i) begin
         if (block < 2) begin
           u_host.rd_sched.bursts[i].due = u_host.cycle + 20;
         end else if (tok_hold_verify.size() >= block) begin
-          // last beat at T(b - 1) + P - 4, the table read T being 6 cycles before the verify read
-          automatic longint unsigned last = tok_hold_verify[block-1] - 6 + tok_hold_period - 4 + tok_hold_late;
+          // last beat at T(b - 1) + P - TokenStepGap, the table read T being 6 cycles before the verify read
+          automatic longint unsigned last = tok_hold_verify[block-1] - 6 + tok_hold_period - TokenStepGap +
+              tok_hold_late;
           if (last < u_host.cycle + 4) tok_hold_missed++;
           u_host.rd_sched.bursts[i].due = last - 4;
           tok_hold_placed++;
@@ -560,13 +561,13 @@ task automatic test_token_edge();
           if (offset > worst) worst = offset;
         end
       end
-      if (tok_hold_placed != Blocks - 2 || tok_hold_missed != 0 || worst != longint'(period) - 10 + late) begin
+      if (tok_hold_placed != Blocks - 2 || tok_hold_missed != 0 || worst != longint'(period) - 6 - TokenStepGap + late) begin
         fail($sformatf(
              "tokedge: %0d token blocks placed, %0d too late to place, last beat at most %0d cycles after the verify read of the step before, the case needs %0d",
              tok_hold_placed,
              tok_hold_missed,
              worst,
-             longint'(period) - 10 + late
+             longint'(period) - 6 - TokenStepGap + late
              ));
       end
 
