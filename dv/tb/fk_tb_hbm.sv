@@ -50,6 +50,7 @@ module fk_tb_hbm
   int unsigned write_latency = 40;
   bit reorder;
   bit interleave;
+  bit single_first;
 
   // read error window: bursts starting inside it answer SLVERR
   longint unsigned rd_err_lo;
@@ -168,6 +169,11 @@ module fk_tb_hbm
     interleave = interleave_ids;
   endfunction
 
+  // single-beat reads that are due go ahead of bursts, between two beats of a burst if need be
+  function automatic void set_single_first(bit on);
+    single_first = on;
+  endfunction
+
   function automatic void set_backpressure(int unsigned ar, int unsigned aw, int unsigned w);
     ar_ready_percent = ar;
     aw_ready_percent = aw;
@@ -265,6 +271,7 @@ module fk_tb_hbm
           automatic fk_tb_rd_burst b;
           rd_sched[p].reorder = reorder;
           rd_sched[p].interleave = interleave;
+          rd_sched[p].single_first = single_first;
           b = rd_sched[p].pick(cycle);
           if (b != null) begin
             rd_cur[p] = b;

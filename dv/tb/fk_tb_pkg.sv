@@ -457,6 +457,7 @@ package fk_tb_pkg;
     longint unsigned next_seq;
     bit reorder;
     bit interleave;
+    bit single_first;
 
     function void clear();
       bursts.delete();
@@ -487,6 +488,11 @@ package fk_tb_pkg;
     // burst of the next beat, or null when none is due
     function fk_tb_rd_burst pick(longint unsigned now);
       int candidates[$];
+      if (single_first) begin
+        for (int i = 0; i < bursts.size(); i++) begin
+          if (bursts[i].len == 0 && eligible(i, now)) return bursts[i];
+        end
+      end
       if (current != null && !interleave) return current;
       for (int i = 0; i < bursts.size(); i++) begin
         if (eligible(i, now)) begin
