@@ -451,6 +451,22 @@ Weaknesses
 Tests
 -----
 
+* ``treeisofast`` fails on both builds. Tenant 0's completion and header
+  writes are not the same in its two runs, which differ only in the other
+  tenants' prompts, so the requirement that a tenant's lookup latency does
+  not depend on other tenants' tree contents is not met. Tenant 0's lookup
+  of 9 misses (command 11) completes 767 cycles after its doorbell where the
+  other tenants miss and 760 where they hit (766 and 760 on the large
+  build), its lookup of 11 blocks (command 15) 873 and 864 cycles after it
+  (873 and 867), and the header token-beat write of block 5 of its command 2
+  is presented on the HBM write port at +421 and +420 cycles from the start.
+  The HBM write port and the command path give lookups no cycles of their
+  own (the isolation revision of the specification is not built).
+* ``treeiso`` fails on both builds in the same way. The header token-beat
+  write of block 0 of tenant 0's command 4 is presented at +344 and +343
+  cycles (+488 and +487 on the large build), and on the small build tenant
+  0's lookup of 4 hits (command 2) completes 1,265 and 1,264 cycles after
+  its doorbell.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

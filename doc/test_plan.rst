@@ -277,15 +277,16 @@ well are named where the top level does not reach it in full.
      - Token blocks
      - tokedge, tokissue
      - ``token_reads_four_outstanding``
-   * - lookup latency independent of other tenants' trees and of decode
-       traffic
-     - Latency
+   * - lookup latency and completion independent of other tenants' trees,
+       FREE, failed PREFIX and decode appends, with 16 lookups in flight
+       and verify data from a memory of 200 cycles' latency
+     - Latency, Isolation
      - treeiso
-     - ``verify_read``
-   * - the same at the shortest period with 16 lookups in flight, the host
-       port short of token-block bandwidth and other tenants' lookups that
-       end early
-     - Latency, Token blocks
+     - ``verify_read``, ``verify_read_error``
+   * - the same at the shortest period with verify data from a memory of 8
+       cycles' latency, the host port short of token-block bandwidth while
+       16 lookups need more beats than a period has cycles
+     - Latency, Token blocks, Isolation
      - treeisofast
      - ``token_read_error``, ``verify_read_error``
    * - verify-read limit at three step periods, at the limit and one cycle
@@ -358,7 +359,8 @@ the Latency section, and the Token blocks section gives the step schedule in
 cycles that are seen at the ports. A node step's table read T is 6 cycles
 before its verify read on the HBM read port. A step begins at the first table
 read of its slot that is a period or more after the step before and 4 or
-more cycles after the last beat of its token block. The tests place the
+more cycles after the last beat of its token block (``TokenStepGap`` in the
+testbench). The tests place the
 memory responses against these cycles.
 
 .. list-table::
@@ -370,17 +372,19 @@ memory responses against these cycles.
    * - nodestep
      - Three rounds of lookups rung together in four tenants, with hits,
        partial hits and misses. At P = 258, 16 lookups of 2 to 17 blocks are
-       in flight together and every block costs one period. At P = 48, 16
-       lookups need more token-block beats than the host port carries: every
-       step of every lookup must begin at the cycle that the schedule gives
-       from its own token blocks, in its own slot, and some token blocks must
-       be late. At P = 48, nine lookups in adjacent slots with no descriptor
-       reads, from a host memory that answers in order after 20 cycles, must
-       meet every deadline.
+       in flight together and every block costs one period. At the shortest
+       period, every step of 16 lookups must begin at the cycle that the
+       schedule gives from its own token blocks, in its own slot, and while
+       they need more token-block beats than the period has cycles some
+       token blocks must be late. At the shortest period, as many lookups
+       in adjacent slots as R + 2 L + 5 at most P allows (nine at P = 48),
+       with no descriptor reads and a host memory that answers in order
+       after 20 cycles, must meet every deadline.
    * - tokedge
      - The host memory model holds each token-block read of one lookup and
        returns its last beat at T(b + 1) + P - 4, the deadline, and then one
-       cycle later, at P = 48 and P = 102. At the deadline every block costs
+       cycle later, at the shortest period and 54 cycles above it. At the
+       deadline every block costs
        one period. One cycle later every step from block 2 on loses exactly
        one period, and the token block of block b + 2 is still read 3 cycles
        after step b ends, T(b) + P + 3, which is a period before
@@ -398,27 +402,43 @@ memory responses against these cycles.
        complete with the model's result, and the specification promises no
        latency.
    * - treeisofast
-     - Two runs from reset at P = 48 with a host read latency of 20 cycles,
-       each with 16 lookups rung 10 cycles apart in four tenants, six of them
-       of tenant 0 (hits, partial hits and misses). Every tenant first
-       prepares a filled prompt of 12 blocks with the same commands in both
-       runs. Tenant 0's prompt is the same in both, and those of tenants 1 to
-       3 differ from what they look up later in run 0 (misses with inserts)
-       and equal it in run 1 (hits), so the runs differ only in those
-       tenants' tree contents. In both runs a token-block read of one lookup
-       of tenant 3 fails, and the verify read of one prepared page of tenant
-       2 fails, which only a hit reads, so a lookup of tenant 2 ends early in
-       run 1 alone. Every lookup of tenant 0 must take the same cycles from
-       doorbell to completion write, and its verify reads, found by the step
-       schedule above, must be at the same cycles in both runs. The runs must
-       have all 16 lookups in flight together, some token blocks of tenant 0
-       late and no verify data past its limit. The block-table entries start
-       as 0xFFFF, so the blocks that a failed lookup mapped are seen in HBM
-       and given to the model.
+     - The isolation acceptance test. Two runs from reset, with the same
+       commands and packets of every tenant at the same cycles, differ only
+       in the prompts of tenants 1 to 3. Every tenant, within a reserve of
+       256 pages that covers every charge its commands can reserve, first
+       prepares a filled prompt of 12 blocks. Tenant 0's prompt is the same
+       in both runs, and those of tenants 1 to 3 differ from what they look
+       up later in run 0 (misses with inserts) and equal it in run 1 (hits).
+       At the shortest period (``MinPeriod``), with an in-order host memory
+       of one beat a cycle and a read latency of 20 cycles, 16 lookups are
+       rung 10 cycles apart, six of them of tenant 0 (hits, partial hits and
+       misses). Beside them, tenant 1 decodes eight tokens with appends on
+       the HBM write port, and tenants 1 and 3 FREE their prepared prompts,
+       whose pages the lookups share in run 1 and do not share in run 0. In
+       both runs a lookup of tenant 3 fails with MEM_ERROR on its token
+       block 5 and releases what it mapped, and a lookup of tenant 2 fails
+       on the verify read of its block 6, whose prompt both runs keep up to
+       that block. The HBM memory answers every single-beat read within 9
+       cycles, ahead of K/V bursts. The other tenants' commands must end
+       with the same statuses in both runs, which puts the case inside the
+       isolation claim. Tenant 0 must see, in both runs, the same completion
+       cycle of every PREFIX counted from its doorbell, the same completion
+       entries, and the same host reads (descriptors and token blocks, AR
+       and every beat), verify reads and header token-beat writes (AW, W and
+       B), cycle by cycle. All 16 lookups must be in flight together. The
+       block-table entries start as 0xFFFF, so the blocks that a failed
+       lookup mapped are seen in HBM and given to the model.
+   * - treeiso
+     - The case of treeisofast in three tenants, with prompts of 8 blocks
+       and a memory of 200 cycles' latency, at the shortest period at which
+       its verify data is in time (``VERIFY_WAIT`` 222). Tenant 1's lookup
+       fails on a token block and tenant 2's on a verify read, and tenants 1
+       and 2 FREE their prepared prompts while the lookups walk.
    * - verifyedge
-     - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at
-       ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one
-       cycle later every step waits exactly one period.
+     - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at the
+       shortest ``VERIFY_WAIT`` and 74 and 254 cycles above it keeps every
+       step in its period, and one cycle later every step waits exactly one
+       period.
 
 Batched throughput
 ------------------

@@ -1,43 +1,173 @@
 // lookups at the shortest step period, their isolation and their early ends
 
+// Isolation acceptance. Two runs from reset with the same commands, packets and doorbell cycles of every
+// tenant differ only in the other tenants' prompts: their lookups hit in one run and miss with inserts in
+// the other, their FREE releases shared pages in one and unshared pages in the other, and one of their
+// PREFIX commands fails with MEM_ERROR at the same block in both, with its release. Tenant 0 is the tenant
+// under test.
+
+typedef enum int unsigned {
+  IsoPrefix,
+  IsoFree,
+  IsoAppend
+} iso_kind_e;
+
+// a command or packet at its own cycle after the start; an append's position is in blocks
 typedef struct {
+  iso_kind_e kind;
   int unsigned tenant;
   int unsigned seq;
   int unsigned blocks;
   int unsigned diverge;
   int unsigned other;
   int unsigned at;
-} iso_lookup_t;
+} iso_cmd_t;
 
-localparam int unsigned IsoStart = 20000;
-localparam int unsigned IsoVerifyWait = ShortestWait;
-localparam int unsigned IsoPrepared = 12;
-localparam int unsigned IsoTokenErrorLookup = 4;
+typedef struct {
+  string name;
+  int unsigned tenants;
+  int unsigned prepared;
+  int unsigned verify_wait;
+  int unsigned memory_latency;
+  int unsigned start;
+  int unsigned token_error;
+} iso_setup_t;
+
+localparam int unsigned IsoTenant = 0;
+localparam int unsigned IsoReserve = 256;
 localparam int unsigned IsoTokenErrorBlock = 5;
 localparam int unsigned IsoVerifyErrorTenant = 2;
 localparam int unsigned IsoVerifyErrorBlock = 6;
+localparam int unsigned IsoDecodeSeq = 30;
+localparam int unsigned IsoDecodeTokens = 256;
+localparam int unsigned IsoDecodeFrom = 192;
+
+function automatic iso_cmd_t iso_prefix(int unsigned tenant, int unsigned seq, int unsigned blocks,
+                                        int unsigned diverge, int unsigned other, int unsigned at);
+  return '{IsoPrefix, tenant, seq, blocks, diverge, other, at};
+endfunction
+
+function automatic iso_cmd_t iso_free(int unsigned tenant, int unsigned seq, int unsigned at);
+  return '{IsoFree, tenant, seq, 0, 0, 0, at};
+endfunction
+
+function automatic iso_cmd_t iso_append(int unsigned position, int unsigned at);
+  return '{IsoAppend, 1, IsoDecodeSeq, position, 0, 0, at};
+endfunction
 
 function automatic longint unsigned iso_address(int unsigned index);
   return TokBase + 64'h10_0000 + 64'h1000 * index;
 endfunction
 
 // the tokens of a lookup are the same in both runs: its tenant's prompt up to the divergence, then its own
-task automatic iso_prompt(iso_lookup_t lookup, int unsigned index);
+task automatic iso_prompt(iso_cmd_t lookup, int unsigned index);
   prompt_tokens(iso_address(index), 16 * lookup.blocks, 90 + lookup.tenant, 16 * lookup.diverge, lookup.other);
 endtask
 
-// One run from reset. Every tenant prepares a filled prompt of 12 blocks with the same commands in both runs,
-// so pages, quotas and the node table's use are the same, and only the other tenants' token IDs differ:
-// in run 0 they differ from the prompts that those tenants look up later (misses with inserts), in run 1
-// they are the same (hits). Tenant 0 prepares the same prompt in both runs.
-task automatic iso_fast_run(int unsigned run, ref iso_lookup_t lookups[$], output longint unsigned doorbell[$],
-                            output longint unsigned latency[$], output longint unsigned first_token[$],
-                            output longint unsigned completion[$], output bit [7:0] status[$],
-                            output bit [7:0] hits[$]);
+function automatic bit same_cycles(longint unsigned a[$], longint unsigned b[$]);
+  if (a.size() != b.size()) return 1'b0;
+  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+// host reads with the cycle of every beat, and HBM writes with their W and B cycles, from the start cycle
+bit iso_log_on;
+longint unsigned iso_start;
+string iso_host_read[$];
+longint unsigned iso_host_read_addr[$];
+int iso_host_open[1 << HostIdW][$];
+int unsigned iso_aw_count;
+int unsigned iso_w_count;
+longint unsigned iso_aw_cycle[int];
+longint unsigned iso_aw_addr[int];
+string iso_w_cycles[int];
+longint unsigned iso_b_cycle[int];
+int iso_b_open[1 << HbmIdW][$];
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    foreach (iso_host_open[id]) iso_host_open[id].delete();
+    foreach (iso_b_open[id]) iso_b_open[id].delete();
+    iso_aw_count = 0;
+    iso_w_count  = 0;
+  end else begin
+    if (host_arvalid && host_arready) begin
+      iso_host_open[host_arid].push_back(iso_log_on ? int'(iso_host_read.size()) : -1);
+      if (iso_log_on) begin
+        iso_host_read.push_back($sformatf("AR +%0d 0x%0h len %0d, R", port_cycle - iso_start, host_araddr,
+                                          host_arlen));
+        iso_host_read_addr.push_back(longint'(host_araddr));
+      end
+    end
+    if (host_rvalid && host_rready && iso_host_open[host_rid].size() != 0) begin
+      automatic int index = iso_host_open[host_rid][0];
+      if (index >= 0) begin
+        iso_host_read[index] = {iso_host_read[index], $sformatf(" +%0d%s", port_cycle - iso_start,
+                                                                (host_rresp != 0) ? " error" : "")};
+      end
+      if (host_rlast) void'(iso_host_open[host_rid].pop_front());
+    end
+
+    // the k-th W burst belongs to the k-th AW
+    if (hbm_wr_awvalid && hbm_wr_awready) begin
+      if (iso_log_on) begin
+        iso_aw_cycle[iso_aw_count] = port_cycle - iso_start;
+        iso_aw_addr[iso_aw_count]  = longint'(hbm_wr_awaddr);
+      end
+      iso_b_open[hbm_wr_awid].push_back(iso_log_on ? int'(iso_aw_count) : -1);
+      iso_aw_count++;
+    end
+    if (hbm_wr_wvalid && hbm_wr_wready) begin
+      if (iso_log_on) begin
+        if (!iso_w_cycles.exists(iso_w_count)) iso_w_cycles[iso_w_count] = "";
+        iso_w_cycles[iso_w_count] = {iso_w_cycles[iso_w_count], $sformatf(" +%0d", port_cycle - iso_start)};
+      end
+      if (hbm_wr_wlast) iso_w_count++;
+    end
+    if (hbm_wr_bvalid && hbm_wr_bready && iso_b_open[hbm_wr_bid].size() != 0) begin
+      automatic int index = iso_b_open[hbm_wr_bid].pop_front();
+      if (index >= 0) iso_b_cycle[index] = port_cycle - iso_start;
+    end
+  end
+end
+
+function automatic void iso_log_clear();
+  iso_host_read.delete();
+  iso_host_read_addr.delete();
+  iso_aw_cycle.delete();
+  iso_aw_addr.delete();
+  iso_w_cycles.delete();
+  iso_b_cycle.delete();
+endfunction
+
+// results of both runs, by run and then by command
+longint unsigned iso_doorbell[2][$];
+longint unsigned iso_latency[2][$];
+longint unsigned iso_first_token[2][$];
+longint unsigned iso_completion[2][$];
+cpl_entry_t iso_cpl[2][$];
+int unsigned iso_mapped[2][$];
+longint unsigned iso_verify[2][$][$];
+string iso_tenant_reads[2][$];
+string iso_tenant_headers[2][$];
+int unsigned iso_late_blocks[2];
+int unsigned iso_delayed[2];
+int unsigned iso_in_flight[2];
+
+// the prepared prompt of tenant t: the tenant's own prompt in run 1, another one in run 0; the tenant whose
+// verify read fails keeps its prompt up to that block in both runs, so its lookup fails at the same block
+task automatic iso_prepared_prompt(iso_setup_t setup, int unsigned run, int unsigned tenant);
+  int unsigned same = (tenant == IsoTenant || run == 1) ? setup.prepared :
+      (tenant == IsoVerifyErrorTenant) ? IsoVerifyErrorBlock + 1 : 0;
+  prompt_tokens(TokBase + 64'h1000 * tenant, 16 * setup.prepared, 90 + tenant, 16 * same, 190 + tenant);
+endtask
+
+task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$]);
   int unsigned index[$];
-  longint unsigned start_cycle;
+  int unsigned order[$];
   int unsigned verify_errors = 0;
   cpl_entry_t cpl;
+  longint unsigned hdr_page;
 
   reset_block(4);
   kv_shadow.delete();
@@ -46,251 +176,440 @@ task automatic iso_fast_run(int unsigned run, ref iso_lookup_t lookups[$], outpu
   cpl_store.delete();
   u_hbm.clear_memory();
   start_block(1);
-  for (int unsigned t = 0; t < 4; t++) standard_tenant(t, 1, 1024, 8);
+  for (int unsigned t = 0; t < setup.tenants; t++) begin
+    configure_tenant(t, 1, 1024, IsoReserve, t, 64, 8);
+    setup_ring(t, 4, 1'b1);
+  end
   apply_settings();
-  reg_write(RegVerifyWait, IsoVerifyWait);
-  u_hbm.set_latency(1'b0, 8, 8, 8);
+  reg_write(RegVerifyWait, setup.verify_wait);
+  u_hbm.set_latency(1'b0, setup.memory_latency, setup.memory_latency, setup.memory_latency);
   u_hbm.write_latency = 8;
   u_hbm.set_ordering(1'b0, 1'b0);
+  u_hbm.set_single_first(1'b1);
   u_hbm.set_backpressure(100, 100, 100);
   u_host.set_latency(20, 20);
   u_host.set_backpressure(100);
   u_host.rd_sched.reorder = 1'b0;
   u_host.rd_sched.interleave = 1'b0;
 
-  // prepared trees
-  for (int unsigned t = 0; t < 4; t++) begin
-    int unsigned seed = (t == 0 || run == 1) ? 90 + t : 190 + t;
+  // Prepared trees, the last tenant's first, so that page 0, whose header every verify read of a key that
+  // matched no node reads, is not a page of the tenant under test. Then the sequence that tenant 1 decodes.
+  for (int t = int'(setup.tenants) - 1; t >= 0; t--) begin
     cmd_expect(t, OP_OPEN, 0, 10 + t, 0, 0, ST_OK);
-    prompt_tokens(TokBase + 64'h1000 * t, 16 * IsoPrepared, seed, 16 * IsoPrepared, seed);
-    run_prefix(t, 10 + t, 16 * IsoPrepared, TokBase + 64'h1000 * t, 0, cpl);
-    for (int unsigned b = 0; b < IsoPrepared; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
+    iso_prepared_prompt(setup, run, t);
+    run_prefix(t, 10 + t, 16 * setup.prepared, TokBase + 64'h1000 * t, 0, cpl);
+    for (int unsigned b = 0; b < setup.prepared; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
   end
-  drain("treeisofast fills");
-  foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_OPEN, 0, lookups[i].seq, 0, 0, ST_OK);
-  foreach (lookups[i]) iso_prompt(lookups[i], i);
-
-  // Block-table entries start as 0xFFFF, so the blocks that a failed lookup had mapped are seen in HBM. The
-  // engine writes each entry with its own strobes.
-  foreach (lookups[i]) begin
-    for (int unsigned b = 0; b < lookups[i].blocks; b++) u_hbm.poke16(bt_addr(lookups[i].seq, b), 16'hffff);
+  drain($sformatf("%s fills", setup.name));
+  cmd_expect(1, OP_OPEN, 0, IsoDecodeSeq, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, IsoDecodeSeq, 0, IsoDecodeTokens, ST_OK);
+  preload(IsoDecodeSeq, 0, IsoDecodeFrom, ModeRandom, 930);
+  foreach (cmds[i]) begin
+    if (cmds[i].kind != IsoPrefix) continue;
+    cmd_expect(cmds[i].tenant, OP_OPEN, 0, cmds[i].seq, 0, 0, ST_OK);
+    iso_prompt(cmds[i], i);
+    // block-table entries start as 0xFFFF, so the blocks that a failed lookup had mapped are seen in HBM
+    for (int unsigned b = 0; b < cmds[i].blocks; b++) u_hbm.poke16(bt_addr(cmds[i].seq, b), 16'hffff);
   end
 
-  // The same two read errors are set up in both runs. A token-block read of one lookup fails in both, and
-  // the verify read of one prepared page fails only where a lookup hits that page, which is in run 1.
-  u_host.inject_read_error(iso_address(IsoTokenErrorLookup) + 64 * IsoTokenErrorBlock,
-                           iso_address(IsoTokenErrorLookup) + 64 * (IsoTokenErrorBlock + 1), 1);
-  u_hbm.inject_read_error(HdrBase + longint'(dut_page(10 + IsoVerifyErrorTenant, IsoVerifyErrorBlock)) * HeaderBytes,
-                          HdrBase + longint'(dut_page(10 + IsoVerifyErrorTenant, IsoVerifyErrorBlock)) * HeaderBytes
-                          + 64, 1);
-  start_cycle = reset_release_cycle + IsoStart;
-  if (port_cycle >= start_cycle) fail($sformatf("treeisofast: run %0d set up past its start cycle", run));
+  // A token-block read of one lookup fails in both runs, and the verify read of the first prepared page
+  // that the prompts of both runs have in common fails where a lookup of that tenant hits it.
+  u_host.inject_read_error(iso_address(setup.token_error) + 64 * IsoTokenErrorBlock,
+                           iso_address(setup.token_error) + 64 * (IsoTokenErrorBlock + 1), 1);
+  hdr_page = longint'(dut_page(10 + IsoVerifyErrorTenant, IsoVerifyErrorBlock));
+  u_hbm.inject_read_error(HdrBase + hdr_page * HeaderBytes, HdrBase + hdr_page * HeaderBytes + 64, 1);
+  iso_start = reset_release_cycle + setup.start;
+  if (port_cycle >= iso_start) fail($sformatf("%s: run %0d set up past its start cycle", setup.name, run));
 
-  // doorbells, each at its own cycle after the start
+  // doorbells and packets in the order of their cycles after the start
   ar_log_clear();
   tok_log_clear();
+  iso_log_clear();
   host_aw_cycle.delete();
   host_aw_addr.delete();
-  wait_until_cycle(start_cycle);
+  wait_until_cycle(iso_start);
   ar_log_on  = 1'b1;
   tok_log_on = 1'b1;
-  foreach (lookups[i]) begin
-    int unsigned slot;
-    wait_until_cycle(start_cycle + lookups[i].at);
-    submit(lookups[i].tenant, make_desc(OP_PREFIX, 0, lookups[i].seq, 0, 16 * lookups[i].blocks, iso_address(i),
-                                        64'h160 + i), slot);
-    doorbell.push_back(port_cycle - start_cycle);
-    index.push_back(slot);
+  iso_log_on = 1'b1;
+  foreach (cmds[i]) begin
+    int unsigned place = order.size();
+    while (place > 0 && cmds[order[place-1]].at > cmds[i].at) place--;
+    order.insert(place, i);
+    iso_doorbell[run].push_back(0);
+    index.push_back(0);
+  end
+  foreach (order[k]) begin
+    int unsigned i = order[k];
+    int unsigned slot = 0;
+    wait_until_cycle(iso_start + cmds[i].at);
+    case (cmds[i].kind)
+      IsoPrefix: begin
+        submit(cmds[i].tenant, make_desc(OP_PREFIX, 0, cmds[i].seq, 0, 16 * cmds[i].blocks, iso_address(i),
+                                         64'h160 + i), slot);
+      end
+      IsoFree: submit(cmds[i].tenant, make_desc(OP_FREE, 0, cmds[i].seq, 0, 0, 0, 64'h160 + i), slot);
+      default: begin
+        send_decode(1, IsoDecodeSeq, 0, cmds[i].blocks, cmds[i].blocks + 1, 1'b1, ModeRandom, 930);
+      end
+    endcase
+    iso_doorbell[run][i] = port_cycle - iso_start;
+    index[i] = slot;
   end
 
   // completions in ring order, each given to the model with the stop that its read error causes
-  foreach (lookups[i]) begin
-    wait_cpl(lookups[i].tenant, index[i], cpl);
-    iso_prompt(lookups[i], i);
-    if (cpl.status == ST_MEM_ERROR) begin
-      int unsigned mapped = 0;
-      int unsigned limit = (i == IsoTokenErrorLookup) ? IsoTokenErrorBlock : IsoVerifyErrorBlock;
-      while (mapped < lookups[i].blocks && dut_page(lookups[i].seq, mapped) != 16'hffff) mapped++;
-      $display("treeisofast: %s run %0d, lookup %0d of tenant %0d ended MEM_ERROR after mapping %0d blocks", BuildName,
-               run, i, lookups[i].tenant, mapped);
-      if (i != IsoTokenErrorLookup && lookups[i].tenant == IsoVerifyErrorTenant) verify_errors++;
-      if (i != IsoTokenErrorLookup && lookups[i].tenant != IsoVerifyErrorTenant) begin
-        fail($sformatf("treeisofast: run %0d, lookup %0d ended MEM_ERROR without a read error", run, i));
-      end else if (mapped > limit || (i != IsoTokenErrorLookup && mapped != limit)) begin
-        fail($sformatf("treeisofast: run %0d, lookup %0d mapped %0d blocks before its read error at block %0d", run, i,
-                       mapped, limit));
-      end
-      fk_prefix_stop(int'(mapped), ST_MEM_ERROR);
-    end else if (i == IsoTokenErrorLookup) begin
-      fk_prefix_stop(IsoTokenErrorBlock, ST_MEM_ERROR);
+  foreach (cmds[i]) begin
+    int unsigned mapped = 0;
+    cpl = '0;
+    if (cmds[i].kind == IsoAppend) begin
+      iso_cpl[run].push_back(cpl);
+      iso_mapped[run].push_back(0);
+      iso_completion[run].push_back(0);
+      iso_latency[run].push_back(0);
+      continue;
     end
-    model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, 16 * lookups[i].blocks, iso_address(i), cpl);
-    status.push_back(cpl.status);
-    hits.push_back(cpl.hits[7:0]);
-    completion.push_back(cq_write_cycle(lookups[i].tenant, index[i]));
-    if (completion[i] == 0) begin
-      fail($sformatf("treeisofast: no completion write seen for lookup %0d", i));
-      latency.push_back(0);
+    wait_cpl(cmds[i].tenant, index[i], cpl);
+    if (cmds[i].kind == IsoFree) begin
+      if (cpl.status != ST_OK) fail($sformatf("%s: run %0d, FREE %0d ended 0x%02h", setup.name, run, i, cpl.status));
+      model_cmd(cmds[i].tenant, OP_FREE, 0, cmds[i].seq, 0, 0, 0, cpl);
     end else begin
-      latency.push_back(completion[i] - start_cycle - doorbell[i]);
+      iso_prompt(cmds[i], i);
+      while (mapped < cmds[i].blocks && dut_page(cmds[i].seq, mapped) != 16'hffff) mapped++;
+      if (cpl.status == ST_MEM_ERROR) begin
+        int unsigned limit = (i == setup.token_error) ? IsoTokenErrorBlock : IsoVerifyErrorBlock;
+        // a failed PREFIX has released its blocks by its completion, so the entries left show what it mapped
+        $display("%s: %s run %0d, lookup %0d of tenant %0d ended MEM_ERROR after mapping %0d blocks", setup.name,
+                 BuildName, run, i, cmds[i].tenant, mapped);
+        if (i != setup.token_error && cmds[i].tenant == IsoVerifyErrorTenant) verify_errors++;
+        if (i != setup.token_error && cmds[i].tenant != IsoVerifyErrorTenant) begin
+          fail($sformatf("%s: run %0d, lookup %0d ended MEM_ERROR without a read error", setup.name, run, i));
+        end else if (mapped > limit || (i != setup.token_error && mapped != limit)) begin
+          fail($sformatf("%s: run %0d, lookup %0d mapped %0d blocks before its read error at block %0d", setup.name,
+                         run, i, mapped, limit));
+        end
+        fk_prefix_stop(int'(mapped), ST_MEM_ERROR);
+      end else if (i == setup.token_error) begin
+        fk_prefix_stop(IsoTokenErrorBlock, ST_MEM_ERROR);
+      end
+      model_cmd(cmds[i].tenant, OP_PREFIX, 0, cmds[i].seq, 0, 16 * cmds[i].blocks, iso_address(i), cpl);
+    end
+    iso_cpl[run].push_back(cpl);
+    iso_mapped[run].push_back(mapped);
+    iso_completion[run].push_back(cq_write_cycle(cmds[i].tenant, index[i]));
+    if (iso_completion[run][i] == 0) begin
+      fail($sformatf("%s: no completion write seen for command %0d", setup.name, i));
+      iso_latency[run].push_back(0);
+    end else begin
+      iso_latency[run].push_back(iso_completion[run][i] - iso_start - iso_doorbell[run][i]);
     end
   end
+  drain($sformatf("%s decodes", setup.name));
   ar_log_on  = 1'b0;
   tok_log_on = 1'b0;
-  if (verify_errors != run) begin
-    fail($sformatf("treeisofast: run %0d, %0d lookups of tenant %0d ended on the verify read error, expected %0d", run,
-                   verify_errors, IsoVerifyErrorTenant, run));
+  iso_log_on = 1'b0;
+  if (verify_errors != 1) begin
+    fail($sformatf("%s: run %0d, %0d lookups of tenant %0d ended on the verify read error, expected 1", setup.name,
+                   run, verify_errors, IsoVerifyErrorTenant));
   end
 
   // first token-block read of each lookup
-  foreach (lookups[i]) begin
+  foreach (cmds[i]) begin
     longint unsigned first = 0;
-    foreach (tok_ar_addr[k]) begin
-      if (tok_ar_addr[k] >= iso_address(i) && tok_ar_addr[k] < iso_address(i) + 64 * lookups[i].blocks &&
-          (first == 0 || tok_ar_cycle[k] < first)) begin
-        first = tok_ar_cycle[k];
+    if (cmds[i].kind == IsoPrefix) begin
+      foreach (tok_ar_addr[k]) begin
+        if (tok_ar_addr[k] >= iso_address(i) && tok_ar_addr[k] < iso_address(i) + 64 * cmds[i].blocks &&
+            (first == 0 || tok_ar_cycle[k] < first)) begin
+          first = tok_ar_cycle[k];
+        end
+      end
+      if (first == 0) fail($sformatf("%s: run %0d, no token-block read of lookup %0d", setup.name, run, i));
+    end
+    iso_first_token[run].push_back(first);
+  end
+
+  // the tenant under test's host reads (its descriptors and token blocks) and header writes, cycle by cycle
+  foreach (iso_host_read[k]) begin
+    longint unsigned addr = iso_host_read_addr[k];
+    bit own = addr >= SqBase + RingStride * IsoTenant && addr < SqBase + RingStride * IsoTenant + 64 * ring_entries[IsoTenant];
+    foreach (cmds[i]) begin
+      if (cmds[i].kind == IsoPrefix && cmds[i].tenant == IsoTenant && addr >= iso_address(i) &&
+          addr < iso_address(i) + 64 * cmds[i].blocks) begin
+        own = 1'b1;
       end
     end
-    if (first == 0) fail($sformatf("treeisofast: run %0d, no token-block read of lookup %0d", run, i));
-    first_token.push_back(first);
+    if (own) iso_tenant_reads[run].push_back(iso_host_read[k]);
+  end
+  foreach (cmds[i]) begin
+    if (cmds[i].kind != IsoPrefix || cmds[i].tenant != IsoTenant) continue;
+    for (int unsigned b = 0; b < cmds[i].blocks; b++) begin
+      longint unsigned addr = HdrBase + longint'(dut_page(cmds[i].seq, b)) * HeaderBytes;
+      foreach (iso_aw_addr[k]) begin
+        if (iso_aw_addr[k] == addr && iso_aw_cycle[k] >= iso_doorbell[run][i]) begin
+          iso_tenant_headers[run].push_back($sformatf(
+                                            "lookup %0d block %0d: AW +%0d, W%s, B +%0d", i, b, iso_aw_cycle[k],
+                                            iso_w_cycles.exists(k) ? iso_w_cycles[k] : " none",
+                                            iso_b_cycle.exists(k) ? iso_b_cycle[k] : 0));
+        end
+      end
+      check_header_tokens(cmds[i].seq, b, iso_address(i), 16 * cmds[i].blocks);
+    end
   end
 
   cycles(200);
   check_page_counts();
-  for (int unsigned t = 0; t < 4; t++) check_usage(t);
-endtask
-
-// tenant 0's steps from the verify reads of the run's log, and the token blocks that came late
-task automatic iso_tenant_steps(int unsigned run, ref iso_lookup_t lookups[$], input longint unsigned start_cycle,
-                                output longint unsigned verify[$][$], output int unsigned late_blocks,
-                                output int unsigned delayed);
-  longint unsigned slot_reads[int][$];
-  longint unsigned slot_pages[int][$];
-  int unsigned period = step_period(IsoVerifyWait);
-  verify_slots(period, slot_reads, slot_pages);
-  late_blocks = 0;
-  delayed = 0;
-  foreach (lookups[i]) begin
-    node_lookup_t lookup;
-    longint unsigned cycles_seen[$];
-    int found;
-    if (lookups[i].tenant != 0) begin
-      verify.push_back(cycles_seen);
-      continue;
+  for (int unsigned t = 0; t < setup.tenants; t++) begin
+    bit [31:0] usage;
+    check_usage(t);
+    reg_read(treg(t, TenUsage), usage);
+    if (usage > IsoReserve) begin
+      fail($sformatf("%s: run %0d, tenant %0d uses %0d pages, above its reserve of %0d", setup.name, run, t, usage,
+                     IsoReserve));
     end
-    lookup.blocks = lookups[i].blocks;
-    lookup.tenant = 0;
-    lookup.seq = lookups[i].seq;
-    lookup.address = iso_address(i);
-    for (int unsigned b = 0; b < lookup.blocks; b++) lookup.verify_page.push_back(b < lookups[i].diverge ? dut_page(10, b) : 0);
-    lookup_token_blocks($sformatf("treeisofast run %0d lookup %0d", run, i), lookup);
-    follow_lookup_slot($sformatf("treeisofast run %0d lookup %0d", run, i), period, slot_reads, slot_pages, lookup, found);
-    foreach (lookup.table_read[b]) cycles_seen.push_back(lookup.table_read[b] + 6 - start_cycle);
-    verify.push_back(cycles_seen);
-    late_blocks += lookup.late_blocks;
-    delayed += lookup.delay;
   end
 endtask
 
-task automatic test_tree_isolation_fast();
-  iso_lookup_t lookups[$];
-  longint unsigned doorbell[2][$];
-  longint unsigned latency[2][$];
-  longint unsigned first_token[2][$];
-  longint unsigned completion[2][$];
-  bit [7:0] status[2][$];
-  bit [7:0] hits[2][$];
-  longint unsigned verify[2][$][$];
-  int unsigned late_blocks[2];
-  int unsigned delayed[2];
-  int unsigned in_flight[2];
-  int unsigned differ = 0;
+// the tenant under test's steps from the verify reads of the run's log, and the token blocks that came late
+task automatic iso_tenant_steps(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$]);
+  longint unsigned slot_reads[int][$];
+  longint unsigned slot_pages[int][$];
+  int unsigned period = step_period(setup.verify_wait);
+  verify_slots(period, slot_reads, slot_pages);
+  iso_late_blocks[run] = 0;
+  iso_delayed[run] = 0;
+  foreach (cmds[i]) begin
+    node_lookup_t lookup;
+    longint unsigned cycles_seen[$];
+    int found;
+    if (cmds[i].kind != IsoPrefix || cmds[i].tenant != IsoTenant) begin
+      iso_verify[run].push_back(cycles_seen);
+      continue;
+    end
+    lookup.blocks = cmds[i].blocks;
+    lookup.tenant = IsoTenant;
+    lookup.seq = cmds[i].seq;
+    lookup.address = iso_address(i);
+    for (int unsigned b = 0; b < lookup.blocks; b++) begin
+      lookup.verify_page.push_back(b < cmds[i].diverge ? dut_page(10 + IsoTenant, b) : 0);
+    end
+    lookup_token_blocks($sformatf("%s run %0d lookup %0d", setup.name, run, i), lookup);
+    follow_lookup_slot($sformatf("%s run %0d lookup %0d", setup.name, run, i), period, slot_reads, slot_pages, lookup,
+                       found);
+    foreach (lookup.table_read[b]) cycles_seen.push_back(lookup.table_read[b] + 6 - iso_start);
+    iso_verify[run].push_back(cycles_seen);
+    iso_late_blocks[run] += lookup.late_blocks;
+    iso_delayed[run] += lookup.delay;
+  end
+endtask
 
-  // tenant 0 hits, partly hits and misses; tenants 1 to 3 look up their own prompts in between
-  lookups.push_back('{0, 40, 12, 12, 0, 0});
-  lookups.push_back('{1, 41, 12, 12, 0, 10});
-  lookups.push_back('{0, 42, 10, 5, 501, 20});
-  lookups.push_back('{2, 43, 12, 12, 0, 30});
-  lookups.push_back('{3, 44, 12, 12, 0, 40});
-  lookups.push_back('{0, 45, 8, 0, 502, 50});
-  lookups.push_back('{1, 46, 10, 10, 0, 60});
-  lookups.push_back('{2, 47, 11, 11, 0, 70});
-  lookups.push_back('{0, 48, 12, 12, 0, 80});
-  lookups.push_back('{3, 49, 12, 12, 0, 90});
-  lookups.push_back('{1, 50, 12, 12, 0, 100});
-  lookups.push_back('{0, 51, 9, 0, 503, 110});
-  lookups.push_back('{2, 52, 12, 12, 0, 120});
-  lookups.push_back('{3, 53, 10, 10, 0, 130});
-  lookups.push_back('{1, 54, 8, 8, 0, 140});
-  lookups.push_back('{0, 55, 11, 8, 504, 150});
+// first differing entry of two lists, or -1
+function automatic int first_difference(string a[$], string b[$]);
+  for (int k = 0; k < a.size() || k < b.size(); k++) begin
+    if (k >= a.size() || k >= b.size() || a[k] != b[k]) return k;
+  end
+  return -1;
+endfunction
+
+task automatic iso_accept(iso_setup_t setup, ref iso_cmd_t cmds[$]);
+  int unsigned period = step_period(setup.verify_wait);
+  int unsigned differ = 0;
+  int unsigned other_hits_differ = 0;
+  int unsigned worst_usage[int];
+
+  // the other tenants stay within their reserves, counting every charge that their commands reserve
+  for (int unsigned t = 0; t < setup.tenants; t++) worst_usage[t] = setup.prepared;
+  worst_usage[1] += IsoDecodeTokens / 16;
+  foreach (cmds[i]) if (cmds[i].kind == IsoPrefix) worst_usage[cmds[i].tenant] += cmds[i].blocks;
+  foreach (worst_usage[t]) begin
+    if (worst_usage[t] > IsoReserve) begin
+      fail($sformatf("%s: tenant %0d can reach a usage of %0d, above its reserve", setup.name, t, worst_usage[t]));
+    end
+  end
 
   for (int unsigned run = 0; run < 2; run++) begin
     longint unsigned latest = 0;
     int unsigned late;
     longint unsigned worst;
-    iso_fast_run(run, lookups, doorbell[run], latency[run], first_token[run], completion[run], status[run],
-                 hits[run]);
-    iso_tenant_steps(run, lookups, reset_release_cycle + IsoStart, verify[run], late_blocks[run], delayed[run]);
+    iso_doorbell[run].delete();
+    iso_latency[run].delete();
+    iso_first_token[run].delete();
+    iso_completion[run].delete();
+    iso_cpl[run].delete();
+    iso_mapped[run].delete();
+    iso_verify[run].delete();
+    iso_tenant_reads[run].delete();
+    iso_tenant_headers[run].delete();
+    iso_run(setup, run, cmds);
+    iso_tenant_steps(setup, run, cmds);
 
     // the verify reads stay within their limit, so only token blocks can delay a step
-    verify_lateness(IsoVerifyWait, late, worst);
-    $display("treeisofast: %s run %0d, verify data at most %0d cycles after its AR, %0d later than VERIFY_WAIT - 21",
-             BuildName, run, worst, late);
-    if (late != 0) fail("treeisofast: the memory answered a verify read later than the limit, so the case is not the one intended");
+    verify_lateness(setup.verify_wait, late, worst);
+    $display("%s: %s run %0d, verify data at most %0d cycles after its AR, %0d later than VERIFY_WAIT - 21",
+             setup.name, BuildName, run, worst, late);
+    if (late != 0) begin
+      fail($sformatf("%s: the memory answered a verify read later than the limit, so the case is not the one intended",
+                     setup.name));
+    end
 
     // lookups in flight together at the latest first token-block read
-    for (int i = 0; i < first_token[run].size(); i++) if (first_token[run][i] > latest) latest = first_token[run][i];
-    in_flight[run] = 0;
-    for (int i = 0; i < first_token[run].size(); i++) if (first_token[run][i] <= latest && completion[run][i] >= latest) in_flight[run]++;
-    $display("treeisofast: %s run %0d, %0d lookups in flight together, tenant 0: %0d token blocks late, %0d periods lost",
-             BuildName, run, in_flight[run], late_blocks[run], delayed[run]);
-    if (in_flight[run] != 16) fail($sformatf("treeisofast: run %0d had %0d lookups in flight together, expected 16", run,
-                                            in_flight[run]));
+    for (int i = 0; i < iso_first_token[run].size(); i++) begin
+      if (iso_first_token[run][i] > latest) latest = iso_first_token[run][i];
+    end
+    iso_in_flight[run] = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].kind == IsoPrefix && iso_first_token[run][i] <= latest && iso_completion[run][i] >= latest) begin
+        iso_in_flight[run]++;
+      end
+    end
+    $display("%s: %s run %0d, %0d lookups in flight together, tenant %0d: %0d token blocks late, %0d periods lost",
+             setup.name, BuildName, run, iso_in_flight[run], IsoTenant, iso_late_blocks[run], iso_delayed[run]);
+    if (iso_in_flight[run] != 16) begin
+      fail($sformatf("%s: run %0d had %0d lookups in flight together, expected 16", setup.name, run,
+                     iso_in_flight[run]));
+    end
   end
-  if (late_blocks[0] + late_blocks[1] == 0) fail("treeisofast: no token block of tenant 0 was late, so the host port kept up");
 
-  // the other tenants missed in run 0 and hit in run 1, and the token-block error ended a lookup in both
-  foreach (lookups[i]) begin
-    $display("treeisofast: %s lookup %0d tenant %0d, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, status 0x%02h and 0x%02h, hits %0d and %0d",
-             BuildName, i, lookups[i].tenant, lookups[i].blocks, doorbell[0][i], latency[0][i], latency[1][i],
-             status[0][i], status[1][i], hits[0][i], hits[1][i]);
-    if (doorbell[0][i] != doorbell[1][i]) fail($sformatf("treeisofast: lookup %0d rang at different cycles", i));
-    if (lookups[i].tenant != 0 && status[0][i] == ST_OK && hits[0][i] != 0) begin
-      fail($sformatf("treeisofast: lookup %0d of tenant %0d hit in run 0", i, lookups[i].tenant));
+  // the same commands and packets at the same cycles, and the other tenants' trees made a difference
+  foreach (cmds[i]) begin
+    if (cmds[i].kind != IsoAppend) begin
+      $display("%s: %s command %0d tenant %0d %s, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, status 0x%02h and 0x%02h, hits %0d and %0d",
+               setup.name, BuildName, i, cmds[i].tenant, (cmds[i].kind == IsoFree) ? "FREE" : "PREFIX",
+               cmds[i].blocks, iso_doorbell[0][i], iso_latency[0][i], iso_latency[1][i], iso_cpl[0][i].status,
+               iso_cpl[1][i].status, iso_cpl[0][i].hits, iso_cpl[1][i].hits);
     end
-    if (lookups[i].tenant != 0 && status[1][i] == ST_OK && hits[1][i] != lookups[i].blocks) begin
-      fail($sformatf("treeisofast: lookup %0d of tenant %0d missed in run 1", i, lookups[i].tenant));
+    if (iso_doorbell[0][i] != iso_doorbell[1][i]) fail($sformatf("%s: command %0d rang at different cycles", setup.name, i));
+    if (cmds[i].kind == IsoAppend || cmds[i].tenant == IsoTenant) continue;
+    if (iso_cpl[0][i].status != iso_cpl[1][i].status) begin
+      fail($sformatf("%s: command %0d of tenant %0d ended 0x%02h and 0x%02h, so the runs are outside the isolation claim",
+                     setup.name, i, cmds[i].tenant, iso_cpl[0][i].status, iso_cpl[1][i].status));
+    end
+    if (iso_cpl[0][i].hits != iso_cpl[1][i].hits) other_hits_differ++;
+    if (cmds[i].kind == IsoPrefix && cmds[i].diverge == cmds[i].blocks && iso_cpl[0][i].status == ST_OK &&
+        cmds[i].tenant != IsoVerifyErrorTenant && iso_cpl[0][i].hits != 0) begin
+      fail($sformatf("%s: lookup %0d of tenant %0d hit in run 0", setup.name, i, cmds[i].tenant));
+    end
+    if (cmds[i].kind == IsoPrefix && cmds[i].diverge == cmds[i].blocks && iso_cpl[1][i].status == ST_OK &&
+        iso_cpl[1][i].hits != cmds[i].blocks) begin
+      fail($sformatf("%s: lookup %0d of tenant %0d missed in run 1", setup.name, i, cmds[i].tenant));
     end
   end
+  if (other_hits_differ == 0) fail($sformatf("%s: the other tenants' trees made no difference between the runs", setup.name));
   for (int unsigned run = 0; run < 2; run++) begin
-    if (status[run][IsoTokenErrorLookup] != ST_MEM_ERROR) begin
-      fail($sformatf("treeisofast: run %0d, lookup %0d ended 0x%02h on its token-block read error", run,
-                     IsoTokenErrorLookup, status[run][IsoTokenErrorLookup]));
+    if (iso_cpl[run][setup.token_error].status != ST_MEM_ERROR) begin
+      fail($sformatf("%s: run %0d, lookup %0d ended 0x%02h on its token-block read error", setup.name, run,
+                     setup.token_error, iso_cpl[run][setup.token_error].status));
     end
   end
+  if (iso_mapped[0][setup.token_error] != iso_mapped[1][setup.token_error]) begin
+    fail($sformatf("%s: lookup %0d failed after %0d and %0d blocks", setup.name, setup.token_error,
+                   iso_mapped[0][setup.token_error], iso_mapped[1][setup.token_error]));
+  end
 
-  // tenant 0 alike in both runs
-  foreach (lookups[i]) begin
-    if (lookups[i].tenant != 0) continue;
-    if (status[0][i] != status[1][i] || hits[0][i] != hits[1][i]) begin
-      fail($sformatf("treeisofast: tenant 0 lookup %0d ended 0x%02h with %0d hits and 0x%02h with %0d hits", i,
-                     status[0][i], hits[0][i], status[1][i], hits[1][i]));
-    end
-    if (latency[0][i] != latency[1][i] || !same_cycles(verify[0][i], verify[1][i])) begin
+  // the tenant under test alike in both runs: completion cycle from the doorbell, completion entry and steps
+  foreach (cmds[i]) begin
+    if (cmds[i].kind != IsoPrefix || cmds[i].tenant != IsoTenant) continue;
+    if (iso_cpl[0][i] != iso_cpl[1][i]) begin
       differ++;
-      fail($sformatf("treeisofast: tenant 0 lookup %0d took %0d and %0d cycles", i, latency[0][i], latency[1][i]));
-      for (int unsigned b = 0; b < verify[0][i].size() || b < verify[1][i].size(); b++) begin
-        longint unsigned first = (b < verify[0][i].size()) ? verify[0][i][b] : 0;
-        longint unsigned second = (b < verify[1][i].size()) ? verify[1][i][b] : 0;
+      fail($sformatf("%s: tenant %0d lookup %0d completed with %032h and %032h", setup.name, IsoTenant, i,
+                     iso_cpl[0][i], iso_cpl[1][i]));
+    end
+    if (iso_latency[0][i] != iso_latency[1][i] || !same_cycles(iso_verify[0][i], iso_verify[1][i])) begin
+      differ++;
+      fail($sformatf("%s: tenant %0d lookup %0d completed %0d and %0d cycles after its doorbell", setup.name,
+                     IsoTenant, i, iso_latency[0][i], iso_latency[1][i]));
+      for (int unsigned b = 0; b < iso_verify[0][i].size() || b < iso_verify[1][i].size(); b++) begin
+        longint unsigned first = (b < iso_verify[0][i].size()) ? iso_verify[0][i][b] : 0;
+        longint unsigned second = (b < iso_verify[1][i].size()) ? iso_verify[1][i][b] : 0;
         if (first != second) begin
-          $display("treeisofast: %s tenant 0 lookup %0d block %0d verify AR at +%0d and +%0d", BuildName, i, b, first,
-                   second);
+          $display("%s: %s tenant %0d lookup %0d block %0d verify AR at +%0d and +%0d", setup.name, BuildName,
+                   IsoTenant, i, b, first, second);
         end
       end
     end
   end
-  $display("treeisofast: %s build, P = %0d, %0d lookups of tenant 0 differ between the runs in latency or verify AR cycles (make test-top-treeisofast-%s)",
-           BuildName, step_period(IsoVerifyWait), differ, BuildName);
+  begin
+    int reads = first_difference(iso_tenant_reads[0], iso_tenant_reads[1]);
+    int headers = first_difference(iso_tenant_headers[0], iso_tenant_headers[1]);
+    $display("%s: %s tenant %0d: %0d and %0d host reads, %0d and %0d header writes", setup.name, BuildName, IsoTenant,
+             iso_tenant_reads[0].size(), iso_tenant_reads[1].size(), iso_tenant_headers[0].size(),
+             iso_tenant_headers[1].size());
+    if (reads >= 0) begin
+      differ++;
+      fail($sformatf("%s: tenant %0d host read %0d differs: \"%s\" and \"%s\"", setup.name, IsoTenant, reads,
+                     (reads < iso_tenant_reads[0].size()) ? iso_tenant_reads[0][reads] : "none",
+                     (reads < iso_tenant_reads[1].size()) ? iso_tenant_reads[1][reads] : "none"));
+    end
+    if (headers >= 0) begin
+      differ++;
+      fail($sformatf("%s: tenant %0d header write %0d differs: \"%s\" and \"%s\"", setup.name, IsoTenant, headers,
+                     (headers < iso_tenant_headers[0].size()) ? iso_tenant_headers[0][headers] : "none",
+                     (headers < iso_tenant_headers[1].size()) ? iso_tenant_headers[1][headers] : "none"));
+    end
+  end
+  $display("%s: %s build, P = %0d, %0d differences of tenant %0d between the runs (make test-top-%s-%s)", setup.name,
+           BuildName, period, differ, IsoTenant, setup.name, BuildName);
+endtask
+
+// the shortest period at a memory latency of 8 cycles
+task automatic test_tree_isolation_fast();
+  iso_cmd_t cmds[$];
+  iso_setup_t setup = '{"treeisofast", 4, 12, ShortestWait, 8, 20000, 4};
+
+  // tenant 0 hits, partly hits and misses; tenants 1 to 3 look up their own prompts in between
+  cmds.push_back(iso_prefix(0, 40, 12, 12, 0, 0));
+  cmds.push_back(iso_prefix(1, 41, 12, 12, 0, 10));
+  cmds.push_back(iso_prefix(0, 42, 10, 5, 501, 20));
+  cmds.push_back(iso_prefix(2, 43, 12, 12, 0, 30));
+  cmds.push_back(iso_prefix(3, 44, 12, 12, 0, 40));
+  cmds.push_back(iso_prefix(0, 45, 8, 0, 502, 50));
+  cmds.push_back(iso_prefix(1, 46, 10, 10, 0, 60));
+  cmds.push_back(iso_prefix(2, 47, 11, 11, 0, 70));
+  cmds.push_back(iso_prefix(0, 48, 12, 12, 0, 80));
+  cmds.push_back(iso_prefix(3, 49, 12, 12, 0, 90));
+  cmds.push_back(iso_prefix(1, 50, 12, 12, 0, 100));
+  cmds.push_back(iso_prefix(0, 51, 9, 0, 503, 110));
+  cmds.push_back(iso_prefix(2, 52, 12, 12, 0, 120));
+  cmds.push_back(iso_prefix(3, 53, 10, 10, 0, 130));
+  cmds.push_back(iso_prefix(1, 54, 8, 8, 0, 140));
+  cmds.push_back(iso_prefix(0, 55, 11, 8, 504, 150));
+
+  // decode appends of tenant 1 on the HBM write port, and FREE of tenant 1's and 3's prepared prompts,
+  // whose pages the lookups of those tenants share in run 1 only
+  for (int unsigned k = 0; k < 8; k++) cmds.push_back(iso_append(IsoDecodeFrom + k, 160 + 60 * k));
+  cmds.push_back(iso_free(1, 11, 780));
+  cmds.push_back(iso_free(3, 13, 790));
+  iso_accept(setup, cmds);
+  if (4 * 16 > MinPeriod && iso_late_blocks[0] + iso_late_blocks[1] == 0) begin
+    fail("treeisofast: no token block of tenant 0 was late, so the host port kept up");
+  end
+endtask
+
+// the shortest period at which verify data from a memory of 200 cycles' latency is in time
+task automatic test_tree_isolation();
+  iso_cmd_t cmds[$];
+  iso_setup_t setup = '{"treeiso", 3, 8, 200 + 22, 200, 60000, 1};
+
+  // Tenant 0 hits, partly hits and misses, and tenants 1 and 2 look up their own prompts around it. The
+  // second full hit of tenant 0 starts a period after the first, and no lookup of tenant 0 reads only page 0
+  // for as many blocks as another tenant's lookup, so that each of its lookups fits exactly one slot.
+  cmds.push_back(iso_prefix(0, 40, 8, 8, 0, 0));
+  cmds.push_back(iso_prefix(1, 41, 8, 8, 0, 10));
+  cmds.push_back(iso_prefix(0, 42, 4, 4, 0, 20));
+  cmds.push_back(iso_prefix(2, 43, 6, 6, 0, 30));
+  cmds.push_back(iso_prefix(0, 44, 5, 0, 95, 40));
+  cmds.push_back(iso_prefix(1, 45, 7, 7, 0, 50));
+  cmds.push_back(iso_prefix(0, 46, 8, 8, 0, 300));
+  cmds.push_back(iso_prefix(2, 47, 8, 8, 0, 70));
+  cmds.push_back(iso_prefix(0, 48, 2, 2, 0, 80));
+  cmds.push_back(iso_prefix(1, 49, 8, 4, 601, 90));
+  cmds.push_back(iso_prefix(2, 50, 8, 8, 0, 100));
+  cmds.push_back(iso_prefix(0, 51, 8, 6, 602, 110));
+  cmds.push_back(iso_prefix(1, 52, 6, 6, 0, 120));
+  cmds.push_back(iso_prefix(2, 53, 7, 7, 0, 130));
+  cmds.push_back(iso_prefix(0, 54, 7, 1, 603, 140));
+  cmds.push_back(iso_prefix(1, 55, 8, 8, 0, 150));
+  for (int unsigned k = 0; k < 8; k++) cmds.push_back(iso_append(IsoDecodeFrom + k, 160 + 200 * k));
+  cmds.push_back(iso_free(1, 11, 1200));
+  cmds.push_back(iso_free(2, 12, 1210));
+  iso_accept(setup, cmds);
 endtask
 
 // PREFIX of misses whose token-block read fails after some blocks are mapped, at the shortest period
