@@ -452,13 +452,13 @@ Tests
 -----
 
 * ``treeisofast`` fails on both builds. Tenant 0's completion and header
-  writes are not the same in its two runs, which differ only in the other
-  tenants' prompts, so the requirement that a tenant's lookup latency does
-  not depend on other tenants' tree contents is not met. Tenant 0's lookup
-  of 9 misses (command 11) completes 767 cycles after its doorbell where the
-  other tenants miss and 760 where they hit (766 and 760 on the large
-  build), its lookup of 11 blocks (command 15) 873 and 864 cycles after it
-  (873 and 867), and the header token-beat write of block 5 of its command 2
+  writes are not the same in its two runs, which differ only in the prompts
+  that the other tenants look up, so the requirement that a tenant's lookup
+  latency does not depend on other tenants' tree contents is not met.
+  Tenant 0's lookup of 9 misses (command 11) completes 771 cycles after its
+  doorbell where the other tenants miss and 760 where they hit, its lookup
+  of 11 blocks (command 15) 876 and 864 cycles after it (874 and 867 on the
+  large build), and the header token-beat write of block 5 of its command 2
   is presented on the HBM write port at +421 and +420 cycles from the start.
   The HBM write port and the command path give lookups no cycles of their
   own (the isolation revision of the specification is not built).
@@ -467,6 +467,14 @@ Tests
   cycles (+488 and +487 on the large build), and on the small build tenant
   0's lookup of 4 hits (command 2) completes 1,265 and 1,264 cycles after
   its doorbell.
+* ``verifylate`` fails on both builds. A lookup of 12 misses of tenant 3
+  whose token-block read of block 5 fails maps blocks 0 to 4 before it
+  stops, when verify data comes late behind decode bursts. After its
+  release ``PAGES_FREE`` is one above the model's count and
+  ``PAGES_EVICTABLE`` one below it (0x3F5A and 0x1C against 0x3F59 and 0x1D
+  on the small build), so one page of a mapped miss returned to FREE where
+  the specification leaves it in the tree, unfilled and EVICTABLE. Where the
+  same lookup stops after 4 blocks (treeisofast) the counts are the model's.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -289,6 +289,10 @@ well are named where the top level does not reach it in full.
      - Latency, Token blocks, Isolation
      - treeisofast
      - ``token_read_error``, ``verify_read_error``
+   * - lookups and page states with verify data periods late
+     - Latency, Stopped lookups
+     - verifylate
+     - ``verify_data_late``
    * - verify-read limit at three step periods, at the limit and one cycle
        past it
      - Latency
@@ -404,11 +408,12 @@ memory responses against these cycles.
    * - treeisofast
      - The isolation acceptance test. Two runs from reset, with the same
        commands and packets of every tenant at the same cycles, differ only
-       in the prompts of tenants 1 to 3. Every tenant, within a reserve of
-       256 pages that covers every charge its commands can reserve, first
-       prepares a filled prompt of 12 blocks. Tenant 0's prompt is the same
-       in both runs, and those of tenants 1 to 3 differ from what they look
-       up later in run 0 (misses with inserts) and equal it in run 1 (hits).
+       in the prompts that tenants 1 to 3 look up. Every tenant, within a
+       reserve of 256 pages that covers every charge its commands can
+       reserve, first prepares the same filled prompt of 12 blocks in both
+       runs. Tenants 1 to 3 then look up that prompt in run 1 (hits) and a
+       prompt of their own for every lookup in run 0 (misses with inserts,
+       none of which depends on the order of another lookup's steps).
        At the shortest period (``MinPeriod``), with an in-order host memory
        of one beat a cycle and a read latency of 20 cycles, 16 lookups are
        rung 10 cycles apart, six of them of tenant 0 (hits, partial hits and
@@ -434,6 +439,12 @@ memory responses against these cycles.
        its verify data is in time (``VERIFY_WAIT`` 222). Tenant 1's lookup
        fails on a token block and tenant 2's on a verify read, and tenants 1
        and 2 FREE their prepared prompts while the lookups walk.
+   * - verifylate
+     - Run 0 of treeisofast from an HBM memory that answers every read in
+       request order, so the verify reads wait behind the decodes' K/V
+       bursts and their data comes up to about ten periods late. The test
+       must see verify data past its limit, and every completion, usage and
+       page count must be the model's.
    * - verifyedge
      - Verify data exactly ``VERIFY_WAIT`` - 21 cycles after its AR at the
        shortest ``VERIFY_WAIT`` and 74 and 254 cycles above it keeps every

@@ -646,6 +646,7 @@ task automatic run_decode_test(string name);
     "nodestep": test_node_step();
     "treeiso": test_tree_isolation();
     "treeisofast": test_tree_isolation_fast();
+    "verifylate": test_verify_late();
     "prefixerr": test_prefix_error();
     "lrurace": test_lru_race();
     "checklat": test_check_latency();

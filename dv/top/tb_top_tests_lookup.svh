@@ -1,10 +1,10 @@
 // lookups at the shortest step period, their isolation and their early ends
 
 // Isolation acceptance. Two runs from reset with the same commands, packets and doorbell cycles of every
-// tenant differ only in the other tenants' prompts: their lookups hit in one run and miss with inserts in
-// the other, their FREE releases shared pages in one and unshared pages in the other, and one of their
-// PREFIX commands fails with MEM_ERROR at the same block in both, with its release. Tenant 0 is the tenant
-// under test.
+// tenant differ only in the prompts that the other tenants look up: they miss with inserts in run 0 and hit
+// their prepared prompts in run 1, their FREE releases unshared pages in run 0 and shared pages in run 1,
+// and one of their PREFIX commands fails with MEM_ERROR at the same block in both, with its release.
+// Tenant 0 is the tenant under test.
 
 typedef enum int unsigned {
   IsoPrefix,
@@ -31,6 +31,7 @@ typedef struct {
   int unsigned memory_latency;
   int unsigned start;
   int unsigned token_error;
+  bit single_first;
 } iso_setup_t;
 
 localparam int unsigned IsoTenant = 0;
@@ -59,9 +60,18 @@ function automatic longint unsigned iso_address(int unsigned index);
   return TokBase + 64'h10_0000 + 64'h1000 * index;
 endfunction
 
-// the tokens of a lookup are the same in both runs: its tenant's prompt up to the divergence, then its own
-task automatic iso_prompt(iso_cmd_t lookup, int unsigned index);
-  prompt_tokens(iso_address(index), 16 * lookup.blocks, 90 + lookup.tenant, 16 * lookup.diverge, lookup.other);
+// The tokens of a lookup: its tenant's prompt up to the divergence, then its own. Another tenant's lookup
+// keeps only the blocks that fail the verify read in run 0, and no two of its lookups share a block there, so
+// they miss with inserts and none of them depends on the order in which another inserts.
+task automatic iso_prompt(iso_cmd_t lookup, int unsigned index, int unsigned run);
+  int unsigned diverge = lookup.diverge;
+  int unsigned other = lookup.other;
+  if (lookup.tenant != IsoTenant && run == 0) begin
+    diverge = (lookup.tenant != IsoVerifyErrorTenant) ? 0 :
+        (lookup.diverge < IsoVerifyErrorBlock + 1) ? lookup.diverge : IsoVerifyErrorBlock + 1;
+    other = 700 + index;
+  end
+  prompt_tokens(iso_address(index), 16 * lookup.blocks, 90 + lookup.tenant, 16 * diverge, other);
 endtask
 
 function automatic bit same_cycles(longint unsigned a[$], longint unsigned b[$]);
@@ -154,14 +164,6 @@ int unsigned iso_late_blocks[2];
 int unsigned iso_delayed[2];
 int unsigned iso_in_flight[2];
 
-// the prepared prompt of tenant t: the tenant's own prompt in run 1, another one in run 0; the tenant whose
-// verify read fails keeps its prompt up to that block in both runs, so its lookup fails at the same block
-task automatic iso_prepared_prompt(iso_setup_t setup, int unsigned run, int unsigned tenant);
-  int unsigned same = (tenant == IsoTenant || run == 1) ? setup.prepared :
-      (tenant == IsoVerifyErrorTenant) ? IsoVerifyErrorBlock + 1 : 0;
-  prompt_tokens(TokBase + 64'h1000 * tenant, 16 * setup.prepared, 90 + tenant, 16 * same, 190 + tenant);
-endtask
-
 task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$]);
   int unsigned index[$];
   int unsigned order[$];
@@ -185,7 +187,7 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
   u_hbm.set_latency(1'b0, setup.memory_latency, setup.memory_latency, setup.memory_latency);
   u_hbm.write_latency = 8;
   u_hbm.set_ordering(1'b0, 1'b0);
-  u_hbm.set_single_first(1'b1);
+  u_hbm.set_single_first(setup.single_first);
   u_hbm.set_backpressure(100, 100, 100);
   u_host.set_latency(20, 20);
   u_host.set_backpressure(100);
@@ -196,7 +198,7 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
   // matched no node reads, is not a page of the tenant under test. Then the sequence that tenant 1 decodes.
   for (int t = int'(setup.tenants) - 1; t >= 0; t--) begin
     cmd_expect(t, OP_OPEN, 0, 10 + t, 0, 0, ST_OK);
-    iso_prepared_prompt(setup, run, t);
+    prompt_tokens(TokBase + 64'h1000 * t, 16 * setup.prepared, 90 + t, 16 * setup.prepared, 90 + t);
     run_prefix(t, 10 + t, 16 * setup.prepared, TokBase + 64'h1000 * t, 0, cpl);
     for (int unsigned b = 0; b < setup.prepared; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
   end
@@ -207,7 +209,7 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
   foreach (cmds[i]) begin
     if (cmds[i].kind != IsoPrefix) continue;
     cmd_expect(cmds[i].tenant, OP_OPEN, 0, cmds[i].seq, 0, 0, ST_OK);
-    iso_prompt(cmds[i], i);
+    iso_prompt(cmds[i], i, run);
     // block-table entries start as 0xFFFF, so the blocks that a failed lookup had mapped are seen in HBM
     for (int unsigned b = 0; b < cmds[i].blocks; b++) u_hbm.poke16(bt_addr(cmds[i].seq, b), 16'hffff);
   end
@@ -272,7 +274,7 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
       if (cpl.status != ST_OK) fail($sformatf("%s: run %0d, FREE %0d ended 0x%02h", setup.name, run, i, cpl.status));
       model_cmd(cmds[i].tenant, OP_FREE, 0, cmds[i].seq, 0, 0, 0, cpl);
     end else begin
-      iso_prompt(cmds[i], i);
+      iso_prompt(cmds[i], i, run);
       while (mapped < cmds[i].blocks && dut_page(cmds[i].seq, mapped) != 16'hffff) mapped++;
       if (cpl.status == ST_MEM_ERROR) begin
         int unsigned limit = (i == setup.token_error) ? IsoTokenErrorBlock : IsoVerifyErrorBlock;
@@ -548,10 +550,7 @@ task automatic iso_accept(iso_setup_t setup, ref iso_cmd_t cmds[$]);
            BuildName, period, differ, IsoTenant, setup.name, BuildName);
 endtask
 
-// the shortest period at a memory latency of 8 cycles
-task automatic test_tree_isolation_fast();
-  iso_cmd_t cmds[$];
-  iso_setup_t setup = '{"treeisofast", 4, 12, ShortestWait, 8, 20000, 4};
+task automatic iso_fast_commands(ref iso_cmd_t cmds[$]);
 
   // tenant 0 hits, partly hits and misses; tenants 1 to 3 look up their own prompts in between
   cmds.push_back(iso_prefix(0, 40, 12, 12, 0, 0));
@@ -576,16 +575,39 @@ task automatic test_tree_isolation_fast();
   for (int unsigned k = 0; k < 8; k++) cmds.push_back(iso_append(IsoDecodeFrom + k, 160 + 60 * k));
   cmds.push_back(iso_free(1, 11, 780));
   cmds.push_back(iso_free(3, 13, 790));
+endtask
+
+// the shortest period at a memory latency of 8 cycles
+task automatic test_tree_isolation_fast();
+  iso_cmd_t cmds[$];
+  iso_setup_t setup = '{"treeisofast", 4, 12, ShortestWait, 8, 20000, 4, 1'b1};
+  iso_fast_commands(cmds);
   iso_accept(setup, cmds);
   if (4 * 16 > MinPeriod && iso_late_blocks[0] + iso_late_blocks[1] == 0) begin
     fail("treeisofast: no token block of tenant 0 was late, so the host port kept up");
   end
 endtask
 
+// Run 0 of treeisofast from an HBM memory that answers every read in order, so verify reads wait behind the
+// K/V bursts of the decodes and their data comes periods late. Every result and page state must still be
+// the model's.
+task automatic test_verify_late();
+  iso_cmd_t cmds[$];
+  iso_setup_t setup = '{"verifylate", 4, 12, ShortestWait, 8, 20000, 4, 1'b0};
+  longint unsigned worst;
+  int unsigned late;
+  iso_fast_commands(cmds);
+  iso_run(setup, 0, cmds);
+  verify_lateness(setup.verify_wait, late, worst);
+  $display("verifylate: %s build, %0d verify reads answered past VERIFY_WAIT - 21, the latest %0d cycles after its AR (make test-top-verifylate-%s)",
+           BuildName, late, worst, BuildName);
+  if (late == 0) fail("verifylate: no verify data came late, so the case is not the one intended");
+endtask
+
 // the shortest period at which verify data from a memory of 200 cycles' latency is in time
 task automatic test_tree_isolation();
   iso_cmd_t cmds[$];
-  iso_setup_t setup = '{"treeiso", 3, 8, 200 + 22, 200, 60000, 1};
+  iso_setup_t setup = '{"treeiso", 3, 8, 200 + 22, 200, 60000, 1, 1'b1};
 
   // Tenant 0 hits, partly hits and misses, and tenants 1 and 2 look up their own prompts around it. The
   // second full hit of tenant 0 starts a period after the first, and no lookup of tenant 0 reads only page 0

@@ -68,6 +68,11 @@ TOP_SEED_freeerr := 153
 TOP_SEED_treeisofast := 154
 TOP_SEED_prefixerr := 155
 
+# lookups whose verify data comes periods late behind decode bursts
+TOP_TESTS_LARGE += verifylate
+TOP_TESTS_SMALL += verifylate
+TOP_SEED_verifylate := 156
+
 # DECODE packets beside a copying APPEND and a rolled-back COMMIT
 TOP_TESTS_LARGE += race
 TOP_TESTS_SMALL += race
