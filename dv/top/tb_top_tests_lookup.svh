@@ -12,7 +12,7 @@ typedef enum int unsigned {
   IsoAppend
 } iso_kind_e;
 
-// a command or packet at its own cycle after the start; an append's position is in blocks
+// a command or packet at its own cycle after the start; an append keeps its token position in blocks
 typedef struct {
   iso_kind_e kind;
   int unsigned tenant;
@@ -60,9 +60,9 @@ function automatic longint unsigned iso_address(int unsigned index);
   return TokBase + 64'h10_0000 + 64'h1000 * index;
 endfunction
 
-// The tokens of a lookup: its tenant's prompt up to the divergence, then its own. Another tenant's lookup
-// keeps only the blocks that fail the verify read in run 0, and no two of its lookups share a block there, so
-// they miss with inserts and none of them depends on the order in which another inserts.
+// The tokens of a lookup: its tenant's prompt up to the divergence, then its own. In run 0 another tenant's
+// lookup keeps its tenant's prompt only up to the block whose verify read fails, and no two such lookups
+// miss on the same tokens, so none of their inserts depends on the order in which they step.
 task automatic iso_prompt(iso_cmd_t lookup, int unsigned index, int unsigned run);
   int unsigned diverge = lookup.diverge;
   int unsigned other = lookup.other;
@@ -214,8 +214,8 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
     for (int unsigned b = 0; b < cmds[i].blocks; b++) u_hbm.poke16(bt_addr(cmds[i].seq, b), 16'hffff);
   end
 
-  // A token-block read of one lookup fails in both runs, and the verify read of the first prepared page
-  // that the prompts of both runs have in common fails where a lookup of that tenant hits it.
+  // In both runs a token-block read of one lookup fails, and so does the verify read of one prepared page,
+  // which the lookups of its tenant hit in both runs.
   u_host.inject_read_error(iso_address(setup.token_error) + 64 * IsoTokenErrorBlock,
                            iso_address(setup.token_error) + 64 * (IsoTokenErrorBlock + 1), 1);
   hdr_page = longint'(dut_page(10 + IsoVerifyErrorTenant, IsoVerifyErrorBlock));

@@ -214,9 +214,9 @@ of each cover point that every run prints at its end, and fails if a cover
 point is not hit by a passing run. The first 15 tests were picked one at a
 time, each for the most points not yet hit per CPU second, from the
 simulator's counts in every top-level test of the small build, and hit the 55
-points of that time. The small build's axilanes and prefixerr tests give the
-two points of failed verify and token-block reads that came later, which
-treeisofast gave until it became a listed failure.
+points of that time. The small build's axilanes test gives the point of
+failed verify reads that came later, which treeisofast gave until it became a
+listed failure.
 
 The last run of `make coverage`, in the CI run above, made 15 Verilator runs,
 all passing, among them one run of fk_pgm's own bench and both runs of
