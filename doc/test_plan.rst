@@ -284,8 +284,8 @@ well are named where the top level does not reach it in full.
      - treeiso
      - ``verify_read``, ``verify_read_error``
    * - the same at the shortest period with verify data from a memory of 8
-       cycles' latency, the host port short of token-block bandwidth while
-       16 lookups need more beats than a period has cycles
+       cycles' latency, with late token blocks while 16 lookups need more
+       token beats than the period has cycles
      - Latency, Token blocks, Isolation
      - treeisofast
      - ``token_read_error``, ``verify_read_error``

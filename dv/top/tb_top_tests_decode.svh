@@ -1238,7 +1238,9 @@ task automatic node_step_round(int unsigned round, int unsigned count, int unsig
       if (lookups[i].table_read[0] < first) first = lookups[i].table_read[0];
       if (lookups[i].table_read[$] > last) last = lookups[i].table_read[$];
     end
+    // a slot that a short lookup left and a later one took counts once
     residues.sort();
+    for (int k = int'(residues.size()) - 1; k > 0; k--) if (residues[k] == residues[k-1]) residues.delete(k);
     if (residues.size() != 0) begin
       int unsigned breaks = 0;
       for (int k = 0; k < residues.size(); k++) begin
@@ -1303,6 +1305,7 @@ task automatic test_node_step();
   end
   cycles(200);
   check_page_counts();
+  $display("nodestep: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // LRU race: a lookup's acquire of the LRU head against background eviction popping it

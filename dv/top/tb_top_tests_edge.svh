@@ -363,6 +363,7 @@ task automatic test_verify_edge();
   u_hbm.set_latency(1'b0, 40, 0, 0);
   cycles(400);
   edge_state_check("verifyedge");
+  $display("verifyedge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // lookup writes answered at their limit, and one cycle late
@@ -445,6 +446,7 @@ task automatic test_header_edge();
   u_hbm.write_latency = 40;
   cycles(400);
   edge_state_check("hdredge");
+  $display("hdredge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // verify reads in the AR log
@@ -609,6 +611,7 @@ task automatic test_token_edge();
   u_host.set_latency(4, 40);
   cycles(400);
   edge_state_check("tokedge");
+  $display("tokedge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // token-block read cycles
@@ -680,6 +683,7 @@ task automatic test_token_issue();
   cmd_expect(0, OP_FREE, 0, 70, 0, 0, ST_OK);
   cycles(200);
   edge_state_check("tokissue");
+  $display("tokissue: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // resets in traffic

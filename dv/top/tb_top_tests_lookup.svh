@@ -546,8 +546,8 @@ task automatic iso_accept(iso_setup_t setup, ref iso_cmd_t cmds[$]);
                      (headers < iso_tenant_headers[1].size()) ? iso_tenant_headers[1][headers] : "none"));
     end
   end
-  $display("%s: %s build, P = %0d, %0d differences of tenant %0d between the runs (make test-top-%s-%s)", setup.name,
-           BuildName, period, differ, IsoTenant, setup.name, BuildName);
+  $display("%s: %s build, P = %0d, %0d differences of tenant %0d between the runs, %0d cycles simulated (make test-top-%s-%s)",
+           setup.name, BuildName, period, differ, IsoTenant, port_cycle, setup.name, BuildName);
 endtask
 
 task automatic iso_fast_commands(ref iso_cmd_t cmds[$]);
@@ -599,8 +599,8 @@ task automatic test_verify_late();
   iso_fast_commands(cmds);
   iso_run(setup, 0, cmds);
   verify_lateness(setup.verify_wait, late, worst);
-  $display("verifylate: %s build, %0d verify reads answered past VERIFY_WAIT - 21, the latest %0d cycles after its AR (make test-top-verifylate-%s)",
-           BuildName, late, worst, BuildName);
+  $display("verifylate: %s build, %0d verify reads answered past VERIFY_WAIT - 21, the latest %0d cycles after its AR, %0d cycles simulated (make test-top-verifylate-%s)",
+           BuildName, late, worst, port_cycle, BuildName);
   if (late == 0) fail("verifylate: no verify data came late, so the case is not the one intended");
 endtask
 
