@@ -646,6 +646,7 @@ task automatic run_decode_test(string name);
     "nodestep": test_node_step();
     "treeiso": test_tree_isolation();
     "treeisofast": test_tree_isolation_fast();
+    "verifylate": test_verify_late();
     "prefixerr": test_prefix_error();
     "lrurace": test_lru_race();
     "checklat": test_check_latency();
@@ -888,9 +889,19 @@ task automatic test_batch_fair();
   u_qsrc.flush();
 endtask
 
+// a VERIFY_WAIT below the shortest acts as the shortest, which is two cycles less than the shortest period
+localparam int unsigned ShortestWait = MinPeriod - 2;
+
+// a node step begins at a table read this many cycles or more after the last beat of its token block
+localparam int unsigned TokenStepGap = 4;
+
+function automatic int unsigned acting_wait(int unsigned verify_wait);
+  return (verify_wait < ShortestWait) ? ShortestWait : verify_wait;
+endfunction
+
 // verify reads are the beat-0 header reads; chains of them spaced exactly one step period are lookups
 function automatic int unsigned step_period(int unsigned verify_wait);
-  return ((verify_wait < 46) ? 46 : verify_wait) + 2;
+  return acting_wait(verify_wait) + 2;
 endfunction
 
 task automatic verify_chains(int unsigned period, output longint unsigned chain_first[$],
@@ -929,7 +940,7 @@ task automatic verify_lateness(int unsigned verify_wait, output int unsigned lat
       foreach (r_log_cycle[k]) begin
         if (r_log_cycle[k] > ar_log_cycle[i] && r_log_lane[k] == ar_log_lane[i] && r_log_id[k] == ar_log_id[i]) begin
           if (r_log_cycle[k] - ar_log_cycle[i] > worst) worst = r_log_cycle[k] - ar_log_cycle[i];
-          if (r_log_cycle[k] > ar_log_cycle[i] + step_period(verify_wait) - 2 - 21) late++;
+          if (r_log_cycle[k] > ar_log_cycle[i] + acting_wait(verify_wait) - 21) late++;
           break;
         end
       end
@@ -1009,7 +1020,7 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
     string note = "";
     bit ok = 1'b1;
     for (int unsigned b = 0; b < lookup.blocks && ok; b++) begin
-      longint unsigned want = lookup.token_last[b] + 4;
+      longint unsigned want = lookup.token_last[b] + TokenStepGap;
       if (b > 0 && steps[b-1] + period > want) want = steps[b-1] + period;
       while (k < slot_reads[slot].size() && slot_reads[slot][k] < want) begin
         if (b > 0) begin
@@ -1058,9 +1069,9 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
     return;
   end
 
-  // token blocks that missed T(b - 1) + P - 4, and the periods the steps lost
+  // token blocks that missed T(b - 1) + P - TokenStepGap, and the periods the steps lost
   for (int unsigned b = 1; b < lookup.blocks; b++) begin
-    if (lookup.token_last[b] + 4 > lookup.table_read[b-1] + period) lookup.late_blocks++;
+    if (lookup.token_last[b] + TokenStepGap > lookup.table_read[b-1] + period) lookup.late_blocks++;
     lookup.delay += int'((lookup.table_read[b] - lookup.table_read[b-1]) / period) - 1;
   end
 endtask
@@ -1227,7 +1238,9 @@ task automatic node_step_round(int unsigned round, int unsigned count, int unsig
       if (lookups[i].table_read[0] < first) first = lookups[i].table_read[0];
       if (lookups[i].table_read[$] > last) last = lookups[i].table_read[$];
     end
+    // a slot that a short lookup left and a later one took counts once
     residues.sort();
+    for (int k = int'(residues.size()) - 1; k > 0; k--) if (residues[k] == residues[k-1]) residues.delete(k);
     if (residues.size() != 0) begin
       int unsigned breaks = 0;
       for (int k = 0; k < residues.size(); k++) begin
@@ -1246,6 +1259,7 @@ task automatic node_step_round(int unsigned round, int unsigned count, int unsig
 endtask
 
 task automatic test_node_step();
+  int unsigned adjacent_count = (MinPeriod - 25 - TokenStepGap) / 2 > 16 ? 16 : (MinPeriod - 25 - TokenStepGap) / 2;
   int unsigned late_total;
   int unsigned in_flight;
   bit adjacent_quiet;
@@ -1271,185 +1285,27 @@ task automatic test_node_step();
   if (in_flight != 16) fail($sformatf("nodestep: %0d lookups in flight together at P = 258, expected 16", in_flight));
   if (late_total != 0) fail($sformatf("nodestep: %0d token blocks late at P = 258", late_total));
 
-  // The shortest period: 16 lookups need 64 beats a period, so some token blocks are late, each delaying
-  // its own lookup by whole periods.
+  // The shortest period: while 16 lookups need more token beats a period than the period has cycles, some
+  // token blocks are late, each delaying its own lookup by whole periods.
   node_step_round(1, 16, 1, 20, 8, 1'b0, late_total, in_flight, adjacent_quiet);
-  if (late_total == 0) fail("nodestep: no token block late with 16 lookups at P = 48");
+  if (4 * 16 > MinPeriod && late_total == 0) begin
+    fail($sformatf("nodestep: no token block late with 16 lookups at P = %0d", MinPeriod));
+  end
 
-  // nine lookups in adjacent slots, with no descriptor reads, meet every deadline at P = 48 from a host
-  // memory that answers in order with a read latency of 20 cycles
-  node_step_round(2, 9, 1, 46, 8, 1'b1, late_total, in_flight, adjacent_quiet);
+  // lookups in adjacent slots, with no descriptor reads, meet every deadline at the shortest period from a
+  // host memory that answers in order 24 cycles after the read when nothing waits (R + 2 L + TokenStepGap + 1
+  // at most P)
+  node_step_round(2, adjacent_count, 1, ShortestWait, 8, 1'b1, late_total, in_flight, adjacent_quiet);
   if (!adjacent_quiet) begin
-    fail("nodestep: the nine lookups at P = 48 did not step in adjacent slots without descriptor reads");
+    fail($sformatf("nodestep: the %0d lookups at P = %0d did not step in adjacent slots without descriptor reads",
+                   adjacent_count, MinPeriod));
   end else if (late_total != 0) begin
-    fail($sformatf("nodestep: %0d token blocks late with nine lookups at P = 48", late_total));
+    fail($sformatf("nodestep: %0d token blocks late with %0d lookups at P = %0d", late_total, adjacent_count,
+                   MinPeriod));
   end
   cycles(200);
   check_page_counts();
-endtask
-
-// two runs from reset that differ only in other tenants' trees, with every doorbell at the same cycle
-typedef struct {
-  int unsigned tenant;
-  int unsigned seq;
-  int unsigned tokens;
-  int unsigned prompt;
-  int unsigned at;
-} timed_lookup_t;
-
-task automatic tree_isolation_run(int unsigned run, ref timed_lookup_t lookups[$], output longint unsigned doorbell[$],
-                             output longint unsigned latency[$], output longint unsigned verify[$],
-                             output bit [7:0] hits[$]);
-  localparam int unsigned Start = 60000;
-  localparam int unsigned VerifyWait = 1000;
-  int unsigned index[$];
-  longint unsigned start_cycle;
-  cpl_entry_t cpl;
-
-  reset_block(4);
-  kv_shadow.delete();
-  scale_shadow.delete();
-  page_owner.delete();
-  cpl_store.delete();
-  u_hbm.clear_memory();
-  start_block(1);
-  for (int unsigned t = 0; t < 3; t++) standard_tenant(t, 1, 1024, 8);
-  apply_settings();
-  reg_write(RegVerifyWait, VerifyWait);
-  u_hbm.set_latency(1'b0, 200, 200, 200);
-  u_hbm.set_ordering(1'b0, 1'b0);
-  u_host.set_latency(20, 20);
-
-  // tenant 0's tree is the same in both runs; tenants 1 and 2 hold their prompts only in run 0
-  for (int unsigned t = 0; t < 3; t++) begin
-    if (t == 0 || run == 0) begin
-      cmd_expect(t, OP_OPEN, 0, 10 + t, 0, 0, ST_OK);
-      prompt_tokens(TokBase + 64'h1000 * t, 128, 90 + t, 128, 90 + t);
-      run_prefix(t, 10 + t, 128, TokBase + 64'h1000 * t, 0, cpl);
-      for (int unsigned b = 0; b < 8; b++) send_fill(t, 10 + t, b, ModeRandom, 900 + t, ST_OK);
-    end
-  end
-  drain("treeiso fills");
-  cmd_expect(1, OP_OPEN, 0, 30, 0, 0, ST_OK);
-  cmd_expect(1, OP_APPEND, 0, 30, 0, 512, ST_OK);
-  preload(30, 0, 512, ModeRandom, 930);
-  foreach (lookups[i]) cmd_expect(lookups[i].tenant, OP_OPEN, 0, lookups[i].seq, 0, 0, ST_OK);
-  start_cycle = reset_release_cycle + Start;
-  if (port_cycle >= start_cycle) fail($sformatf("treeiso: run %0d set up past its start cycle", run));
-
-  // decode traffic of tenant 1 and the lookups, each at its own cycle after the start
-  ar_log_clear();
-  host_aw_cycle.delete();
-  host_aw_addr.delete();
-  wait_until_cycle(start_cycle);
-  ar_log_on = 1'b1;
-  for (int i = 0; i < 6; i++) send_decode(1, 30, 0, 0, 512 - 16 * i, 1'b0, ModeRandom, 930);
-  foreach (lookups[i]) begin
-    int unsigned slot;
-    longint unsigned address = TokBase + 64'h10_0000 + 64'h1000 * i;
-    prompt_tokens(address, lookups[i].tokens, lookups[i].prompt, lookups[i].tokens, lookups[i].prompt);
-    wait_until_cycle(start_cycle + lookups[i].at);
-    submit(lookups[i].tenant, make_desc(OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, 64'h150 + i),
-           slot);
-    doorbell.push_back(port_cycle - start_cycle);
-    index.push_back(slot);
-  end
-  foreach (lookups[i]) begin
-    longint unsigned address = TokBase + 64'h10_0000 + 64'h1000 * i;
-    wait_cpl(lookups[i].tenant, index[i], cpl);
-    prompt_tokens(address, lookups[i].tokens, lookups[i].prompt, lookups[i].tokens, lookups[i].prompt);
-    model_cmd(lookups[i].tenant, OP_PREFIX, 0, lookups[i].seq, 0, lookups[i].tokens, address, cpl);
-    hits.push_back(cpl.hits[7:0]);
-    latency.push_back(0);
-    if (cq_write_cycle(lookups[i].tenant, index[i]) == 0) begin
-      fail($sformatf("treeiso: no completion write seen for lookup %0d", i));
-    end else begin
-      latency[i] = cq_write_cycle(lookups[i].tenant, index[i]) - start_cycle - doorbell[i];
-    end
-  end
-  drain("treeiso decodes");
-  ar_log_on = 1'b0;
-  foreach (ar_log_addr[i]) begin
-    if (is_hdr_addr(ar_log_addr[i]) && (ar_log_addr[i] - HdrBase) % HeaderBytes == 0) begin
-      verify.push_back(ar_log_cycle[i] - start_cycle);
-    end
-  end
-
-  // every lookup one chain of verify reads a step period apart, with decode traffic beside it
-  begin
-    longint unsigned chain_first[$];
-    int unsigned chain_length[$];
-    int unsigned most_in_flight;
-    int unsigned lengths[$];
-    int unsigned blocks[$];
-    int unsigned late = 0;
-    longint unsigned worst = 0;
-
-    verify_lateness(VerifyWait, late, worst);
-    $display("treeiso: %s run %0d, verify data at most %0d cycles after its AR, %0d later than VERIFY_WAIT - 21",
-             BuildName, run, worst, late);
-    verify_chains(step_period(VerifyWait), chain_first, chain_length, most_in_flight);
-    foreach (chain_length[k]) lengths.push_back(chain_length[k]);
-    foreach (lookups[i]) blocks.push_back((lookups[i].tokens + 15) / 16);
-    lengths.sort();
-    blocks.sort();
-    if (late == 0 && lengths != blocks) begin
-      fail($sformatf("treeiso: run %0d verify reads form %0d chains %0d cycles apart for %0d lookups", run,
-                     chain_length.size(), step_period(VerifyWait), lookups.size()));
-      foreach (chain_length[k]) begin
-        $display("treeiso: chain from cycle %0d, %0d verify reads", chain_first[k] - start_cycle, chain_length[k]);
-      end
-    end
-  end
-endtask
-
-function automatic bit same_cycles(longint unsigned a[$], longint unsigned b[$]);
-  if (a.size() != b.size()) return 1'b0;
-  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
-  return 1'b1;
-endfunction
-
-task automatic test_tree_isolation();
-  timed_lookup_t lookups[$];
-  longint unsigned doorbell[2][$];
-  longint unsigned latency[2][$];
-  longint unsigned verify[2][$];
-  bit [7:0] hits[2][$];
-
-  // tenant 0 hits, partly hits and misses; tenants 1 and 2 look up their own prompts around it
-  lookups.push_back('{0, 40, 128, 90, 0});
-  lookups.push_back('{1, 41, 128, 91, 40});
-  lookups.push_back('{0, 42, 64, 90, 300});
-  lookups.push_back('{2, 43, 96, 92, 310});
-  lookups.push_back('{0, 44, 80, 95, 900});
-  lookups.push_back('{1, 45, 112, 91, 1200});
-  lookups.push_back('{0, 46, 128, 90, 1210});
-  lookups.push_back('{2, 47, 128, 92, 2500});
-  lookups.push_back('{0, 48, 32, 90, 2520});
-  for (int unsigned run = 0; run < 2; run++) begin
-    tree_isolation_run(run, lookups, doorbell[run], latency[run], verify[run], hits[run]);
-  end
-
-  foreach (lookups[i]) begin
-    $display("treeiso: %s lookup %0d tenant %0d, %0d blocks: doorbell +%0d, latency %0d and %0d cycles, hits %0d and %0d",
-             BuildName, i, lookups[i].tenant, lookups[i].tokens / 16, doorbell[0][i], latency[0][i], latency[1][i],
-             hits[0][i], hits[1][i]);
-    if (doorbell[0][i] != doorbell[1][i]) fail($sformatf("treeiso: lookup %0d rang at different cycles", i));
-    if (lookups[i].tenant == 0 && latency[0][i] != latency[1][i]) begin
-      fail($sformatf("treeiso: tenant 0 lookup %0d took %0d and %0d cycles", i, latency[0][i], latency[1][i]));
-    end
-    if (lookups[i].tenant == 0 && hits[0][i] != hits[1][i]) fail($sformatf("treeiso: tenant 0 lookup %0d hits differ", i));
-    if (lookups[i].tenant != 0 && latency[0][i] != latency[1][i]) begin
-      $display("treeiso: %s lookup %0d of tenant %0d took %0d and %0d cycles", BuildName, i, lookups[i].tenant,
-               latency[0][i], latency[1][i]);
-    end
-  end
-  if (hits[0][1] == hits[1][1]) fail("treeiso: tenant 1's tree made no difference between the runs");
-  if (!same_cycles(verify[0], verify[1])) begin
-    fail($sformatf("treeiso: verify reads at different cycles (%0d and %0d reads)", verify[0].size(), verify[1].size()));
-  end
-  $display("treeiso: %s build, %0d verify reads at the same cycles in both runs: %s (make test-top-treeiso-%s)",
-           BuildName, verify[0].size(), same_cycles(verify[0], verify[1]) ? "yes" : "no", BuildName);
+  $display("nodestep: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // LRU race: a lookup's acquire of the LRU head against background eviction popping it

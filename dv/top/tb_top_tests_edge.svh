@@ -295,7 +295,7 @@ endtask
 
 // verify data at the limit, and one cycle late
 task automatic test_verify_edge();
-  int unsigned waits[3] = '{46, 120, 300};
+  int unsigned waits[3] = '{ShortestWait, ShortestWait + 74, ShortestWait + 254};
   cpl_entry_t  cpl;
 
   start_block(1);
@@ -363,11 +363,12 @@ task automatic test_verify_edge();
   u_hbm.set_latency(1'b0, 40, 0, 0);
   cycles(400);
   edge_state_check("verifyedge");
+  $display("verifyedge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // lookup writes answered at their limit, and one cycle late
 task automatic test_header_edge();
-  localparam int unsigned VerifyWait = 100;
+  localparam int unsigned VerifyWait = ShortestWait + 54;
   localparam int unsigned Latency = 30;
   localparam int unsigned Runs = 5;
   int unsigned period = step_period(VerifyWait);
@@ -445,6 +446,7 @@ task automatic test_header_edge();
   u_hbm.write_latency = 40;
   cycles(400);
   edge_state_check("hdredge");
+  $display("hdredge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // verify reads in the AR log
@@ -480,8 +482,9 @@ always @(posedge clk_i) begin
         if (block < 2) begin
           u_host.rd_sched.bursts[i].due = u_host.cycle + 20;
         end else if (tok_hold_verify.size() >= block) begin
-          // last beat at T(b - 1) + P - 4, the table read T being 6 cycles before the verify read
-          automatic longint unsigned last = tok_hold_verify[block-1] - 6 + tok_hold_period - 4 + tok_hold_late;
+          // last beat at T(b - 1) + P - TokenStepGap, the table read T being 6 cycles before the verify read
+          automatic longint unsigned last = tok_hold_verify[block-1] - 6 + tok_hold_period - TokenStepGap +
+              tok_hold_late;
           if (last < u_host.cycle + 4) tok_hold_missed++;
           u_host.rd_sched.bursts[i].due = last - 4;
           tok_hold_placed++;
@@ -493,7 +496,7 @@ end
 
 // token blocks at their deadline, and one cycle late
 task automatic test_token_edge();
-  int unsigned waits[2] = '{46, 100};
+  int unsigned waits[2] = '{ShortestWait, ShortestWait + 54};
   localparam int unsigned Blocks = 6;
 
   start_block(1);
@@ -560,13 +563,13 @@ task automatic test_token_edge();
           if (offset > worst) worst = offset;
         end
       end
-      if (tok_hold_placed != Blocks - 2 || tok_hold_missed != 0 || worst != longint'(period) - 10 + late) begin
+      if (tok_hold_placed != Blocks - 2 || tok_hold_missed != 0 || worst != longint'(period) - 6 - TokenStepGap + late) begin
         fail($sformatf(
              "tokedge: %0d token blocks placed, %0d too late to place, last beat at most %0d cycles after the verify read of the step before, the case needs %0d",
              tok_hold_placed,
              tok_hold_missed,
              worst,
-             longint'(period) - 10 + late
+             longint'(period) - 6 - TokenStepGap + late
              ));
       end
 
@@ -608,12 +611,13 @@ task automatic test_token_edge();
   u_host.set_latency(4, 40);
   cycles(400);
   edge_state_check("tokedge");
+  $display("tokedge: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // token-block read cycles
 task automatic test_token_issue();
   localparam int unsigned Blocks = 8;
-  localparam int unsigned VerifyWait = 100;
+  localparam int unsigned VerifyWait = ShortestWait + 54;
   longint unsigned address = TokBase + 64'h20_0000;
   longint unsigned verify[$];
   int unsigned period = step_period(VerifyWait);
@@ -679,6 +683,7 @@ task automatic test_token_issue();
   cmd_expect(0, OP_FREE, 0, 70, 0, 0, ST_OK);
   cycles(200);
   edge_state_check("tokissue");
+  $display("tokissue: %s build, %0d cycles simulated", BuildName, port_cycle);
 endtask
 
 // resets in traffic
