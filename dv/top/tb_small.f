@@ -10,4 +10,6 @@ dv/tb/fk_tb_watchdog.sv
 dv/tb/fk_tb_axi_check.sv
 dv/tb/fk_tb_stream_check.sv
 dv/tb/fk_tb_apb_check.sv
+dv/tb/fk_tb_array_use.sv
 dv/top/tb_top.sv
+dv/top/fk_tb_array_use_bind.sv

@@ -1786,13 +1786,23 @@ task automatic infer_batches(int unsigned prefix_blocks, int unsigned first_seq[
   end
 endtask
 
+// cycles out of reset, then those with a K read, a V read, either and both, from the bound array monitor;
+// a netlist has no such monitor, so gate-level builds read zeros
+function automatic void array_use_sample(output longint unsigned counts[5]);
+`ifdef FK_GATE_LEVEL
+  counts = '{0, 0, 0, 0, 0};
+`else
+  counts = '{u_dut.u_array_use.total_cycles, u_dut.u_array_use.k_cycles, u_dut.u_array_use.v_cycles,
+             u_dut.u_array_use.either_cycles, u_dut.u_array_use.both_cycles};
+`endif
+endfunction
+
 // two tenants weighted 1 and 3, so batches of four can form; array use, beats, fetches, results and shares
 task automatic test_batch_perf();
   localparam int unsigned Window = 50000;
   localparam int unsigned Prefix = 256;
   localparam int unsigned Context = 1024;
   localparam int unsigned BeatsPerFetch = PageHeadBytes / 64;
-  int unsigned page_time = (Build == BUILD_LARGE) ? 16 : 64;
   int unsigned first_seq[2] = '{101, 106};
   longint unsigned bytes[2];
   longint unsigned total = 0;
@@ -1802,7 +1812,12 @@ task automatic test_batch_perf();
   longint unsigned window_read_beats;
   longint unsigned beats_before[int];
   longint unsigned beats_after[int];
-  real array_cycles = 0.0;
+  longint unsigned use_start[5];
+  longint unsigned use_window[5];
+  real k_fraction;
+  real v_fraction;
+  real either_fraction;
+  real both_fraction;
   real array_fraction;
   real port_fraction;
   real kv_of_reads;
@@ -1855,7 +1870,10 @@ task automatic test_batch_perf();
   start_kv_beats = u_hbm.window_beats;
   start_read_beats = u_hbm.read_beats;
   foreach (u_hbm.page_beats[page]) beats_before[page] = u_hbm.page_beats[page];
+  array_use_sample(use_start);
   cycles(Window);
+  array_use_sample(use_window);
+  foreach (use_window[i]) use_window[i] -= use_start[i];
   window_kv_beats = u_hbm.window_beats - start_kv_beats;
   window_read_beats = u_hbm.read_beats - start_read_beats;
   foreach (u_hbm.page_beats[page]) beats_after[page] = u_hbm.page_beats[page];
@@ -1885,20 +1903,22 @@ task automatic test_batch_perf();
   foreach (page_owner[page]) model_fetches += longint'(fk_fetch_count(page));
   if (members != decodes) fail($sformatf("batchperf: %0d batch members read at the ports, %0d results", members, decodes));
 
-  // The array runs a page-head block once for every member its fetch serves, one page time each, so every K/V
-  // beat that arrives in the window stands for members x page time / beats-per-fetch array cycles.
+  // every fetch of a shared block serves one batch
   foreach (beats_after[page]) begin
     longint unsigned from = beats_before.exists(page) ? beats_before[page] : 0;
-    for (longint unsigned n = from; n < beats_after[page]; n++) begin
-      int unsigned weight = 1;
-      if (fetch_batch.exists(page)) begin
-        if (n / BeatsPerFetch < fetch_batch[page].size()) weight = batches[fetch_batch[page][n / BeatsPerFetch]].seqs.size();
-        else fail($sformatf("batchperf: page %0d read more often than its batches", page));
-      end
-      array_cycles += real'(weight * page_time) / real'(BeatsPerFetch);
+    if (fetch_batch.exists(page) && beats_after[page] > from
+        && (beats_after[page] - 1) / BeatsPerFetch >= fetch_batch[page].size()) begin
+      fail($sformatf("batchperf: page %0d read more often than its batches", page));
     end
   end
-  array_fraction = array_cycles / real'(Window);
+
+  // array use at the page buffer's reads into fk_qk and fk_pv
+  if (use_window[0] != Window) fail($sformatf("batchperf: the array monitor counted %0d cycles of the %0d-cycle window", use_window[0], Window));
+  k_fraction = real'(use_window[1]) / real'(use_window[0]);
+  v_fraction = real'(use_window[2]) / real'(use_window[0]);
+  either_fraction = real'(use_window[3]) / real'(use_window[0]);
+  both_fraction = real'(use_window[4]) / real'(use_window[0]);
+  array_fraction = (k_fraction < v_fraction) ? k_fraction : v_fraction;
   port_fraction = real'(window_kv_beats) / real'(NumLanes * Window);
   kv_of_reads = (window_read_beats == 0) ? 0.0 : real'(window_kv_beats) / real'(window_read_beats);
   port_per_block = real'(u_hbm.window_beats) / real'(BeatsPerFetch) / real'(decodes * Context / 16);
@@ -1920,7 +1940,9 @@ task automatic test_batch_perf();
   end
   $display("batchperf: %s build, %0d batches of one to four members: %0d %0d %0d %0d, %0d decodes, %0d outputs compared",
            BuildName, batches.size(), sizes[1], sizes[2], sizes[3], sizes[4], decodes, compared);
-  $display("batchperf: %s build, array consuming K/V %0.3f of the window (at least 0.90), K/V in %0.3f of the read beats (at least 0.90)",
+  $display("batchperf: %s build, cycles of the window in which fk_qk takes K %0.3f, fk_pv takes V %0.3f, either %0.3f, both %0.3f",
+           BuildName, k_fraction, v_fraction, either_fraction, both_fraction);
+  $display("batchperf: %s build, array consuming K/V %0.3f of the window (the lower of K and V, at least 0.90), K/V in %0.3f of the read beats (at least 0.90)",
            BuildName, array_fraction, kv_of_reads);
   $display("batchperf: %s build, page fetches per decoded block %0.3f at the ports, %0.3f in the model",
            BuildName, port_per_block, model_per_block);
