@@ -293,8 +293,7 @@ Second review
        charged to the one tenant it serves.
      - ``make test-top-batchperf-large`` and ``-small``: two tenants weighted
        1 and 3 with batches of four, each tenant's share of the fetched bytes
-       within 3% of its weight share (the shares pass; the test fails on its
-       beat fraction, see known issues)
+       within 3% of its weight share (passes)
    * - 6
      - FORK copies the pinned length without adding pins, so an UNPIN of the
        copy removes the source's pins. Copy-on-write leaves the pin on the old

@@ -165,7 +165,7 @@ it. Targets are those of the requirements.
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.984 | at least 0.90 | `make test-top-perf-large`, `-small` |
 | the same with eight contexts from two tenants | 0.984 | 0.984 | at least 0.90 | `make test-top-perfmix-large`, `-small` |
 | the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
-| with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V, read beats that carry K/V the array consumes | 0.995, 0.985 | 0.963, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
+| with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V (the fewer of fk_qk's K reads and fk_pv's V reads from the page buffer), read beats that carry K/V the array consumes | 1.000, 0.985 | 1.000, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
 | the same workload: read-port cycles that carry K/V, beside the bound of the batches that formed (the array runs a shared page once a member) | 0.814 (bound 0.824) | 0.789 (bound 0.830) | none set | `make test-top-batchperf-large`, `-small` |
 | largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.2% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
 | the same with four sequences a tenant on a shared prefix | 2.2% | 1.4% | within 3% | `make test-top-batchfair-large`, `-small` |
@@ -253,23 +253,26 @@ or `dv/coverage/known_failures.txt` lists it. A listed run that passes is
 reported, so that its line can be removed. fk_top holds only instances and
 their connections, which give Verilator no line or branch point.
 
-Earlier coverage runs merged the points under their instance names. The
-report then gave more branch arms for the same source the more testbenches
-were merged (for fk_cmdq 130 arms from one testbench, 357 from its own bench
-and the top-level bench together), so their arm counts (5,488 over the RTL)
-are not comparable with the figures above.
+Earlier runs of `make coverage`, which then ran every unit and top-level
+test, merged the points under their instance names. The report then gave more
+branch arms for the same source the more testbenches were merged (357 for
+fk_cmdq from its own bench and the top-level bench together), so the arm count
+of those runs (5,488 over the RTL, at commit 00fb558) is not comparable with
+the figures above.
 
 ### Synthesis
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The last run, of the RTL at
+modules so that each is counted on its own. The last run of `make synth`, of
+the RTL at
 commit 5755d8a (the RTL of this tree), gave 2,657,000 cells and 518,104
 registers and met the clock with 28 ps to spare by the synthesis estimate of
 the layout. The latest path runs in fk_pgm's command engine (`cmd_q` to
 `state_q`), followed by fk_sched's context table to the owed credit of the
 round robin (36 ps). The run took 12 minutes with four threads and 8.9 GB of
-memory. The run before it, at commit 2a6512c, met the clock by 20 ps on the
+memory. The run of `make synth` before it, at commit 2a6512c, met the clock
+by 20 ps on the
 path from fk_csr's `active_q` to fk_pgm's `excess_group_q`, which has since
 been registered.
 
@@ -303,7 +306,7 @@ and in fk_csr the shadow and active settings.
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.66 million cells) is far past the 40,000 cells that a whole-block layout
+(2.66 million cells in `make synth`) is far past the 40,000 cells that a whole-block layout
 may have. Each unit is synthesized again with its layout parameters and taken
 through the stock OpenROAD flow for ASAP7, run by the router, from floorplan
 to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
@@ -330,17 +333,18 @@ every register.
 fk_kvdma, fk_pgm, fk_qk and fk_pv are laid out with the small build's
 parameters (`Build = BUILD_SMALL`), because at full size (307,000 to
 1,011,000 cells) a run would take well past the 30 minutes that a unit may
-take on the shared 8-core machine at four threads (fk_kvdma's 121,000 cells
-at the small size took 24 minutes). fk_kvdma then has one read port where the
+take on the shared 8-core machine at four threads (`make pnr-unit
+UNIT=fk_kvdma` took 24 minutes at the small size, as the table below gives). fk_kvdma then has one read port where the
 large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
 16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
 lanes, tenants or table entries are shallower there than at full size, so a
 reduced layout says less about them.
 
 At the small build's size fk_qk and fk_pv still synthesize to 307,630 and
-456,237 cells, so they are also laid out with fewer heads (`NumHeads` in
-`syn/units.mk`), two of the eight in fk_qk and one in fk_pv, which leaves
-95,902 and 157,811 cells. The heads are identical copies side by side. They
+456,767 cells (`make equiv-synth`, in the equivalence table below), so they
+are also laid out with fewer heads (`NumHeads` in `syn/units.mk`), two of the
+eight in fk_qk and one in fk_pv, which leaves the routed cells of the table
+below. The heads are identical copies side by side. They
 take the same K or V data and controls, and the score output of fk_qk and the
 merge lanes and output of fk_pv do not grow with them, so a path through a
 head or the merge keeps the depth it has with all eight. The one exception is
@@ -375,13 +379,15 @@ after their settings and ring window inputs were registered, with three
 threads each at load averages of up to 46, so their times are not comparable
 with the others. fk_rtree still misses setup, on a path from the token beat
 input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
-388 routing DRC violations. fk_pgm (small build) ended its first run with
+388 routing DRC violations. fk_pgm (small build) ended its first run of
+`make pnr-unit UNIT=fk_pgm` with
 setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
 at 30% utilization, with setup missed by 360 ps after global routing and
 2,088 routing DRC violations. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
 shared machine, their first runs side by side at load averages between 30
-and 46. The first run of fk_pv missed hold at the fast corner by 10.5 ps, on a
+and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
+pnr-report UNIT=fk_pv`) missed hold at the fast corner by 10.5 ps, on a
 data input of an output bank's macro (`wd_in[20]` of bank 0), with 173,258
 cells, setup met by 302.3 ps and a clean route in 19.8 minutes. Its row above
 is the second run, whose timing repair aims for 30 ps of hold slack
@@ -411,7 +417,7 @@ that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
 
-| unit | synthesized cells | result | run time | routed cells | result | run time |
+| unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
 | fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
