@@ -143,6 +143,20 @@ gate-smoke gate-xreset:
 	echo "$@: $$(( $$(date +%s) - start )) s"
 	@grep -Eq "^gate: [1-9][0-9]* cycles out of reset" $(GATE_DIR)/$@.log || { echo "$@: no cycle out of reset was checked"; exit 1; }
 
+# fk_pv's merge lane synthesized alone and run beside its RTL, with x for every cleared old sum,
+# outside CI; a GATE_LANE_NETLIST given on the command line is run as it is, without synthesis
+GATE_LANE_NETLIST ?= $(SYNTH_DIR)/small/fk_pv_lane/fk_pv_lane.v
+
+.PHONY: gate-pv-lane
+
+gate-pv-lane:
+	$(if $(filter command line,$(origin GATE_LANE_NETLIST)),,$(MAKE) --no-print-directory synth-unit UNIT=fk_pv_lane BUILD=small)
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module fk_pv_lane(/module fk_pv_lane_gate(/' $(GATE_LANE_NETLIST) > $(GATE_DIR)/$@-netlist.v
+	@grep -q "^module fk_pv_lane_gate(" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_pv_lane in $(GATE_LANE_NETLIST)"; exit 1; }
+	set -o pipefail; $(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log
+	@grep -q "^gate-pv-lane: passed" $(GATE_DIR)/$@.log || { echo "$@: the netlist's sums were not all compared and equal"; exit 1; }
+
 # top-level testbench in Verilator, for coverage and as a second simulator; not part of CI
 VL_JOBS ?= 4
 VL_DIR = $(BUILD_DIR)/verilator

@@ -179,7 +179,9 @@ module fk_pv_lane
     aligned = small_wide >> distance_q;
     sticky = |(small_wide & ((WorkW'(1) << distance_q) - WorkW'(1)));
     aligned[0] = aligned[0] | sticky;
-    if (big_q.sign == small_q.sign) begin
+    // A zero operand adds whatever its sign. The cleared old sum of a context's first pass
+    // comes from a row not yet written, so its sign bit must not select the subtraction.
+    if (small_q.zero || big_q.sign == small_q.sign) begin
       sum_q <= SumW'({big_q.mant, 3'b000}) + SumW'(aligned);
     end else begin
       sum_q <= SumW'({big_q.mant, 3'b000}) - SumW'(aligned);
