@@ -123,22 +123,22 @@ equiv-all equiv-synth-all:
 	test -z "$$failed" || { echo "$@: failed:$$failed"; exit 1; }
 
 # Gate-level runs of the small build's synthesized netlist (make synth-unit UNIT=fk_top BUILD=small)
-# with the cell models of the PDK, four-state from x, outside CI. gate-smoke runs the top-level
-# smoke test, gate-xreset leaves reset with idle neighbours. Both check that every control output
-# is known from the first cycle after reset.
+# with the cell models of the PDK, four-state from x, outside CI. gate-smoke and gate-decode run
+# the top-level smoke and decode tests, gate-xreset leaves reset with idle neighbours. Each checks
+# that every control output is known from the first cycle after reset.
 GATE_NETLIST ?= $(SYNTH_DIR)/small/fk_top/fk_top.v
 GATE_DIR = $(BUILD_DIR)/gate
 
-.PHONY: gate-smoke gate-xreset
+.PHONY: gate-smoke gate-decode gate-xreset
 
-gate-smoke gate-xreset:
+gate-smoke gate-decode gate-xreset:
 	@test -f $(GATE_NETLIST) || { echo "$@: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@# the copy's top takes the testbench's Build parameter and ignores it
 	sed 's/^module fk_top(/module fk_top #(parameter int unsigned Build = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$@-netlist.v
 	@grep -q "^module fk_top #(parameter" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_top in $(GATE_NETLIST)"; exit 1; }
 	set -o pipefail; start=$$(date +%s); \
-	$(if $(filter gate-smoke,$@),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_smoke),+test=smoke),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,)) \
+	$(if $(filter gate-xreset,$@),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_$(@:gate-%=%)),+test=$(@:gate-%=%))) \
 	  2>&1 | tee $(GATE_DIR)/$@.log; \
 	echo "$@: $$(( $$(date +%s) - start )) s"
 	@grep -Eq "^gate: [1-9][0-9]* cycles out of reset" $(GATE_DIR)/$@.log || { echo "$@: no cycle out of reset was checked"; exit 1; }
