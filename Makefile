@@ -154,7 +154,9 @@ gate-pv-lane:
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module fk_pv_lane(/module fk_pv_lane_gate(/' $(GATE_LANE_NETLIST) > $(GATE_DIR)/$@-netlist.v
 	@grep -q "^module fk_pv_lane_gate(" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_pv_lane in $(GATE_LANE_NETLIST)"; exit 1; }
-	set -o pipefail; $(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log
+	set -o pipefail; start=$$(date +%s); \
+	$(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log; \
+	echo "$@: $$(( $$(date +%s) - start )) s"
 	@grep -q "^gate-pv-lane: passed" $(GATE_DIR)/$@.log || { echo "$@: the netlist's sums were not all compared and equal"; exit 1; }
 
 # top-level testbench in Verilator, for coverage and as a second simulator; not part of CI
