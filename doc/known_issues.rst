@@ -265,29 +265,14 @@ Weaknesses
   pass. Neither setting has been tried on it. That netlist was laid out
   before the table reads of fk_kvdma_handoff and fk_kvdma_wq were padded to a
   power of two, which took such x out of the reference.
-* The top-level decode test fails on the small build's synthesized netlist
-  when it starts from x, while ``make gate-smoke`` and ``make gate-xreset``
-  pass on it. With the netlist of ``make synth-unit UNIT=fk_top BUILD=small``
-  and the command of ``make gate-smoke`` run with ``+test=decode`` and seed
-  2103, the testbench expects the model's attention outputs on ``att_out``
-  and sees beats whose data is unknown, the first at simulation time 613,100
-  (tag 1, sequence 3, context length 1: 984 of 1,024 elements outside the
-  bound, read as 0).
-  A probe of the kept units' ports found no unknown value on a valid input
-  of fk_pv (admit, probabilities, finish) nor on fk_qk's scores, so the x
-  arises inside fk_pv. Probes of fk_pv's registers show the first stages of
-  the reciprocal of l (fk_pv_recip in fk_pv_out) going from known to x at
-  time 596,100, and every later change to x follows from there, while the
-  registers of l (``l_q``), of its merge lane and of the finished packet
-  (``fin_q``) never went from known to x. The x therefore arises in the read
-  of ``l_q`` at the reciprocal's input or in the simulation of the netlist
-  itself, and it has not been localized further. The same test passes from x
-  on the RTL, both as simulated by ``make test`` and with the macro mapping
-  of synthesis and the models of ``dv/macros``. Starting the cell models'
-  registers at 0 did not change the result. The equivalence
-  check of fk_pv's synthesized netlist at the small build's sizes ran out of
-  its 3,600 s budget with 889 compare points undecided (exit 2), so a fault of
-  synthesis is not ruled out.
+* Gate-level simulation from x runs only the smoke and decode tests and a
+  reset with idle neighbours on the small build's netlist (``make
+  gate-smoke``, ``make gate-decode``, ``make gate-xreset``). A decision taken
+  from the bits of a RAM row that was never written is hidden by the RTL's if
+  and case statements in simulation from x, as the sign of a cleared old sum
+  in fk_pv's merge lanes was until a zero operand stopped selecting the
+  subtraction. Such a decision elsewhere is found only where one of these
+  runs reaches it.
 
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load

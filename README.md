@@ -120,7 +120,8 @@ checks of the model have run.
 | `make mutants-equiv` | eqy's equivalence proofs of the waived mutants m19 and m26, each on its own unit (outside CI) |
 | `make equiv UNIT=fk_lru BUILD=large` | equivalence of one unit's routed netlist (under `PNR_RESULTS`, by default `build/pnr/results/asap7`) with its RTL; `make equiv-all` proves every unit and writes a table (outside CI) |
 | `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
-| `make gate-smoke`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke test, and a reset with idle neighbours (outside CI) |
+| `make gate-smoke`, `make gate-decode`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke and decode tests, and a reset with idle neighbours (outside CI) |
+| `make gate-pv-lane` | fk_pv's merge lane, synthesized alone, beside its RTL with the PDK's cell models, from an unknown state (outside CI) |
 | `make pnr` | place and route of every unit, then `make pnr-report` (outside CI) |
 | `make pnr-unit UNIT=fk_lru` | synthesis and place and route of one unit |
 | `make pnr-report` | the layout results of every unit (or of `UNIT`), failing on any miss |
@@ -442,21 +443,39 @@ pass the end of an array, which put x into the reference, are listed in
 ### Gate-level simulation
 
 The small build's synthesized netlist (`make synth-unit UNIT=fk_top
-BUILD=small`: 1,318,229 cells, 305,644 of them registers) runs in the
-simulator with the PDK's RVT cell models, with specify blocks and timing
-checks off and the RAM models of `dv/macros`. Both runs are four-state and
-start from x, with no random initial state. A bound checker
+BUILD=small`, of the RTL at commit ea63453: 1,329,128 cells, 307,048 of them
+registers) runs in the simulator with the PDK's RVT cell models, with specify
+blocks and timing checks off and the RAM models of `dv/macros`. Every run is
+four-state and starts from x, with no random initial state. A bound checker
 (`dv/gate/fk_gate_known.sv`) asserts from the first clock edge after reset
 that every valid, ready, interrupt, `pready_o` and `pslverr_o` output of
 fk_top, and `q_credit_o`, is known, and that the handshake outputs are low
 from the second edge in reset. The netlist's top gets a `Build` parameter in
 the copy that is simulated, so the top-level testbench binds to it unchanged.
+The wall times below were taken at load averages of about 45 on the shared
+8-core machine.
 
 | target | what runs | result | wall time |
 |---|---|---|---|
-| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,214 cycles out of reset checked | 68 s |
-| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 41 s |
+| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,218 cycles out of reset checked | 82 s |
+| `make gate-decode` | top-level decode test (seed 2103): DECODE packets of context lengths 1, 16, 17, 64 and 100 on two heads, then 101 with an appended token used at once and read back, three refused packets | passed, 17 results checked, 14 outputs compared with the model, 9,325 cycles out of reset checked | 276 s |
+| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 55 s |
+| `make gate-pv-lane` | fk_pv's merge lane synthesized alone (`make synth-unit UNIT=fk_pv_lane BUILD=small`, 2,951 cells), beside its RTL for 4,000 cycles of random operands, with x for every cleared old sum | passed, 3,992 sums compared, 1,363 of them into a cleared old sum, none differ | 9 s, synthesis included |
 
-The top-level decode test (`+test=decode`, seed 2103), which is not one of
-these targets, fails on the same netlist from x. Its attention output carries
-unknown data. See `doc/known_issues.rst`.
+The decode test's attention output was unknown on the netlist until fk_pv's
+merge lanes stopped taking the add or subtract decision from the sign of a
+zero operand. A context's first pass clears the old sum, which the merge reads
+from a row of the output banks that has not been written yet. The RAM model
+returns x for such a row, as the macro returns an arbitrary word. Either
+value of the sign bit gives the same sum, and the RTL's if statement takes
+its else branch for x, so RTL simulation from x showed nothing. In the
+netlist the x passed through the adder into every sum of the pass, from the
+first result on (984 of 1,024 elements outside the bound). The run failed in
+the same way, at the same cycle, with the cell models' specify blocks and
+timing checks on. The lane now adds a zero operand whatever its sign, and the
+decode test passes on the new netlist with the timing checks off, as `make
+gate-decode` runs it, and on. `make gate-pv-lane` with the
+lane synthesized from the RTL before that change
+(`GATE_LANE_NETLIST=FILE`) found 1,271 of the 1,363 sums into a cleared old
+sum unknown, and `make gate-decode` failed on the whole netlist of that RTL
+with 653 errors.
