@@ -474,7 +474,7 @@ first result on (984 of 1,024 elements outside the bound). The run failed in
 the same way, at the same cycle, with the cell models' specify blocks and
 timing checks on. The lane now adds a zero operand whatever its sign, and the
 decode test passes on the new netlist with the timing checks off, as `make
-gate-decode` runs it, and on. `make gate-pv-lane` with the
+gate-decode` runs it, and in a run of the same command with them on. `make gate-pv-lane` with the
 lane synthesized from the RTL before that change
 (`GATE_LANE_NETLIST=FILE`) found 1,271 of the 1,363 sums into a cleared old
 sum unknown, and `make gate-decode` failed on the whole netlist of that RTL
