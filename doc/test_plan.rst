@@ -434,13 +434,12 @@ model, whose fetch count must equal the fetches of every page-head block, and
 their members must equal the results, every one of which is compared with the
 model.
 
-The array's use is taken from the K/V beats that arrive in the window. Each
-beat counts one page time over the 64 beats of a page-head block, times the
-members of the batch whose fetch it belongs to (one for a private block). The
-figure counts K/V when it arrives, so it can differ from the array's own busy
-cycles by the page-head blocks held in the page buffers at the two ends of
-the window. The pass rule is that of the Performance section of the
-specification.
+The array's use is counted where the array takes K/V. A monitor bound into
+fk_top (``dv/tb/fk_tb_array_use.sv``) counts the cycles in which fk_qk reads
+K and those in which fk_pv reads V from the page buffer, and the test takes
+the fraction of the window for each. The figure is the smaller of the two,
+and the monitor's count of window cycles must equal the window. The pass
+rule is that of the Performance section of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -450,9 +449,10 @@ specification.
      - large
      - small
      - rule
-   * - cycles in which the array consumes K/V
-     - 0.995
-     - 0.963
+   * - cycles in which the array consumes K/V (fk_qk's K reads and fk_pv's
+       V reads, the smaller)
+     - 1.000
+     - 1.000
      - at least 0.90
    * - read beats that carry K/V
      - 0.985
