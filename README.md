@@ -381,10 +381,9 @@ threads each at load averages of up to 46, so their times are not comparable
 with the others. fk_rtree still misses setup, on a path from the token beat
 input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
 388 routing DRC violations. fk_pgm (small build) ended its first run of
-`make pnr-unit UNIT=fk_pgm` with
-setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
-at 30% utilization, with setup missed by 360 ps after global routing and
-2,088 routing DRC violations. They are described in
+`make pnr-unit UNIT=fk_pgm` with setup missed by 524 ps and 2,380 routing DRC
+violations, and its second run, at 30% utilization, with setup missed by
+360 ps after global routing and 2,088 routing DRC violations. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
 shared machine, their first runs side by side at load averages between 30
 and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
