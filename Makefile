@@ -139,9 +139,10 @@ gate-smoke gate-decode gate-xreset:
 	@grep -q "^module fk_top #(parameter" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_top in $(GATE_NETLIST)"; exit 1; }
 	set -o pipefail; start=$$(date +%s); \
 	$(if $(filter gate-xreset,$@),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_$(@:gate-%=%)),+test=$(@:gate-%=%))) \
-	  2>&1 | tee $(GATE_DIR)/$@.log; \
-	echo "$@: $$(( $$(date +%s) - start )) s"
+	  2>&1 | tee $(GATE_DIR)/$@.log; status=$$?; \
+	echo "$@: $$(( $$(date +%s) - start )) s"; exit $$status
 	@grep -Eq "^gate: [1-9][0-9]* cycles out of reset" $(GATE_DIR)/$@.log || { echo "$@: no cycle out of reset was checked"; exit 1; }
+	$(if $(filter gate-xreset,$@),,@grep -q "^tb: test $(@:gate-%=%) (small) passed" $(GATE_DIR)/$@.log || { echo "$@: the test did not pass"; exit 1; })
 
 # fk_pv's merge lane synthesized alone and run beside its RTL, with x for every cleared old sum,
 # outside CI; a GATE_LANE_NETLIST given on the command line is run as it is, without synthesis
@@ -155,8 +156,8 @@ gate-pv-lane:
 	sed 's/^module fk_pv_lane(/module fk_pv_lane_gate(/' $(GATE_LANE_NETLIST) > $(GATE_DIR)/$@-netlist.v
 	@grep -q "^module fk_pv_lane_gate(" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_pv_lane in $(GATE_LANE_NETLIST)"; exit 1; }
 	set -o pipefail; start=$$(date +%s); \
-	$(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log; \
-	echo "$@: $$(( $$(date +%s) - start )) s"
+	$(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log; status=$$?; \
+	echo "$@: $$(( $$(date +%s) - start )) s"; exit $$status
 	@grep -q "^gate-pv-lane: passed" $(GATE_DIR)/$@.log || { echo "$@: the netlist's sums were not all compared and equal"; exit 1; }
 
 # top-level testbench in Verilator, for coverage and as a second simulator; not part of CI

@@ -451,7 +451,11 @@ that every valid, ready, interrupt, `pready_o` and `pslverr_o` output of
 fk_top, and `q_credit_o`, is known, and that the handshake outputs are low
 from the second edge in reset. The netlist's top gets a `Build` parameter in
 the copy that is simulated, so the top-level testbench binds to it unchanged.
-The wall times below were taken at load averages of about 45 on the shared
+A target fails when the simulator ends with an error or a failed assertion,
+and `make gate-smoke` and `make gate-decode` also need the test's own line
+saying that it passed. Earlier versions of these targets lost the
+simulator's exit code behind their wall-time line, so a failing run still let
+them pass. The wall times below were taken at load averages of about 45 on the shared
 8-core machine.
 
 | target | what runs | result | wall time |
