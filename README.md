@@ -455,14 +455,14 @@ A target fails when the simulator ends with an error or a failed assertion,
 and `make gate-smoke` and `make gate-decode` also need the test's own line
 saying that it passed. Earlier versions of these targets lost the
 simulator's exit code behind their wall-time line, so a failing run still let
-them pass. The wall times below were taken at load averages of about 45 on the shared
-8-core machine.
+them pass. The wall times below were taken at load averages between 15 and 45 on the
+shared 8-core machine.
 
 | target | what runs | result | wall time |
 |---|---|---|---|
-| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,218 cycles out of reset checked | 82 s |
-| `make gate-decode` | top-level decode test (seed 2103): DECODE packets of context lengths 1, 16, 17, 64 and 100 on two heads, then 101 with an appended token used at once and read back, three refused packets | passed, 17 results checked, 14 outputs compared with the model, 9,325 cycles out of reset checked | 276 s |
-| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 55 s |
+| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,218 cycles out of reset checked | 60 s |
+| `make gate-decode` | top-level decode test (seed 2103): DECODE packets of context lengths 1, 16, 17, 64 and 100 on two heads, then 101 with an appended token used at once and read back, three refused packets | passed, 17 results checked, 14 outputs compared with the model, 9,325 cycles out of reset checked | 152 s |
+| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 47 s |
 | `make gate-pv-lane` | fk_pv's merge lane synthesized alone (`make synth-unit UNIT=fk_pv_lane BUILD=small`, 2,951 cells), beside its RTL for 4,000 cycles of random operands, with x for every cleared old sum | passed, 3,992 sums compared, 1,363 of them into a cleared old sum, none differ | 9 s, synthesis included |
 
 The decode test's attention output was unknown on the netlist until fk_pv's
