@@ -75,9 +75,6 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
   ran ended without an answer. The proved netlists were laid out before the
   last RTL changes of this tree.
-- Gate-level simulation: `make gate-smoke` and `make gate-xreset` pass, and
-  the top-level decode test on the same netlist from an unknown state gives
-  unknown attention data.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
 - The review of the lookup timing found seven faults that are not fixed
