@@ -1,5 +1,4 @@
-// fk_pv's merge lane as synthesized, beside its RTL, from x; a cleared old sum reads x in the
-// netlist, as from a row of the output banks that was never written
+// fk_pv's merge lane as synthesized, beside its RTL, with x for every cleared old sum
 module tb_gate_pv_lane;
   import fk_pkg::*;
 
@@ -48,7 +47,7 @@ module tb_gate_pv_lane;
       .sum_o       (sum_gate)
   );
 
-  // stimulus: a third of the cycles merge into a cleared old sum
+  // a third of the sums merge into a cleared old sum
   task automatic drive();
     page = {$urandom, $urandom};
     if ($urandom_range(3) == 0) page = InW'($urandom_range(255));
@@ -78,15 +77,15 @@ module tb_gate_pv_lane;
         if ($isunknown(sum_gate) || sum_gate !== sum_rtl) begin
           errors++;
           if (errors <= 10) begin
-            $error("gate-pv-lane: cycle %0d, netlist sum %h, RTL sum %h, old sum cleared %0d", cycle,
-                   sum_gate, sum_rtl, cleared_q[Latency-1]);
+            $error("gate-pv-lane: cycle %0d, netlist sum %h, RTL sum %h, old sum cleared %0d",
+                   cycle, sum_gate, sum_rtl, cleared_q[Latency-1]);
           end
         end
       end
       drive();
     end
-    $display("gate-pv-lane: %0d sums compared, %0d of them into a cleared old sum, %0d differ", compared,
-             cleared, errors);
+    $display("gate-pv-lane: %0d sums compared, %0d of them into a cleared old sum, %0d differ",
+             compared, cleared, errors);
     if (errors == 0 && cleared > 0) $display("gate-pv-lane: passed");
     $finish;
   end

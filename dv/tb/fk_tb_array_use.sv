@@ -30,7 +30,9 @@ module fk_tb_array_use (
   end
 
   read_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({kread_valid_i, vread_valid_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {kread_valid_i, vread_valid_i}
+  ))
   else $error("fk_tb_array_use: a page-buffer read valid is unknown");
 
 endmodule
