@@ -123,25 +123,42 @@ equiv-all equiv-synth-all:
 	test -z "$$failed" || { echo "$@: failed:$$failed"; exit 1; }
 
 # Gate-level runs of the small build's synthesized netlist (make synth-unit UNIT=fk_top BUILD=small)
-# with the cell models of the PDK, four-state from x, outside CI. gate-smoke runs the top-level
-# smoke test, gate-xreset leaves reset with idle neighbours. Both check that every control output
-# is known from the first cycle after reset.
+# with the cell models of the PDK, four-state from x, outside CI. gate-smoke and gate-decode run
+# the top-level smoke and decode tests, gate-xreset leaves reset with idle neighbours. Each checks
+# that every control output is known from the first cycle after reset.
 GATE_NETLIST ?= $(SYNTH_DIR)/small/fk_top/fk_top.v
 GATE_DIR = $(BUILD_DIR)/gate
 
-.PHONY: gate-smoke gate-xreset
+.PHONY: gate-smoke gate-decode gate-xreset
 
-gate-smoke gate-xreset:
+gate-smoke gate-decode gate-xreset:
 	@test -f $(GATE_NETLIST) || { echo "$@: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@# the copy's top takes the testbench's Build parameter and ignores it
 	sed 's/^module fk_top(/module fk_top #(parameter int unsigned Build = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$@-netlist.v
 	@grep -q "^module fk_top #(parameter" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_top in $(GATE_NETLIST)"; exit 1; }
 	set -o pipefail; start=$$(date +%s); \
-	$(if $(filter gate-smoke,$@),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_smoke),+test=smoke),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,)) \
-	  2>&1 | tee $(GATE_DIR)/$@.log; \
-	echo "$@: $$(( $$(date +%s) - start )) s"
+	$(if $(filter gate-xreset,$@),$(call gate_sim,dv/gate/tb_gate_xreset_small.f,$(GATE_DIR)/$@-netlist.v,tb_gate_xreset,1,),$(call gate_sim,dv/gate/tb_gate_small.f,$(GATE_DIR)/$@-netlist.v dv/model/fk_model.c,tb,2$(TOP_SEED_$(@:gate-%=%)),+test=$(@:gate-%=%))) \
+	  2>&1 | tee $(GATE_DIR)/$@.log; status=$$?; \
+	echo "$@: $$(( $$(date +%s) - start )) s"; exit $$status
 	@grep -Eq "^gate: [1-9][0-9]* cycles out of reset" $(GATE_DIR)/$@.log || { echo "$@: no cycle out of reset was checked"; exit 1; }
+	$(if $(filter gate-xreset,$@),,@grep -q "^tb: test $(@:gate-%=%) (small) passed" $(GATE_DIR)/$@.log || { echo "$@: the test did not pass"; exit 1; })
+
+# fk_pv's merge lane synthesized alone and run beside its RTL, with x for every cleared old sum,
+# outside CI; a GATE_LANE_NETLIST given on the command line is run as it is, without synthesis
+GATE_LANE_NETLIST ?= $(SYNTH_DIR)/small/fk_pv_lane/fk_pv_lane.v
+
+.PHONY: gate-pv-lane
+
+gate-pv-lane:
+	$(if $(filter command line,$(origin GATE_LANE_NETLIST)),,$(MAKE) --no-print-directory synth-unit UNIT=fk_pv_lane BUILD=small)
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module fk_pv_lane(/module fk_pv_lane_gate(/' $(GATE_LANE_NETLIST) > $(GATE_DIR)/$@-netlist.v
+	@grep -q "^module fk_pv_lane_gate(" $(GATE_DIR)/$@-netlist.v || { echo "$@: no module fk_pv_lane in $(GATE_LANE_NETLIST)"; exit 1; }
+	set -o pipefail; start=$$(date +%s); \
+	$(call gate_sim,dv/gate/tb_gate_pv_lane.f,$(GATE_DIR)/$@-netlist.v,tb_gate_pv_lane,1,) 2>&1 | tee $(GATE_DIR)/$@.log; status=$$?; \
+	echo "$@: $$(( $$(date +%s) - start )) s"; exit $$status
+	@grep -q "^gate-pv-lane: passed" $(GATE_DIR)/$@.log || { echo "$@: the netlist's sums were not all compared and equal"; exit 1; }
 
 # top-level testbench in Verilator, for coverage and as a second simulator; not part of CI
 VL_JOBS ?= 4

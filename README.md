@@ -75,9 +75,6 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
   ran ended without an answer. The proved netlists were laid out before the
   last RTL changes of this tree.
-- Gate-level simulation: `make gate-smoke` and `make gate-xreset` pass, and
-  the top-level decode test on the same netlist from an unknown state gives
-  unknown attention data.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
 - The review of the lookup timing found seven faults that are not fixed
@@ -120,7 +117,8 @@ checks of the model have run.
 | `make mutants-equiv` | eqy's equivalence proofs of the waived mutants m19 and m26, each on its own unit (outside CI) |
 | `make equiv UNIT=fk_lru BUILD=large` | equivalence of one unit's routed netlist (under `PNR_RESULTS`, by default `build/pnr/results/asap7`) with its RTL; `make equiv-all` proves every unit and writes a table (outside CI) |
 | `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
-| `make gate-smoke`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke test, and a reset with idle neighbours (outside CI) |
+| `make gate-smoke`, `make gate-decode`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke and decode tests, and a reset with idle neighbours (outside CI) |
+| `make gate-pv-lane` | fk_pv's merge lane, synthesized alone, beside its RTL with the PDK's cell models, from an unknown state (outside CI) |
 | `make pnr` | place and route of every unit, then `make pnr-report` (outside CI) |
 | `make pnr-unit UNIT=fk_lru` | synthesis and place and route of one unit |
 | `make pnr-report` | the layout results of every unit (or of `UNIT`), failing on any miss |
@@ -165,7 +163,7 @@ it. Targets are those of the requirements.
 | read beats carrying consumed K/V, 4,096-token context, 200-cycle latency, 50,000 cycles | 0.985 | 0.984 | at least 0.90 | `make test-top-perf-large`, `-small` |
 | the same with eight contexts from two tenants | 0.984 | 0.984 | at least 0.90 | `make test-top-perfmix-large`, `-small` |
 | the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
-| with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V, read beats that carry K/V the array consumes | 0.995, 0.985 | 0.963, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
+| with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V (the fewer of fk_qk's K reads and fk_pv's V reads from the page buffer), read beats that carry K/V the array consumes | 1.000, 0.985 | 1.000, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
 | the same workload: read-port cycles that carry K/V, beside the bound of the batches that formed (the array runs a shared page once a member) | 0.814 (bound 0.824) | 0.789 (bound 0.830) | none set | `make test-top-batchperf-large`, `-small` |
 | largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.2% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
 | the same with four sequences a tenant on a shared prefix | 2.2% | 1.4% | within 3% | `make test-top-batchfair-large`, `-small` |
@@ -254,23 +252,26 @@ or `dv/coverage/known_failures.txt` lists it. A listed run that passes is
 reported, so that its line can be removed. fk_top holds only instances and
 their connections, which give Verilator no line or branch point.
 
-Earlier coverage runs merged the points under their instance names. The
-report then gave more branch arms for the same source the more testbenches
-were merged (for fk_cmdq 130 arms from one testbench, 357 from its own bench
-and the top-level bench together), so their arm counts (5,488 over the RTL)
-are not comparable with the figures above.
+Earlier runs of `make coverage`, which then ran every unit and top-level
+test, merged the points under their instance names. The report then gave more
+branch arms for the same source the more testbenches were merged (357 for
+fk_cmdq from its own bench and the top-level bench together), so the arm count
+of those runs (5,488 over the RTL, at commit 00fb558) is not comparable with
+the figures above.
 
 ### Synthesis
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The last run, of the RTL at
+modules so that each is counted on its own. The last run of `make synth`, of
+the RTL at
 commit 5755d8a (the RTL of this tree), gave 2,657,000 cells and 518,104
 registers and met the clock with 28 ps to spare by the synthesis estimate of
 the layout. The latest path runs in fk_pgm's command engine (`cmd_q` to
 `state_q`), followed by fk_sched's context table to the owed credit of the
 round robin (36 ps). The run took 12 minutes with four threads and 8.9 GB of
-memory. The run before it, at commit 2a6512c, met the clock by 20 ps on the
+memory. The run of `make synth` before it, at commit 2a6512c, met the clock
+by 20 ps on the
 path from fk_csr's `active_q` to fk_pgm's `excess_group_q`, which has since
 been registered.
 
@@ -304,7 +305,7 @@ and in fk_csr the shadow and active settings.
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.66 million cells) is far past the 40,000 cells that a whole-block layout
+(2.66 million cells in `make synth`) is far past the 40,000 cells that a whole-block layout
 may have. Each unit is synthesized again with its layout parameters and taken
 through the stock OpenROAD flow for ASAP7, run by the router, from floorplan
 to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
@@ -331,17 +332,18 @@ every register.
 fk_kvdma, fk_pgm, fk_qk and fk_pv are laid out with the small build's
 parameters (`Build = BUILD_SMALL`), because at full size (307,000 to
 1,011,000 cells) a run would take well past the 30 minutes that a unit may
-take on the shared 8-core machine at four threads (fk_kvdma's 121,000 cells
-at the small size took 24 minutes). fk_kvdma then has one read port where the
+take on the shared 8-core machine at four threads (`make pnr-unit
+UNIT=fk_kvdma` took 24 minutes at the small size, as the table below gives). fk_kvdma then has one read port where the
 large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
 16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
 lanes, tenants or table entries are shallower there than at full size, so a
 reduced layout says less about them.
 
 At the small build's size fk_qk and fk_pv still synthesize to 307,630 and
-456,237 cells, so they are also laid out with fewer heads (`NumHeads` in
-`syn/units.mk`), two of the eight in fk_qk and one in fk_pv, which leaves
-95,902 and 157,811 cells. The heads are identical copies side by side. They
+456,767 cells (`make equiv-synth`, in the equivalence table below), so they
+are also laid out with fewer heads (`NumHeads` in `syn/units.mk`), two of the
+eight in fk_qk and one in fk_pv, which leaves the routed cells of the table
+below. The heads are identical copies side by side. They
 take the same K or V data and controls, and the score output of fk_qk and the
 merge lanes and output of fk_pv do not grow with them, so a path through a
 head or the merge keeps the depth it has with all eight. The one exception is
@@ -376,13 +378,14 @@ after their settings and ring window inputs were registered, with three
 threads each at load averages of up to 46, so their times are not comparable
 with the others. fk_rtree still misses setup, on a path from the token beat
 input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
-388 routing DRC violations. fk_pgm (small build) ended its first run with
-setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
-at 30% utilization, with setup missed by 360 ps after global routing and
-2,088 routing DRC violations. They are described in
+388 routing DRC violations. fk_pgm (small build) ended its first run of
+`make pnr-unit UNIT=fk_pgm` with setup missed by 524 ps and 2,380 routing DRC
+violations, and its second run, at 30% utilization, with setup missed by
+360 ps after global routing and 2,088 routing DRC violations. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
 shared machine, their first runs side by side at load averages between 30
-and 46. The first run of fk_pv missed hold at the fast corner by 10.5 ps, on a
+and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
+pnr-report UNIT=fk_pv`) missed hold at the fast corner by 10.5 ps, on a
 data input of an output bank's macro (`wd_in[20]` of bank 0), with 173,258
 cells, setup met by 302.3 ps and a clean route in 19.8 minutes. Its row above
 is the second run, whose timing repair aims for 30 ps of hold slack
@@ -412,7 +415,7 @@ that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
 
-| unit | synthesized cells | result | run time | routed cells | result | run time |
+| unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
 | fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
@@ -437,21 +440,43 @@ pass the end of an array, which put x into the reference, are listed in
 ### Gate-level simulation
 
 The small build's synthesized netlist (`make synth-unit UNIT=fk_top
-BUILD=small`: 1,318,229 cells, 305,644 of them registers) runs in the
-simulator with the PDK's RVT cell models, with specify blocks and timing
-checks off and the RAM models of `dv/macros`. Both runs are four-state and
-start from x, with no random initial state. A bound checker
+BUILD=small`, of the RTL at commit ea63453: 1,329,128 cells, 307,048 of them
+registers) runs in the simulator with the PDK's RVT cell models, with specify
+blocks and timing checks off and the RAM models of `dv/macros`. Every run is
+four-state and starts from x, with no random initial state. A bound checker
 (`dv/gate/fk_gate_known.sv`) asserts from the first clock edge after reset
 that every valid, ready, interrupt, `pready_o` and `pslverr_o` output of
 fk_top, and `q_credit_o`, is known, and that the handshake outputs are low
 from the second edge in reset. The netlist's top gets a `Build` parameter in
 the copy that is simulated, so the top-level testbench binds to it unchanged.
+A target fails when the simulator ends with an error or a failed assertion,
+and `make gate-smoke` and `make gate-decode` also need the test's own line
+saying that it passed. Earlier versions of these targets lost the
+simulator's exit code behind their wall-time line, so a failing run still let
+them pass. The wall times below were taken at load averages between 15 and 45 on the
+shared 8-core machine.
 
 | target | what runs | result | wall time |
 |---|---|---|---|
-| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,214 cycles out of reset checked | 68 s |
-| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 41 s |
+| `make gate-smoke` | top-level smoke test (seed 2101): reset values, register accesses and refusals, a second reset with an access in its first cycle | passed, 4,218 cycles out of reset checked | 60 s |
+| `make gate-decode` | top-level decode test (seed 2103): DECODE packets of context lengths 1, 16, 17, 64 and 100 on two heads, then 101 with an appended token used at once and read back, three refused packets | passed, 17 results checked, 14 outputs compared with the model, 9,325 cycles out of reset checked | 152 s |
+| `make gate-xreset` | reset for 8 cycles with idle neighbours, then 4,352 cycles, past the end of the node-table sweep | passed, 4,351 cycles checked | 47 s |
+| `make gate-pv-lane` | fk_pv's merge lane synthesized alone (`make synth-unit UNIT=fk_pv_lane BUILD=small`, 2,951 cells), beside its RTL for 4,000 cycles of random operands, with x for every cleared old sum | passed, 3,992 sums compared, 1,363 of them into a cleared old sum, none differ | 9 s, synthesis included |
 
-The top-level decode test (`+test=decode`, seed 2103), which is not one of
-these targets, fails on the same netlist from x. Its attention output carries
-unknown data. See `doc/known_issues.rst`.
+The decode test's attention output was unknown on the netlist until fk_pv's
+merge lanes stopped taking the add or subtract decision from the sign of a
+zero operand. A context's first pass clears the old sum, which the merge reads
+from a row of the output banks that has not been written yet. The RAM model
+returns x for such a row, as the macro returns an arbitrary word. Either
+value of the sign bit gives the same sum, and the RTL's if statement takes
+its else branch for x, so RTL simulation from x showed nothing. In the
+netlist the x passed through the adder into every sum of the pass, from the
+first result on (984 of 1,024 elements outside the bound). The run failed in
+the same way, at the same cycle, with the cell models' specify blocks and
+timing checks on. The lane now adds a zero operand whatever its sign, and the
+decode test passes on the new netlist with the timing checks off, as `make
+gate-decode` runs it, and in a run of the same command with them on. `make gate-pv-lane` with the
+lane synthesized from the RTL before that change
+(`GATE_LANE_NETLIST=FILE`) found 1,271 of the 1,363 sums into a cleared old
+sum unknown, and `make gate-decode` failed on the whole netlist of that RTL
+with 653 errors.
