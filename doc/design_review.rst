@@ -479,13 +479,16 @@ period of 104 cycles unless the case says otherwise.
        allocation is evicted. T rings APPEND of 100 new blocks on sequence s
        and then PREFIX on s. U's 15 lookups miss in one run and hit in the
        other. Command allocations and the stage refills of U's misses use the
-       one eviction engine, which returns at most 20 pages a period (its
-       node removals take the 20 node-command cycles). If the refills go
-       first, T's APPEND gets at most 5 pages a period and takes at least 20
-       periods (2,080 cycles) against at least 5 periods (520 cycles) when
-       U's lookups hit, so T's PREFIX completes about 1,500 cycles later
-       after the same doorbell. If the APPEND goes first, U's misses find
-       the stage empty as in V2. Command operations also rank below child
+       one eviction engine. It evicts one page at a time (pop, list answer,
+       record operation and 4 pipeline cycles, about 8 of the 72 cycles a
+       period that steps leave), so it returns about 9 pages a period, and
+       never more than the 20 node commands a period. When U's lookups hit,
+       the APPEND gets every page and takes about 11 periods. When they
+       miss and the refills go first, it gets at most 5 pages a period (none
+       while the engine returns 9) and takes at least 20 periods, so T's
+       PREFIX completes at least 9 periods (about 900 cycles) later after
+       the same doorbell. If the APPEND goes first, U's misses find the
+       stage empty as in V2. Command operations also rank below child
        counts, evictions and filled bits in the record pipeline and stop
        while more than two writes are parked, and both follow U's misses.
      - high
@@ -517,10 +520,10 @@ period of 104 cycles unless the case says otherwise.
      - T is torn down while 16 of its lookups of 1,024 blocks are in slots,
        each about 1,000 blocks in. Each ends with ABORTED at its last block
        after mapping about 1,000 blocks, and the release walks run one at a
-       time, lowest slot first, at about 2 cycles a block. After the last
-       walk ends (about 2,500 cycles) ``TEARDOWN.BUSY`` therefore stays high
-       about 32,000 more cycles, and no command of any tenant starts during
-       the walks (V4). The specification lists the releases in the bound
+       time, lowest slot first, at about 2 cycles a block. The walks to the
+       last blocks take about 2,500 cycles, and the 16 releases then keep
+       ``TEARDOWN.BUSY`` high about 32,000 cycles more, during which no
+       command of any tenant starts (V4). The specification lists the releases in the bound
        without a figure, and their rate follows the record cycles that other
        tenants leave (V3), so the bound depends on other tenants.
      - medium
@@ -559,8 +562,8 @@ period of 104 cycles unless the case says otherwise.
        before slot 0's issue cycle and eight in the first unowned cycles
        after it, with four descriptor reads on each side. Each window keeps
        its counts, yet 80 beats return ahead of the token reads. T's read in
-       slot 15 is issued at cycle 33 with 108 beats ahead of its last beat,
-       which then comes R + 63 = 103 cycles after the issue, past the
+       slot 15 is issued at cycle 33, and 112 beats return up to its last
+       beat, which then comes R + 63 = 103 cycles after the issue, past the
        deadline of P - 8 = 96, and T's lookup is one period late. With the
        same lookups but those reads a period later, it is on time. The
        reads of blocks 0 and 1 and the descriptor reads follow other
@@ -606,7 +609,7 @@ period of 104 cycles unless the case says otherwise.
      - None. Ids need to be per tenant (for example 16 per tenant, 1,024 in
        the large build), so that no tenant's commands wait for another
        tenant's ids.
-     - none: the ring-fault test faults one tenant only
+     - none: the ring-fault case of ``make test-cmdq`` faults one tenant
    * - V10
      - The status table still gives NO_SPACE when the charge table has no
        free way, while the charges section makes such a block a miss, and
