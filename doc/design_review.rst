@@ -523,9 +523,10 @@ period of 104 cycles unless the case says otherwise.
        time, lowest slot first, at about 2 cycles a block. The walks to the
        last blocks take about 2,500 cycles, and the 16 releases then keep
        ``TEARDOWN.BUSY`` high about 32,000 cycles more, during which no
-       command of any tenant starts (V4). The specification lists the releases in the bound
-       without a figure, and their rate follows the record cycles that other
-       tenants leave (V3), so the bound depends on other tenants.
+       command of any tenant starts (V4). The specification lists the
+       releases in the bound without a figure, and their rate follows the
+       record cycles that other tenants leave (V3), so the bound depends on
+       other tenants.
      - medium
      - None. With releases in reserved cycles at a fixed rate, the bound
        can be stated as a figure per mapped block.
