@@ -419,9 +419,8 @@ shared resource, and the shortest period as the largest of the host-port,
 node-table and page-record budgets) was reviewed against the requirements,
 the specification as changed and the RTL of the changed units. Each case
 below was worked through the specification and the RTL by reading, with the
-figures computed by hand, and none of them has been run. Cycles are those of
-the step period, counted from the first table read of slot 0, at the shortest
-period of 104 cycles unless the case says otherwise.
+figures computed by hand, and none of them has been run. Every case is at
+the shortest period of 104 cycles unless it says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -433,47 +432,47 @@ period of 104 cycles unless the case says otherwise.
      - fix
      - covering test or run
    * - V1
-     - The 16 slots miss on pages of page-record bank 0, and the LRU head
-       pages that their evictions take lie in bank 0 with their parents.
-       Each slot needs 3 accesses of the bank for its node steps (a failed
-       acquire, then an allocation) and 4 for its eviction (read and write
-       of the evicted page's record and of its parent's record), so the bank
-       needs 112 accesses a period, before the child-count updates of
-       inserts and any command. The 64 reads always take the bank, which
-       leaves 40 cycles for 48 writes. The parked writes grow by 8 a period
-       and pass the 24-entry buffer, which has no back-pressure, in the
-       fourth period, or under the hold on the parked level the evictions
-       stop and fall behind the misses (V2). The specification's budget
-       table and ``RecordPeriodMin`` still give 48 for the page records,
-       which is the figure of the node steps alone.
+     - The 16 slots miss on pages of page-record bank 0, and the LRU head pages
+       that their evictions take lie in bank 0 with their parents. Each slot
+       needs 3 accesses of the bank for its node steps (a failed acquire, then
+       an allocation) and 4 for its eviction (read and write of the evicted
+       page's record and of its parent's record), so the bank needs 112
+       accesses a period, before the child-count updates of inserts and any
+       command. The 64 reads always take the bank, which leaves 40 cycles for
+       48 writes. The parked writes grow by 8 a period and pass the 24-entry
+       buffer, which has no back-pressure, in the fourth period, or under the
+       hold on the parked level the evictions stop and fall behind the misses
+       (V2). The specification's budget table and ``RecordPeriodMin`` still
+       give 48 for the page records, which is the figure of the node steps
+       alone.
      - high
-     - None. The page-record budget must count the eviction of every slot
-       and the child-count update of every insert in the worst bank, at
-       least 112 cycles plus the share of commands, so the shortest period
-       must rise to that figure, or the eviction's accesses must go to
-       banks or arrays of their own.
+     - None. The page-record budget must count the eviction of every slot and
+       the child-count update of every insert in the worst bank, at least 112
+       cycles plus the share of commands, so the shortest period must rise to
+       that figure, or the eviction's accesses must go to banks or arrays of
+       their own.
      - none: ``make test-ram`` runs node steps only, at P = 48
    * - V2
      - ``LOOKUP_RESERVE`` is 0, the free list is empty, 9 pages are FREE (8
-       staged and the command spare) and thousands are EVICTABLE. In one
-       period U's lookups in slots 0 to 14 miss and T, within its reserve,
-       misses in slot 15. The misses take their pages in cycles 0 to 37,
-       while step operations fill cycles 6 to 31. Eviction runs one page at
-       a time, in record cycles that steps leave, so at most 2 pages come
-       back during these misses. The 12th to 16th misses find no FREE page,
-       and T's PREFIX ends with NO_SPACE. When U's lookups hit, T's miss
-       takes a staged page and its PREFIX succeeds. The specification still
-       lets a miss fail when no page is FREE (status table and `Stopped
-       lookups`), and its stopped-lookup text still describes background
-       eviction in leftover cycles, against its own isolation table.
+       staged and the command spare) and thousands are EVICTABLE. In one period
+       U's lookups in slots 0 to 14 miss and T, within its reserve, misses in
+       slot 15. The misses take their pages within 38 cycles of slot 0's first
+       record step, and step operations fill 26 consecutive cycles of those.
+       Eviction runs one page at a time, in record cycles that steps leave, so
+       at most 2 pages come back during these misses. The 12th to 16th misses
+       find no FREE page, and T's PREFIX ends with NO_SPACE. When U's lookups
+       hit, T's miss takes a staged page and its PREFIX succeeds. The
+       specification still lets a miss fail when no page is FREE (in the status
+       table and under Stopped lookups), and its stopped-lookup text still
+       describes background eviction in leftover cycles, against its own
+       isolation table.
      - high
      - None. The page manager description states that the record pipeline
        reserves no cycles in the step period. Each slot needs the eviction
-       cycles that the isolation table gives it (pop, record, parent and
-       node removal) in every period, and a miss may fail only when the LRU
-       list is empty as well.
-     - none: the directed test of F1 at the shortest period is not yet
-       written
+       cycles that the isolation table gives it (pop, record, parent and node
+       removal) in every period, and a miss may fail only when the LRU list is
+       empty as well.
+     - none: the directed test of F1 at the shortest period is not yet written
    * - V3
      - The FREE count is at ``LOOKUP_RESERVE``, so every page of a command
        allocation is evicted. T rings APPEND of 100 new blocks on sequence s
@@ -482,141 +481,136 @@ period of 104 cycles unless the case says otherwise.
        one eviction engine. It evicts one page at a time (pop, list answer,
        record operation and 4 pipeline cycles, about 8 of the 72 cycles a
        period that steps leave), so it returns about 9 pages a period, and
-       never more than the 20 node commands a period. When U's lookups hit,
-       the APPEND gets every page and takes about 11 periods. When they
-       miss and the refills go first, it gets at most 5 pages a period (none
-       while the engine returns 9) and takes at least 20 periods, so T's
-       PREFIX completes at least 9 periods (about 900 cycles) later after
-       the same doorbell. If the APPEND goes first, U's misses find the
-       stage empty as in V2. Command operations also rank below child
-       counts, evictions and filled bits in the record pipeline and stop
-       while more than two writes are parked, and both follow U's misses.
+       never more than the 20 node commands a period. When U's lookups hit, the
+       APPEND gets every page and takes about 11 periods. When they miss and
+       the refills go first, it gets at most 5 pages a period (none while the
+       engine returns 9) and takes at least 20 periods, so T's PREFIX completes
+       at least 9 periods (about 900 cycles) later after the same doorbell. If
+       the APPEND goes first, U's misses find the stage empty as in V2. Command
+       operations also rank below child counts, evictions and filled bits in
+       the record pipeline and stop while more than two writes are parked, and
+       both follow U's misses.
      - high
-     - None. Commands and releases need record and node-command cycles of
-       their own every period, with the evictions of command allocations in
-       those cycles, and the hold on the parked level must go.
-     - none: ``make test-top-treeiso`` has no command allocation by
-       eviction beside other tenants' misses
+     - None. Commands and releases need record and node-command cycles of their
+       own every period, with the evictions of command allocations in those
+       cycles, and the hold on the parked level must go.
+     - none: ``make test-top-treeiso`` has no command allocation by eviction
+       beside other tenants' misses
    * - V4
      - U's PREFIX of 1,024 blocks fails with MEM_ERROR on the token block of
-       block 1,023, after mapping 1,023 blocks. Its release walk frees them
-       at about 2 cycles a block (the FREE figure of ``make test-pgm``), and
-       while a release is marked or running the page manager takes no
-       command of any tenant, so T's APPEND, COMMIT, FREE and PREFIX wait at
-       least 2,046 cycles. U's PREFIX completes only after the walk and
-       keeps its slot, ``seq_release_valid`` is tied low, and the page
-       manager accepts no release operation, so the completion with the
-       sequence held busy is not used. The walk's record operations rank as
-       commands do (V3), so its length, and the start of T's commands,
-       change with other tenants' misses.
+       block 1,023, after mapping 1,023 blocks. Its release walk frees them at
+       about 2 cycles a block (the FREE figure of ``make test-pgm``), and while
+       a release is marked or running the page manager takes no command of any
+       tenant, so T's APPEND, COMMIT, FREE and PREFIX wait at least 2,046
+       cycles. U's PREFIX completes only after the walk and keeps its slot,
+       ``seq_release_valid`` is tied low, and the page manager accepts no
+       release operation, so the completion with the sequence held busy is not
+       used. The walk's record operations rank as commands do (V3), so its
+       length, and the start of T's commands, change with other tenants'
+       misses.
      - high
      - None. A failed PREFIX must complete at its unfailed cycle with
        ``seq_hold`` set, free its slot, and release its blocks through the
-       release port in reserved record cycles while the command engine goes
-       on taking other tenants' commands.
-     - none: the isolation test with a failed PREFIX and its release is not
-       yet written
+       release port in reserved record cycles while the command engine goes on
+       taking other tenants' commands.
+     - none: the isolation test with a failed PREFIX and its release is not yet
+       written
    * - V5
      - T is torn down while 16 of its lookups of 1,024 blocks are in slots,
        each about 1,000 blocks in. Each ends with ABORTED at its last block
        after mapping about 1,000 blocks, and the release walks run one at a
        time, lowest slot first, at about 2 cycles a block. The walks to the
        last blocks take about 2,500 cycles, and the 16 releases then keep
-       ``TEARDOWN.BUSY`` high about 32,000 cycles more, during which no
-       command of any tenant starts (V4). The specification lists the
-       releases in the bound without a figure, and their rate follows the
-       record cycles that other tenants leave (V3), so the bound depends on
-       other tenants.
+       ``TEARDOWN.BUSY`` high about 32,000 cycles more, during which no command
+       of any tenant starts (V4). The specification lists the releases in the
+       bound without a figure, and their rate follows the record cycles that
+       other tenants leave (V3), so the bound depends on other tenants.
      - medium
-     - None. With releases in reserved cycles at a fixed rate, the bound
-       can be stated as a figure per mapped block.
+     - None. With releases in reserved cycles at a fixed rate, the bound can be
+       stated as a figure per mapped block.
      - none: ``make test-pgm`` checks the parked PREFIX only
    * - V6
      - T's PREFIX of 64 blocks walks in slot 15 beside U's 15 lookups, all
-       mapping a block a period. U's FILL packets for its prompt pages are
-       the same in both runs, but in the run where U's lookups hit those
-       pages are filled tree pages, and every FILL is refused with
-       SHARED_PAGE. Where they missed, the FILL bursts ask for the HBM write
-       port continuously, and the lookups' block-table entry writes take
-       turns with them in the round robin, one beat for each FILL burst of
-       up to 18 cycles, so about 5 entries a period against the 16 mapped.
-       The queue of entries then grows by about 11 a period, and T's last
-       entry waits behind about 700 others, about 14,000 cycles, while the
-       completion waits for its response. T's completion moves by about
-       that much. Only header beats go ahead of other writes, and the
-       entry-write limit of P - 16 cycles, which includes the wait for the
-       port, is not met. The limit of the isolation claim (other tenants'
-       commands ending with the same statuses) does not exclude it, because
-       the refusals are packet statuses and occur within every reserve.
+       mapping a block a period. U's FILL packets for its prompt pages are the
+       same in both runs, but in the run where U's lookups hit those pages are
+       filled tree pages, and every FILL is refused with SHARED_PAGE. Where
+       they missed, the FILL bursts ask for the HBM write port continuously,
+       and the lookups' block-table entry writes take turns with them in the
+       round robin, one beat for each FILL burst of up to 18 cycles, so about 5
+       entries a period against the 16 mapped. The queue of entries then grows
+       by about 11 a period, and T's last entry waits behind about 700 others,
+       about 14,000 cycles, while the completion waits for its response. T's
+       completion moves by about that much. Only header beats go ahead of other
+       writes, and the entry-write limit of P - 16 cycles, which includes the
+       wait for the port, is not met. The limit of the isolation claim (other
+       tenants' commands ending with the same statuses) does not exclude it,
+       because the refusals are packet statuses and occur within every reserve.
      - high
-     - None. The block-table entry writes of lookups need owned cycles on
-       the write port as header beats have (one beat a node step, ahead of
-       K/V writes at the next burst boundary), and the entry-write limit
-       must then cover that bound.
-     - none: ``make test-kvdma`` (case ``+hdrbusy``) covers header beats
-       only
+     - None. The block-table entry writes of lookups need owned cycles on the
+       write port as header beats have (one beat a node step, ahead of K/V
+       writes at the next burst boundary), and the entry-write limit must then
+       cover that bound.
+     - none: ``make test-kvdma`` (case ``+hdrbusy``) covers header beats only
    * - V7
-     - An in-order host memory with R = 40 (a read latency of 36 cycles)
-       meets every deadline for 16 lookups alone, since R + 2L + 6 = 78 is
-       at most 104. Four lookups start late in one period and four early in
-       the next, so eight reads of blocks 0 and 1 fall in the cycles just
-       before slot 0's issue cycle and eight in the first unowned cycles
-       after it, with four descriptor reads on each side. Each window keeps
-       its counts, yet 80 beats return ahead of the token reads. T's read in
-       slot 15 is issued at cycle 33, and 112 beats return up to its last
+     - An in-order host memory with R = 40 (a read latency of 36 cycles) meets
+       every deadline for 16 lookups alone, since R + 2L + 6 = 78 is at most
+       104. Four lookups start late in one period and four early in the next,
+       so eight reads of blocks 0 and 1 fall in the cycles just before slot 0's
+       issue cycle and eight in the first unowned cycles after it, with four
+       descriptor reads on each side. Each window keeps its counts, yet 80
+       beats return ahead of the token reads. T's read in slot 15 is issued 33
+       cycles after slot 0's table read, and 112 beats return up to its last
        beat, which then comes R + 63 = 103 cycles after the issue, past the
-       deadline of P - 8 = 96, and T's lookup is one period late. With the
-       same lookups but those reads a period later, it is on time. The
-       reads of blocks 0 and 1 and the descriptor reads follow other
-       tenants' start cycles, which V3, V4 and V6 move with their tree
-       contents. The deadline holds in every placement only while R is at
-       most 33.
+       deadline of P - 8 = 96, and T's lookup is one period late. With the same
+       lookups but those reads a period later, it is on time. The reads of
+       blocks 0 and 1 and the descriptor reads follow other tenants' start
+       cycles, which V3, V4 and V6 move with their tree contents. The deadline
+       holds in every placement only while R is at most 33.
      - high
      - None. The specification's condition for an in-order memory must count
-       the 80 beats of two adjacent windows, or the reads of blocks 0 and 1
-       and the descriptor reads must be issued only where their beats
-       return after the slots' token blocks of the period.
-     - none: the short host port case of ``make test-rtree`` has no reads
-       of blocks 0 and 1 ahead of the slots
+       the 80 beats of two adjacent windows, or the reads of blocks 0 and 1 and
+       the descriptor reads must be issued only where their beats return after
+       the slots' token blocks of the period.
+     - none: the short host port case of ``make test-rtree`` has no reads of
+       blocks 0 and 1 ahead of the slots
    * - V8
-     - Tenants of other domains insert nodes that fill both candidate sets
-       of T's key for block 10 in one run, and hit existing nodes in the
-       other. T's first PREFIX of a 32-block prompt inserts blocks 0 to 9
-       only, since no block after a failed insert is inserted, and after its
-       FILL a second PREFIX of the prompt completes with 10 hits instead of
-       32 and another anchor. The charge table does the same to a hit on a
-       page that another tenant of T's domain holds: with other domains'
-       shared pairs filling both candidate sets, the hit becomes a miss.
-       The specification notes both effects and accepts either outcome in
-       tests, but its claim covers only latency, and the completion contents
-       differ.
+     - Tenants of other domains insert nodes that fill both candidate sets of
+       T's key for block 10 in one run, and hit existing nodes in the other.
+       T's first PREFIX of a 32-block prompt inserts blocks 0 to 9 only, since
+       no block after a failed insert is inserted, and after its FILL a second
+       PREFIX of the prompt completes with 10 hits instead of 32 and another
+       anchor. The charge table does the same to T's hit on a page that another
+       tenant of T's domain holds, because when other domains' shared pairs
+       fill both candidate sets of T's pair, the hit becomes a miss. The
+       specification notes both effects and accepts either outcome in tests,
+       but its claim covers only latency, and the completion contents differ.
      - high
-     - None. The node table's and the charge table's sets could be divided
-       by sharing domain (the domain in the upper set-address bits, with a
-       share set per domain), so that only T's own domain fills its
-       candidate sets.
+     - None. The node table's and the charge table's sets could be divided by
+       sharing domain (the domain in the upper set-address bits, with a share
+       set per domain), so that only T's own domain fills its candidate sets.
      - none
    * - V9
      - In the large build 64 tenants share 64 command ids, and a tenant may
-       hold 32. Tenants A and B each have 32 commands in flight (PREFIX
-       commands parked or walking, for example), so T's next command waits
-       for an id that frees only at a completion of A or B, whose cycle
-       follows their tree contents (V3, V4, V6), and T's PREFIX completion
-       counted from its doorbell moves with it. When A's ring faults it
-       parks up to 36 ids, and when B's then faults it holds the other 28,
-       so no other tenant starts a command until one of them recovers,
-       although the specification states that the others keep at least 28.
+       hold 32. Tenants A and B each have 32 commands started and not yet
+       acknowledged (PREFIX commands whose completions wait for their
+       block-table writes as in V6, for example), so T's next command waits for
+       an id that frees only at a completion of A or B, whose cycle follows
+       their tree contents (V3, V4, V6), and T's PREFIX completion counted from
+       its doorbell moves with it. When A's ring faults it parks up to 36 ids,
+       and when B's then faults it holds the other 28, so no other tenant
+       starts a command until one of them recovers, although the specification
+       states that the others keep at least 28.
      - high
-     - None. Ids need to be per tenant (for example 16 per tenant, 1,024 in
-       the large build), so that no tenant's commands wait for another
-       tenant's ids.
+     - None. Ids need to be per tenant (for example 16 per tenant, 1,024 in the
+       large build), so that no tenant's commands wait for another tenant's
+       ids.
      - none: the ring-fault case of ``make test-cmdq`` faults one tenant
    * - V10
-     - The status table still gives NO_SPACE when the charge table has no
-       free way, while the charges section makes such a block a miss, and
-       the status table lets a miss fail when no page is FREE, while the
-       isolation rule lets it fail only when no page is free or evictable.
+     - The status table still gives NO_SPACE when the charge table has no free
+       way, while the charges section makes such a block a miss, and the status
+       table lets a miss fail when no page is FREE, while the isolation rule
+       lets it fail only when no page is free or evictable.
      - low
-     - None. The two rows of the status table must follow the charges
-       section and the isolation rule.
+     - None. The two rows of the status table must follow the charges section
+       and the isolation rule.
      - none
