@@ -893,7 +893,7 @@ endtask
 localparam int unsigned ShortestWait = MinPeriod - 2;
 
 // a node step begins at a table read this many cycles or more after the last beat of its token block
-localparam int unsigned TokenStepGap = 4;
+localparam int unsigned TokenStepGap = 5;
 
 function automatic int unsigned acting_wait(int unsigned verify_wait);
   return (verify_wait < ShortestWait) ? ShortestWait : verify_wait;
