@@ -100,6 +100,7 @@ static int g_evictions;
 static seq_rec_t g_seq[MAX_SEQS];
 static int g_usage[MAX_TENANTS];
 static int g_tenant_pins[MAX_TENANTS];
+static int g_held_charges[MAX_TENANTS];
 static uint16_t g_charge[MAX_TENANTS][MAX_PAGES];
 
 /* binding to engine pages, and pages the engine allocated */
@@ -928,7 +929,7 @@ static int alloc_page(int tenant, int seq, int block, int lookup) {
       evict_head();
     }
   }
-  if (lookup ? g_free_len == 0 : command_pages() == 0) {
+  if (command_pages() == 0) {
     return NIL;
   }
   if (hint >= 0 && hint < g_pages) {
@@ -947,8 +948,8 @@ static int alloc_page(int tenant, int seq, int block, int lookup) {
     }
     internal_error("engine allocated a page that is not free in the model", hint, g_state[hint]);
   }
-  /* a command leaves the lookup reserve alone while it can evict */
-  if (!lookup && g_free_len <= g_lookup_reserve && g_lru_len > 0) {
+  /* a command leaves the lookup reserve alone while it can evict, and a miss evicts once nothing is free */
+  if ((g_free_len == 0 || (!lookup && g_free_len <= g_lookup_reserve)) && g_lru_len > 0) {
     evict_head();
   }
   if (g_free_len == 0) {
@@ -1024,11 +1025,11 @@ static int charge_check(int tenant, int charge) {
   if (charge <= 0) {
     return FK_ST_OK;
   }
-  if ((long long)g_usage[tenant] + charge > g_cfg[tenant].quota) {
+  if ((long long)g_usage[tenant] + g_held_charges[tenant] + charge > g_cfg[tenant].quota) {
     return FK_ST_QUOTA;
   }
   for (t = 0; t < g_tenants; t++) {
-    long long usage = g_usage[t] + (t == tenant ? charge : 0);
+    long long usage = g_usage[t] + g_held_charges[t] + (t == tenant ? charge : 0);
     reserves += g_cfg[t].reserve;
     if (usage > g_cfg[t].reserve) {
       over += usage - g_cfg[t].reserve;
@@ -1119,6 +1120,7 @@ int fk_model_init(int build) {
   }
   memset(g_usage, 0, sizeof g_usage);
   memset(g_tenant_pins, 0, sizeof g_tenant_pins);
+  memset(g_held_charges, 0, sizeof g_held_charges);
   memset(g_charge, 0, sizeof g_charge);
   memset(g_teardown, 0, sizeof g_teardown);
   for (t = 0; t < MAX_TENANTS; t++) {
@@ -1361,7 +1363,17 @@ static int header_matches(int page, int block) {
   return 1;
 }
 
+/* the deepest inserted node first, so each removed node has no child left */
+static void prefix_unwind(seq_rec_t *seq, const int *inserted, int count) {
+  while (count > 0) {
+    node_remove(inserted[--count]);
+  }
+  release_blocks(seq);
+}
+
 static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
+  static int inserted[FK_MAX_BLOCKS];
+  int inserts = 0;
   int domain = g_cfg[tenant].domain;
   int full = tokens / FK_PAGE_TOKENS;
   int total = blocks_of(tokens);
@@ -1396,7 +1408,7 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
   for (block = hits; block < total; block++) {
     page = block == g_stop_block ? NIL : alloc_page(tenant, seq_index, block, 1);
     if (page == NIL) {
-      release_blocks(seq);
+      prefix_unwind(seq, inserted, inserts);
       return block == g_stop_block ? g_stop_status : FK_ST_NO_SPACE;
     }
     for (i = 0; i < FK_PAGE_TOKENS; i++) {
@@ -1412,6 +1424,7 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
           !node_insert(page, domain, parent, fingerprint)) {
         inserting = 0;
       } else {
+        inserted[inserts++] = page;
         parent = page;
       }
     } else {
@@ -1543,6 +1556,16 @@ int fk_cmd(int tenant, int opcode, int flags, int seq, int seq_dst, long long co
   g_free_read_error = 0;
   g_held_block = NIL;
   return g_cpl_status;
+}
+
+void fk_charge_hold(int tenant, int pages) {
+  if (tenant >= 0 && tenant < MAX_TENANTS) {
+    g_held_charges[tenant] += pages;
+    if (g_held_charges[tenant] < 0) {
+      internal_error("held charges below zero", tenant, g_held_charges[tenant]);
+      g_held_charges[tenant] = 0;
+    }
+  }
 }
 
 void fk_prefix_key_held(int block) { g_held_block = block >= 0 ? block : NIL; }

@@ -165,6 +165,7 @@ void fk_teardown_start(int tenant);
 int fk_teardown(int tenant);
 void fk_free_read_error(void);
 void fk_prefix_key_held(int block);
+void fk_charge_hold(int tenant, int pages);
 
 /*
  * fk_cmd returns the expected completion status and leaves hits and the
@@ -185,9 +186,19 @@ void fk_prefix_key_held(int block);
  * fk_prefix_stop makes the next command, if it is a PREFIX, end with the
  * given status at its node step for the given block, before that block is
  * mapped, as a verify or token read error (MEM_ERROR) or teardown
- * (ABORTED) would. The PREFIX then releases the blocks it mapped, last
- * first, as FREE does, and its inserted nodes stay in the tree. The stop is
- * dropped after every fk_cmd.
+ * (ABORTED) would. The PREFIX then removes the nodes it inserted, deepest
+ * first, and releases the blocks it mapped, last first, as FREE does. A
+ * PREFIX that ends with NO_SPACE does the same. The stop is dropped after
+ * every fk_cmd.
+ *
+ * A lookup miss takes a free page, and evicts the LRU head when none is
+ * free, so it ends with NO_SPACE only when no page is FREE or EVICTABLE.
+ *
+ * fk_charge_hold adds pages (or takes them back, when negative) to the
+ * charges that the tenant's commands in flight hold, which the charge
+ * checks of later commands count with the usage. A testbench holds the
+ * worst-case charge of a command that it has started and not yet given to
+ * fk_cmd, and returns what the engine returns before the completion.
  *
  * fk_prefix_key_held makes the next command, if it is a PREFIX, find the
  * key of the given block still held in the node table, as the node of a
@@ -208,7 +219,8 @@ void fk_prefix_key_held(int block);
  * Background eviction runs to completion after every command and after
  * every lookup miss, so page counts and the LRU list are compared when the
  * engine is idle. Commands are applied one at a time, so the charges that
- * overlapping commands reserve are not modelled.
+ * overlapping commands reserve are modelled only as fk_charge_hold gives
+ * them.
  *
  * A charge-table set with no free way is never predicted, because the
  * table's hash is the engine's own. fk_charge_pairs returns the number of

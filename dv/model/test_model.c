@@ -526,7 +526,7 @@ static void test_lookup_reserve_zero(void) {
   int seq;
   int node;
 
-  /* misses take any free page and never evict; background eviction is off here */
+  /* misses take any free page, then evict the LRU head; background eviction is off here */
   setup("lookup reserve 0", FK_BUILD_SMALL);
   fk_cfg_global(1, 0, 0, 0);
   stage_prompt(4, 64);
@@ -546,22 +546,30 @@ static void test_lookup_reserve_zero(void) {
   CHECK_EQ(fk_pages(FK_PS_FREE), 1);
   CHECK_EQ(fk_evictions(), 0);
 
-  /* the second miss finds the free list empty; the inserted first block stays as an unfilled node */
+  /* the second and third misses find the free list empty and evict */
   stage_prompt(6, 48);
   CHECK_EQ(OPEN(0, 18), FK_ST_OK);
-  CHECK_EQ(PREFIX(0, 18, 48), FK_ST_NO_SPACE);
-  CHECK_EQ(fk_seq_spec_len(18), 0);
-  CHECK_EQ(fk_evictions(), 0);
+  CHECK_EQ(PREFIX(0, 18, 48), FK_ST_OK);
+  CHECK_EQ(fk_seq_spec_len(18), 48);
+  CHECK_EQ(fk_evictions(), 2);
   CHECK_EQ(fk_pages(FK_PS_FREE), 0);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 5);
-  node = fk_tree_find(0, FK_NO_PAGE, fk_tok_fingerprint(0));
-  CHECK(node >= 0);
-  CHECK_EQ(fk_page_filled(node), 0);
-  CHECK_EQ(fk_lru_at(4), node);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 2);
 
-  /* a command evicts where a miss could not */
-  CHECK_EQ(APPEND(0, 18, 16), FK_ST_OK);
-  CHECK_EQ(fk_evictions(), 1);
+  /* the last two evictable pages go to misses, and the charge check then refuses a further PREFIX */
+  fk_cfg_tenant(0, 1, fk_num_pages() + 10, 0, 0, 0);
+  stage_prompt(7, 32);
+  CHECK_EQ(OPEN(0, 19), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 19, 32), FK_ST_OK);
+  CHECK_EQ(fk_evictions(), 4);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 0);
+  stage_prompt(8, 16);
+  CHECK_EQ(OPEN(0, 20), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 20, 16), FK_ST_NO_SPACE);
+  CHECK_EQ(fk_seq_spec_len(20), 0);
+  node = fk_tree_find(0, FK_NO_PAGE, fk_tok_fingerprint(0));
+  CHECK(node < 0);
+  invariants(__LINE__);
 }
 
 static void test_pool_exhaustion_pinned(void) {
@@ -864,7 +872,7 @@ static void test_prefix_failure(void) {
   int before;
   int seq;
 
-  /* a PREFIX that runs out of pages releases what it mapped; its nodes stay */
+  /* misses beyond the FREE pages evict, because the charges cover every page in use */
   setup("prefix failure", FK_BUILD_SMALL);
   fk_cfg_global(1, 0, 0, 0);
   stage_prompt(14, 40 * 16);
@@ -881,16 +889,16 @@ static void test_prefix_failure(void) {
   before = fk_tenant_usage(0);
   stage_prompt(13, 30 * 16);
   CHECK_EQ(OPEN(0, 20), FK_ST_OK);
-  CHECK_EQ(PREFIX(0, 20, 30 * 16), FK_ST_NO_SPACE);
-  CHECK_EQ(fk_seq_spec_len(20), 0);
-  CHECK_EQ(fk_tenant_usage(0), before);
+  CHECK_EQ(PREFIX(0, 20, 30 * 16), FK_ST_OK);
+  CHECK_EQ(fk_cpl_hits(), 0);
+  CHECK_EQ(fk_tenant_usage(0), before + 30);
+  CHECK_EQ(fk_evictions(), 10);
   CHECK_EQ(fk_tree_nodes(), 60);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 60);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 30);
   CHECK_EQ(fk_pages(FK_PS_FREE), 0);
-  CHECK_EQ(fk_page_children(fk_lru_at(40)), 0);
-  CHECK_EQ(fk_lru_at(59), fk_tree_find(0, FK_NO_PAGE, fk_tok_fingerprint(0)));
+  invariants(__LINE__);
 
-  /* with background eviction the same walk completes */
+  /* with background eviction the released walk is evicted to the high watermark */
   fk_cfg_global(1, 64, 128, 16);
   CHECK_EQ(FREE(0, 20), FK_ST_OK);
   CHECK_EQ(fk_pages(FK_PS_FREE), 60);
@@ -925,34 +933,46 @@ static void test_prefix_stop(void) {
   CHECK_EQ(fk_seq_spec_len(1), 0);
   CHECK_EQ(fk_seq_anchor(1), FK_NO_PAGE);
   CHECK_EQ(fk_tenant_usage(0), 0);
-  CHECK_EQ(fk_tree_nodes(), 6);
+  CHECK_EQ(fk_tree_nodes(), 4);
   node3 = fk_tree_find(0, pages[2], fk_tok_fingerprint(3));
   node4 = fk_tree_find(0, node3, fk_tok_fingerprint(4));
-  CHECK(node3 >= 0 && node4 >= 0);
-  CHECK_EQ(fk_page_filled(node4), 0);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 6);
+  CHECK(node3 < 0 && node4 < 0);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 4);
   CHECK_EQ(fk_lru_at(0), pages[3]);
-  CHECK_EQ(fk_lru_at(1), node4);
-  CHECK_EQ(fk_lru_at(2), node3);
-  CHECK_EQ(fk_lru_at(3), pages[2]);
-  CHECK_EQ(fk_lru_at(5), pages[0]);
+  CHECK_EQ(fk_lru_at(1), pages[2]);
+  CHECK_EQ(fk_lru_at(2), pages[1]);
+  CHECK_EQ(fk_lru_at(3), pages[0]);
 
   /* stopped among the hits, and before the first block */
   fk_prefix_stop(2, FK_ST_ABORTED);
   CHECK_EQ(PREFIX(0, 1, 96), FK_ST_ABORTED);
-  CHECK_EQ(fk_lru_at(3), pages[2]);
-  CHECK_EQ(fk_lru_at(4), pages[1]);
-  CHECK_EQ(fk_lru_at(5), pages[0]);
+  CHECK_EQ(fk_lru_at(1), pages[2]);
+  CHECK_EQ(fk_lru_at(2), pages[1]);
+  CHECK_EQ(fk_lru_at(3), pages[0]);
   fk_prefix_stop(0, FK_ST_ABORTED);
   CHECK_EQ(PREFIX(0, 1, 96), FK_ST_ABORTED);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 6);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 4);
 
-  /* the stop is dropped after a command that is not a PREFIX */
+  /* the stop is dropped after a command that is not a PREFIX, and the prompt inserts again */
   fk_prefix_stop(0, FK_ST_ABORTED);
   CHECK_EQ(OPEN(0, 2), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 2, 96), FK_ST_OK);
   CHECK_EQ(fk_cpl_hits(), 3);
-  CHECK_EQ(fk_tree_nodes(), 6);
+  CHECK_EQ(fk_tree_nodes(), 7);
+  invariants(__LINE__);
+}
+
+/* charges held by a command in flight count in the checks of later commands */
+static void test_held_charges(void) {
+  setup("held charges", FK_BUILD_SMALL);
+  fk_cfg_tenant(0, 1, 300, 0, 0, 0);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  fk_charge_hold(0, 200);
+  CHECK_EQ(APPEND(0, 0, 150 * 16), FK_ST_QUOTA);
+  fk_charge_hold(0, -200);
+  CHECK_EQ(APPEND(0, 0, 150 * 16), FK_ST_OK);
+  CHECK_EQ(fk_tenant_usage(0), 150);
+  invariants(__LINE__);
 }
 
 static void test_commit(void) {
@@ -1388,6 +1408,7 @@ int main(void) {
   test_quota_isolation();
   test_prefix_failure();
   test_prefix_stop();
+  test_held_charges();
   test_commit();
   test_free_with_pins();
   test_fork_destination();

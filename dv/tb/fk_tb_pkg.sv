@@ -151,6 +151,7 @@ package fk_tb_pkg;
   import "DPI-C" function int fk_seq_anchor_depth(input int seq);
   import "DPI-C" function void fk_free_read_error();
   import "DPI-C" function void fk_prefix_key_held(input int block);
+  import "DPI-C" function void fk_charge_hold(input int tenant, input int pages);
   import "DPI-C" function int fk_lru_len();
   import "DPI-C" function int fk_lru_at(input int index);
 
