@@ -45,6 +45,9 @@ module fk_tb_host
   longint unsigned wr_err_lo;
   longint unsigned wr_err_hi;
   int unsigned wr_err_count;
+  longint unsigned wr_delay_lo;
+  longint unsigned wr_delay_hi;
+  int unsigned wr_delay;
   // reads inside a window wait until the testbench sets their due cycle
   localparam longint unsigned HeldDue = 64'hffff_ffff_ffff_ffff;
   longint unsigned hold_lo;
@@ -116,6 +119,13 @@ module fk_tb_host
     wr_err_lo = lo;
     wr_err_hi = hi;
     wr_err_count = count;
+  endfunction
+
+  // responses to writes inside a window come this many cycles later
+  function automatic void delay_writes(longint unsigned lo, longint unsigned hi, int unsigned cycles);
+    wr_delay_lo = lo;
+    wr_delay_hi = hi;
+    wr_delay = cycles;
   endfunction
 
   function automatic void hold_reads(longint unsigned lo, longint unsigned hi);
@@ -228,6 +238,7 @@ module fk_tb_host
           if (aw.resp == AxiOkay) poke(aw.addr + 16 * i, line);
         end
         aw.due = cycle + $urandom_range(min_latency, max_latency);
+        if (aw.addr >= wr_delay_lo && aw.addr < wr_delay_hi) aw.due += wr_delay;
         b_queue.push_back(aw);
         write_bursts++;
       end
