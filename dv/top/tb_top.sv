@@ -1130,6 +1130,7 @@ module tb;
   `include "tb_top_tests_lookup.svh"
   `include "tb_top_tests_race.svh"
   `include "tb_top_tests_edge.svh"
+  `include "tb_top_tests_faults.svh"
   `include "tb_top_cover.svh"
 
   initial begin
@@ -1163,6 +1164,7 @@ module tb;
       "teardown": test_teardown();
       "race": test_race();
       "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue": run_edge_test(test_name);
+      "reinsert": run_fault_test(test_name);
       default: run_decode_test(test_name);
     endcase
 

@@ -85,6 +85,13 @@ TOP_SEED_rstfirst := 185
 TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
+# isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
+FAULT_TESTS := reinsert
+TOP_TESTS_SMALL += $(FAULT_TESTS)
+# the size of the pool and the number of tenants differ between the builds
+TOP_TESTS_LARGE += $(filter supply cplids,$(FAULT_TESTS))
+TOP_SEED_reinsert := 193
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
@@ -95,3 +102,4 @@ endef
 
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call top_test,$(name),large,$(TOP_SEED_$(name)))))
 $(foreach name,$(TOP_TESTS_SMALL),$(eval $(call top_test,$(name),small,2$(TOP_SEED_$(name)))))
+

@@ -1,0 +1,139 @@
+// directed cases of the isolation faults, at the shortest step period
+
+// writing 0 to VERIFY_WAIT gives the shortest period
+localparam int unsigned FaultPeriod = MinPeriod;
+
+localparam longint unsigned FaultTokBase = TokBase + 64'h40_0000;
+
+function automatic longint unsigned fault_address(int unsigned index);
+  return FaultTokBase + 64'h4000 * index;
+endfunction
+
+// one run from reset: tenants with their own domains, rings of 64 entries and the shortest period
+task automatic fault_begin(int unsigned tenants, int unsigned quota, int unsigned reserve);
+  reset_block(4);
+  kv_shadow.delete();
+  scale_shadow.delete();
+  page_owner.delete();
+  cpl_store.delete();
+  host_aw_cycle.delete();
+  host_aw_addr.delete();
+  u_hbm.clear_memory();
+  start_block(1);
+  for (int unsigned t = 0; t < tenants; t++) begin
+    configure_tenant(t, 1, quota, reserve, t, 64, 8);
+    setup_ring(t, 6, 1'b1);
+  end
+  apply_settings();
+  reg_write(RegVerifyWait, 0);
+  u_hbm.set_latency(1'b0, 8, 8, 8);
+  u_hbm.write_latency = 8;
+  u_hbm.set_ordering(1'b0, 1'b0);
+  u_hbm.set_backpressure(100, 100, 100);
+  u_host.set_latency(20, 20);
+  u_host.set_backpressure(100);
+  u_host.rd_sched.reorder = 1'b0;
+  u_host.rd_sched.interleave = 1'b0;
+endtask
+
+task automatic fault_tenant_settings(int unsigned tenant, int unsigned quota, int unsigned reserve);
+  configure_tenant(tenant, 1, quota, reserve, tenant, 64, 8);
+  apply_settings();
+endtask
+
+// a completion, or a failure once the deadline has passed
+task automatic fault_wait_cpl(int unsigned tenant, int unsigned index, longint unsigned deadline, string what,
+                              output cpl_entry_t entry, output bit done);
+  int key = int'(tenant * 65536 + index);
+  done = 1'b0;
+  entry = '0;
+  while (!cpl_store.exists(key) && port_cycle < deadline) begin
+    cycles(8);
+    collect(tenant);
+  end
+  if (!cpl_store.exists(key)) begin
+    fail($sformatf("%s: no completion by cycle %0d", what, deadline));
+    return;
+  end
+  entry = cpl_store[key];
+  cpl_store.delete(key);
+  done = 1'b1;
+endtask
+
+function automatic void fault_clear_table(int unsigned seq, int unsigned blocks);
+  for (int unsigned b = 0; b < blocks; b++) u_hbm.poke16(bt_addr(seq, b), 16'hffff);
+endfunction
+
+// blocks mapped before a stop, from a block table cleared beforehand
+function automatic int unsigned fault_mapped(int unsigned seq, int unsigned first, int unsigned blocks);
+  int unsigned mapped = first;
+  while (mapped < blocks && dut_page(seq, mapped) != 16'hffff) mapped++;
+  return mapped;
+endfunction
+
+// gives the model a PREFIX that ended with a stop after some blocks, or as the model expects
+task automatic fault_model_prefix(int unsigned tenant, int unsigned seq, int unsigned tokens, longint unsigned address,
+                                  int unsigned seed, int unsigned diverge, int unsigned other_seed,
+                                  int unsigned mapped, cpl_entry_t cpl);
+  prompt_tokens(address, tokens, seed, diverge, other_seed);
+  if (cpl.status != ST_OK) fk_prefix_stop(int'(mapped), int'(cpl.status));
+  model_cmd(tenant, OP_PREFIX, 0, seq, 0, tokens, address, cpl);
+endtask
+
+// F5: a failed PREFIX leaves no node behind, so the prompt inserts again, is filled and is shared
+localparam int unsigned RefillBlocks = 16;
+localparam int unsigned RefillErrorBlock = 10;
+
+task automatic test_fault_reinsert();
+  int unsigned index;
+  int unsigned mapped;
+  cpl_entry_t cpl;
+  bit done;
+
+  u_watchdog.arm(test_name, 200000);
+  fault_begin(1, 1024, 0);
+  for (int unsigned s = 30; s < 33; s++) cmd_expect(0, OP_OPEN, 0, s, 0, 0, ST_OK);
+  prompt_tokens(fault_address(0), 16 * RefillBlocks, 710, 16 * RefillBlocks, 710);
+  fault_clear_table(30, RefillBlocks);
+  u_host.inject_read_error(fault_address(0) + 64 * RefillErrorBlock, fault_address(0) + 64 * (RefillErrorBlock + 1), 1);
+  submit(0, make_desc(OP_PREFIX, 0, 30, 0, 16 * RefillBlocks, fault_address(0), 64'h710), index);
+  fault_wait_cpl(0, index, port_cycle + 200 * FaultPeriod, "reinsert: first PREFIX", cpl, done);
+  mapped = fault_mapped(30, 0, RefillBlocks);
+  $display("reinsert: %s build, first PREFIX ended 0x%02h after inserting %0d blocks", BuildName, cpl.status, mapped);
+  if (cpl.status != ST_MEM_ERROR) fail($sformatf("reinsert: first PREFIX ended 0x%02h, expected MEM_ERROR", cpl.status));
+  if (mapped == 0) fail("reinsert: the first PREFIX inserted nothing, so the case is not the one intended");
+  fault_model_prefix(0, 30, 16 * RefillBlocks, fault_address(0), 710, 16 * RefillBlocks, 710, mapped, cpl);
+  cycles(400);
+  check_page_counts();
+
+  // the same prompt misses, inserts every block and is filled; a third PREFIX shares it
+  prompt_tokens(fault_address(0), 16 * RefillBlocks, 710, 16 * RefillBlocks, 710);
+  run_prefix(0, 31, 16 * RefillBlocks, fault_address(0), 0, cpl);
+  fill_blocks(0, 31, RefillBlocks, 7100);
+  prompt_tokens(fault_address(0), 16 * RefillBlocks, 710, 16 * RefillBlocks, 710);
+  run_prefix(0, 32, 16 * RefillBlocks, fault_address(0), RefillBlocks, cpl);
+  $display("reinsert: %s build, third PREFIX of the prompt hit %0d of %0d blocks", BuildName, cpl.hits, RefillBlocks);
+  for (int unsigned b = 0; b < RefillBlocks; b++) begin
+    if (dut_page(32, b) != dut_page(31, b)) begin
+      fail($sformatf("reinsert: block %0d of the third PREFIX maps page %0d, the filled prompt page %0d", b,
+                     dut_page(32, b), dut_page(31, b)));
+      break;
+    end
+  end
+  cycles(400);
+  check_usage(0);
+  check_page_counts();
+endtask
+
+task automatic run_fault_test(string name);
+  fork
+    begin
+      longint unsigned first_cycle = port_cycle;
+      case (name)
+        "reinsert": test_fault_reinsert();
+        default: fail($sformatf("unknown test %s", name));
+      endcase
+      $display("%s: %s build, %0d cycles simulated", name, BuildName, port_cycle - first_cycle);
+    end
+  join
+endtask
