@@ -80,6 +80,82 @@ task automatic fault_model_prefix(int unsigned tenant, int unsigned seq, int uns
   model_cmd(tenant, OP_PREFIX, 0, seq, 0, tokens, address, cpl);
 endtask
 
+// F2: a PREFIX that fails after mapping completes at the cycle of the same PREFIX without the error
+localparam int unsigned FailHitBlocks = 40;
+localparam int unsigned FailBlocks = 48;
+localparam int unsigned FailErrorBlock = 32;
+localparam int unsigned FailStart = 30000;
+
+task automatic failcycle_run(bit with_error, output longint unsigned latency, output bit [7:0] status,
+                             output int unsigned mapped, output bit later_ok);
+  int unsigned prefix_index;
+  int unsigned append_index;
+  longint unsigned doorbell;
+  longint unsigned prefix_write;
+  cpl_entry_t cpl;
+  cpl_entry_t append_cpl;
+  bit done;
+
+  fault_begin(1, 1024, 0);
+
+  // a filled prompt, so the failed PREFIX maps hits and inserts nothing before its stop
+  cmd_expect(0, OP_OPEN, 0, 20, 0, 0, ST_OK);
+  prompt_tokens(fault_address(0), 16 * FailHitBlocks, 700, 16 * FailHitBlocks, 700);
+  run_prefix(0, 20, 16 * FailHitBlocks, fault_address(0), 0, cpl);
+  fill_blocks(0, 20, FailHitBlocks, 7000);
+
+  cmd_expect(0, OP_OPEN, 0, 21, 0, 0, ST_OK);
+  prompt_tokens(fault_address(1), 16 * FailBlocks, 700, 16 * FailHitBlocks, 701);
+  fault_clear_table(21, FailBlocks);
+  if (with_error) begin
+    u_host.inject_read_error(fault_address(1) + 64 * FailErrorBlock, fault_address(1) + 64 * (FailErrorBlock + 1), 1);
+  end
+  if (port_cycle >= reset_release_cycle + FailStart) fail("failcycle: set up past the start cycle");
+  wait_until_cycle(reset_release_cycle + FailStart);
+
+  // the PREFIX, and an APPEND on the same sequence right behind it
+  submit(0, make_desc(OP_PREFIX, 0, 21, 0, 16 * FailBlocks, fault_address(1), 64'h700), prefix_index);
+  doorbell = port_cycle;
+  submit(0, make_desc(OP_APPEND, 0, 21, 0, 16, 0, 64'h701), append_index);
+  fault_wait_cpl(0, prefix_index, doorbell + 400 * FaultPeriod, "failcycle: PREFIX", cpl, done);
+  status = cpl.status;
+  mapped = fault_mapped(21, 1, FailBlocks);
+  if (mapped == 1 && dut_page(21, 1) == 16'hffff) mapped = 0;
+  prefix_write = cq_write_cycle(0, prefix_index);
+  latency = prefix_write - doorbell;
+  if (done) fault_model_prefix(0, 21, 16 * FailBlocks, fault_address(1), 700, 16 * FailHitBlocks, 701, mapped, cpl);
+
+  // the APPEND starts only once the sequence is free again
+  fault_wait_cpl(0, append_index, port_cycle + 400 * FaultPeriod, "failcycle: APPEND", append_cpl, done);
+  later_ok = done && append_cpl.status == ST_OK && cq_write_cycle(0, append_index) > prefix_write;
+  if (done) model_cmd(0, OP_APPEND, 0, 21, 0, 16, 0, append_cpl);
+  cycles(400);
+  check_usage(0);
+  check_page_counts();
+endtask
+
+task automatic test_fault_failcycle();
+  longint unsigned latency[2];
+  bit [7:0] status[2];
+  int unsigned mapped[2];
+  bit later_ok[2];
+
+  u_watchdog.arm(test_name, 400000);
+  for (int unsigned run = 0; run < 2; run++) begin
+    failcycle_run(run == 1, latency[run], status[run], mapped[run], later_ok[run]);
+    $display("failcycle: %s run %0d, PREFIX of %0d blocks ended 0x%02h after mapping %0d, completion write %0d cycles after its doorbell",
+             BuildName, run, FailBlocks, status[run], mapped[run], latency[run]);
+    if (!later_ok[run]) fail($sformatf("failcycle: run %0d, the APPEND behind the PREFIX did not complete after it with OK", run));
+  end
+  if (status[0] != ST_OK) fail($sformatf("failcycle: the PREFIX without an error ended 0x%02h", status[0]));
+  if (status[1] != ST_MEM_ERROR) fail($sformatf("failcycle: the PREFIX with a token-block error ended 0x%02h", status[1]));
+  if (mapped[1] == 0) fail("failcycle: the failed PREFIX mapped nothing, so the case is not the one intended");
+  if (latency[0] != latency[1]) begin
+    fail($sformatf("failcycle: the failed PREFIX completed %0d cycles after its doorbell, the same PREFIX without the error %0d",
+                   latency[1], latency[0]));
+  end
+endtask
+
 // F5: a failed PREFIX leaves no node behind, so the prompt inserts again, is filled and is shared
 localparam int unsigned RefillBlocks = 16;
 localparam int unsigned RefillErrorBlock = 10;
@@ -130,6 +206,7 @@ task automatic run_fault_test(string name);
     begin
       longint unsigned first_cycle = port_cycle;
       case (name)
+        "failcycle": test_fault_failcycle();
         "reinsert": test_fault_reinsert();
         default: fail($sformatf("unknown test %s", name));
       endcase
