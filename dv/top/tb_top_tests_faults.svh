@@ -201,6 +201,71 @@ task automatic test_fault_reinsert();
   check_page_counts();
 endtask
 
+// two PREFIX commands of one sequence rung together, the first failing after it has mapped hits
+localparam int unsigned PairHitBlocks = 8;
+localparam int unsigned PairFirstBlocks = 12;
+localparam int unsigned PairErrorBlock = 6;
+localparam int unsigned PairSecondBlocks = 8;
+
+task automatic test_fault_seqpair();
+  int unsigned first_index;
+  int unsigned second_index;
+  int unsigned mapped = 0;
+  longint unsigned first_write;
+  longint unsigned second_read = 0;
+  cpl_entry_t cpl;
+  bit done;
+
+  u_watchdog.arm(test_name, 200000);
+  fault_begin(1, 1024, 0);
+  cmd_expect(0, OP_OPEN, 0, 20, 0, 0, ST_OK);
+  prompt_tokens(fault_address(0), 16 * PairHitBlocks, 730, 16 * PairHitBlocks, 730);
+  run_prefix(0, 20, 16 * PairHitBlocks, fault_address(0), 0, cpl);
+  fill_blocks(0, 20, PairHitBlocks, 7300);
+
+  cmd_expect(0, OP_OPEN, 0, 21, 0, 0, ST_OK);
+  prompt_tokens(fault_address(1), 16 * PairFirstBlocks, 730, 16 * PairHitBlocks, 731);
+  prompt_tokens(fault_address(2), 16 * PairSecondBlocks, 732, 16 * PairSecondBlocks, 732);
+  fault_clear_table(21, PairFirstBlocks);
+  u_host.inject_read_error(fault_address(1) + 64 * PairErrorBlock, fault_address(1) + 64 * (PairErrorBlock + 1), 1);
+  tok_log_clear();
+  tok_log_on = 1'b1;
+  submit(0, make_desc(OP_PREFIX, 0, 21, 0, 16 * PairFirstBlocks, fault_address(1), 64'h730), first_index);
+  submit(0, make_desc(OP_PREFIX, 0, 21, 0, 16 * PairSecondBlocks, fault_address(2), 64'h731), second_index);
+
+  // the first fails; the blocks it mapped are hits on sequence 20's pages
+  fault_wait_cpl(0, first_index, port_cycle + 200 * FaultPeriod, "seqpair: first PREFIX", cpl, done);
+  first_write = cq_write_cycle(0, first_index);
+  while (mapped < PairHitBlocks && dut_page(21, mapped) == dut_page(20, mapped)) mapped++;
+  $display("seqpair: %s build, first PREFIX ended 0x%02h after mapping %0d hits", BuildName, cpl.status, mapped);
+  if (cpl.status != ST_MEM_ERROR) fail($sformatf("seqpair: first PREFIX ended 0x%02h, expected MEM_ERROR", cpl.status));
+  if (mapped == 0) fail("seqpair: the first PREFIX mapped nothing, so the case is not the one intended");
+  if (done) fault_model_prefix(0, 21, 16 * PairFirstBlocks, fault_address(1), 730, 16 * PairHitBlocks, 731, mapped, cpl);
+
+  // the second walks as on an empty sequence, after the first
+  fault_wait_cpl(0, second_index, port_cycle + 200 * FaultPeriod, "seqpair: second PREFIX", cpl, done);
+  tok_log_on = 1'b0;
+  foreach (tok_ar_addr[k]) begin
+    if (tok_ar_addr[k] >= fault_address(2) && tok_ar_addr[k] < fault_address(2) + 64 * PairSecondBlocks &&
+        (second_read == 0 || tok_ar_cycle[k] < second_read)) begin
+      second_read = tok_ar_cycle[k];
+    end
+  end
+  $display("seqpair: %s build, second PREFIX ended 0x%02h with %0d hits, first token-block read %0d cycles after the first's completion write",
+           BuildName, cpl.status, cpl.hits, longint'(second_read) - longint'(first_write));
+  if (second_read == 0 || second_read <= first_write) begin
+    fail("seqpair: the second PREFIX read its prompt before the first PREFIX had completed");
+  end
+  if (done) begin
+    if (cpl.status != ST_OK) fail($sformatf("seqpair: second PREFIX ended 0x%02h, expected OK", cpl.status));
+    prompt_tokens(fault_address(2), 16 * PairSecondBlocks, 732, 16 * PairSecondBlocks, 732);
+    model_cmd(0, OP_PREFIX, 0, 21, 0, 16 * PairSecondBlocks, fault_address(2), cpl);
+  end
+  cycles(400);
+  check_usage(0);
+  check_page_counts();
+endtask
+
 task automatic run_fault_test(string name);
   fork
     begin
@@ -208,6 +273,7 @@ task automatic run_fault_test(string name);
       case (name)
         "failcycle": test_fault_failcycle();
         "reinsert": test_fault_reinsert();
+        "seqpair": test_fault_seqpair();
         default: fail($sformatf("unknown test %s", name));
       endcase
       $display("%s: %s build, %0d cycles simulated", name, BuildName, port_cycle - first_cycle);
