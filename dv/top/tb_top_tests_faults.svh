@@ -5,6 +5,14 @@ localparam int unsigned FaultPeriod = MinPeriod;
 
 localparam longint unsigned FaultTokBase = TokBase + 64'h40_0000;
 
+// first error response on the host read port
+longint unsigned fault_read_error_cycle;
+always @(posedge clk_i) begin
+  if (rst_ni && host_rvalid && host_rready && host_rresp != 2'b00 && fault_read_error_cycle == 0) begin
+    fault_read_error_cycle = port_cycle;
+  end
+end
+
 function automatic longint unsigned fault_address(int unsigned index);
   return FaultTokBase + 64'h4000 * index;
 endfunction
@@ -201,6 +209,62 @@ task automatic test_fault_reinsert();
   check_page_counts();
 endtask
 
+// F7: a lookup stopped at block 0 returns its charges at the stop
+localparam int unsigned ChargeBlocks = 200;
+localparam int unsigned ChargeAppendPages = 150;
+localparam int unsigned ChargeQuota = 300;
+
+task automatic test_fault_stopcharge();
+  int unsigned prefix_index;
+  int unsigned append_index;
+  longint unsigned append_write;
+  longint unsigned prefix_write;
+  cpl_entry_t cpl;
+  bit done;
+
+  u_watchdog.arm(test_name, 300000);
+  fault_begin(1, ChargeQuota, 0);
+  cmd_expect(0, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  cmd_expect(0, OP_OPEN, 0, 11, 0, 0, ST_OK);
+  prompt_tokens(fault_address(0), 16 * ChargeBlocks, 720, 16 * ChargeBlocks, 720);
+  fault_clear_table(10, ChargeBlocks);
+  u_host.inject_read_error(fault_address(0), fault_address(0) + 64, 1);
+  fault_read_error_cycle = 0;
+  submit(0, make_desc(OP_PREFIX, 0, 10, 0, 16 * ChargeBlocks, fault_address(0), 64'h720), prefix_index);
+  fk_charge_hold(0, ChargeBlocks);
+
+  // the stop comes at block 0's step, within a period of the failed read's data
+  while (fault_read_error_cycle == 0 && port_cycle < reset_release_cycle + 400000) cycles(1);
+  wait_until_cycle(fault_read_error_cycle + 2 * FaultPeriod);
+  fk_charge_hold(0, -int'(ChargeBlocks));
+  submit(0, make_desc(OP_APPEND, 0, 11, 0, 16 * ChargeAppendPages, 0, 64'h721), append_index);
+  fault_wait_cpl(0, append_index, port_cycle + 400 * FaultPeriod, "stopcharge: APPEND", cpl, done);
+  append_write = cq_write_cycle(0, append_index);
+  $display("stopcharge: %s build, APPEND of %0d pages rung %0d cycles after the failed token-block read ended 0x%02h",
+           BuildName, ChargeAppendPages, 2 * FaultPeriod, cpl.status);
+  // a refused APPEND changes nothing, so the model skips it
+  if (done && cpl.status != ST_OK) begin
+    fail($sformatf("stopcharge: APPEND after the stop ended 0x%02h, expected OK", cpl.status));
+  end else if (done) begin
+    model_cmd(0, OP_APPEND, 0, 11, 0, 16 * ChargeAppendPages, 0, cpl);
+  end
+
+  // the stopped walk ends later with MEM_ERROR
+  fault_wait_cpl(0, prefix_index, port_cycle + 2000 * FaultPeriod, "stopcharge: PREFIX", cpl, done);
+  prefix_write = cq_write_cycle(0, prefix_index);
+  if (done) begin
+    if (cpl.status != ST_MEM_ERROR) fail($sformatf("stopcharge: PREFIX ended 0x%02h, expected MEM_ERROR", cpl.status));
+    fault_model_prefix(0, 10, 16 * ChargeBlocks, fault_address(0), 720, 16 * ChargeBlocks, 720,
+                       fault_mapped(10, 0, ChargeBlocks), cpl);
+  end
+  if (append_write == 0 || prefix_write <= append_write) begin
+    fail("stopcharge: the APPEND did not complete before the stopped walk ended, so the case is not the one intended");
+  end
+  cycles(400);
+  check_usage(0);
+  check_page_counts();
+endtask
+
 // two PREFIX commands of one sequence rung together, the first failing after it has mapped hits
 localparam int unsigned PairHitBlocks = 8;
 localparam int unsigned PairFirstBlocks = 12;
@@ -273,6 +337,7 @@ task automatic run_fault_test(string name);
       case (name)
         "failcycle": test_fault_failcycle();
         "reinsert": test_fault_reinsert();
+        "stopcharge": test_fault_stopcharge();
         "seqpair": test_fault_seqpair();
         default: fail($sformatf("unknown test %s", name));
       endcase
