@@ -3,6 +3,10 @@
 // writing 0 to VERIFY_WAIT gives the shortest period
 localparam int unsigned FaultPeriod = MinPeriod;
 
+// Bounds that these cases hold the engine to. A PREFIX without a slot ends at once at teardown, and another
+// tenant's command is not held by lookups or releases, so each is a few periods of command path and host port.
+localparam int unsigned FaultTeardownBound = 4 * FaultPeriod;
+
 localparam longint unsigned FaultTokBase = TokBase + 64'h40_0000;
 
 // first error response on the host read port
@@ -209,6 +213,92 @@ task automatic test_fault_reinsert();
   check_page_counts();
 endtask
 
+// F6: teardown ends a PREFIX that waits for a slot at once with ABORTED
+localparam int unsigned AbortWalkBlocks = 200;
+localparam int unsigned AbortOwnBlocks = 16;
+
+task automatic test_fault_tdabort();
+  int unsigned index[$];
+  int unsigned own_index;
+  longint unsigned teardown_cycle;
+  longint unsigned own_write;
+  longint unsigned busy_low = 0;
+  longint unsigned first_other = 0;
+  bit [31:0] data;
+  cpl_entry_t cpl;
+  bit done;
+
+  u_watchdog.arm(test_name, 600000);
+  fault_begin(2, 8192, 0);
+
+  // tenant 1 takes every slot with long walks
+  for (int unsigned i = 0; i < 16; i++) begin
+    int unsigned slot;
+    cmd_expect(1, OP_OPEN, 0, 40 + i, 0, 0, ST_OK);
+    prompt_tokens(fault_address(i), 16 * AbortWalkBlocks, 800 + i, 16 * AbortWalkBlocks, 800 + i);
+    submit(1, make_desc(OP_PREFIX, 0, 40 + i, 0, 16 * AbortWalkBlocks, fault_address(i), 64'h800 + i), slot);
+    index.push_back(slot);
+  end
+  cmd_expect(0, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  prompt_tokens(fault_address(20), 16 * AbortOwnBlocks, 820, 16 * AbortOwnBlocks, 820);
+  cycles(20 * FaultPeriod);
+  submit(0, make_desc(OP_PREFIX, 0, 10, 0, 16 * AbortOwnBlocks, fault_address(20), 64'h820), own_index);
+  cycles(4 * FaultPeriod);
+  collect(1);
+  if (cpl_store.exists(int'(65536 + index[0]))) fail("tdabort: a walk of tenant 1 ended before the teardown");
+
+  // teardown of tenant 0 while its PREFIX has no slot
+  teardown_tenants[0] = 1'b1;
+  reg_write(RegTeardown, 32'h100);
+  teardown_cycle = port_cycle;
+  fault_wait_cpl(0, own_index, teardown_cycle + 400 * FaultPeriod, "tdabort: PREFIX without a slot", cpl, done);
+  own_write = cq_write_cycle(0, own_index);
+  do begin
+    reg_read(RegStatus, data);
+    if (!data[2]) busy_low = port_cycle;
+  end while (data[2] && port_cycle < teardown_cycle + 400 * FaultPeriod);
+  $display("tdabort: %s build, PREFIX without a slot ended 0x%02h, completion write %0d cycles and TEARDOWN.BUSY low %0d cycles after the teardown write (bound %0d)",
+           BuildName, cpl.status, own_write - teardown_cycle, busy_low - teardown_cycle, FaultTeardownBound);
+  if (done && cpl.status != ST_ABORTED) fail($sformatf("tdabort: PREFIX without a slot ended 0x%02h, expected ABORTED", cpl.status));
+  if (!done || own_write == 0 || own_write - teardown_cycle > FaultTeardownBound) begin
+    fail($sformatf("tdabort: the ABORTED completion came %0d cycles after the teardown write, beyond %0d",
+                   own_write - teardown_cycle, FaultTeardownBound));
+  end
+  if (busy_low == 0 || busy_low - teardown_cycle > FaultTeardownBound) begin
+    fail($sformatf("tdabort: TEARDOWN.BUSY fell %0d cycles after the teardown write, beyond %0d", busy_low - teardown_cycle,
+                   FaultTeardownBound));
+  end
+  if (done) begin
+    prompt_tokens(fault_address(20), 16 * AbortOwnBlocks, 820, 16 * AbortOwnBlocks, 820);
+    fk_prefix_stop(0, ST_ABORTED);
+    model_cmd(0, OP_PREFIX, 0, 10, 0, 16 * AbortOwnBlocks, fault_address(20), cpl);
+  end
+  fk_teardown_start(0);
+  while (busy_low == 0) begin
+    cycles(64);
+    reg_read(RegStatus, data);
+    if (!data[2]) busy_low = port_cycle;
+  end
+  void'(fk_teardown(0));
+  teardown_tenants[0] = 1'b0;
+
+  // tenant 1's walks end as usual
+  for (int unsigned i = 0; i < 16; i++) begin
+    fault_wait_cpl(1, index[i], port_cycle + 2000 * FaultPeriod, "tdabort: walk of tenant 1", cpl, done);
+    if (i == 0) first_other = cq_write_cycle(1, index[i]);
+    if (done) begin
+      if (cpl.status != ST_OK) fail($sformatf("tdabort: walk %0d of tenant 1 ended 0x%02h", i, cpl.status));
+      fault_model_prefix(1, 40 + i, 16 * AbortWalkBlocks, fault_address(i), 800 + i, 16 * AbortWalkBlocks, 800 + i, 0, cpl);
+    end
+  end
+  $display("tdabort: %s build, tenant 1's first walk completed %0d cycles after the teardown write", BuildName,
+           first_other - teardown_cycle);
+  cycles(400);
+  check_usage(0);
+  check_usage(1);
+  check_page_counts();
+endtask
+
 // F7: a lookup stopped at block 0 returns its charges at the stop
 localparam int unsigned ChargeBlocks = 200;
 localparam int unsigned ChargeAppendPages = 150;
@@ -337,6 +427,7 @@ task automatic run_fault_test(string name);
       case (name)
         "failcycle": test_fault_failcycle();
         "reinsert": test_fault_reinsert();
+        "tdabort": test_fault_tdabort();
         "stopcharge": test_fault_stopcharge();
         "seqpair": test_fault_seqpair();
         default: fail($sformatf("unknown test %s", name));

@@ -86,12 +86,13 @@ TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
 # isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
-FAULT_TESTS := failcycle reinsert stopcharge seqpair
+FAULT_TESTS := failcycle reinsert tdabort stopcharge seqpair
 TOP_TESTS_SMALL += $(FAULT_TESTS)
 # the size of the pool and the number of tenants differ between the builds
 TOP_TESTS_LARGE += $(filter supply cplids,$(FAULT_TESTS))
 TOP_SEED_failcycle := 192
 TOP_SEED_reinsert := 193
+TOP_SEED_tdabort := 194
 TOP_SEED_stopcharge := 195
 TOP_SEED_seqpair := 197
 
