@@ -6,6 +6,7 @@ localparam int unsigned FaultPeriod = MinPeriod;
 // Bounds that these cases hold the engine to. A PREFIX without a slot ends at once at teardown, and another
 // tenant's command is not held by lookups or releases, so each is a few periods of command path and host port.
 localparam int unsigned FaultTeardownBound = 4 * FaultPeriod;
+localparam int unsigned FaultCommandBound = 8 * FaultPeriod;
 
 localparam longint unsigned FaultTokBase = TokBase + 64'h40_0000;
 
@@ -355,6 +356,78 @@ task automatic test_fault_stopcharge();
   check_page_counts();
 endtask
 
+// head-of-line: one tenant's 20 long PREFIX commands hold no command of another tenant
+localparam int unsigned HolLookups = 20;
+localparam int unsigned HolBlocks = 200;
+
+task automatic test_fault_hol();
+  int unsigned index[$];
+  int unsigned other_index[3];
+  longint unsigned doorbell[3];
+  int unsigned opcodes[3] = '{OP_APPEND, OP_COMMIT, OP_FREE};
+  int unsigned seqs[3] = '{10, 11, 12};
+  int unsigned counts[3] = '{16, 2, 0};
+  string names[3] = '{"APPEND", "COMMIT", "FREE"};
+  cpl_entry_t cpl;
+  bit done;
+
+  u_watchdog.arm(test_name, 900000);
+  fault_begin(2, 8192, 0);
+
+  // tenant 1's sequences: one empty, one with drafts, one with a page
+  for (int unsigned s = 10; s < 13; s++) cmd_expect(1, OP_OPEN, 0, s, 0, 0, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, 11, 0, 16, ST_OK);
+  cmd_expect(1, OP_APPEND, 1 << CmdFlagSpeculative, 11, 0, 4, ST_OK);
+  cmd_expect(1, OP_APPEND, 0, 12, 0, 16, ST_OK);
+
+  // tenant 0 takes every slot, and four more PREFIX commands wait
+  for (int unsigned i = 0; i < HolLookups; i++) begin
+    cmd_expect(0, OP_OPEN, 0, 40 + i, 0, 0, ST_OK);
+    prompt_tokens(fault_address(i), 16 * HolBlocks, 900 + i, 16 * HolBlocks, 900 + i);
+  end
+  for (int unsigned i = 0; i < HolLookups; i++) begin
+    int unsigned slot;
+    submit(0, make_desc(OP_PREFIX, 0, 40 + i, 0, 16 * HolBlocks, fault_address(i), 64'h900 + i), slot);
+    index.push_back(slot);
+  end
+  cycles(20 * FaultPeriod);
+  collect(0);
+  if (cpl_store.exists(int'(index[0]))) fail("hol: a walk of tenant 0 ended before tenant 1's commands, so the case is not the one intended");
+
+  // tenant 1's APPEND, COMMIT and FREE, rung together
+  foreach (opcodes[k]) begin
+    submit(1, make_desc(opcodes[k], 0, seqs[k], 0, counts[k], 0, 64'h980 + k), other_index[k]);
+    doorbell[k] = port_cycle;
+  end
+  foreach (opcodes[k]) begin
+    longint unsigned written;
+    fault_wait_cpl(1, other_index[k], doorbell[k] + 2000 * FaultPeriod, $sformatf("hol: %s of tenant 1", names[k]), cpl,
+                   done);
+    if (!done) continue;
+    written = cq_write_cycle(1, other_index[k]);
+    $display("hol: %s build, %s of tenant 1 ended 0x%02h, completion write %0d cycles after its doorbell (bound %0d)",
+             BuildName, names[k], cpl.status, written - doorbell[k], FaultCommandBound);
+    if (cpl.status != ST_OK) fail($sformatf("hol: %s of tenant 1 ended 0x%02h", names[k], cpl.status));
+    if (written - doorbell[k] > FaultCommandBound) begin
+      fail($sformatf("hol: %s of tenant 1 completed %0d cycles after its doorbell, beyond %0d", names[k],
+                     written - doorbell[k], FaultCommandBound));
+    end
+    model_cmd(1, opcodes[k], 0, seqs[k], 0, counts[k], 0, cpl);
+  end
+
+  for (int unsigned i = 0; i < HolLookups; i++) begin
+    fault_wait_cpl(0, index[i], port_cycle + 3000 * FaultPeriod, "hol: PREFIX of tenant 0", cpl, done);
+    if (done) begin
+      if (cpl.status != ST_OK) fail($sformatf("hol: PREFIX %0d of tenant 0 ended 0x%02h", i, cpl.status));
+      fault_model_prefix(0, 40 + i, 16 * HolBlocks, fault_address(i), 900 + i, 16 * HolBlocks, 900 + i, 0, cpl);
+    end
+  end
+  cycles(400);
+  check_usage(0);
+  check_usage(1);
+  check_page_counts();
+endtask
+
 // two PREFIX commands of one sequence rung together, the first failing after it has mapped hits
 localparam int unsigned PairHitBlocks = 8;
 localparam int unsigned PairFirstBlocks = 12;
@@ -429,6 +502,7 @@ task automatic run_fault_test(string name);
         "reinsert": test_fault_reinsert();
         "tdabort": test_fault_tdabort();
         "stopcharge": test_fault_stopcharge();
+        "hol": test_fault_hol();
         "seqpair": test_fault_seqpair();
         default: fail($sformatf("unknown test %s", name));
       endcase
