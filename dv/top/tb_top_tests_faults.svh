@@ -493,6 +493,117 @@ task automatic test_fault_seqpair();
   check_page_counts();
 endtask
 
+// completion ids: tenant 0's completion ring faults with many commands in flight, and the others keep completing
+localparam int unsigned IdsCommands = 120;
+localparam int unsigned IdsWriteDelay = 3000;
+localparam int unsigned IdsRounds = 12;
+localparam int unsigned IdsBound = 2000;
+
+task automatic ids_other_tenant(int unsigned tenant, ref int unsigned completed, ref longint unsigned worst);
+  for (int unsigned round = 0; round < IdsRounds; round++) begin
+    int unsigned seq = 10 * tenant + round % 4;
+    int unsigned opcodes[3] = '{OP_OPEN, OP_APPEND, OP_FREE};
+    foreach (opcodes[k]) begin
+      int unsigned index;
+      longint unsigned doorbell;
+      cpl_entry_t cpl;
+      bit done;
+      submit(tenant, make_desc(opcodes[k], 0, seq, 0, opcodes[k] == OP_APPEND ? 16 : 0, 0, 64'ha00 + tenant), index);
+      doorbell = port_cycle;
+      fault_wait_cpl(tenant, index, doorbell + IdsBound, $sformatf("cplids: command of tenant %0d", tenant), cpl, done);
+      if (!done) return;
+      if (port_cycle - doorbell > worst) worst = port_cycle - doorbell;
+      model_cmd(tenant, opcodes[k], 0, seq, 0, opcodes[k] == OP_APPEND ? 16 : 0, 0, cpl);
+      if (cpl.status != ST_OK) fail($sformatf("cplids: command of tenant %0d ended 0x%02h", tenant, cpl.status));
+      completed++;
+    end
+  end
+endtask
+
+task automatic test_fault_cplids();
+  longint unsigned cq = CqBase;
+  longint unsigned fault_cycle;
+  int unsigned completed[4];
+  longint unsigned worst[4];
+  bit [31:0] sq_head;
+  bit [31:0] cq_tail;
+  bit [31:0] held;
+  bit [31:0] data;
+
+  u_watchdog.arm(test_name, 300000);
+  fault_begin(4, 1024, 0);
+  setup_ring(0, 8, 1'b1);
+
+  // tenant 0's OPEN commands, whose first completion write fails and whose responses come late
+  for (int unsigned i = 0; i < IdsCommands; i++) begin
+    u_host.write_desc(SqBase + 64 * i, make_desc(OP_OPEN, 0, 100 + i, 0, 0, 0, 64'hb00 + i));
+  end
+  u_host.inject_write_error(cq, cq + 16 * ring_entries[0], 1);
+  u_host.delay_writes(cq, cq + 16 * ring_entries[0], IdsWriteDelay);
+  sq_tail[0] = IdsCommands;
+  reg_write(treg(0, TenSqTail), sq_tail[0]);
+
+  // once every delayed response has come, tenant 0 keeps only its held completions
+  wait_ring_status(0, 1, "cplids: completion fault of tenant 0");
+  fault_cycle = port_cycle;
+  wait_until_cycle(fault_cycle + IdsWriteDelay + 400);
+  u_host.delay_writes(0, 0, 0);
+  reg_read(treg(0, fk_pkg::TenCqHeld), held);
+  reg_read(treg(0, TenSqHead), sq_head);
+  $display("cplids: %s build, tenant 0 holds %0d completions with %0d commands fetched", BuildName, held, sq_head);
+
+  // the other tenants keep completing
+  fork
+    ids_other_tenant(1, completed[1], worst[1]);
+    ids_other_tenant(2, completed[2], worst[2]);
+    ids_other_tenant(3, completed[3], worst[3]);
+  join
+  for (int unsigned t = 1; t < 4; t++) begin
+    $display("cplids: %s build, tenant %0d completed %0d of %0d commands, the slowest %0d cycles after its doorbell",
+             BuildName, t, completed[t], 3 * IdsRounds, worst[t]);
+    if (completed[t] != 3 * IdsRounds) fail($sformatf("cplids: tenant %0d completed %0d of %0d commands", t, completed[t],
+                                                     3 * IdsRounds));
+  end
+
+  // every fetched command of tenant 0 has exactly one completion, valid or held
+  wait_ring_status(0, 0, "cplids: tenant 0 idle after the fault");
+  reg_read(treg(0, TenRingStatus), data);
+  reg_read(treg(0, TenSqHead), sq_head);
+  reg_read(treg(0, TenCqTail), cq_tail);
+  reg_read(treg(0, fk_pkg::TenCqHeld), held);
+  $display("cplids: %s build, tenant 0 fetched %0d commands, %0d completions valid and %0d held", BuildName, sq_head,
+           cq_tail, held);
+  if (cq_tail + held != sq_head) fail($sformatf("cplids: %0d valid and %0d held completions for %0d fetched commands",
+                                                cq_tail, held, sq_head));
+
+  // a ring that never becomes idle cannot be recovered
+  if (!data[0]) return;
+  for (int unsigned i = 0; i < cq_tail; i++) begin
+    cpl_entry_t entry = cpl_entry_t'(u_host.peek(cq + 16 * i));
+    model_cmd(0, OP_OPEN, 0, 100 + int'(entry.ring_index), 0, 0, 0, entry);
+  end
+
+  // recovery writes the held completions from index 0
+  for (int unsigned i = 0; i < ring_entries[0]; i++) u_host.poke(cq + 16 * i, '0);
+  setup_ring(0, 8, 1'b1);
+  do begin
+    cycles(16);
+    reg_read(treg(0, fk_pkg::TenCqHeld), data);
+  end while (data != 0 && port_cycle < fault_cycle + 100000);
+  cycles(400);
+  collect(0);
+  foreach (cpl_store[key]) begin
+    if (key / 65536 == 0) begin
+      cpl_entry_t entry = cpl_store[key];
+      model_cmd(0, OP_OPEN, 0, 100 + int'(entry.ring_index), 0, 0, 0, entry);
+      if (entry.status != ST_OK) fail($sformatf("cplids: held completion of tenant 0 ended 0x%02h", entry.status));
+    end
+  end
+  reg_expect(treg(0, fk_pkg::TenCqHeld), 0, "cplids: CQ_HELD after RING_SIZE");
+  reg_expect(treg(0, TenCqTail), held, "cplids: CQ_TAIL after the held completions");
+  check_page_counts();
+endtask
+
 task automatic run_fault_test(string name);
   fork
     begin
@@ -504,6 +615,7 @@ task automatic run_fault_test(string name);
         "stopcharge": test_fault_stopcharge();
         "hol": test_fault_hol();
         "seqpair": test_fault_seqpair();
+        "cplids": test_fault_cplids();
         default: fail($sformatf("unknown test %s", name));
       endcase
       $display("%s: %s build, %0d cycles simulated", name, BuildName, port_cycle - first_cycle);

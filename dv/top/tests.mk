@@ -86,7 +86,7 @@ TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
 # isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
-FAULT_TESTS := failcycle reinsert tdabort stopcharge hol seqpair
+FAULT_TESTS := failcycle reinsert tdabort stopcharge hol seqpair cplids
 TOP_TESTS_SMALL += $(FAULT_TESTS)
 # the size of the pool and the number of tenants differ between the builds
 TOP_TESTS_LARGE += $(filter supply cplids,$(FAULT_TESTS))
@@ -96,6 +96,7 @@ TOP_SEED_tdabort := 194
 TOP_SEED_stopcharge := 195
 TOP_SEED_hol := 196
 TOP_SEED_seqpair := 197
+TOP_SEED_cplids := 198
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
