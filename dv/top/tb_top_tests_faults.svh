@@ -93,6 +93,145 @@ task automatic fault_model_prefix(int unsigned tenant, int unsigned seq, int uns
   model_cmd(tenant, OP_PREFIX, 0, seq, 0, tokens, address, cpl);
 endtask
 
+// F1: tenant 0 within its reserve misses while tenant 1 at its quota runs 15 lookups
+localparam int unsigned SupplyEvictSeqs = 15;
+localparam int unsigned SupplyEvictBlocks = 200;
+localparam int unsigned SupplyBlocks = 64;
+localparam int unsigned SupplyFree = 200;
+localparam int unsigned SupplyOwnBlocks = 16;
+localparam int unsigned SupplyOwnLookups = 4;
+
+task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output bit [7:0] other_status[$],
+                          output bit [15:0] other_hits_seen[$]);
+  int unsigned index[$];
+  int unsigned own_index[$];
+  int unsigned free_pages;
+  int unsigned filler_seq = 150;
+  bit [31:0] data;
+  cpl_entry_t cpl;
+  bit done;
+
+  fault_begin(3, NumPages, 0);
+  fault_tenant_settings(0, SupplyOwnLookups * SupplyOwnBlocks, SupplyOwnLookups * SupplyOwnBlocks);
+  fk_cfg_eviction(1);
+
+  // tenant 1's filled prompt, kept referenced
+  cmd_expect(1, OP_OPEN, 0, 99, 0, 0, ST_OK);
+  prompt_tokens(fault_address(0), 16 * SupplyBlocks, 400, 16 * SupplyBlocks, 400);
+  run_prefix(1, 99, 16 * SupplyBlocks, fault_address(0), 0, cpl);
+  fill_blocks(1, 99, SupplyBlocks, 4000);
+
+  // thousands of EVICTABLE pages: unfilled nodes of released lookups
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    int unsigned slot;
+    cmd_expect(1, OP_OPEN, 0, 100 + i, 0, 0, ST_OK);
+    prompt_tokens(fault_address(1 + i), 16 * SupplyEvictBlocks, 300 + i, 16 * SupplyEvictBlocks, 300 + i);
+    submit(1, make_desc(OP_PREFIX, 0, 100 + i, 0, 16 * SupplyEvictBlocks, fault_address(1 + i), 64'h300 + i), slot);
+    index.push_back(slot);
+  end
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    wait_cpl(1, index[i], cpl);
+    fault_model_prefix(1, 100 + i, 16 * SupplyEvictBlocks, fault_address(1 + i), 300 + i, 16 * SupplyEvictBlocks,
+                       300 + i, 0, cpl);
+  end
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) cmd_expect(1, OP_FREE, 0, 100 + i, 0, 0, ST_OK);
+  index.delete();
+
+  // tenant 2 takes FREE pages down to a few hundred
+  reg_read(RegPagesFree, data);
+  free_pages = data;
+  while (free_pages > SupplyFree) begin
+    int unsigned take = free_pages - SupplyFree;
+    if (take > MaxBlocks) take = MaxBlocks;
+    cmd_expect(2, OP_OPEN, 0, filler_seq, 0, 0, ST_OK);
+    cmd_expect(2, OP_APPEND, 0, filler_seq, 0, 16 * take, ST_OK);
+    filler_seq++;
+    reg_read(RegPagesFree, data);
+    free_pages = data;
+  end
+  reg_read(RegPagesEvictable, data);
+  $display("supply: %s run %0d, %0d pages FREE and %0d EVICTABLE before the lookups", BuildName, other_hits, free_pages,
+           data);
+  if (data < SupplyEvictSeqs * SupplyEvictBlocks) fail($sformatf("supply: only %0d pages EVICTABLE", data));
+
+  // tenant 1 at its quota once its 15 lookups have started
+  fault_tenant_settings(1, SupplyBlocks * (SupplyEvictSeqs + 1), 0);
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    int unsigned slot;
+    longint unsigned address = other_hits ? fault_address(0) : fault_address(20 + i);
+    cmd_expect(1, OP_OPEN, 0, 120 + i, 0, 0, ST_OK);
+    fault_clear_table(120 + i, SupplyBlocks);
+    if (!other_hits) prompt_tokens(address, 16 * SupplyBlocks, 500 + i, 16 * SupplyBlocks, 500 + i);
+    submit(1, make_desc(OP_PREFIX, 0, 120 + i, 0, 16 * SupplyBlocks, address, 64'h500 + i), slot);
+    index.push_back(slot);
+  end
+  for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
+    cmd_expect(0, OP_OPEN, 0, 10 + j, 0, 0, ST_OK);
+    fault_clear_table(10 + j, SupplyOwnBlocks);
+    prompt_tokens(fault_address(40 + j), 16 * SupplyOwnBlocks, 600 + j, 16 * SupplyOwnBlocks, 600 + j);
+  end
+  cycles(2 * FaultPeriod);
+  for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
+    int unsigned slot;
+    submit(0, make_desc(OP_PREFIX, 0, 10 + j, 0, 16 * SupplyOwnBlocks, fault_address(40 + j), 64'h600 + j), slot);
+    own_index.push_back(slot);
+  end
+
+  // every lookup completes, and the model takes them in ring order
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    longint unsigned address = other_hits ? fault_address(0) : fault_address(20 + i);
+    int unsigned seed = other_hits ? 400 : 500 + i;
+    fault_wait_cpl(1, index[i], port_cycle + 400 * FaultPeriod, "supply: lookup of tenant 1", cpl, done);
+    other_status.push_back(cpl.status);
+    other_hits_seen.push_back(cpl.hits);
+    if (done) begin
+      fault_model_prefix(1, 120 + i, 16 * SupplyBlocks, address, seed, 16 * SupplyBlocks, seed,
+                         fault_mapped(120 + i, 0, SupplyBlocks), cpl);
+    end
+  end
+  for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
+    fault_wait_cpl(0, own_index[j], port_cycle + 400 * FaultPeriod, "supply: lookup of tenant 0", cpl, done);
+    own_status.push_back(cpl.status);
+    if (done) begin
+      fault_model_prefix(0, 10 + j, 16 * SupplyOwnBlocks, fault_address(40 + j), 600 + j, 16 * SupplyOwnBlocks,
+                         600 + j, fault_mapped(10 + j, 0, SupplyOwnBlocks), cpl);
+    end
+  end
+
+  cycles(400);
+  reg_read(RegPagesFree, data);
+  if (fk_evict_to(int'(data)) != 0) fail($sformatf("supply: model cannot follow the engine's evictions (%s)", fk_last_error()));
+  check_page_counts();
+  for (int unsigned t = 0; t < 3; t++) check_usage(t);
+  fk_cfg_eviction(0);
+endtask
+
+task automatic test_fault_supply();
+  bit [7:0] own_status[2][$];
+  bit [7:0] other_status[2][$];
+  bit [15:0] other_hits[2][$];
+
+  u_watchdog.arm(test_name, 1500000);
+  for (int unsigned run = 0; run < 2; run++) begin
+    supply_run(run == 1, own_status[run], other_status[run], other_hits[run]);
+    for (int j = 0; j < own_status[run].size(); j++) begin
+      $display("supply: %s, tenant 1 %s, PREFIX %0d of tenant 0 ended 0x%02h", BuildName, run ? "hits" : "misses", j,
+               own_status[run][j]);
+      if (own_status[run][j] != ST_OK) begin
+        fail($sformatf("supply: with tenant 1's lookups %s, PREFIX %0d of tenant 0 within its reserve ended 0x%02h",
+                       run ? "hitting" : "missing", j, own_status[run][j]));
+      end
+    end
+    for (int i = 0; i < other_status[run].size(); i++) begin
+      bit [15:0] want = run ? 16'(SupplyBlocks) : 16'd0;
+      if (other_status[run][i] != ST_OK || other_hits[run][i] != want) begin
+        fail($sformatf("supply: run %0d, lookup %0d of tenant 1 ended 0x%02h with %0d hits, expected OK with %0d", run,
+                       i, other_status[run][i], other_hits[run][i], want));
+      end
+    end
+  end
+endtask
+
 // F2: a PREFIX that fails after mapping completes at the cycle of the same PREFIX without the error
 localparam int unsigned FailHitBlocks = 40;
 localparam int unsigned FailBlocks = 48;
@@ -609,6 +748,7 @@ task automatic run_fault_test(string name);
     begin
       longint unsigned first_cycle = port_cycle;
       case (name)
+        "supply": test_fault_supply();
         "failcycle": test_fault_failcycle();
         "reinsert": test_fault_reinsert();
         "tdabort": test_fault_tdabort();
