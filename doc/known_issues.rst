@@ -401,7 +401,12 @@ Weaknesses
   so a PREFIX of a tenant within its reserve can end with NO_SPACE while
   thousands of pages are EVICTABLE, and only when the other tenant's prompts
   miss. This breaks the requirement that a tenant at its quota cannot make
-  another tenant's allocation fail (F1 in doc/design_review.rst).
+  another tenant's allocation fail (F1 in doc/design_review.rst). In
+  ``make test-top-supply-small`` tenant 1's own 15 lookups of 64 missing
+  blocks, started with 200 pages FREE and 3,000 EVICTABLE, end with NO_SPACE
+  from the fourth on. Tenant 0's four PREFIX commands within its reserve end
+  with OK in that run, so the test has not yet shown the failure of another
+  tenant's allocation itself.
 * A lookup miss takes its page only from the pages staged for misses, never
   from the one FREE page that is held for the next command allocation, so a
   miss can end with NO_SPACE while a page is FREE. The specification lets a
@@ -418,7 +423,10 @@ Weaknesses
   starts and a teardown does not begin to free sequences while a release is
   marked or running, so the start of other tenants' commands and lookups can
   follow one tenant's failures (the completions of lookups already in flight
-  are not delayed). The length of that delay has not been measured.
+  are not delayed). The length of that delay has not been measured. In
+  ``make test-top-failcycle-small`` a PREFIX of 48 blocks that fails on block
+  32 after 31 hits completes 2,587 cycles after its doorbell, against 2,468
+  without the error.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 and the descriptor reads are
   presented when commands start, and the start of a command follows the
@@ -435,18 +443,42 @@ Weaknesses
   prompt in the domain matches the first of them, misses and inserts nothing
   below it, so the prompt is not shared until that node is evicted, which
   above the low watermark may never happen (F5 in doc/design_review.rst).
+  ``make test-top-reinsert-small`` shows it. The reference model removes
+  these nodes, as the isolation rule asks, so ``make test-top-prefixerr`` and
+  ``make test-top-treeisofast`` (both builds), whose failed PREFIX commands
+  inserted nodes, fail their page counts against the model for the same
+  reason, and ``make test-top-supply-small`` does after its NO_SPACE
+  lookups.
 * A teardown waits for a PREFIX of the tenant that waits for a slot, then for
   its whole stopped walk, and no command of any tenant starts meanwhile.
   At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the
-  specification gives no bound (F6 in doc/design_review.rst).
+  specification gives no bound (F6 in doc/design_review.rst). In
+  ``make test-top-tdabort-small`` the PREFIX ends 8,204 cycles after the
+  ``TEARDOWN`` write, against the 4 P the test allows.
 * The 16 lookup slots have no limit per tenant, so one tenant can hold all of
   them for up to 1,025 periods each. Another tenant's PREFIX, with every
   command behind it, then waits for a slot as long as the shortest of those
-  walks lasts.
+  walks lasts. A PREFIX that waits for a slot also holds the commands of
+  every other tenant. In ``make test-top-hol-small`` another tenant's APPEND,
+  COMMIT and FREE complete 9,215 to 10,858 cycles after their doorbells,
+  against the 8 P the test allows.
 * A stopped lookup keeps the reserved charges of the blocks it will not map
   until its walk ends, so at P = 48 a PREFIX of 600 blocks stopped at block 0
   holds 600 charges for about 28,800 cycles and can make another tenant's
   APPEND fail its charge check (F7 in doc/design_review.rst).
+  ``make test-top-stopcharge-small`` shows it with a quota of 300, a PREFIX
+  of 200 blocks stopped at block 0 and an APPEND of 150 pages.
+* The 64 completion ids are shared by all tenants, and a tenant whose
+  completion writes fault keeps the ids of its held completions until its
+  ring is recovered. In ``make test-top-cplids-small`` one tenant's
+  120 OPEN commands, whose completion ring faults while its writes are
+  answered 3,000 cycles late, hold all 64 ids. No command of any other
+  tenant completes from then on, and the faulted ring never becomes idle,
+  because its last four fetched commands have no id, so it cannot be
+  recovered.
+* The teardown and head-of-line tests hold the engine to bounds of their
+  own (4 P from the ``TEARDOWN`` write, 8 P from another tenant's doorbell),
+  because the specification states neither bound yet.
 
 Tests
 -----

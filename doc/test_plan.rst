@@ -420,6 +420,75 @@ memory responses against these cycles.
        ``VERIFY_WAIT`` 46, 120 and 300 keeps every step in its period, and one
        cycle later every step waits exactly one period.
 
+Isolation faults
+----------------
+
+These tests run the failing cases of the lookup-timing review and of the
+isolation rule at the top level, at the shortest step period (``VERIFY_WAIT``
+written as 0) with an in-order host memory that answers after 20 cycles. Each
+starts from reset and checks statuses, block tables, usage and page counts
+against the model. The model removes the nodes that a failed PREFIX inserted,
+lets a lookup miss evict the LRU head once no page is FREE, and counts the
+charges that a testbench holds for a command in flight. Where the
+specification does not yet state a bound, the test uses its own constant,
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - case and check
+   * - supply
+     - Two runs. Tenant 1 leaves 3,000 unfilled nodes EVICTABLE, tenant 2's
+       APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
+       then runs 15 lookups of 64 blocks that miss in the first run and hit
+       its own filled prompt in the second. Tenant 0, within its reserve,
+       rings four PREFIX commands of 16 new blocks two periods later. Every
+       PREFIX of both tenants must end with OK, because pages are EVICTABLE
+       throughout.
+   * - failcycle
+     - Two runs with the same doorbell cycle. A PREFIX of 48 blocks, whose
+       first 40 hit a filled prompt, completes with OK in the first run and
+       fails on the token-block read of block 32 in the second. The
+       completion write must come at the same cycle after the doorbell in
+       both. An APPEND of the sequence rung right behind must complete
+       after the PREFIX with OK and map the block that the model gives.
+   * - reinsert
+     - A PREFIX of a new 16-block prompt fails on the token-block read of
+       block 10 after inserting nodes. A second PREFIX of the prompt must
+       miss and insert every block, and after the FILL of its blocks a third
+       PREFIX must hit all 16 and map the same pages.
+   * - tdabort
+     - Tenant 1 takes all 16 slots with walks of 200 blocks, and tenant 0's
+       PREFIX of 16 blocks waits for a slot. Teardown of tenant 0 must end
+       that PREFIX with ABORTED and drop ``TEARDOWN.BUSY`` within 4 P
+       cycles of the ``TEARDOWN`` write.
+   * - stopcharge
+     - Tenant 0 has a quota of 300. Its PREFIX of 200 blocks fails on the
+       token-block read of block 0, and two periods after the error data an
+       APPEND of 150 pages must pass its charge check and complete with OK
+       before the stopped walk ends.
+   * - hol
+     - Tenant 0 rings 20 PREFIX commands of 200 blocks, so 16 walk and four
+       wait for a slot. Tenant 1's APPEND, COMMIT and FREE, rung together on
+       three sequences, must each complete within 8 P cycles of the
+       doorbell.
+   * - seqpair
+     - Two PREFIX commands of one sequence are rung together. The first
+       fails on the token-block read of block 6 after mapping hits. The
+       second must read its first token block only after the first has
+       completed, end with OK and map what the model gives for an empty
+       sequence.
+   * - cplids
+     - Tenant 0 rings 120 OPEN commands. The first write to its completion
+       ring fails, and the writes to that ring are answered 3,000 cycles
+       late, so its completions are held. Once every response has come,
+       tenants 1 to 3 run 36 commands each, and every command must complete
+       within 2,000 cycles of its doorbell. Every fetched command of tenant 0
+       must then have one completion, valid or held, and recovery by
+       ``RING_SIZE`` must write the held ones.
+
 Batched throughput
 ------------------
 
