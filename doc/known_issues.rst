@@ -402,11 +402,11 @@ Weaknesses
   thousands of pages are EVICTABLE, and only when the other tenant's prompts
   miss. This breaks the requirement that a tenant at its quota cannot make
   another tenant's allocation fail (F1 in doc/design_review.rst). In
-  ``make test-top-supply-small`` tenant 1's own 15 lookups of 64 missing
-  blocks, started with 200 pages FREE and 3,000 EVICTABLE, end with NO_SPACE
-  from the fourth on. Tenant 0's four PREFIX commands within its reserve end
-  with OK in that run, so the test has not yet shown the failure of another
-  tenant's allocation itself.
+  ``make test-top-supply-small`` tenant 1's 15 lookups of 64 missing blocks
+  start with 200 pages FREE and 3,000 EVICTABLE, 12 of them end with
+  NO_SPACE, and so does tenant 0's PREFIX of 64 blocks within its reserve,
+  started among them. When tenant 1's lookups hit, tenant 0's PREFIX ends
+  with OK.
 * A lookup miss takes its page only from the pages staged for misses, never
   from the one FREE page that is held for the next command allocation, so a
   miss can end with NO_SPACE while a page is FREE. The specification lets a

@@ -444,9 +444,9 @@ given below.
        APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
        then runs 15 lookups of 64 blocks that miss in the first run and hit
        its own filled prompt in the second. Tenant 0, within its reserve,
-       rings four PREFIX commands of 16 new blocks two periods later. Every
-       PREFIX of both tenants must end with OK, because pages are EVICTABLE
-       throughout.
+       rings a PREFIX of 64 new blocks between tenant 1's eighth and ninth
+       doorbells. Every PREFIX of both tenants must end with OK, because
+       pages are EVICTABLE throughout.
    * - failcycle
      - Two runs with the same doorbell cycle. A PREFIX of 48 blocks, whose
        first 40 hit a filled prompt, completes with OK in the first run and
@@ -466,7 +466,7 @@ given below.
        cycles of the ``TEARDOWN`` write.
    * - stopcharge
      - Tenant 0 has a quota of 300. Its PREFIX of 200 blocks fails on the
-       token-block read of block 0, and two periods after the error data an
+       token-block read of block 0, and three periods after the error data an
        APPEND of 150 pages must pass its charge check and complete with OK
        before the stopped walk ends.
    * - hol

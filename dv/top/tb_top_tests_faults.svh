@@ -98,8 +98,8 @@ localparam int unsigned SupplyEvictSeqs = 15;
 localparam int unsigned SupplyEvictBlocks = 200;
 localparam int unsigned SupplyBlocks = 64;
 localparam int unsigned SupplyFree = 200;
-localparam int unsigned SupplyOwnBlocks = 16;
-localparam int unsigned SupplyOwnLookups = 4;
+localparam int unsigned SupplyOwnBlocks = 64;
+localparam int unsigned SupplyOwnLookups = 1;
 
 task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output bit [7:0] other_status[$],
                           output bit [15:0] other_hits_seen[$]);
@@ -154,27 +154,30 @@ task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output
            data);
   if (data < SupplyEvictSeqs * SupplyEvictBlocks) fail($sformatf("supply: only %0d pages EVICTABLE", data));
 
-  // tenant 1 at its quota once its 15 lookups have started
+  // tenant 1 at its quota once its 15 lookups have started, and tenant 0's lookup started amid them
   fault_tenant_settings(1, SupplyBlocks * (SupplyEvictSeqs + 1), 0);
-  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
-    int unsigned slot;
-    longint unsigned address = other_hits ? fault_address(0) : fault_address(20 + i);
-    cmd_expect(1, OP_OPEN, 0, 120 + i, 0, 0, ST_OK);
-    fault_clear_table(120 + i, SupplyBlocks);
-    if (!other_hits) prompt_tokens(address, 16 * SupplyBlocks, 500 + i, 16 * SupplyBlocks, 500 + i);
-    submit(1, make_desc(OP_PREFIX, 0, 120 + i, 0, 16 * SupplyBlocks, address, 64'h500 + i), slot);
-    index.push_back(slot);
-  end
   for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
     cmd_expect(0, OP_OPEN, 0, 10 + j, 0, 0, ST_OK);
     fault_clear_table(10 + j, SupplyOwnBlocks);
     prompt_tokens(fault_address(40 + j), 16 * SupplyOwnBlocks, 600 + j, 16 * SupplyOwnBlocks, 600 + j);
   end
-  cycles(2 * FaultPeriod);
-  for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    longint unsigned address = other_hits ? fault_address(0) : fault_address(20 + i);
+    cmd_expect(1, OP_OPEN, 0, 120 + i, 0, 0, ST_OK);
+    fault_clear_table(120 + i, SupplyBlocks);
+    if (!other_hits) prompt_tokens(address, 16 * SupplyBlocks, 500 + i, 16 * SupplyBlocks, 500 + i);
+  end
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
     int unsigned slot;
-    submit(0, make_desc(OP_PREFIX, 0, 10 + j, 0, 16 * SupplyOwnBlocks, fault_address(40 + j), 64'h600 + j), slot);
-    own_index.push_back(slot);
+    longint unsigned address = other_hits ? fault_address(0) : fault_address(20 + i);
+    submit(1, make_desc(OP_PREFIX, 0, 120 + i, 0, 16 * SupplyBlocks, address, 64'h500 + i), slot);
+    index.push_back(slot);
+    if (i == SupplyEvictSeqs / 2) begin
+      for (int unsigned j = 0; j < SupplyOwnLookups; j++) begin
+        submit(0, make_desc(OP_PREFIX, 0, 10 + j, 0, 16 * SupplyOwnBlocks, fault_address(40 + j), 64'h600 + j), slot);
+        own_index.push_back(slot);
+      end
+    end
   end
 
   // every lookup completes, and the model takes them in ring order
@@ -463,15 +466,15 @@ task automatic test_fault_stopcharge();
   submit(0, make_desc(OP_PREFIX, 0, 10, 0, 16 * ChargeBlocks, fault_address(0), 64'h720), prefix_index);
   fk_charge_hold(0, ChargeBlocks);
 
-  // the stop comes at block 0's step, within a period of the failed read's data
+  // block 0's step sees the failed read within a period of its data, and the charges return a period later
   while (fault_read_error_cycle == 0 && port_cycle < reset_release_cycle + 400000) cycles(1);
-  wait_until_cycle(fault_read_error_cycle + 2 * FaultPeriod);
+  wait_until_cycle(fault_read_error_cycle + 3 * FaultPeriod);
   fk_charge_hold(0, -int'(ChargeBlocks));
   submit(0, make_desc(OP_APPEND, 0, 11, 0, 16 * ChargeAppendPages, 0, 64'h721), append_index);
   fault_wait_cpl(0, append_index, port_cycle + 400 * FaultPeriod, "stopcharge: APPEND", cpl, done);
   append_write = cq_write_cycle(0, append_index);
   $display("stopcharge: %s build, APPEND of %0d pages rung %0d cycles after the failed token-block read ended 0x%02h",
-           BuildName, ChargeAppendPages, 2 * FaultPeriod, cpl.status);
+           BuildName, ChargeAppendPages, 3 * FaultPeriod, cpl.status);
   // a refused APPEND changes nothing, so the model skips it
   if (done && cpl.status != ST_OK) begin
     fail($sformatf("stopcharge: APPEND after the stop ended 0x%02h, expected OK", cpl.status));
