@@ -90,6 +90,19 @@ TOP_SEED_rstfirst := 185
 TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
+# isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
+FAULT_TESTS := supply failcycle reinsert tdabort stopcharge hol seqpair cplids
+# the cases do not depend on the build, so they run on the small one
+TOP_TESTS_SMALL += $(FAULT_TESTS)
+TOP_SEED_supply := 191
+TOP_SEED_failcycle := 192
+TOP_SEED_reinsert := 193
+TOP_SEED_tdabort := 194
+TOP_SEED_stopcharge := 195
+TOP_SEED_hol := 196
+TOP_SEED_seqpair := 197
+TOP_SEED_cplids := 198
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
@@ -100,3 +113,4 @@ endef
 
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call top_test,$(name),large,$(TOP_SEED_$(name)))))
 $(foreach name,$(TOP_TESTS_SMALL),$(eval $(call top_test,$(name),small,2$(TOP_SEED_$(name)))))
+
