@@ -278,6 +278,8 @@ pnr-unit:
 	mkdir -p $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))
 	cp -p $(call pnr_netlist,$(UNIT))/$(UNIT).v $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.v
 	cp -p syn/fk.sdc $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.sdc
+	echo "$$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl syn)" || echo -modified)" \
+	  > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).commit
 	start=$$(date +%s); \
 	$(call pnr_flow,syn/config.mk,$(PNR_DIR),FK_UNIT=$(UNIT) FK_BUILD=$(PNR_BUILD) $(PNR_TARGET),$(call pnr_nickname,$(UNIT))) \
 	  > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log 2>&1; status=$$?; \

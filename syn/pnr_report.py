@@ -121,6 +121,8 @@ def unit_result(work, nickname):
 
     seconds = work / f"{nickname}.seconds"
     result["minutes"] = float(seconds.read_text()) / 60 if seconds.is_file() else None
+    commit = work / f"{nickname}.commit"
+    result["commit"] = commit.read_text().strip() if commit.is_file() else "not recorded"
     return result
 
 
@@ -147,7 +149,7 @@ def main():
 
     params = unit_params(args.units_mk)
     header = ("unit", "size", "cells", "macros", "area um2", "util %", "WNS WC ps", "TNS WC ps",
-              "hold BC ps", "DRC", "unrouted", "minutes", "result")
+              "hold BC ps", "DRC", "unrouted", "minutes", "RTL", "result")
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
     failed = False
@@ -166,7 +168,7 @@ def main():
         row = (unit, size, f"{result['cells']:.0f}", f"{result['macros']:.0f}", f"{result['area']:.0f}",
                f"{result['utilization'] * 100:.1f}", f"{result['setup_wns']:.1f}", f"{result['setup_tns']:.1f}",
                f"{result['hold_wns']:.1f}", str(result["drc"]), str(result["unrouted"]), minutes,
-               "FAIL: " + ", ".join(missed) if missed else "pass")
+               result["commit"], "FAIL: " + ", ".join(missed) if missed else "pass")
         print("| " + " | ".join(row) + " |")
     return 1 if failed else 0
 
