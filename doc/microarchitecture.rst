@@ -750,7 +750,10 @@ In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
 (single port) and fakeregfile (one read, one write) macros. ``fk_ram_1rw`` and
 ``fk_ram_1r1w`` then keep a copy of their read-select registers for every 64
 bits of read data, so that the output multiplexers of a wide RAM are not driven
-from one register.
+from one register. ``fk_ram_1r1w`` folds up to 64 words of a narrow array into
+one macro line and writes a word through the macro's bit mask, so the shared
+bits of fk_pgm (16,384 in the small build) take two fakeregfile_128x64 macros
+rather than sixteen.
 
 Scheduler
 ---------

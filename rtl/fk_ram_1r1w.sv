@@ -15,7 +15,8 @@ module fk_ram_1r1w #(
 );
 
   // macro shapes
-  localparam int unsigned MaxFoldLog = 3;
+  // a one-bit array folds 64 words into a line, so its macros are filled
+  localparam int unsigned MaxFoldLog = 6;
   localparam int unsigned File128x64 = 0;
   localparam int unsigned File64x64 = 1;
   localparam int unsigned File32x46 = 2;

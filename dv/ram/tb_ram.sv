@@ -1,10 +1,10 @@
 module tb;
 
-  localparam int unsigned NumChecks = 16;
+  localparam int unsigned NumChecks = 17;
 
-  // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 with two,
-  // and 8 x 2 + 2 x 8 in single-port banks
-  localparam int unsigned ExpectedMacros = 123;
+  // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 + 2 with
+  // two, and 8 x 2 + 2 x 8 in single-port banks
+  localparam int unsigned ExpectedMacros = 125;
 
   logic clk = 1'b0;
   logic [NumChecks-1:0] done;
@@ -64,7 +64,8 @@ module tb;
   );
 
   // one read and one write port: folded lines, two columns of folded lines, 64x64 tiles,
-  // twelve 32x46 columns, flops at the limit and a fold of four 14-bit words
+  // twelve 32x46 columns, flops at the limit, a fold of four 14-bit words and a fold of 64
+  // single bits
   ram_1r1w_check #(
       .Width(16),
       .Depth(1024)
@@ -112,6 +113,14 @@ module tb;
       .clk_i(clk),
       .done_o(done[11]),
       .errors_o(errors[11])
+  );
+  ram_1r1w_check #(
+      .Width(1),
+      .Depth(16384)
+  ) u_rf6 (
+      .clk_i(clk),
+      .done_o(done[16]),
+      .errors_o(errors[16])
   );
 
   // banked single-port wrappers: 16 bits in eight banks of 512 at full rate, and 90 bits in
