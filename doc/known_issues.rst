@@ -10,8 +10,10 @@ Features and checks not yet in place
 ------------------------------------
 
 * ``make pnr`` has not been run as one target. Its units were run one by
-  one (``make pnr-unit``), and the README gives their results. fk_rtree's
-  run was stopped in the clock tree step (see Targets).
+  one (``make pnr-unit``) on different commits, and the README gives their
+  results with the commit of each where it was recorded. Only fk_cmdq and
+  fk_pgm were laid out with the macros aligned to the routing tracks
+  (``syn/macro_tracks.tcl``).
 * fk_lru, fk_sched and fk_kvdma were laid out, and the routed netlist of
   fk_lru proved equal to its RTL, before three later changes of their RTL: the
   LRU head and tail kept when an operation empties the list, the four-entry
@@ -166,39 +168,20 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
-* fk_rtree does not meet setup in the layout (``make pnr-unit UNIT=fk_rtree``,
-  full size, second run). ``hdr_base`` is now registered in fk_rtree, so the
-  header address adders start at a register and the first run's worst path is
-  gone (that run was stopped in the clock tree step at -1,907 ps). The clock
-  tree step's setup repair ended at -1,212 ps at the slow corner (1,315
-  failing endpoints, -1,269 ns in total), with no hold violation. The routed
-  unit ends at -678.4 ps at the slow corner (-556 ns in total), with hold
-  +11.3 ps at the fast corner, no DRC violation and no unrouted net, in 25.8
-  minutes. The worst path now runs from the token beat input ``tok_data_i``
-  (bit 523) through the tail mask, which is selected by the beat's lookup
-  context, and the parity tree of fk_rtree_crc's first half to
-  ``u_mem.u_crc.low_crc_q``, after the input's 1,250 ps budget. The logic
-  alone took 2.6 ns after placement, before repair. ``tok_data_ready_o`` is
-  tied high, so the beat can be registered in fk_rtree_mem without a handshake
-  change, at the cost of one cycle on every token block, which must then be
-  checked against the specification's token-block rule. The mask may also need
-  a stage of its own. Neither is done here.
-* fk_cmdq meets setup and hold in the layout at full size but is not cleanly
-  routed (``make pnr-unit UNIT=fk_cmdq``, second run, 22.0 minutes): setup
-  +109.1 ps at the slow corner, hold +7.8 ps at the fast corner, no unrouted
-  net, and 388 routing DRC violations, all on M4 (194 metal spacing, 97
-  end-of-line spacing, 49 corner spacing and 48 end-of-line keep-out). The
-  router counted 97 violations after its seventh round and 388 at its end. The
-  ring window access is now registered in fk_cmdq before it is decoded, which
-  removed the first run's worst path (from ``ring_reg_i`` to
-  ``u_ring.used_q``, -238.7 ps) and adds one wait state to every ring window
-  access, which the specification allows (at least one wait state). The first
-  run, at 50.5% utilization, had no DRC violation. A run at 40% utilization
-  (``FK_UTILIZATION_fk_cmdq=40`` on the command line, not kept in
-  syn/units.mk) met setup after the clock tree step (+69 ps) but ended worse,
-  with 864 violations on M4 and M5 after 5 rounds (434 metal spacing and 152
-  shorts among them), and its final report stopped because extraction found
-  123 faults in the layout.
+* fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
+  commit bea6656, which registers the token beat at the unit's port: setup
+  +156.2 ps at the slow corner, hold +8.0 ps at the fast corner, no DRC
+  violation and no unrouted net. That commit is not the RTL of this tree, and
+  it was laid out without the macro alignment of ``syn/macro_tracks.tcl``.
+* fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``) since
+  the macros are aligned to the routing tracks after placement: setup
+  +69.0 ps at the slow corner, hold +11.5 ps at the fast corner, no DRC
+  violation and no unrouted net. The same RTL without the alignment ended
+  with 715 routing DRC violations, all at the pins of the seven
+  fakeregfile_128x64 macros of the pending-command RAM (309 metal spacing,
+  189 end-of-line spacing, 92 end-of-line keep-out, 67 shorts, 53 corner
+  spacing and 5 cut spacing, 685 of them on M4), and extraction then stopped
+  the final report on 69 faults of the layout.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
   UNIT=fk_pgm``), misses setup and is not cleanly routed in its first run at
   40% utilization. Setup stood at -524 ps at the slow corner after global

@@ -315,7 +315,18 @@ size (`FK_PARAMS_<unit>`). The routed netlist of a unit is
 `build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make pnr-report`
 reads the flow's reports and fails on a missing report, a line it cannot
 parse, negative setup slack at the slow corner (WC), negative hold slack at
-the fast corner (BC), a routing DRC violation or an unrouted net.
+the fast corner (BC), a routing DRC violation or an unrouted net. `make
+pnr-unit` records the commit of the RTL it ran on (with `-modified` when
+`rtl/` or `syn/` had changes not yet committed), and the report gives it.
+
+The macro placer leaves a macro at any horizontal position, so the M3 and M5
+tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
+M4 power rails begin 24 nm behind the pins, and where a track ran through the
+inner half of a pin the router put its via there, whose M4 broke the spacing
+rules against the rails. `syn/macro_tracks.tcl`, run after macro placement
+(`POST_MACRO_PLACE_TCL` in `syn/config.mk`), moves every macro by less than
+144 nm, the common pitch of M3 and M5, so that the nearest M3 and M5 tracks
+lie just outside its pins and the pins sit on M4 tracks.
 
 The 2.5 ns clock carries 100 ps of setup uncertainty and 20 ps of hold
 uncertainty. Every input and output gets half the period as its late budget,
@@ -354,31 +365,34 @@ each unit. The times are wall-clock minutes of the flow, with two threads on
 the shared machine at load averages between 10 and 30. Cells are the standard
 cells of the routed unit without taps and fill.
 
-| unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full | 23,048 | 64 | 221,664 | 61.0% | 80.3 | 0.0 | 15.0 | 0 | 0 | 10.0 | pass |
-| fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | pass |
-| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 5.4 | pass |
-| fk_smx | full | 69,604 | 0 | 9,739 | 54.5% | 253.7 | 0.0 | 2.6 | 0 | 0 | 10.0 | pass |
-| fk_rtree | full | 94,601 | 116 | 341,645 | 40.7% | -678.4 | -556,306.1 | 11.3 | 0 | 0 | 25.8 | setup missed |
-| fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | pass |
-| fk_cmdq | full | 134,519 | 9 | 20,256 | 49.5% | 109.1 | 0.0 | 7.8 | 388 | 0 | 22.0 | DRC |
-| fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | pass |
-| fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | pass |
-| fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | pass |
+| unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fk_lru | full | 23,048 | 64 | 221,664 | 61.0% | 80.3 | 0.0 | 15.0 | 0 | 0 | 10.0 | earlier, not recorded | pass |
+| fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | earlier, not recorded | pass |
+| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 5.4 | earlier, not recorded | pass |
+| fk_smx | full | 69,604 | 0 | 9,739 | 54.5% | 253.7 | 0.0 | 2.6 | 0 | 0 | 10.0 | earlier, not recorded | pass |
+| fk_rtree | full | 89,021 | 116 | 340,348 | 40.5% | 156.2 | 0.0 | 8.0 | 0 | 0 | 47.6 | bea6656 | pass |
+| fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | earlier, not recorded | pass |
+| fk_cmdq | full | 135,693 | 9 | 20,416 | 49.9% | 69.0 | 0.0 | 11.5 | 0 | 0 | 20.4 | 224f50d | pass |
+| fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | earlier, not recorded | pass |
+| fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | earlier, not recorded | pass |
+| fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | earlier, not recorded | pass |
 
 fk_btc and fk_smx were laid out under an earlier version of the SDC, which
 timed the ports against a virtual clock holding both the earliest (fast
 corner) and the latest (slow corner) arrival of the tree, a stricter check
-than the present one. fk_rtree and fk_cmdq were laid out a second time
-after their settings and ring window inputs were registered, with three
-threads each at load averages of up to 46, so their times are not comparable
-with the others. fk_rtree still misses setup, on a path from the token beat
-input through the fingerprint CRC, and fk_cmdq now meets setup but ends with
-388 routing DRC violations. fk_pgm (small build) ended its first run with
-setup missed by 524 ps and 2,380 routing DRC violations, and its second run,
-at 30% utilization, with setup missed by 360 ps after global routing and
-2,088 routing DRC violations. They are described in
+than the present one. The rows of fk_rtree, fk_cmdq and fk_pgm were run with
+three threads each, two units at a time, at load averages between 17 and 70,
+so their times are not comparable with the others. fk_rtree ran at commit
+bea6656, which registers the token beat at the unit's port, without the macro
+alignment of `syn/macro_tracks.tcl`. fk_cmdq ran at commit 224f50d with the
+macro alignment. Its RTL is that of commit 89d7fe7, whose first run without
+the alignment met setup (+56.4 ps after global routing) and ended with 715
+routing DRC violations, every one of them at the pins of the fakeregfile_128x64
+macros of its pending-command RAM. fk_pgm (small build) at commit 89d7fe7,
+without the alignment, missed setup by 323.8 ps after global routing and was
+stopped after the router's first pass, with 3,320 violations, 1,563 of them at
+the pins of fakeregfile_128x64 macros. They are described in
 `doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
 shared machine, their first runs side by side at load averages between 30
 and 46. The first run of fk_pv missed hold at the fast corner by 10.5 ps, on a
