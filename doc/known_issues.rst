@@ -182,28 +182,26 @@ Targets
   189 end-of-line spacing, 92 end-of-line keep-out, 67 shorts, 53 corner
   spacing and 5 cut spacing, 685 of them on M4), and extraction then stopped
   the final report on 69 faults of the layout.
-* fk_pgm, laid out with the small build's parameters (``make pnr-unit
-  UNIT=fk_pgm``), misses setup and is not cleanly routed in its first run at
-  40% utilization. Setup stood at -524 ps at the slow corner after global
-  routing (4,300 failing endpoints), detailed routing ended with 2,380 DRC
-  violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
-  keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
-  report stopped because extraction found 29 faults in the layout. The worst
-  path ran from the input ``global_cfg_i`` (bit 4, ``lookup_reserve``) through
-  an adder and ten logic levels to the chip enable of a macro of
-  ``u_alloc.u_list_ram``. ``lookup_reserve`` and the watermarks are now
-  registered in fk_pgm, and the floorplan is set at 30% utilization. The
-  second run with these changes (``make pnr-unit UNIT=fk_pgm``, 16.7 minutes)
-  removed the first run's worst path but still misses. Setup stood at -425 ps
-  after the clock tree step and at -360.4 ps after global routing (-974 ns in
-  total), detailed routing stopped after 4 rounds with 2,088 violations,
-  mostly on M4 (906 metal spacing, 392 end-of-line spacing, 244 end-of-line
-  keep-out, 171 corner spacing and 147 shorts), and the final report stopped
-  again because extraction found 156 faults. The lower utilization hardly
-  relieved the routing. The worst path now runs from the input
-  ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge0_ram``.
-  ``step_valid_i`` is a handshake from fk_rtree, not a setting, and was not
-  registered.
+* fk_pgm, laid out with the small build's parameters, misses setup after two
+  attempts on the present RTL (``make pnr-report UNIT=fk_pgm``): -222.0 ps at
+  the slow corner (-524 ns in total over 4,292 endpoints), hold +3.1 ps at the
+  fast corner, no DRC violation and no unrouted net, in 53.3 minutes. The
+  worst path runs from the input ``step_valid_i``, after its 1,250 ps budget,
+  through the banked wrapper of the page records (``u_pipe.u_rec_ram``) to the
+  address of a bank's macro. It is cured in the RTL by registering the
+  wrapper's request or moving its search of parked writes a cycle ahead,
+  which this tree does not yet do. The first attempt, at commit 89d7fe7,
+  missed setup by 323.8 ps after global routing (4,452 failing endpoints).
+  Global routing reported 1,586 crowded places, 1,172 of them over the
+  sixteen fakeregfile_128x64 macros of the shared bits, which the macro
+  placer stacked against the die's left edge, where the input pins must
+  cross them on M6 alone. That run was stopped after the router's first pass,
+  with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
+  macros, as in fk_cmdq. The second attempt, at commit 224f50d, folds 64
+  shared bits into a macro line, so the 16,384 bits take two macros, and
+  aligns the macros to the routing tracks. Its global route had 336 crowded
+  places and the detailed route ended with none. Earlier runs on older RTL
+  ended with 2,380 and 2,088 routing violations.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
   ``syn/units.mk``). Without it the first run missed hold at the fast corner

@@ -64,12 +64,13 @@ software is `sw/fk_regs.h`.
 This tree is not release 1.0, and no version register marks a release. The
 checks that hold it, each listed in `doc/known_issues.rst`:
 
-- Layout (`make pnr`): fk_rtree misses setup by 678 ps at the slow corner,
-  fk_cmdq ends with 388 routing DRC violations, and fk_pgm (small build)
-  misses setup by 360 ps with 2,088 routing DRC violations, each after two
-  attempts. The other eight units pass, three of them at reduced sizes.
-  fk_lru, fk_sched and fk_kvdma were laid out before their last RTL changes
-  and have not been laid out again.
+- Layout (`make pnr`): fk_pgm (small build) misses setup by 222 ps at the
+  slow corner after two attempts, with a clean route. The other ten units
+  pass, three of them at reduced sizes, but `make pnr` has not been run as
+  one target on one commit. fk_rtree passed at a commit of its registered
+  token beat that is not yet in this tree, and fk_lru, fk_sched and fk_kvdma
+  were laid out before their last RTL changes and have not been laid out
+  again.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc, fk_csr
   and fk_smx are proved equal to their RTL. The other units have no proof of
   their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
@@ -374,6 +375,7 @@ cells of the routed unit without taps and fill.
 | fk_rtree | full | 89,021 | 116 | 340,348 | 40.5% | 156.2 | 0.0 | 8.0 | 0 | 0 | 47.6 | bea6656 | pass |
 | fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | earlier, not recorded | pass |
 | fk_cmdq | full | 135,693 | 9 | 20,416 | 49.9% | 69.0 | 0.0 | 11.5 | 0 | 0 | 20.4 | 224f50d | pass |
+| fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | earlier, not recorded | pass |
 | fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | earlier, not recorded | pass |
 | fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | earlier, not recorded | pass |
@@ -389,10 +391,16 @@ alignment of `syn/macro_tracks.tcl`. fk_cmdq ran at commit 224f50d with the
 macro alignment. Its RTL is that of commit 89d7fe7, whose first run without
 the alignment met setup (+56.4 ps after global routing) and ended with 715
 routing DRC violations, every one of them at the pins of the fakeregfile_128x64
-macros of its pending-command RAM. fk_pgm (small build) at commit 89d7fe7,
-without the alignment, missed setup by 323.8 ps after global routing and was
-stopped after the router's first pass, with 3,320 violations, 1,563 of them at
-the pins of fakeregfile_128x64 macros. They are described in
+macros of its pending-command RAM. fk_pgm (small build) ran at commit 224f50d
+with the macro alignment and with its shared bits in two fakeregfile_128x64
+macros instead of sixteen. It routes cleanly but misses setup, on the path
+from the input `step_valid_i` through the page records' banked RAM wrapper
+to a macro's address. At commit 89d7fe7, without either change, it missed
+setup by 323.8 ps after global routing, whose 1,586 crowded places lay
+mostly on M6 (1,172 of them over the sixteen macros of the shared bits,
+stacked at the die's left edge), and it was stopped after the router's first
+pass with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
+macros. These units are described in
 `doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
 shared machine, their first runs side by side at load averages between 30
 and 46. The first run of fk_pv missed hold at the fast corner by 10.5 ps, on a
