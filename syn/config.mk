@@ -22,12 +22,12 @@ FK_MACROS = $(basename $(notdir $(wildcard $(FK_ROOT)/rtl/macros/*.v)))
 export ADDITIONAL_LEFS = $(foreach macro,$(FK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(FK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
-
-# The M4 pins of a fakeregfile_128x64 lie 24 nm from its M4 rails, so a via on a track inside a
-# pin breaks the spacing rules (all 715 violations of fk_cmdq's first route of this RTL sat at
-# such pins). The macros are moved onto the track pattern before the grid is built.
-export POST_MACRO_PLACE_TCL = $(FK_ROOT)/syn/macro_tracks.tcl
 export GDS_ALLOW_EMPTY = fake.*
+
+# The M4 pins of fakeregfile_128x64 lie 24 nm from its M4 rails, and a via on a track inside a
+# pin breaks the spacing rules against them, so the macros are moved onto the track pattern
+# before the grid is built.
+export POST_MACRO_PLACE_TCL = $(FK_ROOT)/syn/macro_tracks.tcl
 
 # slow corner for setup, fast corner for hold; the macros have one Liberty view for both
 export CORNER = WC

@@ -1,10 +1,3 @@
-# The macro placer leaves macros at any x, so the M3 and M5 tracks fall anywhere across the M4
-# pins on a macro's edge. Where a track lies in the inner half of a pin, the router drops its via
-# there, and the via's M4 meets the macro's own M4 rails, which begin 24 nm behind the pins of
-# fakeregfile_128x64. Each macro is therefore moved by less than 144 nm (the common pitch of M3
-# and M5) so that the nearest M3 and M5 tracks lie just outside its pins, and its pins sit on M4
-# tracks.
-
 proc fk_track_pattern { block layer_name direction } {
   set layer [[[ord::get_db] getTech] findLayer $layer_name]
   set grid [$block findTrackGrid $layer]
@@ -32,6 +25,9 @@ proc fk_gcd { a b } {
   return $a
 }
 
+# A via on a track in the inner half of a macro pin reaches the macro's own M4 rails, which in
+# fakeregfile_128x64 begin 24 nm behind the pins. Each macro is moved by less than the common
+# pitch of M3 and M5 so that their nearest tracks lie just outside its pins.
 proc fk_align_macros { } {
   set block [ord::get_db_block]
   set dbu [$block getDefUnits]
@@ -49,7 +45,7 @@ proc fk_align_macros { } {
   set core [$block getCoreArea]
   set moved 0
   foreach inst [$block getInsts] {
-    if { ![[$inst getMaster] isBlock] } {
+    if { ![[$inst getMaster] isBlock] || ![$inst isPlaced] } {
       continue
     }
     set box [$inst getBBox]
