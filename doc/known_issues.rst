@@ -169,7 +169,7 @@ Targets
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
 * fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
-  commit bea6656, which registers the token beat at the unit's port: setup
+  commit bea6656, which includes the token beat registered at its port: setup
   +156.2 ps at the slow corner, hold +8.0 ps at the fast corner, no DRC
   violation and no unrouted net. That commit is not the RTL of this tree, and
   it was laid out without the macro alignment of ``syn/macro_tracks.tcl``.

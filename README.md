@@ -386,7 +386,7 @@ corner) and the latest (slow corner) arrival of the tree, a stricter check
 than the present one. The rows of fk_rtree, fk_cmdq and fk_pgm were run with
 three threads each, two units at a time, at load averages between 17 and 70,
 so their times are not comparable with the others. fk_rtree ran at commit
-bea6656, which registers the token beat at the unit's port, without the macro
+bea6656, which includes the token beat registered at its port, without the macro
 alignment of `syn/macro_tracks.tcl`. fk_cmdq ran at commit 224f50d with the
 macro alignment. Its RTL is that of commit 89d7fe7, whose first run without
 the alignment met setup (+56.4 ps after global routing) and ended with 715
