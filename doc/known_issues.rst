@@ -10,8 +10,10 @@ Features and checks not yet in place
 ------------------------------------
 
 * ``make pnr`` has not been run as one target. Its units were run one by
-  one (``make pnr-unit``), and the README gives their results. fk_rtree's
-  run was stopped in the clock tree step (see Targets).
+  one (``make pnr-unit``) on different commits, and the README gives their
+  results with the commit of each where it was recorded. Only fk_cmdq and
+  fk_pgm were laid out with the macros aligned to the routing tracks
+  (``syn/macro_tracks.tcl``).
 * fk_lru, fk_sched and fk_kvdma were laid out, and the routed netlist of
   fk_lru proved equal to its RTL, before three later changes of their RTL: the
   LRU head and tail kept when an operation empties the list, the four-entry
@@ -226,6 +228,40 @@ Targets
   ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge0_ram``.
   ``step_valid_i`` is a handshake from fk_rtree, not a setting, and was not
   registered.
+* fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
+  commit bea6656, which includes the token beat registered at its port: setup
+  +156.2 ps at the slow corner, hold +8.0 ps at the fast corner, no DRC
+  violation and no unrouted net. That commit is not the RTL of this tree, and
+  it was laid out without the macro alignment of ``syn/macro_tracks.tcl``.
+* fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``) since
+  the macros are aligned to the routing tracks after placement: setup
+  +69.0 ps at the slow corner, hold +11.5 ps at the fast corner, no DRC
+  violation and no unrouted net. The same RTL without the alignment ended
+  with 715 routing DRC violations, all at the pins of the seven
+  fakeregfile_128x64 macros of the pending-command RAM (309 metal spacing,
+  189 end-of-line spacing, 92 end-of-line keep-out, 67 shorts, 53 corner
+  spacing and 5 cut spacing, 685 of them on M4), and extraction then stopped
+  the final report on 69 faults of the layout.
+* fk_pgm, laid out with the small build's parameters, misses setup after two
+  attempts on the present RTL (``make pnr-report UNIT=fk_pgm``): -222.0 ps at
+  the slow corner (-524 ns in total over 4,292 endpoints), hold +3.1 ps at the
+  fast corner, no DRC violation and no unrouted net, in 53.3 minutes. The
+  worst path runs from the input ``step_valid_i``, after its 1,250 ps budget,
+  through the banked wrapper of the page records (``u_pipe.u_rec_ram``) to the
+  address of a bank's macro. It is cured in the RTL by registering the
+  wrapper's request or moving its search of parked writes a cycle ahead,
+  which this tree does not yet do. The first attempt, at commit 89d7fe7,
+  missed setup by 323.8 ps after global routing (4,452 failing endpoints).
+  Global routing reported 1,586 crowded places, 1,172 of them over the
+  sixteen fakeregfile_128x64 macros of the shared bits, which the macro
+  placer stacked against the die's left edge, where the input pins must
+  cross them on M6 alone. That run was stopped after the router's first pass,
+  with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
+  macros, as in fk_cmdq. The second attempt, at commit 224f50d, folds 64
+  shared bits into a macro line, so the 16,384 bits take two macros, and
+  aligns the macros to the routing tracks. Its global route had 336 crowded
+  places and the detailed route ended with none. Earlier runs on older RTL
+  ended with 2,380 and 2,088 routing violations.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
   ``syn/units.mk``). Without it the first run missed hold at the fast corner
