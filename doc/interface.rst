@@ -542,6 +542,29 @@ counts as a command in flight from its read, so it takes its completion space
 when the read is issued. The waiting descriptors of different tenants start
 in any order, one tenant's in ring order.
 
+Descriptor reads share the host read address channel with the token-block
+reads of the lookups and keep out of the cycles that the lookup slots own
+(see `Token blocks`_). A descriptor read is first presented on the host port
+only in a cycle that is not 3 cycles after a node-table read of one of the 16
+slots, whether or not the slot has a lookup. At most four descriptor reads
+are first presented in one step period, counted from a table read of slot 0
+up to the cycle before the next one. A token-block read goes first when both
+wait, and a read held by ``host_arready_i`` low stays presented into later
+cycles. Only the first cycle of a read is placed by these rules.
+
+A command is started when the engine has checked it and handed it on, and a
+command on a sequence that is busy waits until the sequence is free. A
+sequence is busy from the start of a command on it (FORK: on either sequence)
+until that command's completion, and a PREFIX that fails after its lookup has
+mapped blocks keeps its sequence busy after its completion, until its release
+has ended (see `Stopped lookups`_). A PREFIX that waits for a lookup slot
+holds the later commands of its own tenant and of no other tenant.
+
+Each started command holds one of 64 command ids until its completion write
+is acknowledged. A tenant has at most 32 ids besides those of its held
+completions (see `Ring faults`_), and its next command waits to start while it
+has 32. The other tenants' commands do not wait for it.
+
 The engine writes each completion at the next free CQ index and advances
 ``CQ_TAIL`` once the write has been acknowledged. A completion write starts
 only after the command's block-table writes have been acknowledged (see
@@ -612,6 +635,12 @@ A faulted ring is recovered as follows:
 
 A write of ``RING_SIZE`` is refused while ``CQ_HELD`` is not below the new
 N, because the held completions must fit the new ring.
+
+A held completion keeps its command id until it is written after the
+recovery. The fault stops the tenant's descriptor reads, so only the commands
+in flight and the four that wait to start can still take ids, and a faulted
+tenant holds at most 36 ids. The other tenants keep at least 28 and go on
+starting and completing their commands.
 
 Command descriptor
 ~~~~~~~~~~~~~~~~~~

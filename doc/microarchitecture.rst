@@ -56,7 +56,10 @@ cpl               pgm to cmdq     completion of a command id, any order
 seq_release       pgm to cmdq     a sequence whose completion was written with
                                   ``seq_hold`` set is no longer busy
 cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
-                                  sent
+                                  sent; cmdq sends no command of a tenant in
+                                  the cycle after pgm takes one, so a hold that
+                                  is high from the second cycle after pgm took
+                                  the command stops the next one
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
@@ -690,13 +693,26 @@ hands the command to fk_pgm or writes a local completion. A tenant occupies at
 most one stage, so its entries start in ring order, and the busy check of the
 middle stage also compares against the command handed on in the same cycle.
 Descriptors of different tenants are handed on one a cycle while fk_pgm takes
-them. A descriptor read that returns after its ring has faulted is
+them. The last stage holds a tenant's command while the tenant's previous
+command waits in the output register or was taken in the cycle before, which
+gives fk_pgm two cycles to raise ``cmd_hold``. A tenant with ``cmd_hold`` set
+is not picked, and one that reaches the last stage as the hold rises leaves
+the pipeline without a busy mark and is picked again later. A tenant that
+waits on a busy sequence is marked blocked and retries after the next
+completion or sequence release from fk_pgm. A completion with ``seq_hold``
+set clears the busy bit of a FORK destination only, and ``seq_release``
+clears the sequence's own.
+
+A descriptor read that returns after its ring has faulted is
 dropped and gives back its CQ slot. A command takes one of 64
 command ids when it starts, and the id holds the descriptor's ring index and
-user tag until the command's completion write is acknowledged. Completions
+user tag until the command's completion write is acknowledged. A count per
+tenant of the ids that are not parked (see below) keeps a tenant below 32,
+and a tenant at 32 is not picked. Completions
 from fk_pgm and from the local checks are queued by id, and each is written by
 one 16-byte AW and W with a single AXI ID, so write responses return in issue
-order and ``CQ_TAIL`` follows them in CQ index order.
+order and ``CQ_TAIL`` follows them in CQ index order. The id tables, the
+completion queue and the write channel are in ``fk_cmdq_cpl``.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
 with at most 16 descriptor reads and 32 token-block reads outstanding. The
@@ -705,7 +721,15 @@ the read count. A descriptor read is a burst
 of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
 fetches from fk_rtree enter a two-entry queue whose ready is a register, so
 no path runs from fk_rtree's arbiter through the address channel and back,
-and they go ahead of descriptor reads for the address register. ``host_rready_o`` is a register, so it cannot depend on the ID
+and they go ahead of descriptor reads for the address register. A
+descriptor read is loaded into the address register only where no slot read
+the node table two cycles earlier, since slot s owns the issue cycle 3 cycles
+after its table read, and the register presents the read a cycle after it is
+loaded. A table read of some slot falls where ``frame.down`` is 1 or
+``frame.period - frame.down + 1`` is even and at most 30, and this flag passes
+through two registers before it gates the load. A count of loads, restarted
+where ``frame.down`` is 2, keeps the reads of a period at
+``PeriodDescReads``. ``host_rready_o`` is a register, so it cannot depend on the ID
 of the beat it takes. A descriptor beat is written into the descriptor buffer
 in the cycle it is taken. A token beat is written into the token block
 register that fk_rtree reads, unless that register still holds an earlier
@@ -730,7 +754,10 @@ included) keeps its id. A bit per id marks the parked completions, whose result
 ``RING_SIZE``, the hold flag clears and the parked ids re-enter the completion
 queue, lowest id first, in cycles that no new completion uses. Fetching stays
 stopped until every parked completion of the tenant has re-entered the queue,
-so the held completions take the first CQ indices of the new ring.
+so the held completions take the first CQ indices of the new ring. A parked id
+leaves the tenant's count of ids and returns to it when it re-enters the
+queue, so the commands that waited to start at the fault can still start and
+the ring can become idle. A faulted tenant therefore parks at most 36 ids.
 
 Shared parts
 ------------

@@ -197,6 +197,21 @@ well are named where the top level does not reach it in full.
      - Command rings
      - cqfull
      - ``completion_ring_full``
+   * - descriptor reads outside the slots' issue cycles, at most four a
+       period
+     - Command rings
+     - unit test ``make test-cmdq``, in every case
+     - none
+   * - a sequence busy past a failed PREFIX's completion until its release,
+       and a PREFIX that waits for a slot holding only its own tenant
+     - Command rings
+     - unit test ``make test-cmdq``
+     - none
+   * - a completion write error with many commands in flight while other
+       tenants go on completing
+     - Ring faults
+     - unit test ``make test-cmdq``
+     - none
    * - command checks and out-of-range fields
      - Command checks, Status codes
      - cmdargs

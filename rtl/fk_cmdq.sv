@@ -50,20 +50,20 @@ module fk_cmdq
     output ring_reg_rsp_t                  ring_reg_rsp_o,
     output logic          [NumTenants-1:0] irq_o,
 
-    input logic                  enable_i,
+    input logic enable_i,
 
     input frame_t frame_i,
     input logic [NumTenants-1:0] teardown_mask_i,
 
     // commands to fk_pgm
-    output logic     cmd_valid_o,
-    input  logic     cmd_ready_i,
-    output cmd_req_t cmd_o,
-    input  logic     cpl_valid_i,
-    input  cmd_rsp_t cpl_i,
-    input  logic                  seq_release_valid_i,
-    input  seq_t                  seq_release_i,
-    input  logic [NumTenants-1:0] cmd_hold_i,
+    output logic                      cmd_valid_o,
+    input  logic                      cmd_ready_i,
+    output cmd_req_t                  cmd_o,
+    input  logic                      cpl_valid_i,
+    input  cmd_rsp_t                  cpl_i,
+    input  logic                      seq_release_valid_i,
+    input  seq_t                      seq_release_i,
+    input  logic     [NumTenants-1:0] cmd_hold_i,
 
     // token blocks for fk_rtree
     input  logic           tok_fetch_valid_i,
@@ -82,9 +82,11 @@ module fk_cmdq
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
   localparam int unsigned BaseW = HostAddrW - 6;
   localparam int unsigned NumIds = 2 ** CmdIdW;
-  localparam int unsigned OutstandingW = 3;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueW = $clog2(QueueDepth);
+  // ids a tenant can hold besides its held completions, so a faulted ring leaves ids to others
+  localparam int unsigned TenantIds = NumIds / 2;
+  localparam int unsigned TenantIdsW = $clog2(TenantIds + QueueDepth + 1);
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
@@ -101,22 +103,6 @@ module fk_cmdq
     logic [7:0] flags;
     logic [7:0] opcode;
   } pending_t;
-
-  typedef struct packed {
-    idx_t ring_index;
-    logic [63:0] user_tag;
-  } id_tag_t;
-
-  typedef struct packed {
-    status_e status;
-    logic [15:0] hits;
-    page_t anchor;
-  } cpl_item_t;
-
-  typedef struct packed {
-    cmd_id_t id;
-    tenant_idx_t tenant;
-  } b_meta_t;
 
   // ring registers and counters
   logic [NumTenants-1:0][BaseW-1:0] sq_base_q;
@@ -180,34 +166,34 @@ module fk_cmdq
       .ring_reg_rsp_o,
       .irq_o,
       .teardown_mask_i,
-      .fetch_issue_i  (fetch_issue),
-      .fetch_tenant_i (fetch_tenant),
-      .land_ok_i      (land_ok),
-      .land_fault_i   (land_fault),
-      .land_drop_i    (land_drop),
-      .land_tenant_i  (land_tenant),
-      .disp_done_i    (disp_done),
-      .disp_tenant_i  (disp_tenant_q),
-      .cpl_hold_i     (cpl_hold),
-      .cpl_alloc_i    (cpl_alloc),
-      .cpl_tenant_i   (cpl_tenant),
-      .replay_i       (replay_push),
-      .replay_tenant_i(replay_tenant),
-      .b_done_i       (b_done),
-      .b_error_i      (b_error),
-      .b_tenant_i     (b_tenant),
-      .sq_base_o      (sq_base_q),
-      .cq_base_o      (cq_base_q),
-      .cq_alloc_o     (cq_alloc_q),
-      .phase_o        (phase_q),
-      .fault_o        (fault_q),
-      .can_fetch_o    (can_fetch),
-      .fetch_index_o  (fetch_index),
-      .land_slot_o    (land_slot),
-      .start_slot_o   (start_slot),
-      .pending_o      (pending_q),
-      .hold_o         (hold_q),
-      .held_o         (held_q)
+      .fetch_issue_i   (fetch_issue),
+      .fetch_tenant_i  (fetch_tenant),
+      .land_ok_i       (land_ok),
+      .land_fault_i    (land_fault),
+      .land_drop_i     (land_drop),
+      .land_tenant_i   (land_tenant),
+      .disp_done_i     (disp_done),
+      .disp_tenant_i   (disp_tenant_q),
+      .cpl_hold_i      (cpl_hold),
+      .cpl_alloc_i     (cpl_alloc),
+      .cpl_tenant_i    (cpl_tenant),
+      .replay_i        (replay_push),
+      .replay_tenant_i (replay_tenant),
+      .b_done_i        (b_done),
+      .b_error_i       (b_error),
+      .b_tenant_i      (b_tenant),
+      .sq_base_o       (sq_base_q),
+      .cq_base_o       (cq_base_q),
+      .cq_alloc_o      (cq_alloc_q),
+      .phase_o         (phase_q),
+      .fault_o         (fault_q),
+      .can_fetch_o     (can_fetch),
+      .fetch_index_o   (fetch_index),
+      .land_slot_o     (land_slot),
+      .start_slot_o    (start_slot),
+      .pending_o       (pending_q),
+      .hold_o          (hold_q),
+      .held_o          (held_q)
   );
 
   // descriptor reads, up to four a tenant ahead of their start, round robin over tenants
@@ -268,6 +254,7 @@ module fk_cmdq
       .host_rresp_i,
       .host_rlast_i,
       .enable_i,
+      .frame_i,
       .desc_ready_o (desc_ready),
       .desc_issue_i (fetch_issue),
       .desc_tenant_i(fetch_tenant),
@@ -339,6 +326,9 @@ module fk_cmdq
   cmd_id_t free_id;
   logic [NumSeqs-1:0] seq_busy_q;
   logic disp_any;
+  logic [NumTenants-1:0] ids_full;
+  logic disp_parked;
+  logic disp_wait;
 
   always_comb begin
     in_pipe = '0;
@@ -350,7 +340,7 @@ module fk_cmdq
     end
   end
 
-  assign disp_ok = pending_q & ~blocked_q & ~in_pipe;
+  assign disp_ok = pending_q & ~blocked_q & ~in_pipe & ~cmd_hold_i & ~ids_full;
 
   fk_rr_pick #(
       .Width(NumTenants)
@@ -375,7 +365,7 @@ module fk_cmdq
   // the read data stays until the next read, so a read waits while the checked entry cannot move
   logic eval_move;
 
-  assign check_free = !check_q || disp_done || disp_blocked;
+  assign check_free = !check_q || disp_done || disp_blocked || disp_parked;
   assign eval_move  = eval_valid_q && check_free;
   assign disp_read  = disp_any && (!eval_valid_q || check_free);
 
@@ -393,6 +383,11 @@ module fk_cmdq
   logic cpl_push_free;
   logic cpl_recent_q;
   logic cmd_send;
+  logic cmd_valid_q;
+  cmd_req_t cmd_q;
+  logic cmd_taken_q;
+  tenant_idx_t cmd_taken_tenant_q;
+  logic unblock;
 
   assign known_op = (disp_pending.opcode >= OP_OPEN) && (disp_pending.opcode <= OP_UNPIN);
   assign fork_op = disp_pending.opcode == OP_FORK;
@@ -422,8 +417,14 @@ module fk_cmdq
   assign cmd_free = !cmd_valid_o || cmd_ready_i;
   assign cpl_push_free = !cpl_valid_i;
   assign disp_blocked = check_q && !local_q && wait_q;
-  assign disp_done = check_q && !disp_blocked && (|id_free_q) &&
+  // a held tenant leaves the stage and is picked again once its hold is gone
+  assign disp_parked = check_q && !disp_blocked && cmd_hold_i[disp_tenant_q];
+  // fk_pgm has two cycles after it takes a command to hold the tenant's next one
+  assign disp_wait = (cmd_valid_q && (cmd_q.tenant == tenant_t'(disp_tenant_q))) ||
+      (cmd_taken_q && (cmd_taken_tenant_q == disp_tenant_q));
+  assign disp_done = check_q && !disp_blocked && !disp_parked && !disp_wait && (|id_free_q) &&
       (local_q ? cpl_push_free : cmd_free);
+  assign unblock = cpl_valid_i || seq_release_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,11 +444,12 @@ module fk_cmdq
       if (eval_move) begin
         disp_tenant_q <= eval_tenant_q;
       end
-      check_q <= eval_move || (check_q && !disp_done && !disp_blocked);
-      // a blocked tenant retries after any completion from fk_pgm, also one that came while the
-      // check was registered counts too, or the retry could wait for a completion never sent
-      cpl_recent_q <= cpl_valid_i;
-      if (cpl_valid_i) begin
+      check_q <= eval_move || (check_q && !disp_done && !disp_blocked && !disp_parked);
+      // A blocked tenant retries after any completion or sequence release from fk_pgm. One that
+      // came while the check was registered counts too, or the retry could wait for an event
+      // that is never sent.
+      cpl_recent_q <= unblock;
+      if (unblock) begin
         blocked_q <= '0;
       end else if (disp_blocked && !cpl_recent_q) begin
         blocked_q[disp_tenant_q] <= 1'b1;
@@ -456,9 +458,6 @@ module fk_cmdq
   end
 
   // commands to fk_pgm
-  logic cmd_valid_q;
-  cmd_req_t cmd_q;
-
   assign cmd_send = disp_done && !local_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -468,6 +467,16 @@ module fk_cmdq
       cmd_valid_q <= 1'b1;
     end else if (cmd_ready_i) begin
       cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_taken_q <= 1'b0;
+      cmd_taken_tenant_q <= '0;
+    end else begin
+      cmd_taken_q <= cmd_valid_q && cmd_ready_i;
+      cmd_taken_tenant_q <= tenant_idx_t'(cmd_q.tenant);
     end
   end
 
@@ -494,6 +503,7 @@ module fk_cmdq
   logic id_fork_q[NumIds];
   logic id_release;
   cmd_id_t id_release_id;
+  logic [NumIds-1:0] held_id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -506,11 +516,15 @@ module fk_cmdq
       if (id_release) begin
         id_free_q[id_release_id] <= 1'b1;
       end
-      if (cpl_valid_i) begin
+      // a completion with seq_hold leaves its sequence busy until fk_pgm releases it
+      if (cpl_valid_i && !cpl_i.seq_hold) begin
         seq_busy_q[id_seq_q[cpl_i.id]] <= 1'b0;
-        if (id_fork_q[cpl_i.id]) begin
-          seq_busy_q[id_seq_dst_q[cpl_i.id]] <= 1'b0;
-        end
+      end
+      if (cpl_valid_i && id_fork_q[cpl_i.id]) begin
+        seq_busy_q[id_seq_dst_q[cpl_i.id]] <= 1'b0;
+      end
+      if (seq_release_valid_i) begin
+        seq_busy_q[seq_idx_t'(seq_release_i)] <= 1'b0;
       end
       if (cmd_send) begin
         seq_busy_q[seq_idx_t'(check_data_q.seq)] <= 1'b1;
@@ -530,213 +544,83 @@ module fk_cmdq
     end
   end
 
-  id_tag_t cpl_tag;
-  cmd_id_t tag_raddr;
-  logic tag_read;
-
-  fk_ram_1r1w #(
-      .Width($bits(id_tag_t)),
-      .Depth(NumIds)
-  ) u_id_tags (
-      .clk_i,
-      .we_i   (disp_done),
-      .waddr_i(free_id),
-      .wdata_i({check_data_q.ring_index, check_data_q.user_tag}),
-      .re_i   (tag_read),
-      .raddr_i(tag_raddr),
-      .rdata_o(cpl_tag)
-  );
-
-  // completions, from fk_pgm, from the checks here or held ones again, queued by id
-  logic cpl_fifo_valid;
-  logic cpl_fifo_ready;
-  logic [CmdIdW:0] cpl_fifo_count_unused;
-  logic cpl_pop;
-  logic local_push;
-  logic item_write;
-  cmd_id_t cpl_push_id;
-  cmd_id_t cpl_head_id;
-  cpl_item_t cpl_push_item;
-  cpl_item_t cpl_item;
-
-  assign local_push = disp_done && local_q;
-  assign item_write = cpl_valid_i || local_push;
-
-  always_comb begin
-    if (cpl_valid_i) begin
-      cpl_push_id   = cpl_i.id;
-      cpl_push_item = '{status: cpl_i.status, hits: cpl_i.hits, anchor: cpl_i.anchor};
-    end else begin
-      cpl_push_id   = free_id;
-      cpl_push_item = '{status: local_status_q, hits: '0, anchor: '1};
-    end
-  end
-
-  fk_ram_1r1w #(
-      .Width($bits(cpl_item_t)),
-      .Depth(NumIds)
-  ) u_id_items (
-      .clk_i,
-      .we_i   (item_write),
-      .waddr_i(cpl_push_id),
-      .wdata_i(cpl_push_item),
-      .re_i   (tag_read),
-      .raddr_i(tag_raddr),
-      .rdata_o(cpl_item)
-  );
-
-  // held completions go back into the queue once their ring has been set up again
-  logic [NumIds-1:0] held_id_q;
-  logic [NumIds-1:0] replay_ok;
-  cmd_id_t replay_id;
-
-  for (genvar i = 0; i < NumIds; i++) begin : g_replay_ok
-    assign replay_ok[i] = held_id_q[i] && !hold_q[id_tenant_q[i]];
-  end
-
-  always_comb begin
-    replay_id = '0;
-    for (int i = NumIds - 1; i >= 0; i--) begin
-      if (replay_ok[i]) begin
-        replay_id = cmd_id_t'(i);
-      end
-    end
-  end
-
-  assign replay_push   = (|replay_ok) && !item_write;
-  assign replay_tenant = id_tenant_q[replay_id];
-
-  fk_fifo #(
-      .Width(CmdIdW),
-      .Depth(NumIds),
-      .AcceptOnPop(1'b0)
-  ) u_cpl_fifo (
+  // completion writes
+  fk_cmdq_cpl #(
+      .Build(Build),
+      .IdxW (IdxW)
+  ) u_cpl (
       .clk_i,
       .rst_ni,
-      .in_valid_i (item_write || replay_push),
-      .in_ready_o (cpl_fifo_ready),
-      .in_data_i  (item_write ? cpl_push_id : replay_id),
-      .out_valid_o(cpl_fifo_valid),
-      .out_ready_i(cpl_pop),
-      .out_data_o (cpl_head_id),
-      .count_o    (cpl_fifo_count_unused)
+      .start_i         (disp_done),
+      .start_id_i      (free_id),
+      .start_index_i   (check_data_q.ring_index),
+      .start_user_tag_i(check_data_q.user_tag),
+      .local_i         (disp_done && local_q),
+      .local_status_i  (local_status_q),
+      .cpl_valid_i,
+      .cpl_i,
+      .id_tenant_i     (id_tenant_q),
+      .hold_i          (hold_q),
+      .cq_base_i       (cq_base_q),
+      .cq_alloc_i      (cq_alloc_q),
+      .phase_i         (phase_q),
+      .host_awvalid_o,
+      .host_awready_i,
+      .host_awid_o,
+      .host_awaddr_o,
+      .host_awlen_o,
+      .host_awsize_o,
+      .host_awburst_o,
+      .host_wvalid_o,
+      .host_wready_i,
+      .host_wdata_o,
+      .host_wstrb_o,
+      .host_wlast_o,
+      .host_bvalid_i,
+      .host_bready_o,
+      .host_bresp_i,
+      .cpl_hold_o      (cpl_hold),
+      .cpl_alloc_o     (cpl_alloc),
+      .cpl_tenant_o    (cpl_tenant),
+      .replay_o        (replay_push),
+      .replay_tenant_o (replay_tenant),
+      .b_done_o        (b_done),
+      .b_error_o       (b_error),
+      .b_tenant_o      (b_tenant),
+      .id_release_o    (id_release),
+      .id_release_id_o (id_release_id),
+      .held_id_o       (held_id)
   );
 
-  // completion writes: read the id's tag and result, then issue AW and W together
-  logic wr_stage_q;
-  cmd_id_t wr_id_q;
-  logic aw_valid_q;
-  logic w_valid_q;
-  host_addr_t aw_addr_q;
-  cpl_entry_t w_entry_q;
-  logic b_meta_ready;
-  logic b_meta_valid;
-  logic [OutstandingW:0] b_meta_count_unused;
-  b_meta_t b_meta;
-  tenant_idx_t wr_tenant;
-  logic wr_go;
-  logic b_held;
-  b_meta_t b_meta_in;
+  // Ids per tenant, from the start of a command to its acknowledged completion write, without
+  // the held ones. A tenant whose ring faults can then keep at most TenantIds + QueueDepth ids,
+  // the commands in flight and those waiting to start when the fault came.
+  logic [TenantIdsW-1:0] ids_used_q[NumTenants];
 
-  assign cpl_pop = cpl_fifo_valid && !wr_stage_q;
-  assign tag_read = cpl_pop;
-  assign tag_raddr = cpl_head_id;
-  assign wr_tenant = id_tenant_q[wr_id_q];
-  assign wr_go = wr_stage_q && (hold_q[wr_tenant] || (!aw_valid_q && !w_valid_q && b_meta_ready));
-  assign cpl_hold = wr_go && hold_q[wr_tenant];
-  assign cpl_alloc = wr_go && !hold_q[wr_tenant];
-  assign cpl_tenant = wr_tenant;
-  assign b_held = b_done && (b_error || hold_q[b_meta.tenant]);
-  assign id_release = b_done && !b_held;
-  assign id_release_id = b_meta.id;
-  assign b_meta_in = '{id: wr_id_q, tenant: wr_tenant};
+  for (genvar t = 0; t < NumTenants; t++) begin : g_ids_used
+    logic take_here;
+    logic give_here;
+    logic park_here;
+    logic replay_here;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_id_q <= '0;
-    end else begin
-      if (cpl_hold) begin
-        held_id_q[wr_id_q] <= 1'b1;
-      end
-      if (b_held) begin
-        held_id_q[b_meta.id] <= 1'b1;
-      end
-      if (replay_push) begin
-        held_id_q[replay_id] <= 1'b0;
-      end
-    end
-  end
+    assign take_here   = disp_done && (disp_tenant_q == tenant_idx_t'(t));
+    assign give_here   = b_done && (b_tenant == tenant_idx_t'(t));
+    assign park_here   = cpl_hold && (cpl_tenant == tenant_idx_t'(t));
+    assign replay_here = replay_push && (replay_tenant == tenant_idx_t'(t));
+    assign ids_full[t] = 32'(ids_used_q[t]) >= TenantIds;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_stage_q <= 1'b0;
-      aw_valid_q <= 1'b0;
-      w_valid_q  <= 1'b0;
-    end else begin
-      if (cpl_pop) begin
-        wr_stage_q <= 1'b1;
-      end else if (wr_go) begin
-        wr_stage_q <= 1'b0;
-      end
-      if (cpl_alloc) begin
-        aw_valid_q <= 1'b1;
-        w_valid_q  <= 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ids_used_q[t] <= '0;
       end else begin
-        if (host_awready_i) aw_valid_q <= 1'b0;
-        if (host_wready_i) w_valid_q <= 1'b0;
+        ids_used_q[t] <= ids_used_q[t] + TenantIdsW'(take_here) + TenantIdsW'(replay_here) -
+            TenantIdsW'(give_here) - TenantIdsW'(park_here);
       end
     end
+
+    `FK_ASSERT(ids_used_in_range, 32'(ids_used_q[t]) <= TenantIds + QueueDepth)
+    `FK_ASSERT(ids_returned, give_here |-> ids_used_q[t] != '0)
   end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_pop) begin
-      wr_id_q <= cpl_head_id;
-    end
-    if (cpl_alloc) begin
-      aw_addr_q <= {cq_base_q[wr_tenant], 6'b0} + host_addr_t'({cq_alloc_q[wr_tenant], 4'b0});
-      w_entry_q <= '{
-          user_tag: cpl_tag.user_tag,
-          anchor: cpl_item.anchor,
-          hits: cpl_item.hits,
-          reserved: '0,
-          phase: phase_q[wr_tenant],
-          status: cpl_item.status,
-          ring_index: 16'(cpl_tag.ring_index)
-      };
-    end
-  end
-
-  assign host_awvalid_o = aw_valid_q;
-  assign host_awid_o = '0;
-  assign host_awaddr_o = aw_addr_q;
-  assign host_awlen_o = '0;
-  assign host_awsize_o = 3'($clog2(HostDataW / 8));
-  assign host_awburst_o = 2'b01;
-  assign host_wvalid_o = w_valid_q;
-  assign host_wdata_o = w_entry_q;
-  assign host_wstrb_o = '1;
-  assign host_wlast_o = 1'b1;
-
-  fk_fifo #(
-      .Width($bits(b_meta_t)),
-      .Depth(2 ** OutstandingW),
-      .AcceptOnPop(1'b0)
-  ) u_b_meta (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (cpl_alloc),
-      .in_ready_o (b_meta_ready),
-      .in_data_i  (b_meta_in),
-      .out_valid_o(b_meta_valid),
-      .out_ready_i(b_done),
-      .out_data_o (b_meta),
-      .count_o    (b_meta_count_unused)
-  );
-
-  assign host_bready_o = b_meta_valid;
-  assign b_done = host_bvalid_i && host_bready_o;
-  assign b_error = |host_bresp_i;
-  assign b_tenant = b_meta.tenant;
 
   // errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -752,20 +636,20 @@ module fk_cmdq
 
   `FK_ASSERT_KNOWN(cpl_valid_known, cpl_valid_i)
   `FK_ASSERT(one_stage_a_tenant, eval_valid_q && check_q |-> eval_tenant_q != disp_tenant_q)
-  `FK_ASSERT(sent_sequence_free, cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] &&
-             !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
+  `FK_ASSERT(
+      sent_sequence_free,
+      cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] && !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
   `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
-  `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
-  `FK_ASSERT(held_id_in_use, held_id_q == (held_id_q & ~id_free_q))
-  `FK_ASSERT(b_expected, host_bvalid_i |-> b_meta_valid)
+  `FK_ASSERT(held_id_in_use, held_id == (held_id & ~id_free_q))
 
-  // the period frame places descriptor reads in host cycles that no lookup slot owns
-  logic frame_unused;
-  assign frame_unused = ^frame_i;
+  // sequences of fk_pgm are in the build's range, which the small build's index is sized for
+  logic seq_release_range_unused;
+  assign seq_release_range_unused = ^({1'b0, seq_release_i} >> SeqIdxW);
 
-  // completions release their sequences, and no tenant is held
-  logic seq_release_unused;
-  assign seq_release_unused = seq_release_valid_i ^ (^seq_release_i) ^ (^cmd_hold_i) ^
-      cpl_i.seq_hold;
+  `FK_ASSERT(release_in_range, seq_release_valid_i |-> 32'(seq_release_i) < NumSeqs)
+  `FK_ASSERT(no_send_when_held, cmd_send |-> !cmd_hold_i[disp_tenant_q])
+  `FK_ASSERT(release_of_busy, seq_release_valid_i |-> seq_busy_q[seq_idx_t'(seq_release_i)])
+  `FK_ASSERT(taken_tenant_start_order,
+             cmd_send && cmd_taken_q |-> cmd_taken_tenant_q != disp_tenant_q)
 
 endmodule

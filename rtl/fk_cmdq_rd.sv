@@ -26,7 +26,8 @@ module fk_cmdq_rd
     input  logic [          1:0] host_rresp_i,
     input  logic                 host_rlast_i,
 
-    input logic enable_i,
+    input logic   enable_i,
+    input frame_t frame_i,
 
     // descriptor reads
     output logic                        desc_ready_o,
@@ -101,9 +102,51 @@ module fk_cmdq_rd
   logic desc_meta_ready;
   logic tok_meta_ready;
 
+  logic desc_slot_free;
+
   assign ar_free = !ar_valid_q || host_arready_i;
   assign tok_issue = tok_in_valid && enable_i && ar_free && tok_meta_ready;
-  assign desc_ready_o = ar_free && desc_meta_ready && !(tok_in_valid && tok_meta_ready);
+  assign desc_ready_o = ar_free && desc_meta_ready && !(tok_in_valid && tok_meta_ready) &&
+      desc_slot_free;
+
+  // Descriptor reads keep off the issue cycles of the lookup slots. Slot s reads the node table
+  // 2 s cycles after slot 0, which reads where down is 1, and owns the host issue cycle 3 cycles
+  // later. A read loaded into the address register now is presented in an owned cycle exactly
+  // when a table read fell 2 cycles ago.
+  logic table_read;
+  logic [1:0] table_read_q;
+  period_t after_slot0;
+  logic [PeriodW-1:0] desc_count_q;
+  logic period_first;
+  logic desc_budget;
+
+  assign after_slot0 = frame_i.period - frame_i.down + period_t'(1);
+  assign table_read = (frame_i.down == period_t'(1)) ||
+      (!after_slot0[0] && (after_slot0 <= period_t'(2 * (NumLookups - 1))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_read_q <= '0;
+    end else begin
+      table_read_q <= {table_read_q[0], table_read};
+    end
+  end
+
+  // at most PeriodDescReads presented in a period, counted from slot 0's table read
+  assign period_first = frame_i.down == period_t'(2);
+  assign desc_budget = period_first ? (PeriodDescReads != 0) :
+      (32'(desc_count_q) < PeriodDescReads);
+  assign desc_slot_free = !table_read_q[1] && desc_budget;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_count_q <= '0;
+    end else if (period_first) begin
+      desc_count_q <= PeriodW'(desc_issue_i);
+    end else if (desc_issue_i) begin
+      desc_count_q <= desc_count_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,5 +364,7 @@ module fk_cmdq_rd
   `FK_ASSERT(ar_held, host_arvalid_o && !host_arready_i |=> host_arvalid_o && $stable(host_araddr_o
                                                                                          ))
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
+  `FK_ASSERT(desc_off_owned_cycles, desc_issue_i |-> !table_read_q[1])
+  `FK_ASSERT(desc_within_budget, 32'(desc_count_q) <= PeriodDescReads)
 
 endmodule

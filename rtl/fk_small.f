@@ -8,6 +8,7 @@ rtl/fk_fifo.sv
 rtl/fk_rr_pick.sv
 rtl/fk_csr.sv
 rtl/fk_cmdq_rd.sv
+rtl/fk_cmdq_cpl.sv
 rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
 rtl/fk_pgm_pkg.sv

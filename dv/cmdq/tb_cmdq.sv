@@ -68,6 +68,10 @@ module tb;
   logic tok_data_valid, tok_data_ready;
   tok_fetch_rsp_t tok_data;
   err_events_t err;
+  frame_t frame;
+  logic seq_release_valid;
+  seq_t seq_release;
+  logic [NumTenants-1:0] cmd_hold;
 
   fk_cmdq #(
       .Build(Build)
@@ -109,16 +113,16 @@ module tb;
       .ring_reg_rsp_o(ring_rsp),
       .irq_o(irq),
       .enable_i(enable),
-      .frame_i('0),
+      .frame_i(frame),
       .teardown_mask_i(teardown_mask),
       .cmd_valid_o(cmd_valid),
       .cmd_ready_i(cmd_ready),
       .cmd_o(cmd),
       .cpl_valid_i(cpl_valid),
       .cpl_i(cpl),
-      .seq_release_valid_i(1'b0),
-      .seq_release_i('0),
-      .cmd_hold_i('0),
+      .seq_release_valid_i(seq_release_valid),
+      .seq_release_i(seq_release),
+      .cmd_hold_i(cmd_hold),
       .tok_fetch_valid_i(tok_fetch_valid),
       .tok_fetch_ready_o(tok_fetch_ready),
       .tok_fetch_i(tok_fetch),
@@ -127,6 +131,52 @@ module tb;
       .tok_data_o(tok_data),
       .err_o(err)
   );
+
+  // step period as fk_rtree counts it: down runs from the period length to 1
+  int frame_period = MinPeriod;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame <= '{down: period_t'(1), period: period_t'(frame_period)};
+    end else if (frame.down == period_t'(1)) begin
+      frame <= '{down: period_t'(frame_period), period: period_t'(frame_period)};
+    end else begin
+      frame.down <= frame.down - 1'b1;
+    end
+  end
+
+  // Slot s reads the node table where down + 2 s, wrapped into the period, is 1, and owns the
+  // host issue cycle 3 cycles later. No descriptor read may be presented first in such a cycle,
+  // and at most PeriodDescReads are presented in a period counted from slot 0's table read.
+  bit [2:0] table_read_hist;
+  bit ar_prev_valid;
+  bit ar_prev_ready;
+  int desc_in_period;
+  int desc_in_period_max = 0;
+  int desc_placed = 0;
+
+  always @(posedge clk) begin
+    automatic bit table_read = 0;
+    automatic bit new_read;
+    for (int s = 0; s < NumLookups; s++) begin
+      automatic int ahead = int'(frame.down) + 2 * s;
+      if (ahead > int'(frame.period)) ahead -= int'(frame.period);
+      if (ahead == 1) table_read = 1;
+    end
+    new_read = arvalid && !(ar_prev_valid && !ar_prev_ready);
+    if (frame.down == period_t'(1)) desc_in_period = 0;
+    if (rst_n && new_read && araddr < 64'h3_0000_0000) begin
+      desc_placed++;
+      if (table_read_hist[2]) fail("descriptor read presented in a cycle that a lookup slot owns");
+      desc_in_period++;
+      if (desc_in_period > PeriodDescReads)
+        fail($sformatf("%0d descriptor reads presented in one period", desc_in_period));
+      if (desc_in_period > desc_in_period_max) desc_in_period_max = desc_in_period;
+    end
+    table_read_hist <= {table_read_hist[1:0], table_read};
+    ar_prev_valid   <= rst_n && arvalid;
+    ar_prev_ready   <= arready;
+  end
 
   // host memory, 16-byte words
   logic [127:0] mem[longint unsigned];
@@ -271,6 +321,7 @@ module tb;
     logic [15:0] anchor;
     bit reached_pgm;
     bit completed;
+    longint unsigned reached_at;
   } desc_t;
 
   desc_t descs[int];
@@ -289,8 +340,31 @@ module tb;
   int cmd_run = 0;
   int cmd_run_max = 0;
 
+  // PREFIX modes of the stand-in: fail and hold the sequence until a later release, or park
+  // the tenant's next commands for a while
+  bit prefix_hold_mode = 0;
+  int release_delay = 300;
+  bit prefix_park_mode = 0;
+  int park_cycles = 400;
+  int release_seq[$];
+  longint unsigned release_due[$];
+  longint unsigned last_release_at = 0;
+  longint unsigned park_until[int];
+  logic [NumTenants-1:0] park_stage;
+  logic [NumTenants-1:0] cmd_hold_seen;
+  bit cmd_prev_valid;
+  bit cmd_prev_ready;
+
   always @(posedge clk)
-    cmd_ready <= rst_n && !pgm_hold && (pgm_always_ready || ($urandom_range(1, 100) <= ready_pct));
+    cmd_ready <= rst_n && !pgm_hold && (pgm_always_ready || ($urandom_range(
+        1, 100
+    ) <= ready_pct));
+
+  always @(posedge clk) begin
+    cmd_hold_seen  <= rst_n ? cmd_hold : '0;
+    cmd_prev_valid <= rst_n && cmd_valid;
+    cmd_prev_ready <= cmd_ready;
+  end
 
   // longest run of commands handed on in consecutive cycles
   always @(posedge clk) begin
@@ -307,7 +381,17 @@ module tb;
       cpl_seq.delete();
       cpl_dst.delete();
       seq_busy.delete();
+      release_seq.delete();
+      release_due.delete();
+      park_until.delete();
+      seq_release_valid <= 1'b0;
+      park_stage <= '0;
+      cmd_hold <= '0;
     end else begin
+      // a command handed on is decided a cycle before it shows, and may not see its tenant held
+      if (cmd_valid && !(cmd_prev_valid && !cmd_prev_ready) && cmd_hold_seen[cmd.tenant])
+        fail($sformatf("command of tenant %0d sent while the tenant was held", cmd.tenant));
+      park_stage <= '0;
       if (cmd_valid && cmd_ready) begin
         automatic int serial = int'(cmd.count);
         automatic cmd_rsp_t r;
@@ -315,6 +399,7 @@ module tb;
         else begin
           if (descs[serial].reached_pgm) fail("descriptor reached fk_pgm twice");
           descs[serial].reached_pgm = 1;
+          descs[serial].reached_at  = cycle;
           if (descs[serial].tenant != int'(cmd.tenant)) fail("command tenant");
           if (descs[serial].opcode != cmd.opcode || descs[serial].seq != int'(cmd.seq))
             fail("command fields");
@@ -332,8 +417,16 @@ module tb;
           r.hits = 16'($urandom());
           r.anchor = page_t'($urandom());
           r.seq_hold = 1'b0;
+          if (prefix_hold_mode && cmd.opcode == OP_PREFIX) begin
+            r.status   = ST_MEM_ERROR;
+            r.seq_hold = 1'b1;
+          end
+          if (prefix_park_mode && cmd.opcode == OP_PREFIX) begin
+            park_stage[cmd.tenant] <= 1'b1;
+            park_until[int'(cmd.tenant)] = cycle + 2 + park_cycles;
+          end
           descs[serial].status = r.status;
-          descs[serial].hits = r.hits;
+          descs[serial].hits   = r.hits;
           descs[serial].anchor = r.anchor;
           pending_cpl.push_back(r);
           pending_due.push_back(cycle + $urandom_range(pgm_delay_min, pgm_delay_max));
@@ -341,12 +434,31 @@ module tb;
           cpl_dst.push_back(cmd.opcode == OP_FORK ? int'(cmd.seq_dst) : -1);
         end
       end
+      // the hold follows the taken PREFIX by two register stages, the latest fk_cmdq allows
+      for (int t = 0; t < NumTenants; t++) begin
+        if (park_stage[t]) cmd_hold[t] <= 1'b1;
+        else if (park_until.exists(t) && park_until[t] <= cycle) cmd_hold[t] <= 1'b0;
+      end
+      seq_release_valid <= 1'b0;
+      if (release_due.size() != 0 && release_due[0] <= cycle) begin
+        seq_release_valid <= 1'b1;
+        seq_release <= seq_t'(release_seq[0]);
+        seq_busy.delete(release_seq[0]);
+        last_release_at = cycle + 1;
+        void'(release_seq.pop_front());
+        void'(release_due.pop_front());
+      end
       cpl_valid <= 1'b0;
       for (int i = 0; i < pending_cpl.size(); i++) begin
         if (pending_due[i] <= cycle) begin
           cpl_valid <= 1'b1;
           cpl <= pending_cpl[i];
-          seq_busy.delete(cpl_seq[i]);
+          if (pending_cpl[i].seq_hold) begin
+            release_seq.push_back(cpl_seq[i]);
+            release_due.push_back(cycle + release_delay);
+          end else begin
+            seq_busy.delete(cpl_seq[i]);
+          end
           if (cpl_dst[i] >= 0) seq_busy.delete(cpl_dst[i]);
           pending_cpl.delete(i);
           pending_due.delete(i);
@@ -461,7 +573,8 @@ module tb;
         hits: 0,
         anchor: 16'hffff,
         reached_pgm: 0,
-        completed: 0
+        completed: 0,
+        reached_at: 0
     };
     if (opcode < OP_OPEN || opcode > OP_UNPIN) descs[serial].status = ST_BAD_OPCODE;
     else if (teardown_mask[t]) descs[serial].status = ST_TORN_DOWN;
@@ -559,7 +672,8 @@ module tb;
       end
       if (rvalid && rready && rlast && rid == HostIdW'(1)) tok_outstanding--;
       if (tok_outstanding > tok_outstanding_max) tok_outstanding_max = tok_outstanding;
-      if (tok_outstanding > 2 * NumLookups) fail("more than two token-block reads a lookup outstanding");
+      if (tok_outstanding > 2 * NumLookups)
+        fail("more than two token-block reads a lookup outstanding");
     end
   end
 
@@ -878,7 +992,7 @@ module tb;
       s = put_desc(0, OP_OPEN, 111);
       void'(put_desc(0, OP_OPEN, 112));
       void'(put_desc(0, OP_OPEN, 113));
-      bad_read[(sq_base[0]+64*descs[s].index)>>6] = 1;
+      bad_read[(sq_base[0]+64*descs[s].index)>>6]   = 1;
       bad_read[(sq_base[0]+64*descs[s+2].index)>>6] = 1;
       doorbell(0);
       wait_status(0, StFault, StFault, 400, "no ring fault among reads ahead");
@@ -886,7 +1000,8 @@ module tb;
       pgm_hold = 0;
       wait_status(0, '1, StFault | StIdle, 5000, "faulted ring not idle after reads ahead");
       drain(0);
-      if (ring_faults != faults + 1) fail($sformatf("%0d ring faults for one ring", ring_faults - faults));
+      if (ring_faults != faults + 1)
+        fail($sformatf("%0d ring faults for one ring", ring_faults - faults));
       if (read_errors != reads + 1) fail("failed reads behind a fault counted");
       if (!descs[first].completed) fail("command read before the fault not completed");
       for (int i = 0; i < 3; i++) begin
@@ -894,7 +1009,8 @@ module tb;
         descs.delete(s + i);
       end
       reg_read(0, OffSqHead, v);
-      if (int'(v) != (descs[first].index + 1) % ring_n[0]) fail("SQ_HEAD after a fault among reads ahead");
+      if (int'(v) != (descs[first].index + 1) % ring_n[0])
+        fail("SQ_HEAD after a fault among reads ahead");
       bad_read.delete();
       setup_ring(0, 3);
       void'(put_desc(0, OP_OPEN, 114));
@@ -976,6 +1092,113 @@ module tb;
       if (int'(v) != cq_head[0]) fail("CQ_TAIL after the responses");
       repeat (2) @(posedge clk);
       if (irq[0]) fail("interrupt with every entry consumed");
+    end
+
+    // a failed PREFIX completes with its sequence held; the next PREFIX of the sequence, rung
+    // with it, waits for the release
+    $display("cmdq: sequence held past a completion");
+    begin
+      automatic int first;
+      automatic int second;
+      automatic int other;
+      automatic longint unsigned released;
+      prefix_hold_mode = 1;
+      release_delay = 300;
+      first = put_desc(0, OP_PREFIX, 150);
+      second = put_desc(0, OP_PREFIX, 150);
+      void'(put_desc(0, OP_OPEN, 151));
+      doorbell(0);
+      other = put_desc(2, OP_OPEN, 152);
+      doorbell(2);
+      descs[first].status  = ST_MEM_ERROR;
+      descs[second].status = ST_MEM_ERROR;
+      repeat (150) @(posedge clk);
+      drain(0);
+      drain(2);
+      if (!descs[first].completed) fail("held PREFIX not completed before its release");
+      if (descs[second].reached_pgm) fail("second PREFIX started on a held sequence");
+      if (!descs[other].completed) fail("another tenant waited for a held sequence");
+      wait_all_done(5000);
+      released = last_release_at;
+      prefix_hold_mode = 0;
+      if (descs[second].reached_at < released)
+        fail($sformatf(
+             "second PREFIX started at %0d, before the release at %0d",
+             descs[second].reached_at,
+             released
+             ));
+    end
+
+    // a parked PREFIX holds later commands of its own tenant only
+    $display("cmdq: commands held behind a parked PREFIX");
+    begin
+      automatic int parked;
+      automatic int behind[$];
+      automatic int others[$];
+      automatic longint unsigned taken;
+      prefix_park_mode = 1;
+      park_cycles = 400;
+      parked = put_desc(0, OP_PREFIX, 160);
+      for (int i = 0; i < 3; i++) behind.push_back(put_desc(0, OP_OPEN, 161 + i));
+      void'(put_desc(0, 8'h0, 164));
+      doorbell(0);
+      while (!descs[parked].reached_pgm) @(posedge clk);
+      taken = descs[parked].reached_at;
+      for (int i = 0; i < 4; i++) others.push_back(put_desc(2, OP_OPEN, 170 + i));
+      doorbell(2);
+      repeat (300) @(posedge clk);
+      drain(2);
+      foreach (others[i])
+      if (!descs[others[i]].completed) fail("another tenant held by a parked PREFIX");
+      foreach (behind[i]) if (descs[behind[i]].reached_pgm) fail("command passed a parked PREFIX");
+      if (descs[parked+4].completed) fail("local completion passed a parked PREFIX");
+      wait_all_done(5000);
+      prefix_park_mode = 0;
+      foreach (behind[i])
+      if (descs[behind[i]].reached_at < taken + park_cycles)
+        fail("command of a parked tenant started before the hold ended");
+    end
+
+    // a tenant whose completion ring faults keeps a bounded number of ids, so other tenants go on
+    $display("cmdq: held completions of one tenant with many commands in flight");
+    begin
+      automatic int others[$];
+      automatic int unfetched[$];
+      automatic int held_count;
+      setup_ring(0, 7);
+      pgm_delay_min = 600;
+      pgm_delay_max = 700;
+      b_delay_min = 30;
+      b_delay_max = 40;
+      bad_write[(cq_base[0]>>4)+cq_head[0]] = 1;
+      for (int i = 0; i < 100; i++) void'(put_desc(0, OP_OPEN, i));
+      doorbell(0);
+      wait_status(0, StHold, StHold, 20000, "no hold after a completion write error");
+      pgm_delay_min = 3;
+      pgm_delay_max = 60;
+      for (int i = 0; i < 6; i++) others.push_back(put_desc(5, OP_OPEN, 200 + i));
+      doorbell(5);
+      for (int i = 0; i < 12; i++) others.push_back(put_desc(NumTenants - 1, OP_OPEN, 220 + i));
+      doorbell(NumTenants - 1);
+      wait_all_done_of(5);
+      wait_all_done_of(NumTenants - 1);
+      wait_status(0, '1, StFault | StHold | StIdle, 20000, "faulted ring with held ids not idle");
+      reg_read(0, OffCqHeld, v);
+      held_count = int'(v);
+      $display("cmdq: %0d completions held by the faulted tenant", held_count);
+      if (held_count > 36) fail($sformatf("faulted tenant holds %0d ids", held_count));
+      b_delay_min = 2;
+      b_delay_max = 20;
+      bad_write.delete();
+      foreach (descs[d])
+      if (descs[d].tenant == 0 && !descs[d].reached_pgm && !descs[d].completed)
+        unfetched.push_back(d);
+      foreach (unfetched[i]) descs.delete(unfetched[i]);
+      setup_ring(0, 7);
+      wait_all_done(10000);
+      reg_read(0, OffCqTail, v);
+      if (int'(v) != held_count) fail($sformatf("CQ_TAIL %0d after %0d held", v, held_count));
+      setup_ring(0, 3);
     end
 
     // token blocks

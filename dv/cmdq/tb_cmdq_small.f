@@ -5,6 +5,7 @@ rtl/fk_ram_1r1w.sv
 rtl/fk_fifo.sv
 rtl/fk_rr_pick.sv
 rtl/fk_cmdq_rd.sv
+rtl/fk_cmdq_cpl.sv
 rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
 dv/cmdq/fk_cmdq_ring_props.sv
