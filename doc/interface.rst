@@ -519,6 +519,18 @@ The engine writes HBM for these reasons only:
   page, copied to the new page;
 * block-table entries of every mapping that a command makes or restores.
 
+The HBM write port carries one burst at a time, and its sources take turns at
+burst boundaries. A lookup's header beat 0 goes ahead of every other write at
+the next burst boundary, and the other writes keep their order among
+themselves. The longest burst of another source is 16 beats, and a FILL burst
+asks for the port only once all of its beats have arrived on q_in, so no burst
+holds the port while it waits for data. While ``hbm_wr_awready_i`` and
+``hbm_wr_wready_i`` are high, the W beat of a header write is therefore taken
+at most 20 cycles after the header beat reaches the write port, or 2 cycles
+after the W beat of the header write before it, whichever is later. A header
+beat reaches the write port a fixed number of cycles after the node step
+queues it, and one node step queues at most one header beat.
+
 Command rings
 -------------
 
@@ -1587,9 +1599,9 @@ token block                 last beat accepted on the host port by the
 
 The two write limits count from the end of the node step, so they include
 the time that the write waits in the engine for the HBM write port, as well
-as the response time of the memory. No cycle of that port is reserved for
-lookups, and their writes share it with DECODE appends, copies and FILL
-writes.
+as the response time of the memory. A header beat goes ahead of DECODE
+appends, copies and FILL writes at the next burst boundary, which bounds its
+wait for the port (see `Writes`_).
 
 A step that maps a block queues the block's entry write in the cycle in which
 the page records answer the step, before the step ends. A step that allocates

@@ -334,8 +334,11 @@ Weaknesses
 * Once 32 posted block-table writes are unacknowledged (B responses slower
   than about two step periods), a POST waiting in fk_btc's completion stage
   also holds back command WRITEs until the oldest POST is acknowledged.
-* A held completion of a faulted ring keeps its command id until recovery,
-  and the 64 ids are shared by all tenants.
+* A held completion of a faulted ring keeps its command id until recovery.
+  One faulted tenant keeps at most 36 of the 64 ids, but two faulted tenants
+  that each had 32 commands in flight keep them all, and the other tenants'
+  commands then wait until one of the rings is recovered. Only one faulted
+  tenant is tested (``make test-cmdq``).
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
@@ -358,13 +361,13 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
-* A second PREFIX of a sequence whose first PREFIX is still in flight passes
-  the command checks, because the sequence's length is 0 until the first one
-  completes. Its lookup then posts block-table entries of the same sequence,
-  which the command engine counts against both lookups, and a release walk of
-  the first lookup would read the second one's entries. No test submits two
-  PREFIX commands of one sequence together, and this was found by reading the
-  command checks.
+* fk_cmdq hands a command on only while its sequence is not busy, and a
+  sequence stays busy from the start of a command until its completion and,
+  after a completion with ``seq_hold``, until fk_pgm releases it. A second
+  PREFIX of a sequence therefore does not reach the command checks while the
+  first is in flight or releasing (``make test-cmdq``, two PREFIX commands of
+  one sequence rung together, the first failing with its sequence held). No
+  top-level test submits two PREFIX commands of one sequence together.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
@@ -420,16 +423,23 @@ Weaknesses
   follow one tenant's failures (the completions of lookups already in flight
   are not delayed). The length of that delay has not been measured.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
-  tree contents. The reads of blocks 0 and 1 and the descriptor reads are
-  presented when commands start, and the start of a command follows the
-  outcomes of earlier ones (the length of a FREE or of a release), so these
-  reads can delay another lookup's token block past its deadline (F3 in
-  doc/design_review.rst).
-* The HBM write port has no cycles reserved for lookups, and only misses write
-  header beats. Other tenants' misses, with decode appends and copy or FILL
-  bursts, can hold a header beat past its limit at P = 48, which moves the
-  lookup's later steps by a period in one run and not in another (F4 in
-  doc/design_review.rst).
+  tree contents. The reads of blocks 0 and 1 are presented when commands
+  start, and the start of a command follows the outcomes of earlier ones (the
+  length of a FREE or of a release), so these reads can delay another
+  lookup's token block past its deadline (F3 in doc/design_review.rst).
+  Descriptor reads are presented only in issue cycles that no slot owns, at
+  most four a period (``make test-cmdq``), but their data still shares the
+  return cycles of the port with the token blocks.
+* The HBM write port takes a header beat ahead of other writes at the next
+  burst boundary, and its W beat is taken at most 20 cycles after it is
+  offered, or 2 cycles after the header beat before it, while AWREADY and
+  WREADY are high (``make test-kvdma``, ``+hdrbusy``). The port still has no
+  cycle reserved for each node step, and only misses write header beats. A
+  tenant's header beat can wait behind other tenants' header beats and behind
+  copies, whose number follows sharing, so the cycles of its header writes on
+  the port follow other tenants' tree contents, even where its lookup latency
+  does not (F4 in doc/design_review.rst). Reserving a header cycle per node
+  step needs the step period at fk_kvdma and the slot of each header beat.
 * The nodes that a failed PREFIX inserted stay unfilled once released, because
   no sequence maps their pages for a FILL. Every later PREFIX of the same
   prompt in the domain matches the first of them, misses and inserts nothing

@@ -993,7 +993,9 @@ Write port
 
 fk_kvdma drives the HBM write port for five sources. Each source holds its
 next request and the beat it offers, and ``fk_kvdma_mover`` grants one burst
-at a time, round robin from the source after the one last granted. The AXI ID
+at a time. The header source is granted first whenever it asks, and the
+others take turns round robin from the source after the one last granted
+among them, so a header grant leaves their order unchanged. The AXI ID
 of a burst is the source number times eight plus an index of the source's
 own, and a B response is returned to the source that its ID names. The mover
 registers the AW, passes the W beats through a two-entry queue, and grants
@@ -1022,7 +1024,7 @@ fk_kvdma_wr      the sources and the mover, ``wr_done`` and the write-error
 fk_kvdma_mover   round robin over the request table, AW register, W queue,
                  routing of B responses
 fk_kvdma_append  two append contexts
-fk_kvdma_fill    four FILL contexts
+fk_kvdma_fill    four FILL contexts and a buffer of two bursts
 fk_kvdma_meta    one single-beat metadata writer with its tag queue, built
                  once for headers and once for block-table lines
 fk_kvdma_copy    page copies through a one-burst buffer
@@ -1038,13 +1040,26 @@ V scale of its head into beat 1 of the header, with a strobe on bytes 4h to
 response, with the error flag set if any response was an error.
 
 A FILL beat that is a scale beat, or the first beat of a page-head block,
-opens one of four FILL contexts, and the beats are passed through a burst at a
-time. The context reports ``wr_done`` when the last burst of its block has
-been issued and every burst has its B response.
+opens one of four FILL contexts. The beats land in a RAM of two bursts
+(``fk_ram_1r1w``, 32 beats), and a burst asks for the port only once its last
+beat has landed, so it moves one beat a cycle while WREADY is high and never
+holds the port for the packet stream. One burst lands while the other is
+written. The context reports ``wr_done`` when the last burst of its block has
+been granted and every burst has its B response. A count of FILL bursts that
+have taken a beat and are not yet granted is copied into an append context
+when it takes its token, and the context asks for the port only once that
+many FILL grants have passed. Since the ingress hands on every beat of a
+packet before the next packet's append, this keeps the writes of a FILL and
+a later append to the same page in acceptance order.
 
 A header or block-table write waits in a register until its beat is taken,
 and its tag waits in a 16-entry queue for the B response, so up to 16 writes
-of each kind are outstanding. Four were too few for the block-table writes of
+of each kind are outstanding. The register takes the next write in the cycle
+its beat is taken, so a waiting header write asks again at the next grant.
+The longest burst of another source, 16 beats from a buffer, ends 18 cycles
+after its grant, so while AWREADY and WREADY are high a header write's beat is
+taken by W at most 20 cycles after ``hdr_wr`` offers it, or 2 cycles after
+the header beat before it (``make test-kvdma``, case ``+hdrbusy``). Four were too few for the block-table writes of
 16 long lookups at the shortest step period, which then left one write about
 every 11 cycles. Responses of one source come back in order, because each of
 these sources has a single ID.

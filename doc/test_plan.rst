@@ -212,6 +212,11 @@ well are named where the top level does not reach it in full.
      - Ring faults
      - unit test ``make test-cmdq``
      - none
+   * - header beats on a busy write port within their bound, and an append
+       into a page right after its FILL
+     - Writes
+     - unit test ``make test-kvdma`` (``+hdrbusy``)
+     - none
    * - command checks and out-of-range fields
      - Command checks, Status codes
      - cmdargs

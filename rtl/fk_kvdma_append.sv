@@ -35,7 +35,11 @@ module fk_kvdma_append
     input  logic      [         1:0] w_beat_i,
     input  logic                     b_valid_i,
     input  logic      [         2:0] b_index_i,
-    input  logic                     b_error_i
+    input  logic                     b_error_i,
+
+    // FILL bursts begun and not yet granted, and a grant of one
+    input logic [1:0] fill_ahead_i,
+    input logic       fill_grant_i
 );
 
   localparam int unsigned NumAppendCtx = 2;
@@ -152,8 +156,23 @@ module fk_kvdma_append
     end
   end
 
+  // each context waits for the FILL bursts begun before its token was taken
+  logic [NumAppendCtx-1:0][1:0] app_fill_ahead_q;
+
+  for (genvar c = 0; c < NumAppendCtx; c++) begin : g_fill_ahead
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        app_fill_ahead_q[c] <= '0;
+      end else if (append_valid_i && append_ready_o && (app_alloc_q == 1'(c))) begin
+        app_fill_ahead_q[c] <= fill_ahead_i - 2'(fill_grant_i);
+      end else if (fill_grant_i && (app_fill_ahead_q[c] != '0)) begin
+        app_fill_ahead_q[c] <= app_fill_ahead_q[c] - 2'd1;
+      end
+    end
+  end
+
   assign req_valid_o = (app_state_q[app_write_q] == APP_WRITE) &&
-      (app_req_tag_q == {app_write_q, app_issue_q});
+      (app_req_tag_q == {app_write_q, app_issue_q}) && (app_fill_ahead_q[app_write_q] == '0);
   assign req_index_o = 3'(app_write_q);
   assign req_addr_o = app_req_addr_q;
   assign req_len_o = ((NumLanes == 1) && (app_issue_q != 3'(AppDataWrites))) ?

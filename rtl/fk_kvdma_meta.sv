@@ -34,7 +34,8 @@ module fk_kvdma_meta
   logic tag_ready;
   logic [3:0] tag_head;
 
-  assign wr_ready_o = !valid_q && tag_ready;
+  // the next write enters as the last one is taken, so its request is up at the next grant
+  assign wr_ready_o = (!valid_q || w_take_i) && tag_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

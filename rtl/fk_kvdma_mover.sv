@@ -4,6 +4,8 @@ module fk_kvdma_mover
   import fk_pkg::*;
 #(
     parameter  int unsigned NumSources = 5,
+    // the source granted ahead of the round robin at every burst boundary
+    parameter  int unsigned FirstSource = 0,
     localparam int unsigned SourceW    = HbmIdW - 3
 ) (
     input logic clk_i,
@@ -77,18 +79,29 @@ module fk_kvdma_mover
   w_beat_t w_buf_in;
   w_beat_t w_buf_head;
 
-  // round robin from the source after the last one granted
+  // The first source wins every grant it asks for and leaves the round robin of the others as it
+  // was, so their bursts keep their order among themselves.
+  logic [NumSources-1:0] rr_request;
+  logic [SourceW-1:0] rr_pick;
+  logic rr_valid;
+  logic first_wins;
+
+  assign rr_request = req_valid_i & ~(NumSources'(1) << FirstSource);
+
   fk_rr_pick #(
       .Width(NumSources)
   ) u_pick (
       .clk_i,
       .rst_ni,
-      .request_i(req_valid_i),
+      .request_i(rr_request),
       .last_i   (last_q),
-      .valid_o  (pick_valid),
-      .pick_o   (pick)
+      .valid_o  (rr_valid),
+      .pick_o   (rr_pick)
   );
 
+  assign first_wins = req_valid_i[FirstSource];
+  assign pick_valid = first_wins || rr_valid;
+  assign pick = first_wins ? SourceW'(FirstSource) : rr_pick;
   assign pick_onehot = NumSources'(1) << pick;
 
   assign grant_o = (!busy_q && pick_valid) ? pick_onehot : '0;
@@ -148,7 +161,9 @@ module fk_kvdma_mover
         w_active_q <= 1'b1;
         owner_q <= pick_onehot;
         w_beat_q <= '0;
-        last_q <= pick;
+        if (!first_wins) begin
+          last_q <= rr_pick;
+        end
       end else begin
         if (aw_valid_q && awready_i) begin
           aw_valid_q <= 1'b0;
@@ -238,6 +253,7 @@ module fk_kvdma_mover
                )))
   end
   `FK_ASSERT(one_grant, $onehot0(grant_o))
+  `FK_ASSERT(first_source_ahead, !busy_q && req_valid_i[FirstSource] |-> grant_o[FirstSource])
   `FK_ASSERT(one_owner, w_active_q |-> $onehot(owner_q))
   `FK_ASSERT(aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable
                         ({awid_o, awaddr_o, awlen_o}))

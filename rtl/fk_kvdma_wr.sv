@@ -96,7 +96,8 @@ module fk_kvdma_wr
   logic b_error;
 
   fk_kvdma_mover #(
-      .NumSources(NumSources)
+      .NumSources (NumSources),
+      .FirstSource(int'(WR_HEADER))
   ) u_mover (
       .clk_i,
       .rst_ni,
@@ -135,6 +136,7 @@ module fk_kvdma_wr
   );
 
   // appended tokens
+  logic [1:0] fill_ahead;
   logic app_done;
   wr_done_t app_done_info;
 
@@ -165,7 +167,9 @@ module fk_kvdma_wr
       .w_beat_i    (w_beat[1:0]),
       .b_valid_i   (b_valid[WR_APPEND]),
       .b_index_i   (b_index),
-      .b_error_i   (b_error)
+      .b_error_i   (b_error),
+      .fill_ahead_i(fill_ahead),
+      .fill_grant_i(grant[WR_FILL])
   );
 
   // FILL beats, a burst at a time
@@ -189,13 +193,12 @@ module fk_kvdma_wr
       .grant_i     (grant[WR_FILL]),
       .w_valid_o   (w_valid[WR_FILL]),
       .w_data_o    (w_data[WR_FILL]),
-      .w_ready_i   (w_ready[WR_FILL]),
       .w_take_i    (w_take[WR_FILL]),
       .w_last_i    (w_last),
-      .w_beat_i    (w_beat[3:0]),
       .b_valid_i   (b_valid[WR_FILL]),
       .b_index_i   (b_index[1:0]),
-      .b_error_i   (b_error)
+      .b_error_i   (b_error),
+      .ahead_o     (fill_ahead)
   );
 
   assign req_index[WR_FILL] = {1'b0, fill_index};
@@ -299,8 +302,7 @@ module fk_kvdma_wr
   end
 
   logic unused_signals;
-  assign unused_signals = ^{w_ready[WR_APPEND], w_ready[WR_HEADER], w_ready[WR_BTLINE],
-                            w_ready[WR_COPY], w_take[WR_APPEND], w_beat[7:4], b_index[2]};
+  assign unused_signals = ^{w_ready, w_take[WR_APPEND], w_beat[7:2], b_index[2]};
 
   // checks
   `FK_ASSERT_HANDSHAKE(line_wr_in, line_wr_valid_i, line_wr_ready_o, line_wr_i)

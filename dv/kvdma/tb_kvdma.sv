@@ -925,6 +925,12 @@ module tb;
     done_expected[k]++;
   endfunction
 
+  // page of the last FILL whose beats have all been taken, and how often appends go there
+  int filled_page = -1;
+  int append_on_fill_pct = 0;
+  bit append_after_fill = 1'b0;
+  int fill_pct = 80;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       append_valid <= 1'b0;
@@ -950,11 +956,19 @@ module tb;
         end
         expect_done(int'(a.seq), int'(a.head), e);
         append_valid <= 1'b0;
-      end else if (!append_valid && gen_enable && appends_issued < appends_to_issue && pct(5)) begin
+      end else if (!append_valid && gen_enable && appends_issued < appends_to_issue &&
+                   (pct(5) || append_after_fill)) begin
         append_wr_t a;
         a.page = page_t'(next_write_page);
         a.seq = seq_t'(next_seq);
         a.head = head_t'(rand_range(0, Heads - 1));
+        // an append into the last head of a FILL whose beats have all been taken must land after
+        // the FILL's last bursts
+        if (append_after_fill) begin
+          a.page = page_t'(filled_page);
+          a.head = head_t'(Heads - 1);
+        end
+        append_after_fill = 1'b0;
         a.position = pos_t'($urandom);
         a.slot = job_slot_t'(rand_range(0, 31));
         a.scales = pct(50);
@@ -999,7 +1013,11 @@ module tb;
           if (f.beat == 6'd63) expect_done(int'(f.seq), int'(f.head), fill_error[f.head]);
         end
         fill_index++;
-        if (fill_index == 1 + Heads * 64) fill_active = 1'b0;
+        if (fill_index == 1 + Heads * 64) begin
+          fill_active = 1'b0;
+          filled_page = fill_page;
+          append_after_fill = pct(append_on_fill_pct);
+        end
         fill_valid <= 1'b0;
       end
       if (!fill_active && gen_enable && fills_issued < fills_to_issue && pct(2)) begin
@@ -1012,7 +1030,7 @@ module tb;
         fills_issued++;
         for (int h = 0; h <= Heads; h++) fill_error[h] = 1'b0;
       end
-      if (fill_active && (!fill_valid || fill_ready) && pct(80)) begin
+      if (fill_active && (!fill_valid || fill_ready) && pct(fill_pct)) begin
         fill_beat_t f;
         f.page = page_t'(fill_page);
         f.seq = seq_t'(fill_seq);
@@ -1138,7 +1156,7 @@ module tb;
         end
       end
       if (gen_enable && md_writes_issued < md_writes_to_issue) begin
-        if (!(hdr_wr_valid && !hdr_wr_ready) && pct(3)) begin
+        if (!(hdr_wr_valid && !hdr_wr_ready) && pct(hdr_pct)) begin
           hdr_wr_valid <= 1'b1;
           hdr_wr <= random_md_write();
           md_writes_issued++;
@@ -1239,6 +1257,68 @@ module tb;
     end
   end
 
+  // ---------------------------------------------------------------- header beats on a busy port
+  // Each header write is timed from the first cycle it is offered to the cycle its W beat is
+  // taken, with the W beats matched to their bursts in AW order. A header beat leaves at most
+  // HeaderWriteBound cycles after its offer, or two cycles after the header beat before it.
+  localparam longint HeaderWriteBound = 20;
+  localparam longint HeaderWriteGap = 2;
+  longint hdr_last_w;
+  bit hdr_bound_check = 1'b0;
+  int hdr_pct = 3;
+  longint hdr_offer_q[$];
+  int burst_src_q[$];
+  int burst_len_q[$];
+  int burst_beat;
+  longint hdr_latency_max;
+  longint hdr_checked;
+  bit hdr_prev_valid;
+  bit hdr_prev_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_offer_q.delete();
+      burst_src_q.delete();
+      burst_len_q.delete();
+      burst_beat = 0;
+      hdr_last_w = -1000;
+      hdr_prev_valid <= 1'b0;
+      hdr_prev_taken <= 1'b0;
+    end else begin
+      if (hdr_wr_valid && (!hdr_prev_valid || hdr_prev_taken)) hdr_offer_q.push_back(cycle);
+      hdr_prev_valid <= hdr_wr_valid;
+      hdr_prev_taken <= hdr_wr_valid && hdr_wr_ready;
+      if (awvalid && awready) begin
+        burst_src_q.push_back(int'(awid) >> 3);
+        burst_len_q.push_back(int'(awlen));
+      end
+      if (wvalid && wready && burst_src_q.size() != 0) begin
+        if (burst_src_q[0] == int'(WR_HEADER)) begin
+          if (hdr_offer_q.size() == 0) fail("header beat on the write port never offered");
+          else begin
+            automatic longint offer = hdr_offer_q.pop_front();
+            automatic longint latency = cycle - offer;
+            automatic longint due = offer + HeaderWriteBound;
+            if (hdr_last_w + HeaderWriteGap > due) due = hdr_last_w + HeaderWriteGap;
+            hdr_checked++;
+            if (latency > hdr_latency_max) hdr_latency_max = latency;
+            if (hdr_bound_check && cycle > due)
+              fail($sformatf("header beat left %0d cycles after its offer, %0d after the last",
+                             latency, cycle - hdr_last_w));
+            hdr_last_w = cycle;
+          end
+        end
+        if (burst_beat == burst_len_q[0]) begin
+          burst_beat = 0;
+          void'(burst_src_q.pop_front());
+          void'(burst_len_q.pop_front());
+        end else begin
+          burst_beat++;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- reset and error checks
   longint read_error_pulses;
   longint write_error_pulses;
@@ -1333,6 +1413,8 @@ module tb;
     exp_mem.delete();
     exp_mask.delete();
     fill_active = 1'b0;
+    filled_page = -1;
+    append_after_fill = 1'b0;
     copies_pending = 0;
     for (int c = 0; c < NumContexts; c++) ctx_busy[c] = 1'b0;
   endtask
@@ -1431,6 +1513,8 @@ module tb;
     set_random_mode(1'b0);
     start_counts(0, 0, 0, 0, 0);
     rotate_interleave = 1'b0;
+    hdr_latency_max = 0;
+    hdr_checked = 0;
     do_reset(5);
 
     // the performance target: one context, then eight contexts of two tenants and of eight
@@ -1492,6 +1576,33 @@ module tb;
       start_counts(200, 0, 0, 0, 0);
       run_phase("batch at full rate", 400000);
       finish_test("batch");
+    end
+
+    // header beats among appends, copies and FILL bursts whose packet beats come with gaps, on a
+    // write port that is always ready
+    if ($test$plusargs("hdrbusy")) begin
+      set_random_mode(1'b0);
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      hdr_pct = 12;
+      append_on_fill_pct = 100;
+      hdr_bound_check = 1'b1;
+      hdr_latency_max = 0;
+      hdr_checked = 0;
+      start_counts(150, 60, 10, 6, 300);
+      run_phase("header beats on a busy write port", 400000);
+      $display("header beats: %0d checked, longest %0d cycles from offer to W", hdr_checked,
+               hdr_latency_max);
+      if (hdr_latency_max < 10) fail("header beats never waited for a long burst");
+
+      // FILL bursts back up on a slow port, and an append into the filled page follows them
+      hdr_bound_check = 1'b0;
+      aw_ready_pct = 40;
+      w_ready_pct = 50;
+      fill_pct = 100;
+      start_counts(60, 40, 20, 8, 100);
+      run_phase("appends after FILL bursts on a slow write port", 400000);
+      finish_test("header beats on a busy write port");
     end
 
     // random latency, interleaving and backpressure
