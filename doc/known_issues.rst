@@ -361,6 +361,19 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
+* ``make test-top-nodestep-small`` and ``-large`` fail in round 2, which
+  rings nine PREFIX commands together at P = 48 and requires that no
+  descriptor data returns while their lookups step. With at most four
+  descriptor reads a period the ninth descriptor comes two periods after the
+  first, and two descriptor beats return while the first lookups step. The
+  lookups still take adjacent slots and no token block is late.
+* ``make test-top-treeisofast-small`` fails since descriptor reads keep to
+  four a period. In run 0, lookup 4 of tenant 3 then maps five blocks before
+  its MEM_ERROR instead of four, and after its release one page is FREE that
+  the C model counts as EVICTABLE (``PAGES_FREE`` 0x3F50 against 0x3F4F,
+  ``PAGES_EVICTABLE`` 4 against 5). The same seed passes with the earlier
+  command timing. The page has not been traced, so it is not known whether
+  the RTL or the model is wrong.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
