@@ -367,13 +367,17 @@ Weaknesses
   descriptor reads a period the ninth descriptor comes two periods after the
   first, and two descriptor beats return while the first lookups step. The
   lookups still take adjacent slots and no token block is late.
-* ``make test-top-treeisofast-small`` fails since descriptor reads keep to
-  four a period. In run 0, lookup 4 of tenant 3 then maps five blocks before
-  its MEM_ERROR instead of four, and after its release one page is FREE that
-  the C model counts as EVICTABLE (``PAGES_FREE`` 0x3F50 against 0x3F4F,
-  ``PAGES_EVICTABLE`` 4 against 5). The same seed passes with the earlier
-  command timing. The page has not been traced, so it is not known whether
-  the RTL or the model is wrong.
+* A token-block read error stops a lookup in the cycle its data arrives
+  (fk_rtree_ctx sets MEM_ERROR then), and the INSERT of the step in progress
+  requires status OK. When the data arrives between that step's ALLOC and
+  its INSERT, the block is mapped without a node, and after the release its
+  page is FREE where the C model, which stops the lookup at the failing
+  block's own step, has it EVICTABLE. ``make test-top-treeisofast-small`` and
+  ``-large`` reach this since descriptor reads keep to four a period: in run 0
+  lookup 4 of tenant 3 maps five blocks instead of four, and ``PAGES_FREE``
+  is one above the model's count and ``PAGES_EVICTABLE`` one below. The cause
+  was found by reading fk_rtree_ctx and matches these counts, but the arrival
+  cycle of the failed token block was not traced.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
