@@ -375,9 +375,10 @@ Weaknesses
   block's own step, has it EVICTABLE. ``make test-top-treeisofast-small`` and
   ``-large`` reach this since descriptor reads keep to four a period: in run 0
   lookup 4 of tenant 3 maps five blocks instead of four, and ``PAGES_FREE``
-  is one above the model's count and ``PAGES_EVICTABLE`` one below. The cause
-  was found by reading fk_rtree_ctx and matches these counts, but the arrival
-  cycle of the failed token block was not traced.
+  is one above the model's count and ``PAGES_EVICTABLE`` one below. A trace
+  of the small build's run shows the failed token block arriving in the step
+  of block 4, after its allocation and 10 cycles before its insert cycle,
+  which then finds MEM_ERROR and skips the insert.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
