@@ -519,6 +519,18 @@ The engine writes HBM for these reasons only:
   page, copied to the new page;
 * block-table entries of every mapping that a command makes or restores.
 
+The HBM write port carries one burst at a time, and its sources take turns at
+burst boundaries. A lookup's header beat 0 goes ahead of every other write at
+the next burst boundary, and the other writes keep their order among
+themselves. The longest burst of another source is 16 beats, and a FILL burst
+asks for the port only once all of its beats have arrived on q_in, so no burst
+holds the port while it waits for data. While ``hbm_wr_awready_i`` and
+``hbm_wr_wready_i`` are high, the W beat of a header write is therefore taken
+at most 20 cycles after the header beat reaches the write port, or 2 cycles
+after the W beat of the header write before it, whichever is later. A header
+beat reaches the write port a fixed number of cycles after the node step
+queues it, and one node step queues at most one header beat.
+
 Command rings
 -------------
 
@@ -541,6 +553,29 @@ beats, its bytes 0 to 31, because bytes 32 to 63 are reserved. A descriptor
 counts as a command in flight from its read, so it takes its completion space
 when the read is issued. The waiting descriptors of different tenants start
 in any order, one tenant's in ring order.
+
+Descriptor reads share the host read address channel with the token-block
+reads of the lookups and keep out of the cycles that the lookup slots own
+(see `Token blocks`_). A descriptor read is first presented on the host port
+only in a cycle that is not 3 cycles after a node-table read of one of the 16
+slots, whether or not the slot has a lookup. At most four descriptor reads
+are first presented in one step period, counted from a table read of slot 0
+up to the cycle before the next one. A token-block read goes first when both
+wait, and a read held by ``host_arready_i`` low stays presented into later
+cycles. Only the first cycle of a read is placed by these rules.
+
+A command is started when the engine has checked it and handed it on, and a
+command on a sequence that is busy waits until the sequence is free. A
+sequence is busy from the start of a command on it (FORK: on either sequence)
+until that command's completion, and a PREFIX that fails after its lookup has
+mapped blocks keeps its sequence busy after its completion, until its release
+has ended (see `Stopped lookups`_). A PREFIX that waits for a lookup slot
+holds the later commands of its own tenant and of no other tenant.
+
+Each started command holds one of 64 command ids until its completion write
+is acknowledged. A tenant has at most 32 ids besides those of its held
+completions (see `Ring faults`_), and its next command waits to start while it
+has 32. The other tenants' commands do not wait for it.
 
 The engine writes each completion at the next free CQ index and advances
 ``CQ_TAIL`` once the write has been acknowledged. A completion write starts
@@ -612,6 +647,12 @@ A faulted ring is recovered as follows:
 
 A write of ``RING_SIZE`` is refused while ``CQ_HELD`` is not below the new
 N, because the held completions must fit the new ring.
+
+A held completion keeps its command id until it is written after the
+recovery. The fault stops the tenant's descriptor reads, so only the commands
+in flight and the four that wait to start can still take ids, and a faulted
+tenant holds at most 36 ids. The other tenants keep at least 28 and go on
+starting and completing their commands.
 
 Command descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -1590,9 +1631,9 @@ token block                 last beat accepted on the host port by the
 
 The two write limits count from the end of the node step, so they include
 the time that the write waits in the engine for the HBM write port, as well
-as the response time of the memory. Header beats share the port with DECODE
-appends, copies and FILL writes, and they go ahead of those writes at the next
-burst boundary (see `Writes`_).
+as the response time of the memory. A header beat goes ahead of DECODE
+appends, copies and FILL writes at the next burst boundary, which bounds its
+wait for the port (see `Writes`_).
 
 A step that maps a block queues the block's entry write in the cycle in which
 the page records answer the step, before the step ends. A step that allocates

@@ -56,7 +56,10 @@ cpl               pgm to cmdq     completion of a command id, any order
 seq_release       pgm to cmdq     a sequence whose completion was written with
                                   ``seq_hold`` set is no longer busy
 cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
-                                  sent
+                                  sent; cmdq sends no command of a tenant in
+                                  the cycle after pgm takes one, so a hold that
+                                  is high from the second cycle after pgm took
+                                  the command stops the next one
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
@@ -732,13 +735,26 @@ hands the command to fk_pgm or writes a local completion. A tenant occupies at
 most one stage, so its entries start in ring order, and the busy check of the
 middle stage also compares against the command handed on in the same cycle.
 Descriptors of different tenants are handed on one a cycle while fk_pgm takes
-them. A descriptor read that returns after its ring has faulted is
+them. The last stage holds a tenant's command while the tenant's previous
+command waits in the output register or was taken in the cycle before, which
+gives fk_pgm two cycles to raise ``cmd_hold``. A tenant with ``cmd_hold`` set
+is not picked, and one that reaches the last stage as the hold rises leaves
+the pipeline without a busy mark and is picked again later. A tenant that
+waits on a busy sequence is marked blocked and retries after the next
+completion or sequence release from fk_pgm. A completion with ``seq_hold``
+set clears the busy bit of a FORK destination only, and ``seq_release``
+clears the sequence's own.
+
+A descriptor read that returns after its ring has faulted is
 dropped and gives back its CQ slot. A command takes one of 64
 command ids when it starts, and the id holds the descriptor's ring index and
-user tag until the command's completion write is acknowledged. Completions
+user tag until the command's completion write is acknowledged. A count per
+tenant of the ids that are not parked (see below) keeps a tenant below 32,
+and a tenant at 32 is not picked. Completions
 from fk_pgm and from the local checks are queued by id, and each is written by
 one 16-byte AW and W with a single AXI ID, so write responses return in issue
-order and ``CQ_TAIL`` follows them in CQ index order.
+order and ``CQ_TAIL`` follows them in CQ index order. The id tables, the
+completion queue and the write channel are in ``fk_cmdq_cpl``.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
 with at most 16 descriptor reads and 32 token-block reads outstanding. The
@@ -747,7 +763,15 @@ the read count. A descriptor read is a burst
 of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
 fetches from fk_rtree enter a two-entry queue whose ready is a register, so
 no path runs from fk_rtree's arbiter through the address channel and back,
-and they go ahead of descriptor reads for the address register. ``host_rready_o`` is a register, so it cannot depend on the ID
+and they go ahead of descriptor reads for the address register. A
+descriptor read is loaded into the address register only where no slot read
+the node table two cycles earlier, since slot s owns the issue cycle 3 cycles
+after its table read, and the register presents the read a cycle after it is
+loaded. A table read of some slot falls where ``frame.down`` is 1 or
+``frame.period - frame.down + 1`` is even and at most 30, and this flag passes
+through two registers before it gates the load. A count of loads, restarted
+where ``frame.down`` is 2, keeps the reads of a period at
+``PeriodDescReads``. ``host_rready_o`` is a register, so it cannot depend on the ID
 of the beat it takes. A descriptor beat is written into the descriptor buffer
 in the cycle it is taken. A token beat is written into the token block
 register that fk_rtree reads, unless that register still holds an earlier
@@ -772,7 +796,10 @@ included) keeps its id. A bit per id marks the parked completions, whose result
 ``RING_SIZE``, the hold flag clears and the parked ids re-enter the completion
 queue, lowest id first, in cycles that no new completion uses. Fetching stays
 stopped until every parked completion of the tenant has re-entered the queue,
-so the held completions take the first CQ indices of the new ring.
+so the held completions take the first CQ indices of the new ring. A parked id
+leaves the tenant's count of ids and returns to it when it re-enters the
+queue, so the commands that waited to start at the fault can still start and
+the ring can become idle. A faulted tenant therefore parks at most 36 ids.
 
 Shared parts
 ------------
@@ -1011,7 +1038,9 @@ Write port
 
 fk_kvdma drives the HBM write port for five sources. Each source holds its
 next request and the beat it offers, and ``fk_kvdma_mover`` grants one burst
-at a time, round robin from the source after the one last granted. The AXI ID
+at a time. The header source is granted first whenever it asks, and the
+others take turns round robin from the source after the one last granted
+among them, so a header grant leaves their order unchanged. The AXI ID
 of a burst is the source number times eight plus an index of the source's
 own, and a B response is returned to the source that its ID names. The mover
 registers the AW, passes the W beats through a two-entry queue, and grants
@@ -1040,7 +1069,7 @@ fk_kvdma_wr      the sources and the mover, ``wr_done`` and the write-error
 fk_kvdma_mover   round robin over the request table, AW register, W queue,
                  routing of B responses
 fk_kvdma_append  two append contexts
-fk_kvdma_fill    four FILL contexts
+fk_kvdma_fill    four FILL contexts and a buffer of two bursts
 fk_kvdma_meta    one single-beat metadata writer with its tag queue, built
                  once for headers and once for block-table lines
 fk_kvdma_copy    page copies through a one-burst buffer
@@ -1056,13 +1085,26 @@ V scale of its head into beat 1 of the header, with a strobe on bytes 4h to
 response, with the error flag set if any response was an error.
 
 A FILL beat that is a scale beat, or the first beat of a page-head block,
-opens one of four FILL contexts, and the beats are passed through a burst at a
-time. The context reports ``wr_done`` when the last burst of its block has
-been issued and every burst has its B response.
+opens one of four FILL contexts. The beats land in a RAM of two bursts
+(``fk_ram_1r1w``, 32 beats), and a burst asks for the port only once its last
+beat has landed, so it moves one beat a cycle while WREADY is high and never
+holds the port for the packet stream. One burst lands while the other is
+written. The context reports ``wr_done`` when the last burst of its block has
+been granted and every burst has its B response. A count of FILL bursts that
+have taken a beat and are not yet granted is copied into an append context
+when it takes its token, and the context asks for the port only once that
+many FILL grants have passed. Since the ingress hands on every beat of a
+packet before the next packet's append, this keeps the writes of a FILL and
+a later append to the same page in acceptance order.
 
 A header or block-table write waits in a register until its beat is taken,
 and its tag waits in a 16-entry queue for the B response, so up to 16 writes
-of each kind are outstanding. Four were too few for the block-table writes of
+of each kind are outstanding. The register takes the next write in the cycle
+its beat is taken, so a waiting header write asks again at the next grant.
+The longest burst of another source, 16 beats from a buffer, ends 18 cycles
+after its grant, so while AWREADY and WREADY are high a header write's beat is
+taken by W at most 20 cycles after ``hdr_wr`` offers it, or 2 cycles after
+the header beat before it (``make test-kvdma``, case ``+hdrbusy``). Four were too few for the block-table writes of
 16 long lookups at the shortest step period, which then left one write about
 every 11 cycles. Responses of one source come back in order, because each of
 these sources has a single ID.
