@@ -970,7 +970,8 @@ module tb;
         for (int i = 0; i < 4; i++) void'(put_desc(tenants[k], OP_OPEN, 120 + 4 * k + i));
         doorbell(tenants[k]);
       end
-      repeat (300) @(posedge clk);
+      // sixteen descriptor reads at four a period
+      repeat (300 + 4 * frame_period) @(posedge clk);
       cmd_run_max = 0;
       pgm_always_ready = 1;
       pgm_hold = 0;

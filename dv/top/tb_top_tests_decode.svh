@@ -1290,16 +1290,15 @@ task automatic test_node_step();
   node_step_round(1, 16, 1, 20, 8, 1'b0, late_total, in_flight, adjacent_quiet);
   if (4 * 16 > MinPeriod && late_total == 0) begin
     fail($sformatf("nodestep: no token block late with 16 lookups at P = %0d", MinPeriod));
+  end else if (4 * 16 <= MinPeriod && late_total != 0) begin
+    fail($sformatf("nodestep: %0d token blocks late with 16 lookups at P = %0d", late_total, MinPeriod));
   end
 
-  // lookups in adjacent slots, with no descriptor reads, meet every deadline at the shortest period from a
-  // host memory that answers in order 24 cycles after the read when nothing waits (R + 2 L + TokenStepGap + 1
-  // at most P)
+  // At the shortest period the host port carries the token blocks of every slot beside the descriptor reads
+  // and the reads of blocks 0 and 1 of a period, so a host memory that answers in order 24 cycles after the
+  // read when nothing waits meets every deadline, whether or not the starts leave the slots adjacent.
   node_step_round(2, adjacent_count, 1, ShortestWait, 8, 1'b1, late_total, in_flight, adjacent_quiet);
-  if (!adjacent_quiet) begin
-    fail($sformatf("nodestep: the %0d lookups at P = %0d did not step in adjacent slots without descriptor reads",
-                   adjacent_count, MinPeriod));
-  end else if (late_total != 0) begin
+  if (late_total != 0) begin
     fail($sformatf("nodestep: %0d token blocks late with %0d lookups at P = %0d", late_total, adjacent_count,
                    MinPeriod));
   end
