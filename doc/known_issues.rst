@@ -402,14 +402,6 @@ Weaknesses
   thousands of pages are EVICTABLE, and only when the other tenant's prompts
   miss. This breaks the requirement that a tenant at its quota cannot make
   another tenant's allocation fail (F1 in doc/design_review.rst).
-* A lookup miss takes its page only from the pages staged for misses, never
-  from the one FREE page that is held for the next command allocation, so a
-  miss can end with NO_SPACE while a page is FREE. The specification lets a
-  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc.
-  In the unit test of the page manager (``make test-pgm``, small build,
-  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
-  counted free mapped two and ended with NO_SPACE. The test accepts this, and
-  the page left over has not been traced to the held one.
 * A failed PREFIX that mapped blocks completes only after it has released
   them, and the release takes a time that follows the number of blocks and the
   other users of the page records, so its completion cycle is not fixed (F2 in

@@ -214,7 +214,10 @@ Lookup misses take their pages from a FIFO of staged free pages, which
 fk_pgm_alloc keeps at ``LOOKUP_RESERVE`` pages or at eight, whichever is
 more, while the free list holds pages. Staged pages above ``LOOKUP_RESERVE``
 still count as free for commands, and a command takes one of them into its
-spare register before it evicts.
+spare register before it evicts. A miss that finds the FIFO empty takes the
+page in the spare register, which is hidden from the command engine in that
+cycle, so a miss fails only when no page is FREE. A command that loses the
+spare in this way refills it like any other.
 
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and

@@ -187,6 +187,9 @@ module fk_pgm
   logic reserve_fresh;
   logic reserve_short;
   logic spare_take;
+  logic cmd_spare_take;
+  logic step_spare_take;
+  logic step_page_valid;
   logic spare_valid;
   page_t spare_page;
   logic spare_fresh;
@@ -432,10 +435,10 @@ module fk_pgm
       .copy_o,
       .copy_done_valid_i,
       .copy_done_error_i,
-      .spare_valid_i      (spare_valid),
+      .spare_valid_i      (spare_valid && !step_spare_take),
       .spare_page_i       (spare_page),
       .spare_fresh_i      (spare_fresh),
-      .spare_take_o       (spare_take),
+      .spare_take_o       (cmd_spare_take),
       .evict_req_o        (evict_request),
       .acct_tenant_o      (acct_tenant),
       .acct_used_i        (used_q[acct_tenant[TenantIdxW-1:0]]),
@@ -637,7 +640,12 @@ module fk_pgm
   assign child_pop = issue_child;
   assign fill_pop = issue_fill;
   assign cmd_uop_ready = issue_cmd;
+  // A miss takes the command spare once the lookup reserve is empty, because it may fail only
+  // when no page is FREE. The spare is hidden from the command engine in that cycle.
   assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
+  assign step_spare_take = step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid && spare_valid;
+  assign step_page_valid = reserve_valid || spare_valid;
+  assign spare_take = cmd_spare_take || step_spare_take;
 
   always_comb begin
     uop_valid = 1'b0;
@@ -658,10 +666,10 @@ module fk_pgm
           uop.charge_inc = 1'b1;
         end
         STEP_ALLOC: begin
-          uop_valid = reserve_valid;
-          uop.page = reserve_page;
+          uop_valid = step_page_valid;
+          uop.page = reserve_valid ? reserve_page : spare_page;
           uop.alloc = 1'b1;
-          uop.fresh = reserve_fresh;
+          uop.fresh = reserve_valid ? reserve_fresh : spare_fresh;
           uop.ref_inc = 1'b1;
           uop.charge_inc = 1'b1;
         end
@@ -821,7 +829,7 @@ module fk_pgm
       step_line_valid_q <= {step_line_valid_q[0], step_valid_i};
       step_line_lookup_q <= {step_line_lookup_q[0], step_i.lookup};
       step_line_no_page_q <= {
-        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid
+        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !step_page_valid
       };
       step_line_alloc_q <= {step_line_alloc_q[0], step_valid_i && step_i.op == STEP_ALLOC};
       step_out_valid_q <= {step_out_valid_q[0], step_line_valid_q[1]};
@@ -942,6 +950,7 @@ module fk_pgm
   `FK_ASSERT(
       step_answer_aligned,
       step_line_valid_q[1] && !step_line_no_page_q[1] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
+  `FK_ASSERT(spare_one_taker, !(cmd_spare_take && step_spare_take))
   `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_valid_i)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)

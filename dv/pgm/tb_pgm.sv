@@ -2196,10 +2196,10 @@ module tb;
         dut.u_cmd.u_seq.spec_q[46] != '0) begin
       fail("failed PREFIX left its sequence closed or not empty");
     end
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != evictable + 3 ||
-        int'(page_counts.evictable) < evictable + 2) begin
+    // every FREE page is mapped before the miss that finds none, so all three return as nodes
+    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable + 3) begin
       fail($sformatf(
-           "failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
+           "failed PREFIX left %0d free and %0d evictable pages, expected 0 and %0d",
            page_counts.free_pages,
            page_counts.evictable,
            evictable + 3
