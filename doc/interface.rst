@@ -1307,6 +1307,18 @@ and there expect no such miss. The reference model never predicts it, and
 above P / 4 a testbench accepts a hit or a miss for a block whose page another
 tenant also references.
 
+In this implementation bit j of a candidate set's address is the parity of
+three page bits (j, j + 8 and j + 9 in bank 0, and j, j + 7 and j + 15 in
+bank 1, modulo 16) and two tenant bits (5j and 5j + 5 in bank 0, and 5j and
+5j + 1 in bank 1, modulo 6). The rule spreads the pairs of tenants that
+share a run of consecutive pages over every address bit. The taps were picked
+with a model of the table that is not kept, and no figure of that model is
+claimed here. ``dv/pgm/charge_hash_model.py`` checks them instead. It
+places shared-prefix runs, strided pages and random pairs, P / 4 and P / 3 of
+them, in a model of the table and counts the pairs that find no way. It is run
+by hand, outside CI, and counted none in either build, against up to 16,734
+for a hash that adds the tenant to the page number.
+
 Every command reserves its worst-case charge c when it starts:
 
 ============================ ==================================================

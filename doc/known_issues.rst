@@ -324,10 +324,10 @@ Weaknesses
   the queued block-table writes and its own blocks come to at most 4,096
   places of the post queue, so 16 lookups of more than 256 blocks are not all
   in flight at once.
-* The hash taps of the charge table were chosen and checked with a model of
-  the table that is not part of the repository. Over shared-prefix, strided
-  and random charge pairs up to a third of the pool it gave no failed
-  acquire, against about 48,000 for the previous hash.
+* The charge table's hash is checked only by ``dv/pgm/charge_hash_model.py``
+  (doc/interface.rst, Usage and charges), which runs outside CI. The model
+  places pairs and never releases them, and it does not follow the order of
+  acquires and releases in the record pipeline.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
