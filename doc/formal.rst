@@ -75,9 +75,11 @@ The banked RAM wrapper needs at least two rows a bank, which the 8 page
 records, the 8 LRU links and the two charge sets of this configuration do not
 have, so the harness replaces it by ``formal/fk_ram_1r1w_banked.sv``. The model
 has the wrapper's ports and read timing and keeps its parking rule: a write
-that meets a read of its bank, or finds an older write of its word parked, is
-parked, and a bank that is neither read nor written drains one parked word a
-cycle. The model keeps a parked flag per word instead of a buffer of entries.
+that meets a read of its bank is parked, a write that goes to its bank drops
+an older parked write of its word, and a bank that is neither read nor
+written drains one parked word a cycle. The wrapper chooses that word a cycle
+ahead from the buffer as it will be, so it drains in the same cycles as the
+model. The model keeps a parked flag per word instead of a buffer of entries.
 The wrapper never parks one word twice, so the two return the same read data
 and the same level as long as the buffer holds at least as many entries as the
 RAM has words, which is true of all three RAMs here. The parked levels of the

@@ -220,7 +220,11 @@ Targets
   relieved the routing. The worst path now runs from the input
   ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge0_ram``.
   ``step_valid_i`` is a handshake from fk_rtree, not a setting, and was not
-  registered.
+  registered. The path went through the banked wrapper's search of parked
+  writes. The wrapper now takes its bank requests from the port decodes and a
+  drain choice made a cycle ahead (doc/microarchitecture.rst, Page manager
+  RAMs), so no address compare reaches a macro pin, but fk_pgm has not been
+  synthesized or laid out again since.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
   ``syn/units.mk``). Without it the first run missed hold at the fast corner

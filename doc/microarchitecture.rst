@@ -290,13 +290,20 @@ written in the same cycle. The conflict rule is as follows:
 
 * A read always takes its bank, so the read latency stays at one cycle and
   the pipelines keep their rate and their own forwarding.
-* A write goes to its bank in the same cycle when the bank is not read and
-  no earlier write to the same word is parked. Otherwise it is parked in a
-  buffer (24 entries for the page records, 16 for the other arrays), and a
-  write to a parked word updates that entry.
+* A write goes to its bank in the same cycle when the bank is not read, and
+  an earlier write of the same word that is still parked is dropped.
+  Otherwise it is parked in a buffer (24 entries for the page records, 16 for
+  the other arrays), and a write to a parked word updates that entry.
 * Every bank that is neither read nor written in a cycle stores one of its
-  parked words.
+  parked words. The word is chosen in the cycle before, from the buffer as it
+  will be, and taken from a register.
 * A read of a parked word takes the buffer's copy.
+
+The bank requests follow only the decoded bank of each port and the
+registered drain choice. The address compares with the buffer update
+registers alone, so none of them lies on a path to a macro pin. A word chosen
+for a drain cannot change before it is stored, because a write of that word
+takes the same bank in that cycle, which then drains nothing.
 
 The wrapper reports the number of parked words at ``level_o``. Parking has
 no back-pressure, because the step cycles of the record pipeline are fixed

@@ -43,12 +43,13 @@ module fk_ram_1r1w_banked #(
   logic [Depth-1:0] drain;
   bank_t [Depth-1:0] word_bank;
 
-  // same choice as the wrapper: a write that meets a read of its bank, or finds an older write of
-  // its word parked, is parked, and every bank that is neither read nor written drains one word
+  // same choice as the wrapper: a write that meets a read of its bank is parked, a write that
+  // goes to its bank drops an older parked write of its word, and every bank that is neither read
+  // nor written drains one word
   always_comb begin
     write_hit = parked_q[waddr_i];
-    direct = we_i && !write_hit && !(re_i && bank_of(raddr_i) == bank_of(waddr_i));
-    park = we_i && !write_hit && !direct;
+    direct = we_i && !(re_i && bank_of(raddr_i) == bank_of(waddr_i));
+    park = we_i && !direct;
     for (int b = 0; b < Banks; b++) begin
       bank_busy[b] = (re_i && bank_of(raddr_i) == bank_t'(b)) ||
           (direct && bank_of(waddr_i) == bank_t'(b));
@@ -57,8 +58,7 @@ module fk_ram_1r1w_banked #(
     bank_taken = '0;
     for (int w = 0; w < Depth; w++) begin
       word_bank[w] = bank_of(AddrW'(w));
-      if (parked_q[w] && !bank_busy[word_bank[w]] && !bank_taken[word_bank[w]] &&
-          !(we_i && write_hit && waddr_i == AddrW'(w))) begin
+      if (parked_q[w] && !bank_busy[word_bank[w]] && !bank_taken[word_bank[w]]) begin
         drain[w] = 1'b1;
         bank_taken[word_bank[w]] = 1'b1;
       end
@@ -83,6 +83,8 @@ module fk_ram_1r1w_banked #(
       parked_q <= parked_q & ~drain;
       if (park) begin
         parked_q[waddr_i] <= 1'b1;
+      end else if (direct) begin
+        parked_q[waddr_i] <= 1'b0;
       end
     end
   end
@@ -96,7 +98,7 @@ module fk_ram_1r1w_banked #(
     end
   end
 
-  `FK_ASSERT(no_buffer_overflow, park |-> 32'(level_o) < BufferDepth)
+  `FK_ASSERT(no_buffer_overflow, park && !write_hit |-> 32'(level_o) < BufferDepth)
   `FK_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))
   `FK_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < Depth))
   `FK_ASSERT_INIT(buffer_holds_every_word, BufferDepth >= Depth)

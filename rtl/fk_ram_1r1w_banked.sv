@@ -26,11 +26,18 @@ module fk_ram_1r1w_banked #(
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [EntryW-1:0] entry_t;
+  typedef logic [RowW-1:0] row_t;
 
   // parked writes
   logic [BufferDepth-1:0] parked_q;
   logic [BufferDepth-1:0][AddrW-1:0] parked_addr_q;
   logic [BufferDepth-1:0][Width-1:0] parked_data_q;
+
+  // drain of each bank, chosen in the cycle before
+  logic [Banks-1:0] drain_valid_q;
+  entry_t [Banks-1:0] drain_entry_q;
+  row_t [Banks-1:0] drain_row_q;
+  logic [Banks-1:0][Width-1:0] drain_data_q;
 
   bank_t read_bank;
   bank_t write_bank;
@@ -48,15 +55,61 @@ module fk_ram_1r1w_banked #(
   logic [Banks-1:0] bank_read;
   logic [Banks-1:0] bank_direct;
   logic [Banks-1:0] drain;
-  entry_t [Banks-1:0] drain_entry;
   logic [Banks-1:0] bank_req;
   logic [Banks-1:0] bank_we;
-  logic [Banks-1:0][RowW-1:0] bank_addr;
+  row_t [Banks-1:0] bank_addr;
   logic [Banks-1:0][Width-1:0] bank_wdata;
   logic [Banks-1:0][Width-1:0] bank_rdata;
 
+  logic [BufferDepth-1:0] parked_next;
+  logic [BufferDepth-1:0][AddrW-1:0] entry_addr;
+  logic [BufferDepth-1:0][Width-1:0] entry_data;
+  logic [Banks-1:0] drain_valid_next;
+  entry_t [Banks-1:0] drain_entry_next;
+  row_t [Banks-1:0] drain_row_next;
+  logic [Banks-1:0][Width-1:0] drain_data_next;
+
   assign read_bank  = raddr_i[BankW-1:0];
   assign write_bank = waddr_i[BankW-1:0];
+
+  // Bank requests depend on the port decodes and the registered drain choice only, so no compare
+  // of an address with the buffer reaches a bank in the cycle of the request. A read always takes
+  // its bank. A write goes to its bank when the bank is not read, and is parked otherwise. A bank
+  // that is neither read nor written stores the word chosen for it in the cycle before.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_read[b] = re_i && read_bank == bank_t'(b);
+      bank_direct[b] = we_i && write_bank == bank_t'(b) && !bank_read[b];
+      drain[b] = drain_valid_q[b] && !bank_read[b] && !bank_direct[b];
+
+      bank_req[b] = bank_read[b] || bank_direct[b] || drain[b];
+      bank_we[b] = bank_direct[b] || drain[b];
+      if (bank_read[b]) begin
+        bank_addr[b] = raddr_i[AddrW-1:BankW];
+      end else if (bank_direct[b]) begin
+        bank_addr[b] = waddr_i[AddrW-1:BankW];
+      end else begin
+        bank_addr[b] = drain_row_q[b];
+      end
+      bank_wdata[b] = drain[b] ? drain_data_q[b] : wdata_i;
+    end
+    direct = |bank_direct;
+    park   = we_i && !direct;
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    fk_ram_1rw #(
+        .Width(Width),
+        .Depth(BankDepth)
+    ) u_bank (
+        .clk_i,
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
 
   // buffer lookups of the read and the write
   always_comb begin
@@ -82,71 +135,59 @@ module fk_ram_1r1w_banked #(
     end
   end
 
-  // A read always takes its bank. A write goes to its bank when the bank is not read and no
-  // older write of the same word is parked, and is parked otherwise, so one word is never
-  // parked twice. Every bank that is neither read nor written drains one parked word.
+  // A parked write to a parked word updates its entry, so one word is never parked twice, and a
+  // direct write drops the older parked word. A drained entry leaves the buffer.
   always_comb begin
-    direct = we_i && !write_hit && !(re_i && read_bank == write_bank);
-    park   = we_i && !write_hit && !direct;
+    parked_next = parked_q;
+    entry_addr = parked_addr_q;
+    entry_data = parked_data_q;
     for (int b = 0; b < Banks; b++) begin
-      bank_read[b] = re_i && read_bank == bank_t'(b);
-      bank_direct[b] = direct && write_bank == bank_t'(b);
-
-      // the entry that takes this cycle's write stays, so its new word is not lost
-      drain[b] = 1'b0;
-      drain_entry[b] = '0;
-      for (int e = BufferDepth - 1; e >= 0; e--) begin
-        if (parked_q[e] && parked_addr_q[e][BankW-1:0] == bank_t'(b) &&
-            !(we_i && write_hit && write_hit_entry == entry_t'(e))) begin
-          drain[b] = 1'b1;
-          drain_entry[b] = entry_t'(e);
-        end
+      if (drain[b]) begin
+        parked_next[drain_entry_q[b]] = 1'b0;
       end
-      if (bank_read[b] || bank_direct[b]) begin
-        drain[b] = 1'b0;
-      end
-
-      bank_req[b] = bank_read[b] || bank_direct[b] || drain[b];
-      bank_we[b]  = bank_direct[b] || drain[b];
-      if (bank_read[b]) begin
-        bank_addr[b] = raddr_i[AddrW-1:BankW];
-      end else if (bank_direct[b]) begin
-        bank_addr[b] = waddr_i[AddrW-1:BankW];
-      end else begin
-        bank_addr[b] = parked_addr_q[drain_entry[b]][AddrW-1:BankW];
-      end
-      bank_wdata[b] = drain[b] ? parked_data_q[drain_entry[b]] : wdata_i;
+    end
+    if (direct && write_hit) begin
+      parked_next[write_hit_entry] = 1'b0;
+    end
+    if (park && write_hit) begin
+      entry_data[write_hit_entry] = wdata_i;
+    end else if (park) begin
+      parked_next[free_entry] = 1'b1;
+      entry_addr[free_entry]  = waddr_i;
+      entry_data[free_entry]  = wdata_i;
     end
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    fk_ram_1rw #(
-        .Width(Width),
-        .Depth(BankDepth)
-    ) u_bank (
-        .clk_i,
-        .req_i  (bank_req[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata[b]),
-        .rdata_o(bank_rdata[b])
-    );
+  // Next drain of each bank. A write that later meets the chosen word takes the same bank, which
+  // then stores nothing from the buffer, so the chosen word cannot change before it is stored.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      drain_valid_next[b] = 1'b0;
+      drain_entry_next[b] = '0;
+      drain_row_next[b] = '0;
+      drain_data_next[b] = '0;
+      for (int e = BufferDepth - 1; e >= 0; e--) begin
+        if (parked_next[e] && entry_addr[e][BankW-1:0] == bank_t'(b)) begin
+          drain_valid_next[b] = 1'b1;
+          drain_entry_next[b] = entry_t'(e);
+          drain_row_next[b] = entry_addr[e][AddrW-1:BankW];
+          drain_data_next[b] = entry_data[e];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= '0;
+      drain_valid_q <= '0;
+      drain_entry_q <= '0;
       read_bank_q <= '0;
       read_hit_q <= 1'b0;
     end else begin
-      for (int b = 0; b < Banks; b++) begin
-        if (drain[b]) begin
-          parked_q[drain_entry[b]] <= 1'b0;
-        end
-      end
-      if (park) begin
-        parked_q[free_entry] <= 1'b1;
-      end
+      parked_q <= parked_next;
+      drain_valid_q <= drain_valid_next;
+      drain_entry_q <= drain_entry_next;
       if (re_i) begin
         read_bank_q <= read_bank;
         read_hit_q  <= read_hit;
@@ -155,13 +196,10 @@ module fk_ram_1r1w_banked #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (we_i && write_hit) begin
-      parked_data_q[write_hit_entry] <= wdata_i;
-    end
-    if (park) begin
-      parked_addr_q[free_entry] <= waddr_i;
-      parked_data_q[free_entry] <= wdata_i;
-    end
+    parked_addr_q <= entry_addr;
+    parked_data_q <= entry_data;
+    drain_row_q  <= drain_row_next;
+    drain_data_q <= drain_data_next;
     if (re_i) begin
       read_hit_data_q <= read_hit_data;
     end
@@ -178,10 +216,16 @@ module fk_ram_1r1w_banked #(
     end
   end
 
-  `FK_ASSERT(no_buffer_overflow, park |-> free_found)
+  `FK_ASSERT(no_buffer_overflow, park && !write_hit |-> free_found)
   `FK_ASSERT(waddr_in_range, we_i |-> (32'(waddr_i) < Depth))
   `FK_ASSERT(raddr_in_range, re_i |-> (32'(raddr_i) < Depth))
   `FK_ASSERT_KNOWN(requests_known, {we_i, re_i})
+  for (genvar b = 0; b < Banks; b++) begin : g_drain_check
+    `FK_ASSERT(drain_current,
+               drain_valid_q[b] |-> parked_q[drain_entry_q[b]] &&
+                   parked_addr_q[drain_entry_q[b]] == {drain_row_q[b], bank_t'(b)} &&
+                   parked_data_q[drain_entry_q[b]] == drain_data_q[b])
+  end
   `FK_ASSERT_INIT(banks_power_of_two, Banks > 1 && (1 << BankW) == Banks && Depth % Banks == 0)
 
 endmodule

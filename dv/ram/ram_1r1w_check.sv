@@ -20,7 +20,9 @@ module ram_1r1w_check #(
   logic [Width-1:0] rdata;
   logic [$clog2(8+1)-1:0] level;
 
-  logic rst_n = 1'b0;
+  // reset asserted by an edge before the first clock, as an asynchronous reset acts in silicon
+  logic rst_n = 1'b1;
+  initial #100ps rst_n = 1'b0;
   int unsigned peak_parked = 0;
 
   if (Banks > 1) begin : g_banked

@@ -34,7 +34,9 @@ module ram_schedule_check #(
     logic [AddrW-1:0] address;
   } access_t;
 
-  logic rst_n = 1'b0;
+  // reset asserted by an edge before the first clock, as an asynchronous reset acts in silicon
+  logic rst_n = 1'b1;
+  initial #100ps rst_n = 1'b0;
   logic we = 1'b0;
   logic [AddrW-1:0] waddr = '0;
   logic [Width-1:0] wdata = '0;
