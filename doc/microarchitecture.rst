@@ -232,6 +232,15 @@ filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
 
+The record pipeline does not yet reserve cycles in the step period.
+``frame_i`` is not used, release operations are not accepted
+(``rel_uop_ready`` stays low, so no answer with source ``SRC_REL`` is ever
+given), and ``seq_release``, ``cmd_hold`` and ``lookup_stop`` are tied off.
+Steps take their own cycles, and every other source (child counts,
+evictions, filled bits, commands and LRU pops) takes the cycles that steps
+leave, in that order of priority and under the parked-level hold described
+below.
+
 Page manager RAMs
 -----------------
 
