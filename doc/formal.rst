@@ -71,6 +71,19 @@ groups of eight tenants. The environment keeps the rules that the specification
 and the microarchitecture description state for the neighbouring units, and is
 looser where the table says so.
 
+fk_pgm passes two sizes through to fk_pgm_alloc, the depth of the lookup
+reserve (``LookupReserveDepth``, 32 in the product) and the number of pages
+kept staged for lookup misses below ``LOOKUP_RESERVE`` (``LookupStageMin``,
+8). The harness sets them to 16 and 1. A depth of 16 is the smallest FIFO
+depth at which the reserve holds every page and never fills, as at 32 in the
+product (at 8 it fills, which the product never does, and the allocator
+checker's pointer invariant rules that state out). A staging minimum of 1 is
+the smallest at which a
+miss still finds a staged page with ``LOOKUP_RESERVE`` at 0, and it lets a
+returned page be handed out again behind one staged page instead of seven.
+The code under proof is unchanged, but the stage is shallower than in the
+product.
+
 The banked RAM wrapper needs at least two rows a bank, which the 8 page
 records, the 8 LRU links and the two charge sets of this configuration do not
 have, so the harness replaces it by ``formal/fk_ram_1r1w_banked.sv``. The model
@@ -227,6 +240,13 @@ fk_pgm_formal pdr    none       undecided, stopped at 30 min     30 min   not
                                                                           measured
 ==================== ========== ================================ ======== ========
 
+The figures above were taken with the product's reserve depth and staging
+minimum in the harness. With the harness values of this document (16 and 1),
+``make formal`` was run at a load average of 45 to 55. The bounded job passed
+at depth 22 in 11.3 minutes, against 14.5 minutes for the job with the
+product's values at a similar load, and the other eight jobs took 10.0
+minutes together. The whole target was not timed on a quieter machine.
+
 The bounded job checks every property, the allocator checker's included, on
 every trace of up to 22 cycles from reset. Its time grows by about half with
 each added cycle. Before the RAM model parked writes and before the allocator
@@ -235,7 +255,8 @@ checker was bound in, the same depth took 6.7 minutes on a quieter machine.
 A cover task (``cover``) looks for a page's return to the free list, for the
 reuse of a returned page, and for a page handed out after its second return,
 which ends two complete free-and-reallocate cycles of that page. With the
-harness as it stands, the task run by hand with the return as its only cover
+product's reserve depth and staging minimum in the harness, the task run by
+hand with the return as its only cover
 found none within 33 cycles of reset (23 minutes, 15.5 CPU minutes, depth
 33). An earlier harness, whose map port answered every block-table write,
 returned its first page 31 cycles after reset. Within the bound the
@@ -248,14 +269,17 @@ assumption that only handed-out pages come back, which the unit's bounded job
 and the property bench check.
 
 A bounded proof of the unit that reaches two complete free-and-reallocate
-cycles of one page is out of reach at 8 pages. The allocator keeps at least 8
-pages staged in its lookup reserve, so a returned page is handed out again
-only after every page staged before it, and two such cycles take at least ten
-hand-outs. The reserve depth of 32 and the staging minimum are local
-parameters of fk_pgm_alloc, and the node-step latency is a constant of fk_pkg
-that fk_rtree's schedule is built on, so the harness cannot shrink them
-without changing the logic under proof. The post queue is the only queue of
-the unit that the harness sizes, at 16 entries.
+cycles of one page has not been made. The cover task, run by hand with a
+staging minimum of 1, a reserve depth of 8 and a depth of 40, had checked
+every depth up to 23
+without reaching the first return when it was stopped after 13.8 minutes at a
+load average of about 50. With the product's values the return was not found
+within 33 cycles (above). Each added cycle of the bounded job costs
+about half as much again, so the depth that two returns and two reuses of one
+page need is far beyond the budget of ``make formal``. The node-step latency
+is a constant of fk_pkg that fk_rtree's schedule is built on, and the post
+queue is the only other queue of the unit that the harness sizes, at 16
+entries.
 
 Unbounded proof of the unit
 ---------------------------

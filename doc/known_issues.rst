@@ -81,12 +81,12 @@ Features and checks not yet in place
   failed at once on a state that no run reaches, because only the free list
   has an inductive invariant, and abc pdr did not finish (doc/formal.rst,
   Unbounded proof of the unit). A bounded proof deep enough for two complete
-  free-and-reallocate cycles of one page is out of reach at 8 pages. The
-  allocator stages every free page in its lookup reserve (its reserve depth of
-  32 and staging minimum of 8 are local parameters, which a harness cannot
-  lower), so a returned page is handed out again only after every page staged
-  before it, and two such cycles of one page take at least ten hand-outs. The
-  proof and the property bench use a model of the banked RAM wrapper that
+  free-and-reallocate cycles of one page has not been made. The harness now
+  lowers the lookup reserve's depth to 16 and its staging minimum to 1, but a
+  cover run with a staging minimum of 1 (and a depth of 8) found no return
+  within 23 cycles before it was
+  stopped, and each added cycle of the bounded job costs about half as much
+  again. The proof and the property bench use a model of the banked RAM wrapper that
   parks writes by the wrapper's rule, because the wrapper does not build with
   fewer than two rows a bank. In the property bench record writes park, but
   fk_lru's parked level never passed its threshold, so the page hold it raises

@@ -508,13 +508,17 @@ module fk_pgm_formal
     end
   end
 
-  // a PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back
+  // A PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back.
+  // At a depth of 16 the lookup reserve holds every page and, as in the product, never fills, and
+  // a stage of one page lets a returned page be handed out behind one staged page.
   fk_pgm #(
-      .Build     (BUILD_SMALL),
-      .NumTenants(NumTenants),
-      .NumSeqs   (NumSeqs),
-      .NumPages  (NumPages),
-      .PostDepth (16)
+      .Build             (BUILD_SMALL),
+      .NumTenants        (NumTenants),
+      .NumSeqs           (NumSeqs),
+      .NumPages          (NumPages),
+      .PostDepth         (16),
+      .LookupReserveDepth(16),
+      .LookupStageMin    (1)
   ) dut (
       .clk_i,
       .rst_ni,

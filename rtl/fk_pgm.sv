@@ -9,6 +9,8 @@ module fk_pgm
     parameter int unsigned NumSeqs = num_seqs(Build),
     parameter int unsigned NumPages = num_pages(Build),
     parameter int unsigned PostDepth = 4096,
+    parameter int unsigned LookupReserveDepth = 32,
+    parameter int unsigned LookupStageMin = 8,
     localparam int unsigned RamBuffer = 24,
     localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
@@ -335,8 +337,10 @@ module fk_pgm
   );
 
   fk_pgm_alloc #(
-      .Build   (Build),
-      .NumPages(NumPages)
+      .Build       (Build),
+      .NumPages    (NumPages),
+      .ReserveDepth(LookupReserveDepth),
+      .StageMin    (LookupStageMin)
   ) u_alloc (
       .clk_i,
       .rst_ni,

@@ -5,8 +5,9 @@ module fk_pgm_alloc
 #(
     parameter build_e Build = BUILD_LARGE,
     parameter int unsigned NumPages = num_pages(Build),
-    localparam int unsigned ReserveDepth = 32,
-    localparam int unsigned StageMin = 8
+    parameter int unsigned ReserveDepth = 32,
+    parameter int unsigned StageMin = 8,
+    localparam int unsigned ReserveCountW = $clog2(ReserveDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -94,7 +95,7 @@ module fk_pgm_alloc
   slot_t reserve_head;
   logic reserve_empty;
   logic reserve_full;
-  logic [5:0] reserve_count;
+  logic [ReserveCountW-1:0] reserve_count;
   logic [4:0] stage_target;
   logic reserve_excess;
 
@@ -173,8 +174,9 @@ module fk_pgm_alloc
   assign reserve_empty  = !reserve_out_valid;
   assign reserve_full   = !reserve_in_ready;
 
-  // Lookup misses take their pages from this fifo alone, so it is kept filled to StageMin pages
-  // even below LOOKUP_RESERVE. Pages above LOOKUP_RESERVE still count as free for commands.
+  // Lookup misses take their pages from this fifo, and the spare only once it is empty, so it is
+  // kept filled to StageMin pages even below LOOKUP_RESERVE. Pages above LOOKUP_RESERVE still
+  // count as free for commands.
   assign stage_target   = (32'(reserve_target_i) < StageMin) ? 5'(StageMin) : reserve_target_i;
   assign reserve_excess = 32'(reserve_count) > 32'(reserve_target_i);
 
@@ -288,5 +290,9 @@ module fk_pgm_alloc
       list_wait_short,
       list_available && !list_ready ##1 list_available && !list_ready |=> list_ready || !list_available)
   `FK_ASSERT_KNOWN(push_known, push_valid_i)
+
+  // a reserve that cannot take every page must take the largest LOOKUP_RESERVE
+  `FK_ASSERT_INIT(reserve_depth_fits, ReserveDepth >= NumPages || ReserveDepth > 31)
+  `FK_ASSERT_INIT(stage_min_fits, StageMin >= 1 && StageMin <= 31 && StageMin <= ReserveDepth)
 
 endmodule
