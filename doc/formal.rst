@@ -78,11 +78,10 @@ kept staged for lookup misses below ``LOOKUP_RESERVE`` (``LookupStageMin``,
 depth at which the reserve holds every page and never fills, as at 32 in the
 product (at 8 it fills, which the product never does, and the allocator
 checker's pointer invariant rules that state out). A staging minimum of 1 is
-the smallest at which a
-miss still finds a staged page with ``LOOKUP_RESERVE`` at 0, and it lets a
-returned page be handed out again behind one staged page instead of seven.
-The code under proof is unchanged, but the stage is shallower than in the
-product.
+the smallest at which a miss still finds a staged page with ``LOOKUP_RESERVE``
+at 0, and it lets a returned page be handed out again behind one staged page
+instead of seven. The code under proof is unchanged, but the stage is
+shallower than in the product.
 
 The banked RAM wrapper needs at least two rows a bank, which the 8 page
 records, the 8 LRU links and the two charge sets of this configuration do not
@@ -256,30 +255,28 @@ A cover task (``cover``) looks for a page's return to the free list, for the
 reuse of a returned page, and for a page handed out after its second return,
 which ends two complete free-and-reallocate cycles of that page. With the
 product's reserve depth and staging minimum in the harness, the task run by
-hand with the return as its only cover
-found none within 33 cycles of reset (23 minutes, 15.5 CPU minutes, depth
-33). An earlier harness, whose map port answered every block-table write,
-returned its first page 31 cycles after reset. Within the bound the
-properties are therefore checked on the first pages handed out by lookups and
-commands, on the refills of the lookup reserve and the spare page, and on the
-record and count updates of those allocations, but never on a returned or
-reused page. In the unit, returns and reuse are checked in simulation only.
-In the free list they are covered by its unbounded proof, under the
-assumption that only handed-out pages come back, which the unit's bounded job
-and the property bench check.
+hand with the return as its only cover found none within 33 cycles of reset
+(23 minutes, 15.5 CPU minutes, depth 33). An earlier harness, whose map port
+answered every block-table write, returned its first page 31 cycles after
+reset. Within the bound the properties are therefore checked on the first
+pages handed out by lookups and commands, on the refills of the lookup reserve
+and the spare page, and on the record and count updates of those allocations,
+but never on a returned or reused page. In the unit, returns and reuse are
+checked in simulation only. In the free list they are covered by its unbounded
+proof, under the assumption that only handed-out pages come back, which the
+unit's bounded job and the property bench check.
 
 A bounded proof of the unit that reaches two complete free-and-reallocate
 cycles of one page has not been made. The cover task, run by hand with a
 staging minimum of 1, a reserve depth of 8 and a depth of 40, had checked
-every depth up to 23
-without reaching the first return when it was stopped after 13.8 minutes at a
-load average of about 50. With the product's values the return was not found
-within 33 cycles (above). Each added cycle of the bounded job costs
-about half as much again, so the depth that two returns and two reuses of one
-page need is far beyond the budget of ``make formal``. The node-step latency
-is a constant of fk_pkg that fk_rtree's schedule is built on, and the post
-queue is the only other queue of the unit that the harness sizes, at 16
-entries.
+every depth up to 23 without reaching the first return when it was stopped
+after 13.8 minutes at a load average of about 50. With the product's values
+the return was not found within 33 cycles (above). Each added cycle of the
+bounded job costs about half as much again, so the depth that two returns and
+two reuses of one page need is far beyond the budget of ``make formal``. The
+node-step latency is a constant of fk_pkg that fk_rtree's schedule is built
+on, and the post queue is the only other queue of the unit that the harness
+sizes, at 16 entries.
 
 Unbounded proof of the unit
 ---------------------------
