@@ -1506,10 +1506,22 @@ same as a hit.
 
 A PREFIX that has passed its checks starts its lookup in the lowest-numbered
 free slot. The slots are shared by all tenants with no limit per tenant. A
-PREFIX that finds no free slot waits until one is freed, and the commands
-behind it wait as well. A slot is freed when the completion of its PREFIX is
-queued, which for a failed PREFIX comes after its release (see `Stopped
-lookups`_).
+PREFIX that finds no free slot is parked with its reservation until it is
+granted one, and the commands of other tenants do not wait for it. From the
+start of a tenant's PREFIX until its lookup starts, no further command of that
+tenant starts, so each tenant has at most one PREFIX parked. Slots are granted
+one at a time and in turn over the tenants that have a PREFIX parked, in
+ascending tenant order from the tenant granted last, wrapping from T - 1 to 0.
+A slot is freed when the completion of its PREFIX is queued, which for a
+failed PREFIX comes after its release (see `Stopped lookups`_).
+
+While other tenants have PREFIX commands parked or walking, the command path
+takes a command of a tenant that has none parked within 44 cycles (two for
+each of the 16 lookup slots whose completion may be taken first, and 12 for a
+PREFIX being checked and parked), once the command ahead of it has ended and
+while no release of a failed PREFIX waits or runs. The unit test (``make
+test-pgm``) checks this bound for APPEND, COMMIT and FREE beside 16 lookups
+of 240 blocks and a parked PREFIX.
 
 Latency
 ^^^^^^^
@@ -2012,8 +2024,9 @@ of t's state:
    flight stops at the table read of its next block and ends with ABORTED,
    releasing what it mapped (see `Command checks`_), once its walk reaches
    its last block (see `Stopped lookups`_). A PREFIX that has passed its
-   checks and still waits for a slot takes one and stops at block 0, so it
-   also walks all its blocks. A lookup that an earlier failure has stopped
+   checks and is parked without a slot ends at once with ABORTED, 0 hits
+   and anchor 0xFFFF, its reservation is returned, and it takes no slot. A
+   lookup that an earlier failure has stopped
    keeps its status. A lookup that is past the table read of its last block
    is not stopped, and when its PREFIX completes with OK, step 4 frees the
    sequence. Other commands in flight complete normally.
@@ -2023,12 +2036,15 @@ of t's state:
 #. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
 
 The command path takes the teardown once the command that it is running has
-ended, and from then until step 4 ends no command of any tenant starts.
-``TEARDOWN.BUSY`` therefore stays high for the wait for a slot and the whole
-walk, S + (B + 1 + D) x P, of every PREFIX of t in flight, for the releases
-of failed PREFIX commands and for the frees of step 4. Because D and the wait
-for a slot follow host memory and the other lookups in flight, no bound is
-given.
+ended. It ends a parked PREFIX of t within 8 cycles of the ``TEARDOWN`` write
+being taken, and then goes on taking other tenants' commands while the
+lookups of t walk to their ends. No command of any tenant starts from the
+start of step 4 until its end. ``TEARDOWN.BUSY`` therefore falls after the
+longest of: the command running when the write came, plus 8 cycles; the end
+of every lookup of t already in a slot, S + (B + 1 + D) x P after its start,
+and the releases of failed PREFIX commands; then the frees of step 4, one
+FREE for each open sequence of t. No lookup of t starts after the write, so
+the bound follows only from lookups that had started before it.
 
 Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
 settings and ring registers are unchanged, so the tenant can be used again.

@@ -56,7 +56,10 @@ cpl               pgm to cmdq     completion of a command id, any order
 seq_release       pgm to cmdq     a sequence whose completion was written with
                                   ``seq_hold`` set is no longer busy
 cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
-                                  sent
+                                  sent; set in the cycle pgm takes a PREFIX
+                                  of the tenant and held until its lookup
+                                  starts or teardown ends it, so cmdq must
+                                  not send in a cycle with the bit set
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
@@ -164,6 +167,8 @@ fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
                    ends
 fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release
                    marks of failed lookups
+fk_pgm_cmd_park    PREFIX commands parked per tenant without a slot, slot grants
+                   in turn, the tenant holds of cmd_hold
 fk_pgm_cmd_cpl     completions held for their block-table writes
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
@@ -203,6 +208,19 @@ starts and no teardown frees a sequence while a release is marked or running,
 and one completion slot is kept free for it. The walk's reads reach fk_btc
 behind the lookup's entry writes, because step writes go ahead of command
 requests at the block-table port.
+
+A PREFIX that passes its checks is parked in fk_pgm_cmd_park with its
+reservation, and the command engine returns to idle. The parked fields other
+than the command id and the reservation sit in a RAM of one line per tenant.
+A round-robin picker grants one parked tenant at a time and reads its line.
+The grant is offered to the slot tracker from its second cycle, because the
+tracker compares the granted reservation with the post-queue room a cycle
+late. A PREFIX of a tenant that already has one parked is not taken, which
+never happens while fk_cmdq honours ``cmd_hold``. Teardown ends the parked
+PREFIX of its tenant with ABORTED and returns the reservation, and a grant
+is dropped as soon as its tenant's teardown mask rises. The engine then
+takes other commands until the tenant has no lookup and no release left, and
+only then frees the tenant's sequences.
 
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the

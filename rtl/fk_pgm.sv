@@ -390,6 +390,7 @@ module fk_pgm
       .cmd_i,
       .cpl_valid_o,
       .cpl_o,
+      .cmd_hold_o,
       .teardown_valid_i   (teardown_valid_i && !sweeping),
       .teardown_ready_o   (engine_teardown_ready),
       .teardown_tenant_i,
@@ -963,11 +964,10 @@ module fk_pgm
   assign rel_uop_ready = 1'b0;
   assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
 
-  // sequences are released with their completions, and no tenant's commands are held
+  // sequences are released with their completions
   logic lookup_stop_unused;
   assign seq_release_valid_o = 1'b0;
   assign seq_release_o = '0;
-  assign cmd_hold_o = '0;
   assign lookup_stop_unused = lookup_stop_valid_i ^ (^lookup_stop_i);
 
 endmodule

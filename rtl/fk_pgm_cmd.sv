@@ -25,6 +25,7 @@ module fk_pgm_cmd
     input  cmd_req_t cmd_i,
     output logic     cpl_valid_o,
     output cmd_rsp_t cpl_o,
+    output logic [NumTenants-1:0] cmd_hold_o,
 
     // teardown
     input  logic    teardown_valid_i,
@@ -121,13 +122,13 @@ module fk_pgm_cmd
   typedef logic [BlockCountW-1:0] block_count_t;
   typedef logic [PostTicketW-1:0] post_ticket_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_DECODE,
     S_DECODE_TEARDOWN,
     S_RESERVE,
     S_RESERVE_CHECK,
-    S_PREFIX_ISSUE,
+    S_PARK,
     S_LOOKUP_DONE,
     S_FENCE,
     S_FENCE_WAIT,
@@ -135,7 +136,7 @@ module fk_pgm_cmd
     S_PROBE,
     S_SPEC,
     S_FINISH,
-    S_TD_WAIT,
+    S_TD_ABORT,
     S_TD_SCAN,
     S_TD_DONE
   } state_e;
@@ -159,7 +160,6 @@ module fk_pgm_cmd
   // lookups in flight
   logic lookup_issue;
   logic lookup_done_take;
-  logic issue_wait_q;
   logic post_room_ok;
   seq_t done_seq;
   tenant_t done_tenant;
@@ -203,6 +203,8 @@ module fk_pgm_cmd
   seq_t scan_q;
   logic td_pending_q;
   tenant_t td_pending_tenant_q;
+  logic td_wait_q;
+  logic td_scan_go;
 
   // working values
   len_t len_q;
@@ -223,6 +225,19 @@ module fk_pgm_cmd
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
   logic reserve_take;
+
+  // PREFIX commands parked per tenant until a lookup slot is granted
+  logic [NumTenants-1:0] parked;
+  logic park_grant;
+  lookup_req_t park_req;
+  lookup_req_t grant_req;
+  block_count_t grant_need;
+  logic park_abort;
+  logic park_abortable;
+  cmd_id_t abort_cmd;
+  block_count_t abort_need;
+  logic prefix_accept;
+  logic [NumTenants-1:0] prefix_hold;
 
   // block walker and speculation engine
   logic walk_done;
@@ -436,9 +451,14 @@ module fk_pgm_cmd
 
   // outputs
   // a teardown request is parked in a register, so no ready depends on another valid
+  // A PREFIX waits while its tenant has one parked, which fk_cmdq avoids through the hold.
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !release_busy;
-  assign teardown_ready_o = !td_pending_q && !teardown_q;
+      !td_scan_go && !release_busy && !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
+  assign teardown_ready_o = !td_pending_q && !td_wait_q;
+
+  // other tenants' commands run while the torn-down tenant's lookups walk to their ends
+  assign td_scan_go = td_wait_q && !tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] &&
+      !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
@@ -448,14 +468,65 @@ module fk_pgm_cmd
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
   // room is compared a cycle late, which is safe because it only falls when a lookup starts.
-  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok;
+  assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
+
+  // the tenant of a PREFIX sends nothing more until that PREFIX has a slot
+  assign prefix_accept = cmd_valid_i && cmd_ready_o && (cmd_i.opcode == OP_PREFIX);
+  assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cpl_space;
+
+  always_comb begin
+    prefix_hold = '0;
+    if (prefix_accept) begin
+      prefix_hold[cmd_i.tenant[TenantIdxW-1:0]] = 1'b1;
+    end
+    if (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX) begin
+      prefix_hold[tenant_index] = 1'b1;
+    end
+  end
+
+  assign cmd_hold_o = parked | prefix_hold;
+
+  always_comb begin
+    park_req = '0;
+    park_req.cmd = cmd_q.id;
+    park_req.tenant = cmd_q.tenant;
+    park_req.domain = domain_q;
+    park_req.seq = cmd_q.seq;
+    park_req.tokens = count_len;
+    park_req.address = cmd_q.address;
+  end
+
+  fk_pgm_cmd_park #(
+      .NumTenants(NumTenants),
+      .PostDepth (PostDepth)
+  ) u_park (
+      .clk_i,
+      .rst_ni,
+      .park_i        (state_q == S_PARK),
+      .park_req_i    (park_req),
+      .park_need_i   (need_q),
+      .parked_o      (parked),
+      .grant_o       (park_grant),
+      .grant_req_o   (grant_req),
+      .grant_need_o  (grant_need),
+      .offer_hold_i  (lookup_valid_o && !lookup_ready_i),
+      .issue_i       (lookup_issue),
+      .teardown_mask_i,
+      .abort_i       (park_abort),
+      .abort_tenant_i(teardown_tenant_q),
+      .abortable_o   (park_abortable),
+      .abort_cmd_o   (abort_cmd),
+      .abort_need_o  (abort_need)
+  );
   assign lookup_done_take = (state_q == S_LOOKUP_DONE);
 
-  // a completion slot is kept for a release walk's completion
-  assign lookup_done_go = lookup_done_valid_i && (release_busy ? cpl_space_two : cpl_space);
+  // A completion slot is kept for a release walk's completion. A lookup is not taken while a start
+  // is offered, because it could free a lower slot and change the offer.
+  assign lookup_done_go = lookup_done_valid_i && (release_busy ? cpl_space_two : cpl_space) &&
+      !lookup_valid_o;
   assign release_push = release_end && cpl_space && (state_q != S_LOOKUP_DONE) &&
-      (state_q != S_FINISH);
+      (state_q != S_FINISH) && (state_q != S_TD_ABORT);
 
   fk_pgm_cmd_lookup #(
       .NumTenants(NumTenants),
@@ -464,11 +535,11 @@ module fk_pgm_cmd
       .clk_i,
       .rst_ni,
       .issue_i             (lookup_issue),
-      .issue_seq_i         (cmd_q.seq),
-      .issue_tenant_i      (cmd_q.tenant),
-      .issue_tokens_i      (count_len),
-      .issue_resv_i        (resv_q),
-      .need_i              (need_q),
+      .issue_seq_i         (grant_req.seq),
+      .issue_tenant_i      (grant_req.tenant),
+      .issue_tokens_i      (grant_req.tokens),
+      .issue_resv_i        (grant_need),
+      .need_i              (grant_need),
       .free_lookup_o       (free_lookup),
       .free_o              (lookup_free),
       .room_ok_o           (post_room_ok),
@@ -510,13 +581,8 @@ module fk_pgm_cmd
   );
 
   always_comb begin
+    lookup_o = grant_req;
     lookup_o.lookup = free_lookup;
-    lookup_o.cmd = cmd_q.id;
-    lookup_o.tenant = cmd_q.tenant;
-    lookup_o.domain = domain_q;
-    lookup_o.seq = cmd_q.seq;
-    lookup_o.tokens = count_len;
-    lookup_o.address = cmd_q.address;
   end
 
   assign acct_tenant_o = cmd_q.tenant;
@@ -593,6 +659,11 @@ module fk_pgm_cmd
       acct_delta_tenant_o = done_tenant;
       acct_delta_o = -page_count_t'(done_resv);
     end
+    if (park_abort) begin
+      acct_valid_o = (abort_need != '0);
+      acct_delta_tenant_o = teardown_tenant_q;
+      acct_delta_o = -page_count_t'(abort_need);
+    end
   end
 
   // completion
@@ -617,6 +688,11 @@ module fk_pgm_cmd
       cpl_push = 1'b1;
       cpl_new.id = release_cmd;
       cpl_new.status = release_status;
+    end
+    if (park_abort) begin
+      cpl_push = 1'b1;
+      cpl_new.id = abort_cmd;
+      cpl_new.status = ST_ABORTED;
     end
   end
 
@@ -655,7 +731,6 @@ module fk_pgm_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_wait_q <= 1'b0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -665,6 +740,7 @@ module fk_pgm_cmd
       scan_q <= '0;
       td_pending_q <= 1'b0;
       td_pending_tenant_q <= '0;
+      td_wait_q <= 1'b0;
       len_q <= '0;
       committed_q <= '0;
       pinned_q <= '0;
@@ -702,12 +778,15 @@ module fk_pgm_cmd
             if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
+          end else if (td_scan_go) begin
+            teardown_q <= 1'b1;
+            scan_q <= '0;
+            state_q <= S_TD_SCAN;
           end else if (td_pending_q) begin
             td_pending_q <= 1'b0;
-            teardown_q <= 1'b1;
+            td_wait_q <= 1'b1;
             teardown_tenant_q <= td_pending_tenant_q;
-            scan_q <= '0;
-            state_q <= S_TD_WAIT;
+            state_q <= S_TD_ABORT;
           end else if (cmd_valid_i && cmd_ready_o) begin
             cmd_q <= cmd_i;
             status_q <= ST_OK;
@@ -736,7 +815,7 @@ module fk_pgm_cmd
           new_len_q <= decode_new_len;
           unique case (decode_step)
             DECODE_RESERVE_PREFIX: begin
-              ret_q   <= S_PREFIX_ISSUE;
+              ret_q   <= S_PARK;
               state_q <= S_RESERVE;
             end
             DECODE_PROBE: begin
@@ -797,27 +876,20 @@ module fk_pgm_cmd
             state_q  <= S_FINISH;
           end else begin
             resv_q <= need_q;
-            engine_start_q <= (ret_q != S_PREFIX_ISSUE);
-            engine_ran_q <= (ret_q != S_PREFIX_ISSUE);
+            engine_start_q <= (ret_q != S_PARK);
+            engine_ran_q <= (ret_q != S_PARK);
             state_q <= ret_q;
           end
         end
 
-        // Prefix walk is handed to the tree. While it waits for a slot or for queue room, the
-        // completions of other lookups are taken, because they free both.
-        S_PREFIX_ISSUE: begin
-          if (lookup_issue) begin
-            resv_q  <= '0;
-            state_q <= S_IDLE;
-          end else if (!lookup_valid_o && lookup_done_go) begin
-            issue_wait_q <= 1'b1;
-            state_q <= S_LOOKUP_DONE;
-          end
+        // the reservation goes with the parked PREFIX
+        S_PARK: begin
+          resv_q  <= '0;
+          state_q <= S_IDLE;
         end
 
         S_LOOKUP_DONE: begin
-          issue_wait_q <= 1'b0;
-          state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
+          state_q <= S_IDLE;
         end
 
         // fence: no job slot and no write outstanding on the sequence; checks then see the hold
@@ -885,14 +957,10 @@ module fk_pgm_cmd
           end
         end
 
-        // teardown: wait for the tenant's lookups, then free its sequences
-        S_TD_WAIT: begin
-          if (lookup_done_valid_i) begin
-            if (lookup_done_go) begin
-              state_q <= S_LOOKUP_DONE;
-            end
-          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy) begin
-            state_q <= S_TD_SCAN;
+        // teardown: end a parked PREFIX, and free the sequences once the tenant's lookups end
+        S_TD_ABORT: begin
+          if (park_abort || !parked[teardown_tenant_q[TenantIdxW-1:0]]) begin
+            state_q <= S_IDLE;
           end
         end
 
@@ -918,6 +986,7 @@ module fk_pgm_cmd
 
         S_TD_DONE: begin
           teardown_q <= 1'b0;
+          td_wait_q <= 1'b0;
           state_q <= S_IDLE;
         end
 
@@ -937,8 +1006,6 @@ module fk_pgm_cmd
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
-  `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
-  `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
   `FK_ASSERT(release_walk_alone,
              release_walk |-> state_q != S_WALK && state_q != S_SPEC && state_q != S_PROBE)
 

@@ -566,6 +566,7 @@ module tb;
   // one prefix walk, run for every lookup the dut hands over
   lookup_rsp_t done_queue[$];
   int walks_active;
+  int walk_gap;
 
   task automatic walk(lookup_req_t request);
     int blocks;
@@ -591,7 +592,7 @@ module tb;
       step_req_t request_step;
       step_rsp_t answer;
       bit full;
-      repeat (1) @(posedge clk);
+      repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
         break;
@@ -2453,6 +2454,8 @@ module tb;
     settle();
   endtask
 
+  `include "tb_pgm_cmd_cases.svh"
+
   initial begin
     int seed;
     errors = 0;
@@ -2462,6 +2465,7 @@ module tb;
     copy_fail_next = 0;
     copy_countdown = 0;
     walks_active = 0;
+    walk_gap = 0;
     step_serial = 0;
     race_delay = 0;
     race_waiting = 0;
@@ -2534,6 +2538,8 @@ module tb;
     free_all();
     case_edges();
     case_prefix_release();
+    case_slot_turns();
+    case_teardown_parked();
     case_random(200);
     case_bank_steps();
     free_all();

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/pgm
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
@@ -15,6 +16,8 @@ rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv
+rtl/fk_pgm_cmd_park.sv
+rtl/fk_rr_pick.sv
 rtl/fk_pgm_cmd_cpl.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv

@@ -1,5 +1,6 @@
 +define+FK_BUILD_SMALL
 +incdir+rtl
++incdir+dv/pgm
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
@@ -16,6 +17,8 @@ rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv
+rtl/fk_pgm_cmd_park.sv
+rtl/fk_rr_pick.sv
 rtl/fk_pgm_cmd_cpl.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv

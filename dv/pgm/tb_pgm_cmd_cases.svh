@@ -1,0 +1,221 @@
+  // ------------------------------------------------------------------
+  // command engine: parked PREFIX commands, slot turns and teardown
+
+  // engine cycles from offer to acceptance of a command while other tenants' PREFIX commands wait
+  // for a slot: two a lookup completion for every slot, and a PREFIX's decode ahead of it
+  localparam int unsigned AcceptBound = 2 * NumLookups + 12;
+
+  int unsigned lookup_starts[$];
+  int unsigned slowest_command;
+
+  always @(posedge clk) begin
+    if (rst_n && lookup_valid && lookup_ready) begin
+      lookup_starts.push_back(int'(lookup.tenant));
+    end
+  end
+
+  // as fk_cmdq does, a tenant's next command waits while the engine holds the tenant
+  task automatic send_unheld(input opcode_e opcode, input int tenant, input int seq,
+                             input int count, input longint address, output cmd_id_t id);
+    @(negedge clk);
+    while (dut.cmd_hold_o[tenant]) @(negedge clk);
+    send(opcode, tenant, seq, count, 0, 0, address << TokenBlockShift, id);
+  endtask
+
+  // a filled prompt that the long lookups of these cases hit, so they insert nothing
+  localparam int unsigned LongBlocks = 240;
+  localparam int unsigned LongAddress = 70000;
+  localparam int unsigned SeedSeq = 44;
+
+  task automatic seed_prompt();
+    cmd_rsp_t response;
+    model_open(0, SeedSeq);
+    run_prefix(0, SeedSeq, 16 * LongBlocks, LongAddress, response);
+    for (int b = 0; b < LongBlocks; b++) begin
+      fill(bt_page(SeedSeq, b));
+    end
+    settle();
+  endtask
+
+  // a command of another tenant, timed from its offer to its acceptance and to its completion
+  task automatic timed_run(input opcode_e opcode, input int tenant, input int seq, input int count,
+                           output int unsigned accept_wait, output cmd_rsp_t response);
+    cmd_id_t id;
+    int unsigned offered;
+    offered = cycle + 1;
+    send(opcode, tenant, seq, count, 0, 0, 0, id);
+    accept_wait = cycle - offered;
+    wait_completion(id, response);
+    if (cycle - offered > slowest_command) slowest_command = cycle - offered;
+  endtask
+
+  task automatic check_accept(string what, int unsigned accept_wait);
+    if (accept_wait > AcceptBound) begin
+      fail($sformatf("%s waited %0d cycles for the engine, bound %0d", what, accept_wait,
+                     AcceptBound));
+    end
+  endtask
+
+  // Tenant 0 keeps every slot busy with long PREFIX commands and one more parked, tenant 2 parks
+  // one as well, and tenant 1's APPEND, COMMIT and FREE are accepted within the bound meanwhile.
+  task automatic case_slot_turns();
+    localparam int unsigned FirstSeq = 20;
+    localparam int unsigned Extra = 3;
+    cmd_id_t ids[NumLookups + Extra];
+    cmd_id_t other_id;
+    cmd_rsp_t response;
+    int unsigned wait_cycles;
+    int unsigned worst;
+    int unsigned other_turn;
+    int unsigned starts_before;
+    for (int i = 0; i < NumLookups + Extra; i++) begin
+      model_open(0, FirstSeq + i);
+    end
+    model_open(1, 40);
+    model_open(2, 41);
+    model_append(1, 40, 40, 0);
+    seed_prompt();
+    lookup_starts.delete();
+    walk_gap = MinPeriod - 1;
+
+    for (int i = 0; i < NumLookups + 1; i++) begin
+      send_unheld(OP_PREFIX, 0, FirstSeq + i, 16 * LongBlocks, LongAddress, ids[i]);
+    end
+    repeat (4) @(posedge clk);
+    if (!dut.cmd_hold_o[0]) fail("tenant with a parked PREFIX is not held");
+
+    // another tenant's commands pass the parked PREFIX
+    worst = 0;
+    slowest_command = 0;
+    timed_run(OP_APPEND, 1, 40, 20, wait_cycles, response);
+    expect_status("APPEND beside a parked PREFIX", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    timed_run(OP_APPEND, 1, 40, 3, wait_cycles, response);
+    if (wait_cycles > worst) worst = wait_cycles;
+    send(OP_APPEND, 1, 40, 4, 1, 0, 0, other_id);
+    wait_completion(other_id, response);
+    expect_status("speculative APPEND beside a parked PREFIX", response, ST_OK);
+    timed_run(OP_COMMIT, 1, 40, 2, wait_cycles, response);
+    expect_status("COMMIT beside a parked PREFIX", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    timed_run(OP_FREE, 1, 40, 0, wait_cycles, response);
+    expect_status("FREE beside a parked PREFIX", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    check_accept("APPEND, COMMIT or FREE of another tenant", worst);
+    model[40].valid = 0;
+    if (lookup_starts.size() != NumLookups) begin
+      fail($sformatf("%0d lookups started with %0d slots", lookup_starts.size(), NumLookups));
+    end
+
+    // tenant 2 parks behind tenant 0 and takes the next slot that tenant 0 does not
+    send_unheld(OP_PREFIX, 2, 41, 16 * 4, 90000, other_id);
+    starts_before = lookup_starts.size();
+    for (int i = NumLookups + 1; i < NumLookups + Extra; i++) begin
+      send_unheld(OP_PREFIX, 0, FirstSeq + i, 16 * LongBlocks, LongAddress, ids[i]);
+    end
+    other_turn = 0;
+    for (int i = starts_before; i < lookup_starts.size(); i++) begin
+      if (lookup_starts[i] == 2) other_turn = i - starts_before + 1;
+    end
+    if (other_turn == 0 || other_turn > 2) begin
+      fail($sformatf("parked PREFIX of tenant 2 took start %0d after tenant 0's", other_turn));
+    end
+    $display(
+        "tb_pgm: slot turns: commands beside 16 lookups and a parked PREFIX accepted after %0d cycles at most, completed after %0d, tenant 2 took start %0d",
+        worst, slowest_command, other_turn);
+
+    for (int i = 0; i < NumLookups + Extra; i++) begin
+      model_prefix_done(0, FirstSeq + i, 16 * LongBlocks, ids[i], response);
+    end
+    model_prefix_done(2, 41, 16 * 4, other_id, response);
+    walk_gap = 0;
+    settle();
+    compare_state("slot turns");
+    for (int i = 0; i < NumLookups + Extra; i++) begin
+      model_free(0, FirstSeq + i);
+    end
+    model_free(2, 41);
+    model_free(0, SeedSeq);
+    settle();
+    compare_state("slot turns released");
+  endtask
+
+  // Teardown ends a PREFIX that waits for a slot at once and returns its reservation, and other
+  // tenants' commands run while the tenant's walking lookup ends.
+  task automatic case_teardown_parked();
+    localparam int unsigned FirstSeq = 20;
+    localparam int unsigned AbortBound = 8;
+    cmd_id_t ids[NumLookups - 1];
+    cmd_id_t walking_id;
+    cmd_id_t parked_id;
+    cmd_rsp_t response;
+    int unsigned start;
+    int unsigned aborted;
+    int unsigned accept_wait;
+    for (int i = 0; i < NumLookups - 1; i++) begin
+      model_open(0, FirstSeq + i);
+    end
+    model_open(1, 40);
+    model_open(2, 41);
+    model_open(2, 42);
+    seed_prompt();
+    lookup_starts.delete();
+    walk_gap = MinPeriod - 1;
+    for (int i = 0; i < NumLookups - 1; i++) begin
+      send_unheld(OP_PREFIX, 0, FirstSeq + i, 16 * LongBlocks, LongAddress, ids[i]);
+    end
+    send_unheld(OP_PREFIX, 2, 42, 16 * 40, 97000, walking_id);
+    send_unheld(OP_PREFIX, 2, 41, 16 * 300, 95000, parked_id);
+    repeat (8) @(posedge clk);
+    if (!dut.cmd_hold_o[2]) fail("tenant 2's PREFIX is not parked");
+    if (dut.used_q[2] == '0) fail("parked PREFIX holds no reservation");
+
+    @(negedge clk);
+    teardown_valid   <= 1'b1;
+    teardown_tenant  <= 2;
+    teardown_mask[2] <= 1'b1;
+    @(posedge clk);
+    while (!teardown_ready) @(posedge clk);
+    start = cycle;
+    @(negedge clk);
+    teardown_valid <= 1'b0;
+    while (!completions.exists(int'(parked_id))) @(posedge clk);
+    response = completions[int'(parked_id)];
+    expect_status("parked PREFIX at teardown", response, ST_ABORTED);
+    aborted = cycle - start;
+    if (aborted > AbortBound) begin
+      fail($sformatf("parked PREFIX ended %0d cycles after teardown, bound %0d", aborted,
+                     AbortBound));
+    end
+    timed_run(OP_APPEND, 1, 40, 20, accept_wait, response);
+    expect_status("APPEND during teardown", response, ST_OK);
+    model[40].committed = 20;
+    model[40].spec = 20;
+    check_accept("APPEND while a torn-down tenant's lookup walks", accept_wait);
+    while (!teardown_done) @(posedge clk);
+    wait_completion(walking_id, response);
+    expect_status("walking PREFIX at teardown", response, ST_ABORTED);
+    if (lookup_starts.size() != NumLookups) begin
+      fail($sformatf("%0d lookups started, %0d expected", lookup_starts.size(), NumLookups));
+    end
+    $display("tb_pgm: teardown ended a parked PREFIX after %0d cycles and finished after %0d",
+             aborted, cycle - start);
+    model[41].valid = 0;
+    model[42].valid = 0;
+    settle();
+    if (dut.used_q[2] != '0) fail($sformatf("torn-down tenant keeps %0d pages", dut.used_q[2]));
+    for (int i = 0; i < NumLookups - 1; i++) begin
+      model_prefix_done(0, FirstSeq + i, 16 * LongBlocks, ids[i], response);
+    end
+    walk_gap = 0;
+    settle();
+    compare_state("teardown of a parked PREFIX");
+    for (int i = 0; i < NumLookups - 1; i++) begin
+      model_free(0, FirstSeq + i);
+    end
+    model_free(1, 40);
+    model_free(0, SeedSeq);
+    settle();
+    @(negedge clk);
+    teardown_mask[2] <= 1'b0;
+  endtask
