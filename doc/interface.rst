@@ -1687,6 +1687,15 @@ completes with 0 hits and anchor 0xFFFF, as `Command checks`_ describes. A
 teardown therefore waits for the whole walk of every PREFIX of the tenant in
 flight.
 
+A PREFIX reserves at its checks the charge of every block of its lookup (see
+`Command checks`_). The charges reserved for the blocks that a stopped lookup
+will not map are returned at the stop, within one period and 32 cycles of the
+node step that sees the failure, so another command's check 10 counts them no
+longer from then on. The charges of the blocks mapped before the stop stay
+until the mapped blocks are released. The unit test (``make test-pgm``)
+checks the return within 4 cycles of the stop report, with no other stop
+pending.
+
 The status is that of the first failure, and a later failure does not change
 it. A lookup stopped by NO_SPACE or MEM_ERROR before its tenant's teardown
 therefore ends with that status, not ABORTED. A read error on a token block

@@ -222,6 +222,15 @@ is dropped as soon as its tenant's teardown mask rises. The engine then
 takes other commands until the tenant has no lookup and no release left, and
 only then frees the tenant's sequences.
 
+fk_pgm_cmd_lookup keeps each lookup's reserved block count from its start.
+At ``lookup_stop`` it marks the lookup with that count less the blocks
+mapped, and the mark is returned from the tenant's reservations in the first
+cycle in which no command check, command finish, lookup end or teardown
+changes the charges, the lowest-numbered slot first. The lookup's own
+reservation drops by the same amount, so the blocks mapped before the stop
+stay covered until the lookup ends. A mark that is still pending when the
+lookup ends is returned with the rest of its reservation.
+
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the
 start then covers every page the command takes. A command takes pages from

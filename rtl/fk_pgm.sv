@@ -403,6 +403,8 @@ module fk_pgm
       .lookup_done_pop_o  (lookup_done_pop),
       .lookup_charged_i   (lookup_charged),
       .lookup_charged_id_i(lookup_charged_id),
+      .lookup_stop_valid_i,
+      .lookup_stop_i,
       .uop_valid_o        (cmd_uop_valid),
       .uop_ready_i        (cmd_uop_ready),
       .uop_o              (cmd_uop),
@@ -965,9 +967,7 @@ module fk_pgm
   assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
 
   // sequences are released with their completions
-  logic lookup_stop_unused;
   assign seq_release_valid_o = 1'b0;
   assign seq_release_o = '0;
-  assign lookup_stop_unused = lookup_stop_valid_i ^ (^lookup_stop_i);
 
 endmodule

@@ -42,6 +42,8 @@ module fk_pgm_cmd
     output logic        lookup_done_pop_o,
     input  logic        lookup_charged_i,
     input  lookup_t     lookup_charged_id_i,
+    input  logic         lookup_stop_valid_i,
+    input  lookup_stop_t lookup_stop_i,
 
     // record pipeline
     output logic     uop_valid_o,
@@ -184,6 +186,13 @@ module fk_pgm_cmd
   post_ticket_t release_post;
   logic release_post_wait;
   logic lookup_done_go;
+
+  // returns of stopped lookups' charges
+  logic stop_pending;
+  tenant_t stop_tenant;
+  block_count_t stop_return;
+  logic stop_apply;
+  logic acct_busy;
 
   // completions
   logic cpl_push;
@@ -571,6 +580,13 @@ module fk_pgm_cmd
       .release_post_wait_o (release_post_wait),
       .lookup_charged_i,
       .lookup_charged_id_i,
+      .stop_valid_i        (lookup_stop_valid_i),
+      .stop_lookup_i       (lookup_stop_i.lookup),
+      .stop_mapped_i       (lookup_stop_i.mapped),
+      .stop_pending_o      (stop_pending),
+      .stop_tenant_o       (stop_tenant),
+      .stop_return_o       (stop_return),
+      .stop_apply_i        (stop_apply),
       .post_push_i,
       .post_seq_i,
       .post_pop_i,
@@ -664,7 +680,17 @@ module fk_pgm_cmd
       acct_delta_tenant_o = teardown_tenant_q;
       acct_delta_o = -page_count_t'(abort_need);
     end
+    if (stop_apply) begin
+      acct_valid_o = 1'b1;
+      acct_delta_tenant_o = stop_tenant;
+      acct_delta_o = -page_count_t'(stop_return);
+    end
   end
+
+  // a stop's return takes a cycle that no command or lookup end uses
+  assign acct_busy = reserve_take || (state_q == S_FINISH) || (state_q == S_LOOKUP_DONE) ||
+      park_abort;
+  assign stop_apply = stop_pending && !acct_busy;
 
   // completion
   always_comb begin
@@ -998,7 +1024,7 @@ module fk_pgm_cmd
   assign teardown_done_o = (state_q == S_TD_DONE);
 
   logic rsp_fields_unused;
-  assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
+  assign rsp_fields_unused = ^{lookup_stop_i.status, uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
                                uop_rsp_i.charge_full, uop_rsp_i.rec,
                                committed_q};
 

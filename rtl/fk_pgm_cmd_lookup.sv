@@ -60,6 +60,15 @@ module fk_pgm_cmd_lookup
     input logic    lookup_charged_i,
     input lookup_t lookup_charged_id_i,
 
+    // charges of the blocks that a stopped lookup will not map, returned one lookup at a time
+    input  logic                      stop_valid_i,
+    input  lookup_t                   stop_lookup_i,
+    input  logic    [BlockCountW-1:0] stop_mapped_i,
+    output logic                      stop_pending_o,
+    output tenant_t                   stop_tenant_o,
+    output logic    [BlockCountW-1:0] stop_return_o,
+    input  logic                      stop_apply_i,
+
     // block-table posts and their acknowledged count
     input  logic                   post_push_i,
     input  seq_t                   post_seq_i,
@@ -84,6 +93,7 @@ module fk_pgm_cmd_lookup
   tenant_t [NumLookups-1:0] tenant_q;
   len_t [NumLookups-1:0] tokens_q;
   block_count_t [NumLookups-1:0] resv_q;
+  block_count_t [NumLookups-1:0] need_q;
   post_ticket_t [NumLookups-1:0] post_q;
   logic [NumLookups-1:0] post_wait_q;
   post_ticket_t posts_q;
@@ -106,6 +116,12 @@ module fk_pgm_cmd_lookup
   status_e [NumLookups-1:0] release_status_q;
   cmd_id_t [NumLookups-1:0] release_cmd_q;
   block_count_t [NumLookups-1:0] release_mapped_q;
+
+  // A stop's return waits for a cycle in which no command or lookup end changes the charges. Until
+  // then, or until the lookup ends, the lookup's reservation still holds it.
+  logic [NumLookups-1:0] stop_pend_q;
+  block_count_t [NumLookups-1:0] stop_return_q;
+  lookup_t stop_pick;
 
   // Posts are numbered wider than fk_btc's count, because a lookup's last post can wait behind
   // a whole queue of others. The count's steps are added up one cycle late.
@@ -153,6 +169,19 @@ module fk_pgm_cmd_lookup
   assign done_post_o = post_q[done_lookup_i];
   assign done_post_wait_o = post_wait_q[done_lookup_i];
 
+  always_comb begin
+    stop_pick = '0;
+    for (int i = NumLookups - 1; i >= 0; i--) begin
+      if (stop_pend_q[i]) begin
+        stop_pick = lookup_t'(i);
+      end
+    end
+  end
+
+  assign stop_pending_o = |stop_pend_q;
+  assign stop_tenant_o = tenant_q[stop_pick];
+  assign stop_return_o = stop_return_q[stop_pick];
+
   // release walks, one at a time, the lowest marked lookup first
   assign release_start_o = done_take_i && (done_status_i != ST_OK) && (done_mapped_i != '0);
   assign release_busy_o = release_q || (|release_pend_q);
@@ -184,6 +213,9 @@ module fk_pgm_cmd_lookup
       tenant_q <= '0;
       tokens_q <= '0;
       resv_q <= '0;
+      need_q <= '0;
+      stop_pend_q <= '0;
+      stop_return_q <= '0;
       post_q <= '0;
       post_wait_q <= '0;
       posts_q <= '0;
@@ -201,9 +233,24 @@ module fk_pgm_cmd_lookup
       release_cmd_q <= '0;
       release_mapped_q <= '0;
     end else begin
-      // charges made by lookup steps consume that lookup's reservation
-      if (lookup_charged_i) begin
-        resv_q[lookup_charged_id_i] <= resv_q[lookup_charged_id_i] - block_count_t'(1);
+      // charges made by lookup steps and returns at a stop consume the lookup's reservation
+      for (int i = 0; i < NumLookups; i++) begin
+        block_count_t resv_next;
+        resv_next = resv_q[i];
+        if (lookup_charged_i && lookup_charged_id_i == lookup_t'(i)) begin
+          resv_next = resv_next - block_count_t'(1);
+        end
+        if (stop_apply_i && stop_pick == lookup_t'(i)) begin
+          resv_next = resv_next - stop_return_q[i];
+        end
+        resv_q[i] <= resv_next;
+      end
+      if (stop_apply_i) begin
+        stop_pend_q[stop_pick] <= 1'b0;
+      end
+      if (stop_valid_i) begin
+        stop_pend_q[stop_lookup_i] <= (need_q[stop_lookup_i] != stop_mapped_i);
+        stop_return_q[stop_lookup_i] <= need_q[stop_lookup_i] - stop_mapped_i;
       end
 
       // posts in the order fk_btc numbers them, and the last one of each lookup
@@ -249,12 +296,14 @@ module fk_pgm_cmd_lookup
         tenant_q[free_lookup_o] <= issue_tenant_i;
         tokens_q[free_lookup_o] <= issue_tokens_i;
         resv_q[free_lookup_o] <= issue_resv_i;
+        need_q[free_lookup_o] <= need_i;
         post_q[free_lookup_o] <= posts_q;
         post_wait_q[free_lookup_o] <= 1'b0;
       end
       if (done_take_i) begin
         busy_q[done_lookup_i] <= release_start_o;
         resv_q[done_lookup_i] <= '0;
+        stop_pend_q[done_lookup_i] <= 1'b0;
         unposted_q[done_lookup_i] <= '0;
       end
 
@@ -286,6 +335,11 @@ module fk_pgm_cmd_lookup
 
   `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_lookup_i])
   `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> resv_q[lookup_charged_id_i] != '0)
+  `FK_ASSERT(stop_of_busy_lookup, stop_valid_i |-> busy_q[stop_lookup_i] && !stop_pend_q[stop_lookup_i])
+  `FK_ASSERT(stop_within_need, stop_valid_i |-> stop_mapped_i <= need_q[stop_lookup_i])
+  `FK_ASSERT(stop_return_reserved, stop_apply_i |-> stop_pending_o &&
+             resv_q[stop_pick] >= stop_return_q[stop_pick])
+  `FK_ASSERT(stop_before_done, done_take_i |-> !(stop_valid_i && stop_lookup_i == done_lookup_i))
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
   `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_lookup_i])
   `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)

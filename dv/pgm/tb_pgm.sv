@@ -36,6 +36,8 @@ module tb;
   lookup_req_t lookup;
   logic lookup_done_valid;
   lookup_rsp_t lookup_done;
+  logic stop_valid;
+  lookup_stop_t stop;
   logic step_valid;
   step_req_t step;
   logic step_rsp_valid;
@@ -102,8 +104,8 @@ module tb;
       .lookup_o(lookup),
       .lookup_done_valid_i(lookup_done_valid),
       .lookup_done_i(lookup_done),
-      .lookup_stop_valid_i(1'b0),
-      .lookup_stop_i('0),
+      .lookup_stop_valid_i(stop_valid),
+      .lookup_stop_i(stop),
       .step_valid_i(step_valid),
       .step_i(step),
       .step_rsp_valid_o(step_rsp_valid),
@@ -680,6 +682,7 @@ module tb;
       parent = answer.page;
       has_parent = 1;
     end
+    if (result.status != ST_OK) report_stop(request.lookup, result);
     done_queue.push_back(result);
     walks_active--;
   endtask
@@ -2540,6 +2543,7 @@ module tb;
     case_prefix_release();
     case_slot_turns();
     case_teardown_parked();
+    case_stop_returns();
     case_random(200);
     case_bank_steps();
     free_all();

@@ -219,3 +219,85 @@
     @(negedge clk);
     teardown_mask[2] <= 1'b0;
   endtask
+
+  // stops of failed walks, one a cycle, each ahead of its lookup's end
+  lookup_stop_t stop_queue[$];
+  int unsigned stop_delay;
+  lookup_stop_t last_stop;
+  int unsigned last_stop_cycle;
+
+  initial begin
+    stop_valid = 1'b0;
+    stop = '0;
+    stop_delay = 0;
+  end
+
+  task automatic report_stop(lookup_t lookup, lookup_rsp_t result);
+    lookup_stop_t entry;
+    entry.lookup = lookup;
+    entry.status = result.status;
+    entry.mapped = result.mapped;
+    stop_queue.push_back(entry);
+    repeat (2 + stop_delay) @(posedge clk);
+  endtask
+
+  always @(negedge clk) begin
+    stop_valid <= 1'b0;
+    if (rst_n && stop_queue.size() > 0) begin
+      stop_valid <= 1'b1;
+      stop <= stop_queue.pop_front();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stop_valid) begin
+      last_stop = stop;
+      last_stop_cycle = cycle;
+    end
+  end
+
+  // the charges of the blocks that a stopped lookup will not map return at the stop
+  task automatic case_stop_returns();
+    localparam int unsigned Blocks = 300;
+    localparam int unsigned ReturnBound = 4;
+    cmd_id_t id;
+    cmd_rsp_t response;
+    int unsigned stop_seen;
+    model_open(2, 42);
+    settle();
+    walk_gap = MinPeriod - 1;
+    stop_delay = 2000;
+    last_stop_cycle = 0;
+    send_unheld(OP_PREFIX, 2, 42, 16 * Blocks, 98000, id);
+    repeat (12 * MinPeriod) @(posedge clk);
+    if (dut.used_q[2] < page_count_t'(Blocks)) fail("walking PREFIX holds less than its reservation");
+    @(negedge clk);
+    teardown_valid   <= 1'b1;
+    teardown_tenant  <= 2;
+    teardown_mask[2] <= 1'b1;
+    @(posedge clk);
+    while (!teardown_ready) @(posedge clk);
+    @(negedge clk);
+    teardown_valid <= 1'b0;
+    while (last_stop_cycle == 0) @(posedge clk);
+    stop_seen = last_stop_cycle;
+    repeat (ReturnBound) @(posedge clk);
+    if (completions.exists(int'(id))) fail("stopped PREFIX completed before the end of its walk");
+    if (int'(dut.used_q[2]) > int'(last_stop.mapped)) begin
+      fail($sformatf("%0d pages charged and reserved %0d cycles after a stop with %0d blocks mapped",
+                     dut.used_q[2], ReturnBound, last_stop.mapped));
+    end
+    $display("tb_pgm: stop after %0d of %0d blocks left %0d pages charged and reserved",
+             last_stop.mapped, Blocks, dut.used_q[2]);
+    while (!teardown_done) @(posedge clk);
+    wait_completion(id, response);
+    expect_status("stopped PREFIX", response, ST_ABORTED);
+    model[42].valid = 0;
+    walk_gap = 0;
+    stop_delay = 0;
+    settle();
+    if (dut.used_q[2] != '0) fail($sformatf("torn-down tenant keeps %0d pages", dut.used_q[2]));
+    compare_state("stopped lookup");
+    @(negedge clk);
+    teardown_mask[2] <= 1'b0;
+  endtask
