@@ -192,14 +192,8 @@ module fk_pgm_cmd
   tenant_t stop_tenant;
   block_count_t stop_return;
   logic stop_apply;
-  logic acct_busy;
 
   // completions
-  logic cpl_push;
-  cmd_rsp_t cpl_new;
-  logic cpl_post;
-  post_ticket_t cpl_ticket;
-  logic cpl_wait;
   logic cpl_space;
   logic cpl_space_two;
 
@@ -225,8 +219,6 @@ module fk_pgm_cmd
   domain_t domain_q;
   spec_entry_t [SpecEntries-1:0] spec_q;
   logic [SpecEntries-1:0] spec_valid_q;
-  page_t anchor_q;
-  logic [BlockW:0] anchor_depth_q;
   logic engine_ran_q;
   logic engine_start_q;
   hold_t hold_q;
@@ -261,45 +253,9 @@ module fk_pgm_cmd
   logic spec_fence_passed;
   logic walking;
 
-  // seq payload rams: anchor and speculative record
-  logic spec_ram_req;
-  logic spec_ram_we;
-  logic [SeqIdxW-1:0] spec_ram_addr;
-  spec_entry_t [SpecEntries-1:0] spec_ram_wdata;
+  // sequence payload: speculative record and anchor
   spec_entry_t [SpecEntries-1:0] spec_ram_rdata;
-  logic anchor_we;
-  seq_t anchor_waddr;
-  page_t anchor_wdata;
-  logic [BlockW:0] anchor_depth_wdata;
-  logic anchor_re;
-  logic [SeqIdxW-1:0] anchor_raddr;
-  page_t anchor_rdata;
-  logic [BlockW:0] anchor_depth_rdata;
-
-  fk_ram_1rw #(
-      .Width($bits(spec_entry_t) * SpecEntries),
-      .Depth(NumSeqs)
-  ) u_spec_ram (
-      .clk_i,
-      .req_i  (spec_ram_req),
-      .we_i   (spec_ram_we),
-      .addr_i (spec_ram_addr),
-      .wdata_i(spec_ram_wdata),
-      .rdata_o(spec_ram_rdata)
-  );
-
-  fk_ram_1r1w #(
-      .Width(PageW + BlockW + 1),
-      .Depth(NumSeqs)
-  ) u_anchor_ram (
-      .clk_i,
-      .we_i   (anchor_we),
-      .waddr_i(anchor_waddr[$clog2(NumSeqs)-1:0]),
-      .wdata_i({anchor_wdata, anchor_depth_wdata}),
-      .re_i   (anchor_re),
-      .raddr_i(anchor_raddr),
-      .rdata_o({anchor_rdata, anchor_depth_rdata})
-  );
+  logic cmd_accept;
 
   // decode of the accepted command
   logic [SeqIdxW-1:0] seq_index;
@@ -323,8 +279,7 @@ module fk_pgm_cmd
 
   // sequence table, written when a command finishes and when a lookup ends, and read with the
   // payload RAMs
-  assign rec_read = (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) ||
-      (state_q == S_DECODE_TEARDOWN);
+  assign rec_read = cmd_accept || (state_q == S_DECODE_TEARDOWN);
 
   // a failed lookup's mapped blocks are released, so its sequence stays empty
   assign lookup_mapped_len = (lookup_done_i.status == ST_OK) ? done_tokens : '0;
@@ -606,147 +561,76 @@ module fk_pgm_cmd
   assign seq_owner_o = seq_owner;
   assign seq_spec_len_o = seq_spec;
   assign hold_o = hold_q;
-  assign anchor_we_o = anchor_we;
-  assign anchor_seq_o = anchor_waddr;
-  assign anchor_o = anchor_wdata;
-  assign anchor_depth_o = anchor_depth_wdata;
 
-  // payload ram ports
-  always_comb begin
-    spec_ram_req = 1'b0;
-    spec_ram_we = 1'b0;
-    spec_ram_addr = cmd_i.seq[SeqIdxW-1:0];
-    spec_ram_wdata = spec_result;
-    anchor_re = 1'b0;
-    anchor_raddr = cmd_i.seq[SeqIdxW-1:0];
-    if (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) begin
-      spec_ram_req = 1'b1;
-      anchor_re = 1'b1;
-    end
-    if (state_q == S_DECODE_TEARDOWN) begin
-      spec_ram_req  = 1'b1;
-      spec_ram_addr = seq_index;
-    end
-    if (state_q == S_FINISH && engine_ran_q && spec_applied &&
-        (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)) begin
-      spec_ram_req  = 1'b1;
-      spec_ram_we   = 1'b1;
-      spec_ram_addr = seq_index;
-    end
-  end
+  assign cmd_accept = (state_q == S_IDLE) && cmd_valid_i && cmd_ready_o;
 
-  always_comb begin
-    anchor_we = 1'b0;
-    anchor_waddr = cmd_q.seq;
-    anchor_wdata = anchor_q;
-    anchor_depth_wdata = anchor_depth_q;
-    if (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN) begin
-      anchor_we = 1'b1;
-      anchor_wdata = '1;
-      anchor_depth_wdata = '0;
-    end
-    if (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK) begin
-      anchor_we = 1'b1;
-      anchor_waddr = cmd_q.seq_dst;
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      anchor_we = 1'b1;
-      anchor_waddr = done_seq;
-      anchor_wdata = lookup_done_i.anchor;
-      anchor_depth_wdata = lookup_done_i.hits;
-    end
-  end
+  fk_pgm_cmd_payload #(
+      .NumSeqs(NumSeqs)
+  ) u_payload (
+      .clk_i,
+      .rst_ni,
+      .accept_i       (cmd_accept),
+      .accept_seq_i   (cmd_i.seq[SeqIdxW-1:0]),
+      .reread_i       (state_q == S_DECODE_TEARDOWN),
+      .seq_i          (cmd_q.seq),
+      .dst_i          (cmd_q.seq_dst),
+      .spec_o         (spec_ram_rdata),
+      .spec_write_i   (state_q == S_FINISH && engine_ran_q && spec_applied &&
+                       (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)),
+      .spec_i         (spec_result),
+      .open_i         (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN),
+      .fork_i         (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK),
+      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .lookup_seq_i   (done_seq),
+      .lookup_anchor_i(lookup_done_i.anchor),
+      .lookup_depth_i (lookup_done_i.hits),
+      .anchor_we_o,
+      .anchor_seq_o,
+      .anchor_o,
+      .anchor_depth_o
+  );
 
-  // reservation changes: taken at the check, returned at the finish
-  always_comb begin
-    acct_valid_o = 1'b0;
-    acct_delta_tenant_o = cmd_q.tenant;
-    acct_delta_o = '0;
-    if (reserve_take) begin
-      acct_valid_o = (need_q != '0);
-      acct_delta_o = page_count_t'(need_q);
-    end
-    if (state_q == S_FINISH && resv_q != '0) begin
-      acct_valid_o = 1'b1;
-      acct_delta_o = -page_count_t'(resv_q);
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      acct_valid_o = (done_resv != '0);
-      acct_delta_tenant_o = done_tenant;
-      acct_delta_o = -page_count_t'(done_resv);
-    end
-    if (park_abort) begin
-      acct_valid_o = (abort_need != '0);
-      acct_delta_tenant_o = teardown_tenant_q;
-      acct_delta_o = -page_count_t'(abort_need);
-    end
-    if (stop_apply) begin
-      acct_valid_o = 1'b1;
-      acct_delta_tenant_o = stop_tenant;
-      acct_delta_o = -page_count_t'(stop_return);
-    end
-  end
-
-  // a stop's return takes a cycle that no command or lookup end uses
-  assign acct_busy = reserve_take || (state_q == S_FINISH) || (state_q == S_LOOKUP_DONE) ||
-      park_abort;
-  assign stop_apply = stop_pending && !acct_busy;
-
-  // completion
-  always_comb begin
-    cpl_push = 1'b0;
-    cpl_new.id = cmd_q.id;
-    cpl_new.status = status_q;
-    cpl_new.hits = '0;
-    cpl_new.anchor = '1;
-    cpl_new.seq_hold = 1'b0;
-    if (state_q == S_FINISH && !teardown_q) begin
-      cpl_push = 1'b1;
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      cpl_push = !release_start;
-      cpl_new.id = lookup_done_i.cmd;
-      cpl_new.status = lookup_done_i.status;
-      cpl_new.hits = 16'(lookup_done_i.hits);
-      cpl_new.anchor = lookup_done_i.anchor;
-    end
-    if (release_push) begin
-      cpl_push = 1'b1;
-      cpl_new.id = release_cmd;
-      cpl_new.status = release_status;
-    end
-    if (park_abort) begin
-      cpl_push = 1'b1;
-      cpl_new.id = abort_cmd;
-      cpl_new.status = ST_ABORTED;
-    end
-  end
-
-  // a command waits for the WRITEs issued up to its finish, a lookup for its last POST
-  always_comb begin
-    cpl_post   = (state_q == S_LOOKUP_DONE) || release_push;
-    cpl_ticket = post_ticket_t'(map_write_issued_i);
-    cpl_wait   = 1'b1;
-    if (state_q == S_LOOKUP_DONE) begin
-      cpl_ticket = done_post;
-      cpl_wait   = done_post_wait;
-    end
-    if (release_push) begin
-      cpl_ticket = release_post;
-      cpl_wait   = release_post_wait;
-    end
-  end
+  fk_pgm_cmd_charge u_charge (
+      .clk_i,
+      .rst_ni,
+      .cmd_tenant_i   (cmd_q.tenant),
+      .take_i         (reserve_take),
+      .take_need_i    (need_q),
+      .finish_i       (state_q == S_FINISH),
+      .finish_resv_i  (resv_q),
+      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .lookup_tenant_i(done_tenant),
+      .lookup_resv_i  (done_resv),
+      .abort_i        (park_abort),
+      .abort_tenant_i (teardown_tenant_q),
+      .abort_need_i   (abort_need),
+      .stop_pending_i (stop_pending),
+      .stop_tenant_i  (stop_tenant),
+      .stop_return_i  (stop_return),
+      .stop_apply_o   (stop_apply),
+      .acct_valid_o,
+      .acct_tenant_o  (acct_delta_tenant_o),
+      .acct_delta_o
+  );
 
   fk_pgm_cmd_cpl #(
       .PostDepth(PostDepth)
   ) u_cpl (
       .clk_i,
       .rst_ni,
-      .push_i      (cpl_push),
-      .rsp_i       (cpl_new),
-      .post_i      (cpl_post),
-      .ticket_i    (cpl_ticket),
-      .wait_i      (cpl_wait),
+      .finish_i        (state_q == S_FINISH && !teardown_q),
+      .finish_id_i     (cmd_q.id),
+      .finish_status_i (status_q),
+      .write_issued_i  (map_write_issued_i),
+      .lookup_i        (state_q == S_LOOKUP_DONE && !release_start),
+      .lookup_rsp_i    (lookup_done_i),
+      .release_i       (release_push),
+      .release_id_i    (release_cmd),
+      .release_status_i(release_status),
+      .ticket_i        (release_push ? release_post : done_post),
+      .wait_i          (release_push ? release_post_wait : done_post_wait),
+      .abort_i         (park_abort),
+      .abort_id_i      (abort_cmd),
       .space_o     (cpl_space),
       .space_two_o (cpl_space_two),
       .map_write_acked_i,
@@ -776,8 +660,6 @@ module fk_pgm_cmd
       domain_q <= '0;
       spec_q <= '0;
       spec_valid_q <= '0;
-      anchor_q <= '0;
-      anchor_depth_q <= '0;
       engine_ran_q <= 1'b0;
       engine_start_q <= 1'b0;
       hold_q <= '0;
@@ -834,8 +716,6 @@ module fk_pgm_cmd
           pinned_q <= rec_pinned;
           spec_q <= spec_ram_rdata;
           spec_valid_q <= rec_entry_valid;
-          anchor_q <= anchor_rdata;
-          anchor_depth_q <= anchor_depth_rdata;
           status_q <= decode_status;
           need_q <= decode_need;
           new_len_q <= decode_new_len;

@@ -11,14 +11,27 @@ module fk_pgm_cmd_cpl
     input logic clk_i,
     input logic rst_ni,
 
-    // a finished command or lookup, and the write count it waits for
-    input  logic                       push_i,
-    input  cmd_rsp_t                   rsp_i,
-    input  logic                       post_i,
-    input  logic     [PostTicketW-1:0] ticket_i,
-    input  logic                       wait_i,
-    output logic                       space_o,
-    output logic                       space_two_o,
+    // a finished command, waiting for the WRITEs issued up to its finish
+    input logic                   finish_i,
+    input cmd_id_t                finish_id_i,
+    input status_e                finish_status_i,
+    input logic [WriteCountW-1:0] write_issued_i,
+
+    // an ended lookup or release, waiting for the last POST of its lookup
+    input logic                       lookup_i,
+    input lookup_rsp_t                lookup_rsp_i,
+    input logic                       release_i,
+    input cmd_id_t                    release_id_i,
+    input status_e                    release_status_i,
+    input logic     [PostTicketW-1:0] ticket_i,
+    input logic                       wait_i,
+
+    // a parked PREFIX that teardown ends
+    input logic    abort_i,
+    input cmd_id_t abort_id_i,
+
+    output logic space_o,
+    output logic space_two_o,
 
     // acknowledged WRITEs and POSTs
     input logic [WriteCountW-1:0] map_write_acked_i,
@@ -71,9 +84,39 @@ module fk_pgm_cmd_cpl
     return !distance[PostTicketW-1];
   endfunction
 
-  assign entry.rsp = rsp_i;
-  assign entry.post = post_i;
-  assign entry.ticket = ticket_i;
+  logic push;
+  logic push_wait;
+
+  // one source a cycle: the engine finishes a command or ends a lookup, and a release or an
+  // abort ends only in other cycles
+  always_comb begin
+    push = finish_i || lookup_i || release_i || abort_i;
+    push_wait = 1'b1;
+    entry.rsp = '0;
+    entry.rsp.id = finish_id_i;
+    entry.rsp.status = finish_status_i;
+    entry.rsp.anchor = '1;
+    entry.post = lookup_i || release_i;
+    entry.ticket = PostTicketW'(write_issued_i);
+    if (lookup_i) begin
+      entry.rsp.id = lookup_rsp_i.cmd;
+      entry.rsp.status = lookup_rsp_i.status;
+      entry.rsp.hits = 16'(lookup_rsp_i.hits);
+      entry.rsp.anchor = lookup_rsp_i.anchor;
+    end
+    if (release_i) begin
+      entry.rsp.id = release_id_i;
+      entry.rsp.status = release_status_i;
+    end
+    if (lookup_i || release_i) begin
+      entry.ticket = ticket_i;
+      push_wait = wait_i;
+    end
+    if (abort_i) begin
+      entry.rsp.id = abort_id_i;
+      entry.rsp.status = ST_ABORTED;
+    end
+  end
 
   // the oldest completion whose writes are acknowledged leaves
   always_comb begin
@@ -120,10 +163,10 @@ module fk_pgm_cmd_cpl
           wait_q[i] <= from_wait[i];
         end
       end
-      if (push_i) begin
+      if (push) begin
         slot_q[tail]  <= entry;
         valid_q[tail] <= 1'b1;
-        wait_q[tail]  <= wait_i;
+        wait_q[tail]  <= push_wait;
       end
     end
   end
@@ -131,7 +174,11 @@ module fk_pgm_cmd_cpl
   assign cpl_valid_o = pop;
   assign cpl_o = slot_q[pop_index].rsp;
 
-  `FK_ASSERT(cpl_no_overflow, push_i |-> !valid_q[CplSlots-1] || pop)
+  logic lookup_fields_unused;
+  assign lookup_fields_unused = ^{lookup_rsp_i.lookup, lookup_rsp_i.mapped};
+
+  `FK_ASSERT(cpl_no_overflow, push |-> !valid_q[CplSlots-1] || pop)
+  `FK_ASSERT(cpl_one_source, $onehot0({finish_i, lookup_i, release_i, abort_i}))
   `FK_ASSERT(cpl_slots_packed, (valid_q & (valid_q + 1'b1)) == '0)
 
 endmodule

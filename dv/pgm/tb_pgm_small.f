@@ -18,6 +18,8 @@ rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv
 rtl/fk_pgm_cmd_park.sv
+rtl/fk_pgm_cmd_payload.sv
+rtl/fk_pgm_cmd_charge.sv
 rtl/fk_rr_pick.sv
 rtl/fk_pgm_cmd_cpl.sv
 rtl/fk_pgm_cmd.sv
