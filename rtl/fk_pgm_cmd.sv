@@ -161,7 +161,6 @@ module fk_pgm_cmd
 
   // lookups in flight
   logic lookup_issue;
-  logic lookup_done_take;
   logic post_room_ok;
   seq_t done_seq;
   tenant_t done_tenant;
@@ -230,15 +229,12 @@ module fk_pgm_cmd
   // PREFIX commands parked per tenant until a lookup slot is granted
   logic [NumTenants-1:0] parked;
   logic park_grant;
-  lookup_req_t park_req;
   lookup_req_t grant_req;
   block_count_t grant_need;
   logic park_abort;
   logic park_abortable;
   cmd_id_t abort_cmd;
   block_count_t abort_need;
-  logic prefix_accept;
-  logic [NumTenants-1:0] prefix_hold;
 
   // block walker and speculation engine
   logic walk_done;
@@ -260,7 +256,6 @@ module fk_pgm_cmd
   // decode of the accepted command
   logic [SeqIdxW-1:0] seq_index;
   logic [SeqIdxW-1:0] dst_index;
-  len_t count_len;
   lookup_t free_lookup;
   logic lookup_free;
   status_e decode_status;
@@ -275,7 +270,6 @@ module fk_pgm_cmd
 
   assign seq_index = cmd_q.seq[SeqIdxW-1:0];
   assign dst_index = cmd_q.seq_dst[SeqIdxW-1:0];
-  assign count_len = len_t'(cmd_q.count);
 
   // sequence table, written when a command finishes and when a lookup ends, and read with the
   // payload RAMs
@@ -413,11 +407,11 @@ module fk_pgm_cmd
       .evict_req_o
   );
 
-  // outputs
-  // a teardown request is parked in a register, so no ready depends on another valid
-  // A PREFIX waits while its tenant has one parked, which fk_cmdq avoids through the hold.
+  // A teardown request is parked in a register, so no ready depends on another valid. A PREFIX
+  // waits while its tenant has one parked, which fk_cmdq avoids through the hold.
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !td_scan_go && !release_busy && !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
+      !td_scan_go && !release_busy &&
+      !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
   assign teardown_ready_o = !td_pending_q && !td_wait_q;
 
   // other tenants' commands run while the torn-down tenant's lookups walk to their ends
@@ -435,31 +429,7 @@ module fk_pgm_cmd
   assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
 
-  // the tenant of a PREFIX sends nothing more until that PREFIX has a slot
-  assign prefix_accept = cmd_valid_i && cmd_ready_o && (cmd_i.opcode == OP_PREFIX);
   assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cpl_space;
-
-  always_comb begin
-    prefix_hold = '0;
-    if (prefix_accept) begin
-      prefix_hold[cmd_i.tenant[TenantIdxW-1:0]] = 1'b1;
-    end
-    if (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX) begin
-      prefix_hold[tenant_index] = 1'b1;
-    end
-  end
-
-  assign cmd_hold_o = parked | prefix_hold;
-
-  always_comb begin
-    park_req = '0;
-    park_req.cmd = cmd_q.id;
-    park_req.tenant = cmd_q.tenant;
-    park_req.domain = domain_q;
-    park_req.seq = cmd_q.seq;
-    park_req.tokens = count_len;
-    park_req.address = cmd_q.address;
-  end
 
   fk_pgm_cmd_park #(
       .NumTenants(NumTenants),
@@ -468,9 +438,14 @@ module fk_pgm_cmd
       .clk_i,
       .rst_ni,
       .park_i        (state_q == S_PARK),
-      .park_req_i    (park_req),
+      .park_cmd_i    (cmd_q),
+      .park_domain_i (domain_q),
       .park_need_i   (need_q),
+      .accept_i      (cmd_accept && cmd_i.opcode == OP_PREFIX),
+      .accept_tenant_i(cmd_i.tenant),
+      .checking_i    (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX),
       .parked_o      (parked),
+      .hold_o        (cmd_hold_o),
       .grant_o       (park_grant),
       .grant_req_o   (grant_req),
       .grant_need_o  (grant_need),
@@ -483,7 +458,6 @@ module fk_pgm_cmd
       .abort_cmd_o   (abort_cmd),
       .abort_need_o  (abort_need)
   );
-  assign lookup_done_take = (state_q == S_LOOKUP_DONE);
 
   // A completion slot is kept for a release walk's completion. A lookup is not taken while a start
   // is offered, because it could free a lower slot and change the offer.
@@ -499,20 +473,14 @@ module fk_pgm_cmd
       .clk_i,
       .rst_ni,
       .issue_i             (lookup_issue),
-      .issue_seq_i         (grant_req.seq),
-      .issue_tenant_i      (grant_req.tenant),
-      .issue_tokens_i      (grant_req.tokens),
-      .issue_resv_i        (grant_need),
+      .issue_req_i         (grant_req),
       .need_i              (grant_need),
       .free_lookup_o       (free_lookup),
       .free_o              (lookup_free),
       .room_ok_o           (post_room_ok),
       .done_valid_i        (lookup_done_valid_i),
-      .done_take_i         (lookup_done_take),
-      .done_lookup_i       (lookup_done_i.lookup),
-      .done_cmd_i          (lookup_done_i.cmd),
-      .done_status_i       (lookup_done_i.status),
-      .done_mapped_i       (lookup_done_i.mapped),
+      .done_take_i         (lookup_done_pop_o),
+      .done_i              (lookup_done_i),
       .done_seq_o          (done_seq),
       .done_tenant_o       (done_tenant),
       .done_tokens_o       (done_tokens),
@@ -536,8 +504,7 @@ module fk_pgm_cmd
       .lookup_charged_i,
       .lookup_charged_id_i,
       .stop_valid_i        (lookup_stop_valid_i),
-      .stop_lookup_i       (lookup_stop_i.lookup),
-      .stop_mapped_i       (lookup_stop_i.mapped),
+      .stop_i              (lookup_stop_i),
       .stop_pending_o      (stop_pending),
       .stop_tenant_o       (stop_tenant),
       .stop_return_o       (stop_return),
@@ -548,7 +515,9 @@ module fk_pgm_cmd
       .post_count_i,
       .map_post_acked_i,
       .post_acked_o        (post_acked),
-      .tenant_busy_o       (tenant_lookup_busy)
+      .tenant_busy_o       (tenant_lookup_busy),
+      .cmd_accept_i        (cmd_accept),
+      .cmd_seq_i           (cmd_i.seq)
   );
 
   always_comb begin
@@ -904,7 +873,7 @@ module fk_pgm_cmd
   assign teardown_done_o = (state_q == S_TD_DONE);
 
   logic rsp_fields_unused;
-  assign rsp_fields_unused = ^{lookup_stop_i.status, uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
+  assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
                                uop_rsp_i.charge_full, uop_rsp_i.rec,
                                committed_q};
 

@@ -16,12 +16,9 @@ module fk_pgm_cmd_lookup
     input logic rst_ni,
 
     // start of a lookup
-    input  logic                      issue_i,
-    input  seq_t                      issue_seq_i,
-    input  tenant_t                   issue_tenant_i,
-    input  len_t                      issue_tokens_i,
-    input  logic    [BlockCountW-1:0] issue_resv_i,
-    input  logic    [BlockCountW-1:0] need_i,
+    input  logic                          issue_i,
+    input  lookup_req_t                   issue_req_i,
+    input  logic        [BlockCountW-1:0] need_i,
     output lookup_t                   free_lookup_o,
     output logic                      free_o,
     output logic                      room_ok_o,
@@ -29,10 +26,7 @@ module fk_pgm_cmd_lookup
     // end of a lookup
     input  logic                      done_valid_i,
     input  logic                      done_take_i,
-    input  lookup_t                   done_lookup_i,
-    input  cmd_id_t                   done_cmd_i,
-    input  status_e                   done_status_i,
-    input  logic    [BlockCountW-1:0] done_mapped_i,
+    input  lookup_rsp_t               done_i,
     output seq_t                      done_seq_o,
     output tenant_t                   done_tenant_o,
     output len_t                      done_tokens_o,
@@ -62,8 +56,7 @@ module fk_pgm_cmd_lookup
 
     // charges of the blocks that a stopped lookup will not map, returned one lookup at a time
     input  logic                      stop_valid_i,
-    input  lookup_t                   stop_lookup_i,
-    input  logic    [BlockCountW-1:0] stop_mapped_i,
+    input  lookup_stop_t              stop_i,
     output logic                      stop_pending_o,
     output tenant_t                   stop_tenant_o,
     output logic    [BlockCountW-1:0] stop_return_o,
@@ -77,7 +70,11 @@ module fk_pgm_cmd_lookup
     input  logic [WriteCountW-1:0] map_post_acked_i,
     output logic [PostTicketW-1:0] post_acked_o,
 
-    output logic [NumTenants-1:0] tenant_busy_o
+    output logic [NumTenants-1:0] tenant_busy_o,
+
+    // a command taken by the engine, which fk_cmdq holds back while its sequence is busy
+    input logic cmd_accept_i,
+    input seq_t cmd_seq_i
 );
 
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
@@ -162,12 +159,12 @@ module fk_pgm_cmd_lookup
 
   assign room_ok_o = room_ok_q;
   assign post_acked_o = post_acked_q;
-  assign done_seq_o = seq_q[done_lookup_i];
-  assign done_tenant_o = tenant_q[done_lookup_i];
-  assign done_tokens_o = tokens_q[done_lookup_i];
-  assign done_resv_o = resv_q[done_lookup_i];
-  assign done_post_o = post_q[done_lookup_i];
-  assign done_post_wait_o = post_wait_q[done_lookup_i];
+  assign done_seq_o = seq_q[done_i.lookup];
+  assign done_tenant_o = tenant_q[done_i.lookup];
+  assign done_tokens_o = tokens_q[done_i.lookup];
+  assign done_resv_o = resv_q[done_i.lookup];
+  assign done_post_o = post_q[done_i.lookup];
+  assign done_post_wait_o = post_wait_q[done_i.lookup];
 
   always_comb begin
     stop_pick = '0;
@@ -183,7 +180,7 @@ module fk_pgm_cmd_lookup
   assign stop_return_o = stop_return_q[stop_pick];
 
   // release walks, one at a time, the lowest marked lookup first
-  assign release_start_o = done_take_i && (done_status_i != ST_OK) && (done_mapped_i != '0);
+  assign release_start_o = done_take_i && (done_i.status != ST_OK) && (done_i.mapped != '0);
   assign release_busy_o = release_q || (|release_pend_q);
 
   always_comb begin
@@ -249,8 +246,8 @@ module fk_pgm_cmd_lookup
         stop_pend_q[stop_pick] <= 1'b0;
       end
       if (stop_valid_i) begin
-        stop_pend_q[stop_lookup_i] <= (need_q[stop_lookup_i] != stop_mapped_i);
-        stop_return_q[stop_lookup_i] <= need_q[stop_lookup_i] - stop_mapped_i;
+        stop_pend_q[stop_i.lookup] <= (need_q[stop_i.lookup] != stop_i.mapped);
+        stop_return_q[stop_i.lookup] <= need_q[stop_i.lookup] - stop_i.mapped;
       end
 
       // posts in the order fk_btc numbers them, and the last one of each lookup
@@ -277,7 +274,7 @@ module fk_pgm_cmd_lookup
           room_next = room_next - post_count_t'(need_i);
         end
         if (done_take_i) begin
-          room_next = room_next + post_count_t'(unposted_q[done_lookup_i]);
+          room_next = room_next + post_count_t'(unposted_q[done_i.lookup]);
         end
         room_q <= room_next;
         room_ok_q <= 32'(room_q) >= 32'(need_i);
@@ -292,27 +289,27 @@ module fk_pgm_cmd_lookup
       if (issue_i) begin
         busy_q[free_lookup_o] <= 1'b1;
         unposted_q[free_lookup_o] <= need_i;
-        seq_q[free_lookup_o] <= issue_seq_i;
-        tenant_q[free_lookup_o] <= issue_tenant_i;
-        tokens_q[free_lookup_o] <= issue_tokens_i;
-        resv_q[free_lookup_o] <= issue_resv_i;
+        seq_q[free_lookup_o] <= issue_req_i.seq;
+        tenant_q[free_lookup_o] <= issue_req_i.tenant;
+        tokens_q[free_lookup_o] <= issue_req_i.tokens;
+        resv_q[free_lookup_o] <= need_i;
         need_q[free_lookup_o] <= need_i;
         post_q[free_lookup_o] <= posts_q;
         post_wait_q[free_lookup_o] <= 1'b0;
       end
       if (done_take_i) begin
-        busy_q[done_lookup_i] <= release_start_o;
-        resv_q[done_lookup_i] <= '0;
-        stop_pend_q[done_lookup_i] <= 1'b0;
-        unposted_q[done_lookup_i] <= '0;
+        busy_q[done_i.lookup] <= release_start_o;
+        resv_q[done_i.lookup] <= '0;
+        stop_pend_q[done_i.lookup] <= 1'b0;
+        unposted_q[done_i.lookup] <= '0;
       end
 
       // the walk's reads reach fk_btc behind the lookup's posts, which go ahead of commands
       if (release_start_o) begin
-        release_pend_q[done_lookup_i] <= 1'b1;
-        release_status_q[done_lookup_i] <= done_status_i;
-        release_cmd_q[done_lookup_i] <= done_cmd_i;
-        release_mapped_q[done_lookup_i] <= done_mapped_i;
+        release_pend_q[done_i.lookup] <= 1'b1;
+        release_status_q[done_i.lookup] <= done_i.status;
+        release_cmd_q[done_i.lookup] <= done_i.cmd;
+        release_mapped_q[done_i.lookup] <= done_i.mapped;
       end
 
       release_go_q <= 1'b0;
@@ -333,20 +330,33 @@ module fk_pgm_cmd_lookup
     end
   end
 
-  `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_lookup_i])
+  logic [NumLookups-1:0] cmd_seq_walking;
+
+  always_comb begin
+    for (int i = 0; i < NumLookups; i++) begin
+      cmd_seq_walking[i] = busy_q[i] && (seq_q[i] == cmd_seq_i);
+    end
+  end
+
+  `FK_ASSERT(command_not_on_walking_sequence, cmd_accept_i |-> cmd_seq_walking == '0)
+  logic fields_unused;
+  assign fields_unused = ^{issue_req_i.lookup, issue_req_i.cmd, issue_req_i.domain,
+                           issue_req_i.address, done_i.hits, done_i.anchor, stop_i.status};
+
+  `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_i.lookup])
   `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> resv_q[lookup_charged_id_i] != '0)
-  `FK_ASSERT(stop_of_busy_lookup, stop_valid_i |-> busy_q[stop_lookup_i] && !stop_pend_q[stop_lookup_i])
-  `FK_ASSERT(stop_within_need, stop_valid_i |-> stop_mapped_i <= need_q[stop_lookup_i])
+  `FK_ASSERT(stop_of_busy_lookup, stop_valid_i |-> busy_q[stop_i.lookup] && !stop_pend_q[stop_i.lookup])
+  `FK_ASSERT(stop_within_need, stop_valid_i |-> stop_i.mapped <= need_q[stop_i.lookup])
   `FK_ASSERT(stop_return_reserved, stop_apply_i |-> stop_pending_o &&
              resv_q[stop_pick] >= stop_return_q[stop_pick])
-  `FK_ASSERT(stop_before_done, done_take_i |-> !(stop_valid_i && stop_lookup_i == done_lookup_i))
+  `FK_ASSERT(stop_before_done, done_take_i |-> !(stop_valid_i && stop_i.lookup == done_i.lookup))
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
-  `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_lookup_i])
+  `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_i.lookup])
   `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)
   `FK_ASSERT(release_push_after_walk, release_push_i |-> release_q && release_end_q)
   `FK_ASSERT(release_slot_held, release_q |-> busy_q[release_id_q])
   `FK_ASSERT(release_pend_held, (release_pend_q & ~busy_q) == '0)
-  `FK_ASSERT(release_done_other, done_take_i && release_q |-> done_lookup_i != release_id_q)
+  `FK_ASSERT(release_done_other, done_take_i && release_q |-> done_i.lookup != release_id_q)
 
   // every queued or reserved place is counted once, so a post always finds room
   function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);

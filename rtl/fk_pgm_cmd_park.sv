@@ -13,9 +13,17 @@ module fk_pgm_cmd_park
 
     // a PREFIX that passed its checks and holds its reservation
     input  logic                             park_i,
-    input  lookup_req_t                      park_req_i,
+    input  cmd_req_t                         park_cmd_i,
+    input  domain_t                          park_domain_i,
     input  logic        [   BlockCountW-1:0] park_need_i,
     output logic        [    NumTenants-1:0] parked_o,
+
+    // The tenant of a PREFIX sends nothing more from the PREFIX's acceptance until its lookup
+    // starts or teardown ends it.
+    input  logic                             accept_i,
+    input  tenant_t                          accept_tenant_i,
+    input  logic                             checking_i,
+    output logic        [    NumTenants-1:0] hold_o,
 
     // the PREFIX whose turn it is, offered to a lookup slot
     output logic                             grant_o,
@@ -66,7 +74,7 @@ module fk_pgm_cmd_park
   assign eligible = parked_q & ~teardown_mask_i;
   assign grant_read = !grant_valid_q && eligible_any;
   assign grant_drop = grant_valid_q && teardown_mask_i[grant_q] && !offered_q;
-  assign park_index = park_req_i.tenant[TenantIdxW-1:0];
+  assign park_index = park_cmd_i.tenant[TenantIdxW-1:0];
 
   fk_rr_pick #(
       .Width(NumTenants)
@@ -81,10 +89,20 @@ module fk_pgm_cmd_park
 
   always_comb begin
     park_entry = '0;
-    park_entry.domain = park_req_i.domain;
-    park_entry.seq = park_req_i.seq;
-    park_entry.tokens = park_req_i.tokens;
-    park_entry.address = park_req_i.address;
+    park_entry.domain = park_domain_i;
+    park_entry.seq = park_cmd_i.seq;
+    park_entry.tokens = len_t'(park_cmd_i.count);
+    park_entry.address = park_cmd_i.address;
+  end
+
+  always_comb begin
+    hold_o = parked_q;
+    if (accept_i) begin
+      hold_o[accept_tenant_i[TenantIdxW-1:0]] = 1'b1;
+    end
+    if (checking_i) begin
+      hold_o[park_index] = 1'b1;
+    end
   end
 
   // the entry read at the grant stays on the read port until the next grant
@@ -153,7 +171,7 @@ module fk_pgm_cmd_park
       end
       if (park_i) begin
         parked_q[park_index] <= 1'b1;
-        cmd_q[park_index] <= park_req_i.cmd;
+        cmd_q[park_index] <= park_cmd_i.id;
         need_q[park_index] <= park_need_i;
       end
     end
@@ -161,7 +179,7 @@ module fk_pgm_cmd_park
 
   // the slot is named at the start, and the small build's tenants need fewer index bits
   logic fields_unused;
-  assign fields_unused = ^{park_req_i.lookup, park_req_i.tenant, abort_tenant_i};
+  assign fields_unused = ^{park_cmd_i, accept_tenant_i, abort_tenant_i};
 
   `FK_ASSERT(park_one_per_tenant, park_i |-> !parked_q[park_index])
   `FK_ASSERT(park_fits_post_queue, park_i |-> 32'(park_need_i) <= PostDepth)

@@ -293,6 +293,30 @@ module fk_pgm_walk
   logic unused;
   assign unused = ^{Build, sent_in_ready, map_rsp_i.page, req_q.spec_valid};
 
+  // A FREE, and the release of a failed lookup, releases its blocks from the last to the first, so
+  // a node that the lookup inserted has no child left when its own block is released.
+  logic released_any_q;
+  block_t released_last_q;
+  logic release_read;
+
+  assign release_read = rsp_read_ok && req_q.op == WALK_FREE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_any_q  <= 1'b0;
+      released_last_q <= '0;
+    end else if (start_i) begin
+      released_any_q <= 1'b0;
+    end else if (release_read) begin
+      released_any_q  <= 1'b1;
+      released_last_q <= sent_head.block;
+    end
+  end
+
+  `FK_ASSERT(free_last_block_first, release_read && !released_any_q |->
+             block_count_t'(sent_head.block) == req_q.first)
+  `FK_ASSERT(free_descending, release_read && released_any_q |->
+             sent_head.block == released_last_q - block_t'(1))
   `FK_ASSERT(sent_no_overflow, map_fire |-> sent_in_ready)
   `FK_ASSERT(uop_no_overflow, uop_in_valid |-> uop_in_ready)
   `FK_ASSERT(write_no_overflow, write_in_valid |-> write_in_ready)
