@@ -397,16 +397,23 @@ specification states what the design does.
        1.3 ms, other teardowns are refused, no command of any tenant starts
        and T's prompt keeps being read from host memory.
      - medium
-     - None yet. The specification now states what the teardown waits for
-       and that no bound is given. Ending a PREFIX that has no slot at once
-       with ABORTED would bound the wait.
-     - none: listed in known issues
+     - A PREFIX without a slot is parked, and teardown ends it at once with
+       ABORTED and returns its reservation. Other tenants' commands run while
+       the tenant's lookups in slots end. The specification gives the bound:
+       the command running at the write, the end of every lookup of the
+       tenant already in a slot and its release, and the frees.
+     - ``make test-pgm`` (pass): the parked PREFIX ends 4 cycles after the
+       teardown is taken, within the bound of 8, and another tenant's APPEND
+       is taken within 44 cycles while the tenant's walking lookup ends; no
+       top-level test yet
    * - F7
      - The shared pool has 1,000 free pages and every reserve is 0. U's
        PREFIX of 600 blocks stops at block 0 and keeps its 600 reserved
        charges for its whole walk (about 28,800 cycles at P = 48), and A's
        APPEND of 500 pages is refused with NO_SPACE meanwhile.
      - low
-     - None yet. The charges of unmapped blocks could be returned at the
-       stop.
-     - none: listed in known issues
+     - The charges reserved for the blocks that the stopped lookup will not
+       map are returned at its stop.
+     - ``make test-pgm`` (pass): a PREFIX of 300 blocks stopped after 9
+       blocks holds 9 charges 4 cycles after the stop, and its completion
+       comes 2,000 cycles later; no top-level test yet

@@ -318,8 +318,9 @@ Weaknesses
   pipelined, and each copy-on-write waits for its copy. A block-table access
   that keeps failing holds its command and every command behind it, as the
   specification states. A PREFIX that waits for a lookup slot or for room in
-  the post queue of lookup block-table writes also holds every command behind
-  it, and PREFIX commands start one every five cycles.
+  the post queue of lookup block-table writes is parked and holds only its own
+  tenant's later commands, and parked PREFIX commands start at most one every
+  two cycles.
 * A lookup starts only while the blocks that lookups in flight may still map,
   the queued block-table writes and its own blocks come to at most 4,096
   places of the post queue, so 16 lookups of more than 256 blocks are not all
@@ -358,13 +359,16 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
-* A second PREFIX of a sequence whose first PREFIX is still in flight passes
-  the command checks, because the sequence's length is 0 until the first one
-  completes. Its lookup then posts block-table entries of the same sequence,
-  which the command engine counts against both lookups, and a release walk of
-  the first lookup would read the second one's entries. No test submits two
-  PREFIX commands of one sequence together, and this was found by reading the
-  command checks.
+* A second PREFIX of a sequence whose first PREFIX is still in flight would
+  pass the command checks, because the sequence's length is 0 until the first
+  one completes. fk_cmdq keeps a sequence busy from a command's dispatch to
+  its completion, and a failed PREFIX completes after its release, so the
+  second PREFIX is sent only after the first completes. This was seen in one
+  top-level run (two PREFIX commands of one sequence rung together, the first
+  failing on the token block of block 3), which is not kept as a test.
+  fk_pgm_cmd_lookup asserts that no command reaches the engine on a sequence
+  with a lookup in flight. Once a failed PREFIX completes before its release
+  (F2), fk_cmdq must keep the sequence busy until ``seq_release`` names it.
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
@@ -387,11 +391,11 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* rtl/fk_pgm_cmd.sv has 950 lines, about 640 of them logic (lines that are
-  not blank, comments, declarations or assertions), past the 600-line
-  guideline even with the sequence table, lookup table, completion slots and
-  engines in modules of their own, and rtl/fk_pgm.sv and rtl/fk_sched.sv are
-  at about 600. The port lists of fk_kvdma_mover, fk_kvdma_append and
+* rtl/fk_pgm_cmd.sv has about 600 lines of logic (lines that are not blank,
+  comments, declarations or assertions), at the 600-line guideline, with the
+  sequence table, lookup table, parked PREFIX commands, sequence payload,
+  charge changes, completion slots and engines in modules of their own.
+  rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600 too. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction
@@ -418,7 +422,12 @@ Weaknesses
   starts and a teardown does not begin to free sequences while a release is
   marked or running, so the start of other tenants' commands and lookups can
   follow one tenant's failures (the completions of lookups already in flight
-  are not delayed). The length of that delay has not been measured.
+  are not delayed). The length of that delay has not been measured. A
+  version in which the PREFIX completes at its lookup's end with
+  ``seq_hold`` set and a release walker of its own takes the release share
+  and one cycle in four of the block-table port is not in the RTL: it needs
+  the record pipeline to accept release operations and fk_cmdq to keep the
+  sequence busy until ``seq_release``, and neither is in place yet.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 and the descriptor reads are
   presented when commands start, and the start of a command follows the
@@ -435,18 +444,14 @@ Weaknesses
   prompt in the domain matches the first of them, misses and inserts nothing
   below it, so the prompt is not shared until that node is evicted, which
   above the low watermark may never happen (F5 in doc/design_review.rst).
-* A teardown waits for a PREFIX of the tenant that waits for a slot, then for
-  its whole stopped walk, and no command of any tenant starts meanwhile.
-  At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the
-  specification gives no bound (F6 in doc/design_review.rst).
+* A teardown still waits for the whole stopped walk of every lookup of the
+  tenant that already has a slot, up to 1,025 periods for a PREFIX of 1,024
+  blocks. Other tenants' commands run meanwhile, but not while the tenant's
+  sequences are freed and not while any release of a failed PREFIX runs.
 * The 16 lookup slots have no limit per tenant, so one tenant can hold all of
-  them for up to 1,025 periods each. Another tenant's PREFIX, with every
-  command behind it, then waits for a slot as long as the shortest of those
-  walks lasts.
-* A stopped lookup keeps the reserved charges of the blocks it will not map
-  until its walk ends, so at P = 48 a PREFIX of 600 blocks stopped at block 0
-  holds 600 charges for about 28,800 cycles and can make another tenant's
-  APPEND fail its charge check (F7 in doc/design_review.rst).
+  them for up to 1,025 periods each. Slots are granted in turn over the
+  tenants with a PREFIX parked, but another tenant's PREFIX still waits for
+  the first slot that is freed.
 
 Tests
 -----

@@ -169,7 +169,14 @@ fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release
                    marks of failed lookups
 fk_pgm_cmd_park    PREFIX commands parked per tenant without a slot, slot grants
                    in turn, the tenant holds of cmd_hold
-fk_pgm_cmd_cpl     completions held for their block-table writes
+fk_pgm_cmd_cpl     completions held for their block-table writes, from the
+                   command finish, the lookup ends, the release walks and the
+                   teardown aborts
+fk_pgm_cmd_payload speculative records and anchors of the sequences, read when a
+                   command is taken and written when it finishes or a lookup
+                   ends
+fk_pgm_cmd_charge  reservation changes of commands, lookup ends, stops and
+                   teardown aborts, one a cycle
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
 fk_pgm_cmd_engine  the two engines below and their shared map and record ports
@@ -195,7 +202,8 @@ blocks, with its block-table model answering in one to four cycles.
 
 A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
 has them released by a FREE walk over those blocks, from the last to the
-first. fk_pgm_cmd takes the lookup's end like any other and sets the
+first, so every unfilled node that the lookup inserted has lost its children
+when its own block is released. fk_pgm_walk asserts this order. fk_pgm_cmd takes the lookup's end like any other and sets the
 sequence's length to 0, and fk_pgm_cmd_lookup marks the lookup for release.
 The lookup keeps its slot until its walk ends, and its PREFIX's completion is
 written then, behind the lookup's block-table entry writes like every PREFIX
