@@ -391,6 +391,8 @@ module fk_pgm
       .cpl_valid_o,
       .cpl_o,
       .cmd_hold_o,
+      .seq_release_valid_o,
+      .seq_release_o,
       .teardown_valid_i   (teardown_valid_i && !sweeping),
       .teardown_ready_o   (engine_teardown_ready),
       .teardown_tenant_i,
@@ -413,6 +415,7 @@ module fk_pgm
       .rel_uop_valid_o    (rel_uop_valid),
       .rel_uop_ready_i    (rel_uop_ready),
       .rel_uop_o          (rel_uop),
+      .rel_uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_REL),
       .map_valid_o        (cmd_map_valid),
       .map_ready_i        (cmd_map_ready),
       .map_o              (cmd_map),
@@ -967,7 +970,5 @@ module fk_pgm
   assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
 
   // sequences are released with their completions
-  assign seq_release_valid_o = 1'b0;
-  assign seq_release_o = '0;
 
 endmodule

@@ -26,6 +26,8 @@ module fk_pgm_cmd
     output logic     cpl_valid_o,
     output cmd_rsp_t cpl_o,
     output logic [NumTenants-1:0] cmd_hold_o,
+    output logic                  seq_release_valid_o,
+    output seq_t                  seq_release_o,
 
     // teardown
     input  logic    teardown_valid_i,
@@ -56,6 +58,7 @@ module fk_pgm_cmd
     output logic     rel_uop_valid_o,
     input  logic     rel_uop_ready_i,
     output uop_t     rel_uop_o,
+    input  logic     rel_uop_rsp_valid_i,
 
     // block-table map port
     output logic     map_valid_o,
@@ -170,21 +173,15 @@ module fk_pgm_cmd
   logic done_post_wait;
   post_ticket_t post_acked;
 
-  // release walks of failed lookups
+  // releases of failed lookups
   logic release_start;
-  logic release_busy;
-  logic release_walk;
-  logic release_walk_start;
-  seq_t release_seq;
-  tenant_t release_tenant;
-  block_count_t release_mapped;
-  logic release_end;
-  logic release_push;
-  cmd_id_t release_cmd;
-  status_e release_status;
-  post_ticket_t release_post;
-  logic release_post_wait;
   logic lookup_done_go;
+  logic release_full;
+  logic release_queued;
+  logic cmd_map_valid;
+  logic cmd_map_ready;
+  map_req_t cmd_map;
+  logic cmd_map_rsp_valid;
 
   // returns of stopped lookups' charges
   logic stop_pending;
@@ -194,7 +191,6 @@ module fk_pgm_cmd
 
   // completions
   logic cpl_space;
-  logic cpl_space_two;
 
   state_e state_q;
   state_e ret_q;
@@ -352,14 +348,14 @@ module fk_pgm_cmd
       pool_ok;
 
   // block walks and speculative appends
-  assign walking = (state_q == S_WALK) || release_walk;
+  assign walking = (state_q == S_WALK);
 
   fk_pgm_cmd_engine #(
       .Build(Build)
   ) u_engine (
       .clk_i,
       .rst_ni,
-      .walk_start_i    ((engine_start_q || release_walk_start) && walking),
+      .walk_start_i    (engine_start_q && walking),
       .spec_start_i    (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
       .walking_i       (walking),
       .probe_i         (state_q == S_PROBE),
@@ -370,10 +366,10 @@ module fk_pgm_cmd
       .new_len_i       (new_len_q),
       .spec_i          (spec_q),
       .spec_valid_i    (spec_valid_q),
-      .release_i       (release_walk),
-      .release_tenant_i(release_tenant),
-      .release_seq_i   (release_seq),
-      .release_mapped_i(release_mapped),
+      .release_i       (1'b0),
+      .release_tenant_i('0),
+      .release_seq_i   ('0),
+      .release_mapped_i('0),
       .walk_done_o     (walk_done),
       .walk_map_error_o(walk_map_error),
       .spec_done_o     (spec_done),
@@ -382,10 +378,10 @@ module fk_pgm_cmd
       .spec_applied_o  (spec_applied),
       .spec_o          (spec_result),
       .spec_valid_o    (spec_valid_result),
-      .map_valid_o,
-      .map_ready_i,
-      .map_o,
-      .map_rsp_valid_i,
+      .map_valid_o     (cmd_map_valid),
+      .map_ready_i     (cmd_map_ready),
+      .map_o           (cmd_map),
+      .map_rsp_valid_i (cmd_map_rsp_valid),
       .map_rsp_i,
       .uop_valid_o,
       .uop_ready_i,
@@ -410,13 +406,13 @@ module fk_pgm_cmd
   // A teardown request is parked in a register, so no ready depends on another valid. A PREFIX
   // waits while its tenant has one parked, which fk_cmdq avoids through the hold.
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !td_scan_go && !release_busy &&
+      !td_scan_go &&
       !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
   assign teardown_ready_o = !td_pending_q && !td_wait_q;
 
   // other tenants' commands run while the torn-down tenant's lookups walk to their ends
   assign td_scan_go = td_wait_q && !tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] &&
-      !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy;
+      !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_queued;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
@@ -459,12 +455,9 @@ module fk_pgm_cmd
       .abort_need_o  (abort_need)
   );
 
-  // A completion slot is kept for a release walk's completion. A lookup is not taken while a start
-  // is offered, because it could free a lower slot and change the offer.
-  assign lookup_done_go = lookup_done_valid_i && (release_busy ? cpl_space_two : cpl_space) &&
-      !lookup_valid_o;
-  assign release_push = release_end && cpl_space && (state_q != S_LOOKUP_DONE) &&
-      (state_q != S_FINISH) && (state_q != S_TD_ABORT);
+  // A lookup is not taken while a start is offered, because it could free a lower slot and change
+  // the offer, nor while the release queue is full.
+  assign lookup_done_go = lookup_done_valid_i && cpl_space && !release_full && !lookup_valid_o;
 
   fk_pgm_cmd_lookup #(
       .NumTenants(NumTenants),
@@ -488,19 +481,6 @@ module fk_pgm_cmd
       .done_post_o         (done_post),
       .done_post_wait_o    (done_post_wait),
       .release_start_o     (release_start),
-      .release_busy_o      (release_busy),
-      .release_walk_o      (release_walk),
-      .release_walk_start_o(release_walk_start),
-      .release_seq_o       (release_seq),
-      .release_tenant_o    (release_tenant),
-      .release_mapped_o    (release_mapped),
-      .release_walk_done_i (release_walk && walk_done),
-      .release_end_o       (release_end),
-      .release_push_i      (release_push),
-      .release_cmd_o       (release_cmd),
-      .release_status_o    (release_status),
-      .release_post_o      (release_post),
-      .release_post_wait_o (release_post_wait),
       .lookup_charged_i,
       .lookup_charged_id_i,
       .stop_valid_i        (lookup_stop_valid_i),
@@ -591,17 +571,14 @@ module fk_pgm_cmd
       .finish_id_i     (cmd_q.id),
       .finish_status_i (status_q),
       .write_issued_i  (map_write_issued_i),
-      .lookup_i        (state_q == S_LOOKUP_DONE && !release_start),
+      .lookup_i        (state_q == S_LOOKUP_DONE),
+      .lookup_hold_i   (release_start),
       .lookup_rsp_i    (lookup_done_i),
-      .release_i       (release_push),
-      .release_id_i    (release_cmd),
-      .release_status_i(release_status),
-      .ticket_i        (release_push ? release_post : done_post),
-      .wait_i          (release_push ? release_post_wait : done_post_wait),
+      .ticket_i        (done_post),
+      .wait_i          (done_post_wait),
       .abort_i         (park_abort),
       .abort_id_i      (abort_cmd),
       .space_o     (cpl_space),
-      .space_two_o (cpl_space_two),
       .map_write_acked_i,
       .post_acked_i(post_acked),
       .cpl_valid_o,
@@ -881,8 +858,6 @@ module fk_pgm_cmd
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
-  `FK_ASSERT(release_walk_alone,
-             release_walk |-> state_q != S_WALK && state_q != S_SPEC && state_q != S_PROBE)
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;
@@ -895,10 +870,34 @@ module fk_pgm_cmd
   `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold_q)
   `FK_ASSERT(page_hold_after_fence, $rose(page_hold_q) |-> $past(fence_busy_i) == 1'b0)
 
-  // releases still run on the command walker
-  logic rel_uop_ready_unused;
-  assign rel_uop_ready_unused = rel_uop_ready_i;
-  assign rel_uop_valid_o = 1'b0;
-  assign rel_uop_o = '0;
+  // A failed lookup completes at its end with its sequence held, and its mapped blocks are
+  // released afterwards in the release share and the release turns of the block-table port.
+  fk_pgm_cmd_release #(
+      .Build(Build)
+  ) u_release (
+      .clk_i,
+      .rst_ni,
+      .push_i             (release_start),
+      .push_seq_i         (done_seq),
+      .push_tenant_i      (done_tenant),
+      .push_mapped_i      (lookup_done_i.mapped),
+      .full_o             (release_full),
+      .busy_o             (release_queued),
+      .cmd_map_valid_i    (cmd_map_valid),
+      .cmd_map_ready_o    (cmd_map_ready),
+      .cmd_map_i          (cmd_map),
+      .cmd_map_rsp_valid_o(cmd_map_rsp_valid),
+      .map_valid_o,
+      .map_ready_i,
+      .map_o,
+      .map_rsp_valid_i,
+      .map_rsp_i,
+      .rel_uop_valid_o,
+      .rel_uop_ready_i,
+      .rel_uop_o,
+      .rel_uop_rsp_valid_i,
+      .seq_release_valid_o,
+      .seq_release_o
+  );
 
 endmodule

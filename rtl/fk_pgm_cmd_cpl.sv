@@ -17,12 +17,10 @@ module fk_pgm_cmd_cpl
     input status_e                finish_status_i,
     input logic [WriteCountW-1:0] write_issued_i,
 
-    // an ended lookup or release, waiting for the last POST of its lookup
+    // an ended lookup, waiting for its last POST, with its sequence held while a release follows
     input logic                       lookup_i,
     input lookup_rsp_t                lookup_rsp_i,
-    input logic                       release_i,
-    input cmd_id_t                    release_id_i,
-    input status_e                    release_status_i,
+    input logic                       lookup_hold_i,
     input logic     [PostTicketW-1:0] ticket_i,
     input logic                       wait_i,
 
@@ -31,7 +29,6 @@ module fk_pgm_cmd_cpl
     input cmd_id_t abort_id_i,
 
     output logic space_o,
-    output logic space_two_o,
 
     // acknowledged WRITEs and POSTs
     input logic [WriteCountW-1:0] map_write_acked_i,
@@ -87,28 +84,25 @@ module fk_pgm_cmd_cpl
   logic push;
   logic push_wait;
 
-  // one source a cycle: the engine finishes a command or ends a lookup, and a release or an
+  // one source a cycle: the engine finishes a command or ends a lookup, and an
   // abort ends only in other cycles
   always_comb begin
-    push = finish_i || lookup_i || release_i || abort_i;
+    push = finish_i || lookup_i || abort_i;
     push_wait = 1'b1;
     entry.rsp = '0;
     entry.rsp.id = finish_id_i;
     entry.rsp.status = finish_status_i;
     entry.rsp.anchor = '1;
-    entry.post = lookup_i || release_i;
+    entry.post = lookup_i;
     entry.ticket = PostTicketW'(write_issued_i);
     if (lookup_i) begin
       entry.rsp.id = lookup_rsp_i.cmd;
       entry.rsp.status = lookup_rsp_i.status;
       entry.rsp.hits = 16'(lookup_rsp_i.hits);
       entry.rsp.anchor = lookup_rsp_i.anchor;
+      entry.rsp.seq_hold = lookup_hold_i;
     end
-    if (release_i) begin
-      entry.rsp.id = release_id_i;
-      entry.rsp.status = release_status_i;
-    end
-    if (lookup_i || release_i) begin
+    if (lookup_i) begin
       entry.ticket = ticket_i;
       push_wait = wait_i;
     end
@@ -137,7 +131,6 @@ module fk_pgm_cmd_cpl
     end
     tail = CplIdxW'(count - (CplIdxW + 1)'(pop));
     space_o = !valid_q[CplSlots-1];
-    space_two_o = !valid_q[CplSlots-2];
   end
 
   // slots above the one that leaves move down, an empty slot past the top
@@ -178,7 +171,7 @@ module fk_pgm_cmd_cpl
   assign lookup_fields_unused = ^{lookup_rsp_i.lookup, lookup_rsp_i.mapped};
 
   `FK_ASSERT(cpl_no_overflow, push |-> !valid_q[CplSlots-1] || pop)
-  `FK_ASSERT(cpl_one_source, $onehot0({finish_i, lookup_i, release_i, abort_i}))
+  `FK_ASSERT(cpl_one_source, $onehot0({finish_i, lookup_i, abort_i}))
   `FK_ASSERT(cpl_slots_packed, (valid_q & (valid_q + 1'b1)) == '0)
 
 endmodule

@@ -34,21 +34,8 @@ module fk_pgm_cmd_lookup
     output logic    [PostTicketW-1:0] done_post_o,
     output logic                      done_post_wait_o,
 
-    // release walks of failed lookups' mapped blocks
+    // a failed lookup whose mapped blocks are to be released
     output logic                      release_start_o,
-    output logic                      release_busy_o,
-    output logic                      release_walk_o,
-    output logic                      release_walk_start_o,
-    output seq_t                      release_seq_o,
-    output tenant_t                   release_tenant_o,
-    output logic    [BlockCountW-1:0] release_mapped_o,
-    input  logic                      release_walk_done_i,
-    output logic                      release_end_o,
-    input  logic                      release_push_i,
-    output cmd_id_t                   release_cmd_o,
-    output status_e                   release_status_o,
-    output logic    [PostTicketW-1:0] release_post_o,
-    output logic                      release_post_wait_o,
 
     // new charges of node steps
     input logic    lookup_charged_i,
@@ -102,17 +89,6 @@ module fk_pgm_cmd_lookup
   post_count_t room_q;
   logic room_ok_q;
 
-  // A failed lookup that mapped blocks keeps its slot until the walker has released them, and
-  // its completion is written after the walk. Other lookups end meanwhile.
-  logic release_q;
-  logic release_go_q;
-  logic release_end_q;
-  lookup_t release_id_q;
-  lookup_t release_pick;
-  logic [NumLookups-1:0] release_pend_q;
-  status_e [NumLookups-1:0] release_status_q;
-  cmd_id_t [NumLookups-1:0] release_cmd_q;
-  block_count_t [NumLookups-1:0] release_mapped_q;
 
   // A stop's return waits for a cycle in which no command or lookup end changes the charges. Until
   // then, or until the lookup ends, the lookup's reservation still holds it.
@@ -179,29 +155,7 @@ module fk_pgm_cmd_lookup
   assign stop_tenant_o = tenant_q[stop_pick];
   assign stop_return_o = stop_return_q[stop_pick];
 
-  // release walks, one at a time, the lowest marked lookup first
   assign release_start_o = done_take_i && (done_i.status != ST_OK) && (done_i.mapped != '0);
-  assign release_busy_o = release_q || (|release_pend_q);
-
-  always_comb begin
-    release_pick = '0;
-    for (int i = NumLookups - 1; i >= 0; i--) begin
-      if (release_pend_q[i]) begin
-        release_pick = lookup_t'(i);
-      end
-    end
-  end
-
-  assign release_walk_o = release_q;
-  assign release_walk_start_o = release_go_q;
-  assign release_seq_o = seq_q[release_id_q];
-  assign release_tenant_o = tenant_q[release_id_q];
-  assign release_mapped_o = release_mapped_q[release_id_q];
-  assign release_end_o = release_end_q;
-  assign release_cmd_o = release_cmd_q[release_id_q];
-  assign release_status_o = release_status_q[release_id_q];
-  assign release_post_o = post_q[release_id_q];
-  assign release_post_wait_o = post_wait_q[release_id_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,14 +175,6 @@ module fk_pgm_cmd_lookup
       room_ok_q <= 1'b0;
       unposted_q <= '0;
       room_q <= post_count_t'(PostDepth);
-      release_q <= 1'b0;
-      release_go_q <= 1'b0;
-      release_end_q <= 1'b0;
-      release_id_q <= '0;
-      release_pend_q <= '0;
-      release_status_q <= '{default: ST_OK};
-      release_cmd_q <= '0;
-      release_mapped_q <= '0;
     end else begin
       // charges made by lookup steps and returns at a stop consume the lookup's reservation
       for (int i = 0; i < NumLookups; i++) begin
@@ -298,35 +244,13 @@ module fk_pgm_cmd_lookup
         post_wait_q[free_lookup_o] <= 1'b0;
       end
       if (done_take_i) begin
-        busy_q[done_i.lookup] <= release_start_o;
+        busy_q[done_i.lookup] <= 1'b0;
         resv_q[done_i.lookup] <= '0;
         stop_pend_q[done_i.lookup] <= 1'b0;
         unposted_q[done_i.lookup] <= '0;
       end
 
-      // the walk's reads reach fk_btc behind the lookup's posts, which go ahead of commands
-      if (release_start_o) begin
-        release_pend_q[done_i.lookup] <= 1'b1;
-        release_status_q[done_i.lookup] <= done_i.status;
-        release_cmd_q[done_i.lookup] <= done_i.cmd;
-        release_mapped_q[done_i.lookup] <= done_i.mapped;
-      end
 
-      release_go_q <= 1'b0;
-      if (!release_q && (|release_pend_q)) begin
-        release_q <= 1'b1;
-        release_go_q <= 1'b1;
-        release_id_q <= release_pick;
-        release_pend_q[release_pick] <= 1'b0;
-      end
-      if (release_q && release_walk_done_i) begin
-        release_end_q <= 1'b1;
-      end
-      if (release_push_i) begin
-        release_q <= 1'b0;
-        release_end_q <= 1'b0;
-        busy_q[release_id_q] <= 1'b0;
-      end
     end
   end
 
@@ -341,7 +265,7 @@ module fk_pgm_cmd_lookup
   `FK_ASSERT(command_not_on_walking_sequence, cmd_accept_i |-> cmd_seq_walking == '0)
   logic fields_unused;
   assign fields_unused = ^{issue_req_i.lookup, issue_req_i.cmd, issue_req_i.domain,
-                           issue_req_i.address, done_i.hits, done_i.anchor, stop_i.status};
+                           issue_req_i.address, done_i.hits, done_i.anchor, done_i.cmd, stop_i.status};
 
   `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_i.lookup])
   `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> resv_q[lookup_charged_id_i] != '0)
@@ -353,10 +277,6 @@ module fk_pgm_cmd_lookup
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
   `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_i.lookup])
   `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)
-  `FK_ASSERT(release_push_after_walk, release_push_i |-> release_q && release_end_q)
-  `FK_ASSERT(release_slot_held, release_q |-> busy_q[release_id_q])
-  `FK_ASSERT(release_pend_held, (release_pend_q & ~busy_q) == '0)
-  `FK_ASSERT(release_done_other, done_take_i && release_q |-> done_i.lookup != release_id_q)
 
   // every queued or reserved place is counted once, so a post always finds room
   function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);

@@ -24,6 +24,7 @@ rtl/fk_pgm_cmd_lookup.sv
 rtl/fk_pgm_cmd_park.sv
 rtl/fk_pgm_cmd_payload.sv
 rtl/fk_pgm_cmd_charge.sv
+rtl/fk_pgm_cmd_release.sv
 rtl/fk_pgm_cmd_cpl.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
