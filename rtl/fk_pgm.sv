@@ -397,6 +397,9 @@ module fk_pgm
       .cmd_i,
       .cpl_valid_o,
       .cpl_o,
+      .cmd_hold_o,
+      .seq_release_valid_o,
+      .seq_release_o,
       .teardown_valid_i   (teardown_valid_i && !sweeping),
       .teardown_ready_o   (engine_teardown_ready),
       .teardown_tenant_i,
@@ -409,6 +412,8 @@ module fk_pgm
       .lookup_done_pop_o  (lookup_done_pop),
       .lookup_charged_i   (lookup_charged),
       .lookup_charged_id_i(lookup_charged_id),
+      .lookup_stop_valid_i,
+      .lookup_stop_i,
       .uop_valid_o        (cmd_uop_valid),
       .uop_ready_i        (cmd_uop_ready),
       .uop_o              (cmd_uop),
@@ -417,6 +422,7 @@ module fk_pgm
       .rel_uop_valid_o    (rel_uop_valid),
       .rel_uop_ready_i    (rel_uop_ready),
       .rel_uop_o          (rel_uop),
+      .rel_uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_REL),
       .map_valid_o        (cmd_map_valid),
       .map_ready_i        (cmd_map_ready),
       .map_o              (cmd_map),
@@ -976,11 +982,6 @@ module fk_pgm
   assign rel_uop_ready = 1'b0;
   assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
 
-  // sequences are released with their completions, and no tenant's commands are held
-  logic lookup_stop_unused;
-  assign seq_release_valid_o = 1'b0;
-  assign seq_release_o = '0;
-  assign cmd_hold_o = '0;
-  assign lookup_stop_unused = lookup_stop_valid_i ^ (^lookup_stop_i);
+  // sequences are released with their completions
 
 endmodule

@@ -25,6 +25,9 @@ module fk_pgm_cmd
     input  cmd_req_t cmd_i,
     output logic     cpl_valid_o,
     output cmd_rsp_t cpl_o,
+    output logic [NumTenants-1:0] cmd_hold_o,
+    output logic                  seq_release_valid_o,
+    output seq_t                  seq_release_o,
 
     // teardown
     input  logic    teardown_valid_i,
@@ -41,6 +44,8 @@ module fk_pgm_cmd
     output logic        lookup_done_pop_o,
     input  logic        lookup_charged_i,
     input  lookup_t     lookup_charged_id_i,
+    input  logic         lookup_stop_valid_i,
+    input  lookup_stop_t lookup_stop_i,
 
     // record pipeline
     output logic     uop_valid_o,
@@ -53,6 +58,7 @@ module fk_pgm_cmd
     output logic     rel_uop_valid_o,
     input  logic     rel_uop_ready_i,
     output uop_t     rel_uop_o,
+    input  logic     rel_uop_rsp_valid_i,
 
     // block-table map port
     output logic     map_valid_o,
@@ -121,13 +127,13 @@ module fk_pgm_cmd
   typedef logic [BlockCountW-1:0] block_count_t;
   typedef logic [PostTicketW-1:0] post_ticket_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_DECODE,
     S_DECODE_TEARDOWN,
     S_RESERVE,
     S_RESERVE_CHECK,
-    S_PREFIX_ISSUE,
+    S_PARK,
     S_LOOKUP_DONE,
     S_FENCE,
     S_FENCE_WAIT,
@@ -135,7 +141,7 @@ module fk_pgm_cmd
     S_PROBE,
     S_SPEC,
     S_FINISH,
-    S_TD_WAIT,
+    S_TD_ABORT,
     S_TD_SCAN,
     S_TD_DONE
   } state_e;
@@ -158,8 +164,6 @@ module fk_pgm_cmd
 
   // lookups in flight
   logic lookup_issue;
-  logic lookup_done_take;
-  logic issue_wait_q;
   logic post_room_ok;
   seq_t done_seq;
   tenant_t done_tenant;
@@ -169,30 +173,24 @@ module fk_pgm_cmd
   logic done_post_wait;
   post_ticket_t post_acked;
 
-  // release walks of failed lookups
+  // releases of failed lookups
   logic release_start;
-  logic release_busy;
-  logic release_walk;
-  logic release_walk_start;
-  seq_t release_seq;
-  tenant_t release_tenant;
-  block_count_t release_mapped;
-  logic release_end;
-  logic release_push;
-  cmd_id_t release_cmd;
-  status_e release_status;
-  post_ticket_t release_post;
-  logic release_post_wait;
   logic lookup_done_go;
+  logic release_full;
+  logic release_queued;
+  logic cmd_map_valid;
+  logic cmd_map_ready;
+  map_req_t cmd_map;
+  logic cmd_map_rsp_valid;
+
+  // returns of stopped lookups' charges
+  logic stop_pending;
+  tenant_t stop_tenant;
+  block_count_t stop_return;
+  logic stop_apply;
 
   // completions
-  logic cpl_push;
-  cmd_rsp_t cpl_new;
-  logic cpl_post;
-  post_ticket_t cpl_ticket;
-  logic cpl_wait;
   logic cpl_space;
-  logic cpl_space_two;
 
   state_e state_q;
   state_e ret_q;
@@ -203,6 +201,8 @@ module fk_pgm_cmd
   seq_t scan_q;
   logic td_pending_q;
   tenant_t td_pending_tenant_q;
+  logic td_wait_q;
+  logic td_scan_go;
 
   // working values
   len_t len_q;
@@ -214,8 +214,6 @@ module fk_pgm_cmd
   domain_t domain_q;
   spec_entry_t [SpecEntries-1:0] spec_q;
   logic [SpecEntries-1:0] spec_valid_q;
-  page_t anchor_q;
-  logic [BlockW:0] anchor_depth_q;
   logic engine_ran_q;
   logic engine_start_q;
   hold_t hold_q;
@@ -223,6 +221,16 @@ module fk_pgm_cmd
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
   logic reserve_take;
+
+  // PREFIX commands parked per tenant until a lookup slot is granted
+  logic [NumTenants-1:0] parked;
+  logic park_grant;
+  lookup_req_t grant_req;
+  block_count_t grant_need;
+  logic park_abort;
+  logic park_abortable;
+  cmd_id_t abort_cmd;
+  block_count_t abort_need;
 
   // block walker and speculation engine
   logic walk_done;
@@ -237,50 +245,13 @@ module fk_pgm_cmd
   logic spec_fence_passed;
   logic walking;
 
-  // seq payload rams: anchor and speculative record
-  logic spec_ram_req;
-  logic spec_ram_we;
-  logic [SeqIdxW-1:0] spec_ram_addr;
-  spec_entry_t [SpecEntries-1:0] spec_ram_wdata;
+  // sequence payload: speculative record and anchor
   spec_entry_t [SpecEntries-1:0] spec_ram_rdata;
-  logic anchor_we;
-  seq_t anchor_waddr;
-  page_t anchor_wdata;
-  logic [BlockW:0] anchor_depth_wdata;
-  logic anchor_re;
-  logic [SeqIdxW-1:0] anchor_raddr;
-  page_t anchor_rdata;
-  logic [BlockW:0] anchor_depth_rdata;
-
-  fk_ram_1rw #(
-      .Width($bits(spec_entry_t) * SpecEntries),
-      .Depth(NumSeqs)
-  ) u_spec_ram (
-      .clk_i,
-      .req_i  (spec_ram_req),
-      .we_i   (spec_ram_we),
-      .addr_i (spec_ram_addr),
-      .wdata_i(spec_ram_wdata),
-      .rdata_o(spec_ram_rdata)
-  );
-
-  fk_ram_1r1w #(
-      .Width(PageW + BlockW + 1),
-      .Depth(NumSeqs)
-  ) u_anchor_ram (
-      .clk_i,
-      .we_i   (anchor_we),
-      .waddr_i(anchor_waddr[$clog2(NumSeqs)-1:0]),
-      .wdata_i({anchor_wdata, anchor_depth_wdata}),
-      .re_i   (anchor_re),
-      .raddr_i(anchor_raddr),
-      .rdata_o({anchor_rdata, anchor_depth_rdata})
-  );
+  logic cmd_accept;
 
   // decode of the accepted command
   logic [SeqIdxW-1:0] seq_index;
   logic [SeqIdxW-1:0] dst_index;
-  len_t count_len;
   lookup_t free_lookup;
   logic lookup_free;
   status_e decode_status;
@@ -295,12 +266,10 @@ module fk_pgm_cmd
 
   assign seq_index = cmd_q.seq[SeqIdxW-1:0];
   assign dst_index = cmd_q.seq_dst[SeqIdxW-1:0];
-  assign count_len = len_t'(cmd_q.count);
 
   // sequence table, written when a command finishes and when a lookup ends, and read with the
   // payload RAMs
-  assign rec_read = (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) ||
-      (state_q == S_DECODE_TEARDOWN);
+  assign rec_read = cmd_accept || (state_q == S_DECODE_TEARDOWN);
 
   // a failed lookup's mapped blocks are released, so its sequence stays empty
   assign lookup_mapped_len = (lookup_done_i.status == ST_OK) ? done_tokens : '0;
@@ -379,14 +348,14 @@ module fk_pgm_cmd
       pool_ok;
 
   // block walks and speculative appends
-  assign walking = (state_q == S_WALK) || release_walk;
+  assign walking = (state_q == S_WALK);
 
   fk_pgm_cmd_engine #(
       .Build(Build)
   ) u_engine (
       .clk_i,
       .rst_ni,
-      .walk_start_i    ((engine_start_q || release_walk_start) && walking),
+      .walk_start_i    (engine_start_q && walking),
       .spec_start_i    (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
       .walking_i       (walking),
       .probe_i         (state_q == S_PROBE),
@@ -397,10 +366,10 @@ module fk_pgm_cmd
       .new_len_i       (new_len_q),
       .spec_i          (spec_q),
       .spec_valid_i    (spec_valid_q),
-      .release_i       (release_walk),
-      .release_tenant_i(release_tenant),
-      .release_seq_i   (release_seq),
-      .release_mapped_i(release_mapped),
+      .release_i       (1'b0),
+      .release_tenant_i('0),
+      .release_seq_i   ('0),
+      .release_mapped_i('0),
       .walk_done_o     (walk_done),
       .walk_map_error_o(walk_map_error),
       .spec_done_o     (spec_done),
@@ -409,10 +378,10 @@ module fk_pgm_cmd
       .spec_applied_o  (spec_applied),
       .spec_o          (spec_result),
       .spec_valid_o    (spec_valid_result),
-      .map_valid_o,
-      .map_ready_i,
-      .map_o,
-      .map_rsp_valid_i,
+      .map_valid_o     (cmd_map_valid),
+      .map_ready_i     (cmd_map_ready),
+      .map_o           (cmd_map),
+      .map_rsp_valid_i (cmd_map_rsp_valid),
       .map_rsp_i,
       .uop_valid_o,
       .uop_ready_i,
@@ -434,11 +403,16 @@ module fk_pgm_cmd
       .evict_req_o
   );
 
-  // outputs
-  // a teardown request is parked in a register, so no ready depends on another valid
+  // A teardown request is parked in a register, so no ready depends on another valid. A PREFIX
+  // waits while its tenant has one parked, which fk_cmdq avoids through the hold.
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !release_busy;
-  assign teardown_ready_o = !td_pending_q && !teardown_q;
+      !td_scan_go &&
+      !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
+  assign teardown_ready_o = !td_pending_q && !td_wait_q;
+
+  // other tenants' commands run while the torn-down tenant's lookups walk to their ends
+  assign td_scan_go = td_wait_q && !tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] &&
+      !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_queued;
   assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
 
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
@@ -448,14 +422,42 @@ module fk_pgm_cmd
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
   // room is compared a cycle late, which is safe because it only falls when a lookup starts.
-  assign lookup_valid_o = (state_q == S_PREFIX_ISSUE) && lookup_free && post_room_ok;
+  assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
-  assign lookup_done_take = (state_q == S_LOOKUP_DONE);
 
-  // a completion slot is kept for a release walk's completion
-  assign lookup_done_go = lookup_done_valid_i && (release_busy ? cpl_space_two : cpl_space);
-  assign release_push = release_end && cpl_space && (state_q != S_LOOKUP_DONE) &&
-      (state_q != S_FINISH);
+  assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cpl_space;
+
+  fk_pgm_cmd_park #(
+      .NumTenants(NumTenants),
+      .PostDepth (PostDepth)
+  ) u_park (
+      .clk_i,
+      .rst_ni,
+      .park_i        (state_q == S_PARK),
+      .park_cmd_i    (cmd_q),
+      .park_domain_i (domain_q),
+      .park_need_i   (need_q),
+      .accept_i      (cmd_accept && cmd_i.opcode == OP_PREFIX),
+      .accept_tenant_i(cmd_i.tenant),
+      .checking_i    (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX),
+      .parked_o      (parked),
+      .hold_o        (cmd_hold_o),
+      .grant_o       (park_grant),
+      .grant_req_o   (grant_req),
+      .grant_need_o  (grant_need),
+      .offer_hold_i  (lookup_valid_o && !lookup_ready_i),
+      .issue_i       (lookup_issue),
+      .teardown_mask_i,
+      .abort_i       (park_abort),
+      .abort_tenant_i(teardown_tenant_q),
+      .abortable_o   (park_abortable),
+      .abort_cmd_o   (abort_cmd),
+      .abort_need_o  (abort_need)
+  );
+
+  // A lookup is not taken while a start is offered, because it could free a lower slot and change
+  // the offer, nor while the release queue is full.
+  assign lookup_done_go = lookup_done_valid_i && cpl_space && !release_full && !lookup_valid_o;
 
   fk_pgm_cmd_lookup #(
       .NumTenants(NumTenants),
@@ -464,20 +466,14 @@ module fk_pgm_cmd
       .clk_i,
       .rst_ni,
       .issue_i             (lookup_issue),
-      .issue_seq_i         (cmd_q.seq),
-      .issue_tenant_i      (cmd_q.tenant),
-      .issue_tokens_i      (count_len),
-      .issue_resv_i        (resv_q),
-      .need_i              (need_q),
+      .issue_req_i         (grant_req),
+      .need_i              (grant_need),
       .free_lookup_o       (free_lookup),
       .free_o              (lookup_free),
       .room_ok_o           (post_room_ok),
       .done_valid_i        (lookup_done_valid_i),
-      .done_take_i         (lookup_done_take),
-      .done_lookup_i       (lookup_done_i.lookup),
-      .done_cmd_i          (lookup_done_i.cmd),
-      .done_status_i       (lookup_done_i.status),
-      .done_mapped_i       (lookup_done_i.mapped),
+      .done_take_i         (lookup_done_pop_o),
+      .done_i              (lookup_done_i),
       .done_seq_o          (done_seq),
       .done_tenant_o       (done_tenant),
       .done_tokens_o       (done_tokens),
@@ -485,38 +481,28 @@ module fk_pgm_cmd
       .done_post_o         (done_post),
       .done_post_wait_o    (done_post_wait),
       .release_start_o     (release_start),
-      .release_busy_o      (release_busy),
-      .release_walk_o      (release_walk),
-      .release_walk_start_o(release_walk_start),
-      .release_seq_o       (release_seq),
-      .release_tenant_o    (release_tenant),
-      .release_mapped_o    (release_mapped),
-      .release_walk_done_i (release_walk && walk_done),
-      .release_end_o       (release_end),
-      .release_push_i      (release_push),
-      .release_cmd_o       (release_cmd),
-      .release_status_o    (release_status),
-      .release_post_o      (release_post),
-      .release_post_wait_o (release_post_wait),
       .lookup_charged_i,
       .lookup_charged_id_i,
+      .stop_valid_i        (lookup_stop_valid_i),
+      .stop_i              (lookup_stop_i),
+      .stop_pending_o      (stop_pending),
+      .stop_tenant_o       (stop_tenant),
+      .stop_return_o       (stop_return),
+      .stop_apply_i        (stop_apply),
       .post_push_i,
       .post_seq_i,
       .post_pop_i,
       .post_count_i,
       .map_post_acked_i,
       .post_acked_o        (post_acked),
-      .tenant_busy_o       (tenant_lookup_busy)
+      .tenant_busy_o       (tenant_lookup_busy),
+      .cmd_accept_i        (cmd_accept),
+      .cmd_seq_i           (cmd_i.seq)
   );
 
   always_comb begin
+    lookup_o = grant_req;
     lookup_o.lookup = free_lookup;
-    lookup_o.cmd = cmd_q.id;
-    lookup_o.tenant = cmd_q.tenant;
-    lookup_o.domain = domain_q;
-    lookup_o.seq = cmd_q.seq;
-    lookup_o.tokens = count_len;
-    lookup_o.address = cmd_q.address;
   end
 
   assign acct_tenant_o = cmd_q.tenant;
@@ -524,129 +510,75 @@ module fk_pgm_cmd
   assign seq_owner_o = seq_owner;
   assign seq_spec_len_o = seq_spec;
   assign hold_o = hold_q;
-  assign anchor_we_o = anchor_we;
-  assign anchor_seq_o = anchor_waddr;
-  assign anchor_o = anchor_wdata;
-  assign anchor_depth_o = anchor_depth_wdata;
 
-  // payload ram ports
-  always_comb begin
-    spec_ram_req = 1'b0;
-    spec_ram_we = 1'b0;
-    spec_ram_addr = cmd_i.seq[SeqIdxW-1:0];
-    spec_ram_wdata = spec_result;
-    anchor_re = 1'b0;
-    anchor_raddr = cmd_i.seq[SeqIdxW-1:0];
-    if (state_q == S_IDLE && cmd_valid_i && cmd_ready_o) begin
-      spec_ram_req = 1'b1;
-      anchor_re = 1'b1;
-    end
-    if (state_q == S_DECODE_TEARDOWN) begin
-      spec_ram_req  = 1'b1;
-      spec_ram_addr = seq_index;
-    end
-    if (state_q == S_FINISH && engine_ran_q && spec_applied &&
-        (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)) begin
-      spec_ram_req  = 1'b1;
-      spec_ram_we   = 1'b1;
-      spec_ram_addr = seq_index;
-    end
-  end
+  assign cmd_accept = (state_q == S_IDLE) && cmd_valid_i && cmd_ready_o;
 
-  always_comb begin
-    anchor_we = 1'b0;
-    anchor_waddr = cmd_q.seq;
-    anchor_wdata = anchor_q;
-    anchor_depth_wdata = anchor_depth_q;
-    if (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN) begin
-      anchor_we = 1'b1;
-      anchor_wdata = '1;
-      anchor_depth_wdata = '0;
-    end
-    if (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK) begin
-      anchor_we = 1'b1;
-      anchor_waddr = cmd_q.seq_dst;
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      anchor_we = 1'b1;
-      anchor_waddr = done_seq;
-      anchor_wdata = lookup_done_i.anchor;
-      anchor_depth_wdata = lookup_done_i.hits;
-    end
-  end
+  fk_pgm_cmd_payload #(
+      .NumSeqs(NumSeqs)
+  ) u_payload (
+      .clk_i,
+      .rst_ni,
+      .accept_i       (cmd_accept),
+      .accept_seq_i   (cmd_i.seq[SeqIdxW-1:0]),
+      .reread_i       (state_q == S_DECODE_TEARDOWN),
+      .seq_i          (cmd_q.seq),
+      .dst_i          (cmd_q.seq_dst),
+      .spec_o         (spec_ram_rdata),
+      .spec_write_i   (state_q == S_FINISH && engine_ran_q && spec_applied &&
+                       (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)),
+      .spec_i         (spec_result),
+      .open_i         (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN),
+      .fork_i         (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK),
+      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .lookup_seq_i   (done_seq),
+      .lookup_anchor_i(lookup_done_i.anchor),
+      .lookup_depth_i (lookup_done_i.hits),
+      .anchor_we_o,
+      .anchor_seq_o,
+      .anchor_o,
+      .anchor_depth_o
+  );
 
-  // reservation changes: taken at the check, returned at the finish
-  always_comb begin
-    acct_valid_o = 1'b0;
-    acct_delta_tenant_o = cmd_q.tenant;
-    acct_delta_o = '0;
-    if (reserve_take) begin
-      acct_valid_o = (need_q != '0);
-      acct_delta_o = page_count_t'(need_q);
-    end
-    if (state_q == S_FINISH && resv_q != '0) begin
-      acct_valid_o = 1'b1;
-      acct_delta_o = -page_count_t'(resv_q);
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      acct_valid_o = (done_resv != '0);
-      acct_delta_tenant_o = done_tenant;
-      acct_delta_o = -page_count_t'(done_resv);
-    end
-  end
-
-  // completion
-  always_comb begin
-    cpl_push = 1'b0;
-    cpl_new.id = cmd_q.id;
-    cpl_new.status = status_q;
-    cpl_new.hits = '0;
-    cpl_new.anchor = '1;
-    cpl_new.seq_hold = 1'b0;
-    if (state_q == S_FINISH && !teardown_q) begin
-      cpl_push = 1'b1;
-    end
-    if (state_q == S_LOOKUP_DONE) begin
-      cpl_push = !release_start;
-      cpl_new.id = lookup_done_i.cmd;
-      cpl_new.status = lookup_done_i.status;
-      cpl_new.hits = 16'(lookup_done_i.hits);
-      cpl_new.anchor = lookup_done_i.anchor;
-    end
-    if (release_push) begin
-      cpl_push = 1'b1;
-      cpl_new.id = release_cmd;
-      cpl_new.status = release_status;
-    end
-  end
-
-  // a command waits for the WRITEs issued up to its finish, a lookup for its last POST
-  always_comb begin
-    cpl_post   = (state_q == S_LOOKUP_DONE) || release_push;
-    cpl_ticket = post_ticket_t'(map_write_issued_i);
-    cpl_wait   = 1'b1;
-    if (state_q == S_LOOKUP_DONE) begin
-      cpl_ticket = done_post;
-      cpl_wait   = done_post_wait;
-    end
-    if (release_push) begin
-      cpl_ticket = release_post;
-      cpl_wait   = release_post_wait;
-    end
-  end
+  fk_pgm_cmd_charge u_charge (
+      .clk_i,
+      .rst_ni,
+      .cmd_tenant_i   (cmd_q.tenant),
+      .take_i         (reserve_take),
+      .take_need_i    (need_q),
+      .finish_i       (state_q == S_FINISH),
+      .finish_resv_i  (resv_q),
+      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .lookup_tenant_i(done_tenant),
+      .lookup_resv_i  (done_resv),
+      .abort_i        (park_abort),
+      .abort_tenant_i (teardown_tenant_q),
+      .abort_need_i   (abort_need),
+      .stop_pending_i (stop_pending),
+      .stop_tenant_i  (stop_tenant),
+      .stop_return_i  (stop_return),
+      .stop_apply_o   (stop_apply),
+      .acct_valid_o,
+      .acct_tenant_o  (acct_delta_tenant_o),
+      .acct_delta_o
+  );
 
   fk_pgm_cmd_cpl #(
       .PostDepth(PostDepth)
   ) u_cpl (
       .clk_i,
       .rst_ni,
-      .push_i      (cpl_push),
-      .rsp_i       (cpl_new),
-      .post_i      (cpl_post),
-      .ticket_i    (cpl_ticket),
-      .wait_i      (cpl_wait),
+      .finish_i        (state_q == S_FINISH && !teardown_q),
+      .finish_id_i     (cmd_q.id),
+      .finish_status_i (status_q),
+      .write_issued_i  (map_write_issued_i),
+      .lookup_i        (state_q == S_LOOKUP_DONE),
+      .lookup_hold_i   (release_start),
+      .lookup_rsp_i    (lookup_done_i),
+      .ticket_i        (done_post),
+      .wait_i          (done_post_wait),
+      .abort_i         (park_abort),
+      .abort_id_i      (abort_cmd),
       .space_o     (cpl_space),
-      .space_two_o (cpl_space_two),
       .map_write_acked_i,
       .post_acked_i(post_acked),
       .cpl_valid_o,
@@ -655,7 +587,6 @@ module fk_pgm_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_wait_q <= 1'b0;
       state_q <= S_IDLE;
       ret_q <= S_IDLE;
       cmd_q <= '0;
@@ -665,6 +596,7 @@ module fk_pgm_cmd
       scan_q <= '0;
       td_pending_q <= 1'b0;
       td_pending_tenant_q <= '0;
+      td_wait_q <= 1'b0;
       len_q <= '0;
       committed_q <= '0;
       pinned_q <= '0;
@@ -674,8 +606,6 @@ module fk_pgm_cmd
       domain_q <= '0;
       spec_q <= '0;
       spec_valid_q <= '0;
-      anchor_q <= '0;
-      anchor_depth_q <= '0;
       engine_ran_q <= 1'b0;
       engine_start_q <= 1'b0;
       hold_q <= '0;
@@ -702,12 +632,15 @@ module fk_pgm_cmd
             if (lookup_done_go) begin
               state_q <= S_LOOKUP_DONE;
             end
+          end else if (td_scan_go) begin
+            teardown_q <= 1'b1;
+            scan_q <= '0;
+            state_q <= S_TD_SCAN;
           end else if (td_pending_q) begin
             td_pending_q <= 1'b0;
-            teardown_q <= 1'b1;
+            td_wait_q <= 1'b1;
             teardown_tenant_q <= td_pending_tenant_q;
-            scan_q <= '0;
-            state_q <= S_TD_WAIT;
+            state_q <= S_TD_ABORT;
           end else if (cmd_valid_i && cmd_ready_o) begin
             cmd_q <= cmd_i;
             status_q <= ST_OK;
@@ -729,14 +662,12 @@ module fk_pgm_cmd
           pinned_q <= rec_pinned;
           spec_q <= spec_ram_rdata;
           spec_valid_q <= rec_entry_valid;
-          anchor_q <= anchor_rdata;
-          anchor_depth_q <= anchor_depth_rdata;
           status_q <= decode_status;
           need_q <= decode_need;
           new_len_q <= decode_new_len;
           unique case (decode_step)
             DECODE_RESERVE_PREFIX: begin
-              ret_q   <= S_PREFIX_ISSUE;
+              ret_q   <= S_PARK;
               state_q <= S_RESERVE;
             end
             DECODE_PROBE: begin
@@ -797,27 +728,20 @@ module fk_pgm_cmd
             state_q  <= S_FINISH;
           end else begin
             resv_q <= need_q;
-            engine_start_q <= (ret_q != S_PREFIX_ISSUE);
-            engine_ran_q <= (ret_q != S_PREFIX_ISSUE);
+            engine_start_q <= (ret_q != S_PARK);
+            engine_ran_q <= (ret_q != S_PARK);
             state_q <= ret_q;
           end
         end
 
-        // Prefix walk is handed to the tree. While it waits for a slot or for queue room, the
-        // completions of other lookups are taken, because they free both.
-        S_PREFIX_ISSUE: begin
-          if (lookup_issue) begin
-            resv_q  <= '0;
-            state_q <= S_IDLE;
-          end else if (!lookup_valid_o && lookup_done_go) begin
-            issue_wait_q <= 1'b1;
-            state_q <= S_LOOKUP_DONE;
-          end
+        // the reservation goes with the parked PREFIX
+        S_PARK: begin
+          resv_q  <= '0;
+          state_q <= S_IDLE;
         end
 
         S_LOOKUP_DONE: begin
-          issue_wait_q <= 1'b0;
-          state_q <= issue_wait_q ? S_PREFIX_ISSUE : teardown_q ? S_TD_WAIT : S_IDLE;
+          state_q <= S_IDLE;
         end
 
         // fence: no job slot and no write outstanding on the sequence; checks then see the hold
@@ -885,14 +809,10 @@ module fk_pgm_cmd
           end
         end
 
-        // teardown: wait for the tenant's lookups, then free its sequences
-        S_TD_WAIT: begin
-          if (lookup_done_valid_i) begin
-            if (lookup_done_go) begin
-              state_q <= S_LOOKUP_DONE;
-            end
-          end else if (!tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] && !release_busy) begin
-            state_q <= S_TD_SCAN;
+        // teardown: end a parked PREFIX, and free the sequences once the tenant's lookups end
+        S_TD_ABORT: begin
+          if (park_abort || !parked[teardown_tenant_q[TenantIdxW-1:0]]) begin
+            state_q <= S_IDLE;
           end
         end
 
@@ -918,6 +838,7 @@ module fk_pgm_cmd
 
         S_TD_DONE: begin
           teardown_q <= 1'b0;
+          td_wait_q <= 1'b0;
           state_q <= S_IDLE;
         end
 
@@ -937,10 +858,6 @@ module fk_pgm_cmd
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
-  `FK_ASSERT(prefix_fits_post_queue, state_q == S_PREFIX_ISSUE |-> 32'(need_q) <= PostDepth)
-  `FK_ASSERT(issue_wait_in_prefix, issue_wait_q |-> state_q == S_LOOKUP_DONE)
-  `FK_ASSERT(release_walk_alone,
-             release_walk |-> state_q != S_WALK && state_q != S_SPEC && state_q != S_PROBE)
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;
@@ -953,10 +870,34 @@ module fk_pgm_cmd
   `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold_q)
   `FK_ASSERT(page_hold_after_fence, $rose(page_hold_q) |-> $past(fence_busy_i) == 1'b0)
 
-  // releases still run on the command walker
-  logic rel_uop_ready_unused;
-  assign rel_uop_ready_unused = rel_uop_ready_i;
-  assign rel_uop_valid_o = 1'b0;
-  assign rel_uop_o = '0;
+  // A failed lookup completes at its end with its sequence held, and its mapped blocks are
+  // released afterwards in the release share and the release turns of the block-table port.
+  fk_pgm_cmd_release #(
+      .Build(Build)
+  ) u_release (
+      .clk_i,
+      .rst_ni,
+      .push_i             (release_start),
+      .push_seq_i         (done_seq),
+      .push_tenant_i      (done_tenant),
+      .push_mapped_i      (lookup_done_i.mapped),
+      .full_o             (release_full),
+      .busy_o             (release_queued),
+      .cmd_map_valid_i    (cmd_map_valid),
+      .cmd_map_ready_o    (cmd_map_ready),
+      .cmd_map_i          (cmd_map),
+      .cmd_map_rsp_valid_o(cmd_map_rsp_valid),
+      .map_valid_o,
+      .map_ready_i,
+      .map_o,
+      .map_rsp_valid_i,
+      .map_rsp_i,
+      .rel_uop_valid_o,
+      .rel_uop_ready_i,
+      .rel_uop_o,
+      .rel_uop_rsp_valid_i,
+      .seq_release_valid_o,
+      .seq_release_o
+  );
 
 endmodule

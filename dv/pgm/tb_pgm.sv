@@ -36,6 +36,8 @@ module tb;
   lookup_req_t lookup;
   logic lookup_done_valid;
   lookup_rsp_t lookup_done;
+  logic stop_valid;
+  lookup_stop_t stop;
   logic step_valid;
   step_req_t step;
   logic step_rsp_valid;
@@ -102,8 +104,8 @@ module tb;
       .lookup_o(lookup),
       .lookup_done_valid_i(lookup_done_valid),
       .lookup_done_i(lookup_done),
-      .lookup_stop_valid_i(1'b0),
-      .lookup_stop_i('0),
+      .lookup_stop_valid_i(stop_valid),
+      .lookup_stop_i(stop),
       .step_valid_i(step_valid),
       .step_i(step),
       .step_rsp_valid_o(step_rsp_valid),
@@ -566,6 +568,7 @@ module tb;
   // one prefix walk, run for every lookup the dut hands over
   lookup_rsp_t done_queue[$];
   int walks_active;
+  int walk_gap;
 
   task automatic walk(lookup_req_t request);
     int blocks;
@@ -591,7 +594,7 @@ module tb;
       step_req_t request_step;
       step_rsp_t answer;
       bit full;
-      repeat (1) @(posedge clk);
+      repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
         break;
@@ -679,6 +682,7 @@ module tb;
       parent = answer.page;
       has_parent = 1;
     end
+    if (result.status != ST_OK) report_stop(request.lookup, result);
     done_queue.push_back(result);
     walks_active--;
   endtask
@@ -2453,6 +2457,8 @@ module tb;
     settle();
   endtask
 
+  `include "tb_pgm_cmd_cases.svh"
+
   initial begin
     int seed;
     errors = 0;
@@ -2462,6 +2468,7 @@ module tb;
     copy_fail_next = 0;
     copy_countdown = 0;
     walks_active = 0;
+    walk_gap = 0;
     step_serial = 0;
     race_delay = 0;
     race_waiting = 0;
@@ -2534,6 +2541,9 @@ module tb;
     free_all();
     case_edges();
     case_prefix_release();
+    case_slot_turns();
+    case_teardown_parked();
+    case_stop_returns();
     case_random(200);
     case_bank_steps();
     free_all();
