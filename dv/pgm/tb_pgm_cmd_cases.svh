@@ -1,8 +1,7 @@
-  // ------------------------------------------------------------------
-  // command engine: parked PREFIX commands, slot turns and teardown
+  // command engine cases: parked PREFIX commands, slot turns, teardown and stops
 
-  // engine cycles from offer to acceptance of a command while other tenants' PREFIX commands wait
-  // for a slot: two a lookup completion for every slot, and a PREFIX's decode ahead of it
+  // Cycles from offer to acceptance of a command beside other tenants' PREFIX commands, the
+  // specification's bound: two for each slot's lookup end, and 12 for a PREFIX checked and parked.
   localparam int unsigned AcceptBound = 2 * NumLookups + 12;
 
   int unsigned lookup_starts[$];
