@@ -883,6 +883,7 @@ module fk_pgm_cmd
       .push_mapped_i      (lookup_done_i.mapped),
       .full_o             (release_full),
       .busy_o             (release_queued),
+      .held_cpl_i         (cpl_valid_o && cpl_o.seq_hold),
       .cmd_map_valid_i    (cmd_map_valid),
       .cmd_map_ready_o    (cmd_map_ready),
       .cmd_map_i          (cmd_map),

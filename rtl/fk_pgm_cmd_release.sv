@@ -20,6 +20,9 @@ module fk_pgm_cmd_release
     output logic                      full_o,
     output logic                      busy_o,
 
+    // a completion that holds its sequence for the release has been sent
+    input logic held_cpl_i,
+
     // the command engine's block-table requests
     input  logic     cmd_map_valid_i,
     output logic     cmd_map_ready_o,
@@ -61,6 +64,8 @@ module fk_pgm_cmd_release
   logic queue_pop;
   logic active_q;
   logic start_q;
+  logic [$clog2(NumLookups + 1)-1:0] cpl_ahead_q;
+  logic walk_go;
   walk_req_t walk_req;
   logic walk_done;
   logic walk_map_error;
@@ -168,12 +173,15 @@ module fk_pgm_cmd_release
       held_release_q <= 1'b0;
       active_q <= 1'b0;
       start_q <= 1'b0;
+      cpl_ahead_q <= '0;
     end else begin
       turn_q <= (turn_q == TurnW'(TurnEvery - 1)) ? '0 : turn_q + TurnW'(1);
       held_q <= map_valid_o && !map_ready_i;
       held_release_q <= release_owns;
       start_q <= 1'b0;
-      if (!active_q && queue_valid) begin
+      cpl_ahead_q <= cpl_ahead_q + ($bits(cpl_ahead_q))'(held_cpl_i) -
+          ($bits(cpl_ahead_q))'(walk_go);
+      if (walk_go) begin
         active_q <= 1'b1;
         start_q  <= 1'b1;
       end else if (walk_done) begin
@@ -182,11 +190,17 @@ module fk_pgm_cmd_release
     end
   end
 
+  // A walk starts only once its PREFIX's completion has been sent, because the completion waits
+  // for the lookup's block-table writes and the sequence must stay busy until both have ended.
+  // Completions and walks keep the order of the lookup ends.
+  assign walk_go = !active_q && queue_valid && (cpl_ahead_q != '0);
+
   // a failed block-table read is read again by the walker, so the release always completes
   logic map_error_unused;
   assign map_error_unused = walk_map_error ^ (^queue_count) ^ (^owner_count);
 
   `FK_ASSERT(release_queue_no_overflow, push_i |-> queue_in_ready)
+  `FK_ASSERT(held_cpl_queued, 32'(cpl_ahead_q) <= 32'(queue_count))
   `FK_ASSERT(release_not_empty, push_i |-> push_mapped_i != '0)
   `FK_ASSERT(owner_no_overflow, map_valid_o && map_ready_i |-> owner_in_ready)
   `FK_ASSERT(map_rsp_owned, map_rsp_valid_i |-> owner_valid)
