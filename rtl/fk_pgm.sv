@@ -125,6 +125,10 @@ module fk_pgm
   // the same threshold is fk_lru's HoldParked
   localparam int unsigned HoldParked = 2;
 
+  // release share of the record pipeline, a power of two
+  localparam int unsigned ReleaseEvery = 4;
+  localparam int unsigned ReleaseTurnW = $clog2(ReleaseEvery);
+
   typedef logic [SumW-1:0] sum_t;
 
   typedef enum logic [1:0] {
@@ -611,6 +615,9 @@ module fk_pgm
   logic issue_fill;
   logic issue_cmd;
   logic issue_pop;
+  logic issue_rel;
+  logic [ReleaseTurnW-1:0] release_turn_q;
+  logic release_share;
 
   assign node_room = 32'(node_count) + 3 <= NodeDepth;
   assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
@@ -626,13 +633,28 @@ module fk_pgm
     end
   end
 
+  // The release share is one cycle in ReleaseEvery, kept free whether or not a release runs,
+  // so a release never moves the cycles that other work gets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_turn_q <= '0;
+    end else begin
+      release_turn_q <= release_turn_q + ReleaseTurnW'(1);
+    end
+  end
+
+  assign release_share = release_turn_q == '1;
+
   always_comb begin
     issue_child = 1'b0;
     issue_evict = 1'b0;
     issue_fill  = 1'b0;
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
-    if (!step_valid_i && !parked_hold_q) begin
+    issue_rel   = 1'b0;
+    if (!step_valid_i && !parked_hold_q && release_share) begin
+      issue_rel = rel_uop_valid;
+    end else if (!step_valid_i && !parked_hold_q) begin
       if (!child_empty) begin
         issue_child = 1'b1;
       end else if (evict_pending_q && node_room) begin
@@ -650,6 +672,7 @@ module fk_pgm
   assign child_pop = issue_child;
   assign fill_pop = issue_fill;
   assign cmd_uop_ready = issue_cmd;
+  assign rel_uop_ready = issue_rel;
   // A miss takes the command spare once the lookup reserve is empty, because it may fail only
   // when no page is FREE. The spare is hidden from the command engine in that cycle.
   assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
@@ -708,6 +731,9 @@ module fk_pgm
     end else if (issue_cmd) begin
       uop_valid = 1'b1;
       uop = cmd_uop;
+    end else if (issue_rel) begin
+      uop_valid = 1'b1;
+      uop = rel_uop;
     end else if (issue_pop) begin
       uop_valid = 1'b1;
       uop.pop   = 1'b1;
@@ -973,15 +999,17 @@ module fk_pgm
   `FK_ASSERT(usage_within_used,
              1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])
 
-  // the period frame places the reserved cycles of the record pipeline
+  // the release share runs on its own count, not on the period frame
   logic frame_unused;
   assign frame_unused = ^frame_i;
 
-  // the release share is not yet served
-  logic rel_uop_unused;
-  assign rel_uop_ready = 1'b0;
-  assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
-
-  // sequences are released with their completions
+  // the release share carries releases alone
+  `FK_ASSERT(
+      release_share_kept,
+      release_share |-> !(issue_child || issue_evict || issue_fill || issue_cmd || issue_pop))
+  `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_valid_i)
+  `FK_ASSERT(release_share_served,
+             release_share && rel_uop_valid && !step_valid_i && !parked_hold_q |-> rel_uop_ready)
+  `FK_ASSERT(release_uop_source, rel_uop_valid |-> rel_uop.src == SRC_REL)
 
 endmodule

@@ -31,6 +31,8 @@ module tb;
   cmd_req_t cmd;
   logic cpl_valid;
   cmd_rsp_t cpl;
+  logic seq_release_valid;
+  seq_t seq_release;
   logic lookup_valid;
   logic lookup_ready;
   lookup_req_t lookup;
@@ -99,6 +101,8 @@ module tb;
       .cmd_i(cmd),
       .cpl_valid_o(cpl_valid),
       .cpl_o(cpl),
+      .seq_release_valid_o(seq_release_valid),
+      .seq_release_o(seq_release),
       .lookup_valid_o(lookup_valid),
       .lookup_ready_i(lookup_ready),
       .lookup_o(lookup),
@@ -946,6 +950,9 @@ module tb;
   // command and check drivers
   cmd_rsp_t completions[int];
   cmd_id_t  next_id;
+  int sent_seqs[int];
+  bit held_seqs[int];
+  int unsigned released_at[int];
 
   always @(posedge clk) begin
     if (rst_n && cpl_valid) begin
@@ -953,6 +960,18 @@ module tb;
         fail($sformatf("second completion of id %0d", cpl.id));
       end
       completions[int'(cpl.id)] = cpl;
+      if (cpl.seq_hold) held_seqs[sent_seqs[int'(cpl.id)]] = 1'b1;
+    end
+  end
+
+  // a sequence is released once, after a completion that held it
+  always @(posedge clk) begin
+    if (rst_n && seq_release_valid) begin
+      if (!held_seqs.exists(int'(seq_release))) begin
+        fail($sformatf("release of sequence %0d, which no completion held", seq_release));
+      end
+      held_seqs.delete(int'(seq_release));
+      released_at[int'(seq_release)] = cycle;
     end
   end
 
@@ -962,6 +981,7 @@ module tb;
     @(negedge clk);
     id = next_id++;
     completions.delete(int'(id));
+    sent_seqs[int'(id)] = seq;
     cmd_valid <= 1'b1;
     cmd.id <= id;
     cmd.opcode <= opcode;
@@ -2162,6 +2182,7 @@ module tb;
     int fill_pages;
     int seq;
     int evictable;
+    int unsigned completed_at;
     if (Build != BUILD_SMALL) return;
     global_cfg.lookup_reserve = 0;
     settle();
@@ -2191,15 +2212,43 @@ module tb;
     evictable = int'(page_counts.evictable);
 
     model_open(1, 46);
+    released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
     wait_completion(id, response);
+    completed_at = cycle;
     expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
     if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
-    compare_state("failed PREFIX at its completion");
     if (!dut.u_cmd.u_seq.valid_q[46] || dut.u_cmd.u_seq.committed_q[46] != '0 ||
         dut.u_cmd.u_seq.spec_q[46] != '0) begin
       fail("failed PREFIX left its sequence closed or not empty");
     end
+
+    // the three mapped pages are still held at the completion, and the sequence stays busy
+    if (!response.seq_hold) fail("failed PREFIX with mapped blocks completed without seq_hold");
+    if (released_at.exists(46)) fail("failed PREFIX released before its completion");
+    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable ||
+        tenant_usage[1] != 3) begin
+      fail($sformatf(
+           "failed PREFIX completed with %0d free, %0d evictable, usage %0d, not 0, %0d and 3",
+           page_counts.free_pages,
+           page_counts.evictable,
+           tenant_usage[1],
+           evictable
+           ));
+    end
+
+    // release in the release share
+    for (int wait_cycles = 0; wait_cycles < 2000 && !released_at.exists(46); wait_cycles++) begin
+      @(posedge clk);
+    end
+    if (!released_at.exists(46)) begin
+      fail("sequence of the failed PREFIX not released in 2000 cycles");
+    end else begin
+      $display("tb_pgm: failed PREFIX released 3 blocks %0d cycles after its completion",
+               released_at[46] - completed_at);
+    end
+    settle();
+    compare_state("failed PREFIX after its release");
     // every FREE page is mapped before the miss that finds none, so all three return as nodes
     if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable + 3) begin
       fail($sformatf(
