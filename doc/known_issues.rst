@@ -369,26 +369,25 @@ Weaknesses
 * A second PREFIX of a sequence whose first PREFIX is still in flight would
   pass the command checks, because the sequence's length is 0 until the first
   one completes. fk_cmdq keeps a sequence busy from a command's dispatch to
-  its completion, and a failed PREFIX completes after its release, so the
-  second PREFIX is sent only after the first completes. This was seen in one
-  top-level run (two PREFIX commands of one sequence rung together, the first
-  failing on the token block of block 3), which is not kept as a test.
-  fk_pgm_cmd_lookup asserts that no command reaches the engine on a sequence
-  with a lookup in flight. Once a failed PREFIX completes before its release
-  (F2), fk_cmdq must keep the sequence busy until ``seq_release`` names it.
+  its completion, and past it until the release of a failed PREFIX has
+  ended, so the second PREFIX is sent only after the first has ended. This
+  was seen in one top-level run (two PREFIX commands of one sequence rung
+  together, the first failing on the token block of block 3), which is not
+  kept as a test. fk_pgm_cmd_lookup asserts that no command reaches the
+  engine on a sequence with a lookup in flight.
 * ``make test-top-nodestep-small`` and ``-large`` fail in round 2, which
   rings nine PREFIX commands together at P = 48 and requires that no
   descriptor data returns while their lookups step. With at most four
   descriptor reads a period the ninth descriptor comes two periods after the
   first, and two descriptor beats return while the first lookups step. The
   lookups still take adjacent slots and no token block is late.
-* ``make test-top-treeisofast-small`` fails since descriptor reads keep to
-  four a period. In run 0, lookup 4 of tenant 3 then maps five blocks before
-  its MEM_ERROR instead of four, and after its release one page is FREE that
-  the C model counts as EVICTABLE (``PAGES_FREE`` 0x3F50 against 0x3F4F,
-  ``PAGES_EVICTABLE`` 4 against 5). The same seed passes with the earlier
-  command timing. The page has not been traced, so it is not known whether
-  the RTL or the model is wrong.
+* ``make test-top-treeisofast-small`` failed while a failed PREFIX released
+  its blocks before completing. In run 0, lookup 4 of tenant 3 mapped five
+  blocks before its MEM_ERROR, and after its release one page was FREE that
+  the C model counted as EVICTABLE. With the release after the completion in
+  the release share, the test passes, and the failed lookups complete at the
+  same cycle in both runs. The page was not traced, so it is not known
+  whether the RTL or the model was wrong then.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
@@ -433,20 +432,21 @@ Weaknesses
   thousands of pages are EVICTABLE, and only when the other tenant's prompts
   miss. This breaks the requirement that a tenant at its quota cannot make
   another tenant's allocation fail (F1 in doc/design_review.rst).
-* A failed PREFIX that mapped blocks completes only after it has released
-  them, and the release takes a time that follows the number of blocks and the
-  other users of the page records, so its completion cycle is not fixed (F2 in
-  doc/design_review.rst). Releases run on the command engine's walker, one
-  lookup at a time. The lookup's slot stays taken, no command of any tenant
-  starts and a teardown does not begin to free sequences while a release is
-  marked or running, so the start of other tenants' commands and lookups can
-  follow one tenant's failures (the completions of lookups already in flight
-  are not delayed). The length of that delay has not been measured. A
-  version in which the PREFIX completes at its lookup's end with
-  ``seq_hold`` set and a release walker of its own takes the release share
-  and one cycle in four of the block-table port is not in the RTL: it needs
-  the record pipeline to accept release operations and fk_cmdq to keep the
-  sequence busy until ``seq_release``, and neither is in place yet.
+* A failed PREFIX that mapped blocks completes at its lookup's end with
+  ``seq_hold`` set, and its release runs afterwards in the release share of
+  the record pipeline and in the release turns of the block-table port (F2 in
+  doc/design_review.rst). The release queue holds 16 releases. At P = 48, 16
+  lookups that each map a block every period and then fail give about one
+  block to release every three cycles, while the release share takes at most
+  one every four, so under a long run of such failures the queue fills. The
+  next failed lookup that mapped blocks then waits to end, so its completion
+  and those of the lookups that end after it come late, and while a lookup
+  end waits the command engine starts no command of any tenant. This was
+  found by reasoning and is not tested. The teardown of a tenant also waits
+  for every queued release, those of other tenants included, before it frees
+  the tenant's sequences. The hold on parked writes stops releases with the
+  other non-step sources, so a release, like a command, waits while the banks
+  drain.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 are presented when commands
   start, and the start of a command follows the outcomes of earlier ones (the
