@@ -348,10 +348,24 @@ specification states what the design does.
        drive eviction into the same cycles. Its slot and every command of every tenant wait for the
        release.
      - high
-     - None yet. The specification no longer gives the unstopped cycle for a
-       PREFIX that mapped blocks. Completing at that cycle and releasing with
-       the sequence held busy would restore it.
-     - none: listed in known issues
+     - The PREFIX completes when its lookup ends, at the unstopped cycle,
+       with ``seq_hold`` set, and its slot is freed then. Its release runs
+       afterwards on a walker of its own, from the last block to the first,
+       in the release share of the record pipeline (one cycle in four) and
+       in one block-table port cycle of four, neither of which commands take.
+       ``seq_release`` then names the sequence, and fk_cmdq keeps it busy
+       until then. A release queue that fills under a long run of failures
+       still stops commands (listed in known issues).
+     - ``make test-pgm`` (pass): a PREFIX that fails with NO_SPACE after
+       mapping three blocks completes with ``seq_hold`` while its three
+       pages are still held, its sequence is released about 25 cycles
+       later, and the pages are then EVICTABLE and the state matches the
+       model; ``make test-top-prefixerr-small`` and ``-large`` (pass,
+       blocks mapped before the failed token-block read are released); the
+       top-level fault test ``failcycle``, which is not in this tree yet,
+       passed with this RTL on the small build: a PREFIX that maps 31 of 48
+       blocks and fails completes 2,468 cycles after its doorbell, as it does
+       without the error, and an APPEND on its sequence completes after it
    * - F3
      - At P = 48 and a host read latency of 20 cycles (R = 24) on an in-order
        host memory, lookups in slots 0 to 8 leave T in slot 8 one cycle of

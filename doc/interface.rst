@@ -1565,8 +1565,7 @@ start of a tenant's PREFIX until its lookup starts, no further command of that
 tenant starts, so each tenant has at most one PREFIX parked. Slots are granted
 one at a time and in turn over the tenants that have a PREFIX parked, in
 ascending tenant order from the tenant granted last, wrapping from T - 1 to 0.
-A slot is freed when the completion of its PREFIX is queued, which for a
-failed PREFIX comes after its release (see `Stopped lookups`_).
+A slot is freed when the completion of its PREFIX is queued.
 
 While other tenants have PREFIX commands parked or walking, the command path
 takes a command of a tenant that has none parked within 44 cycles (two for
@@ -1593,9 +1592,9 @@ The lookup's completion is therefore returned to the command path exactly
 S + (B + 1) x P cycles after the lookup is started, while no step is delayed
 (see `Token blocks`_). The lookup of a PREFIX stopped by an error or by
 teardown ends at the same cycle as it would have ended without the stop, with
-the status of the stop. A PREFIX whose lookup mapped blocks before the stop
-completes later, after their release (see `Stopped lookups`_). S depends only on
-the cycle at which the lookup starts, on the slot it takes and on the cycle
+the status of the stop, and its PREFIX completes then. The release of the
+blocks mapped before the stop follows the completion (see `Stopped
+lookups`_). S depends only on the cycle at which the lookup starts, on the slot it takes and on the cycle
 at which the last beat of block 0's token block is accepted on the host port.
 It does not depend on tree contents, on the hits and misses of other lookups,
 on decode traffic or on eviction. Two lookups that start in the same cycle in
@@ -1735,10 +1734,10 @@ the token block of every remaining block at the cycle given under `Token
 blocks`_, makes the verify read of every remaining block in its slot's cycle
 and discards the data. The lookup ends with the status of the first failure
 when the walk of all B blocks ends, S + (B + 1 + D) x P cycles after it
-started, and its PREFIX then releases the blocks mapped before the failure and
-completes with 0 hits and anchor 0xFFFF, as `Command checks`_ describes. A
-teardown therefore waits for the whole walk of every PREFIX of the tenant in
-flight.
+started, and its PREFIX then completes with 0 hits and anchor 0xFFFF and
+releases the blocks mapped before the failure, as `Command checks`_
+describes. A teardown therefore waits for the whole walk of every PREFIX of
+the tenant in flight.
 
 A PREFIX reserves at its checks the charge of every block of its lookup (see
 `Command checks`_). The charges reserved for the blocks that a stopped lookup
@@ -1762,17 +1761,17 @@ that the lookup forms, or of page 0 when none matches. That key follows the
 blocks mapped before the stop and the tree contents, so the address of these
 reads is not specified, and a testbench checks their cycle only.
 
-When the lookup of a failed PREFIX has mapped blocks, the PREFIX releases them
-as `Command checks`_ describes, starting when the lookup ends. The releases
-of failed PREFIX commands run one at a time, the lowest-numbered slot first,
-and take the page-record cycles that lookups leave, as FREE does. The PREFIX
-keeps its slot until its release has ended, and its completion is written
-after the release and after the responses to the lookup's block-table entry
-writes. While a release waits or runs, no command of any tenant starts. The
-release takes a time that depends on the number of blocks, the block-table
-reads and the other users of the page records, so the completion cycle of
-such a PREFIX is not specified. A failed PREFIX whose lookup mapped nothing
-completes, and frees its slot, as one that succeeds does.
+When the lookup of a failed PREFIX has mapped blocks, the PREFIX completes
+when its lookup ends, at the cycle at which it would complete without the
+failure, with 0 hits and anchor 0xFFFF, and its slot is freed then. Its
+sequence stays busy until the release of those blocks has ended. The release
+runs afterwards, from the last mapped block to the first, in the release
+share of the page records (one cycle in four, which only node steps and
+releases use) and in one block-table port cycle of every four, which
+commands never use. Releases run one at a time, in the order in which their
+lookups ended, and commands of other tenants do not wait for them. A failed
+PREFIX whose lookup mapped nothing leaves its sequence free at its
+completion, as one that succeeds does.
 
 The pages of misses come from the FREE pages, on which the misses of every
 tenant draw. ``LOOKUP_RESERVE`` and background eviction keep them (see

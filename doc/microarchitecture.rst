@@ -156,9 +156,10 @@ Page manager
 
 fk_pgm is built from the modules below. Every change to a page record passes
 through the record pipeline, which takes one operation a cycle. A node step
-from fk_rtree always has the cycle it arrives in. The other sources are served
-in this order: parent child counts, evictions, filled bits, commands and
-background pops.
+from fk_rtree always has the cycle it arrives in. One cycle in four is the
+release share, which only the release operations of failed lookups take. In
+the other cycles the remaining sources are served in this order: parent child
+counts, evictions, filled bits, commands and background pops.
 
 ================== ===============================================================
 module             contents
@@ -203,21 +204,30 @@ the same way. The unit test
 blocks, with its block-table model answering in one to four cycles.
 
 A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
-has them released by a FREE walk over those blocks, from the last to the
-first, so every unfilled node that the lookup inserted has lost its children
-when its own block is released. fk_pgm_walk asserts this order. fk_pgm_cmd takes the lookup's end like any other and sets the
-sequence's length to 0, and fk_pgm_cmd_lookup marks the lookup for release.
-The lookup keeps its slot until its walk ends, and its PREFIX's completion is
-written then, behind the lookup's block-table entry writes like every PREFIX
-completion. fk_pgm_cmd_lookup starts the marked walks one at a time, lowest
-slot first, and fk_pgm_cmd_engine hands each to the walker as a FREE of the
-lookup's sequence. They run beside the command engine, which goes on taking
-the ends of other lookups and starting PREFIX commands that wait for a slot,
-so a failed lookup does not delay the completions of others. No other command
-starts and no teardown frees a sequence while a release is marked or running,
-and one completion slot is kept free for it. The walk's reads reach fk_btc
-behind the lookup's entry writes, because step writes go ahead of command
-requests at the block-table port.
+completes like any other, behind its block-table entry writes, with
+``seq_hold`` set, so fk_cmdq keeps its sequence busy. fk_pgm_cmd sets the
+sequence's length to 0, frees the slot and queues the release in
+fk_pgm_cmd_release, which holds one entry for each of the 16 slots. The
+releases run one at a time, in the order in which their lookups ended, on a
+walker of their own. A walk starts only after its PREFIX's completion has been
+sent, and it runs from the last mapped block to the first, so every unfilled
+node that the lookup inserted has lost its children when its own block is
+released. fk_pgm_walk asserts this order. When the walk ends, the sequence is
+named on ``seq_release``.
+
+The release walker has fixed cycles of its own on both shared ports, taken
+whether or not a release runs, so a release never moves the cycles of another
+tenant's commands. On the block-table port it has one cycle in four, which
+commands never use. A request that the port has not accepted keeps its cycle
+until it is taken. In the record pipeline, fk_pgm gives it the release share,
+one cycle in four counted from reset. A node step arriving in that cycle
+keeps it, and the release operation waits for the next share. The hold on
+parked writes stops releases like every other source but the steps.
+Assertions in fk_pgm check that no other source issues in the release share
+and that a waiting release operation is taken in every share that no step or
+hold claims. Answers come back on the common record answer with source
+``SRC_REL``, which fk_pgm_pipe carries through, and fk_pgm hands them to the
+release walker alone.
 
 A PREFIX that passes its checks is parked in fk_pgm_cmd_park with its
 reservation, and the command engine returns to idle. The parked fields other
@@ -269,14 +279,12 @@ filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
 
-The record pipeline does not yet reserve cycles in the step period.
-``frame_i`` is not used, release operations are not accepted
-(``rel_uop_ready`` stays low, so no answer with source ``SRC_REL`` is ever
-given), and ``seq_release``, ``cmd_hold`` and ``lookup_stop`` are tied off.
-Steps take their own cycles, and every other source (child counts,
-evictions, filled bits, commands and LRU pops) takes the cycles that steps
-leave, in that order of priority and under the parked-level hold described
-below.
+The record pipeline does not reserve cycles in the step period.
+``frame_i`` is not used, because the release share runs on its own count.
+Steps take their own cycles, releases the release share, and every other
+source (child counts, evictions, filled bits, commands and LRU pops) takes
+the cycles that steps and the release share leave, in that order of priority
+and under the parked-level hold described below.
 
 Page manager RAMs
 -----------------

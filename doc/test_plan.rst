@@ -207,6 +207,11 @@ well are named where the top level does not reach it in full.
      - Command rings
      - unit test ``make test-cmdq``
      - none
+   * - a failed PREFIX that completes with its mapped pages still held and
+       releases them in the release share before ``seq_release``
+     - Stopped lookups
+     - unit test ``make test-pgm``, prefixerr
+     - none
    * - a completion write error with many commands in flight while other
        tenants go on completing
      - Ring faults
