@@ -203,7 +203,9 @@ module fk_pgm
   page_count_t source_count;
 
   // command engine
+  logic cmd_uop_offer;
   logic cmd_uop_valid;
+  logic rel_uop_offer;
   logic rel_uop_valid;
   logic rel_uop_ready;
   uop_t rel_uop;
@@ -280,6 +282,7 @@ module fk_pgm
   fill_done_t fill_head;
   logic node_empty;
   logic [$clog2(NodeDepth+1)-1:0] node_count;
+  logic node_space;
   logic step_map_pop;
   logic step_map_empty;
   map_req_t step_map_head;
@@ -418,12 +421,12 @@ module fk_pgm
       .lookup_charged_id_i(lookup_charged_id),
       .lookup_stop_valid_i,
       .lookup_stop_i,
-      .uop_valid_o        (cmd_uop_valid),
+      .uop_valid_o        (cmd_uop_offer),
       .uop_ready_i        (cmd_uop_ready),
       .uop_o              (cmd_uop),
       .uop_rsp_valid_i    (pipe_rsp_valid && pipe_rsp.src == SRC_CMD),
       .uop_rsp_i          (pipe_rsp),
-      .rel_uop_valid_o    (rel_uop_valid),
+      .rel_uop_valid_o    (rel_uop_offer),
       .rel_uop_ready_i    (rel_uop_ready),
       .rel_uop_o          (rel_uop),
       .rel_uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_REL),
@@ -524,7 +527,7 @@ module fk_pgm
       .count_o    (child_count_unused)
   );
 
-  assign child_empty = !child_fifo_out_valid;
+  assign child_empty = !child_fifo_out_valid || !node_space;
   assign child_full  = !child_fifo_in_ready;
 
   logic fill_fifo_in_ready;
@@ -568,6 +571,12 @@ module fk_pgm
 
   assign node_empty = !node_fifo_out_valid;
   assign node_full  = !node_fifo_in_ready;
+
+  // A release or a child decrement can remove an unfilled node, so each waits for room in the
+  // node queue for itself and the two operations ahead of it in the record pipeline.
+  assign node_space = 32'(node_count) + 3 <= NodeDepth;
+  assign cmd_uop_valid = cmd_uop_offer && node_space;
+  assign rel_uop_valid = rel_uop_offer && node_space;
 
   // block-table writes of node steps; fk_pgm_cmd holds a lookup's start until the queue has
   // room for every block it can map

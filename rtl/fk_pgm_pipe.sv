@@ -122,6 +122,7 @@ module fk_pgm_pipe
   logic s2_lru_insert_q;
   logic s2_lru_unlink_q;
   logic s2_evicted_q;
+  logic s2_removed_q;
   logic s2_evict_has_parent_q;
   page_t s2_evict_parent_q;
 
@@ -178,6 +179,7 @@ module fk_pgm_pipe
   page_state_e new_state;
   logic acquire_hit;
   logic evict_ok;
+  logic remove_unfilled;
   logic charge_hit;
   logic slot_hit;
   logic table_hit;
@@ -408,6 +410,16 @@ module fk_pgm_pipe
       new_rec.charge_valid = (base.charge_count != ChargeCountW'(1));
     end
 
+    // An unfilled node never hits, so a decrement that leaves one unreferenced, unpinned and
+    // without children removes it instead of putting it on the lru list. A parent whose child
+    // decrement lands after its own release is removed by that decrement.
+    remove_unfilled = (s1_q.ref_dec || s1_q.pin_dec || s1_q.child_dec) && new_rec.rec.tree &&
+        !new_rec.rec.filled && new_rec.rec.refs == '0 && new_rec.rec.pins == '0 &&
+        new_rec.rec.children == '0;
+    if (remove_unfilled) begin
+      new_rec.rec.tree = 1'b0;
+    end
+
     new_state = state_of(new_rec.rec.pins != '0, new_rec.rec.refs != '0, new_rec.rec.tree);
 
     // a page leaving for the free list gets a new generation
@@ -562,6 +574,7 @@ module fk_pgm_pipe
       s2_lru_insert_q <= 1'b0;
       s2_lru_unlink_q <= 1'b0;
       s2_evicted_q <= 1'b0;
+      s2_removed_q <= 1'b0;
       s2_evict_has_parent_q <= 1'b0;
       s2_evict_parent_q <= '0;
       w_rec_valid_q <= 1'b0;
@@ -622,6 +635,7 @@ module fk_pgm_pipe
         s2_lru_unlink_q <= apply && old_state == PS_EVICTABLE && new_state != PS_EVICTABLE &&
             !s1_q.evict;
         s2_evicted_q <= apply && s1_q.evict;
+        s2_removed_q <= apply && remove_unfilled;
         s2_evict_has_parent_q <= old_rec.has_parent;
         s2_evict_parent_q <= old_rec.parent;
       end
@@ -696,13 +710,14 @@ module fk_pgm_pipe
     free_page_o = s2_q.page;
 
     node_cmd_push_o = s2_valid_q && s2_ok_q &&
-        (s2_q.evict || (s2_q.set_filled && s2_rec_q.rec.tree));
-    node_cmd_o.op = s2_q.evict ? NODE_REMOVE : NODE_SET_FILLED;
+        (s2_q.evict || s2_removed_q || (s2_q.set_filled && s2_rec_q.rec.tree));
+    node_cmd_o.op = (s2_q.evict || s2_removed_q) ? NODE_REMOVE : NODE_SET_FILLED;
     node_cmd_o.page = s2_q.page;
     node_cmd_o.loc = s2_rec_q.rec.loc;
 
     child_push_o = s2_valid_q && s2_ok_q &&
-        ((s2_q.insert && s2_q.has_parent) || (s2_evicted_q && s2_evict_has_parent_q));
+        ((s2_q.insert && s2_q.has_parent) ||
+         ((s2_evicted_q || s2_removed_q) && s2_evict_has_parent_q));
     child_inc_o = s2_q.insert;
     child_page_o = s2_q.insert ? s2_q.parent : s2_evict_parent_q;
 
@@ -748,7 +763,7 @@ module fk_pgm_pipe
   `FK_ASSERT(evict_only_leaf, s1_valid_q && s1_q.evict && evict_ok |-> old_rec.rec.children == '0)
   `FK_ASSERT(
       free_only_without_children,
-      s1_valid_q && apply && new_state == PS_FREE && old_state != PS_FREE |-> old_rec.rec.children == '0)
+      s1_valid_q && apply && new_state == PS_FREE && old_state != PS_FREE |-> new_rec.rec.children == '0)
   `FK_ASSERT(no_ref_underflow, s1_valid_q && apply && s1_q.ref_dec |-> old_rec.rec.refs != '0)
   `FK_ASSERT(no_pin_underflow, s1_valid_q && apply && s1_q.pin_dec |-> old_rec.rec.pins != '0)
   `FK_ASSERT(no_child_underflow,
@@ -765,6 +780,12 @@ module fk_pgm_pipe
                               old_rec.rec.pins != '0, old_rec.rec.refs != '0, old_rec.rec.tree
                               ) == PS_FREE)
   `FK_ASSERT(skipped_read_forwarded, s1_valid_q && s1_skip_q |-> s1_hist_hit)
+  `FK_ASSERT(removed_unfilled_freed,
+             s1_valid_q && apply && remove_unfilled |-> new_state == PS_FREE && !new_rec.rec.filled)
+  `FK_ASSERT(
+      no_unfilled_leaf_listed,
+      s1_valid_q && apply && new_state == PS_EVICTABLE && (s1_q.ref_dec || s1_q.pin_dec || s1_q.child_dec) |-> new_rec.rec.filled || new_rec.rec.children != '0)
+  `FK_ASSERT(removal_not_evict, s2_valid_q && s2_removed_q |-> !s2_q.evict && !s2_q.insert)
   `FK_ASSERT(one_lru_side_effect, s2_valid_q |-> !(s2_lru_insert_q && s2_lru_unlink_q))
 
 endmodule

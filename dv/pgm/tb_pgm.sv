@@ -2182,6 +2182,7 @@ module tb;
     int fill_pages;
     int seq;
     int evictable;
+    int nodes_before;
     int unsigned completed_at;
     if (Build != BUILD_SMALL) return;
     global_cfg.lookup_reserve = 0;
@@ -2197,11 +2198,16 @@ module tb;
       seq++;
     end
 
-    // lookup misses never evict, so all but two of the pages left are made evictable
+    // lookup misses never evict, so all but three of the pages left are made evictable; the
+    // nodes are filled, as a FREE removes unfilled ones
     settle();
     for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
+      int blocks;
+      blocks = int'(page_counts.free_pages) - 3;
       model_open(0, 45);
-      run_prefix(0, 45, (int'(page_counts.free_pages) - 3) * 16, 60000 + 1000 * round, response);
+      run_prefix(0, 45, blocks * 16, 60000 + 1000 * round, response);
+      for (int b = 0; b < blocks; b++) fill(bt_page(45, b));
+      settle();
       model_free(0, 45);
       settle();
     end
@@ -2210,6 +2216,7 @@ module tb;
       fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
     end
     evictable = int'(page_counts.evictable);
+    nodes_before = nodes.num();
 
     model_open(1, 46);
     released_at.delete(46);
@@ -2249,13 +2256,16 @@ module tb;
     end
     settle();
     compare_state("failed PREFIX after its release");
-    // every FREE page is mapped before the miss that finds none, so all three return as nodes
-    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable + 3) begin
+    // every FREE page is mapped before the miss that finds none, and the release removes the
+    // three unfilled nodes, so all three pages return to FREE
+    if (page_counts.free_pages != 3 || int'(page_counts.evictable) != evictable ||
+        nodes.num() != nodes_before) begin
       fail($sformatf(
-           "failed PREFIX left %0d free and %0d evictable pages, expected 0 and %0d",
+           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 3, %0d and 0",
            page_counts.free_pages,
            page_counts.evictable,
-           evictable + 3
+           nodes.num() - nodes_before,
+           evictable
            ));
     end
     free_all();
@@ -2300,6 +2310,64 @@ module tb;
     end
     evict_all();
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
+  endtask
+
+  // FREE of a sequence whose last blocks are unfilled nodes removes those nodes
+  task automatic case_free_unfilled();
+    cmd_rsp_t response;
+    page_t pages[8];
+    evict_all();
+
+    // blocks 0 and 1 filled, 2 and 3 not
+    model_open(0, 43);
+    run_prefix(0, 43, 64, 81000, response);
+    if (response.hits != 0) fail("unfilled case: first prefix hit");
+    for (int b = 0; b < 4; b++) pages[b] = bt_page(43, b);
+    fill(pages[0]);
+    fill(pages[1]);
+    settle();
+    model_free(0, 43);
+    settle();
+    compare_state("FREE of unfilled last blocks");
+    for (int b = 0; b < 4; b++) begin
+      if (page_is_node(pages[b]) != (b < 2)) begin
+        fail($sformatf("unfilled case: block %0d node %0d after FREE", b, page_is_node(pages[b])));
+      end
+    end
+    if (page_counts.evictable != 2) begin
+      fail($sformatf("unfilled case: %0d evictable pages, expected 2", page_counts.evictable));
+    end
+    evict_all();
+    if (nodes.num() != 0) fail("unfilled case: eviction left nodes in the tree");
+
+    // a chain of unfilled nodes released back to back
+    model_open(1, 44);
+    run_prefix(1, 44, 128, 82000, response);
+    if (response.hits != 0) fail("unfilled chain: prefix hit");
+    for (int b = 0; b < 8; b++) pages[b] = bt_page(44, b);
+    settle();
+    model_free(1, 44);
+    settle();
+    compare_state("FREE of an unfilled chain");
+    if (nodes.num() != 0 || page_counts.evictable != 0) begin
+      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages left", nodes.num(),
+                     page_counts.evictable));
+    end
+
+    // the same prompt inserts again and a later lookup shares the filled nodes
+    model_open(0, 43);
+    run_prefix(0, 43, 128, 82000, response);
+    if (response.hits != 0) fail("unfilled chain: reinsert hit");
+    for (int b = 0; b < 8; b++) fill(bt_page(43, b));
+    settle();
+    model_open(1, 44);
+    run_prefix(1, 44, 128, 82000, response);
+    if (response.hits != 8) fail($sformatf("unfilled chain: reinserted prompt hit %0d", response.hits));
+    model_free(0, 43);
+    model_free(1, 44);
+    settle();
+    compare_state("reinserted chain freed");
+    evict_all();
   endtask
 
   // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
@@ -2578,6 +2646,7 @@ module tb;
     case_speculation();
     case_prefix();
     case_free_superseded_node();
+    case_free_unfilled();
     case_quota();
     case_teardown();
     case_copy_error();
