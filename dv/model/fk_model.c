@@ -850,8 +850,28 @@ static void free_push(int page) {
   restate(page);
 }
 
+/* an unfilled node never hits, so one left without reference, pin or child is removed */
+static void unfilled_remove(int page) {
+  page_rec_t *rec;
+  int parent;
+
+  while (page != ROOT) {
+    rec = &g_page[page];
+    if (!rec->node || rec->filled || rec->refs || rec->pins || rec->children) {
+      return;
+    }
+    parent = rec->parent;
+    lru_unlink(page);
+    node_remove(page);
+    rec->gen = (rec->gen + 1) & 0xff;
+    free_push(page);
+    page = parent;
+  }
+}
+
 static void evict_head(void) {
   int page = g_lru_head;
+  int parent;
   page_rec_t *rec;
 
   if (page == NIL) {
@@ -861,6 +881,7 @@ static void evict_head(void) {
   if (rec->children != 0) {
     internal_error("lru head is not a leaf", page, rec->children);
   }
+  parent = rec->node ? rec->parent : ROOT;
   lru_unlink(page);
   if (rec->node) {
     node_remove(page);
@@ -868,6 +889,7 @@ static void evict_head(void) {
   rec->gen = (rec->gen + 1) & 0xff;
   g_evictions++;
   free_push(page);
+  unfilled_remove(parent);
 }
 
 /* the watermarks give hysteresis; the lookup reserve is a floor kept at all times */
@@ -967,7 +989,9 @@ static void release_check(int page) {
     internal_error("reference or pin count below zero", page, rec->refs);
   }
   if (rec->refs == 0 && rec->pins == 0) {
-    if (rec->node) {
+    if (rec->node && !rec->filled && rec->children == 0) {
+      unfilled_remove(page);
+    } else if (rec->node) {
       lru_insert(page);
       restate(page);
     } else {

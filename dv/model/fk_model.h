@@ -194,6 +194,11 @@ void fk_charge_hold(int tenant, int pages);
  * A lookup miss takes a free page, and evicts the LRU head when none is
  * free, so it ends with NO_SPACE only when no page is FREE or EVICTABLE.
  *
+ * An unfilled node is never put on the LRU list as a leaf. A release that
+ * leaves one without reference, pin or child removes it and frees its page
+ * with a new generation, and so does the removal or eviction of its last
+ * child while it has no reference or pin.
+ *
  * fk_charge_hold adds pages (or takes them back, when negative) to the
  * charges that the tenant's commands in flight hold, which the charge
  * checks of later commands count with the usage. A testbench holds the

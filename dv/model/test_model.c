@@ -480,6 +480,30 @@ static void test_command_eviction(void) {
   CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
 }
 
+/* an unfilled leaf node is removed at its last release, and a parent with it */
+static void test_unfilled_release(void) {
+  int pages[4];
+  int block;
+
+  setup("unfilled release", FK_BUILD_SMALL);
+  fk_cfg_global(1, 0, 0, 0);
+  CHECK_EQ(OPEN(0, 1), FK_ST_OK);
+  stage_prompt(1, 64);
+  CHECK_EQ(PREFIX(0, 1, 64), FK_ST_OK);
+  for (block = 0; block < 4; block++) {
+    pages[block] = fk_seq_page(1, block);
+  }
+  fk_pkt_fill(0, 1, 0);
+  fk_pkt_fill(0, 1, 1);
+  CHECK_EQ(FREE(0, 1), FK_ST_OK);
+  invariants(__LINE__);
+  CHECK_EQ(fk_tree_nodes(), 2);
+  CHECK_EQ(fk_lru_len(), 2);
+  CHECK_EQ(fk_page_state(pages[2]), FK_PS_FREE);
+  CHECK_EQ(fk_page_state(pages[3]), FK_PS_FREE);
+  CHECK_EQ(fk_page_state(pages[1]), FK_PS_EVICTABLE);
+}
+
 /* the engine evicts on its own; the model follows hints and counts */
 static void test_lazy_eviction(void) {
   int seq;
@@ -494,6 +518,7 @@ static void test_lazy_eviction(void) {
     CHECK_EQ(OPEN(0, seq), FK_ST_OK);
     stage_prompt(seq + 1, 16);
     CHECK_EQ(PREFIX(0, seq, 16), FK_ST_OK);
+    fill_all(0, seq);
   }
   first = fk_seq_page(0, 0);
   second = fk_seq_page(1, 0);
@@ -1397,6 +1422,7 @@ int main(void) {
   test_concurrent_prompts();
   test_lru_and_eviction();
   test_command_eviction();
+  test_unfilled_release();
   test_lazy_eviction();
   test_lookup_reserve_zero();
   test_pool_exhaustion_pinned();
