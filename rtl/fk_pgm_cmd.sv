@@ -422,7 +422,9 @@ module fk_pgm_cmd
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
   // room is compared a cycle late, which is safe because it only falls when a lookup starts.
-  assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
+  // No start is offered while a lookup end is taken, because the slot it frees can change the
+  // offered slot in the next cycle.
+  assign lookup_valid_o = park_grant && lookup_free && post_room_ok && state_q != S_LOOKUP_DONE;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
 
   assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cpl_space;
