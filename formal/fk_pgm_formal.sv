@@ -183,6 +183,8 @@ module fk_pgm_formal
   logic cmd_ready;
   logic cpl_valid;
   cmd_rsp_t cpl;
+  logic seq_release_valid;
+  seq_t seq_release;
   logic [NumSeqs-1:0] seq_busy_q;
   logic [NumSeqs-1:0] id_fork_q;
   seq_idx_t [NumSeqs-1:0] id_seq_dst_q;
@@ -201,7 +203,12 @@ module fk_pgm_formal
       id_fork_q <= '0;
       id_seq_dst_q <= '0;
     end else begin
-      if (cpl_valid) begin
+      // a completion with seq_hold leaves its sequence busy until seq_release names it, as
+      // fk_cmdq does
+      if (seq_release_valid) begin
+        seq_busy_q[seq_idx_t'(seq_release)] <= 1'b0;
+      end
+      if (cpl_valid && !cpl.seq_hold) begin
         seq_busy_q[seq_idx_t'(cpl.id)] <= 1'b0;
         if (id_fork_q[seq_idx_t'(cpl.id)]) begin
           seq_busy_q[id_seq_dst_q[seq_idx_t'(cpl.id)]] <= 1'b0;
@@ -536,6 +543,8 @@ module fk_pgm_formal
       .cmd_i              (cmd_q),
       .cpl_valid_o        (cpl_valid),
       .cpl_o              (cpl),
+      .seq_release_valid_o(seq_release_valid),
+      .seq_release_o      (seq_release),
       .lookup_valid_o     (lookup_valid),
       .lookup_ready_i     (lookup_ready),
       .lookup_o           (lookup),
