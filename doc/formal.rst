@@ -111,9 +111,10 @@ teardown         One at a time, for tenant 0 or 1. The mask stays set until
 cmd              Any of the eight opcodes, any count from 0 to 255, with or
                  without the speculative flag, held until taken. Sequences are
                  in range. No command is sent on a sequence (or FORK
-                 destination) whose previous command has not completed, nor
-                 for a tenant in teardown. The command id is the sequence
-                 number.
+                 destination) whose previous command has not completed, or
+                 whose completion carried ``seq_hold`` and which
+                 ``seq_release`` has not yet named, nor for a tenant in
+                 teardown. The command id is the sequence number.
 lookup, step     One walk per sequence, in the order that fk_rtree runs it.
                  Until the first miss, a block may be an ACQUIRE of a page that
                  a walk inserted, with the generation it was inserted with and

@@ -1206,9 +1206,11 @@ of a PREFIX below. A command that passes them can still fail while it runs:
 Its completion then carries 0 hits and anchor 0xFFFF, and it changes nothing,
 with two exceptions. A PREFIX that fails after it has begun mapping releases
 every block it has mapped, from the last block to the first, exactly as FREE
-does, and the sequence stays open and empty. The nodes it inserted stay in the
-tree, unfilled, and become EVICTABLE once nothing references them. A page that
-it hit returns to the tail of the LRU list when nothing else references it.
+does, and the sequence stays open and empty. Every node it inserted is still
+unfilled and has no child at its release, so the release removes it and its
+page returns to FREE (see `Allocation and eviction`_). A later PREFIX of the
+same prompt inserts the blocks again. A page that it hit returns to the tail
+of the LRU list when nothing else references it.
 A block-table access that fails is the other exception, described next.
 
 A block-table write fails when the line that holds the entry cannot be read.
@@ -1432,6 +1434,18 @@ An eviction removes the page's node from the tree, lowers the parent node's
 child count, and returns the page to FREE. The page's generation advances, so
 a lookup that matched the old node can no longer hit the page.
 
+An unfilled node never hits, so it never enters the LRU list as a leaf. A
+release (the reference decrement of a FREE, of a failed PREFIX's release or of
+a COMMIT, and an unpin) that leaves an unfilled node with no reference, no pin
+and no child removes it in the same way as an eviction: its node leaves the
+tree, the parent's child count is lowered, the generation advances and the
+page returns to FREE without entering the LRU list. When that lowering leaves
+the parent an unfilled node with no reference, pin or child, the parent is
+removed in turn and leaves the LRU list. A node is never replaced in place.
+Because FREE and a failed PREFIX release the deepest blocks first, every
+unfilled node at the end of a sequence is removed, and a filled node above
+them is inserted into the list once its last child has gone.
+
 Block-table writes of lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1524,7 +1538,9 @@ block's token IDs. Full blocks m onward are inserted as unfilled nodes while
 each one's key is new in both candidate sets and a candidate set has a free
 way. Once one block is not inserted, no later block is, so every node's parent
 is a node. The partial block is never inserted. An inserted page is a tree
-node from then on, and its parent's child count rises by one.
+node from then on, and its parent's child count rises by one. It stays
+unfilled until a FILL of its block, and an unfilled node whose last reference
+goes before that FILL is removed (see `Allocation and eviction`_).
 
 The completion of a PREFIX carries the number of hits m and the anchor, the
 page of block m - 1 (0xFFFF when m is 0). The sequence's anchor is set to the
@@ -1772,6 +1788,12 @@ commands never use. Releases run one at a time, in the order in which their
 lookups ended, and commands of other tenants do not wait for them. A failed
 PREFIX whose lookup mapped nothing leaves its sequence free at its
 completion, as one that succeeds does.
+
+The nodes that the lookup inserted are unfilled and have no children, so the
+release removes each of them and returns its page to FREE (see `Allocation
+and eviction`_). When the release ends, the tree holds none of them, and a
+later PREFIX of the same prompt misses at the first of those blocks, inserts
+it again and can share it once it is filled.
 
 The pages of misses come from the FREE pages, on which the misses of every
 tenant draw. ``LOOKUP_RESERVE`` and background eviction keep them (see

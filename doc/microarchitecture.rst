@@ -81,8 +81,9 @@ step              rtree to pgm    a node step on the page records, at most one a
                                   the level that eviction keeps) and maps the
                                   block; INSERT marks a page as a tree
                                   node and raises its parent's child count
-node_cmd          pgm to rtree    remove the node of an evicted page, or set the
-                                  filled bit of a node; ``loc`` comes from the
+node_cmd          pgm to rtree    remove the node of an evicted or removed
+                                  unfilled page, or set the filled bit of a
+                                  node; ``loc`` comes from the
                                   page record and the entry is changed only if it
                                   still holds that page
 frame             rtree to pgm,   the step period's down count (cycles to slot
@@ -214,6 +215,23 @@ sent, and it runs from the last mapped block to the first, so every unfilled
 node that the lookup inserted has lost its children when its own block is
 released. fk_pgm_walk asserts this order. When the walk ends, the sequence is
 named on ``seq_release``.
+
+fk_pgm_pipe removes an unfilled node at the operation that leaves it without
+reference, pin or child, instead of inserting it into the LRU list. The
+operation is a reference or pin decrement of a FREE, a COMMIT or a release,
+or a child-count decrement. Stage one clears the record's tree bit, so the
+page moves to FREE in that operation with the generation advanced and the
+state counts moved in the write stage. The write stage pushes NODE_REMOVE with
+the record's ``loc`` and a child-count decrement for the parent, as an
+eviction does, and the page goes to the free list. A parent whose child
+decrement is applied after its own last release (a walk issues the next block
+before the child queue has drained) is on the LRU list then, and the
+decrement removes it and unlinks it. A page that background eviction has
+already popped is then refused by the evict operation, as a page taken by a
+hit is. Commands, releases and child counts can now push a node command, so
+each waits for the same node-queue room that evictions and filled bits wait
+for. Assertions check that a removed page ends FREE and that no decrement
+leaves an unfilled leaf on the list.
 
 The release walker has fixed cycles of its own on both shared ports, taken
 whether or not a release runs, so a release never moves the cycles of another
