@@ -1443,8 +1443,8 @@ page returns to FREE without entering the LRU list. When that lowering leaves
 the parent an unfilled node with no reference, pin or child, the parent is
 removed in turn and leaves the LRU list. A node is never replaced in place.
 Because FREE and a failed PREFIX release the deepest blocks first, every
-unfilled node at the end of a sequence is removed, and a filled node above
-them is inserted into the list once its last child has gone.
+unfilled node at the end of a sequence is removed, and the filled nodes above
+them enter the list at their last release as before.
 
 Block-table writes of lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
