@@ -359,8 +359,8 @@ specification states what the design does.
      - ``make test-pgm`` (pass): a PREFIX that fails with NO_SPACE after
        mapping three blocks completes with ``seq_hold`` while its three
        pages are still held, its sequence is released about 25 cycles
-       later, and the pages are then EVICTABLE and the state matches the
-       model; ``make test-top-prefixerr-small`` and ``-large`` (pass,
+       later, and the pages are then FREE with their nodes removed and the
+       state matches the model; ``make test-top-prefixerr-small`` and ``-large`` (pass,
        blocks mapped before the failed token-block read are released); the
        top-level fault test ``failcycle``, which is not in this tree yet,
        passed with this RTL on the small build: a PREFIX that maps 31 of 48
@@ -400,10 +400,23 @@ specification states what the design does.
        later PREFIX of the prompt in the domain matches node 0, misses and
        inserts nothing below it until node 0 is evicted.
      - medium
-     - None yet. A failed PREFIX could remove the nodes it inserted, or an
-       insert could replace a matching unfilled node whose page has no
-       reference.
-     - none: listed in known issues
+     - A release that leaves an unfilled node without reference, pin or
+       child removes the node, lowers the parent's child count, advances the
+       generation and returns the page to FREE. A failed PREFIX releases from
+       the last block to the first, so every node it inserted is removed, and
+       the next PREFIX of the prompt inserts it again. No node is replaced in
+       place.
+     - ``make test-pgm`` (pass, both builds): the NO_SPACE PREFIX's three
+       inserted nodes are gone and their pages FREE after its release, a FREE
+       of a sequence whose last two blocks are unfilled frees those two and
+       leaves the filled two EVICTABLE, and a FREE of an eight-block unfilled
+       chain leaves no node, after which the prompt inserts again and a
+       second PREFIX hits all eight blocks; ``make test-top-reinsert-small``
+       (pass): after a PREFIX of a new 16-block prompt fails at block 10, a
+       third PREFIX of the prompt hits 16 of 16 blocks;
+       ``make test-top-prefixerr-small``, ``-large`` and
+       ``make test-top-treeisofast-small`` (pass, page counts match the
+       model after failed PREFIX commands that inserted nodes)
    * - F6
      - A PREFIX of T passes its checks just before the TEARDOWN write, waits
        for a slot behind other tenants' 1,024-block walks, then walks its own
@@ -431,3 +444,45 @@ specification states what the design does.
      - ``make test-pgm`` (pass): a PREFIX of 300 blocks stopped after 9
        blocks holds 9 charges 4 cycles after the stop, and its completion
        comes 2,000 cycles later; no top-level test yet
+
+Isolation revision
+------------------
+
+The review of the isolation revision found the cases below. Only I3 and I4
+are listed here so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - I3
+     - Replacing an unfilled node in place frees a parent that still has a
+       filled child, or leaves a record pointing at an overwritten entry, so
+       a later prompt hits K/V computed after another prefix.
+     - high
+     - No node is replaced in place. A release that leaves an unfilled node
+       without reference, pin or child removes it as an eviction does, so a
+       failed PREFIX removes the nodes it inserted, and a parent is removed
+       only when its last child has gone.
+     - ``make test-pgm`` (pass, both builds): after a NO_SPACE PREFIX's
+       release its inserted nodes are gone and its pages FREE, and after a
+       FREE of an unfilled eight-block chain the same prompt inserts again
+       and a second PREFIX hits all eight blocks;
+       ``make test-top-reinsert-small`` (pass): a failed PREFIX, then the
+       same prompt inserts and shares
+   * - I4
+     - An eviction that drops a parent's child count to zero inserts the
+       parent into the LRU list a second time, so it is counted and freed
+       twice.
+     - medium
+     - Nothing is inserted: an unreferenced parent is already on the list.
+       A child-count decrement moves no page into the list, and one that
+       leaves an unfilled parent without a child removes it from the list.
+     - ``make test-pgm`` and ``make test-pgm-props`` (pass): the per-cycle
+       conservation assertion and the LRU model comparison under eviction of
+       chains

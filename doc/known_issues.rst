@@ -478,11 +478,18 @@ Weaknesses
   the port follow other tenants' tree contents, even where its lookup latency
   does not (F4 in doc/design_review.rst). Reserving a header cycle per node
   step needs the step period at fk_kvdma and the slot of each header beat.
-* The nodes that a failed PREFIX inserted stay unfilled once released, because
-  no sequence maps their pages for a FILL. Every later PREFIX of the same
-  prompt in the domain matches the first of them, misses and inserts nothing
-  below it, so the prompt is not shared until that node is evicted, which
-  above the low watermark may never happen (F5 in doc/design_review.rst).
+* An unfilled node is removed, and its page returned to FREE, at the release
+  that takes its last reference. A FILL completion that arrives after that
+  release sets the filled bit of whatever node then holds the page, which can
+  be a new node of another prompt. Before the removal rule this needed the
+  page to be evicted first. Whether every FILL burst of a sequence completes
+  before a FREE or a failed PREFIX's release of that sequence was not checked.
+  This was found by reasoning and is not tested.
+* The removal of unfilled nodes adds a compare of the new reference, pin and
+  child counts to stage one of the record pipeline. fk_pgm has not been
+  synthesized since, so its timing at 400 MHz with this path is not known.
+  Commands, releases and child-count updates now also wait for room in the
+  node queue, so a node table that holds the queue for long delays them.
 * A teardown still waits for the whole stopped walk of every lookup of the
   tenant that already has a slot, up to 1,025 periods for a PREFIX of 1,024
   blocks. Other tenants' commands run meanwhile, but not while the tenant's
@@ -491,12 +498,6 @@ Weaknesses
   them for up to 1,025 periods each. Slots are granted in turn over the
   tenants with a PREFIX parked, but another tenant's PREFIX still waits for
   the first slot that is freed.
-  ``make test-top-reinsert-small`` shows it. The reference model removes
-  these nodes, as the isolation rule asks, so ``make test-top-prefixerr`` and
-  ``make test-top-treeisofast`` (both builds), whose failed PREFIX commands
-  inserted nodes, fail their page counts against the model for the same
-  reason, and ``make test-top-supply-small`` does after its NO_SPACE
-  lookups.
 * A teardown waits for a PREFIX of the tenant that waits for a slot, then for
   its whole stopped walk, and no command of any tenant starts meanwhile.
   At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the
