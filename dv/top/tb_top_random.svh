@@ -179,6 +179,26 @@ task automatic rand_prefix(int unsigned tenant, int unsigned seq, int unsigned p
     if (cpl.hits != 0) count_op("prefix with hits");
     for (int unsigned b = cpl.hits; b < (count + 15) / 16; b++) fresh_scales(dut_page(seq, b));
   end
+
+  // Half of the prompts that missed fill their full blocks, because a released unfilled node returns to
+  // FREE, and only filled nodes wait on the LRU list for background eviction.
+  if (cpl.status == ST_OK && cpl.hits < count / 16 && $urandom_range(0, 1) == 0) begin
+    for (int unsigned b = cpl.hits; b < count / 16; b++) rand_fill_block(tenant, seq, b);
+    count_op("prefix misses filled");
+  end
+endtask
+
+// FILL of one block, waited for
+task automatic rand_fill_block(int unsigned tenant, int unsigned seq, int unsigned block);
+  int unsigned want;
+  int unsigned tag;
+  want = fk_pkt_fill(int'(tenant), int'(seq), int'(block));
+  tag = next_tag;
+  fill_fails = 1'b1;
+  send_fill(tenant, seq, block, ModeRandom, 400 + seq * 16 + block, want);
+  fill_fails = 1'b0;
+  count_op($sformatf("fill status %0d", want));
+  while (sb.expected.exists(int'(tag))) cycles(16);
 endtask
 
 // DECODE packets of one tenant, sent together and waited for
@@ -241,17 +261,9 @@ endtask
 task automatic rand_fill(int unsigned tenant, int unsigned seq);
   int length = fk_seq_spec_len(int'(seq));
   int unsigned block;
-  int unsigned want;
-  int unsigned tag;
   if (length <= 0) return;
   block = $urandom_range(0, (length - 1) / 16);
-  want = fk_pkt_fill(int'(tenant), int'(seq), int'(block));
-  tag = next_tag;
-  fill_fails = 1'b1;
-  send_fill(tenant, seq, block, ModeRandom, 400 + seq * 16 + block, want);
-  fill_fails = 1'b0;
-  count_op($sformatf("fill status %0d", want));
-  while (sb.expected.exists(int'(tag))) cycles(16);
+  rand_fill_block(tenant, seq, block);
 endtask
 
 // a fork of a partly filled page and drafts on it, so every seed has a speculative copy-on-write
