@@ -353,10 +353,11 @@ task automatic test_quotawm();
   apply_settings();
   fk_cfg_eviction(1);
 
-  // tenant 2 leaves 120 evictable tree pages
+  // tenant 2 leaves 120 evictable tree pages, filled, since a released unfilled node returns to FREE
   for (int unsigned s = 0; s < 4; s++) begin
     cmd_expect(2, OP_OPEN, 0, 40 + s, 0, 0, ST_OK);
     seeded_prefix(2, 40 + s, 16 * 30, 100 + s, ST_OK, cpl);
+    fill_blocks(2, 40 + s, 30, 1200 + 40 * s);
   end
   for (int unsigned s = 0; s < 4; s++) cmd_expect(2, OP_FREE, 0, 40 + s, 0, 0, ST_OK);
 
