@@ -212,6 +212,13 @@ well are named where the top level does not reach it in full.
      - Stopped lookups
      - unit test ``make test-pgm``, prefixerr
      - none
+   * - a release that takes the last reference of an unfilled node removes
+       the node and frees its page: the nodes of a failed PREFIX, the
+       unfilled last blocks of a FREE and an unfilled chain, after which the
+       prompt inserts again and is shared
+     - Allocation and eviction, Stopped lookups
+     - unit test ``make test-pgm``, reinsert, prefixerr, treeisofast
+     - none
    * - a completion write error with many commands in flight while other
        tenants go on completing
      - Ring faults
