@@ -472,7 +472,7 @@ given below.
    * - test
      - case and check
    * - supply
-     - Two runs. Tenant 1 leaves 3,000 unfilled nodes EVICTABLE, tenant 2's
+     - Two runs. Tenant 1 leaves 3,000 filled nodes EVICTABLE, tenant 2's
        APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
        then runs 15 lookups of 64 blocks that miss in the first run and hit
        its own filled prompt in the second. Tenant 0, within its reserve,

@@ -121,7 +121,7 @@ task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output
   run_prefix(1, 99, 16 * SupplyBlocks, fault_address(0), 0, cpl);
   fill_blocks(1, 99, SupplyBlocks, 4000);
 
-  // thousands of EVICTABLE pages: unfilled nodes of released lookups
+  // thousands of EVICTABLE pages: filled nodes of released lookups, since a released unfilled node returns to FREE
   for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
     int unsigned slot;
     cmd_expect(1, OP_OPEN, 0, 100 + i, 0, 0, ST_OK);
@@ -134,7 +134,10 @@ task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output
     fault_model_prefix(1, 100 + i, 16 * SupplyEvictBlocks, fault_address(1 + i), 300 + i, 16 * SupplyEvictBlocks,
                        300 + i, 0, cpl);
   end
-  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) cmd_expect(1, OP_FREE, 0, 100 + i, 0, 0, ST_OK);
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) begin
+    fill_blocks(1, 100 + i, SupplyEvictBlocks, 5000 + SupplyEvictBlocks * i);
+    cmd_expect(1, OP_FREE, 0, 100 + i, 0, 0, ST_OK);
+  end
   index.delete();
 
   // tenant 2 takes FREE pages down to a few hundred
