@@ -1206,9 +1206,11 @@ of a PREFIX below. A command that passes them can still fail while it runs:
 Its completion then carries 0 hits and anchor 0xFFFF, and it changes nothing,
 with two exceptions. A PREFIX that fails after it has begun mapping releases
 every block it has mapped, from the last block to the first, exactly as FREE
-does, and the sequence stays open and empty. The nodes it inserted stay in the
-tree, unfilled, and become EVICTABLE once nothing references them. A page that
-it hit returns to the tail of the LRU list when nothing else references it.
+does, and the sequence stays open and empty. Every node it inserted is still
+unfilled and has no child at its release, so the release removes it and its
+page returns to FREE (see `Allocation and eviction`_). A later PREFIX of the
+same prompt inserts the blocks again. A page that it hit returns to the tail
+of the LRU list when nothing else references it.
 A block-table access that fails is the other exception, described next.
 
 A block-table write fails when the line that holds the entry cannot be read.
@@ -1348,6 +1350,18 @@ and there expect no such miss. The reference model never predicts it, and
 above P / 4 a testbench accepts a hit or a miss for a block whose page another
 tenant also references.
 
+In this implementation bit j of a candidate set's address is the parity of
+three page bits (j, j + 8 and j + 9 in bank 0, and j, j + 7 and j + 15 in
+bank 1, modulo 16) and two tenant bits (5j and 5j + 5 in bank 0, and 5j and
+5j + 1 in bank 1, modulo 6). The rule spreads the pairs of tenants that
+share a run of consecutive pages over every address bit. The taps were picked
+with a model of the table that is not kept, and no figure of that model is
+claimed here. ``dv/pgm/charge_hash_model.py`` checks them instead. It
+places shared-prefix runs, strided pages and random pairs, P / 4 and P / 3 of
+them, in a model of the table and counts the pairs that find no way. It is run
+by hand, outside CI, and counted none in either build, against up to 16,734
+for a hash that adds the tenant to the page number.
+
 Every command reserves its worst-case charge c when it starts:
 
 ============================ ==================================================
@@ -1419,6 +1433,18 @@ list before it catches up.
 An eviction removes the page's node from the tree, lowers the parent node's
 child count, and returns the page to FREE. The page's generation advances, so
 a lookup that matched the old node can no longer hit the page.
+
+An unfilled node never hits, so it never enters the LRU list as a leaf. A
+release (the reference decrement of a FREE, of a failed PREFIX's release or of
+a COMMIT, and an unpin) that leaves an unfilled node with no reference, no pin
+and no child removes it in the same way as an eviction: its node leaves the
+tree, the parent's child count is lowered, the generation advances and the
+page returns to FREE without entering the LRU list. When that lowering leaves
+the parent an unfilled node with no reference, pin or child, the parent is
+removed in turn and leaves the LRU list. A node is never replaced in place.
+Because FREE and a failed PREFIX release the deepest blocks first, every
+unfilled node at the end of a sequence is removed, and the filled nodes above
+them enter the list at their last release as before.
 
 Block-table writes of lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1512,7 +1538,9 @@ block's token IDs. Full blocks m onward are inserted as unfilled nodes while
 each one's key is new in both candidate sets and a candidate set has a free
 way. Once one block is not inserted, no later block is, so every node's parent
 is a node. The partial block is never inserted. An inserted page is a tree
-node from then on, and its parent's child count rises by one.
+node from then on, and its parent's child count rises by one. It stays
+unfilled until a FILL of its block, and an unfilled node whose last reference
+goes before that FILL is removed (see `Allocation and eviction`_).
 
 The completion of a PREFIX carries the number of hits m and the anchor, the
 page of block m - 1 (0xFFFF when m is 0). The sequence's anchor is set to the
@@ -1579,10 +1607,21 @@ same as a hit.
 
 A PREFIX that has passed its checks starts its lookup in the lowest-numbered
 free slot. The slots are shared by all tenants with no limit per tenant. A
-PREFIX that finds no free slot waits until one is freed, and the commands
-behind it wait as well. A slot is freed when the completion of its PREFIX is
-queued, which for a failed PREFIX comes after its release (see `Stopped
-lookups`_).
+PREFIX that finds no free slot is parked with its reservation until it is
+granted one, and the commands of other tenants do not wait for it. From the
+start of a tenant's PREFIX until its lookup starts, no further command of that
+tenant starts, so each tenant has at most one PREFIX parked. Slots are granted
+one at a time and in turn over the tenants that have a PREFIX parked, in
+ascending tenant order from the tenant granted last, wrapping from T - 1 to 0.
+A slot is freed when the completion of its PREFIX is queued.
+
+While other tenants have PREFIX commands parked or walking, the command path
+takes a command of a tenant that has none parked within 44 cycles (two for
+each of the 16 lookup slots whose completion may be taken first, and 12 for a
+PREFIX being checked and parked), once the command ahead of it has ended and
+while no release of a failed PREFIX waits or runs. The unit test (``make
+test-pgm``) checks this bound for APPEND, COMMIT and FREE beside 16 lookups
+of 240 blocks and a parked PREFIX.
 
 Latency
 ^^^^^^^
@@ -1601,9 +1640,9 @@ The lookup's completion is therefore returned to the command path exactly
 S + (B + 1) x P cycles after the lookup is started, while no step is delayed
 (see `Token blocks`_). The lookup of a PREFIX stopped by an error or by
 teardown ends at the same cycle as it would have ended without the stop, with
-the status of the stop. A PREFIX whose lookup mapped blocks before the stop
-completes later, after their release (see `Stopped lookups`_). S depends only on
-the cycle at which the lookup starts, on the slot it takes and on the cycle
+the status of the stop, and its PREFIX completes then. The release of the
+blocks mapped before the stop follows the completion (see `Stopped
+lookups`_). S depends only on the cycle at which the lookup starts, on the slot it takes and on the cycle
 at which the last beat of block 0's token block is accepted on the host port.
 It does not depend on tree contents, on the hits and misses of other lookups,
 on decode traffic or on eviction. Two lookups that start in the same cycle in
@@ -1751,10 +1790,19 @@ the token block of every remaining block at the cycle given under `Token
 blocks`_, makes the verify read of every remaining block in its slot's cycle
 and discards the data. The lookup ends with the status of the first failure
 when the walk of all B blocks ends, S + (B + 1 + D) x P cycles after it
-started, and its PREFIX then releases the blocks mapped before the failure and
-completes with 0 hits and anchor 0xFFFF, as `Command checks`_ describes. A
-teardown therefore waits for the whole walk of every PREFIX of the tenant in
-flight.
+started, and its PREFIX then completes with 0 hits and anchor 0xFFFF and
+releases the blocks mapped before the failure, as `Command checks`_
+describes. A teardown therefore waits for the whole walk of every PREFIX of
+the tenant in flight.
+
+A PREFIX reserves at its checks the charge of every block of its lookup (see
+`Command checks`_). The charges reserved for the blocks that a stopped lookup
+will not map are returned at the stop, within one period and 32 cycles of the
+node step that sees the failure, so another command's check 10 counts them no
+longer from then on. The charges of the blocks mapped before the stop stay
+until the mapped blocks are released. The unit test (``make test-pgm``)
+checks the return within 4 cycles of the stop report, with no other stop
+pending.
 
 The status is that of the first failure, and a later failure does not change
 it. A lookup stopped by NO_SPACE or MEM_ERROR before its tenant's teardown
@@ -1769,17 +1817,23 @@ that the lookup forms, or of page 0 when none matches. That key follows the
 blocks mapped before the stop and the tree contents, so the address of these
 reads is not specified, and a testbench checks their cycle only.
 
-When the lookup of a failed PREFIX has mapped blocks, the PREFIX releases them
-as `Command checks`_ describes, starting when the lookup ends. The releases
-of failed PREFIX commands run one at a time, the lowest-numbered slot first,
-and take the page-record cycles that lookups leave, as FREE does. The PREFIX
-keeps its slot until its release has ended, and its completion is written
-after the release and after the responses to the lookup's block-table entry
-writes. While a release waits or runs, no command of any tenant starts. The
-release takes a time that depends on the number of blocks, the block-table
-reads and the other users of the page records, so the completion cycle of
-such a PREFIX is not specified. A failed PREFIX whose lookup mapped nothing
-completes, and frees its slot, as one that succeeds does.
+When the lookup of a failed PREFIX has mapped blocks, the PREFIX completes
+when its lookup ends, at the cycle at which it would complete without the
+failure, with 0 hits and anchor 0xFFFF, and its slot is freed then. Its
+sequence stays busy until the release of those blocks has ended. The release
+runs afterwards, from the last mapped block to the first, in the release
+share of the page records (one cycle in four, which only node steps and
+releases use) and in one block-table port cycle of every four, which
+commands never use. Releases run one at a time, in the order in which their
+lookups ended, and commands of other tenants do not wait for them. A failed
+PREFIX whose lookup mapped nothing leaves its sequence free at its
+completion, as one that succeeds does.
+
+The nodes that the lookup inserted are unfilled and have no children, so the
+release removes each of them and returns its page to FREE (see `Allocation
+and eviction`_). When the release ends, the tree holds none of them, and a
+later PREFIX of the same prompt misses at the first of those blocks, inserts
+it again and can share it once it is filled.
 
 The pages of misses come from the FREE pages, on which the misses of every
 tenant draw. ``LOOKUP_RESERVE`` and background eviction keep them (see
@@ -2128,8 +2182,9 @@ of t's state:
    flight stops at the table read of its next block and ends with ABORTED,
    releasing what it mapped (see `Command checks`_), once its walk reaches
    its last block (see `Stopped lookups`_). A PREFIX that has passed its
-   checks and still waits for a slot takes one and stops at block 0, so it
-   also walks all its blocks. A lookup that an earlier failure has stopped
+   checks and is parked without a slot ends at once with ABORTED, 0 hits
+   and anchor 0xFFFF, its reservation is returned, and it takes no slot. A
+   lookup that an earlier failure has stopped
    keeps its status. A lookup that is past the table read of its last block
    is not stopped, and when its PREFIX completes with OK, step 4 frees the
    sequence. Other commands in flight complete normally.
@@ -2139,12 +2194,17 @@ of t's state:
 #. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
 
 The command path takes the teardown once the command that it is running has
-ended, and from then until step 4 ends no command of any tenant starts.
-``TEARDOWN.BUSY`` therefore stays high for the wait for a slot and the whole
-walk, S + (B + 1 + D) x P, of every PREFIX of t in flight, for the releases
-of failed PREFIX commands and for the frees of step 4. Because D and the wait
-for a slot follow host memory and the other lookups in flight, no bound is
-given.
+ended. It ends a parked PREFIX of t within 8 cycles of the ``TEARDOWN`` write
+being taken, and then goes on taking other tenants' commands while the
+lookups of t walk to their ends. No command of any tenant starts from the
+start of step 4 until its end. ``TEARDOWN.BUSY`` therefore falls after the
+longest of: the command running when the write came, plus 8 cycles; the end
+of every lookup of t already in a slot, S + (B + 1 + D) x P after its start,
+and the releases of failed PREFIX commands; then the frees of step 4, one
+FREE for each open sequence of t. A lookup of t that fk_rtree had not yet
+taken at the write starts only if it was already offered to fk_rtree then,
+and it stops at block 0, so the bound follows only from lookups that were
+started or offered before the write.
 
 Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
 settings and ring registers are unchanged, so the tenant can be used again.

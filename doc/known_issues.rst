@@ -83,12 +83,12 @@ Features and checks not yet in place
   failed at once on a state that no run reaches, because only the free list
   has an inductive invariant, and abc pdr did not finish (doc/formal.rst,
   Unbounded proof of the unit). A bounded proof deep enough for two complete
-  free-and-reallocate cycles of one page is out of reach at 8 pages. The
-  allocator stages every free page in its lookup reserve (its reserve depth of
-  32 and staging minimum of 8 are local parameters, which a harness cannot
-  lower), so a returned page is handed out again only after every page staged
-  before it, and two such cycles of one page take at least ten hand-outs. The
-  proof and the property bench use a model of the banked RAM wrapper that
+  free-and-reallocate cycles of one page has not been made. The harness now
+  lowers the lookup reserve's depth to 16 and its staging minimum to 1, but a
+  cover run with a staging minimum of 1 (and a depth of 8) found no return
+  within 23 cycles before it was
+  stopped, and each added cycle of the bounded job costs about half as much
+  again. The proof and the property bench use a model of the banked RAM wrapper that
   parks writes by the wrapper's rule, because the wrapper does not build with
   fewer than two rows a bank. In the property bench record writes park, but
   fk_lru's parked level never passed its threshold, so the page hold it raises
@@ -262,6 +262,11 @@ Targets
   aligns the macros to the routing tracks. Its global route had 336 crowded
   places and the detailed route ended with none. Earlier runs on older RTL
   ended with 2,380 and 2,088 routing violations.
+  registered. The path went through the banked wrapper's search of parked
+  writes. The wrapper now takes its bank requests from the port decodes and a
+  drain choice made a cycle ahead (doc/microarchitecture.rst, Page manager
+  RAMs), so no address compare reaches a macro pin, but fk_pgm has not been
+  synthesized or laid out again since.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
   ``syn/units.mk``). Without it the first run missed hold at the fast corner
@@ -344,16 +349,17 @@ Weaknesses
   pipelined, and each copy-on-write waits for its copy. A block-table access
   that keeps failing holds its command and every command behind it, as the
   specification states. A PREFIX that waits for a lookup slot or for room in
-  the post queue of lookup block-table writes also holds every command behind
-  it, and PREFIX commands start one every five cycles.
+  the post queue of lookup block-table writes is parked and holds only its own
+  tenant's later commands, and parked PREFIX commands start at most one every
+  two cycles.
 * A lookup starts only while the blocks that lookups in flight may still map,
   the queued block-table writes and its own blocks come to at most 4,096
   places of the post queue, so 16 lookups of more than 256 blocks are not all
   in flight at once.
-* The hash taps of the charge table were chosen and checked with a model of
-  the table that is not part of the repository. Over shared-prefix, strided
-  and random charge pairs up to a third of the pool it gave no failed
-  acquire, against about 48,000 for the previous hash.
+* The charge table's hash is checked only by ``dv/pgm/charge_hash_model.py``
+  (doc/interface.rst, Usage and charges), which runs outside CI. The model
+  places pairs and never releases them, and it does not follow the order of
+  acquires and releases in the record pipeline.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
@@ -393,6 +399,15 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
+* A second PREFIX of a sequence whose first PREFIX is still in flight would
+  pass the command checks, because the sequence's length is 0 until the first
+  one completes. fk_cmdq keeps a sequence busy from a command's dispatch to
+  its completion, and past it until the release of a failed PREFIX has
+  ended, so the second PREFIX is sent only after the first has ended. This
+  was seen in one top-level run (two PREFIX commands of one sequence rung
+  together, the first failing on the token block of block 3), which is not
+  kept as a test. fk_pgm_cmd_lookup asserts that no command reaches the
+  engine on a sequence with a lookup in flight.
 * ``make test-top-nodestep-small`` and ``-large`` fail in round 2, which
   rings nine PREFIX commands together at P = 48 and requires that no
   descriptor data returns while their lookups step. With at most four
@@ -411,6 +426,13 @@ Weaknesses
   of the small build's run shows the failed token block arriving in the step
   of block 4, after its allocation and 10 cycles before its insert cycle,
   which then finds MEM_ERROR and skips the insert.
+* ``make test-top-treeisofast-small`` failed while a failed PREFIX released
+  its blocks before completing. In run 0, lookup 4 of tenant 3 mapped five
+  blocks before its MEM_ERROR, and after its release one page was FREE that
+  the C model counted as EVICTABLE. With the release after the completion in
+  the release share, the test passes, and the failed lookups complete at the
+  same cycle in both runs. The page was not traced, so it is not known
+  whether the RTL or the model was wrong then.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
@@ -440,11 +462,11 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* rtl/fk_pgm_cmd.sv has 950 lines, about 640 of them logic (lines that are
-  not blank, comments, declarations or assertions), past the 600-line
-  guideline even with the sequence table, lookup table, completion slots and
-  engines in modules of their own, and rtl/fk_pgm.sv and rtl/fk_sched.sv are
-  at about 600. The port lists of fk_kvdma_mover, fk_kvdma_append and
+* rtl/fk_pgm_cmd.sv has about 600 lines of logic (lines that are not blank,
+  comments, declarations or assertions), at the 600-line guideline, with the
+  sequence table, lookup table, parked PREFIX commands, sequence payload,
+  charge changes, completion slots and engines in modules of their own.
+  rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600 too. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction
@@ -489,6 +511,21 @@ Weaknesses
   ``make test-top-failcycle-small`` a PREFIX of 48 blocks that fails on block
   32 after 31 hits completes 2,587 cycles after its doorbell, against 2,468
   without the error.
+* A failed PREFIX that mapped blocks completes at its lookup's end with
+  ``seq_hold`` set, and its release runs afterwards in the release share of
+  the record pipeline and in the release turns of the block-table port (F2 in
+  doc/design_review.rst). The release queue holds 16 releases. At P = 48, 16
+  lookups that each map a block every period and then fail give about one
+  block to release every three cycles, while the release share takes at most
+  one every four, so under a long run of such failures the queue fills. The
+  next failed lookup that mapped blocks then waits to end, so its completion
+  and those of the lookups that end after it come late, and while a lookup
+  end waits the command engine starts no command of any tenant. This was
+  found by reasoning and is not tested. The teardown of a tenant also waits
+  for every queued release, those of other tenants included, before it frees
+  the tenant's sequences. The hold on parked writes stops releases with the
+  other non-step sources, so a release, like a command, waits while the banks
+  drain.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 are presented when commands
   start, and the start of a command follows the outcomes of earlier ones (the
@@ -507,17 +544,26 @@ Weaknesses
   the port follow other tenants' tree contents, even where its lookup latency
   does not (F4 in doc/design_review.rst). Reserving a header cycle per node
   step needs the step period at fk_kvdma and the slot of each header beat.
-* The nodes that a failed PREFIX inserted stay unfilled once released, because
-  no sequence maps their pages for a FILL. Every later PREFIX of the same
-  prompt in the domain matches the first of them, misses and inserts nothing
-  below it, so the prompt is not shared until that node is evicted, which
-  above the low watermark may never happen (F5 in doc/design_review.rst).
-  ``make test-top-reinsert-small`` shows it. The reference model removes
-  these nodes, as the isolation rule asks, so ``make test-top-prefixerr`` and
-  ``make test-top-treeisofast`` (both builds), whose failed PREFIX commands
-  inserted nodes, fail their page counts against the model for the same
-  reason, and ``make test-top-supply-small`` does after its NO_SPACE
-  lookups.
+* An unfilled node is removed, and its page returned to FREE, at the release
+  that takes its last reference. A FILL completion that arrives after that
+  release sets the filled bit of whatever node then holds the page, which can
+  be a new node of another prompt. Before the removal rule this needed the
+  page to be evicted first. Whether every FILL burst of a sequence completes
+  before a FREE or a failed PREFIX's release of that sequence was not checked.
+  This was found by reasoning and is not tested.
+* The removal of unfilled nodes adds a compare of the new reference, pin and
+  child counts to stage one of the record pipeline. fk_pgm has not been
+  synthesized since, so its timing at 400 MHz with this path is not known.
+  Commands, releases and child-count updates now also wait for room in the
+  node queue, so a node table that holds the queue for long delays them.
+* A teardown still waits for the whole stopped walk of every lookup of the
+  tenant that already has a slot, up to 1,025 periods for a PREFIX of 1,024
+  blocks. Other tenants' commands run meanwhile, but not while the tenant's
+  sequences are freed and not while any release of a failed PREFIX runs.
+* The 16 lookup slots have no limit per tenant, so one tenant can hold all of
+  them for up to 1,025 periods each. Slots are granted in turn over the
+  tenants with a PREFIX parked, but another tenant's PREFIX still waits for
+  the first slot that is freed.
 * A teardown waits for a PREFIX of the tenant that waits for a slot, then for
   its whole stopped walk, and no command of any tenant starts meanwhile.
   At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the

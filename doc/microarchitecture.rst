@@ -56,10 +56,12 @@ cpl               pgm to cmdq     completion of a command id, any order
 seq_release       pgm to cmdq     a sequence whose completion was written with
                                   ``seq_hold`` set is no longer busy
 cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
-                                  sent; cmdq sends no command of a tenant in
-                                  the cycle after pgm takes one, so a hold that
-                                  is high from the second cycle after pgm took
-                                  the command stops the next one
+                                  sent; pgm raises it in the cycle it takes a
+                                  PREFIX that must wait for a slot and holds it
+                                  until the lookup starts or teardown ends it;
+                                  cmdq sends no command of a tenant in the
+                                  cycle after pgm takes one, and none while the
+                                  bit is set
 lookup            pgm to rtree    a PREFIX walk over ``ceil(tokens / 16)``
                                   blocks, after pgm has checked the sequence and
                                   reserved the charges; a partial last block is
@@ -85,8 +87,9 @@ step              rtree to pgm    a node step on the page records, at most one a
                                   the level that eviction keeps) and maps the
                                   block; INSERT marks a page as a tree
                                   node and raises its parent's child count
-node_cmd          pgm to rtree    remove the node of an evicted page, or set the
-                                  filled bit of a node; ``loc`` comes from the
+node_cmd          pgm to rtree    remove the node of an evicted or removed
+                                  unfilled page, or set the filled bit of a
+                                  node; ``loc`` comes from the
                                   page record and the entry is changed only if it
                                   still holds that page; ready only in the
                                   period's node-command cycles (see `Lookup
@@ -162,9 +165,10 @@ Page manager
 
 fk_pgm is built from the modules below. Every change to a page record passes
 through the record pipeline, which takes one operation a cycle. A node step
-from fk_rtree always has the cycle it arrives in. The other sources are served
-in this order: parent child counts, evictions, filled bits, commands and
-background pops.
+from fk_rtree always has the cycle it arrives in. One cycle in four is the
+release share, which only the release operations of failed lookups take. In
+the other cycles the remaining sources are served in this order: parent child
+counts, evictions, filled bits, commands and background pops.
 
 ================== ===============================================================
 module             contents
@@ -175,7 +179,16 @@ fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
                    ends
 fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release
                    marks of failed lookups
-fk_pgm_cmd_cpl     completions held for their block-table writes
+fk_pgm_cmd_park    PREFIX commands parked per tenant without a slot, slot grants
+                   in turn, the tenant holds of cmd_hold
+fk_pgm_cmd_cpl     completions held for their block-table writes, from the
+                   command finish, the lookup ends, the release walks and the
+                   teardown aborts
+fk_pgm_cmd_payload speculative records and anchors of the sequences, read when a
+                   command is taken and written when it finishes or a lookup
+                   ends
+fk_pgm_cmd_charge  reservation changes of commands, lookup ends, stops and
+                   teardown aborts, one a cycle
 fk_pgm_decode      command checks in the specification's order, quota and pool
                    check
 fk_pgm_cmd_engine  the two engines below and their shared map and record ports
@@ -200,20 +213,69 @@ the same way. The unit test
 blocks, with its block-table model answering in one to four cycles.
 
 A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
-has them released by a FREE walk over those blocks, from the last to the
-first. fk_pgm_cmd takes the lookup's end like any other and sets the
-sequence's length to 0, and fk_pgm_cmd_lookup marks the lookup for release.
-The lookup keeps its slot until its walk ends, and its PREFIX's completion is
-written then, behind the lookup's block-table entry writes like every PREFIX
-completion. fk_pgm_cmd_lookup starts the marked walks one at a time, lowest
-slot first, and fk_pgm_cmd_engine hands each to the walker as a FREE of the
-lookup's sequence. They run beside the command engine, which goes on taking
-the ends of other lookups and starting PREFIX commands that wait for a slot,
-so a failed lookup does not delay the completions of others. No other command
-starts and no teardown frees a sequence while a release is marked or running,
-and one completion slot is kept free for it. The walk's reads reach fk_btc
-behind the lookup's entry writes, because step writes go ahead of command
-requests at the block-table port.
+completes like any other, behind its block-table entry writes, with
+``seq_hold`` set, so fk_cmdq keeps its sequence busy. fk_pgm_cmd sets the
+sequence's length to 0, frees the slot and queues the release in
+fk_pgm_cmd_release, which holds one entry for each of the 16 slots. The
+releases run one at a time, in the order in which their lookups ended, on a
+walker of their own. A walk starts only after its PREFIX's completion has been
+sent, and it runs from the last mapped block to the first, so every unfilled
+node that the lookup inserted has lost its children when its own block is
+released. fk_pgm_walk asserts this order. When the walk ends, the sequence is
+named on ``seq_release``.
+
+fk_pgm_pipe removes an unfilled node at the operation that leaves it without
+reference, pin or child, instead of inserting it into the LRU list. The
+operation is a reference or pin decrement of a FREE, a COMMIT or a release,
+or a child-count decrement. Stage one clears the record's tree bit, so the
+page moves to FREE in that operation with the generation advanced and the
+state counts moved in the write stage. The write stage pushes NODE_REMOVE with
+the record's ``loc`` and a child-count decrement for the parent, as an
+eviction does, and the page goes to the free list. A parent whose child
+decrement is applied after its own last release (a walk issues the next block
+before the child queue has drained) is on the LRU list then, and the
+decrement removes it and unlinks it. A page that background eviction has
+already popped is then refused by the evict operation, as a page taken by a
+hit is. Commands, releases and child counts can now push a node command, so
+each waits for the same node-queue room that evictions and filled bits wait
+for. Assertions check that a removed page ends FREE and that no decrement
+leaves an unfilled leaf on the list.
+
+The release walker has fixed cycles of its own on both shared ports, taken
+whether or not a release runs, so a release never moves the cycles of another
+tenant's commands. On the block-table port it has one cycle in four, which
+commands never use. A request that the port has not accepted keeps its cycle
+until it is taken. In the record pipeline, fk_pgm gives it the release share,
+one cycle in four counted from reset. A node step arriving in that cycle
+keeps it, and the release operation waits for the next share. The hold on
+parked writes stops releases like every other source but the steps.
+Assertions in fk_pgm check that no other source issues in the release share
+and that a waiting release operation is taken in every share that no step or
+hold claims. Answers come back on the common record answer with source
+``SRC_REL``, which fk_pgm_pipe carries through, and fk_pgm hands them to the
+release walker alone.
+
+A PREFIX that passes its checks is parked in fk_pgm_cmd_park with its
+reservation, and the command engine returns to idle. The parked fields other
+than the command id and the reservation sit in a RAM of one line per tenant.
+A round-robin picker grants one parked tenant at a time and reads its line.
+The grant is offered to the slot tracker from its second cycle, because the
+tracker compares the granted reservation with the post-queue room a cycle
+late. A PREFIX of a tenant that already has one parked is not taken, which
+never happens while fk_cmdq honours ``cmd_hold``. Teardown ends the parked
+PREFIX of its tenant with ABORTED and returns the reservation, and a grant
+is dropped as soon as its tenant's teardown mask rises. The engine then
+takes other commands until the tenant has no lookup and no release left, and
+only then frees the tenant's sequences.
+
+fk_pgm_cmd_lookup keeps each lookup's reserved block count from its start.
+At ``lookup_stop`` it marks the lookup with that count less the blocks
+mapped, and the mark is returned from the tenant's reservations in the first
+cycle in which no command check, command finish, lookup end or teardown
+changes the charges, the lowest-numbered slot first. The lookup's own
+reservation drops by the same amount, so the blocks mapped before the stop
+stay covered until the lookup ends. A mark that is still pending when the
+lookup ends is returned with the rest of its reservation.
 
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the
@@ -225,7 +287,10 @@ Lookup misses take their pages from a FIFO of staged free pages, which
 fk_pgm_alloc keeps at ``LOOKUP_RESERVE`` pages or at eight, whichever is
 more, while the free list holds pages. Staged pages above ``LOOKUP_RESERVE``
 still count as free for commands, and a command takes one of them into its
-spare register before it evicts.
+spare register before it evicts. A miss that finds the FIFO empty takes the
+page in the spare register, which is hidden from the command engine in that
+cycle, so a miss fails only when no page is FREE. A command that loses the
+spare in this way refills it like any other.
 
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and
@@ -239,6 +304,13 @@ address bits. The pipeline also writes a shared bit (more than one reference, or
 filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
+
+The record pipeline does not reserve cycles in the step period.
+``frame_i`` is not used, because the release share runs on its own count.
+Steps take their own cycles, releases the release share, and every other
+source (child counts, evictions, filled bits, commands and LRU pops) takes
+the cycles that steps and the release share leave, in that order of priority
+and under the parked-level hold described below.
 
 Page manager RAMs
 -----------------
@@ -298,13 +370,20 @@ written in the same cycle. The conflict rule is as follows:
 
 * A read always takes its bank, so the read latency stays at one cycle and
   the pipelines keep their rate and their own forwarding.
-* A write goes to its bank in the same cycle when the bank is not read and
-  no earlier write to the same word is parked. Otherwise it is parked in a
-  buffer (24 entries for the page records, 16 for the other arrays), and a
-  write to a parked word updates that entry.
+* A write goes to its bank in the same cycle when the bank is not read, and
+  an earlier write of the same word that is still parked is dropped.
+  Otherwise it is parked in a buffer (24 entries for the page records, 16 for
+  the other arrays), and a write to a parked word updates that entry.
 * Every bank that is neither read nor written in a cycle stores one of its
-  parked words.
+  parked words. The word is chosen in the cycle before, from the buffer as it
+  will be, and taken from a register.
 * A read of a parked word takes the buffer's copy.
+
+The bank requests follow only the decoded bank of each port and the
+registered drain choice. The address compares with the buffer update
+registers alone, so none of them lies on a path to a macro pin. A word chosen
+for a drain cannot change before it is stored, because a write of that word
+takes the same bank in that cycle, which then drains nothing.
 
 The wrapper reports the number of parked words at ``level_o``. Parking has
 no back-pressure, because the step cycles of the record pipeline are fixed

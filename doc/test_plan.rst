@@ -207,6 +207,18 @@ well are named where the top level does not reach it in full.
      - Command rings
      - unit test ``make test-cmdq``
      - none
+   * - a failed PREFIX that completes with its mapped pages still held and
+       releases them in the release share before ``seq_release``
+     - Stopped lookups
+     - unit test ``make test-pgm``, prefixerr
+     - none
+   * - a release that takes the last reference of an unfilled node removes
+       the node and frees its page: the nodes of a failed PREFIX, the
+       unfilled last blocks of a FREE and an unfilled chain, after which the
+       prompt inserts again and is shared
+     - Allocation and eviction, Stopped lookups
+     - unit test ``make test-pgm``, reinsert, prefixerr, treeisofast
+     - none
    * - a completion write error with many commands in flight while other
        tenants go on completing
      - Ring faults
@@ -491,7 +503,7 @@ given below.
    * - test
      - case and check
    * - supply
-     - Two runs. Tenant 1 leaves 3,000 unfilled nodes EVICTABLE, tenant 2's
+     - Two runs. Tenant 1 leaves 3,000 filled nodes EVICTABLE, tenant 2's
        APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
        then runs 15 lookups of 64 blocks that miss in the first run and hit
        its own filled prompt in the second. Tenant 0, within its reserve,

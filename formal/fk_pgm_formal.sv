@@ -183,6 +183,8 @@ module fk_pgm_formal
   logic cmd_ready;
   logic cpl_valid;
   cmd_rsp_t cpl;
+  logic seq_release_valid;
+  seq_t seq_release;
   logic [NumSeqs-1:0] seq_busy_q;
   logic [NumSeqs-1:0] id_fork_q;
   seq_idx_t [NumSeqs-1:0] id_seq_dst_q;
@@ -201,7 +203,12 @@ module fk_pgm_formal
       id_fork_q <= '0;
       id_seq_dst_q <= '0;
     end else begin
-      if (cpl_valid) begin
+      // a completion with seq_hold leaves its sequence busy until seq_release names it, as
+      // fk_cmdq does
+      if (seq_release_valid) begin
+        seq_busy_q[seq_idx_t'(seq_release)] <= 1'b0;
+      end
+      if (cpl_valid && !cpl.seq_hold) begin
         seq_busy_q[seq_idx_t'(cpl.id)] <= 1'b0;
         if (id_fork_q[seq_idx_t'(cpl.id)]) begin
           seq_busy_q[id_seq_dst_q[seq_idx_t'(cpl.id)]] <= 1'b0;
@@ -508,13 +515,17 @@ module fk_pgm_formal
     end
   end
 
-  // a PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back
+  // A PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back.
+  // At a depth of 16 the lookup reserve holds every page and, as in the product, never fills, and
+  // a stage of one page lets a returned page be handed out behind one staged page.
   fk_pgm #(
-      .Build     (BUILD_SMALL),
-      .NumTenants(NumTenants),
-      .NumSeqs   (NumSeqs),
-      .NumPages  (NumPages),
-      .PostDepth (16)
+      .Build             (BUILD_SMALL),
+      .NumTenants        (NumTenants),
+      .NumSeqs           (NumSeqs),
+      .NumPages          (NumPages),
+      .PostDepth         (16),
+      .LookupReserveDepth(16),
+      .LookupStageMin    (1)
   ) dut (
       .clk_i,
       .rst_ni,
@@ -532,6 +543,8 @@ module fk_pgm_formal
       .cmd_i              (cmd_q),
       .cpl_valid_o        (cpl_valid),
       .cpl_o              (cpl),
+      .seq_release_valid_o(seq_release_valid),
+      .seq_release_o      (seq_release),
       .lookup_valid_o     (lookup_valid),
       .lookup_ready_i     (lookup_ready),
       .lookup_o           (lookup),

@@ -9,6 +9,8 @@ module fk_pgm
     parameter int unsigned NumSeqs = num_seqs(Build),
     parameter int unsigned NumPages = num_pages(Build),
     parameter int unsigned PostDepth = 4096,
+    parameter int unsigned LookupReserveDepth = 32,
+    parameter int unsigned LookupStageMin = 8,
     localparam int unsigned RamBuffer = 24,
     localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
@@ -123,6 +125,10 @@ module fk_pgm
   // the same threshold is fk_lru's HoldParked
   localparam int unsigned HoldParked = 2;
 
+  // release share of the record pipeline, a power of two
+  localparam int unsigned ReleaseEvery = 4;
+  localparam int unsigned ReleaseTurnW = $clog2(ReleaseEvery);
+
   typedef logic [SumW-1:0] sum_t;
 
   typedef enum logic [1:0] {
@@ -187,6 +193,9 @@ module fk_pgm
   logic reserve_fresh;
   logic reserve_short;
   logic spare_take;
+  logic cmd_spare_take;
+  logic step_spare_take;
+  logic step_page_valid;
   logic spare_valid;
   page_t spare_page;
   logic spare_fresh;
@@ -194,7 +203,9 @@ module fk_pgm
   page_count_t source_count;
 
   // command engine
+  logic cmd_uop_offer;
   logic cmd_uop_valid;
+  logic rel_uop_offer;
   logic rel_uop_valid;
   logic rel_uop_ready;
   uop_t rel_uop;
@@ -271,6 +282,7 @@ module fk_pgm
   fill_done_t fill_head;
   logic node_empty;
   logic [$clog2(NodeDepth+1)-1:0] node_count;
+  logic node_space;
   logic step_map_pop;
   logic step_map_empty;
   map_req_t step_map_head;
@@ -332,8 +344,10 @@ module fk_pgm
   );
 
   fk_pgm_alloc #(
-      .Build   (Build),
-      .NumPages(NumPages)
+      .Build       (Build),
+      .NumPages    (NumPages),
+      .ReserveDepth(LookupReserveDepth),
+      .StageMin    (LookupStageMin)
   ) u_alloc (
       .clk_i,
       .rst_ni,
@@ -390,6 +404,9 @@ module fk_pgm
       .cmd_i,
       .cpl_valid_o,
       .cpl_o,
+      .cmd_hold_o,
+      .seq_release_valid_o,
+      .seq_release_o,
       .teardown_valid_i   (teardown_valid_i && !sweeping),
       .teardown_ready_o   (engine_teardown_ready),
       .teardown_tenant_i,
@@ -402,14 +419,17 @@ module fk_pgm
       .lookup_done_pop_o  (lookup_done_pop),
       .lookup_charged_i   (lookup_charged),
       .lookup_charged_id_i(lookup_charged_id),
-      .uop_valid_o        (cmd_uop_valid),
+      .lookup_stop_valid_i,
+      .lookup_stop_i,
+      .uop_valid_o        (cmd_uop_offer),
       .uop_ready_i        (cmd_uop_ready),
       .uop_o              (cmd_uop),
       .uop_rsp_valid_i    (pipe_rsp_valid && pipe_rsp.src == SRC_CMD),
       .uop_rsp_i          (pipe_rsp),
-      .rel_uop_valid_o    (rel_uop_valid),
+      .rel_uop_valid_o    (rel_uop_offer),
       .rel_uop_ready_i    (rel_uop_ready),
       .rel_uop_o          (rel_uop),
+      .rel_uop_rsp_valid_i(pipe_rsp_valid && pipe_rsp.src == SRC_REL),
       .map_valid_o        (cmd_map_valid),
       .map_ready_i        (cmd_map_ready),
       .map_o              (cmd_map),
@@ -432,10 +452,10 @@ module fk_pgm
       .copy_o,
       .copy_done_valid_i,
       .copy_done_error_i,
-      .spare_valid_i      (spare_valid),
+      .spare_valid_i      (spare_valid && !step_spare_take),
       .spare_page_i       (spare_page),
       .spare_fresh_i      (spare_fresh),
-      .spare_take_o       (spare_take),
+      .spare_take_o       (cmd_spare_take),
       .evict_req_o        (evict_request),
       .acct_tenant_o      (acct_tenant),
       .acct_used_i        (used_q[acct_tenant[TenantIdxW-1:0]]),
@@ -507,7 +527,7 @@ module fk_pgm
       .count_o    (child_count_unused)
   );
 
-  assign child_empty = !child_fifo_out_valid;
+  assign child_empty = !child_fifo_out_valid || !node_space;
   assign child_full  = !child_fifo_in_ready;
 
   logic fill_fifo_in_ready;
@@ -551,6 +571,12 @@ module fk_pgm
 
   assign node_empty = !node_fifo_out_valid;
   assign node_full  = !node_fifo_in_ready;
+
+  // A release or a child decrement can remove an unfilled node, so each waits for room in the
+  // node queue for itself and the two operations ahead of it in the record pipeline.
+  assign node_space = 32'(node_count) + 3 <= NodeDepth;
+  assign cmd_uop_valid = cmd_uop_offer && node_space;
+  assign rel_uop_valid = rel_uop_offer && node_space;
 
   // block-table writes of node steps; fk_pgm_cmd holds a lookup's start until the queue has
   // room for every block it can map
@@ -598,6 +624,9 @@ module fk_pgm
   logic issue_fill;
   logic issue_cmd;
   logic issue_pop;
+  logic issue_rel;
+  logic [ReleaseTurnW-1:0] release_turn_q;
+  logic release_share;
 
   assign node_room = 32'(node_count) + 3 <= NodeDepth;
   assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
@@ -613,13 +642,28 @@ module fk_pgm
     end
   end
 
+  // The release share is one cycle in ReleaseEvery, kept free whether or not a release runs,
+  // so a release never moves the cycles that other work gets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_turn_q <= '0;
+    end else begin
+      release_turn_q <= release_turn_q + ReleaseTurnW'(1);
+    end
+  end
+
+  assign release_share = release_turn_q == '1;
+
   always_comb begin
     issue_child = 1'b0;
     issue_evict = 1'b0;
     issue_fill  = 1'b0;
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
-    if (!step_valid_i && !parked_hold_q) begin
+    issue_rel   = 1'b0;
+    if (!step_valid_i && !parked_hold_q && release_share) begin
+      issue_rel = rel_uop_valid;
+    end else if (!step_valid_i && !parked_hold_q) begin
       if (!child_empty) begin
         issue_child = 1'b1;
       end else if (evict_pending_q && node_room) begin
@@ -637,7 +681,13 @@ module fk_pgm
   assign child_pop = issue_child;
   assign fill_pop = issue_fill;
   assign cmd_uop_ready = issue_cmd;
+  assign rel_uop_ready = issue_rel;
+  // A miss takes the command spare once the lookup reserve is empty, because it may fail only
+  // when no page is FREE. The spare is hidden from the command engine in that cycle.
   assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
+  assign step_spare_take = step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid && spare_valid;
+  assign step_page_valid = reserve_valid || spare_valid;
+  assign spare_take = cmd_spare_take || step_spare_take;
 
   always_comb begin
     uop_valid = 1'b0;
@@ -658,10 +708,10 @@ module fk_pgm
           uop.charge_inc = 1'b1;
         end
         STEP_ALLOC: begin
-          uop_valid = reserve_valid;
-          uop.page = reserve_page;
+          uop_valid = step_page_valid;
+          uop.page = reserve_valid ? reserve_page : spare_page;
           uop.alloc = 1'b1;
-          uop.fresh = reserve_fresh;
+          uop.fresh = reserve_valid ? reserve_fresh : spare_fresh;
           uop.ref_inc = 1'b1;
           uop.charge_inc = 1'b1;
         end
@@ -690,6 +740,9 @@ module fk_pgm
     end else if (issue_cmd) begin
       uop_valid = 1'b1;
       uop = cmd_uop;
+    end else if (issue_rel) begin
+      uop_valid = 1'b1;
+      uop = rel_uop;
     end else if (issue_pop) begin
       uop_valid = 1'b1;
       uop.pop   = 1'b1;
@@ -821,7 +874,7 @@ module fk_pgm
       step_line_valid_q <= {step_line_valid_q[0], step_valid_i};
       step_line_lookup_q <= {step_line_lookup_q[0], step_i.lookup};
       step_line_no_page_q <= {
-        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid
+        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !step_page_valid
       };
       step_line_alloc_q <= {step_line_alloc_q[0], step_valid_i && step_i.op == STEP_ALLOC};
       step_out_valid_q <= {step_out_valid_q[0], step_line_valid_q[1]};
@@ -942,6 +995,7 @@ module fk_pgm
   `FK_ASSERT(
       step_answer_aligned,
       step_line_valid_q[1] && !step_line_no_page_q[1] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
+  `FK_ASSERT(spare_one_taker, !(cmd_spare_take && step_spare_take))
   `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_valid_i)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
@@ -954,20 +1008,17 @@ module fk_pgm
   `FK_ASSERT(usage_within_used,
              1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])
 
-  // the period frame places the reserved cycles of the record pipeline
+  // the release share runs on its own count, not on the period frame
   logic frame_unused;
   assign frame_unused = ^frame_i;
 
-  // the release share is not yet served
-  logic rel_uop_unused;
-  assign rel_uop_ready = 1'b0;
-  assign rel_uop_unused = rel_uop_valid ^ (^rel_uop);
-
-  // sequences are released with their completions, and no tenant's commands are held
-  logic lookup_stop_unused;
-  assign seq_release_valid_o = 1'b0;
-  assign seq_release_o = '0;
-  assign cmd_hold_o = '0;
-  assign lookup_stop_unused = lookup_stop_valid_i ^ (^lookup_stop_i);
+  // the release share carries releases alone
+  `FK_ASSERT(
+      release_share_kept,
+      release_share |-> !(issue_child || issue_evict || issue_fill || issue_cmd || issue_pop))
+  `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_valid_i)
+  `FK_ASSERT(release_share_served,
+             release_share && rel_uop_valid && !step_valid_i && !parked_hold_q |-> rel_uop_ready)
+  `FK_ASSERT(release_uop_source, rel_uop_valid |-> rel_uop.src == SRC_REL)
 
 endmodule

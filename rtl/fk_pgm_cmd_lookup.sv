@@ -16,12 +16,9 @@ module fk_pgm_cmd_lookup
     input logic rst_ni,
 
     // start of a lookup
-    input  logic                      issue_i,
-    input  seq_t                      issue_seq_i,
-    input  tenant_t                   issue_tenant_i,
-    input  len_t                      issue_tokens_i,
-    input  logic    [BlockCountW-1:0] issue_resv_i,
-    input  logic    [BlockCountW-1:0] need_i,
+    input  logic                          issue_i,
+    input  lookup_req_t                   issue_req_i,
+    input  logic        [BlockCountW-1:0] need_i,
     output lookup_t                   free_lookup_o,
     output logic                      free_o,
     output logic                      room_ok_o,
@@ -29,10 +26,7 @@ module fk_pgm_cmd_lookup
     // end of a lookup
     input  logic                      done_valid_i,
     input  logic                      done_take_i,
-    input  lookup_t                   done_lookup_i,
-    input  cmd_id_t                   done_cmd_i,
-    input  status_e                   done_status_i,
-    input  logic    [BlockCountW-1:0] done_mapped_i,
+    input  lookup_rsp_t               done_i,
     output seq_t                      done_seq_o,
     output tenant_t                   done_tenant_o,
     output len_t                      done_tokens_o,
@@ -40,25 +34,20 @@ module fk_pgm_cmd_lookup
     output logic    [PostTicketW-1:0] done_post_o,
     output logic                      done_post_wait_o,
 
-    // release walks of failed lookups' mapped blocks
+    // a failed lookup whose mapped blocks are to be released
     output logic                      release_start_o,
-    output logic                      release_busy_o,
-    output logic                      release_walk_o,
-    output logic                      release_walk_start_o,
-    output seq_t                      release_seq_o,
-    output tenant_t                   release_tenant_o,
-    output logic    [BlockCountW-1:0] release_mapped_o,
-    input  logic                      release_walk_done_i,
-    output logic                      release_end_o,
-    input  logic                      release_push_i,
-    output cmd_id_t                   release_cmd_o,
-    output status_e                   release_status_o,
-    output logic    [PostTicketW-1:0] release_post_o,
-    output logic                      release_post_wait_o,
 
     // new charges of node steps
     input logic    lookup_charged_i,
     input lookup_t lookup_charged_id_i,
+
+    // charges of the blocks that a stopped lookup will not map, returned one lookup at a time
+    input  logic                      stop_valid_i,
+    input  lookup_stop_t              stop_i,
+    output logic                      stop_pending_o,
+    output tenant_t                   stop_tenant_o,
+    output logic    [BlockCountW-1:0] stop_return_o,
+    input  logic                      stop_apply_i,
 
     // block-table posts and their acknowledged count
     input  logic                   post_push_i,
@@ -68,7 +57,11 @@ module fk_pgm_cmd_lookup
     input  logic [WriteCountW-1:0] map_post_acked_i,
     output logic [PostTicketW-1:0] post_acked_o,
 
-    output logic [NumTenants-1:0] tenant_busy_o
+    output logic [NumTenants-1:0] tenant_busy_o,
+
+    // a command taken by the engine, which fk_cmdq holds back while its sequence is busy
+    input logic cmd_accept_i,
+    input seq_t cmd_seq_i
 );
 
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
@@ -84,6 +77,7 @@ module fk_pgm_cmd_lookup
   tenant_t [NumLookups-1:0] tenant_q;
   len_t [NumLookups-1:0] tokens_q;
   block_count_t [NumLookups-1:0] resv_q;
+  block_count_t [NumLookups-1:0] need_q;
   post_ticket_t [NumLookups-1:0] post_q;
   logic [NumLookups-1:0] post_wait_q;
   post_ticket_t posts_q;
@@ -95,17 +89,12 @@ module fk_pgm_cmd_lookup
   post_count_t room_q;
   logic room_ok_q;
 
-  // A failed lookup that mapped blocks keeps its slot until the walker has released them, and
-  // its completion is written after the walk. Other lookups end meanwhile.
-  logic release_q;
-  logic release_go_q;
-  logic release_end_q;
-  lookup_t release_id_q;
-  lookup_t release_pick;
-  logic [NumLookups-1:0] release_pend_q;
-  status_e [NumLookups-1:0] release_status_q;
-  cmd_id_t [NumLookups-1:0] release_cmd_q;
-  block_count_t [NumLookups-1:0] release_mapped_q;
+
+  // A stop's return waits for a cycle in which no command or lookup end changes the charges. Until
+  // then, or until the lookup ends, the lookup's reservation still holds it.
+  logic [NumLookups-1:0] stop_pend_q;
+  block_count_t [NumLookups-1:0] stop_return_q;
+  lookup_t stop_pick;
 
   // Posts are numbered wider than fk_btc's count, because a lookup's last post can wait behind
   // a whole queue of others. The count's steps are added up one cycle late.
@@ -146,36 +135,27 @@ module fk_pgm_cmd_lookup
 
   assign room_ok_o = room_ok_q;
   assign post_acked_o = post_acked_q;
-  assign done_seq_o = seq_q[done_lookup_i];
-  assign done_tenant_o = tenant_q[done_lookup_i];
-  assign done_tokens_o = tokens_q[done_lookup_i];
-  assign done_resv_o = resv_q[done_lookup_i];
-  assign done_post_o = post_q[done_lookup_i];
-  assign done_post_wait_o = post_wait_q[done_lookup_i];
-
-  // release walks, one at a time, the lowest marked lookup first
-  assign release_start_o = done_take_i && (done_status_i != ST_OK) && (done_mapped_i != '0);
-  assign release_busy_o = release_q || (|release_pend_q);
+  assign done_seq_o = seq_q[done_i.lookup];
+  assign done_tenant_o = tenant_q[done_i.lookup];
+  assign done_tokens_o = tokens_q[done_i.lookup];
+  assign done_resv_o = resv_q[done_i.lookup];
+  assign done_post_o = post_q[done_i.lookup];
+  assign done_post_wait_o = post_wait_q[done_i.lookup];
 
   always_comb begin
-    release_pick = '0;
+    stop_pick = '0;
     for (int i = NumLookups - 1; i >= 0; i--) begin
-      if (release_pend_q[i]) begin
-        release_pick = lookup_t'(i);
+      if (stop_pend_q[i]) begin
+        stop_pick = lookup_t'(i);
       end
     end
   end
 
-  assign release_walk_o = release_q;
-  assign release_walk_start_o = release_go_q;
-  assign release_seq_o = seq_q[release_id_q];
-  assign release_tenant_o = tenant_q[release_id_q];
-  assign release_mapped_o = release_mapped_q[release_id_q];
-  assign release_end_o = release_end_q;
-  assign release_cmd_o = release_cmd_q[release_id_q];
-  assign release_status_o = release_status_q[release_id_q];
-  assign release_post_o = post_q[release_id_q];
-  assign release_post_wait_o = post_wait_q[release_id_q];
+  assign stop_pending_o = |stop_pend_q;
+  assign stop_tenant_o = tenant_q[stop_pick];
+  assign stop_return_o = stop_return_q[stop_pick];
+
+  assign release_start_o = done_take_i && (done_i.status != ST_OK) && (done_i.mapped != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,6 +164,9 @@ module fk_pgm_cmd_lookup
       tenant_q <= '0;
       tokens_q <= '0;
       resv_q <= '0;
+      need_q <= '0;
+      stop_pend_q <= '0;
+      stop_return_q <= '0;
       post_q <= '0;
       post_wait_q <= '0;
       posts_q <= '0;
@@ -192,18 +175,25 @@ module fk_pgm_cmd_lookup
       room_ok_q <= 1'b0;
       unposted_q <= '0;
       room_q <= post_count_t'(PostDepth);
-      release_q <= 1'b0;
-      release_go_q <= 1'b0;
-      release_end_q <= 1'b0;
-      release_id_q <= '0;
-      release_pend_q <= '0;
-      release_status_q <= '{default: ST_OK};
-      release_cmd_q <= '0;
-      release_mapped_q <= '0;
     end else begin
-      // charges made by lookup steps consume that lookup's reservation
-      if (lookup_charged_i) begin
-        resv_q[lookup_charged_id_i] <= resv_q[lookup_charged_id_i] - block_count_t'(1);
+      // charges made by lookup steps and returns at a stop consume the lookup's reservation
+      for (int i = 0; i < NumLookups; i++) begin
+        block_count_t resv_next;
+        resv_next = resv_q[i];
+        if (lookup_charged_i && lookup_charged_id_i == lookup_t'(i)) begin
+          resv_next = resv_next - block_count_t'(1);
+        end
+        if (stop_apply_i && stop_pick == lookup_t'(i)) begin
+          resv_next = resv_next - stop_return_q[i];
+        end
+        resv_q[i] <= resv_next;
+      end
+      if (stop_apply_i) begin
+        stop_pend_q[stop_pick] <= 1'b0;
+      end
+      if (stop_valid_i) begin
+        stop_pend_q[stop_i.lookup] <= (need_q[stop_i.lookup] != stop_i.mapped);
+        stop_return_q[stop_i.lookup] <= need_q[stop_i.lookup] - stop_i.mapped;
       end
 
       // posts in the order fk_btc numbers them, and the last one of each lookup
@@ -230,7 +220,7 @@ module fk_pgm_cmd_lookup
           room_next = room_next - post_count_t'(need_i);
         end
         if (done_take_i) begin
-          room_next = room_next + post_count_t'(unposted_q[done_lookup_i]);
+          room_next = room_next + post_count_t'(unposted_q[done_i.lookup]);
         end
         room_q <= room_next;
         room_ok_q <= 32'(room_q) >= 32'(need_i);
@@ -245,54 +235,48 @@ module fk_pgm_cmd_lookup
       if (issue_i) begin
         busy_q[free_lookup_o] <= 1'b1;
         unposted_q[free_lookup_o] <= need_i;
-        seq_q[free_lookup_o] <= issue_seq_i;
-        tenant_q[free_lookup_o] <= issue_tenant_i;
-        tokens_q[free_lookup_o] <= issue_tokens_i;
-        resv_q[free_lookup_o] <= issue_resv_i;
+        seq_q[free_lookup_o] <= issue_req_i.seq;
+        tenant_q[free_lookup_o] <= issue_req_i.tenant;
+        tokens_q[free_lookup_o] <= issue_req_i.tokens;
+        resv_q[free_lookup_o] <= need_i;
+        need_q[free_lookup_o] <= need_i;
         post_q[free_lookup_o] <= posts_q;
         post_wait_q[free_lookup_o] <= 1'b0;
       end
       if (done_take_i) begin
-        busy_q[done_lookup_i] <= release_start_o;
-        resv_q[done_lookup_i] <= '0;
-        unposted_q[done_lookup_i] <= '0;
+        busy_q[done_i.lookup] <= 1'b0;
+        resv_q[done_i.lookup] <= '0;
+        stop_pend_q[done_i.lookup] <= 1'b0;
+        unposted_q[done_i.lookup] <= '0;
       end
 
-      // the walk's reads reach fk_btc behind the lookup's posts, which go ahead of commands
-      if (release_start_o) begin
-        release_pend_q[done_lookup_i] <= 1'b1;
-        release_status_q[done_lookup_i] <= done_status_i;
-        release_cmd_q[done_lookup_i] <= done_cmd_i;
-        release_mapped_q[done_lookup_i] <= done_mapped_i;
-      end
 
-      release_go_q <= 1'b0;
-      if (!release_q && (|release_pend_q)) begin
-        release_q <= 1'b1;
-        release_go_q <= 1'b1;
-        release_id_q <= release_pick;
-        release_pend_q[release_pick] <= 1'b0;
-      end
-      if (release_q && release_walk_done_i) begin
-        release_end_q <= 1'b1;
-      end
-      if (release_push_i) begin
-        release_q <= 1'b0;
-        release_end_q <= 1'b0;
-        busy_q[release_id_q] <= 1'b0;
-      end
     end
   end
 
-  `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_lookup_i])
+  logic [NumLookups-1:0] cmd_seq_walking;
+
+  always_comb begin
+    for (int i = 0; i < NumLookups; i++) begin
+      cmd_seq_walking[i] = busy_q[i] && (seq_q[i] == cmd_seq_i);
+    end
+  end
+
+  `FK_ASSERT(command_not_on_walking_sequence, cmd_accept_i |-> cmd_seq_walking == '0)
+  logic fields_unused;
+  assign fields_unused = ^{issue_req_i.lookup, issue_req_i.cmd, issue_req_i.domain,
+                           issue_req_i.address, done_i.hits, done_i.anchor, done_i.cmd, stop_i.status};
+
+  `FK_ASSERT(lookup_done_known, done_valid_i |-> busy_q[done_i.lookup])
   `FK_ASSERT(lookup_charge_reserved, lookup_charged_i |-> resv_q[lookup_charged_id_i] != '0)
+  `FK_ASSERT(stop_of_busy_lookup, stop_valid_i |-> busy_q[stop_i.lookup] && !stop_pend_q[stop_i.lookup])
+  `FK_ASSERT(stop_within_need, stop_valid_i |-> stop_i.mapped <= need_q[stop_i.lookup])
+  `FK_ASSERT(stop_return_reserved, stop_apply_i |-> stop_pending_o &&
+             resv_q[stop_pick] >= stop_return_q[stop_pick])
+  `FK_ASSERT(stop_before_done, done_take_i |-> !(stop_valid_i && stop_i.lookup == done_i.lookup))
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
-  `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_lookup_i])
+  `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_i.lookup])
   `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)
-  `FK_ASSERT(release_push_after_walk, release_push_i |-> release_q && release_end_q)
-  `FK_ASSERT(release_slot_held, release_q |-> busy_q[release_id_q])
-  `FK_ASSERT(release_pend_held, (release_pend_q & ~busy_q) == '0)
-  `FK_ASSERT(release_done_other, done_take_i && release_q |-> done_lookup_i != release_id_q)
 
   // every queued or reserved place is counted once, so a post always finds room
   function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);

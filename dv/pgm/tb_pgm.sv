@@ -31,11 +31,15 @@ module tb;
   cmd_req_t cmd;
   logic cpl_valid;
   cmd_rsp_t cpl;
+  logic seq_release_valid;
+  seq_t seq_release;
   logic lookup_valid;
   logic lookup_ready;
   lookup_req_t lookup;
   logic lookup_done_valid;
   lookup_rsp_t lookup_done;
+  logic stop_valid;
+  lookup_stop_t stop;
   logic step_valid;
   step_req_t step;
   logic step_rsp_valid;
@@ -97,13 +101,15 @@ module tb;
       .cmd_i(cmd),
       .cpl_valid_o(cpl_valid),
       .cpl_o(cpl),
+      .seq_release_valid_o(seq_release_valid),
+      .seq_release_o(seq_release),
       .lookup_valid_o(lookup_valid),
       .lookup_ready_i(lookup_ready),
       .lookup_o(lookup),
       .lookup_done_valid_i(lookup_done_valid),
       .lookup_done_i(lookup_done),
-      .lookup_stop_valid_i(1'b0),
-      .lookup_stop_i('0),
+      .lookup_stop_valid_i(stop_valid),
+      .lookup_stop_i(stop),
       .step_valid_i(step_valid),
       .step_i(step),
       .step_rsp_valid_o(step_rsp_valid),
@@ -566,6 +572,7 @@ module tb;
   // one prefix walk, run for every lookup the dut hands over
   lookup_rsp_t done_queue[$];
   int walks_active;
+  int walk_gap;
 
   task automatic walk(lookup_req_t request);
     int blocks;
@@ -591,7 +598,7 @@ module tb;
       step_req_t request_step;
       step_rsp_t answer;
       bit full;
-      repeat (1) @(posedge clk);
+      repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
         break;
@@ -679,6 +686,7 @@ module tb;
       parent = answer.page;
       has_parent = 1;
     end
+    if (result.status != ST_OK) report_stop(request.lookup, result);
     done_queue.push_back(result);
     walks_active--;
   endtask
@@ -942,6 +950,9 @@ module tb;
   // command and check drivers
   cmd_rsp_t completions[int];
   cmd_id_t  next_id;
+  int sent_seqs[int];
+  bit held_seqs[int];
+  int unsigned released_at[int];
 
   always @(posedge clk) begin
     if (rst_n && cpl_valid) begin
@@ -949,6 +960,18 @@ module tb;
         fail($sformatf("second completion of id %0d", cpl.id));
       end
       completions[int'(cpl.id)] = cpl;
+      if (cpl.seq_hold) held_seqs[sent_seqs[int'(cpl.id)]] = 1'b1;
+    end
+  end
+
+  // a sequence is released once, after a completion that held it
+  always @(posedge clk) begin
+    if (rst_n && seq_release_valid) begin
+      if (!held_seqs.exists(int'(seq_release))) begin
+        fail($sformatf("release of sequence %0d, which no completion held", seq_release));
+      end
+      held_seqs.delete(int'(seq_release));
+      released_at[int'(seq_release)] = cycle;
     end
   end
 
@@ -958,6 +981,7 @@ module tb;
     @(negedge clk);
     id = next_id++;
     completions.delete(int'(id));
+    sent_seqs[int'(id)] = seq;
     cmd_valid <= 1'b1;
     cmd.id <= id;
     cmd.opcode <= opcode;
@@ -2158,6 +2182,8 @@ module tb;
     int fill_pages;
     int seq;
     int evictable;
+    int nodes_before;
+    int unsigned completed_at;
     if (Build != BUILD_SMALL) return;
     global_cfg.lookup_reserve = 0;
     settle();
@@ -2172,11 +2198,16 @@ module tb;
       seq++;
     end
 
-    // lookup misses never evict, so all but two of the pages left are made evictable
+    // lookup misses never evict, so all but three of the pages left are made evictable; the
+    // nodes are filled, as a FREE removes unfilled ones
     settle();
     for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
+      int blocks;
+      blocks = int'(page_counts.free_pages) - 3;
       model_open(0, 45);
-      run_prefix(0, 45, (int'(page_counts.free_pages) - 3) * 16, 60000 + 1000 * round, response);
+      run_prefix(0, 45, blocks * 16, 60000 + 1000 * round, response);
+      for (int b = 0; b < blocks; b++) fill(bt_page(45, b));
+      settle();
       model_free(0, 45);
       settle();
     end
@@ -2185,24 +2216,56 @@ module tb;
       fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
     end
     evictable = int'(page_counts.evictable);
+    nodes_before = nodes.num();
 
     model_open(1, 46);
+    released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
     wait_completion(id, response);
+    completed_at = cycle;
     expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
     if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
-    compare_state("failed PREFIX at its completion");
     if (!dut.u_cmd.u_seq.valid_q[46] || dut.u_cmd.u_seq.committed_q[46] != '0 ||
         dut.u_cmd.u_seq.spec_q[46] != '0) begin
       fail("failed PREFIX left its sequence closed or not empty");
     end
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != evictable + 3 ||
-        int'(page_counts.evictable) < evictable + 2) begin
+
+    // the three mapped pages are still held at the completion, and the sequence stays busy
+    if (!response.seq_hold) fail("failed PREFIX with mapped blocks completed without seq_hold");
+    if (released_at.exists(46)) fail("failed PREFIX released before its completion");
+    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable ||
+        tenant_usage[1] != 3) begin
       fail($sformatf(
-           "failed PREFIX left %0d free and %0d evictable pages, expected %0d in all",
+           "failed PREFIX completed with %0d free, %0d evictable, usage %0d, not 0, %0d and 3",
            page_counts.free_pages,
            page_counts.evictable,
-           evictable + 3
+           tenant_usage[1],
+           evictable
+           ));
+    end
+
+    // release in the release share
+    for (int wait_cycles = 0; wait_cycles < 2000 && !released_at.exists(46); wait_cycles++) begin
+      @(posedge clk);
+    end
+    if (!released_at.exists(46)) begin
+      fail("sequence of the failed PREFIX not released in 2000 cycles");
+    end else begin
+      $display("tb_pgm: failed PREFIX released 3 blocks %0d cycles after its completion",
+               released_at[46] - completed_at);
+    end
+    settle();
+    compare_state("failed PREFIX after its release");
+    // every FREE page is mapped before the miss that finds none, and the release removes the
+    // three unfilled nodes, so all three pages return to FREE
+    if (page_counts.free_pages != 3 || int'(page_counts.evictable) != evictable ||
+        nodes.num() != nodes_before) begin
+      fail($sformatf(
+           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 3, %0d and 0",
+           page_counts.free_pages,
+           page_counts.evictable,
+           nodes.num() - nodes_before,
+           evictable
            ));
     end
     free_all();
@@ -2247,6 +2310,64 @@ module tb;
     end
     evict_all();
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
+  endtask
+
+  // FREE of a sequence whose last blocks are unfilled nodes removes those nodes
+  task automatic case_free_unfilled();
+    cmd_rsp_t response;
+    page_t pages[8];
+    evict_all();
+
+    // blocks 0 and 1 filled, 2 and 3 not
+    model_open(0, 43);
+    run_prefix(0, 43, 64, 81000, response);
+    if (response.hits != 0) fail("unfilled case: first prefix hit");
+    for (int b = 0; b < 4; b++) pages[b] = bt_page(43, b);
+    fill(pages[0]);
+    fill(pages[1]);
+    settle();
+    model_free(0, 43);
+    settle();
+    compare_state("FREE of unfilled last blocks");
+    for (int b = 0; b < 4; b++) begin
+      if (page_is_node(pages[b]) != (b < 2)) begin
+        fail($sformatf("unfilled case: block %0d node %0d after FREE", b, page_is_node(pages[b])));
+      end
+    end
+    if (page_counts.evictable != 2) begin
+      fail($sformatf("unfilled case: %0d evictable pages, expected 2", page_counts.evictable));
+    end
+    evict_all();
+    if (nodes.num() != 0) fail("unfilled case: eviction left nodes in the tree");
+
+    // a chain of unfilled nodes released back to back
+    model_open(1, 44);
+    run_prefix(1, 44, 128, 82000, response);
+    if (response.hits != 0) fail("unfilled chain: prefix hit");
+    for (int b = 0; b < 8; b++) pages[b] = bt_page(44, b);
+    settle();
+    model_free(1, 44);
+    settle();
+    compare_state("FREE of an unfilled chain");
+    if (nodes.num() != 0 || page_counts.evictable != 0) begin
+      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages left", nodes.num(),
+                     page_counts.evictable));
+    end
+
+    // the same prompt inserts again and a later lookup shares the filled nodes
+    model_open(0, 43);
+    run_prefix(0, 43, 128, 82000, response);
+    if (response.hits != 0) fail("unfilled chain: reinsert hit");
+    for (int b = 0; b < 8; b++) fill(bt_page(43, b));
+    settle();
+    model_open(1, 44);
+    run_prefix(1, 44, 128, 82000, response);
+    if (response.hits != 8) fail($sformatf("unfilled chain: reinserted prompt hit %0d", response.hits));
+    model_free(0, 43);
+    model_free(1, 44);
+    settle();
+    compare_state("reinserted chain freed");
+    evict_all();
   endtask
 
   // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
@@ -2453,6 +2574,8 @@ module tb;
     settle();
   endtask
 
+  `include "tb_pgm_cmd_cases.svh"
+
   initial begin
     int seed;
     errors = 0;
@@ -2462,6 +2585,7 @@ module tb;
     copy_fail_next = 0;
     copy_countdown = 0;
     walks_active = 0;
+    walk_gap = 0;
     step_serial = 0;
     race_delay = 0;
     race_waiting = 0;
@@ -2522,6 +2646,7 @@ module tb;
     case_speculation();
     case_prefix();
     case_free_superseded_node();
+    case_free_unfilled();
     case_quota();
     case_teardown();
     case_copy_error();
@@ -2534,6 +2659,9 @@ module tb;
     free_all();
     case_edges();
     case_prefix_release();
+    case_slot_turns();
+    case_teardown_parked();
+    case_stop_returns();
     case_random(200);
     case_bank_steps();
     free_all();
