@@ -573,6 +573,8 @@ module tb;
   lookup_rsp_t done_queue[$];
   int walks_active;
   int walk_gap;
+  int error_tenant = -1;
+  int error_block;
 
   task automatic walk(lookup_req_t request);
     int blocks;
@@ -601,6 +603,10 @@ module tb;
       repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
+        break;
+      end
+      if (int'(request.tenant) == error_tenant && i == error_block) begin
+        result.status = ST_MEM_ERROR;
         break;
       end
       full = (i < full_blocks);
@@ -2591,6 +2597,7 @@ module tb;
     case_edges();
     case_prefix_release();
     case_slot_turns();
+    case_release_beside_commands();
     case_teardown_parked();
     case_stop_returns();
     case_random(200);

@@ -1,4 +1,4 @@
-  // command engine cases: parked PREFIX commands, slot turns, teardown and stops
+  // command engine cases: parked PREFIX commands, slot turns, releases, teardown and stops
 
   // Cycles from offer to acceptance of a command beside other tenants' PREFIX commands, the
   // specification's bound: two for each slot's lookup end, and 12 for a PREFIX checked and parked.
@@ -137,6 +137,59 @@
     model_free(0, SeedSeq);
     settle();
     compare_state("slot turns released");
+  endtask
+
+  // Tenant 2's PREFIX fails after mapping most of a long prompt, and tenant 1's APPEND, COMMIT and
+  // FREE are accepted within the bound while the release runs.
+  task automatic case_release_beside_commands();
+    localparam int unsigned FailSeq = 43;
+    localparam int unsigned ErrorBlock = 200;
+    cmd_id_t id;
+    cmd_rsp_t response;
+    int unsigned wait_cycles;
+    int unsigned worst;
+    int unsigned completed_at;
+    model_open(2, FailSeq);
+    model_open(1, 40);
+    model_append(1, 40, 40, 0);
+    seed_prompt();
+    released_at.delete(FailSeq);
+
+    error_tenant = 2;
+    error_block = ErrorBlock;
+    send_unheld(OP_PREFIX, 2, FailSeq, 16 * LongBlocks, LongAddress, id);
+    wait_completion(id, response);
+    completed_at = cycle;
+    error_tenant = -1;
+    expect_status("PREFIX with an error at block 200", response, ST_MEM_ERROR);
+    if (!response.seq_hold) fail("failed PREFIX with mapped blocks completed without seq_hold");
+
+    // the other tenant's commands, while the release runs
+    worst = 0;
+    slowest_command = 0;
+    timed_run(OP_APPEND, 1, 40, 20, wait_cycles, response);
+    expect_status("APPEND beside a release", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    timed_run(OP_COMMIT, 1, 40, 0, wait_cycles, response);
+    expect_status("COMMIT beside a release", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    timed_run(OP_FREE, 1, 40, 0, wait_cycles, response);
+    expect_status("FREE beside a release", response, ST_OK);
+    if (wait_cycles > worst) worst = wait_cycles;
+    model[40].valid = 0;
+    check_accept("APPEND, COMMIT or FREE beside a release", worst);
+    if (released_at.exists(FailSeq)) fail("release ended before the other tenant's commands");
+
+    while (!released_at.exists(FailSeq)) @(posedge clk);
+    $display(
+        "tb_pgm: commands beside a release of %0d blocks accepted after %0d cycles at most, completed after %0d, release took %0d cycles",
+        ErrorBlock, worst, slowest_command, released_at[FailSeq] - completed_at);
+    settle();
+    compare_state("release beside commands");
+    model_free(2, FailSeq);
+    model_free(0, SeedSeq);
+    settle();
+    compare_state("release beside commands freed");
   endtask
 
   // Teardown ends a PREFIX that waits for a slot at once and returns its reservation, and other
