@@ -360,7 +360,11 @@ specification states what the design does.
        mapping three blocks completes with ``seq_hold`` while its three
        pages are still held, its sequence is released about 25 cycles
        later, and the pages are then EVICTABLE and the state matches the
-       model; ``make test-top-prefixerr-small`` and ``-large`` (pass,
+       model. In the same test another tenant's APPEND, COMMIT and FREE are
+       accepted after at most 1 cycle and complete within 80 while a release
+       of 200 blocks runs, which takes 814 to 836 cycles in the six runs;
+       ``make
+       test-top-prefixerr-small`` and ``-large`` (pass,
        blocks mapped before the failed token-block read are released); the
        top-level fault test ``failcycle``, which is not in this tree yet,
        passed with this RTL on the small build: a PREFIX that maps 31 of 48

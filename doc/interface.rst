@@ -1571,9 +1571,10 @@ While other tenants have PREFIX commands parked or walking, the command path
 takes a command of a tenant that has none parked within 44 cycles (two for
 each of the 16 lookup slots whose completion may be taken first, and 12 for a
 PREFIX being checked and parked), once the command ahead of it has ended and
-while no release of a failed PREFIX waits or runs. The unit test (``make
-test-pgm``) checks this bound for APPEND, COMMIT and FREE beside 16 lookups
-of 240 blocks and a parked PREFIX.
+while the queue of 16 releases of failed PREFIX commands is not full. The
+unit test (``make test-pgm``) checks this bound for APPEND, COMMIT and FREE
+beside 16 lookups of 240 blocks and a parked PREFIX, and beside the release
+of 200 blocks of a failed PREFIX.
 
 Latency
 ^^^^^^^
