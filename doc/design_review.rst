@@ -362,7 +362,9 @@ specification states what the design does.
        later, and the pages are then EVICTABLE and the state matches the
        model. In the same test another tenant's APPEND, COMMIT and FREE are
        accepted after at most 1 cycle and complete within 80 while a release
-       of 200 blocks runs, which takes 814 to 836 cycles in the six runs;
+       of 200 blocks runs, which takes 814 to 836 cycles in the six runs
+       (a Verilator run of the same case completed the APPEND only after
+       790 cycles, listed in known issues);
        ``make
        test-top-prefixerr-small`` and ``-large`` (pass,
        blocks mapped before the failed token-block read are released); the

@@ -447,6 +447,15 @@ Weaknesses
   the tenant's sequences. The hold on parked writes stops releases with the
   other non-step sources, so a release, like a command, waits while the banks
   drain.
+* The unit bench's case of another tenant's commands beside a release of 200
+  blocks checks only the acceptance bound. Its APPEND of 20 tokens completes
+  within 84 cycles of its offer in the simulator's runs of ``make test-pgm``,
+  but in a Verilator run of the small build's bench (seed 5, random start, as
+  the coverage run builds it) it completed 790 cycles after its offer, near
+  the end of the release 826 cycles after the failed PREFIX's completion,
+  with no cycle of parked-write hold in between. The cause has not been
+  traced, so a completion of another tenant's command may still wait for a
+  release.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
   tree contents. The reads of blocks 0 and 1 are presented when commands
   start, and the start of a command follows the outcomes of earlier ones (the

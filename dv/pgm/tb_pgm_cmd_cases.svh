@@ -36,6 +36,14 @@
     settle();
   endtask
 
+  // cycles in which the parked-write hold stops every source but the steps
+  int unsigned parked_hold_cycles = 0;
+  int unsigned held_before;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.parked_hold_q) parked_hold_cycles++;
+  end
+
   // a command of another tenant, timed from its offer to its acceptance and to its completion
   task automatic timed_run(input opcode_e opcode, input int tenant, input int seq, input int count,
                            output int unsigned accept_wait, output cmd_rsp_t response);
@@ -44,8 +52,14 @@
     offered = cycle + 1;
     send(opcode, tenant, seq, count, 0, 0, 0, id);
     accept_wait = cycle - offered;
+    held_before = parked_hold_cycles;
     wait_completion(id, response);
     if (cycle - offered > slowest_command) slowest_command = cycle - offered;
+    if ($test$plusargs("verbose")) begin
+      $display("%0d: timed %s t%0d s%0d accepted after %0d, completed after %0d, %0d held cycles",
+               cycle, opcode.name(), tenant, seq, accept_wait, cycle - offered,
+               parked_hold_cycles - held_before);
+    end
   endtask
 
   task automatic check_accept(string what, int unsigned accept_wait);
