@@ -361,8 +361,8 @@ specification states what the design does.
        pages are still held, its sequence is released about 25 cycles
        later, and the pages are then EVICTABLE and the state matches the
        model. In the same test another tenant's APPEND, COMMIT and FREE are
-       accepted after at most 1 cycle and complete within 80 while a release
-       of 200 blocks runs, which takes 814 to 836 cycles in the six runs
+       accepted after at most 1 cycle and complete within 84 while a release
+       of 200 blocks runs, which takes 812 to 833 cycles in the six runs
        (a Verilator run of the same case completed the APPEND only after
        790 cycles, listed in known issues);
        ``make
