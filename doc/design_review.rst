@@ -359,7 +359,12 @@ specification states what the design does.
        mapping three blocks completes with ``seq_hold`` while its three
        pages are still held, its sequence is released about 25 cycles
        later, and the pages are then FREE with their nodes removed and the
-       state matches the model; ``make test-top-prefixerr-small`` and ``-large`` (pass,
+       state matches the model. In the same test another tenant's APPEND,
+       COMMIT and FREE are accepted after at most 1 cycle and complete within
+       84 while a release of 200 blocks runs, which takes 812 to 833 cycles in
+       the six runs (a Verilator run of the same case completed the APPEND
+       only after 790 cycles, listed in known issues);
+       ``make test-top-prefixerr-small`` and ``-large`` (pass,
        blocks mapped before the failed token-block read are released); the
        top-level fault test ``failcycle``, which is not in this tree yet,
        passed with this RTL on the small build: a PREFIX that maps 31 of 48
