@@ -267,16 +267,17 @@ proof, under the assumption that only handed-out pages come back, which the
 unit's bounded job and the property bench check.
 
 A bounded proof of the unit that reaches two complete free-and-reallocate
-cycles of one page has not been made. The cover task, run by hand with a
-staging minimum of 1, a reserve depth of 8 and a depth of 40, had checked
-every depth up to 23 without reaching the first return when it was stopped
-after 13.8 minutes at a load average of about 50. With the product's values
-the return was not found within 33 cycles (above). Each added cycle of the
-bounded job costs about half as much again, so the depth that two returns and
-two reuses of one page need is far beyond the budget of ``make formal``. The
-node-step latency is a constant of fk_pkg that fk_rtree's schedule is built
-on, and the post queue is the only other queue of the unit that the harness
-sizes, at 16 entries.
+cycles of one page has not been made. The cover task, run by hand with the
+harness values above and a depth of 40, found the first return of a page to
+the free list at step 28, the shortest trace that has one, after 8.4 minutes.
+It had found no reuse of a returned page up to step 27 when it was stopped
+after 14 minutes with step 28 of the other two covers unfinished. With the
+product's values the return was not found within 33 cycles (above). Each added
+cycle of the bounded job costs about half as much again, so the depth that two
+returns and two reuses of one page need is far beyond the budget of
+``make formal``. The node-step latency is a constant of fk_pkg that fk_rtree's
+schedule is built on, and the post queue is the only other queue of the unit
+that the harness sizes, at 16 entries.
 
 Unbounded proof of the unit
 ---------------------------

@@ -73,24 +73,22 @@ Features and checks not yet in place
   still meets the target.
 * The page manager's conservation and no double allocation are proved for
   every reachable state only in the free list (fk_pgm_alloc, k-induction). The
-  unit harness is bounded at depth 22 (``make formal``, doc/formal.rst), and a
-  cover run found no page returned to the free list within 33 cycles of reset,
-  so in the unit the properties are proved only for first hand-outs. Returns
-  and reuse in the unit are checked in simulation (``make test-pgm-props``).
-  k-induction of the unit
-  failed at once on a state that no run reaches, because only the free list
-  has an inductive invariant, and abc pdr did not finish (doc/formal.rst,
-  Unbounded proof of the unit). A bounded proof deep enough for two complete
-  free-and-reallocate cycles of one page has not been made. The harness now
-  lowers the lookup reserve's depth to 16 and its staging minimum to 1, but a
-  cover run with a staging minimum of 1 (and a depth of 8) found no return
-  within 23 cycles before it was
-  stopped, and each added cycle of the bounded job costs about half as much
-  again. The proof and the property bench use a model of the banked RAM wrapper that
-  parks writes by the wrapper's rule, because the wrapper does not build with
-  fewer than two rows a bank. In the property bench record writes park, but
-  fk_lru's parked level never passed its threshold, so the page hold it raises
-  is not exercised there.
+  unit harness is bounded at depth 22 (``make formal``, doc/formal.rst), and
+  the shortest trace of that harness that returns a page to the free list is
+  28 cycles long, so in the unit the properties are proved only for first
+  hand-outs. Returns and reuse in the unit are checked in simulation (``make
+  test-pgm-props``). k-induction of the unit failed at once on a state that no
+  run reaches, because only the free list has an inductive invariant, and abc
+  pdr did not finish (doc/formal.rst, Unbounded proof of the unit). A bounded
+  proof deep enough for two complete free-and-reallocate cycles of one page
+  has not been made. The harness lowers the lookup reserve's depth to 16 and
+  its staging minimum to 1, and a cover run found no reuse of a returned page
+  up to step 27 before it was stopped. Each added cycle of the bounded job
+  costs about half as much again. The proof and the property bench use a model
+  of the banked RAM wrapper that parks writes by the wrapper's rule, because
+  the wrapper does not build with fewer than two rows a bank. In the property
+  bench record writes park, but fk_lru's parked level never passed its
+  threshold, so the page hold it raises is not exercised there.
 * The landing proof of fk_kvdma (doc/formal.rst) covers one lane of the
   small build with 4 segments and K/V bursts only. Scale, metadata and verify
   reads and appended-token overrides are off in it, and the page buffer's
