@@ -1,7 +1,10 @@
 # Commands of the simulator, synthesis and equivalence tools, included by the Makefile.
 
 SIM ?= poppy
-SIM_RUN = $(SIM) sim
+# One thread a run: the test steps run several simulations side by side, and more threads a run
+# took a third more CPU time for the same wall time.
+SIM_THREADS ?= 1
+SIM_RUN = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS)
 SYNTH ?= gatesyn
 EQUIV ?= eqcheck
 ROUTER ?= laypnr
@@ -40,7 +43,7 @@ equiv_check = EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) EQUIV_
 GATE_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_THREADS ?= 1
-gate_sim = $(SIM_RUN) -nospecify --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+gate_sim = $(SIM) sim -nospecify --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
   $(GATE_CELL_MODELS) $(2) -f $(1) --top $(3) --seed $(4) $(5)
 
 SIM_VERSION_CMD = $(SIM) --version
