@@ -311,9 +311,9 @@ Lookup timing
 
 The slot-owned token reads, the full walk of a stopped lookup and lookup
 isolation on a short host port changed the lookup schedule after the plan.
-Each case below was worked through the RTL and holds. None of them is fixed,
-so each is listed under Weaknesses in the known issues, and the
-specification states what the design does.
+Each case below was worked through the RTL and held when it was found. The
+fix column says what the design does now, and a case that still holds is
+listed under Weaknesses in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -333,11 +333,12 @@ specification states what the design does.
        reserve, ends with NO_SPACE on its first miss while thousands of pages
        are EVICTABLE. When U's prompts hit, T succeeds.
      - high
-     - None yet. Each slot would need its own eviction cycles every period
-       into a reserve of its own, with NO_SPACE only when the LRU list is
-       empty, which takes about 64 page-record cycles a period and so a
-       longer shortest period or banked page records.
-     - none: listed in known issues
+     - Not fixed. The page records reserve no eviction cycles for the
+       slots, so background eviction still takes the cycles that other work
+       leaves. A lookup miss now takes the command's spare page once the
+       staged pages are gone, so it fails only when no page is FREE, but not
+       yet only when none is EVICTABLE either.
+     - ``make test-top-supply-small`` (fails, listed in known issues)
    * - F2
      - A PREFIX of 1,024 blocks fails on the verify read of block 1,023. Its
        lookup ends at the unstopped cycle, but the PREFIX then releases 1,023
@@ -380,11 +381,18 @@ specification states what the design does.
        ahead of the slots' reads, T's token block is late and its latency
        is one period longer.
      - high
-     - None yet. The specification now limits isolation to a host port that
-       meets every token-block deadline. Presenting start and descriptor
-       reads in owned or reserved cycles, with a shortest period of about 80
-       cycles at R = 24, would restore it.
-     - none: listed in known issues
+     - Each slot's reads of block 2 and later take its own host issue cycle.
+       The reads of blocks 0 and 1 (at most eight a period, with at most four
+       lookup starts) and the descriptor reads (at most four a period) take
+       only issue cycles that no slot owns. The shortest period is the
+       largest of the host-port, node-table and page-record budgets (104
+       cycles), so a period has room for every beat it carries. Review case V7
+       shows that two adjacent windows can still put the deadline out of
+       reach above R = 33.
+     - ``make test-rtree`` (every token read checked against its cycle),
+       ``make test-cmdq`` (every descriptor read checked against its cycle),
+       ``make test-top-nodestep-small`` and ``-large`` (pass, no token block
+       late at the shortest period)
    * - F4
      - At P = 48 with write responses after 20 cycles, a header beat may wait
        at most 12 cycles for the HBM write port. When U's 15 lookups miss,
@@ -393,10 +401,16 @@ specification states what the design does.
        limit, so T's next step waits a period. When U's lookups hit, it does
        not.
      - medium
-     - None yet. The specification now states that the write limits include
-       the wait for the write port. Owned write cycles for every slot, with
-       lookup writes ahead of K/V at burst boundaries, would remove it.
-     - none: listed in known issues
+     - Partly fixed. Each node step queues its header beat in its slot's own
+       header cycle, used by a miss and idle on a hit, and the HBM write port
+       takes a header beat ahead of other writes at the next burst boundary,
+       within 20 cycles of its offer while AWREADY and WREADY are high, so no
+       step finds its previous beat waiting (asserted in fk_rtree_ctx). The
+       port reserves no cycle for each step, so the cycle of a header write
+       still moves by a few cycles with other tenants' misses and copies.
+     - ``make test-kvdma`` (``+hdrbusy``), ``make test-rtree``; the
+       header-write comparison of ``make test-top-treeiso-small`` and
+       ``-large`` fails (listed in known issues)
    * - F5
      - A PREFIX of a new 32-block prompt inserts blocks 0 to 9 as unfilled
        nodes and fails with NO_SPACE at block 10. The nodes are released
@@ -464,6 +478,32 @@ findings changed the plan as stated below.
      - severity
      - fix
      - covering test or run
+   * - I1
+     - At the period the host port alone allows (about 74 cycles), sixteen
+       slots that all miss into one page-record bank need about 128
+       single-port accesses a period. The parked-write buffer, which has no
+       back-pressure, overflows, and short of that the hold on its level
+       moves a command ahead of another tenant's PREFIX.
+     - high
+     - Partly fixed. The shortest period is now the largest of the
+       host-port, node-table and page-record budgets (104 cycles, set by the
+       host port). The page-record budget still counts the node steps alone
+       (48 cycles), the evictions have no reserved cycles, and the hold on
+       the parked level is still in place (review case V1).
+     - ``make test-ram`` runs the worst bank of the node steps alone; no
+       test of the worst bank with evictions (listed in known issues)
+   * - I2
+     - U's PREFIX fails in one run and succeeds in the other. Its sequence
+       stays busy during the release, so U's FREE and next PREFIX start later
+       and T's PREFIX takes a slot a walk later.
+     - high
+     - Status differences of other tenants are outside the claim. With
+       charges per distinct page they occur only above a tenant's reserve,
+       and the specification's Isolation section states the limit and its
+       reason.
+     - ``make test-top-treeiso-small``, ``-large`` and ``-treeisofast-*``:
+       the other tenants stay within reserves of 256 pages, and the test
+       fails if any of their statuses differs between the two runs
    * - I3
      - Replacing an unfilled node in place frees a parent that still has a
        filled child, or leaves a record pointing at an overwritten entry, so
@@ -490,6 +530,16 @@ findings changed the plan as stated below.
      - ``make test-pgm`` and ``make test-pgm-props`` (pass): the per-cycle
        conservation assertion and the LRU model comparison under eviction of
        chains
+   * - I5
+     - With charges per distinct page, U's hits on its own pages keep its
+       usage at 100 where misses make it 200, so T's large PREFIX above its
+       reserve passes in one run and gets NO_SPACE in the other.
+     - medium
+     - Accepted as the consequence of charges per distinct page. The quota
+       requirement holds for a tenant within its reserve, and the isolation
+       claim is limited as in I2.
+     - ``make test-top-quota-small`` and ``-large`` (a tenant at its quota
+       after sharing cannot make another tenant's allocation fail)
 
 Isolation revision
 ------------------

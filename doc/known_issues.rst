@@ -9,6 +9,26 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
+* The isolation revision of the specification is built in part. Built: the
+  step period's frame seen by the units that reserve cycles in it, the
+  shortest period as the largest of three budgets (104 cycles, set by the
+  host read port), the slots' own host issue cycles with the reads of blocks
+  0 and 1 and the descriptor reads bounded a period in cycles that no slot
+  owns, the node commands in fixed node-table cycles, a header cycle of each
+  slot with header beats ahead of other writes at burst boundaries, the stop
+  of a lookup reported at its step with its charges returned there, a failed
+  PREFIX that completes at its unstopped cycle and releases afterwards in a
+  release share, the removal of unfilled nodes at their last release,
+  PREFIX commands parked per tenant with slots granted in turn, the teardown
+  of a parked PREFIX at once, and command ids limited per tenant. Not built:
+  one reserved eviction of the page records for each node step and the
+  page-record term of the shortest period (``RecordPeriodMin`` stays 48,
+  which counts the node steps alone), the end of the hold on parked writes,
+  the assertion in fk_pgm that no reserved cycle is taken by other work, a
+  reserved cycle of the HBM write port for each node step, and sets of the
+  node and charge tables divided by sharing domain. The review of the
+  revision (doc/design_review.rst, Isolation revision) found ten faults, V1
+  to V10, which are not fixed.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -166,105 +186,57 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
-* fk_rtree does not meet setup in the layout (``make pnr-unit UNIT=fk_rtree``,
-  full size, second run). ``hdr_base`` is now registered in fk_rtree, so the
-  header address adders start at a register and the first run's worst path is
-  gone (that run was stopped in the clock tree step at -1,907 ps). The clock
-  tree step's setup repair ended at -1,212 ps at the slow corner (1,315
-  failing endpoints, -1,269 ns in total), with no hold violation. The routed
-  unit ends at -678.4 ps at the slow corner (-556 ns in total), with hold
-  +11.3 ps at the fast corner, no DRC violation and no unrouted net, in 25.8
-  minutes. The worst path now runs from the token beat input ``tok_data_i``
-  (bit 523) through the tail mask, which is selected by the beat's lookup
-  context, and the parity tree of fk_rtree_crc's first half to
-  ``u_mem.u_crc.low_crc_q``, after the input's 1,250 ps budget. The logic
-  alone took 2.6 ns after placement, before repair. The beat is now
-  registered in fk_rtree_mem ahead of the mask and the CRC, which adds one
-  cycle to every token block in the specification's token-block rule. A unit
-  synthesis of that RTL (``make synth-unit UNIT=fk_rtree``, large build)
-  estimated the clock met with 2 ps to spare, its latest path on the 64-bit
-  token fetch address of a lookup slot, so the mask was given no stage of its
-  own. With that address added 16 bits at a time, the estimate is 7 ps to
-  spare, the latest path running from the node table's registered write set
-  through a slot's insert decision to the next write entry. The unit has not
-  been laid out again.
-* fk_cmdq meets setup and hold in the layout at full size but is not cleanly
-  routed (``make pnr-unit UNIT=fk_cmdq``, second run, 22.0 minutes): setup
-  +109.1 ps at the slow corner, hold +7.8 ps at the fast corner, no unrouted
-  net, and 388 routing DRC violations, all on M4 (194 metal spacing, 97
-  end-of-line spacing, 49 corner spacing and 48 end-of-line keep-out). The
-  router counted 97 violations after its seventh round and 388 at its end. The
-  ring window access is now registered in fk_cmdq before it is decoded, which
-  removed the first run's worst path (from ``ring_reg_i`` to
-  ``u_ring.used_q``, -238.7 ps) and adds one wait state to every ring window
-  access, which the specification allows (at least one wait state). The first
-  run, at 50.5% utilization, had no DRC violation. A run at 40% utilization
-  (``FK_UTILIZATION_fk_cmdq=40`` on the command line, not kept in
-  syn/units.mk) met setup after the clock tree step (+69 ps) but ended worse,
-  with 864 violations on M4 and M5 after 5 rounds (434 metal spacing and 152
-  shorts among them), and its final report stopped because extraction found
-  123 faults in the layout.
-* fk_pgm, laid out with the small build's parameters (``make pnr-unit
-  UNIT=fk_pgm``), misses setup and is not cleanly routed in its first run at
-  40% utilization. Setup stood at -524 ps at the slow corner after global
-  routing (4,300 failing endpoints), detailed routing ended with 2,380 DRC
-  violations (1,102 metal spacing, 623 end-of-line spacing, 324 end-of-line
-  keep-out, 296 corner spacing, 19 shorts and 16 cut spacing), and the final
-  report stopped because extraction found 29 faults in the layout. The worst
-  path ran from the input ``global_cfg_i`` (bit 4, ``lookup_reserve``) through
-  an adder and ten logic levels to the chip enable of a macro of
-  ``u_alloc.u_list_ram``. ``lookup_reserve`` and the watermarks are now
-  registered in fk_pgm, and the floorplan is set at 30% utilization. The
-  second run with these changes (``make pnr-unit UNIT=fk_pgm``, 16.7 minutes)
-  removed the first run's worst path but still misses. Setup stood at -425 ps
-  after the clock tree step and at -360.4 ps after global routing (-974 ns in
-  total), detailed routing stopped after 4 rounds with 2,088 violations,
-  mostly on M4 (906 metal spacing, 392 end-of-line spacing, 244 end-of-line
-  keep-out, 171 corner spacing and 147 shorts), and the final report stopped
-  again because extraction found 156 faults. The lower utilization hardly
-  relieved the routing. The worst path now runs from the input
-  ``step_valid_i`` to the write data of a macro of ``u_pipe.u_charge0_ram``.
-  ``step_valid_i`` is a handshake from fk_rtree, not a setting, and was not
-  registered.
 * fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
-  commit bea6656, which includes the token beat registered at its port: setup
-  +156.2 ps at the slow corner, hold +8.0 ps at the fast corner, no DRC
-  violation and no unrouted net. That commit is not the RTL of this tree, and
-  it was laid out without the macro alignment of ``syn/macro_tracks.tcl``.
+  commit bea6656, which registers the token beat at its port ahead of the
+  tail mask and the CRC: setup +156.2 ps at the slow corner, hold +8.0 ps at
+  the fast corner, no DRC violation and no unrouted net. It was laid out
+  without the macro alignment of ``syn/macro_tracks.tcl``, and the unit's RTL
+  changed after that commit (the token fetch address added 16 bits at a time,
+  the node commands' own forward dropped), so this tree's fk_rtree has not
+  been laid out. The runs before the registered beat missed setup by up to
+  678 ps on the path from ``tok_data_i`` through the tail mask into the CRC.
 * fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``) since
   the macros are aligned to the routing tracks after placement: setup
   +69.0 ps at the slow corner, hold +11.5 ps at the fast corner, no DRC
-  violation and no unrouted net. The same RTL without the alignment ended
-  with 715 routing DRC violations, all at the pins of the seven
-  fakeregfile_128x64 macros of the pending-command RAM (309 metal spacing,
-  189 end-of-line spacing, 92 end-of-line keep-out, 67 shorts, 53 corner
-  spacing and 5 cut spacing, 685 of them on M4), and extraction then stopped
-  the final report on 69 faults of the layout.
-* fk_pgm, laid out with the small build's parameters, misses setup after two
-  attempts on the present RTL (``make pnr-report UNIT=fk_pgm``): -222.0 ps at
-  the slow corner (-524 ns in total over 4,292 endpoints), hold +3.1 ps at the
-  fast corner, no DRC violation and no unrouted net, in 53.3 minutes. The
-  worst path runs from the input ``step_valid_i``, after its 1,250 ps budget,
-  through the banked wrapper of the page records (``u_pipe.u_rec_ram``) to the
-  address of a bank's macro. It is cured in the RTL by registering the
-  wrapper's request or moving its search of parked writes a cycle ahead,
-  which this tree does not yet do. The first attempt, at commit 89d7fe7,
-  missed setup by 323.8 ps after global routing (4,452 failing endpoints).
-  Global routing reported 1,586 crowded places, 1,172 of them over the
-  sixteen fakeregfile_128x64 macros of the shared bits, which the macro
-  placer stacked against the die's left edge, where the input pins must
-  cross them on M6 alone. That run was stopped after the router's first pass,
-  with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
-  macros, as in fk_cmdq. The second attempt, at commit 224f50d, folds 64
-  shared bits into a macro line, so the 16,384 bits take two macros, and
-  aligns the macros to the routing tracks. Its global route had 336 crowded
-  places and the detailed route ended with none. Earlier runs on older RTL
-  ended with 2,380 and 2,088 routing violations.
-  registered. The path went through the banked wrapper's search of parked
-  writes. The wrapper now takes its bank requests from the port decodes and a
-  drain choice made a cycle ahead (doc/microarchitecture.rst, Page manager
-  RAMs), so no address compare reaches a macro pin, but fk_pgm has not been
-  synthesized or laid out again since.
+  violation and no unrouted net, at commit 224f50d. The same RTL without the
+  alignment ended with 715 routing DRC violations, all at the pins of the
+  seven fakeregfile_128x64 macros of the pending-command RAM (685 of them on
+  M4), where a via on an M3 or M5 track through the inner half of a pin met
+  the macro's M4 power rail. fk_cmdq's RTL changed after that commit
+  (descriptor reads placed in the period, per-tenant command ids, sequence
+  and command holds), and this tree's fk_cmdq has not been laid out.
+* fk_pgm, laid out with the small build's parameters (``make pnr-unit
+  UNIT=fk_pgm``, then ``make pnr-report UNIT=fk_pgm``), routes cleanly but
+  misses setup after three attempts this time. The best figure is the second
+  attempt's, at commit 224f50d: -222.0 ps at the slow corner (-524 ns in
+  total over 4,292 endpoints), hold +3.1 ps at the fast corner, no DRC
+  violation and no unrouted net, in 53.3 minutes, with the worst path from
+  the input ``step_valid_i`` through the page records' banked wrapper to a
+  bank macro's address. The first attempt, at commit 89d7fe7, missed setup by
+  323.8 ps after global routing and was stopped after the router's first pass
+  with 3,320 violations, most of them at the pins of the sixteen
+  fakeregfile_128x64 macros of the shared bits, which the macro placer
+  stacked at the die's left edge. The second attempt packs 64 shared bits
+  into a macro line, so the 16,384 bits take two macros, and aligns the
+  macros to the routing tracks, and its route ended with no violation. The
+  third attempt, at commit 9fae4cf with the wrapper's registered search and
+  the parked PREFIX commands, routes cleanly (hold +10.2 ps, 19.3 minutes)
+  but misses setup by 520.6 ps (-1,249.6 ns over 6,662 endpoints). Its worst
+  paths run from an input port to an output port with no register between
+  them, which the unit's constraints cannot meet because each side of a unit
+  gets half the period: from ``cmd_i`` to ``cmd_hold_o`` (-520.6 ps) and to
+  ``cmd_ready_o`` (-485.2 ps), and from ``teardown_mask_i`` to
+  ``lookup_valid_o`` through the grant of a parked PREFIX (-429.1 ps). Paths
+  from ``step_i`` into the banked RAMs still miss, to the address of a macro
+  of charge set 0 (-371.7 ps) and to the drain register of the page records
+  (-362.8 ps). The clock tree reaches the macros' clock pins 415 to 730 ps
+  after the source and the flip-flops about 1,000 ps after it, and the port
+  delays count from a flip-flop's clock pin, so these paths lose about
+  300 ps to that spread. Paths between registers miss by up to 82.6 ps, from
+  ``u_cmd.u_lookup.stop_pend_q`` to ``used_q``, from ``u_pipe.s2_q`` to the
+  drain registers of the page records and in the packet check
+  (``u_check.state_q``). Earlier runs on older RTL ended with 2,380 and
+  2,088 routing violations.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
   ``syn/units.mk``). Without it the first run missed hold at the fast corner
@@ -274,16 +246,6 @@ Targets
   fast corner. A smaller margin has not been tried.
 * ``make test-top-fairness-large`` passes with one tenant 2.9% under its
   weight share, against the 3% limit.
-* At the shortest step period (P = 48) the host read port carries 48 beats a
-  period, and 16 lookups need 64 token-block beats, so with 16 lookups in
-  flight some token blocks are late and their lookups lose whole periods
-  (``make test-top-nodestep-large``: two blocks late a round, as the
-  specification's token-block rule predicts). One node a period holds for
-  about nine lookups at a host read latency of 20 cycles, and for 16 at the
-  reset value of ``VERIFY_WAIT``. Sixteen PREFIX commands rung together do
-  not all take their first node step within one period at P = 48, because
-  fk_pgm starts one command every five cycles and 16 descriptors with their
-  block-0 token blocks need 96 host beats.
 * With eight contexts of 64-token jobs the large build reaches 0.941 of the
   read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
   the small build). The query buffer's single RAM port limits it: parser
@@ -336,7 +298,9 @@ Weaknesses
   LRU links park conflicting writes in buffers of 24 and 16 entries, and
   fk_pgm holds its non-step sources while more than two words are parked.
   The bound of 16 parked words is measured by ``make test-ram`` over random
-  slot sequences at the shortest step period, not proved. The hold also holds
+  slot sequences of the node steps alone, not proved. The hold follows the
+  level of buffers that outcome-dependent work fills, which the isolation
+  rule forbids, and it holds commands and releases of every tenant. The hold also holds
   the child-count queue (16 entries, no back-pressure), which inserts can fill
   while a hold lasts.
 * The LRU links use 16 of the 39 bits of each fakeram7_2048x39, because
@@ -372,17 +336,6 @@ Weaknesses
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
-* fk_rtree queues each header token beat in its slot's own header cycle, but
-  the beats leave through one queue, so a beat that the HBM write port holds
-  delays the beats of other lookups behind it. The specification has the port
-  take every header beat ahead of K/V writes at the next burst boundary, and
-  fk_rtree asserts that no step finds its previous beat still queued, but
-  fk_kvdma does not yet give header beats that precedence. Until it does, a
-  tenant's header write cycles can follow other tenants' misses and K/V
-  writes, and a beat held past a period fails the assertion (F4 in
-  doc/design_review.rst). The unit test
-  holds the write port only in its load runs (``make test-rtree``), and no
-  top-level test holds it during lookups.
 * The node table's sets are shared by all sharing domains. Other tenants'
   nodes can fill both candidate sets of a tenant's key, so its insert fails
   in one run and succeeds in another, and a later PREFIX of the same prompt
@@ -397,47 +350,21 @@ Weaknesses
   the whole walk of every PREFIX of the tenant in flight (about 66,000 cycles
   for a PREFIX of 256 blocks at the reset value of ``VERIFY_WAIT``), and the
   pages of a lookup stopped by NO_SPACE return to the pool only then.
-* A second PREFIX of a sequence whose first PREFIX is still in flight would
-  pass the command checks, because the sequence's length is 0 until the first
-  one completes. fk_cmdq keeps a sequence busy from a command's dispatch to
-  its completion, and past it until the release of a failed PREFIX has
-  ended, so the second PREFIX is sent only after the first has ended. This
-  was seen in one top-level run (two PREFIX commands of one sequence rung
-  together, the first failing on the token block of block 3), which is not
-  kept as a test. fk_pgm_cmd_lookup asserts that no command reaches the
-  engine on a sequence with a lookup in flight.
-* ``make test-top-nodestep-small`` and ``-large`` fail in round 2, which
-  rings nine PREFIX commands together at P = 48 and requires that no
-  descriptor data returns while their lookups step. With at most four
-  descriptor reads a period the ninth descriptor comes two periods after the
-  first, and two descriptor beats return while the first lookups step. The
-  lookups still take adjacent slots and no token block is late.
 * A token-block read error stops a lookup in the cycle its data arrives
   (fk_rtree_ctx sets MEM_ERROR then), and the INSERT of the step in progress
   requires status OK. When the data arrives between that step's ALLOC and
-  its INSERT, the block is mapped without a node, and after the release its
-  page is FREE where the C model, which stops the lookup at the failing
-  block's own step, has it EVICTABLE. ``make test-top-treeisofast-small`` and
-  ``-large`` reach this since descriptor reads keep to four a period: in run 0
-  lookup 4 of tenant 3 maps five blocks instead of four, and ``PAGES_FREE``
-  is one above the model's count and ``PAGES_EVICTABLE`` one below. A trace
-  of the small build's run shows the failed token block arriving in the step
-  of block 4, after its allocation and 10 cycles before its insert cycle,
-  which then finds MEM_ERROR and skips the insert.
-* ``make test-top-treeisofast-small`` failed while a failed PREFIX released
-  its blocks before completing. In run 0, lookup 4 of tenant 3 mapped five
-  blocks before its MEM_ERROR, and after its release one page was FREE that
-  the C model counted as EVICTABLE. With the release after the completion in
-  the release share, the test passes, and the failed lookups complete at the
-  same cycle in both runs. The page was not traced, so it is not known
-  whether the RTL or the model was wrong then.
+  its INSERT, the block is mapped without a node, where the specification
+  stops the lookup at the failing block's own step. The release of the
+  failed PREFIX returns the page to FREE either way, because its unfilled
+  nodes are removed, so the difference shows at no port. Seen in a trace of
+  ``make test-top-treeisofast-small``.
 * fk_cmdq hands a command on only while its sequence is not busy, and a
   sequence stays busy from the start of a command until its completion and,
   after a completion with ``seq_hold``, until fk_pgm releases it. A second
   PREFIX of a sequence therefore does not reach the command checks while the
-  first is in flight or releasing (``make test-cmdq``, two PREFIX commands of
-  one sequence rung together, the first failing with its sequence held). No
-  top-level test submits two PREFIX commands of one sequence together.
+  first is in flight or releasing (``make test-cmdq`` and ``make
+  test-top-seqpair-small``, two PREFIX commands of one sequence rung
+  together, the first failing).
 * Failed descriptor reads behind the first fault of a ring are discarded and
   not counted, as the specification states, so RING_FAULT_COUNT counts
   faults, not failed reads.
@@ -469,46 +396,20 @@ Weaknesses
   have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction
   returns pages one at a time in the page-record cycles that lookup steps,
-  child-count updates, filled bits and commands leave. At P = 48, 15 lookups
-  of a tenant at its quota that miss every block take pages faster than that,
-  so a PREFIX of a tenant within its reserve can end with NO_SPACE while
-  thousands of pages are EVICTABLE, and only when the other tenant's prompts
-  miss. This breaks the requirement that a tenant at its quota cannot make
-  another tenant's allocation fail (F1 in doc/design_review.rst). In
-  ``make test-top-supply-small`` tenant 1's 15 lookups of 64 missing blocks
-  start with 200 pages FREE and 3,000 EVICTABLE, 12 of them end with
-  NO_SPACE, and so does tenant 0's PREFIX of 64 blocks within its reserve,
-  started among them. When tenant 1's lookups hit, tenant 0's PREFIX ends
-  with OK.
-* A lookup miss takes its page only from the pages staged for misses, never
-  from the one FREE page that is held for the next command allocation, so a
-  miss can end with NO_SPACE while a page is FREE. The specification lets a
-  miss fail only when no page is FREE. This was found by reading fk_pgm_alloc.
-  In the unit test of the page manager (``make test-pgm``, small build,
-  ``LOOKUP_RESERVE`` 0), a PREFIX of four misses started with three pages
-  counted free mapped two and ended with NO_SPACE. The test accepts this, and
-  the page left over has not been traced to the held one.
-* A failed PREFIX that mapped blocks completes only after it has released
-  them, and the release takes a time that follows the number of blocks and the
-  other users of the page records, so its completion cycle is not fixed (F2 in
-  doc/design_review.rst). Releases run on the command engine's walker, one
-  lookup at a time. The lookup's slot stays taken, no command of any tenant
-  starts and a teardown does not begin to free sequences while a release is
-  marked or running, so the start of other tenants' commands and lookups can
-  follow one tenant's failures (the completions of lookups already in flight
-  are not delayed). The length of that delay has not been measured.
-* The reads of blocks 0 and 1 and the descriptor reads take only host cycles
-  that no slot owns, at most eight and four a period, but they are presented
-  when commands start. Where the start of a command still follows the outcomes
-  of earlier ones (the length of a FREE or of a release), these reads move,
-  and on an in-order host memory they can delay another lookup's token block
-  past its deadline, so that tenant's D follows other tenants' tree contents
-  (F3 in doc/design_review.rst). fk_cmdq does not yet keep its descriptor
-  reads out of the owned cycles.
-  are not delayed). The length of that delay has not been measured. In
-  ``make test-top-failcycle-small`` a PREFIX of 48 blocks that fails on block
-  32 after 31 hits completes 2,587 cycles after its doorbell, against 2,468
-  without the error.
+  child-count updates, filled bits, commands and releases leave, because the
+  page records reserve no eviction cycles for the lookup slots. Fifteen
+  lookups of a tenant that miss every block take pages faster than that, so
+  a lookup can end with NO_SPACE while thousands of pages are EVICTABLE, and
+  only when other tenants' prompts miss. This breaks the requirement that a
+  tenant at its quota cannot make another tenant's allocation fail (F1 in
+  doc/design_review.rst). ``make test-top-supply-small`` starts tenant 1's
+  15 lookups of 64 missing blocks with 200 pages FREE and 3,000 EVICTABLE,
+  and lookups of tenant 1 end with NO_SPACE. Tenant 0's PREFIX within its
+  reserve, started among them, now ends with OK, because a miss takes the
+  command's spare page once the staged pages are gone, but that depends on
+  the timing of the other tenant's misses. The same run also ends with page
+  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
+  model's, which has not been traced.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in
@@ -571,64 +472,20 @@ Weaknesses
   them for up to 1,025 periods each. Slots are granted in turn over the
   tenants with a PREFIX parked, but another tenant's PREFIX still waits for
   the first slot that is freed.
-* A teardown waits for a PREFIX of the tenant that waits for a slot, then for
-  its whole stopped walk, and no command of any tenant starts meanwhile.
-  At P = 258 behind 16 walks of 1,024 blocks that is about 1.3 ms, and the
-  specification gives no bound (F6 in doc/design_review.rst). In
-  ``make test-top-tdabort-small`` the PREFIX ends 8,204 cycles after the
-  ``TEARDOWN`` write, against the 4 P the test allows.
-* The 16 lookup slots have no limit per tenant, so one tenant can hold all of
-  them for up to 1,025 periods each. Another tenant's PREFIX, with every
-  command behind it, then waits for a slot as long as the shortest of those
-  walks lasts. A PREFIX that waits for a slot also holds the commands of
-  every other tenant. In ``make test-top-hol-small`` another tenant's APPEND,
-  COMMIT and FREE complete 9,215 to 10,858 cycles after their doorbells,
-  against the 8 P the test allows.
-* A stopped lookup keeps the reserved charges of the blocks it will not map
-  until its walk ends, so at P = 48 a PREFIX of 600 blocks stopped at block 0
-  holds 600 charges for about 28,800 cycles and can make another tenant's
-  APPEND fail its charge check (F7 in doc/design_review.rst).
-  ``make test-top-stopcharge-small`` shows it with a quota of 300, a PREFIX
-  of 200 blocks stopped at block 0 and an APPEND of 150 pages.
-* The 64 completion ids are shared by all tenants, and a tenant whose
-  completion writes fault keeps the ids of its held completions until its
-  ring is recovered. In ``make test-top-cplids-small`` one tenant's
-  120 OPEN commands, whose completion ring faults while its writes are
-  answered 3,000 cycles late, hold all 64 ids. No command of any other
-  tenant completes from then on, and the faulted ring never becomes idle,
-  because its last four fetched commands have no id, so it cannot be
-  recovered.
-* The teardown and head-of-line tests hold the engine to bounds of their
-  own (4 P from the ``TEARDOWN`` write, 8 P from another tenant's doorbell),
-  because the specification states neither bound yet.
 
 Tests
 -----
 
-* ``treeisofast`` fails on both builds. Tenant 0's completion and header
-  writes are not the same in its two runs, which differ only in the prompts
-  that the other tenants look up, so the requirement that a tenant's lookup
-  latency does not depend on other tenants' tree contents is not met.
-  Tenant 0's lookup of 9 misses (command 11) completes 771 cycles after its
-  doorbell where the other tenants miss and 760 where they hit, its lookup
-  of 11 blocks (command 15) 876 and 864 cycles after it (874 and 867 on the
-  large build), and the header token-beat write of block 5 of its command 2
-  is presented on the HBM write port at +421 and +420 cycles from the start.
-  The HBM write port and the command path give lookups no cycles of their
-  own (the isolation revision of the specification is not built).
-* ``treeiso`` fails on both builds in the same way. The header token-beat
-  write of block 0 of tenant 0's command 4 is presented at +344 and +343
-  cycles (+488 and +487 on the large build), and on the small build tenant
-  0's lookup of 4 hits (command 2) completes 1,265 and 1,264 cycles after
-  its doorbell.
-* ``verifylate`` fails on both builds. A lookup of 12 misses of tenant 3
-  whose token-block read of block 5 fails maps blocks 0 to 4 before it
-  stops, when verify data comes late behind decode bursts. After its
-  release ``PAGES_FREE`` is one above the model's count and
-  ``PAGES_EVICTABLE`` one below it (0x3F5A and 0x1C against 0x3F59 and 0x1D
-  on the small build), so one page of a mapped miss returned to FREE where
-  the specification leaves it in the tree, unfilled and EVICTABLE. Where the
-  same lookup stops after 4 blocks (treeisofast) the counts are the model's.
+* ``make test-top-treeiso-small``, ``-large``, ``-treeisofast-small`` and
+  ``-large`` fail. The two runs of each differ only in the other tenants'
+  prompts, and tenant 0's header token-beat writes are presented on the HBM
+  write port one cycle apart between them, because the port takes a header
+  beat at the next burst boundary and reserves no cycle for each node step
+  (F4). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
+  completes 1,267 and 1,254 cycles after its doorbell, whose cause has not
+  been traced. Tenant 0's completion cycles and contents are otherwise the
+  same in both runs of all four tests, and its host reads and verify reads
+  are the same cycle by cycle.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -456,6 +456,8 @@ task automatic test_fault_stopcharge();
   longint unsigned append_write;
   longint unsigned prefix_write;
   cpl_entry_t cpl;
+  cpl_entry_t append_cpl;
+  bit append_ok;
   bit done;
 
   u_watchdog.arm(test_name, 300000);
@@ -481,11 +483,12 @@ task automatic test_fault_stopcharge();
   // a refused APPEND changes nothing, so the model skips it
   if (done && cpl.status != ST_OK) begin
     fail($sformatf("stopcharge: APPEND after the stop ended 0x%02h, expected OK", cpl.status));
-  end else if (done) begin
-    model_cmd(0, OP_APPEND, 0, 11, 0, 16 * ChargeAppendPages, 0, cpl);
   end
+  append_cpl = cpl;
+  append_ok = done && cpl.status == ST_OK;
 
-  // the stopped walk ends later with MEM_ERROR
+  // The stopped walk ends later with MEM_ERROR. The model takes the PREFIX first, because its charge
+  // check came at its start, ahead of the APPEND's.
   fault_wait_cpl(0, prefix_index, port_cycle + 2000 * FaultPeriod, "stopcharge: PREFIX", cpl, done);
   prefix_write = cq_write_cycle(0, prefix_index);
   if (done) begin
@@ -493,6 +496,7 @@ task automatic test_fault_stopcharge();
     fault_model_prefix(0, 10, 16 * ChargeBlocks, fault_address(0), 720, 16 * ChargeBlocks, 720,
                        fault_mapped(10, 0, ChargeBlocks), cpl);
   end
+  if (append_ok) model_cmd(0, OP_APPEND, 0, 11, 0, 16 * ChargeAppendPages, 0, append_cpl);
   if (append_write == 0 || prefix_write <= append_write) begin
     fail("stopcharge: the APPEND did not complete before the stopped walk ended, so the case is not the one intended");
   end

@@ -64,22 +64,28 @@ software is `sw/fk_regs.h`.
 This tree is not release 1.0, and no version register marks a release. The
 checks that hold it, each listed in `doc/known_issues.rst`:
 
-- Layout (`make pnr`): fk_pgm (small build) misses setup by 222 ps at the
-  slow corner after two attempts, with a clean route. The other ten units
-  pass, three of them at reduced sizes, but `make pnr` has not been run as
-  one target on one commit. fk_rtree passed at a commit of its registered
-  token beat that is not yet in this tree, and fk_lru, fk_sched and fk_kvdma
-  were laid out before their last RTL changes and have not been laid out
-  again.
+- Tenant isolation is built in part. The page records reserve no eviction
+  cycles for the lookup slots, so other tenants' misses can make a lookup
+  end with NO_SPACE while pages are EVICTABLE (`make test-top-supply-small`
+  fails), and the HBM write port reserves no cycle for each node step, so a
+  tenant's header writes move by a cycle with other tenants' prompts (`make
+  test-top-treeiso-*` and `-treeisofast-*` fail). The review of the
+  isolation revision found ten faults that are not fixed
+  (`doc/design_review.rst`), eight of them of high severity.
+- Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
+  by 222.0 ps at best after three attempts, and by 520.6 ps on the RTL of its
+  parked PREFIX commands, whose paths from `cmd_i` to output ports have no
+  register. fk_rtree and fk_cmdq meet every target on RTL close to this
+  tree's, but `make pnr` has not been run as one target on one commit, and
+  fk_lru, fk_sched and fk_kvdma were laid out before their last RTL changes.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc, fk_csr
   and fk_smx are proved equal to their RTL. The other units have no proof of
   their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
   ran ended without an answer. The proved netlists were laid out before the
   last RTL changes of this tree.
+- `make synth` of the whole large build has not been run on this tree's RTL.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
-- The review of the lookup timing found seven faults that are not fixed
-  (`doc/design_review.rst`), three of them of high severity.
 
 ## Building and testing
 
@@ -175,12 +181,13 @@ it. Targets are those of the requirements.
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
 | the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
-| the same at the block's ports, nine lookups beside decode traffic | identical, all 56 verify reads at the same cycles | identical, all 56 verify reads at the same cycles | identical | `make test-top-treeiso-large`, `-small` |
-| 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 48 | 16, none late / 16, two late | 16, none late / 16, two late | one node a period while the host port meets every token-block deadline (the specification's condition, nine lookups at P = 48: none late) | `make test-top-nodestep-large`, `-small` |
+| the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / one write a cycle apart | identical / one write a cycle apart (treeisofast); one completion 13 cycles apart (treeiso) | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
+| 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 122 targets, and none of them is listed as failing
-(`dv/known_failures.txt` is empty). All 30 rows of the mutant table are run
+`make test` registers TEST_COUNT targets, and the five listed in
+`dv/known_failures.txt` fail (the isolation tests and the page supply test,
+see `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
 below, and `doc/known_issues.rst` lists every miss and weakness.
 
@@ -379,6 +386,7 @@ cells of the routed unit without taps and fill.
 | fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | earlier, not recorded | pass |
 | fk_cmdq | full | 135,693 | 9 | 20,416 | 49.9% | 69.0 | 0.0 | 11.5 | 0 | 0 | 20.4 | 224f50d | pass |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
+| fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | earlier, not recorded | pass |
 | fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | earlier, not recorded | pass |
 | fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | earlier, not recorded | pass |
@@ -394,11 +402,15 @@ alignment of `syn/macro_tracks.tcl`. fk_cmdq ran at commit 224f50d with the
 macro alignment. Its RTL is that of commit 89d7fe7, whose first run without
 the alignment met setup (+56.4 ps after global routing) and ended with 715
 routing DRC violations, every one of them at the pins of the fakeregfile_128x64
-macros of its pending-command RAM. fk_pgm (small build) ran at commit 224f50d
-with the macro alignment and with its shared bits in two fakeregfile_128x64
-macros instead of sixteen. It routes cleanly but misses setup, on the path
-from the input `step_valid_i` through the page records' banked RAM wrapper
-to a macro's address. At commit 89d7fe7, without either change, it missed
+macros of its pending-command RAM. fk_pgm (small build) has two rows. At
+commit 224f50d, with the macro alignment and its shared bits in two
+fakeregfile_128x64 macros instead of sixteen, it routes cleanly but misses
+setup, on the path from the input `step_valid_i` through the page records'
+banked RAM wrapper to a macro's address. At commit 9fae4cf, which registers
+the wrapper's search and adds the parked PREFIX commands, it again routes
+cleanly, with three threads and no other layout beside it, and misses
+setup by more, on paths from `cmd_i` and `teardown_mask_i` to output ports
+with no register between them. At commit 89d7fe7, without either change, it missed
 setup by 323.8 ps after global routing, whose 1,586 crowded places lay
 mostly on M6 (1,172 of them over the sixteen macros of the shared bits,
 stacked at the die's left edge), and it was stopped after the router's first
