@@ -367,8 +367,7 @@ listed under Weaknesses in the known issues.
        only after 790 cycles, listed in known issues);
        ``make test-top-prefixerr-small`` and ``-large`` (pass,
        blocks mapped before the failed token-block read are released); the
-       top-level fault test ``failcycle``, which is not in this tree yet,
-       passed with this RTL on the small build: a PREFIX that maps 31 of 48
+       ``make test-top-failcycle-small`` (pass): a PREFIX that maps 31 of 48
        blocks and fails completes 2,468 cycles after its doorbell, as it does
        without the error, and an APPEND on its sequence completes after it
    * - F3
@@ -449,8 +448,12 @@ listed under Weaknesses in the known issues.
        tenant already in a slot and its release, and the frees.
      - ``make test-pgm`` (pass): the parked PREFIX ends 4 cycles after the
        teardown is taken, within the bound of 8, and another tenant's APPEND
-       is taken within 44 cycles while the tenant's walking lookup ends; no
-       top-level test yet
+       is taken within 44 cycles while the tenant's walking lookup ends;
+       ``make test-top-tdabort-small`` (pass): teardown of a tenant whose
+       PREFIX waits for a slot behind another tenant's 16 walks ends it with
+       ABORTED; ``make test-top-hol-small`` (pass): another tenant's APPEND,
+       COMMIT and FREE complete while one tenant's PREFIX commands wait for
+       slots
    * - F7
      - The shared pool has 1,000 free pages and every reserve is 0. U's
        PREFIX of 600 blocks stops at block 0 and keeps its 600 reserved
@@ -461,7 +464,9 @@ listed under Weaknesses in the known issues.
        map are returned at its stop.
      - ``make test-pgm`` (pass): a PREFIX of 300 blocks stopped after 9
        blocks holds 9 charges 4 cycles after the stop, and its completion
-       comes 2,000 cycles later; no top-level test yet
+       comes 2,000 cycles later; ``make test-top-stopcharge-small`` (pass):
+       an APPEND that needs the charges of a PREFIX stopped at block 0 passes
+       its charge check before the stopped walk ends
 
 Review of the isolation plan
 ----------------------------
