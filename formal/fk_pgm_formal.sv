@@ -177,7 +177,8 @@ module fk_pgm_formal
 
   assign teardown_mask = teardown_busy_q ? (NumTenants'(1) << teardown_tenant_q) : '0;
 
-  // commands as fk_cmdq sends them: known opcodes, sequences in range, one command per sequence
+  // commands as fk_cmdq sends them: known opcodes, sequences in range, one command per sequence,
+  // none of a held tenant and none of a tenant in the cycle after one of its commands is taken
   logic cmd_valid_q;
   cmd_req_t cmd_q;
   logic cmd_ready;
@@ -188,12 +189,14 @@ module fk_pgm_formal
   logic [NumSeqs-1:0] seq_busy_q;
   logic [NumSeqs-1:0] id_fork_q;
   seq_idx_t [NumSeqs-1:0] id_seq_dst_q;
+  logic [NumTenants-1:0] cmd_hold;
   logic cmd_fork;
   logic cmd_start;
 
   assign cmd_fork = (opcode_e'(8'(cmd_opcode_i) + 8'd1) == OP_FORK);
   assign cmd_start = cmd_new_i && (!cmd_valid_q || cmd_ready) && !seq_busy_q[cmd_seq_i] &&
-      !(cmd_fork && seq_busy_q[cmd_seq_dst_i]) && !teardown_mask[cmd_tenant_i];
+      !(cmd_fork && seq_busy_q[cmd_seq_dst_i]) && !teardown_mask[cmd_tenant_i] &&
+      !cmd_hold[cmd_tenant_i] && !(cmd_valid_q && cmd_q.tenant == tenant_t'(cmd_tenant_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -545,6 +548,7 @@ module fk_pgm_formal
       .cpl_o              (cpl),
       .seq_release_valid_o(seq_release_valid),
       .seq_release_o      (seq_release),
+      .cmd_hold_o         (cmd_hold),
       .lookup_valid_o     (lookup_valid),
       .lookup_ready_i     (lookup_ready),
       .lookup_o           (lookup),

@@ -403,11 +403,10 @@ module fk_pgm_cmd
       .evict_req_o
   );
 
-  // A teardown request is parked in a register, so no ready depends on another valid. A PREFIX
-  // waits while its tenant has one parked, which fk_cmdq avoids through the hold.
+  // A teardown request is parked in a register, so no ready depends on another valid. No command
+  // of a tenant with a parked PREFIX is offered, because fk_cmdq honours the hold.
   assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !td_scan_go &&
-      !(cmd_i.opcode == OP_PREFIX && parked[cmd_i.tenant[TenantIdxW-1:0]]);
+      !td_scan_go;
   assign teardown_ready_o = !td_pending_q && !td_wait_q;
 
   // other tenants' commands run while the torn-down tenant's lookups walk to their ends
@@ -439,8 +438,6 @@ module fk_pgm_cmd
       .park_cmd_i    (cmd_q),
       .park_domain_i (domain_q),
       .park_need_i   (need_q),
-      .accept_i      (cmd_accept && cmd_i.opcode == OP_PREFIX),
-      .accept_tenant_i(cmd_i.tenant),
       .checking_i    (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX),
       .parked_o      (parked),
       .hold_o        (cmd_hold_o),
@@ -857,6 +854,7 @@ module fk_pgm_cmd
                                committed_q};
 
   `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)
+  `FK_ASSERT(cmd_not_parked, cmd_valid_i |-> !parked[cmd_i.tenant[TenantIdxW-1:0]])
   `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
   `FK_ASSERT(command_charge_reserved,
              uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)

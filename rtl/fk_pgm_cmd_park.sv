@@ -18,10 +18,8 @@ module fk_pgm_cmd_park
     input  logic        [   BlockCountW-1:0] park_need_i,
     output logic        [    NumTenants-1:0] parked_o,
 
-    // The tenant of a PREFIX sends nothing more from the PREFIX's acceptance until its lookup
-    // starts or teardown ends it.
-    input  logic                             accept_i,
-    input  tenant_t                          accept_tenant_i,
+    // The tenant of a PREFIX sends nothing more from the cycle after the PREFIX's acceptance until
+    // its lookup starts or teardown ends it.
     input  logic                             checking_i,
     output logic        [    NumTenants-1:0] hold_o,
 
@@ -53,6 +51,7 @@ module fk_pgm_cmd_park
   } park_entry_t;
 
   logic [NumTenants-1:0] parked_q;
+  logic [NumTenants-1:0] teardown_mask_q;
   cmd_id_t [NumTenants-1:0] cmd_q;
   block_count_t [NumTenants-1:0] need_q;
 
@@ -73,7 +72,7 @@ module fk_pgm_cmd_park
 
   assign eligible = parked_q & ~teardown_mask_i;
   assign grant_read = !grant_valid_q && eligible_any;
-  assign grant_drop = grant_valid_q && teardown_mask_i[grant_q] && !offered_q;
+  assign grant_drop = grant_valid_q && teardown_mask_q[grant_q] && !offered_q;
   assign park_index = park_cmd_i.tenant[TenantIdxW-1:0];
 
   fk_rr_pick #(
@@ -97,9 +96,6 @@ module fk_pgm_cmd_park
 
   always_comb begin
     hold_o = parked_q;
-    if (accept_i) begin
-      hold_o[accept_tenant_i[TenantIdxW-1:0]] = 1'b1;
-    end
     if (checking_i) begin
       hold_o[park_index] = 1'b1;
     end
@@ -120,8 +116,9 @@ module fk_pgm_cmd_park
   );
 
   // The slot tracker compares the granted need with the post-queue room a cycle late, so a grant
-  // is offered from its second cycle on. An offer stays until it is taken, teardown or not.
-  assign grant_o = grant_valid_q && grant_settled_q && (!teardown_mask_i[grant_q] || offered_q);
+  // is offered from its second cycle on. An offer stays until it is taken, teardown or not. The
+  // offer sees the teardown mask a cycle late to keep the mask port off the lookup valid.
+  assign grant_o = grant_valid_q && grant_settled_q && (!teardown_mask_q[grant_q] || offered_q);
   assign abortable_o = parked_q[abort_tenant_i[TenantIdxW-1:0]] &&
       !(grant_valid_q && grant_q == abort_tenant_i[TenantIdxW-1:0]);
   assign grant_need_o = need_q[grant_q];
@@ -142,6 +139,7 @@ module fk_pgm_cmd_park
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= '0;
+      teardown_mask_q <= '0;
       cmd_q <= '0;
       need_q <= '0;
       grant_valid_q <= 1'b0;
@@ -151,6 +149,7 @@ module fk_pgm_cmd_park
       last_q <= '0;
     end else begin
       offered_q <= offer_hold_i;
+      teardown_mask_q <= teardown_mask_i;
       if (issue_i || grant_drop) begin
         grant_valid_q <= 1'b0;
         grant_settled_q <= 1'b0;
@@ -179,7 +178,7 @@ module fk_pgm_cmd_park
 
   // the slot is named at the start, and the small build's tenants need fewer index bits
   logic fields_unused;
-  assign fields_unused = ^{park_cmd_i, accept_tenant_i, abort_tenant_i};
+  assign fields_unused = ^{park_cmd_i, abort_tenant_i};
 
   `FK_ASSERT(park_one_per_tenant, park_i |-> !parked_q[park_index])
   `FK_ASSERT(park_fits_post_queue, park_i |-> 32'(park_need_i) <= PostDepth)

@@ -985,6 +985,7 @@ module tb;
                       input bit speculative, input int seq_dst, input longint address,
                       output cmd_id_t id);
     @(negedge clk);
+    while (dut.cmd_hold_o[tenant]) @(negedge clk);
     id = next_id++;
     completions.delete(int'(id));
     sent_seqs[int'(id)] = seq;
