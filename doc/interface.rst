@@ -2203,9 +2203,9 @@ longest of: the command running when the write came, plus 8 cycles; the end
 of every lookup of t already in a slot, S + (B + 1 + D) x P after its start,
 and the releases of failed PREFIX commands; then the frees of step 4, one
 FREE for each open sequence of t. A lookup of t that fk_rtree had not yet
-taken at the write starts only if it was already offered to fk_rtree then,
-and it stops at block 0, so the bound follows only from lookups that were
-started or offered before the write.
+taken at the write starts only if it was offered to fk_rtree by the cycle
+after the write, and it stops at block 0, so the bound follows only from
+lookups that were started or offered by then.
 
 Afterwards t has no open sequence, ``USAGE`` and ``PINNED`` read 0, and its
 settings and ring registers are unchanged, so the tenant can be used again.

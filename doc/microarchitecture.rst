@@ -56,9 +56,10 @@ cpl               pgm to cmdq     completion of a command id, any order
 seq_release       pgm to cmdq     a sequence whose completion was written with
                                   ``seq_hold`` set is no longer busy
 cmd_hold          pgm to cmdq     per tenant, the tenant's next command is not
-                                  sent; pgm raises it in the cycle it takes a
-                                  PREFIX that must wait for a slot and holds it
-                                  until the lookup starts or teardown ends it;
+                                  sent; pgm raises it from a register in the
+                                  cycle after it takes a PREFIX, keeps it while
+                                  the PREFIX is checked and parked, and drops it
+                                  when the lookup starts or teardown ends it;
                                   cmdq sends no command of a tenant in the
                                   cycle after pgm takes one, and none while the
                                   bit is set
@@ -261,10 +262,13 @@ than the command id and the reservation sit in a RAM of one line per tenant.
 A round-robin picker grants one parked tenant at a time and reads its line.
 The grant is offered to the slot tracker from its second cycle, because the
 tracker compares the granted reservation with the post-queue room a cycle
-late. A PREFIX of a tenant that already has one parked is not taken, which
-never happens while fk_cmdq honours ``cmd_hold``. Teardown ends the parked
-PREFIX of its tenant with ABORTED and returns the reservation, and a grant
-is dropped as soon as its tenant's teardown mask rises. The engine then
+late. Because fk_cmdq honours ``cmd_hold``, no command of a tenant with a
+parked PREFIX is offered, so the command ready does not look at the offered
+command, and an assertion checks the rule. Teardown ends the parked PREFIX of
+its tenant with ABORTED and returns the reservation. The picker sees the
+teardown mask through a register, so a grant that is not yet offered is
+dropped in the cycle after its tenant's mask rises, and a grant can still be
+offered in that cycle. The engine then
 takes other commands until the tenant has no lookup and no release left, and
 only then frees the tenant's sequences.
 
