@@ -114,7 +114,9 @@ cmd              Any of the eight opcodes, any count from 0 to 255, with or
                  destination) whose previous command has not completed, or
                  whose completion carried ``seq_hold`` and which
                  ``seq_release`` has not yet named, nor for a tenant in
-                 teardown. The command id is the sequence number.
+                 teardown or with ``cmd_hold`` set. A tenant's command is not
+                 sent in the cycle after one of its commands is taken. The
+                 command id is the sequence number.
 lookup, step     One walk per sequence, in the order that fk_rtree runs it.
                  Until the first miss, a block may be an ACQUIRE of a page that
                  a walk inserted, with the generation it was inserted with and
