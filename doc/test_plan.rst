@@ -298,7 +298,7 @@ well are named where the top level does not reach it in full.
      - ``same_token_block_twice``
    * - 16 lookups in flight at one block a period
      - Lookup timing
-     - nodestep
+     - nodestep, hol
      - ``sixteen_lookups_in_a_period``
    * - host port limit on the node rate at the shortest period, late token
        blocks delaying their own lookup by whole periods

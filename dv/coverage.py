@@ -28,6 +28,7 @@ import concurrent.futures
 import fnmatch
 import os
 import pathlib
+import shutil
 import re
 import signal
 import subprocess
@@ -181,10 +182,32 @@ def top_runs(full):
     return (runs if full else lines), cover
 
 
+def test_log(target):
+    """The log of make test's run of the target, when it passed and is newer than every source file of
+    the design and the testbench, so that it ran on this tree."""
+    log = ROOT / "build" / "logs" / f"{target}.log"
+    if not log.is_file():
+        return None
+    stamp = log.stat().st_mtime
+    for folder in ("rtl", "dv"):
+        for source in (ROOT / folder).rglob("*"):
+            if source.is_file() and source.stat().st_mtime > stamp:
+                return None
+    if not re.search(r"^tb: test \S+ \(\w+\) passed", log.read_text(errors="replace"), re.M):
+        return None
+    return log
+
+
 def simulate_top(target, work, timeout):
-    """One top-level test in the simulator, through its make target, for the cover points."""
+    """One top-level test in the simulator, through its make target, for the cover points. With
+    FK_COVER_FROM_TEST_LOGS set, the log of make test's run of the same target and seed is read
+    instead where it passed on this tree, because the run would be the same."""
     log = work / "logs" / f"sim-{target}.log"
     start = time.monotonic()
+    earlier = test_log(target) if os.environ.get("FK_COVER_FROM_TEST_LOGS") else None
+    if earlier:
+        shutil.copyfile(earlier, log)
+        return target, 0, time.monotonic() - start, 0.0, log
     code, cpu = run(["make", "--no-print-directory", target], log, timeout)
     return target, code, time.monotonic() - start, cpu, log
 
