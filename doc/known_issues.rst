@@ -60,10 +60,11 @@ Features and checks not yet in place
   but the row select of fk_pv's snapshot reads only the rows of one head,
   and the placement and wire lengths of eight heads side by side have not
   been seen in a layout.
-* ``.ci/run`` takes 142 CPU minutes with its default of four jobs, close to
-  its budget of 150 (README, Building and testing). ``make test`` takes 84 of
-  them, and eight jobs took the run to 149. It has not been timed on a machine
-  of two cores.
+* ``.ci/run`` took 146 CPU minutes with its default of four jobs (README,
+  Building and testing), close to its budget of 150, before its coverage step
+  read the cover counts from ``make test``'s logs. It has not been timed on a
+  machine of two cores, and it has not been run again as a whole after that
+  change and the change of the cover point's test.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target

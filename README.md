@@ -132,22 +132,28 @@ checks of the model have run.
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-One `.ci/run` on a clean clone of this tree (commit 749ea6c, from an empty
-environment, with the default of four jobs and the proofs beside them) passed
-in 24.3 minutes and 142 CPU minutes, on a machine of 8 cores at a load
-average of 8 to 18. CI must finish within 120 minutes on a machine of as few
-as 2 cores, so the CPU time of the whole run is kept under 150 minutes. The
-same run with eight jobs took 25.1 minutes and 149 CPU minutes.
+One `.ci/run` on a clean clone of this tree (commit d984982, from an empty
+environment, with the default of four jobs and the proofs beside them) took
+28.9 minutes and 146 CPU minutes on a machine of 8 cores at a load average
+of 4 to 12, and failed only in `make coverage`, on one cover point that
+nodestep no longer reached. The cover point is now counted from the
+head-of-line test, and the coverage step reads the cover counts from
+`make test`'s logs of the same runs instead of running them again, which
+saves about 6 CPU minutes. `make coverage` alone was then run again on that
+clone with these two changes (figures below). CI must finish within 120
+minutes on a machine of as few as 2 cores, so the CPU time of the whole run
+is kept under 150 minutes. Every simulation runs on one thread
+(`SIM_THREADS`), which took `make test` from 120 to 81 CPU minutes.
 
 | step | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint`, both builds | 56 s | 56 s |
-| `make elab`, both builds | 5 s | 5 s |
-| `make test`, 122 targets | 12.1 min | 83.6 min |
-| `make coverage`, 11 Verilator builds, 15 runs and 16 simulator runs | 9.0 min | 29.3 min |
-| `make mutants`, 30 rows | 2.2 min | 14.5 min |
-| `make formal`, 11 proof and cover jobs, beside the steps above | 13.8 min | 13.7 min |
-| whole run | 24.3 min | 142 min |
+| `make lint`, both builds | 63 s | 63 s |
+| `make elab`, both builds | 6 s | 7 s |
+| `make test`, 132 targets | 12.4 min | 80.9 min |
+| `make coverage`, 11 Verilator builds, 15 runs and 16 simulator runs | 12.8 min | 37.4 min |
+| `make mutants`, 30 rows | 2.5 min | 14.3 min |
+| `make formal`, 9 proof and cover jobs, beside the steps above | 13.0 min | 13.0 min |
+| whole run | 28.9 min | 146 min |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 
@@ -185,7 +191,7 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers TEST_COUNT targets, and the five listed in
+`make test` registers 132 targets, and the five listed in
 `dv/known_failures.txt` fail (the isolation tests and the page supply test,
 see `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
@@ -217,37 +223,41 @@ test of both builds in Verilator.
 `make coverage` also checks the test plan's cover points. It runs the
 top-level tests of `dv/coverage/top_runs.txt` in the simulator, sums the count
 of each cover point that every run prints at its end, and fails if a cover
-point is not hit by a passing run. The first 15 tests were picked one at a
-time, each for the most points not yet hit per CPU second, from the
-simulator's counts in every top-level test of the small build, and hit the 55
-points of that time. The small build's axilanes test gives the point of
-failed verify reads that came later, which treeisofast gave until it became a
-listed failure.
+point is not hit by a passing run. With `FK_COVER_FROM_TEST_LOGS` set, as
+`.ci/run` sets it, a test whose passing log from `make test` is newer than
+every source file is read from that log instead of being run again. The
+first 15 tests were picked one at a time, each for the most points not yet
+hit per CPU second, from the simulator's counts in every top-level test of
+the small build, and hit the 55 points of that time. The small build's
+axilanes test gives the point of failed verify reads that came later, which
+treeisofast gave until it became a listed failure, and the head-of-line test
+(hol) gives sixteen verify reads in one period, which nodestep no longer
+reaches since four lookups start a period.
 
-The last run of `make coverage`, in the CI run above, made 15 Verilator runs,
-all passing, among them one run of fk_pgm's own bench and both runs of
-fk_lru's bench, in 29.3 CPU minutes (Verilator builds 19.7, their runs 4.3,
-the simulator runs of the cover points 5.3). Every cover point was hit, and
-every unit met the target.
+The coverage figures below are those of the CI run above (commit d984982),
+which made 15 Verilator runs, all passing, among them one run of fk_pgm's own
+bench and both runs of fk_lru's bench, in 37.4 CPU minutes (Verilator builds
+25.5, their runs 6.0, the simulator runs of the cover points 5.9). Every unit
+met the target, and one cover point was not hit, as described above.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
 |---|---|---|---|---|---|---|
 | fk_btc | 287 of 288 | 99.7% | 111 of 112 | 99.1% | 0 / 0 | yes |
-| fk_cmdq | 346 of 346 | 100.0% | 134 of 134 | 100.0% | 0 / 0 | yes |
+| fk_cmdq | 376 of 376 | 100.0% | 148 of 148 | 100.0% | 0 / 0 | yes |
 | fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
 | fk_fifo | 27 of 27 | 100.0% | 12 of 12 | 100.0% | 0 / 0 | yes |
-| fk_kvdma | 822 of 841 | 97.7% | 288 of 304 | 94.7% | 0 / 0 | yes |
+| fk_kvdma | 855 of 874 | 97.8% | 310 of 327 | 94.8% | 0 / 0 | yes |
 | fk_lru | 107 of 109 | 98.2% | 26 of 26 | 100.0% | 0 / 0 | yes |
-| fk_pgm | 1,682 of 1,688 | 99.6% | 504 of 508 | 99.2% | 0 / 0 | yes |
+| fk_pgm | 1,758 of 1,768 | 99.4% | 533 of 537 | 99.3% | 0 / 0 | yes |
 | fk_pv | 551 of 556 | 99.1% | 149 of 154 | 96.8% | 0 / 0 | yes |
 | fk_qk | 365 of 367 | 99.5% | 113 of 116 | 97.4% | 14 / 0 | yes |
-| fk_ram | 97 of 97 | 100.0% | 47 of 47 | 100.0% | 64 / 4 | yes |
+| fk_ram | 116 of 116 | 100.0% | 42 of 42 | 100.0% | 64 / 4 | yes |
 | fk_rr_pick | 9 of 9 | 100.0% | 6 of 6 | 100.0% | 0 / 0 | yes |
-| fk_rtree | 467 of 467 | 100.0% | 233 of 234 | 99.6% | 2 / 0 | yes |
+| fk_rtree | 519 of 519 | 100.0% | 256 of 256 | 100.0% | 1 / 0 | yes |
 | fk_sched | 811 of 821 | 98.8% | 267 of 278 | 96.0% | 0 / 0 | yes |
 | fk_smx | 244 of 245 | 99.6% | 48 of 48 | 100.0% | 0 / 0 | yes |
 | fk_top | not measured | | not measured | | | no line or branch point |
-| whole RTL | 6,070 of 6,116 | 99.2% | 1,984 of 2,025 | 98.0% | 80 / 4 | yes |
+| whole RTL | 6,280 of 6,330 | 99.2% | 2,067 of 2,108 | 98.1% | 79 / 4 | yes |
 
 The excluded lines, each with its reason, are listed in
 `dv/coverage/exclusions.txt`. They are constant functions, which the
