@@ -220,7 +220,8 @@ Targets
   stacked at the die's left edge. The second attempt packs 64 shared bits
   into a macro line, so the 16,384 bits take two macros, and aligns the
   macros to the routing tracks, and its route ended with no violation. The
-  third attempt, at commit 9fae4cf with the wrapper's registered search and
+  third attempt, at commit 9fae4cf (an intermediate merge that is not kept in
+  this history) with the wrapper's registered search and
   the parked PREFIX commands, routes cleanly (hold +10.2 ps, 19.3 minutes)
   but misses setup by 520.6 ps (-1,249.6 ns over 6,662 endpoints). Its worst
   paths run from an input port to an output port with no register between

@@ -416,7 +416,8 @@ macros of its pending-command RAM. fk_pgm (small build) has two rows. At
 commit 224f50d, with the macro alignment and its shared bits in two
 fakeregfile_128x64 macros instead of sixteen, it routes cleanly but misses
 setup, on the path from the input `step_valid_i` through the page records'
-banked RAM wrapper to a macro's address. At commit 9fae4cf, which registers
+banked RAM wrapper to a macro's address. At commit 9fae4cf (an intermediate
+merge that is not kept in this history), which registers
 the wrapper's search and adds the parked PREFIX commands, it again routes
 cleanly, with three threads and no other layout beside it, and misses
 setup by more, on paths from `cmd_i` and `teardown_mask_i` to output ports
