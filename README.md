@@ -140,7 +140,9 @@ nodestep no longer reached. The cover point is now counted from the
 head-of-line test, and the coverage step reads the cover counts from
 `make test`'s logs of the same runs instead of running them again, which
 saves about 6 CPU minutes. `make coverage` alone was then run again on that
-clone with these two changes (figures below). CI must finish within 120
+clone with these two changes, after its `make test` logs, and passed with
+every cover point hit, in 3.2 minutes because its Verilator builds were up
+to date. The whole of `.ci/run` has not been run again since. CI must finish within 120
 minutes on a machine of as few as 2 cores, so the CPU time of the whole run
 is kept under 150 minutes. Every simulation runs on one thread
 (`SIM_THREADS`), which took `make test` from 120 to 81 CPU minutes.
