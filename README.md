@@ -73,9 +73,9 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   isolation revision found ten faults that are not fixed
   (`doc/design_review.rst`), eight of them of high severity.
 - Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
-  by 222.0 ps at best after three attempts, and by 520.6 ps on the RTL of its
-  parked PREFIX commands, whose paths from `cmd_i` to output ports have no
-  register. fk_rtree and fk_cmdq meet every target on RTL close to this
+  by 222.0 ps at best after three attempts. The third, at 520.6 ps, ran on
+  paths from `cmd_i` and `teardown_mask_i` to output ports with no register,
+  which are now registered, and fk_pgm has not been laid out since. fk_rtree and fk_cmdq meet every target on RTL close to this
   tree's, but `make pnr` has not been run as one target on one commit, and
   fk_lru, fk_sched and fk_kvdma were laid out before their last RTL changes.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc, fk_csr
