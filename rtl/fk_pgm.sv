@@ -282,7 +282,7 @@ module fk_pgm
   fill_done_t fill_head;
   logic node_empty;
   logic [$clog2(NodeDepth+1)-1:0] node_count;
-  logic node_space;
+  logic node_room;
   logic step_map_pop;
   logic step_map_empty;
   map_req_t step_map_head;
@@ -527,7 +527,7 @@ module fk_pgm
       .count_o    (child_count_unused)
   );
 
-  assign child_empty = !child_fifo_out_valid || !node_space;
+  assign child_empty = !child_fifo_out_valid || !node_room;
   assign child_full  = !child_fifo_in_ready;
 
   logic fill_fifo_in_ready;
@@ -572,11 +572,12 @@ module fk_pgm
   assign node_empty = !node_fifo_out_valid;
   assign node_full  = !node_fifo_in_ready;
 
-  // A release or a child decrement can remove an unfilled node, so each waits for room in the
-  // node queue for itself and the two operations ahead of it in the record pipeline.
-  assign node_space = 32'(node_count) + 3 <= NodeDepth;
-  assign cmd_uop_valid = cmd_uop_offer && node_space;
-  assign rel_uop_valid = rel_uop_offer && node_space;
+  // Every source that can push a node command (an eviction, a filled bit, or a release, command
+  // or child decrement that removes an unfilled node) waits for room in the node queue for itself
+  // and the two operations ahead of it in the record pipeline.
+  assign node_room = 32'(node_count) + 3 <= NodeDepth;
+  assign cmd_uop_valid = cmd_uop_offer && node_room;
+  assign rel_uop_valid = rel_uop_offer && node_room;
 
   // block-table writes of node steps; fk_pgm_cmd holds a lookup's start until the queue has
   // room for every block it can map
@@ -618,7 +619,6 @@ module fk_pgm
   assign node_cmd_valid_o = !node_empty && sweep_done_q;
 
   // record pipeline arbitration; a step always takes its own cycle
-  logic node_room;
   logic issue_child;
   logic issue_evict;
   logic issue_fill;
@@ -628,7 +628,6 @@ module fk_pgm
   logic [ReleaseTurnW-1:0] release_turn_q;
   logic release_share;
 
-  assign node_room = 32'(node_count) + 3 <= NodeDepth;
   assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
       (evict_request && source_empty);
 
