@@ -756,8 +756,10 @@ order of the table in `Command checks`_.
    * - 0x09
      - NO_SPACE
      - the worst-case charge does not fit the shared pool, an APPEND finds
-       too few free and evictable pages, a lookup miss finds no free page,
-       or the charge table has no free way
+       too few free and evictable pages, or a lookup miss finds no page
+       that is FREE or EVICTABLE (see `Allocation and eviction`_); a hit
+       whose charge finds no free way in the charge table is a miss, not
+       NO_SPACE
    * - 0x0A
      - MEM_ERROR
      - an AXI read the packet or command depends on returned an error
@@ -1200,7 +1202,8 @@ of a PREFIX below. A command that passes them can still fail while it runs:
 
 * MEM_ERROR, on a read error (block table, token block or verify read) or a
   write error of a page copy, as described below;
-* NO_SPACE, when a lookup miss of a PREFIX finds no free page;
+* NO_SPACE, when a lookup miss of a PREFIX finds no page that is FREE or
+  EVICTABLE;
 * ABORTED, when teardown stops a PREFIX.
 
 Its completion then carries 0 hits and anchor 0xFFFF, and it changes nothing,
@@ -1782,8 +1785,8 @@ the lookup's slot and schedule otherwise unchanged.
 Stopped lookups
 ^^^^^^^^^^^^^^^
 
-A lookup is stopped by its first failure: a miss that finds no free page
-(NO_SPACE), a read error of a token block or of a verify read (MEM_ERROR), or
+A lookup is stopped by its first failure: a miss that finds no page that is
+FREE or EVICTABLE (NO_SPACE), a read error of a token block or of a verify read (MEM_ERROR), or
 teardown of its tenant seen at the table-read cycle of a block (ABORTED). A
 stopped lookup maps, inserts and writes nothing more, but it keeps its slot
 and walks on to its last block on the schedule of `Lookup timing`_. It reads
