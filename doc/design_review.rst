@@ -746,6 +746,10 @@ the shortest period of 104 cycles unless it says otherwise.
        table lets a miss fail when no page is FREE, while the isolation rule
        lets it fail only when no page is free or evictable.
      - low
-     - None. The two rows of the status table must follow the charges section
-       and the isolation rule.
-     - none
+     - The NO_SPACE row of the status table, the failures of a running
+       command under Command checks and Stopped lookups now let a miss fail
+       only when no page is FREE or EVICTABLE, and make a hit whose charge
+       finds no free way in the charge table a miss. Allocation and eviction
+       states the same rule for lookup misses. The page manager does not yet
+       meet it (F1, V2).
+     - none: specification text

@@ -1396,9 +1396,11 @@ eviction keeps available for lookup misses. It is a level only, and no page
 is set aside for it. A ``LOOKUP_RESERVE`` of 0 is legal and means that
 background eviction keeps no extra pages.
 
-A lookup miss (see `Lookup`_) takes a free page whenever the free list is not
-empty. It never evicts, and a miss that finds the free list empty ends its
-PREFIX with NO_SPACE.
+A lookup miss (see `Lookup`_) takes a free page while the free list is not
+empty, and otherwise the page that the eviction of the LRU head returns. It
+ends its PREFIX with NO_SPACE only when no page is FREE and the LRU list is
+empty, so the misses of other tenants never make it fail while a page is
+EVICTABLE.
 
 Every other allocation is made by a command: the new blocks of an APPEND and
 the page of a copy-on-write. A command allocation takes the first of these
