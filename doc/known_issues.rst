@@ -409,9 +409,7 @@ Weaknesses
   and lookups of tenant 1 end with NO_SPACE. Tenant 0's PREFIX within its
   reserve, started among them, now ends with OK, because a miss takes the
   command's spare page once the staged pages are gone, but that depends on
-  the timing of the other tenant's misses. The same run also ends with page
-  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
-  model's, which has not been traced.
+  the timing of the other tenant's misses.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in

@@ -204,6 +204,11 @@ task automatic supply_run(bit other_hits, output bit [7:0] own_status[$], output
     end
   end
 
+  // A failed PREFIX releases its mapped blocks after its completion and keeps its sequence busy
+  // until then, while the model releases them at once. A command on each sequence waits for the
+  // release, and OPEN of an open sequence changes nothing.
+  for (int unsigned i = 0; i < SupplyEvictSeqs; i++) cmd_expect(1, OP_OPEN, 0, 120 + i, 0, 0, ST_BAD_STATE);
+  for (int unsigned j = 0; j < SupplyOwnLookups; j++) cmd_expect(0, OP_OPEN, 0, 10 + j, 0, 0, ST_BAD_STATE);
   cycles(400);
   reg_read(RegPagesFree, data);
   if (fk_evict_to(int'(data)) != 0) fail($sformatf("supply: model cannot follow the engine's evictions (%s)", fk_last_error()));
