@@ -231,7 +231,9 @@ Targets
   ``lookup_valid_o`` through the grant of a parked PREFIX (-429.1 ps). Paths
   from ``step_i`` into the banked RAMs still miss, to the address of a macro
   of charge set 0 (-371.7 ps) and to the drain register of the page records
-  (-362.8 ps). The clock tree reaches the macros' clock pins 415 to 730 ps
+  (-362.8 ps). fk_pgm now registers the node step before the record
+  pipeline, so these paths end at that register. The unit has not been laid
+  out since that change. The clock tree reaches the macros' clock pins 415 to 730 ps
   after the source and the flip-flops about 1,000 ps after it, and the port
   delays count from a flip-flop's clock pin, so these paths lose about
   300 ps to that spread. Paths between registers miss by up to 82.6 ps, from

@@ -166,7 +166,10 @@ Page manager
 
 fk_pgm is built from the modules below. Every change to a page record passes
 through the record pipeline, which takes one operation a cycle. A node step
-from fk_rtree always has the cycle it arrives in. One cycle in four is the
+from fk_rtree is registered as it arrives and always has the pipeline's input
+in the next cycle, so no path runs from the step port to a RAM macro. The
+step's answer leaves the write stage through one register, which keeps the
+answer ``PgmStepLat`` cycles after the step. One cycle in four is the
 release share, which only the release operations of failed lookups take. In
 the other cycles the remaining sources are served in this order: parent child
 counts, evictions, filled bits, commands and background pops.

@@ -295,13 +295,19 @@ module fk_pgm
   map_src_e map_grant;
 
   // step answer line
-  logic [1:0] step_line_valid_q;
-  lookup_t [1:0] step_line_lookup_q;
-  logic [1:0] step_line_no_page_q;
-  logic [1:0] step_line_alloc_q;
-  logic [1:0] step_out_valid_q;
-  step_rsp_t [1:0] step_out_q;
+  logic [2:0] step_line_valid_q;
+  lookup_t [2:0] step_line_lookup_q;
+  logic [2:0] step_line_no_page_q;
+  logic [2:0] step_line_alloc_q;
+  logic step_out_valid_q;
+  step_rsp_t step_out_q;
   step_rsp_t step_answer;
+
+  // a node step enters the record pipeline through a register
+  logic step_uop_valid;
+  uop_t step_uop;
+  logic step_uop_valid_q;
+  uop_t step_uop_q;
 
   fk_pgm_pipe #(
       .Build    (Build),
@@ -660,9 +666,9 @@ module fk_pgm
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
     issue_rel   = 1'b0;
-    if (!step_valid_i && !parked_hold_q && release_share) begin
+    if (!step_uop_valid_q && !parked_hold_q && release_share) begin
       issue_rel = rel_uop_valid;
-    end else if (!step_valid_i && !parked_hold_q) begin
+    end else if (!step_uop_valid_q && !parked_hold_q) begin
       if (!child_empty) begin
         issue_child = 1'b1;
       end else if (evict_pending_q && node_room) begin
@@ -689,40 +695,62 @@ module fk_pgm
   assign spare_take = cmd_spare_take || step_spare_take;
 
   always_comb begin
+    step_uop_valid = 1'b0;
+    step_uop = '0;
+    step_uop.src = SRC_STEP;
+    step_uop.lookup = step_i.lookup;
+    step_uop.tenant = step_i.tenant;
+    step_uop.gen = step_i.gen;
+    step_uop.seq = step_i.seq;
+    step_uop.block = step_i.block;
+    unique case (step_i.op)
+      STEP_ACQUIRE: begin
+        step_uop_valid = step_valid_i;
+        step_uop.page = step_i.page;
+        step_uop.acquire = 1'b1;
+        step_uop.ref_inc = 1'b1;
+        step_uop.charge_inc = 1'b1;
+      end
+      STEP_ALLOC: begin
+        step_uop_valid = step_valid_i && step_page_valid;
+        step_uop.page = reserve_valid ? reserve_page : spare_page;
+        step_uop.alloc = 1'b1;
+        step_uop.fresh = reserve_valid ? reserve_fresh : spare_fresh;
+        step_uop.ref_inc = 1'b1;
+        step_uop.charge_inc = 1'b1;
+      end
+      default: begin
+        step_uop_valid = step_valid_i;
+        step_uop.page = step_i.page;
+        step_uop.insert = 1'b1;
+        step_uop.loc = step_i.loc;
+        step_uop.has_parent = step_i.has_parent;
+        step_uop.parent = step_i.parent;
+      end
+    endcase
+  end
+
+  // The step is registered before it reaches the RAMs, so no path runs from the step port to
+  // a macro pin, and it has the pipeline's input in the cycle after it arrives. The answer
+  // line below is one stage shorter for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_uop_valid_q <= 1'b0;
+      step_uop_q <= '0;
+    end else begin
+      step_uop_valid_q <= step_uop_valid;
+      if (step_uop_valid) begin
+        step_uop_q <= step_uop;
+      end
+    end
+  end
+
+  always_comb begin
     uop_valid = 1'b0;
     uop = '0;
-    if (step_valid_i) begin
-      uop.src = SRC_STEP;
-      uop.lookup = step_i.lookup;
-      uop.tenant = step_i.tenant;
-      uop.gen = step_i.gen;
-      uop.seq = step_i.seq;
-      uop.block = step_i.block;
-      unique case (step_i.op)
-        STEP_ACQUIRE: begin
-          uop_valid = 1'b1;
-          uop.page = step_i.page;
-          uop.acquire = 1'b1;
-          uop.ref_inc = 1'b1;
-          uop.charge_inc = 1'b1;
-        end
-        STEP_ALLOC: begin
-          uop_valid = step_page_valid;
-          uop.page = reserve_valid ? reserve_page : spare_page;
-          uop.alloc = 1'b1;
-          uop.fresh = reserve_valid ? reserve_fresh : spare_fresh;
-          uop.ref_inc = 1'b1;
-          uop.charge_inc = 1'b1;
-        end
-        default: begin
-          uop_valid = 1'b1;
-          uop.page = step_i.page;
-          uop.insert = 1'b1;
-          uop.loc = step_i.loc;
-          uop.has_parent = step_i.has_parent;
-          uop.parent = step_i.parent;
-        end
-      endcase
+    if (step_uop_valid_q) begin
+      uop_valid = 1'b1;
+      uop = step_uop_q;
     end else if (issue_child) begin
       uop_valid = 1'b1;
       uop.page = child_head[PageW-1:0];
@@ -853,11 +881,12 @@ module fk_pgm
 
   // step answers, PgmStepLat cycles after the step
   always_comb begin
-    step_answer.lookup = step_line_lookup_q[1];
-    step_answer.hit = pipe_rsp_valid && pipe_rsp.ok && !step_line_alloc_q[1];
-    step_answer.no_space = step_line_no_page_q[1] ||
-        (step_line_alloc_q[1] && pipe_rsp_valid && !pipe_rsp.ok);
-    step_answer.page = pipe_rsp.page;
+    step_answer.lookup = step_line_lookup_q[2];
+    step_answer.hit = pipe_rsp_valid && pipe_rsp.ok && !step_line_alloc_q[2] &&
+        !step_line_no_page_q[2];
+    step_answer.no_space = step_line_no_page_q[2] ||
+        (step_line_alloc_q[2] && pipe_rsp_valid && !pipe_rsp.ok);
+    step_answer.page = step_line_no_page_q[2] ? '0 : pipe_rsp.page;
     step_answer.gen = pipe_rsp.rec.gen;
   end
 
@@ -867,26 +896,22 @@ module fk_pgm
       step_line_lookup_q <= '0;
       step_line_no_page_q <= '0;
       step_line_alloc_q <= '0;
-      step_out_valid_q <= '0;
+      step_out_valid_q <= 1'b0;
       step_out_q <= '0;
     end else begin
-      step_line_valid_q <= {step_line_valid_q[0], step_valid_i};
-      step_line_lookup_q <= {step_line_lookup_q[0], step_i.lookup};
+      step_line_valid_q <= {step_line_valid_q[1:0], step_valid_i};
+      step_line_lookup_q <= {step_line_lookup_q[1:0], step_i.lookup};
       step_line_no_page_q <= {
-        step_line_no_page_q[0], step_valid_i && step_i.op == STEP_ALLOC && !step_page_valid
+        step_line_no_page_q[1:0], step_valid_i && step_i.op == STEP_ALLOC && !step_page_valid
       };
-      step_line_alloc_q <= {step_line_alloc_q[0], step_valid_i && step_i.op == STEP_ALLOC};
-      step_out_valid_q <= {step_out_valid_q[0], step_line_valid_q[1]};
-      step_out_q <= {step_out_q[0], step_answer};
-      if (step_line_no_page_q[1]) begin
-        step_out_q[0].hit  <= 1'b0;
-        step_out_q[0].page <= '0;
-      end
+      step_line_alloc_q <= {step_line_alloc_q[1:0], step_valid_i && step_i.op == STEP_ALLOC};
+      step_out_valid_q <= step_line_valid_q[2];
+      step_out_q <= step_answer;
     end
   end
 
-  assign step_rsp_valid_o = step_out_valid_q[1];
-  assign step_rsp_o = step_out_q[1];
+  assign step_rsp_valid_o = step_out_valid_q;
+  assign step_rsp_o = step_out_q;
 
   // usage, reservations and pins per tenant
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -993,9 +1018,9 @@ module fk_pgm
   `FK_ASSERT_HANDSHAKE(copy_handshake, copy_valid_o, copy_ready_i, copy_o)
   `FK_ASSERT(
       step_answer_aligned,
-      step_line_valid_q[1] && !step_line_no_page_q[1] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
+      step_line_valid_q[2] && !step_line_no_page_q[2] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
   `FK_ASSERT(spare_one_taker, !(cmd_spare_take && step_spare_take))
-  `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_valid_i)
+  `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_uop_valid_q)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
@@ -1015,9 +1040,9 @@ module fk_pgm
   `FK_ASSERT(
       release_share_kept,
       release_share |-> !(issue_child || issue_evict || issue_fill || issue_cmd || issue_pop))
-  `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_valid_i)
+  `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_uop_valid_q)
   `FK_ASSERT(release_share_served,
-             release_share && rel_uop_valid && !step_valid_i && !parked_hold_q |-> rel_uop_ready)
+             release_share && rel_uop_valid && !step_uop_valid_q && !parked_hold_q |-> rel_uop_ready)
   `FK_ASSERT(release_uop_source, rel_uop_valid |-> rel_uop.src == SRC_REL)
 
 endmodule

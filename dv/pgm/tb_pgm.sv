@@ -560,6 +560,8 @@ module tb;
 
   task automatic present_full_sets();
     @(posedge clk iff (step_valid && step.op == STEP_ACQUIRE && step.lookup == full_sets_lookup));
+    // the step reaches the RAMs through fk_pgm's issue register
+    @(posedge clk);
     #1;
     force dut.u_pipe.charge0_rdata = full_sets;
     force dut.u_pipe.charge1_rdata = full_sets;
@@ -625,11 +627,12 @@ module tb;
         request_step.page = nodes[key].page;
         request_step.gen  = nodes[key].gen;
         if (race_delay > 0) begin
-          // the acquire meets the pop of its page, race_delay cycles after the pop's issue
+          // The acquire meets the pop of its page, race_delay cycles after the pop's issue. A
+          // step enters the pipeline a cycle after it arrives, so it is presented a cycle earlier.
           race_waiting = 1;
           @(negedge clk iff dut.issue_pop);
           race_waiting = 0;
-          repeat (race_delay) @(posedge clk);
+          repeat (race_delay - 1) @(posedge clk);
           race_delay = 0;
         end
         if (charge_full_next) begin
