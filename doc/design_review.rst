@@ -468,6 +468,22 @@ listed under Weaknesses in the known issues.
        an APPEND that needs the charges of a PREFIX stopped at block 0 passes
        its charge check before the stopped walk ends
 
+   * - F8
+     - Tenant 2's PREFIX fails after mapping 200 blocks of a prompt that
+       tenant 0 has filled, and its release lowers tenant 2's usage once in
+       every release share, one cycle in four. Tenant 1's APPEND of 20 blocks
+       beside it waits in its charge check for four cycles without any change
+       of usage, which the release never leaves, and completes 846 cycles
+       after it is offered, while it takes about 60 without the release.
+       The unit test's run of the large build at seed 6 showed the same wait
+       (698 cycles).
+     - medium
+     - The charge check waits three cycles after a change of usage, which is
+       the lag of the sums it reads, so the release's decrements leave it one
+       cycle in four.
+     - ``make test-pgm`` (pass): tenant 1's APPEND, COMMIT and FREE beside the
+       release of 200 blocks complete within 50 to 72 cycles in every run
+
 Review of the isolation plan
 ----------------------------
 

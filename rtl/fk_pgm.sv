@@ -944,9 +944,10 @@ module fk_pgm
           end
         end
       end
-      // sums below trail the counters by three cycles
+      // The sums below show a change of the counters three cycles after the counters do. A
+      // longer wait would never end beside a release, which lowers a usage every fourth cycle.
       if (acct_valid || usage_dec) begin
-        settle_q <= 3'd4;
+        settle_q <= 3'd3;
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 3'd1;
       end
