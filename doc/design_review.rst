@@ -475,8 +475,9 @@ listed under Weaknesses in the known issues.
        beside it waits in its charge check for four cycles without any change
        of usage, which the release never leaves, and completes 846 cycles
        after it is offered, while it takes about 60 without the release.
-       The unit test's run of the large build at seed 6 showed the same wait
-       (698 cycles).
+       In an earlier run of the unit test (large build, seed 6) the same
+       commands completed 698 cycles after the first was offered, which was
+       not traced.
      - medium
      - The charge check waits three cycles after a change of usage, which is
        the lag of the sums it reads, so the release's decrements leave it one
