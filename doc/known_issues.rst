@@ -488,6 +488,31 @@ Tests
   been traced. Tenant 0's completion cycles and contents are otherwise the
   same in both runs of all four tests, and its host reads and verify reads
   are the same cycle by cycle.
+* ``make test-top-missreserve-small`` fails. With ``LOOKUP_RESERVE`` 0, 9
+  pages FREE and 2,000 EVICTABLE, tenant 1's 15 lookups of 48 new blocks
+  should all end with OK, because a miss may fail only when no page is FREE
+  or EVICTABLE. Lookups 5 to 14 end with NO_SPACE instead, and only in the run
+  where they miss (F1, V2). Tenant 0's PREFIX in slot 15 ends with OK 1,908
+  cycles after its doorbell in both runs.
+* ``make test-top-appendevict-small`` fails. With the FREE count at a
+  ``LOOKUP_RESERVE`` of 16, tenant 0's APPEND of 100 blocks should complete at
+  the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
+  It completes after 6,947 and 2,353 cycles, and tenant 0's PREFIX rung
+  behind it after 8,822 and 4,158 (V3).
+* ``make test-top-fillrefuse-small`` fails. Tenant 0's PREFIX of 32 blocks in
+  slot 15 should complete at the same cycle after its doorbell whether tenant
+  1's 192 FILL packets are accepted or refused with SHARED_PAGE. It completes
+  after 4,264 and 3,584 cycles (V6).
+* ``make test-top-hostorder-small`` and ``-large`` fail. On an in-order host
+  memory with R = P - 38, at which the specification's condition holds for
+  16 lookups, no step should be delayed. In each of the 13 rounds of eight
+  lookup starts, the steps of two long walks are delayed by one period
+  (V7). Tenant 0's walk in slot 15 keeps its period.
+* ``make test-top-ringfaults-small`` and ``-large`` fail. With the completion
+  rings of tenants 0 and 1 faulted and their write responses 3,000 cycles
+  late, every command of tenants 2 to 4 should complete within 2,000 cycles
+  of its doorbell. None completes, tenant 0 holds 36 completions and tenant
+  1 holds 28 with 4 more commands never completed (V9).
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -551,6 +551,52 @@ given below.
        within 2,000 cycles of its doorbell. Every fetched command of tenant 0
        must then have one completion, valid or held, and recovery by
        ``RING_SIZE`` must write the held ones.
+   * - missreserve
+     - Two runs from reset with the same doorbell cycles. ``LOOKUP_RESERVE``
+       is 0 and the watermarks 8 and 16. Tenant 1 leaves 2,000 filled nodes
+       EVICTABLE, and tenant 2's APPENDs leave 9 pages FREE. Tenant 1 then
+       rings 15 PREFIX commands of 48 blocks, which miss in the first run
+       and hit its filled prompt in the second, and tenant 0, within its
+       reserve, rings a PREFIX of 16 new blocks right after them, so its
+       lookup takes slot 15. Every PREFIX of both tenants must end with OK,
+       and tenant 0's completion must come at the same cycle after its
+       doorbell with the same entry in both runs.
+   * - appendevict
+     - The case of missreserve with 1,200 EVICTABLE pages and the FREE count
+       at a ``LOOKUP_RESERVE`` of 16, so that every page of a command
+       allocation is evicted. Right after tenant 1's 15 doorbells tenant 0
+       rings an APPEND of 100 new blocks and a PREFIX of 16 new blocks on
+       another sequence. Both must end with OK, each at the same cycle after
+       its doorbell in both runs.
+   * - fillrefuse
+     - Two runs from reset with the same doorbell cycles and packets.
+       Tenant 1 first maps four sequences of 48 blocks, by misses in the
+       first run and by hits on its filled prompt in the second. With the
+       compared traffic it sends 192 FILL packets for those blocks, which
+       are accepted in the first run and refused with SHARED_PAGE in the
+       second, while its 15 lookups of 32 new blocks and tenant 0's lookup
+       of 32 new blocks in slot 15 walk. Tenant 0's completion must come at
+       the same cycle after its doorbell with the same entry in both runs.
+   * - hostorder
+     - An in-order host memory of one beat a cycle whose last beat comes
+       R = P - 38 cycles after the read, the largest latency at which the
+       specification's condition for an in-order memory holds for 16
+       lookups. Seven walks of 206 blocks and tenant 0's walk of 207 blocks
+       in slot 15 hold their slots while 13 rounds of eight lookups of 6
+       blocks, one each of tenants 8 to 15, are rung at doorbells swept
+       across the period in steps of P / 13, each round with four OPEN
+       commands whose descriptor reads come among the reads of blocks 0
+       and 1. Every lookup must make exactly one run of verify reads one
+       period apart, of its own length (no step delayed), and 16 lookups
+       must be in flight together. Both builds.
+   * - ringfaults
+     - The case of cplids with two tenants. Tenants 0 and 1 each ring 120
+       commands, the writes to both completion rings are answered 3,000
+       cycles late, and the first write to each fails. Once both rings have
+       faulted, tenants 2 to 4 run 36 commands each, and every command must
+       complete within 2,000 cycles of its doorbell. Every fetched command
+       of tenants 0 and 1 must then have one completion, valid or held.
+       Both builds.
 
 Batched throughput
 ------------------
