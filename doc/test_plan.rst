@@ -577,6 +577,13 @@ given below.
        second, while its 15 lookups of 32 new blocks and tenant 0's lookup
        of 32 new blocks in slot 15 walk. Tenant 0's completion must come at
        the same cycle after its doorbell with the same entry in both runs.
+   * - freeremove
+     - Two runs from reset with the same doorbell cycles. Tenant 1's sequence
+       of 64 blocks holds the unfilled nodes of its own misses in the first
+       run and hits on its filled prompt in the second. Tenant 1 rings FREE
+       of it, and tenant 0 rings an APPEND of 16 blocks and a PREFIX of 16
+       new blocks right behind. Both must end with OK, each at the same
+       cycle after its doorbell in both runs.
    * - hostorder
      - An in-order host memory of one beat a cycle whose last beat comes
        R = P - 38 cycles after the read, the largest latency at which the

@@ -375,6 +375,65 @@ task automatic test_iso_fillrefuse();
   pair_compare("fillrefuse", own_cpl, own_latency);
 endtask
 
+// A FREE whose length could follow tree contents: tenant 1's sequence holds 64 unfilled nodes of its own misses
+// in run 0 and hits on its filled prompt in run 1, and tenant 0 rings an APPEND and a PREFIX right behind
+// tenant 1's FREE of it.
+localparam int unsigned FreeBlocks = 64;
+localparam int unsigned FreeOwnBlocks = 16;
+
+task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], output longint unsigned own_latency[2]);
+  int unsigned free_index;
+  int unsigned append_index;
+  int unsigned prefix_index;
+  longint unsigned append_doorbell;
+  longint unsigned prefix_doorbell;
+  longint unsigned address = run ? fault_address(0) : fault_address(20);
+  int unsigned seed = run ? 400 : 530;
+  cpl_entry_t cpl;
+  bit done[2];
+
+  fault_begin(2, NumPages, 0);
+  fault_tenant_settings(PairOwn, 2 * FreeOwnBlocks, 2 * FreeOwnBlocks);
+  pair_filled_prompt(FreeBlocks);
+  cmd_expect(PairOther, OP_OPEN, 0, 120, 0, 0, ST_OK);
+  prompt_tokens(address, 16 * FreeBlocks, seed, 16 * FreeBlocks, seed);
+  run_prefix(PairOther, 120, 16 * FreeBlocks, address, run ? FreeBlocks : 0, cpl);
+  cmd_expect(PairOwn, OP_OPEN, 0, 10, 0, 0, ST_OK);
+  cmd_expect(PairOwn, OP_OPEN, 0, 11, 0, 0, ST_OK);
+  fault_clear_table(11, FreeOwnBlocks);
+  prompt_tokens(fault_address(40), 16 * FreeOwnBlocks, 630, 16 * FreeOwnBlocks, 630);
+  pair_wait_start("freeremove", run);
+
+  submit(PairOther, make_desc(OP_FREE, 0, 120, 0, 0, 0, 64'h530), free_index);
+  submit(PairOwn, make_desc(OP_APPEND, 0, 10, 0, 16 * FreeOwnBlocks, 0, 64'h630), append_index);
+  append_doorbell = port_cycle;
+  submit(PairOwn, make_desc(OP_PREFIX, 0, 11, 0, 16 * FreeOwnBlocks, fault_address(40), 64'h631), prefix_index);
+  prefix_doorbell = port_cycle;
+
+  wait_cpl(PairOther, free_index, cpl);
+  if (cpl.status != ST_OK) fail($sformatf("freeremove: run %0d, FREE of tenant 1 ended 0x%02h", run, cpl.status));
+  model_cmd(PairOther, OP_FREE, 0, 120, 0, 0, 0, cpl);
+  pair_own_result("freeremove: APPEND of tenant 0", append_index, append_doorbell, own_cpl[0], own_latency[0],
+                  done[0]);
+  pair_own_result("freeremove: PREFIX of tenant 0", prefix_index, prefix_doorbell, own_cpl[1], own_latency[1],
+                  done[1]);
+  if (done[0]) model_cmd(PairOwn, OP_APPEND, 0, 10, 0, 16 * FreeOwnBlocks, 0, own_cpl[0]);
+  if (done[1]) begin
+    fault_model_prefix(PairOwn, 11, 16 * FreeOwnBlocks, fault_address(40), 630, 16 * FreeOwnBlocks, 630,
+                       fault_mapped(11, 0, FreeOwnBlocks), own_cpl[1]);
+  end
+  pair_settle(2, "freeremove");
+endtask
+
+task automatic test_iso_freeremove();
+  cpl_entry_t own_cpl[2][2];
+  longint unsigned own_latency[2][2];
+  u_watchdog.arm(test_name, 400000);
+  for (int unsigned run = 0; run < 2; run++) freeremove_run(run, own_cpl[run], own_latency[run]);
+  pair_compare("freeremove APPEND", '{own_cpl[0][0], own_cpl[1][0]}, '{own_latency[0][0], own_latency[1][0]});
+  pair_compare("freeremove PREFIX", '{own_cpl[0][1], own_cpl[1][1]}, '{own_latency[0][1], own_latency[1][1]});
+endtask
+
 // V7: an in-order host memory at the largest read latency for which the specification promises every token
 // block of sixteen lookups in time (R + 2 x 16 + 6 = P). Seven long walks and tenant 0's in slot 15 hold their
 // slots while eight lookups start, again and again, at doorbells swept across the period, with descriptor
@@ -654,6 +713,7 @@ task automatic run_iso_test(string name);
     "missreserve": test_iso_missreserve();
     "appendevict": test_iso_appendevict();
     "fillrefuse": test_iso_fillrefuse();
+    "freeremove": test_iso_freeremove();
     "hostorder": test_iso_hostorder();
     "ringfaults": test_iso_ringfaults();
     default: fail($sformatf("unknown test %s", name));

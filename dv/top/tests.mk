@@ -105,7 +105,7 @@ TOP_SEED_cplids := 198
 
 # isolation of one tenant from another's outcomes: page supply, command allocation, FILL refusals, host reads
 # and completion ids
-ISO_PAIR_TESTS := missreserve appendevict fillrefuse
+ISO_PAIR_TESTS := missreserve appendevict fillrefuse freeremove
 TOP_TESTS_SMALL += $(ISO_PAIR_TESTS) hostorder ringfaults
 TOP_TESTS_LARGE += hostorder ringfaults
 TOP_SEED_missreserve := 201
@@ -113,6 +113,7 @@ TOP_SEED_appendevict := 202
 TOP_SEED_fillrefuse := 203
 TOP_SEED_hostorder := 204
 TOP_SEED_ringfaults := 205
+TOP_SEED_freeremove := 206
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
