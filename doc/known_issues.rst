@@ -483,11 +483,14 @@ Tests
   prompts, and tenant 0's header token-beat writes are presented on the HBM
   write port one cycle apart between them, because the port takes a header
   beat at the next burst boundary and reserves no cycle for each node step
-  (F4). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
-  completes 1,267 and 1,254 cycles after its doorbell, whose cause has not
-  been traced. Tenant 0's completion cycles and contents are otherwise the
-  same in both runs of all four tests, and its host reads and verify reads
-  are the same cycle by cycle.
+  (F4). Tenant 0's block-table entry writes are also presented 2 to 9 cycles
+  apart between the runs, because they have no reserved cycle on the port
+  either (V6). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
+  completes 1,267 and 1,254 cycles after its doorbell, although its entry
+  writes and their responses come at the same cycles in both runs, and the
+  cause has not been traced. Tenant 0's completion cycles and contents are
+  otherwise the same in both runs of all four tests, and its host reads and
+  verify reads are the same cycle by cycle.
 * ``make test-top-missreserve-small`` fails. With ``LOOKUP_RESERVE`` 0, 9
   pages FREE and 2,000 EVICTABLE, tenant 1's 15 lookups of 48 new blocks
   should all end with OK, because a miss may fail only when no page is FREE

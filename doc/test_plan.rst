@@ -461,8 +461,9 @@ memory responses against these cycles.
        isolation claim. Tenant 0 must see, in both runs, the same completion
        cycle of every PREFIX counted from its doorbell, the same completion
        entries, and the same host reads (descriptors and token blocks, AR
-       and every beat), verify reads and header token-beat writes (AW, W and
-       B), cycle by cycle. All 16 lookups must be in flight together. The
+       and every beat), verify reads, header token-beat writes and
+       block-table entry writes (AW, W and B), cycle by cycle. All 16
+       lookups must be in flight together. The
        block-table entries start as 0xFFFF, so the blocks that a failed
        lookup mapped are seen in HBM and given to the model.
    * - treeiso

@@ -160,6 +160,7 @@ int unsigned iso_mapped[2][$];
 longint unsigned iso_verify[2][$][$];
 string iso_tenant_reads[2][$];
 string iso_tenant_headers[2][$];
+string iso_tenant_entries[2][$];
 int unsigned iso_late_blocks[2];
 int unsigned iso_delayed[2];
 int unsigned iso_in_flight[2];
@@ -354,6 +355,18 @@ task automatic iso_run(iso_setup_t setup, int unsigned run, ref iso_cmd_t cmds[$
       end
       check_header_tokens(cmds[i].seq, b, iso_address(i), 16 * cmds[i].blocks);
     end
+
+    // block-table entry writes of the lookup, which its completion waits for
+    foreach (iso_aw_addr[k]) begin
+      if (iso_aw_addr[k] >= bt_addr(cmds[i].seq, 0) && iso_aw_addr[k] < bt_addr(cmds[i].seq, 0) + BtSeqBytes &&
+          iso_aw_cycle[k] >= iso_doorbell[run][i]) begin
+        iso_tenant_entries[run].push_back($sformatf(
+                                          "lookup %0d entry 0x%0h: AW +%0d, W%s, B +%0d", i, iso_aw_addr[k] -
+                                          bt_addr(cmds[i].seq, 0), iso_aw_cycle[k],
+                                          iso_w_cycles.exists(k) ? iso_w_cycles[k] : " none",
+                                          iso_b_cycle.exists(k) ? iso_b_cycle[k] : 0));
+      end
+    end
   end
 
   cycles(200);
@@ -439,6 +452,7 @@ task automatic iso_accept(iso_setup_t setup, ref iso_cmd_t cmds[$]);
     iso_verify[run].delete();
     iso_tenant_reads[run].delete();
     iso_tenant_headers[run].delete();
+    iso_tenant_entries[run].delete();
     iso_run(setup, run, cmds);
     iso_tenant_steps(setup, run, cmds);
 
@@ -530,9 +544,19 @@ task automatic iso_accept(iso_setup_t setup, ref iso_cmd_t cmds[$]);
   begin
     int reads = first_difference(iso_tenant_reads[0], iso_tenant_reads[1]);
     int headers = first_difference(iso_tenant_headers[0], iso_tenant_headers[1]);
-    $display("%s: %s tenant %0d: %0d and %0d host reads, %0d and %0d header writes", setup.name, BuildName, IsoTenant,
-             iso_tenant_reads[0].size(), iso_tenant_reads[1].size(), iso_tenant_headers[0].size(),
-             iso_tenant_headers[1].size());
+    int entries = first_difference(iso_tenant_entries[0], iso_tenant_entries[1]);
+    $display("%s: %s tenant %0d: %0d and %0d host reads, %0d and %0d header writes, %0d and %0d block-table entry writes",
+             setup.name, BuildName, IsoTenant, iso_tenant_reads[0].size(), iso_tenant_reads[1].size(),
+             iso_tenant_headers[0].size(), iso_tenant_headers[1].size(), iso_tenant_entries[0].size(),
+             iso_tenant_entries[1].size());
+    if (iso_tenant_entries[0].size() == 0) fail($sformatf("%s: no block-table entry write of tenant %0d seen", setup.name,
+                                                         IsoTenant));
+    if (entries >= 0) begin
+      differ++;
+      fail($sformatf("%s: tenant %0d block-table entry write %0d differs: \"%s\" and \"%s\"", setup.name, IsoTenant,
+                     entries, (entries < iso_tenant_entries[0].size()) ? iso_tenant_entries[0][entries] : "none",
+                     (entries < iso_tenant_entries[1].size()) ? iso_tenant_entries[1][entries] : "none"));
+    end
     if (reads >= 0) begin
       differ++;
       fail($sformatf("%s: tenant %0d host read %0d differs: \"%s\" and \"%s\"", setup.name, IsoTenant, reads,
