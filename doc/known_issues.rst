@@ -500,8 +500,8 @@ Tests
 * ``make test-top-appendevict-small`` fails. With the FREE count at a
   ``LOOKUP_RESERVE`` of 16, tenant 0's APPEND of 100 blocks should complete at
   the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
-  It completes after 6,947 and 2,353 cycles, and tenant 0's PREFIX rung
-  behind it after 8,822 and 4,158 (V3).
+  It completes after 5,306 and 2,350 cycles, and tenant 0's PREFIX rung
+  behind it after 7,134 and 4,238 (V3).
 * ``make test-top-fillrefuse-small`` fails. Tenant 0's PREFIX of 32 blocks in
   slot 15 should complete at the same cycle after its doorbell whether tenant
   1's 192 FILL packets are accepted or refused with SHARED_PAGE. It completes

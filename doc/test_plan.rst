@@ -563,9 +563,10 @@ given below.
        and tenant 0's completion must come at the same cycle after its
        doorbell with the same entry in both runs.
    * - appendevict
-     - The case of missreserve with 1,200 EVICTABLE pages and the FREE count
-       at a ``LOOKUP_RESERVE`` of 16, so that every page of a command
-       allocation is evicted. Right after tenant 1's 15 doorbells tenant 0
+     - The case of missreserve with 800 EVICTABLE pages, lookups of 32
+       blocks and the FREE count at a ``LOOKUP_RESERVE`` of 16, so that every
+       page of a command allocation is evicted. Right after tenant 1's 15
+       doorbells tenant 0
        rings an APPEND of 100 new blocks and a PREFIX of 16 new blocks on
        another sequence. Both must end with OK, each at the same cycle after
        its doorbell in both runs.

@@ -225,9 +225,9 @@ endtask
 
 // V3: the FREE count at LOOKUP_RESERVE, so every page of a command allocation is evicted. Tenant 0 rings an
 // APPEND of many new blocks and a PREFIX beside tenant 1's fifteen lookups, which miss in run 0 and hit in run 1.
-localparam int unsigned EvictSeqs = 6;
+localparam int unsigned EvictSeqs = 4;
 localparam int unsigned EvictBlocks = 200;
-localparam int unsigned EvictOtherBlocks = 48;
+localparam int unsigned EvictOtherBlocks = 32;
 localparam int unsigned EvictAppendBlocks = 100;
 localparam int unsigned EvictOwnBlocks = 16;
 localparam int unsigned EvictReserve = 16;
