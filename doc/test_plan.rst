@@ -463,9 +463,9 @@ memory responses against these cycles.
        entries, and the same host reads (descriptors and token blocks, AR
        and every beat), verify reads, header token-beat writes and
        block-table entry writes (AW, W and B), cycle by cycle. All 16
-       lookups must be in flight together. The
-       block-table entries start as 0xFFFF, so the blocks that a failed
-       lookup mapped are seen in HBM and given to the model.
+       lookups must be in flight together. The block-table entries start as
+       0xFFFF, so the blocks that a failed lookup mapped are seen in HBM and
+       given to the model.
    * - treeiso
      - The case of treeisofast in three tenants, with prompts of 8 blocks
        and a memory of 200 cycles' latency, at the shortest period at which
@@ -566,10 +566,9 @@ given below.
      - The case of missreserve with 800 EVICTABLE pages, lookups of 32
        blocks and the FREE count at a ``LOOKUP_RESERVE`` of 16, so that every
        page of a command allocation is evicted. Right after tenant 1's 15
-       doorbells tenant 0
-       rings an APPEND of 100 new blocks and a PREFIX of 16 new blocks on
-       another sequence. Both must end with OK, each at the same cycle after
-       its doorbell in both runs.
+       doorbells tenant 0 rings an APPEND of 100 new blocks and a PREFIX of
+       16 new blocks on another sequence. Both must end with OK, each at the
+       same cycle after its doorbell in both runs.
    * - fillrefuse
      - Two runs from reset with the same doorbell cycles and packets.
        Tenant 1 first maps four sequences of 48 blocks, by misses in the
