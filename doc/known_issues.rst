@@ -507,12 +507,14 @@ Tests
   1's 192 FILL packets are accepted or refused with SHARED_PAGE. It completes
   after 4,264 and 3,584 cycles (V6).
 * ``make test-top-freeremove-small`` fails. Tenant 0's APPEND and PREFIX
-  rung right behind tenant 1's FREE of 64 blocks should complete at the same
-  cycles after their doorbells whether the FREE releases unfilled nodes of
-  misses or hits on a filled prompt. They complete after 637 and 2,440
-  cycles in the first case and 510 and 2,336 in the second, because the
-  FREE removes every unfilled node it releases and the command engine takes
-  no other command while a FREE walks (W6).
+  rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
+  at the same cycles after their doorbells, with the same host reads,
+  whether the FREE releases unfilled nodes of misses or hits on a filled
+  prompt. They complete after 632 and 2,436 cycles in the first case and
+  509 and 2,332 in the second, and the PREFIX reads its first token block
+  123 cycles later in the first, because the FREE removes every unfilled
+  node it releases and the command engine takes no other command while a
+  FREE walks (W6).
 * ``make test-top-hostorder-small`` and ``-large`` fail. On an in-order host
   memory with R = P - 38, at which the specification's condition holds for
   16 lookups, no step should be delayed. In each of the 13 rounds of eight

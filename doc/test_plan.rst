@@ -582,9 +582,11 @@ given below.
      - Two runs from reset with the same doorbell cycles. Tenant 1's sequence
        of 64 blocks holds the unfilled nodes of its own misses in the first
        run and hits on its filled prompt in the second. Tenant 1 rings FREE
-       of it, and tenant 0 rings an APPEND of 16 blocks and a PREFIX of 16
-       new blocks right behind. Both must end with OK, each at the same
-       cycle after its doorbell in both runs.
+       of it and a PREFIX of 16 new blocks, and tenant 0 rings an APPEND of
+       16 blocks and a PREFIX of 16 new blocks right behind. Both must end
+       with OK, each at the same cycle after its doorbell in both runs, and
+       tenant 0's host reads (descriptors and token blocks, AR and every
+       beat) must be the same cycle by cycle.
    * - hostorder
      - An in-order host memory of one beat a cycle whose last beat comes
        R = P - 38 cycles after the read, the largest latency at which the

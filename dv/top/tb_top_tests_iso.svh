@@ -376,13 +376,15 @@ task automatic test_iso_fillrefuse();
 endtask
 
 // A FREE whose length could follow tree contents: tenant 1's sequence holds 64 unfilled nodes of its own misses
-// in run 0 and hits on its filled prompt in run 1, and tenant 0 rings an APPEND and a PREFIX right behind
-// tenant 1's FREE of it.
+// in run 0 and hits on its filled prompt in run 1. Tenant 1 rings FREE of it and a PREFIX of a new prompt, and
+// tenant 0 an APPEND and a PREFIX right behind, whose completions and host reads are compared.
 localparam int unsigned FreeBlocks = 64;
 localparam int unsigned FreeOwnBlocks = 16;
 
-task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], output longint unsigned own_latency[2]);
+task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], output longint unsigned own_latency[2],
+                              output string own_reads[$]);
   int unsigned free_index;
+  int unsigned other_index;
   int unsigned append_index;
   int unsigned prefix_index;
   longint unsigned append_doorbell;
@@ -398,13 +400,20 @@ task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], o
   cmd_expect(PairOther, OP_OPEN, 0, 120, 0, 0, ST_OK);
   prompt_tokens(address, 16 * FreeBlocks, seed, 16 * FreeBlocks, seed);
   run_prefix(PairOther, 120, 16 * FreeBlocks, address, run ? FreeBlocks : 0, cpl);
+  cmd_expect(PairOther, OP_OPEN, 0, 121, 0, 0, ST_OK);
+  fault_clear_table(121, FreeOwnBlocks);
+  prompt_tokens(fault_address(21), 16 * FreeOwnBlocks, 531, 16 * FreeOwnBlocks, 531);
   cmd_expect(PairOwn, OP_OPEN, 0, 10, 0, 0, ST_OK);
   cmd_expect(PairOwn, OP_OPEN, 0, 11, 0, 0, ST_OK);
   fault_clear_table(11, FreeOwnBlocks);
   prompt_tokens(fault_address(40), 16 * FreeOwnBlocks, 630, 16 * FreeOwnBlocks, 630);
   pair_wait_start("freeremove", run);
+  iso_log_clear();
+  iso_start  = reset_release_cycle + pair_start;
+  iso_log_on = 1'b1;
 
   submit(PairOther, make_desc(OP_FREE, 0, 120, 0, 0, 0, 64'h530), free_index);
+  submit(PairOther, make_desc(OP_PREFIX, 0, 121, 0, 16 * FreeOwnBlocks, fault_address(21), 64'h531), other_index);
   submit(PairOwn, make_desc(OP_APPEND, 0, 10, 0, 16 * FreeOwnBlocks, 0, 64'h630), append_index);
   append_doorbell = port_cycle;
   submit(PairOwn, make_desc(OP_PREFIX, 0, 11, 0, 16 * FreeOwnBlocks, fault_address(40), 64'h631), prefix_index);
@@ -413,6 +422,10 @@ task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], o
   wait_cpl(PairOther, free_index, cpl);
   if (cpl.status != ST_OK) fail($sformatf("freeremove: run %0d, FREE of tenant 1 ended 0x%02h", run, cpl.status));
   model_cmd(PairOther, OP_FREE, 0, 120, 0, 0, 0, cpl);
+  wait_cpl(PairOther, other_index, cpl);
+  if (cpl.status != ST_OK) fail($sformatf("freeremove: run %0d, PREFIX of tenant 1 ended 0x%02h", run, cpl.status));
+  fault_model_prefix(PairOther, 121, 16 * FreeOwnBlocks, fault_address(21), 531, 16 * FreeOwnBlocks, 531,
+                     fault_mapped(121, 0, FreeOwnBlocks), cpl);
   pair_own_result("freeremove: APPEND of tenant 0", append_index, append_doorbell, own_cpl[0], own_latency[0],
                   done[0]);
   pair_own_result("freeremove: PREFIX of tenant 0", prefix_index, prefix_doorbell, own_cpl[1], own_latency[1],
@@ -422,16 +435,37 @@ task automatic freeremove_run(int unsigned run, output cpl_entry_t own_cpl[2], o
     fault_model_prefix(PairOwn, 11, 16 * FreeOwnBlocks, fault_address(40), 630, 16 * FreeOwnBlocks, 630,
                        fault_mapped(11, 0, FreeOwnBlocks), own_cpl[1]);
   end
+  iso_log_on = 1'b0;
+
+  // tenant 0's descriptor and token-block reads, AR and every beat
+  foreach (iso_host_read[k]) begin
+    longint unsigned addr = iso_host_read_addr[k];
+    if ((addr >= SqBase + RingStride * PairOwn && addr < SqBase + RingStride * PairOwn + 64 * ring_entries[PairOwn]) ||
+        (addr >= fault_address(40) && addr < fault_address(40) + 64 * FreeOwnBlocks)) begin
+      own_reads.push_back(iso_host_read[k]);
+    end
+  end
   pair_settle(2, "freeremove");
 endtask
 
 task automatic test_iso_freeremove();
   cpl_entry_t own_cpl[2][2];
   longint unsigned own_latency[2][2];
+  string own_reads[2][$];
+  int reads;
   u_watchdog.arm(test_name, 400000);
-  for (int unsigned run = 0; run < 2; run++) freeremove_run(run, own_cpl[run], own_latency[run]);
+  for (int unsigned run = 0; run < 2; run++) freeremove_run(run, own_cpl[run], own_latency[run], own_reads[run]);
   pair_compare("freeremove APPEND", '{own_cpl[0][0], own_cpl[1][0]}, '{own_latency[0][0], own_latency[1][0]});
   pair_compare("freeremove PREFIX", '{own_cpl[0][1], own_cpl[1][1]}, '{own_latency[0][1], own_latency[1][1]});
+  reads = first_difference(own_reads[0], own_reads[1]);
+  $display("freeremove: %s build, %0d and %0d host reads of tenant 0", BuildName, own_reads[0].size(),
+           own_reads[1].size());
+  if (own_reads[0].size() == 0) fail("freeremove: no host read of tenant 0 seen");
+  if (reads >= 0) begin
+    fail($sformatf("freeremove: tenant 0 host read %0d differs: \"%s\" and \"%s\"", reads,
+                   (reads < own_reads[0].size()) ? own_reads[0][reads] : "none",
+                   (reads < own_reads[1].size()) ? own_reads[1][reads] : "none"));
+  end
 endtask
 
 // V7: an in-order host memory at the largest read latency for which the specification promises every token
