@@ -103,8 +103,8 @@ TOP_SEED_hol := 196
 TOP_SEED_seqpair := 197
 TOP_SEED_cplids := 198
 
-# isolation of one tenant from another's outcomes: page supply, command allocation, FILL refusals, host reads
-# and completion ids
+# isolation of one tenant from another's outcomes: page supply, command allocation, FILL refusals, FREE length,
+# host reads and completion ids; the paired runs do not depend on the build, so they run on the small one
 ISO_PAIR_TESTS := missreserve appendevict fillrefuse freeremove
 TOP_TESTS_SMALL += $(ISO_PAIR_TESTS) hostorder ringfaults
 TOP_TESTS_LARGE += hostorder ringfaults
