@@ -515,7 +515,7 @@ Tests
   123 cycles later in the first, because the FREE removes every unfilled
   node it releases and the command engine takes no other command while a
   FREE walks (W6).
-* ``make test-top-hostorder-small`` and ``-large`` fail. On an in-order host
+* ``make test-top-hostorder-small`` fails. On an in-order host
   memory with R = P - 38, at which the specification's condition holds for
   16 lookups, no step should be delayed. In each of the 13 rounds of eight
   lookup starts, the steps of two long walks are delayed by one period

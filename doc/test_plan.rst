@@ -598,7 +598,7 @@ given below.
        commands whose descriptor reads come among the reads of blocks 0
        and 1. Every lookup must make exactly one run of verify reads one
        period apart, of its own length (no step delayed), and 16 lookups
-       must be in flight together. Both builds.
+       must be in flight together.
    * - ringfaults
      - The case of cplids with two tenants. Tenants 0 and 1 each ring 120
        commands, the writes to both completion rings are answered 3,000

@@ -215,7 +215,7 @@ task automatic test_iso_missreserve();
   longint unsigned own_latency[2];
   bit [7:0] other_status[2][$];
   bit [15:0] other_hits[2][$];
-  u_watchdog.arm(test_name, 2000000);
+  u_watchdog.arm(test_name, 25000 * MinPeriod);
   for (int unsigned run = 0; run < 2; run++) begin
     missreserve_run(run, own_cpl[run], own_latency[run], other_status[run], other_hits[run]);
   end
@@ -291,7 +291,7 @@ task automatic test_iso_appendevict();
   longint unsigned own_latency[2][2];
   bit [7:0] other_status[2][$];
   bit [15:0] other_hits[2][$];
-  u_watchdog.arm(test_name, 2000000);
+  u_watchdog.arm(test_name, 25000 * MinPeriod);
   for (int unsigned run = 0; run < 2; run++) begin
     appendevict_run(run, own_cpl[run], own_latency[run], other_status[run], other_hits[run]);
   end
@@ -360,7 +360,7 @@ task automatic test_iso_fillrefuse();
   longint unsigned own_latency[2];
   bit [7:0] other_status[2][$];
   bit [15:0] other_hits[2][$];
-  u_watchdog.arm(test_name, 1000000);
+  u_watchdog.arm(test_name, 10000 * MinPeriod);
   for (int unsigned run = 0; run < 2; run++) begin
     fillrefuse_run(run, own_cpl[run], own_latency[run], other_status[run], other_hits[run]);
   end
@@ -453,7 +453,7 @@ task automatic test_iso_freeremove();
   longint unsigned own_latency[2][2];
   string own_reads[2][$];
   int reads;
-  u_watchdog.arm(test_name, 400000);
+  u_watchdog.arm(test_name, 4000 * MinPeriod);
   for (int unsigned run = 0; run < 2; run++) freeremove_run(run, own_cpl[run], own_latency[run], own_reads[run]);
   pair_compare("freeremove APPEND", '{own_cpl[0][0], own_cpl[1][0]}, '{own_latency[0][0], own_latency[1][0]});
   pair_compare("freeremove PREFIX", '{own_cpl[0][1], own_cpl[1][1]}, '{own_latency[0][1], own_latency[1][1]});
@@ -558,7 +558,7 @@ task automatic test_iso_hostorder();
   longint unsigned reference;
   cpl_entry_t cpl;
 
-  u_watchdog.arm(test_name, 1000000);
+  u_watchdog.arm(test_name, 10000 * MinPeriod);
   fault_begin(16, 4096, 0);
   void'($value$plusargs("order_r=%d", order_r));
   u_host.set_latency(order_r - 4, order_r - 4);
