@@ -520,7 +520,7 @@ Tests
   16 lookups, no step should be delayed. In each of the 13 rounds of eight
   lookup starts, the steps of two long walks are delayed by one period
   (V7). Tenant 0's walk in slot 15 keeps its period.
-* ``make test-top-ringfaults-small`` and ``-large`` fail. With the completion
+* ``make test-top-ringfaults-small`` fails. With the completion
   rings of tenants 0 and 1 faulted and their write responses 3,000 cycles
   late, every command of tenants 2 to 4 should complete within 2,000 cycles
   of its doorbell. None completes, tenant 0 holds 36 completions and tenant

@@ -606,7 +606,6 @@ given below.
        faulted, tenants 2 to 4 run 36 commands each, and every command must
        complete within 2,000 cycles of its doorbell. Every fetched command
        of tenants 0 and 1 must then have one completion, valid or held.
-       Both builds.
 
 Batched throughput
 ------------------

@@ -104,10 +104,10 @@ TOP_SEED_seqpair := 197
 TOP_SEED_cplids := 198
 
 # isolation of one tenant from another's outcomes: page supply, command allocation, FILL refusals, FREE length,
-# host reads and completion ids; only the command ids depend on the build, so the others run on the small one
-ISO_TESTS := missreserve appendevict fillrefuse freeremove hostorder
-TOP_TESTS_SMALL += $(ISO_TESTS) ringfaults
-TOP_TESTS_LARGE += ringfaults
+# host reads and completion ids; they run on the small build, because only the number of command ids depends
+# on the build and the unit test of fk_cmdq faults two rings at both sizes
+ISO_TESTS := missreserve appendevict fillrefuse freeremove hostorder ringfaults
+TOP_TESTS_SMALL += $(ISO_TESTS)
 TOP_SEED_missreserve := 201
 TOP_SEED_appendevict := 202
 TOP_SEED_fillrefuse := 203
