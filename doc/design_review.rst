@@ -338,7 +338,7 @@ listed under Weaknesses in the known issues.
        leaves. A lookup miss now takes the command's spare page once the
        staged pages are gone, so it fails only when no page is FREE, but not
        yet only when none is EVICTABLE either.
-     - ``make test-top-supply-small`` (fails, listed in known issues)
+     - ``make test-top-missreserve-small`` (fails, listed in known issues)
    * - F2
      - A PREFIX of 1,024 blocks fails on the verify read of block 1,023. Its
        lookup ends at the unstopped cycle, but the PREFIX then releases 1,023

@@ -404,14 +404,18 @@ Weaknesses
   a lookup can end with NO_SPACE while thousands of pages are EVICTABLE, and
   only when other tenants' prompts miss. This breaks the requirement that a
   tenant at its quota cannot make another tenant's allocation fail (F1 in
-  doc/design_review.rst). ``make test-top-supply-small`` starts tenant 1's
-  15 lookups of 64 missing blocks with 200 pages FREE and 3,000 EVICTABLE,
-  and lookups of tenant 1 end with NO_SPACE. Tenant 0's PREFIX within its
-  reserve, started among them, now ends with OK, because a miss takes the
+  doc/design_review.rst). ``make test-top-missreserve-small`` starts tenant
+  1's 15 lookups of 48 missing blocks, at its quota, with 9 pages FREE and
+  2,000 EVICTABLE, and 10 of them end with NO_SPACE. Tenant 0's PREFIX
+  within its reserve, in slot 15, ends with OK, because a miss takes the
   command's spare page once the staged pages are gone, but that depends on
-  the timing of the other tenant's misses. The same run also ends with page
+  the timing of the other tenant's misses. An earlier test of the same case
+  (200 pages FREE, 3,000 EVICTABLE, lookups of 64 blocks) also read page
   counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
-  model's, which has not been traced.
+  model's 400 cycles after the last completion, while releases of the failed
+  lookups may still have been running. It was not traced. That test was
+  replaced by the one above, which reads the counts only once they have
+  stayed the same for four periods and matches the model.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in

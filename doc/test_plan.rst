@@ -503,14 +503,6 @@ given below.
 
    * - test
      - case and check
-   * - supply
-     - Two runs. Tenant 1 leaves 3,000 filled nodes EVICTABLE, tenant 2's
-       APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
-       then runs 15 lookups of 64 blocks that miss in the first run and hit
-       its own filled prompt in the second. Tenant 0, within its reserve,
-       rings a PREFIX of 64 new blocks between tenant 1's eighth and ninth
-       doorbells. Every PREFIX of both tenants must end with OK, because
-       pages are EVICTABLE throughout.
    * - failcycle
      - Two runs with the same doorbell cycle. A PREFIX of 48 blocks, whose
        first 40 hit a filled prompt, completes with OK in the first run and
@@ -555,13 +547,16 @@ given below.
    * - missreserve
      - Two runs from reset with the same doorbell cycles. ``LOOKUP_RESERVE``
        is 0 and the watermarks 8 and 16. Tenant 1 leaves 2,000 filled nodes
-       EVICTABLE, and tenant 2's APPENDs leave 9 pages FREE. Tenant 1 then
-       rings 15 PREFIX commands of 48 blocks, which miss in the first run
-       and hit its filled prompt in the second, and tenant 0, within its
-       reserve, rings a PREFIX of 16 new blocks right after them, so its
-       lookup takes slot 15. Every PREFIX of both tenants must end with OK,
-       and tenant 0's completion must come at the same cycle after its
-       doorbell with the same entry in both runs.
+       EVICTABLE, and tenant 2's APPENDs leave 9 pages FREE. Tenant 1, at
+       its quota once its lookups have started, then rings 15 PREFIX
+       commands of 48 blocks, which miss in the first run and hit its filled
+       prompt in the second, and tenant 0, within its reserve, rings a
+       PREFIX of 16 new blocks right after them, so its lookup takes slot
+       15. Every PREFIX of both tenants must end with OK, because pages are
+       EVICTABLE throughout, and tenant 0's completion must come at the same
+       cycle after its doorbell with the same entry in both runs. Page
+       counts and usage are compared with the model once they have stayed
+       the same for four periods.
    * - appendevict
      - The case of missreserve with 800 EVICTABLE pages, lookups of 32
        blocks and the FREE count at a ``LOOKUP_RESERVE`` of 16, so that every

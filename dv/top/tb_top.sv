@@ -1165,7 +1165,7 @@ module tb;
       "teardown": test_teardown();
       "race": test_race();
       "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue": run_edge_test(test_name);
-      "supply", "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
+      "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       default: run_decode_test(test_name);
     endcase

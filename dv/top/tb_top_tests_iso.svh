@@ -123,10 +123,22 @@ task automatic pair_other_check(string what, int unsigned blocks, bit [7:0] stat
   end
 endtask
 
-// the model follows the engine's evictions, then page counts and usage are compared
+// Once the releases of failed PREFIX commands have ended, the model follows the engine's evictions, and page
+// counts and usage are compared. A release runs after its PREFIX's completion, so the counts are read only when
+// they stay the same for four periods.
 task automatic pair_settle(int unsigned tenants, string what);
   bit [31:0] data;
+  bit [31:0] previous;
+  int unsigned polls = 0;
   cycles(400);
+  reg_read(RegPagesReferenced, data);
+  do begin
+    previous = data;
+    cycles(4 * MinPeriod);
+    reg_read(RegPagesReferenced, data);
+    polls++;
+  end while (data != previous && polls < 200);
+  if (data != previous) fail($sformatf("%s: PAGES_REFERENCED still changing after %0d periods", what, 4 * polls));
   reg_read(RegPagesFree, data);
   if (fk_evict_to(int'(data)) != 0) fail($sformatf("%s: model cannot follow the engine's evictions (%s)", what,
                                                    fk_last_error()));
@@ -154,8 +166,8 @@ function automatic void pair_compare(string what, cpl_entry_t cpl[2], longint un
   if (cpl[0] != cpl[1]) fail($sformatf("%s: tenant 0 completed with %032h and %032h", what, cpl[0], cpl[1]));
 endfunction
 
-// F1 and V2: LOOKUP_RESERVE 0, nine pages FREE and thousands EVICTABLE. Tenant 1's fifteen lookups miss in
-// run 0 and hit in run 1, and tenant 0, within its reserve, misses in slot 15.
+// F1 and V2: LOOKUP_RESERVE 0, nine pages FREE and thousands EVICTABLE. Tenant 1, at its quota, runs fifteen
+// lookups that miss in run 0 and hit in run 1, and tenant 0, within its reserve, misses in slot 15.
 localparam int unsigned ReserveEvictSeqs = 10;
 localparam int unsigned ReserveEvictBlocks = 200;
 localparam int unsigned ReserveOtherBlocks = 48;
@@ -193,6 +205,9 @@ task automatic missreserve_run(int unsigned run, output cpl_entry_t own_cpl, out
   fault_clear_table(10, ReserveOwnBlocks);
   prompt_tokens(fault_address(40), 16 * ReserveOwnBlocks, 600, 16 * ReserveOwnBlocks, 600);
   pair_other_open(ReserveOtherBlocks, hits);
+
+  // tenant 1 at its quota once its lookups have started
+  fault_tenant_settings(PairOther, ReserveOtherBlocks * (PairLookups + 1), 0);
   pair_wait_start("missreserve", run);
 
   // tenant 1's fifteen lookups take slots 0 to 14, and tenant 0's the last

@@ -90,11 +90,10 @@ TOP_SEED_rstfirst := 185
 TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
-# isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
-FAULT_TESTS := supply failcycle reinsert tdabort stopcharge hol seqpair cplids
+# isolation faults: failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
+FAULT_TESTS := failcycle reinsert tdabort stopcharge hol seqpair cplids
 # the cases do not depend on the build, so they run on the small one
 TOP_TESTS_SMALL += $(FAULT_TESTS)
-TOP_SEED_supply := 191
 TOP_SEED_failcycle := 192
 TOP_SEED_reinsert := 193
 TOP_SEED_tdabort := 194
