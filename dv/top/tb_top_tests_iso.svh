@@ -47,9 +47,14 @@ task automatic pair_take_free(int unsigned level, output int unsigned free_pages
   free_pages = data;
   while (free_pages > level) begin
     int unsigned take = free_pages - level;
+    cpl_entry_t cpl;
     if (take > MaxBlocks) take = MaxBlocks;
     cmd_expect(PairFiller, OP_OPEN, 0, seq, 0, 0, ST_OK);
-    cmd_expect(PairFiller, OP_APPEND, 0, seq, 0, 16 * take, ST_OK);
+    run_cmd(PairFiller, OP_APPEND, 0, seq, 0, 16 * take, 0, cpl);
+    if (cpl.status != ST_OK) begin
+      fail($sformatf("APPEND of %0d pages with %0d pages FREE ended 0x%02h", take, free_pages, cpl.status));
+      break;
+    end
     seq++;
     reg_read(RegPagesFree, data);
     free_pages = data;
