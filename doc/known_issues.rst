@@ -406,12 +406,18 @@ Weaknesses
   a lookup can end with NO_SPACE while thousands of pages are EVICTABLE, and
   only when other tenants' prompts miss. This breaks the requirement that a
   tenant at its quota cannot make another tenant's allocation fail (F1 in
-  doc/design_review.rst). ``make test-top-supply-small`` starts tenant 1's
-  15 lookups of 64 missing blocks with 200 pages FREE and 3,000 EVICTABLE,
-  and lookups of tenant 1 end with NO_SPACE. Tenant 0's PREFIX within its
-  reserve, started among them, now ends with OK, because a miss takes the
+  doc/design_review.rst). ``make test-top-missreserve-small`` starts tenant
+  1's 15 lookups of 48 missing blocks, at its quota, with 9 pages FREE and
+  2,000 EVICTABLE, and 10 of them end with NO_SPACE. Tenant 0's PREFIX
+  within its reserve, in slot 15, ends with OK, because a miss takes the
   command's spare page once the staged pages are gone, but that depends on
-  the timing of the other tenant's misses.
+  the timing of the other tenant's misses. An earlier test of the same case
+  (200 pages FREE, 3,000 EVICTABLE, lookups of 64 blocks) also read page
+  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
+  model's 400 cycles after the last completion, because the
+  releases of the failed lookups were still running. That test was replaced
+  by the one above, which reads the counts only once they have stayed the
+  same for four periods and matches the model.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in
@@ -483,11 +489,48 @@ Tests
   prompts, and tenant 0's header token-beat writes are presented on the HBM
   write port one cycle apart between them, because the port takes a header
   beat at the next burst boundary and reserves no cycle for each node step
-  (F4). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
-  completes 1,267 and 1,254 cycles after its doorbell, whose cause has not
-  been traced. Tenant 0's completion cycles and contents are otherwise the
-  same in both runs of all four tests, and its host reads and verify reads
-  are the same cycle by cycle.
+  (F4). Tenant 0's block-table entry writes are also presented 2 to 9 cycles
+  apart between the runs, because they have no reserved cycle on the port
+  either (V6). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
+  completes 1,267 and 1,254 cycles after its doorbell, although its entry
+  writes and their responses come at the same cycles in both runs, and the
+  cause has not been traced. Tenant 0's completion cycles and contents are
+  otherwise the same in both runs of all four tests, and its host reads and
+  verify reads are the same cycle by cycle.
+* ``make test-top-missreserve-small`` fails. With ``LOOKUP_RESERVE`` 0, 9
+  pages FREE and 2,000 EVICTABLE, tenant 1's 15 lookups of 48 new blocks
+  should all end with OK, because a miss may fail only when no page is FREE
+  or EVICTABLE. Lookups 5 to 14 end with NO_SPACE instead, and only in the run
+  where they miss (F1, V2). Tenant 0's PREFIX in slot 15 ends with OK 1,908
+  cycles after its doorbell in both runs.
+* ``make test-top-appendevict-small`` fails. With the FREE count at a
+  ``LOOKUP_RESERVE`` of 16, tenant 0's APPEND of 100 blocks should complete at
+  the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
+  It completes after 5,306 and 2,350 cycles, and tenant 0's PREFIX rung
+  behind it after 7,134 and 4,238 (V3).
+* ``make test-top-fillrefuse-small`` fails. Tenant 0's PREFIX of 32 blocks in
+  slot 15 should complete at the same cycle after its doorbell whether tenant
+  1's 192 FILL packets are accepted or refused with SHARED_PAGE. It completes
+  after 4,264 and 3,584 cycles (V6).
+* ``make test-top-freeremove-small`` fails. Tenant 0's APPEND and PREFIX
+  rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
+  at the same cycles after their doorbells, with the same host reads,
+  whether the FREE releases unfilled nodes of misses or hits on a filled
+  prompt. They complete after 632 and 2,436 cycles in the first case and
+  509 and 2,332 in the second, and the PREFIX reads its first token block
+  123 cycles later in the first, because the FREE removes every unfilled
+  node it releases and the command engine takes no other command while a
+  FREE walks (W6).
+* ``make test-top-hostorder-small`` fails. On an in-order host
+  memory with R = P - 38, at which the specification's condition holds for
+  16 lookups, no step should be delayed. In each of the 13 rounds of eight
+  lookup starts, the steps of two long walks are delayed by one period
+  (V7). Tenant 0's walk in slot 15 keeps its period.
+* ``make test-top-ringfaults-small`` fails. With the completion
+  rings of tenants 0 and 1 faulted and their write responses 3,000 cycles
+  late, every command of tenants 2 to 4 should complete within 2,000 cycles
+  of its doorbell. None completes, tenant 0 holds 36 completions and tenant
+  1 holds 28 with 4 more commands never completed (V9).
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -461,10 +461,11 @@ memory responses against these cycles.
        isolation claim. Tenant 0 must see, in both runs, the same completion
        cycle of every PREFIX counted from its doorbell, the same completion
        entries, and the same host reads (descriptors and token blocks, AR
-       and every beat), verify reads and header token-beat writes (AW, W and
-       B), cycle by cycle. All 16 lookups must be in flight together. The
-       block-table entries start as 0xFFFF, so the blocks that a failed
-       lookup mapped are seen in HBM and given to the model.
+       and every beat), verify reads, header token-beat writes and
+       block-table entry writes (AW, W and B), cycle by cycle. All 16
+       lookups must be in flight together. The block-table entries start as
+       0xFFFF, so the blocks that a failed lookup mapped are seen in HBM and
+       given to the model.
    * - treeiso
      - The case of treeisofast in three tenants, with prompts of 8 blocks
        and a memory of 200 cycles' latency, at the shortest period at which
@@ -502,14 +503,6 @@ given below.
 
    * - test
      - case and check
-   * - supply
-     - Two runs. Tenant 1 leaves 3,000 filled nodes EVICTABLE, tenant 2's
-       APPENDs take the FREE pages down to 200, and tenant 1, at its quota,
-       then runs 15 lookups of 64 blocks that miss in the first run and hit
-       its own filled prompt in the second. Tenant 0, within its reserve,
-       rings a PREFIX of 64 new blocks between tenant 1's eighth and ninth
-       doorbells. Every PREFIX of both tenants must end with OK, because
-       pages are EVICTABLE throughout.
    * - failcycle
      - Two runs with the same doorbell cycle. A PREFIX of 48 blocks, whose
        first 40 hit a filled prompt, completes with OK in the first run and
@@ -551,6 +544,63 @@ given below.
        within 2,000 cycles of its doorbell. Every fetched command of tenant 0
        must then have one completion, valid or held, and recovery by
        ``RING_SIZE`` must write the held ones.
+   * - missreserve
+     - Two runs from reset with the same doorbell cycles. ``LOOKUP_RESERVE``
+       is 0 and the watermarks 8 and 16. Tenant 1 leaves 2,000 filled nodes
+       EVICTABLE, and tenant 2's APPENDs leave 9 pages FREE. Tenant 1, at
+       its quota once its lookups have started, then rings 15 PREFIX
+       commands of 48 blocks, which miss in the first run and hit its filled
+       prompt in the second, and tenant 0, within its reserve, rings a
+       PREFIX of 16 new blocks right after them, so its lookup takes slot
+       15. Every PREFIX of both tenants must end with OK, because pages are
+       EVICTABLE throughout, and tenant 0's completion must come at the same
+       cycle after its doorbell with the same entry in both runs. Page
+       counts and usage are compared with the model once they have stayed
+       the same for four periods.
+   * - appendevict
+     - The case of missreserve with 800 EVICTABLE pages, lookups of 32
+       blocks and the FREE count at a ``LOOKUP_RESERVE`` of 16, so that every
+       page of a command allocation is evicted. Right after tenant 1's 15
+       doorbells tenant 0 rings an APPEND of 100 new blocks and a PREFIX of
+       16 new blocks on another sequence. Both must end with OK, each at the
+       same cycle after its doorbell in both runs.
+   * - fillrefuse
+     - Two runs from reset with the same doorbell cycles and packets.
+       Tenant 1 first maps four sequences of 48 blocks, by misses in the
+       first run and by hits on its filled prompt in the second. With the
+       compared traffic it sends 192 FILL packets for those blocks, which
+       are accepted in the first run and refused with SHARED_PAGE in the
+       second, while its 15 lookups of 32 new blocks and tenant 0's lookup
+       of 32 new blocks in slot 15 walk. Tenant 0's completion must come at
+       the same cycle after its doorbell with the same entry in both runs.
+   * - freeremove
+     - Two runs from reset with the same doorbell cycles. Tenant 1's sequence
+       of 64 blocks holds the unfilled nodes of its own misses in the first
+       run and hits on its filled prompt in the second. Tenant 1 rings FREE
+       of it and a PREFIX of 16 new blocks, and tenant 0 rings an APPEND of
+       16 blocks and a PREFIX of 16 new blocks right behind. Both must end
+       with OK, each at the same cycle after its doorbell in both runs, and
+       tenant 0's host reads (descriptors and token blocks, AR and every
+       beat) must be the same cycle by cycle.
+   * - hostorder
+     - An in-order host memory of one beat a cycle whose last beat comes
+       R = P - 38 cycles after the read, the largest latency at which the
+       specification's condition for an in-order memory holds for 16
+       lookups. Seven walks of 206 blocks and tenant 0's walk of 207 blocks
+       in slot 15 hold their slots while 13 rounds of eight lookups of 6
+       blocks, one each of tenants 8 to 15, are rung at doorbells swept
+       across the period in steps of P / 13, each round with four OPEN
+       commands whose descriptor reads come among the reads of blocks 0
+       and 1. Every lookup must make exactly one run of verify reads one
+       period apart, of its own length (no step delayed), and 16 lookups
+       must be in flight together.
+   * - ringfaults
+     - The case of cplids with two tenants. Tenants 0 and 1 each ring 120
+       commands, the writes to both completion rings are answered 3,000
+       cycles late, and the first write to each fails. Once both rings have
+       faulted, tenants 2 to 4 run 36 commands each, and every command must
+       complete within 2,000 cycles of its doorbell. Every fetched command
+       of tenants 0 and 1 must then have one completion, valid or held.
 
 Batched throughput
 ------------------

@@ -90,11 +90,10 @@ TOP_SEED_rstfirst := 185
 TOP_SEED_tokedge := 186
 TOP_SEED_tokissue := 187
 
-# isolation faults: supply, failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
-FAULT_TESTS := supply failcycle reinsert tdabort stopcharge hol seqpair cplids
+# isolation faults: failed PREFIX completion and nodes, teardown, charges, head-of-line, command ids
+FAULT_TESTS := failcycle reinsert tdabort stopcharge hol seqpair cplids
 # the cases do not depend on the build, so they run on the small one
 TOP_TESTS_SMALL += $(FAULT_TESTS)
-TOP_SEED_supply := 191
 TOP_SEED_failcycle := 192
 TOP_SEED_reinsert := 193
 TOP_SEED_tdabort := 194
@@ -102,6 +101,18 @@ TOP_SEED_stopcharge := 195
 TOP_SEED_hol := 196
 TOP_SEED_seqpair := 197
 TOP_SEED_cplids := 198
+
+# isolation of one tenant from another's outcomes: page supply, command allocation, FILL refusals, FREE length,
+# host reads and completion ids; they run on the small build, because only the number of command ids depends
+# on the build and the unit test of fk_cmdq faults two rings at both sizes
+ISO_TESTS := missreserve appendevict fillrefuse freeremove hostorder ringfaults
+TOP_TESTS_SMALL += $(ISO_TESTS)
+TOP_SEED_missreserve := 201
+TOP_SEED_appendevict := 202
+TOP_SEED_fillrefuse := 203
+TOP_SEED_hostorder := 204
+TOP_SEED_ringfaults := 205
+TOP_SEED_freeremove := 206
 
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
