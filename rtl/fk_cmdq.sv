@@ -81,16 +81,24 @@ module fk_cmdq
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned SeqIdxW = $clog2(NumSeqs);
   localparam int unsigned BaseW = HostAddrW - 6;
-  localparam int unsigned NumIds = 2 ** CmdIdW;
+  localparam int unsigned TenantIds = 2 ** TenantCmdIdW;
+  localparam int unsigned NumIds = NumTenants * TenantIds;
+  localparam int unsigned IdIdxW = $clog2(NumIds);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueW = $clog2(QueueDepth);
-  // ids a tenant can hold besides its held completions, so a faulted ring leaves ids to others
-  localparam int unsigned TenantIds = NumIds / 2;
-  localparam int unsigned TenantIdsW = $clog2(TenantIds + QueueDepth + 1);
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [SeqIdxW-1:0] seq_idx_t;
+  typedef logic [TenantCmdIdW-1:0] own_id_t;
+  typedef logic [IdIdxW-1:0] id_idx_t;
+
+  // sequences of a started command, kept until its completion
+  typedef struct packed {
+    logic fork_op;
+    seq_idx_t seq_dst;
+    seq_idx_t seq;
+  } id_seqs_t;
 
   // descriptor fields kept while a command waits to start
   typedef struct packed {
@@ -322,11 +330,12 @@ module fk_cmdq
   pending_t check_data_q;
   logic check_free;
   logic disp_blocked;
-  logic [NumIds-1:0] id_free_q;
-  cmd_id_t free_id;
+  logic [NumTenants-1:0][TenantIds-1:0] id_busy_q;
+  own_id_t eval_id;
+  own_id_t start_id_q;
+  cmd_id_t start_id;
   logic [NumSeqs-1:0] seq_busy_q;
   logic disp_any;
-  logic [NumTenants-1:0] ids_full;
   logic disp_parked;
   logic disp_wait;
 
@@ -340,7 +349,7 @@ module fk_cmdq
     end
   end
 
-  assign disp_ok = pending_q & ~blocked_q & ~in_pipe & ~cmd_hold_i & ~ids_full;
+  assign disp_ok = pending_q & ~blocked_q & ~in_pipe & ~cmd_hold_i;
 
   fk_rr_pick #(
       .Width(NumTenants)
@@ -353,14 +362,18 @@ module fk_cmdq
       .pick_o   (disp_pick)
   );
 
+  // The id is chosen a stage ahead of the start. Only the tenant's own start takes its ids,
+  // and the tenant sits in one stage at a time, so the id is still free at the start.
   always_comb begin
-    free_id = '0;
-    for (int i = NumIds - 1; i >= 0; i--) begin
-      if (id_free_q[i]) begin
-        free_id = cmd_id_t'(i);
+    eval_id = '0;
+    for (int i = TenantIds - 1; i >= 0; i--) begin
+      if (!id_busy_q[eval_tenant_q][i]) begin
+        eval_id = own_id_t'(i);
       end
     end
   end
+
+  assign start_id = {tenant_t'(disp_tenant_q), start_id_q};
 
   // the read data stays until the next read, so a read waits while the checked entry cannot move
   logic eval_move;
@@ -388,6 +401,7 @@ module fk_cmdq
   logic cmd_taken_q;
   tenant_idx_t cmd_taken_tenant_q;
   logic unblock;
+  logic seq_freed;
 
   assign known_op = (disp_pending.opcode >= OP_OPEN) && (disp_pending.opcode <= OP_UNPIN);
   assign fork_op = disp_pending.opcode == OP_FORK;
@@ -405,6 +419,7 @@ module fk_cmdq
 
   always_ff @(posedge clk_i) begin
     if (eval_move) begin
+      start_id_q <= eval_id;
       check_data_q <= disp_pending;
       fork_q <= fork_op;
       local_q <= !known_op || teardown_mask_i[eval_tenant_q] || !seq_in_range;
@@ -422,9 +437,8 @@ module fk_cmdq
   // fk_pgm has two cycles after it takes a command to hold the tenant's next one
   assign disp_wait = (cmd_valid_q && (cmd_q.tenant == tenant_t'(disp_tenant_q))) ||
       (cmd_taken_q && (cmd_taken_tenant_q == disp_tenant_q));
-  assign disp_done = check_q && !disp_blocked && !disp_parked && !disp_wait && (|id_free_q) &&
+  assign disp_done = check_q && !disp_blocked && !disp_parked && !disp_wait &&
       (local_q ? cpl_push_free : cmd_free);
-  assign unblock = cpl_valid_i || seq_release_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,10 +459,10 @@ module fk_cmdq
         disp_tenant_q <= eval_tenant_q;
       end
       check_q <= eval_move || (check_q && !disp_done && !disp_blocked && !disp_parked);
-      // A blocked tenant retries after any completion or sequence release from fk_pgm. One that
-      // came while the check was registered counts too, or the retry could wait for an event
-      // that is never sent.
-      cpl_recent_q <= unblock;
+      // A blocked tenant retries after any completion or sequence release from fk_pgm. A busy
+      // bit that was cleared while the check was registered counts too, or the retry could wait
+      // for an event that is never sent.
+      cpl_recent_q <= seq_freed;
       if (unblock) begin
         blocked_q <= '0;
       end else if (disp_blocked && !cpl_recent_q) begin
@@ -482,7 +496,7 @@ module fk_cmdq
 
   always_ff @(posedge clk_i) begin
     if (cmd_send) begin
-      cmd_q.id <= free_id;
+      cmd_q.id <= start_id;
       cmd_q.opcode <= opcode_e'(check_data_q.opcode);
       cmd_q.speculative <= check_data_q.flags[CmdFlagSpeculative];
       cmd_q.tenant <= tenant_t'(disp_tenant_q);
@@ -497,31 +511,59 @@ module fk_cmdq
   assign cmd_o = cmd_q;
 
   // command ids and busy sequences
-  tenant_idx_t id_tenant_q[NumIds];
-  seq_idx_t id_seq_q[NumIds];
-  seq_idx_t id_seq_dst_q[NumIds];
-  logic id_fork_q[NumIds];
+  // A completion names only its id, so its sequences are read from a RAM and their busy bits
+  // clear a cycle after it.
   logic id_release;
   cmd_id_t id_release_id;
-  logic [NumIds-1:0] held_id;
+  logic [NumTenants-1:0][TenantIds-1:0] held_id;
+  logic cpl_seqs_valid_q;
+  logic cpl_seq_hold_q;
+  id_seqs_t start_seqs;
+  id_seqs_t cpl_seqs;
+
+  assign start_seqs = '{
+          fork_op: fork_q,
+          seq_dst: seq_idx_t'(check_data_q.seq_dst),
+          seq: seq_idx_t'(check_data_q.seq)
+      };
+
+  fk_ram_1r1w #(
+      .Width($bits(id_seqs_t)),
+      .Depth(NumIds)
+  ) u_id_seqs (
+      .clk_i,
+      .we_i   (disp_done),
+      .waddr_i(id_idx_t'(start_id)),
+      .wdata_i(start_seqs),
+      .re_i   (cpl_valid_i),
+      .raddr_i(id_idx_t'(cpl_i.id)),
+      .rdata_o(cpl_seqs)
+  );
+
+  assign seq_freed = cpl_seqs_valid_q || seq_release_valid_i;
+  assign unblock = cpl_valid_i || seq_freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_free_q  <= '1;
+      id_busy_q <= '0;
       seq_busy_q <= '0;
+      cpl_seqs_valid_q <= 1'b0;
+      cpl_seq_hold_q <= 1'b0;
     end else begin
       if (disp_done) begin
-        id_free_q[free_id] <= 1'b0;
+        id_busy_q[disp_tenant_q][start_id_q] <= 1'b1;
       end
       if (id_release) begin
-        id_free_q[id_release_id] <= 1'b1;
+        id_busy_q[tenant_idx_t'(id_release_id >> TenantCmdIdW)][own_id_t'(id_release_id)] <= 1'b0;
       end
+      cpl_seqs_valid_q <= cpl_valid_i;
+      cpl_seq_hold_q <= cpl_i.seq_hold;
       // a completion with seq_hold leaves its sequence busy until fk_pgm releases it
-      if (cpl_valid_i && !cpl_i.seq_hold) begin
-        seq_busy_q[id_seq_q[cpl_i.id]] <= 1'b0;
+      if (cpl_seqs_valid_q && !cpl_seq_hold_q) begin
+        seq_busy_q[cpl_seqs.seq] <= 1'b0;
       end
-      if (cpl_valid_i && id_fork_q[cpl_i.id]) begin
-        seq_busy_q[id_seq_dst_q[cpl_i.id]] <= 1'b0;
+      if (cpl_seqs_valid_q && cpl_seqs.fork_op) begin
+        seq_busy_q[cpl_seqs.seq_dst] <= 1'b0;
       end
       if (seq_release_valid_i) begin
         seq_busy_q[seq_idx_t'(seq_release_i)] <= 1'b0;
@@ -535,15 +577,6 @@ module fk_cmdq
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (disp_done) begin
-      id_tenant_q[free_id] <= disp_tenant_q;
-      id_seq_q[free_id] <= seq_idx_t'(check_data_q.seq);
-      id_seq_dst_q[free_id] <= seq_idx_t'(check_data_q.seq_dst);
-      id_fork_q[free_id] <= fork_q;
-    end
-  end
-
   // completion writes
   fk_cmdq_cpl #(
       .Build(Build),
@@ -552,14 +585,13 @@ module fk_cmdq
       .clk_i,
       .rst_ni,
       .start_i         (disp_done),
-      .start_id_i      (free_id),
+      .start_id_i      (start_id),
       .start_index_i   (check_data_q.ring_index),
       .start_user_tag_i(check_data_q.user_tag),
       .local_i         (disp_done && local_q),
       .local_status_i  (local_status_q),
       .cpl_valid_i,
       .cpl_i,
-      .id_tenant_i     (id_tenant_q),
       .hold_i          (hold_q),
       .cq_base_i       (cq_base_q),
       .cq_alloc_i      (cq_alloc_q),
@@ -592,36 +624,6 @@ module fk_cmdq
       .held_id_o       (held_id)
   );
 
-  // Ids per tenant, from the start of a command to its acknowledged completion write, without
-  // the held ones. A tenant whose ring faults can then keep at most TenantIds + QueueDepth ids,
-  // the commands in flight and those waiting to start when the fault came.
-  logic [TenantIdsW-1:0] ids_used_q[NumTenants];
-
-  for (genvar t = 0; t < NumTenants; t++) begin : g_ids_used
-    logic take_here;
-    logic give_here;
-    logic park_here;
-    logic replay_here;
-
-    assign take_here   = disp_done && (disp_tenant_q == tenant_idx_t'(t));
-    assign give_here   = b_done && (b_tenant == tenant_idx_t'(t));
-    assign park_here   = cpl_hold && (cpl_tenant == tenant_idx_t'(t));
-    assign replay_here = replay_push && (replay_tenant == tenant_idx_t'(t));
-    assign ids_full[t] = 32'(ids_used_q[t]) >= TenantIds;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ids_used_q[t] <= '0;
-      end else begin
-        ids_used_q[t] <= ids_used_q[t] + TenantIdsW'(take_here) + TenantIdsW'(replay_here) -
-            TenantIdsW'(give_here) - TenantIdsW'(park_here);
-      end
-    end
-
-    `FK_ASSERT(ids_used_in_range, 32'(ids_used_q[t]) <= TenantIds + QueueDepth)
-    `FK_ASSERT(ids_returned, give_here |-> ids_used_q[t] != '0)
-  end
-
   // errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -639,8 +641,11 @@ module fk_cmdq
   `FK_ASSERT(
       sent_sequence_free,
       cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] && !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
-  `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> !id_free_q[cpl_i.id])
-  `FK_ASSERT(held_id_in_use, held_id == (held_id & ~id_free_q))
+  `FK_ASSERT(eval_id_free, eval_valid_q |-> !(&id_busy_q[eval_tenant_q]))
+  `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> id_busy_q[tenant_idx_t'(cpl_i.id >> TenantCmdIdW)][own_id_t'(cpl_i.id)])
+  `FK_ASSERT(held_id_in_use, held_id == (held_id & id_busy_q))
+  `FK_ASSERT(release_in_use,
+             id_release |-> id_busy_q[tenant_idx_t'(id_release_id >> TenantCmdIdW)][own_id_t'(id_release_id)])
 
   // sequences of fk_pgm are in the build's range, which the small build's index is sized for
   logic seq_release_range_unused;

@@ -8,7 +8,8 @@ module fk_cmdq_cpl
     localparam int unsigned NumTenants = num_tenants(Build),
     localparam int unsigned TenantIdxW = $clog2(NumTenants),
     localparam int unsigned BaseW = HostAddrW - 6,
-    localparam int unsigned NumIds = 2 ** CmdIdW
+    localparam int unsigned TenantIds = 2 ** TenantCmdIdW,
+    localparam int unsigned NumIds = NumTenants * TenantIds
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,7 +23,6 @@ module fk_cmdq_cpl
     input status_e                   local_status_i,
     input logic                      cpl_valid_i,
     input cmd_rsp_t                  cpl_i,
-    input logic     [TenantIdxW-1:0] id_tenant_i     [NumIds],
 
     // ring state
     input logic [NumTenants-1:0]            hold_i,
@@ -58,12 +58,20 @@ module fk_cmdq_cpl
     output logic    [TenantIdxW-1:0] b_tenant_o,
     output logic                     id_release_o,
     output cmd_id_t                  id_release_id_o,
-    output logic    [    NumIds-1:0] held_id_o
+    output logic    [NumTenants-1:0][TenantIds-1:0] held_id_o
 );
 
   localparam int unsigned OutstandingW = 3;
+  localparam int unsigned IdIdxW = $clog2(NumIds);
+  localparam int unsigned QueueCountW = $clog2(NumIds + 1);
 
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [TenantCmdIdW-1:0] own_id_t;
+  typedef logic [IdIdxW-1:0] id_idx_t;
+
+  function automatic tenant_idx_t id_tenant(cmd_id_t id);
+    return tenant_idx_t'(id >> TenantCmdIdW);
+  endfunction
 
   typedef struct packed {
     logic [IdxW-1:0] ring_index;
@@ -76,10 +84,6 @@ module fk_cmdq_cpl
     page_t anchor;
   } cpl_item_t;
 
-  typedef struct packed {
-    cmd_id_t id;
-    tenant_idx_t tenant;
-  } b_meta_t;
 
   logic cpl_hold;
   logic cpl_alloc;
@@ -88,7 +92,7 @@ module fk_cmdq_cpl
   logic b_error;
 
   id_tag_t cpl_tag;
-  cmd_id_t tag_raddr;
+  id_idx_t tag_raddr;
   logic tag_read;
 
   fk_ram_1r1w #(
@@ -97,7 +101,7 @@ module fk_cmdq_cpl
   ) u_id_tags (
       .clk_i,
       .we_i   (start_i),
-      .waddr_i(start_id_i),
+      .waddr_i(id_idx_t'(start_id_i)),
       .wdata_i({start_index_i, start_user_tag_i}),
       .re_i   (tag_read),
       .raddr_i(tag_raddr),
@@ -106,8 +110,7 @@ module fk_cmdq_cpl
 
   // completions, from fk_pgm, from the checks here or held ones again, queued by id
   logic cpl_fifo_valid;
-  logic cpl_fifo_ready;
-  logic [CmdIdW:0] cpl_fifo_count_unused;
+  logic [QueueCountW-1:0] cpl_fifo_count_unused;
   logic cpl_pop;
   logic item_write;
   cmd_id_t cpl_push_id;
@@ -133,7 +136,7 @@ module fk_cmdq_cpl
   ) u_id_items (
       .clk_i,
       .we_i   (item_write),
-      .waddr_i(cpl_push_id),
+      .waddr_i(id_idx_t'(cpl_push_id)),
       .wdata_i(cpl_push_item),
       .re_i   (tag_read),
       .raddr_i(tag_raddr),
@@ -141,35 +144,43 @@ module fk_cmdq_cpl
   );
 
   // held completions go back into the queue once their ring has been set up again
-  logic [NumIds-1:0] held_id_q;
-  logic [NumIds-1:0] replay_ok;
+  logic [NumTenants-1:0][TenantIds-1:0] held_id_q;
+  logic [NumTenants-1:0] replay_ok;
+  tenant_idx_t replay_tenant;
+  own_id_t replay_own;
   cmd_id_t replay_id;
 
-  for (genvar i = 0; i < NumIds; i++) begin : g_replay_ok
-    assign replay_ok[i] = held_id_q[i] && !hold_i[id_tenant_i[i]];
+  for (genvar t = 0; t < NumTenants; t++) begin : g_replay_ok
+    assign replay_ok[t] = (|held_id_q[t]) && !hold_i[t];
   end
 
   always_comb begin
-    replay_id = '0;
-    for (int i = NumIds - 1; i >= 0; i--) begin
-      if (replay_ok[i]) begin
-        replay_id = cmd_id_t'(i);
+    replay_tenant = '0;
+    for (int t = NumTenants - 1; t >= 0; t--) begin
+      if (replay_ok[t]) begin
+        replay_tenant = tenant_idx_t'(t);
+      end
+    end
+    replay_own = '0;
+    for (int i = TenantIds - 1; i >= 0; i--) begin
+      if (held_id_q[replay_tenant][i]) begin
+        replay_own = own_id_t'(i);
       end
     end
   end
 
+  assign replay_id = {tenant_t'(replay_tenant), replay_own};
   assign replay_push = (|replay_ok) && !item_write;
 
-  fk_fifo #(
+  // every id is queued at most once, so the queue never holds more than the ids
+  fk_pgm_post_queue #(
       .Width(CmdIdW),
-      .Depth(NumIds),
-      .AcceptOnPop(1'b0)
+      .Depth(NumIds)
   ) u_cpl_fifo (
       .clk_i,
       .rst_ni,
-      .in_valid_i (item_write || replay_push),
-      .in_ready_o (cpl_fifo_ready),
-      .in_data_i  (item_write ? cpl_push_id : replay_id),
+      .push_i     (item_write || replay_push),
+      .push_data_i(item_write ? cpl_push_id : replay_id),
       .out_valid_o(cpl_fifo_valid),
       .out_ready_i(cpl_pop),
       .out_data_o (cpl_head_id),
@@ -186,35 +197,34 @@ module fk_cmdq_cpl
   logic b_meta_ready;
   logic b_meta_valid;
   logic [OutstandingW:0] b_meta_count_unused;
-  b_meta_t b_meta;
+  cmd_id_t b_id;
+  tenant_idx_t b_tenant;
   tenant_idx_t wr_tenant;
   logic wr_go;
   logic b_held;
-  b_meta_t b_meta_in;
 
   assign cpl_pop = cpl_fifo_valid && !wr_stage_q;
   assign tag_read = cpl_pop;
-  assign tag_raddr = cpl_head_id;
-  assign wr_tenant = id_tenant_i[wr_id_q];
+  assign tag_raddr = id_idx_t'(cpl_head_id);
+  assign wr_tenant = id_tenant(wr_id_q);
   assign wr_go = wr_stage_q && (hold_i[wr_tenant] || (!aw_valid_q && !w_valid_q && b_meta_ready));
   assign cpl_hold = wr_go && hold_i[wr_tenant];
   assign cpl_alloc = wr_go && !hold_i[wr_tenant];
-  assign b_held = b_done && (b_error || hold_i[b_meta.tenant]);
-  assign b_meta_in = '{id: wr_id_q, tenant: wr_tenant};
-
+  assign b_tenant = id_tenant(b_id);
+  assign b_held = b_done && (b_error || hold_i[b_tenant]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_id_q <= '0;
     end else begin
       if (cpl_hold) begin
-        held_id_q[wr_id_q] <= 1'b1;
+        held_id_q[wr_tenant][own_id_t'(wr_id_q)] <= 1'b1;
       end
       if (b_held) begin
-        held_id_q[b_meta.id] <= 1'b1;
+        held_id_q[b_tenant][own_id_t'(b_id)] <= 1'b1;
       end
       if (replay_push) begin
-        held_id_q[replay_id] <= 1'b0;
+        held_id_q[replay_tenant][replay_own] <= 1'b0;
       end
     end
   end
@@ -270,7 +280,7 @@ module fk_cmdq_cpl
   assign host_wlast_o = 1'b1;
 
   fk_fifo #(
-      .Width($bits(b_meta_t)),
+      .Width(CmdIdW),
       .Depth(2 ** OutstandingW),
       .AcceptOnPop(1'b0)
   ) u_b_meta (
@@ -278,10 +288,10 @@ module fk_cmdq_cpl
       .rst_ni,
       .in_valid_i (cpl_alloc),
       .in_ready_o (b_meta_ready),
-      .in_data_i  (b_meta_in),
+      .in_data_i  (wr_id_q),
       .out_valid_o(b_meta_valid),
       .out_ready_i(b_done),
-      .out_data_o (b_meta),
+      .out_data_o (b_id),
       .count_o    (b_meta_count_unused)
   );
 
@@ -294,18 +304,18 @@ module fk_cmdq_cpl
   assign cpl_alloc_o = cpl_alloc;
   assign cpl_tenant_o = wr_tenant;
   assign replay_o = replay_push;
-  assign replay_tenant_o = id_tenant_i[replay_id];
+  assign replay_tenant_o = replay_tenant;
   assign b_done_o = b_done;
   assign b_error_o = b_error;
-  assign b_tenant_o = b_meta.tenant;
+  assign b_tenant_o = b_tenant;
   assign id_release_o = b_done && !b_held;
-  assign id_release_id_o = b_meta.id;
+  assign id_release_id_o = b_id;
   assign held_id_o = held_id_q;
 
   logic seq_hold_unused;
   assign seq_hold_unused = cpl_i.seq_hold;
 
-  `FK_ASSERT(cpl_fifo_room, (item_write || replay_push) |-> cpl_fifo_ready)
+  `FK_ASSERT(cpl_id_of_build, cpl_valid_i |-> 32'(cpl_i.id) < NumIds)
   `FK_ASSERT(b_expected, host_bvalid_i |-> b_meta_valid)
   `FK_ASSERT(one_item_source, !(cpl_valid_i && local_i))
 

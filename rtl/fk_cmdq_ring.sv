@@ -8,7 +8,8 @@ module fk_cmdq_ring
     localparam int unsigned NumTenants = num_tenants(Build),
     localparam int unsigned TenantIdxW = $clog2(NumTenants),
     localparam int unsigned UsedW = IdxW + 1,
-    localparam int unsigned HeldW = CmdIdW + 1,
+    localparam int unsigned TenantIds = 2 ** TenantCmdIdW,
+    localparam int unsigned HeldW = TenantCmdIdW + 1,
     localparam int unsigned BaseW = HostAddrW - 6,
     localparam int unsigned QueueDepth = 4,
     localparam int unsigned QueueW = $clog2(QueueDepth)
@@ -339,7 +340,7 @@ module fk_cmdq_ring
     `FK_ASSERT(used_covers_written, used_q[t] >= used_t'(alloc_ahead))
     `FK_ASSERT(used_below_ring, used_q[t] < (UsedW)'(1 << size_q[t]))
     `FK_ASSERT(no_replay_in_hold, hold_q[t] |-> !replay_here)
-    `FK_ASSERT(held_fits_ids, held_q[t] <= held_t'(2 ** CmdIdW))
+    `FK_ASSERT(ids_of_tenant, (inflight_q[t] + used_t'(held_q[t])) <= used_t'(TenantIds))
     `FK_ASSERT(held_after_fault, hold_q[t] |-> fault_q[t])
   end
 
@@ -356,9 +357,12 @@ module fk_cmdq_ring
 
     // descriptors already being read count against the ring and the queue alike
     assign waiting = (sq_tail_q[t] - sq_head_q[t]) & ring_mask(size_q[t]);
+    // A read takes one of the tenant's command ids ahead of the command's start, so every
+    // fetched command can start and a faulted ring can still become idle with its ids held.
     assign can_fetch_o[t] = !fault_q[t] && (used_q[t] < used_t'(ring_mask(size_q[t]))) &&
         (used_t'(waiting) > used_t'(reading_q[t])) &&
-        ((reading_q[t] + queued_q[t]) < (QueueW + 1)'(QueueDepth));
+        ((reading_q[t] + queued_q[t]) < (QueueW + 1)'(QueueDepth)) &&
+        ((inflight_q[t] + used_t'(held_q[t])) < used_t'(TenantIds));
     assign fetch_index_o[t] = (sq_head_q[t] + idx_t'(reading_q[t])) & ring_mask(size_q[t]);
     assign land_slot_o[t] = start_slot_q[t] + QueueW'(queued_q[t]);
     assign start_slot_o[t] = start_slot_q[t];

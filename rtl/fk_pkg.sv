@@ -84,7 +84,9 @@ package fk_pkg;
   localparam int unsigned FpW = 64;
   localparam int unsigned DomainW = 6;
   localparam int unsigned WeightW = 8;
-  localparam int unsigned CmdIdW = 6;
+  // a command id is its tenant followed by one of the tenant's own ids
+  localparam int unsigned TenantCmdIdW = 4;
+  localparam int unsigned CmdIdW = TenantW + TenantCmdIdW;
   localparam int unsigned RingIdxW = 16;
   localparam int unsigned DraftW = 4;
   localparam int unsigned SetW = 13;
