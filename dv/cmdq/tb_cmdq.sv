@@ -198,6 +198,8 @@ module tb;
   } rd_burst_t;
 
   rd_burst_t rd_q[$];
+  int rd_delay_min = 4;
+  int rd_delay_max = 40;
 
   always @(posedge clk) begin
     arready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
@@ -217,7 +219,7 @@ module tb;
             arlen != ((araddr >= 64'h3_0000_0000) ? 8'd3 : 8'd1))
           fail("read burst shape");
         if (araddr[5:0] != 0) fail("read not 64-byte aligned");
-        b.due = cycle + $urandom_range(4, 40);
+        b.due = cycle + $urandom_range(rd_delay_min, rd_delay_max);
         b.id = arid;
         b.addr = araddr;
         b.beats = arlen + 1;
@@ -263,6 +265,9 @@ module tb;
   int b_delay_min = 2;
   int b_delay_max = 20;
   bit early_visible = 0;
+  // acknowledged completion writes of each tenant, and the cycle of the last one
+  int cq_acks[int];
+  longint unsigned cq_ack_at[int];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +304,12 @@ module tb;
         bid <= '0;
         bresp <= b_resp[0];
         // the data becomes visible with its response
-        if (b_resp[0] == 2'b00) mem[b_addr[0]>>4] = b_data[0];
+        if (b_resp[0] == 2'b00) begin
+          automatic int t = int'((b_addr[0] - 64'h2_0000_0000) >> 20);
+          mem[b_addr[0]>>4] = b_data[0];
+          cq_acks[t] = cq_acks.exists(t) ? cq_acks[t] + 1 : 1;
+          cq_ack_at[t] = cycle;
+        end
         void'(b_resp.pop_front());
         void'(b_addr.pop_front());
         void'(b_data.pop_front());
@@ -335,6 +345,8 @@ module tb;
   bit pgm_hold = 0;
   int pgm_delay_min = 3;
   int pgm_delay_max = 60;
+  // a fixed delay for the commands of some tenants
+  int pgm_delay_of[int];
 
   bit pgm_always_ready = 0;
   int cmd_run = 0;
@@ -429,7 +441,11 @@ module tb;
           descs[serial].hits   = r.hits;
           descs[serial].anchor = r.anchor;
           pending_cpl.push_back(r);
-          pending_due.push_back(cycle + $urandom_range(pgm_delay_min, pgm_delay_max));
+          pending_due.push_back(cycle + (pgm_delay_of.exists(
+              int'(cmd.tenant)
+          ) ? pgm_delay_of[int'(cmd.tenant)] : $urandom_range(
+              pgm_delay_min, pgm_delay_max
+          )));
           cpl_seq.push_back(cmd.seq);
           cpl_dst.push_back(cmd.opcode == OP_FORK ? int'(cmd.seq_dst) : -1);
         end
@@ -1187,7 +1203,7 @@ module tb;
       reg_read(0, OffCqHeld, v);
       held_count = int'(v);
       $display("cmdq: %0d completions held by the faulted tenant", held_count);
-      if (held_count > 36) fail($sformatf("faulted tenant holds %0d ids", held_count));
+      if (held_count > 16) fail($sformatf("faulted tenant holds %0d ids", held_count));
       b_delay_min = 2;
       b_delay_max = 20;
       bad_write.delete();
@@ -1200,6 +1216,92 @@ module tb;
       reg_read(0, OffCqTail, v);
       if (int'(v) != held_count) fail($sformatf("CQ_TAIL %0d after %0d held", v, held_count));
       setup_ring(0, 3);
+    end
+
+    // two tenants whose completion rings fault with commands in flight keep their own ids only,
+    // so the other tenants complete a batch as fast as with every ring healthy
+    $display("cmdq: two faulted completion rings beside busy tenants");
+    begin
+      automatic int busy[2] = '{5, NumTenants - 1};
+      automatic int faulted[2] = '{0, 1};
+      automatic longint unsigned took[2][2];
+      automatic int in_flight;
+      automatic int held_count;
+      automatic int unfetched[$];
+      ready_pct = 100;
+      rd_delay_min = 20;
+      rd_delay_max = 20;
+      b_delay_min = 10;
+      b_delay_max = 10;
+      foreach (busy[k]) begin
+        setup_ring(busy[k], 7);
+        pgm_delay_of[busy[k]] = 20;
+        if (!cq_acks.exists(busy[k])) cq_acks[busy[k]] = 0;
+      end
+      foreach (faulted[k]) setup_ring(faulted[k], 7);
+      for (int phase = 0; phase < 2; phase++) begin
+        automatic int acks_before[2];
+        automatic longint unsigned rung;
+        if (phase == 1) begin
+          foreach (faulted[k]) begin
+            pgm_delay_of[faulted[k]] = 2500;
+            bad_write[(cq_base[faulted[k]]>>4)+cq_head[faulted[k]]] = 1;
+            for (int i = 0; i < 40; i++) void'(put_desc(faulted[k], OP_OPEN, 40 * k + i));
+            doorbell(faulted[k]);
+          end
+          foreach (faulted[k])
+            wait_status(faulted[k], StHold, StHold, 5000, "no hold after a completion write error");
+          in_flight = 0;
+          foreach (descs[d])
+            if (descs[d].tenant inside {faulted[0], faulted[1]} && descs[d].reached_pgm &&
+                !descs[d].completed && descs[d].reached_at + 2500 > cycle)
+              in_flight++;
+          if (in_flight < 16)
+            fail($sformatf("%0d commands of the faulted tenants in flight", in_flight));
+        end
+        foreach (busy[k]) begin
+          acks_before[k] = cq_acks[busy[k]];
+          for (int i = 0; i < 24; i++) void'(put_desc(busy[k], OP_OPEN, 100 + 30 * k + i));
+        end
+        // both batches start at the same cycle of the step period
+        do @(negedge clk); while (frame.down != period_t'(frame_period));
+        rung = cycle;
+        foreach (busy[k]) doorbell(busy[k]);
+        foreach (busy[k]) begin
+          while (cq_acks[busy[k]] < acks_before[k] + 24 && cycle < rung + 10000) @(posedge clk);
+          took[phase][k] = (cq_acks[busy[k]] < acks_before[k] + 24) ? cycle - rung :
+              cq_ack_at[busy[k]] - rung;
+          drain(busy[k]);
+        end
+      end
+      foreach (busy[k]) begin
+        $display("cmdq: tenant %0d completes 24 commands in %0d cycles, %0d with two rings held",
+                 busy[k], took[0][k], took[1][k]);
+        if (took[1][k] > took[0][k] + 16)
+          fail($sformatf("tenant %0d slowed by two faulted rings", busy[k]));
+      end
+      foreach (faulted[k]) begin
+        wait_status(faulted[k], '1, StFault | StHold | StIdle, 10000, "faulted ring not idle");
+        reg_read(faulted[k], OffCqHeld, v);
+        held_count = int'(v);
+        if (held_count > 16)
+          fail($sformatf("faulted tenant %0d holds %0d ids", faulted[k], held_count));
+        pgm_delay_of.delete(faulted[k]);
+      end
+      bad_write.delete();
+      foreach (descs[d])
+      if (descs[d].tenant inside {faulted[0], faulted[1]} && !descs[d].reached_pgm &&
+          !descs[d].completed)
+        unfetched.push_back(d);
+      foreach (unfetched[i]) descs.delete(unfetched[i]);
+      foreach (faulted[k]) setup_ring(faulted[k], 7);
+      wait_all_done(10000);
+      foreach (busy[k]) pgm_delay_of.delete(busy[k]);
+      ready_pct = 70;
+      rd_delay_min = 4;
+      rd_delay_max = 40;
+      b_delay_min = 2;
+      b_delay_max = 20;
     end
 
     // token blocks
