@@ -736,10 +736,14 @@ the shortest period of 104 cycles unless it says otherwise.
        starts a command until one of them recovers, although the specification
        states that the others keep at least 28.
      - high
-     - None. Ids need to be per tenant (for example 16 per tenant, 1,024 in the
-       large build), so that no tenant's commands wait for another tenant's
-       ids.
-     - none: the ring-fault case of ``make test-cmdq`` faults one tenant
+     - Fixed. Every tenant has 16 command ids of its own (1,024 in the large
+       build), and a descriptor is read only while the tenant's commands in
+       flight and held completions number fewer than 16, so a faulted tenant's
+       fetched commands still start and its ring becomes idle.
+     - ``make test-cmdq``, two faulted completion rings beside busy tenants:
+       two tenants hold 16 ids each with commands in flight while two others
+       complete 24 commands each within 16 cycles of their time with every
+       ring healthy. It fails on the shared ids, where both busy tenants stop.
    * - V10
      - The status table still gives NO_SPACE when the charge table has no free
        way, while the charges section makes such a block a miss, and the status

@@ -548,7 +548,9 @@ indices are equal, so it holds at most N - 1 descriptors.
 
 Descriptors are read ahead of their start. Each tenant has up to four
 descriptors being read or waiting to start, and the tenants whose rings have
-work take turns for the next read. A descriptor is read with one burst of two
+work take turns for the next read. A tenant's descriptor is read only while
+the tenant has fewer than 16 commands in flight and held completions together
+(see below). A descriptor is read with one burst of two
 beats, its bytes 0 to 31, because bytes 32 to 63 are reserved. A descriptor
 counts as a command in flight from its read, so it takes its completion space
 when the read is issued. The waiting descriptors of different tenants start
@@ -572,10 +574,14 @@ mapped blocks keeps its sequence busy after its completion, until its release
 has ended (see `Stopped lookups`_). A PREFIX that waits for a lookup slot
 holds the later commands of its own tenant and of no other tenant.
 
-Each started command holds one of 64 command ids until its completion write
-is acknowledged. A tenant has at most 32 ids besides those of its held
-completions (see `Ring faults`_), and its next command waits to start while it
-has 32. The other tenants' commands do not wait for it.
+Every tenant has 16 command ids of its own (1,024 in the large build and 256
+in the small build). A command takes one of its tenant's ids when it starts
+and holds it until its completion write is acknowledged, or, for a held
+completion, until that completion is written after the recovery (see `Ring
+faults`_). Because a descriptor is read only while its tenant's commands in
+flight and held completions number fewer than 16, every fetched command finds
+a free id when it starts. A tenant therefore has at most 16 commands in flight
+and held completions, and no command waits for an id of another tenant.
 
 The engine writes each completion at the next free CQ index and advances
 ``CQ_TAIL`` once the write has been acknowledged. A completion write starts
@@ -649,10 +655,10 @@ A write of ``RING_SIZE`` is refused while ``CQ_HELD`` is not below the new
 N, because the held completions must fit the new ring.
 
 A held completion keeps its command id until it is written after the
-recovery. The fault stops the tenant's descriptor reads, so only the commands
-in flight and the four that wait to start can still take ids, and a faulted
-tenant holds at most 36 ids. The other tenants keep at least 28 and go on
-starting and completing their commands.
+recovery. The ids are the tenant's own, so a faulted ring never delays another
+tenant's commands. The commands of the faulted tenant that wait to start were
+counted against its ids when their descriptors were read, so they still start
+and complete, and the ring becomes idle.
 
 Command descriptor
 ~~~~~~~~~~~~~~~~~~

@@ -20,7 +20,7 @@ Features and checks not yet in place
   PREFIX that completes at its unstopped cycle and releases afterwards in a
   release share, the removal of unfilled nodes at their last release,
   PREFIX commands parked per tenant with slots granted in turn, the teardown
-  of a parked PREFIX at once, and command ids limited per tenant. Not built:
+  of a parked PREFIX at once, and 16 command ids of each tenant's own. Not built:
   one reserved eviction of the page records for each node step and the
   page-record term of the shortest period (``RecordPeriodMin`` stays 48,
   which counts the node steps alone), the end of the hold on parked writes,
@@ -28,7 +28,7 @@ Features and checks not yet in place
   reserved cycle of the HBM write port for each node step, and sets of the
   node and charge tables divided by sharing domain. The review of the
   revision (doc/design_review.rst, Isolation revision) found ten faults, V1
-  to V10, which are not fixed.
+  to V10, of which V9 is fixed.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -205,7 +205,8 @@ Targets
   M4), where a via on an M3 or M5 track through the inner half of a pin met
   the macro's M4 power rail. fk_cmdq's RTL changed after that commit
   (descriptor reads placed in the period, per-tenant command ids, sequence
-  and command holds), and this tree's fk_cmdq has not been laid out.
+  and command holds, and the tables of the 1,024 ids as RAMs), and this tree's
+  fk_cmdq has not been laid out.
 * fk_pgm, laid out with the small build's parameters (``make pnr-unit
   UNIT=fk_pgm``, then ``make pnr-report UNIT=fk_pgm``), routes cleanly but
   misses setup after three attempts this time. The best figure is the second
@@ -330,11 +331,10 @@ Weaknesses
 * Once 32 posted block-table writes are unacknowledged (B responses slower
   than about two step periods), a POST waiting in fk_btc's completion stage
   also holds back command WRITEs until the oldest POST is acknowledged.
-* A held completion of a faulted ring keeps its command id until recovery.
-  One faulted tenant keeps at most 36 of the 64 ids, but two faulted tenants
-  that each had 32 commands in flight keep them all, and the other tenants'
-  commands then wait until one of the rings is recovered. Only one faulted
-  tenant is tested (``make test-cmdq``).
+* The proof of fk_cmdq_ring (``make formal``) sets up rings of 4 and 8
+  entries, whose CQ space keeps a tenant below its 16 command ids, so the id
+  limit of the descriptor reads is checked only in simulation (the
+  ``ids_of_tenant`` assertion in ``make test-cmdq`` and the top-level tests).
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.

@@ -829,15 +829,29 @@ set clears the busy bit of a FORK destination only, and ``seq_release``
 clears the sequence's own.
 
 A descriptor read that returns after its ring has faulted is
-dropped and gives back its CQ slot. A command takes one of 64
-command ids when it starts, and the id holds the descriptor's ring index and
-user tag until the command's completion write is acknowledged. A count per
-tenant of the ids that are not parked (see below) keeps a tenant below 32,
-and a tenant at 32 is not picked. Completions
-from fk_pgm and from the local checks are queued by id, and each is written by
-one 16-byte AW and W with a single AXI ID, so write responses return in issue
+dropped and gives back its CQ slot. A command id is the tenant followed by one
+of the tenant's 16 ids (``TenantCmdIdW`` bits in fk_pkg). The ring logic
+issues a tenant's descriptor read only while the tenant's count of commands in
+flight, which starts at the read, and its parked completions add up to fewer
+than 16, so a waiting descriptor always finds a free id. A busy bit per id
+(16 per tenant) marks the ids in use. The middle stage of the start pipeline
+takes the lowest free id of its tenant, and the last stage sets its bit. The
+id holds the descriptor's ring index and user tag, and its sequences and FORK
+flag, until the command's completion write is acknowledged. Completions from
+fk_pgm and from the local checks are queued by id, and each is written by one
+16-byte AW and W with a single AXI ID, so write responses return in issue
 order and ``CQ_TAIL`` follows them in CQ index order. The id tables, the
-completion queue and the write channel are in ``fk_cmdq_cpl``.
+completion queue and the write channel are in ``fk_cmdq_cpl``, except the
+sequence table, which fk_cmdq reads when fk_pgm completes an id.
+
+Every table indexed by id is a RAM of one word per id (1,024 in the large
+build): the ring index and user tag, the result (status, hits and anchor) and
+the sequences. The completion queue is an ``fk_pgm_post_queue`` of one entry
+per id, whose output registers take an entry that finds the queue empty in the
+cycle after it arrives, as the flop FIFO did before. A completion names only
+its id, so the busy bits of its sequences clear one cycle after it, when the
+sequence table has been read. A tenant whose busy check falls in that cycle
+or the next is not marked blocked and is picked again.
 
 Descriptors and token blocks share the host read channel under two AXI IDs,
 with at most 16 descriptor reads and 32 token-block reads outstanding. The
@@ -875,14 +889,16 @@ A completion write answered with an error sets the tenant's hold flag. From
 then on the tenant's completions are parked: one that reaches the write stage
 is not written, and one whose response arrives after the error (the failed one
 included) keeps its id. A bit per id marks the parked completions, whose result
-(status, hits and anchor) stays in a small RAM by id. When software writes
+(status, hits and anchor) stays in the RAM by id. When software writes
 ``RING_SIZE``, the hold flag clears and the parked ids re-enter the completion
-queue, lowest id first, in cycles that no new completion uses. Fetching stays
-stopped until every parked completion of the tenant has re-entered the queue,
-so the held completions take the first CQ indices of the new ring. A parked id
-leaves the tenant's count of ids and returns to it when it re-enters the
-queue, so the commands that waited to start at the fault can still start and
-the ring can become idle. A faulted tenant therefore parks at most 36 ids.
+queue, lowest tenant and then lowest id first, in cycles that no new completion
+uses. Fetching stays stopped until every parked completion of the tenant has
+re-entered the queue, so the held completions take the first CQ indices of the
+new ring. A parked id leaves the tenant's count of commands in flight and
+returns to it when it re-enters the queue. The commands that waited to start
+at the fault were counted when their descriptors were read, so they find ids,
+start and complete, and the ring can become idle. A faulted tenant parks at
+most its own 16 ids.
 
 Shared parts
 ------------
@@ -892,7 +908,7 @@ token fetches of the lookups and for the descriptor reads and command starts
 of the tenants. It grants the lowest requester above the last grant, or else
 the lowest requester.
 
-``fk_fifo`` is the one FIFO of the design. Its head is read straight through,
+``fk_fifo`` is the FIFO of the design in flops. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
 taken while full in the cycle of a pop. Where ``Depth`` is not a power of two,
 the read pointer is one-hot, so no read can pass the last entry. ``fk_ram_1rw``, ``fk_ram_1r1w`` and

@@ -224,6 +224,12 @@ well are named where the top level does not reach it in full.
      - Ring faults
      - unit test ``make test-cmdq``
      - none
+   * - two tenants fault their completion rings with 16 commands in flight
+       each, and two other tenants complete a batch within 16 cycles of its
+       time with every ring healthy
+     - Command rings, Ring faults
+     - unit test ``make test-cmdq``
+     - none
    * - header beats on a busy write port within their bound, and an append
        into a page right after its FILL
      - Writes
