@@ -74,14 +74,21 @@ looser where the table says so.
 fk_pgm passes two sizes through to fk_pgm_alloc, the depth of the lookup
 reserve (``LookupReserveDepth``, 32 in the product) and the number of pages
 kept staged for lookup misses below ``LOOKUP_RESERVE`` (``LookupStageMin``,
-8). The harness sets them to 16 and 1. A depth of 16 is the smallest FIFO
-depth at which the reserve holds every page and never fills, as at 32 in the
-product (at 8 it fills, which the product never does, and the allocator
-checker's pointer invariant rules that state out). A staging minimum of 1 is
-the smallest at which a miss still finds a staged page with ``LOOKUP_RESERVE``
-at 0, and it lets a returned page be handed out again behind one staged page
-instead of seven. The code under proof is unchanged, but the stage is
-shallower than in the product.
+8). The harness sets them to 8 and 1, the smallest values fk_pgm_alloc
+accepts at 8 pages. In the product the largest ``LOOKUP_RESERVE`` (31) is one
+below the depth, so the reserve never fills. The harness keeps that relation
+by setting ``LOOKUP_RESERVE`` to 0 to 7, every target below the page count,
+with a depth of 8. A deeper reserve would only add entries that no run
+reaches, and a target of 8 or more would fill a reserve of 8, which the
+product never does. A staging minimum of 1 is the smallest at which a miss
+still finds a staged page with ``LOOKUP_RESERVE`` at 0, and it lets a
+returned page be handed out again behind one staged page instead of seven.
+The code under proof is unchanged, but the stage is shallower than in the
+product.
+
+The harness drives ``frame_i`` as fk_rtree does at the shortest period
+(``MinPeriod``), counting down from 1 out of reset, so a schedule of the unit
+that follows the step period sees the frame of the product.
 
 The banked RAM wrapper needs at least two rows a bank, which the 8 page
 records, the 8 LRU links and the two charge sets of this configuration do not
@@ -102,9 +109,9 @@ traffic, and so does the page hold they raise.
 port             environment
 ================ ===============================================================
 settings         Tenants 0 and 1 have a quota, reserve and pin budget of 0 to
-                 15 pages and a domain of 0 or 1. The lookup reserve and the
-                 watermarks are 0 to 15. All are loaded during reset and held
-                 after it.
+                 15 pages and a domain of 0 or 1. The lookup reserve is 0 to 7
+                 and the watermarks are 0 to 15. All are loaded during reset
+                 and held after it.
 sweep_done       Rises at any cycle and stays high until the next reset.
 teardown         One at a time, for tenant 0 or 1. The mask stays set until
                  ``teardown_done``.
@@ -243,11 +250,17 @@ fk_pgm_formal pdr    none       undecided, stopped at 30 min     30 min   not
 ==================== ========== ================================ ======== ========
 
 The figures above were taken with the product's reserve depth and staging
-minimum in the harness. With the harness values of this document (16 and 1),
-``make formal`` was run at a load average of 45 to 55. The bounded job passed
-at depth 22 in 11.3 minutes, against 14.5 minutes for the job with the
+minimum in the harness. With a reserve depth of 16 and a staging minimum of
+1, ``make formal`` was run at a load average of 45 to 55. The bounded job
+passed at depth 22 in 11.3 minutes, against 14.5 minutes for the job with the
 product's values at a similar load, and the other eight jobs took 10.0
 minutes together. The whole target was not timed on a quieter machine.
+
+With the harness values of this document (a reserve depth of 8, lookup
+reserves of 0 to 7 and a driven frame) and 10-bit command ids, the bounded
+job alone (``make formal FORMAL_JOBS=fk_pgm_formal:bmc``) passed at depth 22
+in 41.3 minutes of wall time and 6.5 minutes of process time, as sby reports
+them, at a load average of about 33.
 
 The bounded job checks every property, the allocator checker's included, on
 every trace of up to 22 cycles from reset. Its time grows by about half with
@@ -278,7 +291,16 @@ after 14 minutes with step 28 of the other two covers unfinished. With the
 product's values the return was not found within 33 cycles (above). Each added
 cycle of the bounded job costs about half as much again, so the depth that two
 returns and two reuses of one page need is far beyond the budget of
-``make formal``. The node-step latency is a constant of fk_pkg that fk_rtree's
+``make formal``.
+
+Two more runs by hand tested whether a narrower environment brings that
+depth within reach. They used a copy of the harness with a reserve depth of 16
+whose environment sends only OPEN, APPEND and FREE commands, with no PREFIX,
+packet check, FILL completion, teardown or reset after the first. The cover
+task had found no return of a page when it was stopped in step 27 after 8
+minutes, with step 26 alone taking 2 minutes. abc pdr had proved no property
+when it was stopped after 11.6 minutes, at frame 12. Neither run was on a
+quiet machine (load average about 25 to 33). The node-step latency is a constant of fk_pkg that fk_rtree's
 schedule is built on, and the post queue is the only other queue of the unit
 that the harness sizes, at 16 entries.
 

@@ -104,10 +104,16 @@ Features and checks not yet in place
   run reaches, because only the free list has an inductive invariant, and abc
   pdr did not finish (doc/formal.rst, Unbounded proof of the unit). A bounded
   proof deep enough for two complete free-and-reallocate cycles of one page
-  has not been made. The harness lowers the lookup reserve's depth to 16 and
-  its staging minimum to 1, and a cover run found no reuse of a returned page
-  up to step 27 before it was stopped. Each added cycle of the bounded job
-  costs about half as much again. The proof and the property bench use a model
+  has not been made, and no unbounded proof of the unit either. The harness
+  lowers the lookup reserve's depth to 8, the least fk_pgm_alloc takes at 8
+  pages, and its staging minimum to 1. A cover run found no reuse of a
+  returned page up to step 27 before it was stopped, and runs limited to
+  OPEN, APPEND and FREE commands found no return up to step 26 (cover) and
+  proved nothing in 11.6 minutes (abc pdr). Each added cycle of the bounded
+  job costs about half as much again. The harness drives ``frame_i`` at the
+  shortest period, which fk_pgm does not yet use. Once the record pipeline
+  follows the period, a command's record operation can wait up to one period
+  for its share, and a depth of 22 may then reach none. The proof and the property bench use a model
   of the banked RAM wrapper that parks writes by the wrapper's rule, because
   the wrapper does not build with fewer than two rows a bank. In the property
   bench record writes park, but fk_lru's parked level never passed its

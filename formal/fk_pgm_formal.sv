@@ -23,7 +23,7 @@ module fk_pgm_formal
     input logic [ActiveTenants-1:0][3:0] reserve_i,
     input logic [ActiveTenants-1:0][3:0] pin_budget_i,
     input logic [ActiveTenants-1:0] domain_i,
-    input logic [3:0] lookup_reserve_i,
+    input logic [2:0] lookup_reserve_i,
     input logic [3:0] low_watermark_i,
     input logic [3:0] high_watermark_i,
     input logic sweep_done_i,
@@ -101,7 +101,7 @@ module fk_pgm_formal
   logic [ActiveTenants-1:0][3:0] reserve_q;
   logic [ActiveTenants-1:0][3:0] pin_budget_q;
   logic [ActiveTenants-1:0] domain_q;
-  logic [3:0] lookup_reserve_q;
+  logic [2:0] lookup_reserve_q;
   logic [3:0] low_watermark_q;
   logic [3:0] high_watermark_q;
 
@@ -133,6 +133,19 @@ module fk_pgm_formal
     global_cfg.low_watermark = page_count_t'(low_watermark_q);
     global_cfg.high_watermark = page_count_t'(high_watermark_q);
     global_cfg.lookup_reserve = 5'(lookup_reserve_q);
+  end
+
+  // step period of fk_rtree at its shortest length
+  frame_t frame;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+    end else if (frame.down == period_t'(1)) begin
+      frame.down <= period_t'(MinPeriod);
+    end else begin
+      frame.down <= frame.down - 1'b1;
+    end
   end
 
   // node table sweep of fk_rtree
@@ -519,15 +532,16 @@ module fk_pgm_formal
   end
 
   // A PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back.
-  // At a depth of 16 the lookup reserve holds every page and, as in the product, never fills, and
-  // a stage of one page lets a returned page be handed out behind one staged page.
+  // The lookup reserve is as deep as the pages, the least fk_pgm_alloc takes, and with targets
+  // below the page count it never fills, as in the product. A stage of one page is the least
+  // that lets a miss find a page at a target of 0.
   fk_pgm #(
       .Build             (BUILD_SMALL),
       .NumTenants        (NumTenants),
       .NumSeqs           (NumSeqs),
       .NumPages          (NumPages),
       .PostDepth         (16),
-      .LookupReserveDepth(16),
+      .LookupReserveDepth(NumPages),
       .LookupStageMin    (1)
   ) dut (
       .clk_i,
@@ -535,7 +549,7 @@ module fk_pgm_formal
       .tenant_cfg_i       (tenant_cfg),
       .global_cfg_i       (global_cfg),
       .sweep_done_i       (sweep_done_q),
-      .frame_i            ('0),
+      .frame_i            (frame),
       .teardown_valid_i   (teardown_valid_q),
       .teardown_ready_o   (teardown_ready),
       .teardown_tenant_i  (tenant_t'(teardown_tenant_q)),

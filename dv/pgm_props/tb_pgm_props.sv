@@ -18,7 +18,7 @@ module tb;
   logic [ActiveTenants-1:0][3:0] reserve;
   logic [ActiveTenants-1:0][3:0] pin_budget;
   logic [ActiveTenants-1:0] domain;
-  logic [3:0] lookup_reserve;
+  logic [2:0] lookup_reserve;
   logic [3:0] low_watermark;
   logic [3:0] high_watermark;
   logic sweep_done;
@@ -135,7 +135,7 @@ module tb;
         pin_budget[t] = 4'($urandom_range(6));
         domain[t] = 1'($urandom_range(1));
       end
-      lookup_reserve = 4'($urandom_range(3));
+      lookup_reserve = 3'($urandom_range(3));
       low_watermark  = 4'($urandom_range(3));
       high_watermark = low_watermark + 4'($urandom_range(3));
     end
