@@ -541,7 +541,7 @@ module fk_cmdq
   );
 
   assign seq_freed = cpl_seqs_valid_q || seq_release_valid_i;
-  assign unblock = cpl_valid_i || seq_freed;
+  assign unblock   = cpl_valid_i || seq_freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,10 +554,10 @@ module fk_cmdq
         id_busy_q[disp_tenant_q][start_id_q] <= 1'b1;
       end
       if (id_release) begin
-        id_busy_q[tenant_idx_t'(id_release_id >> TenantCmdIdW)][own_id_t'(id_release_id)] <= 1'b0;
+        id_busy_q[tenant_idx_t'(id_release_id>>TenantCmdIdW)][own_id_t'(id_release_id)] <= 1'b0;
       end
       cpl_seqs_valid_q <= cpl_valid_i;
-      cpl_seq_hold_q <= cpl_i.seq_hold;
+      cpl_seq_hold_q   <= cpl_i.seq_hold;
       // a completion with seq_hold leaves its sequence busy until fk_pgm releases it
       if (cpl_seqs_valid_q && !cpl_seq_hold_q) begin
         seq_busy_q[cpl_seqs.seq] <= 1'b0;
@@ -642,10 +642,12 @@ module fk_cmdq
       sent_sequence_free,
       cmd_send |-> !seq_busy_q[seq_idx_t'(check_data_q.seq)] && !(fork_q && seq_busy_q[seq_idx_t'(check_data_q.seq_dst)]))
   `FK_ASSERT(eval_id_free, eval_valid_q |-> !(&id_busy_q[eval_tenant_q]))
-  `FK_ASSERT(cpl_id_in_use, cpl_valid_i |-> id_busy_q[tenant_idx_t'(cpl_i.id >> TenantCmdIdW)][own_id_t'(cpl_i.id)])
+  `FK_ASSERT(cpl_id_in_use,
+             cpl_valid_i |-> id_busy_q[tenant_idx_t'(cpl_i.id>>TenantCmdIdW)][own_id_t'(cpl_i.id)])
   `FK_ASSERT(held_id_in_use, held_id == (held_id & id_busy_q))
-  `FK_ASSERT(release_in_use,
-             id_release |-> id_busy_q[tenant_idx_t'(id_release_id >> TenantCmdIdW)][own_id_t'(id_release_id)])
+  `FK_ASSERT(
+      release_in_use,
+      id_release |-> id_busy_q[tenant_idx_t'(id_release_id>>TenantCmdIdW)][own_id_t'(id_release_id)])
 
   // sequences of fk_pgm are in the build's range, which the small build's index is sized for
   logic seq_release_range_unused;

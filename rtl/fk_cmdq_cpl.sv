@@ -15,14 +15,14 @@ module fk_cmdq_cpl
     input logic rst_ni,
 
     // a command takes an id, and a local check may complete it at once
-    input logic                      start_i,
-    input cmd_id_t                   start_id_i,
-    input logic     [      IdxW-1:0] start_index_i,
-    input logic     [          63:0] start_user_tag_i,
-    input logic                      local_i,
-    input status_e                   local_status_i,
-    input logic                      cpl_valid_i,
-    input cmd_rsp_t                  cpl_i,
+    input logic                start_i,
+    input cmd_id_t             start_id_i,
+    input logic     [IdxW-1:0] start_index_i,
+    input logic     [    63:0] start_user_tag_i,
+    input logic                local_i,
+    input status_e             local_status_i,
+    input logic                cpl_valid_i,
+    input cmd_rsp_t            cpl_i,
 
     // ring state
     input logic [NumTenants-1:0]            hold_i,
@@ -58,7 +58,7 @@ module fk_cmdq_cpl
     output logic    [TenantIdxW-1:0] b_tenant_o,
     output logic                     id_release_o,
     output cmd_id_t                  id_release_id_o,
-    output logic    [NumTenants-1:0][TenantIds-1:0] held_id_o
+    output logic    [    NumIds-1:0] held_id_o
 );
 
   localparam int unsigned OutstandingW = 3;
@@ -83,7 +83,6 @@ module fk_cmdq_cpl
     logic [15:0] hits;
     page_t anchor;
   } cpl_item_t;
-
 
   logic cpl_hold;
   logic cpl_alloc;
@@ -169,7 +168,7 @@ module fk_cmdq_cpl
     end
   end
 
-  assign replay_id = {tenant_t'(replay_tenant), replay_own};
+  assign replay_id   = {tenant_t'(replay_tenant), replay_own};
   assign replay_push = (|replay_ok) && !item_write;
 
   // every id is queued at most once, so the queue never holds more than the ids

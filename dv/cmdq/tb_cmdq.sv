@@ -441,11 +441,9 @@ module tb;
           descs[serial].hits   = r.hits;
           descs[serial].anchor = r.anchor;
           pending_cpl.push_back(r);
-          pending_due.push_back(cycle + (pgm_delay_of.exists(
-              int'(cmd.tenant)
-          ) ? pgm_delay_of[int'(cmd.tenant)] : $urandom_range(
-              pgm_delay_min, pgm_delay_max
-          )));
+          if (pgm_delay_of.exists(int'(cmd.tenant)))
+            pending_due.push_back(cycle + pgm_delay_of[int'(cmd.tenant)]);
+          else pending_due.push_back(cycle + $urandom_range(pgm_delay_min, pgm_delay_max));
           cpl_seq.push_back(cmd.seq);
           cpl_dst.push_back(cmd.opcode == OP_FORK ? int'(cmd.seq_dst) : -1);
         end
@@ -1250,12 +1248,12 @@ module tb;
             doorbell(faulted[k]);
           end
           foreach (faulted[k])
-            wait_status(faulted[k], StHold, StHold, 5000, "no hold after a completion write error");
+          wait_status(faulted[k], StHold, StHold, 5000, "no hold after a completion write error");
           in_flight = 0;
           foreach (descs[d])
-            if (descs[d].tenant inside {faulted[0], faulted[1]} && descs[d].reached_pgm &&
+          if (descs[d].tenant inside {faulted[0], faulted[1]} && descs[d].reached_pgm &&
                 !descs[d].completed && descs[d].reached_at + 2500 > cycle)
-              in_flight++;
+            in_flight++;
           if (in_flight < 16)
             fail($sformatf("%0d commands of the faulted tenants in flight", in_flight));
         end
