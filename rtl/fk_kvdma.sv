@@ -12,6 +12,11 @@ module fk_kvdma
 
     input global_cfg_t global_cfg_i,
 
+    // step period of fk_rtree and its lookups in flight, for the write cycles of the slots
+    input frame_t frame_i,
+    input logic   lookup_start_i,
+    input logic   lookup_done_i,
+
     // HBM read ports
     output logic [NumLanes-1:0]               hbm_rd_arvalid_o,
     input  logic [NumLanes-1:0]               hbm_rd_arready_i,
@@ -89,6 +94,11 @@ module fk_kvdma
     input  md_wr_req_t line_wr_i,
     output logic       line_wr_rsp_valid_o,
     output md_wr_rsp_t line_wr_rsp_o,
+    input  logic       post_wr_valid_i,
+    output logic       post_wr_ready_o,
+    input  md_wr_req_t post_wr_i,
+    output logic       post_wr_rsp_valid_o,
+    output md_wr_rsp_t post_wr_rsp_o,
 
     // verify reads and header token beats for fk_rtree
     input  logic       verify_valid_i,
@@ -501,6 +511,9 @@ module fk_kvdma
       .clk_i,
       .rst_ni,
       .global_cfg_i(cfg_q),
+      .frame_i,
+      .lookup_start_i,
+      .lookup_done_i,
       .awvalid_o(hbm_wr_awvalid_o),
       .awready_i(hbm_wr_awready_i),
       .awid_o(hbm_wr_awid_o),
@@ -535,6 +548,11 @@ module fk_kvdma
       .line_wr_i,
       .line_wr_rsp_valid_o,
       .line_wr_rsp_o,
+      .post_wr_valid_i,
+      .post_wr_ready_o,
+      .post_wr_i,
+      .post_wr_rsp_valid_o,
+      .post_wr_rsp_o,
       .hdr_wr_valid_i,
       .hdr_wr_ready_o,
       .hdr_wr_i,

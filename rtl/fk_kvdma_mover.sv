@@ -6,10 +6,18 @@ module fk_kvdma_mover
     parameter  int unsigned NumSources = 5,
     // the source granted ahead of the round robin at every burst boundary
     parameter  int unsigned FirstSource = 0,
+    // the source that owns the reserved cycles flagged post, the first source owning the others
+    parameter  int unsigned PostSource = 0,
+    parameter  int unsigned RoomW = 6,
     localparam int unsigned SourceW    = HbmIdW - 3
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // reserved cycles, and the cycles from this one to the next
+    input logic             resv_valid_i,
+    input logic             resv_post_i,
+    input logic [RoomW-1:0] room_i,
 
     // request table of the sources
     input  logic      [NumSources-1:0]      req_valid_i,
@@ -79,14 +87,33 @@ module fk_kvdma_mover
   w_beat_t w_buf_in;
   w_beat_t w_buf_head;
 
-  // The first source wins every grant it asks for and leaves the round robin of the others as it
-  // was, so their bursts keep their order among themselves.
+  // A burst may start only if it leaves the port before the next reserved cycle. While the
+  // write port takes a beat every cycle, a burst of len L granted in cycle g keeps the mover busy
+  // up to g + L + 2, the beats of a buffered source coming one cycle after its grant.
+  localparam int unsigned ResvGuard = 3;
+
+  logic [NumSources-1:0] fits;
+  logic [NumSources-1:0] eligible;
+  logic [SourceW-1:0] resv_source;
+
+  assign resv_source = resv_post_i ? SourceW'(PostSource) : SourceW'(FirstSource);
+
+  always_comb begin
+    for (int s = 0; s < NumSources; s++) begin
+      fits[s] = ({1'b0, req_len_i[s]} + 9'(ResvGuard)) <= 9'(room_i);
+      eligible[s] = req_valid_i[s] && (resv_valid_i ? (SourceW'(s) == resv_source) : fits[s]);
+    end
+  end
+
+  // The source of a reserved cycle, and outside them the first source, wins every grant it asks
+  // for and leaves the round robin of the others as it was, so their bursts keep their order
+  // among themselves.
   logic [NumSources-1:0] rr_request;
   logic [SourceW-1:0] rr_pick;
   logic rr_valid;
   logic first_wins;
 
-  assign rr_request = req_valid_i & ~(NumSources'(1) << FirstSource);
+  assign rr_request = resv_valid_i ? '0 : (eligible & ~(NumSources'(1) << FirstSource));
 
   fk_rr_pick #(
       .Width(NumSources)
@@ -99,9 +126,9 @@ module fk_kvdma_mover
       .pick_o   (rr_pick)
   );
 
-  assign first_wins = req_valid_i[FirstSource];
+  assign first_wins = resv_valid_i ? eligible[resv_source] : eligible[FirstSource];
   assign pick_valid = first_wins || rr_valid;
-  assign pick = first_wins ? SourceW'(FirstSource) : rr_pick;
+  assign pick = first_wins ? (resv_valid_i ? resv_source : SourceW'(FirstSource)) : rr_pick;
   assign pick_onehot = NumSources'(1) << pick;
 
   assign grant_o = (!busy_q && pick_valid) ? pick_onehot : '0;
@@ -253,7 +280,12 @@ module fk_kvdma_mover
                )))
   end
   `FK_ASSERT(one_grant, $onehot0(grant_o))
-  `FK_ASSERT(first_source_ahead, !busy_q && req_valid_i[FirstSource] |-> grant_o[FirstSource])
+  `FK_ASSERT(first_source_ahead,
+             !busy_q && !resv_valid_i && eligible[FirstSource] |-> grant_o[FirstSource])
+  `FK_ASSERT(reserved_source_only, resv_valid_i |-> (grant_o & ~(NumSources'(1) << resv_source)) == '0)
+  `FK_ASSERT(reserved_source_granted,
+             !busy_q && resv_valid_i && req_valid_i[resv_source] |-> grant_o[resv_source])
+  `FK_ASSERT(grant_fits, (grant_o != '0) && !resv_valid_i |-> (grant_o & ~fits) == '0)
   `FK_ASSERT(one_owner, w_active_q |-> $onehot(owner_q))
   `FK_ASSERT(aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable
                         ({awid_o, awaddr_o, awlen_o}))

@@ -10,6 +10,11 @@ module fk_kvdma_wr
 
     input global_cfg_t global_cfg_i,
 
+    // step period and the lookups in flight, for the reserved cycles
+    input frame_t frame_i,
+    input logic   lookup_start_i,
+    input logic   lookup_done_i,
+
     // write port
     output logic                     awvalid_o,
     input  logic                     awready_i,
@@ -56,6 +61,11 @@ module fk_kvdma_wr
     input  md_wr_req_t hdr_wr_i,
     output logic       hdr_wr_rsp_valid_o,
     output md_wr_rsp_t hdr_wr_rsp_o,
+    input  logic       post_wr_valid_i,
+    output logic       post_wr_ready_o,
+    input  md_wr_req_t post_wr_i,
+    output logic       post_wr_rsp_valid_o,
+    output md_wr_rsp_t post_wr_rsp_o,
 
     // page copies and their reads
     input  logic            copy_valid_i,
@@ -74,7 +84,8 @@ module fk_kvdma_wr
     output logic write_error_o
 );
 
-  localparam int unsigned NumSources = 5;
+  localparam int unsigned NumSources = 6;
+  localparam int unsigned RoomW = 6;
   localparam int unsigned MdTagDepth = 16;
 
   // request table, write beats and responses, one row a source
@@ -95,12 +106,33 @@ module fk_kvdma_wr
   logic [2:0] b_index;
   logic b_error;
 
+  // cycles of the lookup slots
+  logic resv_valid;
+  logic resv_post;
+  logic [RoomW-1:0] room;
+
+  fk_kvdma_resv u_resv (
+      .clk_i,
+      .rst_ni,
+      .frame_i,
+      .lookup_start_i,
+      .lookup_done_i,
+      .resv_valid_o(resv_valid),
+      .resv_post_o (resv_post),
+      .room_o      (room)
+  );
+
   fk_kvdma_mover #(
       .NumSources (NumSources),
-      .FirstSource(int'(WR_HEADER))
+      .FirstSource(int'(WR_HEADER)),
+      .PostSource (int'(WR_POST)),
+      .RoomW      (RoomW)
   ) u_mover (
       .clk_i,
       .rst_ni,
+      .resv_valid_i(resv_valid),
+      .resv_post_i (resv_post),
+      .room_i      (room),
       .req_valid_i(req_valid),
       .req_addr_i (req_addr),
       .req_len_i  (req_len),
@@ -247,10 +279,33 @@ module fk_kvdma_wr
       .b_error_i  (b_error)
   );
 
+  fk_kvdma_meta #(
+      .TagDepth(MdTagDepth)
+  ) u_post (
+      .clk_i,
+      .rst_ni,
+      .wr_valid_i (post_wr_valid_i),
+      .wr_ready_o (post_wr_ready_o),
+      .wr_i       (post_wr_i),
+      .rsp_valid_o(post_wr_rsp_valid_o),
+      .rsp_o      (post_wr_rsp_o),
+      .req_valid_o(req_valid[WR_POST]),
+      .req_addr_o (req_addr[WR_POST]),
+      .grant_i    (grant[WR_POST]),
+      .w_valid_o  (w_valid[WR_POST]),
+      .w_data_o   (w_data[WR_POST]),
+      .w_strb_o   (w_strb[WR_POST]),
+      .w_take_i   (w_take[WR_POST]),
+      .b_valid_i  (b_valid[WR_POST]),
+      .b_error_i  (b_error)
+  );
+
   assign req_len[WR_HEADER]   = '0;
   assign req_index[WR_HEADER] = '0;
   assign req_len[WR_BTLINE]   = '0;
   assign req_index[WR_BTLINE] = '0;
+  assign req_len[WR_POST]     = '0;
+  assign req_index[WR_POST]   = '0;
 
   // page copies
   fk_kvdma_copy u_copy (
@@ -307,6 +362,7 @@ module fk_kvdma_wr
   // checks
   `FK_ASSERT_HANDSHAKE(line_wr_in, line_wr_valid_i, line_wr_ready_o, line_wr_i)
   `FK_ASSERT_HANDSHAKE(hdr_wr_in, hdr_wr_valid_i, hdr_wr_ready_o, hdr_wr_i)
+  `FK_ASSERT_HANDSHAKE(post_wr_in, post_wr_valid_i, post_wr_ready_o, post_wr_i)
   `FK_ASSERT(one_done_per_cycle, !(app_done && fill_done))
 
 endmodule

@@ -661,8 +661,17 @@ package fk_pkg;
     WR_FILL = 3'd1,
     WR_HEADER = 3'd2,
     WR_BTLINE = 3'd3,
-    WR_COPY = 3'd4
+    WR_COPY = 3'd4,
+    WR_POST = 3'd5
   } wr_src_e;
+
+  // Write-port cycles of the lookup slots, counted from the start of the step period. Slot c's
+  // header beat asks for the port in cycle HdrResvFirst + 2c, three cycles after its header
+  // cycle and one after fk_kvdma registers it, and one block-table entry of the lookups may be
+  // written in cycle PostResvFirst + 2c.
+  localparam int unsigned HdrResvFirst = 2;
+  localparam int unsigned PostResvFirst = HdrResvFirst + 2 * NumLookups;
+  localparam int unsigned ResvLast = PostResvFirst + 2 * NumLookups - 2;
 
   // appended token write, fk_sched to fk_kvdma; the page comes from the packet check
   typedef struct packed {

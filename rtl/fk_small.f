@@ -65,6 +65,7 @@ rtl/fk_kvdma_handoff.sv
 rtl/fk_kvdma_mover.sv
 rtl/fk_kvdma_append.sv
 rtl/fk_kvdma_meta.sv
+rtl/fk_kvdma_resv.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 rtl/fk_qk_add.sv

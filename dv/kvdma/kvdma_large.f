@@ -18,6 +18,7 @@ rtl/fk_rr_pick.sv
 rtl/fk_kvdma_mover.sv
 rtl/fk_kvdma_append.sv
 rtl/fk_kvdma_meta.sv
+rtl/fk_kvdma_resv.sv
 rtl/fk_kvdma_wr.sv
 rtl/fk_kvdma.sv
 dv/kvdma/fk_kvdma_lane_props.sv

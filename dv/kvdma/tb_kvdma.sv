@@ -102,6 +102,14 @@ module tb;
   md_wr_req_t hdr_wr;
   logic hdr_wr_rsp_valid;
   md_wr_rsp_t hdr_wr_rsp;
+  logic post_wr_valid;
+  logic post_wr_ready;
+  md_wr_req_t post_wr;
+  logic post_wr_rsp_valid;
+  md_wr_rsp_t post_wr_rsp;
+  frame_t frame;
+  logic lookup_start;
+  logic lookup_done;
   logic copy_valid;
   logic copy_ready;
   copy_req_t copy;
@@ -115,6 +123,9 @@ module tb;
       .clk_i(clk),
       .rst_ni(rst_n),
       .global_cfg_i(cfg),
+      .frame_i(frame),
+      .lookup_start_i(lookup_start),
+      .lookup_done_i(lookup_done),
       .hbm_rd_arvalid_o(arvalid),
       .hbm_rd_arready_i(arready),
       .hbm_rd_arid_o(arid),
@@ -181,6 +192,11 @@ module tb;
       .line_wr_i(line_wr),
       .line_wr_rsp_valid_o(line_wr_rsp_valid),
       .line_wr_rsp_o(line_wr_rsp),
+      .post_wr_valid_i(post_wr_valid),
+      .post_wr_ready_o(post_wr_ready),
+      .post_wr_i(post_wr),
+      .post_wr_rsp_valid_o(post_wr_rsp_valid),
+      .post_wr_rsp_o(post_wr_rsp),
       .verify_valid_i(verify_valid),
       .verify_ready_o(verify_ready),
       .verify_i(verify),
@@ -1062,6 +1078,42 @@ module tb;
     end
   end
 
+  // ---------------------------------------------------------------- step period
+  // fk_rtree's frame at the shortest period; down counts the cycles to slot 0's next table read
+  longint period_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+      period_index <= 0;
+    end else if (frame.down == period_t'(1)) begin
+      frame <= '{down: period_t'(MinPeriod), period: period_t'(MinPeriod)};
+      period_index <= period_index + 1;
+    end else begin
+      frame.down <= frame.down - 1'b1;
+    end
+  end
+
+  function automatic int frame_cycle();
+    return int'(frame.period) - int'(frame.down);
+  endfunction
+
+  // entry writes of the slots: due at a cycle of the period, then presented in order
+  typedef struct {
+    longint due;
+    longint period;
+    int id;
+  } post_item_t;
+
+  bit resv_gen = 1'b0;
+  int resv_miss_pct = 60;
+  int resv_map_pct = 80;
+  longint resv_headers;
+  post_item_t post_due[$];
+  post_item_t post_pending[$];
+  post_item_t post_sent[$];
+  int post_due_seq;
+
   // ---------------------------------------------------------------- metadata reads and writes
   typedef struct {
     int tag;
@@ -1073,6 +1125,7 @@ module tb;
   md_expect_t verify_q[$];
   md_expect_t line_wr_q[$];
   md_expect_t hdr_wr_q[$];
+  md_expect_t post_wr_q[$];
   int md_reads_issued;
   int md_writes_issued;
   int verify_waiting;
@@ -1104,6 +1157,8 @@ module tb;
       verify_valid <= 1'b0;
       line_wr_valid <= 1'b0;
       hdr_wr_valid <= 1'b0;
+      post_wr_valid <= 1'b0;
+      post_wr <= '0;
       line_rd <= '0;
       verify <= '0;
       line_wr <= '0;
@@ -1112,6 +1167,8 @@ module tb;
       verify_q.delete();
       line_wr_q.delete();
       hdr_wr_q.delete();
+      post_wr_q.delete();
+      post_pending.delete();
       verify_waiting = 0;
       verify_passed  = 0;
     end else begin
@@ -1143,6 +1200,36 @@ module tb;
         expect_write(hdr_wr.addr, hdr_wr.data, hdr_wr.strb);
         hdr_wr_q.push_back('{int'(hdr_wr.tag), '0, bad_write(hdr_wr.addr)});
         hdr_wr_valid <= 1'b0;
+      end
+      if (post_wr_valid && post_wr_ready) begin
+        expect_write(post_wr.addr, post_wr.data, post_wr.strb);
+        post_wr_q.push_back('{int'(post_wr.tag), '0, bad_write(post_wr.addr)});
+        post_wr_valid <= 1'b0;
+      end
+
+      // the slots' header beats and entry writes, as fk_rtree and fk_btc present them
+      if (resv_gen) begin
+        // slot c offers its beat in cycle HdrResvFirst + 2c - 1, one cycle after this one
+        if (frame_cycle() % 2 == HdrResvFirst % 2 && frame_cycle() >= HdrResvFirst - 2 &&
+            frame_cycle() <= HdrResvFirst - 2 + 2 * (NumLookups - 1) && pct(resv_miss_pct)) begin
+          hdr_wr_valid <= 1'b1;
+          hdr_wr <= random_md_write();
+          resv_headers++;
+        end
+        if (frame_cycle() % 2 == 0 && frame_cycle() < 2 * NumLookups && pct(resv_map_pct)) begin
+          post_due.push_back('{cycle + rand_range(0, 8), period_index, post_due_seq});
+          post_due_seq++;
+        end
+        while (post_due.size() != 0 && post_due[0].due <= cycle) begin
+          post_pending.push_back('{cycle, period_index, post_due[0].id});
+          void'(post_due.pop_front());
+        end
+      end
+      if (post_pending.size() != 0 && (!post_wr_valid || post_wr_ready)) begin
+        automatic md_wr_req_t w = random_md_write();
+        post_wr_valid <= 1'b1;
+        post_wr <= w;
+        post_sent.push_back(post_pending.pop_front());
       end
       if (gen_enable && md_reads_issued < md_reads_to_issue) begin
         if (!(verify_valid && !verify_ready) && pct(3)) begin
@@ -1192,6 +1279,15 @@ module tb;
           automatic md_expect_t e = line_wr_q.pop_front();
           if (line_wr_rsp.tag !== 4'(e.tag) || line_wr_rsp.error !== e.error) begin
             fail("line write response");
+          end
+        end
+      end
+      if (post_wr_rsp_valid) begin
+        if (post_wr_q.size() == 0) fail("unexpected entry write response");
+        else begin
+          automatic md_expect_t e = post_wr_q.pop_front();
+          if (post_wr_rsp.tag !== 4'(e.tag) || post_wr_rsp.error !== e.error) begin
+            fail("entry write response");
           end
         end
       end
@@ -1319,6 +1415,56 @@ module tb;
     end
   end
 
+  // ---------------------------------------------------------------- reserved write cycles
+  // With the port always ready, a header beat offered in its slot's cycle is presented on AW two
+  // cycles later whatever else waits, the mover is idle in every reserved cycle, and every entry
+  // due in the first 2 x NumLookups cycles of a period is presented on AW by cycle ResvLast + 1
+  // of that period.
+  localparam longint HdrAwDelay = 2;
+  bit resv_check = 1'b0;
+  longint resv_hdr_offer_q[$];
+  longint resv_hdr_checked;
+  longint resv_post_checked;
+  longint resv_post_latest;
+  longint resv_fill_bursts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resv_hdr_offer_q.delete();
+      post_sent.delete();
+    end else begin
+      if (hdr_wr_valid && hdr_wr_ready) resv_hdr_offer_q.push_back(cycle);
+      if (resv_check && dut.u_wr.resv_valid && dut.u_wr.u_mover.busy_q) begin
+        fail($sformatf("mover busy in reserved cycle %0d of the period", frame_cycle()));
+      end
+      if (awvalid && awready) begin
+        if ((int'(awid) >> 3) == int'(WR_HEADER)) begin
+          automatic longint offer = resv_hdr_offer_q.pop_front();
+          if (resv_check) begin
+            resv_hdr_checked++;
+            if (cycle - offer != HdrAwDelay) begin
+              fail($sformatf("header beat on AW %0d cycles after its offer, expected %0d",
+                             cycle - offer, HdrAwDelay));
+            end
+          end
+        end
+        if ((int'(awid) >> 3) == int'(WR_POST)) begin
+          automatic post_item_t p = post_sent.pop_front();
+          automatic int at = frame_cycle();
+          if (resv_check) begin
+            resv_post_checked++;
+            if (period_index != p.period || at > int'(ResvLast) + 1) begin
+              fail($sformatf("entry %0d of period %0d on AW in cycle %0d of period %0d", p.id,
+                             p.period, at, period_index));
+            end
+            if (at > resv_post_latest) resv_post_latest = at;
+          end
+        end
+        if (resv_check && (int'(awid) >> 3) == int'(WR_FILL)) resv_fill_bursts++;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- reset and error checks
   longint read_error_pulses;
   longint write_error_pulses;
@@ -1340,7 +1486,8 @@ module tb;
         fills_issued == fills_to_issue && copies_pending == 0 && !copy_valid &&
         line_rd_q.size() == 0 && verify_q.size() == 0 && line_wr_q.size() == 0 &&
         hdr_wr_q.size() == 0 && !verify_valid && !line_rd_valid && !line_wr_valid &&
-        !hdr_wr_valid && !task_valid;
+        !hdr_wr_valid && !task_valid && !resv_gen && post_wr_q.size() == 0 && !post_wr_valid &&
+        post_pending.size() == 0 && post_due.size() == 0;
   endfunction
 
   task automatic set_random_mode(bit errors_on);
@@ -1515,6 +1662,9 @@ module tb;
     rotate_interleave = 1'b0;
     hdr_latency_max = 0;
     hdr_checked = 0;
+    lookup_start = 1'b0;
+    lookup_done = 1'b0;
+    post_due_seq = 0;
     do_reset(5);
 
     // the performance target: one context, then eight contexts of two tenants and of eight
@@ -1603,6 +1753,48 @@ module tb;
       start_counts(60, 40, 20, 8, 100);
       run_phase("appends after FILL bursts on a slow write port", 400000);
       finish_test("header beats on a busy write port");
+    end
+
+    // Header beats and entry writes of sixteen slots in their reserved cycles among appends,
+    // copies and FILL bursts that always wait for the port, at the shortest period. A lookup in
+    // flight makes every period reserved.
+    if ($test$plusargs("resv")) begin
+      set_random_mode(1'b0);
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      fill_pct = 100;
+      append_on_fill_pct = 50;
+      lookup_start <= 1'b1;
+      @(posedge clk);
+      lookup_start <= 1'b0;
+      repeat (2 * MinPeriod) @(posedge clk);
+      resv_check = 1'b1;
+      resv_gen = 1'b1;
+      resv_hdr_checked = 0;
+      resv_post_checked = 0;
+      resv_post_latest = 0;
+      resv_fill_bursts = 0;
+      start_counts(40, 60, 40, 4, 0);
+      gen_enable = 1'b1;
+      repeat (60 * MinPeriod) @(posedge clk);
+      resv_gen = 1'b0;
+      run_phase("header beats and entry writes in reserved cycles", 400000);
+      resv_check = 1'b0;
+      $display("reserved cycles: %0d header beats, %0d entries (latest in cycle %0d), %0d FILL bursts",
+               resv_hdr_checked, resv_post_checked, resv_post_latest, resv_fill_bursts);
+      if (resv_hdr_checked < 200 || resv_post_checked < 200 || resv_fill_bursts < 60) begin
+        fail("reserved cycles: too few header beats, entries or FILL bursts");
+      end
+      lookup_done <= 1'b1;
+      @(posedge clk);
+      lookup_done <= 1'b0;
+
+      // with no lookup in flight nothing is reserved, and the port is shared as before
+      repeat (2 * MinPeriod) @(posedge clk);
+      set_random_mode(1'b0);
+      start_counts(60, 20, 6, 2, 60);
+      run_phase("no lookup in flight", 400000);
+      finish_test("header beats and entry writes in reserved cycles");
     end
 
     // random latency, interleaving and backpressure
