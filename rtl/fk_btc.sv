@@ -59,7 +59,17 @@ module fk_btc
     input  logic       line_wr_rsp_valid_i,
     // a failed write is counted by fk_kvdma
     /* verilator lint_off UNUSEDSIGNAL */
-    input  md_wr_rsp_t line_wr_rsp_i
+    input  md_wr_rsp_t line_wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // entry writes of POSTs that write around the cache, on the write port's entry source
+    output logic       post_wr_valid_o,
+    input  logic       post_wr_ready_i,
+    output md_wr_req_t post_wr_o,
+    input  logic       post_wr_rsp_valid_i,
+    // a failed write is counted by fk_kvdma
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  md_wr_rsp_t post_wr_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -105,6 +115,10 @@ module fk_btc
   bt_line_t wr_trk_tag_q[NumTrackers];
   logic [NumTrackers-1:0] wr_trk_post_q;
   write_slot_t wr_trk_slot_q[NumTrackers];
+  logic [NumTrackers-1:0] post_trk_valid_q;
+  seq_t post_trk_seq_q[NumTrackers];
+  bt_line_t post_trk_tag_q[NumTrackers];
+  write_slot_t post_trk_slot_q[NumTrackers];
 
   // write numbers: issued, acknowledged in order, and acknowledged out of order
   write_count_t write_issued_q;
@@ -160,7 +174,10 @@ module fk_btc
   logic line_rd_valid_q;
   md_rd_req_t line_rd_q;
   logic line_wr_valid_q;
+  logic line_wr_post_q;
   md_wr_req_t line_wr_q;
+  logic post_wr_valid_q;
+  md_wr_req_t post_wr_q;
 
   // line RAM
   logic ram_req;
@@ -260,16 +277,21 @@ module fk_btc
   logic [TrackerW-1:0] rd_tag;
   logic wr_tag_valid;
   logic [TrackerW-1:0] wr_tag;
+  logic post_tag_valid;
+  logic [TrackerW-1:0] post_tag;
 
   always_comb begin
     rd_tag = '0;
     wr_tag = '0;
+    post_tag = '0;
     for (int k = NumTrackers - 1; k >= 0; k--) begin
       if (!rd_trk_valid_q[k]) rd_tag = TrackerW'(k);
       if (!wr_trk_valid_q[k]) wr_tag = TrackerW'(k);
+      if (!post_trk_valid_q[k]) post_tag = TrackerW'(k);
     end
     rd_tag_valid = !(&rd_trk_valid_q);
     wr_tag_valid = !(&wr_trk_valid_q);
+    post_tag_valid = !(&post_trk_valid_q);
   end
 
   // line allocation, one a cycle: translation miss, then map miss, then the line of a new job,
@@ -324,6 +346,7 @@ module fk_btc
   logic post_behind_main;
   logic post_droppable;
   logic post_rmw;
+  logic post_direct;
 
   always_comb begin
     main_line = '0;
@@ -399,8 +422,16 @@ module fk_btc
   assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && retire_free && ram_read_free &&
       !(retire_valid_q && retire_hit_q && (retire_line_q == main_line));
   assign post_through = !post_hit || post_err || post_droppable;
-  assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && retire_free &&
-      (post_through || (ram_read_free && !(retire_valid_q && retire_hit_q && (retire_line_q == post_line))));
+
+  // A POST that writes around the cache goes straight to its own write register, so it never
+  // waits behind a READ or WRITE in the completion stage or on the line-write source. The two
+  // kinds of POST never pass each other, so posts leave fk_btc in queue order.
+  assign post_direct = post_valid && post_through && !post_filling && !post_behind_main &&
+      !(retire_valid_q && !retire_main_q) && !(line_wr_valid_q && line_wr_post_q) &&
+      post_tag_valid && post_ring_free && (!post_wr_valid_q || post_wr_ready_i);
+  assign post_go = post_valid && post_rmw && !main_go && !post_filling && !post_behind_main &&
+      !post_wr_valid_q && retire_free && ram_read_free &&
+      !(retire_valid_q && retire_hit_q && (retire_line_q == post_line));
   assign map_read = main_go || (post_go && post_rmw);
   assign map_read_line = main_go ? main_line : post_line;
 
@@ -413,27 +444,33 @@ module fk_btc
 
   // a line is not read from HBM while a write to it is on its way, so the fill is never stale
   logic [NumTrackers-1:0] trk_blocks;
+  logic [NumTrackers-1:0] post_trk_blocks;
 
   always_comb begin
     for (int k = 0; k < NumTrackers; k++) begin
       trk_blocks[k] = wr_trk_valid_q[k] && (wr_trk_seq_q[k] == alloc_seq) &&
           (wr_trk_tag_q[k] == alloc_line);
+      post_trk_blocks[k] = post_trk_valid_q[k] && (post_trk_seq_q[k] == alloc_seq) &&
+          (post_trk_tag_q[k] == alloc_line);
     end
-    alloc_blocked = (|trk_blocks) ||
+    alloc_blocked = (|trk_blocks) || (|post_trk_blocks) ||
         (retire_valid_q && retire_write && (retire_req_q.seq == alloc_seq) && (line_of(
         retire_req_q.block) == alloc_line)) ||
-        (post_go && post_through && (post_head.seq == alloc_seq) &&
+        (post_direct && (post_head.seq == alloc_seq) &&
          (line_of(post_head.block) == alloc_line));
   end
 
   // merged line of a write, or the entry alone for a write around the cache
   logic [HbmDataW-1:0] map_merged;
   logic [HbmDataW-1:0] retire_entry_data;
+  logic [HbmDataW-1:0] post_entry_data;
   always_comb begin
     map_merged = ram_rdata;
     map_merged[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
     retire_entry_data = '0;
     retire_entry_data[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
+    post_entry_data = '0;
+    post_entry_data[32'(entry_of(post_head.block))*EntryBits+:EntryBits] = post_head.page;
   end
 
   always_comb begin
@@ -486,7 +523,7 @@ module fk_btc
       .in_ready_o (post_in_ready),
       .in_data_i  (map_q),
       .out_valid_o(post_valid),
-      .out_ready_i(post_go),
+      .out_ready_i(post_go || post_direct),
       .out_data_o (post_head),
       .count_o    (post_count)
   );
@@ -533,6 +570,9 @@ module fk_btc
         wr_trk_seq_q[k]  <= '0;
         wr_trk_tag_q[k]  <= '0;
         wr_trk_slot_q[k] <= '0;
+        post_trk_seq_q[k] <= '0;
+        post_trk_tag_q[k] <= '0;
+        post_trk_slot_q[k] <= '0;
       end
       for (int c = 0; c < NumContexts; c++) begin
         win_seq_q[c]  <= '0;
@@ -546,6 +586,7 @@ module fk_btc
       wr_trk_valid_q <= '0;
       wr_trk_cached_q <= '0;
       wr_trk_post_q <= '0;
+      post_trk_valid_q <= '0;
       write_issued_q <= '0;
       write_acked_q <= '0;
       write_done_q <= '0;
@@ -578,7 +619,10 @@ module fk_btc
       line_rd_valid_q <= 1'b0;
       line_rd_q <= '0;
       line_wr_valid_q <= 1'b0;
+      line_wr_post_q <= 1'b0;
       line_wr_q <= '0;
+      post_wr_valid_q <= 1'b0;
+      post_wr_q <= '0;
     end else begin
       scan_q <= scan_q + 1'b1;
       map_rsp_valid_q <= 1'b0;
@@ -678,6 +722,10 @@ module fk_btc
           write_done_q[ack_slot] <= 1'b1;
         end
       end
+      if (post_wr_rsp_valid_i) begin
+        post_trk_valid_q[post_wr_rsp_i.tag] <= 1'b0;
+        post_done_q[post_trk_slot_q[post_wr_rsp_i.tag]] <= 1'b1;
+      end
 
       // in-order acknowledgement, one number a cycle
       if (write_acked_q != write_issued_q && write_done_q[write_slot_t'(write_acked_q)]) begin
@@ -703,17 +751,36 @@ module fk_btc
       if (map_take && (map_q.op != MAP_POST)) begin
         main_valid_q <= 1'b1;
         main_q <= map_q;
-        posts_ahead_q <= post_count - 2'(post_go);
+        posts_ahead_q <= post_count - 2'(post_go || post_direct);
       end else begin
         if (main_go) begin
           main_valid_q <= 1'b0;
         end
-        if (post_go && (posts_ahead_q != '0)) begin
+        if ((post_go || post_direct) && (posts_ahead_q != '0)) begin
           posts_ahead_q <= posts_ahead_q - 1'b1;
         end
       end
-      if (post_go && post_hit && !post_err && post_droppable) begin
+      if (post_direct && post_hit && !post_err && post_droppable) begin
         line_state_q[post_line] <= LINE_FREE;
+      end
+
+      // entry writes around the cache
+      if (post_wr_valid_q && post_wr_ready_i) begin
+        post_wr_valid_q <= 1'b0;
+      end
+      if (post_direct) begin
+        post_trk_valid_q[post_tag] <= 1'b1;
+        post_trk_seq_q[post_tag] <= post_head.seq;
+        post_trk_tag_q[post_tag] <= line_of(post_head.block);
+        post_trk_slot_q[post_tag] <= write_slot_t'(post_issued_q);
+        post_issued_q <= post_issued_q + 1'b1;
+        post_wr_valid_q <= 1'b1;
+        post_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({post_head.seq, line_of(
+            post_head.block
+        ), 6'b0});
+        post_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(post_head.block)));
+        post_wr_q.data <= post_entry_data;
+        post_wr_q.tag <= 4'(post_tag);
       end
 
       // completion stage
@@ -749,6 +816,7 @@ module fk_btc
           post_issued_q <= post_issued_q + 1'b1;
         end
         line_wr_valid_q <= 1'b1;
+        line_wr_post_q <= !retire_main_q;
         line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({retire_req_q.seq, line_of(
             retire_req_q.block
         ), 6'b0});
@@ -778,6 +846,8 @@ module fk_btc
   assign line_rd_o = line_rd_q;
   assign line_wr_valid_o = line_wr_valid_q;
   assign line_wr_o = line_wr_q;
+  assign post_wr_valid_o = post_wr_valid_q;
+  assign post_wr_o = post_wr_q;
   assign map_write_issued_o = write_issued_q;
   assign map_write_acked_o = write_acked_q;
   assign map_post_acked_o = post_acked_q;
@@ -803,7 +873,14 @@ module fk_btc
   `FK_ASSERT(post_single_match, $onehot0(post_match))
   `FK_ASSERT(map_write_tracked, retire_done && retire_write |-> wr_tag_valid)
   `FK_ASSERT(map_read_not_written, map_read |-> !ram_we)
-  `FK_ASSERT(post_no_refill, post_go |-> !post_filling)
+  `FK_ASSERT(post_no_refill, post_go || post_direct |-> !post_filling)
+  `FK_ASSERT_HANDSHAKE(post_wr_hs, post_wr_valid_o, post_wr_ready_i, post_wr_o)
+  `FK_ASSERT(post_wr_rsp_expected, post_wr_rsp_valid_i |-> post_trk_valid_q[post_wr_rsp_i.tag])
+  `FK_ASSERT(post_direct_ack_once,
+             post_wr_rsp_valid_i |-> !post_done_q[post_trk_slot_q[post_wr_rsp_i.tag]])
+  `FK_ASSERT(post_one_path, !(post_go && post_direct))
+  `FK_ASSERT(post_go_rmw_only, post_go |-> post_rmw)
+  `FK_ASSERT_KNOWN(post_wr_rsp_valid_known, post_wr_rsp_valid_i)
   `FK_ASSERT(victim_not_busy,
              alloc_fire |-> (line_pend_q[victim] == '0) && (line_state_q[victim] != LINE_FILL))
   `FK_ASSERT(group_member_leads, group_valid_i |-> group_i.members[0].valid)

@@ -224,6 +224,11 @@ module fk_top
   md_wr_req_t line_wr;
   logic line_wr_rsp_valid;
   md_wr_rsp_t line_wr_rsp;
+  logic post_wr_valid;
+  logic post_wr_ready;
+  md_wr_req_t post_wr;
+  logic post_wr_rsp_valid;
+  md_wr_rsp_t post_wr_rsp;
   logic verify_valid;
   logic verify_ready;
   md_rd_req_t verify;
@@ -594,7 +599,12 @@ module fk_top
       .line_wr_ready_i(line_wr_ready),
       .line_wr_o(line_wr),
       .line_wr_rsp_valid_i(line_wr_rsp_valid),
-      .line_wr_rsp_i(line_wr_rsp)
+      .line_wr_rsp_i(line_wr_rsp),
+      .post_wr_valid_o(post_wr_valid),
+      .post_wr_ready_i(post_wr_ready),
+      .post_wr_o(post_wr),
+      .post_wr_rsp_valid_i(post_wr_rsp_valid),
+      .post_wr_rsp_i(post_wr_rsp)
   );
 
   fk_kvdma #(
@@ -603,6 +613,9 @@ module fk_top
       .clk_i,
       .rst_ni,
       .global_cfg_i(global_cfg),
+      .frame_i(frame),
+      .lookup_start_i(lookup_valid && lookup_ready),
+      .lookup_done_i(lookup_done_valid),
       .hbm_rd_arvalid_o,
       .hbm_rd_arready_i,
       .hbm_rd_arid_o,
@@ -669,6 +682,11 @@ module fk_top
       .line_wr_i(line_wr),
       .line_wr_rsp_valid_o(line_wr_rsp_valid),
       .line_wr_rsp_o(line_wr_rsp),
+      .post_wr_valid_i(post_wr_valid),
+      .post_wr_ready_o(post_wr_ready),
+      .post_wr_i(post_wr),
+      .post_wr_rsp_valid_o(post_wr_rsp_valid),
+      .post_wr_rsp_o(post_wr_rsp),
       .verify_valid_i(verify_valid),
       .verify_ready_o(verify_ready),
       .verify_i(verify),

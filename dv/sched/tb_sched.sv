@@ -107,6 +107,11 @@ module tb;
   md_wr_req_t line_wr;
   logic line_wr_rsp_valid;
   md_wr_rsp_t line_wr_rsp;
+  logic post_wr_valid;
+  logic post_wr_ready;
+  md_wr_req_t post_wr;
+  logic post_wr_rsp_valid;
+  md_wr_rsp_t post_wr_rsp;
 
   fk_sched #(
       .Build(Build)
@@ -209,7 +214,12 @@ module tb;
       .line_wr_ready_i(line_wr_ready),
       .line_wr_o(line_wr),
       .line_wr_rsp_valid_i(line_wr_rsp_valid),
-      .line_wr_rsp_i(line_wr_rsp)
+      .line_wr_rsp_i(line_wr_rsp),
+      .post_wr_valid_o(post_wr_valid),
+      .post_wr_ready_i(post_wr_ready),
+      .post_wr_o(post_wr),
+      .post_wr_rsp_valid_i(post_wr_rsp_valid),
+      .post_wr_rsp_i(post_wr_rsp)
   );
 
   // test settings
@@ -332,6 +342,7 @@ module tb;
   ev_t ev_check[$];
   ev_t ev_line_rd[$];
   ev_t ev_line_wr[$];
+  ev_t ev_post_wr[$];
   ev_t ev_qbuf[$];
   int last_wr_due;
 
@@ -757,6 +768,7 @@ module tb;
     ev_check.delete();
     ev_line_rd.delete();
     ev_line_wr.delete();
+    ev_post_wr.delete();
     ev_qbuf.delete();
     writes.delete();
     fill_tags.delete();
@@ -893,6 +905,9 @@ module tb;
     line_wr_ready = 1'b0;
     line_wr_rsp_valid = 1'b0;
     line_wr_rsp = '0;
+    post_wr_ready = 1'b0;
+    post_wr_rsp_valid = 1'b0;
+    post_wr_rsp = '0;
     reset_models();
     for (int t = 0; t < fair_tenants; t++) groups_by_tenant[t] = 0;
     kv_budget = 0;
@@ -929,6 +944,7 @@ module tb;
       release_valid <= 1'b0;
       line_rd_rsp_valid <= 1'b0;
       line_wr_rsp_valid <= 1'b0;
+      post_wr_rsp_valid <= 1'b0;
       map_req_valid <= 1'b0;
       qbuf_rd_valid <= 1'b0;
     end else begin
@@ -1297,6 +1313,32 @@ module tb;
       end
     end
 
+    // entry writes of POSTs around the cache, on a source of their own
+    post_wr_ready <= rnd(60);
+    if (post_wr_valid && post_wr_ready) begin
+      longint off = longint'(post_wr.addr - global_cfg.bt_base);
+      int s = int'(off / 2048);
+      int ln = int'((off % 2048) / 64);
+      for (int e = 0; e < BtLineEntries; e++) begin
+        if (post_wr.strb[2*e] && post_wr.strb[2*e+1])
+          bt_mem[s*1024+ln*32+e] = int'(post_wr.data[e*16+:16]);
+        else if (post_wr.strb[2*e] || post_wr.strb[2*e+1]) fail("half an entry written");
+      end
+      ev_post_wr.push_back('{now + (late_next_write ? late_ack_delay : $urandom_range(3, 40)),
+                           int'(post_wr.tag), 0, 0});
+      late_next_write = 1'b0;
+    end
+    post_wr_rsp_valid <= 1'b0;
+    begin
+      int pick = -1;
+      foreach (ev_post_wr[i]) if (pick < 0 && ev_post_wr[i].due <= now) pick = i;
+      if (pick >= 0) begin
+        post_wr_rsp_valid <= 1'b1;
+        post_wr_rsp <= '{tag: 4'(ev_post_wr[pick].a), error: 1'b0};
+        ev_post_wr.delete(pick);
+      end
+    end
+
     // map port traffic
     if (map_rsp_valid) begin
       int key = (int'(map_cur.seq)) * 1024 + int'(map_cur.block);
@@ -1429,28 +1471,41 @@ module tb;
         else count_main_ops.push_back(map_req.op);
       end
 
-      if (line_wr_valid && line_wr_ready) begin
-        if (int'(line_wr.tag) == main_tag) begin
-          main_tag = -1;
-        end else if (count_posts.size() == 0) begin
-          fail("line write of no request");
-        end else begin
-          map_req_t post;
-          int entry;
-          longint offset;
-          post   = count_posts.pop_front();
-          entry  = int'(post.block) % BtLineEntries;
-          offset = longint'(post.seq) * 2048 + longint'(post.block / BtLineEntries) * 64;
-          if (line_wr.addr != global_cfg.bt_base + 40'(offset) ||
-              line_wr.strb != HbmStrbW'(2'b11) << (2 * entry) ||
-              line_wr.data[entry*16+:16] != post.page) begin
-            fail(
-                $sformatf(
-                "line write is not that of the oldest POST, seq %0d block %0d", post.seq, post.block
-                ));
+      // a POST's write comes on the line-write source when it merges into a held line, and
+      // on the entry source otherwise; the tags of the entry source are kept 16 apart
+      if (line_wr_valid && line_wr_ready && post_wr_valid && post_wr_ready &&
+          int'(line_wr.tag) != main_tag) begin
+        fail("POST writes on both sources in one cycle");
+      end
+      for (int source = 0; source < 2; source++) begin
+        md_wr_req_t w;
+        bit taken;
+        w = source == 0 ? line_wr : post_wr;
+        taken = source == 0 ? (line_wr_valid && line_wr_ready) : (post_wr_valid && post_wr_ready);
+        if (taken) begin
+          if (source == 0 && int'(w.tag) == main_tag) begin
+            main_tag = -1;
+          end else if (count_posts.size() == 0) begin
+            fail("line write of no request");
+          end else begin
+            map_req_t post;
+            int entry;
+            longint offset;
+            post   = count_posts.pop_front();
+            entry  = int'(post.block) % BtLineEntries;
+            offset = longint'(post.seq) * 2048 + longint'(post.block / BtLineEntries) * 64;
+            if (w.addr != global_cfg.bt_base + 40'(offset) ||
+                w.strb != HbmStrbW'(2'b11) << (2 * entry) ||
+                w.data[entry*16+:16] != post.page) begin
+              fail($sformatf(
+                   "line write is not that of the oldest POST, seq %0d block %0d",
+                   post.seq,
+                   post.block
+                   ));
+            end
+            count_tags[int'(w.tag)+16*source] = '{1'b1, post_total};
+            post_total++;
           end
-          count_tags[int'(line_wr.tag)] = '{1'b1, post_total};
-          post_total++;
         end
       end
 
@@ -1460,6 +1515,13 @@ module tb;
         if (written.post) post_acks[written.number] = 1'b1;
         else write_acks[written.number] = 1'b1;
         count_tags.delete(int'(line_wr_rsp.tag));
+      end
+      if (post_wr_rsp_valid) begin
+        line_write_t written;
+        written = count_tags[int'(post_wr_rsp.tag)+16];
+        if (!written.post) fail("entry-source response of no POST");
+        post_acks[written.number] = 1'b1;
+        count_tags.delete(int'(post_wr_rsp.tag) + 16);
       end
       while (write_acks.exists(
           write_passed
@@ -1487,7 +1549,8 @@ module tb;
   task automatic wait_map_idle();
     int waited = 0;
     while (map_busy || map_req_valid || u_btc.map_valid_q || u_btc.post_valid ||
-           u_btc.retire_valid_q || u_btc.line_wr_valid_q || ev_line_wr.size() != 0) begin
+           u_btc.retire_valid_q || u_btc.line_wr_valid_q || ev_line_wr.size() != 0 ||
+           u_btc.post_wr_valid_q || ev_post_wr.size() != 0) begin
       @(posedge clk);
       if (++waited == 5000) begin
         fail("map port not idle 5000 cycles after its traffic stopped");
