@@ -150,9 +150,18 @@ module fk_btc
   group_task_t task_q;
 
   // map port: reads and writes answered in order, posted writes beside them
-  logic main_valid_q;
-  map_req_t main_q;
-  logic [1:0] posts_ahead_q;
+  localparam int unsigned MainDepth = 8;
+  localparam int unsigned MainPtrW = $clog2(MainDepth);
+
+  map_req_t main_mem_q[MainDepth];
+  logic [1:0] main_ahead_q[MainDepth];
+  logic [MainDepth-1:0] main_used_q;
+  logic [MainPtrW:0] main_wr_q;
+  logic [MainPtrW:0] main_rd_q;
+  logic main_full;
+  logic main_valid;
+  map_req_t main_head;
+  logic main_posts_done;
   logic post_valid;
   map_req_t post_head;
   logic post_in_ready;
@@ -235,11 +244,11 @@ module fk_btc
       line_free[l] = line_state_q[l] == LINE_FREE;
       tr_match[l] = !line_free[l] && (line_seq_q[l] == tr_q.seq) &&
           (line_tag_q[l] == line_of(tr_q.block));
-      main_match[l] = !line_free[l] && (line_seq_q[l] == main_q.seq) &&
-          (line_tag_q[l] == line_of(main_q.block));
+      main_match[l] = !line_free[l] && (line_seq_q[l] == main_head.seq) &&
+          (line_tag_q[l] == line_of(main_head.block));
       post_match[l] = !line_free[l] && (line_seq_q[l] == post_head.seq) &&
           (line_tag_q[l] == line_of(post_head.block));
-      map_busy[l] = (main_valid_q && main_match[l]) || (post_valid && post_match[l]) ||
+      map_busy[l] = (main_valid && main_match[l]) || (post_valid && post_match[l]) ||
           (retire_valid_q && retire_hit_q && (retire_line_q == line_idx_t'(l)));
       scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
           (line_tag_q[l] == scan_line);
@@ -311,7 +320,7 @@ module fk_btc
   assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i) &&
       !alloc_blocked;
   assign alloc_tr = tr_valid_q && !(|tr_match);
-  assign alloc_map = main_valid_q && !(|main_match) && (posts_ahead_q == '0);
+  assign alloc_map = main_valid && !(|main_match) && main_posts_done;
   assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
   assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);
@@ -323,8 +332,8 @@ module fk_btc
       alloc_line = line_of(tr_q.block);
       alloc_pin[tr_q.members[0].ctx] = 1'b1;
     end else if (alloc_map) begin
-      alloc_seq  = main_q.seq;
-      alloc_line = line_of(main_q.block);
+      alloc_seq  = main_head.seq;
+      alloc_line = line_of(main_head.block);
     end else if (alloc_prefetch) begin
       alloc_seq  = prefetch_seq_q;
       alloc_line = prefetch_line_q;
@@ -362,12 +371,14 @@ module fk_btc
   assign post_hit = |(post_match & line_valid);
   assign post_filling = |(post_match & ~line_valid);
   assign post_err = line_err_q[post_line];
-  assign post_behind_main = main_valid_q && (posts_ahead_q == '0) && (main_q.seq == post_head.seq) &&
-      (line_of(
-      main_q.block
-  ) == line_of(
-      post_head.block
-  ));
+  always_comb begin
+    post_behind_main = 1'b0;
+    for (int k = 0; k < MainDepth; k++) begin
+      post_behind_main = post_behind_main || (main_used_q[k] && (main_ahead_q[k] == '0) &&
+          (main_mem_q[k].seq == post_head.seq) &&
+          (line_of(main_mem_q[k].block) == line_of(post_head.block)));
+    end
+  end
 
   // a posted write drops an idle line and writes around it, so a hit costs no line RAM cycle
   assign post_droppable = (line_pend_q[post_line] == '0) && (line_pin_q[post_line] == '0) &&
@@ -419,7 +430,7 @@ module fk_btc
   logic ram_read_free;
 
   assign ram_read_free = !fill_write && !retire_ram_write && !tr_read;
-  assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && retire_free && ram_read_free &&
+  assign main_go = main_valid && main_posts_done && main_hit && retire_free && ram_read_free &&
       !(retire_valid_q && retire_hit_q && (retire_line_q == main_line));
   assign post_through = !post_hit || post_err || post_droppable;
 
@@ -494,7 +505,7 @@ module fk_btc
   map_req_t map_q;
   logic map_take;
 
-  assign map_take = map_valid_q && ((map_q.op == MAP_POST) ? post_in_ready : !main_valid_q);
+  assign map_take = map_valid_q && ((map_q.op == MAP_POST) ? post_in_ready : !main_full);
   assign map_req_ready_o = !map_valid_q || map_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -527,6 +538,47 @@ module fk_btc
       .out_data_o (post_head),
       .count_o    (post_count)
   );
+
+  // Ordered requests wait in a queue as deep as the requests that fk_pgm may have unanswered,
+  // so a READ or WRITE waiting for its line never holds the input register against POSTs. Each
+  // entry counts the POSTs taken before it that have not yet left, which must leave first.
+
+  assign main_valid = main_wr_q != main_rd_q;
+  assign main_full = (main_wr_q - main_rd_q) == (MainPtrW + 1)'(MainDepth);
+  assign main_head = main_mem_q[main_rd_q[MainPtrW-1:0]];
+  assign main_posts_done = main_ahead_q[main_rd_q[MainPtrW-1:0]] == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (map_take && (map_q.op != MAP_POST)) begin
+      main_mem_q[main_wr_q[MainPtrW-1:0]] <= map_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_wr_q <= '0;
+      main_rd_q <= '0;
+      main_used_q <= '0;
+      for (int k = 0; k < MainDepth; k++) begin
+        main_ahead_q[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < MainDepth; k++) begin
+        if ((post_go || post_direct) && (main_ahead_q[k] != '0)) begin
+          main_ahead_q[k] <= main_ahead_q[k] - 1'b1;
+        end
+      end
+      if (map_take && (map_q.op != MAP_POST)) begin
+        main_wr_q <= main_wr_q + 1'b1;
+        main_used_q[main_wr_q[MainPtrW-1:0]] <= 1'b1;
+        main_ahead_q[main_wr_q[MainPtrW-1:0]] <= post_count - 2'(post_go || post_direct);
+      end
+      if (main_go) begin
+        main_rd_q <= main_rd_q + 1'b1;
+        main_used_q[main_rd_q[MainPtrW-1:0]] <= 1'b0;
+      end
+    end
+  end
 
   // window movement from translated groups
   ctx_t tr_ctx;
@@ -603,9 +655,6 @@ module fk_btc
       rd_err_q <= 1'b0;
       task_valid_q <= 1'b0;
       task_q <= '0;
-      main_valid_q <= 1'b0;
-      main_q <= '0;
-      posts_ahead_q <= '0;
       retire_valid_q <= 1'b0;
       retire_main_q <= 1'b0;
       retire_hit_q <= 1'b0;
@@ -748,18 +797,6 @@ module fk_btc
 
       // request stage
       // posts taken before an ordered request leave first
-      if (map_take && (map_q.op != MAP_POST)) begin
-        main_valid_q <= 1'b1;
-        main_q <= map_q;
-        posts_ahead_q <= post_count - 2'(post_go || post_direct);
-      end else begin
-        if (main_go) begin
-          main_valid_q <= 1'b0;
-        end
-        if ((post_go || post_direct) && (posts_ahead_q != '0)) begin
-          posts_ahead_q <= posts_ahead_q - 1'b1;
-        end
-      end
       if (post_direct && post_hit && !post_err && post_droppable) begin
         line_state_q[post_line] <= LINE_FREE;
       end
@@ -787,7 +824,7 @@ module fk_btc
       if (main_go || post_go) begin
         retire_valid_q <= 1'b1;
         retire_main_q  <= main_go;
-        retire_req_q   <= main_go ? main_q : post_head;
+        retire_req_q   <= main_go ? main_head : post_head;
         retire_hit_q   <= map_read;
         retire_fresh_q <= map_read;
         retire_line_q  <= map_read_line;
@@ -879,6 +916,7 @@ module fk_btc
   `FK_ASSERT(post_direct_ack_once,
              post_wr_rsp_valid_i |-> !post_done_q[post_trk_slot_q[post_wr_rsp_i.tag]])
   `FK_ASSERT(post_one_path, !(post_go && post_direct))
+  `FK_ASSERT(main_leaves_after_its_posts, main_go |-> main_posts_done)
   `FK_ASSERT(post_go_rmw_only, post_go |-> post_rmw)
   `FK_ASSERT_KNOWN(post_wr_rsp_valid_known, post_wr_rsp_valid_i)
   `FK_ASSERT(victim_not_busy,
