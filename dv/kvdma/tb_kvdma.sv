@@ -1105,9 +1105,13 @@ module tb;
     int id;
   } post_item_t;
 
+  // a header beat offered in its slot's cycle is on AW two cycles later and on W three
+  localparam longint HdrAwDelay = 2;
+  localparam longint HdrWDelay = 3;
+  bit resv_check = 1'b0;
   bit resv_gen = 1'b0;
   int resv_miss_pct = 60;
-  int resv_map_pct = 80;
+  int resv_map_pct = 100;
   longint resv_headers;
   post_item_t post_due[$];
   post_item_t post_pending[$];
@@ -1398,6 +1402,10 @@ module tb;
             if (hdr_last_w + HeaderWriteGap > due) due = hdr_last_w + HeaderWriteGap;
             hdr_checked++;
             if (latency > hdr_latency_max) hdr_latency_max = latency;
+            if (resv_check && latency != HdrWDelay) begin
+              fail($sformatf("header beat on W %0d cycles after its offer, expected %0d", latency,
+                             HdrWDelay));
+            end
             if (hdr_bound_check && cycle > due)
               fail($sformatf("header beat left %0d cycles after its offer, %0d after the last",
                              latency, cycle - hdr_last_w));
@@ -1416,12 +1424,10 @@ module tb;
   end
 
   // ---------------------------------------------------------------- reserved write cycles
-  // With the port always ready, a header beat offered in its slot's cycle is presented on AW two
-  // cycles later whatever else waits, the mover is idle in every reserved cycle, and every entry
+  // With the port always ready, a header beat offered in its slot's cycle is presented on AW and
+  // W at fixed cycles whatever else waits, the mover is idle in every reserved cycle, and every entry
   // due in the first 2 x NumLookups cycles of a period is presented on AW by cycle ResvLast + 1
   // of that period.
-  localparam longint HdrAwDelay = 2;
-  bit resv_check = 1'b0;
   longint resv_hdr_offer_q[$];
   longint resv_hdr_checked;
   longint resv_post_checked;
