@@ -520,16 +520,52 @@ The engine writes HBM for these reasons only:
 * block-table entries of every mapping that a command makes or restores.
 
 The HBM write port carries one burst at a time, and its sources take turns at
-burst boundaries. A lookup's header beat 0 goes ahead of every other write at
-the next burst boundary, and the other writes keep their order among
-themselves. The longest burst of another source is 16 beats, and a FILL burst
-asks for the port only once all of its beats have arrived on q_in, so no burst
-holds the port while it waits for data. While ``hbm_wr_awready_i`` and
-``hbm_wr_wready_i`` are high, the W beat of a header write is therefore taken
-at most 20 cycles after the header beat reaches the write port, or 2 cycles
-after the W beat of the header write before it, whichever is later. A header
-beat reaches the write port a fixed number of cycles after the node step
-queues it, and one node step queues at most one header beat.
+burst boundaries. The writes of each source keep their order. The longest
+burst is 16 beats, and a FILL burst asks for the port only once all of its
+beats have arrived on q_in, so no burst holds the port while it waits for
+data.
+
+Write cycles of the lookup slots
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The write port is reserved for the lookups in every step period in which a
+lookup is in flight in the cycle before the period begins. Such a period is
+counted from T0, the table read of slot 0 that begins it (6 cycles before
+slot 0's verify read is presented, see `Token blocks`_), and slot c owns two
+AW cycles of it, whether or not it uses them:
+
+============ ============ ==================================================
+cycle        AW           use
+============ ============ ==================================================
+header cycle T0 + 4 + 2c  header beat 0 of a page that slot c's node step
+                          allocated
+entry cycle  T0 + 36 + 2c one block-table entry write of a lookup
+============ ============ ==================================================
+
+The header write of a node step that ends in the period (slot c's step ends
+at T0 + 2c) is presented on AW in slot c's header cycle and its W beat in the
+next cycle. A hit leaves the cycle unused. The block-table entry writes of the
+lookups take the entry cycles in the order in which the steps mapped the
+blocks, one in each, whichever slot mapped them. One node step maps at most
+one block, so the entry writes of the steps that end in a period are all
+presented by T0 + 66, and their W beats taken by T0 + 67, that is at most
+67 - 2c cycles after the end of slot c's step.
+
+No other write is presented on AW from T0 + 2 to T0 + 66, and a burst of n
+beats is presented on AW only where its beats can all be taken before the
+next reserved cycle. These cycles are exact while ``hbm_wr_awready_i`` and
+``hbm_wr_wready_i`` are high, and a write that the port holds back moves
+the reserved writes behind it.
+
+A reserved period takes the cycles from T0 + 2 to T0 + 66 from the other
+writes, and a 16-beat burst must end before them, so at most P - 65 cycles
+of the period carry appends, FILL bursts, copies and command block-table
+writes, and 16-beat bursts begin only in the first P - 80 of those. At
+P_min = 104 these are 39 and 24 cycles, and at P = 258 (the reset value of
+``VERIFY_WAIT``) 193 and 178. A period with no lookup in flight in the cycle
+before it begins reserves nothing, and the header beats and entry writes then
+take turns with the other writes at burst boundaries, a header beat ahead of
+every other write.
 
 Command rings
 -------------
@@ -1459,9 +1495,15 @@ returns its remaining places when it completes.
 
 Once a lookup has started, its blocks are mapped on the schedule of
 `Lookup timing`_ whatever the write latency, and no write is ever dropped.
-When block-table write responses are slower than the limit in `Latency`_, or
-the lookups in flight map blocks faster than the HBM write port takes their
-writes, the writes wait in the queue and later PREFIX commands wait to start.
+The writes leave the queue in the order in which the blocks were mapped and
+reach the HBM write port behind no request other than the packet checks of
+the same cycles, and the port takes them in the entry cycles of the lookup
+slots (see `Write cycles of the lookup slots`_), 16 a period, which is the
+most that the lookups map. A job or a command on the lookup's own sequence
+that reads or holds the block-table line of an entry delays that entry and
+the writes behind it. When block-table write responses are slower than the
+limit in `Latency`_, or the HBM write port holds back writes, the writes
+wait in the queue and later PREFIX commands wait to start.
 Each PREFIX completion still waits for the response to the last write of its
 lookup (see `Ordering`_). While a PREFIX waits to start, the commands behind
 it wait as well, and the completions of the lookups in flight are still
@@ -1558,8 +1600,10 @@ break from the end of reset. Each of the 16 lookup slots owns fixed cycles in
 every period, whether or not a lookup holds the slot: one node-table read, one
 node-table write, one verify read, two node steps and one eviction on the
 page records, one node-table removal for the node of the page that its
-eviction takes, one issue cycle on the host read port (see `Token blocks`_)
-and one header-beat cycle on the HBM write port (see `Latency`_). A lookup
+eviction takes and one issue cycle on the host read port (see `Token
+blocks`_). In the periods that any lookup is in flight for, it also owns a
+header cycle and an entry cycle on the HBM write port (see `Write cycles of
+the lookup slots`_). A lookup
 keeps its slot from its start to its completion and advances one block per
 period while its token blocks and verify data arrive in time, so every block
 costs P cycles whether it hits or misses. The other users of these resources
@@ -1671,9 +1715,13 @@ token block                 last beat accepted on the host port by the
 
 The two write limits count from the end of the node step, so they include
 the time that the write waits in the engine for the HBM write port, as well
-as the response time of the memory. A header beat goes ahead of DECODE
-appends, copies and FILL writes at the next burst boundary, which bounds its
-wait for the port (see `Writes`_).
+as the response time of the memory. Every period in which a node step ends
+is reserved, and the W beat of a header write is then taken 5 cycles after
+the end of its step and that of an entry write at most 67 cycles after it
+(see `Write cycles of the lookup slots`_). A memory whose B response comes
+within P - 21 cycles of the W beat therefore meets the header limit, and one
+within P - 83 cycles meets the entry limit for every slot. Neither bound
+depends on the other writes of the period.
 
 A step that maps a block queues the block's entry write in the cycle in which
 the page records answer the step, before the step ends. A step that allocates
@@ -1687,8 +1735,8 @@ lookups go to the block-table port ahead of command accesses and use the
 places that the lookup reserved when it started (see `Block-table writes of
 lookups`_), so a step never waits for room in that queue. FORK, COMMIT and
 the other commands do not use these places. Because the HBM write port takes
-every header beat within its bound, which is far shorter than a period, a
-step never finds its lookup's previous beat still waiting. A lookup has at
+every header beat in its slot's header cycle, a step never finds its
+lookup's previous beat still waiting. A lookup has at
 most 31 header writes without a response, and a step that finds 31 waits for
 the same point of the next period.
 
@@ -1874,14 +1922,17 @@ host read port     one issue cycle a slot for its reads of block 2 and later;
                    the shortest period has room for (see `Token blocks`_)
 HBM verify reads   one request a slot, at the head of its read port's address
                    queue, with its data used ``VERIFY_WAIT`` cycles later
-HBM write port     one header-beat cycle a node step, used by a miss and left
-                   idle by a hit; fk_kvdma takes a header beat ahead of K/V
-                   writes at the next burst boundary (see `Writes`_)
+HBM write port     in every period with a lookup in flight, one header cycle a
+                   slot, used by a miss and left idle by a hit, and one entry
+                   cycle a slot for the block-table entry writes of the
+                   lookups; no other write holds the port in these cycles (see
+                   `Write cycles of the lookup slots`_)
 ================== ============================================================
 
-A lookup's reads of block 2 and later blocks, its verify reads and its header
-writes are therefore placed by its slot, its length, the period and the
-arrival of its own token blocks and verify data. They do not depend on the
+A lookup's reads of block 2 and later blocks, its verify reads, its header
+writes and the bound on its entry writes are therefore placed by its slot,
+its length, the period and the arrival of its own token blocks and verify
+data. They do not depend on the
 lookup's hits, misses and inserts, on whether it is stopped, or on any other
 lookup, because a hit and a miss take the same cycles and a stopped lookup
 keeps reading. The header beat of a step leaves before the next step of its

@@ -96,9 +96,11 @@ node_cmd          pgm to rtree    remove the node of an evicted or removed
                                   period's node-command cycles (see `Lookup
                                   schedule`_)
 frame             rtree to pgm,   the step period's down count (cycles to slot
-                  cmdq            0's next table read) and its length, both from
+                  cmdq, kvdma     0's next table read) and its length, both from
                                   registers; a unit that reserves cycles in the
-                                  period places them from this count
+                                  period places them from this count; kvdma
+                                  also sees the lookup handshake and
+                                  ``lookup_done`` to count the lookups in flight
 ================= =============== ==============================================
 
 Page state
@@ -135,8 +137,8 @@ map_count         btc to pgm      8-bit counts of the line writes of WRITEs
                                   write of its kind have their B responses, one
                                   write a cycle; the WRITE count includes a
                                   write in the cycle its answer is seen; a
-                                  write waits in the completion stage while 32
-                                  of its kind are issued and not passed; pgm
+                                  write waits in fk_btc while 32 of its kind
+                                  are issued and not passed; pgm
                                   holds up to four completions, a command's
                                   until the WRITE count reaches its value at
                                   the command's finish and a PREFIX's until
@@ -586,9 +588,9 @@ so while fk_kvdma takes each beat as it is offered, every beat is offered 3
 cycles after its header cycle whatever the other slots do. The header queue
 keeps its own copy of the token blocks, four a lookup by the two low bits of
 the block number, so a beat that waits never holds back a token fetch.
-fk_kvdma's bound on a header beat's wait is far below a period, so the next
-step of the lookup never finds the beat still queued, which an assertion
-checks. A step holds its ACQUIRE or ALLOC back by one period when its verify
+fk_kvdma grants every beat in its slot's own cycle of the write port (see
+`Write port`_), so the next step of the lookup never finds the beat still
+queued, which an assertion checks. A step holds its ACQUIRE or ALLOC back by one period when its verify
 data has not arrived, or when its previous beat is still queued, which only a
 write port outside that bound can cause.
 
@@ -657,10 +659,12 @@ before any command access. A POST takes no place in the tag queue and gets no
 answer, so it never waits behind the answers of earlier requests. fk_btc
 takes every request into an input register first, so that its ready signal
 depends on no field of the request. From there a POST moves into a two-entry
-buffer beside the register that holds the one READ or WRITE in progress, and
-both feed one completion stage. A request waits in the input register until
-its own buffer has room, and every request behind it waits too, as it would on
-the channel.
+buffer, and a READ or WRITE into a queue of eight, as many as fk_pgm may
+have unanswered. A READ or WRITE that waits for its line therefore never
+holds a POST in the input register. Each queued READ or WRITE counts the
+POSTs taken before it that are still in the buffer and leaves only once they
+have left. A request waits in the input register until its own buffer has
+room, and every request behind it waits too, as it would on the channel.
 
 A line is idle when no job pins it, no write to it is outstanding and no
 translation is reading it.
@@ -676,15 +680,23 @@ held and not idle                reads the line, merges the entry and writes the
 being filled                     waits until the fill has landed
 ================================ ===============================================
 
-A POST that writes around the cache takes one cycle of the completion stage.
-The node steps write the entries of the lookup's own sequence, which no job
-holds while the lookup runs, so their POSTs take that path and the queue
-drains one entry a cycle while the HBM write port accepts and one
-of the 16 write trackers is free.
+A POST that writes around the cache leaves the buffer straight into the
+entry register, which offers it to fk_kvdma's entry source, and takes one of
+16 trackers of its own, so it never waits behind the completion stage, the
+line-write source or the trackers of READs and WRITEs. A POST that merges
+into a held line takes the completion stage and the line-write source as
+before. Neither kind leaves while a POST of the other kind is still in the
+completion stage or its write register, so the posts leave fk_btc in queue
+order and their numbers stay in queue order. The node steps write the entries
+of the lookup's own sequence, which no job holds while the lookup runs, so
+their POSTs take the direct path and reach the entry source whatever the
+READ, WRITE and line traffic of other sequences. fk_kvdma then writes them in
+the entry cycles of the lookup slots.
 
 A line is never read from HBM while a write to its address is in the
 completion stage, leaves in the same cycle, or waits for its B response. The
-write trackers keep the sequence and line of every write for this, so a line
+write trackers of both kinds keep the sequence and line of every write for
+this, so a line
 fill never returns data older than a write that the cache has accepted.
 Requests keep their order where they meet on one line: a POST taken before a
 READ or WRITE leaves first, and a POST taken after one waits for it only when
@@ -1119,15 +1131,13 @@ well, which the readers of the array never cause.
 Write port
 ----------
 
-fk_kvdma drives the HBM write port for five sources. Each source holds its
+fk_kvdma drives the HBM write port for six sources. Each source holds its
 next request and the beat it offers, and ``fk_kvdma_mover`` grants one burst
-at a time. The header source is granted first whenever it asks, and the
-others take turns round robin from the source after the one last granted
-among them, so a header grant leaves their order unchanged. The AXI ID
-of a burst is the source number times eight plus an index of the source's
-own, and a B response is returned to the source that its ID names. The mover
-registers the AW, passes the W beats through a two-entry queue, and grants
-again once the AW has been accepted and the last beat has entered the queue.
+at a time. The AXI ID of a burst is the source number times eight plus an
+index of the source's own, and a B response is returned to the source that
+its ID names. The mover registers the AW, passes the W beats through a
+two-entry queue, and grants again once the AW has been accepted and the last
+beat has entered the queue, so a single beat takes two cycles of the mover.
 
 ================= ====== ======= ================================ ================
 source            number index   bursts                           answered by
@@ -1142,19 +1152,53 @@ header            2      0       one beat with byte strobes       ``hdr_wr_rsp``
 block-table line  3      0       one beat with byte strobes       ``line_wr_rsp``
 copy              4      0       16-beat bursts of the page, then ``copy_done``
                                  the 2-beat header
+entry             5      0       one beat with a two-byte strobe  ``post_wr_rsp``
 ================= ====== ======= ================================ ================
+
+``fk_kvdma_resv`` gives the mover the cycles of the lookup slots. It counts
+the lookups in flight from fk_pgm's lookup handshake and fk_rtree's
+completions, and at the last cycle of each period it decides from the count
+whether the next period is reserved. In a reserved period, counted from
+``frame.down`` equal to ``frame.period``, the grant cycles ``HdrResvFirst`` +
+2c (2 to 32) belong to the header source and ``PostResvFirst`` + 2c (34 to
+64) to the entry source. The header beat of slot c reaches fk_kvdma in cycle
+1 + 2c and its register in 2 + 2c, so it is granted in the cycle it asks. In
+a reserved cycle only its own source may be granted, and a source that does
+not ask leaves it idle. In every other cycle a burst of len L is granted only
+if L + 3 is at most ``room``, the number of cycles to the next reserved
+cycle, because a buffered source presents its first beat one cycle after the
+grant and the mover is busy up to L + 2 cycles after it. Outside the reserved
+cycles the header source is granted first when it fits, and the other
+sources that fit take turns round robin from the source after the one last
+granted among them, so neither a header grant nor a reserved grant changes
+their order. ``room`` saturates at 63 and, while a lookup is in flight, counts
+to cycle 2 of the next period, which may be reserved. The module registers
+its outputs from the frame of the cycle before, so the frame from fk_rtree
+only reaches registers in fk_kvdma.
+
+The entries do not belong to the slot whose cycle they take. They leave
+fk_btc in the order the steps mapped them, and since slot c's later answer
+(the allocation after a failed ACQUIRE) comes in cycle 2c - 2 and its entry
+reaches fk_kvdma a few cycles after, the k-th entry of a period is there by
+the k-th entry cycle, with about 28 cycles to spare.
+
+A reserved period grants no other source in cycles 0 to 64, and no 16-beat
+burst in its last 15 cycles. The header and entry cycles take two windows of
+32 cycles, not one, because the mover needs two cycles for a single beat.
 
 ================ ==============================================================
 module           contents
 ================ ==============================================================
 fk_kvdma_wr      the sources and the mover, ``wr_done`` and the write-error
                  pulse
-fk_kvdma_mover   round robin over the request table, AW register, W queue,
-                 routing of B responses
+fk_kvdma_mover   round robin over the request table, reserved cycles, AW
+                 register, W queue, routing of B responses
+fk_kvdma_resv    lookups in flight, reserved cycles of the period and the
+                 room to the next one
 fk_kvdma_append  two append contexts
 fk_kvdma_fill    four FILL contexts and a buffer of two bursts
 fk_kvdma_meta    one single-beat metadata writer with its tag queue, built
-                 once for headers and once for block-table lines
+                 for headers, block-table lines and entries
 fk_kvdma_copy    page copies through a one-burst buffer
 ================ ==============================================================
 
@@ -1180,20 +1224,30 @@ many FILL grants have passed. Since the ingress hands on every beat of a
 packet before the next packet's append, this keeps the writes of a FILL and
 a later append to the same page in acceptance order.
 
-A header or block-table write waits in a register until its beat is taken,
-and its tag waits in a 16-entry queue for the B response, so up to 16 writes
-of each kind are outstanding. The register takes the next write in the cycle
-its beat is taken, so a waiting header write asks again at the next grant.
-The longest burst of another source, 16 beats from a buffer, ends 18 cycles
-after its grant, so while AWREADY and WREADY are high a header write's beat is
-taken by W at most 20 cycles after ``hdr_wr`` offers it, or 2 cycles after
-the header beat before it (``make test-kvdma``, case ``+hdrbusy``). Four were too few for the block-table writes of
-16 long lookups at the shortest step period, which then left one write about
-every 11 cycles. Responses of one source come back in order, because each of
-these sources has a single ID.
+A header, block-table line or entry write waits in a register until its
+beat is taken, and its tag waits in a 16-entry queue for the B response, so
+up to 16 writes of each kind are outstanding. The register takes the next
+write in the cycle its beat is taken, so a waiting write asks again at the
+next grant. Responses of one source come back in order, because each of
+these sources has a single ID. At most 16 entries are written in the 32
+cycles of a period's entry window, so their tags never run out while B
+responses come within P - 32 cycles.
+
+In a reserved period a header beat offered in its slot's cycle is on AW 2
+cycles later and on W 3 cycles later, and an entry that reaches the entry
+source by its cycle is written in it. ``make test-kvdma`` (case ``+resv``)
+checks both at the shortest period with an entry from every slot in every
+period, beside appends, copies and FILL bursts that always wait for the
+port, and checks that the mover is idle in every reserved cycle. In a period
+that is not reserved the longest burst of another source, 16 beats from a
+buffer, ends 18 cycles after its grant, so while AWREADY and WREADY are high
+a header write's beat is taken by W at most 20 cycles after ``hdr_wr`` offers
+it, or 2 cycles after the header beat before it (case ``+hdrbusy``).
 
 The mover asserts that a request and its fields are held until granted, that
 at most one source is granted and one owns the burst, that a beat is taken
 only from the owner while it offers one, and that the owner holds its beat
-until it is taken. Every B response with an error also raises the write-error
-pulse that fk_csr counts.
+until it is taken. It also asserts that a reserved cycle grants only its own
+source and grants it whenever it asks and the mover is free, and that no
+other grant is larger than its room. Every B response with an error also
+raises the write-error pulse that fk_csr counts.

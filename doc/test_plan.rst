@@ -229,6 +229,12 @@ well are named where the top level does not reach it in full.
      - Writes
      - unit test ``make test-kvdma`` (``+hdrbusy``)
      - none
+   * - header beats and block-table entry writes of 16 slots in their
+       reserved cycles at the shortest period, an entry from every slot in
+       every period, beside FILL bursts that always wait for the port
+     - Write cycles of the lookup slots
+     - unit test ``make test-kvdma`` (``+resv``)
+     - none
    * - command checks and out-of-range fields
      - Command checks, Status codes
      - cmdargs
