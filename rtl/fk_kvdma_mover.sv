@@ -95,13 +95,16 @@ module fk_kvdma_mover
   logic [NumSources-1:0] fits;
   logic [NumSources-1:0] eligible;
   logic [SourceW-1:0] resv_source;
+  logic [NumSources-1:0] resv_onehot;
 
   assign resv_source = resv_post_i ? SourceW'(PostSource) : SourceW'(FirstSource);
+  assign resv_onehot = resv_post_i ? (NumSources'(1) << PostSource) :
+      (NumSources'(1) << FirstSource);
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       fits[s] = ({1'b0, req_len_i[s]} + 9'(ResvGuard)) <= 9'(room_i);
-      eligible[s] = req_valid_i[s] && (resv_valid_i ? (SourceW'(s) == resv_source) : fits[s]);
+      eligible[s] = req_valid_i[s] && (resv_valid_i ? resv_onehot[s] : fits[s]);
     end
   end
 
@@ -126,7 +129,7 @@ module fk_kvdma_mover
       .pick_o   (rr_pick)
   );
 
-  assign first_wins = resv_valid_i ? eligible[resv_source] : eligible[FirstSource];
+  assign first_wins = resv_valid_i ? (|(eligible & resv_onehot)) : eligible[FirstSource];
   assign pick_valid = first_wins || rr_valid;
   assign pick = first_wins ? (resv_valid_i ? resv_source : SourceW'(FirstSource)) : rr_pick;
   assign pick_onehot = NumSources'(1) << pick;
@@ -282,9 +285,10 @@ module fk_kvdma_mover
   `FK_ASSERT(one_grant, $onehot0(grant_o))
   `FK_ASSERT(first_source_ahead,
              !busy_q && !resv_valid_i && eligible[FirstSource] |-> grant_o[FirstSource])
-  `FK_ASSERT(reserved_source_only, resv_valid_i |-> (grant_o & ~(NumSources'(1) << resv_source)) == '0)
+  `FK_ASSERT(reserved_source_only, resv_valid_i |-> (grant_o & ~resv_onehot) == '0)
   `FK_ASSERT(reserved_source_granted,
-             !busy_q && resv_valid_i && req_valid_i[resv_source] |-> grant_o[resv_source])
+             !busy_q && resv_valid_i && ((req_valid_i & resv_onehot) != '0) |->
+             ((grant_o & resv_onehot) != '0))
   `FK_ASSERT(grant_fits, (grant_o != '0) && !resv_valid_i |-> (grant_o & ~fits) == '0)
   `FK_ASSERT(one_owner, w_active_q |-> $onehot(owner_q))
   `FK_ASSERT(aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable
