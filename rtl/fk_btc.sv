@@ -290,16 +290,16 @@ module fk_btc
   logic [TrackerW-1:0] post_tag;
 
   always_comb begin
-    rd_tag = '0;
-    wr_tag = '0;
+    rd_tag   = '0;
+    wr_tag   = '0;
     post_tag = '0;
     for (int k = NumTrackers - 1; k >= 0; k--) begin
       if (!rd_trk_valid_q[k]) rd_tag = TrackerW'(k);
       if (!wr_trk_valid_q[k]) wr_tag = TrackerW'(k);
       if (!post_trk_valid_q[k]) post_tag = TrackerW'(k);
     end
-    rd_tag_valid = !(&rd_trk_valid_q);
-    wr_tag_valid = !(&wr_trk_valid_q);
+    rd_tag_valid   = !(&rd_trk_valid_q);
+    wr_tag_valid   = !(&wr_trk_valid_q);
     post_tag_valid = !(&post_trk_valid_q);
   end
 
@@ -467,8 +467,7 @@ module fk_btc
     alloc_blocked = (|trk_blocks) || (|post_trk_blocks) ||
         (retire_valid_q && retire_write && (retire_req_q.seq == alloc_seq) && (line_of(
         retire_req_q.block) == alloc_line)) ||
-        (post_direct && (post_head.seq == alloc_seq) &&
-         (line_of(post_head.block) == alloc_line));
+        (post_direct && (post_head.seq == alloc_seq) && (line_of(post_head.block) == alloc_line));
   end
 
   // merged line of a write, or the entry alone for a write around the cache
@@ -556,8 +555,8 @@ module fk_btc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_wr_q <= '0;
-      main_rd_q <= '0;
+      main_wr_q   <= '0;
+      main_rd_q   <= '0;
       main_used_q <= '0;
       for (int k = 0; k < MainDepth; k++) begin
         main_ahead_q[k] <= '0;
@@ -619,8 +618,8 @@ module fk_btc
       for (int k = 0; k < NumTrackers; k++) begin
         rd_trk_line_q[k] <= '0;
         wr_trk_line_q[k] <= '0;
-        wr_trk_seq_q[k]  <= '0;
-        wr_trk_tag_q[k]  <= '0;
+        wr_trk_seq_q[k] <= '0;
+        wr_trk_tag_q[k] <= '0;
         wr_trk_slot_q[k] <= '0;
         post_trk_seq_q[k] <= '0;
         post_trk_tag_q[k] <= '0;

@@ -286,9 +286,9 @@ module fk_kvdma_mover
   `FK_ASSERT(first_source_ahead,
              !busy_q && !resv_valid_i && eligible[FirstSource] |-> grant_o[FirstSource])
   `FK_ASSERT(reserved_source_only, resv_valid_i |-> (grant_o & ~resv_onehot) == '0)
-  `FK_ASSERT(reserved_source_granted,
-             !busy_q && resv_valid_i && ((req_valid_i & resv_onehot) != '0) |->
-             ((grant_o & resv_onehot) != '0))
+  `FK_ASSERT(
+      reserved_source_granted,
+      !busy_q && resv_valid_i && ((req_valid_i & resv_onehot) != '0) |-> ((grant_o & resv_onehot) != '0))
   `FK_ASSERT(grant_fits, (grant_o != '0) && !resv_valid_i |-> (grant_o & ~fits) == '0)
   `FK_ASSERT(one_owner, w_active_q |-> $onehot(owner_q))
   `FK_ASSERT(aw_stable, awvalid_o && !awready_i |=> awvalid_o && $stable
