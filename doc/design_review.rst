@@ -400,16 +400,17 @@ listed under Weaknesses in the known issues.
        limit, so T's next step waits a period. When U's lookups hit, it does
        not.
      - medium
-     - Partly fixed. Each node step queues its header beat in its slot's own
-       header cycle, used by a miss and idle on a hit, and the HBM write port
-       takes a header beat ahead of other writes at the next burst boundary,
-       within 20 cycles of its offer while AWREADY and WREADY are high, so no
-       step finds its previous beat waiting (asserted in fk_rtree_ctx). The
-       port reserves no cycle for each step, so the cycle of a header write
-       still moves by a few cycles with other tenants' misses and copies.
-     - ``make test-kvdma`` (``+hdrbusy``), ``make test-rtree``; the
-       header-write comparison of ``make test-top-treeiso-small`` and
-       ``-large`` fails (listed in known issues)
+     - Fixed. In every period with a lookup in flight each slot owns a
+       header cycle of the HBM write port, used by a miss and idle on a hit,
+       and no other burst is granted that would still hold the port in a
+       reserved cycle. The header write of slot c's step is on AW 4 cycles
+       and on W 5 cycles after the step ends while AWREADY and WREADY are
+       high, whatever other tenants write, so no step finds its previous
+       beat waiting (asserted in fk_rtree_ctx).
+     - ``make test-kvdma`` (``+resv``, ``+hdrbusy``), ``make test-rtree``,
+       ``make test-top-treeiso-small``, ``-large``,
+       ``make test-top-treeisofast-small`` and ``-large`` (pass, header
+       writes of tenant 0 in the same cycles in both runs)
    * - F5
      - A PREFIX of a new 32-block prompt inserts blocks 0 to 9 as unfilled
        nodes and fails with NO_SPACE at block 10. The nodes are released
@@ -681,11 +682,18 @@ the shortest period of 104 cycles unless it says otherwise.
        tenants' commands ending with the same statuses) does not exclude it,
        because the refusals are packet statuses and occur within every reserve.
      - high
-     - None. The block-table entry writes of lookups need owned cycles on the
-       write port as header beats have (one beat a node step, ahead of K/V
-       writes at the next burst boundary), and the entry-write limit must then
-       cover that bound.
-     - none: ``make test-kvdma`` (case ``+hdrbusy``) covers header beats only
+     - Fixed. The lookups' entry writes have a write-port source of their
+       own with an entry cycle for each slot in every period with a lookup in
+       flight, 16 a period, the most that the lookups map, and they are
+       written in mapping order. fk_btc sends them to that source without the
+       completion stage, and queues READs and WRITEs so that none holds a POST
+       in its input register. An entry is on W at most 67 cycles after the
+       end of its step, so the entry-write limit holds for a B latency up to
+       P - 83 whatever FILL and decode traffic other tenants have.
+     - ``make test-kvdma`` (``+resv``: an entry from every slot in every
+       period beside FILL bursts that always wait, at the shortest period),
+       ``make test-sched``; a top-level case with FILL bursts refused against
+       accepted is not yet written
    * - V7
      - An in-order host memory with R = 40 (a read latency of 36 cycles) meets
        every deadline for 16 lookups alone, since R + 2L + 6 = 78 is at most

@@ -14,8 +14,8 @@ Features and checks not yet in place
   shortest period as the largest of three budgets (104 cycles, set by the
   host read port), the slots' own host issue cycles with the reads of blocks
   0 and 1 and the descriptor reads bounded a period in cycles that no slot
-  owns, the node commands in fixed node-table cycles, a header cycle of each
-  slot with header beats ahead of other writes at burst boundaries, the stop
+  owns, the node commands in fixed node-table cycles, a header cycle and an
+  entry cycle of each slot on the HBM write port, the stop
   of a lookup reported at its step with its charges returned there, a failed
   PREFIX that completes at its unstopped cycle and releases afterwards in a
   release share, the removal of unfilled nodes at their last release,
@@ -24,11 +24,10 @@ Features and checks not yet in place
   one reserved eviction of the page records for each node step and the
   page-record term of the shortest period (``RecordPeriodMin`` stays 48,
   which counts the node steps alone), the end of the hold on parked writes,
-  the assertion in fk_pgm that no reserved cycle is taken by other work, a
-  reserved cycle of the HBM write port for each node step, and sets of the
-  node and charge tables divided by sharing domain. The review of the
-  revision (doc/design_review.rst, Isolation revision) found ten faults, V1
-  to V10, which are not fixed.
+  the assertion in fk_pgm that no reserved cycle is taken by other work, and
+  sets of the node and charge tables divided by sharing domain. The review of
+  the revision (doc/design_review.rst, Isolation revision) found ten faults,
+  V1 to V10, of which only V6 is fixed.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -328,8 +327,9 @@ Weaknesses
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
 * Once 32 posted block-table writes are unacknowledged (B responses slower
-  than about two step periods), a POST waiting in fk_btc's completion stage
-  also holds back command WRITEs until the oldest POST is acknowledged.
+  than about two step periods), a POST waiting in fk_btc also holds back the
+  READs and WRITEs of commands and packet checks taken after it until the
+  oldest POST is acknowledged.
 * A held completion of a faulted ring keeps its command id until recovery.
   One faulted tenant keeps at most 36 of the 64 ids, but two faulted tenants
   that each had 32 commands in flight keep them all, and the other tenants'
@@ -337,7 +337,8 @@ Weaknesses
   tenant is tested (``make test-cmdq``).
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
-  port taking each header beat when it is offered.
+  port taking each header beat in its slot's header cycle, which holds only
+  while AWREADY and WREADY are high.
 * The node table's sets are shared by all sharing domains. Other tenants'
   nodes can fill both candidate sets of a tenant's key, so its insert fails
   in one run and succeeds in another, and a later PREFIX of the same prompt
@@ -444,16 +445,38 @@ Weaknesses
   Descriptor reads are presented only in issue cycles that no slot owns, at
   most four a period (``make test-cmdq``), but their data still shares the
   return cycles of the port with the token blocks.
-* The HBM write port takes a header beat ahead of other writes at the next
-  burst boundary, and its W beat is taken at most 20 cycles after it is
-  offered, or 2 cycles after the header beat before it, while AWREADY and
-  WREADY are high (``make test-kvdma``, ``+hdrbusy``). The port still has no
-  cycle reserved for each node step, and only misses write header beats. A
-  tenant's header beat can wait behind other tenants' header beats and behind
-  copies, whose number follows sharing, so the cycles of its header writes on
-  the port follow other tenants' tree contents, even where its lookup latency
-  does not (F4 in doc/design_review.rst). Reserving a header cycle per node
-  step needs the step period at fk_kvdma and the slot of each header beat.
+* In every period with a lookup in flight the HBM write port grants no other
+  write in 65 cycles and no 16-beat burst in the 15 cycles before them, so
+  appends, FILL bursts, copies and the block-table writes of commands keep
+  P - 65 cycles of the period, 39 at the shortest period of 104 and 193 at
+  the reset period of 258. Their throughput while lookups run has not been
+  measured, and no top-level test runs FILL traffic beside lookups at the
+  shortest period. Which periods are reserved follows the lookups of every
+  tenant, so other tenants' lookups move the cycles of a tenant's appends,
+  FILL bursts and copies. Only the lookups' own writes are isolated.
+* The write cycles of the lookup slots are exact only while AWREADY and
+  WREADY are high. A write that the port holds back delays the reserved
+  writes behind it, and a burst granted before the stall can then still hold
+  the port in a reserved cycle. ``make test-kvdma`` (``+resv``) runs its
+  reserved-cycle checks with the port always ready.
+* A lookup's block-table entry writes pass fk_pgm's block-table port behind
+  the packet checks of the same cycles, and fk_btc holds a POST while its
+  line is being filled or a READ or WRITE of the same line is queued, and
+  sends it through the completion stage when a job holds the line. Only
+  traffic on the lookup's own sequence can cause the last three, but the
+  packet checks are other tenants' too, and a run of them delays an entry by
+  one cycle each. The entry cycles leave about 28 cycles for this before an
+  entry misses its period's cycle. This was found by reading the RTL, and no
+  test delays a lookup's entries this way.
+* The entry cycles place a lookup's entry writes up to 67 cycles after the
+  end of the node step that mapped them, where an idle port took them within
+  a few cycles. A PREFIX completion waits for the B response of its last
+  entry, so at a write latency above P - 83 cycles it can complete after the
+  lookup's end, up to 62 cycles later than if the entry had been written as
+  soon as it was mapped.
+* fk_btc's queue of eight READs and WRITEs and its entry path, and the room
+  compare in fk_kvdma_mover's grant, have not been synthesized, so their
+  timing at 400 MHz is not known.
 * An unfilled node is removed, and its page returned to FREE, at the release
   that takes its last reference. A FILL completion that arrives after that
   release sets the filled bit of whatever node then holds the page, which can
@@ -478,16 +501,6 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-treeiso-small``, ``-large``, ``-treeisofast-small`` and
-  ``-large`` fail. The two runs of each differ only in the other tenants'
-  prompts, and tenant 0's header token-beat writes are presented on the HBM
-  write port one cycle apart between them, because the port takes a header
-  beat at the next burst boundary and reserves no cycle for each node step
-  (F4). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
-  completes 1,267 and 1,254 cycles after its doorbell, whose cause has not
-  been traced. Tenant 0's completion cycles and contents are otherwise the
-  same in both runs of all four tests, and its host reads and verify reads
-  are the same cycle by cycle.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

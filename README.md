@@ -67,11 +67,9 @@ checks that hold it, each listed in `doc/known_issues.rst`:
 - Tenant isolation is built in part. The page records reserve no eviction
   cycles for the lookup slots, so other tenants' misses can make a lookup
   end with NO_SPACE while pages are EVICTABLE (`make test-top-supply-small`
-  fails), and the HBM write port reserves no cycle for each node step, so a
-  tenant's header writes move by a cycle with other tenants' prompts (`make
-  test-top-treeiso-*` and `-treeisofast-*` fail). The review of the
-  isolation revision found ten faults that are not fixed
-  (`doc/design_review.rst`), eight of them of high severity.
+  fails). The review of the isolation revision found ten faults, of which
+  nine are not fixed (`doc/design_review.rst`), seven of them of high
+  severity.
 - Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
   by 222.0 ps at best after three attempts. The third, at 520.6 ps, ran on
   paths from `cmd_i` and `teardown_mask_i` to output ports with no register,
@@ -189,7 +187,7 @@ it. Targets are those of the requirements.
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
 | the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
-| the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / one write a cycle apart | identical / one write a cycle apart (treeisofast); one completion 13 cycles apart (treeiso) | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
+| the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / identical | identical / identical | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
