@@ -134,7 +134,8 @@ UNIT_BENCHES = {
                        Run("large", 37, "+hammer"), Run("small", 38, "+hammer"), Run("large", 39, "+batch"),
                        Run("small", 40, "+batch"), Run("large", 33, random_start=True),
                        Run("small", 34, random_start=True), Run("large", 41, "+perf", target="test-kvdma-perf"),
-                       Run("small", 42, "+perf", target="test-kvdma-perf")], {"large-39_batch", "large-33"})),
+                       Run("small", 42, "+perf", target="test-kvdma-perf"), Run("large", 46, "+resv"),
+                       Run("small", 47, "+resv")], {"large-39_batch", "large-33"})),
     "array": (both({"large": "dv/array/array_large.f", "small": "dv/array/array_small.f"}),
               "dv/array/array_model.c",
               ci_runs([Run(b, s, a) for b in ("large", "small")
