@@ -59,7 +59,17 @@ module fk_btc
     input  logic       line_wr_rsp_valid_i,
     // a failed write is counted by fk_kvdma
     /* verilator lint_off UNUSEDSIGNAL */
-    input  md_wr_rsp_t line_wr_rsp_i
+    input  md_wr_rsp_t line_wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // entry writes of POSTs that write around the cache, on the write port's entry source
+    output logic       post_wr_valid_o,
+    input  logic       post_wr_ready_i,
+    output md_wr_req_t post_wr_o,
+    input  logic       post_wr_rsp_valid_i,
+    // a failed write is counted by fk_kvdma
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  md_wr_rsp_t post_wr_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -105,6 +115,10 @@ module fk_btc
   bt_line_t wr_trk_tag_q[NumTrackers];
   logic [NumTrackers-1:0] wr_trk_post_q;
   write_slot_t wr_trk_slot_q[NumTrackers];
+  logic [NumTrackers-1:0] post_trk_valid_q;
+  seq_t post_trk_seq_q[NumTrackers];
+  bt_line_t post_trk_tag_q[NumTrackers];
+  write_slot_t post_trk_slot_q[NumTrackers];
 
   // write numbers: issued, acknowledged in order, and acknowledged out of order
   write_count_t write_issued_q;
@@ -136,9 +150,18 @@ module fk_btc
   group_task_t task_q;
 
   // map port: reads and writes answered in order, posted writes beside them
-  logic main_valid_q;
-  map_req_t main_q;
-  logic [1:0] posts_ahead_q;
+  localparam int unsigned MainDepth = 8;
+  localparam int unsigned MainPtrW = $clog2(MainDepth);
+
+  map_req_t main_mem_q[MainDepth];
+  logic [1:0] main_ahead_q[MainDepth];
+  logic [MainDepth-1:0] main_used_q;
+  logic [MainPtrW:0] main_wr_q;
+  logic [MainPtrW:0] main_rd_q;
+  logic main_full;
+  logic main_valid;
+  map_req_t main_head;
+  logic main_posts_done;
   logic post_valid;
   map_req_t post_head;
   logic post_in_ready;
@@ -160,7 +183,10 @@ module fk_btc
   logic line_rd_valid_q;
   md_rd_req_t line_rd_q;
   logic line_wr_valid_q;
+  logic line_wr_post_q;
   md_wr_req_t line_wr_q;
+  logic post_wr_valid_q;
+  md_wr_req_t post_wr_q;
 
   // line RAM
   logic ram_req;
@@ -218,11 +244,11 @@ module fk_btc
       line_free[l] = line_state_q[l] == LINE_FREE;
       tr_match[l] = !line_free[l] && (line_seq_q[l] == tr_q.seq) &&
           (line_tag_q[l] == line_of(tr_q.block));
-      main_match[l] = !line_free[l] && (line_seq_q[l] == main_q.seq) &&
-          (line_tag_q[l] == line_of(main_q.block));
+      main_match[l] = !line_free[l] && (line_seq_q[l] == main_head.seq) &&
+          (line_tag_q[l] == line_of(main_head.block));
       post_match[l] = !line_free[l] && (line_seq_q[l] == post_head.seq) &&
           (line_tag_q[l] == line_of(post_head.block));
-      map_busy[l] = (main_valid_q && main_match[l]) || (post_valid && post_match[l]) ||
+      map_busy[l] = (main_valid && main_match[l]) || (post_valid && post_match[l]) ||
           (retire_valid_q && retire_hit_q && (retire_line_q == line_idx_t'(l)));
       scan_match[l] = !line_free[l] && (line_seq_q[l] == win_seq_q[scan_ctx]) &&
           (line_tag_q[l] == scan_line);
@@ -260,16 +286,21 @@ module fk_btc
   logic [TrackerW-1:0] rd_tag;
   logic wr_tag_valid;
   logic [TrackerW-1:0] wr_tag;
+  logic post_tag_valid;
+  logic [TrackerW-1:0] post_tag;
 
   always_comb begin
-    rd_tag = '0;
-    wr_tag = '0;
+    rd_tag   = '0;
+    wr_tag   = '0;
+    post_tag = '0;
     for (int k = NumTrackers - 1; k >= 0; k--) begin
       if (!rd_trk_valid_q[k]) rd_tag = TrackerW'(k);
       if (!wr_trk_valid_q[k]) wr_tag = TrackerW'(k);
+      if (!post_trk_valid_q[k]) post_tag = TrackerW'(k);
     end
-    rd_tag_valid = !(&rd_trk_valid_q);
-    wr_tag_valid = !(&wr_trk_valid_q);
+    rd_tag_valid   = !(&rd_trk_valid_q);
+    wr_tag_valid   = !(&wr_trk_valid_q);
+    post_tag_valid = !(&post_trk_valid_q);
   end
 
   // line allocation, one a cycle: translation miss, then map miss, then the line of a new job,
@@ -289,7 +320,7 @@ module fk_btc
   assign alloc_ok = victim_valid && rd_tag_valid && (!line_rd_valid_q || line_rd_ready_i) &&
       !alloc_blocked;
   assign alloc_tr = tr_valid_q && !(|tr_match);
-  assign alloc_map = main_valid_q && !(|main_match) && (posts_ahead_q == '0);
+  assign alloc_map = main_valid && !(|main_match) && main_posts_done;
   assign alloc_prefetch = prefetch_valid_q && !(|prefetch_match);
   assign alloc_scan = scan_want && !(|scan_match);
   assign alloc_fire = alloc_ok && (alloc_tr || alloc_map || alloc_prefetch || alloc_scan);
@@ -301,8 +332,8 @@ module fk_btc
       alloc_line = line_of(tr_q.block);
       alloc_pin[tr_q.members[0].ctx] = 1'b1;
     end else if (alloc_map) begin
-      alloc_seq  = main_q.seq;
-      alloc_line = line_of(main_q.block);
+      alloc_seq  = main_head.seq;
+      alloc_line = line_of(main_head.block);
     end else if (alloc_prefetch) begin
       alloc_seq  = prefetch_seq_q;
       alloc_line = prefetch_line_q;
@@ -324,6 +355,7 @@ module fk_btc
   logic post_behind_main;
   logic post_droppable;
   logic post_rmw;
+  logic post_direct;
 
   always_comb begin
     main_line = '0;
@@ -339,12 +371,14 @@ module fk_btc
   assign post_hit = |(post_match & line_valid);
   assign post_filling = |(post_match & ~line_valid);
   assign post_err = line_err_q[post_line];
-  assign post_behind_main = main_valid_q && (posts_ahead_q == '0) && (main_q.seq == post_head.seq) &&
-      (line_of(
-      main_q.block
-  ) == line_of(
-      post_head.block
-  ));
+  always_comb begin
+    post_behind_main = 1'b0;
+    for (int k = 0; k < MainDepth; k++) begin
+      post_behind_main = post_behind_main || (main_used_q[k] && (main_ahead_q[k] == '0) &&
+          (main_mem_q[k].seq == post_head.seq) &&
+          (line_of(main_mem_q[k].block) == line_of(post_head.block)));
+    end
+  end
 
   // a posted write drops an idle line and writes around it, so a hit costs no line RAM cycle
   assign post_droppable = (line_pend_q[post_line] == '0) && (line_pin_q[post_line] == '0) &&
@@ -396,11 +430,19 @@ module fk_btc
   logic ram_read_free;
 
   assign ram_read_free = !fill_write && !retire_ram_write && !tr_read;
-  assign main_go = main_valid_q && (posts_ahead_q == '0) && main_hit && retire_free && ram_read_free &&
+  assign main_go = main_valid && main_posts_done && main_hit && retire_free && ram_read_free &&
       !(retire_valid_q && retire_hit_q && (retire_line_q == main_line));
   assign post_through = !post_hit || post_err || post_droppable;
-  assign post_go = post_valid && !main_go && !post_filling && !post_behind_main && retire_free &&
-      (post_through || (ram_read_free && !(retire_valid_q && retire_hit_q && (retire_line_q == post_line))));
+
+  // A POST that writes around the cache goes straight to its own write register, so it never
+  // waits behind a READ or WRITE in the completion stage or on the line-write source. The two
+  // kinds of POST never pass each other, so posts leave fk_btc in queue order.
+  assign post_direct = post_valid && post_through && !post_filling && !post_behind_main &&
+      !(retire_valid_q && !retire_main_q) && !(line_wr_valid_q && line_wr_post_q) &&
+      post_tag_valid && post_ring_free && (!post_wr_valid_q || post_wr_ready_i);
+  assign post_go = post_valid && post_rmw && !main_go && !post_filling && !post_behind_main &&
+      !post_wr_valid_q && retire_free && ram_read_free &&
+      !(retire_valid_q && retire_hit_q && (retire_line_q == post_line));
   assign map_read = main_go || (post_go && post_rmw);
   assign map_read_line = main_go ? main_line : post_line;
 
@@ -413,27 +455,32 @@ module fk_btc
 
   // a line is not read from HBM while a write to it is on its way, so the fill is never stale
   logic [NumTrackers-1:0] trk_blocks;
+  logic [NumTrackers-1:0] post_trk_blocks;
 
   always_comb begin
     for (int k = 0; k < NumTrackers; k++) begin
       trk_blocks[k] = wr_trk_valid_q[k] && (wr_trk_seq_q[k] == alloc_seq) &&
           (wr_trk_tag_q[k] == alloc_line);
+      post_trk_blocks[k] = post_trk_valid_q[k] && (post_trk_seq_q[k] == alloc_seq) &&
+          (post_trk_tag_q[k] == alloc_line);
     end
-    alloc_blocked = (|trk_blocks) ||
+    alloc_blocked = (|trk_blocks) || (|post_trk_blocks) ||
         (retire_valid_q && retire_write && (retire_req_q.seq == alloc_seq) && (line_of(
         retire_req_q.block) == alloc_line)) ||
-        (post_go && post_through && (post_head.seq == alloc_seq) &&
-         (line_of(post_head.block) == alloc_line));
+        (post_direct && (post_head.seq == alloc_seq) && (line_of(post_head.block) == alloc_line));
   end
 
   // merged line of a write, or the entry alone for a write around the cache
   logic [HbmDataW-1:0] map_merged;
   logic [HbmDataW-1:0] retire_entry_data;
+  logic [HbmDataW-1:0] post_entry_data;
   always_comb begin
     map_merged = ram_rdata;
     map_merged[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
     retire_entry_data = '0;
     retire_entry_data[32'(entry_of(retire_req_q.block))*EntryBits+:EntryBits] = retire_req_q.page;
+    post_entry_data = '0;
+    post_entry_data[32'(entry_of(post_head.block))*EntryBits+:EntryBits] = post_head.page;
   end
 
   always_comb begin
@@ -457,7 +504,7 @@ module fk_btc
   map_req_t map_q;
   logic map_take;
 
-  assign map_take = map_valid_q && ((map_q.op == MAP_POST) ? post_in_ready : !main_valid_q);
+  assign map_take = map_valid_q && ((map_q.op == MAP_POST) ? post_in_ready : !main_full);
   assign map_req_ready_o = !map_valid_q || map_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,10 +533,51 @@ module fk_btc
       .in_ready_o (post_in_ready),
       .in_data_i  (map_q),
       .out_valid_o(post_valid),
-      .out_ready_i(post_go),
+      .out_ready_i(post_go || post_direct),
       .out_data_o (post_head),
       .count_o    (post_count)
   );
+
+  // Ordered requests wait in a queue as deep as the requests that fk_pgm may have unanswered,
+  // so a READ or WRITE waiting for its line never holds the input register against POSTs. Each
+  // entry counts the POSTs taken before it that have not yet left, which must leave first.
+
+  assign main_valid = main_wr_q != main_rd_q;
+  assign main_full = (main_wr_q - main_rd_q) == (MainPtrW + 1)'(MainDepth);
+  assign main_head = main_mem_q[main_rd_q[MainPtrW-1:0]];
+  assign main_posts_done = main_ahead_q[main_rd_q[MainPtrW-1:0]] == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (map_take && (map_q.op != MAP_POST)) begin
+      main_mem_q[main_wr_q[MainPtrW-1:0]] <= map_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_wr_q   <= '0;
+      main_rd_q   <= '0;
+      main_used_q <= '0;
+      for (int k = 0; k < MainDepth; k++) begin
+        main_ahead_q[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < MainDepth; k++) begin
+        if ((post_go || post_direct) && (main_ahead_q[k] != '0)) begin
+          main_ahead_q[k] <= main_ahead_q[k] - 1'b1;
+        end
+      end
+      if (map_take && (map_q.op != MAP_POST)) begin
+        main_wr_q <= main_wr_q + 1'b1;
+        main_used_q[main_wr_q[MainPtrW-1:0]] <= 1'b1;
+        main_ahead_q[main_wr_q[MainPtrW-1:0]] <= post_count - 2'(post_go || post_direct);
+      end
+      if (main_go) begin
+        main_rd_q <= main_rd_q + 1'b1;
+        main_used_q[main_rd_q[MainPtrW-1:0]] <= 1'b0;
+      end
+    end
+  end
 
   // window movement from translated groups
   ctx_t tr_ctx;
@@ -530,9 +618,12 @@ module fk_btc
       for (int k = 0; k < NumTrackers; k++) begin
         rd_trk_line_q[k] <= '0;
         wr_trk_line_q[k] <= '0;
-        wr_trk_seq_q[k]  <= '0;
-        wr_trk_tag_q[k]  <= '0;
+        wr_trk_seq_q[k] <= '0;
+        wr_trk_tag_q[k] <= '0;
         wr_trk_slot_q[k] <= '0;
+        post_trk_seq_q[k] <= '0;
+        post_trk_tag_q[k] <= '0;
+        post_trk_slot_q[k] <= '0;
       end
       for (int c = 0; c < NumContexts; c++) begin
         win_seq_q[c]  <= '0;
@@ -546,6 +637,7 @@ module fk_btc
       wr_trk_valid_q <= '0;
       wr_trk_cached_q <= '0;
       wr_trk_post_q <= '0;
+      post_trk_valid_q <= '0;
       write_issued_q <= '0;
       write_acked_q <= '0;
       write_done_q <= '0;
@@ -562,9 +654,6 @@ module fk_btc
       rd_err_q <= 1'b0;
       task_valid_q <= 1'b0;
       task_q <= '0;
-      main_valid_q <= 1'b0;
-      main_q <= '0;
-      posts_ahead_q <= '0;
       retire_valid_q <= 1'b0;
       retire_main_q <= 1'b0;
       retire_hit_q <= 1'b0;
@@ -578,7 +667,10 @@ module fk_btc
       line_rd_valid_q <= 1'b0;
       line_rd_q <= '0;
       line_wr_valid_q <= 1'b0;
+      line_wr_post_q <= 1'b0;
       line_wr_q <= '0;
+      post_wr_valid_q <= 1'b0;
+      post_wr_q <= '0;
     end else begin
       scan_q <= scan_q + 1'b1;
       map_rsp_valid_q <= 1'b0;
@@ -678,6 +770,10 @@ module fk_btc
           write_done_q[ack_slot] <= 1'b1;
         end
       end
+      if (post_wr_rsp_valid_i) begin
+        post_trk_valid_q[post_wr_rsp_i.tag] <= 1'b0;
+        post_done_q[post_trk_slot_q[post_wr_rsp_i.tag]] <= 1'b1;
+      end
 
       // in-order acknowledgement, one number a cycle
       if (write_acked_q != write_issued_q && write_done_q[write_slot_t'(write_acked_q)]) begin
@@ -700,27 +796,34 @@ module fk_btc
 
       // request stage
       // posts taken before an ordered request leave first
-      if (map_take && (map_q.op != MAP_POST)) begin
-        main_valid_q <= 1'b1;
-        main_q <= map_q;
-        posts_ahead_q <= post_count - 2'(post_go);
-      end else begin
-        if (main_go) begin
-          main_valid_q <= 1'b0;
-        end
-        if (post_go && (posts_ahead_q != '0)) begin
-          posts_ahead_q <= posts_ahead_q - 1'b1;
-        end
-      end
-      if (post_go && post_hit && !post_err && post_droppable) begin
+      if (post_direct && post_hit && !post_err && post_droppable) begin
         line_state_q[post_line] <= LINE_FREE;
+      end
+
+      // entry writes around the cache
+      if (post_wr_valid_q && post_wr_ready_i) begin
+        post_wr_valid_q <= 1'b0;
+      end
+      if (post_direct) begin
+        post_trk_valid_q[post_tag] <= 1'b1;
+        post_trk_seq_q[post_tag] <= post_head.seq;
+        post_trk_tag_q[post_tag] <= line_of(post_head.block);
+        post_trk_slot_q[post_tag] <= write_slot_t'(post_issued_q);
+        post_issued_q <= post_issued_q + 1'b1;
+        post_wr_valid_q <= 1'b1;
+        post_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({post_head.seq, line_of(
+            post_head.block
+        ), 6'b0});
+        post_wr_q.strb <= HbmStrbW'(2'b11) << (2 * 32'(entry_of(post_head.block)));
+        post_wr_q.data <= post_entry_data;
+        post_wr_q.tag <= 4'(post_tag);
       end
 
       // completion stage
       if (main_go || post_go) begin
         retire_valid_q <= 1'b1;
         retire_main_q  <= main_go;
-        retire_req_q   <= main_go ? main_q : post_head;
+        retire_req_q   <= main_go ? main_head : post_head;
         retire_hit_q   <= map_read;
         retire_fresh_q <= map_read;
         retire_line_q  <= map_read_line;
@@ -749,6 +852,7 @@ module fk_btc
           post_issued_q <= post_issued_q + 1'b1;
         end
         line_wr_valid_q <= 1'b1;
+        line_wr_post_q <= !retire_main_q;
         line_wr_q.addr <= global_cfg_i.bt_base + hbm_addr_t'({retire_req_q.seq, line_of(
             retire_req_q.block
         ), 6'b0});
@@ -778,6 +882,8 @@ module fk_btc
   assign line_rd_o = line_rd_q;
   assign line_wr_valid_o = line_wr_valid_q;
   assign line_wr_o = line_wr_q;
+  assign post_wr_valid_o = post_wr_valid_q;
+  assign post_wr_o = post_wr_q;
   assign map_write_issued_o = write_issued_q;
   assign map_write_acked_o = write_acked_q;
   assign map_post_acked_o = post_acked_q;
@@ -803,7 +909,15 @@ module fk_btc
   `FK_ASSERT(post_single_match, $onehot0(post_match))
   `FK_ASSERT(map_write_tracked, retire_done && retire_write |-> wr_tag_valid)
   `FK_ASSERT(map_read_not_written, map_read |-> !ram_we)
-  `FK_ASSERT(post_no_refill, post_go |-> !post_filling)
+  `FK_ASSERT(post_no_refill, post_go || post_direct |-> !post_filling)
+  `FK_ASSERT_HANDSHAKE(post_wr_hs, post_wr_valid_o, post_wr_ready_i, post_wr_o)
+  `FK_ASSERT(post_wr_rsp_expected, post_wr_rsp_valid_i |-> post_trk_valid_q[post_wr_rsp_i.tag])
+  `FK_ASSERT(post_direct_ack_once,
+             post_wr_rsp_valid_i |-> !post_done_q[post_trk_slot_q[post_wr_rsp_i.tag]])
+  `FK_ASSERT(post_one_path, !(post_go && post_direct))
+  `FK_ASSERT(main_leaves_after_its_posts, main_go |-> main_posts_done)
+  `FK_ASSERT(post_go_rmw_only, post_go |-> post_rmw)
+  `FK_ASSERT_KNOWN(post_wr_rsp_valid_known, post_wr_rsp_valid_i)
   `FK_ASSERT(victim_not_busy,
              alloc_fire |-> (line_pend_q[victim] == '0) && (line_state_q[victim] != LINE_FILL))
   `FK_ASSERT(group_member_leads, group_valid_i |-> group_i.members[0].valid)
