@@ -709,8 +709,9 @@ the shortest period of 104 cycles unless it says otherwise.
        P - 83 whatever FILL and decode traffic other tenants have.
      - ``make test-kvdma`` (``+resv``: an entry from every slot in every
        period beside FILL bursts that always wait, at the shortest period),
-       ``make test-sched``; a top-level case with FILL bursts refused against
-       accepted is not yet written
+       ``make test-sched``, ``make test-top-fillrefuse-small`` (tenant 1's
+       FILL packets refused against accepted beside tenant 0's lookup; fails
+       on the shared round robin, passes with the entry source)
    * - V7
      - An in-order host memory with R = 40 (a read latency of 36 cycles) meets
        every deadline for 16 lookups alone, since R + 2L + 6 = 78 is at most
@@ -769,6 +770,7 @@ the shortest period of 104 cycles unless it says otherwise.
        two tenants hold 16 ids each with commands in flight while two others
        complete 24 commands each within 16 cycles of their time with every
        ring healthy. It fails on the shared ids, where both busy tenants stop.
+       ``make test-top-ringfaults-small`` does the same at the block's ports.
    * - V10
      - The status table still gives NO_SPACE when the charge table has no free
        way, while the charges section makes such a block a miss, and the status

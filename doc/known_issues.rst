@@ -524,10 +524,6 @@ Tests
   the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
   It completes after 5,306 and 2,350 cycles, and tenant 0's PREFIX rung
   behind it after 7,134 and 4,238 (V3).
-* ``make test-top-fillrefuse-small`` fails. Tenant 0's PREFIX of 32 blocks in
-  slot 15 should complete at the same cycle after its doorbell whether tenant
-  1's 192 FILL packets are accepted or refused with SHARED_PAGE. It completes
-  after 4,264 and 3,584 cycles (V6).
 * ``make test-top-freeremove-small`` fails. Tenant 0's APPEND and PREFIX
   rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
   at the same cycles after their doorbells, with the same host reads,
@@ -542,11 +538,6 @@ Tests
   16 lookups, no step should be delayed. In each of the 13 rounds of eight
   lookup starts, the steps of two long walks are delayed by one period
   (V7). Tenant 0's walk in slot 15 keeps its period.
-* ``make test-top-ringfaults-small`` fails. With the completion
-  rings of tenants 0 and 1 faulted and their write responses 3,000 cycles
-  late, every command of tenants 2 to 4 should complete within 2,000 cycles
-  of its doorbell. None completes, tenant 0 holds 36 completions and tenant
-  1 holds 28 with 4 more commands never completed (V9).
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
