@@ -427,12 +427,17 @@ package fk_pkg;
   // Shortest step period, the largest of the budgets that sixteen lookup slots and the fixed
   // shares of commands need in one period on the host read port, the node table and the page
   // records. A VERIFY_WAIT below MinPeriod - 2 acts as MinPeriod - 2.
-  localparam int unsigned HostPeriodMin = 104;
-  localparam int unsigned NodePeriodMin = 80;
-  localparam int unsigned RecordPeriodMin = 48;
   // reads that the host read port carries in a period beside the token blocks of the slots
   localparam int unsigned PeriodDescReads = 4;
   localparam int unsigned PeriodLookupStarts = 4;
+  localparam int unsigned HostTokBeats = PageTokens * 4 / (HostDataW / 8);
+  // only the first half of a descriptor holds fields, so its reads stop there
+  localparam int unsigned HostDescBeats = DescBytes / 2 / (HostDataW / 8);
+  localparam int unsigned PeriodOpenBeats = 2 * PeriodLookupStarts * HostTokBeats +
+      PeriodDescReads * HostDescBeats;
+  localparam int unsigned HostPeriodMin = NumLookups * HostTokBeats + PeriodOpenBeats;
+  localparam int unsigned NodePeriodMin = 80;
+  localparam int unsigned RecordPeriodMin = 48;
   localparam int unsigned MinPeriod = (HostPeriodMin > NodePeriodMin) ?
       ((HostPeriodMin > RecordPeriodMin) ? HostPeriodMin : RecordPeriodMin) :
       ((NodePeriodMin > RecordPeriodMin) ? NodePeriodMin : RecordPeriodMin);
@@ -447,6 +452,40 @@ package fk_pkg;
     period_t down;
     period_t period;
   } frame_t;
+
+  // cycle of the period that comes lead cycles from now, counted from 0 at the period's first
+  // cycle; across a boundary the count does not need the next period's length
+  function automatic period_t frame_cycle(frame_t frame, int unsigned lead);
+    if (32'(frame.down) > lead) begin
+      return frame.period - frame.down + period_t'(lead);
+    end
+    return period_t'(lead) - frame.down;
+  endfunction
+
+  // Host read issue cycles. Slot s presents its token read in cycle HostSlotFirst + 2 s of every
+  // period. The reads of blocks 0 and 1 and the descriptor reads are presented only in the open
+  // window, which starts after slot 15's cycle and ends PeriodOpenBeats cycles before the period
+  // ends. On a memory that answers in order, their beats then come back behind the slots' token
+  // blocks of the period and ahead of those of the next, and never delay either.
+  localparam int unsigned HostSlotFirst = 2;
+  localparam int unsigned HostOpenFirst = HostSlotFirst + 2 * NumLookups - 1;
+  // cycles from fk_rtree's token fetch load, and from fk_cmdq's descriptor read issue, to the
+  // host read address channel
+  localparam int unsigned HostFetchLead = 3;
+  localparam int unsigned HostDescLead = 1;
+
+  function automatic logic host_slot_cycle(frame_t frame, int unsigned lead);
+    period_t at;
+    at = frame_cycle(frame, lead);
+    return !at[0] && (at >= period_t'(HostSlotFirst)) &&
+        (at <= period_t'(HostSlotFirst + 2 * (NumLookups - 1)));
+  endfunction
+
+  // the window lies inside one period, so a lead that crosses the boundary is outside it
+  function automatic logic host_open_cycle(frame_t frame, int unsigned lead);
+    return (32'(frame.down) >= lead + PeriodOpenBeats) &&
+        (32'(frame.period - frame.down) + lead >= HostOpenFirst);
+  endfunction
 
   // cycles until slot s next reads the node table, from the same count for slot 0
   function automatic period_t slot_ahead(period_t down, period_t period, int unsigned slot);
