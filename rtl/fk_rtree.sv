@@ -96,14 +96,36 @@ module fk_rtree
 
   assign frame_o = '{down: down_q, period: period_q};
 
-  // lookup starts of the period, which bound the reads of blocks 0 and 1
+  // Open host read window, as seen at the token fetch load. The lookup starts are counted from
+  // one opening to the next, so every window has room for the reads of blocks 0 and 1 of the
+  // lookups started since the last one opened.
   localparam int unsigned StartCountW = $clog2(PeriodLookupStarts + 1);
 
-  logic period_start;
+  frame_t frame_next;
+  logic open_window_q;
+  logic open_begin_q;
+  logic open_first_q;
   logic lookup_accept;
   logic [StartCountW-1:0] starts_q;
 
-  assign period_start = down_q == period_q;
+  logic open_now;
+  logic open_after;
+
+  assign frame_next = '{down: down_next, period: period_next};
+  assign open_now   = host_open_cycle(frame_next, HostFetchLead);
+  assign open_after = host_open_cycle(frame_next, HostFetchLead + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_window_q <= 1'b0;
+      open_begin_q  <= 1'b0;
+      open_first_q  <= 1'b0;
+    end else begin
+      open_window_q <= open_now;
+      open_begin_q  <= open_now && open_after;
+      open_first_q  <= frame_cycle(frame_next, HostFetchLead) == period_t'(HostOpenFirst);
+    end
+  end
 
   // node-command cycles of the period
   period_t period_cycle;
@@ -118,7 +140,7 @@ module fk_rtree
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       starts_q <= '0;
-    end else if (period_start) begin
+    end else if (open_first_q) begin
       starts_q <= StartCountW'(lookup_accept);
     end else if (lookup_accept) begin
       starts_q <= starts_q + 1'b1;
@@ -306,8 +328,10 @@ module fk_rtree
       .clk_i,
       .rst_ni,
       .hdr_base_i    (hdr_base_q),
-      .period_start_i(period_start),
-      .slot_owned_i  (|ctx_owned),
+      .open_window_i (open_window_q),
+      .open_begin_i  (open_begin_q),
+      .start_i       (lookup_accept),
+      .start_ctx_i   (lookup_i.lookup),
       .fetch_start_i (ctx_fetch_start),
       .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
@@ -506,11 +530,24 @@ module fk_rtree
   `FK_ASSERT(read_apart_from_write, !((|ctx_start) && (|ctx_insert)))
   `FK_ASSERT(period_in_range, (down_q != '0) && (down_q <= period_q))
 
+  // host issue cycle of every token read, as fk_pkg places it
+  logic point_fetch;
+  logic open_fetch;
+  period_t own_cycle;
+
+  assign point_fetch = fetch_load && (|ctx_fetch_point);
+  assign open_fetch  = fetch_load && !(|ctx_fetch_point);
+  assign own_cycle   = period_t'(HostSlotFirst) + period_t'({fetch_ctx, 1'b0});
+
   // reserved schedules: a slot's table read and host read cycle are its own whether or not it
   // holds a lookup, and node commands and the reads of blocks 0 and 1 take none of them
   `FK_ASSERT(read_in_own_cycle, (ctx_start & ~ctx_owned) == '0)
   `FK_ASSERT(point_in_own_cycle, (ctx_fetch_point & ~ctx_owned) == '0)
-  `FK_ASSERT(open_read_unowned, fetch_load && !(|ctx_fetch_point) |-> !(|ctx_owned))
+  `FK_ASSERT(open_read_unowned, open_fetch |-> !(|ctx_owned))
+  `FK_ASSERT(point_read_slot_cycle, point_fetch |-> host_slot_cycle(frame_o, HostFetchLead))
+  `FK_ASSERT(point_read_own_cycle, point_fetch |-> frame_cycle(frame_o, HostFetchLead) == own_cycle)
+  `FK_ASSERT(open_read_in_window, open_fetch |-> host_open_cycle(frame_o, HostFetchLead))
+  `FK_ASSERT(open_read_off_slots, open_fetch |-> !host_slot_cycle(frame_o, HostFetchLead))
   `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
   `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
   `FK_ASSERT(starts_bound, starts_q <= StartCountW'(PeriodLookupStarts))

@@ -10,8 +10,10 @@ module fk_rtree_mem
     input hbm_addr_t hdr_base_i,
 
     // per lookup
-    input logic                            period_start_i,
-    input logic                            slot_owned_i,
+    input logic                            open_window_i,
+    input logic                            open_begin_i,
+    input logic                            start_i,
+    input lookup_t                         start_ctx_i,
     input logic           [NumLookups-1:0] fetch_start_i,
     input logic           [NumLookups-1:0] fetch_point_i,
     input tok_fetch_req_t                  fetch_i      [NumLookups],
@@ -69,32 +71,42 @@ module fk_rtree_mem
 );
 
   // token fetch: later blocks in the slot's own start cycle, blocks 0 and 1 in turn in the
-  // cycles that no slot owns
+  // open window
   localparam int unsigned OpenReads = 2 * PeriodLookupStarts;
   localparam int unsigned OpenCountW = $clog2(OpenReads + 1);
 
   logic fetch_valid_q;
   logic [OpenCountW-1:0] open_reads_q;
   logic open_load;
-  logic start_open;
+  logic start_want;
+  logic start_cont;
   tok_fetch_req_t fetch_q;
   lookup_t fetch_ctx;
-  lookup_t start_ctx;
   lookup_t point_ctx;
-  lookup_t start_last_q;
-  logic start_any;
   logic point_any;
   logic fetch_free;
 
-  fk_rr_pick #(
-      .Width(NumLookups)
-  ) u_start_pick (
+  // lookups in the order they started, each until its reads of blocks 0 and 1 have left
+  logic start_ready;
+  logic start_valid;
+  logic start_pop;
+  lookup_t start_ctx;
+  logic [$clog2(NumLookups + 1)-1:0] start_count_unused;
+
+  fk_fifo #(
+      .Width(LookupW),
+      .Depth(NumLookups),
+      .AcceptOnPop(1'b0)
+  ) u_start_order (
       .clk_i,
       .rst_ni,
-      .request_i(fetch_start_i),
-      .last_i   (start_last_q),
-      .valid_o  (start_any),
-      .pick_o   (start_ctx)
+      .in_valid_i (start_i),
+      .in_ready_o (start_ready),
+      .in_data_i  (start_ctx_i),
+      .out_valid_o(start_valid),
+      .out_ready_i(start_pop),
+      .out_data_o (start_ctx),
+      .count_o    (start_count_unused)
   );
 
   always_comb begin
@@ -108,8 +120,17 @@ module fk_rtree_mem
 
   assign point_any = |fetch_point_i;
   assign fetch_free = !fetch_valid_q || tok_fetch_ready_i;
-  assign start_open = !slot_owned_i && (open_reads_q != OpenCountW'(OpenReads));
-  assign open_load = !point_any && start_any && start_open && fetch_free;
+
+
+  // The oldest lookup reads its block 1 right after its block 0, so both reads fall in one
+  // window. It begins only with room for both in the window and in the count, and leaves the
+  // order once it has nothing more to read there, a lookup of no blocks at once.
+  assign start_want = start_valid && fetch_start_i[start_ctx];
+  assign start_cont = fetch_i[start_ctx].block != '0;
+  assign start_pop = start_valid && !fetch_start_i[start_ctx];
+  assign open_load = !point_any && fetch_free && open_window_i && start_want &&
+      (start_cont ? (open_reads_q != OpenCountW'(OpenReads)) :
+                    (open_begin_i && (open_reads_q <= OpenCountW'(OpenReads - 2))));
   assign fetch_ctx = point_any ? point_ctx : start_ctx;
   assign fetch_load_o = (point_any && fetch_free) || open_load;
   assign fetch_ctx_o = fetch_ctx;
@@ -117,7 +138,6 @@ module fk_rtree_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
-      start_last_q  <= '0;
       open_reads_q  <= '0;
     end else begin
       if (fetch_load_o) begin
@@ -125,11 +145,8 @@ module fk_rtree_mem
       end else if (tok_fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
-      if (open_load) begin
-        start_last_q <= start_ctx;
-      end
-      if (period_start_i) begin
-        open_reads_q <= OpenCountW'(open_load);
+      if (!open_window_i) begin
+        open_reads_q <= '0;
       end else if (open_load) begin
         open_reads_q <= open_reads_q + 1'b1;
       end
@@ -323,8 +340,8 @@ module fk_rtree_mem
   `FK_ASSERT_HANDSHAKE(tok_fetch_hold, tok_fetch_valid_o, tok_fetch_ready_i, tok_fetch_o)
   `FK_ASSERT_HANDSHAKE(verify_hold, verify_valid_o, verify_ready_i, verify_o)
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
+  `FK_ASSERT(start_order_room, start_i |-> start_ready)
   `FK_ASSERT(one_header_push, $onehot0(hdr_push_i))
-  `FK_ASSERT(point_owned, |fetch_point_i |-> slot_owned_i)
   `FK_ASSERT(open_reads_bound, open_reads_q <= OpenCountW'(OpenReads))
 
 endmodule

@@ -8,8 +8,8 @@ module tb;
   localparam int unsigned SetBits = $clog2(NumSets);
   localparam logic [63:0] Poly = 64'h42F0_E1EB_A9EA_3693;
   localparam hbm_addr_t HdrBase = 40'h40_0000_0000;
-  localparam int unsigned VerifyWait = 104;
-  localparam int unsigned MinVerifyWait = 102;
+  localparam int unsigned VerifyWait = MinPeriod;
+  localparam int unsigned MinVerifyWait = MinPeriod - 2;
   localparam int unsigned StepLat = PgmStepLat;
   localparam longint unsigned MaxCycles = 4_000_000;
 
@@ -232,6 +232,7 @@ module tb;
     longint unsigned verify_at[$];
     longint unsigned accept_at;
     longint unsigned tok0_at;
+    longint unsigned tok_at[int];
     bit done;
     lookup_rsp_t rsp;
     longint unsigned done_at;
@@ -423,44 +424,89 @@ module tb;
 
   always @(posedge clk) tok_fetch_ready <= rst_n && ($urandom_range(1, 100) <= tok_ready_pct);
 
-  // A fetch leaves 3 cycles before its host read, so slot c owns the fetch cycle in which the
-  // period's down count is P - 2c. Reads of blocks 0 and 1 take no owned cycle, at most eight
-  // of them a period, and at most four lookups start in a period.
+  // A fetch is offered 2 cycles before its host read, which slot c presents in period cycle
+  // 2 + 2c, counted from 0 where down equals the period. Reads of blocks 0 and 1 are presented
+  // only in the open window, from the cycle after slot 15's read to the cycle in which down is
+  // the beats of a period's open reads (eight token blocks and four descriptor reads), at most
+  // eight of them in a window, and at most four lookups start from one opening of the window
+  // to the next.
+  localparam int unsigned OpenFirst = 2 + 2 * NumLookups - 1;
+  localparam int unsigned OpenBeats = 2 * PeriodLookupStarts * 4 + PeriodDescReads * 2;
+  localparam int unsigned FetchToHost = 2;
+
   bit fetch_held = 0;
   int open_fetches = 0;
-  int period_starts = 0;
+  int window_starts = 0;
+  int window_starts_max = 0;
+
+  function automatic bit open_window(int lead);
+    return int'(frame.period) - int'(frame.down) + lead >= OpenFirst &&
+        int'(frame.down) - lead >= OpenBeats;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_held = 0;
       open_fetches = 0;
-      period_starts = 0;
+      window_starts = 0;
     end else begin
       automatic int gap = int'(frame.period) - int'(frame.down);
       automatic bit owned = (gap % 2 == 0) && (gap <= 2 * (NumLookups - 1));
-      if (frame.down == frame.period) begin
-        open_fetches = 0;
-        period_starts = 0;
-      end
+      automatic bit window = open_window(FetchToHost);
+      if (!window) open_fetches = 0;
+      if (gap + FetchToHost + 1 == OpenFirst) window_starts = 0;
       if (tok_fetch_valid && !fetch_held) begin
-        if ((tok_fetch.block >= 2) != owned)
-          fail($sformatf("fetch of block %0d in a cycle %0sowned by a slot", tok_fetch.block,
-                         owned ? "" : "not "));
+        if (tok_fetch.block >= 2 && (!owned || gap != 2 * int'(tok_fetch.lookup)))
+          fail($sformatf("fetch of lookup %0d block %0d in period cycle %0d, not its slot's",
+                         tok_fetch.lookup, tok_fetch.block, gap + FetchToHost));
+        if (tok_fetch.block < 2 && !window)
+          fail($sformatf("fetch of block %0d presented in period cycle %0d, outside the open window",
+                         tok_fetch.block, gap + FetchToHost));
         if (tok_fetch.block < 2 && ++open_fetches > 2 * PeriodLookupStarts)
-          fail("more reads of blocks 0 and 1 in one period than the starts allow");
+          fail("more reads of blocks 0 and 1 in one window than the starts allow");
       end
-      if (lookup_valid && lookup_ready && ++period_starts > PeriodLookupStarts)
-        fail("more lookups started in one period than allowed");
+      if (lookup_valid && lookup_ready) begin
+        if (++window_starts > PeriodLookupStarts)
+          fail("more lookups started between two openings of the window than allowed");
+        if (window_starts > window_starts_max) window_starts_max = window_starts;
+      end
       fetch_held = tok_fetch_valid && !tok_fetch_ready;
     end
   end
+
+  // A host memory that answers in order, one beat a cycle, with the last beat of a read R
+  // cycles after it is presented when nothing waits ahead of it (host_r = R, 0 for the model
+  // above). Four descriptor reads of two beats are presented in the last cycles of every open
+  // window, where they come closest to the next period's token reads.
+  int host_r = 0;
+  longint unsigned host_last = 0;
+  tok_item_t host_pending[$];
+  longint unsigned host_at[$];
+
+  function automatic void host_answer(longint unsigned presented, int beats);
+    host_last = (presented + host_r > host_last + beats) ? presented + host_r : host_last + beats;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tok_q.delete();
       tok_last_due = 0;
+      host_pending.delete();
+      host_at.delete();
+      host_last = 0;
       tok_data_valid <= 1'b0;
     end else begin
+      if (host_r != 0) begin
+        while (host_at.size() != 0 && host_at[0] == cycle) begin
+          tok_item_t it = host_pending.pop_front();
+          void'(host_at.pop_front());
+          host_answer(cycle, 4);
+          it.due = host_last;
+          tok_q.push_back(it);
+        end
+        if (int'(frame.down) >= OpenBeats && int'(frame.down) < OpenBeats + PeriodDescReads)
+          host_answer(cycle, 2);
+      end
       if (tok_fetch_valid && tok_fetch_ready) begin
         tok_item_t it;
         automatic int p = int'(tok_fetch.address >> 24);
@@ -483,13 +529,19 @@ module tb;
         it.rsp.error = tok_error_knob ||
             ((b == tok_error_block) && (tok_error_lookup < 0 || tok_error_lookup == tok_fetch.lookup));
         it.rsp.tokens = prompt_blk.exists(p) && b < prompt_blk[p].size() ? prompt_blk[p][b] : '1;
-        tok_q.push_back(it);
+        if (host_r != 0) begin
+          host_pending.push_back(it);
+          host_at.push_back(cycle + FetchToHost);
+        end else begin
+          tok_q.push_back(it);
+        end
       end
       tok_data_valid <= 1'b0;
       if (tok_q.size() != 0 && tok_q[0].due <= cycle) begin
         tok_data_valid <= 1'b1;
         tok_data <= tok_q[0].rsp;
         if (tok_q[0].rsp.block == 0) trk[tok_q[0].rsp.lookup].tok0_at = cycle + 1;
+        trk[tok_q[0].rsp.lookup].tok_at[tok_q[0].rsp.block] = cycle + 1;
         void'(tok_q.pop_front());
       end
       if (tok_data_valid && !tok_data_ready) fail("token data refused");
@@ -622,6 +674,7 @@ module tb;
     trk[c].verify_at.delete();
     trk[c].accept_at = 0;
     trk[c].tok0_at = 0;
+    trk[c].tok_at.delete();
     trk[c].done = 0;
     trk[c].rsp = '0;
     trk[c].done_at = 0;
@@ -1011,6 +1064,10 @@ module tb;
     short_port_run(0);
     short_port_run(1);
     short_port_compare();
+
+    $display("rtree: in-order host memory at the latency limit");
+    inorder_run(0);
+    inorder_run(1);
 
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
@@ -1447,12 +1504,86 @@ module tb;
       foreach (short_fetches[0][i]) begin
         if (short_fetches[0][i] != short_fetches[1][i]) mismatches++;
       end
-      if (mismatches != 0) fail($sformatf("short port: %0d token reads at different cycles", mismatches));
+      if (mismatches != 0) begin
+        foreach (short_fetches[0][i]) begin
+          if (short_fetches[0][i] != short_fetches[1][i]) begin
+            $display("short port: first differing token read: lookup %0d block %0d at +%0d, lookup %0d block %0d at +%0d",
+                     short_fetches[0][i].lookup, short_fetches[0][i].block, short_fetches[0][i].at,
+                     short_fetches[1][i].lookup, short_fetches[1][i].block, short_fetches[1][i].at);
+            break;
+          end
+        end
+        fail($sformatf("short port: %0d token reads at different cycles", mismatches));
+      end
     end
     $display(
         "test-rtree: short host port at P = %0d, tenant 0 latency %0d and %0d cycles, %0d and %0d periods lost to late blocks, %0d token reads (others hit %0d and %0d blocks)",
         MinVerifyWait + 2, short_latency[0], short_latency[1], short_late[0], short_late[1], short_fetches[0].size(),
         short_hits[0], short_hits[1]);
+  endtask
+
+  // Sixteen lookups at the shortest period on a host memory that answers in order, at the
+  // largest latency that the specification allows for sixteen lookups (R + 2 x 16 + 6 = P), with
+  // four descriptor reads at the end of every open window. Slots 8 to 15 walk long prompts while
+  // slots 0 to 7 take new lookups, four started in the last 40 cycles of a period and four in
+  // the first cycles of the next, so that sixteen reads of blocks 0 and 1 come due around slot
+  // 0's first token read. No token block may be late. One cycle more of latency must make a
+  // block late, which shows that the case reaches the limit.
+  int inorder_late[2];
+  longint inorder_slack;
+
+  task automatic inorder_run(int extra);
+    int blocks[NumLookups];
+    int prompt = 500 + 3 * NumLookups * extra;
+    if (extra == 0) do_reset();
+    global_cfg.verify_wait = 10;
+    StepCycles = MinVerifyWait + 2;
+    verify_lat = StepCycles - 22;
+    repeat (2 * StepCycles) @(posedge clk);
+    host_r = StepCycles - 2 * NumLookups - 6 + extra;
+    check_timing = (extra == 0);
+    window_starts_max = 0;
+    inorder_late[extra] = 0;
+    inorder_slack = 1000;
+    for (int c = 0; c < NumLookups; c++) begin
+      blocks[c] = (c < NumLookups / 2) ? 2 : 20;
+      void'(new_prompt(prompt + c, blocks[c]));
+      start_lookup(c, prompt + c, c, c, blocks[c] * 16);
+    end
+    for (int c = 0; c < NumLookups / 2; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, 0, blocks[c]);
+    end
+    for (int c = 0; c < NumLookups / 2; c++) begin
+      automatic int target = (c < 4) ? StepCycles - 40 + 3 * c : 1 + 3 * (c - 4);
+      blocks[c] = 12;
+      void'(new_prompt(prompt + NumLookups + c, blocks[c]));
+      while (int'(frame.period) - int'(frame.down) != target) @(posedge clk);
+      start_lookup(c, prompt + NumLookups + c, c, c, blocks[c] * 16);
+    end
+    for (int c = 0; c < NumLookups; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, 0, blocks[c]);
+      for (int i = 1; i < trk[c].verify_at.size(); i++) begin
+        automatic longint slack = longint'(trk[c].verify_at[i]) - VerifyAfterRead -
+            longint'(trk[c].tok_at[i]);
+        inorder_late[extra] += int'((trk[c].verify_at[i] - trk[c].verify_at[i-1]) / StepCycles) - 1;
+        if (slack < inorder_slack) inorder_slack = slack;
+      end
+    end
+    if (window_starts_max != PeriodLookupStarts)
+      fail($sformatf("in-order host: at most %0d lookups started between openings of the window",
+                     window_starts_max));
+    if (extra == 0 && inorder_late[0] != 0)
+      fail($sformatf("in-order host at R = %0d: %0d steps delayed by late token blocks", host_r,
+                     inorder_late[0]));
+    if (extra != 0 && inorder_late[extra] == 0)
+      fail($sformatf("in-order host at R = %0d: no token block late past the limit", host_r));
+    $display("test-rtree: in-order host at P = %0d and R = %0d, %0d steps delayed by late token blocks, least slack %0d cycles",
+             StepCycles, host_r, inorder_late[extra], inorder_slack);
+    host_r = 0;
+    check_timing = 1;
+    set_verify_wait(VerifyWait);
   endtask
 
   // random distinct prompts until the table holds the given share of its entries
