@@ -53,8 +53,7 @@ module fk_cmdq_rd
     output logic                       tok_error_o
 );
 
-  // only the first half of a descriptor holds fields, so reads stop there
-  localparam int unsigned DescBeats = DescBytes / 2 / (HostDataW / 8);
+  localparam int unsigned DescBeats = HostDescBeats;
   localparam int unsigned DescReads = 16;
   // both token blocks of every lookup, so a token read never waits for another lookup's
   localparam int unsigned TokReads = 2 * NumLookups;
@@ -101,7 +100,6 @@ module fk_cmdq_rd
   logic ar_free;
   logic desc_meta_ready;
   logic tok_meta_ready;
-
   logic desc_slot_free;
 
   assign ar_free = !ar_valid_q || host_arready_i;
@@ -109,40 +107,27 @@ module fk_cmdq_rd
   assign desc_ready_o = ar_free && desc_meta_ready && !(tok_in_valid && tok_meta_ready) &&
       desc_slot_free;
 
-  // Descriptor reads keep off the issue cycles of the lookup slots. Slot s reads the node table
-  // 2 s cycles after slot 0, which reads where down is 1, and owns the host issue cycle 3 cycles
-  // later. A read loaded into the address register now is presented in an owned cycle exactly
-  // when a table read fell 2 cycles ago.
-  logic table_read;
-  logic [1:0] table_read_q;
-  period_t after_slot0;
-  logic [PeriodW-1:0] desc_count_q;
-  logic period_first;
-  logic desc_budget;
+  // descriptor reads in the open window only, at most PeriodDescReads of them in one window
+  localparam int unsigned DescCountW = $clog2(PeriodDescReads + 1);
 
-  assign after_slot0 = frame_i.period - frame_i.down + period_t'(1);
-  assign table_read = (frame_i.down == period_t'(1)) ||
-      (!after_slot0[0] && (after_slot0 <= period_t'(2 * (NumLookups - 1))));
+  logic desc_window_q;
+  logic [DescCountW-1:0] desc_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_read_q <= '0;
+      desc_window_q <= 1'b0;
     end else begin
-      table_read_q <= {table_read_q[0], table_read};
+      desc_window_q <= host_open_cycle(frame_i, HostDescLead + 1);
     end
   end
 
-  // at most PeriodDescReads presented in a period, counted from slot 0's table read
-  assign period_first = frame_i.down == period_t'(2);
-  assign desc_budget = period_first ? (PeriodDescReads != 0) :
-      (32'(desc_count_q) < PeriodDescReads);
-  assign desc_slot_free = !table_read_q[1] && desc_budget;
+  assign desc_slot_free = desc_window_q && (desc_count_q != DescCountW'(PeriodDescReads));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_count_q <= '0;
-    end else if (period_first) begin
-      desc_count_q <= PeriodW'(desc_issue_i);
+    end else if (!desc_window_q) begin
+      desc_count_q <= '0;
     end else if (desc_issue_i) begin
       desc_count_q <= desc_count_q + 1'b1;
     end
@@ -364,7 +349,8 @@ module fk_cmdq_rd
   `FK_ASSERT(ar_held, host_arvalid_o && !host_arready_i |=> host_arvalid_o && $stable(host_araddr_o
                                                                                          ))
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
-  `FK_ASSERT(desc_off_owned_cycles, desc_issue_i |-> !table_read_q[1])
-  `FK_ASSERT(desc_within_budget, 32'(desc_count_q) <= PeriodDescReads)
+  `FK_ASSERT(desc_in_window, desc_issue_i |-> host_open_cycle(frame_i, HostDescLead))
+  `FK_ASSERT(desc_off_slot_cycles, desc_issue_i |-> !host_slot_cycle(frame_i, HostDescLead))
+  `FK_ASSERT(desc_within_budget, desc_count_q <= DescCountW'(PeriodDescReads))
 
 endmodule

@@ -145,37 +145,34 @@ module tb;
     end
   end
 
-  // Slot s reads the node table where down + 2 s, wrapped into the period, is 1, and owns the
-  // host issue cycle 3 cycles later. No descriptor read may be presented first in such a cycle,
-  // and at most PeriodDescReads are presented in a period counted from slot 0's table read.
-  bit [2:0] table_read_hist;
+  // Slot s presents its token read in period cycle 2 + 2 s, counted from 0 where down equals the
+  // period. A descriptor read is presented first only in the open window, from the cycle after
+  // slot 15's to the cycle in which down is the beats of a period's open reads (eight token
+  // blocks and four descriptor reads), and at most PeriodDescReads are presented in one window.
+  localparam int unsigned OpenFirst = 2 + 2 * NumLookups - 1;
+  localparam int unsigned OpenBeats = 2 * PeriodLookupStarts * 4 + PeriodDescReads * 2;
+
   bit ar_prev_valid;
   bit ar_prev_ready;
-  int desc_in_period;
-  int desc_in_period_max = 0;
+  int desc_in_window;
+  int desc_in_window_max = 0;
   int desc_placed = 0;
 
   always @(posedge clk) begin
-    automatic bit table_read = 0;
-    automatic bit new_read;
-    for (int s = 0; s < NumLookups; s++) begin
-      automatic int ahead = int'(frame.down) + 2 * s;
-      if (ahead > int'(frame.period)) ahead -= int'(frame.period);
-      if (ahead == 1) table_read = 1;
-    end
-    new_read = arvalid && !(ar_prev_valid && !ar_prev_ready);
-    if (frame.down == period_t'(1)) desc_in_period = 0;
+    automatic int at = int'(frame.period) - int'(frame.down);
+    automatic bit window = (at >= OpenFirst) && (int'(frame.down) >= OpenBeats);
+    automatic bit new_read = arvalid && !(ar_prev_valid && !ar_prev_ready);
+    if (!window) desc_in_window = 0;
     if (rst_n && new_read && araddr < 64'h3_0000_0000) begin
       desc_placed++;
-      if (table_read_hist[2]) fail("descriptor read presented in a cycle that a lookup slot owns");
-      desc_in_period++;
-      if (desc_in_period > PeriodDescReads)
-        fail($sformatf("%0d descriptor reads presented in one period", desc_in_period));
-      if (desc_in_period > desc_in_period_max) desc_in_period_max = desc_in_period;
+      if (!window) fail($sformatf("descriptor read presented in period cycle %0d, outside the open window", at));
+      desc_in_window++;
+      if (desc_in_window > PeriodDescReads)
+        fail($sformatf("%0d descriptor reads presented in one window", desc_in_window));
+      if (desc_in_window > desc_in_window_max) desc_in_window_max = desc_in_window;
     end
-    table_read_hist <= {table_read_hist[1:0], table_read};
-    ar_prev_valid   <= rst_n && arvalid;
-    ar_prev_ready   <= arready;
+    ar_prev_valid <= rst_n && arvalid;
+    ar_prev_ready <= arready;
   end
 
   // host memory, 16-byte words
@@ -1113,7 +1110,8 @@ module tb;
       doorbell(2);
       descs[first].status  = ST_MEM_ERROR;
       descs[second].status = ST_MEM_ERROR;
-      repeat (150) @(posedge clk);
+      // the descriptor reads wait for the open window of the period
+      repeat (150 + frame_period) @(posedge clk);
       drain(0);
       drain(2);
       if (!descs[first].completed) fail("held PREFIX not completed before its release");
