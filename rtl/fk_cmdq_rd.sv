@@ -107,21 +107,24 @@ module fk_cmdq_rd
   assign desc_ready_o = ar_free && desc_meta_ready && !(tok_in_valid && tok_meta_ready) &&
       desc_slot_free;
 
-  // descriptor reads in the open window only, at most PeriodDescReads of them in one window
-  localparam int unsigned DescCountW = $clog2(PeriodDescReads + 1);
+  // descriptor reads in the open window only, at most the window's count
+  localparam int unsigned DescCountW = $clog2(HostDescsMax + 1);
 
   logic desc_window_q;
+  logic [DescCountW-1:0] desc_max_q;
   logic [DescCountW-1:0] desc_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_window_q <= 1'b0;
+      desc_max_q <= DescCountW'(PeriodDescReads);
     end else begin
       desc_window_q <= host_open_cycle(frame_i, HostDescLead + 1);
+      desc_max_q <= DescCountW'(host_open_descs(frame_i.period));
     end
   end
 
-  assign desc_slot_free = desc_window_q && (desc_count_q != DescCountW'(PeriodDescReads));
+  assign desc_slot_free = desc_window_q && (desc_count_q != desc_max_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,6 +354,6 @@ module fk_cmdq_rd
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
   `FK_ASSERT(desc_in_window, desc_issue_i |-> host_open_cycle(frame_i, HostDescLead))
   `FK_ASSERT(desc_off_slot_cycles, desc_issue_i |-> !host_slot_cycle(frame_i, HostDescLead))
-  `FK_ASSERT(desc_within_budget, desc_count_q <= DescCountW'(PeriodDescReads))
+  `FK_ASSERT(desc_within_budget, desc_count_q <= desc_max_q)
 
 endmodule

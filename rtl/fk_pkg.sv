@@ -464,15 +464,58 @@ package fk_pkg;
 
   // Host read issue cycles. Slot s presents its token read in cycle HostSlotFirst + 2 s of every
   // period. The reads of blocks 0 and 1 and the descriptor reads are presented only in the open
-  // window, which starts after slot 15's cycle and ends PeriodOpenBeats cycles before the period
-  // ends. On a memory that answers in order, their beats then come back behind the slots' token
-  // blocks of the period and ahead of those of the next, and never delay either.
+  // window, which starts after slot 15's cycle and ends as many cycles before the period ends as
+  // its reads return beats. On a memory that answers in order, their beats then come back behind
+  // the slots' token blocks of the period and ahead of those of the next, and never delay either.
   localparam int unsigned HostSlotFirst = 2;
   localparam int unsigned HostOpenFirst = HostSlotFirst + 2 * NumLookups - 1;
   // cycles from fk_rtree's token fetch load, and from fk_cmdq's descriptor read issue, to the
   // host read address channel
   localparam int unsigned HostFetchLead = 3;
   localparam int unsigned HostDescLead = 1;
+
+  // A longer period carries two or four times the window's reads, from the shortest period at
+  // which the slots' beats and the window's still fit in it and the window still has a cycle for
+  // each read (two for a lookup and one between lookups).
+  function automatic int unsigned host_scale_period(int unsigned scale);
+    int unsigned beats;
+    int unsigned cycles;
+    beats = NumLookups * HostTokBeats + scale * PeriodOpenBeats;
+    cycles = HostOpenFirst - 1 + scale * (3 * PeriodLookupStarts + PeriodDescReads) +
+        scale * PeriodOpenBeats;
+    return (beats > cycles) ? beats : cycles;
+  endfunction
+
+  localparam int unsigned HostDoublePeriod = host_scale_period(2);
+  localparam int unsigned HostQuadPeriod = host_scale_period(4);
+  localparam int unsigned HostStartsMax = 4 * PeriodLookupStarts;
+  localparam int unsigned HostDescsMax = 4 * PeriodDescReads;
+  localparam int unsigned HostOpenCountW = $clog2(2 * HostStartsMax + 1);
+
+  typedef logic [HostOpenCountW-1:0] open_count_t;
+
+  function automatic int unsigned host_open_scale(period_t period);
+    if (32'(period) >= HostQuadPeriod) begin
+      return 4;
+    end
+    if (32'(period) >= HostDoublePeriod) begin
+      return 2;
+    end
+    return 1;
+  endfunction
+
+  // lookup starts, descriptor reads and return beats of one window
+  function automatic int unsigned host_open_starts(period_t period);
+    return host_open_scale(period) * PeriodLookupStarts;
+  endfunction
+
+  function automatic int unsigned host_open_descs(period_t period);
+    return host_open_scale(period) * PeriodDescReads;
+  endfunction
+
+  function automatic int unsigned host_open_beats(period_t period);
+    return host_open_scale(period) * PeriodOpenBeats;
+  endfunction
 
   function automatic logic host_slot_cycle(frame_t frame, int unsigned lead);
     period_t at;
@@ -483,7 +526,7 @@ package fk_pkg;
 
   // the window lies inside one period, so a lead that crosses the boundary is outside it
   function automatic logic host_open_cycle(frame_t frame, int unsigned lead);
-    return (32'(frame.down) >= lead + PeriodOpenBeats) &&
+    return (32'(frame.down) >= lead + host_open_beats(frame.period)) &&
         (32'(frame.period - frame.down) + lead >= HostOpenFirst);
   endfunction
 

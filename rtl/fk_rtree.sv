@@ -99,12 +99,14 @@ module fk_rtree
   // Open host read window, as seen at the token fetch load. The lookup starts are counted from
   // one opening to the next, so every window has room for the reads of blocks 0 and 1 of the
   // lookups started since the last one opened.
-  localparam int unsigned StartCountW = $clog2(PeriodLookupStarts + 1);
+  localparam int unsigned StartCountW = $clog2(HostStartsMax + 1);
 
   frame_t frame_next;
   logic open_window_q;
   logic open_begin_q;
   logic open_first_q;
+  logic [StartCountW-1:0] starts_max_q;
+  open_count_t open_max_q;
   logic lookup_accept;
   logic [StartCountW-1:0] starts_q;
 
@@ -120,10 +122,14 @@ module fk_rtree
       open_window_q <= 1'b0;
       open_begin_q  <= 1'b0;
       open_first_q  <= 1'b0;
+      starts_max_q  <= StartCountW'(PeriodLookupStarts);
+      open_max_q    <= open_count_t'(2 * PeriodLookupStarts);
     end else begin
       open_window_q <= open_now;
       open_begin_q  <= open_now && open_after;
       open_first_q  <= frame_cycle(frame_next, HostFetchLead) == period_t'(HostOpenFirst);
+      starts_max_q  <= StartCountW'(host_open_starts(period_next));
+      open_max_q    <= open_count_t'(2 * host_open_starts(period_next));
     end
   end
 
@@ -330,6 +336,7 @@ module fk_rtree
       .hdr_base_i    (hdr_base_q),
       .open_window_i (open_window_q),
       .open_begin_i  (open_begin_q),
+      .open_max_i    (open_max_q),
       .start_i       (lookup_accept),
       .start_ctx_i   (lookup_i.lookup),
       .fetch_start_i (ctx_fetch_start),
@@ -438,7 +445,7 @@ module fk_rtree
   assign lookup_stop_o = stop_q;
 
   // fk_pgm keeps a context busy until its completion, so ready need not look at the request
-  assign lookup_ready_o = table_sweep_done && (starts_q != StartCountW'(PeriodLookupStarts));
+  assign lookup_ready_o = table_sweep_done && (starts_q != starts_max_q);
 
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
     fk_rtree_ctx #(
@@ -550,6 +557,6 @@ module fk_rtree
   `FK_ASSERT(open_read_off_slots, open_fetch |-> !host_slot_cycle(frame_o, HostFetchLead))
   `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
   `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
-  `FK_ASSERT(starts_bound, starts_q <= StartCountW'(PeriodLookupStarts))
+  `FK_ASSERT(starts_bound, starts_q <= starts_max_q)
 
 endmodule

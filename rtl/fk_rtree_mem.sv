@@ -12,6 +12,7 @@ module fk_rtree_mem
     // per lookup
     input logic                            open_window_i,
     input logic                            open_begin_i,
+    input open_count_t                     open_max_i,
     input logic                            start_i,
     input lookup_t                         start_ctx_i,
     input logic           [NumLookups-1:0] fetch_start_i,
@@ -72,11 +73,9 @@ module fk_rtree_mem
 
   // token fetch: later blocks in the slot's own start cycle, blocks 0 and 1 in turn in the
   // open window
-  localparam int unsigned OpenReads = 2 * PeriodLookupStarts;
-  localparam int unsigned OpenCountW = $clog2(OpenReads + 1);
 
   logic fetch_valid_q;
-  logic [OpenCountW-1:0] open_reads_q;
+  open_count_t open_reads_q;
   logic open_load;
   logic start_want;
   logic start_cont;
@@ -129,8 +128,8 @@ module fk_rtree_mem
   assign start_cont = fetch_i[start_ctx].block != '0;
   assign start_pop = start_valid && !fetch_start_i[start_ctx];
   assign open_load = !point_any && fetch_free && open_window_i && start_want &&
-      (start_cont ? (open_reads_q != OpenCountW'(OpenReads)) :
-                    (open_begin_i && (open_reads_q <= OpenCountW'(OpenReads - 2))));
+      (start_cont ? (open_reads_q != open_max_i) :
+                    (open_begin_i && (open_reads_q + open_count_t'(2) <= open_max_i)));
   assign fetch_ctx = point_any ? point_ctx : start_ctx;
   assign fetch_load_o = (point_any && fetch_free) || open_load;
   assign fetch_ctx_o = fetch_ctx;
@@ -342,6 +341,6 @@ module fk_rtree_mem
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
   `FK_ASSERT(start_order_room, start_i |-> start_ready)
   `FK_ASSERT(one_header_push, $onehot0(hdr_push_i))
-  `FK_ASSERT(open_reads_bound, open_reads_q <= OpenCountW'(OpenReads))
+  `FK_ASSERT(open_reads_bound, open_reads_q <= open_max_i)
 
 endmodule

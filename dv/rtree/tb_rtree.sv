@@ -427,12 +427,23 @@ module tb;
   // A fetch is offered 2 cycles before its host read, which slot c presents in period cycle
   // 2 + 2c, counted from 0 where down equals the period. Reads of blocks 0 and 1 are presented
   // only in the open window, from the cycle after slot 15's read to the cycle in which down is
-  // the beats of a period's open reads (eight token blocks and four descriptor reads), at most
-  // eight of them in a window, and at most four lookups start from one opening of the window
-  // to the next.
+  // the beats of the window's reads (eight token blocks and four descriptor reads, times the
+  // period's scale), at most eight times the scale of them in a window, and at most four times
+  // the scale of lookups start from one opening of the window to the next. The scale is the
+  // largest of 1, 2 and 4 for which the slots' beats and the window's fit in the period and the
+  // window has a cycle for each of its reads and one between lookups.
   localparam int unsigned OpenFirst = 2 + 2 * NumLookups - 1;
   localparam int unsigned OpenBeats = 2 * PeriodLookupStarts * 4 + PeriodDescReads * 2;
   localparam int unsigned FetchToHost = 2;
+
+  function automatic int open_scale(int period);
+    for (int scale = 4; scale > 1; scale /= 2) begin
+      if (NumLookups * 4 + scale * OpenBeats <= period &&
+          OpenFirst - 1 + scale * (3 * PeriodLookupStarts + PeriodDescReads + OpenBeats) <= period)
+        return scale;
+    end
+    return 1;
+  endfunction
 
   bit fetch_held = 0;
   int open_fetches = 0;
@@ -441,7 +452,7 @@ module tb;
 
   function automatic bit open_window(int lead);
     return int'(frame.period) - int'(frame.down) + lead >= OpenFirst &&
-        int'(frame.down) - lead >= OpenBeats;
+        int'(frame.down) - lead >= open_scale(int'(frame.period)) * OpenBeats;
   endfunction
 
   always @(posedge clk) begin
@@ -462,11 +473,12 @@ module tb;
         if (tok_fetch.block < 2 && !window)
           fail($sformatf("fetch of block %0d presented in period cycle %0d, outside the open window",
                          tok_fetch.block, gap + FetchToHost));
-        if (tok_fetch.block < 2 && ++open_fetches > 2 * PeriodLookupStarts)
+        if (tok_fetch.block < 2 &&
+            ++open_fetches > 2 * PeriodLookupStarts * open_scale(int'(frame.period)))
           fail("more reads of blocks 0 and 1 in one window than the starts allow");
       end
       if (lookup_valid && lookup_ready) begin
-        if (++window_starts > PeriodLookupStarts)
+        if (++window_starts > PeriodLookupStarts * open_scale(int'(frame.period)))
           fail("more lookups started between two openings of the window than allowed");
         if (window_starts > window_starts_max) window_starts_max = window_starts;
       end
@@ -1068,6 +1080,8 @@ module tb;
     $display("rtree: in-order host memory at the latency limit");
     inorder_run(0);
     inorder_run(1);
+    $display("rtree: a long period's window");
+    long_window_run();
 
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
@@ -1583,6 +1597,35 @@ module tb;
              StepCycles, host_r, inorder_late[extra], inorder_slack);
     host_r = 0;
     check_timing = 1;
+    set_verify_wait(VerifyWait);
+  endtask
+
+  // At a period of 258 cycles the window carries four times the reads, so sixteen lookups
+  // started back to back after an opening of the window all read blocks 0 and 1 in the next.
+  task automatic long_window_run();
+    int blocks = 3;
+    int first_window = -1;
+    set_verify_wait(256);
+    window_starts_max = 0;
+    while (int'(frame.period) - int'(frame.down) != OpenFirst - FetchToHost - 1) @(posedge clk);
+    for (int c = 0; c < NumLookups; c++) begin
+      void'(new_prompt(700 + c, blocks));
+      start_lookup(c, 700 + c, c, c, blocks * 16);
+    end
+    for (int c = 0; c < NumLookups; c++) begin
+      wait_done(c);
+      check_done(c, ST_OK, 0, blocks);
+    end
+    if (window_starts_max != NumLookups)
+      fail($sformatf("long period: at most %0d lookups started between openings of the window",
+                     window_starts_max));
+    for (int c = 1; c < NumLookups; c++) begin
+      if ((trk[c].tok0_at - trk[0].tok0_at) >= StepCycles)
+        fail($sformatf("long period: lookup %0d read block 0 %0d cycles after lookup 0", c,
+                       trk[c].tok0_at - trk[0].tok0_at));
+    end
+    $display("test-rtree: P = %0d, %0d lookups started between two openings of the window",
+             StepCycles, window_starts_max);
     set_verify_wait(VerifyWait);
   endtask
 
