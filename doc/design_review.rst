@@ -381,13 +381,13 @@ listed under Weaknesses in the known issues.
        is one period longer.
      - high
      - Each slot's reads of block 2 and later take its own host issue cycle.
-       The reads of blocks 0 and 1 (at most eight a period, with at most four
-       lookup starts) and the descriptor reads (at most four a period) take
-       only issue cycles that no slot owns. The shortest period is the
+       The reads of blocks 0 and 1 (at most eight a window at P_min, with at
+       most four lookup starts) and the descriptor reads (at most four a
+       window at P_min) take only the open window after the slots' issue
+       cycles, which ends as many cycles before the period does as its reads
+       return beats (V7). The shortest period is the
        largest of the host-port, node-table and page-record budgets (104
-       cycles), so a period has room for every beat it carries. Review case V7
-       shows that two adjacent windows can still put the deadline out of
-       reach above R = 33.
+       cycles), so a period has room for every beat it carries.
      - ``make test-rtree`` (every token read checked against its cycle),
        ``make test-cmdq`` (every descriptor read checked against its cycle),
        ``make test-top-nodestep-small`` and ``-large`` (pass, no token block
@@ -702,12 +702,25 @@ the shortest period of 104 cycles unless it says otherwise.
        cycles, which V3, V4 and V6 move with their tree contents. The deadline
        holds in every placement only while R is at most 33.
      - high
-     - None. The specification's condition for an in-order memory must count
-       the 80 beats of two adjacent windows, or the reads of blocks 0 and 1 and
-       the descriptor reads must be issued only where their beats return after
-       the slots' token blocks of the period.
-     - none: the short host port case of ``make test-rtree`` has no reads of
-       blocks 0 and 1 ahead of the slots
+     - Fixed. The reads of blocks 0 and 1 and the descriptor reads are
+       presented only in an open window from cycle 33 of the period (after
+       slot 15's token read) to cycle P - 40k, at most 8k and 4k a window,
+       with k = 1, 2 from P = 144 and 4 from P = 256. On an in-order memory
+       their beats return after the period's token blocks and, since the
+       period holds 4 x 16 + 40k beats, before the next period's. Lookups
+       take the window in start order, block 1 right after block 0, and at
+       most 4k lookups start between two openings of the window. The
+       condition R + 2L + 6 <= P then holds whatever the window carries.
+       fk_pkg places the host issue cycles once as functions of the frame,
+       for fk_rtree and fk_cmdq, and assertions in both check every read
+       against them.
+     - ``make test-rtree`` (in-order host at P = 104 and R = 66, 16 lookups
+       with eight of them started around a period's boundary and four
+       descriptor reads at the end of every window: no token block late;
+       at R = 67 late blocks; the same case run against the earlier fk_rtree
+       delayed 3 steps at R = 66; 16 lookups started in one window at
+       P = 258), ``make test-cmdq`` (every descriptor read checked against
+       the window)
    * - V8
      - Tenants of other domains insert nodes that fill both candidate sets of
        T's key for block 10 in one run, and hit existing nodes in the other.

@@ -555,14 +555,15 @@ when the read is issued. The waiting descriptors of different tenants start
 in any order, one tenant's in ring order.
 
 Descriptor reads share the host read address channel with the token-block
-reads of the lookups and keep out of the cycles that the lookup slots own
-(see `Token blocks`_). A descriptor read is first presented on the host port
-only in a cycle that is not 3 cycles after a node-table read of one of the 16
-slots, whether or not the slot has a lookup. At most four descriptor reads
-are first presented in one step period, counted from a table read of slot 0
-up to the cycle before the next one. A token-block read goes first when both
-wait, and a read held by ``host_arready_i`` low stays presented into later
-cycles. Only the first cycle of a read is placed by these rules.
+reads of the lookups. A descriptor read is first presented on the host port
+only in the open window of a step period, cycles 33 to P - 40k counted from
+the cycle after a table read of slot 0, and at most 4k descriptor reads are
+first presented in one window, where k is 1 below P = 144, 2 from 144 and 4
+from 256 (see `Token blocks`_). A descriptor read therefore waits at most
+about one period for a window. A token-block read
+goes first when both wait, and a read held by ``host_arready_i`` low stays
+presented into later cycles. Only the first cycle of a read is placed by
+these rules.
 
 A command is started when the engine has checked it and handed it on, and a
 command on a sequence that is busy waits until the sequence is free. A
@@ -1591,6 +1592,8 @@ lookup starts and D = 4 descriptor reads a period, N = 20 node commands a
 period and R the budget of the page records. The node table takes one access
 a cycle, a read of both banks or a write to one, so its budget counts every
 access and is the same for either bank. With the budgets above P_min is 104.
+A longer period carries more lookup starts and descriptor reads in its open
+window of the host read port (see `Token blocks`_).
 At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
 node step still takes its two table cycles and one verify read and no budget
 sets the period.
@@ -1706,9 +1709,9 @@ node step lasts as long as the period in which it starts, so a lookup in
 flight across the change has steps of both lengths.
 
 A lookup is in flight from the cycle in which the command path hands its
-PREFIX to the radix tree, 4 cycles before the read of its block 0 token block
-is presented on the host port when that cycle is not owned by a slot and no
-other read of block 0 or 1 waits, until its completion. All 16 lookups can be
+PREFIX to the radix tree, at least 4 cycles before the read of its block 0
+token block is presented in the open window of the host port (see `Token
+blocks`_), until its completion. All 16 lookups can be
 in flight at once. The first node step of each waits for its own slot (the
 start wait S), so lookups that start close together need not have their first
 steps in the same period.
@@ -1735,15 +1738,29 @@ keep their period). No other read is presented in an owned cycle, even when
 its slot leaves the cycle unused.
 
 The reads of blocks 0 and 1 and the descriptor reads (see `Command rings`_)
-are presented only in cycles that no slot owns. The reads of blocks 0 and 1
-are issued when the lookup is started, in turn over the lookups that have
-them to issue, rotating over the slots, and they go ahead of descriptor reads.
-At most four lookups are started in the P cycles that follow a table read of
-slot 0, and at most eight reads of blocks 0 and 1 are presented in the P
-cycles that begin 4 cycles after it. A lookup that would exceed either count
-waits for the next period. At most four descriptor reads are presented in
-one period. The unowned cycles of a period therefore carry at most twelve
-reads, which return at most 40 beats (see `Lookup timing`_).
+are presented only in the open window of a period. Number the cycles of a
+period from 0, the cycle after a table read of slot 0, so that slot c owns
+cycle 2c + 2 and slot 15 owns cycle 32. The open window runs from cycle 33 to
+cycle P - 40k, where 40k is the largest number of beats that the window's
+reads return: 8k token blocks of 4 beats and 4k descriptor reads of 2 beats.
+The scale k is 1 below P = 144, 2 from P = 144 and 4 from P = 256. These are
+the shortest periods that hold the slots' 64 beats and the window's 40k
+beats, and whose window holds a cycle for each of its reads and one between
+two lookups. The window holds no owned cycle, and at P_min = 104 it is 32
+cycles long.
+
+The reads of blocks 0 and 1 go ahead of descriptor reads. Lookups take the
+window in the order in which they were started. A lookup's read of block 1 is
+presented in the cycle after its read of block 0, and a lookup begins its
+reads only where both fall in the window and within the 8k reads of blocks 0
+and 1 that a window carries. At most 4k lookups are started in the P cycles
+that begin 3 cycles before a window opens, and a PREFIX whose lookup would
+exceed that count waits. The reads of blocks 0 and 1 of a lookup are
+therefore presented in the window in progress when it is started, if that
+window still has room after the lookups started before it, or else in the
+next window. At most 4k descriptor reads are presented in one window. A
+lookup is started at the earliest 4 cycles before its read of block 0 is
+presented.
 
 While ``host_arready_i`` is low, the read presented on the host port is held
 and up to three token-block reads wait behind it in the engine. A read of a
@@ -1769,15 +1786,30 @@ period, beside 4 beats for every read of block 0 or 1 and 2 beats for every
 descriptor read (bytes 0 to 31 of the descriptor, see `Command rings`_). It
 returns at most one beat a cycle. With the counts above these are at most 104
 beats a period, so at every period of P_min or more the port can carry them.
-This is necessary but not sufficient, because the reads must also return
-early enough. A host memory that returns each read in request order, one
-beat a cycle, with its last beat accepted R cycles after the read is issued
-when nothing waits ahead of it, meets every deadline for L lookups in
-adjacent slots with no other reads while R + 2 L + 6 is at most P. At P = 104
-and R = 24 (a host read latency of 20 cycles) that holds for all 16 lookups.
-A host memory that is slower or returns fewer beats makes token blocks late.
-A late token block delays its own lookup only, by whole periods, and leaves
-the lookup's slot and schedule otherwise unchanged.
+
+The reads must also return early enough. Consider a host memory that returns
+each read in request order, one beat a cycle, with its last beat accepted R
+cycles after the read is presented when nothing waits ahead of it. The reads
+of the open window are presented after every token read of the period, so on
+such a memory their beats come back after the period's token blocks. The
+window ends 40k cycles before the period does and the port carries at most
+4 x 16 + 40k beats a period, which the period holds at every scale, so every
+beat of a period's reads has returned before the first beat of the next
+period's first token read is due. The reads of blocks 0 and 1 and the descriptor reads therefore
+never delay a token block on such a memory, and it meets every deadline for
+L lookups in any slots while
+
+    R + 2 L + 6 <= P
+
+whatever the window carries. At P = 104 this allows R up to 66 for all 16
+lookups, and at R = 24 (a host read latency of 20 cycles) it holds at every
+period. ``make test-rtree`` runs 16 lookups at P = 104 and R = 66, with
+sixteen reads of blocks 0 and 1 due around a period's boundary and four
+descriptor reads at the end of every window, and finds no token block late,
+while at R = 67 it finds late ones. A host memory that is slower or returns fewer beats
+makes token blocks late. A late token block delays its own lookup only, by
+whole periods, and leaves the lookup's slot and schedule otherwise
+unchanged.
 
 Stopped lookups
 ^^^^^^^^^^^^^^^
@@ -1870,8 +1902,10 @@ free-page supply   one eviction a slot, so the staged pages of misses are
                    refilled at the rate at which misses take them
 host read port     one issue cycle a slot for its reads of block 2 and later;
                    the reads of blocks 0 and 1 and the descriptor reads in the
-                   other cycles, at most eight and four a period, whose beats
-                   the shortest period has room for (see `Token blocks`_)
+                   open window after the slots' cycles, at most 8k and 4k
+                   a window, whose beats return between two periods'
+                   token blocks on a memory that answers in order (see
+                   `Token blocks`_)
 HBM verify reads   one request a slot, at the head of its read port's address
                    queue, with its data used ``VERIFY_WAIT`` cycles later
 HBM write port     one header-beat cycle a node step, used by a miss and left
@@ -1888,7 +1922,9 @@ keeps reading. The header beat of a step leaves before the next step of its
 lookup, so a step never waits for the write port. The reads of blocks 0 and 1
 and the descriptor reads are placed by the start cycles of lookups and by the
 command path, whose commands also take reserved cycles of their costliest
-outcome (see `Command rings`_ and `Stopped lookups`_).
+outcome (see `Command rings`_ and `Stopped lookups`_). Because they are
+presented only in the open window, they move no token block of any slot on a
+host memory that answers in order within the limit of `Token blocks`_.
 
 A tenant's lookup latency (S, D and the completion cycle) and the cycles of
 its host reads, verify reads and header writes do not depend on other tenants'

@@ -13,8 +13,8 @@ Features and checks not yet in place
   step period's frame seen by the units that reserve cycles in it, the
   shortest period as the largest of three budgets (104 cycles, set by the
   host read port), the slots' own host issue cycles with the reads of blocks
-  0 and 1 and the descriptor reads bounded a period in cycles that no slot
-  owns, the node commands in fixed node-table cycles, a header cycle of each
+  0 and 1 and the descriptor reads bounded in an open window after them, the
+  node commands in fixed node-table cycles, a header cycle of each
   slot with header beats ahead of other writes at burst boundaries, the stop
   of a lookup reported at its step with its charges returned there, a failed
   PREFIX that completes at its unstopped cycle and releases afterwards in a
@@ -28,7 +28,7 @@ Features and checks not yet in place
   reserved cycle of the HBM write port for each node step, and sets of the
   node and charge tables divided by sharing domain. The review of the
   revision (doc/design_review.rst, Isolation revision) found ten faults, V1
-  to V10, which are not fixed.
+  to V10, of which V7 is fixed and the others are not.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -437,13 +437,31 @@ Weaknesses
   traced, so a completion of another tenant's command may still wait for a
   release.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
-  tree contents. The reads of blocks 0 and 1 are presented when commands
-  start, and the start of a command follows the outcomes of earlier ones (the
-  length of a FREE or of a release), so these reads can delay another
+  tree contents. The reads of blocks 0 and 1 and the descriptor reads are
+  presented only in the open window after the slots' token reads, so on a
+  memory that answers in order within R + 2L + 6 <= P they return between two
+  periods' token blocks and delay none (``make test-rtree``). A port that
+  returns fewer than one beat a cycle, or answers later than that limit,
+  carries a period's beats into the next, and the window's reads then share
+  return cycles with the token blocks. Their number in a window follows the
+  start cycles of lookups and commands, which follow the outcomes of earlier
+  commands (the length of a FREE or of a release), so they can delay another
   lookup's token block past its deadline (F3 in doc/design_review.rst).
-  Descriptor reads are presented only in issue cycles that no slot owns, at
-  most four a period (``make test-cmdq``), but their data still shares the
-  return cycles of the port with the token blocks.
+* The start wait S of a lookup follows the lookups started just before it by
+  other tenants, because lookups take the open window in start order and a
+  lookup started while the window holds the reads of the lookups started
+  before it waits for the next window. The reads of blocks 0 and 1 of every lookup still fall in
+  the window in progress or the next one. A tenant's descriptor read likewise
+  moves to the next window when other tenants' reads fill the one in
+  progress. Other tenants' start cycles and doorbell service follow the
+  lengths of their earlier commands, which follow tree contents (V3, V4 and
+  V6 in doc/design_review.rst), so T's S and its descriptor reads can follow
+  other tenants' tree contents until those commands take fixed lengths. No
+  test covers this, since ``make test-rtree`` starts every lookup at a fixed
+  cycle.
+* A descriptor read waits for the open window, up to 73 cycles at P = 104
+  plus the reads of blocks 0 and 1 ahead of it, so a command can complete up
+  to that much later after its doorbell than its own work needs.
 * The HBM write port takes a header beat ahead of other writes at the next
   burst boundary, and its W beat is taken at most 20 cycles after it is
   offered, or 2 cycles after the header beat before it, while AWREADY and

@@ -551,18 +551,45 @@ number. Block b + 2 is fetched only in the slot's start cycle (one cycle
 before its table read) that follows the end of the step of block b, when that
 block's buffer has just become free. The slots' start cycles are 2 cycles
 apart, so these fetches never meet. A slot that has nothing to fetch in its
-start cycle leaves it unused, and no other fetch takes it. Blocks 0 and 1 are
-fetched through a round-robin pick over the starting lookups, only in cycles
-that are no slot's start cycle and at most ``2 x PeriodLookupStarts`` times a
-period. fk_rtree accepts at most ``PeriodLookupStarts`` lookups a period by
-holding ``lookup_ready`` low.
+start cycle leaves it unused, and no other fetch takes it.
 
-A token fetch reaches the host read address channel 3 cycles after its load
-(fk_cmdq's input queue and address register), so slot c owns the host issue
-cycle in which ``frame.down`` equals ``frame.period`` - 2 - 2c. fk_cmdq
-presents a descriptor read only in a cycle in which ``frame.period`` -
-``frame.down`` is odd, zero or above 32, and at most ``PeriodDescReads`` of
-them in a period.
+A token fetch reaches the host read address channel ``HostFetchLead`` (3)
+cycles after its load (fk_cmdq's input queue and address register), and a
+descriptor read ``HostDescLead`` (1) cycle after fk_cmdq issues it. fk_pkg
+places the host issue cycles once, as functions of ``frame``, and both units
+use them. ``frame_cycle`` gives the cycle of the period a number of cycles
+ahead, counted from 0 where ``frame.down`` equals ``frame.period``.
+``host_slot_cycle`` is true in slot c's issue cycle, cycle ``HostSlotFirst``
++ 2c (2 to 32), and ``host_open_cycle`` in the open window, cycles
+``HostOpenFirst`` (33) to P - ``host_open_beats``. The window's end keeps the
+beats of its reads ahead of the next period's first token read.
+``host_open_scale`` multiplies the window's counts (``PeriodLookupStarts``
+lookup starts, twice that many reads of blocks 0 and 1, ``PeriodDescReads``
+descriptor reads and ``PeriodOpenBeats`` beats) by 1, by 2 from
+``HostDoublePeriod`` (144) and by 4 from ``HostQuadPeriod`` (256), the
+shortest periods that hold the slots' beats and the window's and give the
+window a cycle for each read. ``HostPeriodMin`` is 4 x 16 +
+``PeriodOpenBeats``.
+
+Blocks 0 and 1 are fetched only where ``host_open_cycle`` holds for their
+host cycle (``open_window_q``). fk_rtree_mem keeps the lookups in the order
+in which they were started, in a queue of 16 context numbers, and the head
+fetches block 1 in the cycle after block 0. The head begins only where the
+next cycle is also in the window (``open_begin_q``) and the window's count
+(``open_max_q``) leaves room for two fetches. A head with nothing left to
+fetch, a lookup of no blocks among them, leaves the queue a cycle later.
+fk_rtree accepts at most ``host_open_starts`` lookups between two openings
+of the window, counted from the fetch cycle of the window's first host cycle,
+by holding ``lookup_ready`` low. The queue then holds at most that many
+lookups when a window opens, and the window fetches every one of them.
+
+fk_cmdq_rd issues a descriptor read only where ``host_open_cycle`` holds for
+the next cycle, registered a cycle ahead (``desc_window_q``), and at most
+``host_open_descs`` in one window. Assertions in fk_rtree check every token
+fetch against the host cycle that fk_pkg gives it (its slot's own cycle for
+block 2 and later, the window and no slot's cycle for blocks 0 and 1), and
+fk_cmdq_rd checks every descriptor read in the same way. Both check the
+counts of a window.
 
 Each token beat is registered at the port before its tail mask and the first
 half of the CRC, and the block is fingerprinted 4 cycles after its last beat.
@@ -847,14 +874,12 @@ of two beats (bytes 0 to 31), and a token-block read a burst of four. Token
 fetches from fk_rtree enter a two-entry queue whose ready is a register, so
 no path runs from fk_rtree's arbiter through the address channel and back,
 and they go ahead of descriptor reads for the address register. A
-descriptor read is loaded into the address register only where no slot read
-the node table two cycles earlier, since slot s owns the issue cycle 3 cycles
-after its table read, and the register presents the read a cycle after it is
-loaded. A table read of some slot falls where ``frame.down`` is 1 or
-``frame.period - frame.down + 1`` is even and at most 30, and this flag passes
-through two registers before it gates the load. A count of loads, restarted
-where ``frame.down`` is 2, keeps the reads of a period at
-``PeriodDescReads``. ``host_rready_o`` is a register, so it cannot depend on the ID
+descriptor read is loaded into the address register only where the cycle
+after it, in which the register presents the read, lies in the open window
+(see `Lookup schedule`_). ``desc_window_q`` takes ``host_open_cycle`` two
+cycles ahead, so the gate starts at a register. A count of loads, cleared
+outside the window, keeps the reads of a window at ``host_open_descs``.
+``host_rready_o`` is a register, so it cannot depend on the ID
 of the beat it takes. A descriptor beat is written into the descriptor buffer
 in the cycle it is taken. A token beat is written into the token block
 register that fk_rtree reads, unless that register still holds an earlier

@@ -197,10 +197,20 @@ well are named where the top level does not reach it in full.
      - Command rings
      - cqfull
      - ``completion_ring_full``
-   * - descriptor reads outside the slots' issue cycles, at most four a
-       period
+   * - descriptor reads only in the open window of the host port, at most
+       4k a window
      - Command rings
      - unit test ``make test-cmdq``, in every case
+     - none
+   * - reads of blocks 0 and 1 only in the open window, in start order with
+       block 1 after block 0, at most 4k lookup starts between two
+       openings; 16 lookups on an in-order host memory at R + 2L + 6 = P
+       with eight started around a period's boundary and four descriptor
+       reads at the end of every window, no token block late, and late ones
+       one cycle of latency past the limit; 16 lookups started in one
+       window at P = 258
+     - Token blocks
+     - unit test ``make test-rtree``
      - none
    * - a sequence busy past a failed PREFIX's completion until its release,
        and a PREFIX that waits for a slot holding only its own tenant

@@ -70,8 +70,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   fails), and the HBM write port reserves no cycle for each node step, so a
   tenant's header writes move by a cycle with other tenants' prompts (`make
   test-top-treeiso-*` and `-treeisofast-*` fail). The review of the
-  isolation revision found ten faults that are not fixed
-  (`doc/design_review.rst`), eight of them of high severity.
+  isolation revision found ten faults (`doc/design_review.rst`), of which
+  nine are not fixed, seven of them of high severity.
 - Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
   by 222.0 ps at best after three attempts. The third, at 520.6 ps, ran on
   paths from `cmd_i` and `teardown_mask_i` to output ports with no register,
@@ -187,6 +187,7 @@ it. Targets are those of the requirements.
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
 | read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
+| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 104, with eight lookups started around a period's boundary and four descriptor reads a window | 66 (at 67 steps are delayed) | 66 (at 67 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 66) | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
 | the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
 | the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / one write a cycle apart | identical / one write a cycle apart (treeisofast); one completion 13 cycles apart (treeiso) | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
