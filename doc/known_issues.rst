@@ -459,6 +459,17 @@ Weaknesses
   other tenants' tree contents until those commands take fixed lengths. No
   test covers this, since ``make test-rtree`` starts every lookup at a fixed
   cycle.
+* A lookup's completion leaves fk_pgm's queue of ended lookups only when the
+  command path is idle (fk_pgm_cmd enters ``S_LOOKUP_DONE`` from ``S_IDLE``),
+  so it waits for a command in progress of any tenant, whose length can
+  follow tree contents. In ``make test-top-treeiso-small`` on the tree before
+  the open host window, tenant 0's lookup 2 ended in fk_rtree at the same
+  cycle in both runs and then waited 49 and 36 cycles behind tenant 1's FREE,
+  which walked its sequence for 55 and 42 cycles because its pages were
+  shared in one run only, so the PREFIX completed 1,267 and 1,254 cycles
+  after its doorbell. The descriptor reads now fall in other cycles, the FREE
+  no longer meets that completion and the test shows no difference of
+  completion cycle, but the wait remains.
 * A descriptor read waits for the open window, up to 73 cycles at P = 104
   plus the reads of blocks 0 and 1 ahead of it, so a command can complete up
   to that much later after its doorbell than its own work needs.
@@ -501,11 +512,9 @@ Tests
   prompts, and tenant 0's header token-beat writes are presented on the HBM
   write port one cycle apart between them, because the port takes a header
   beat at the next burst boundary and reserves no cycle for each node step
-  (F4). In ``make test-top-treeiso-small`` tenant 0's lookup 2 also
-  completes 1,267 and 1,254 cycles after its doorbell, whose cause has not
-  been traced. Tenant 0's completion cycles and contents are otherwise the
-  same in both runs of all four tests, and its host reads and verify reads
-  are the same cycle by cycle.
+  (F4). Tenant 0's completion cycles and contents are the same in both runs
+  of all four tests, and its host reads and verify reads are the same cycle
+  by cycle.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
