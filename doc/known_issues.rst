@@ -410,7 +410,7 @@ Weaknesses
   reserve, started among them, now ends with OK, because a miss takes the
   command's spare page once the staged pages are gone, but that depends on
   the timing of the other tenant's misses. The same run also ends with page
-  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
+  counts and a USAGE of tenant 1 (0x1AE against 0x180) other than the
   model's, which has not been traced.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
