@@ -71,8 +71,8 @@ module fk_rtree_mem
     output md_wr_req_t hdr_wr_o
 );
 
-  // token fetch: later blocks in the slot's own start cycle, blocks 0 and 1 in turn in the
-  // open window
+  // token fetch: later blocks in the slot's own start cycle, blocks 0 and 1 in start order in
+  // the open window
 
   logic fetch_valid_q;
   open_count_t open_reads_q;
@@ -119,7 +119,6 @@ module fk_rtree_mem
 
   assign point_any = |fetch_point_i;
   assign fetch_free = !fetch_valid_q || tok_fetch_ready_i;
-
 
   // The oldest lookup reads its block 1 right after its block 0, so both reads fall in one
   // window. It begins only with room for both in the window and in the count, and leaves the
