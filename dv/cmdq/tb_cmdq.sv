@@ -1086,7 +1086,12 @@ module tb;
       b_delay_min   = 2;
       b_delay_max   = 20;
       wait_all_done(5000);
-      reg_read(0, OffCqTail, v);
+      // the entries are seen before their write responses, which may still take 200 cycles
+      for (int i = 0; i < 12; i++) begin
+        reg_read(0, OffCqTail, v);
+        if (int'(v) == cq_head[0]) break;
+        repeat (20) @(posedge clk);
+      end
       if (int'(v) != cq_head[0]) fail("CQ_TAIL after the responses");
       repeat (2) @(posedge clk);
       if (irq[0]) fail("interrupt with every entry consumed");

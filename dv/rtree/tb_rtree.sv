@@ -510,7 +510,8 @@ module tb;
     end else begin
       if (host_r != 0) begin
         while (host_at.size() != 0 && host_at[0] == cycle) begin
-          tok_item_t it = host_pending.pop_front();
+          automatic tok_item_t it;
+          it = host_pending.pop_front();
           void'(host_at.pop_front());
           host_answer(cycle, 4);
           it.due = host_last;
