@@ -13,9 +13,9 @@ Features and checks not yet in place
   step period's frame seen by the units that reserve cycles in it, the
   shortest period as the largest of three budgets (104 cycles, set by the
   host read port), the slots' own host issue cycles with the reads of blocks
-  0 and 1 and the descriptor reads bounded a period in cycles that no slot
-  owns, the node commands in fixed node-table cycles, a header cycle and an
-  entry cycle of each slot on the HBM write port, the stop
+  0 and 1 and the descriptor reads bounded in an open window after them, the
+  node commands in fixed node-table cycles, a header cycle of each
+  slot with header beats ahead of other writes at burst boundaries, the stop
   of a lookup reported at its step with its charges returned there, a failed
   PREFIX that completes at its unstopped cycle and releases afterwards in a
   release share, the removal of unfilled nodes at their last release,
@@ -27,7 +27,7 @@ Features and checks not yet in place
   the assertion in fk_pgm that no reserved cycle is taken by other work, and
   sets of the node and charge tables divided by sharing domain. The review of
   the revision (doc/design_review.rst, Isolation revision) found ten faults,
-  V1 to V10, of which V6 and V9 are fixed.
+  V1 to V10, of which V6, V7 and V9 are fixed.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -450,13 +450,42 @@ Weaknesses
   traced, so a completion of another tenant's command may still wait for a
   release.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'
-  tree contents. The reads of blocks 0 and 1 are presented when commands
-  start, and the start of a command follows the outcomes of earlier ones (the
-  length of a FREE or of a release), so these reads can delay another
+  tree contents. The reads of blocks 0 and 1 and the descriptor reads are
+  presented only in the open window after the slots' token reads, so on a
+  memory that answers in order within R + 2L + 6 <= P they return between two
+  periods' token blocks and delay none (``make test-rtree``). A port that
+  returns fewer than one beat a cycle, or answers later than that limit,
+  carries a period's beats into the next, and the window's reads then share
+  return cycles with the token blocks. Their number in a window follows the
+  start cycles of lookups and commands, which follow the outcomes of earlier
+  commands (the length of a FREE or of a release), so they can delay another
   lookup's token block past its deadline (F3 in doc/design_review.rst).
-  Descriptor reads are presented only in issue cycles that no slot owns, at
-  most four a period (``make test-cmdq``), but their data still shares the
-  return cycles of the port with the token blocks.
+* The start wait S of a lookup follows the lookups started just before it by
+  other tenants, because lookups take the open window in start order and a
+  lookup started while the window holds the reads of the lookups started
+  before it waits for the next window. The reads of blocks 0 and 1 of every lookup still fall in
+  the window in progress or the next one. A tenant's descriptor read likewise
+  moves to the next window when other tenants' reads fill the one in
+  progress. Other tenants' start cycles and doorbell service follow the
+  lengths of their earlier commands, which follow tree contents (V3, V4 and
+  V6 in doc/design_review.rst), so T's S and its descriptor reads can follow
+  other tenants' tree contents until those commands take fixed lengths. No
+  test covers this, since ``make test-rtree`` starts every lookup at a fixed
+  cycle.
+* A lookup's completion leaves fk_pgm's queue of ended lookups only when the
+  command path is idle (fk_pgm_cmd enters ``S_LOOKUP_DONE`` from ``S_IDLE``),
+  so it waits for a command in progress of any tenant, whose length can
+  follow tree contents. In ``make test-top-treeiso-small`` on the tree before
+  the open host window, tenant 0's lookup 2 ended in fk_rtree at the same
+  cycle in both runs and then waited 49 and 36 cycles behind tenant 1's FREE,
+  which walked its sequence for 55 and 42 cycles because its pages were
+  shared in one run only, so the PREFIX completed 1,267 and 1,254 cycles
+  after its doorbell. The descriptor reads now fall in other cycles, the FREE
+  no longer meets that completion and the test shows no difference of
+  completion cycle, but the wait remains.
+* A descriptor read waits for the open window, up to 73 cycles at P = 104
+  plus the reads of blocks 0 and 1 ahead of it, so a command can complete up
+  to that much later after its doorbell than its own work needs.
 * In every period with a lookup in flight the HBM write port grants no other
   write in 65 cycles and no 16-beat burst in the 15 cycles before them, so
   appends, FILL bursts, copies and the block-table writes of commands keep

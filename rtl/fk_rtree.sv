@@ -96,14 +96,42 @@ module fk_rtree
 
   assign frame_o = '{down: down_q, period: period_q};
 
-  // lookup starts of the period, which bound the reads of blocks 0 and 1
-  localparam int unsigned StartCountW = $clog2(PeriodLookupStarts + 1);
+  // Open host read window, as seen at the token fetch load. The lookup starts are counted from
+  // one opening to the next, so every window has room for the reads of blocks 0 and 1 of the
+  // lookups started since the last one opened.
+  localparam int unsigned StartCountW = $clog2(HostStartsMax + 1);
 
-  logic period_start;
+  frame_t frame_next;
+  logic open_window_q;
+  logic open_begin_q;
+  logic open_first_q;
+  logic [StartCountW-1:0] starts_max_q;
+  open_count_t open_max_q;
   logic lookup_accept;
   logic [StartCountW-1:0] starts_q;
 
-  assign period_start = down_q == period_q;
+  logic open_now;
+  logic open_after;
+
+  assign frame_next = '{down: down_next, period: period_next};
+  assign open_now   = host_open_cycle(frame_next, HostFetchLead);
+  assign open_after = host_open_cycle(frame_next, HostFetchLead + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_window_q <= 1'b0;
+      open_begin_q  <= 1'b0;
+      open_first_q  <= 1'b0;
+      starts_max_q  <= StartCountW'(PeriodLookupStarts);
+      open_max_q    <= open_count_t'(2 * PeriodLookupStarts);
+    end else begin
+      open_window_q <= open_now;
+      open_begin_q  <= open_now && open_after;
+      open_first_q  <= frame_cycle(frame_next, HostFetchLead) == period_t'(HostOpenFirst);
+      starts_max_q  <= StartCountW'(host_open_starts(period_next));
+      open_max_q    <= open_count_t'(2 * host_open_starts(period_next));
+    end
+  end
 
   // node-command cycles of the period
   period_t period_cycle;
@@ -118,7 +146,7 @@ module fk_rtree
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       starts_q <= '0;
-    end else if (period_start) begin
+    end else if (open_first_q) begin
       starts_q <= StartCountW'(lookup_accept);
     end else if (lookup_accept) begin
       starts_q <= starts_q + 1'b1;
@@ -306,8 +334,11 @@ module fk_rtree
       .clk_i,
       .rst_ni,
       .hdr_base_i    (hdr_base_q),
-      .period_start_i(period_start),
-      .slot_owned_i  (|ctx_owned),
+      .open_window_i (open_window_q),
+      .open_begin_i  (open_begin_q),
+      .open_max_i    (open_max_q),
+      .start_i       (lookup_accept),
+      .start_ctx_i   (lookup_i.lookup),
       .fetch_start_i (ctx_fetch_start),
       .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
@@ -414,7 +445,7 @@ module fk_rtree
   assign lookup_stop_o = stop_q;
 
   // fk_pgm keeps a context busy until its completion, so ready need not look at the request
-  assign lookup_ready_o = table_sweep_done && (starts_q != StartCountW'(PeriodLookupStarts));
+  assign lookup_ready_o = table_sweep_done && (starts_q != starts_max_q);
 
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
     fk_rtree_ctx #(
@@ -506,13 +537,26 @@ module fk_rtree
   `FK_ASSERT(read_apart_from_write, !((|ctx_start) && (|ctx_insert)))
   `FK_ASSERT(period_in_range, (down_q != '0) && (down_q <= period_q))
 
+  // host issue cycle of every token read, as fk_pkg places it
+  logic point_fetch;
+  logic open_fetch;
+  period_t own_cycle;
+
+  assign point_fetch = fetch_load && (|ctx_fetch_point);
+  assign open_fetch  = fetch_load && !(|ctx_fetch_point);
+  assign own_cycle   = period_t'(HostSlotFirst) + period_t'({fetch_ctx, 1'b0});
+
   // reserved schedules: a slot's table read and host read cycle are its own whether or not it
   // holds a lookup, and node commands and the reads of blocks 0 and 1 take none of them
   `FK_ASSERT(read_in_own_cycle, (ctx_start & ~ctx_owned) == '0)
   `FK_ASSERT(point_in_own_cycle, (ctx_fetch_point & ~ctx_owned) == '0)
-  `FK_ASSERT(open_read_unowned, fetch_load && !(|ctx_fetch_point) |-> !(|ctx_owned))
+  `FK_ASSERT(open_read_unowned, open_fetch |-> !(|ctx_owned))
+  `FK_ASSERT(point_read_slot_cycle, point_fetch |-> host_slot_cycle(frame_o, HostFetchLead))
+  `FK_ASSERT(point_read_own_cycle, point_fetch |-> frame_cycle(frame_o, HostFetchLead) == own_cycle)
+  `FK_ASSERT(open_read_in_window, open_fetch |-> host_open_cycle(frame_o, HostFetchLead))
+  `FK_ASSERT(open_read_off_slots, open_fetch |-> !host_slot_cycle(frame_o, HostFetchLead))
   `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
   `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
-  `FK_ASSERT(starts_bound, starts_q <= StartCountW'(PeriodLookupStarts))
+  `FK_ASSERT(starts_bound, starts_q <= starts_max_q)
 
 endmodule

@@ -185,6 +185,7 @@ it. Targets are those of the requirements.
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
 | read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
 | cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
+| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 104, with eight lookups started around a period's boundary and four descriptor reads a window | 66 (at 67 steps are delayed) | 66 (at 67 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 66) | `make test-rtree` |
 | a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
 | the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
 | the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / identical | identical / identical | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
