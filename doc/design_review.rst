@@ -749,3 +749,256 @@ the shortest period of 104 cycles unless it says otherwise.
      - None. The two rows of the status table must follow the charges section
        and the isolation rule.
      - none
+
+Review of the isolation completion plan
+---------------------------------------
+
+The plan to complete the isolation revision (a fixed record schedule per
+period with an eviction for every slot, reserved header and entry cycles on
+the HBM write port, a window for the unowned host reads, command ids per
+tenant, and node and charge tables divided by sharing domain) was reviewed
+before its design work. Every case below was worked by reading, with the
+figures computed by hand, and none of them has been run. The reading covered
+the plan, the specification (``doc/interface.rst``), the microarchitecture
+(``doc/microarchitecture.rst``) and these RTL files as they stood before the
+change: ``fk_pgm.sv`` (record arbitration, node queue, release share),
+``fk_pgm_pipe.sv`` (removals, evictions, RAM ports), ``fk_pgm_alloc.sv``
+(stage level), ``fk_pgm_cmd.sv`` (command engine states), ``fk_pkg.sv``
+(period budgets), ``fk_rtree.sv``, ``fk_rtree_pkg.sv``, ``fk_rtree_node.sv``
+and ``fk_rtree_table.sv`` (node-command cycles, table), ``fk_rtree_mem.sv``
+and ``fk_cmdq_rd.sv`` (host reads), ``fk_btc.sv`` (write trackers),
+``fk_kvdma_mover.sv`` (grants), ``fk_lru.sv`` (ports), ``fk_cmdq.sv``,
+``fk_cmdq_cpl.sv`` and ``fk_cmdq_ring.sv`` (command ids, ring idle). The
+banked RAM wrapper and the other fk_kvdma modules were taken from their
+description only. The worst bank means that every access falls on
+page-record bank 0, as in V1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - W1
+     - Page-record budget. In the worst bank a slot needs 9 accesses a
+       period (3 for its node steps, 4 for the eviction's record and parent
+       record, 2 for the child-count increment of its insert), 144 for the
+       16 slots. The release share stays one cycle in four counted from
+       reset, so a long release walk adds P / 2 accesses. With two filled
+       bits and one command allocation by eviction the bank needs
+       154 + P / 2 cycles, which exceeds P below 308. At P = 200 the parked
+       writes grow by 54 a period and the 24-entry buffer overflows in the
+       first period. A free-running count also moves the release cycles
+       across the other classes' cycles whenever P is not a multiple of 4.
+     - high
+     - None yet. Releases need a fixed number r of cycles at fixed places of
+       the period, derived from the frame, and the record budget is then
+       148 + 6a + 2r plus the drain for a command allocations. It must stay
+       at or below 223, because above that the period, not the verify read,
+       sets the cost of a node at the 200-cycle memory latency.
+     - none: ``make test-ram`` runs node steps only
+   * - W2
+     - Removal cascade. A child-count decrement that leaves an unfilled
+       parent without reference, pin or child removes it and decrements the
+       grandparent in turn. U's prompt of 64 new blocks misses, only block
+       63's FILL completes, and U frees the sequence, so pages 62 to 0 enter
+       the LRU list as unfilled parents behind the filled leaf 63. One slot
+       eviction of page 63 then causes 63 removals, 126 record operations and
+       63 node commands, where its reserved cycles hold one parent
+       decrement and one removal. The other slots' evictions wait behind
+       them for several periods, and they do not when U filled every page.
+     - high
+     - None yet. The simplest fix is that a child-count decrement never
+       removes a node. The unfilled parent is already on the LRU list and
+       is evicted in its turn as a leaf. Otherwise the cascade needs a
+       removal share of its own at a fixed rate that no other class waits
+       for.
+     - none
+   * - W3
+     - Stage depth. The 32 step operations of a period fill 38 consecutive
+       record cycles with 6 left, so the slots' 48 eviction operations fall
+       after every allocation of the period. With ``LOOKUP_RESERVE`` at 0,
+       the free list empty and 9 pages FREE (8 staged and the command
+       spare), 16 misses in one period leave slots 9 to 15 without a page
+       while thousands of pages are EVICTABLE. The refill also runs only
+       below ``HIGH_WATERMARK``, so with a high watermark of 9 or less it
+       never runs.
+     - high
+     - None yet. The stage must hold at least 16 pages plus the refill
+       latency and be refilled one for one by the eviction of each slot
+       whose miss took a staged page, whatever the watermarks. Commands must
+       not take staged pages.
+     - none: the directed test of F1 at the shortest period is not yet
+       written
+   * - W4
+     - Lost eviction. An evict operation is refused when a hit has taken
+       the popped page between the LRU pop and the evict operation. U's slot
+       3 hits the LRU head page that slot 2 has just popped, slot 2's
+       eviction returns no page and nothing retries it, so the stage is one
+       page short. U's hits on head pages thus lower the stage in one run
+       and not in the other.
+     - high
+     - None yet. A pop commits its page. The evict operation is never
+       refused, and an acquire of a popped page fails as one with a changed
+       generation does.
+     - none
+   * - W5
+     - Node-command cycles are not owned by class. The 20 node-command
+       cycles of a period serve the head of one FIFO of 8 commands in fk_pgm,
+       which evictions, filled bits, commands, releases and cascades all
+       fill, and an eviction waits for room in it. A slot's eviction is
+       therefore not placed in its own cycle.
+     - medium
+     - None yet. Each class needs its own queue or register, served only in
+       its own node-command cycles.
+     - none
+   * - W6
+     - A FREE's length follows tree contents. The command engine takes no
+       other command while a FREE walks, and a FREE of a page that is an
+       unfilled node needs a node removal and a parent decrement. U frees a
+       64-block sequence whose pages are unfilled nodes in one run and
+       filled nodes of its domain in the other. The first needs 64 removals,
+       at least 32 periods at the 2 release removals a period of the node
+       table (at least 4 periods over all 20 node-command cycles as built),
+       against about 130 cycles in the second, and T's command behind the
+       FREE starts that much later. The plan reserves the costliest outcome
+       for allocations only.
+     - high
+     - None yet. Every walked block of FREE, COMMIT and UNPIN reserves its
+       costliest outcome in the command share, node-command cycle included,
+       or removals leave the walk for a fixed-rate removal share that no
+       command waits for. The record's tree bit and generation change at the
+       walk, so the stale node cannot hit meanwhile.
+     - none: ``make test-top-treeiso`` frees shared against unshared filled
+       pages only
+   * - W7
+     - The worst-bank check covers the page records only. A hit that
+       unlinks a page writes the links of its neighbours, and every release
+       writes a charge set, so the LRU link arrays (16 parked each) and both
+       charge-set arrays need the same bound.
+     - low
+     - None yet. The schedule case and the overflow assertion cover all five
+       banked arrays.
+     - none
+   * - W8
+     - The reserved cycle does not place the entry write. A lookup's entry
+       reaches the HBM write port through fk_btc's input register behind
+       packet checks, a completion stage shared with reads and writes, one
+       of 16 write trackers that command writes share, and the single
+       register of the block-table source, where commands' line writes queue
+       in order with it. U's FORK of a 1,024-block sequence placed just ahead
+       of T's entry delays it whatever cycles are reserved, and the FORK's
+       start follows U's FREE before it (W6).
+     - high
+     - None yet. Lookup entries need their own write-port source with its
+       own ID and tag queue, and trackers of their own in fk_btc, so that
+       only they use the reserved entry cycles.
+     - none: ``make test-kvdma`` covers header beats only
+   * - W9
+     - Trackers at the response limit. An entry is queued about 10 cycles
+       into its step and may be answered P - 16 cycles after the step ends,
+       so a slot can have two entries outstanding and the 16 slots up to 32,
+       against 16 trackers and 16 tag places that command writes share.
+     - medium
+     - None yet. With W8, the lookup entries' trackers and tags cover at
+       least 32 writes, and the specification states the memory latency
+       they allow.
+     - none
+   * - W18
+     - A step's entry is queued at the answer of its main step or, after an
+       acquire with a changed generation, of its retry step 7 cycles later.
+       A reserved entry cycle between the two answers is missed by T's entry
+       whenever another tenant's eviction took the page that T matched.
+     - low
+     - None yet. Slot c's entry cycle follows the later answer and the path
+       to the write port.
+     - none
+   * - W10
+     - A burst granted 18 cycles before a reserved cycle keeps the W channel
+       past it when ``hbm_wr_wready_i`` is low for part of the burst.
+     - low
+     - None yet. The specification states that W beats are taken when
+       presented, as it does for verify-read addresses, and the assertion of
+       reserved cycles is conditioned on it.
+     - none
+   * - W11
+     - Window end. Unowned reads issued after slot 15's owned cycle return
+       behind that period's token blocks, but twelve of them issued in the
+       last cycles before the next period's slot 0 read delay its beats by 3
+       cycles, and every later slot's with them, so the in-order condition
+       becomes R + 2L + 9 at most P. A read held there by
+       ``host_arready_i`` low runs into an owned cycle.
+     - low
+     - None yet. The window ends 41 cycles before slot 0's owned cycle, or
+       the condition counts the 3 cycles, and the reserved-cycle assertion
+       allows a read held by the port.
+     - none
+   * - W12
+     - The reads of blocks 0 and 1 and the descriptor reads are placed by
+       other tenants' lookup starts and doorbells, at most four of each a
+       period, so T's start or descriptor read moves by a period when
+       another tenant's request joins its period. Those requests move with
+       tree contents as long as any command's length does (W6).
+     - high
+     - None yet. Host-port isolation holds only once every command has a
+       length that does not follow tree contents. The V7 test includes a
+       FREE of unfilled against filled pages ahead of U's PREFIX.
+     - none
+   * - W13
+     - Ids of a faulted ring. Held completions keep their ids and leave the
+       dispatch count, and the four fetched descriptors still start after a
+       ring fault, so a tenant needs its dispatch limit plus 4 ids. With a
+       partition per tenant equal to its dispatch limit the four wait for
+       ids that only the recovery frees, the ring is never idle because it
+       counts them, and ``RING_SIZE`` is never taken.
+     - high
+     - None yet. Each tenant's ids are its dispatch limit plus the
+       descriptor queue depth (20 for a limit of 16).
+     - none: the ring-fault case of ``make test-cmdq`` faults one tenant
+       with the shared pool
+   * - W14
+     - Id structures over all ids. The free-id search, the per-id tenant,
+       sequence and fork registers and the held-id search in fk_cmdq and
+       fk_cmdq_cpl grow to 1,280 or 2,048 entries, about 55 Kbit of
+       registers and a 2,048-input priority search in one cycle.
+     - medium
+     - None yet. An id is the tenant and an index, only the tenant's own
+       mask is searched, the tenant comes from the id, and per-id fields sit
+       in a RAM behind its wrapper.
+     - none
+   * - W15
+     - Charge pairs selected by the tenant's current domain are lost at an
+       apply. T in domain 1 hits U's page, and its pair goes to a domain-1
+       set. Software applies domain 2 for T while T holds the sequence, and
+       T's FREE looks for the pair in domain-2 sets and does not find it, so
+       the usage and the pair stay.
+     - high
+     - None yet. The charge part is selected by the domain of the page's
+       node, which is fixed while the page has pairs, since only a hit adds a
+       second tenant.
+     - none
+   * - W16
+     - A division that follows the number of domains in use strands
+       entries. With two domains in use U fills domain 0's half. An apply
+       brings a third domain into use, U's nodes then sit in sets given to
+       domain 1, and T's inserts in domain 1 fail in the run where U's tree
+       is full. Charge pairs are not found at release as in W15.
+     - high
+     - None yet. The division is fixed at reset, or set by a register that
+       is written only while both tables are empty.
+     - none
+   * - W17
+     - Capacity. Divided into 64 parts, a domain gets 1,024 entries in the
+       large build and 256 in the small build. Eight tenants of one domain
+       sharing 2,048 prompt pages hold 14,336 pairs, which the whole charge
+       table holds but a part does not, so about 13,000 of their hits become
+       misses. The test rule of fewer than P / 4 shared pairs no longer keeps
+       misses away.
+     - medium
+     - None yet. The specification states each part's capacity and load,
+       the test rule becomes P / 4 D pairs a domain, and the hash model is
+       run per part.
+     - none
