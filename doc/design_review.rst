@@ -958,7 +958,7 @@ page-record bank 0, as in V1.
      - None yet. Each tenant's ids are its dispatch limit plus the
        descriptor queue depth (20 for a limit of 16).
      - none: the ring-fault case of ``make test-cmdq`` faults one tenant
-       with the shared pool
+       of the shared pool of ids
    * - W14
      - Id structures over all ids. The free-id search, the per-id tenant,
        sequence and fork registers and the held-id search in fk_cmdq and
