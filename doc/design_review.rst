@@ -798,7 +798,10 @@ page-record bank 0, as in V1.
        the period, derived from the frame, and the record budget is then
        148 + 6a + 2r plus the drain for a command allocations. It must stay
        at or below 223, because above that the period, not the verify read,
-       sets the cost of a node at the 200-cycle memory latency.
+       sets the cost of a node at the 200-cycle memory latency. r must be at
+       least 16, the rate at which 16 failing lookups map blocks, or the
+       release queue fills under a run of failures, which leaves 43 cycles
+       for command allocations and the drain.
      - none: ``make test-ram`` runs node steps only
    * - W2
      - Removal cascade. A child-count decrement that leaves an unfilled
