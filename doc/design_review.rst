@@ -1005,3 +1005,153 @@ page-record bank 0, as in V1.
        the test rule becomes P / 4 D pairs a domain, and the hash model is
        run per part.
      - none
+
+Check of the changes
+~~~~~~~~~~~~~~~~~~~~
+
+The changes made for the plan were read before they were merged, each on its
+own, and every case above and V1 to V10 was worked again through the changed
+RTL and specification by reading. Nothing was run for this check. The record
+schedule of the page manager (section A of the plan) was not part of the
+changes read, so the page-record cases still stand on the RTL described
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 12 60
+
+   * - case
+     - change read
+     - result
+     - case worked through the change
+   * - V1, W1
+     - page manager
+     - not fixed
+     - ``RecordPeriodMin`` is still 48, the release share is still one cycle
+       in four counted from reset, and the parked writes have no
+       back-pressure, so the worst bank of V1 and W1 overflows as before.
+   * - V2, W3
+     - page manager
+     - not fixed
+     - The status table and the failure lists now let a miss fail only when
+       no page is FREE or EVICTABLE, but the stage still holds eight pages and
+       a miss still takes only a staged page or the spare, so the tenth miss
+       of a period fails while pages are EVICTABLE.
+       ``make test-top-supply-small`` stays a listed failure.
+   * - V3
+     - page manager
+     - not fixed
+     - Command operations still rank below child counts, evictions and
+       filled bits and stop under the parked-level hold.
+   * - V4
+     - page manager
+     - partly fixed
+     - Another tenant's APPEND, COMMIT and FREE are taken and complete
+       beside a release, and the charge check now waits three cycles after a
+       usage change instead of four (F8), so T's commands do not wait for
+       U's release of 1,023 blocks. The release still stops under the
+       parked-level hold, so its rate follows other tenants' misses, and a
+       full release queue still stops lookup ends and with them the command
+       engine.
+   * - V5
+     - none
+     - not fixed
+     - No change states the teardown bound as a figure, and the release rate
+       still follows the parked-level hold.
+   * - V6, W8, W9, W18
+     - HBM write port
+     - fixed
+     - U's FILL bursts ask for the port in every cycle. In a period with a
+       lookup in flight no burst is granted unless its beats end before the
+       next reserved cycle, the cycles from T0 + 2 to T0 + 66 go to header
+       beats and entries only, and T's entry, which fk_btc now passes to a
+       source of its own with trackers of its own, is on AW in entry cycle
+       T0 + 36 + 2k, k being its place in mapping order. U's FORK line writes
+       stay on the line-write source and cannot take an entry cycle. Every
+       step ends by T0 + 30, so an entry queued at the retry answer still
+       meets its cycle. With B responses within P - 83 cycles of the W beat
+       a period's 16 entries are answered before the next period's entry
+       cycles, so 16 trackers suffice.
+   * - W10
+     - HBM write port
+     - fixed
+     - The specification states that the reserved cycles are exact while
+       AWREADY and WREADY are high, and that a write held by the port moves
+       the reserved writes behind it. The grant assertions do not fire on a
+       held burst.
+   * - V7, W11
+     - host read port
+     - fixed
+     - The eight reads of blocks 0 and 1 and four descriptor reads of V7 can
+       now be presented only in the window from cycle 33 to P - 40k. At
+       P = 104 and R = 40 slot 15's last beat comes at R + 62 = 102, within
+       its deadline of 128, the window's 40 beats follow it, and the last
+       read of the window, presented by cycle 64, returns before the next
+       period's first token beat is due at P + R - 1. A read held by
+       ``host_arready_i`` is stated as held.
+   * - W12
+     - host read port
+     - not fixed
+     - T's lookup start and descriptor read still take the window in the
+       order of other tenants' starts and doorbells, whose cycles follow the
+       length of their earlier commands (W6). The known issues list the
+       wait.
+   * - V8, W15, W16, W17
+     - node and charge tables
+     - fixed, with the capacity stated
+     - The charge table is divided by tenant, P / T pairs each, so only T's
+       own pairs fill T's sets, and the part does not change when T's
+       ``DOMAIN`` is applied anew. ``DOMAIN_SPLIT`` gives the upper s set
+       bits of the node table to the domain and is refused unless every page
+       is FREE, so no node is left in the sets of an earlier split. Domains
+       that differ in their low s bits no longer fill each other's sets, and
+       at the reset value of 0 they still do, as the specification states.
+       A tenant's pairs on pages that other tenants also hold are limited to
+       1,024 in either build, and the test rule is 256 a tenant.
+   * - V9, W13, W14
+     - command ids
+     - fixed
+     - Every tenant has 16 ids of its own, and a descriptor is read only
+       while the tenant's commands in flight and held completions are fewer
+       than 16. After a completion-write fault the fetched commands therefore
+       find ids, start and end, the ring becomes idle and ``RING_SIZE`` is
+       taken. The id search looks at the tenant's own 16 bits, and the
+       per-id fields are in RAMs.
+   * - V10
+     - page manager
+     - fixed
+     - The status table's NO_SPACE row and the failure lists follow the
+       charges section and the miss rule.
+   * - W2, W4, W5, W6, W7
+     - page manager
+     - not fixed
+     - The removal cascade, the refused evict operation, the one node-command
+       FIFO, the command engine that walks one FREE at a time and the
+       worst-bank check of the record banks only are unchanged.
+
+The check found one more case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - W19
+     - The lookups have exactly 16 entry cycles a period for the 16 entries
+       they can map. An entry that misses its cycle, because a job or command
+       on the lookup's own sequence holds the entry's line or the port holds
+       a write back, leaves every later entry one cycle behind for as long as
+       all 16 slots keep mapping. The entries that fall out of the window then
+       go in the round robin with append, FILL, line and copy bursts, up to
+       four bursts of up to 18 cycles ahead of each, so their W cycles follow
+       U's FILL bursts, refused or accepted with U's tree contents, and at
+       P = 104 they can miss the entry-write limit.
+     - low
+     - None yet. Give the lookups at least one spare entry cycle a period,
+       or let a waiting entry go ahead of every burst but the header beats
+       outside the window.
+     - none
