@@ -746,7 +746,9 @@ the shortest period of 104 cycles unless it says otherwise.
        at R = 67 late blocks; the same case run against the earlier fk_rtree
        delayed 3 steps at R = 66; 16 lookups started in one window at
        P = 258), ``make test-cmdq`` (every descriptor read checked against
-       the window)
+       the window), ``make test-top-hostorder-small`` (in-order host at
+       R = P - 38, 13 rounds of lookup starts swept across the period: fails
+       on the earlier placement, passes with the window)
    * - V8
      - Tenants of other domains insert nodes that fill both candidate sets of
        T's key for block 10 in one run, and hit existing nodes in the other.

@@ -562,11 +562,6 @@ Tests
   123 cycles later in the first, because the FREE removes every unfilled
   node it releases and the command engine takes no other command while a
   FREE walks (W6).
-* ``make test-top-hostorder-small`` fails. On an in-order host
-  memory with R = P - 38, at which the specification's condition holds for
-  16 lookups, no step should be delayed. In each of the 13 rounds of eight
-  lookup starts, the steps of two long walks are delayed by one period
-  (V7). Tenant 0's walk in slot 15 keeps its period.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
