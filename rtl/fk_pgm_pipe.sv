@@ -74,22 +74,31 @@ module fk_pgm_pipe
 
   typedef logic [SetAddrW-1:0] set_addr_t;
 
-  // Each set bit is the parity of three page bits and two tenant bits, on other taps in each
-  // bank, so the pairs of many tenants on a run of pages spread over the sets of both banks.
+  // The upper set bits are the tenant's, so only a tenant's own pairs can fill its candidate
+  // sets. Each lower bit is the parity of three page bits, on other taps in each bank, so a
+  // tenant's pairs on a run of pages spread over all sets of its part.
+  localparam int unsigned TenantIdxW = $clog2(num_tenants(Build));
+  localparam int unsigned PartW = (SetAddrW < TenantIdxW) ? SetAddrW : TenantIdxW;
+  localparam int unsigned SpreadW = SetAddrW - PartW;
+
   function automatic set_addr_t hash0(tenant_t tenant, page_t page);
     set_addr_t set;
-    for (int j = 0; j < SetAddrW; j++) begin
-      set[j] = page[j] ^ page[(j+8)%PageW] ^ page[(j+9)%PageW] ^ tenant[(5*j)%TenantW] ^
-          tenant[(5*j+5)%TenantW];
+    for (int j = 0; j < SpreadW; j++) begin
+      set[j] = page[j] ^ page[(j+8)%PageW] ^ page[(j+9)%PageW];
+    end
+    for (int j = 0; j < PartW; j++) begin
+      set[SpreadW+j] = tenant[j];
     end
     return set;
   endfunction
 
   function automatic set_addr_t hash1(tenant_t tenant, page_t page);
     set_addr_t set;
-    for (int j = 0; j < SetAddrW; j++) begin
-      set[j] = page[j] ^ page[(j+7)%PageW] ^ page[(j+15)%PageW] ^ tenant[(5*j)%TenantW] ^
-          tenant[(5*j+1)%TenantW];
+    for (int j = 0; j < SpreadW; j++) begin
+      set[j] = page[j] ^ page[(j+7)%PageW] ^ page[(j+15)%PageW];
+    end
+    for (int j = 0; j < PartW; j++) begin
+      set[SpreadW+j] = tenant[j];
     end
     return set;
   endfunction

@@ -1,56 +1,57 @@
 #!/usr/bin/env python3
 """Count the charge pairs that find no free way in fk_pgm_pipe's charge table.
 
-The table has two banks of 4-way sets, P / 8 sets a bank, and a pair goes to
-the candidate set with more free ways (bank 0 on a tie), as in the RTL. The
-hash functions repeat hash0 and hash1 of rtl/fk_pgm_pipe.sv, and a hash that
-adds the tenant to the page number is counted beside them for comparison. Every pair of a
-tenant other than a page's first holder goes to the table, and no pair is
-released. Run outside CI: python3 dv/pgm/charge_hash_model.py
+The table has two banks of 4-way sets, P / 8 sets a bank, divided by tenant: the
+upper address bits of both banks are the tenant's, so one tenant's pairs only
+meet each other, in T parts of P / (8 T) sets a bank. A pair goes to the
+candidate set with more free ways (bank 0 on a tie), as in the RTL. Bit j of
+the set within a part is the parity of three page bits, on taps of its own in
+each bank. The taps of hash0 and hash1 in rtl/fk_pgm_pipe.sv are TAPS below,
+and a hash that takes the low page bits is counted beside them for comparison.
+Every pair goes to the table and none is released.
+
+Run outside CI: python3 dv/pgm/charge_hash_model.py
 """
 
 import random
 
 PAGE_W = 16
-TENANT_W = 6
 WAYS = 4
 BUILDS = {"small": (16384, 16), "large": (65536, 64)}
 
-
-def hash0(tenant, page, set_w):
-    value = 0
-    for j in range(set_w):
-        bit = ((page >> j) ^ (page >> ((j + 8) % PAGE_W)) ^ (page >> ((j + 9) % PAGE_W)) ^
-               (tenant >> ((5 * j) % TENANT_W)) ^ (tenant >> ((5 * j + 5) % TENANT_W))) & 1
-        value |= bit << j
-    return value
+# taps (a, b) of bit j: page[j] ^ page[(j + a) % 16] ^ page[(j + b) % 16]
+TAPS = ((8, 9), (7, 15))
 
 
-def hash1(tenant, page, set_w):
-    value = 0
-    for j in range(set_w):
-        bit = ((page >> j) ^ (page >> ((j + 7) % PAGE_W)) ^ (page >> ((j + 15) % PAGE_W)) ^
-               (tenant >> ((5 * j) % TENANT_W)) ^ (tenant >> ((5 * j + 1) % TENANT_W))) & 1
-        value |= bit << j
-    return value
+def part_width(pages, tenants):
+    return (pages // 8).bit_length() - 1 - (tenants.bit_length() - 1)
 
 
-def additive0(tenant, page, set_w):
-    return (page + tenant) % (1 << set_w)
+def tap_hash(taps, width):
+    a, b = taps
+
+    def hash_of(page):
+        value = 0
+        for j in range(width):
+            bit = ((page >> j) ^ (page >> ((j + a) % PAGE_W)) ^ (page >> ((j + b) % PAGE_W))) & 1
+            value |= bit << j
+        return value
+    return hash_of
 
 
-def additive1(tenant, page, set_w):
-    return (page + 2 * tenant + 1) % (1 << set_w)
+def low_bits(offset, width):
+    def hash_of(page):
+        return (page + offset) % (1 << width)
+    return hash_of
 
 
-def place(pairs, pages, hashes):
-    sets = pages // 8
-    set_w = sets.bit_length() - 1
-    used = [[0] * sets, [0] * sets]
+def place(pages, width, hashes):
+    # one tenant's part: 2^width sets a bank
+    used = [[0] * (1 << width), [0] * (1 << width)]
     failed = 0
-    for tenant, page in pairs:
-        set0 = hashes[0](tenant, page, set_w)
-        set1 = hashes[1](tenant, page, set_w)
+    for page in pages:
+        set0 = hashes[0](page)
+        set1 = hashes[1](page)
         free0 = WAYS - used[0][set0]
         free1 = WAYS - used[1][set1]
         if free1 > free0:
@@ -62,54 +63,54 @@ def place(pairs, pages, hashes):
     return failed
 
 
-def shared_prefix(pages, tenants, count, rng):
-    # runs of consecutive pages, each held by its first tenant and shared by the others
-    pairs = []
-    while len(pairs) < count:
-        run = rng.randint(16, 1024)
+def runs(pages, count, rng):
+    # runs of consecutive pages, as a shared prefix allocated in order
+    chosen = []
+    while len(chosen) < count:
+        run = rng.randint(16, 256)
         base = rng.randrange(pages - run)
-        sharers = rng.sample(range(tenants), rng.randint(2, tenants))
-        for page in range(base, base + run):
-            for tenant in sharers[1:]:
-                pairs.append((tenant, page))
-    return list(dict.fromkeys(pairs))[:count]
+        chosen.extend(range(base, base + run))
+    return list(dict.fromkeys(chosen))[:count]
 
 
-def strided(pages, tenants, count, stride, rng):
-    # one tenant a page, the start moved on by one page at each wrap
-    pairs = []
+def strided(pages, count, stride, rng):
+    # the start moves on by one page at each wrap, so no page comes twice
+    chosen = []
     start = rng.randrange(pages)
     page = start
-    while len(pairs) < count:
-        pairs.append((rng.randrange(tenants), page))
+    while len(chosen) < count:
+        chosen.append(page % pages)
         page += stride
         if page >= start + pages:
             start += 1
             page = start
-    return [(tenant, page % pages) for tenant, page in pairs]
+    return chosen
 
 
-def uniform(pages, tenants, count, rng):
-    pairs = set()
-    while len(pairs) < count:
-        pairs.add((rng.randrange(tenants), rng.randrange(pages)))
-    return list(pairs)
+def uniform(pages, count, rng):
+    return rng.sample(range(pages), count)
+
+
+def cases(pages, count, rng):
+    result = [("runs", runs(pages, count, rng))]
+    for stride in (1, 2, 16, 128, 256, 1024):
+        result.append((f"stride {stride}", strided(pages, count, stride, rng)))
+    result.append(("random", uniform(pages, count, rng)))
+    return result
 
 
 def main():
     rng = random.Random(1)
-    print("build  pairs  pattern          failed  failed, additive hash")
+    print("build  pairs a tenant  pattern      failed  failed, low page bits")
     for build, (pages, tenants) in BUILDS.items():
-        for fraction in (4, 3):
-            count = pages // fraction
-            cases = [("shared prefix", shared_prefix(pages, tenants, count, rng))]
-            for stride in (1, 2, 16, 256):
-                cases.append((f"stride {stride}", strided(pages, tenants, count, stride, rng)))
-            cases.append(("random", uniform(pages, tenants, count, rng)))
-            for name, pairs in cases:
-                taps = place(pairs, pages, (hash0, hash1))
-                additive = place(pairs, pages, (additive0, additive1))
-                print(f"{build:6} P/{fraction}    {name:16} {taps:<7} {additive}")
+        width = part_width(pages, tenants)
+        taps = (tap_hash(TAPS[0], width), tap_hash(TAPS[1], width))
+        low = (low_bits(0, width), low_bits(1 << (width - 1), width))
+        for fraction in (4, 2, 1.5):
+            count = int((8 << width) / fraction)
+            for name, pairs in cases(pages, count, rng):
+                print(f"{build:6} {count:<15} {name:12} "
+                      f"{place(pairs, width, taps):<7} {place(pairs, width, low)}")
 
 
 if __name__ == "__main__":

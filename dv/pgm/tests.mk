@@ -10,3 +10,4 @@ test-pgm:
 	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,7,)
 	$(call sim_test,dv/pgm/tb_pgm_alloc.f,,tb_pgm_alloc,8,)
 	$(call sim_test,dv/pgm/tb_pgm_pipe_charge.f,,tb_pgm_pipe_charge,9,)
+	$(call sim_test,dv/pgm/tb_pgm_pipe_parts.f,,tb_pgm_pipe_parts,10,)
