@@ -99,6 +99,7 @@ module fk_csr
     SEL_WR_ERR_COUNT,
     SEL_RING_FAULT_COUNT,
     SEL_PKT_ERR_COUNT,
+    SEL_DOMAIN_SPLIT,
     SEL_PAGES_FREE,
     SEL_PAGES_REFERENCED,
     SEL_PAGES_EVICTABLE,
@@ -136,6 +137,7 @@ module fk_csr
   page_count_t high_watermark_q;
   logic [VerifyWaitW-1:0] verify_wait_q;
   logic [4:0] lookup_reserve_q;
+  domain_split_t domain_split_q;
   tenant_t teardown_tenant_q;
   logic teardown_busy_q;
   logic teardown_valid_q;
@@ -201,6 +203,7 @@ module fk_csr
         RegWrErrCount: sel_d = SEL_WR_ERR_COUNT;
         RegRingFaultCount: sel_d = SEL_RING_FAULT_COUNT;
         RegPktErrCount: sel_d = SEL_PKT_ERR_COUNT;
+        RegDomainSplit: sel_d = SEL_DOMAIN_SPLIT;
         RegPagesFree: sel_d = SEL_PAGES_FREE;
         RegPagesReferenced: sel_d = SEL_PAGES_REFERENCED;
         RegPagesEvictable: sel_d = SEL_PAGES_EVICTABLE;
@@ -237,6 +240,7 @@ module fk_csr
     unique case (sel_d)
       SEL_HEADS: bad_value = (pwdata_i[3:0] == 4'd0) || (32'(pwdata_i[3:0]) > MaxHeadsValue);
       SEL_WEIGHT: bad_value = (pwdata_i[WeightW-1:0] == '0);
+      SEL_DOMAIN_SPLIT: bad_value = (32'(pwdata_i[DomainSplitW-1:0]) > MaxDomainSplit);
       SEL_JOB_LIMIT: bad_value = (32'(pwdata_i[JobSlotW:0]) > NumJobSlots);
       SEL_TEARDOWN:
       bad_value = pwdata_i[8] && (teardown_busy_q || 32'(pwdata_i[TenantW-1:0]) >= NumTenants);
@@ -275,6 +279,7 @@ module fk_csr
       SEL_WR_ERR_COUNT: read_data = counter_q[CNT_MEM_WRITE];
       SEL_RING_FAULT_COUNT: read_data = counter_q[CNT_RING_FAULT];
       SEL_PKT_ERR_COUNT: read_data = counter_q[CNT_PACKET];
+      SEL_DOMAIN_SPLIT: read_data[DomainSplitW-1:0] = domain_split_q;
       SEL_PAGES_FREE: read_data[PageCountW-1:0] = page_counts_i.free_pages;
       SEL_PAGES_REFERENCED: read_data[PageCountW-1:0] = page_counts_i.referenced;
       SEL_PAGES_EVICTABLE: read_data[PageCountW-1:0] = page_counts_i.evictable;
@@ -407,6 +412,7 @@ module fk_csr
       high_watermark_q <= page_count_t'(128);
       verify_wait_q <= VerifyWaitW'(256);
       lookup_reserve_q <= 5'd16;
+      domain_split_q <= '0;
       err_enable_q <= '0;
     end else if (do_write) begin
       unique case (sel_q)
@@ -421,6 +427,7 @@ module fk_csr
         SEL_HIGH_WATERMARK: high_watermark_q <= pwdata_i[PageCountW-1:0];
         SEL_VERIFY_WAIT: verify_wait_q <= pwdata_i[VerifyWaitW-1:0];
         SEL_LOOKUP_RESERVE: lookup_reserve_q <= pwdata_i[4:0];
+        SEL_DOMAIN_SPLIT: domain_split_q <= pwdata_i[DomainSplitW-1:0];
         SEL_ERR_ENABLE: err_enable_q <= pwdata_i[NumErrBits-1:0];
         default: ;
       endcase
@@ -436,7 +443,8 @@ module fk_csr
         low_watermark: low_watermark_q,
         high_watermark: high_watermark_q,
         verify_wait: verify_wait_q,
-        lookup_reserve: lookup_reserve_q
+        lookup_reserve: lookup_reserve_q,
+        domain_split: domain_split_q
     };
   end
 

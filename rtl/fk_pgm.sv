@@ -978,6 +978,7 @@ module fk_pgm
   // fields used by other units, and tenant bits above the small build's range
   logic inputs_unused;
   assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
+                           global_cfg_i.domain_split,
                            global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
                            source_count,
                            acct_tenant, acct_delta_tenant};

@@ -235,6 +235,7 @@ module fk_rtree
       .clk_i,
       .rst_ni,
       .sweep_done_o  (table_sweep_done),
+      .domain_split_i(global_cfg_i.domain_split),
       .read_i        (|ctx_start),
       .read_key_i    (ctx_key[start_ctx]),
       .read_fp_i     (ctx_fp[start_ctx]),

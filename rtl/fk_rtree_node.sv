@@ -13,6 +13,9 @@ module fk_rtree_node
 
     output logic sweep_done_o,
 
+    // upper set bits taken by the domain, changed only while the table is empty
+    input domain_split_t domain_split_i,
+
     // a lookup reads both candidate sets of its key next cycle
     input logic         read_i,
     input node_key_t    read_key_i,
@@ -54,22 +57,30 @@ module fk_rtree_node
   typedef logic [SetIdxW-1:0] set_idx_t;
 
 
-  // candidate sets of a key
-  function automatic set_idx_t fold(logic [31:0] value);
-    set_idx_t folded;
-    folded = '0;
-    for (int i = 0; i < 32; i++) begin
-      folded[i%SetIdxW] ^= value[i];
+  // candidate sets of a key: the low domain bits on top, the folded key below them
+  function automatic set_idx_t candidate(logic [31:0] value, domain_t domain, domain_split_t split);
+    set_idx_t set;
+    set = '0;
+    for (int s = 0; s <= MaxDomainSplit; s++) begin
+      if (split == domain_split_t'(s)) begin
+        for (int i = 0; i < 32; i++) begin
+          set[i%(SetIdxW-s)] ^= value[i];
+        end
+        for (int j = 0; j < s; j++) begin
+          set[SetIdxW-s+j] = domain[j];
+        end
+      end
     end
-    return folded;
+    return set;
   endfunction
 
-  function automatic set_idx_t bank0_set(node_key_t key, logic [31:0] fp_low);
-    return fold(fp_low ^ 32'(key));
+  function automatic set_idx_t bank0_set(node_key_t key, logic [31:0] fp_low, domain_split_t split);
+    return candidate(fp_low ^ 32'(key), key.domain, split);
   endfunction
 
-  function automatic set_idx_t bank1_set(node_key_t key, logic [31:0] fp_high);
-    return fold(fp_high ^ (32'(key) << 9));
+  function automatic set_idx_t bank1_set(node_key_t key, logic [31:0] fp_high,
+                                         domain_split_t split);
+    return candidate(fp_high ^ (32'(key) << 9), key.domain, split);
   endfunction
 
   // node table
@@ -163,8 +174,8 @@ module fk_rtree_node
 
   always_ff @(posedge clk_i) begin
     if (read_i) begin
-      rd_set_q[0] <= bank0_set(read_key_i, read_fp_i[31:0]);
-      rd_set_q[1] <= bank1_set(read_key_i, read_fp_i[63:32]);
+      rd_set_q[0] <= bank0_set(read_key_i, read_fp_i[31:0], domain_split_i);
+      rd_set_q[1] <= bank1_set(read_key_i, read_fp_i[63:32], domain_split_i);
       cmp_key_q <= read_key_i;
       cmp_fp_q <= read_fp_i;
     end else if (nc_read) begin
@@ -234,5 +245,7 @@ module fk_rtree_node
   `FK_ASSERT(node_write_reserved, nc_write_q |-> !read_i && !insert_i)
   `FK_ASSERT(table_one_access, !(rd_en_q && wr_en_q))
   `FK_ASSERT(no_access_in_sweep, !sweep_done_o |-> !read_i && !insert_i)
+  `FK_ASSERT(split_in_range, 32'(domain_split_i) <= MaxDomainSplit)
+  `FK_ASSERT_INIT(split_leaves_sets, SetIdxW > MaxDomainSplit)
 
 endmodule

@@ -144,6 +144,7 @@ module tb;
     exp_global[16'h0030] = 32'd128;
     exp_global[16'h0034] = 32'd256;
     exp_global[16'h0038] = 32'd16;
+    exp_global[16'h0058] = '0;
     for (int t = 0; t < NumTenants; t++) begin
       exp_shadow[t] = reset_cfg(t);
       exp_active[t] = reset_cfg(t);
@@ -313,6 +314,7 @@ module tb;
     check(32'(global_cfg.high_watermark) == exp_global[16'h0030], {where, ": high watermark"});
     check(32'(global_cfg.verify_wait) == exp_global[16'h0034], {where, ": verify wait"});
     check(32'(global_cfg.lookup_reserve) == exp_global[16'h0038], {where, ": lookup reserve"});
+    check(32'(global_cfg.domain_split) == exp_global[16'h0058], {where, ": domain split"});
     for (int t = 0; t < NumTenants; t++) begin
       check(tenant_cfg[t] == exp_active[t], $sformatf("%s: active settings of tenant %0d", where, t
             ));
@@ -399,6 +401,16 @@ module tb;
       expect_reg(AddrHeads, exp_global[AddrHeads]);
     end
     check_outputs("heads");
+
+    // domain split: 0 to 6 only
+    for (int split = 0; split < 8; split++) begin
+      automatic logic [31:0] value = {$urandom_range(255, 0), 21'd0, 3'(split)};
+      automatic logic refused = (split > MaxDomainSplit);
+      write_reg(16'h0058, value, refused);
+      if (!refused) exp_global[16'h0058] = 32'(split);
+      expect_reg(16'h0058, exp_global[16'h0058]);
+    end
+    check_outputs("domain split");
 
     // enables
     exp_err_enable = 5'($urandom);
@@ -700,7 +712,6 @@ module tb;
     logic [31:0] data;
     logic [15:0] addresses[$];
     addresses = '{
-        16'h0058,
         16'h005c,
         16'h0070,
         16'h0100,

@@ -72,6 +72,7 @@ static int g_seqs;
 static int g_tenants;
 static int g_sets;
 static int g_set_bits;
+static int g_domain_split;
 static int g_heads;
 static int g_low_watermark;
 static int g_high_watermark;
@@ -713,21 +714,25 @@ static uint32_t node_key(int domain, int parent) {
   return parent == ROOT ? key | (1u << 16) : key | (uint32_t)(parent & 0xffff);
 }
 
+/* the key folded below the domain's part, the low DOMAIN_SPLIT bits of the domain on top */
 static int fold(uint32_t value) {
+  int width = g_set_bits - g_domain_split;
   uint32_t result = 0;
   int shift;
 
-  for (shift = 0; shift < 32; shift += g_set_bits) {
-    result ^= (value >> shift) & (uint32_t)(g_sets - 1);
+  for (shift = 0; shift < 32; shift += width) {
+    result ^= (value >> shift) & ((1u << width) - 1);
   }
   return (int)result;
 }
 
 static void node_sets(int domain, int parent, uint64_t fingerprint, int *set) {
   uint32_t key = node_key(domain, parent);
+  int width = g_set_bits - g_domain_split;
+  int part = (domain & ((1 << g_domain_split) - 1)) << width;
 
-  set[0] = fold((uint32_t)fingerprint ^ key);
-  set[1] = fold((uint32_t)(fingerprint >> 32) ^ (key << 9));
+  set[0] = part | fold((uint32_t)fingerprint ^ key);
+  set[1] = part | fold((uint32_t)(fingerprint >> 32) ^ (key << 9));
 }
 
 static int node_matches(int page, int domain, int parent, uint64_t fingerprint) {
@@ -1098,6 +1103,7 @@ int fk_model_init(int build) {
   g_tenants = g_build == FK_BUILD_LARGE ? 64 : 16;
   g_sets = g_pages / 8;
   g_set_bits = g_build == FK_BUILD_LARGE ? 13 : 11;
+  g_domain_split = 0;
   g_heads = 1;
   g_low_watermark = 64;
   g_high_watermark = 128;
@@ -1173,6 +1179,8 @@ void fk_cfg_global(int heads, int low_watermark, int high_watermark, int lookup_
   g_high_watermark = high_watermark;
   g_lookup_reserve = lookup_reserve;
 }
+
+void fk_cfg_domain_split(int split) { g_domain_split = split; }
 
 void fk_cfg_eviction(int lazy) { g_lazy_eviction = lazy != 0; }
 

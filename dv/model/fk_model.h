@@ -128,6 +128,7 @@ int fk_att_compute(int ctx_len, const unsigned short *q, const unsigned char *k,
 int fk_model_init(int build);
 void fk_cfg_global(int heads, int low_watermark, int high_watermark, int lookup_reserve);
 void fk_cfg_tenant(int tenant, int weight, int quota, int reserve, int domain, int pin_budget);
+void fk_cfg_domain_split(int split);
 void fk_cfg_eviction(int lazy);
 int fk_evict_to(int free_pages);
 int fk_num_pages(void);
@@ -137,7 +138,7 @@ int fk_num_tenants(void);
 /*
  * After fk_model_init every page is FREE, no sequence is open and the
  * settings hold their reset values: one head, watermarks 64 and 128, a
- * lookup reserve of 16, and for every tenant weight 1, quota 0, reserve 0,
+ * lookup reserve of 16, a domain split of 0, and for every tenant weight 1, quota 0, reserve 0,
  * domain equal to its index and pin budget 0. Settings passed to the model
  * are the active ones, so call it when an apply has taken effect.
  *

@@ -132,9 +132,16 @@ module tb;
     return crc64_bytes(bytes);
   endfunction
 
-  function automatic logic [SetBits-1:0] fold(logic [31:0] value);
+  // the low DOMAIN_SPLIT bits of the domain on top, the key folded into the bits below them
+  function automatic logic [SetBits-1:0] fold(logic [31:0] value, int split);
     logic [SetBits-1:0] h = '0;
-    for (int i = 0; i < 32; i++) h[i%SetBits] ^= value[i];
+    for (int i = 0; i < 32; i++) h[i%(SetBits-split)] ^= value[i];
+    return h;
+  endfunction
+
+  function automatic logic [SetBits-1:0] part_bits(int domain, int split);
+    logic [SetBits-1:0] h = '0;
+    for (int j = 0; j < split; j++) h[SetBits-split+j] = 1'((domain >> j) & 1);
     return h;
   endfunction
 
@@ -145,8 +152,10 @@ module tb;
   function automatic int cand_set(int bank, key_t key);
     logic [22:0] k = key[86:64];
     logic [63:0] fp = key[63:0];
-    if (bank == 0) return int'(fold(fp[31:0] ^ 32'(k)));
-    return int'(fold(fp[63:32] ^ (32'(k) << 9)));
+    int split = int'(global_cfg.domain_split);
+    logic [SetBits-1:0] part = part_bits(int'(key[86:81]), split);
+    if (bank == 0) return int'(part | fold(fp[31:0] ^ 32'(k), split));
+    return int'(part | fold(fp[63:32] ^ (32'(k) << 9), split));
   endfunction
 
   // Prompts in host memory: prompt p, block b at (p << 24) + prompt_offset(p) + 64 b. The
@@ -1012,6 +1021,9 @@ module tb;
     short_port_run(1);
     short_port_compare();
 
+    $display("rtree: other domains' nodes aimed at a tenant's sets");
+    domain_split_run();
+
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
     p = new_prompt(20, 40);
@@ -1455,14 +1467,121 @@ module tb;
         short_hits[0], short_hits[1]);
   endtask
 
-  // random distinct prompts until the table holds the given share of its entries
-  task automatic load_run(int percent);
-    int target = NumPages * percent / 100;
-    int prompt = 1000 + percent * 1000;
+  // Fingerprints are linear in the token bits, so a block can be steered onto chosen sets by
+  // solving for the token bits to flip, one equation a set-address bit below the domain's part.
+  logic [63:0] unit_fp[512];
+  bit unit_fp_known = 0;
+
+  function automatic hbm_data_t aimed_block(int domain, int set0, int set1);
+    int split = int'(global_cfg.domain_split);
+    int width = SetBits - split;
+    logic [31:0] basis_syn[$];
+    hbm_data_t basis_mix[$];
+    int pivot[$];
+    hbm_data_t block = random_block();
+    key_t key = make_key(domain, 1, 0, fingerprint(block));
+    logic [31:0] need;
+    hbm_data_t mix = '0;
+    if (!unit_fp_known) begin
+      for (int i = 0; i < 512; i++) unit_fp[i] = fingerprint(hbm_data_t'(1) << i);
+      unit_fp_known = 1;
+    end
+    need = 32'((cand_set(1, key) ^ set1) % (1 << width)) << width |
+        32'((cand_set(0, key) ^ set0) % (1 << width));
+    for (int i = 0; i < 512; i++) begin
+      logic [31:0] syn = 32'(fold(unit_fp[i][63:32], split)) << width |
+          32'(fold(unit_fp[i][31:0], split));
+      hbm_data_t unit_mix = hbm_data_t'(1) << i;
+      foreach (basis_syn[b]) begin
+        if (syn[pivot[b]]) begin
+          syn ^= basis_syn[b];
+          unit_mix ^= basis_mix[b];
+        end
+      end
+      if (syn != 0) begin
+        int top = 0;
+        for (int k = 0; k < 32; k++) if (syn[k]) top = k;
+        basis_syn.push_back(syn);
+        basis_mix.push_back(unit_mix);
+        pivot.push_back(top);
+      end
+    end
+    foreach (basis_syn[b]) begin
+      if (need[pivot[b]]) begin
+        need ^= basis_syn[b];
+        mix ^= basis_mix[b];
+      end
+    end
+    if (need != 0) fail("no block reaches the aimed sets");
+    return block ^ mix;
+  endfunction
+
+  // V8: nodes of other domains aimed at a tenant's candidate sets, in parts of their own and in
+  // the tenant's own part (a domain with the same low DOMAIN_SPLIT bits)
+  task automatic domain_split_run();
+    localparam int Split = 4;
+    localparam int Own = 1;
+    int others[8] = '{2, 3, 4, 6, 9, 12, 15, 34};
+    int mask = (1 << (SetBits - Split)) - 1;
+    int sets[2];
+    key_t key;
+    global_cfg.domain_split = DomainSplitW'(Split);
+    do_reset();
+    for (int round = 0; round < 2; round++) begin
+      // the second prompt's sets are clear of the first prompt's node
+      do begin
+        void'(new_prompt(300 + round, 1));
+        key = make_key(Own, 1, 0, fingerprint(prompt_blk[300+round][0]));
+        sets[0] = cand_set(0, key);
+        sets[1] = cand_set(1, key);
+      end while (occupancy(0, sets[0]) != 0 || occupancy(1, sets[1]) != 0);
+      for (int i = 0; i < 8; i++) begin
+        int domain = (round == 0) ? others[i] : Own + (1 << Split) * (1 + i % 3);
+        int prompt = 310 + 10 * round + i;
+        prompt_blk[prompt] = {aimed_block(domain, sets[0], sets[1])};
+        key = make_key(domain, 1, 0, fingerprint(prompt_blk[prompt][0]));
+        if ((cand_set(0, key) & mask) != (sets[0] & mask) ||
+            (cand_set(1, key) & mask) != (sets[1] & mask))
+          fail($sformatf("domain %0d block not aimed at the sets of domain %0d", domain, Own));
+        start_lookup(i, prompt, 2 + i, domain, 16);
+        wait_done(i);
+        check_done(i, ST_OK, 0, 1);
+      end
+      // other parts leave the tenant's sets empty, its own part fills them
+      start_lookup(8, 300 + round, 1, Own, 16);
+      wait_done(8);
+      check_done(8, ST_OK, 0, (round == 0) ? 1 : 0);
+      if (occupancy(0, sets[0]) != ((round == 0) ? 4'b0001 : 4'b1111) ||
+          occupancy(1, sets[1]) != ((round == 0) ? 4'b0000 : 4'b1111))
+        fail($sformatf("sets of domain %0d hold %b and %b after round %0d", Own,
+                       occupancy(0, sets[0]), occupancy(1, sets[1]), round));
+    end
+    // one domain's part filled to half, the hash spread over its sets
+    for (int c = 0; c < NumLookups; c++) clear_track(c);
+    load_run(50, 5);
+    global_cfg.domain_split = '0;
+    do_reset();
+  endtask
+
+  // blocks that the lookups in flight may still insert
+  function automatic int open_blocks();
+    int blocks = 0;
+    for (int c = 0; c < NumLookups; c++) begin
+      if (trk[c].active && !trk[c].done) blocks += trk[c].full_blocks - trk[c].inserted_of.num();
+    end
+    return blocks;
+  endfunction
+
+  // Random distinct prompts until the table holds the given share of its entries. With a
+  // domain, the prompts go to that domain's part alone and stop short of the share.
+  task automatic load_run(int percent, int domain = -1);
+    int target = (NumPages >> global_cfg.domain_split) * percent / 100;
+    int prompt = 1000 + percent * 1000 + ((domain < 0) ? 0 : 500);
     int c = 0;
     int fails_before = insert_fails;
     int attempts_before = insert_attempts;
-    while (tree.num() < target) begin
+    int base = (domain < 0) ? 0 : tree.num();
+    while (tree.num() - base + ((domain < 0) ? 0 : open_blocks()) < target) begin
       int blocks = $urandom_range(8, 32);
       void'(new_prompt(prompt, blocks));
       // wait for a free lookup context, account the one that finished
@@ -1470,7 +1589,7 @@ module tb;
         @(posedge clk);
       end
       if (trk[c].active) account_load(c);
-      start_lookup(c, prompt, c, c % 64, blocks * 16);
+      start_lookup(c, prompt, c, (domain < 0) ? c % 64 : domain, blocks * 16);
       prompt++;
       c = (c + 1) % NumLookups;
     end
