@@ -720,10 +720,18 @@ the shortest period of 104 cycles unless it says otherwise.
        specification notes both effects and accepts either outcome in tests,
        but its claim covers only latency, and the completion contents differ.
      - high
-     - None. The node table's and the charge table's sets could be divided by
-       sharing domain (the domain in the upper set-address bits, with a share
-       set per domain), so that only T's own domain fills its candidate sets.
-     - none
+     - Fixed. ``DOMAIN_SPLIT`` (s) gives the upper s bits of both node-table
+       set addresses to the low s bits of the domain and folds the key into
+       the bits below, so a domain holds P / 2^s nodes and shares its sets only
+       with domains that have the same low s bits. The charge table is divided
+       by tenant (P / T pairs each), so only T's own pairs fill T's sets. The
+       isolation claim covers domains that differ in their low s bits, and at
+       the reset value of 0 all domains still share the node table.
+     - ``make test-rtree`` (nodes of other domains aimed at T's candidate
+       sets leave T's insert room, and nodes of domains in T's part fill
+       them), ``make test-pgm`` (``tb_pgm_pipe_parts``: 62 other tenants fill
+       their parts of the charge table and T's eight pairs all find a way,
+       which fails on the shared table)
    * - V9
      - In the large build 64 tenants share 64 command ids, and a tenant may
        hold 32. Tenants A and B each have 32 commands started and not yet

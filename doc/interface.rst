@@ -933,6 +933,12 @@ Global registers
      - RO, write clears
      - 0
      - 31:0 q_in packets refused by checks 1 to 8 of `Packet checks`_
+   * - 0x0058
+     - DOMAIN_SPLIT
+     - RW
+     - 0
+     - 2:0 s, the upper set-address bits of the node table that the sharing
+       domain selects, 0 to 6 (7 refused, see `Node table`_)
    * - 0x0060
      - PAGES_FREE
      - RO
@@ -954,10 +960,12 @@ Global registers
      - 0
      - 16:0 pages in state PINNED
 
-The global settings (bases, HEADS, watermarks, VERIFY_WAIT and
-LOOKUP_RESERVE) act as soon as they are written. Software must write the
+The global settings (bases, HEADS, watermarks, VERIFY_WAIT, LOOKUP_RESERVE
+and DOMAIN_SPLIT) act as soon as they are written. Software must write the
 bases and HEADS only while no packet or command is in flight, because every
-address the engine forms uses them. The watermarks, VERIFY_WAIT and
+address the engine forms uses them. It must write DOMAIN_SPLIT only while
+every page is FREE and no command is in flight, because a node stays in the
+set where the value of its insert placed it. The watermarks, VERIFY_WAIT and
 LOOKUP_RESERVE may be changed at any time.
 
 The four error counters saturate at 0xFFFFFFFF. Each counts the events of all
@@ -1342,25 +1350,31 @@ tenant's pair occupies, when neither candidate set in the table has a free way.
 Such a block is a miss (see `Lookup`_): it takes no reference to the page,
 and the lookup goes on as after any other miss.
 
-The hash that selects the candidate sets is not part of this specification,
-so which pairs collide, and whether a full set ever occurs, is
-implementation-defined. A test must not depend on either. Tests keep the
-number of distinct pairs that share a page with another tenant below P / 4
-and there expect no such miss. The reference model never predicts it, and
-above P / 4 a testbench accepts a hit or a miss for a block whose page another
-tenant also references.
+The table is divided by tenant. The upper log2(T) bits of both candidate
+sets' addresses are the tenant's number, so every tenant has a part of P / T
+entries (1,024 in both builds, 128 sets in each bank) that only its own pairs
+can fill. A tenant's pairs in the table are those on pages whose own place
+another tenant's pair holds, and whether its hit finds a way depends on these
+pairs alone. The table is divided by tenant rather than by domain because a
+tenant's ``DOMAIN`` can change while it holds pairs, and a pair must stay in
+the sets where its release will look for it.
 
-In this implementation bit j of a candidate set's address is the parity of
-three page bits (j, j + 8 and j + 9 in bank 0, and j, j + 7 and j + 15 in
-bank 1, modulo 16) and two tenant bits (5j and 5j + 5 in bank 0, and 5j and
-5j + 1 in bank 1, modulo 6). The rule spreads the pairs of tenants that
-share a run of consecutive pages over every address bit. The taps were picked
-with a model of the table that is not kept, and no figure of that model is
-claimed here. ``dv/pgm/charge_hash_model.py`` checks them instead. It
-places shared-prefix runs, strided pages and random pairs, P / 4 and P / 3 of
-them, in a model of the table and counts the pairs that find no way. It is run
-by hand, outside CI, and counted none in either build, against up to 16,734
-for a hash that adds the tenant to the page number.
+The hash within a part is not part of this specification, so which of a
+tenant's pairs collide, and whether a full set ever occurs, is
+implementation-defined. A test must not depend on either. Tests keep each
+tenant's pairs in the table below P / (4T) (256) and there expect no such
+miss. The reference model never predicts it, and above that number a
+testbench accepts a hit or a miss for a block whose page another tenant also
+references.
+
+In this implementation bit j of the address within a part is the parity of
+three page bits, j, j + 8 and j + 9 in bank 0, and j, j + 7 and j + 15 in
+bank 1, modulo 16. The rule spreads a run of consecutive pages over every
+address bit. ``dv/pgm/charge_hash_model.py`` checks the taps. It places one
+tenant's pairs on runs of pages, strided pages and random pages, P / (4T),
+P / (2T) and 2P / (3T) of them, in a model of one part and counts the pairs
+that find no way. It is run by hand, outside CI, and counted none in either
+build, against up to 666 for a hash of the low page bits.
 
 Every command reserves its worst-case charge c when it starts:
 
@@ -1503,15 +1517,26 @@ Node table
 The node table has two banks of P / 8 sets of four ways, P entries in all.
 A node's key is {``domain`` (6 bits), ``root`` (1 bit), ``parent`` (16 bits)},
 23 bits with ``domain`` highest, where ``root`` is 1 and ``parent`` is 0 for
-block 0. With F the fingerprint and k this key, the candidate sets are
+block 0. Let s be ``DOMAIN_SPLIT`` and w = log2(P / 8) - s, where log2(P / 8)
+is 13 in the large build and 11 in the small build. With F the fingerprint
+and k the key, the candidate sets are
 
-* bank 0: fold(F[31:0] XOR k)
-* bank 1: fold(F[63:32] XOR (k << 9))
+* bank 0: {``domain``\ [s-1:0], fold(F[31:0] XOR k)}
+* bank 1: {``domain``\ [s-1:0], fold(F[63:32] XOR (k << 9))}
 
-where fold(x) is the XOR of the consecutive slices of x of log2(P / 8) bits
-(13 in the large build, 11 in the small build), starting at bit 0, the last
-slice zero-extended. A lookup reads both candidate sets. An insert goes to the
-set with more free ways, bank 0 on a tie, and to the lowest free way of it.
+where fold(x) is the XOR of the consecutive slices of x of w bits, starting
+at bit 0, the last slice zero-extended. A lookup reads both candidate sets. An
+insert goes to the set with more free ways, bank 0 on a tie, and to the lowest
+free way of it.
+
+The upper s bits of both addresses are the low s bits of the domain, so the
+table is divided into 2^s parts of P / 2^s entries, and a node can occupy a
+set only in the part of its own domain. Two domains whose values differ in
+their low s bits never share a candidate set, and domains with the same low s
+bits share one part. Software that keeps D domains apart numbers them 0 to
+D - 1 and sets s to ceil(log2 D). Each domain then holds at most P / 2^s
+nodes, for example 1,024 in the large build with s = 6 and 1,024 in the small
+build with s = 4. At the reset value of 0 all domains share the whole table.
 
 Lookup
 ~~~~~~
@@ -1904,11 +1929,17 @@ always holds while they stay within their reserves. Isolation within one
 sharing domain is not claimed, because the tenants of one domain share one
 tree.
 
-Note that the node table's sets are shared by all domains. Other tenants'
-nodes can fill both candidate sets of a tenant's key, so that the tenant's
-insert fails in one run and succeeds in the other, and a later PREFIX of the
-same prompt then misses where it would have hit. Its latency is the same
-either way, but its hit count and anchor differ.
+The node table and the charge table are divided so that other tenants'
+entries cannot fill a tenant's candidate sets. In the charge table every
+tenant has a part of its own (see `Usage and charges`_). In the node table a
+tenant shares its part with the domains whose values have the same low
+``DOMAIN_SPLIT`` bits as its own domain (see `Node table`_). The hit counts,
+anchors and inserts of a tenant's lookups therefore do not depend on the tree
+contents of domains that differ from its own in those bits. Domains that
+share a part, and all domains at the ``DOMAIN_SPLIT`` reset value of 0, can
+fill each other's candidate sets. A tenant's insert can then fail in one run
+and succeed in the other, and a later PREFIX of the same prompt misses where
+it would have hit, with the same latency either way.
 
 Decode and scheduling
 ---------------------

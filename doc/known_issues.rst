@@ -20,15 +20,15 @@ Features and checks not yet in place
   PREFIX that completes at its unstopped cycle and releases afterwards in a
   release share, the removal of unfilled nodes at their last release,
   PREFIX commands parked per tenant with slots granted in turn, the teardown
-  of a parked PREFIX at once, and command ids limited per tenant. Not built:
+  of a parked PREFIX at once, command ids limited per tenant, and the node
+  and charge tables divided by sharing domain and by tenant. Not built:
   one reserved eviction of the page records for each node step and the
   page-record term of the shortest period (``RecordPeriodMin`` stays 48,
   which counts the node steps alone), the end of the hold on parked writes,
   the assertion in fk_pgm that no reserved cycle is taken by other work, a
-  reserved cycle of the HBM write port for each node step, and sets of the
-  node and charge tables divided by sharing domain. The review of the
+  reserved cycle of the HBM write port for each node step. The review of the
   revision (doc/design_review.rst, Isolation revision) found ten faults, V1
-  to V10, which are not fixed.
+  to V10, of which V8 is fixed and the others are not.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -320,10 +320,11 @@ Weaknesses
   the queued block-table writes and its own blocks come to at most 4,096
   places of the post queue, so 16 lookups of more than 256 blocks are not all
   in flight at once.
-* The charge table's hash is checked only by ``dv/pgm/charge_hash_model.py``
-  (doc/interface.rst, Usage and charges), which runs outside CI. The model
-  places pairs and never releases them, and it does not follow the order of
-  acquires and releases in the record pipeline.
+* The charge table's hash within a tenant's part is checked only by
+  ``dv/pgm/charge_hash_model.py`` (doc/interface.rst, Usage and charges),
+  which runs outside CI. The model places one tenant's pairs and never
+  releases them, and it does not follow the order of acquires and releases
+  in the record pipeline.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
@@ -338,13 +339,23 @@ Weaknesses
 * A new lookup waits up to one step period for its slot (258 cycles at the
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat when it is offered.
-* The node table's sets are shared by all sharing domains. Other tenants'
-  nodes can fill both candidate sets of a tenant's key, so its insert fails
-  in one run and succeeds in another, and a later PREFIX of the same prompt
-  then misses where it would have hit. Its latency is the same either way,
-  but its completion's hit count and anchor follow other tenants' tree
-  contents. This was found by reasoning over the insert rule, and no test
-  fills another tenant's candidate sets.
+* The node table is divided by sharing domain only as far as
+  ``DOMAIN_SPLIT`` says. At its reset value of 0 every domain shares the
+  whole table, and domains whose values have the same low ``DOMAIN_SPLIT``
+  bits always share a part. Nodes of such domains can fill both candidate
+  sets of a tenant's key, so its insert fails in one run and succeeds in
+  another, and a later PREFIX of the same prompt then misses where it would
+  have hit, with the same latency either way. No top-level test sets
+  ``DOMAIN_SPLIT``. The C model follows it (``fk_cfg_domain_split``), and
+  only ``make test-rtree`` runs the engine with it set.
+* The divisions cost capacity. A domain holds at most P / 2^s nodes for a
+  ``DOMAIN_SPLIT`` of s, and a tenant at most P / T (1,024) pairs in the
+  charge table, so a tenant that references more than about that many pages
+  whose own place another tenant holds gets misses where one shared table
+  would have given hits.
+* The rule that ``DOMAIN_SPLIT`` is written only while every page is FREE and
+  no command is in flight is not checked by the engine. A write at another
+  time leaves nodes in sets that lookups under the new value do not read.
 * A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
   and makes the verify reads of all its remaining blocks, and it keeps its
   lookup slot, its mapped pages and its places in the post queue of

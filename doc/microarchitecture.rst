@@ -299,12 +299,15 @@ spare in this way refills it like any other.
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and
 only an acquire can find the table's two candidate sets full, which makes it
-a miss. Each bit of a candidate set's address is the parity of three
-page bits and two tenant bits, on different taps in the two banks. Tenants
-that share a prefix hold pairs on one run of consecutive pages, and a hash
-that adds the tenant to the page number at fixed bit positions stacks these
-pairs into a few sets, so the taps spread every tenant's pairs over all
-address bits. The pipeline also writes a shared bit (more than one reference, or a
+a miss. The tenant's number forms the upper bits of both candidate sets'
+addresses (``hash0`` and ``hash1`` in fk_pgm_pipe), so a tenant's pairs meet
+only each other. Each lower bit is the parity of three page bits, on
+different taps in the two banks, which spreads a run of consecutive pages
+over every set of the tenant's part. The tenant is used rather than its
+domain because the active ``DOMAIN`` can change while the tenant holds pairs,
+and the release of a pair must find it in the sets of its acquire. A pool of
+fewer than 8T pages (the proof configuration) keeps only the low tenant bits
+that fit the set address. The pipeline also writes a shared bit (more than one reference, or a
 filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
@@ -604,6 +607,13 @@ is the rate of lane 0's address register. fk_kvdma therefore loads no other
 read into that register in the cycle before a verify read arrives, so every
 verify read leaves at its slot's cycle whatever K/V, line or scale reads are
 queued on lane 0.
+
+fk_rtree_node forms both candidate sets in the cycle before the table read,
+from the slot's key and fingerprint and from ``DOMAIN_SPLIT``. It holds one
+fold for each of the seven values of the split and selects one, so the
+address costs a 7-to-1 multiplexer beyond the fold, and the domain's low bits
+replace the upper bits of the address. A node command carries its set and
+does not depend on the split.
 
 The unit is split into ``fk_rtree`` (period counter, slot arbitration, step
 port, completions), ``fk_rtree_ctx`` (one lookup slot), ``fk_rtree_node``

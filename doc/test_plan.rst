@@ -288,10 +288,21 @@ well are named where the top level does not reach it in full.
      - Lookup, Ordering
      - l1, lrurace
      - ``verify_read``
-   * - sharing domains
+   * - sharing domains, with the node table divided into eight parts
      - Node table, Lookup
      - domains
      - ``domain_shared``
+   * - nodes of other domains aimed at a tenant's candidate sets leave its
+       insert room, nodes of domains in its part fill them, and one domain's
+       part at half load
+     - Node table, Isolation
+     - unit test ``make test-rtree``
+     - none
+   * - every other tenant's pairs fill its part of the charge table, and a
+       tenant's own pairs still find their ways
+     - Usage and charges, Isolation
+     - unit test ``make test-pgm`` (``tb_pgm_pipe_parts``)
+     - none
    * - two lookups of one new prompt
      - Ordering
      - r2

@@ -42,9 +42,10 @@ from HBM through 512-bit AXI4 ports. One clock, 400 MHz in ASAP7.
 - Decode attention with an online softmax over paged FP8 E4M3 K/V with
   per-page, per-head BF16 scales and BF16 queries, eight query heads per KV
   head, exact group sums and a table-and-Newton reciprocal.
-- Radix tree of shared prompt prefixes in a two-bank, 4-way node table with
-  CRC-64 fingerprints, verify reads of the token header, generation checks
-  and a fixed per-node schedule for 16 lookups in flight.
+- Radix tree of shared prompt prefixes in a two-bank, 4-way node table
+  divided among the sharing domains, with CRC-64 fingerprints, verify reads
+  of the token header, generation checks and a fixed per-node schedule for
+  16 lookups in flight.
 - Page manager with free list, reference and pin counts, per-tenant quotas and
   reserves charged per distinct page, copy-on-write, speculative appends with
   commit and rollback, and background eviction from an exact LRU list.
@@ -70,8 +71,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   fails), and the HBM write port reserves no cycle for each node step, so a
   tenant's header writes move by a cycle with other tenants' prompts (`make
   test-top-treeiso-*` and `-treeisofast-*` fail). The review of the
-  isolation revision found ten faults that are not fixed
-  (`doc/design_review.rst`), eight of them of high severity.
+  isolation revision found ten faults (`doc/design_review.rst`), of which
+  nine are not fixed, seven of them of high severity.
 - Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
   by 222.0 ps at best after three attempts. The third, at 520.6 ps, ran on
   paths from `cmd_i` and `teardown_mask_i` to output ports with no register,
