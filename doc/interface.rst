@@ -938,7 +938,8 @@ Global registers
      - RW
      - 0
      - 2:0 s, the upper set-address bits of the node table that the sharing
-       domain selects, 0 to 6 (7 refused, see `Node table`_)
+       domain selects, 0 to 6 (7 refused, and every write refused while
+       a page is not FREE, see `Node table`_)
    * - 0x0060
      - PAGES_FREE
      - RO
@@ -963,9 +964,10 @@ Global registers
 The global settings (bases, HEADS, watermarks, VERIFY_WAIT, LOOKUP_RESERVE
 and DOMAIN_SPLIT) act as soon as they are written. Software must write the
 bases and HEADS only while no packet or command is in flight, because every
-address the engine forms uses them. It must write DOMAIN_SPLIT only while
-every page is FREE and no command is in flight, because a node stays in the
-set where the value of its insert placed it. The watermarks, VERIFY_WAIT and
+address the engine forms uses them. A node stays in the set where the
+``DOMAIN_SPLIT`` of its insert placed it, so a write of ``DOMAIN_SPLIT`` is
+refused unless every page is FREE, and software must also make it while no
+command is in flight. The watermarks, VERIFY_WAIT and
 LOOKUP_RESERVE may be changed at any time.
 
 The four error counters saturate at 0xFFFFFFFF. Each counts the events of all

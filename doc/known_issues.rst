@@ -352,10 +352,15 @@ Weaknesses
   ``DOMAIN_SPLIT`` of s, and a tenant at most P / T (1,024) pairs in the
   charge table, so a tenant that references more than about that many pages
   whose own place another tenant holds gets misses where one shared table
-  would have given hits.
-* The rule that ``DOMAIN_SPLIT`` is written only while every page is FREE and
-  no command is in flight is not checked by the engine. A write at another
-  time leaves nodes in sets that lookups under the new value do not read.
+  would have given hits. Eight tenants of one domain that share 2,048 pages
+  can need 14,336 pairs in the table, which the shared table held, and up to
+  half of their hits on pages that another tenant holds now become misses. A division by the page's own node domain would keep the whole
+  table for one domain, but the record pipeline reads the charge sets in the
+  same cycle as the page record, before that domain is known.
+* A write of ``DOMAIN_SPLIT`` is refused while a page is not FREE, but the
+  engine does not check that no command is in flight. A lookup that reads its
+  candidate sets before the write and inserts after it leaves its node in a
+  set of the old value, where lookups under the new value do not look.
 * A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
   and makes the verify reads of all its remaining blocks, and it keeps its
   lookup slot, its mapped pages and its places in the post queue of

@@ -240,7 +240,9 @@ module fk_csr
     unique case (sel_d)
       SEL_HEADS: bad_value = (pwdata_i[3:0] == 4'd0) || (32'(pwdata_i[3:0]) > MaxHeadsValue);
       SEL_WEIGHT: bad_value = (pwdata_i[WeightW-1:0] == '0);
-      SEL_DOMAIN_SPLIT: bad_value = (32'(pwdata_i[DomainSplitW-1:0]) > MaxDomainSplit);
+      SEL_DOMAIN_SPLIT:
+      bad_value = (32'(pwdata_i[DomainSplitW-1:0]) > MaxDomainSplit) ||
+          (32'(page_counts_i.free_pages) != num_pages(Build));
       SEL_JOB_LIMIT: bad_value = (32'(pwdata_i[JobSlotW:0]) > NumJobSlots);
       SEL_TEARDOWN:
       bad_value = pwdata_i[8] && (teardown_busy_q || 32'(pwdata_i[TenantW-1:0]) >= NumTenants);

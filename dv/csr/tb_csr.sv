@@ -402,7 +402,13 @@ module tb;
     end
     check_outputs("heads");
 
-    // domain split: 0 to 6 only
+    // domain split: 0 to 6 only, and only while every page is FREE
+    @(negedge clk);
+    page_counts.free_pages = page_count_t'(NumPages - 1);
+    write_reg(16'h0058, 32'd2, 1'b1);
+    expect_reg(16'h0058, exp_global[16'h0058]);
+    @(negedge clk);
+    page_counts.free_pages = page_count_t'(NumPages);
     for (int split = 0; split < 8; split++) begin
       automatic logic [31:0] value = {$urandom_range(255, 0), 21'd0, 3'(split)};
       automatic logic refused = (split > MaxDomainSplit);
