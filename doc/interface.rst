@@ -1935,13 +1935,17 @@ The node table and the charge table are divided so that other tenants'
 entries cannot fill a tenant's candidate sets. In the charge table every
 tenant has a part of its own (see `Usage and charges`_). In the node table a
 tenant shares its part with the domains whose values have the same low
-``DOMAIN_SPLIT`` bits as its own domain (see `Node table`_). The hit counts,
-anchors and inserts of a tenant's lookups therefore do not depend on the tree
-contents of domains that differ from its own in those bits. Domains that
-share a part, and all domains at the ``DOMAIN_SPLIT`` reset value of 0, can
-fill each other's candidate sets. A tenant's insert can then fail in one run
-and succeed in the other, and a later PREFIX of the same prompt misses where
-it would have hit, with the same latency either way.
+``DOMAIN_SPLIT`` bits as its own domain (see `Node table`_). Whether a
+tenant's insert finds a free way, and whether its hit finds a way for its
+charge pair, therefore does not depend on the entries of domains that differ
+from its own in those bits. Domains that share a part, and all domains at the
+``DOMAIN_SPLIT`` reset value of 0, can fill each other's candidate sets. A
+tenant's insert can then fail in one run and succeed in the other, and a
+later PREFIX of the same prompt misses where it would have hit, with the same
+latency either way. Note that a tenant's filled nodes that no sequence
+references can still be evicted for another tenant's pages, because eviction
+takes the head of one LRU list for the whole pool, and a later PREFIX then
+misses on them in the same way.
 
 Decode and scheduling
 ---------------------

@@ -348,6 +348,12 @@ Weaknesses
   have hit, with the same latency either way. No top-level test sets
   ``DOMAIN_SPLIT``. The C model follows it (``fk_cfg_domain_split``), and
   only ``make test-rtree`` runs the engine with it set.
+* Eviction takes the head of one LRU list for the whole pool, so another
+  tenant's misses can evict a tenant's unreferenced filled nodes in one run
+  and not in another, and a later PREFIX of that tenant then has fewer hits
+  and another anchor. The division of the tables does not cover this, and
+  the specification states it under Isolation. It was found by reasoning,
+  and no test runs it.
 * The divisions cost capacity. A domain holds at most P / 2^s nodes for a
   ``DOMAIN_SPLIT`` of s, and a tenant at most P / T (1,024) pairs in the
   charge table, so a tenant that references more than about that many pages
