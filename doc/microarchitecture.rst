@@ -301,9 +301,11 @@ finds that place empty. A second tenant's pair goes to the charge table, and
 only an acquire can find the table's two candidate sets full, which makes it
 a miss. The tenant's number forms the upper bits of both candidate sets'
 addresses (``hash0`` and ``hash1`` in fk_pgm_pipe), so a tenant's pairs meet
-only each other. Each lower bit is the parity of three page bits, on
-different taps in the two banks, which spreads a run of consecutive pages
-over every set of the tenant's part. The tenant is used rather than its
+only each other. Each lower bit is the parity of three page bits and two
+tenant bits, on different taps in the two banks. The page bits spread a run
+of consecutive pages over every set of the tenant's part, and the tenant bits
+spread the pairs of many tenants on one page over the four RAM banks, as the
+tenant terms of the undivided hash did. The tenant is used rather than its
 domain because the active ``DOMAIN`` can change while the tenant holds pairs,
 and the release of a pair must find it in the sets of its acquire. A pool of
 fewer than 8T pages (the proof configuration) keeps only the low tenant bits

@@ -75,8 +75,9 @@ module fk_pgm_pipe
   typedef logic [SetAddrW-1:0] set_addr_t;
 
   // The upper set bits are the tenant's, so only a tenant's own pairs can fill its candidate
-  // sets. Each lower bit is the parity of three page bits, on other taps in each bank, so a
-  // tenant's pairs on a run of pages spread over all sets of its part.
+  // sets. Each lower bit is the parity of three page bits and two tenant bits, on other taps in
+  // each bank: the page bits spread a run of pages over the sets of the part, and the tenant
+  // bits spread the pairs of many tenants on one page over the banks of the ram.
   localparam int unsigned TenantIdxW = $clog2(num_tenants(Build));
   localparam int unsigned PartW = (SetAddrW < TenantIdxW) ? SetAddrW : TenantIdxW;
   localparam int unsigned SpreadW = SetAddrW - PartW;
@@ -84,7 +85,8 @@ module fk_pgm_pipe
   function automatic set_addr_t hash0(tenant_t tenant, page_t page);
     set_addr_t set;
     for (int j = 0; j < SpreadW; j++) begin
-      set[j] = page[j] ^ page[(j+8)%PageW] ^ page[(j+9)%PageW];
+      set[j] = page[j] ^ page[(j+8)%PageW] ^ page[(j+9)%PageW] ^ tenant[(5*j)%TenantW] ^
+          tenant[(5*j+5)%TenantW];
     end
     for (int j = 0; j < PartW; j++) begin
       set[SpreadW+j] = tenant[j];
@@ -95,7 +97,8 @@ module fk_pgm_pipe
   function automatic set_addr_t hash1(tenant_t tenant, page_t page);
     set_addr_t set;
     for (int j = 0; j < SpreadW; j++) begin
-      set[j] = page[j] ^ page[(j+7)%PageW] ^ page[(j+15)%PageW];
+      set[j] = page[j] ^ page[(j+7)%PageW] ^ page[(j+15)%PageW] ^ tenant[(5*j)%TenantW] ^
+          tenant[(5*j+1)%TenantW];
     end
     for (int j = 0; j < PartW; j++) begin
       set[SpreadW+j] = tenant[j];

@@ -5,10 +5,11 @@ The table has two banks of 4-way sets, P / 8 sets a bank, divided by tenant: the
 upper address bits of both banks are the tenant's, so one tenant's pairs only
 meet each other, in T parts of P / (8 T) sets a bank. A pair goes to the
 candidate set with more free ways (bank 0 on a tie), as in the RTL. Bit j of
-the set within a part is the parity of three page bits, on taps of its own in
-each bank. The taps of hash0 and hash1 in rtl/fk_pgm_pipe.sv are TAPS below,
-and a hash that takes the low page bits is counted beside them for comparison.
-Every pair goes to the table and none is released.
+the set within a part is the parity of three page bits and two tenant bits, on
+taps of their own in each bank. The taps of hash0 and hash1 in
+rtl/fk_pgm_pipe.sv are PAGE_TAPS and TENANT_TAPS below, and a hash that takes
+the low page bits is counted beside them for comparison. Every pair goes to
+the table and none is released.
 
 Run outside CI: python3 dv/pgm/charge_hash_model.py
 """
@@ -16,24 +17,28 @@ Run outside CI: python3 dv/pgm/charge_hash_model.py
 import random
 
 PAGE_W = 16
+TENANT_W = 6
 WAYS = 4
 BUILDS = {"small": (16384, 16), "large": (65536, 64)}
 
-# taps (a, b) of bit j: page[j] ^ page[(j + a) % 16] ^ page[(j + b) % 16]
-TAPS = ((8, 9), (7, 15))
+# bit j: page[j] ^ page[(j + a) % 16] ^ page[(j + b) % 16] ^ tenant[c j % 6] ^ tenant[(c j + d) % 6]
+PAGE_TAPS = ((8, 9), (7, 15))
+TENANT_TAPS = ((5, 5), (5, 1))
 
 
 def part_width(pages, tenants):
     return (pages // 8).bit_length() - 1 - (tenants.bit_length() - 1)
 
 
-def tap_hash(taps, width):
-    a, b = taps
+def tap_hash(bank, tenant, width):
+    a, b = PAGE_TAPS[bank]
+    c, d = TENANT_TAPS[bank]
 
     def hash_of(page):
         value = 0
         for j in range(width):
-            bit = ((page >> j) ^ (page >> ((j + a) % PAGE_W)) ^ (page >> ((j + b) % PAGE_W))) & 1
+            bit = ((page >> j) ^ (page >> ((j + a) % PAGE_W)) ^ (page >> ((j + b) % PAGE_W)) ^
+                   (tenant >> (c * j % TENANT_W)) ^ (tenant >> ((c * j + d) % TENANT_W))) & 1
             value |= bit << j
         return value
     return hash_of
@@ -104,11 +109,12 @@ def main():
     print("build  pairs a tenant  pattern      failed  failed, low page bits")
     for build, (pages, tenants) in BUILDS.items():
         width = part_width(pages, tenants)
-        taps = (tap_hash(TAPS[0], width), tap_hash(TAPS[1], width))
         low = (low_bits(0, width), low_bits(1 << (width - 1), width))
         for fraction in (4, 2, 1.5):
             count = int((8 << width) / fraction)
             for name, pairs in cases(pages, count, rng):
+                tenant = rng.randrange(tenants)
+                taps = (tap_hash(0, tenant, width), tap_hash(1, tenant, width))
                 print(f"{build:6} {count:<15} {name:12} "
                       f"{place(pairs, width, taps):<7} {place(pairs, width, low)}")
 
