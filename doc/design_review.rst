@@ -731,7 +731,8 @@ the shortest period of 104 cycles unless it says otherwise.
        sets leave T's insert room, and nodes of domains in T's part fill
        them), ``make test-pgm`` (``tb_pgm_pipe_parts``: 62 other tenants fill
        their parts of the charge table and T's eight pairs all find a way,
-       which fails on the shared table)
+       where a run against the undivided hash found all eight sets full),
+       ``make test-top-domains-*`` with ``DOMAIN_SPLIT`` at 3
    * - V9
      - In the large build 64 tenants share 64 command ids, and a tenant may
        hold 32. Tenants A and B each have 32 commands started and not yet

@@ -345,9 +345,10 @@ Weaknesses
   bits always share a part. Nodes of such domains can fill both candidate
   sets of a tenant's key, so its insert fails in one run and succeeds in
   another, and a later PREFIX of the same prompt then misses where it would
-  have hit, with the same latency either way. No top-level test sets
-  ``DOMAIN_SPLIT``. The C model follows it (``fk_cfg_domain_split``), and
-  only ``make test-rtree`` runs the engine with it set.
+  have hit, with the same latency either way. At the top level only the
+  domains test sets ``DOMAIN_SPLIT`` (to 3, with its two domains in
+  different parts), and no top-level test aims nodes at another tenant's
+  candidate sets. That case runs in ``make test-rtree`` alone.
 * Eviction takes the head of one LRU list for the whole pool, so another
   tenant's misses can evict a tenant's unreferenced filled nodes in one run
   and not in another, and a later PREFIX of that tenant then has fewer hits
@@ -360,9 +361,10 @@ Weaknesses
   whose own place another tenant holds gets misses where one shared table
   would have given hits. Eight tenants of one domain that share 2,048 pages
   can need 14,336 pairs in the table, which the shared table held, and up to
-  half of their hits on pages that another tenant holds now become misses. A division by the page's own node domain would keep the whole
-  table for one domain, but the record pipeline reads the charge sets in the
-  same cycle as the page record, before that domain is known.
+  half of their hits on pages that another tenant holds now become misses.
+  A division by the page's own node domain would keep the whole table for
+  one domain, but the record pipeline reads the charge sets in the same
+  cycle as the page record, before that domain is known.
 * A write of ``DOMAIN_SPLIT`` is refused while a page is not FREE, but the
   engine does not check that no command is in flight. A lookup that reads its
   candidate sets before the write and inserts after it leaves its node in a
