@@ -377,6 +377,39 @@ static void test_concurrent_prompts(void) {
   CHECK_EQ(fk_pages(FK_PS_FREE), fk_num_pages() - 4);
 }
 
+static void test_domain_split(void) {
+  long long fingerprint = fk_tok_fingerprint(0);
+  int bank;
+  int split;
+
+  /* the low DOMAIN_SPLIT bits of the domain select the upper set bits of both banks */
+  setup("domain split", FK_BUILD_SMALL);
+  for (bank = 0; bank < 2; bank++) {
+    CHECK(fk_tree_set(bank, 5, FK_NO_PAGE, fingerprint) < 2048);
+  }
+  for (split = 1; split <= 6; split++) {
+    fk_cfg_domain_split(split);
+    for (bank = 0; bank < 2; bank++) {
+      CHECK_EQ(fk_tree_set(bank, 37, 9, fingerprint) >> (11 - split), 37 & ((1 << split) - 1));
+      if (split < 6) {
+        CHECK_EQ(fk_tree_set(bank, 37 ^ (1 << split), 9, fingerprint) >> (11 - split),
+                 37 & ((1 << split) - 1));
+      }
+    }
+  }
+
+  /* two domains in different parts both insert the same prompt */
+  fk_cfg_domain_split(4);
+  fk_cfg_tenant(1, 1, fk_num_pages(), 0, 6, fk_num_pages());
+  stage_prompt(7, 64);
+  CHECK_EQ(OPEN(0, 0), FK_ST_OK);
+  CHECK_EQ(OPEN(1, 1), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 0, 64), FK_ST_OK);
+  CHECK_EQ(PREFIX(1, 1, 64), FK_ST_OK);
+  CHECK_EQ(fk_tree_nodes(), 8);
+  invariants(__LINE__);
+}
+
 static void test_lru_and_eviction(void) {
   int pages[4];
   int block;
@@ -1420,6 +1453,7 @@ int main(void) {
   test_packets();
   test_prefix_reuse();
   test_concurrent_prompts();
+  test_domain_split();
   test_lru_and_eviction();
   test_command_eviction();
   test_unfilled_release();
