@@ -22,6 +22,7 @@ package fk_tb_pkg;
     input int high_watermark,
     input int lookup_reserve
   );
+  import "DPI-C" function void fk_cfg_domain_split(input int split);
   import "DPI-C" function void fk_cfg_tenant(
     input int tenant,
     input int weight,

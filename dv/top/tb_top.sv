@@ -586,6 +586,12 @@ module tb;
     u_hbm.set_kv_geometry(KvBase, head_count, NumPages);
   endtask
 
+  task automatic configure_domain_split(int unsigned split);
+    /*verilator no_inline_task*/
+    reg_write(RegDomainSplit, split);
+    fk_cfg_domain_split(int'(split));
+  endtask
+
   task automatic configure_tenant(int unsigned tenant, int unsigned weight, int unsigned quota, int unsigned reserve,
                                   int unsigned domain, int unsigned pin_budget, int unsigned job_limit);
     /*verilator no_inline_task*/

@@ -53,6 +53,7 @@ task automatic test_smoke();
       reg_expect(RegHighWatermark, 128, "HIGH_WATERMARK");
       reg_expect(RegVerifyWait, 256, "VERIFY_WAIT");
       reg_expect(RegLookupReserve, 16, "LOOKUP_RESERVE");
+      reg_expect(RegDomainSplit, 0, "DOMAIN_SPLIT");
       reg_expect(RegErrStatus, 0, "ERR_STATUS");
       reg_expect(RegPagesFree, NumPages, "PAGES_FREE");
       reg_expect(RegPagesReferenced, 0, "PAGES_REFERENCED");
@@ -76,7 +77,7 @@ task automatic test_smoke();
       reg_expect(treg(5, TenWeight), 9, "shadow WEIGHT");
 
       // refused accesses
-      reg_expect_error(1'b0, 16'h0058, 0, 4'h0, "undefined global address");
+      reg_expect_error(1'b0, 16'h005c, 0, 4'h0, "undefined global address");
       reg_expect_error(1'b0, 16'h0002, 0, 4'h0, "unaligned address");
       reg_expect_error(1'b0, treg(0, 7'h20), 0, 4'h0, "undefined tenant offset");
       reg_expect_error(1'b0, past_tenants, 0, 4'h0, "address past the last tenant");
@@ -84,6 +85,7 @@ task automatic test_smoke();
       reg_expect_error(1'b1, RegHeads, 32'h2, 4'h3, "partial strobe");
       reg_expect_error(1'b1, RegHeads, 32'h0, 4'hf, "HEADS of 0");
       reg_expect_error(1'b1, RegHeads, 32'h9, 4'hf, "HEADS of 9");
+      reg_expect_error(1'b1, RegDomainSplit, 32'h7, 4'hf, "DOMAIN_SPLIT of 7");
       reg_expect_error(1'b1, treg(1, TenWeight), 32'h0, 4'hf, "WEIGHT of 0");
       reg_expect_error(1'b1, treg(1, TenRingSize), 32'd13, 4'hf, "RING_SIZE of 13");
       reg_expect(RegHeads, 4, "HEADS after refused writes");

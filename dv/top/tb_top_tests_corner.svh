@@ -128,11 +128,13 @@ task automatic test_exhaust();
   check_page_counts();
 endtask
 
-// prompts in one sharing domain are never matched from another
+// prompts in one sharing domain are never matched from another, with the node table divided
+// into eight parts
 task automatic test_domains();
   cpl_entry_t cpl;
 
   start_block(1);
+  configure_domain_split(3);
   configure_tenant(0, 1, 256, 0, 5, 0, 8);
   configure_tenant(1, 1, 256, 0, 6, 0, 8);
   configure_tenant(2, 1, 256, 0, 5, 0, 8);
