@@ -1021,9 +1021,6 @@ module tb;
     short_port_run(1);
     short_port_compare();
 
-    $display("rtree: other domains' nodes aimed at a tenant's sets");
-    domain_split_run();
-
     // reset in mid-traffic, then a lookup right after the sweep
     $display("rtree: reset in traffic");
     p = new_prompt(20, 40);
@@ -1033,6 +1030,9 @@ module tb;
     start_lookup(0, 1, 3, 3, 40);
     wait_done(0);
     check_done(0, ST_OK, 0, 2);
+
+    $display("rtree: other domains' nodes aimed at a tenant's sets");
+    domain_split_run();
 
     // B4: insert success at half and three-quarter load
     check_timing = 0;
@@ -1467,6 +1467,60 @@ module tb;
         short_hits[0], short_hits[1]);
   endtask
 
+  // random distinct prompts until the table holds the given share of its entries
+  task automatic load_run(int percent, int domain = -1);
+    // with a domain, the prompts fill that domain's part alone and stop short of the share
+    int target = (NumPages >> global_cfg.domain_split) * percent / 100;
+    int prompt = 1000 + percent * 1000 + ((domain < 0) ? 0 : 500);
+    int c = 0;
+    int fails_before = insert_fails;
+    int attempts_before = insert_attempts;
+    int base = (domain < 0) ? 0 : tree.num();
+    while (tree.num() - base + ((domain < 0) ? 0 : open_blocks()) < target) begin
+      int blocks = $urandom_range(8, 32);
+      void'(new_prompt(prompt, blocks));
+      // wait for a free lookup context, account the one that finished
+      while (trk[c].active && !trk[c].done) begin
+        @(posedge clk);
+      end
+      if (trk[c].active) account_load(c);
+      start_lookup(c, prompt, c, (domain < 0) ? c % 64 : domain, blocks * 16);
+      prompt++;
+      c = (c + 1) % NumLookups;
+    end
+    for (int i = 0; i < NumLookups; i++) begin
+      if (trk[i].active) begin
+        wait_done(i);
+        account_load(i);
+        trk[i].active = 0;
+      end
+    end
+    $display("test-rtree: at %0d%% load %0d of %0d insert attempts failed (%0d entries)", percent,
+             insert_fails - fails_before, insert_attempts - attempts_before, tree.num());
+    // at half load a 32-block prompt must enter whole with 99% probability, so at most one
+    // insert in 3,200 may fail; at three-quarter load the bound is a loose 5%
+    if (percent <= 50 && (insert_fails - fails_before) * 3200 > (insert_attempts - attempts_before))
+      fail($sformatf("more than 1 in 3200 inserts failed at %0d%% load", percent));
+    if (percent > 50 && (insert_fails - fails_before) * 20 > (insert_attempts - attempts_before))
+      fail($sformatf("more than 5%% of inserts failed at %0d%% load", percent));
+  endtask
+
+  task automatic account_load(int c);
+    int ins = trk[c].inserted_of.num();
+    check_done(c, ST_OK, 0, -1);
+    insert_attempts += ins;
+    if (ins < trk[c].full_blocks) begin
+      key_t key = block_key(c, ins);
+      int   s0 = cand_set(0, key);
+      int   s1 = cand_set(1, key);
+      insert_attempts++;
+      insert_fails++;
+      if (occupancy(0, s0) != 4'hf || occupancy(1, s1) != 4'hf)
+        fail($sformatf("lookup %0d stopped inserting at block %0d with a free way", c, ins));
+    end
+    trk[c].active = 0;
+  endtask
+
   // Fingerprints are linear in the token bits, so a block can be steered onto chosen sets by
   // solving for the token bits to flip, one equation a set-address bit below the domain's part.
   logic [63:0] unit_fp[512];
@@ -1571,59 +1625,5 @@ module tb;
     end
     return blocks;
   endfunction
-
-  // Random distinct prompts until the table holds the given share of its entries. With a
-  // domain, the prompts go to that domain's part alone and stop short of the share.
-  task automatic load_run(int percent, int domain = -1);
-    int target = (NumPages >> global_cfg.domain_split) * percent / 100;
-    int prompt = 1000 + percent * 1000 + ((domain < 0) ? 0 : 500);
-    int c = 0;
-    int fails_before = insert_fails;
-    int attempts_before = insert_attempts;
-    int base = (domain < 0) ? 0 : tree.num();
-    while (tree.num() - base + ((domain < 0) ? 0 : open_blocks()) < target) begin
-      int blocks = $urandom_range(8, 32);
-      void'(new_prompt(prompt, blocks));
-      // wait for a free lookup context, account the one that finished
-      while (trk[c].active && !trk[c].done) begin
-        @(posedge clk);
-      end
-      if (trk[c].active) account_load(c);
-      start_lookup(c, prompt, c, (domain < 0) ? c % 64 : domain, blocks * 16);
-      prompt++;
-      c = (c + 1) % NumLookups;
-    end
-    for (int i = 0; i < NumLookups; i++) begin
-      if (trk[i].active) begin
-        wait_done(i);
-        account_load(i);
-        trk[i].active = 0;
-      end
-    end
-    $display("test-rtree: at %0d%% load %0d of %0d insert attempts failed (%0d entries)", percent,
-             insert_fails - fails_before, insert_attempts - attempts_before, tree.num());
-    // at half load a 32-block prompt must enter whole with 99% probability, so at most one
-    // insert in 3,200 may fail; at three-quarter load the bound is a loose 5%
-    if (percent <= 50 && (insert_fails - fails_before) * 3200 > (insert_attempts - attempts_before))
-      fail($sformatf("more than 1 in 3200 inserts failed at %0d%% load", percent));
-    if (percent > 50 && (insert_fails - fails_before) * 20 > (insert_attempts - attempts_before))
-      fail($sformatf("more than 5%% of inserts failed at %0d%% load", percent));
-  endtask
-
-  task automatic account_load(int c);
-    int ins = trk[c].inserted_of.num();
-    check_done(c, ST_OK, 0, -1);
-    insert_attempts += ins;
-    if (ins < trk[c].full_blocks) begin
-      key_t key = block_key(c, ins);
-      int   s0 = cand_set(0, key);
-      int   s1 = cand_set(1, key);
-      insert_attempts++;
-      insert_fails++;
-      if (occupancy(0, s0) != 4'hf || occupancy(1, s1) != 4'hf)
-        fail($sformatf("lookup %0d stopped inserting at block %0d with a free way", c, ins));
-    end
-    trk[c].active = 0;
-  endtask
 
 endmodule
