@@ -1374,10 +1374,11 @@ three page bits (j, j + 8 and j + 9 in bank 0, and j, j + 7 and j + 15 in
 bank 1, modulo 16) and two tenant bits (5j and 5j + 5 in bank 0, and 5j and
 5j + 1 in bank 1, modulo 6). The page bits spread a run of consecutive pages
 over every address bit, and the tenant bits spread the pairs of many tenants
-on one page over the banks of the table's RAMs. ``dv/pgm/charge_hash_model.py`` checks the taps. It places one
-tenant's pairs on runs of pages, strided pages and random pages, P / (4T),
-P / (2T) and 2P / (3T) of them, in a model of one part and counts the pairs
-that find no way. It is run by hand, outside CI, and counted none in either
+on one page over the banks of the table's RAMs.
+``dv/pgm/charge_hash_model.py`` checks the taps. It places one tenant's pairs
+on runs of pages, strided pages and random pages, P / (4T), P / (2T) and
+2P / (3T) of them, in a model of one part and counts the pairs that find no
+way. It is run by hand, outside CI, and counted none in either
 build, against up to 666 for a hash of the low page bits.
 
 Every command reserves its worst-case charge c when it starts:
