@@ -13,21 +13,41 @@ Features and checks not yet in place
   step period's frame seen by the units that reserve cycles in it, the
   shortest period as the largest of three budgets (104 cycles, set by the
   host read port), the slots' own host issue cycles with the reads of blocks
-  0 and 1 and the descriptor reads bounded in an open window after them, the
-  node commands in fixed node-table cycles, a header cycle of each
-  slot with header beats ahead of other writes at burst boundaries, the stop
-  of a lookup reported at its step with its charges returned there, a failed
-  PREFIX that completes at its unstopped cycle and releases afterwards in a
-  release share, the removal of unfilled nodes at their last release,
-  PREFIX commands parked per tenant with slots granted in turn, the teardown
-  of a parked PREFIX at once, and 16 command ids of each tenant's own. Not built:
-  one reserved eviction of the page records for each node step and the
-  page-record term of the shortest period (``RecordPeriodMin`` stays 48,
-  which counts the node steps alone), the end of the hold on parked writes,
-  the assertion in fk_pgm that no reserved cycle is taken by other work, and
-  sets of the node and charge tables divided by sharing domain. The review of
-  the revision (doc/design_review.rst, Isolation revision) found ten faults,
-  V1 to V10, of which V6, V7 and V9 are fixed.
+  0 and 1 and the descriptor reads in an open window after them, the node
+  commands in fixed node-table cycles, a header cycle and an entry cycle of
+  each slot on the HBM write port, the stop of a lookup reported at its step
+  with its charges returned there, a failed PREFIX that completes at its
+  unstopped cycle and releases afterwards in a release share, the removal of
+  unfilled nodes at their last release, PREFIX commands parked per tenant
+  with slots granted in turn, the teardown of a parked PREFIX at once, 16
+  command ids of each tenant's own, the node table divided by sharing domain
+  (``DOMAIN_SPLIT``) and the charge table by tenant. The review of the
+  revision (doc/design_review.rst, Isolation revision) found ten faults, V1
+  to V10, of which V6 to V10 are fixed, and the review of the plan that
+  completes it found W1 to W19 (same document).
+* Not built: the fixed schedule of the page records with one reserved
+  eviction for each node step (F1, V1 to V3, W1 to W4), and with it the end
+  of the hold on parked writes, the page-record term of the shortest period
+  (``RecordPeriodMin`` stays 48, which counts the node steps alone) and the
+  assertion in fk_pgm that no reserved cycle is taken by other work. A
+  schedule of fixed six-cycle units with a staged page for each slot was
+  built and run but not taken into the design: with every access of the
+  exact schedule on one bank it parked at most 9 words at a period of 187
+  cycles, but at that period it left one command operation and one release
+  operation a period, so a FREE of 1,024 blocks took about 190,000 cycles
+  against about 2,200, and the unit testbench of fk_pgm reached its cycle
+  watchdog on it. The cause is the record store's bandwidth. With single-port
+  banks and every access of a period on one bank, the node steps, evictions
+  and child counts of the 16 slots need 144 bank cycles a period, and no
+  period at or below 223 cycles (the cost of a node at the 200-cycle memory
+  latency) then leaves commands and releases their rate. The next design step
+  is a record store that takes a read and a write in every bank in every
+  cycle (two copies of each bank, and a table of the copy that holds each
+  word's last write), or fewer record accesses for each slot. Also not built:
+  FREE walks of a fixed length (W6, ``make test-top-freeremove-small``
+  fails), commands whose allocations by eviction take fixed cycles (V3,
+  ``make test-top-appendevict-small`` fails) and release walks of a fixed
+  rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
   results with the commit of each where it was recorded. Only fk_cmdq and
@@ -328,10 +348,11 @@ Weaknesses
   the queued block-table writes and its own blocks come to at most 4,096
   places of the post queue, so 16 lookups of more than 256 blocks are not all
   in flight at once.
-* The charge table's hash is checked only by ``dv/pgm/charge_hash_model.py``
-  (doc/interface.rst, Usage and charges), which runs outside CI. The model
-  places pairs and never releases them, and it does not follow the order of
-  acquires and releases in the record pipeline.
+* The charge table's hash within a tenant's part is checked only by
+  ``dv/pgm/charge_hash_model.py`` (doc/interface.rst, Usage and charges),
+  which runs outside CI. The model places one tenant's pairs and never
+  releases them, and it does not follow the order of acquires and releases
+  in the record pipeline.
 * A DECODE accepted while a copying APPEND of its sequence runs waits for the
   whole copy (460 to 561 cycles in ``make test-top-race-small`` and
   ``-large``).
@@ -347,13 +368,36 @@ Weaknesses
   reset value of ``VERIFY_WAIT``). The exact walk latency relies on the write
   port taking each header beat in its slot's header cycle, which holds only
   while AWREADY and WREADY are high.
-* The node table's sets are shared by all sharing domains. Other tenants'
-  nodes can fill both candidate sets of a tenant's key, so its insert fails
-  in one run and succeeds in another, and a later PREFIX of the same prompt
-  then misses where it would have hit. Its latency is the same either way,
-  but its completion's hit count and anchor follow other tenants' tree
-  contents. This was found by reasoning over the insert rule, and no test
-  fills another tenant's candidate sets.
+* The node table is divided by sharing domain only as far as
+  ``DOMAIN_SPLIT`` says. At its reset value of 0 every domain shares the
+  whole table, and domains whose values have the same low ``DOMAIN_SPLIT``
+  bits always share a part. Nodes of such domains can fill both candidate
+  sets of a tenant's key, so its insert fails in one run and succeeds in
+  another, and a later PREFIX of the same prompt then misses where it would
+  have hit, with the same latency either way. At the top level only the
+  domains test sets ``DOMAIN_SPLIT`` (to 3, with its two domains in
+  different parts), and no top-level test aims nodes at another tenant's
+  candidate sets. That case runs in ``make test-rtree`` alone.
+* Eviction takes the head of one LRU list for the whole pool, so another
+  tenant's misses can evict a tenant's unreferenced filled nodes in one run
+  and not in another, and a later PREFIX of that tenant then has fewer hits
+  and another anchor. The division of the tables does not cover this, and
+  the specification states it under Isolation. It was found by reasoning,
+  and no test runs it.
+* The divisions cost capacity. A domain holds at most P / 2^s nodes for a
+  ``DOMAIN_SPLIT`` of s, and a tenant at most P / T (1,024) pairs in the
+  charge table, so a tenant that references more than about that many pages
+  whose own place another tenant holds gets misses where one shared table
+  would have given hits. Eight tenants of one domain that share 2,048 pages
+  can need 14,336 pairs in the table, which the shared table held, and up to
+  half of their hits on pages that another tenant holds now become misses.
+  A division by the page's own node domain would keep the whole table for
+  one domain, but the record pipeline reads the charge sets in the same
+  cycle as the page record, before that domain is known.
+* A write of ``DOMAIN_SPLIT`` is refused while a page is not FREE, but the
+  engine does not check that no command is in flight. A lookup that reads its
+  candidate sets before the write and inserts after it leaves its node in a
+  set of the old value, where lookups under the new value do not look.
 * A stopped lookup (NO_SPACE, MEM_ERROR or teardown) reads the token blocks
   and makes the verify reads of all its remaining blocks, and it keeps its
   lookup slot, its mapped pages and its places in the post queue of

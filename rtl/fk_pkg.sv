@@ -83,6 +83,8 @@ package fk_pkg;
   localparam int unsigned GenW = 8;
   localparam int unsigned FpW = 64;
   localparam int unsigned DomainW = 6;
+  localparam int unsigned DomainSplitW = 3;
+  localparam int unsigned MaxDomainSplit = DomainW;
   localparam int unsigned WeightW = 8;
   // a command id is its tenant followed by one of the tenant's own ids
   localparam int unsigned TenantCmdIdW = 4;
@@ -128,6 +130,7 @@ package fk_pkg;
   typedef logic [GenW-1:0] gen_t;
   typedef logic [FpW-1:0] fingerprint_t;
   typedef logic [DomainW-1:0] domain_t;
+  typedef logic [DomainSplitW-1:0] domain_split_t;
   typedef logic [WeightW-1:0] weight_t;
   typedef logic [CmdIdW-1:0] cmd_id_t;
   typedef logic [RingIdxW-1:0] ring_idx_t;
@@ -253,6 +256,7 @@ package fk_pkg;
     page_count_t high_watermark;
     logic [VerifyWaitW-1:0] verify_wait;
     logic [4:0] lookup_reserve;
+    domain_split_t domain_split;
   } global_cfg_t;
 
   // register map, byte addresses
@@ -278,6 +282,7 @@ package fk_pkg;
   localparam logic [ApbAddrW-1:0] RegWrErrCount = 16'h004c;
   localparam logic [ApbAddrW-1:0] RegRingFaultCount = 16'h0050;
   localparam logic [ApbAddrW-1:0] RegPktErrCount = 16'h0054;
+  localparam logic [ApbAddrW-1:0] RegDomainSplit = 16'h0058;
   localparam logic [ApbAddrW-1:0] RegPagesFree = 16'h0060;
   localparam logic [ApbAddrW-1:0] RegPagesReferenced = 16'h0064;
   localparam logic [ApbAddrW-1:0] RegPagesEvictable = 16'h0068;

@@ -42,9 +42,10 @@ from HBM through 512-bit AXI4 ports. One clock, 400 MHz in ASAP7.
 - Decode attention with an online softmax over paged FP8 E4M3 K/V with
   per-page, per-head BF16 scales and BF16 queries, eight query heads per KV
   head, exact group sums and a table-and-Newton reciprocal.
-- Radix tree of shared prompt prefixes in a two-bank, 4-way node table with
-  CRC-64 fingerprints, verify reads of the token header, generation checks
-  and a fixed per-node schedule for 16 lookups in flight.
+- Radix tree of shared prompt prefixes in a two-bank, 4-way node table
+  divided among the sharing domains, with CRC-64 fingerprints, verify reads
+  of the token header, generation checks and a fixed per-node schedule for
+  16 lookups in flight.
 - Page manager with free list, reference and pin counts, per-tenant quotas and
   reserves charged per distinct page, copy-on-write, speculative appends with
   commit and rollback, and background eviction from an exact LRU list.
