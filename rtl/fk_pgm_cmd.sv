@@ -134,7 +134,6 @@ module fk_pgm_cmd
     S_RESERVE,
     S_RESERVE_CHECK,
     S_PARK,
-    S_LOOKUP_DONE,
     S_FENCE,
     S_FENCE_WAIT,
     S_WALK,
@@ -175,7 +174,8 @@ module fk_pgm_cmd
 
   // releases of failed lookups
   logic release_start;
-  logic lookup_done_go;
+  logic lookup_arm_q;
+  logic lookup_take;
   logic release_full;
   logic release_queued;
   logic cmd_map_valid;
@@ -191,6 +191,9 @@ module fk_pgm_cmd
 
   // completions
   logic cpl_space;
+  logic cpl_space_two;
+  logic cmd_cpl_ok;
+  logic finish_go;
 
   state_e state_q;
   state_e ret_q;
@@ -280,7 +283,7 @@ module fk_pgm_cmd
   ) u_seq (
       .clk_i,
       .rst_ni,
-      .finish_i         ((state_q == S_FINISH) && (status_q == ST_OK || engine_ran_q)),
+      .finish_i         (finish_go && (status_q == ST_OK || engine_ran_q)),
       .opcode_i         (cmd_q.opcode),
       .seq_i            (seq_index),
       .dst_i            (dst_index),
@@ -290,7 +293,7 @@ module fk_pgm_cmd
       .new_len_i        (new_len_q),
       .applied_i        (spec_applied),
       .entry_valid_i    (spec_valid_result),
-      .lookup_done_i    (state_q == S_LOOKUP_DONE),
+      .lookup_done_i    (lookup_take),
       .lookup_seq_i     (done_seq),
       .lookup_len_i     (lookup_mapped_len),
       .read_i           (rec_read),
@@ -344,8 +347,8 @@ module fk_pgm_cmd
 
   assign tenant_index = cmd_q.tenant[TenantIdxW-1:0];
 
-  assign reserve_take = (state_q == S_RESERVE_CHECK) && (cmd_q.opcode != OP_PIN) && quota_ok &&
-      pool_ok;
+  assign reserve_take = (state_q == S_RESERVE_CHECK) && !lookup_take && (cmd_q.opcode != OP_PIN) &&
+      quota_ok && pool_ok;
 
   // block walks and speculative appends
   assign walking = (state_q == S_WALK);
@@ -405,14 +408,28 @@ module fk_pgm_cmd
 
   // A teardown request is parked in a register, so no ready depends on another valid. No command
   // of a tenant with a parked PREFIX is offered, because fk_cmdq honours the hold.
-  assign cmd_ready_o = (state_q == S_IDLE) && !lookup_done_valid_i && !td_pending_q && cpl_space &&
-      !td_scan_go;
+  assign cmd_ready_o = (state_q == S_IDLE) && !td_pending_q && cpl_space && !td_scan_go;
   assign teardown_ready_o = !td_pending_q && !td_wait_q;
 
   // other tenants' commands run while the torn-down tenant's lookups walk to their ends
   assign td_scan_go = td_wait_q && !tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] &&
       !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_queued;
-  assign lookup_done_pop_o = (state_q == S_LOOKUP_DONE);
+
+  // Lookup ends take the cycle after they reach the head of the queue, whatever the command
+  // engine is doing. A command's charge, finish or abort that falls in that cycle waits one
+  // cycle, and a finish keeps the last completion slot free while an end is queued.
+  assign lookup_take = lookup_arm_q && lookup_done_valid_i && cpl_space && !release_full;
+  assign lookup_done_pop_o = lookup_take;
+  assign cmd_cpl_ok = !lookup_take && (lookup_done_valid_i ? cpl_space_two : cpl_space);
+  assign finish_go = (state_q == S_FINISH) && !lookup_take && (teardown_q || cmd_cpl_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_arm_q <= 1'b0;
+    end else begin
+      lookup_arm_q <= lookup_done_valid_i && !lookup_take;
+    end
+  end
 
   assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
   assign fence_seq_o = cmd_q.seq;
@@ -421,12 +438,10 @@ module fk_pgm_cmd
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
   // room is compared a cycle late, which is safe because it only falls when a lookup starts.
-  // No start is offered while a lookup end is taken, because the slot it frees can change the
-  // offered slot in the next cycle.
-  assign lookup_valid_o = park_grant && lookup_free && post_room_ok && state_q != S_LOOKUP_DONE;
+  assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
 
-  assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cpl_space;
+  assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cmd_cpl_ok;
 
   fk_pgm_cmd_park #(
       .NumTenants(NumTenants),
@@ -454,10 +469,6 @@ module fk_pgm_cmd
       .abort_need_o  (abort_need)
   );
 
-  // A lookup is not taken while a start is offered, because it could free a lower slot and change
-  // the offer, nor while the release queue is full.
-  assign lookup_done_go = lookup_done_valid_i && cpl_space && !release_full && !lookup_valid_o;
-
   fk_pgm_cmd_lookup #(
       .NumTenants(NumTenants),
       .PostDepth (PostDepth)
@@ -471,7 +482,8 @@ module fk_pgm_cmd
       .free_o              (lookup_free),
       .room_ok_o           (post_room_ok),
       .done_valid_i        (lookup_done_valid_i),
-      .done_take_i         (lookup_done_pop_o),
+      .done_take_i         (lookup_take),
+      .offer_hold_i        (lookup_valid_o && !lookup_ready_i),
       .done_i              (lookup_done_i),
       .done_seq_o          (done_seq),
       .done_tenant_o       (done_tenant),
@@ -523,12 +535,12 @@ module fk_pgm_cmd
       .seq_i          (cmd_q.seq),
       .dst_i          (cmd_q.seq_dst),
       .spec_o         (spec_ram_rdata),
-      .spec_write_i   (state_q == S_FINISH && engine_ran_q && spec_applied &&
+      .spec_write_i   (finish_go && engine_ran_q && spec_applied &&
                        (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)),
       .spec_i         (spec_result),
-      .open_i         (state_q == S_FINISH && status_q == ST_OK && cmd_q.opcode == OP_OPEN),
-      .fork_i         (state_q == S_FINISH && engine_ran_q && cmd_q.opcode == OP_FORK),
-      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .open_i         (finish_go && status_q == ST_OK && cmd_q.opcode == OP_OPEN),
+      .fork_i         (finish_go && engine_ran_q && cmd_q.opcode == OP_FORK),
+      .lookup_i       (lookup_take),
       .lookup_seq_i   (done_seq),
       .lookup_anchor_i(lookup_done_i.anchor),
       .lookup_depth_i (lookup_done_i.hits),
@@ -544,9 +556,9 @@ module fk_pgm_cmd
       .cmd_tenant_i   (cmd_q.tenant),
       .take_i         (reserve_take),
       .take_need_i    (need_q),
-      .finish_i       (state_q == S_FINISH),
+      .finish_i       (finish_go),
       .finish_resv_i  (resv_q),
-      .lookup_i       (state_q == S_LOOKUP_DONE),
+      .lookup_i       (lookup_take),
       .lookup_tenant_i(done_tenant),
       .lookup_resv_i  (done_resv),
       .abort_i        (park_abort),
@@ -566,11 +578,11 @@ module fk_pgm_cmd
   ) u_cpl (
       .clk_i,
       .rst_ni,
-      .finish_i        (state_q == S_FINISH && !teardown_q),
+      .finish_i        (finish_go && !teardown_q),
       .finish_id_i     (cmd_q.id),
       .finish_status_i (status_q),
       .write_issued_i  (map_write_issued_i),
-      .lookup_i        (state_q == S_LOOKUP_DONE),
+      .lookup_i        (lookup_take),
       .lookup_hold_i   (release_start),
       .lookup_rsp_i    (lookup_done_i),
       .ticket_i        (done_post),
@@ -578,6 +590,7 @@ module fk_pgm_cmd
       .abort_i         (park_abort),
       .abort_id_i      (abort_cmd),
       .space_o     (cpl_space),
+      .space_two_o (cpl_space_two),
       .map_write_acked_i,
       .post_acked_i(post_acked),
       .cpl_valid_o,
@@ -627,11 +640,7 @@ module fk_pgm_cmd
 
       unique case (state_q)
         S_IDLE: begin
-          if (lookup_done_valid_i) begin
-            if (lookup_done_go) begin
-              state_q <= S_LOOKUP_DONE;
-            end
-          end else if (td_scan_go) begin
+          if (td_scan_go) begin
             teardown_q <= 1'b1;
             scan_q <= '0;
             state_q <= S_TD_SCAN;
@@ -709,8 +718,11 @@ module fk_pgm_cmd
           end
         end
 
+        // a lookup end changes the counters, so they are read again
         S_RESERVE_CHECK: begin
-          if (cmd_q.opcode == OP_PIN) begin
+          if (lookup_take) begin
+            state_q <= S_RESERVE;
+          end else if (cmd_q.opcode == OP_PIN) begin
             if (quota_ok) begin
               engine_start_q <= 1'b1;
               engine_ran_q <= 1'b1;
@@ -736,10 +748,6 @@ module fk_pgm_cmd
         // the reservation goes with the parked PREFIX
         S_PARK: begin
           resv_q  <= '0;
-          state_q <= S_IDLE;
-        end
-
-        S_LOOKUP_DONE: begin
           state_q <= S_IDLE;
         end
 
@@ -799,12 +807,14 @@ module fk_pgm_cmd
         end
 
         S_FINISH: begin
-          resv_q <= '0;
-          hold_q <= '0;
-          page_hold_q <= 1'b0;
-          state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
-          if (teardown_q) begin
-            scan_q <= scan_q + seq_t'(1);
+          if (finish_go) begin
+            resv_q <= '0;
+            hold_q <= '0;
+            page_hold_q <= 1'b0;
+            state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
+            if (teardown_q) begin
+              scan_q <= scan_q + seq_t'(1);
+            end
           end
         end
 

@@ -29,6 +29,7 @@ module fk_pgm_cmd_cpl
     input cmd_id_t abort_id_i,
 
     output logic space_o,
+    output logic space_two_o,
 
     // acknowledged WRITEs and POSTs
     input logic [WriteCountW-1:0] map_write_acked_i,
@@ -84,8 +85,7 @@ module fk_pgm_cmd_cpl
   logic push;
   logic push_wait;
 
-  // one source a cycle: the engine finishes a command or ends a lookup, and an
-  // abort ends only in other cycles
+  // one source a cycle: a lookup end, or else a command's finish or an abort
   always_comb begin
     push = finish_i || lookup_i || abort_i;
     push_wait = 1'b1;
@@ -131,6 +131,7 @@ module fk_pgm_cmd_cpl
     end
     tail = CplIdxW'(count - (CplIdxW + 1)'(pop));
     space_o = !valid_q[CplSlots-1];
+    space_two_o = !valid_q[CplSlots-2];
   end
 
   // slots above the one that leaves move down, an empty slot past the top

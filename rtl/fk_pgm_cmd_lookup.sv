@@ -22,6 +22,7 @@ module fk_pgm_cmd_lookup
     output lookup_t                   free_lookup_o,
     output logic                      free_o,
     output logic                      room_ok_o,
+    input  logic                      offer_hold_i,
 
     // end of a lookup
     input  logic                      done_valid_i,
@@ -104,14 +105,32 @@ module fk_pgm_cmd_lookup
     return !distance[PostTicketW-1];
   endfunction
 
+  // A start offered and not yet taken keeps its slot, because a lookup end can free a lower one
+  // meanwhile.
+  logic offer_held_q;
+  lookup_t offer_slot_q;
+  lookup_t lowest_free;
+
   always_comb begin
-    free_lookup_o = '0;
+    lowest_free = '0;
     free_o = 1'b0;
     for (int i = NumLookups - 1; i >= 0; i--) begin
       if (!busy_q[i]) begin
-        free_lookup_o = lookup_t'(i);
+        lowest_free = lookup_t'(i);
         free_o = 1'b1;
       end
+    end
+  end
+
+  assign free_lookup_o = offer_held_q ? offer_slot_q : lowest_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_q <= 1'b0;
+      offer_slot_q <= '0;
+    end else begin
+      offer_held_q <= offer_hold_i;
+      offer_slot_q <= free_lookup_o;
     end
   end
 
@@ -276,7 +295,8 @@ module fk_pgm_cmd_lookup
   `FK_ASSERT(stop_before_done, done_take_i |-> !(stop_valid_i && stop_i.lookup == done_i.lookup))
   `FK_ASSERT(post_of_one_lookup, post_push_i |-> $onehot(post_owner))
   `FK_ASSERT(post_before_lookup_done, done_take_i |-> !post_owner[done_i.lookup])
-  `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o)
+  `FK_ASSERT(issue_with_free_lookup, issue_i |-> free_o && !busy_q[free_lookup_o])
+  `FK_ASSERT(offer_slot_stays_free, offer_held_q |-> !busy_q[offer_slot_q])
 
   // every queued or reserved place is counted once, so a post always finds room
   function automatic int unsigned unposted_total(block_count_t [NumLookups-1:0] unposted);

@@ -166,8 +166,10 @@ module fk_pgm_cmd_seq
   end
 
   // The read is taken a cycle before the command's decode uses it, which keeps the table's
-  // read multiplexer off the decode path. No write may fall in that cycle.
+  // read multiplexer off the decode path. A lookup end can write another sequence in that cycle,
+  // never the one read, because a command waits while a lookup holds its sequences.
   `FK_ASSERT(one_writer, !(finish_i && lookup_done_i))
-  `FK_ASSERT(read_without_write, read_i |-> !finish_i && !lookup_done_i)
+  `FK_ASSERT(read_without_finish, read_i |-> !finish_i)
+  `FK_ASSERT(read_beside_lookup, read_i && lookup_done_i |-> lookup_seq_i != seq_t'(read_seq_i))
 
 endmodule
