@@ -2673,6 +2673,7 @@ module tb;
     case_release_beside_commands();
     case_teardown_parked();
     case_stop_returns();
+    case_lookup_end_beside_free();
     case_random(200);
     case_bank_steps();
     free_all();

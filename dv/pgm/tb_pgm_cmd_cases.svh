@@ -367,3 +367,88 @@
     @(negedge clk);
     teardown_mask[2] <= 1'b0;
   endtask
+
+  // cycles from a lookup's end in the tree to its completion, and the specification's delay from
+  // the end to the take into the completion slots
+  localparam int unsigned LookupTakeDelay = 2;
+
+  int unsigned lookup_ended_at[int];
+  int unsigned lookup_taken_at[int];
+  int unsigned completed_at_cycle[int];
+  bit ended_while_walking[int];
+
+  always @(posedge clk) begin
+    if (rst_n && lookup_done_valid) begin
+      lookup_ended_at[int'(lookup_done.cmd)] = cycle;
+      ended_while_walking[int'(lookup_done.cmd)] = dut.u_cmd.walking;
+    end
+    if (rst_n && dut.lookup_done_pop) lookup_taken_at[int'(dut.lookup_done_head.cmd)] = cycle;
+    if (rst_n && cpl_valid) completed_at_cycle[int'(cpl.id)] = cycle;
+  end
+
+  // a PREFIX on an open sequence, with the FREE of another sequence sent right behind it
+  task automatic timed_prefix(input int tenant, input int seq, input int count,
+                              input longint address, input int free_tenant, input int free_seq,
+                              output int unsigned delay, output bit walking);
+    cmd_id_t id;
+    cmd_rsp_t response;
+    bit free_done;
+    free_done = (free_seq < 0);
+    model_prefix(tenant, seq, count, address, id);
+    if (free_seq >= 0) begin
+      fork
+        begin
+          model_free(free_tenant, free_seq);
+          free_done = 1;
+        end
+      join_none
+    end
+    model_prefix_done(tenant, seq, count, id, response);
+    while (!free_done) @(posedge clk);
+    delay = completed_at_cycle[int'(id)] - lookup_ended_at[int'(id)];
+    if (lookup_taken_at[int'(id)] - lookup_ended_at[int'(id)] != LookupTakeDelay) begin
+      fail($sformatf("lookup end taken %0d cycles after it reached the page manager, expected %0d",
+                     lookup_taken_at[int'(id)] - lookup_ended_at[int'(id)], LookupTakeDelay));
+    end
+    walking = ended_while_walking[int'(id)];
+  endtask
+
+  // A lookup that ends while another tenant's FREE removes 64 unfilled nodes completes as many
+  // cycles after its end as one that ends with the command engine idle.
+  task automatic case_lookup_end_beside_free();
+    localparam int unsigned FreeSeq = 40;
+    localparam int unsigned Blocks = 4;
+    cmd_rsp_t response;
+    int unsigned idle_delay;
+    int unsigned walk_delay;
+    bit walking;
+    post_ack_min = 6;
+    post_ack_max = 6;
+    walk_gap = 8;
+    model_open(1, FreeSeq);
+    run_prefix(1, FreeSeq, 16 * 64, 104000, response);
+    settle();
+
+    model_open(0, 41);
+    model_open(0, 42);
+    timed_prefix(0, 41, 16 * Blocks, 106000, 0, -1, idle_delay, walking);
+    if (walking) fail("lookup end beside a FREE: reference lookup ended while a command walked");
+    settle();
+
+    timed_prefix(0, 42, 16 * Blocks, 107000, 1, FreeSeq, walk_delay, walking);
+    if (!walking) fail("lookup end beside a FREE: the lookup did not end while the FREE walked");
+    if (walk_delay != idle_delay) begin
+      fail($sformatf("lookup completed %0d cycles after its end beside a FREE and %0d idle",
+                     walk_delay, idle_delay));
+    end
+    $display("tb_pgm: lookup ends complete after %0d cycles idle and %0d beside a FREE",
+             idle_delay, walk_delay);
+    walk_gap = 0;
+    post_ack_min = 1;
+    post_ack_max = 40;
+    settle();
+    compare_state("lookup end beside a FREE");
+    model_free(0, 41);
+    model_free(0, 42);
+    settle();
+  endtask
