@@ -355,7 +355,7 @@ listed under Weaknesses in the known issues.
        in one block-table port cycle of four, neither of which commands take.
        ``seq_release`` then names the sequence, and fk_cmdq keeps it busy
        until then. A release queue that fills under a long run of failures
-       still stops commands (listed in known issues).
+       still delays lookup ends (listed in known issues).
      - ``make test-pgm`` (pass): a PREFIX that fails with NO_SPACE after
        mapping three blocks completes with ``seq_hold`` while its three
        pages are still held, its sequence is released about 25 cycles

@@ -1708,8 +1708,14 @@ on decode traffic or on eviction. Two lookups that start in the same cycle in
 the same slot and differ only in B complete exactly (B2 - B1) x P cycles
 apart. At the top
 level, the command path adds its own cycles before the lookup starts and
-after it completes, and it writes the completion only once the lookup's
-block-table entry writes are acknowledged (see `Ordering`_).
+after it completes. The page manager takes the lookup's end into its
+completion slots exactly two cycles after the end reaches it, whatever
+command of any tenant is in progress, and writes the completion once the
+lookup's block-table entry writes are acknowledged (see `Ordering`_). Ends
+that arrive together are taken one every two cycles, in the order in which
+they arrived. An end waits longer only while all four completion slots hold
+completions whose writes are not yet acknowledged, or while the releases of
+16 failed lookups are queued.
 
 The latency is exact while the memories keep within these limits:
 

@@ -433,9 +433,8 @@ Weaknesses
   block to release every three cycles, while the release share takes at most
   one every four, so under a long run of such failures the queue fills. The
   next failed lookup that mapped blocks then waits to end, so its completion
-  and those of the lookups that end after it come late, and while a lookup
-  end waits the command engine starts no command of any tenant. This was
-  found by reasoning and is not tested. The teardown of a tenant also waits
+  and those of the lookups that end after it come late. Commands of every
+  tenant go on meanwhile. This was found by reasoning and is not tested. The teardown of a tenant also waits
   for every queued release, those of other tenants included, before it frees
   the tenant's sequences. The hold on parked writes stops releases with the
   other non-step sources, so a release, like a command, waits while the banks
@@ -472,17 +471,15 @@ Weaknesses
   other tenants' tree contents until those commands take fixed lengths. No
   test covers this, since ``make test-rtree`` starts every lookup at a fixed
   cycle.
-* A lookup's completion leaves fk_pgm's queue of ended lookups only when the
-  command path is idle (fk_pgm_cmd enters ``S_LOOKUP_DONE`` from ``S_IDLE``),
-  so it waits for a command in progress of any tenant, whose length can
-  follow tree contents. In ``make test-top-treeiso-small`` on the tree before
-  the open host window, tenant 0's lookup 2 ended in fk_rtree at the same
-  cycle in both runs and then waited 49 and 36 cycles behind tenant 1's FREE,
-  which walked its sequence for 55 and 42 cycles because its pages were
-  shared in one run only, so the PREFIX completed 1,267 and 1,254 cycles
-  after its doorbell. The descriptor reads now fall in other cycles, the FREE
-  no longer meets that completion and the test shows no difference of
-  completion cycle, but the wait remains.
+* A lookup's end takes its cycle in fk_pgm_cmd ahead of the command engine,
+  so a command's reservation check, finish or teardown abort that falls in
+  that cycle waits one cycle, and a finish also waits while an end is queued
+  and a single completion slot is free. A command, and the commands behind
+  it, can therefore complete a cycle later for each lookup end of another
+  tenant that meets one of these steps. No test covers this.
+* A lookup's end waits beyond its fixed two cycles while all four completion
+  slots hold completions whose block-table writes are not acknowledged. No
+  test covers this.
 * A descriptor read waits for the open window, up to 73 cycles at P = 104
   plus the reads of blocks 0 and 1 ahead of it, so a command can complete up
   to that much later after its doorbell than its own work needs.
@@ -557,9 +554,9 @@ Tests
   rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
   at the same cycles after their doorbells, with the same host reads,
   whether the FREE releases unfilled nodes of misses or hits on a filled
-  prompt. They complete after 632 and 2,436 cycles in the first case and
-  509 and 2,332 in the second, and the PREFIX reads its first token block
-  123 cycles later in the first, because the FREE removes every unfilled
+  prompt. They complete after 751 and 2,540 cycles in the first case and
+  645 and 2,436 in the second, and the PREFIX reads its first token block
+  104 cycles later in the first, because the FREE removes every unfilled
   node it releases and the command engine takes no other command while a
   FREE walks (W6).
 * ``make test-top-hostorder-small`` fails. On an in-order host

@@ -206,6 +206,16 @@ fk_pgm_alloc       free list, never-used pages, lookup reserve, spare page
 fk_pgm_post_queue  block-table entries of node steps on their way to fk_btc
 ================== ===============================================================
 
+fk_pgm_cmd takes a lookup's end from fk_pgm's queue of ended lookups in the
+cycle after the end reaches the head of the queue, whether or not a command
+is in progress. In that cycle the slot is freed, the sequence's length and
+anchor are written, the rest of the reservation is returned and a completion
+slot is filled. A command step that needs the same tables in that cycle
+waits one cycle: the reservation check, which then reads the counters again,
+the finish and a teardown abort. While an end is queued, a finish also
+leaves the last completion slot free for it. A start already offered to
+fk_rtree keeps its slot, because the end can free a lower one.
+
 A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
 destination's entry. A read that fails is issued again: the walker drops the
