@@ -449,7 +449,7 @@ listed under Weaknesses in the known issues.
        tenant already in a slot and its release, and the frees.
      - ``make test-pgm`` (pass): the parked PREFIX ends 4 cycles after the
        teardown is taken, within the bound of 8, and another tenant's APPEND
-       is taken within 44 cycles while the tenant's walking lookup ends;
+       is taken within 48 cycles while the tenant's walking lookup ends;
        ``make test-top-tdabort-small`` (pass): teardown of a tenant whose
        PREFIX waits for a slot behind another tenant's 16 walks ends it with
        ABORTED; ``make test-top-hol-small`` (pass): another tenant's APPEND,

@@ -1674,10 +1674,12 @@ ascending tenant order from the tenant granted last, wrapping from T - 1 to 0.
 A slot is freed when the completion of its PREFIX is queued.
 
 While other tenants have PREFIX commands parked or walking, the command path
-takes a command of a tenant that has none parked within 44 cycles (two for
-each of the 16 lookup slots whose completion may be taken first, and 12 for a
-PREFIX being checked and parked), once the command ahead of it has ended and
-while the queue of 16 releases of failed PREFIX commands is not full. The
+takes a command of a tenant that has none parked within 48 cycles (12 for
+the checks and parking of another tenant's PREFIX, two for each of the 16
+lookup ends whose take can meet its reservation check, and four for the
+charge counters to settle after the last), once the command
+ahead of it has ended and while one of the four completion slots is free. A
+step of a command that meets the take of a lookup end waits one cycle. The
 unit test (``make test-pgm``) checks this bound for APPEND, COMMIT and FREE
 beside 16 lookups of 240 blocks and a parked PREFIX, and beside the release
 of 200 blocks of a failed PREFIX.

@@ -1,8 +1,9 @@
   // command engine cases: parked PREFIX commands, slot turns, releases, teardown and stops
 
   // Cycles from offer to acceptance of a command beside other tenants' PREFIX commands, the
-  // specification's bound: two for each slot's lookup end, and 12 for a PREFIX checked and parked.
-  localparam int unsigned AcceptBound = 2 * NumLookups + 12;
+  // specification's bound: 12 for a PREFIX checked and parked, two for each lookup end that its
+  // reservation check can meet, and four for the counters to settle after the last.
+  localparam int unsigned AcceptBound = 2 * NumLookups + 16;
 
   int unsigned lookup_starts[$];
   int unsigned slowest_command;
