@@ -1677,12 +1677,12 @@ While other tenants have PREFIX commands parked or walking, the command path
 takes a command of a tenant that has none parked within 48 cycles (12 for
 the checks and parking of another tenant's PREFIX, two for each of the 16
 lookup ends whose take can meet its reservation check, and four for the
-charge counters to settle after the last), once the command
-ahead of it has ended and while one of the four completion slots is free. A
-step of a command that meets the take of a lookup end waits one cycle. The
-unit test (``make test-pgm``) checks this bound for APPEND, COMMIT and FREE
-beside 16 lookups of 240 blocks and a parked PREFIX, and beside the release
-of 200 blocks of a failed PREFIX.
+charge counters to settle after the last), once the command ahead of it has
+ended and while one of the four completion slots is free. A step of a
+command that meets the take of a lookup end waits one cycle. The unit test
+(``make test-pgm``) checks this bound for APPEND, COMMIT and FREE beside 16
+lookups of 240 blocks and a parked PREFIX, and beside the release of 200
+blocks of a failed PREFIX.
 
 Latency
 ^^^^^^^
