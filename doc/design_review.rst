@@ -355,7 +355,7 @@ listed under Weaknesses in the known issues.
        in one block-table port cycle of four, neither of which commands take.
        ``seq_release`` then names the sequence, and fk_cmdq keeps it busy
        until then. A release queue that fills under a long run of failures
-       still stops commands (listed in known issues).
+       still delays lookup ends (listed in known issues).
      - ``make test-pgm`` (pass): a PREFIX that fails with NO_SPACE after
        mapping three blocks completes with ``seq_hold`` while its three
        pages are still held, its sequence is released about 25 cycles
@@ -449,7 +449,7 @@ listed under Weaknesses in the known issues.
        tenant already in a slot and its release, and the frees.
      - ``make test-pgm`` (pass): the parked PREFIX ends 4 cycles after the
        teardown is taken, within the bound of 8, and another tenant's APPEND
-       is taken within 44 cycles while the tenant's walking lookup ends;
+       is taken within 48 cycles while the tenant's walking lookup ends;
        ``make test-top-tdabort-small`` (pass): teardown of a tenant whose
        PREFIX waits for a slot behind another tenant's 16 walks ends it with
        ABORTED; ``make test-top-hol-small`` (pass): another tenant's APPEND,

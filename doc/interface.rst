@@ -1704,13 +1704,15 @@ ascending tenant order from the tenant granted last, wrapping from T - 1 to 0.
 A slot is freed when the completion of its PREFIX is queued.
 
 While other tenants have PREFIX commands parked or walking, the command path
-takes a command of a tenant that has none parked within 44 cycles (two for
-each of the 16 lookup slots whose completion may be taken first, and 12 for a
-PREFIX being checked and parked), once the command ahead of it has ended and
-while the queue of 16 releases of failed PREFIX commands is not full. The
-unit test (``make test-pgm``) checks this bound for APPEND, COMMIT and FREE
-beside 16 lookups of 240 blocks and a parked PREFIX, and beside the release
-of 200 blocks of a failed PREFIX.
+takes a command of a tenant that has none parked within 48 cycles (12 for
+the checks and parking of another tenant's PREFIX, two for each of the 16
+lookup ends whose take can meet its reservation check, and four for the
+charge counters to settle after the last), once the command ahead of it has
+ended and while one of the four completion slots is free. A step of a
+command that meets the take of a lookup end waits one cycle. The unit test
+(``make test-pgm``) checks this bound for APPEND, COMMIT and FREE beside 16
+lookups of 240 blocks and a parked PREFIX, and beside the release of 200
+blocks of a failed PREFIX.
 
 Latency
 ^^^^^^^
@@ -1738,8 +1740,14 @@ on decode traffic or on eviction. Two lookups that start in the same cycle in
 the same slot and differ only in B complete exactly (B2 - B1) x P cycles
 apart. At the top
 level, the command path adds its own cycles before the lookup starts and
-after it completes, and it writes the completion only once the lookup's
-block-table entry writes are acknowledged (see `Ordering`_).
+after it completes. The page manager takes the lookup's end into its
+completion slots exactly two cycles after the end reaches it, whatever
+command of any tenant is in progress, and writes the completion once the
+lookup's block-table entry writes are acknowledged (see `Ordering`_). Ends
+that arrive together are taken one every two cycles, in the order in which
+they arrived. An end waits longer only while all four completion slots hold
+completions whose writes are not yet acknowledged, or while the releases of
+16 failed lookups are queued.
 
 The latency is exact while the memories keep within these limits:
 
