@@ -278,14 +278,22 @@ PNR_TARGET ?= finish
 pnr_nickname = $(1)_$(PNR_BUILD)
 pnr_netlist = $(PNR_DIR)/synth/$(call pnr_nickname,$(1))
 
+# PNR_UNITS picks the units of make pnr, and PNR_PARALLEL how many of them run at once, each with
+# PNR_THREADS threads and its make output in $(PNR_DIR)/<unit>_<build>.make.log
+PNR_UNITS ?= $(FK_UNITS)
+PNR_PARALLEL ?= 1
+
 .PHONY: pnr pnr-unit pnr-report
 
 pnr:
-	@failed=""; for unit in $(FK_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(MAKE) --no-print-directory pnr-report; \
-	test -z "$$failed" || { echo "make pnr: the flow stopped on:$$failed"; exit 1; }
+	@test -z "$(filter-out $(FK_UNITS),$(PNR_UNITS))" || { echo "pnr: PNR_UNITS are of $(FK_UNITS)"; exit 1; }
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/stopped.txt; \
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_PARALLEL) -I {} sh -c \
+	  '$(MAKE) --no-print-directory pnr-unit UNIT={} > $(PNR_DIR)/{}_$(PNR_BUILD).make.log 2>&1 \
+	    && echo "make pnr: {} ran to its end" || { echo {} >> $(PNR_DIR)/stopped.txt; echo "make pnr: {} stopped"; }'; \
+	$(MAKE) --no-print-directory pnr-report UNIT="$(PNR_UNITS)"; report=$$?; \
+	test ! -s $(PNR_DIR)/stopped.txt || { echo "make pnr: the flow stopped on:" $$(cat $(PNR_DIR)/stopped.txt); exit 1; }; \
+	exit $$report
 
 pnr-unit:
 	@test -n "$(filter $(UNIT),$(FK_UNITS))" || { echo "pnr-unit: UNIT is one of $(FK_UNITS)"; exit 1; }
