@@ -189,14 +189,28 @@ VL_BIG_LINES ?= 2000
 vl_big_files = awk 'FNR == 1 { inside = 0 } /^VlCoroutine .*_eval_initial/ { inside = 1; lines = 0; next } \
   /^[A-Za-z].*\) \{$$/ { inside = 0 } inside && ++lines == $(VL_BIG_LINES) { print FILENAME; nextfile }'
 
+# Verilator's run-time library (verilated.o and its kin) is compiled alike in every build with the
+# same settings, so the first build of a setting leaves its objects in VL_RUNTIME under a key of
+# those settings and the later builds copy them in. The key covers the build's make variables and
+# flags, the library's file list, VL_OPT and the Verilator version.
+VL_RUNTIME = $(abspath $(VL_DIR))/runtime
+vl_runtime_key = { grep -hE '^(VM_[A-Z0-9_]+ *[+:?]?=.*|  -.*|  verilated.*)$$' $(1)Vtb_classes.mk $(1)Vtb.mk; \
+  echo "$(VL_OPT)"; $(VERILATOR) --version; } | md5sum | cut -c1-16
+vl_runtime_objects = sed -n 's/^  \(verilated[a-z0-9_]*\) \\$$/\1.o/p' $(1)Vtb_classes.mk
+
 # $(call vl_build,TOP,FILELIST,C_SOURCES,OUTPUT): one Verilator build, its log beside the binary
 vl_build = mkdir -p $(dir $(4)) && start=$$(date +%s) && \
   { $(VERILATOR) $(VL_FLAGS) --top-module $(1) -f $(2) $(3) --Mdir $(dir $(4)) -o $(notdir $(4)) && \
     $(vl_big_files) $(dir $(4))*.cpp | xargs -r -n1 basename | sed 's/\.cpp$$/.o/' | \
       awk '{ print $$1 ": private override OPT_FAST = $(VL_OPT_TESTS)"; print $$1 ": private override VK_PCH_I_FAST ="; }' \
       > $(dir $(4))unoptimized.mk && \
+    runtime=$(VL_RUNTIME)/$$($(call vl_runtime_key,$(dir $(4)))) && \
+    { test ! -d $$runtime || { echo "run-time library from $$runtime"; cp $$runtime/*.o $(dir $(4)); }; } && \
     $(MAKE) --no-print-directory -C $(dir $(4)) -f Vtb.mk -f unoptimized.mk -j $(VL_JOBS) \
-      OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)); \
+      OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT) $(notdir $(4)) && \
+    { test -d $$runtime || { mkdir -p $(VL_RUNTIME) && keep=$$(mktemp -d $$runtime.XXXXXX) && \
+        (cd $(dir $(4)) && cp $$($(call vl_runtime_objects,)) $$keep/) && \
+        { mv -T $$keep $$runtime 2> /dev/null || rm -rf $$keep; }; }; }; \
   } > $(dir $(4))build.log 2>&1 || { tail -n 30 $(dir $(4))build.log; exit 1; }; \
   times > $(dir $(4))times.txt; \
   echo "verilator build of $(2): $$(( $$(date +%s) - start )) s wall, CPU (user, system) of the build's" \
