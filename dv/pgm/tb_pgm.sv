@@ -198,6 +198,7 @@ module tb;
   end
 
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     errors++;
     $error("%s", message);
   endfunction
@@ -213,6 +214,7 @@ module tb;
   int unsigned lru_unlinks_dropped;
 
   function automatic int bt_key(seq_t seq, int block);
+    /*verilator no_inline_task*/
     return int'(seq) * 2048 + block;
   endfunction
 
@@ -731,10 +733,12 @@ module tb;
   seq_model_t model[TestSeqs];
 
   function automatic int blocks_of(int len);
+    /*verilator no_inline_task*/
     return (len + 15) / 16;
   endfunction
 
   function automatic page_t bt_page(int seq, int block);
+    /*verilator no_inline_task*/
     int key;
     key = bt_key(seq_t'(seq), block);
     return bt.exists(key) ? bt[key] : NoPage;
@@ -758,6 +762,7 @@ module tb;
   int model_pins[int];
 
   function automatic void model_pages();
+    /*verilator no_inline_task*/
     model_refs.delete();
     model_pins.delete();
     for (int s = 0; s < TestSeqs; s++) begin
@@ -780,11 +785,13 @@ module tb;
   endfunction
 
   function automatic int model_refs_of(page_t page);
+    /*verilator no_inline_task*/
     return model_refs.exists(page) ? model_refs[page] : 0;
   endfunction
 
   // compare counts, usage and pins with the model
   task automatic compare_state(string where);
+    /*verilator no_inline_task*/
     int pinned;
     int referenced;
     int evictable;
@@ -984,6 +991,7 @@ module tb;
   task automatic send(input opcode_e opcode, input int tenant, input int seq, input int count,
                       input bit speculative, input int seq_dst, input longint address,
                       output cmd_id_t id);
+    /*verilator no_inline_task*/
     @(negedge clk);
     while (dut.cmd_hold_o[tenant]) @(negedge clk);
     id = next_id++;
@@ -1005,12 +1013,14 @@ module tb;
   endtask
 
   task automatic wait_completion(input cmd_id_t id, output cmd_rsp_t response);
+    /*verilator no_inline_task*/
     while (!completions.exists(int'(id))) @(posedge clk);
     response = completions[int'(id)];
   endtask
 
   task automatic run(input opcode_e opcode, input int tenant, input int seq, input int count,
                      input bit speculative, input int seq_dst, output cmd_rsp_t response);
+    /*verilator no_inline_task*/
     cmd_id_t id;
     send(opcode, tenant, seq, count, speculative, seq_dst, 0, id);
     wait_completion(id, response);
@@ -1023,6 +1033,7 @@ module tb;
   task automatic do_check(input check_kind_e kind, input int tenant, input int seq,
                           input int position, input int ctx_len, input int block,
                           output check_rsp_t response);
+    /*verilator no_inline_task*/
     @(negedge clk);
     check_valid <= 1'b1;
     check.kind <= kind;
@@ -1040,12 +1051,14 @@ module tb;
   endtask
 
   task automatic settle();
+    /*verilator no_inline_task*/
     repeat (40) @(posedge clk);
     while (walks_active != 0 || done_queue.size() != 0) @(posedge clk);
     repeat (40) @(posedge clk);
   endtask
 
   task automatic expect_status(string what, cmd_rsp_t response, status_e expected);
+    /*verilator no_inline_task*/
     if (response.status != expected) begin
       fail($sformatf("%s: status %s, expected %s", what, response.status.name(), expected.name()));
     end
@@ -1054,6 +1067,7 @@ module tb;
   // ------------------------------------------------------------------
   // commands applied to dut and model together
   task automatic model_open(int tenant, int seq);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e  expected;
     run(OP_OPEN, tenant, seq, 0, 0, 0, response);
@@ -1069,10 +1083,12 @@ module tb;
   endtask
 
   function automatic bit owned(int tenant, int seq);
+    /*verilator no_inline_task*/
     return model[seq].valid && model[seq].owner == tenant_t'(tenant);
   endfunction
 
   task automatic model_append(int tenant, int seq, int count, bit speculative);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e expected;
     int len;
@@ -1126,6 +1142,7 @@ module tb;
   endtask
 
   task automatic model_commit(int tenant, int seq, int count);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e expected;
     int new_len;
@@ -1157,6 +1174,7 @@ module tb;
   endtask
 
   task automatic model_fork(int tenant, int seq, int seq_dst);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e  expected;
     expected = ST_OK;
@@ -1184,6 +1202,7 @@ module tb;
   endtask
 
   task automatic model_free(int tenant, int seq);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e  expected;
     expected = owned(tenant, seq) ? ST_OK : ST_BAD_SEQ;
@@ -1200,6 +1219,7 @@ module tb;
   endtask
 
   task automatic model_pin(int tenant, int seq, int count, bit unpin);
+    /*verilator no_inline_task*/
     cmd_rsp_t response;
     status_e  expected;
     expected = ST_OK;
@@ -1218,11 +1238,13 @@ module tb;
   endtask
 
   task automatic model_prefix(int tenant, int seq, int count, longint address, output cmd_id_t id);
+    /*verilator no_inline_task*/
     send(OP_PREFIX, tenant, seq, count, 0, 0, address << TokenBlockShift, id);
   endtask
 
   task automatic model_prefix_done(int tenant, int seq, int count, cmd_id_t id,
                                    output cmd_rsp_t response);
+    /*verilator no_inline_task*/
     status_e expected;
     expected = ST_OK;
     if (!owned(tenant, seq)) begin
@@ -1244,12 +1266,14 @@ module tb;
 
   task automatic run_prefix(int tenant, int seq, int count, longint address,
                             output cmd_rsp_t response);
+    /*verilator no_inline_task*/
     cmd_id_t id;
     model_prefix(tenant, seq, count, address, id);
     model_prefix_done(tenant, seq, count, id, response);
   endtask
 
   task automatic fill(page_t page);
+    /*verilator no_inline_task*/
     @(negedge clk);
     fill_done_valid <= 1'b1;
     fill_done.page  <= page;
@@ -1886,6 +1910,7 @@ module tb;
   endfunction
 
   task automatic bank_steps();
+    /*verilator no_inline_task*/
     int tickets[$];
     int unsigned next;
     next = 0;
