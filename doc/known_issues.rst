@@ -31,23 +31,23 @@ Features and checks not yet in place
   to V10, which are not fixed.
 * ``make pnr`` has not been run as one target. Its units were run one by
   one (``make pnr-unit``) on different commits, and the README gives their
-  results with the commit of each where it was recorded. Only fk_cmdq and
-  fk_pgm were laid out with the macros aligned to the routing tracks
-  (``syn/macro_tracks.tcl``).
-* fk_lru, fk_sched and fk_kvdma were laid out, and the routed netlist of
-  fk_lru proved equal to its RTL, before three later changes of their RTL: the
-  LRU head and tail kept when an operation empties the list, the four-entry
-  output buffer of fk_sched_qbuf, and the table reads of fk_kvdma_handoff and
-  fk_kvdma_wq through views padded to a power of two. Their layouts and the
-  proof have not been run again on the present RTL.
-* fk_btc, fk_smx and fk_rtree were laid out with an earlier version of
+  results with the commit of each where it was recorded. fk_sched, fk_smx,
+  fk_csr, fk_qk and fk_pv were laid out on this tree's RTL. fk_lru, fk_btc,
+  fk_rtree and fk_kvdma were laid out without the macros aligned to the
+  routing tracks (``syn/macro_tracks.tcl``).
+* fk_lru and fk_kvdma were laid out, and the routed netlist of fk_lru proved
+  equal to its RTL, before two later changes of their RTL: the LRU head and
+  tail kept when an operation empties the list, and the table reads of
+  fk_kvdma_handoff and fk_kvdma_wq through views padded to a power of two.
+  Their layouts and the proof have not been run again on the present RTL.
+* fk_btc and fk_rtree were laid out with an earlier version of
   ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
   the router gave the tree's earliest arrival (fast corner) and latest
   arrival (slow corner) together. A port path then sees the spread between
-  the corners as skew (about 120 ps in fk_btc and fk_smx), which is stricter
-  than the present SDC, where port delays count from a flip-flop's clock pin
-  at each corner. fk_btc and fk_smx met every target under the stricter
-  constraints and have not been run again.
+  the corners as skew (about 120 ps in fk_btc), which is stricter than the
+  present SDC, where port delays count from a flip-flop's clock pin at each
+  corner. fk_btc met every target under the stricter constraints and has not
+  been run again.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -62,9 +62,11 @@ Features and checks not yet in place
   been seen in a layout.
 * ``.ci/run`` took 146 CPU minutes with its default of four jobs (README,
   Building and testing), close to its budget of 150, before its coverage step
-  read the cover counts from ``make test``'s logs. It has not been timed on a
-  machine of two cores, and it has not been run again as a whole after that
-  change and the change of the cover point's test.
+  read the cover counts from ``make test``'s logs, kept the page manager
+  bench's tasks out of line and compiled Verilator's run-time library once.
+  Those changes were measured step by step, about 22 to 25 CPU minutes in
+  all, but ``.ci/run`` has not been run again as a whole since, nor timed on
+  a machine of two cores. ``make test`` itself was not made cheaper.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
@@ -78,7 +80,7 @@ Features and checks not yet in place
   so it has no coverage figure (``dv/coverage/misses.txt``).
 * The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm, fk_qk and fk_pv
   have not been proved equal to their RTL (``make equiv``), because the layout
-  had not written them or their check had not ended in time. The synthesized
+  had not written them or their check did not end with a proof. The synthesized
   netlists of fk_kvdma and fk_pgm have no result of ``make equiv-synth``
   either. Checks that ended without a proof: fk_sched, fk_pv and fk_kvdma
   (README, Equivalence). A proof holds for the routed netlist that it read, so
@@ -262,9 +264,14 @@ Weaknesses
 * The equivalence check of fk_sched's synthesized netlist ended with no answer
   (exit 2) after 2,333 s. The checker found no relation between the registers
   from every power-up state and asks for the reset to be named, because
-  synthesis may give a state machine other codes. A run from reset on
-  (``EQUIV_RESET=rst_ni=0``) had not ended by the time of writing, so fk_sched
-  is not proved.
+  synthesis may give a state machine other codes. The check of the routed
+  netlist of this tree's layout from reset on (``make equiv UNIT=fk_sched
+  EQUIV_RESET=rst_ni=0``, two threads, no hints) ran out of its budget of
+  3,600 s with 4 compare points open, and the same check of fk_pv (small
+  build, one head) with 20 open, both on the shared machine at load averages
+  of 15 to 38, where each checker got about an eighth of a core. Neither unit
+  is proved, and neither has been split into its submodules with their
+  netlists kept.
 * The equivalence check of fk_kvdma's routed netlist, at the small build's
   sizes, ended with no answer (exit 2) after 1,857 s without hints, as its
   synthesized netlist had not been checked. The checker asks for the reset to

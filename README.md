@@ -72,17 +72,21 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   test-top-treeiso-*` and `-treeisofast-*` fail). The review of the
   isolation revision found ten faults that are not fixed
   (`doc/design_review.rst`), eight of them of high severity.
-- Layout (`make pnr`): fk_pgm (small build) routes cleanly but misses setup,
-  by 222.0 ps at best after three attempts. The third, at 520.6 ps, ran on
-  paths from `cmd_i` and `teardown_mask_i` to output ports with no register,
-  which are now registered, and fk_pgm has not been laid out since. fk_rtree and fk_cmdq meet every target on RTL close to this
-  tree's, but `make pnr` has not been run as one target on one commit, and
-  fk_lru, fk_sched and fk_kvdma were laid out before their last RTL changes.
-- Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc, fk_csr
-  and fk_smx are proved equal to their RTL. The other units have no proof of
-  their routed netlist, and the checks of fk_sched, fk_pv and fk_kvdma that
-  ran ended without an answer. The proved netlists were laid out before the
-  last RTL changes of this tree.
+- Layout (`make pnr`): fk_sched, fk_smx, fk_csr, fk_qk and fk_pv meet every
+  target on this tree's RTL (`make pnr-report`). fk_pgm (small build) routes
+  cleanly but misses setup, by 222.0 ps at best after three attempts. The
+  third, at 520.6 ps, ran on paths from `cmd_i` and `teardown_mask_i` to
+  output ports with no register, which are now registered, and fk_pgm has
+  not been laid out since. fk_rtree and fk_cmdq meet every target on RTL
+  close to this tree's, but `make pnr` has not been run as one target on one
+  commit, and fk_lru and fk_kvdma were laid out before their last RTL
+  changes.
+- Equivalence (`make equiv`): the routed netlists of fk_csr and fk_smx from
+  this tree's layouts are proved equal to their RTL, and those of fk_lru and
+  fk_btc from layouts before the last RTL changes. The checks of fk_sched and
+  fk_pv from reset on ran out of their budget with 4 and 20 compare points
+  open, and the check of fk_kvdma ended without an answer. The other units
+  have no proof of their routed netlist.
 - `make synth` of the whole large build has not been run on this tree's RTL.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
@@ -167,6 +171,31 @@ compiled at -O0, because their runs are short beside their builds. In the
 top-level builds, code that runs once and files holding a test coroutine of
 more than 2,000 lines are compiled at -O0, the rest of the model at -O1.
 `VL_JOBS` sets the number of compile jobs (4 by default).
+
+Since that run the coverage step costs about 19 CPU minutes less, by two
+changes that leave every check and every coverage point as it was. The page
+manager's unit bench (`dv/pgm/tb_pgm.sv`) keeps its tasks and functions out of
+line as well. Verilator had inlined them at each of their thousands of calls,
+so the small build's coverage bench came to 115 MB of C++ in 176 files, whose
+build took 943 CPU seconds in a run of `make coverage` with two jobs (29.5 of
+that run's 39.9 CPU minutes went to builds). Out of line it takes 9.4 MB and
+78 CPU seconds, and its coverage run (seed 5) takes 161 CPU seconds instead of
+230, with the same 1,971 of 2,065 lines and 1,247 of 1,577 branch points
+reached. Verilator's run-time library (`verilated.o` and four more objects) is
+now compiled once for each set of build settings and copied into the later
+builds with the same settings (`build/verilator/runtime`), which took the build
+of fk_csr's bench from 86 to 69 CPU seconds. The cover points counted from
+`make test`'s logs take a further 3.6 to 5.9 CPU minutes off the run of the
+table. These figures were taken on the shared machine at load averages of 15
+to 38, and the whole of `.ci/run` has not been run again since.
+
+`make test` was profiled from the logs of 53 of its targets with two jobs
+(`TEST_JOBS=2`). Its time goes to the simulation of the top-level tests. A
+large-build test takes 25 to 90 CPU seconds and builds in about 5, so keeping
+the simulator's builds between runs saves little, and the simulator keeps no
+build for a testbench that calls C, as the top-level and attention-array
+benches do. For the unit targets without C it took their CPU time from 359 to
+345 seconds, within the spread of the runs, so it is not used.
 
 ## Measured results
 
@@ -341,6 +370,19 @@ the fast corner (BC), a routing DRC violation or an unrouted net. `make
 pnr-unit` records the commit of the RTL it ran on (with `-modified` when
 `rtl/` or `syn/` had changes not yet committed), and the report gives it.
 
+`make pnr` takes the units of `PNR_UNITS` (every unit unless given) in the
+order given, runs `PNR_PARALLEL` of them at a time (one unless given), each
+with `PNR_THREADS` threads (four unless given) and its make output in
+`build/pnr/<unit>_large.make.log`, and then reports on those units. The units
+whose RTL changes with the isolation work, the longest runs first, are laid
+out and proved, and the whole large build synthesized, with:
+
+```
+make pnr PNR_UNITS="fk_pgm fk_rtree fk_kvdma fk_cmdq fk_lru fk_btc" PNR_PARALLEL=2 PNR_THREADS=3
+make equiv-all EQUIV_UNITS="fk_btc fk_lru fk_rtree fk_cmdq fk_kvdma fk_pgm" EQUIV_THREADS=2
+SYNTH_THREADS=4 make synth
+```
+
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
 tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
 M4 power rails begin 24 nm behind the pins, and where a track ran through the
@@ -384,29 +426,36 @@ utilization so that its 7,224 pins fit along the edge of the die, and most
 of fk_lru's area is its 64 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
-each unit. The times are wall-clock minutes of the flow, with two threads on
-the shared machine at load averages between 10 and 30. Cells are the standard
-cells of the routed unit without taps and fill.
+each unit. The times are wall-clock minutes of the flow. Cells are the
+standard cells of the routed unit without taps and fill. fk_sched, fk_pv,
+fk_csr, fk_smx and fk_qk were laid out on the RTL and layout settings of
+commit 5e5541e, with three threads each (`PNR_THREADS=3`), at most two units
+at a time, on the shared 8-core machine. The first four ran at load averages
+between 20 and 38, so their times are far above those of an idle machine, and
+fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run. The
+other rows are older runs with two threads at load averages between 10 and
+30, unless the text below says otherwise.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | fk_lru | full | 23,048 | 64 | 221,664 | 61.0% | 80.3 | 0.0 | 15.0 | 0 | 0 | 10.0 | earlier, not recorded | pass |
 | fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | earlier, not recorded | pass |
-| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 5.4 | earlier, not recorded | pass |
-| fk_smx | full | 69,604 | 0 | 9,739 | 54.5% | 253.7 | 0.0 | 2.6 | 0 | 0 | 10.0 | earlier, not recorded | pass |
+| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 47.0 | 5e5541e | pass |
+| fk_smx | full | 55,651 | 0 | 8,618 | 48.2% | 378.0 | 0.0 | 7.0 | 0 | 0 | 46.9 | 5e5541e | pass |
 | fk_rtree | full | 89,021 | 116 | 340,348 | 40.5% | 156.2 | 0.0 | 8.0 | 0 | 0 | 47.6 | bea6656 | pass |
-| fk_sched | full | 94,044 | 10 | 40,143 | 47.1% | 75.7 | 0.0 | 5.2 | 0 | 0 | 11.8 | earlier, not recorded | pass |
+| fk_sched | full | 95,458 | 10 | 40,308 | 46.9% | 75.7 | 0.0 | 11.0 | 0 | 0 | 24.1 | 5e5541e | pass |
 | fk_cmdq | full | 135,693 | 9 | 20,416 | 49.9% | 69.0 | 0.0 | 11.5 | 0 | 0 | 20.4 | 224f50d | pass |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
 | fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
 | fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | earlier, not recorded | pass |
-| fk_qk | small build, two heads | 105,196 | 7 | 24,625 | 46.8% | 747.1 | 0.0 | 2.2 | 0 | 0 | 18.1 | earlier, not recorded | pass |
-| fk_pv | small build, one head | 206,419 | 32 | 38,603 | 51.2% | 274.9 | 0.0 | 8.8 | 0 | 0 | 8.9 | earlier, not recorded | pass |
+| fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
+| fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
 
-fk_btc and fk_smx were laid out under an earlier version of the SDC, which
-timed the ports against a virtual clock holding both the earliest (fast
-corner) and the latest (slow corner) arrival of the tree, a stricter check
-than the present one. The rows of fk_rtree, fk_cmdq and fk_pgm were run with
+fk_btc was laid out under an earlier version of the SDC, which timed the
+ports against a virtual clock holding both the earliest (fast corner) and the
+latest (slow corner) arrival of the tree, a stricter check than the present
+one. fk_smx, which had met every target under that SDC with 69,604 cells and
+253.7 ps of setup slack, now has 55,651 cells and 378.0 ps. The rows of fk_rtree, fk_cmdq and fk_pgm were run with
 three threads each, two units at a time, at load averages between 17 and 70,
 so their times are not comparable with the others. fk_rtree ran at commit
 bea6656, which includes the token beat registered at its port, without the macro
@@ -429,15 +478,17 @@ mostly on M6 (1,172 of them over the sixteen macros of the shared bits,
 stacked at the die's left edge), and it was stopped after the router's first
 pass with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
 macros. These units are described in
-`doc/known_issues.rst`. fk_qk and fk_pv ran with four threads each on the
-shared machine, their first runs side by side at load averages between 30
+`doc/known_issues.rst`. The earlier runs of fk_qk and fk_pv ran with four
+threads each on the shared machine, their first runs side by side at load averages between 30
 and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
 pnr-report UNIT=fk_pv`) missed hold at the fast corner by 10.5 ps, on a
 data input of an output bank's macro (`wd_in[20]` of bank 0), with 173,258
-cells, setup met by 302.3 ps and a clean route in 19.8 minutes. Its row above
-is the second run, whose timing repair aims for 30 ps of hold slack
-(`FK_HOLD_MARGIN_fk_pv` in `syn/units.mk`) and inserted 35,249 hold buffers in
-the clock tree step, so it has 33,161 cells more than the first.
+cells, setup met by 302.3 ps and a clean route in 19.8 minutes. The second
+run's timing repair aimed for 30 ps of hold slack (`FK_HOLD_MARGIN_fk_pv` in
+`syn/units.mk`) and inserted 35,249 hold buffers in the clock tree step, so it
+had 33,161 cells more than the first and met every target (206,419 cells,
+setup +274.9 ps, hold +8.8 ps). Its row above is the run on this tree's RTL,
+with the same margin.
 
 ### Equivalence
 
@@ -456,8 +507,17 @@ routed netlist of the layout with the same stages as hints. Fill, tap and
 decap cells, which carry no logic, are left out of the copy that is proved.
 `EQUIV_RESET=rst_ni=0` compares from reset on instead, which says less, and
 `EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any value; each result
-line names the settings it ran with, and the table below used neither. Both
-targets ran with one thread and a budget of 3,600 s and 6 GB. A unit
+line names the settings it ran with. The table below used neither, except
+where a row says "from reset". Both targets ran with a budget of 3,600 s and
+6 GB, the older rows with one thread. The routed rows of fk_csr, fk_smx,
+fk_sched and fk_pv are of this tree's layouts (Layout, above), proved without
+the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
+at load averages of 15 to 38. fk_sched and fk_pv were checked from reset on
+(`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
+state had ended without an answer and the checker had asked for the reset
+to be named. Both ran out of the wall-clock budget with almost every compare
+point decided: 4 remained open in fk_sched and 20 in fk_pv, all in the first
+frame after reset. A unit
 that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
@@ -466,15 +526,15 @@ parameters on both sides.
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
 | fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
-| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 91 s |
-| fk_smx | 50,596 | equivalent (exit 0) | 161 s | 69,604 | equivalent (exit 0) | 202 s |
+| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 528 s |
+| fk_smx | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
 | fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
-| fk_sched | 77,281 | no answer (exit 2) | 2333 s |  | not run |  |
+| fk_sched | 77,281 | no answer (exit 2) | 2333 s | 95,468 | no answer (exit 2), from reset | 3793 s |
 | fk_cmdq | 122,061 | equivalent (exit 0) | 649 s |  | not run |  |
 | fk_kvdma (small sizes) |  | not run |  | 146,651 | no answer (exit 2) | 1857 s |
 | fk_pgm (small sizes) |  | not run |  |  | not run |  |
 | fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s |  | not run |  |
-| fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s |  | not run |  |
+| fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s | 210,035 | no answer (exit 2), from reset | 3784 s |
 
 Cells are those of the netlist that was proved, buffers and tie cells
 included. The routed netlists came from a layout run of the same RTL with
