@@ -78,8 +78,8 @@ Features and checks not yet in place
   looked into.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
-* The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm, fk_qk and fk_pv
-  have not been proved equal to their RTL (``make equiv``), because the layout
+* The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm and fk_pv have
+  not been proved equal to their RTL (``make equiv``), because the layout
   had not written them or their check did not end with a proof. The synthesized
   netlists of fk_kvdma and fk_pgm have no result of ``make equiv-synth``
   either. Checks that ended without a proof: fk_sched, fk_pv and fk_kvdma

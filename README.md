@@ -81,8 +81,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   close to this tree's, but `make pnr` has not been run as one target on one
   commit, and fk_lru and fk_kvdma were laid out before their last RTL
   changes.
-- Equivalence (`make equiv`): the routed netlists of fk_csr and fk_smx from
-  this tree's layouts are proved equal to their RTL, and those of fk_lru and
+- Equivalence (`make equiv`): the routed netlists of fk_csr, fk_smx and fk_qk
+  from this tree's layouts are proved equal to their RTL, and those of fk_lru and
   fk_btc from layouts before the last RTL changes. The checks of fk_sched and
   fk_pv from reset on ran out of their budget with 4 and 20 compare points
   open, and the check of fk_kvdma ended without an answer. The other units
@@ -510,9 +510,9 @@ decap cells, which carry no logic, are left out of the copy that is proved.
 line names the settings it ran with. The table below used neither, except
 where a row says "from reset". Both targets ran with a budget of 3,600 s and
 6 GB, the older rows with one thread. The routed rows of fk_csr, fk_smx,
-fk_sched and fk_pv are of this tree's layouts (Layout, above), proved without
+fk_qk, fk_sched and fk_pv are of this tree's layouts (Layout, above), proved without
 the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
-at load averages of 15 to 38. fk_sched and fk_pv were checked from reset on
+at load averages of 7 to 38. fk_sched and fk_pv were checked from reset on
 (`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
 state had ended without an answer and the checker had asked for the reset
 to be named. Both ran out of the wall-clock budget with almost every compare
@@ -533,7 +533,7 @@ parameters on both sides.
 | fk_cmdq | 122,061 | equivalent (exit 0) | 649 s |  | not run |  |
 | fk_kvdma (small sizes) |  | not run |  | 146,651 | no answer (exit 2) | 1857 s |
 | fk_pgm (small sizes) |  | not run |  |  | not run |  |
-| fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s |  | not run |  |
+| fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
 | fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s | 210,035 | no answer (exit 2), from reset | 3784 s |
 
 Cells are those of the netlist that was proved, buffers and tie cells
