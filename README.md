@@ -172,22 +172,29 @@ top-level builds, code that runs once and files holding a test coroutine of
 more than 2,000 lines are compiled at -O0, the rest of the model at -O1.
 `VL_JOBS` sets the number of compile jobs (4 by default).
 
-Since that run the coverage step costs about 19 CPU minutes less, by two
-changes that leave every check and every coverage point as it was. The page
+Since that run the coverage step has become cheaper by two changes that
+leave every check and every coverage figure as it was. `make coverage` with
+two jobs (`COVERAGE_JOBS=2`), its cover points run in the simulator rather
+than read from logs, took 39.9 CPU minutes before them (builds 29.5, their
+runs 6.7, cover points 3.6) and 22.9 after them (builds 12.1, runs 5.9,
+cover points 4.9), with the same figures for every unit, so in CI, where
+the cover points are read from `make test`'s logs, the step comes to about
+18 CPU minutes against the 37.4 of the table. The page
 manager's unit bench (`dv/pgm/tb_pgm.sv`) keeps its tasks and functions out of
 line as well. Verilator had inlined them at each of their thousands of calls,
 so the small build's coverage bench came to 115 MB of C++ in 176 files, whose
-build took 943 CPU seconds in a run of `make coverage` with two jobs (29.5 of
-that run's 39.9 CPU minutes went to builds). Out of line it takes 9.4 MB and
+build took 943 CPU seconds in the run before the changes. Out of line it takes 9.4 MB and
 78 CPU seconds, and its coverage run (seed 5) takes 161 CPU seconds instead of
 230, with the same 1,971 of 2,065 lines and 1,247 of 1,577 branch points
 reached. Verilator's run-time library (`verilated.o` and four more objects) is
 now compiled once for each set of build settings and copied into the later
 builds with the same settings (`build/verilator/runtime`), which took the build
-of fk_csr's bench from 86 to 69 CPU seconds. The cover points counted from
-`make test`'s logs take a further 3.6 to 5.9 CPU minutes off the run of the
-table. These figures were taken on the shared machine at load averages of 15
-to 38, and the whole of `.ci/run` has not been run again since.
+of fk_csr's bench from 86 to 69 CPU seconds. The run before the changes was
+made at load averages of 15 to 38 and the one after at 7 to 20, which accounts
+for part of the difference, and five of the first run's eleven builds already
+took the shared run-time library, which came in while it ran. `make test`,
+`make mutants` and `make formal` are unchanged, so the whole run should come to
+about 127 CPU minutes, an estimate, as `.ci/run` has not been run again since.
 
 `make test` was profiled from the logs of 53 of its targets with two jobs
 (`TEST_JOBS=2`). Its time goes to the simulation of the top-level tests. A
