@@ -64,9 +64,11 @@ Features and checks not yet in place
   Building and testing), close to its budget of 150, before its coverage step
   read the cover counts from ``make test``'s logs, kept the page manager
   bench's tasks out of line and compiled Verilator's run-time library once.
-  Those changes were measured step by step, about 22 to 25 CPU minutes in
-  all, but ``.ci/run`` has not been run again as a whole since, nor timed on
-  a machine of two cores. ``make test`` itself was not made cheaper.
+  Measured on ``make coverage`` alone, those changes take the step from 37.4
+  to about 18 CPU minutes, short of the 20 minutes that new tests were to be
+  given, and ``.ci/run`` has not been run again as a whole since, nor timed
+  on a machine of two cores. ``make test``, which spends most of its time
+  simulating the top-level tests, was not made cheaper.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
