@@ -65,8 +65,8 @@ Features and checks not yet in place
   read the cover counts from ``make test``'s logs, kept the page manager
   bench's tasks out of line and compiled Verilator's run-time library once.
   Measured on ``make coverage`` alone, those changes take the step from 37.4
-  to about 18 CPU minutes, short of the 20 minutes that new tests were to be
-  given, and ``.ci/run`` has not been run again as a whole since, nor timed
+  to about 18 CPU minutes, which would leave the whole run at about 127 of
+  its 150 CPU minutes, and ``.ci/run`` has not been run again as a whole since, nor timed
   on a machine of two cores. ``make test``, which spends most of its time
   simulating the top-level tests, was not made cheaper.
 * ``make coverage`` counts the test plan's cover points in the simulator,
