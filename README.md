@@ -130,7 +130,7 @@ checks of the model have run.
 | `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
 | `make gate-smoke`, `make gate-decode`, `make gate-xreset` | the small build's synthesized netlist (`make synth-unit UNIT=fk_top BUILD=small`) in the simulator with the PDK's cell models, from an unknown state: the smoke and decode tests, and a reset with idle neighbours (outside CI) |
 | `make gate-pv-lane` | fk_pv's merge lane, synthesized alone, beside its RTL with the PDK's cell models, from an unknown state (outside CI) |
-| `make pnr` | place and route of every unit, then `make pnr-report` (outside CI) |
+| `make pnr` | place and route of every unit, or of those in `PNR_UNITS`, `PNR_PARALLEL` at a time, then `make pnr-report` on them (outside CI) |
 | `make pnr-unit UNIT=fk_lru` | synthesis and place and route of one unit |
 | `make pnr-report` | the layout results of every unit (or of `UNIT`), failing on any miss |
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
