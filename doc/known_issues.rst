@@ -271,7 +271,9 @@ Weaknesses
   EQUIV_RESET=rst_ni=0``, two threads, no hints) ran out of its budget of
   3,600 s with 4 compare points open, and the same check of fk_pv (small
   build, one head) with 20 open, both on the shared machine at load averages
-  of 15 to 38, where each checker got about an eighth of a core. Neither unit
+  of 15 to 38, where each checker got about an eighth of a core. A second
+  attempt of each, with a budget of 2,000 s at lower load, left the same
+  points open. Neither unit
   is proved, and neither has been split into its submodules with their
   netlists kept.
 * The equivalence check of fk_kvdma's routed netlist, at the small build's

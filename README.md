@@ -522,9 +522,9 @@ the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
 at load averages of 7 to 38. fk_sched and fk_pv were checked from reset on
 (`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
 state had ended without an answer and the checker had asked for the reset
-to be named. Both ran out of the wall-clock budget with almost every compare
-point decided: 4 remained open in fk_sched and 20 in fk_pv, all in the first
-frame after reset. A unit
+to be named. Both ran out of the wall-clock budget twice (3,600 s, then 2,000 s at
+lower load), each time with the same compare points open: 4 in fk_sched and 20
+in fk_pv, all in the first frame after reset. A unit
 that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
