@@ -603,7 +603,12 @@ the shortest period of 104 cycles unless it says otherwise.
        the child-count update of every insert in the worst bank, at least 112
        cycles plus the share of commands, so the shortest period must rise to
        that figure, or the eviction's accesses must go to banks or arrays of
-       their own.
+       their own. Not fixed. A schedule of fixed six-cycle units, with every
+       access on one bank, parked at most 9 words at P = 187 in ``make
+       test-ram``, but left one command and one release operation a period,
+       and it was not taken into the design (doc/known_issues.rst). A record
+       store with a read and a write in every bank in every cycle is the next
+       step.
      - none: ``make test-ram`` runs node steps only, at P = 48
    * - V2
      - ``LOOKUP_RESERVE`` is 0, the free list is empty, 9 pages are FREE (8

@@ -79,15 +79,10 @@ Features and checks not yet in place
   but the row select of fk_pv's snapshot reads only the rows of one head,
   and the placement and wire lengths of eight heads side by side have not
   been seen in a layout.
-* ``.ci/run`` took 146 CPU minutes with its default of four jobs (README,
-  Building and testing), close to its budget of 150, before its coverage step
-  read the cover counts from ``make test``'s logs, kept the page manager
-  bench's tasks out of line and compiled Verilator's run-time library once.
-  Measured on ``make coverage`` alone, those changes take the step from 37.4
-  to about 18 CPU minutes, which would leave the whole run at about 127 of
-  its 150 CPU minutes, and ``.ci/run`` has not been run again as a whole since, nor timed
-  on a machine of two cores. ``make test``, which spends most of its time
-  simulating the top-level tests, was not made cheaper.
+* ``.ci/run`` took 141 of its 150 CPU minutes with its default of four jobs
+  (README, Building and testing), 89 of them in ``make test``, which spends
+  most of its time simulating the top-level tests and was not made cheaper.
+  It has not been timed on a machine of two cores.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target

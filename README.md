@@ -138,30 +138,26 @@ checks of the model have run.
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-One `.ci/run` on a clean clone of this tree (commit d984982, from an empty
-environment, with the default of four jobs and the proofs beside them) took
-28.9 minutes and 146 CPU minutes on a machine of 8 cores at a load average
-of 4 to 12, and failed only in `make coverage`, on one cover point that
-nodestep no longer reached. The cover point is now counted from the
-head-of-line test, and the coverage step reads the cover counts from
-`make test`'s logs of the same runs instead of running them again, which
-saves about 6 CPU minutes. `make coverage` alone was then run again on that
-clone with these two changes, after its `make test` logs, and passed with
-every cover point hit, in 3.2 minutes because its Verilator builds were up
-to date. The whole of `.ci/run` has not been run again since. CI must finish within 120
+One `.ci/run` on a clean clone of this tree (commit 7056890, from an empty
+environment, with the default of four jobs and the proofs beside them)
+passed in 25.8 minutes and 141 CPU minutes on a machine of 8 cores. Three
+layouts and a synthesis of the whole build ran beside it at the lowest
+priority, and the load average rose from 2 to 12. CI must finish within 120
 minutes on a machine of as few as 2 cores, so the CPU time of the whole run
 is kept under 150 minutes. Every simulation runs on one thread
-(`SIM_THREADS`), which took `make test` from 120 to 81 CPU minutes.
+(`SIM_THREADS`), which took `make test` from 120 to 81 CPU minutes on an
+earlier tree. The coverage step reads the cover counts of the test plan from
+`make test`'s logs of the same runs instead of running them again.
 
 | step | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint`, both builds | 63 s | 63 s |
-| `make elab`, both builds | 6 s | 7 s |
-| `make test`, 132 targets | 12.4 min | 80.9 min |
-| `make coverage`, 11 Verilator builds, 15 runs and 16 simulator runs | 12.8 min | 37.4 min |
-| `make mutants`, 30 rows | 2.5 min | 14.3 min |
-| `make formal`, 9 proof and cover jobs, beside the steps above | 13.0 min | 13.0 min |
-| whole run | 28.9 min | 146 min |
+| `make lint`, both builds | 67 s | 67 s |
+| `make elab`, both builds | 6 s | 6 s |
+| `make test`, 137 targets (134 pass, 3 listed as known failures) | 14.2 min | 89.4 min |
+| `make coverage`, Verilator builds and runs of the unit and top-level benches | 7.0 min | 20.8 min |
+| `make mutants`, 30 rows | 3.4 min | 17.7 min |
+| `make formal`, 9 proof and cover jobs, beside the steps above | 12.3 min | 12.1 min |
+| whole run | 25.8 min | 141 min |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 
@@ -174,14 +170,14 @@ top-level builds, code that runs once and files holding a test coroutine of
 more than 2,000 lines are compiled at -O0, the rest of the model at -O1.
 `VL_JOBS` sets the number of compile jobs (4 by default).
 
-Since that run the coverage step has become cheaper by two changes that
-leave every check and every coverage figure as it was. `make coverage` with
+Two changes made the coverage step cheaper and leave every check and every
+coverage figure as they were. `make coverage` with
 two jobs (`COVERAGE_JOBS=2`), its cover points run in the simulator rather
 than read from logs, took 39.9 CPU minutes before them (builds 29.5, their
 runs 6.7, cover points 3.6) and 22.9 after them (builds 12.1, runs 5.9,
 cover points 4.9), with the same figures for every unit, so in CI, where
-the cover points are read from `make test`'s logs, the step comes to about
-18 CPU minutes against the 37.4 of the table. The page
+the cover points are read from `make test`'s logs, the step came to 20.8 CPU minutes in the run above, against 37.4 in the
+run before them. The page
 manager's unit bench (`dv/pgm/tb_pgm.sv`) keeps its tasks and functions out of
 line as well. Verilator had inlined them at each of their thousands of calls,
 so the small build's coverage bench came to 115 MB of C++ in 176 files, whose
@@ -194,9 +190,7 @@ builds with the same settings (`build/verilator/runtime`), which took the build
 of fk_csr's bench from 86 to 69 CPU seconds. The run before the changes was
 made at load averages of 15 to 38 and the one after at 7 to 20, which accounts
 for part of the difference, and five of the first run's eleven builds already
-took the shared run-time library, which came in while it ran. `make test`,
-`make mutants` and `make formal` are unchanged, so the whole run should come to
-about 127 CPU minutes, an estimate, as `.ci/run` has not been run again since.
+took the shared run-time library, which came in while it ran.
 
 `make test` was profiled from the logs of 53 of its targets with two jobs
 (`TEST_JOBS=2`). Its time goes to the simulation of the top-level tests. A
