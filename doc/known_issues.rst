@@ -196,14 +196,12 @@ Targets
 -------
 
 * ``make synth`` (whole large build, slow corner) meets the 2.5 ns clock with
-  28 ps to spare, by the synthesis estimate of the layout only, because place
-  and route has not been run. Synthesis gives the spare time of a path up for
-  area, so the figure says little about the margin left for the layout. The
-  latest paths are in fk_pgm's command engine (``cmd_q`` to ``state_q``) and
-  from fk_sched's context table to the owed credit of the round robin
-  (36 ps). fk_pgm_cmd now reads a command's sequence records into registers
-  as the command is taken, which takes the table's read multiplexer off that
-  path. The whole build has not been synthesized again since.
+  33 ps to spare, by the synthesis estimate of the layout only, because the
+  whole build is not placed and routed. Synthesis gives the spare time of a
+  path up for area, so the figure says little about the margin left for the
+  layout. The latest path runs from the state of fk_pgm's APPEND engine to
+  the drain register of the page records' banked RAM wrapper, whose parked
+  writes also hold the setup miss of fk_pgm's layout.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
   55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
   20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,

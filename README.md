@@ -317,16 +317,15 @@ the figures above.
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
 modules so that each is counted on its own. The last run of `make synth`, of
-the RTL at
-commit 5755d8a (the RTL of this tree), gave 2,657,000 cells and 518,104
-registers and met the clock with 28 ps to spare by the synthesis estimate of
-the layout. The latest path runs in fk_pgm's command engine (`cmd_q` to
-`state_q`), followed by fk_sched's context table to the owed credit of the
-round robin (36 ps). The run took 12 minutes with four threads and 8.9 GB of
-memory. The run of `make synth` before it, at commit 2a6512c, met the clock
-by 20 ps on the
-path from fk_csr's `active_q` to fk_pgm's `excess_group_q`, which has since
-been registered.
+the RTL at commit 7056890 (the RTL of this tree), gave 2,833,497 cells and
+526,112 registers and met the clock with 33 ps to spare by the synthesis
+estimate of the layout. The latest path runs from the state of fk_pgm's
+APPEND engine (fk_pgm_spec) to the drain register of the page records'
+banked RAM wrapper. That run took 29 minutes with two threads at the lowest
+priority beside CI. The table below is of the run before it, at commit
+5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
+with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
+RTL before the isolation work of this tree.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
