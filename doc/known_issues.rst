@@ -48,25 +48,19 @@ Features and checks not yet in place
   fails), commands whose allocations by eviction take fixed cycles (V3,
   ``make test-top-appendevict-small`` fails) and release walks of a fixed
   rate that no other source moves (V4, V5).
-* ``make pnr`` has not been run as one target. Its units were run one by
-  one (``make pnr-unit``) on different commits, and the README gives their
-  results with the commit of each where it was recorded. fk_sched, fk_smx,
-  fk_csr, fk_qk and fk_pv were laid out on this tree's RTL. fk_lru, fk_btc,
-  fk_rtree and fk_kvdma were laid out without the macros aligned to the
-  routing tracks (``syn/macro_tracks.tcl``).
-* fk_lru and fk_kvdma were laid out, and the routed netlist of fk_lru proved
-  equal to its RTL, before two later changes of their RTL: the LRU head and
-  tail kept when an operation empties the list, and the table reads of
-  fk_kvdma_handoff and fk_kvdma_wq through views padded to a power of two.
-  Their layouts and the proof have not been run again on the present RTL.
-* fk_btc and fk_rtree were laid out with an earlier version of
-  ``syn/fk.sdc``, in which the ports were timed against a virtual clock that
-  the router gave the tree's earliest arrival (fast corner) and latest
-  arrival (slow corner) together. A port path then sees the spread between
-  the corners as skew (about 120 ps in fk_btc), which is stricter than the
-  present SDC, where port delays count from a flip-flop's clock pin at each
-  corner. fk_btc met every target under the stricter constraints and has not
-  been run again.
+* ``make pnr`` has not been run as one target on one commit. fk_rtree,
+  fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
+  RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
+  fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
+  gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
+  that field unused, and neither has been laid out again.
+* fk_pgm (small build) misses setup by 177.0 ps at the slow corner and hold
+  by 3.3 ps at the fast corner on this tree's RTL, its best of four layout
+  attempts, with every net routed and no DRC violation. The failing paths
+  run through the banked RAM wrappers' parked writes (drain registers, from
+  the reset input and from the charge-set macros). The routed netlist of
+  fk_pgm has no proof of equivalence. Removing the parked writes, as the
+  record store of the page records' schedule would, is the planned fix.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -304,14 +298,6 @@ Weaknesses
   points open. Neither unit
   is proved, and neither has been split into its submodules with their
   netlists kept.
-* The equivalence check of fk_kvdma's routed netlist, at the small build's
-  sizes, ended with no answer (exit 2) after 1,857 s without hints, as its
-  synthesized netlist had not been checked. The checker asks for the reset to
-  be named and notes that a difference may rest on an x of the RTL, so that
-  letting an x of the RTL match any value (``EQUIV_GOLDEN_X=dont_care``) may
-  pass. Neither setting has been tried on it. That netlist was laid out
-  before the table reads of fk_kvdma_handoff and fk_kvdma_wq were padded to a
-  power of two, which took such x out of the reference.
 * Gate-level simulation from x runs only the smoke and decode tests and a
   reset with idle neighbours on the small build's netlist (``make
   gate-smoke``, ``make gate-decode``, ``make gate-xreset``). A decision taken

@@ -76,20 +76,21 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   commands about one operation a period at the period it needs. The reviews
   of the isolation work found V1 to V10 and W1 to W19
   (`doc/design_review.rst`); V6 to V10 are fixed.
-- Layout (`make pnr`): fk_sched, fk_smx, fk_csr, fk_qk and fk_pv meet every
-  target on this tree's RTL (`make pnr-report`). fk_pgm (small build) routes
-  cleanly but misses setup, by 222.0 ps at best after three attempts, and
-  has not been laid out since its step input and its port-to-port paths were
-  registered. fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma were laid out
-  before their last RTL changes, and `make pnr` has not been run as one
-  target on one commit.
-- Equivalence (`make equiv`): the routed netlists of fk_csr, fk_smx and fk_qk
-  from this tree's layouts are proved equal to their RTL, and those of fk_lru and
-  fk_btc from layouts before the last RTL changes. The checks of fk_sched and
-  fk_pv from reset on ran out of their budget with 4 and 20 compare points
-  open, and the check of fk_kvdma ended without an answer. The other units
-  have no proof of their routed netlist.
-- `make synth` of the whole large build has not been run on this tree's RTL.
+- Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
+  fk_btc and fk_kvdma meet every target on this tree's RTL, and fk_sched,
+  fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
+  fk_csr has gained the `DOMAIN_SPLIT` register and fk_sched's settings port
+  carries that field unused, and neither has been laid out again. fk_pgm
+  (small build) routes cleanly but misses setup by 177.0 ps and hold by
+  3.3 ps, its best of four attempts, on paths through the banked RAM
+  wrappers' parked writes. `make pnr` has not been run as one target on one
+  commit.
+- Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
+  fk_rtree, fk_cmdq and fk_kvdma from this tree's layouts, and of fk_csr,
+  fk_smx and fk_qk from those of commit 5e5541e, are proved equal to their
+  RTL. The checks of fk_sched and fk_pv from reset on
+  ran out of their budget with 4 and 20 compare points open, and fk_pgm's
+  routed netlist has no proof.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
 
@@ -435,22 +436,27 @@ fk_csr, fk_smx and fk_qk were laid out on the RTL and layout settings of
 commit 5e5541e, with three threads each (`PNR_THREADS=3`), at most two units
 at a time, on the shared 8-core machine. The first four ran at load averages
 between 20 and 38, so their times are far above those of an idle machine, and
-fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run. The
-other rows are older runs with two threads at load averages between 10 and
-30, unless the text below says otherwise.
+fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run.
+fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the
+RTL of commit 7056890, the RTL of this tree, with two threads each. fk_rtree,
+fk_cmdq and fk_pgm ran at the lowest priority beside a CI run and a
+synthesis of the whole build, the other three afterwards on a quieter
+machine. The older fk_pgm rows are kept for comparison, and the text below
+describes them.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full | 23,048 | 64 | 221,664 | 61.0% | 80.3 | 0.0 | 15.0 | 0 | 0 | 10.0 | earlier, not recorded | pass |
-| fk_btc | full | 34,077 | 2 | 7,081 | 53.7% | 186.7 | 0.0 | 11.3 | 0 | 0 | 8.8 | earlier, not recorded | pass |
+| fk_lru | full | 24,672 | 64 | 222,271 | 61.1% | 139.0 | 0.0 | 15.9 | 0 | 0 | 5.5 | 7056890 | pass |
+| fk_btc | full | 30,116 | 2 | 7,166 | 48.7% | 151.9 | 0.0 | 12.3 | 0 | 0 | 3.6 | 7056890 | pass |
 | fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 47.0 | 5e5541e | pass |
 | fk_smx | full | 55,651 | 0 | 8,618 | 48.2% | 378.0 | 0.0 | 7.0 | 0 | 0 | 46.9 | 5e5541e | pass |
-| fk_rtree | full | 89,021 | 116 | 340,348 | 40.5% | 156.2 | 0.0 | 8.0 | 0 | 0 | 47.6 | bea6656 | pass |
+| fk_rtree | full | 87,669 | 116 | 340,484 | 40.4% | 121.2 | 0.0 | 9.6 | 0 | 0 | 31.4 | 7056890 | pass |
 | fk_sched | full | 95,458 | 10 | 40,308 | 46.9% | 75.7 | 0.0 | 11.0 | 0 | 0 | 24.1 | 5e5541e | pass |
-| fk_cmdq | full | 135,693 | 9 | 20,416 | 49.9% | 69.0 | 0.0 | 11.5 | 0 | 0 | 20.4 | 224f50d | pass |
+| fk_cmdq | full | 129,683 | 29 | 26,938 | 48.7% | 42.8 | 0.0 | 4.3 | 0 | 0 | 30.8 | 7056890 | pass |
+| fk_pgm | small build | 257,862 | 84 | 171,968 | 31.3% | -177.0 | -63,544.8 | -3.3 | 0 | 0 | 44.7 | 7056890 | setup and hold missed |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
 | fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
-| fk_kvdma | small build | 146,591 | 60 | 40,166 | 42.8% | 328.1 | 0.0 | 5.2 | 0 | 0 | 24.2 | earlier, not recorded | pass |
+| fk_kvdma | small build | 153,815 | 72 | 42,225 | 42.7% | 290.0 | 0.0 | 5.8 | 0 | 0 | 9.2 | 7056890 | pass |
 | fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
 | fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
 
@@ -458,29 +464,22 @@ fk_btc was laid out under an earlier version of the SDC, which timed the
 ports against a virtual clock holding both the earliest (fast corner) and the
 latest (slow corner) arrival of the tree, a stricter check than the present
 one. fk_smx, which had met every target under that SDC with 69,604 cells and
-253.7 ps of setup slack, now has 55,651 cells and 378.0 ps. The rows of fk_rtree, fk_cmdq and fk_pgm were run with
-three threads each, two units at a time, at load averages between 17 and 70,
-so their times are not comparable with the others. fk_rtree ran at commit
-bea6656, which includes the token beat registered at its port, without the macro
-alignment of `syn/macro_tracks.tcl`. fk_cmdq ran at commit 224f50d with the
-macro alignment. Its RTL is that of commit 89d7fe7, whose first run without
-the alignment met setup (+56.4 ps after global routing) and ended with 715
-routing DRC violations, every one of them at the pins of the fakeregfile_128x64
-macros of its pending-command RAM. fk_pgm (small build) has two rows. At
-commit 224f50d, with the macro alignment and its shared bits in two
-fakeregfile_128x64 macros instead of sixteen, it routes cleanly but misses
-setup, on the path from the input `step_valid_i` through the page records'
-banked RAM wrapper to a macro's address. At commit 9fae4cf (an intermediate
-merge that is not kept in this history), which registers
-the wrapper's search and adds the parked PREFIX commands, it again routes
-cleanly, with three threads and no other layout beside it, and misses
-setup by more, on paths from `cmd_i` and `teardown_mask_i` to output ports
-with no register between them. At commit 89d7fe7, without either change, it missed
-setup by 323.8 ps after global routing, whose 1,586 crowded places lay
-mostly on M6 (1,172 of them over the sixteen macros of the shared bits,
-stacked at the die's left edge), and it was stopped after the router's first
-pass with 3,320 violations, 1,563 of them at the pins of fakeregfile_128x64
-macros. These units are described in
+253.7 ps of setup slack, now has 55,651 cells and 378.0 ps. fk_rtree and
+fk_cmdq now meet every target with the macro alignment of
+`syn/macro_tracks.tcl`. fk_pgm (small build) has three rows, each routed
+without a DRC violation. At commit 7056890, with its node step registered at
+its input, it misses setup by 177.0 ps at the slow corner, on paths from the
+reset input and from the charge-set macros through the banked RAM wrappers'
+parked writes, and hold by 3.3 ps at the fast corner. At commit 224f50d it
+missed setup by 222.0 ps, on the path from the input `step_valid_i` through
+the page records' banked RAM wrapper to a macro's address. At commit 9fae4cf
+(an intermediate merge that is not kept in this history), which registers
+the wrapper's search and adds the parked PREFIX commands, it missed setup by
+more, on paths from `cmd_i` and `teardown_mask_i` to output ports with no
+register between them, which are now registered. At commit 89d7fe7, before
+these changes, it missed setup by 323.8 ps after global routing and was
+stopped with 3,320 routing violations, most of them at the pins of sixteen
+fakeregfile_128x64 macros of the shared bits, which now take two. These units are described in
 `doc/known_issues.rst`. The earlier runs of fk_qk and fk_pv ran with four
 threads each on the shared machine, their first runs side by side at load averages between 30
 and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
@@ -513,7 +512,8 @@ decap cells, which carry no logic, are left out of the copy that is proved.
 line names the settings it ran with. The table below used neither, except
 where a row says "from reset". Both targets ran with a budget of 3,600 s and
 6 GB, the older rows with one thread. The routed rows of fk_csr, fk_smx,
-fk_qk, fk_sched and fk_pv are of this tree's layouts (Layout, above), proved without
+fk_qk, fk_sched, fk_pv, fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma are of
+the layouts in the table above, each against the RTL it was laid out from, proved without
 the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
 at load averages of 7 to 38. fk_sched and fk_pv were checked from reset on
 (`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
@@ -527,14 +527,14 @@ parameters on both sides.
 
 | unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
 |---|---|---|---|---|---|---|
-| fk_lru | 14,506 | equivalent (exit 0) | 27 s | 23,112 | equivalent (exit 0) | 20 s |
-| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 34,079 | equivalent (exit 0) | 132 s |
+| fk_lru | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
+| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
 | fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 528 s |
 | fk_smx | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
-| fk_rtree | 60,777 | equivalent (exit 0) | 233 s |  | not run |  |
+| fk_rtree | 60,777 | equivalent (exit 0) | 233 s | 87,785 | equivalent (exit 0) | 273 s |
 | fk_sched | 77,281 | no answer (exit 2) | 2333 s | 95,468 | no answer (exit 2), from reset | 3793 s |
-| fk_cmdq | 122,061 | equivalent (exit 0) | 649 s |  | not run |  |
-| fk_kvdma (small sizes) |  | not run |  | 146,651 | no answer (exit 2) | 1857 s |
+| fk_cmdq | 122,061 | equivalent (exit 0) | 649 s | 129,712 | equivalent (exit 0) | 368 s |
+| fk_kvdma (small sizes) |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
 | fk_pgm (small sizes) |  | not run |  |  | not run |  |
 | fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
 | fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s | 210,035 | no answer (exit 2), from reset | 3784 s |
