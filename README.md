@@ -227,9 +227,9 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 137 targets, and the ten listed in
-`dv/known_failures.txt` fail (the isolation tests, see
-`doc/known_issues.rst`). All 30 rows of the mutant table are run
+`make test` registers 137 targets, and the three listed in
+`dv/known_failures.txt` fail (isolation tests of the page records and the
+command engine, see `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
 below, and `doc/known_issues.rst` lists every miss and weakness.
 
@@ -378,13 +378,19 @@ pnr-unit` records the commit of the RTL it ran on (with `-modified` when
 order given, runs `PNR_PARALLEL` of them at a time (one unless given), each
 with `PNR_THREADS` threads (four unless given) and its make output in
 `build/pnr/<unit>_large.make.log`, and then reports on those units. The units
-whose RTL changes with the isolation work, the longest runs first, are laid
-out and proved, and the whole large build synthesized, with:
+of this tree whose RTL changed with the isolation work were laid out and
+proved, and the whole large build synthesized, with the commands below
+(fk_pgm and fk_kvdma at the small build's sizes):
 
 ```
-make pnr PNR_UNITS="fk_pgm fk_rtree fk_kvdma fk_cmdq fk_lru fk_btc" PNR_PARALLEL=2 PNR_THREADS=3
-make equiv-all EQUIV_UNITS="fk_btc fk_lru fk_rtree fk_cmdq fk_kvdma fk_pgm" EQUIV_THREADS=2
-SYNTH_THREADS=4 make synth
+make pnr PNR_UNITS="fk_rtree fk_cmdq" PNR_PARALLEL=2 PNR_THREADS=2
+make pnr BUILD=small PNR_UNITS=fk_pgm PNR_THREADS=2
+make pnr PNR_UNITS="fk_lru fk_btc" PNR_PARALLEL=2 PNR_THREADS=2
+make pnr BUILD=small PNR_UNITS=fk_kvdma PNR_THREADS=2
+make equiv UNIT=fk_rtree EQUIV_THREADS=2    # and fk_cmdq, fk_lru, fk_btc
+make equiv BUILD=small UNIT=fk_kvdma EQUIV_THREADS=2
+make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
+SYNTH_THREADS=2 make synth
 ```
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
