@@ -6,7 +6,8 @@ module fk_kvdma_mover
     parameter  int unsigned NumSources = 5,
     // the source granted ahead of the round robin at every burst boundary
     parameter  int unsigned FirstSource = 0,
-    // the source that owns the reserved cycles flagged post, the first source owning the others
+    // the source that owns the reserved cycles flagged post, the first source owning the others;
+    // outside reserved cycles it is granted ahead of every source but the first
     parameter  int unsigned PostSource = 0,
     parameter  int unsigned RoomW = 6,
     localparam int unsigned SourceW    = HbmIdW - 3
@@ -108,15 +109,19 @@ module fk_kvdma_mover
     end
   end
 
-  // The source of a reserved cycle, and outside them the first source, wins every grant it asks
-  // for and leaves the round robin of the others as it was, so their bursts keep their order
-  // among themselves.
+  // The source of a reserved cycle, and outside them the first source and then the post source,
+  // wins every grant it asks for and leaves the round robin of the others as it was, so their
+  // bursts keep their order among themselves. An entry write that missed its reserved cycle then
+  // leaves at the next burst boundary and does not wait behind bursts of the other sources.
   logic [NumSources-1:0] rr_request;
+  logic [NumSources-1:0] ahead_onehot;
   logic [SourceW-1:0] rr_pick;
   logic rr_valid;
   logic first_wins;
+  logic post_wins;
 
-  assign rr_request = resv_valid_i ? '0 : (eligible & ~(NumSources'(1) << FirstSource));
+  assign ahead_onehot = (NumSources'(1) << FirstSource) | (NumSources'(1) << PostSource);
+  assign rr_request   = resv_valid_i ? '0 : (eligible & ~ahead_onehot);
 
   fk_rr_pick #(
       .Width(NumSources)
@@ -130,8 +135,19 @@ module fk_kvdma_mover
   );
 
   assign first_wins = resv_valid_i ? (|(eligible & resv_onehot)) : eligible[FirstSource];
-  assign pick_valid = first_wins || rr_valid;
-  assign pick = first_wins ? (resv_valid_i ? resv_source : SourceW'(FirstSource)) : rr_pick;
+  assign post_wins  = !resv_valid_i && !eligible[FirstSource] && eligible[PostSource];
+  assign pick_valid = first_wins || post_wins || rr_valid;
+
+  always_comb begin
+    if (first_wins) begin
+      pick = resv_valid_i ? resv_source : SourceW'(FirstSource);
+    end else if (post_wins) begin
+      pick = SourceW'(PostSource);
+    end else begin
+      pick = rr_pick;
+    end
+  end
+
   assign pick_onehot = NumSources'(1) << pick;
 
   assign grant_o = (!busy_q && pick_valid) ? pick_onehot : '0;
@@ -191,7 +207,7 @@ module fk_kvdma_mover
         w_active_q <= 1'b1;
         owner_q <= pick_onehot;
         w_beat_q <= '0;
-        if (!first_wins) begin
+        if (!first_wins && !post_wins) begin
           last_q <= rr_pick;
         end
       end else begin
@@ -285,6 +301,9 @@ module fk_kvdma_mover
   `FK_ASSERT(one_grant, $onehot0(grant_o))
   `FK_ASSERT(first_source_ahead,
              !busy_q && !resv_valid_i && eligible[FirstSource] |-> grant_o[FirstSource])
+  `FK_ASSERT(
+      post_source_ahead,
+      !busy_q && !resv_valid_i && !eligible[FirstSource] && eligible[PostSource] |-> grant_o[PostSource])
   `FK_ASSERT(reserved_source_only, resv_valid_i |-> (grant_o & ~resv_onehot) == '0)
   `FK_ASSERT(
       reserved_source_granted,
