@@ -1215,7 +1215,12 @@ The check found one more case.
        U's FILL bursts, refused or accepted with U's tree contents, and at
        P = 104 they can miss the entry-write limit.
      - low
-     - None yet. Give the lookups at least one spare entry cycle a period,
-       or let a waiting entry go ahead of every burst but the header beats
-       outside the window.
-     - none
+     - Fixed. Outside the reserved cycles a waiting entry write is granted
+       ahead of every write but header beats, so the entries that miss the
+       window follow the last entry cycle at most two cycles apart, before
+       any burst. With m entry cycles of a period missed, every entry of the
+       period is on W by T0 + 67 + 2m while 2m is at most P - 65.
+     - ``make test-kvdma`` (``+entryhold``: in every third period one entry
+       held past its entry cycle by 1 to 8 cycles while 16 slots map every
+       period beside FILL bursts that always wait and appends, both builds;
+       fails on the round robin, passes with the entry write ahead)

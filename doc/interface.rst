@@ -557,15 +557,35 @@ next reserved cycle. These cycles are exact while ``hbm_wr_awready_i`` and
 ``hbm_wr_wready_i`` are high, and a write that the port holds back moves
 the reserved writes behind it.
 
+An entry write can miss its entry cycle, because a job or command on the
+lookup's own sequence holds the entry's block-table line (see `Block-table
+writes of lookups`_) or because the port held a write back. It then takes the
+next entry cycle, and every later entry of the period moves with it. Outside
+the reserved cycles an entry write is presented ahead of every other write
+but header beats at the next burst boundary, so the entries still waiting
+after T0 + 66 follow one another at most two cycles apart before any burst
+is presented. An entry cycle counts as missed when no entry write is
+presented in it while an entry of the period is still to be written. When m
+entry cycles of a period are missed and the entry that missed the last of
+them is presented on AW by T0 + 66, the W beat of every entry of the
+period is taken by T0 + 67 + 2m, at most 67 + 2m - 2c cycles after the end of
+slot c's step, provided that 2m is at most P - 65 (m at most 19 at P = 104).
+A memory whose B response comes within P - 83 - 2m cycles of the W beat then
+still meets the entry-write limit of `Latency`_. An entry that is held back
+past T0 + 66 with no entry waiting ahead of it can find a burst on the port,
+and it then waits for that burst's end, at most 18 cycles.
+
 A reserved period takes the cycles from T0 + 2 to T0 + 66 from the other
 writes, and a 16-beat burst must end before them, so at most P - 65 cycles
 of the period carry appends, FILL bursts, copies and command block-table
 writes, and 16-beat bursts begin only in the first P - 80 of those. At
 P_min = 104 these are 39 and 24 cycles, and at P = 258 (the reset value of
-``VERIFY_WAIT``) 193 and 178. A period with no lookup in flight in the cycle
+``VERIFY_WAIT``) 193 and 178. Entries that missed m entry cycles take up to
+2m of those cycles as well. A period with no lookup in flight in the cycle
 before it begins reserves nothing, and the header beats and entry writes then
 take turns with the other writes at burst boundaries, a header beat ahead of
-every other write.
+every other write and an entry write ahead of every other write but header
+beats.
 
 Command rings
 -------------
@@ -1532,7 +1552,8 @@ the same cycles, and the port takes them in the entry cycles of the lookup
 slots (see `Write cycles of the lookup slots`_), 16 a period, which is the
 most that the lookups map. A job or a command on the lookup's own sequence
 that reads or holds the block-table line of an entry delays that entry and
-the writes behind it. When block-table write responses are slower than the
+the writes behind it, by two cycles for every entry cycle that they miss,
+within the bound given there. When block-table write responses are slower than the
 limit in `Latency`_, or the HBM write port holds back writes, the writes
 wait in the queue and later PREFIX commands wait to start.
 Each PREFIX completion still waits for the response to the last write of its

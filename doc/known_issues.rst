@@ -546,7 +546,16 @@ Weaknesses
   packet checks are other tenants' too, and a run of them delays an entry by
   one cycle each. The entry cycles leave about 28 cycles for this before an
   entry misses its period's cycle. This was found by reading the RTL, and no
-  test delays a lookup's entries this way.
+  test delays a lookup's entries through these paths. ``make test-kvdma``
+  (``+entryhold``) holds entries back at fk_kvdma's entry source instead.
+* An entry that misses m entry cycles moves the later entries of its period
+  by 2m cycles, so a memory then needs its B response within P - 83 - 2m
+  cycles of the W beat to meet the entry-write limit, and the spilled entries
+  take up to 2m cycles from appends, FILL bursts, copies and line writes. An
+  entry held back past the period's last entry cycle with no entry waiting
+  ahead of it can find a burst on the port and wait up to 18 cycles for it.
+  No test holds an entry that long, and the throughput of the other writes
+  beside spilled entries has not been measured.
 * The entry cycles place a lookup's entry writes up to 67 cycles after the
   end of the node step that mapped them, where an idle port took them within
   a few cycles. A PREFIX completion waits for the B response of its last

@@ -1116,7 +1116,19 @@ module tb;
   post_item_t post_due[$];
   post_item_t post_pending[$];
   post_item_t post_sent[$];
+  post_item_t post_aw_q[$];
   int post_due_seq;
+
+  // In every PostHoldEvery-th period one entry reaches the entry source h cycles after the last
+  // cycle that still meets its entry cycle, as when a job on its sequence holds the line, and it
+  // holds the entries behind it. The entries of that period may then be 2 ceil(h / 2) cycles
+  // later on W.
+  localparam int PostHoldEvery = 3;
+  bit post_hold_gen = 1'b0;
+  int post_hold_id = -1;
+  longint post_hold_until;
+  int post_hold_slack[longint];
+  longint post_holds;
 
   // ---------------------------------------------------------------- metadata reads and writes
   typedef struct {
@@ -1213,6 +1225,17 @@ module tb;
 
       // the slots' header beats and entry writes, as fk_rtree and fk_btc present them
       if (resv_gen) begin
+        // the k-th entry of the period is held so that it misses its entry cycle, with its last
+        // missed cycle inside the reserved cycles and every later entry of the period behind it
+        if (post_hold_gen && frame_cycle() == 0 && period_index % PostHoldEvery == 0) begin
+          automatic int k = rand_range(0, NumLookups - 3);
+          automatic int h_max = 2 * (NumLookups - 1 - k) - 2;
+          automatic int h = rand_range(1, (h_max < 8) ? h_max : 8);
+          post_hold_id = post_due_seq + k;
+          post_hold_until = cycle + longint'(PostResvFirst) + 2 * k - 2 + h;
+          post_hold_slack[period_index] = 2 * ((h + 1) / 2);
+          post_holds++;
+        end
         // slot c offers its beat in cycle HdrResvFirst + 2c - 1, one cycle after this one
         if (frame_cycle() % 2 == HdrResvFirst % 2 && frame_cycle() >= HdrResvFirst - 2 &&
             frame_cycle() <= HdrResvFirst - 2 + 2 * (NumLookups - 1) && pct(resv_miss_pct)) begin
@@ -1229,7 +1252,8 @@ module tb;
           void'(post_due.pop_front());
         end
       end
-      if (post_pending.size() != 0 && (!post_wr_valid || post_wr_ready)) begin
+      if (post_pending.size() != 0 && (!post_wr_valid || post_wr_ready) &&
+          !(post_pending[0].id == post_hold_id && cycle < post_hold_until)) begin
         automatic md_wr_req_t w = random_md_write();
         post_wr_valid <= 1'b1;
         post_wr <= w;
@@ -1357,6 +1381,10 @@ module tb;
     end
   end
 
+  function automatic int post_slack(longint period);
+    return post_hold_slack.exists(period) ? post_hold_slack[period] : 0;
+  endfunction
+
   // ---------------------------------------------------------------- header beats on a busy port
   // Each header write is timed from the first cycle it is offered to the cycle its W beat is
   // taken, with the W beats matched to their bursts in AW order. A header beat leaves at most
@@ -1372,6 +1400,8 @@ module tb;
   int burst_beat;
   longint hdr_latency_max;
   longint hdr_checked;
+  longint resv_post_w_checked;
+  longint resv_post_w_latest;
   bit hdr_prev_valid;
   bit hdr_prev_taken;
 
@@ -1393,6 +1423,23 @@ module tb;
         burst_len_q.push_back(int'(awlen));
       end
       if (wvalid && wready && burst_src_q.size() != 0) begin
+        // an entry's W beat is taken in its own period by cycle ResvLast + 2, later by the slack
+        // of a held entry
+        if (burst_src_q[0] == int'(WR_POST) && post_aw_q.size() == 0) begin
+          fail("entry on W with no entry on AW");
+        end else if (burst_src_q[0] == int'(WR_POST)) begin
+          automatic post_item_t p = post_aw_q.pop_front();
+          automatic int at = frame_cycle();
+          if (resv_check) begin
+            resv_post_w_checked++;
+            if (period_index != p.period || at > int'(ResvLast) + 2 + post_slack(p.period)) begin
+              fail($sformatf("entry %0d of period %0d on W in cycle %0d of period %0d, bound %0d",
+                             p.id, p.period, at, period_index,
+                             int'(ResvLast) + 2 + post_slack(p.period)));
+            end
+            if (period_index == p.period && at > resv_post_w_latest) resv_post_w_latest = at;
+          end
+        end
         if (burst_src_q[0] == int'(WR_HEADER)) begin
           if (hdr_offer_q.size() == 0) fail("header beat on the write port never offered");
           else begin
@@ -1438,6 +1485,7 @@ module tb;
     if (!rst_n) begin
       resv_hdr_offer_q.delete();
       post_sent.delete();
+      post_aw_q.delete();
     end else begin
       if (hdr_wr_valid && hdr_wr_ready) resv_hdr_offer_q.push_back(cycle);
       if (resv_check && dut.u_wr.resv_valid && dut.u_wr.u_mover.busy_q) begin
@@ -1457,9 +1505,10 @@ module tb;
         if ((int'(awid) >> 3) == int'(WR_POST)) begin
           automatic post_item_t p = post_sent.pop_front();
           automatic int at = frame_cycle();
+          post_aw_q.push_back(p);
           if (resv_check) begin
             resv_post_checked++;
-            if (period_index != p.period || at > int'(ResvLast) + 1) begin
+            if (period_index != p.period || at > int'(ResvLast) + 1 + post_slack(p.period)) begin
               fail($sformatf("entry %0d of period %0d on AW in cycle %0d of period %0d", p.id,
                              p.period, at, period_index));
             end
@@ -1801,6 +1850,48 @@ module tb;
       start_counts(60, 20, 6, 2, 60);
       run_phase("no lookup in flight", 400000);
       finish_test("header beats and entry writes in reserved cycles");
+    end
+
+    // An entry held past its entry cycle once every few periods while the 16 slots map a block
+    // every period beside FILL bursts that always wait: the later entries of that period, and
+    // those left after its last entry cycle, follow it ahead of every burst.
+    if ($test$plusargs("entryhold")) begin
+      set_random_mode(1'b0);
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      fill_pct = 100;
+      append_on_fill_pct = 100;
+      lookup_start <= 1'b1;
+      @(posedge clk);
+      lookup_start <= 1'b0;
+      repeat (2 * MinPeriod) @(posedge clk);
+      resv_check = 1'b1;
+      resv_gen = 1'b1;
+      post_hold_gen = 1'b1;
+      post_holds = 0;
+      resv_hdr_checked = 0;
+      resv_post_checked = 0;
+      resv_post_w_checked = 0;
+      resv_post_latest = 0;
+      resv_post_w_latest = 0;
+      resv_fill_bursts = 0;
+      start_counts(60, 90, 60, 4, 0);
+      gen_enable = 1'b1;
+      repeat (90 * MinPeriod) @(posedge clk);
+      resv_gen = 1'b0;
+      post_hold_gen = 1'b0;
+      run_phase("entries held past their entry cycles", 400000);
+      resv_check = 1'b0;
+      $display("held entries: %0d holds, %0d entries on W (latest in cycle %0d), %0d FILL bursts",
+               post_holds, resv_post_w_checked, resv_post_w_latest, resv_fill_bursts);
+      if (post_holds < 20 || resv_post_w_checked < 1000 || resv_fill_bursts < 100 ||
+          resv_post_w_latest <= int'(ResvLast) + 2) begin
+        fail("held entries: too few holds, entries or FILL bursts, or no entry after the window");
+      end
+      lookup_done <= 1'b1;
+      @(posedge clk);
+      lookup_done <= 1'b0;
+      finish_test("entries held past their entry cycles");
     end
 
     // random latency, interleaving and backpressure
