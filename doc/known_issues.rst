@@ -49,8 +49,13 @@ Features and checks not yet in place
   ``make test-top-appendevict-small`` fails) and release walks of a fixed
   rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
-  fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
-  RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
+  fk_cmdq, fk_pgm, fk_lru and fk_btc were laid out on the RTL of commit
+  7056890 (``make pnr`` with ``PNR_UNITS``, two groups), fk_kvdma on the RTL
+  of commit 0b2530b (``make pnr-unit UNIT=fk_kvdma BUILD=small`` with two
+  threads, 14.9 minutes, then ``make pnr-report UNIT=fk_kvdma BUILD=small``:
+  153,936 cells, setup met by 336.3 ps at the slow corner and hold by 5.8 ps
+  at the fast corner, no DRC violation or unrouted net; ``make equiv
+  UNIT=fk_kvdma BUILD=small``: equivalent in 451 s), and fk_sched, fk_smx,
   fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
   gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
   that field unused, and neither has been laid out again.
@@ -562,9 +567,11 @@ Weaknesses
   entry, so at a write latency above P - 83 cycles it can complete after the
   lookup's end, up to 62 cycles later than if the entry had been written as
   soon as it was mapped.
-* fk_btc's queue of eight READs and WRITEs and its entry path, and the room
-  compare in fk_kvdma_mover's grant, have not been synthesized, so their
-  timing at 400 MHz is not known.
+* The room compare and the entry priority of fk_kvdma_mover's grant met
+  timing at 400 MHz only in fk_kvdma's layout at the small build's sizes
+  (commit 0b2530b), with one read port. The large build's fk_kvdma has not
+  been laid out. fk_btc's queue of eight READs and WRITEs and its entry path
+  met timing in fk_btc's layout at full size (commit 7056890).
 * An unfilled node is removed, and its page returned to FREE, at the release
   that takes its last reference. A FILL completion that arrives after that
   release sets the filled bit of whatever node then holds the page, which can

@@ -443,12 +443,17 @@ commit 5e5541e, with three threads each (`PNR_THREADS=3`), at most two units
 at a time, on the shared 8-core machine. The first four ran at load averages
 between 20 and 38, so their times are far above those of an idle machine, and
 fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run.
-fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the
-RTL of commit 7056890, the RTL of this tree, with two threads each. fk_rtree,
+fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma (its second row) were
+laid out on the RTL of commit 7056890 with two threads each. fk_rtree,
 fk_cmdq and fk_pgm ran at the lowest priority beside a CI run and a
 synthesis of the whole build, the other three afterwards on a quieter
-machine. The older fk_pgm rows are kept for comparison, and the text below
-describes them.
+machine. fk_kvdma's first row is of the RTL of commit 0b2530b, in which the
+lookups' entry writes go ahead of every write but header beats outside the
+reserved cycles, laid out with `make pnr-unit UNIT=fk_kvdma BUILD=small
+PNR_THREADS=2` at the lowest priority and reported with `make pnr-report
+UNIT=fk_kvdma BUILD=small`, at load averages of 6 to 18 beside other
+simulations and layouts. The older fk_pgm rows and fk_kvdma row are kept for
+comparison, and the text below describes the fk_pgm rows.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -462,6 +467,7 @@ describes them.
 | fk_pgm | small build | 257,862 | 84 | 171,968 | 31.3% | -177.0 | -63,544.8 | -3.3 | 0 | 0 | 44.7 | 7056890 | setup and hold missed |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
 | fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
+| fk_kvdma | small build | 153,936 | 72 | 42,274 | 42.8% | 336.3 | 0.0 | 5.8 | 0 | 0 | 14.9 | 0b2530b | pass |
 | fk_kvdma | small build | 153,815 | 72 | 42,225 | 42.7% | 290.0 | 0.0 | 5.8 | 0 | 0 | 9.2 | 7056890 | pass |
 | fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
 | fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
@@ -521,7 +527,10 @@ where a row says "from reset". Both targets ran with a budget of 3,600 s and
 fk_qk, fk_sched, fk_pv, fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma are of
 the layouts in the table above, each against the RTL it was laid out from, proved without
 the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
-at load averages of 7 to 38. fk_sched and fk_pv were checked from reset on
+at load averages of 7 to 38. fk_kvdma's first row is of its layout on
+commit 0b2530b (`make equiv UNIT=fk_kvdma BUILD=small EQUIV_THREADS=2`, at
+the lowest priority, at a load average of about 17), and its second row of
+the layout on commit 7056890. fk_sched and fk_pv were checked from reset on
 (`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
 state had ended without an answer and the checker had asked for the reset
 to be named. Both ran out of the wall-clock budget twice (3,600 s, then 2,000 s at
@@ -540,7 +549,8 @@ parameters on both sides.
 | fk_rtree | 60,777 | equivalent (exit 0) | 233 s | 87,785 | equivalent (exit 0) | 273 s |
 | fk_sched | 77,281 | no answer (exit 2) | 2333 s | 95,468 | no answer (exit 2), from reset | 3793 s |
 | fk_cmdq | 122,061 | equivalent (exit 0) | 649 s | 129,712 | equivalent (exit 0) | 368 s |
-| fk_kvdma (small sizes) |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
+| fk_kvdma (small sizes) |  | not run |  | 154,008 | equivalent (exit 0) | 451 s |
+| fk_kvdma (small sizes), RTL 7056890 |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
 | fk_pgm (small sizes) |  | not run |  |  | not run |  |
 | fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
 | fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s | 210,035 | no answer (exit 2), from reset | 3784 s |
