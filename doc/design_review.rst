@@ -1219,8 +1219,9 @@ The check found one more case.
        ahead of every write but header beats, so the entries that miss the
        window follow the last entry cycle at most two cycles apart, before
        any burst. With m entry cycles of a period missed, every entry of the
-       period is on W by T0 + 67 + 2m while 2m is at most P - 65.
+       period is on W by T0 + 67 + 2m, within the period.
      - ``make test-kvdma`` (``+entryhold``: in every third period one entry
-       held past its entry cycle by 1 to 8 cycles while 16 slots map every
-       period beside FILL bursts that always wait and appends, both builds;
-       fails on the round robin, passes with the entry write ahead)
+       held past its entry cycle by up to 30 cycles, at most to the last
+       entry cycle, while 16 slots map every period beside FILL bursts that
+       always wait and appends, both builds; fails on the round robin,
+       passes with the entry write ahead)

@@ -569,7 +569,7 @@ presented in it while an entry of the period is still to be written. When m
 entry cycles of a period are missed and the entry that missed the last of
 them is presented on AW by T0 + 66, the W beat of every entry of the
 period is taken by T0 + 67 + 2m, at most 67 + 2m - 2c cycles after the end of
-slot c's step, provided that 2m is at most P - 65 (m at most 19 at P = 104).
+slot c's step. Because m is at most 16, these writes end within the period.
 A memory whose B response comes within P - 83 - 2m cycles of the W beat then
 still meets the entry-write limit of `Latency`_. An entry that is held back
 past T0 + 66 with no entry waiting ahead of it can find a burst on the port,

@@ -1225,12 +1225,11 @@ module tb;
 
       // the slots' header beats and entry writes, as fk_rtree and fk_btc present them
       if (resv_gen) begin
-        // the k-th entry of the period is held so that it misses its entry cycle, with its last
-        // missed cycle inside the reserved cycles and every later entry of the period behind it
+        // the k-th entry of the period is held so that it misses its entry cycle, and it is
+        // presented by the period's last entry cycle with every later entry of the period behind it
         if (post_hold_gen && frame_cycle() == 0 && period_index % PostHoldEvery == 0) begin
-          automatic int k = rand_range(0, NumLookups - 3);
-          automatic int h_max = 2 * (NumLookups - 1 - k) - 2;
-          automatic int h = rand_range(1, (h_max < 8) ? h_max : 8);
+          automatic int k = rand_range(0, NumLookups - 2);
+          automatic int h = rand_range(1, 2 * (NumLookups - 1 - k));
           post_hold_id = post_due_seq + k;
           post_hold_until = cycle + longint'(PostResvFirst) + 2 * k - 2 + h;
           post_hold_slack[period_index] = 2 * ((h + 1) / 2);
