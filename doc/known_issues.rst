@@ -560,7 +560,10 @@ Weaknesses
   entry held back past the period's last entry cycle with no entry waiting
   ahead of it can find a burst on the port and wait up to 18 cycles for it.
   No test holds an entry that long, and the throughput of the other writes
-  beside spilled entries has not been measured.
+  beside spilled entries has not been measured. The grant arm that takes a
+  waiting entry outside the reserved cycles is reached by ``+entryhold``,
+  which the coverage step does not run, and was not reached in a coverage
+  run of the two kvdma runs that it does run.
 * The entry cycles place a lookup's entry writes up to 67 cycles after the
   end of the node step that mapped them, where an idle port took them within
   a few cycles. A PREFIX completion waits for the B response of its last
