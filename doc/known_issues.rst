@@ -49,8 +49,13 @@ Features and checks not yet in place
   ``make test-top-appendevict-small`` fails) and release walks of a fixed
   rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
-  fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
-  RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
+  fk_cmdq, fk_pgm, fk_lru and fk_btc were laid out on the RTL of commit
+  7056890 (``make pnr`` with ``PNR_UNITS``, two groups), fk_kvdma on the RTL
+  of commit 0b2530b (``make pnr-unit UNIT=fk_kvdma BUILD=small`` with two
+  threads, 14.9 minutes, then ``make pnr-report UNIT=fk_kvdma BUILD=small``:
+  153,936 cells, setup met by 336.3 ps at the slow corner and hold by 5.8 ps
+  at the fast corner, no DRC violation or unrouted net; ``make equiv
+  UNIT=fk_kvdma BUILD=small``: equivalent in 451 s), and fk_sched, fk_smx,
   fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
   gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
   that field unused, and neither has been laid out again.
@@ -546,16 +551,30 @@ Weaknesses
   packet checks are other tenants' too, and a run of them delays an entry by
   one cycle each. The entry cycles leave about 28 cycles for this before an
   entry misses its period's cycle. This was found by reading the RTL, and no
-  test delays a lookup's entries this way.
+  test delays a lookup's entries through these paths. ``make test-kvdma``
+  (``+entryhold``) holds entries back at fk_kvdma's entry source instead.
+* An entry that misses m entry cycles moves the later entries of its period
+  by 2m cycles, so a memory then needs its B response within P - 83 - 2m
+  cycles of the W beat to meet the entry-write limit, and the spilled entries
+  take up to 2m cycles from appends, FILL bursts, copies and line writes. An
+  entry held back past the period's last entry cycle with no entry waiting
+  ahead of it can find a burst on the port and wait up to 18 cycles for it.
+  No test holds an entry that long, and the throughput of the other writes
+  beside spilled entries has not been measured. The grant arm that takes a
+  waiting entry outside the reserved cycles is reached by ``+entryhold``,
+  which the coverage step does not run, and was not reached in a coverage
+  run of the two kvdma runs that it does run.
 * The entry cycles place a lookup's entry writes up to 67 cycles after the
   end of the node step that mapped them, where an idle port took them within
   a few cycles. A PREFIX completion waits for the B response of its last
   entry, so at a write latency above P - 83 cycles it can complete after the
   lookup's end, up to 62 cycles later than if the entry had been written as
   soon as it was mapped.
-* fk_btc's queue of eight READs and WRITEs and its entry path, and the room
-  compare in fk_kvdma_mover's grant, have not been synthesized, so their
-  timing at 400 MHz is not known.
+* The room compare and the entry priority of fk_kvdma_mover's grant met
+  timing at 400 MHz only in fk_kvdma's layout at the small build's sizes
+  (commit 0b2530b), with one read port. The large build's fk_kvdma has not
+  been laid out. fk_btc's queue of eight READs and WRITEs and its entry path
+  met timing in fk_btc's layout at full size (commit 7056890).
 * An unfilled node is removed, and its page returned to FREE, at the release
   that takes its last reference. A FILL completion that arrives after that
   release sets the filled bit of whatever node then holds the page, which can
