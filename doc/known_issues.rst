@@ -600,6 +600,42 @@ Tests
   104 cycles later in the first, because the FREE removes every unfilled
   node it releases and the command engine takes no other command while a
   FREE walks (W6).
+* ``make test-top-treeisorand-small`` fails. In random traffic of three
+  tenants, in which tenants 1 and 2 stay within their reserves and hit in one
+  run where they miss in the other, tenant 0's commands should complete at
+  the same cycles after their doorbells in both runs. Its FREE of two
+  private blocks, rung while 16 lookups walk, completes after 105 and 93
+  cycles (F1, V3). Its OPEN and APPEND commands rung behind tenant 2's FREE
+  of 8 blocks, which are hits in one run and unfilled nodes in the other and
+  take 115 and 159 cycles to free, complete 19 to 44 cycles later in the run
+  with the unfilled nodes (W6), and later FREE and APPEND commands differ by
+  10 to 124 cycles. Tenant 0's verify reads and header writes agree in both
+  runs, and its host reads agree until one PREFIX reads its first token block
+  16 cycles later. Run by hand with seed 3307 (not a registered target), the
+  test also shows a lookup of tenant 0, the 16th of a burst, starting one
+  period later in one run, with every verify read, header write and its
+  completion 104 cycles later, behind another tenant's APPEND that maps no
+  page and takes 6 cycles more in that run.
+* ``make test-top-releaseiso-small`` fails. Tenant 1's PREFIX of 72 blocks
+  fails on the token block of block 64 after mapping 63 blocks, which are new
+  unfilled nodes in one run and hits in the other. Tenant 0's APPEND and FREE
+  rung during the release should not wait for it. They complete after 540
+  and 574 cycles in the first run and 438 and 475 in the second, and the
+  PREFIX, APPEND and FREE rung 200 cycles later each lose 104 cycles (V4).
+* ``make test-top-unpiniso-small`` fails. Tenant 1's UNPIN and COMMIT(0) and
+  its FREE of a forked sequence leave tenant 0 unmoved, but its FREE of 41
+  blocks whose pages are unfilled nodes with their last references in one run
+  and filled nodes in the other takes 220 and 165 cycles. Tenant 0's PREFIX,
+  APPEND and FREE rung behind it complete after 1,704, 625 and 651 cycles in
+  the first run and 1,600, 523 and 560 in the second (W6).
+* The isolation tests treeisorand, releaseiso and unpiniso check the compared
+  traffic against the specification only and not against the model, so page
+  states and usage after it are not compared. Their page-count check reads
+  the four registers one at a time and counts only samples whose two
+  readings agree. COMMIT(0) and UNPIN in unpiniso release no tree node in
+  either run, because by the command effects neither can. treeisorand sends
+  FILL packets only where their status is the same in both runs, and its
+  tenant 0 never looks up a prompt with no hit.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -635,6 +635,81 @@ given below.
        complete within 2,000 cycles of its doorbell. Every fetched command
        of tenants 0 and 1 must then have one completion, valid or held.
 
+Isolation from tree contents
+----------------------------
+
+These tests check the isolation claim of the specification on the small
+build. Each makes two runs from reset that ring the same commands and send
+the same packets of every tenant at the same cycles, and the runs differ only
+in the prompts that tenants other than tenant 0 look up or in whether their
+pages are unfilled or filled nodes. Every tenant has its own domain, and
+``DOMAIN_SPLIT`` is 2, so no two tenants share a part of the node table. The
+step period is the shortest (``VERIFY_WAIT`` written as 0), and the host memory
+answers in request order after 20 cycles with one beat a cycle. Completions
+are taken from the host write port, so the APB carries the same accesses at
+the same cycles in both runs. The model checks the set-up before the compared
+traffic, and the compared traffic is checked against the specification
+alone.
+
+Every test compares, for tenant 0, the completion cycle of every command
+counted from its doorbell, its completion entries, its host reads
+(descriptors and token blocks, AR and every beat), the verify reads of its
+lookups and the header token-beat writes of its misses (AW, W and B), cycle by
+cycle. Every doorbell must be at the same cycle in both runs, and every command
+of another tenant must end with the same status in both, which puts the runs
+inside the claim. Every status and hit count must be the one that the
+prompts give. The four page counts are read twice in a row at fixed cycles,
+and a sample whose two readings agree must add up to the pool. A PREFIX that
+ends with NO_SPACE must have seen PAGES_FREE + PAGES_EVICTABLE at zero in a
+sample during its walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - case and check
+   * - treeisorand
+     - Random traffic from the test's seed in tenants 0 to 2, in 14 rounds of
+       4,000 cycles. In each round every tenant rings three to seven random
+       OPEN, PREFIX, APPEND (speculative or not), COMMIT, FORK, FREE, PIN and
+       UNPIN commands and FILL packets on sequences that no other command of
+       the round touches, so every command is checked against the state that
+       the earlier rounds left. Every fourth round starts with 16 PREFIX
+       commands of 6 to 10 blocks rung 12 cycles apart, six of tenant 0, so
+       16 lookups are in flight together. Every tenant has two filled prompts
+       of 10 blocks held by sequences. A PREFIX of 1 to 10 blocks keeps a
+       random number of the blocks of one of them. For tenants 1 and 2 that
+       number is drawn again for each run, so they hit in one run where they
+       miss in the other. Tenant 0 keeps at least one, and no two of its
+       lookups in a round have the same prompt, hit count and length, so the
+       verify reads of each fit one slot only. FILL packets go only
+       to blocks that miss in both runs or that an APPEND mapped, on
+       sequences that were never forked, so every FILL ends with OK in both
+       runs. Every tenant stays within its reserve of 1,200 pages, counting
+       every block its sequences can map. ``LOOKUP_RESERVE`` and the
+       watermarks are drawn once for both runs in their registers' ranges.
+       Every command must complete within its round.
+   * - releaseiso
+     - Tenant 1's PREFIX of 72 blocks fails with MEM_ERROR on the token-block
+       read of block 64 in both runs, after mapping the same number of
+       blocks. They are new unfilled nodes in the first run and hits on
+       tenant 1's filled prompt of 72 blocks in the second. Tenant 0 rings a
+       PREFIX of 12 blocks (4 hits on its own filled prompt), an APPEND of 16
+       blocks and a FREE of 32 blocks 40 cycles after that completion, while
+       the release runs, and three more like them 200 cycles later, whose
+       PREFIX has 5 hits.
+   * - unpiniso
+     - Tenant 1's sequence A holds 40 blocks and a partial block, all pinned,
+       and is forked to B, whose speculative APPEND of 3 tokens copied the
+       shared partial page. Sequence C holds 24 blocks, pinned. The full
+       blocks of A and C are unfilled nodes of misses in the first run and
+       hits on tenant 1's filled prompt in the second. In six phases 2,600
+       cycles apart tenant 1 rings UNPIN of C to 0, COMMIT(0) of B, FREE of
+       B, UNPIN of A to 0, FREE of A and FREE of C, and tenant 0 rings a
+       PREFIX of 12 blocks, an APPEND of 16 blocks and a FREE of 32 blocks 12,
+       24 and 36 cycles after each.
+
 Batched throughput
 ------------------
 

@@ -1138,6 +1138,7 @@ module tb;
   `include "tb_top_tests_edge.svh"
   `include "tb_top_tests_faults.svh"
   `include "tb_top_tests_iso.svh"
+  `include "tb_top_tests_iso2.svh"
   `include "tb_top_cover.svh"
 
   initial begin
@@ -1173,6 +1174,7 @@ module tb;
       "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue": run_edge_test(test_name);
       "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
+      "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);
       default: run_decode_test(test_name);
     endcase
 

@@ -114,6 +114,13 @@ TOP_SEED_hostorder := 204
 TOP_SEED_ringfaults := 205
 TOP_SEED_freeremove := 206
 
+# isolation from other tenants' tree contents: random traffic, a failed PREFIX's release, releases of unfilled nodes
+ISO2_TESTS := treeisorand releaseiso unpiniso
+TOP_TESTS_SMALL += $(ISO2_TESTS)
+TOP_SEED_treeisorand := 207
+TOP_SEED_releaseiso := 208
+TOP_SEED_unpiniso := 209
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
