@@ -657,8 +657,9 @@ endfunction
 // PREFIX commands rung together.
 localparam int unsigned RandIsoTenants = 3;
 localparam int unsigned RandIsoRounds = 14;
-localparam int unsigned RandIsoRoundCycles = 4000;
 localparam int unsigned RandIsoSpan = 1600;
+// 4,000 cycles at the host port's shortest period, longer where another budget sets a longer one
+localparam int unsigned RandIsoRoundCycles = RandIsoSpan + 2400 * MinPeriod / HostPeriodMin;
 localparam int unsigned RandIsoLibPrompts = 2;
 localparam int unsigned RandIsoLibBlocks = 10;
 localparam int unsigned RandIsoMaxBlocks = 10;
@@ -1180,7 +1181,7 @@ localparam int unsigned UnpinBlocks = 40;
 localparam int unsigned UnpinTokens = 16 * UnpinBlocks + 5;
 localparam int unsigned UnpinOtherBlocks = 24;
 localparam int unsigned UnpinPhases = 6;
-localparam int unsigned UnpinPhaseCycles = 2600;
+localparam int unsigned UnpinPhaseCycles = 25 * MinPeriod;
 localparam int unsigned UnpinSeqA = 30;
 localparam int unsigned UnpinSeqB = 31;
 localparam int unsigned UnpinSeqC = 32;
