@@ -671,9 +671,10 @@ sample during its walk.
      - case and check
    * - treeisorand
      - Random traffic from the test's seed in tenants 0 to 2, in 14 rounds of
-       4,000 cycles. In each round every tenant rings three to seven random
-       OPEN, PREFIX, APPEND (speculative or not), COMMIT, FORK, FREE, PIN and
-       UNPIN commands and FILL packets on sequences that no other command of
+       4,000 cycles (at P = 104, longer at a longer shortest period). In each
+       round every tenant rings three to seven random OPEN, PREFIX, APPEND
+       (speculative or not), COMMIT, FORK, FREE, PIN and UNPIN commands and
+       FILL packets on sequences that no other command of
        the round touches, so every command is checked against the state that
        the earlier rounds left. Every fourth round starts with 16 PREFIX
        commands of 6 to 10 blocks rung 12 cycles apart, six of tenant 0, so
@@ -704,8 +705,8 @@ sample during its walk.
        and is forked to B, whose speculative APPEND of 3 tokens copied the
        shared partial page. Sequence C holds 24 blocks, pinned. The full
        blocks of A and C are unfilled nodes of misses in the first run and
-       hits on tenant 1's filled prompt in the second. In six phases 2,600
-       cycles apart tenant 1 rings UNPIN of C to 0, COMMIT(0) of B, FREE of
+       hits on tenant 1's filled prompt in the second. In six phases 25
+       periods apart tenant 1 rings UNPIN of C to 0, COMMIT(0) of B, FREE of
        B, UNPIN of A to 0, FREE of A and FREE of C, and tenant 0 rings a
        PREFIX of 12 blocks, an APPEND of 16 blocks and a FREE of 32 blocks 12,
        24 and 36 cycles after each.
