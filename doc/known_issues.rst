@@ -635,7 +635,9 @@ Tests
   readings agree. COMMIT(0) and UNPIN in unpiniso release no tree node in
   either run, because by the command effects neither can. treeisorand sends
   FILL packets only where their status is the same in both runs, and its
-  tenant 0 never looks up a prompt with no hit.
+  tenant 0 never looks up a prompt with no hit. No PREFIX in them has ended
+  with NO_SPACE, so their check of NO_SPACE against the FREE and EVICTABLE
+  counts has never fired.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
