@@ -661,7 +661,10 @@ inside the claim. Every status and hit count must be the one that the
 prompts give. The four page counts are read twice in a row at fixed cycles,
 and a sample whose two readings agree must add up to the pool. A PREFIX that
 ends with NO_SPACE must have seen PAGES_FREE + PAGES_EVICTABLE at zero in a
-sample during its walk.
+sample during its walk. Run with ``+iso2_same``, both runs take the other
+tenants' prompts of the first run, and every comparison must agree, which
+checks that the testbench repeats itself. All three tests pass that way on
+this tree's RTL (run by hand, outside CI).
 
 .. list-table::
    :header-rows: 1
@@ -690,7 +693,8 @@ sample during its walk.
        runs. Every tenant stays within its reserve of 1,200 pages, counting
        every block its sequences can map. ``LOOKUP_RESERVE`` and the
        watermarks are drawn once for both runs in their registers' ranges.
-       Every command must complete within its round.
+       Every command must complete within its round, and some lookup of
+       tenant 1 or 2 must hit differently in the two runs.
    * - releaseiso
      - Tenant 1's PREFIX of 72 blocks fails with MEM_ERROR on the token-block
        read of block 64 in both runs, after mapping the same number of

@@ -122,6 +122,12 @@ function automatic int unsigned iso2_lib_seed(int unsigned tenant, int unsigned 
   return 1200 + 10 * tenant + prompt;
 endfunction
 
+// With +iso2_same both runs take the other tenants' prompts of run 0, so every comparison must agree; this
+// checks the testbench's own repeatability.
+function automatic int unsigned iso2_view(int unsigned run);
+  return $test$plusargs("iso2_same") ? 0 : run;
+endfunction
+
 function automatic iso2_event_t iso2_cmd(longint unsigned at, int unsigned tenant, int unsigned opcode,
                                          int unsigned flags, int unsigned seq, int unsigned seq_dst,
                                          int unsigned count);
@@ -217,7 +223,7 @@ task automatic iso2_prompts(int unsigned run);
   foreach (iso2_events[i]) begin
     iso2_event_t e = iso2_events[i];
     if (e.kind != Iso2Cmd || e.opcode != OP_PREFIX) continue;
-    prompt_tokens(e.address, e.count, e.lib_seed, e.diverge[run], e.other_seed[run]);
+    prompt_tokens(e.address, e.count, e.lib_seed, e.diverge[iso2_view(run)], e.other_seed[iso2_view(run)]);
   end
 endtask
 
@@ -399,7 +405,7 @@ task automatic iso2_collect(string name, int unsigned run, ref int unsigned inde
              e.status
              ));
       end
-      if (done != 0 && e.opcode == OP_PREFIX && cpl.status == ST_OK && cpl.hits != 16'(e.hits[run])) begin
+      if (done != 0 && e.opcode == OP_PREFIX && cpl.status == ST_OK && cpl.hits != 16'(e.hits[iso2_view(run)])) begin
         fail($sformatf(
              "%s: run %0d, PREFIX %0d of tenant %0d hit %0d blocks, expected %0d",
              name,
@@ -407,7 +413,9 @@ task automatic iso2_collect(string name, int unsigned run, ref int unsigned inde
              i,
              e.tenant,
              cpl.hits,
-             e.hits[run]
+             e.hits[iso2_view(
+                 run
+             )]
              ));
       end
 
@@ -479,14 +487,14 @@ task automatic iso2_collect(string name, int unsigned run, ref int unsigned inde
       lookup.seq = e.seq;
       lookup.address = e.address;
       for (int unsigned b = 0; b < lookup.blocks; b++) begin
-        lookup.verify_page.push_back(b < e.hits[run] ? dut_page(e.holder, b) : 0);
+        lookup.verify_page.push_back(b < e.hits[iso2_view(run)] ? dut_page(e.holder, b) : 0);
       end
       lookup_token_blocks($sformatf("%s run %0d command %0d", name, run, i), lookup);
       follow_lookup_slot($sformatf("%s run %0d command %0d", name, run, i), period, slot_reads, slot_pages, lookup,
                          found);
       foreach (lookup.table_read[b]) steps = {steps, $sformatf(" +%0d", lookup.table_read[b] + 6 - iso_start)};
       iso2_own_steps[run].push_back($sformatf("command %0d: verify reads%s", i, steps));
-      for (int unsigned b = e.hits[run]; b < lookup.blocks; b++) begin
+      for (int unsigned b = e.hits[iso2_view(run)]; b < lookup.blocks; b++) begin
         longint unsigned addr = HdrBase + longint'(dut_page(e.seq, b)) * HeaderBytes;
         foreach (iso_aw_addr[k]) begin
           if (iso_aw_addr[k] == addr && iso_aw_cycle[k] >= iso2_doorbell[run][i] &&
@@ -1073,6 +1081,17 @@ task automatic test_iso2_treeisorand();
   $display(
       "treeisorand: %s build, P = %0d, %0d events, at most %0d and %0d lookups in flight together, %0d differences of tenant %0d",
       BuildName, step_period(0), iso2_events.size(), iso2_in_flight[0], iso2_in_flight[1], differ, Iso2Own);
+  begin
+    int unsigned other_hits = 0;
+    foreach (iso2_events[i]) begin
+      if (iso2_events[i].kind == Iso2Cmd && iso2_events[i].tenant != Iso2Own && iso2_cpl[0][i].hits != iso2_cpl[1][i].hits) begin
+        other_hits++;
+      end
+    end
+    if (other_hits == 0 && !$test$plusargs("iso2_same")) begin
+      fail("treeisorand: no lookup of another tenant hit differently in the two runs");
+    end
+  end
   for (int unsigned run = 0; run < 2; run++) begin
     if (iso2_in_flight[run] < 16) begin
       fail($sformatf(
@@ -1223,8 +1242,8 @@ task automatic iso2_unpin_run(int unsigned run);
 
   // A and C from new prompts in run 0 and from the filled prompt in run 1
   cmd_expect(1, OP_OPEN, 0, UnpinSeqA, 0, 0, ST_OK);
-  prompt_tokens(iso2_address(1, 0), UnpinTokens, iso2_lib_seed(1, 0), run ? 16 * UnpinBlocks : 0, 44000);
-  run_prefix(1, UnpinSeqA, UnpinTokens, iso2_address(1, 0), run ? UnpinBlocks : 0, cpl);
+  prompt_tokens(iso2_address(1, 0), UnpinTokens, iso2_lib_seed(1, 0), iso2_view(run) ? 16 * UnpinBlocks : 0, 44000);
+  run_prefix(1, UnpinSeqA, UnpinTokens, iso2_address(1, 0), iso2_view(run) ? UnpinBlocks : 0, cpl);
   cmd_expect(1, OP_PIN, 0, UnpinSeqA, 0, UnpinTokens, ST_OK);
   cmd_expect(1, OP_OPEN, 0, UnpinSeqB, 0, 0, ST_OK);
   run_cmd(1, OP_FORK, 0, UnpinSeqA, UnpinSeqB, 0, 0, cpl);
@@ -1235,8 +1254,9 @@ task automatic iso2_unpin_run(int unsigned run);
     fail("unpiniso: the speculative APPEND did not copy the shared partial page");
   end
   cmd_expect(1, OP_OPEN, 0, UnpinSeqC, 0, 0, ST_OK);
-  prompt_tokens(iso2_address(1, 1), 16 * UnpinOtherBlocks, iso2_lib_seed(1, 0), run ? 16 * UnpinOtherBlocks : 0, 44001);
-  run_prefix(1, UnpinSeqC, 16 * UnpinOtherBlocks, iso2_address(1, 1), run ? UnpinOtherBlocks : 0, cpl);
+  prompt_tokens(iso2_address(1, 1), 16 * UnpinOtherBlocks, iso2_lib_seed(1, 0), iso2_view(run
+                ) ? 16 * UnpinOtherBlocks : 0, 44001);
+  run_prefix(1, UnpinSeqC, 16 * UnpinOtherBlocks, iso2_address(1, 1), iso2_view(run) ? UnpinOtherBlocks : 0, cpl);
   cmd_expect(1, OP_PIN, 0, UnpinSeqC, 0, 16 * UnpinOtherBlocks, ST_OK);
   for (int unsigned p = 0; p < UnpinPhases; p++) begin
     cmd_expect(Iso2Own, OP_OPEN, 0, 40 + 3 * p, 0, 0, ST_OK);
