@@ -1234,10 +1234,10 @@ not ask leaves it idle. In every other cycle a burst of len L is granted only
 if L + 3 is at most ``room``, the number of cycles to the next reserved
 cycle, because a buffered source presents its first beat one cycle after the
 grant and the mover is busy up to L + 2 cycles after it. Outside the reserved
-cycles the header source is granted first when it fits, and the other
-sources that fit take turns round robin from the source after the one last
-granted among them, so neither a header grant nor a reserved grant changes
-their order. ``room`` saturates at 63 and, while a lookup is in flight, counts
+cycles the header source is granted first when it fits, then the entry
+source, and the other sources that fit take turns round robin from the
+source after the one last granted among them, so neither a header or entry
+grant nor a reserved grant changes their order. ``room`` saturates at 63 and, while a lookup is in flight, counts
 to cycle 2 of the next period, which may be reserved. The module registers
 its outputs from the frame of the cycle before, so the frame from fk_rtree
 only reaches registers in fk_kvdma.

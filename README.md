@@ -416,7 +416,7 @@ fk_kvdma, fk_pgm, fk_qk and fk_pv are laid out with the small build's
 parameters (`Build = BUILD_SMALL`), because at full size (307,000 to
 1,011,000 cells) a run would take well past the 30 minutes that a unit may
 take on the shared 8-core machine at four threads (`make pnr-unit
-UNIT=fk_kvdma` took 24 minutes at the small size, as the table below gives). fk_kvdma then has one read port where the
+UNIT=fk_kvdma` took 9 to 15 minutes at the small size, as the table below gives). fk_kvdma then has one read port where the
 large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
 16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
 lanes, tenants or table entries are shallower there than at full size, so a
