@@ -439,11 +439,9 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* rtl/fk_pgm_cmd.sv has about 600 lines of logic (lines that are not blank,
-  comments, declarations or assertions), at the 600-line guideline, with the
-  sequence table, lookup table, parked PREFIX commands, sequence payload,
-  charge changes, completion slots and engines in modules of their own.
-  rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600 too. The port lists of fk_kvdma_mover, fk_kvdma_append and
+* rtl/fk_pgm.sv and rtl/fk_sched.sv have about 600 lines of logic (lines
+  that are not blank, comments, declarations or assertions), at the 600-line
+  guideline. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction

@@ -179,8 +179,9 @@ counts, evictions, filled bits, commands and background pops.
 ================== ===============================================================
 module             contents
 ================== ===============================================================
-fk_pgm_cmd         command sequencing, charge reservation, fences, payload RAMs,
-                   teardown
+fk_pgm_cmd         the units below, the turn of lookup ends and lookup starts
+fk_pgm_cmd_fsm     command states: decode, charge reservation, fences, engine
+                   starts, finish and the teardown scan
 fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
                    ends
 fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release

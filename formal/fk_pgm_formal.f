@@ -20,6 +20,7 @@ rtl/fk_pgm_cmd_charge.sv
 rtl/fk_pgm_cmd_release.sv
 rtl/fk_rr_pick.sv
 rtl/fk_pgm_cmd_cpl.sv
+rtl/fk_pgm_cmd_fsm.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv

@@ -127,24 +127,6 @@ module fk_pgm_cmd
   typedef logic [BlockCountW-1:0] block_count_t;
   typedef logic [PostTicketW-1:0] post_ticket_t;
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_DECODE,
-    S_DECODE_TEARDOWN,
-    S_RESERVE,
-    S_RESERVE_CHECK,
-    S_PARK,
-    S_FENCE,
-    S_FENCE_WAIT,
-    S_WALK,
-    S_PROBE,
-    S_SPEC,
-    S_FINISH,
-    S_TD_ABORT,
-    S_TD_SCAN,
-    S_TD_DONE
-  } state_e;
-
   // sequence table
   logic    [NumSeqs-1:0] seq_valid;
   tenant_t [NumSeqs-1:0] seq_owner;
@@ -195,32 +177,23 @@ module fk_pgm_cmd
   logic cmd_cpl_ok;
   logic finish_go;
 
-  state_e state_q;
-  state_e ret_q;
+  // working values of the running command
   cmd_req_t cmd_q;
-  status_e status_q;
-  logic teardown_q;
-  tenant_t teardown_tenant_q;
-  seq_t scan_q;
-  logic td_pending_q;
-  tenant_t td_pending_tenant_q;
-  logic td_wait_q;
-  logic td_scan_go;
-
-  // working values
-  len_t len_q;
-  len_t committed_q;
-  len_t pinned_q;
-  len_t new_len_q;
-  block_count_t need_q;
-  block_count_t resv_q;
-  domain_t domain_q;
-  spec_entry_t [SpecEntries-1:0] spec_q;
-  logic [SpecEntries-1:0] spec_valid_q;
-  logic engine_ran_q;
-  logic engine_start_q;
-  hold_t hold_q;
-  logic page_hold_q;
+  status_e cmd_status;
+  logic cmd_teardown;
+  tenant_t teardown_tenant;
+  len_t cmd_len;
+  len_t cmd_committed;
+  len_t cmd_pinned;
+  len_t cmd_new_len;
+  block_count_t cmd_need;
+  block_count_t cmd_resv;
+  domain_t cmd_domain;
+  spec_entry_t [SpecEntries-1:0] cmd_spec;
+  logic [SpecEntries-1:0] cmd_spec_valid;
+  logic engine_ran;
+  hold_t hold;
+  logic page_hold;
   logic [NumTenants-1:0] tenant_lookup_busy;
   logic [TenantIdxW-1:0] tenant_index;
   logic reserve_take;
@@ -247,6 +220,14 @@ module fk_pgm_cmd
   logic spec_fence_valid;
   logic spec_fence_passed;
   logic walking;
+  logic probing;
+  logic speculating;
+  logic walk_start;
+  logic spec_start;
+  logic parking;
+  logic fencing;
+  logic checking;
+  logic rereading;
 
   // sequence payload: speculative record and anchor
   spec_entry_t [SpecEntries-1:0] spec_ram_rdata;
@@ -261,9 +242,9 @@ module fk_pgm_cmd
   decode_step_e decode_step;
   block_count_t decode_need;
   len_t decode_new_len;
-  page_count_t quota_q;
-  page_count_t reserve_q;
-  page_count_t used_q;
+  page_count_t check_quota;
+  page_count_t check_reserve;
+  page_count_t check_used;
   logic quota_ok;
   logic pool_ok;
 
@@ -272,7 +253,7 @@ module fk_pgm_cmd
 
   // sequence table, written when a command finishes and when a lookup ends, and read with the
   // payload RAMs
-  assign rec_read = cmd_accept || (state_q == S_DECODE_TEARDOWN);
+  assign rec_read = cmd_accept || rereading;
 
   // a failed lookup's mapped blocks are released, so its sequence stays empty
   assign lookup_mapped_len = (lookup_done_i.status == ST_OK) ? done_tokens : '0;
@@ -283,22 +264,22 @@ module fk_pgm_cmd
   ) u_seq (
       .clk_i,
       .rst_ni,
-      .finish_i         (finish_go && (status_q == ST_OK || engine_ran_q)),
+      .finish_i         (finish_go && (cmd_status == ST_OK || engine_ran)),
       .opcode_i         (cmd_q.opcode),
       .seq_i            (seq_index),
       .dst_i            (dst_index),
       .tenant_i         (cmd_q.tenant),
       .speculative_i    (cmd_q.speculative),
-      .len_i            (len_q),
-      .new_len_i        (new_len_q),
+      .len_i            (cmd_len),
+      .new_len_i        (cmd_new_len),
       .applied_i        (spec_applied),
       .entry_valid_i    (spec_valid_result),
       .lookup_done_i    (lookup_take),
       .lookup_seq_i     (done_seq),
       .lookup_len_i     (lookup_mapped_len),
       .read_i           (rec_read),
-      .read_seq_i       ((state_q == S_DECODE_TEARDOWN) ? seq_index : cmd_i.seq[SeqIdxW-1:0]),
-      .read_dst_i       ((state_q == S_DECODE_TEARDOWN) ? dst_index : cmd_i.seq_dst[SeqIdxW-1:0]),
+      .read_seq_i       (rereading ? seq_index : cmd_i.seq[SeqIdxW-1:0]),
+      .read_dst_i       (rereading ? dst_index : cmd_i.seq_dst[SeqIdxW-1:0]),
       .rec_valid_o      (rec_valid),
       .rec_owner_o      (rec_owner),
       .rec_committed_o  (rec_committed),
@@ -319,7 +300,7 @@ module fk_pgm_cmd
       .NumSeqs   (NumSeqs)
   ) u_decode (
       .cmd_i          (cmd_q),
-      .teardown_i     (teardown_q),
+      .teardown_i     (cmd_teardown),
       .teardown_mask_i,
       .seq_valid_i    (rec_valid),
       .seq_owner_i    (rec_owner),
@@ -334,10 +315,10 @@ module fk_pgm_cmd
       .step_o         (decode_step),
       .need_o         (decode_need),
       .new_len_o      (decode_new_len),
-      .quota_i        (quota_q),
-      .reserve_i      (reserve_q),
-      .used_i         (used_q),
-      .reserve_need_i (need_q),
+      .quota_i        (check_quota),
+      .reserve_i      (check_reserve),
+      .used_i         (check_used),
+      .reserve_need_i (cmd_need),
       .excess_sum_i,
       .pool_i,
       .pages_available_i,
@@ -347,28 +328,22 @@ module fk_pgm_cmd
 
   assign tenant_index = cmd_q.tenant[TenantIdxW-1:0];
 
-  assign reserve_take = (state_q == S_RESERVE_CHECK) && !lookup_take && (cmd_q.opcode != OP_PIN) &&
-      quota_ok && pool_ok;
-
-  // block walks and speculative appends
-  assign walking = (state_q == S_WALK);
-
   fk_pgm_cmd_engine #(
       .Build(Build)
   ) u_engine (
       .clk_i,
       .rst_ni,
-      .walk_start_i    (engine_start_q && walking),
-      .spec_start_i    (engine_start_q && (state_q == S_SPEC || state_q == S_PROBE)),
+      .walk_start_i    (walk_start),
+      .spec_start_i    (spec_start),
       .walking_i       (walking),
-      .probe_i         (state_q == S_PROBE),
+      .probe_i         (probing),
       .cmd_i           (cmd_q),
-      .len_i           (len_q),
-      .committed_i     (committed_q),
-      .pinned_i        (pinned_q),
-      .new_len_i       (new_len_q),
-      .spec_i          (spec_q),
-      .spec_valid_i    (spec_valid_q),
+      .len_i           (cmd_len),
+      .committed_i     (cmd_committed),
+      .pinned_i        (cmd_pinned),
+      .new_len_i       (cmd_new_len),
+      .spec_i          (cmd_spec),
+      .spec_valid_i    (cmd_spec_valid),
       .release_i       (1'b0),
       .release_tenant_i('0),
       .release_seq_i   ('0),
@@ -406,22 +381,12 @@ module fk_pgm_cmd
       .evict_req_o
   );
 
-  // A teardown request is parked in a register, so no ready depends on another valid. No command
-  // of a tenant with a parked PREFIX is offered, because fk_cmdq honours the hold.
-  assign cmd_ready_o = (state_q == S_IDLE) && !td_pending_q && cpl_space && !td_scan_go;
-  assign teardown_ready_o = !td_pending_q && !td_wait_q;
-
-  // other tenants' commands run while the torn-down tenant's lookups walk to their ends
-  assign td_scan_go = td_wait_q && !tenant_lookup_busy[teardown_tenant_q[TenantIdxW-1:0]] &&
-      !parked[teardown_tenant_q[TenantIdxW-1:0]] && !release_queued;
-
   // Lookup ends take the cycle after they reach the head of the queue, whatever the command
   // engine is doing. A command's charge, finish or abort that falls in that cycle waits one
   // cycle, and a finish keeps the last completion slot free while an end is queued.
   assign lookup_take = lookup_arm_q && lookup_done_valid_i && cpl_space && !release_full;
   assign lookup_done_pop_o = lookup_take;
   assign cmd_cpl_ok = !lookup_take && (lookup_done_valid_i ? cpl_space_two : cpl_space);
-  assign finish_go = (state_q == S_FINISH) && !lookup_take && (teardown_q || cmd_cpl_ok);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -431,9 +396,9 @@ module fk_pgm_cmd
     end
   end
 
-  assign fence_valid_o = (state_q == S_FENCE) || spec_fence_valid;
+  assign fence_valid_o = fencing || spec_fence_valid;
   assign fence_seq_o = cmd_q.seq;
-  assign page_hold_valid_o = page_hold_q;
+  assign page_hold_valid_o = page_hold;
   assign page_hold_seq_o = cmd_q.seq;
 
   // A lookup starts once a slot is free and the post queue can take every block it may map. The
@@ -441,19 +406,17 @@ module fk_pgm_cmd
   assign lookup_valid_o = park_grant && lookup_free && post_room_ok;
   assign lookup_issue = lookup_valid_o && lookup_ready_i;
 
-  assign park_abort = (state_q == S_TD_ABORT) && park_abortable && cmd_cpl_ok;
-
   fk_pgm_cmd_park #(
       .NumTenants(NumTenants),
       .PostDepth (PostDepth)
   ) u_park (
       .clk_i,
       .rst_ni,
-      .park_i        (state_q == S_PARK),
+      .park_i        (parking),
       .park_cmd_i    (cmd_q),
-      .park_domain_i (domain_q),
-      .park_need_i   (need_q),
-      .checking_i    (state_q != S_IDLE && !teardown_q && cmd_q.opcode == OP_PREFIX),
+      .park_domain_i (cmd_domain),
+      .park_need_i   (cmd_need),
+      .checking_i    (checking),
       .parked_o      (parked),
       .hold_o        (cmd_hold_o),
       .grant_o       (park_grant),
@@ -463,7 +426,7 @@ module fk_pgm_cmd
       .issue_i       (lookup_issue),
       .teardown_mask_i,
       .abort_i       (park_abort),
-      .abort_tenant_i(teardown_tenant_q),
+      .abort_tenant_i(teardown_tenant),
       .abortable_o   (park_abortable),
       .abort_cmd_o   (abort_cmd),
       .abort_need_o  (abort_need)
@@ -520,9 +483,7 @@ module fk_pgm_cmd
   assign seq_valid_o = seq_valid;
   assign seq_owner_o = seq_owner;
   assign seq_spec_len_o = seq_spec;
-  assign hold_o = hold_q;
-
-  assign cmd_accept = (state_q == S_IDLE) && cmd_valid_i && cmd_ready_o;
+  assign hold_o = hold;
 
   fk_pgm_cmd_payload #(
       .NumSeqs(NumSeqs)
@@ -531,15 +492,15 @@ module fk_pgm_cmd
       .rst_ni,
       .accept_i       (cmd_accept),
       .accept_seq_i   (cmd_i.seq[SeqIdxW-1:0]),
-      .reread_i       (state_q == S_DECODE_TEARDOWN),
+      .reread_i       (rereading),
       .seq_i          (cmd_q.seq),
       .dst_i          (cmd_q.seq_dst),
       .spec_o         (spec_ram_rdata),
-      .spec_write_i   (finish_go && engine_ran_q && spec_applied &&
+      .spec_write_i   (finish_go && engine_ran && spec_applied &&
                        (cmd_q.opcode == OP_APPEND || cmd_q.opcode == OP_COMMIT)),
       .spec_i         (spec_result),
-      .open_i         (finish_go && status_q == ST_OK && cmd_q.opcode == OP_OPEN),
-      .fork_i         (finish_go && engine_ran_q && cmd_q.opcode == OP_FORK),
+      .open_i         (finish_go && cmd_status == ST_OK && cmd_q.opcode == OP_OPEN),
+      .fork_i         (finish_go && engine_ran && cmd_q.opcode == OP_FORK),
       .lookup_i       (lookup_take),
       .lookup_seq_i   (done_seq),
       .lookup_anchor_i(lookup_done_i.anchor),
@@ -555,14 +516,14 @@ module fk_pgm_cmd
       .rst_ni,
       .cmd_tenant_i   (cmd_q.tenant),
       .take_i         (reserve_take),
-      .take_need_i    (need_q),
+      .take_need_i    (cmd_need),
       .finish_i       (finish_go),
-      .finish_resv_i  (resv_q),
+      .finish_resv_i  (cmd_resv),
       .lookup_i       (lookup_take),
       .lookup_tenant_i(done_tenant),
       .lookup_resv_i  (done_resv),
       .abort_i        (park_abort),
-      .abort_tenant_i (teardown_tenant_q),
+      .abort_tenant_i (teardown_tenant),
       .abort_need_i   (abort_need),
       .stop_pending_i (stop_pending),
       .stop_tenant_i  (stop_tenant),
@@ -578,9 +539,9 @@ module fk_pgm_cmd
   ) u_cpl (
       .clk_i,
       .rst_ni,
-      .finish_i        (finish_go && !teardown_q),
+      .finish_i        (finish_go && !cmd_teardown),
       .finish_id_i     (cmd_q.id),
-      .finish_status_i (status_q),
+      .finish_status_i (cmd_status),
       .write_issued_i  (map_write_issued_i),
       .lookup_i        (lookup_take),
       .lookup_hold_i   (release_start),
@@ -597,288 +558,108 @@ module fk_pgm_cmd
       .cpl_o
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= S_IDLE;
-      ret_q <= S_IDLE;
-      cmd_q <= '0;
-      status_q <= ST_OK;
-      teardown_q <= 1'b0;
-      teardown_tenant_q <= '0;
-      scan_q <= '0;
-      td_pending_q <= 1'b0;
-      td_pending_tenant_q <= '0;
-      td_wait_q <= 1'b0;
-      len_q <= '0;
-      committed_q <= '0;
-      pinned_q <= '0;
-      new_len_q <= '0;
-      need_q <= '0;
-      resv_q <= '0;
-      domain_q <= '0;
-      spec_q <= '0;
-      spec_valid_q <= '0;
-      engine_ran_q <= 1'b0;
-      engine_start_q <= 1'b0;
-      hold_q <= '0;
-      page_hold_q <= 1'b0;
-      quota_q <= '0;
-      reserve_q <= '0;
-      used_q <= '0;
-    end else begin
-      engine_start_q <= 1'b0;
-
-      // command charges consume the command's reservation
-      if (uop_rsp_valid_i && uop_rsp_i.new_pair && resv_q != '0) begin
-        resv_q <= resv_q - block_count_t'(1);
-      end
-
-      if (teardown_valid_i && teardown_ready_o) begin
-        td_pending_q <= 1'b1;
-        td_pending_tenant_q <= teardown_tenant_i;
-      end
-
-      unique case (state_q)
-        S_IDLE: begin
-          if (td_scan_go) begin
-            teardown_q <= 1'b1;
-            scan_q <= '0;
-            state_q <= S_TD_SCAN;
-          end else if (td_pending_q) begin
-            td_pending_q <= 1'b0;
-            td_wait_q <= 1'b1;
-            teardown_tenant_q <= td_pending_tenant_q;
-            state_q <= S_TD_ABORT;
-          end else if (cmd_valid_i && cmd_ready_o) begin
-            cmd_q <= cmd_i;
-            status_q <= ST_OK;
-            engine_ran_q <= 1'b0;
-            resv_q <= '0;
-            need_q <= '0;
-            state_q <= S_DECODE;
-          end
-        end
-
-        S_DECODE_TEARDOWN: begin
-          state_q <= S_DECODE;
-        end
-
-        S_DECODE: begin
-          // lengths of the sequence and its payload, read at acceptance
-          len_q <= rec_spec;
-          committed_q <= rec_committed;
-          pinned_q <= rec_pinned;
-          spec_q <= spec_ram_rdata;
-          spec_valid_q <= rec_entry_valid;
-          status_q <= decode_status;
-          need_q <= decode_need;
-          new_len_q <= decode_new_len;
-          unique case (decode_step)
-            DECODE_RESERVE_PREFIX: begin
-              ret_q   <= S_PARK;
-              state_q <= S_RESERVE;
-            end
-            DECODE_PROBE: begin
-              engine_start_q <= 1'b1;
-              state_q <= S_PROBE;
-            end
-            DECODE_FENCE_SPEC: begin
-              ret_q   <= S_SPEC;
-              state_q <= S_FENCE;
-            end
-            DECODE_FENCE_WALK: begin
-              ret_q   <= S_WALK;
-              state_q <= S_FENCE;
-            end
-            DECODE_RESERVE_WALK: begin
-              ret_q   <= S_WALK;
-              state_q <= S_RESERVE;
-            end
-            DECODE_WALK: begin
-              engine_start_q <= 1'b1;
-              engine_ran_q <= 1'b1;
-              state_q <= S_WALK;
-            end
-            default: state_q <= S_FINISH;
-          endcase
-        end
-
-        // settled counters, then one check for the whole command
-        S_RESERVE: begin
-          domain_q <= tenant_cfg_i[tenant_index].domain;
-          quota_q <= tenant_cfg_i[tenant_index].quota;
-          reserve_q <= tenant_cfg_i[tenant_index].reserve;
-          used_q <= acct_used_i;
-          if (cmd_q.opcode == OP_PIN) begin
-            quota_q <= tenant_cfg_i[tenant_index].pin_budget;
-            used_q  <= acct_pinned_i;
-          end
-          if (acct_settled_i) begin
-            state_q <= S_RESERVE_CHECK;
-          end
-        end
-
-        // a lookup end changes the counters, so they are read again
-        S_RESERVE_CHECK: begin
-          if (lookup_take) begin
-            state_q <= S_RESERVE;
-          end else if (cmd_q.opcode == OP_PIN) begin
-            if (quota_ok) begin
-              engine_start_q <= 1'b1;
-              engine_ran_q <= 1'b1;
-              state_q <= ret_q;
-            end else begin
-              status_q <= ST_PIN_BUDGET;
-              state_q  <= S_FINISH;
-            end
-          end else if (!quota_ok) begin
-            status_q <= ST_QUOTA;
-            state_q  <= S_FINISH;
-          end else if (!reserve_take) begin
-            status_q <= ST_NO_SPACE;
-            state_q  <= S_FINISH;
-          end else begin
-            resv_q <= need_q;
-            engine_start_q <= (ret_q != S_PARK);
-            engine_ran_q <= (ret_q != S_PARK);
-            state_q <= ret_q;
-          end
-        end
-
-        // the reservation goes with the parked PREFIX
-        S_PARK: begin
-          resv_q  <= '0;
-          state_q <= S_IDLE;
-        end
-
-        // fence: no job slot and no write outstanding on the sequence; checks then see the hold
-        S_FENCE: begin
-          state_q <= S_FENCE_WAIT;
-        end
-
-        S_FENCE_WAIT: begin
-          if (fence_busy_i) begin
-            state_q <= S_FENCE;
-          end else begin
-            engine_start_q <= 1'b1;
-            engine_ran_q <= 1'b1;
-            hold_q.valid <= 1'b1;
-            hold_q.seq <= cmd_q.seq;
-            hold_q.len <= new_len_q;
-            hold_q.kind <= (cmd_q.opcode == OP_FREE) ? HOLD_FREE :
-                (cmd_q.opcode == OP_COMMIT) ? HOLD_COMMIT : HOLD_FORK;
-            page_hold_q <= (cmd_q.opcode == OP_COMMIT);
-            state_q <= ret_q;
-          end
-        end
-
-        S_WALK: begin
-          if (walk_done) begin
-            if (walk_map_error) begin
-              status_q <= ST_MEM_ERROR;
-            end
-            state_q <= S_FINISH;
-          end
-        end
-
-        // the copy of a shared last page is charged only when it will be made
-        S_PROBE: begin
-          if (spec_done) begin
-            if (spec_status != ST_OK) begin
-              status_q <= spec_status;
-              state_q  <= S_FINISH;
-            end else begin
-              need_q  <= need_q + block_count_t'(spec_copy_needed);
-              ret_q   <= S_SPEC;
-              state_q <= S_RESERVE;
-            end
-          end
-        end
-
-        // a copying APPEND holds the page requests of its sequence from its fence on
-        S_SPEC: begin
-          if (spec_fence_passed) begin
-            page_hold_q <= 1'b1;
-          end
-          if (spec_done) begin
-            status_q <= spec_status;
-            state_q  <= S_FINISH;
-          end
-        end
-
-        S_FINISH: begin
-          if (finish_go) begin
-            resv_q <= '0;
-            hold_q <= '0;
-            page_hold_q <= 1'b0;
-            state_q <= teardown_q ? S_TD_SCAN : S_IDLE;
-            if (teardown_q) begin
-              scan_q <= scan_q + seq_t'(1);
-            end
-          end
-        end
-
-        // teardown: end a parked PREFIX, and free the sequences once the tenant's lookups end
-        S_TD_ABORT: begin
-          if (park_abort || !parked[teardown_tenant_q[TenantIdxW-1:0]]) begin
-            state_q <= S_IDLE;
-          end
-        end
-
-        S_TD_SCAN: begin
-          if (32'(scan_q) >= NumSeqs) begin
-            state_q <= S_TD_DONE;
-          end else if (seq_valid[scan_q[SeqIdxW-1:0]] &&
-                       seq_owner[scan_q[SeqIdxW-1:0]] == teardown_tenant_q) begin
-            cmd_q <= '0;
-            cmd_q.opcode <= OP_FREE;
-            cmd_q.seq <= scan_q;
-            cmd_q.tenant <= teardown_tenant_q;
-            status_q <= ST_OK;
-            engine_ran_q <= 1'b0;
-            state_q <= S_DECODE_TEARDOWN;
-          end else begin
-            scan_q <= scan_q + seq_t'(1);
-            if (32'(scan_q) == NumSeqs - 1) begin
-              state_q <= S_TD_DONE;
-            end
-          end
-        end
-
-        S_TD_DONE: begin
-          teardown_q <= 1'b0;
-          td_wait_q <= 1'b0;
-          state_q <= S_IDLE;
-        end
-
-        default: state_q <= S_IDLE;
-      endcase
-    end
-  end
-
-  assign teardown_done_o = (state_q == S_TD_DONE);
+  fk_pgm_cmd_fsm #(
+      .Build     (Build),
+      .NumTenants(NumTenants),
+      .NumSeqs   (NumSeqs)
+  ) u_fsm (
+      .clk_i,
+      .rst_ni,
+      .cmd_valid_i,
+      .cmd_i,
+      .cmd_ready_o,
+      .cmd_accept_o       (cmd_accept),
+      .cpl_space_i        (cpl_space),
+      .cpl_ok_i           (cmd_cpl_ok),
+      .teardown_valid_i,
+      .teardown_ready_o,
+      .teardown_tenant_i,
+      .teardown_done_o,
+      .lookup_busy_i      (tenant_lookup_busy),
+      .parked_i           (parked),
+      .release_busy_i     (release_queued),
+      .abortable_i        (park_abortable),
+      .abort_o            (park_abort),
+      .seq_valid_i        (seq_valid),
+      .seq_owner_i        (seq_owner),
+      .rec_committed_i    (rec_committed),
+      .rec_spec_i         (rec_spec),
+      .rec_pinned_i       (rec_pinned),
+      .rec_entry_valid_i  (rec_entry_valid),
+      .rec_payload_i      (spec_ram_rdata),
+      .decode_status_i    (decode_status),
+      .decode_step_i      (decode_step),
+      .decode_need_i      (decode_need),
+      .decode_new_len_i   (decode_new_len),
+      .quota_ok_i         (quota_ok),
+      .pool_ok_i          (pool_ok),
+      .tenant_domain_i    (tenant_cfg_i[tenant_index].domain),
+      .tenant_quota_i     (tenant_cfg_i[tenant_index].quota),
+      .tenant_reserve_i   (tenant_cfg_i[tenant_index].reserve),
+      .tenant_pin_budget_i(tenant_cfg_i[tenant_index].pin_budget),
+      .acct_used_i,
+      .acct_pinned_i,
+      .acct_settled_i,
+      .lookup_take_i      (lookup_take),
+      .charge_i           (uop_rsp_valid_i && uop_rsp_i.new_pair),
+      .reserve_take_o     (reserve_take),
+      .finish_o           (finish_go),
+      .walk_done_i        (walk_done),
+      .walk_map_error_i   (walk_map_error),
+      .spec_done_i        (spec_done),
+      .spec_status_i      (spec_status),
+      .spec_copy_needed_i (spec_copy_needed),
+      .spec_fence_passed_i(spec_fence_passed),
+      .fence_busy_i,
+      .reread_o           (rereading),
+      .walking_o          (walking),
+      .probing_o          (probing),
+      .speculating_o      (speculating),
+      .walk_start_o       (walk_start),
+      .spec_start_o       (spec_start),
+      .park_o             (parking),
+      .fence_o            (fencing),
+      .checking_o         (checking),
+      .cmd_o              (cmd_q),
+      .status_o           (cmd_status),
+      .teardown_o         (cmd_teardown),
+      .teardown_tenant_o  (teardown_tenant),
+      .len_o              (cmd_len),
+      .committed_o        (cmd_committed),
+      .pinned_o           (cmd_pinned),
+      .new_len_o          (cmd_new_len),
+      .need_o             (cmd_need),
+      .resv_o             (cmd_resv),
+      .domain_o           (cmd_domain),
+      .spec_o             (cmd_spec),
+      .spec_valid_o       (cmd_spec_valid),
+      .engine_ran_o       (engine_ran),
+      .hold_o             (hold),
+      .page_hold_o        (page_hold),
+      .quota_o            (check_quota),
+      .reserve_o          (check_reserve),
+      .used_o             (check_used)
+  );
 
   logic rsp_fields_unused;
   assign rsp_fields_unused = ^{uop_rsp_i.src, uop_rsp_i.lookup, uop_rsp_i.page, uop_rsp_i.ok,
                                uop_rsp_i.charge_full, uop_rsp_i.rec,
-                               committed_q};
+                               cmd_committed};
 
   `FK_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i)
   `FK_ASSERT(cmd_not_parked, cmd_valid_i |-> !parked[cmd_i.tenant[TenantIdxW-1:0]])
-  `FK_ASSERT_HANDSHAKE(teardown_handshake, teardown_valid_i, teardown_ready_o, teardown_tenant_i)
   `FK_ASSERT(command_charge_reserved,
-             uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> resv_q != '0)
+             uop_rsp_valid_i && uop_rsp_i.new_pair && uop_rsp_i.src == SRC_CMD |-> cmd_resv != '0)
 
   // page releases and remaps that a job of the sequence could meet
   logic spec_remap;
   logic [BlockW:0] len_blocks;
-  assign len_blocks = blocks_of(len_q);
-  assign spec_remap = (state_q == S_SPEC) && map_valid_o && (map_o.op == MAP_WRITE) &&
+  assign len_blocks = blocks_of(cmd_len);
+  assign spec_remap = speculating && map_valid_o && (map_o.op == MAP_WRITE) &&
       ((BlockW + 1)'(map_o.block) < len_blocks);
 
-  `FK_ASSERT(spec_release_held, state_q == S_SPEC && uop_valid_o && uop_o.ref_dec |-> page_hold_q)
-  `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold_q)
-  `FK_ASSERT(page_hold_after_fence, $rose(page_hold_q) |-> $past(fence_busy_i) == 1'b0)
+  `FK_ASSERT(spec_release_held, speculating && uop_valid_o && uop_o.ref_dec |-> page_hold)
+  `FK_ASSERT(spec_remap_held, spec_remap |-> page_hold)
 
   // A failed lookup completes at its end with its sequence held, and its mapped blocks are
   // released afterwards in the release share and the release turns of the block-table port.
