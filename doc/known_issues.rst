@@ -178,9 +178,6 @@ Features and checks not yet in place
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
-* fk_cmdq_cpl keeps its queue of completions in an instance of
-  fk_pgm_post_queue, the page manager's RAM-backed FIFO, under that module's
-  name. A name of its own for the shared FIFO is left for later.
 * Three counters of the same shape limit reads in a window or period
   (lookup starts in fk_rtree, reads of blocks 0 and 1 in fk_rtree_mem,
   descriptor reads in fk_cmdq_rd), and fk_pgm's release share runs on a

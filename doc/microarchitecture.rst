@@ -204,7 +204,7 @@ fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
 fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
 fk_pgm_alloc       free list, never-used pages, lookup reserve, spare page
-fk_pgm_post_queue  block-table entries of node steps on their way to fk_btc
+fk_fifo_ram        block-table entries of node steps on their way to fk_btc
 ================== ===============================================================
 
 fk_pgm_cmd takes a lookup's end from fk_pgm's queue of ended lookups in the
@@ -354,7 +354,7 @@ charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked   
 charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
 prev links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
 next links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    2 banks, reads wait    2
+post queue   fk_fifo_ram       4,096 x 36    4,096 x 36    2 banks, reads wait    2
 ============ ================= ============= ============= ====================== ==============
 
 Every large-build array above is tiled from fakeram7_2048x39, which
@@ -670,7 +670,7 @@ Block-table writes of lookups
 -----------------------------
 
 Every ACQUIRE or ALLOC that succeeds maps one block, and fk_pgm pushes the
-entry into its post queue (``fk_pgm_post_queue``) from the last stage of the
+entry into its post queue (``fk_fifo_ram``) from the last stage of the
 record pipeline. Node steps are never refused, so the queue must take every
 entry that arrives, however slowly fk_btc drains it. fk_pgm_cmd therefore
 hands a lookup to fk_rtree only once the queue can take every block that the
@@ -911,7 +911,7 @@ sequence table, which fk_cmdq reads when fk_pgm completes an id.
 
 Every table indexed by id is a RAM of one word per id (1,024 in the large
 build): the ring index and user tag, the result (status, hits and anchor) and
-the sequences. The completion queue is an ``fk_pgm_post_queue`` of one entry
+the sequences. The completion queue is an ``fk_fifo_ram`` of one entry
 per id, whose output registers take an entry that finds the queue empty in the
 cycle after it arrives, as the flop FIFO did before. A completion names only
 its id, so the busy bits of its sequences clear one cycle after it, when the

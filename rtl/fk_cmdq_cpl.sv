@@ -172,7 +172,7 @@ module fk_cmdq_cpl
   assign replay_push = (|replay_ok) && !item_write;
 
   // every id is queued at most once, so the queue never holds more than the ids
-  fk_pgm_post_queue #(
+  fk_fifo_ram #(
       .Width(CmdIdW),
       .Depth(NumIds)
   ) u_cpl_fifo (

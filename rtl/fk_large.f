@@ -4,6 +4,7 @@ rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 rtl/fk_fifo.sv
+rtl/fk_fifo_ram.sv
 rtl/fk_rr_pick.sv
 rtl/fk_csr.sv
 rtl/fk_cmdq_rd.sv
@@ -17,7 +18,6 @@ rtl/fk_pgm_check.sv
 rtl/fk_pgm_decode.sv
 rtl/fk_pgm_walk.sv
 rtl/fk_pgm_spec.sv
-rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv

@@ -590,7 +590,7 @@ module fk_pgm
   logic step_map_valid;
   logic [PostEntryW-1:0] step_map_entry;
 
-  fk_pgm_post_queue #(
+  fk_fifo_ram #(
       .Width(PostEntryW),
       .Depth(PostDepth)
   ) u_post_queue (

@@ -1,6 +1,6 @@
 `include "fk_assert.svh"
 
-module fk_pgm_post_queue #(
+module fk_fifo_ram #(
     parameter  int unsigned Width  = 36,
     parameter  int unsigned Depth  = 4096,
     localparam int unsigned PtrW   = $clog2(Depth),
