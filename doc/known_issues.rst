@@ -178,10 +178,8 @@ Features and checks not yet in place
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
-* Three counters of the same shape limit reads in a window or period
-  (lookup starts in fk_rtree, reads of blocks 0 and 1 in fk_rtree_mem,
-  descriptor reads in fk_cmdq_rd), and fk_pgm's release share runs on a
-  free-running count of its own rather than on the frame.
+* fk_pgm's release share runs on a free-running count of its own rather
+  than on the frame.
 
 Targets
 -------

@@ -112,7 +112,7 @@ module fk_cmdq_rd
 
   logic desc_window_q;
   logic [DescCountW-1:0] desc_max_q;
-  logic [DescCountW-1:0] desc_count_q;
+  logic [DescCountW-1:0] desc_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,17 +124,19 @@ module fk_cmdq_rd
     end
   end
 
-  assign desc_slot_free = desc_window_q && (desc_count_q != desc_max_q);
+  assign desc_slot_free = desc_window_q && (desc_count != desc_max_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_count_q <= '0;
-    end else if (!desc_window_q) begin
-      desc_count_q <= '0;
-    end else if (desc_issue_i) begin
-      desc_count_q <= desc_count_q + 1'b1;
-    end
-  end
+  // outside the window the count is held at zero
+  fk_window_count #(
+      .Width(DescCountW)
+  ) u_desc_count (
+      .clk_i,
+      .rst_ni,
+      .restart_i(!desc_window_q),
+      .step_i   (desc_issue_i && desc_window_q),
+      .limit_i  (desc_max_q),
+      .count_o  (desc_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,6 +356,5 @@ module fk_cmdq_rd
   `FK_ASSERT(one_read_source, !(tok_issue && desc_issue_i))
   `FK_ASSERT(desc_in_window, desc_issue_i |-> host_open_cycle(frame_i, HostDescLead))
   `FK_ASSERT(desc_off_slot_cycles, desc_issue_i |-> !host_slot_cycle(frame_i, HostDescLead))
-  `FK_ASSERT(desc_within_budget, desc_count_q <= desc_max_q)
 
 endmodule

@@ -4,6 +4,7 @@ rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 rtl/fk_fifo.sv
+rtl/fk_window_count.sv
 rtl/fk_fifo_ram.sv
 rtl/fk_rr_pick.sv
 rtl/fk_csr.sv

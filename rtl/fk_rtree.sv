@@ -108,7 +108,7 @@ module fk_rtree
   logic [StartCountW-1:0] starts_max_q;
   open_count_t open_max_q;
   logic lookup_accept;
-  logic [StartCountW-1:0] starts_q;
+  logic [StartCountW-1:0] starts;
 
   logic open_now;
   logic open_after;
@@ -143,15 +143,16 @@ module fk_rtree
 
   assign lookup_accept = lookup_valid_i && lookup_ready_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starts_q <= '0;
-    end else if (open_first_q) begin
-      starts_q <= StartCountW'(lookup_accept);
-    end else if (lookup_accept) begin
-      starts_q <= starts_q + 1'b1;
-    end
-  end
+  fk_window_count #(
+      .Width(StartCountW)
+  ) u_starts (
+      .clk_i,
+      .rst_ni,
+      .restart_i(open_first_q),
+      .step_i   (lookup_accept),
+      .limit_i  (starts_max_q),
+      .count_o  (starts)
+  );
 
   // The base is written only while nothing is in flight, so a registered copy is used and the
   // header address adders start at a register instead of the input.
@@ -446,7 +447,7 @@ module fk_rtree
   assign lookup_stop_o = stop_q;
 
   // fk_pgm keeps a context busy until its completion, so ready need not look at the request
-  assign lookup_ready_o = table_sweep_done && (starts_q != starts_max_q);
+  assign lookup_ready_o = table_sweep_done && (starts != starts_max_q);
 
   for (genvar c = 0; c < NumLookups; c++) begin : g_ctx
     fk_rtree_ctx #(
@@ -558,6 +559,5 @@ module fk_rtree
   `FK_ASSERT(open_read_off_slots, open_fetch |-> !host_slot_cycle(frame_o, HostFetchLead))
   `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
   `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
-  `FK_ASSERT(starts_bound, starts_q <= starts_max_q)
 
 endmodule

@@ -75,7 +75,7 @@ module fk_rtree_mem
   // the open window
 
   logic fetch_valid_q;
-  open_count_t open_reads_q;
+  open_count_t open_reads;
   logic open_load;
   logic start_want;
   logic start_cont;
@@ -127,8 +127,8 @@ module fk_rtree_mem
   assign start_cont = fetch_i[start_ctx].block != '0;
   assign start_pop = start_valid && !fetch_start_i[start_ctx];
   assign open_load = !point_any && fetch_free && open_window_i && start_want &&
-      (start_cont ? (open_reads_q != open_max_i) :
-                    (open_begin_i && (open_reads_q + open_count_t'(2) <= open_max_i)));
+      (start_cont ? (open_reads != open_max_i) :
+                    (open_begin_i && (open_reads + open_count_t'(2) <= open_max_i)));
   assign fetch_ctx = point_any ? point_ctx : start_ctx;
   assign fetch_load_o = (point_any && fetch_free) || open_load;
   assign fetch_ctx_o = fetch_ctx;
@@ -136,20 +136,26 @@ module fk_rtree_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
-      open_reads_q  <= '0;
     end else begin
       if (fetch_load_o) begin
         fetch_valid_q <= 1'b1;
       end else if (tok_fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
-      if (!open_window_i) begin
-        open_reads_q <= '0;
-      end else if (open_load) begin
-        open_reads_q <= open_reads_q + 1'b1;
-      end
     end
   end
+
+  // reads of blocks 0 and 1 in the open window
+  fk_window_count #(
+      .Width($bits(open_count_t))
+  ) u_open_reads (
+      .clk_i,
+      .rst_ni,
+      .restart_i(!open_window_i),
+      .step_i   (open_load),
+      .limit_i  (open_max_i),
+      .count_o  (open_reads)
+  );
 
   always_ff @(posedge clk_i) begin
     if (fetch_load_o) begin
@@ -340,6 +346,5 @@ module fk_rtree_mem
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
   `FK_ASSERT(start_order_room, start_i |-> start_ready)
   `FK_ASSERT(one_header_push, $onehot0(hdr_push_i))
-  `FK_ASSERT(open_reads_bound, open_reads_q <= open_max_i)
 
 endmodule

@@ -3,6 +3,7 @@ rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_fifo.sv
+rtl/fk_window_count.sv
 rtl/fk_rtree_pkg.sv
 rtl/fk_rtree_crc_pkg.sv
 rtl/fk_rtree_crc.sv
