@@ -20,6 +20,11 @@ sim_test = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) $(call sim_status,$(1)
 # $(call sim_test_random_state,FILELIST,C_SOURCES,TOP,SEED,DUT_MODULE,EXTRA)
 sim_test_random_state = $(SIM_RUN) -f $(1) $(2) --top $(3) --seed $(4) --two-state=random:$(4) --two-state-module $(5) $(call sim_status,$(1),$(4)) $(6)
 
+# $(call sim_c_library,LIBRARY.so): C code compiled beforehand, in the place of C_SOURCES. The
+# simulator compiles a C source again in every run (cc -w -O1 -shared -fPIC) and keeps no build
+# of a testbench that calls C, so a library shared by many runs saves that compile in each.
+sim_c_library = -sv_lib $(basename $(1))
+
 # port stubs of the platform's RAM macros, which stay black boxes
 MACRO_STUBS := $(sort $(wildcard rtl/macros/*.v))
 MACRO_BOXES = $(foreach stub,$(MACRO_STUBS),--ours $(stub) --blackbox $(basename $(notdir $(stub))))
