@@ -32,7 +32,8 @@ elab-%:
 # parallel test targets; all cores when left empty
 TEST_JOBS ?=
 
-test:
+# the top-level tests' model library is built here, before the targets start side by side
+test: $(TOP_MODEL_LIB)
 	@test -n "$(strip $(TESTS))" || { echo "make test: no test is registered"; exit 1; }
 	$(PYTHON) dv/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) $(TESTS)
 

@@ -32,6 +32,28 @@ def read_list(path):
     return entries
 
 
+def read_times(path):
+    """Rows of an earlier run's table of times, by target: status, wall and CPU seconds."""
+    rows = {}
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 4 and not line.startswith("#"):
+            try:
+                rows[words[0]] = (words[1], float(words[2]), float(words[3]))
+            except ValueError:
+                pass
+    return rows
+
+
+def write_times(path, rows):
+    lines = ["# target, status, wall seconds, CPU seconds (user and system), most CPU first"]
+    for target, (status, seconds, cpu) in sorted(rows.items(), key=lambda row: -row[1][2]):
+        lines.append(f"{target} {status} {seconds:.1f} {cpu:.1f}")
+    path.write_text("\n".join(lines) + "\n")
+
+
 def build_refused(status_dir):
     proc = subprocess.run([sys.executable, str(ROOT / "tools" / "sim_outcome.py"), str(status_dir)],
                           capture_output=True, text=True)
@@ -85,11 +107,18 @@ def main():
     log_dir = pathlib.Path(args.logs)
     log_dir.mkdir(parents=True, exist_ok=True)
 
+    # Targets start in the order of their CPU time in the last run, those without one first, so
+    # that the run does not end waiting on one long target. The table keeps the other targets'
+    # rows of earlier runs.
+    times_path = log_dir / "times.txt"
+    times = read_times(times_path)
+    order = sorted(args.targets, key=lambda t: -times[t][2] if t in times else -float("inf"))
+
     results = []
     total_cpu = 0.0
     began = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, log_dir, args.timeout) for t in args.targets]
+        futures = [pool.submit(run_one, t, log_dir, args.timeout) for t in order]
         for future in concurrent.futures.as_completed(futures):
             target, status, seconds, cpu, log = future.result()
             tag = "BUILD" if status == "build" else status.upper()
@@ -97,7 +126,9 @@ def main():
                 tag = "XFAIL" if status != "pass" else "XPASS"
             print(f"{tag:5} {target} ({seconds:.0f} s, {cpu:.0f} s CPU, {log})", flush=True)
             results.append((target, status))
+            times[target] = (status, seconds, cpu)
             total_cpu += cpu
+    write_times(times_path, times)
 
     for target in known:
         if target not in args.targets:

@@ -114,12 +114,21 @@ TOP_SEED_hostorder := 204
 TOP_SEED_ringfaults := 205
 TOP_SEED_freeremove := 206
 
+# The C model is compiled once into a library that every top-level run loads, at the level of
+# optimization that a run gave its own compile before. It is renamed into place, so that targets
+# started together never load a half-written file.
+TOP_MODEL_LIB := $(BUILD_DIR)/top/libfk_model.so
+
+$(TOP_MODEL_LIB): dv/model/fk_model.c dv/model/fk_model.h
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) -O1 -fPIC -shared -o $@.$$$$.tmp dv/model/fk_model.c -lm && mv -f $@.$$$$.tmp $@
+
 # $(call top_test,NAME,BUILD,SEED)
 define top_test
 TESTS += test-top-$(1)-$(2)
 .PHONY: test-top-$(1)-$(2)
-test-top-$(1)-$(2):
-	$$(call sim_test_random_state,dv/top/tb_$(2).f,dv/model/fk_model.c,tb,$(3),fk_top,+test=$(1))
+test-top-$(1)-$(2): $$(TOP_MODEL_LIB)
+	$$(call sim_test_random_state,dv/top/tb_$(2).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(3),fk_top,+test=$(1))
 endef
 
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call top_test,$(name),large,$(TOP_SEED_$(name)))))
