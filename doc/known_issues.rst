@@ -75,8 +75,15 @@ Features and checks not yet in place
   been seen in a layout.
 * ``.ci/run`` took 141 of its 150 CPU minutes with its default of four jobs
   (README, Building and testing), 89 of them in ``make test``, which spends
-  most of its time simulating the top-level tests and was not made cheaper.
-  It has not been timed on a machine of two cores.
+  most of its time simulating the top-level tests. Their C model is now
+  compiled once for all of them, but ``make test`` has not been run whole
+  since, so the README's figures are those of the earlier tree. The
+  top-level testbench is still built once for each test, because the
+  simulator keeps no build of a testbench that calls C. Every top-level test
+  begins with the node table's sweep after reset (8,192 cycles in the large
+  build, 2,048 in the small), which a test cannot skip without a change to
+  the testbench, and a longer step period will lengthen every lookup-heavy
+  test. ``.ci/run`` has not been timed on a machine of two cores.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
