@@ -971,6 +971,20 @@ token fetches of the lookups and for the descriptor reads and command starts
 of the tenants. It grants the lowest requester above the last grant, or else
 the lowest requester.
 
+``fk_fifo_ram`` is the FIFO of the design in RAM, used for the post queue of
+fk_pgm and the completion queue of fk_cmdq_cpl. Its entries sit in two
+single-port banks, even and odd, behind a pair of output registers. An entry
+that finds it empty reaches the output registers in the cycle after it
+arrives, and a read that meets a write on its bank waits a cycle. A push is
+never refused, so its owner must keep room for every entry that can arrive.
+``Depth`` is a power of two of at least 4.
+
+``fk_window_count`` counts the events of a window: the lookup starts of
+fk_rtree, the reads of blocks 0 and 1 in fk_rtree_mem and the descriptor
+reads of fk_cmdq_rd. A restart begins a new window and counts an event of its
+own cycle as the window's first. Each owner compares the count with its
+window's limit, and the count is asserted never to pass that limit.
+
 ``fk_fifo`` is the FIFO of the design in flops. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
 taken while full in the cycle of a pop. Where ``Depth`` is not a power of two,
