@@ -80,8 +80,15 @@ Features and checks not yet in place
   been seen in a layout.
 * ``.ci/run`` took 141 of its 150 CPU minutes with its default of four jobs
   (README, Building and testing), 89 of them in ``make test``, which spends
-  most of its time simulating the top-level tests and was not made cheaper.
-  It has not been timed on a machine of two cores.
+  most of its time simulating the top-level tests. Their C model is now
+  compiled once for all of them, but ``make test`` has not been run whole
+  since, so the README's figures are those of the earlier tree. The
+  top-level testbench is still built once for each test, because the
+  simulator keeps no build of a testbench that calls C. Every top-level test
+  begins with the node table's sweep after reset (8,192 cycles in the large
+  build, 2,048 in the small), which a test cannot skip without a change to
+  the testbench, and a longer step period will lengthen every lookup-heavy
+  test. ``.ci/run`` has not been timed on a machine of two cores.
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
@@ -183,13 +190,8 @@ Features and checks not yet in place
 * The mutant table holds 30 rows, 16 in control logic and 14 in datapath,
   because the two rows drawn to replace m04 and m25 (both datapath) were
   drawn one of each class.
-* fk_cmdq_cpl keeps its queue of completions in an instance of
-  fk_pgm_post_queue, the page manager's RAM-backed FIFO, under that module's
-  name. A name of its own for the shared FIFO is left for later.
-* Three counters of the same shape limit reads in a window or period
-  (lookup starts in fk_rtree, reads of blocks 0 and 1 in fk_rtree_mem,
-  descriptor reads in fk_cmdq_rd), and fk_pgm's release share runs on a
-  free-running count of its own rather than on the frame.
+* fk_pgm's release share runs on a free-running count of its own rather
+  than on the frame.
 
 Targets
 -------
@@ -444,11 +446,9 @@ Weaknesses
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
   the whole pool (``make test-top-exhaustfull-small``).
-* rtl/fk_pgm_cmd.sv has about 600 lines of logic (lines that are not blank,
-  comments, declarations or assertions), at the 600-line guideline, with the
-  sequence table, lookup table, parked PREFIX commands, sequence payload,
-  charge changes, completion slots and engines in modules of their own.
-  rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600 too. The port lists of fk_kvdma_mover, fk_kvdma_append and
+* rtl/fk_pgm.sv and rtl/fk_sched.sv have about 600 lines of logic (lines
+  that are not blank, comments, declarations or assertions), at the 600-line
+  guideline. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
 * Misses of every tenant draw on the same FREE pages, and background eviction

@@ -179,8 +179,9 @@ counts, evictions, filled bits, commands and background pops.
 ================== ===============================================================
 module             contents
 ================== ===============================================================
-fk_pgm_cmd         command sequencing, charge reservation, fences, payload RAMs,
-                   teardown
+fk_pgm_cmd         the units below, the turn of lookup ends and lookup starts
+fk_pgm_cmd_fsm     command states: decode, charge reservation, fences, engine
+                   starts, finish and the teardown scan
 fk_pgm_cmd_seq     sequence table, written when a command finishes or a lookup
                    ends
 fk_pgm_cmd_lookup  lookups in flight, post queue room, post numbering, release
@@ -203,7 +204,7 @@ fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
 fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
 fk_pgm_alloc       free list, never-used pages, lookup reserve, spare page
-fk_pgm_post_queue  block-table entries of node steps on their way to fk_btc
+fk_fifo_ram        block-table entries of node steps on their way to fk_btc
 ================== ===============================================================
 
 fk_pgm_cmd takes a lookup's end from fk_pgm's queue of ended lookups in the
@@ -353,7 +354,7 @@ charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked   
 charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
 prev links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
 next links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    2 banks, reads wait    2
+post queue   fk_fifo_ram       4,096 x 36    4,096 x 36    2 banks, reads wait    2
 ============ ================= ============= ============= ====================== ==============
 
 Every large-build array above is tiled from fakeram7_2048x39, which
@@ -669,7 +670,7 @@ Block-table writes of lookups
 -----------------------------
 
 Every ACQUIRE or ALLOC that succeeds maps one block, and fk_pgm pushes the
-entry into its post queue (``fk_pgm_post_queue``) from the last stage of the
+entry into its post queue (``fk_fifo_ram``) from the last stage of the
 record pipeline. Node steps are never refused, so the queue must take every
 entry that arrives, however slowly fk_btc drains it. fk_pgm_cmd therefore
 hands a lookup to fk_rtree only once the queue can take every block that the
@@ -910,7 +911,7 @@ sequence table, which fk_cmdq reads when fk_pgm completes an id.
 
 Every table indexed by id is a RAM of one word per id (1,024 in the large
 build): the ring index and user tag, the result (status, hits and anchor) and
-the sequences. The completion queue is an ``fk_pgm_post_queue`` of one entry
+the sequences. The completion queue is an ``fk_fifo_ram`` of one entry
 per id, whose output registers take an entry that finds the queue empty in the
 cycle after it arrives, as the flop FIFO did before. A completion names only
 its id, so the busy bits of its sequences clear one cycle after it, when the
@@ -969,6 +970,20 @@ Shared parts
 token fetches of the lookups and for the descriptor reads and command starts
 of the tenants. It grants the lowest requester above the last grant, or else
 the lowest requester.
+
+``fk_fifo_ram`` is the FIFO of the design in RAM, used for the post queue of
+fk_pgm and the completion queue of fk_cmdq_cpl. Its entries sit in two
+single-port banks, even and odd, behind a pair of output registers. An entry
+that finds it empty reaches the output registers in the cycle after it
+arrives, and a read that meets a write on its bank waits a cycle. A push is
+never refused, so its owner must keep room for every entry that can arrive.
+``Depth`` is a power of two of at least 4.
+
+``fk_window_count`` counts the events of a window: the lookup starts of
+fk_rtree, the reads of blocks 0 and 1 in fk_rtree_mem and the descriptor
+reads of fk_cmdq_rd. A restart begins a new window and counts an event of its
+own cycle as the window's first. Each owner compares the count with its
+window's limit, and the count is asserted never to pass that limit.
 
 ``fk_fifo`` is the FIFO of the design in flops. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is

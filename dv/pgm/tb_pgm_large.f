@@ -6,13 +6,13 @@ rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 rtl/fk_pgm_pkg.sv
 rtl/fk_fifo.sv
+rtl/fk_fifo_ram.sv
 rtl/fk_pgm_alloc.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv
 rtl/fk_pgm_decode.sv
 rtl/fk_pgm_walk.sv
 rtl/fk_pgm_spec.sv
-rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm_cmd_seq.sv
 rtl/fk_pgm_cmd_engine.sv
 rtl/fk_pgm_cmd_lookup.sv
@@ -22,6 +22,7 @@ rtl/fk_pgm_cmd_charge.sv
 rtl/fk_pgm_cmd_release.sv
 rtl/fk_rr_pick.sv
 rtl/fk_pgm_cmd_cpl.sv
+rtl/fk_pgm_cmd_fsm.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
