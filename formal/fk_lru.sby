@@ -14,7 +14,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_lru_formal fk_pkg.sv fk_ram_1r1w_banked.sv fk_lru.sv fk_lru_formal.sv
+read_slang -D SYNTHESIS=1 -D FORMAL=1 --top fk_lru_formal fk_pkg.sv fk_ram_1r1w.sv fk_lru.sv fk_lru_formal.sv
 prep -top fk_lru_formal
 async2sync
 
@@ -22,5 +22,5 @@ async2sync
 ../rtl/fk_pkg.sv
 ../rtl/fk_lru.sv
 ../rtl/fk_assert.svh
-fk_ram_1r1w_banked.sv
+../rtl/fk_ram_1r1w.sv
 fk_lru_formal.sv

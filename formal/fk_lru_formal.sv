@@ -51,6 +51,7 @@ module fk_lru_formal
   index_t rank_q[NumPages];
   count_t count;
   logic [NumPages-1:0] has_child_member;
+  logic [NumPages-1:0] has_child;
   logic [NumPages-1:0] children_in;
   logic head_found;
   logic [NumPages-1:0] parent_in;
@@ -69,10 +70,12 @@ module fk_lru_formal
     for (int p = 0; p < NumPages; p++) begin
       parent_in[p] = has_parent_q[p] && member_q[parent_q[p]];
       has_child_member[p] = 1'b0;
+      has_child[p] = 1'b0;
       children_in[p] = 1'b1;
       for (int c = 0; c < NumPages; c++) begin
         if (has_parent_q[c] && parent_q[c] == index_t'(p)) begin
           has_child_member[p] |= member_q[c];
+          has_child[p] = 1'b1;
           children_in[p] &= member_q[c];
         end
       end
@@ -95,8 +98,8 @@ module fk_lru_formal
   end
 
   // A page enters the list only when its children are on it and its parent is not, and a hit
-  // unlinks a parent before its child. An unlink may also name a page popped whose answer has
-  // not come back, which fk_lru must drop.
+  // unlinks a parent before its child. Only a leaf enters at the head. An unlink may also name a
+  // page popped whose answer has not come back, which fk_lru must drop.
   logic take;
   lru_op_e op;
   lru_req_t req;
@@ -111,9 +114,12 @@ module fk_lru_formal
           take = !member_q[page_i] && !pop_pending[page_i] && children_in[page_i] &&
               !parent_in[page_i];
         end
+        LRU_INSERT_HEAD: begin
+          take = !member_q[page_i] && !pop_pending[page_i] && !has_child[page_i] &&
+              !parent_in[page_i];
+        end
         LRU_UNLINK: take = pop_pending[page_i] || (member_q[page_i] && !parent_in[page_i]);
-        LRU_POP: take = 1'b1;
-        default: take = 1'b0;
+        default: take = 1'b1;
       endcase
     end
   end
@@ -129,7 +135,6 @@ module fk_lru_formal
   logic rsp_valid;
   lru_rsp_t rsp;
   logic empty;
-  logic parked_high;
 
   fk_lru #(
       .Build   (BUILD_SMALL),
@@ -137,12 +142,11 @@ module fk_lru_formal
   ) dut (
       .clk_i,
       .rst_ni,
-      .req_valid_i  (take),
-      .req_i        (req),
-      .rsp_valid_o  (rsp_valid),
-      .rsp_o        (rsp),
-      .empty_o      (empty),
-      .parked_high_o(parked_high)
+      .req_valid_i(take),
+      .req_i      (req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_o      (rsp),
+      .empty_o    (empty)
   );
 
   // shadow update, and the list one cycle older, which the second stage has applied
@@ -181,6 +185,15 @@ module fk_lru_formal
       if (take && op == LRU_INSERT) begin
         member_q[page_i] <= 1'b1;
         rank_q[page_i] <= index_t'(count);
+      end
+      if (take && op == LRU_INSERT_HEAD) begin
+        member_q[page_i] <= 1'b1;
+        rank_q[page_i] <= '0;
+        for (int p = 0; p < NumPages; p++) begin
+          if (member_q[p]) begin
+            rank_q[p] <= rank_q[p] + index_t'(1);
+          end
+        end
       end
       if (take && op == LRU_UNLINK && !unlink_drop) begin
         member_q[page_i] <= 1'b0;
@@ -242,8 +255,8 @@ module fk_lru_formal
       for (int q = 0; q < NumPages; q++) begin
         if (member_old_q[p] && member_old_q[q] &&
             count_t'(rank_old_q[q]) == count_t'(rank_old_q[p]) + count_t'(1)) begin
-          links_agree[p] &= (dut.u_next_ram.mem_q[p] == IndexW'(q)) &&
-              (dut.u_prev_ram.mem_q[q] == IndexW'(p));
+          links_agree[p] &= (dut.u_next_ram.g_flops.mem_q[p] == IndexW'(q)) &&
+              (dut.u_prev_ram.g_flops.mem_q[q] == IndexW'(p));
         end
       end
     end
@@ -266,13 +279,13 @@ module fk_lru_formal
         (dut.popped_valid_q == (pop_valid_q[1] && !pop_empty_q[1])) &&
         (!dut.popped_valid_q || dut.popped_page_q == pop_page_q[1]);
     forward_matches =
-        (!dut.prev_fwd_valid_q || dut.u_prev_ram.mem_q[dut.prev_fwd_addr_q] === dut.prev_fwd_data_q) &&
-        (!dut.next_fwd_valid_q || dut.u_next_ram.mem_q[dut.next_fwd_addr_q] === dut.next_fwd_data_q);
+        (!dut.prev_fwd_valid_q || dut.u_prev_ram.g_flops.mem_q[dut.prev_fwd_addr_q] === dut.prev_fwd_data_q) &&
+        (!dut.next_fwd_valid_q || dut.u_next_ram.g_flops.mem_q[dut.next_fwd_addr_q] === dut.next_fwd_data_q);
     links_read_right = !dut.b_valid_q ||
-        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === dut.u_prev_ram.mem_q[dut.b_page_q] &&
-         dut.next_of_page === dut.u_next_ram.mem_q[dut.b_page_q]) ||
-        (dut.b_op_q == LRU_POP && dut.next_of_page === dut.u_next_ram.mem_q[dut.head_q]) ||
-        (dut.b_op_q == LRU_INSERT);
+        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === dut.u_prev_ram.g_flops.mem_q[dut.b_page_q] &&
+         dut.next_of_page === dut.u_next_ram.g_flops.mem_q[dut.b_page_q]) ||
+        (dut.b_op_q == LRU_POP && dut.next_of_page === dut.u_next_ram.g_flops.mem_q[dut.head_q]) ||
+        (dut.b_op_q == LRU_INSERT) || (dut.b_op_q == LRU_INSERT_HEAD);
   end
 
 `ifdef FORMAL
@@ -286,6 +299,7 @@ module fk_lru_formal
       cover (evict && count == count_t'(NumPages));
       cover (take && op == LRU_UNLINK && unlink_drop);
       cover (unlink_middle);
+      cover (evict && count == count_t'(3) && last_valid_q && last_op_q == LRU_INSERT_HEAD);
       cover (rsp_valid && !rsp.empty && has_parent_q == '0 && dut.head_q == dut.tail_q &&
              count == count_t'(1));
     end
@@ -321,6 +335,6 @@ module fk_lru_formal
 `endif
 
   logic unused;
-  assign unused = ^{empty, parked_high};
+  assign unused = ^{empty};
 
 endmodule

@@ -23,7 +23,6 @@ rtl/fk_pgm_cmd_cpl.sv
 rtl/fk_pgm_cmd.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
-formal/fk_ram_1r1w_banked.sv
 formal/fk_pgm_alloc_props.sv
 formal/fk_pgm_alloc_bind.sv
 formal/fk_pgm_formal_tree.sv

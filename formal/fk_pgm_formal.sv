@@ -512,7 +512,6 @@ module fk_pgm_formal
   logic lru_rsp_valid;
   lru_rsp_t lru_rsp;
   logic lru_empty;
-  logic lru_parked_high;
   logic page_hold_valid;
   seq_t page_hold_seq;
   logic fence_valid;
@@ -582,7 +581,6 @@ module fk_pgm_formal
       .lru_rsp_valid_i    (lru_rsp_valid),
       .lru_rsp_i          (lru_rsp),
       .lru_empty_i        (lru_empty),
-      .lru_parked_high_i  (lru_parked_high),
       .map_req_valid_o    (map_req_valid),
       .map_req_ready_i    (map_ready),
       .map_req_o          (map_req),
@@ -619,12 +617,11 @@ module fk_pgm_formal
   ) u_lru (
       .clk_i,
       .rst_ni,
-      .req_valid_i  (lru_req_valid),
-      .req_i        (lru_req),
-      .rsp_valid_o  (lru_rsp_valid),
-      .rsp_o        (lru_rsp),
-      .empty_o      (lru_empty),
-      .parked_high_o(lru_parked_high)
+      .req_valid_i(lru_req_valid),
+      .req_i      (lru_req),
+      .rsp_valid_o(lru_rsp_valid),
+      .rsp_o      (lru_rsp),
+      .empty_o    (lru_empty)
   );
 
   // page hand-outs and returns

@@ -4,10 +4,7 @@ module fk_lru
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    parameter int unsigned NumPages = num_pages(Build),
-    parameter int unsigned LinkBuffer = 16,
-    parameter int unsigned HoldParked = 2,
-    localparam int unsigned ParkedW = $clog2(LinkBuffer + 1)
+    parameter int unsigned NumPages = num_pages(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,15 +14,11 @@ module fk_lru
     input  lru_req_t req_i,
     output logic     rsp_valid_o,
     output lru_rsp_t rsp_o,
-    output logic     empty_o,
-
-    // more than HoldParked words parked in the prev or next RAM
-    output logic parked_high_o
+    output logic     empty_o
 );
 
   localparam int unsigned AddrW = $clog2(NumPages);
   localparam int unsigned CountW = AddrW + 1;
-  localparam int unsigned LinkBanks = 8;
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [CountW-1:0] count_t;
@@ -74,8 +67,6 @@ module fk_lru
   logic next_re;
   addr_t next_raddr;
   addr_t next_rdata;
-  logic [ParkedW-1:0] prev_level;
-  logic [ParkedW-1:0] next_level;
 
   addr_t prev_of_page;
   addr_t next_of_page;
@@ -86,41 +77,35 @@ module fk_lru
   logic b_drop;
   logic b_pop_hit;
 
-  fk_ram_1r1w_banked #(
+  fk_ram_1r1w #(
       .Width(AddrW),
-      .Depth(NumPages),
-      .Banks(LinkBanks),
-      .BufferDepth(LinkBuffer)
+      .Depth(NumPages)
   ) u_prev_ram (
       .clk_i,
-      .rst_ni,
       .we_i   (prev_we),
       .waddr_i(prev_waddr),
       .wdata_i(prev_wdata),
       .re_i   (prev_re),
       .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata),
-      .level_o(prev_level)
+      .rdata_o(prev_rdata)
   );
 
-  fk_ram_1r1w_banked #(
+  fk_ram_1r1w #(
       .Width(AddrW),
-      .Depth(NumPages),
-      .Banks(LinkBanks),
-      .BufferDepth(LinkBuffer)
+      .Depth(NumPages)
   ) u_next_ram (
       .clk_i,
-      .rst_ni,
       .we_i   (next_we),
       .waddr_i(next_waddr),
       .wdata_i(next_wdata),
       .re_i   (next_re),
       .raddr_i(next_raddr),
-      .rdata_o(next_rdata),
-      .level_o(next_level)
+      .rdata_o(next_rdata)
   );
 
-  // read data corrected by the write of the previous cycle
+  // The RAMs return the old word to a read that meets a write of its address in the same cycle.
+  // Every write of the second stage meets the read of the next operation in that cycle, so it is
+  // kept for a cycle and replaces the word read.
   always_comb begin
     prev_of_page = prev_rdata;
     if (prev_fwd_valid_q && prev_fwd_addr_q == b_page_q) begin
@@ -167,6 +152,19 @@ module fk_lru
             next_wdata = b_page_q;
           end
         end
+        LRU_INSERT_HEAD: begin
+          head_d = b_page_q;
+          if (b_list_empty) begin
+            tail_d = b_page_q;
+          end else begin
+            prev_we = 1'b1;
+            prev_waddr = head_q;
+            prev_wdata = b_page_q;
+            next_we = 1'b1;
+            next_waddr = b_page_q;
+            next_wdata = head_q;
+          end
+        end
         LRU_UNLINK: begin
           if (b_is_head) begin
             if (!b_last) begin
@@ -201,7 +199,7 @@ module fk_lru
   always_comb begin
     prev_re = req_valid_i && (req_i.op == LRU_UNLINK);
     prev_raddr = AddrW'(req_i.page);
-    next_re = req_valid_i && (req_i.op != LRU_INSERT);
+    next_re = req_valid_i && (req_i.op == LRU_UNLINK || req_i.op == LRU_POP);
     next_raddr = (req_i.op == LRU_POP) ? head_d : AddrW'(req_i.page);
   end
 
@@ -216,7 +214,7 @@ module fk_lru
     count_d = count_q;
     if (req_valid_i && !a_drop) begin
       unique case (req_i.op)
-        LRU_INSERT: count_d = count_q + count_t'(1);
+        LRU_INSERT, LRU_INSERT_HEAD: count_d = count_q + count_t'(1);
         LRU_UNLINK: count_d = count_q - count_t'(1);
         LRU_POP: begin
           if (count_q != '0) begin
@@ -278,11 +276,12 @@ module fk_lru
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
   assign empty_o = (count_q == '0);
-  assign parked_high_o = (32'(prev_level) > HoldParked) || (32'(next_level) > HoldParked);
 
   `FK_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `FK_ASSERT(unlink_not_empty, req_valid_i && req_i.op == LRU_UNLINK && !a_drop |-> count_q != '0)
-  `FK_ASSERT(insert_not_full, req_valid_i && req_i.op == LRU_INSERT |-> 32'(count_q) < NumPages)
+  `FK_ASSERT(
+      insert_not_full,
+      req_valid_i && (req_i.op == LRU_INSERT || req_i.op == LRU_INSERT_HEAD) |-> 32'(count_q) < NumPages)
   `FK_ASSERT(page_in_range, req_valid_i |-> 32'(req_i.page) < NumPages)
   `FK_ASSERT(pop_answer_latency, req_valid_i && req_i.op == LRU_POP |-> ##LruPopLat rsp_valid_o)
 

@@ -11,8 +11,6 @@ module fk_pgm
     parameter int unsigned PostDepth = 4096,
     parameter int unsigned LookupReserveDepth = 32,
     parameter int unsigned LookupStageMin = 8,
-    localparam int unsigned RamBuffer = 24,
-    localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
@@ -66,7 +64,6 @@ module fk_pgm
     input  logic     lru_rsp_valid_i,
     input  lru_rsp_t lru_rsp_i,
     input  logic     lru_empty_i,
-    input  logic     lru_parked_high_i,
 
     // block-table map port
     output logic     map_req_valid_o,
@@ -122,9 +119,6 @@ module fk_pgm
   localparam int unsigned PostCountW = $clog2(PostDepth + 1);
   localparam int unsigned PostEntryW = SeqW + BlockW + PageW;
 
-  // the same threshold is fk_lru's HoldParked
-  localparam int unsigned HoldParked = 2;
-
   // release share of the record pipeline, a power of two
   localparam int unsigned ReleaseEvery = 4;
   localparam int unsigned ReleaseTurnW = $clog2(ReleaseEvery);
@@ -179,8 +173,6 @@ module fk_pgm
   lookup_t lookup_charged_id;
   page_counts_t counts;
   logic sweeping;
-  logic [ParkedW-1:0] pipe_parked;
-  logic parked_hold_q;
   logic sweep_done_q;
   logic engine_cmd_ready;
   logic engine_teardown_ready;
@@ -310,9 +302,8 @@ module fk_pgm
   uop_t step_uop_q;
 
   fk_pgm_pipe #(
-      .Build    (Build),
-      .NumPages (NumPages),
-      .RamBuffer(RamBuffer)
+      .Build   (Build),
+      .NumPages(NumPages)
   ) u_pipe (
       .clk_i,
       .rst_ni,
@@ -344,7 +335,6 @@ module fk_pgm
       .shared_re_i        (shared_re),
       .shared_page_i      (shared_page),
       .shared_o           (shared),
-      .parked_o           (pipe_parked),
       .page_counts_o      (counts),
       .sweeping_o         (sweeping)
   );
@@ -637,16 +627,6 @@ module fk_pgm
   assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
       (evict_request && source_empty);
 
-  // Every source but the steps waits while more than HoldParked writes are parked in one of
-  // the banked RAMs, so that the banks drain between the step runs of the lookup schedule.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parked_hold_q <= 1'b0;
-    end else begin
-      parked_hold_q <= (32'(pipe_parked) > HoldParked) || lru_parked_high_i;
-    end
-  end
-
   // The release share is one cycle in ReleaseEvery, kept free whether or not a release runs,
   // so a release never moves the cycles that other work gets.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -666,9 +646,9 @@ module fk_pgm
     issue_cmd   = 1'b0;
     issue_pop   = 1'b0;
     issue_rel   = 1'b0;
-    if (!step_uop_valid_q && !parked_hold_q && release_share) begin
+    if (!step_uop_valid_q && release_share) begin
       issue_rel = rel_uop_valid;
-    end else if (!step_uop_valid_q && !parked_hold_q) begin
+    end else if (!step_uop_valid_q) begin
       if (!child_empty) begin
         issue_child = 1'b1;
       end else if (evict_pending_q && node_room) begin
@@ -1022,7 +1002,6 @@ module fk_pgm
       step_answer_aligned,
       step_line_valid_q[2] && !step_line_no_page_q[2] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
   `FK_ASSERT(spare_one_taker, !(cmd_spare_take && step_spare_take))
-  `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_uop_valid_q)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
@@ -1044,7 +1023,7 @@ module fk_pgm
       release_share |-> !(issue_child || issue_evict || issue_fill || issue_cmd || issue_pop))
   `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_uop_valid_q)
   `FK_ASSERT(release_share_served,
-             release_share && rel_uop_valid && !step_uop_valid_q && !parked_hold_q |-> rel_uop_ready)
+             release_share && rel_uop_valid && !step_uop_valid_q |-> rel_uop_ready)
   `FK_ASSERT(release_uop_source, rel_uop_valid |-> rel_uop.src == SRC_REL)
 
 endmodule

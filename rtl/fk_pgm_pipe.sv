@@ -5,9 +5,7 @@ module fk_pgm_pipe
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    parameter int unsigned NumPages = num_pages(Build),
-    parameter int unsigned RamBuffer = 24,
-    localparam int unsigned ParkedW = $clog2(RamBuffer + 1)
+    parameter int unsigned NumPages = num_pages(Build)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -53,9 +51,6 @@ module fk_pgm_pipe
     input  page_t shared_page_i,
     output logic  shared_o,
 
-    // most words parked in one of the banked RAMs
-    output logic [ParkedW-1:0] parked_o,
-
     output page_counts_t page_counts_o,
     output logic         sweeping_o
 );
@@ -64,9 +59,6 @@ module fk_pgm_pipe
   localparam int unsigned NumSets = (NumPages >= 16) ? NumPages / 8 : 2;
   localparam int unsigned SetAddrW = $clog2(NumSets);
   localparam int unsigned PageAddrW = $clog2(NumPages);
-  localparam int unsigned RecBanks = 8;
-  localparam int unsigned ChargeBanks = 4;
-  localparam int unsigned ChargeBuffer = 16;
   // an insert follows the allocation of its page by a fixed gap of the lookup schedule, and
   // the allocation's record is then six cycles old at the insert's stage one
   localparam int unsigned InsertGap = PgmStepLat + 3;
@@ -77,7 +69,7 @@ module fk_pgm_pipe
   // The upper set bits are the tenant's, so only a tenant's own pairs can fill its candidate
   // sets. Each lower bit is the parity of three page bits and two tenant bits, on other taps in
   // each bank: the page bits spread a run of pages over the sets of the part, and the tenant
-  // bits spread the pairs of many tenants on one page over the banks of the ram.
+  // bits spread the pairs of many tenants on one page over the sets.
   localparam int unsigned TenantIdxW = $clog2(num_tenants(Build));
   localparam int unsigned PartW = (SetAddrW < TenantIdxW) ? SetAddrW : TenantIdxW;
   localparam int unsigned SpreadW = SetAddrW - PartW;
@@ -176,9 +168,6 @@ module fk_pgm_pipe
   charge_set_t charge1_rdata;
   logic rec_re;
   logic charge_re;
-  logic [ParkedW-1:0] rec_level;
-  logic [ParkedW-1:0] charge0_level;
-  logic [ParkedW-1:0] charge1_level;
 
   // stage one results
   pgm_rec_t old_rec;
@@ -205,8 +194,7 @@ module fk_pgm_pipe
   pgm_rec_t base_rec;
 
   // An insert of the page that a step allocated InsertGap cycles earlier takes the record
-  // from the write history and leaves the bank free. A lookup's misses otherwise put two reads
-  // and two writes of one page on a bank in every step period, more than a bank can take.
+  // from the write history instead of the RAM.
   assign insert_skip = uop_valid_i && uop_i.src == SRC_STEP && uop_i.insert &&
       alloc_line_valid_q[InsertGap-1] && alloc_line_page_q[InsertGap-1] == uop_i.page;
 
@@ -214,55 +202,43 @@ module fk_pgm_pipe
   assign rec_re = uop_valid_i && !uop_i.pop && !insert_skip;
   assign charge_re = uop_valid_i && (uop_i.charge_inc || uop_i.charge_dec);
 
-  fk_ram_1r1w_banked #(
+  fk_ram_1r1w #(
       .Width($bits(pgm_rec_t)),
-      .Depth(NumPages),
-      .Banks(RecBanks),
-      .BufferDepth(RamBuffer)
+      .Depth(NumPages)
   ) u_rec_ram (
       .clk_i,
-      .rst_ni,
       .we_i   (s2_valid_q && s2_write_rec_q),
       .waddr_i(PageAddrW'(s2_q.page)),
       .wdata_i(s2_rec_q),
       .re_i   (rec_re),
       .raddr_i(PageAddrW'(uop_i.page)),
-      .rdata_o(rec_rdata),
-      .level_o(rec_level)
+      .rdata_o(rec_rdata)
   );
 
-  fk_ram_1r1w_banked #(
+  fk_ram_1r1w #(
       .Width($bits(charge_set_t)),
-      .Depth(NumSets),
-      .Banks(ChargeBanks),
-      .BufferDepth(ChargeBuffer)
+      .Depth(NumSets)
   ) u_charge0_ram (
       .clk_i,
-      .rst_ni,
       .we_i   (sweeping_q || (s2_valid_q && s2_write_set0_q)),
       .waddr_i(sweeping_q ? sweep_addr_q : s2_set0_q),
       .wdata_i(sweeping_q ? '0 : s2_charge0_q),
       .re_i   (charge_re),
       .raddr_i(hash0(uop_i.tenant, uop_i.page)),
-      .rdata_o(charge0_rdata),
-      .level_o(charge0_level)
+      .rdata_o(charge0_rdata)
   );
 
-  fk_ram_1r1w_banked #(
+  fk_ram_1r1w #(
       .Width($bits(charge_set_t)),
-      .Depth(NumSets),
-      .Banks(ChargeBanks),
-      .BufferDepth(ChargeBuffer)
+      .Depth(NumSets)
   ) u_charge1_ram (
       .clk_i,
-      .rst_ni,
       .we_i   (sweeping_q || (s2_valid_q && s2_write_set1_q)),
       .waddr_i(sweeping_q ? sweep_addr_q : s2_set1_q),
       .wdata_i(sweeping_q ? '0 : s2_charge1_q),
       .re_i   (charge_re),
       .raddr_i(hash1(uop_i.tenant, uop_i.page)),
-      .rdata_o(charge1_rdata),
-      .level_o(charge1_level)
+      .rdata_o(charge1_rdata)
   );
 
   // shared bits for the packet checks, written with every record
@@ -287,16 +263,6 @@ module fk_pgm_pipe
   );
 
   always_comb begin
-    parked_o = rec_level;
-    if (charge0_level > parked_o) begin
-      parked_o = charge0_level;
-    end
-    if (charge1_level > parked_o) begin
-      parked_o = charge1_level;
-    end
-  end
-
-  always_comb begin
     shared_o = shared_rdata;
     if (w_rec_valid_q && w_rec_page_q == shared_page_q) begin
       shared_o = shared_of(w_rec_q.rec.refs, w_rec_q.rec.tree, w_rec_q.rec.filled);
@@ -314,7 +280,8 @@ module fk_pgm_pipe
     end
   end
 
-  // forwarding from the write stage and the word written a cycle ago
+  // A read meets the write of the stage ahead in its own cycle and gets the old word, so the word
+  // written a cycle ago replaces it. The write stage holds the next newer word.
   always_comb begin
     old_rec = rec_rdata;
     s1_hist_hit = 1'b0;

@@ -594,7 +594,8 @@ package fk_pkg;
   typedef enum logic [1:0] {
     LRU_INSERT = 2'd0,
     LRU_UNLINK = 2'd1,
-    LRU_POP = 2'd2
+    LRU_POP = 2'd2,
+    LRU_INSERT_HEAD = 2'd3
   } lru_op_e;
 
   typedef struct packed {

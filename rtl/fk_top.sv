@@ -165,7 +165,6 @@ module fk_top
   logic lru_rsp_valid;
   lru_rsp_t lru_rsp;
   logic lru_empty;
-  logic lru_parked_high;
   logic map_req_valid;
   logic map_req_ready;
   map_req_t map_req;
@@ -413,7 +412,6 @@ module fk_top
       .lru_rsp_valid_i(lru_rsp_valid),
       .lru_rsp_i(lru_rsp),
       .lru_empty_i(lru_empty),
-      .lru_parked_high_i(lru_parked_high),
       .map_req_valid_o(map_req_valid),
       .map_req_ready_i(map_req_ready),
       .map_req_o(map_req),
@@ -453,8 +451,7 @@ module fk_top
       .req_i(lru_req),
       .rsp_valid_o(lru_rsp_valid),
       .rsp_o(lru_rsp),
-      .empty_o(lru_empty),
-      .parked_high_o(lru_parked_high)
+      .empty_o(lru_empty)
   );
 
   fk_rtree #(

@@ -36,6 +36,8 @@ module tb;
   int unsigned full_evictions = 0;
   int unsigned unlinks = 0;
   int unsigned dropped = 0;
+  int unsigned head_inserts = 0;
+  int unsigned head_pops = 0;
   int unsigned resets = 0;
   int unsigned longest = 0;
 
@@ -46,6 +48,11 @@ module tb;
       if (u_harness.count > longest) longest = u_harness.count;
       if (u_harness.op == LRU_UNLINK && !u_harness.unlink_drop) unlinks++;
       if (u_harness.op == LRU_UNLINK && u_harness.unlink_drop) dropped++;
+      if (u_harness.op == LRU_INSERT_HEAD) head_inserts++;
+      if (u_harness.evict && u_harness.last_valid_q && u_harness.last_op_q == LRU_INSERT_HEAD &&
+          u_harness.count > 1) begin
+        head_pops++;
+      end
     end
   end
 
@@ -76,15 +83,20 @@ module tb;
         reset_request = 1'b0;
         valid = $urandom_range(0, 3) != 0;
         op = ($urandom_range(0, 99) < pop_weight) ? 2'(LRU_POP) :
-            ($urandom_range(0, 1) != 0 ? 2'(LRU_INSERT) : 2'(LRU_UNLINK));
+            ($urandom_range(0, 1) != 0 ?
+             ($urandom_range(0, 3) != 0 ? 2'(LRU_INSERT) : 2'(LRU_INSERT_HEAD)) : 2'(LRU_UNLINK));
         page = IndexW'($urandom);
       end
     end
-    $display("tb: %0d pages, %0d evictions (%0d of a full list), %0d unlinks, %0d unlinks dropped, %0d resets, longest list %0d",
-             NumPages, evictions, full_evictions, unlinks, dropped, resets, longest);
+    $display(
+        "tb: %0d pages, %0d evictions (%0d of a full list), %0d unlinks, %0d unlinks dropped, %0d resets, longest list %0d",
+        NumPages, evictions, full_evictions, unlinks, dropped, resets, longest);
+    $display("tb: %0d inserts at the head, %0d of them popped in the next cycle from a longer list",
+             head_inserts, head_pops);
 
     // random trees keep some pages of 16 off the list, so only 4 pages must fill it
     if (evictions < 1000 || unlinks < 1000 || dropped == 0 || resets == 0 ||
+        head_inserts < 500 || head_pops == 0 ||
         (NumPages <= 4 && full_evictions == 0) || longest < NumPages / 2) begin
       $error("tb: too little activity");
     end else begin

@@ -5,8 +5,8 @@
 TESTS += test-lru test-lru-unwritten
 
 test-lru:
-	$(call sim_test_random_state,dv/lru/tb_lru.f,,tb,51,fk_ram_1r1w_banked,)
-	$(call sim_test_random_state,dv/lru/tb_lru_16.f,,tb,52,fk_ram_1r1w_banked,)
+	$(call sim_test_random_state,dv/lru/tb_lru.f,,tb,51,fk_ram_1r1w,)
+	$(call sim_test_random_state,dv/lru/tb_lru_16.f,,tb,52,fk_ram_1r1w,)
 
 test-lru-unwritten:
 	$(call sim_test,dv/lru/tb_lru.f,,tb,53,)

@@ -52,7 +52,6 @@ module tb;
   logic lru_rsp_valid;
   lru_rsp_t lru_rsp;
   logic lru_empty;
-  logic lru_parked_high;
   logic map_req_valid;
   logic map_req_ready;
   map_req_t map_req;
@@ -122,7 +121,6 @@ module tb;
       .lru_rsp_valid_i(lru_rsp_valid),
       .lru_rsp_i(lru_rsp),
       .lru_empty_i(lru_empty),
-      .lru_parked_high_i(lru_parked_high),
       .map_req_valid_o(map_req_valid),
       .map_req_ready_i(map_req_ready),
       .map_req_o(map_req),
@@ -162,31 +160,13 @@ module tb;
       .req_i(lru_req),
       .rsp_valid_o(lru_rsp_valid),
       .rsp_o(lru_rsp),
-      .empty_o(lru_empty),
-      .parked_high_o(lru_parked_high)
+      .empty_o(lru_empty)
   );
 
   // clock and watchdog
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
-  end
-
-  // most writes parked at once in the banked RAMs: records, two charge sets, prev and next links
-  int unsigned peak_parked[5] = '{default: 0};
-
-  always @(posedge clk) begin
-    automatic int unsigned parked[5];
-    parked[0] = $countones(dut.u_pipe.u_rec_ram.parked_q);
-    parked[1] = $countones(dut.u_pipe.u_charge0_ram.parked_q);
-    parked[2] = $countones(dut.u_pipe.u_charge1_ram.parked_q);
-    parked[3] = $countones(u_lru.u_prev_ram.parked_q);
-    parked[4] = $countones(u_lru.u_next_ram.parked_q);
-    foreach (parked[ram]) begin
-      if (rst_n === 1'b1 && parked[ram] > peak_parked[ram]) begin
-        peak_parked[ram] = parked[ram];
-      end
-    end
   end
 
   always @(posedge clk) begin
@@ -1885,23 +1865,15 @@ module tb;
     compare_state("read error case released");
   endtask
 
-  // Acquires that fail, on pages of record bank 0, fill 32 step cycles of every 44 while random
+  // Acquires that fail, on every eighth page, fill 32 step cycles of every 44 while random
   // commands, walks, fills and checks run. The pages are below 1,024, which case_check_bound has
   // allocated, and a tree page gets a stale generation, so the acquires change nothing.
   localparam int unsigned BankPeriod = 44;
   localparam int unsigned BankSteps = 32;
   localparam int unsigned BankPages = 128;
-  localparam int unsigned RecordBound = 16;
 
   bit bank_steps_on;
   bit bank_steps_done;
-  int unsigned held_waiting;
-
-  always @(posedge clk) begin
-    if (rst_n && dut.parked_hold_q && dut.cmd_uop_valid) begin
-      held_waiting++;
-    end
-  end
 
   function automatic gen_t stale_gen(page_t page);
     foreach (nodes[key]) begin
@@ -1932,16 +1904,7 @@ module tb;
         step_owner_queue.push_back(ticket);
         tickets.push_back(ticket);
       end
-      // every fourth period the level is forced above the threshold, as a bank's traffic
-      // would raise it, so that the hold of the other sources is seen at work
-      if (next % (4 * BankSteps) == 0) begin
-        force dut.pipe_parked = '1;
-        repeat (BankPeriod / 2) @(posedge clk);
-        release dut.pipe_parked;
-        repeat (BankPeriod - BankPeriod / 2) @(posedge clk);
-      end else begin
-        repeat (BankPeriod) @(posedge clk);
-      end
+      repeat (BankPeriod) @(posedge clk);
     end
     foreach (tickets[i]) begin
       while (!step_answers.exists(tickets[i])) @(posedge clk);
@@ -1962,14 +1925,8 @@ module tb;
     case_random(150);
     bank_steps_on = 0;
     wait (bank_steps_done);
-    if (peak_parked[0] > RecordBound) begin
-      fail($sformatf("%0d record writes parked, above %0d", peak_parked[0], RecordBound));
-    end
-    if (held_waiting == 0) begin
-      fail("no command uop was held in the bank case");
-    end
-    $display("tb_pgm: bank case, records parked at most %0d, command uops held %0d cycles",
-             peak_parked[0], held_waiting);
+    $display("tb_pgm: step-run case, %0d failing acquires a period beside random commands",
+             BankSteps);
   endtask
 
   // HBM acknowledges line writes late. Every completion waits for its own writes, checked where
@@ -2717,9 +2674,6 @@ module tb;
 
     if (errors == 0) begin
       $display("tb_pgm: PASS, %0d cycles, %0d copies, %0d removals", cycle, copies, removals);
-      $display(
-          "tb_pgm: writes parked at most: records %0d, charge sets %0d and %0d, links %0d and %0d",
-          peak_parked[0], peak_parked[1], peak_parked[2], peak_parked[3], peak_parked[4]);
     end else begin
       $error("tb_pgm: FAIL, %0d errors", errors);
     end

@@ -37,14 +37,6 @@
     settle();
   endtask
 
-  // cycles in which the parked-write hold stops every source but the steps
-  int unsigned parked_hold_cycles = 0;
-  int unsigned held_before;
-
-  always @(posedge clk) begin
-    if (rst_n && dut.parked_hold_q) parked_hold_cycles++;
-  end
-
   // a command of another tenant, timed from its offer to its acceptance and to its completion
   task automatic timed_run(input opcode_e opcode, input int tenant, input int seq, input int count,
                            output int unsigned accept_wait, output cmd_rsp_t response);
@@ -53,13 +45,11 @@
     offered = cycle + 1;
     send(opcode, tenant, seq, count, 0, 0, 0, id);
     accept_wait = cycle - offered;
-    held_before = parked_hold_cycles;
     wait_completion(id, response);
     if (cycle - offered > slowest_command) slowest_command = cycle - offered;
     if ($test$plusargs("verbose")) begin
-      $display("%0d: timed %s t%0d s%0d accepted after %0d, completed after %0d, %0d held cycles",
-               cycle, opcode.name(), tenant, seq, accept_wait, cycle - offered,
-               parked_hold_cycles - held_before);
+      $display("%0d: timed %s t%0d s%0d accepted after %0d, completed after %0d", cycle,
+               opcode.name(), tenant, seq, accept_wait, cycle - offered);
     end
   endtask
 
@@ -415,14 +405,19 @@
   endtask
 
   // A lookup that ends while another tenant's FREE removes 64 unfilled nodes completes as many
-  // cycles after its end as one that ends with the command engine idle.
+  // cycles after its end as one that ends with the command engine idle. The block-table port
+  // takes every request here, because a random stall of a lookup's last POST delays its
+  // completion whatever else runs.
   task automatic case_lookup_end_beside_free();
     localparam int unsigned FreeSeq = 40;
     localparam int unsigned Blocks = 4;
     cmd_rsp_t response;
     int unsigned idle_delay;
     int unsigned walk_delay;
+    int unsigned saved_backpressure;
     bit walking;
+    saved_backpressure = backpressure;
+    backpressure = 0;
     post_ack_min = 6;
     post_ack_max = 6;
     walk_gap = 8;
@@ -447,6 +442,7 @@
     walk_gap = 0;
     post_ack_min = 1;
     post_ack_max = 40;
+    backpressure = saved_backpressure;
     settle();
     compare_state("lookup end beside a FREE");
     model_free(0, 41);

@@ -3,7 +3,6 @@
 rtl/fk_pkg.sv
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
-rtl/fk_ram_1r1w_banked.sv
 rtl/fk_pgm_pkg.sv
 rtl/fk_fifo.sv
 rtl/fk_pgm_alloc.sv

@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/fk_pkg.sv
 rtl/fk_ram_1r1w.sv
-formal/fk_ram_1r1w_banked.sv
 rtl/fk_pgm_pkg.sv
 rtl/fk_pgm_pipe.sv
 dv/pgm/tb_pgm_pipe_charge.sv

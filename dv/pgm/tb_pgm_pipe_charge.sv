@@ -50,7 +50,6 @@ module tb_pgm_pipe_charge;
       .shared_re_i        (1'b0),
       .shared_page_i      ('0),
       .shared_o           (),
-      .parked_o           (),
       .page_counts_o      (),
       .sweeping_o         (sweeping)
   );

@@ -205,8 +205,6 @@ module tb;
   int unsigned held_read_errors;
   int unsigned posts_over_errors;
   int unsigned page_holds;
-  int unsigned parked_records;
-  int unsigned parked_links;
 
   always @(posedge clk) begin
     if (harness.rst_ni) begin
@@ -226,8 +224,6 @@ module tb;
       posts_over_errors <= posts_over_errors + 32'(harness.post_take &&
           harness.read_error_q[harness.post_seq][harness.post_block]);
       page_holds <= page_holds + 32'(harness.page_hold_valid);
-      parked_records <= parked_records + 32'(harness.dut.pipe_parked != '0);
-      parked_links <= parked_links + 32'(harness.lru_parked_high);
     end
   end
 
@@ -251,8 +247,6 @@ module tb;
     held_read_errors = 0;
     posts_over_errors = 0;
     page_holds = 0;
-    parked_records = 0;
-    parked_links = 0;
     choose(1'b1);
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -265,13 +259,11 @@ module tb;
     $display("tb_pgm_props: %0d completions, %0d forks, %0d posts, %0d page-hold cycles",
              completions, forks, posts, page_holds);
     $display("tb_pgm_props: %0d cycles with a completion held for its writes", held_completions);
-    $display("tb_pgm_props: %0d cycles with a parked record, %0d with fk_lru's parked level high",
-             parked_records, parked_links);
     $display("tb_pgm_props: %0d held read errors, %0d posts onto entries with a read error",
              held_read_errors, posts_over_errors);
     // a run that never reuses a page, hits a node or evicts does not reach the properties
     if (reuses == 0 || second_reuses == 0 || hits == 0 || evictions == 0 || forks == 0 ||
-        posts == 0 || held_completions == 0 || page_holds == 0 || parked_records == 0) begin
+        posts == 0 || held_completions == 0 || page_holds == 0) begin
       $error("tb_pgm_props: FAIL, the environment did not reach every case it is meant to");
     end else if (HeldReadErrors && posts_over_errors == 0) begin
       $error("tb_pgm_props: FAIL, no post replaced an entry held with a read error");

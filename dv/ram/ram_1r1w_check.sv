@@ -2,8 +2,7 @@ module ram_1r1w_check #(
     parameter  int unsigned Width    = 64,
     parameter  int unsigned Depth    = 64,
     parameter  int unsigned Cycles   = 20000,
-    // above one, the banked wrapper; full rate reads and writes in every cycle
-    parameter  int unsigned Banks    = 1,
+    // full rate: a read and a write in every cycle
     parameter  bit          FullRate = 1'b0,
     localparam int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -18,53 +17,19 @@ module ram_1r1w_check #(
   logic re = 1'b0;
   logic [AddrW-1:0] raddr;
   logic [Width-1:0] rdata;
-  logic [$clog2(8+1)-1:0] level;
 
-  // reset asserted by an edge before the first clock, as an asynchronous reset acts in silicon
-  logic rst_n = 1'b1;
-  initial #100ps rst_n = 1'b0;
-  int unsigned peak_parked = 0;
-
-  if (Banks > 1) begin : g_banked
-    fk_ram_1r1w_banked #(
-        .Width(Width),
-        .Depth(Depth),
-        .Banks(Banks)
-    ) dut (
-        .clk_i,
-        .rst_ni (rst_n),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (re),
-        .raddr_i(raddr),
-        .rdata_o(rdata),
-        .level_o(level)
-    );
-
-    always @(posedge clk_i) begin
-      rst_n <= 1'b1;
-      if (rst_n && level != $countones(dut.parked_q)) begin
-        $error("ram_1r1w_check: level %0d with %0d words parked", level, $countones(dut.parked_q));
-      end
-      if ($countones(dut.parked_q) > peak_parked) begin
-        peak_parked <= $countones(dut.parked_q);
-      end
-    end
-  end else begin : g_file
-    fk_ram_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
-    ) dut (
-        .clk_i,
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (re),
-        .raddr_i(raddr),
-        .rdata_o(rdata)
-    );
-  end
+  fk_ram_1r1w #(
+      .Width(Width),
+      .Depth(Depth)
+  ) dut (
+      .clk_i,
+      .we_i   (we),
+      .waddr_i(waddr),
+      .wdata_i(wdata),
+      .re_i   (re),
+      .raddr_i(raddr),
+      .rdata_o(rdata)
+  );
 
   // reference; a read at the edge of a write to the same word returns the old word
   logic [Width-1:0] memory[Depth];
@@ -123,9 +88,6 @@ module ram_1r1w_check #(
       we   <= 1'b0;
       re   <= 1'b0;
       done <= (cycle > Depth + Cycles + 2);
-      if (Banks > 1 && cycle == Depth + Cycles + 2) begin
-        $display("%m: %0d banks, at most %0d writes parked", Banks, peak_parked);
-      end
       if (cycle == Depth + Cycles && collisions == 0) begin
         errors <= errors + 1;
         $error("%m: no read met a write of the same word");

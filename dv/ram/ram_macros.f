@@ -3,8 +3,6 @@
 -f dv/macros/macros.f
 rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
-rtl/fk_ram_1r1w_banked.sv
 dv/ram/ram_1rw_check.sv
 dv/ram/ram_1r1w_check.sv
-dv/ram/ram_schedule_check.sv
 dv/ram/tb_ram.sv

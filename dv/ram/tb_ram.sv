@@ -1,10 +1,10 @@
 module tb;
 
-  localparam int unsigned NumChecks = 17;
+  localparam int unsigned NumChecks = 15;
 
   // macros of the shapes below: 8 + 12 + 3 + 2 + 6 with one port, 2 + 6 + 4 + 12 + 4 + 2 with
-  // two, and 8 x 2 + 2 x 8 in single-port banks
-  localparam int unsigned ExpectedMacros = 125;
+  // two, and 8 + 29 with two at full rate
+  localparam int unsigned ExpectedMacros = 98;
 
   logic clk = 1'b0;
   logic [NumChecks-1:0] done;
@@ -119,48 +119,28 @@ module tb;
       .Depth(16384)
   ) u_rf6 (
       .clk_i(clk),
-      .done_o(done[16]),
-      .errors_o(errors[16])
-  );
-
-  // banked single-port wrappers: 16 bits in eight banks of 512 at full rate, and 90 bits in
-  // two banks of 1,024 at the rate of the checks above
-  ram_1r1w_check #(
-      .Width(16),
-      .Depth(4096),
-      .Banks(8),
-      .FullRate(1'b1)
-  ) u_bk0 (
-      .clk_i(clk),
       .done_o(done[12]),
       .errors_o(errors[12])
   );
+
+  // a read and a write in every cycle: the link shape, and the record width on 16 macro rows
   ram_1r1w_check #(
-      .Width(90),
-      .Depth(2048),
-      .Banks(2)
-  ) u_bk1 (
+      .Width(16),
+      .Depth(4096),
+      .FullRate(1'b1)
+  ) u_fr0 (
       .clk_i(clk),
       .done_o(done[13]),
       .errors_o(errors[13])
   );
-
-  // the record pipeline's worst traffic under the lookup schedule, every step on one bank
-  ram_schedule_check #(
-      .Period(48),
-      .MaxFailing(16)
-  ) u_sched0 (
+  ram_1r1w_check #(
+      .Width(115),
+      .Depth(2048),
+      .FullRate(1'b1)
+  ) u_fr1 (
       .clk_i(clk),
       .done_o(done[14]),
       .errors_o(errors[14])
-  );
-  ram_schedule_check #(
-      .Period(44),
-      .MaxFailing(8)
-  ) u_sched1 (
-      .clk_i(clk),
-      .done_o(done[15]),
-      .errors_o(errors[15])
   );
 
   initial begin

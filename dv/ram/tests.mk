@@ -1,5 +1,5 @@
-# RAM wrappers on fourteen shapes, two of them banked single-port arrays, behavioural and
-# mapped to the macro models, against a reference memory in the testbench.
+# RAM wrappers on fifteen shapes, behavioural and mapped to the macro models, against a
+# reference memory in the testbench.
 
 TESTS += test-ram
 
