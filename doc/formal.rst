@@ -90,20 +90,11 @@ The harness drives ``frame_i`` as fk_rtree does at the shortest period
 (``MinPeriod``), counting down from 1 out of reset, so a schedule of the unit
 that follows the step period sees the frame of the product.
 
-The banked RAM wrapper needs at least two rows a bank, which the 8 page
-records, the 8 LRU links and the two charge sets of this configuration do not
-have, so the harness replaces it by ``formal/fk_ram_1r1w_banked.sv``. The model
-has the wrapper's ports and read timing and keeps its parking rule: a write
-that meets a read of its bank is parked, a write that goes to its bank drops
-an older parked write of its word, and a bank that is neither read nor
-written drains one parked word a cycle. The wrapper chooses that word a cycle
-ahead from the buffer as it will be, so it drains in the same cycles as the
-model. The model keeps a parked flag per word instead of a buffer of entries.
-The wrapper never parks one word twice, so the two return the same read data
-and the same level as long as the buffer holds at least as many entries as the
-RAM has words, which is true of all three RAMs here. The parked levels of the
-record RAM and of fk_lru's link RAMs therefore come from the unit's own
-traffic, and so does the page hold they raise.
+The page records, the two charge sets and the LRU links are the product's
+``fk_ram_1r1w``. None of them holds more than 4,096 bits in this
+configuration, so the wrapper builds from flops, whose words start with any
+value, and a read that meets the write of its word in the same cycle returns
+the old word, as the macros do.
 
 ================ ===============================================================
 port             environment
@@ -151,7 +142,6 @@ map_count        The WRITE count issued advances with every WRITE that takes
                  effect, in the cycle of its answer. The two counts passed
                  advance by at most one a cycle each, at free cycles, and
                  never pass the WRITEs issued or the POSTs taken.
-lru parked       Taken from fk_lru's own parked level.
 page hold        Observed only. Nothing in the harness obeys it.
 check            Any kind, tenant 0 or 1, sequence 0 to 3, position and length
                  0 to 127 and block 0 to 7, held until taken.
@@ -260,7 +250,9 @@ With the harness values of this document (a reserve depth of 8, lookup
 reserves of 0 to 7 and a driven frame) and 10-bit command ids, the bounded
 job alone (``make formal FORMAL_JOBS=fk_pgm_formal:bmc``) passed at depth 22
 in 41.3 minutes of wall time and 6.5 minutes of process time, as sby reports
-them, at a load average of about 33.
+them, at a load average of about 33. With the two-port RAM wrapper in place
+of the banked model it passed at depth 22 in 9.6 minutes of wall time and 6.1
+minutes of process time, at a load average of about 17.
 
 The bounded job checks every property, the allocator checker's included, on
 every trace of up to 22 cycles from reset. Its time grows by about half with
@@ -327,29 +319,26 @@ Simulation of the properties
 in the simulator for 100,000 cycles a seed, with the free inputs drawn at
 random and resets in mid-traffic. The unit's own assertions run too. Each seed
 must reuse pages, hand out a page after its second return, hit tree nodes,
-evict, fork, post block-table entries, hold a completion for its writes, raise
-the page hold and park a record write, or it fails. ``make test-pgm-props``
+evict, fork, post block-table entries, hold a completion for its writes and
+raise the page hold, or it fails. ``make test-pgm-props``
 fails block-table reads one at a time and runs three seeds. Its first seed
-hands out 1,265 pages, reuses 945 (701 of them after a second return), hits
-43 nodes, evicts 94, posts 601 entries and has a parked record write in 276
-cycles. fk_lru's parked level did not pass its threshold in any seed.
+hands out 1,101 pages, reuses 876 (700 of them after a second return), hits
+57 nodes, evicts 81 and posts 623 entries.
 
 ``make test-pgm-props-step-writes`` holds a read error on an entry until a
 WRITE or a lookup's POST replaces it, as a line held with a read error does,
 so that the commands and checks that read the entry fail again. Each seed
 must post at least one entry that holds a read error, after which every
 property must still hold and the entry's reads return the posted page. It runs
-two seeds, and its first seed answers 925 reads with a held error and posts
-40 entries onto entries that hold one. Both targets together pass their five
+two seeds, and its first seed answers 939 reads with a held error and posts
+43 entries onto entries that hold one. Both targets together pass their five
 seeds in 20 seconds.
 
 What is left out
 ----------------
 
 * The shipped sizes. The proof runs at 8 pages and 2 sequences only.
-* The banked RAM wrapper itself. The model parks writes by the wrapper's rule
-  but is not the wrapper's code, and fk_lru's parked level did not rise past
-  its threshold in any seed of the property bench.
+* The macro branch of ``fk_ram_1r1w``, which only ``make test-ram`` checks.
 * The node table's sets and ways, sharing domains and token comparison, which
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.
@@ -360,10 +349,8 @@ LRU list
 
 ``formal/fk_lru_formal.sv`` drives fk_lru alone with 4 pages, the smallest
 list on which an unlink, an insert and a pop of different pages can meet in
-the two stages. The banked link RAMs need two rows per bank, so the job reads
-``formal/fk_ram_1r1w_banked.sv`` instead, the model of the page manager
-proof, which parks a write by the wrapper's rule (see Page manager harness).
-Its words start with any value.
+the two stages. The link RAMs are ``fk_ram_1r1w``, built from flops at this
+size, and their words start with any value.
 
 Every input is a free choice. The harness passes on only the requests that
 fk_pgm can make:
@@ -373,6 +360,9 @@ request      passed on when
 ============ ==================================================================
 INSERT p     p is not on the list and its pop is not awaiting its answer,
              every child of p is on the list, and the parent of p is not
+INSERT_HEAD  p is not on the list and its pop is not awaiting its answer,
+p            p has no child in the tree, and the parent of p is not on the
+             list
 UNLINK p     p is on the list and its parent is not, or p was popped and the
              answer has not yet come back (fk_lru must drop this unlink)
 POP          always, also on an empty list
@@ -409,10 +399,14 @@ first and a parent holds at least as many references as its children.
 
 The ``prove`` task proves every property for all time by k-induction at depth
 6. The ``cover`` task reaches a pop of the full list, an unlink from the
-middle of the list and a dropped unlink within 6 cycles of reset.
-``make test-lru`` runs the same harness in the simulator with random requests
-for 40,000 cycles, at 4 pages and at 16, with the properties as concurrent
-assertions and with link RAMs that start with random words.
+middle of the list, a dropped unlink and a pop of a page inserted at the head
+in the cycle before within 6 cycles of reset. ``make test-lru`` runs the same
+harness in the simulator with random requests for 40,000 cycles, at 4 pages
+and at 16, with a quarter of the inserts at the head, with the properties as
+concurrent assertions and with link RAMs that start with random words. Each
+run must insert at least 500 pages at the head and pop one of them in the
+next cycle from a list of two or more. Removing either forward of fk_lru
+makes ``read_links_match_ram`` fail in the first run.
 
 Deficit round robin
 -------------------
@@ -596,8 +590,8 @@ Results
 ===================== ================= =========================== ========
 job                   target            result                      time
 ===================== ================= =========================== ========
-fk_lru prove          ``formal``        pass, unbounded             4 s
-fk_lru cover          ``formal``        pass, all covers by cycle 6 11 s
+fk_lru prove          ``formal``        pass, unbounded             15 s
+fk_lru cover          ``formal``        pass, all covers by cycle 5 14 s
 fk_sched_wdrr prove   ``formal``        pass, unbounded             13 s
 fk_kvdma_lane prove   ``formal``        pass, unbounded             117 s
 fk_kvdma_lane cover   ``formal``        pass, both covers by 21     120 s
@@ -609,9 +603,11 @@ m19 (eqy)             ``mutants-equiv`` pass, equivalent            7.7 min
 m26 (eqy)             ``mutants-equiv`` pass, equivalent            69 s
 ===================== ================= =========================== ========
 
-The times are wall-clock times on the shared machine. The first seven rows
-are one run of ``make formal`` with ``FORMAL_JOBS`` set to those jobs, which
-took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
+The times are wall-clock times on the shared machine. The first two rows are
+one run of ``make formal FORMAL_JOBS="fk_lru:prove fk_lru:cover"`` on the
+two-port link RAMs and the insert at the head. The next five rows are one run
+of ``make formal`` with ``FORMAL_JOBS`` set to those jobs and the first two,
+on the banked link RAMs, which took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
 an earlier run on a less loaded machine. The last two rows are one run of
 ``make mutants-equiv`` with two eqy jobs, which took 8.8 minutes. The job of
 m19 has 3,564 partitions.

@@ -26,41 +26,36 @@ Features and checks not yet in place
   to V10, of which V6 to V10 are fixed, and the review of the plan that
   completes it found W1 to W19 (same document).
 * Not built: the fixed schedule of the page records with one reserved
-  eviction for each node step (F1, V1 to V3, W1 to W4), and with it the end
-  of the hold on parked writes, the page-record term of the shortest period
-  (``RecordPeriodMin`` stays 48, which counts the node steps alone) and the
-  assertion in fk_pgm that no reserved cycle is taken by other work. A
-  schedule of fixed six-cycle units with a staged page for each slot was
-  built and run but not taken into the design: with every access of the
-  exact schedule on one bank it parked at most 9 words at a period of 187
-  cycles, but at that period it left one command operation and one release
-  operation a period, so a FREE of 1,024 blocks took about 190,000 cycles
-  against about 2,200, and the unit testbench of fk_pgm reached its cycle
-  watchdog on it. The cause is the record store's bandwidth. With single-port
-  banks and every access of a period on one bank, the node steps, evictions
-  and child counts of the 16 slots need 144 bank cycles a period, and no
-  period at or below 223 cycles (the cost of a node at the 200-cycle memory
-  latency) then leaves commands and releases their rate. The next design step
-  is a record store that takes a read and a write in every bank in every
-  cycle (two copies of each bank, and a table of the copy that holds each
-  word's last write), or fewer record accesses for each slot. Also not built:
-  FREE walks of a fixed length (W6, ``make test-top-freeremove-small``
-  fails), commands whose allocations by eviction take fixed cycles (V3,
-  ``make test-top-appendevict-small`` fails) and release walks of a fixed
-  rate that no other source moves (V4, V5).
+  eviction for each node step (F1, V1 to V3, W1 to W4), the page-record term
+  of the shortest period (``RecordPeriodMin`` stays 48, which counts the node
+  steps alone) and the assertion in fk_pgm that no reserved cycle is taken by
+  other work. A schedule of fixed six-cycle units on the earlier single-port
+  record banks was built and run but not taken into the design, because at
+  the period it needed (187 cycles) it left one command operation and one
+  release operation a period. The page records, the charge sets and the LRU
+  links now sit on two-port RAMs that take a read and a write at any address
+  in every cycle, so a record operation takes one pipeline cycle whatever its
+  address and no write is parked, which also retires W7. fk_lru takes an
+  insert at the head of the list, which fk_pgm does not send yet. The budget
+  row of the page records in the specification still speaks of the worst
+  bank. Also not built: FREE walks of a fixed length (W6, ``make
+  test-top-freeremove-small`` fails), commands whose allocations by eviction
+  take fixed cycles (V3, ``make test-top-appendevict-small`` fails) and
+  release walks of a fixed rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
   fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
   RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
   fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
   gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
   that field unused, and neither has been laid out again.
-* fk_pgm (small build) misses setup by 177.0 ps at the slow corner and hold
-  by 3.3 ps at the fast corner on this tree's RTL, its best of four layout
-  attempts, with every net routed and no DRC violation. The failing paths
-  run through the banked RAM wrappers' parked writes (drain registers, from
-  the reset input and from the charge-set macros). The routed netlist of
-  fk_pgm has no proof of equivalence. Removing the parked writes, as the
-  record store of the page records' schedule would, is the planned fix.
+* fk_pgm (small build) missed setup by 177.0 ps at the slow corner and hold
+  by 3.3 ps at the fast corner on the RTL of commit 7056890, its best of four
+  layout attempts, with every net routed and no DRC violation. The failing
+  paths ran through the parked writes of the banked RAM wrappers, which the
+  two-port record store has replaced. fk_pgm has not been laid out on the
+  two-port store, whose small build has 310 macros (302 of them
+  fakeregfile_128x64) where the banked store's layout had 84, and its routed
+  netlist has no proof of equivalence.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -86,6 +81,10 @@ Features and checks not yet in place
   hits and the testbench sees every expected PSLVERR. The cause, probably
   the sampling of the cover property's operands at the clock edge, was not
   looked into.
+* ``model/pgm_pipeline.m`` (doc/models.rst) still builds the record RAM from
+  single-port banks with a buffer of parked writes, so it no longer describes
+  the record store of the RTL, which takes a read and a write at any address
+  in every cycle. It has not been rewritten or run on this RTL.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
 * The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm and fk_pv have
@@ -125,11 +124,10 @@ Features and checks not yet in place
   job costs about half as much again. The harness drives ``frame_i`` at the
   shortest period, which fk_pgm does not yet use. Once the record pipeline
   follows the period, a command's record operation can wait up to one period
-  for its share, and a depth of 22 may then reach none. The proof and the property bench use a model
-  of the banked RAM wrapper that parks writes by the wrapper's rule, because
-  the wrapper does not build with fewer than two rows a bank. In the property
-  bench record writes park, but fk_lru's parked level never passed its
-  threshold, so the page hold it raises is not exercised there.
+  for its share, and a depth of 22 may then reach none. The proof and the
+  property bench read the two-port RAM wrapper itself, which builds from
+  flops at their sizes, so its macro branch is checked only by ``make
+  test-ram``.
 * The landing proof of fk_kvdma (doc/formal.rst) covers one lane of the
   small build with 4 segments and K/V bursts only. Scale, metadata and verify
   reads and appended-token overrides are off in it, and the page buffer's
@@ -145,8 +143,9 @@ Features and checks not yet in place
   ``make test-sched`` only, because its inductive task did not end within 300
   seconds with smtbmc, nor after several minutes with abc pdr. The proof runs
   with weights of 0 to 3.
-* The LRU proof runs at 4 pages. The same proof at 8 pages, then with a model
-  of the link RAMs that never parked a write, did not end within 300 seconds.
+* The LRU proof runs at 4 pages. The same proof at 8 pages, with an earlier
+  model of the link RAMs, did not end within 300 seconds, and it has not been
+  run at 8 pages on the two-port RAM wrapper.
 * The top-level testbench gave the simulator's result in Verilator on every
   top-level test of both builds (``make vl-test-top-all BUILD=large`` and
   ``BUILD=small``) on a tree from before the last merges of the scheduler,
@@ -193,13 +192,13 @@ Targets
   33 ps to spare, by the synthesis estimate of the layout only, because the
   whole build is not placed and routed. Synthesis gives the spare time of a
   path up for area, so the figure says little about the margin left for the
-  layout. The latest path runs from the state of fk_pgm's APPEND engine to
-  the drain register of the page records' banked RAM wrapper, whose parked
-  writes also hold the setup miss of fk_pgm's layout.
+  layout. The latest path ran from the state of fk_pgm's APPEND engine to
+  the drain register of the page records' banked RAM wrapper, which the
+  two-port record store has since replaced. The whole build has not been
+  synthesized on the two-port store.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  55 ps (15 ps before the registered read, when ``cmd_q`` to ``state_q`` kept
-  20 ps), fk_cmdq by 36 ps, fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps,
-  fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
+  23 ps and fk_lru by 1 ps on the two-port record store, fk_cmdq by 36 ps,
+  fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps, fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
   slots' own cycles.
   With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
@@ -321,18 +320,17 @@ Weaknesses
   metadata and verify reads on lane 0 then wait too. fk_qk and fk_pv never
   read that way. The bound of 18 queued beats for alternating readers rests
   on reasoning and the rotating unit case, not on a proof.
-* The banked single-port RAMs of the page records, the charge sets and the
-  LRU links park conflicting writes in buffers of 24 and 16 entries, and
-  fk_pgm holds its non-step sources while more than two words are parked.
-  The bound of 16 parked words is measured by ``make test-ram`` over random
-  slot sequences of the node steps alone, not proved. The hold follows the
-  level of buffers that outcome-dependent work fills, which the isolation
-  rule forbids, and it holds commands and releases of every tenant. The hold also holds
-  the child-count queue (16 entries, no back-pressure), which inserts can fill
-  while a hold lasts.
-* The LRU links use 16 of the 39 bits of each fakeram7_2048x39, because
-  banking needs separate words. The large build's output-sum banks in fk_pv
-  use half the rows of their 32 macros.
+* The two-port record store takes 920 fakeregfile_128x64 macros for the
+  large build's page records, 272 for its charge sets and 256 for fk_lru's
+  links, against 96, 32 and 64 fakeram7_2048x39 before. The synthesis area
+  of fk_pgm fell from 565,428 to 460,438 um2 and that of fk_lru from 216,381
+  to 71,632 um2 (``make synth-unit``, large build), but the layout of so
+  many small macros, each with its halo and pins, has not been tried at full
+  size. The record RAM's read selects one of 64 words of a 7,360-bit line,
+  and the synthesis log counts about a third of fk_pgm's first gates in
+  these shifts.
+* The large build's output-sum banks in fk_pv use half the rows of their 32
+  macros.
 * fk_pgm runs one command at a time. An APPEND maps one block at a time (five
   to eight cycles a block), a COMMIT holds at most two entries and is not
   pipelined, and each copy-on-write waits for its copy. A block-table access
@@ -477,16 +475,15 @@ Weaknesses
   and those of the lookups that end after it come late. Commands of every
   tenant go on meanwhile. This was found by reasoning and is not tested. The teardown of a tenant also waits
   for every queued release, those of other tenants included, before it frees
-  the tenant's sequences. The hold on parked writes stops releases with the
-  other non-step sources, so a release, like a command, waits while the banks
-  drain.
+  the tenant's sequences.
 * The unit bench's case of another tenant's commands beside a release of 200
   blocks checks only the acceptance bound. Its APPEND of 20 tokens completes
   within 84 cycles of its offer in the simulator's runs of ``make test-pgm``,
   but in a Verilator run of the small build's bench (seed 5, random start, as
   the coverage run builds it) it completed 790 cycles after its offer, near
   the end of the release 826 cycles after the failed PREFIX's completion,
-  with no cycle of parked-write hold in between. The cause has not been
+  with no cycle of the parked-write hold of that RTL in between. The cause
+  has not been
   traced, so a completion of another tenant's command may still wait for a
   release.
 * On a host port short of bandwidth, a tenant's D can depend on other tenants'

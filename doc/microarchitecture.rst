@@ -109,8 +109,11 @@ Page state
 ================= =============== ==============================================
 channel           direction       meaning
 ================= =============== ==============================================
-lru_req           pgm to lru      INSERT at the tail, UNLINK, or POP the head;
-                                  one a cycle; a POP is answered ``LruPopLat``
+lru_req           pgm to lru      INSERT at the tail, INSERT_HEAD (the page is
+                                  the next one popped), UNLINK, or POP the
+                                  head; both inserts write one link of each
+                                  RAM and take the same cycle; one request a
+                                  cycle; a POP is answered ``LruPopLat``
                                   cycles later; ``empty_o`` counts every request
                                   accepted before the current cycle; an UNLINK
                                   of a page popped in the same or the previous
@@ -263,11 +266,10 @@ tenant's commands. On the block-table port it has one cycle in four, which
 commands never use. A request that the port has not accepted keeps its cycle
 until it is taken. In the record pipeline, fk_pgm gives it the release share,
 one cycle in four counted from reset. A node step arriving in that cycle
-keeps it, and the release operation waits for the next share. The hold on
-parked writes stops releases like every other source but the steps.
+keeps it, and the release operation waits for the next share.
 Assertions in fk_pgm check that no other source issues in the release share
-and that a waiting release operation is taken in every share that no step or
-hold claims. Answers come back on the common record answer with source
+and that a waiting release operation is taken in every share that no step
+claims. Answers come back on the common record answer with source
 ``SRC_REL``, which fk_pgm_pipe carries through, and fk_pgm hands them to the
 release walker alone.
 
@@ -319,7 +321,7 @@ addresses (``hash0`` and ``hash1`` in fk_pgm_pipe), so a tenant's pairs meet
 only each other. Each lower bit is the parity of three page bits and two
 tenant bits, on different taps in the two banks. The page bits spread a run
 of consecutive pages over every set of the tenant's part, and the tenant bits
-spread the pairs of many tenants on one page over the four RAM banks, as the
+spread the pairs of many tenants on one page over the sets, as the
 tenant terms of the undivided hash did. The tenant is used rather than its
 domain because the active ``DOMAIN`` can change while the tenant holds pairs,
 and the release of a pair must find it in the sets of its acquire. A pool of
@@ -333,45 +335,54 @@ The record pipeline does not reserve cycles in the step period.
 ``frame_i`` is not used, because the release share runs on its own count.
 Steps take their own cycles, releases the release share, and every other
 source (child counts, evictions, filled bits, commands and LRU pops) takes
-the cycles that steps and the release share leave, in that order of priority
-and under the parked-level hold described below.
+the cycles that steps and the release share leave, in that order of
+priority.
 
 Page manager RAMs
 -----------------
 
-The large arrays of fk_pgm and fk_lru are single-port RAMs of the platform's
-fakeram macros. No array of the page manager over 64 Kbit is built from
-register-file macros. The shared bits (one bit a page, 64 Kbit in the large
-build) stay on ``fk_ram_1r1w``.
+The page records, both charge-set arrays and both LRU link arrays take one
+read and one write at any two addresses in every cycle. They are built on
+``fk_ram_1r1w`` from the platform's two-port register files, so no access
+waits for another. The free list and the post queue stay on single-port
+fakeram macros, and the shared bits stay on ``fk_ram_1r1w``.
 
-============ ================= ============= ============= ====================== ==============
-array        module            large         small         scheme                 macros (large)
-============ ================= ============= ============= ====================== ==============
-free list    fk_pgm_alloc      32,768 x 32   8,192 x 32    two-page lines         16
-page records fk_pgm_pipe       65,536 x 115  16,384 x 115  8 banks, 24 parked     96
-charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
-charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   4 banks, 16 parked     16
-prev links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-next links   fk_lru            65,536 x 16   16,384 x 16   8 banks, 16 parked     32
-post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    2 banks, reads wait    2
-============ ================= ============= ============= ====================== ==============
+============ ================= ============= ============= ============================ ==============
+array        module            large         small         RAM                          macros (large)
+============ ================= ============= ============= ============================ ==============
+free list    fk_pgm_alloc      32,768 x 32   8,192 x 32    fk_ram_1rw, two-page lines   16
+page records fk_pgm_pipe       65,536 x 115  16,384 x 115  fk_ram_1r1w, 64 words a line 920
+charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line  136
+charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line  136
+prev links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w, 4 words a line  128
+next links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w, 4 words a line  128
+post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    fk_ram_1rw, 2 banks          2
+============ ================= ============= ============= ============================ ==============
 
-Every large-build array above is tiled from fakeram7_2048x39, which
-``fk_ram_1rw`` picks as the shape of smallest area. Synthesis of the large
-build at the slow corner (``make synth-unit UNIT=... BUILD=large``) gave the
-figures below.
+The two-port arrays are tiled from fakeregfile_128x64, which ``fk_ram_1r1w``
+picks as the shape and fold of smallest area. The small build takes 230
+record macros, 34 for each charge-set array and 32 for each link array. A
+read of the large build's records selects one of 8 macro rows and one of 64
+words of a 7,360-bit line behind the macro outputs, with the selects
+registered in the cycle of the read, so the read latency stays at one cycle.
+Synthesis of the large build at the slow corner (``make synth-unit
+UNIT=... BUILD=large``) gave the figures below.
 
-====== ======================= ======= ========= =============
-unit   macros                  cells   registers slack, 2.5 ns
-====== ======================= ======= ========= =============
-fk_pgm 146 fakeram7_2048x39,   339,225 78,021    +43 ps
+====== ======================== ======= ========= =============
+unit   macros                   cells   registers slack, 2.5 ns
+====== ======================== ======= ========= =============
+fk_pgm 18 fakeram7_2048x39,     486,388 71,043    +23 ps
        8 fakeram_256x64,
-       72 fakeregfile_128x64
-fk_lru 64 fakeram7_2048x39     14,115  1,571     0 ps
-====== ======================= ======= ========= =============
+       1,208 fakeregfile_128x64,
+       2 fakeregfile_64x64
+fk_lru 256 fakeregfile_128x64   13,056  223       +1 ps
+====== ======================== ======= ========= =============
 
-The fakeram_256x64 and fakeregfile_128x64 macros of fk_pgm belong to arrays
-of 64 Kbit or less (the shared bits, the speculative records and the anchors).
+The worst path of fk_pgm there runs from ``cmd_i`` into the sequence table.
+The worst path from the record RAM's registered word select, through the
+forwarding and the operation of stage one into the stage-two registers, has
+53 ps of slack, so the wrapper needs no output register. The worst path of
+fk_lru runs from ``req_i`` to the list count.
 
 The free list is a FIFO of pages, two to a line. The even page of a line
 waits in a register until its odd page arrives, and the line is written in
@@ -386,94 +397,28 @@ rather than take a never-used page, so recycled pages still go first.
 list wraps its RAM every 16 returned pages, against a queue of the returned
 pages and with a reset in mid-traffic.
 
-The record pipeline and the LRU need one read and one write in every cycle,
-at addresses that the traffic chooses. They use ``fk_ram_1r1w_banked``, which
-splits an array into single-port banks by the low address bits and behaves as
-``fk_ram_1r1w`` does, including the old word for a read of the address
-written in the same cycle. The conflict rule is as follows:
+A read of ``fk_ram_1r1w`` that meets the write of its own address in the
+same cycle returns the old word, so each pipeline forwards the writes that its
+reads can meet. In fk_pgm_pipe the record and the two charge sets are read in
+stage 0, while the operation in stage 2 writes, and stage 1 takes the word
+written in the previous cycle in place of the word read and the word of stage
+2 over both. The sweep that clears the charge sets after reset writes while
+no charge operation reads, which an assertion checks. An insert step whose
+page was allocated by a step ``PgmStepLat`` + 3 cycles earlier does not read
+the record RAM. Its record is taken from a history of the last six written
+records, because the allocating lookup owns the page until the insert. In
+fk_lru the second stage writes the links in the cycle in which the next
+operation reads, and each written link is kept for a cycle and replaces the
+word read of its address.
 
-* A read always takes its bank, so the read latency stays at one cycle and
-  the pipelines keep their rate and their own forwarding.
-* A write goes to its bank in the same cycle when the bank is not read, and
-  an earlier write of the same word that is still parked is dropped.
-  Otherwise it is parked in a buffer (24 entries for the page records, 16 for
-  the other arrays), and a write to a parked word updates that entry.
-* Every bank that is neither read nor written in a cycle stores one of its
-  parked words. The word is chosen in the cycle before, from the buffer as it
-  will be, and taken from a register.
-* A read of a parked word takes the buffer's copy.
-
-The bank requests follow only the decoded bank of each port and the
-registered drain choice. The address compares with the buffer update
-registers alone, so none of them lies on a path to a macro pin. A word chosen
-for a drain cannot change before it is stored, because a write of that word
-takes the same bank in that cycle, which then drains nothing.
-
-The wrapper reports the number of parked words at ``level_o``. Parking has
-no back-pressure, because the step cycles of the record pipeline are fixed
-by the lookup schedule and fk_lru cannot wait. The level is bounded instead
-by the rules below, and an assertion in the wrapper reports an overflow.
-
-* Node steps are never held. Every other source of the record pipeline
-  (child counts, evictions, filled bits, commands and LRU pops) is held in a
-  cycle that follows one in which more than two words were parked in any of
-  the five arrays. fk_lru reports its two arrays to fk_pgm as one flag
-  (``parked_high_o``). The packet checks read the shared bits through their
-  own port and are not held, so their latency is unchanged.
-* An insert step whose page was allocated by a step ``PgmStepLat`` + 3
-  cycles earlier does not read the record RAM. Its record is taken from a
-  history of the last six written records, because the allocating lookup
-  owns the page until the insert.
-
-Under the lookup schedule the 16 lookup slots run two cycles apart, and each
-has a main step and, seven cycles later, a retry step in every period of
-P = ``VERIFY_WAIT`` + 2 cycles (at least 48). Up to 32 step operations fall
-into one period, 26 of them on consecutive cycles. For one slot and one
-period, a record bank sees at most the following accesses:
-
-================================== ===== =====================================
-step sequence of one slot          reads writes
-================================== ===== =====================================
-acquire that hits                  1     1
-allocation, then insert            1     2, of one word, merged while parked
-acquire that fails, allocation     2     1
-================================== ===== =====================================
-
-A bank completes one access a cycle. If every slot works on pages of one
-bank, hits and inserts need 32 bank cycles a period and leave at least 12
-for the parked writes. Each failed acquire adds a read, so 16 failed
-acquires need 48 cycles, which is why the shortest period is 48.
-The charge sets see at most two accesses a slot and period, because an
-allocation places its charge in the page record and only an acquire writes a
-set, and the links are touched by a step only when an acquire takes a page
-off the LRU list.
-
-``make test-ram`` drives an eight-bank array with a 24-entry buffer through
-this schedule for 400 periods. Every step falls on bank 0, each slot takes a
-random one of the sequences above in every period, and the other traffic,
-nine tenths of it on bank 0, takes the free cycles and is held as fk_pgm
-holds it. The test checks every read word and fails above 16 parked words.
-
-=================================================== =================
-schedule                                            most words parked
-=================================================== =================
-P = 48, any number of failed acquires               15
-P = 44, at most eight failed acquires in a period   15
-=================================================== =================
-
-The bound of 16 parked words is measured over these random sequences, not
-proved. It leaves eight entries of the record buffer spare. The P = 44 row
-was measured before the shortest period was raised to 48 and is kept as a
-margin case. A failed acquire needs an eviction between its node match and
-the acquire, or full charge sets. ``make test-ram`` also runs a 16-bit, eight-bank array with
-a read and a write in every cycle at random addresses.
-
-``make test-pgm`` prints the most writes parked at once in each array. Its
-bank case puts 32 acquires with stale generations on pages of record bank 0
-into every 44 cycles while random commands, walks, fills and checks run, and
-forces the level above the threshold in every fourth period to see commands
-held. These acquires write nothing, so the level stays low there, and the
-worst streams are those of ``make test-ram``.
+``make test-lru`` checks every link read against the RAM contents and fails
+when either fk_lru forward is removed. ``make test-pgm`` runs acquires and
+releases of one page through fk_pgm_pipe alone (``tb_pgm_pipe_parts``), in
+consecutive cycles and two cycles apart, with the table pair in either
+charge set, and checks every count, so removing any of the six forwards of
+the record and the sets fails it. ``make test-ram`` runs a 16-bit array of 4,096 words
+and a 115-bit array of 2,048 words with a read and a write in every cycle at
+random addresses, one write in five at the address read.
 
 Decode path
 -----------
@@ -973,8 +918,8 @@ the lowest requester.
 ``fk_fifo`` is the FIFO of the design in flops. Its head is read straight through,
 it is full at ``Depth`` entries, and ``AcceptOnPop`` selects whether a push is
 taken while full in the cycle of a pop. Where ``Depth`` is not a power of two,
-the read pointer is one-hot, so no read can pass the last entry. ``fk_ram_1rw``, ``fk_ram_1r1w`` and
-``fk_ram_1r1w_banked`` (see `Page manager RAMs`_) wrap every RAM. All three
+the read pointer is one-hot, so no read can pass the last entry. ``fk_ram_1rw`` and
+``fk_ram_1r1w`` (see `Page manager RAMs`_) wrap every RAM. Both
 have a read latency of one cycle and keep their read data until the next read.
 In synthesis, arrays over 4,096 bits are tiled from the platform's fakeram
 (single port) and fakeregfile (one read, one write) macros. ``fk_ram_1rw`` and

@@ -71,9 +71,10 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   fails), a command's allocations by eviction and a FREE's removals of
   unfilled nodes take cycles that follow other tenants' tree contents (`make
   test-top-appendevict-small` and `-freeremove-small` fail), and release
-  walks run at a rate that other work moves. A fixed schedule of the page
-  records was built and not taken in, because single-port record banks leave
-  commands about one operation a period at the period it needs. The reviews
+  walks run at a rate that other work moves. The page records, charge sets
+  and LRU links sit on two-port RAMs that take a read and a write at any
+  address in every cycle, and the fixed schedule of the page records that
+  they allow is not built yet. The reviews
   of the isolation work found V1 to V10 and W1 to W19
   (`doc/design_review.rst`); V6 to V10 are fixed.
 - Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
@@ -81,10 +82,11 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
   fk_csr has gained the `DOMAIN_SPLIT` register and fk_sched's settings port
   carries that field unused, and neither has been laid out again. fk_pgm
-  (small build) routes cleanly but misses setup by 177.0 ps and hold by
-  3.3 ps, its best of four attempts, on paths through the banked RAM
-  wrappers' parked writes. `make pnr` has not been run as one target on one
-  commit.
+  (small build) routed cleanly but missed setup by 177.0 ps and hold by
+  3.3 ps, its best of four attempts, on paths through the parked writes of
+  the banked RAM wrappers that the two-port store has replaced, and it has
+  not been laid out on the two-port store. `make pnr` has not been run as
+  one target on one commit.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
   fk_rtree, fk_cmdq and fk_kvdma from this tree's layouts, and of fk_csr,
   fk_smx and fk_qk from those of commit 5e5541e, are proved equal to their
@@ -320,9 +322,10 @@ against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
 modules so that each is counted on its own. The last run of `make synth`, of
 the RTL at commit 7056890 (the RTL of this tree), gave 2,833,497 cells and
 526,112 registers and met the clock with 33 ps to spare by the synthesis
-estimate of the layout. The latest path runs from the state of fk_pgm's
+estimate of the layout. The latest path ran from the state of fk_pgm's
 APPEND engine (fk_pgm_spec) to the drain register of the page records'
-banked RAM wrapper. That run took 29 minutes with two threads at the lowest
+banked RAM wrapper, which the two-port record store has since replaced. That
+run took 29 minutes with two threads at the lowest
 priority beside CI. The table below is of the run before it, at commit
 5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
 with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
@@ -350,9 +353,9 @@ array. fk_pv holds the pass accumulators and their snapshot (two sets of
 1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
 its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
 elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
-pages of scores. In fk_pgm most registers are the per-sequence lengths
+pages of scores. In fk_pgm most registers were the per-sequence lengths
 (speculative, pinned, committed) and the parked-write buffers of the banked
-RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
+RAMs, which are gone, in fk_kvdma the write queues in front of each lane's page-buffer banks,
 and in fk_csr the shadow and active settings.
 
 ### Layout
@@ -476,7 +479,9 @@ fk_cmdq now meet every target with the macro alignment of
 without a DRC violation. At commit 7056890, with its node step registered at
 its input, it misses setup by 177.0 ps at the slow corner, on paths from the
 reset input and from the charge-set macros through the banked RAM wrappers'
-parked writes, and hold by 3.3 ps at the fast corner. At commit 224f50d it
+parked writes, and hold by 3.3 ps at the fast corner. The two-port record
+store has since replaced the banked wrappers, and fk_pgm has not been laid
+out on it. At commit 224f50d it
 missed setup by 222.0 ps, on the path from the input `step_valid_i` through
 the page records' banked RAM wrapper to a macro's address. At commit 9fae4cf
 (an intermediate merge that is not kept in this history), which registers
