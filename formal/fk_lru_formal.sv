@@ -234,6 +234,23 @@ module fk_lru_formal
   logic stage_matches;
   logic forward_matches;
   logic links_read_right;
+  index_t prev_link[NumPages];
+  index_t next_link[NumPages];
+
+  // The RAMs take a link write a cycle after the second stage makes it, so the links that the
+  // second stage has applied are the RAM words under the write in flight.
+  always_comb begin
+    for (int p = 0; p < NumPages; p++) begin
+      prev_link[p] = dut.u_prev_ram.g_flops.mem_q[p];
+      if (dut.prev_fwd_valid_q && dut.prev_fwd_addr_q == IndexW'(p)) begin
+        prev_link[p] = dut.prev_fwd_data_q;
+      end
+      next_link[p] = dut.u_next_ram.g_flops.mem_q[p];
+      if (dut.next_fwd_valid_q && dut.next_fwd_addr_q == IndexW'(p)) begin
+        next_link[p] = dut.next_fwd_data_q;
+      end
+    end
+  end
 
   always_comb begin
     count_old = '0;
@@ -255,8 +272,7 @@ module fk_lru_formal
       for (int q = 0; q < NumPages; q++) begin
         if (member_old_q[p] && member_old_q[q] &&
             count_t'(rank_old_q[q]) == count_t'(rank_old_q[p]) + count_t'(1)) begin
-          links_agree[p] &= (dut.u_next_ram.g_flops.mem_q[p] == IndexW'(q)) &&
-              (dut.u_prev_ram.g_flops.mem_q[q] == IndexW'(p));
+          links_agree[p] &= (next_link[p] == IndexW'(q)) && (prev_link[q] == IndexW'(p));
         end
       end
     end
@@ -279,12 +295,12 @@ module fk_lru_formal
         (dut.popped_valid_q == (pop_valid_q[1] && !pop_empty_q[1])) &&
         (!dut.popped_valid_q || dut.popped_page_q == pop_page_q[1]);
     forward_matches =
-        (!dut.prev_fwd_valid_q || dut.u_prev_ram.g_flops.mem_q[dut.prev_fwd_addr_q] === dut.prev_fwd_data_q) &&
-        (!dut.next_fwd_valid_q || dut.u_next_ram.g_flops.mem_q[dut.next_fwd_addr_q] === dut.next_fwd_data_q);
+        (!dut.prev_old_valid_q || dut.u_prev_ram.g_flops.mem_q[dut.prev_old_addr_q] === dut.prev_old_data_q) &&
+        (!dut.next_old_valid_q || dut.u_next_ram.g_flops.mem_q[dut.next_old_addr_q] === dut.next_old_data_q);
     links_read_right = !dut.b_valid_q ||
-        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === dut.u_prev_ram.g_flops.mem_q[dut.b_page_q] &&
-         dut.next_of_page === dut.u_next_ram.g_flops.mem_q[dut.b_page_q]) ||
-        (dut.b_op_q == LRU_POP && dut.next_of_page === dut.u_next_ram.g_flops.mem_q[dut.head_q]) ||
+        (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === prev_link[dut.b_page_q] &&
+         dut.next_of_page === next_link[dut.b_page_q]) ||
+        (dut.b_op_q == LRU_POP && dut.next_of_page === next_link[dut.head_q]) ||
         (dut.b_op_q == LRU_INSERT) || (dut.b_op_q == LRU_INSERT_HEAD);
   end
 

@@ -42,13 +42,21 @@ module fk_lru
   logic rsp_valid_q;
   lru_rsp_t rsp_q;
 
-  // write forwarding, one cycle old
+  // link writes of the last cycle, which the RAMs take in this one
   logic prev_fwd_valid_q;
   addr_t prev_fwd_addr_q;
   addr_t prev_fwd_data_q;
   logic next_fwd_valid_q;
   addr_t next_fwd_addr_q;
   addr_t next_fwd_data_q;
+
+  // link writes of the cycle before, which the RAMs took in the last one
+  logic prev_old_valid_q;
+  addr_t prev_old_addr_q;
+  addr_t prev_old_data_q;
+  logic next_old_valid_q;
+  addr_t next_old_addr_q;
+  addr_t next_old_data_q;
 
   logic a_drop;
   logic popped_valid_q;
@@ -82,9 +90,9 @@ module fk_lru
       .Depth(NumPages)
   ) u_prev_ram (
       .clk_i,
-      .we_i   (prev_we),
-      .waddr_i(prev_waddr),
-      .wdata_i(prev_wdata),
+      .we_i   (prev_fwd_valid_q),
+      .waddr_i(prev_fwd_addr_q),
+      .wdata_i(prev_fwd_data_q),
       .re_i   (prev_re),
       .raddr_i(prev_raddr),
       .rdata_o(prev_rdata)
@@ -95,23 +103,31 @@ module fk_lru
       .Depth(NumPages)
   ) u_next_ram (
       .clk_i,
-      .we_i   (next_we),
-      .waddr_i(next_waddr),
-      .wdata_i(next_wdata),
+      .we_i   (next_fwd_valid_q),
+      .waddr_i(next_fwd_addr_q),
+      .wdata_i(next_fwd_data_q),
       .re_i   (next_re),
       .raddr_i(next_raddr),
       .rdata_o(next_rdata)
   );
 
-  // The RAMs return the old word to a read that meets a write of its address in the same cycle.
-  // Every write of the second stage meets the read of the next operation in that cycle, so it is
-  // kept for a cycle and replaces the word read.
+  // The second stage's link writes reach the RAMs a cycle late, from registers, so that no path
+  // runs from the read data of a RAM to the write pins of 128 macro rows. A read then misses the
+  // write of its own cycle, which the RAM takes in the next one, and the write of the cycle
+  // before, which the RAM takes in the read's cycle and so returns the old word. Both replace
+  // the word read, the newer first.
   always_comb begin
     prev_of_page = prev_rdata;
+    if (prev_old_valid_q && prev_old_addr_q == b_page_q) begin
+      prev_of_page = prev_old_data_q;
+    end
     if (prev_fwd_valid_q && prev_fwd_addr_q == b_page_q) begin
       prev_of_page = prev_fwd_data_q;
     end
     next_of_page = next_rdata;
+    if (next_old_valid_q && next_old_addr_q == (b_op_q == LRU_POP ? head_q : b_page_q)) begin
+      next_of_page = next_old_data_q;
+    end
     if (next_fwd_valid_q && next_fwd_addr_q == (b_op_q == LRU_POP ? head_q : b_page_q)) begin
       next_of_page = next_fwd_data_q;
     end
@@ -246,6 +262,12 @@ module fk_lru
       next_fwd_valid_q <= 1'b0;
       next_fwd_addr_q <= '0;
       next_fwd_data_q <= '0;
+      prev_old_valid_q <= 1'b0;
+      prev_old_addr_q <= '0;
+      prev_old_data_q <= '0;
+      next_old_valid_q <= 1'b0;
+      next_old_addr_q <= '0;
+      next_old_data_q <= '0;
     end else begin
       count_q <= count_d;
       head_q <= head_d;
@@ -270,6 +292,12 @@ module fk_lru
       next_fwd_addr_q <= next_waddr;
       next_fwd_data_q <= next_wdata;
 
+      prev_old_valid_q <= prev_fwd_valid_q;
+      prev_old_addr_q <= prev_fwd_addr_q;
+      prev_old_data_q <= prev_fwd_data_q;
+      next_old_valid_q <= next_fwd_valid_q;
+      next_old_addr_q <= next_fwd_addr_q;
+      next_old_data_q <= next_fwd_data_q;
     end
   end
 

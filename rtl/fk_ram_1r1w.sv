@@ -170,8 +170,14 @@ module fk_ram_1r1w #(
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic write_enable;
       logic read_enable;
+      logic [LineW-1:0] row_wmask;
       assign write_enable = we_i && (wrow == RowW'(r));
-      assign read_enable  = re_i && (rrow == RowW'(r));
+      assign read_enable = re_i && (rrow == RowW'(r));
+
+      // Each row gates its own copy of the lane mask with its write enable. One mask net would
+      // otherwise reach every macro of a lane in every row (2,048 pins in fk_lru), more than
+      // the router's buffering repairs.
+      assign row_wmask = wmask_line & {LineW{write_enable}};
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Shape == File128x64) begin : g_file
@@ -183,7 +189,7 @@ module fk_ram_1r1w #(
               .waddr_in (macro_waddr),
               .raddr_in (macro_raddr),
               .wdata_in (wdata_line[c*MacroWidth+:MacroWidth]),
-              .wmask_in (wmask_line[c*MacroWidth+:MacroWidth]),
+              .wmask_in (row_wmask[c*MacroWidth+:MacroWidth]),
               .rdata_out(rdata_lines[r][c*MacroWidth+:MacroWidth])
           );
         end else if (Shape == File64x64) begin : g_file
@@ -195,7 +201,7 @@ module fk_ram_1r1w #(
               .waddr_in (macro_waddr),
               .raddr_in (macro_raddr),
               .wdata_in (wdata_line[c*MacroWidth+:MacroWidth]),
-              .wmask_in (wmask_line[c*MacroWidth+:MacroWidth]),
+              .wmask_in (row_wmask[c*MacroWidth+:MacroWidth]),
               .rdata_out(rdata_lines[r][c*MacroWidth+:MacroWidth])
           );
         end else begin : g_file
@@ -207,7 +213,7 @@ module fk_ram_1r1w #(
               .waddr_in (macro_waddr),
               .raddr_in (macro_raddr),
               .wdata_in (wdata_line[c*MacroWidth+:MacroWidth]),
-              .wmask_in (wmask_line[c*MacroWidth+:MacroWidth]),
+              .wmask_in (row_wmask[c*MacroWidth+:MacroWidth]),
               .rdata_out(rdata_lines[r][c*MacroWidth+:MacroWidth])
           );
         end
