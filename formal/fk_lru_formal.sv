@@ -6,6 +6,7 @@ module fk_lru_formal
   import fk_pkg::*;
 #(
     parameter int unsigned NumPages = 4,
+    parameter int unsigned BankPages = 4096,
     localparam int unsigned IndexW = $clog2(NumPages),
     localparam int unsigned CountW = IndexW + 1
 ) (
@@ -137,8 +138,9 @@ module fk_lru_formal
   logic empty;
 
   fk_lru #(
-      .Build   (BUILD_SMALL),
-      .NumPages(NumPages)
+      .Build    (BUILD_SMALL),
+      .NumPages (NumPages),
+      .BankPages(BankPages)
   ) dut (
       .clk_i,
       .rst_ni,
@@ -237,15 +239,29 @@ module fk_lru_formal
   index_t prev_link[NumPages];
   index_t next_link[NumPages];
 
+  // words of the link RAMs, bank by bank
+  localparam int unsigned Banks = (NumPages > BankPages) ? NumPages / BankPages : 1;
+  localparam int unsigned WordsPerBank = NumPages / Banks;
+
+  index_t prev_mem[NumPages];
+  index_t next_mem[NumPages];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_words
+    for (genvar w = 0; w < WordsPerBank; w++) begin : g_word
+      assign prev_mem[b*WordsPerBank+w] = dut.g_link_bank[b].u_prev_ram.g_flops.mem_q[w];
+      assign next_mem[b*WordsPerBank+w] = dut.g_link_bank[b].u_next_ram.g_flops.mem_q[w];
+    end
+  end
+
   // The RAMs take a link write a cycle after the second stage makes it, so the links that the
   // second stage has applied are the RAM words under the write in flight.
   always_comb begin
     for (int p = 0; p < NumPages; p++) begin
-      prev_link[p] = dut.u_prev_ram.g_flops.mem_q[p];
+      prev_link[p] = prev_mem[p];
       if (dut.prev_fwd_valid_q && dut.prev_fwd_addr_q == IndexW'(p)) begin
         prev_link[p] = dut.prev_fwd_data_q;
       end
-      next_link[p] = dut.u_next_ram.g_flops.mem_q[p];
+      next_link[p] = next_mem[p];
       if (dut.next_fwd_valid_q && dut.next_fwd_addr_q == IndexW'(p)) begin
         next_link[p] = dut.next_fwd_data_q;
       end
@@ -295,8 +311,8 @@ module fk_lru_formal
         (dut.popped_valid_q == (pop_valid_q[1] && !pop_empty_q[1])) &&
         (!dut.popped_valid_q || dut.popped_page_q == pop_page_q[1]);
     forward_matches =
-        (!dut.prev_old_valid_q || dut.u_prev_ram.g_flops.mem_q[dut.prev_old_addr_q] === dut.prev_old_data_q) &&
-        (!dut.next_old_valid_q || dut.u_next_ram.g_flops.mem_q[dut.next_old_addr_q] === dut.next_old_data_q);
+        (!dut.prev_old_valid_q || prev_mem[dut.prev_old_addr_q] === dut.prev_old_data_q) &&
+        (!dut.next_old_valid_q || next_mem[dut.next_old_addr_q] === dut.next_old_data_q);
     links_read_right = !dut.b_valid_q ||
         (dut.b_op_q == LRU_UNLINK && dut.prev_of_page === prev_link[dut.b_page_q] &&
          dut.next_of_page === next_link[dut.b_page_q]) ||

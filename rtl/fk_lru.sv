@@ -4,7 +4,9 @@ module fk_lru
   import fk_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    parameter int unsigned NumPages = num_pages(Build)
+    parameter int unsigned NumPages = num_pages(Build),
+    // pages of one link RAM bank
+    parameter int unsigned BankPages = 4096
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +21,11 @@ module fk_lru
 
   localparam int unsigned AddrW = $clog2(NumPages);
   localparam int unsigned CountW = AddrW + 1;
+
+  // link RAM banks, each written from its own copy of the link write registers
+  localparam int unsigned LinkBanks = (NumPages > BankPages) ? NumPages / BankPages : 1;
+  localparam int unsigned BankW = (LinkBanks > 1) ? $clog2(LinkBanks) : 1;
+  localparam int unsigned BankAddrW = AddrW - ((LinkBanks > 1) ? BankW : 0);
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [CountW-1:0] count_t;
@@ -85,31 +92,118 @@ module fk_lru
   logic b_drop;
   logic b_pop_hit;
 
-  fk_ram_1r1w #(
-      .Width(AddrW),
-      .Depth(NumPages)
-  ) u_prev_ram (
-      .clk_i,
-      .we_i   (prev_fwd_valid_q),
-      .waddr_i(prev_fwd_addr_q),
-      .wdata_i(prev_fwd_data_q),
-      .re_i   (prev_re),
-      .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata)
-  );
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [BankAddrW-1:0] bank_addr_t;
 
-  fk_ram_1r1w #(
-      .Width(AddrW),
-      .Depth(NumPages)
-  ) u_next_ram (
-      .clk_i,
-      .we_i   (next_fwd_valid_q),
-      .waddr_i(next_fwd_addr_q),
-      .wdata_i(next_fwd_data_q),
-      .re_i   (next_re),
-      .raddr_i(next_raddr),
-      .rdata_o(next_rdata)
-  );
+  function automatic bank_t bank_of(addr_t addr);
+    return (LinkBanks > 1) ? bank_t'(addr >> BankAddrW) : '0;
+  endfunction
+
+  addr_t [LinkBanks-1:0] prev_bank_rdata;
+  addr_t [LinkBanks-1:0] next_bank_rdata;
+  bank_t prev_read_bank_q;
+  bank_t next_read_bank_q;
+
+  // A write register of one bank drives only that bank's macros, so no write net reaches the
+  // macros of every bank. Each bank's read address is gated by its read enable for the same
+  // reason. The copies are kept, as synthesis would otherwise join them.
+  for (genvar b = 0; b < LinkBanks; b++) begin : g_link_bank
+    logic prev_bank_we;
+    bank_addr_t prev_bank_waddr;
+    addr_t prev_bank_wdata;
+    logic next_bank_we;
+    bank_addr_t next_bank_waddr;
+    addr_t next_bank_wdata;
+    logic prev_bank_re;
+    logic next_bank_re;
+
+    if (LinkBanks > 1) begin : g_copy
+      (* keep *) logic prev_we_q;
+      (* keep *) bank_addr_t prev_waddr_q;
+      (* keep *) addr_t prev_wdata_q;
+      (* keep *) logic next_we_q;
+      (* keep *) bank_addr_t next_waddr_q;
+      (* keep *) addr_t next_wdata_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          prev_we_q <= 1'b0;
+          next_we_q <= 1'b0;
+        end else begin
+          prev_we_q <= prev_we && bank_of(prev_waddr) == bank_t'(b);
+          next_we_q <= next_we && bank_of(next_waddr) == bank_t'(b);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        prev_waddr_q <= bank_addr_t'(prev_waddr);
+        prev_wdata_q <= prev_wdata;
+        next_waddr_q <= bank_addr_t'(next_waddr);
+        next_wdata_q <= next_wdata;
+      end
+
+      assign prev_bank_we = prev_we_q;
+      assign prev_bank_waddr = prev_waddr_q;
+      assign prev_bank_wdata = prev_wdata_q;
+      assign next_bank_we = next_we_q;
+      assign next_bank_waddr = next_waddr_q;
+      assign next_bank_wdata = next_wdata_q;
+    end else begin : g_one
+      assign prev_bank_we = prev_fwd_valid_q;
+      assign prev_bank_waddr = bank_addr_t'(prev_fwd_addr_q);
+      assign prev_bank_wdata = prev_fwd_data_q;
+      assign next_bank_we = next_fwd_valid_q;
+      assign next_bank_waddr = bank_addr_t'(next_fwd_addr_q);
+      assign next_bank_wdata = next_fwd_data_q;
+    end
+
+    assign prev_bank_re = prev_re && bank_of(prev_raddr) == bank_t'(b);
+    assign next_bank_re = next_re && bank_of(next_raddr) == bank_t'(b);
+
+    fk_ram_1r1w #(
+        .Width(AddrW),
+        .Depth(NumPages / LinkBanks)
+    ) u_prev_ram (
+        .clk_i,
+        .we_i   (prev_bank_we),
+        .waddr_i(prev_bank_waddr),
+        .wdata_i(prev_bank_wdata),
+        .re_i   (prev_bank_re),
+        .raddr_i(bank_addr_t'(prev_raddr) & {BankAddrW{prev_bank_re}}),
+        .rdata_o(prev_bank_rdata[b])
+    );
+
+    fk_ram_1r1w #(
+        .Width(AddrW),
+        .Depth(NumPages / LinkBanks)
+    ) u_next_ram (
+        .clk_i,
+        .we_i   (next_bank_we),
+        .waddr_i(next_bank_waddr),
+        .wdata_i(next_bank_wdata),
+        .re_i   (next_bank_re),
+        .raddr_i(bank_addr_t'(next_raddr) & {BankAddrW{next_bank_re}}),
+        .rdata_o(next_bank_rdata[b])
+    );
+  end
+
+  // each bank keeps its last read word, so the bank of the last read gives the read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_read_bank_q <= '0;
+      next_read_bank_q <= '0;
+    end else begin
+      if (prev_re) begin
+        prev_read_bank_q <= bank_of(prev_raddr);
+      end
+      if (next_re) begin
+        next_read_bank_q <= bank_of(next_raddr);
+      end
+    end
+  end
+
+  assign prev_rdata = prev_bank_rdata[prev_read_bank_q];
+  assign next_rdata = next_bank_rdata[next_read_bank_q];
 
   // The second stage's link writes reach the RAMs a cycle late, from registers, so that no path
   // runs from the read data of a RAM to the write pins of 128 macro rows. A read then misses the
@@ -305,6 +399,9 @@ module fk_lru
   assign rsp_o = rsp_q;
   assign empty_o = (count_q == '0);
 
+  `FK_ASSERT_INIT(
+      banks_fill_pages,
+      LinkBanks == 1 || (LinkBanks * BankPages == NumPages && (1 << BankW) == LinkBanks))
   `FK_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `FK_ASSERT(unlink_not_empty, req_valid_i && req_i.op == LRU_UNLINK && !a_drop |-> count_q != '0)
   `FK_ASSERT(

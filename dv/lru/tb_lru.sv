@@ -6,6 +6,11 @@ module tb;
 `else
   localparam int unsigned NumPages = 4;
 `endif
+`ifdef FK_LRU_BANK_PAGES
+  localparam int unsigned BankPages = `FK_LRU_BANK_PAGES;
+`else
+  localparam int unsigned BankPages = 4096;
+`endif
   localparam int unsigned IndexW = $clog2(NumPages);
   localparam int unsigned RunCycles = 40_000;
 
@@ -20,7 +25,8 @@ module tb;
   always #1 clk = !clk;
 
   fk_lru_formal #(
-      .NumPages(NumPages)
+      .NumPages (NumPages),
+      .BankPages(BankPages)
   ) u_harness (
       .clk_i          (clk),
       .reset_request_i(reset_request),

@@ -1,5 +1,6 @@
 +incdir+rtl
 +define+FK_LRU_PAGES=16
++define+FK_LRU_BANK_PAGES=4
 rtl/fk_pkg.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_lru.sv
