@@ -251,8 +251,9 @@ reserves of 0 to 7 and a driven frame) and 10-bit command ids, the bounded
 job alone (``make formal FORMAL_JOBS=fk_pgm_formal:bmc``) passed at depth 22
 in 41.3 minutes of wall time and 6.5 minutes of process time, as sby reports
 them, at a load average of about 33. With the two-port RAM wrapper in place
-of the banked model it passed at depth 22 in 9.6 minutes of wall time and 6.1
-minutes of process time, at a load average of about 17.
+of the model of the banked single-port wrapper, and with fk_lru's late link
+writes (one link bank at this size), it passed at depth 22 in 9.9 minutes of wall time and 6.2 minutes of
+process time, at a load average of about 11.
 
 The bounded job checks every property, the allocator checker's included, on
 every trace of up to 22 cycles from reset. Its time grows by about half with
@@ -350,7 +351,9 @@ LRU list
 ``formal/fk_lru_formal.sv`` drives fk_lru alone with 4 pages, the smallest
 list on which an unlink, an insert and a pop of different pages can meet in
 the two stages. The link RAMs are ``fk_ram_1r1w``, built from flops at this
-size, and their words start with any value.
+size, in one bank, and their words start with any value. They take each
+link write a cycle after the second stage makes it, so the harness compares
+the shadow with the RAM words under the write in flight.
 
 Every input is a free choice. The harness passes on only the requests that
 fk_pgm can make:
@@ -402,11 +405,12 @@ The ``prove`` task proves every property for all time by k-induction at depth
 middle of the list, a dropped unlink and a pop of a page inserted at the head
 in the cycle before within 6 cycles of reset. ``make test-lru`` runs the same
 harness in the simulator with random requests for 40,000 cycles, at 4 pages
-and at 16, with a quarter of the inserts at the head, with the properties as
+and at 16 (in four link RAM banks of 4 pages, ``BankPages``), with a quarter
+of the inserts at the head, with the properties as
 concurrent assertions and with link RAMs that start with random words. Each
 run must insert at least 500 pages at the head and pop one of them in the
-next cycle from a list of two or more. Removing either forward of fk_lru
-makes ``read_links_match_ram`` fail in the first run.
+next cycle from a list of two or more. Removing any of the four forwards of
+fk_lru makes ``read_links_match_ram`` fail in the first run.
 
 Deficit round robin
 -------------------
@@ -590,8 +594,8 @@ Results
 ===================== ================= =========================== ========
 job                   target            result                      time
 ===================== ================= =========================== ========
-fk_lru prove          ``formal``        pass, unbounded             15 s
-fk_lru cover          ``formal``        pass, all covers by cycle 5 14 s
+fk_lru prove          ``formal``        pass, unbounded             6 s
+fk_lru cover          ``formal``        pass, all covers by cycle 5 7 s
 fk_sched_wdrr prove   ``formal``        pass, unbounded             13 s
 fk_kvdma_lane prove   ``formal``        pass, unbounded             117 s
 fk_kvdma_lane cover   ``formal``        pass, both covers by 21     120 s
@@ -605,7 +609,7 @@ m26 (eqy)             ``mutants-equiv`` pass, equivalent            69 s
 
 The times are wall-clock times on the shared machine. The first two rows are
 one run of ``make formal FORMAL_JOBS="fk_lru:prove fk_lru:cover"`` on the
-two-port link RAMs and the insert at the head. The next five rows are one run
+two-port link RAMs with their late writes and the insert at the head. The next five rows are one run
 of ``make formal`` with ``FORMAL_JOBS`` set to those jobs and the first two,
 on the banked link RAMs, which took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
 an earlier run on a less loaded machine. The last two rows are one run of

@@ -43,8 +43,9 @@ Features and checks not yet in place
   take fixed cycles (V3, ``make test-top-appendevict-small`` fails) and
   release walks of a fixed rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
-  fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
-  RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
+  fk_cmdq, fk_pgm, fk_btc and fk_kvdma were laid out on the RTL of commit
+  7056890 (``make pnr`` with ``PNR_UNITS``, two groups), fk_lru on this
+  tree's RTL, and fk_sched, fk_smx,
   fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
   gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
   that field unused, and neither has been laid out again.
@@ -197,7 +198,7 @@ Targets
   two-port record store has since replaced. The whole build has not been
   synthesized on the two-port store.
 * Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
-  23 ps and fk_lru by 1 ps on the two-port record store, fk_cmdq by 36 ps,
+  11 ps and fk_lru by 41 ps on the two-port record store, fk_cmdq by 36 ps,
   fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps, fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
   slots' own cycles.
@@ -209,6 +210,16 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
+* fk_lru meets every layout target on the two-port link RAMs (``make
+  pnr-report UNIT=fk_lru``, commit 280f12b) only at a core utilization of
+  45%, given on the command line (``FK_UTILIZATION_fk_lru=45``) because
+  ``syn/units.mk`` still sets 60: setup +155.7 ps at the slow corner, hold
+  +7.1 ps at the fast corner, no DRC violation and no unrouted net, in 10.7
+  minutes. At 60% the same RTL met setup after global routing (+104.5 ps) but
+  the detailed route left 124 violations at macro pins, 28 of them shorts,
+  and the final report stopped on them. Each link bank's macros are
+  fakeregfile_128x64, so the M4 pins and rails that ``syn/macro_tracks.tcl``
+  aligns are there 256 times.
 * fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
   commit bea6656, which registers the token beat at its port ahead of the
   tail mask and the CRC: setup +156.2 ps at the slow corner, hold +8.0 ps at
@@ -323,10 +334,10 @@ Weaknesses
 * The two-port record store takes 920 fakeregfile_128x64 macros for the
   large build's page records, 272 for its charge sets and 256 for fk_lru's
   links, against 96, 32 and 64 fakeram7_2048x39 before. The synthesis area
-  of fk_pgm fell from 565,428 to 460,438 um2 and that of fk_lru from 216,381
-  to 71,632 um2 (``make synth-unit``, large build), but the layout of so
-  many small macros, each with its halo and pins, has not been tried at full
-  size. The record RAM's read selects one of 64 words of a 7,360-bit line,
+  of fk_pgm fell from 565,428 to 460,082 um2 and that of fk_lru from 216,381
+  to 72,418 um2 (``make synth-unit``, large build). fk_lru's 256 macros
+  routed cleanly only at a lower utilization (Targets), and the layout of
+  fk_pgm's 1,208, each with its halo and pins, has not been tried. The record RAM's read selects one of 64 words of a 7,360-bit line,
   and the synthesis log counts about a third of fk_pgm's first gates in
   these shifts.
 * The large build's output-sum banks in fk_pv use half the rows of their 32

@@ -347,17 +347,19 @@ read and one write at any two addresses in every cycle. They are built on
 waits for another. The free list and the post queue stay on single-port
 fakeram macros, and the shared bits stay on ``fk_ram_1r1w``.
 
-============ ================= ============= ============= ============================ ==============
-array        module            large         small         RAM                          macros (large)
-============ ================= ============= ============= ============================ ==============
-free list    fk_pgm_alloc      32,768 x 32   8,192 x 32    fk_ram_1rw, two-page lines   16
-page records fk_pgm_pipe       65,536 x 115  16,384 x 115  fk_ram_1r1w, 64 words a line 920
-charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line  136
-charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line  136
-prev links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w, 4 words a line  128
-next links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w, 4 words a line  128
-post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    fk_ram_1rw, 2 banks          2
-============ ================= ============= ============= ============================ ==============
+============ ================= ============= ============= ================================ ==============
+array        module            large         small         RAM                              macros (large)
+============ ================= ============= ============= ================================ ==============
+free list    fk_pgm_alloc      32,768 x 32   8,192 x 32    fk_ram_1rw, two-page lines       16
+page records fk_pgm_pipe       65,536 x 115  16,384 x 115  fk_ram_1r1w, 64 words a line     920
+charge set 0 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line      136
+charge set 1 fk_pgm_pipe       8,192 x 136   2,048 x 136   fk_ram_1r1w, 8 words a line      136
+prev links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w in banks of 4,096    128
+                                                           pages, 4 words a line
+next links   fk_lru            65,536 x 16   16,384 x 16   fk_ram_1r1w in banks of 4,096    128
+                                                           pages, 4 words a line
+post queue   fk_pgm_post_queue 4,096 x 36    4,096 x 36    fk_ram_1rw, 2 banks              2
+============ ================= ============= ============= ================================ ==============
 
 The two-port arrays are tiled from fakeregfile_128x64, which ``fk_ram_1r1w``
 picks as the shape and fold of smallest area. The small build takes 230
@@ -368,20 +370,20 @@ registered in the cycle of the read, so the read latency stays at one cycle.
 Synthesis of the large build at the slow corner (``make synth-unit
 UNIT=... BUILD=large``) gave the figures below.
 
-====== ======================== ======= ========= =============
-unit   macros                   cells   registers slack, 2.5 ns
-====== ======================== ======= ========= =============
-fk_pgm 18 fakeram7_2048x39,     486,388 71,043    +23 ps
+====== ========================= ======= ========= =============
+unit   macros                    cells   registers slack, 2.5 ns
+====== ========================= ======= ========= =============
+fk_pgm 18 fakeram7_2048x39,      483,621 71,043    +11 ps
        8 fakeram_256x64,
        1,208 fakeregfile_128x64,
        2 fakeregfile_64x64
-fk_lru 256 fakeregfile_128x64   13,056  223       +1 ps
-====== ======================== ======= ========= =============
+fk_lru 256 fakeregfile_128x64    19,762  1,877     +41 ps
+====== ========================= ======= ========= =============
 
-The worst path of fk_pgm there runs from ``cmd_i`` into the sequence table.
-The worst path from the record RAM's registered word select, through the
-forwarding and the operation of stage one into the stage-two registers, has
-53 ps of slack, so the wrapper needs no output register. The worst path of
+The worst path of fk_pgm there runs from ``cmd_valid_i`` into the sequence
+table. The worst path from the record RAM's registered word select, through
+the forwarding and the operation of stage one into the stage-two registers,
+has 30 ps of slack, so the wrapper needs no output register. The worst path of
 fk_lru runs from ``req_i`` to the list count.
 
 The free list is a FIFO of pages, two to a line. The even page of a line
@@ -406,13 +408,22 @@ written in the previous cycle in place of the word read and the word of stage
 no charge operation reads, which an assertion checks. An insert step whose
 page was allocated by a step ``PgmStepLat`` + 3 cycles earlier does not read
 the record RAM. Its record is taken from a history of the last six written
-records, because the allocating lookup owns the page until the insert. In
-fk_lru the second stage writes the links in the cycle in which the next
-operation reads, and each written link is kept for a cycle and replaces the
-word read of its address.
+records, because the allocating lookup owns the page until the insert.
 
-``make test-lru`` checks every link read against the RAM contents and fails
-when either fk_lru forward is removed. ``make test-pgm`` runs acquires and
+In fk_lru the second stage's link writes are registered and reach the RAMs
+in the next cycle, so that no path runs from a RAM's read data to a RAM's
+write pins. A read then misses the write made in its own cycle and the one
+made in the cycle before, which the RAM takes in the read's cycle. Both are
+kept in registers and replace the word read, the newer first. Each link RAM
+is split into banks of ``BankPages`` pages (4,096), 16 in the large build and
+4 in the small one. Every bank takes its writes from its own kept copy of the
+write registers and gates its read address with its own read enable, and a
+registered bank select picks the read data. A write data bit then drives the
+32 macro pins of one bank (four lanes in eight macro rows) instead of 512.
+
+``make test-lru`` checks every link read against the RAM contents, with one
+bank at 4 pages and four banks of 4 pages at 16, and fails when any of the
+four fk_lru forwards is removed. ``make test-pgm`` runs acquires and
 releases of one page through fk_pgm_pipe alone (``tb_pgm_pipe_parts``), in
 consecutive cycles and two cycles apart, with the table pair in either
 charge set, and checks every count, so removing any of the six forwards of
@@ -928,7 +939,11 @@ bits of read data, so that the output multiplexers of a wide RAM are not driven
 from one register. ``fk_ram_1r1w`` folds up to 64 words of a narrow array into
 one macro line and writes a word through the macro's bit mask, so the shared
 bits of fk_pgm (16,384 in the small build) take two fakeregfile_128x64 macros
-rather than sixteen.
+rather than sixteen. Each macro row gates its own copy of the mask with its
+write enable. A single mask net of a lane would otherwise reach that lane's
+bits in every row, 2,048 macro pins in each link array of fk_lru, and the
+first layout of fk_lru left such nets short of the slew limit, with a setup
+miss of tens of nanoseconds.
 
 Scheduler
 ---------

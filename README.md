@@ -77,9 +77,11 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   they allow is not built yet. The reviews
   of the isolation work found V1 to V10 and W1 to W19
   (`doc/design_review.rst`); V6 to V10 are fixed.
-- Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
-  fk_btc and fk_kvdma meet every target on this tree's RTL, and fk_sched,
-  fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
+- Layout (`make pnr-unit`, `make pnr-report`): fk_lru meets every target on
+  this tree's RTL at a core utilization of 45% (`FK_UTILIZATION_fk_lru=45`
+  on the command line, where `syn/units.mk` gives 60), fk_rtree, fk_cmdq,
+  fk_btc and fk_kvdma on the RTL of commit 7056890, and fk_sched, fk_smx,
+  fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
   fk_csr has gained the `DOMAIN_SPLIT` register and fk_sched's settings port
   carries that field unused, and neither has been laid out again. fk_pgm
   (small build) routed cleanly but missed setup by 177.0 ps and hold by
@@ -88,7 +90,7 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   not been laid out on the two-port store. `make pnr` has not been run as
   one target on one commit.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
-  fk_rtree, fk_cmdq and fk_kvdma from this tree's layouts, and of fk_csr,
+  fk_rtree, fk_cmdq and fk_kvdma from the layouts above, and of fk_csr,
   fk_smx and fk_qk from those of commit 5e5541e, are proved equal to their
   RTL. The checks of fk_sched and fk_pv from reset on
   ran out of their budget with 4 and 20 compare points open, and fk_pgm's
@@ -396,6 +398,14 @@ make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
 SYNTH_THREADS=2 make synth
 ```
 
+fk_lru was laid out and proved again on the two-port link RAMs with:
+
+```
+make pnr-unit UNIT=fk_lru PNR_THREADS=2 FK_UTILIZATION_fk_lru=45
+make pnr-report UNIT=fk_lru
+make equiv UNIT=fk_lru BUILD=large EQUIV_THREADS=2
+```
+
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
 tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
 M4 power rails begin 24 nm behind the pins, and where a track ran through the
@@ -436,7 +446,7 @@ head or the merge keeps the depth it has with all eight. The one exception is
 the row select of fk_pv's snapshot, which is narrower, because the rows of
 the heads that are not built read zero. fk_csr's floorplan is set at 15%
 utilization so that its 7,224 pins fit along the edge of the die, and most
-of fk_lru's area is its 64 RAM macros.
+of fk_lru's area is its 256 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
 each unit. The times are wall-clock minutes of the flow. Cells are the
@@ -447,7 +457,8 @@ at a time, on the shared 8-core machine. The first four ran at load averages
 between 20 and 38, so their times are far above those of an idle machine, and
 fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run.
 fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the
-RTL of commit 7056890, the RTL of this tree, with two threads each. fk_rtree,
+RTL of commit 7056890 with two threads each, and fk_lru again on this tree's
+RTL (commit 280f12b). fk_rtree,
 fk_cmdq and fk_pgm ran at the lowest priority beside a CI run and a
 synthesis of the whole build, the other three afterwards on a quieter
 machine. The older fk_pgm rows are kept for comparison, and the text below
@@ -455,6 +466,7 @@ describes them.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fk_lru | full | 33,524 | 256 | 76,223 | 46.5% | 155.7 | 0.0 | 7.1 | 0 | 0 | 10.7 | 280f12b | pass |
 | fk_lru | full | 24,672 | 64 | 222,271 | 61.1% | 139.0 | 0.0 | 15.9 | 0 | 0 | 5.5 | 7056890 | pass |
 | fk_btc | full | 30,116 | 2 | 7,166 | 48.7% | 151.9 | 0.0 | 12.3 | 0 | 0 | 3.6 | 7056890 | pass |
 | fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 47.0 | 5e5541e | pass |
@@ -468,6 +480,21 @@ describes them.
 | fk_kvdma | small build | 153,815 | 72 | 42,225 | 42.7% | 290.0 | 0.0 | 5.8 | 0 | 0 | 9.2 | 7056890 | pass |
 | fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
 | fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
+
+fk_lru has two rows. The first is its layout on the two-port link RAMs, in
+16 banks of 8 fakeregfile_128x64 macros each, at a core utilization of 45%
+with two threads at a load average of about 6. The second is its layout on
+the banked single-port RAMs of commit 7056890. On the two-port RAMs the
+first three attempts at 60% missed setup by tens of nanoseconds after
+placement, because single nets ran to hundreds or thousands of macro pins
+(one write-mask lane to 2,048 pins, then one write data bit to 512), which
+the timing repair left far over the slew and capacitance limits. The RTL now
+gates the mask by macro row, writes the links a cycle late from registers
+and gives each bank its own copy of those registers. The fourth attempt, at
+60%, met setup after global routing (+104.5 ps) but ended the detailed route
+with 124 violations at macro pins, and its final report was refused because
+of the shorts among them. Its routed netlist was nevertheless proved
+equivalent (35,900 cells, 6 s).
 
 fk_btc was laid out under an earlier version of the SDC, which timed the
 ports against a virtual clock holding both the earliest (fast corner) and the
@@ -539,6 +566,7 @@ parameters on both sides.
 | unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
+| fk_lru (two-port links, 280f12b) |  | not run |  | 33,780 | equivalent (exit 0) | 8 s |
 | fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
 | fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 528 s |
 | fk_smx | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
