@@ -206,7 +206,7 @@ module fk_lru
   assign next_rdata = next_bank_rdata[next_read_bank_q];
 
   // The second stage's link writes reach the RAMs a cycle late, from registers, so that no path
-  // runs from the read data of a RAM to the write pins of 128 macro rows. A read then misses the
+  // runs from the read data of a RAM to the write pins of its macros. A read then misses the
   // write of its own cycle, which the RAM takes in the next one, and the write of the cycle
   // before, which the RAM takes in the read's cycle and so returns the old word. Both replace
   // the word read, the newer first.
