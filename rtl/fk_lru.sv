@@ -5,9 +5,8 @@ module fk_lru
 #(
     parameter build_e Build = BUILD_LARGE,
     parameter int unsigned NumPages = num_pages(Build),
-    parameter int unsigned LinkBuffer = 16,
-    parameter int unsigned HoldParked = 2,
-    localparam int unsigned ParkedW = $clog2(LinkBuffer + 1)
+    // pages of one link RAM bank
+    parameter int unsigned BankPages = 4096
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,15 +16,16 @@ module fk_lru
     input  lru_req_t req_i,
     output logic     rsp_valid_o,
     output lru_rsp_t rsp_o,
-    output logic     empty_o,
-
-    // more than HoldParked words parked in the prev or next RAM
-    output logic parked_high_o
+    output logic     empty_o
 );
 
   localparam int unsigned AddrW = $clog2(NumPages);
   localparam int unsigned CountW = AddrW + 1;
-  localparam int unsigned LinkBanks = 8;
+
+  // link RAM banks, each written from its own copy of the link write registers
+  localparam int unsigned LinkBanks = (NumPages > BankPages) ? NumPages / BankPages : 1;
+  localparam int unsigned BankW = (LinkBanks > 1) ? $clog2(LinkBanks) : 1;
+  localparam int unsigned BankAddrW = AddrW - ((LinkBanks > 1) ? BankW : 0);
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [CountW-1:0] count_t;
@@ -49,13 +49,21 @@ module fk_lru
   logic rsp_valid_q;
   lru_rsp_t rsp_q;
 
-  // write forwarding, one cycle old
+  // link writes of the last cycle, which the RAMs take in this one
   logic prev_fwd_valid_q;
   addr_t prev_fwd_addr_q;
   addr_t prev_fwd_data_q;
   logic next_fwd_valid_q;
   addr_t next_fwd_addr_q;
   addr_t next_fwd_data_q;
+
+  // link writes of the cycle before, which the RAMs took in the last one
+  logic prev_old_valid_q;
+  addr_t prev_old_addr_q;
+  addr_t prev_old_data_q;
+  logic next_old_valid_q;
+  addr_t next_old_addr_q;
+  addr_t next_old_data_q;
 
   logic a_drop;
   logic popped_valid_q;
@@ -74,8 +82,6 @@ module fk_lru
   logic next_re;
   addr_t next_raddr;
   addr_t next_rdata;
-  logic [ParkedW-1:0] prev_level;
-  logic [ParkedW-1:0] next_level;
 
   addr_t prev_of_page;
   addr_t next_of_page;
@@ -86,47 +92,136 @@ module fk_lru
   logic b_drop;
   logic b_pop_hit;
 
-  fk_ram_1r1w_banked #(
-      .Width(AddrW),
-      .Depth(NumPages),
-      .Banks(LinkBanks),
-      .BufferDepth(LinkBuffer)
-  ) u_prev_ram (
-      .clk_i,
-      .rst_ni,
-      .we_i   (prev_we),
-      .waddr_i(prev_waddr),
-      .wdata_i(prev_wdata),
-      .re_i   (prev_re),
-      .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata),
-      .level_o(prev_level)
-  );
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [BankAddrW-1:0] bank_addr_t;
 
-  fk_ram_1r1w_banked #(
-      .Width(AddrW),
-      .Depth(NumPages),
-      .Banks(LinkBanks),
-      .BufferDepth(LinkBuffer)
-  ) u_next_ram (
-      .clk_i,
-      .rst_ni,
-      .we_i   (next_we),
-      .waddr_i(next_waddr),
-      .wdata_i(next_wdata),
-      .re_i   (next_re),
-      .raddr_i(next_raddr),
-      .rdata_o(next_rdata),
-      .level_o(next_level)
-  );
+  function automatic bank_t bank_of(addr_t addr);
+    return (LinkBanks > 1) ? bank_t'(addr >> BankAddrW) : '0;
+  endfunction
 
-  // read data corrected by the write of the previous cycle
+  addr_t [LinkBanks-1:0] prev_bank_rdata;
+  addr_t [LinkBanks-1:0] next_bank_rdata;
+  bank_t prev_read_bank_q;
+  bank_t next_read_bank_q;
+
+  // A write register of one bank drives only that bank's macros, so no write net reaches the
+  // macros of every bank. Each bank's read address is gated by its read enable for the same
+  // reason. The copies are kept, as synthesis would otherwise join them.
+  for (genvar b = 0; b < LinkBanks; b++) begin : g_link_bank
+    logic prev_bank_we;
+    bank_addr_t prev_bank_waddr;
+    addr_t prev_bank_wdata;
+    logic next_bank_we;
+    bank_addr_t next_bank_waddr;
+    addr_t next_bank_wdata;
+    logic prev_bank_re;
+    logic next_bank_re;
+
+    if (LinkBanks > 1) begin : g_copy
+      (* keep *) logic prev_we_q;
+      (* keep *) bank_addr_t prev_waddr_q;
+      (* keep *) addr_t prev_wdata_q;
+      (* keep *) logic next_we_q;
+      (* keep *) bank_addr_t next_waddr_q;
+      (* keep *) addr_t next_wdata_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          prev_we_q <= 1'b0;
+          next_we_q <= 1'b0;
+        end else begin
+          prev_we_q <= prev_we && bank_of(prev_waddr) == bank_t'(b);
+          next_we_q <= next_we && bank_of(next_waddr) == bank_t'(b);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        prev_waddr_q <= bank_addr_t'(prev_waddr);
+        prev_wdata_q <= prev_wdata;
+        next_waddr_q <= bank_addr_t'(next_waddr);
+        next_wdata_q <= next_wdata;
+      end
+
+      assign prev_bank_we = prev_we_q;
+      assign prev_bank_waddr = prev_waddr_q;
+      assign prev_bank_wdata = prev_wdata_q;
+      assign next_bank_we = next_we_q;
+      assign next_bank_waddr = next_waddr_q;
+      assign next_bank_wdata = next_wdata_q;
+    end else begin : g_one
+      assign prev_bank_we = prev_fwd_valid_q;
+      assign prev_bank_waddr = bank_addr_t'(prev_fwd_addr_q);
+      assign prev_bank_wdata = prev_fwd_data_q;
+      assign next_bank_we = next_fwd_valid_q;
+      assign next_bank_waddr = bank_addr_t'(next_fwd_addr_q);
+      assign next_bank_wdata = next_fwd_data_q;
+    end
+
+    assign prev_bank_re = prev_re && bank_of(prev_raddr) == bank_t'(b);
+    assign next_bank_re = next_re && bank_of(next_raddr) == bank_t'(b);
+
+    fk_ram_1r1w #(
+        .Width(AddrW),
+        .Depth(NumPages / LinkBanks)
+    ) u_prev_ram (
+        .clk_i,
+        .we_i   (prev_bank_we),
+        .waddr_i(prev_bank_waddr),
+        .wdata_i(prev_bank_wdata),
+        .re_i   (prev_bank_re),
+        .raddr_i(bank_addr_t'(prev_raddr) & {BankAddrW{prev_bank_re}}),
+        .rdata_o(prev_bank_rdata[b])
+    );
+
+    fk_ram_1r1w #(
+        .Width(AddrW),
+        .Depth(NumPages / LinkBanks)
+    ) u_next_ram (
+        .clk_i,
+        .we_i   (next_bank_we),
+        .waddr_i(next_bank_waddr),
+        .wdata_i(next_bank_wdata),
+        .re_i   (next_bank_re),
+        .raddr_i(bank_addr_t'(next_raddr) & {BankAddrW{next_bank_re}}),
+        .rdata_o(next_bank_rdata[b])
+    );
+  end
+
+  // each bank keeps its last read word, so the bank of the last read gives the read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_read_bank_q <= '0;
+      next_read_bank_q <= '0;
+    end else begin
+      if (prev_re) begin
+        prev_read_bank_q <= bank_of(prev_raddr);
+      end
+      if (next_re) begin
+        next_read_bank_q <= bank_of(next_raddr);
+      end
+    end
+  end
+
+  assign prev_rdata = prev_bank_rdata[prev_read_bank_q];
+  assign next_rdata = next_bank_rdata[next_read_bank_q];
+
+  // The second stage's link writes reach the RAMs a cycle late, from registers, so that no path
+  // runs from the read data of a RAM to the write pins of its macros. A read then misses the
+  // write of its own cycle, which the RAM takes in the next one, and the write of the cycle
+  // before, which the RAM takes in the read's cycle and so returns the old word. Both replace
+  // the word read, the newer first.
   always_comb begin
     prev_of_page = prev_rdata;
+    if (prev_old_valid_q && prev_old_addr_q == b_page_q) begin
+      prev_of_page = prev_old_data_q;
+    end
     if (prev_fwd_valid_q && prev_fwd_addr_q == b_page_q) begin
       prev_of_page = prev_fwd_data_q;
     end
     next_of_page = next_rdata;
+    if (next_old_valid_q && next_old_addr_q == (b_op_q == LRU_POP ? head_q : b_page_q)) begin
+      next_of_page = next_old_data_q;
+    end
     if (next_fwd_valid_q && next_fwd_addr_q == (b_op_q == LRU_POP ? head_q : b_page_q)) begin
       next_of_page = next_fwd_data_q;
     end
@@ -167,6 +262,19 @@ module fk_lru
             next_wdata = b_page_q;
           end
         end
+        LRU_INSERT_HEAD: begin
+          head_d = b_page_q;
+          if (b_list_empty) begin
+            tail_d = b_page_q;
+          end else begin
+            prev_we = 1'b1;
+            prev_waddr = head_q;
+            prev_wdata = b_page_q;
+            next_we = 1'b1;
+            next_waddr = b_page_q;
+            next_wdata = head_q;
+          end
+        end
         LRU_UNLINK: begin
           if (b_is_head) begin
             if (!b_last) begin
@@ -201,7 +309,7 @@ module fk_lru
   always_comb begin
     prev_re = req_valid_i && (req_i.op == LRU_UNLINK);
     prev_raddr = AddrW'(req_i.page);
-    next_re = req_valid_i && (req_i.op != LRU_INSERT);
+    next_re = req_valid_i && (req_i.op == LRU_UNLINK || req_i.op == LRU_POP);
     next_raddr = (req_i.op == LRU_POP) ? head_d : AddrW'(req_i.page);
   end
 
@@ -216,7 +324,7 @@ module fk_lru
     count_d = count_q;
     if (req_valid_i && !a_drop) begin
       unique case (req_i.op)
-        LRU_INSERT: count_d = count_q + count_t'(1);
+        LRU_INSERT, LRU_INSERT_HEAD: count_d = count_q + count_t'(1);
         LRU_UNLINK: count_d = count_q - count_t'(1);
         LRU_POP: begin
           if (count_q != '0) begin
@@ -248,6 +356,12 @@ module fk_lru
       next_fwd_valid_q <= 1'b0;
       next_fwd_addr_q <= '0;
       next_fwd_data_q <= '0;
+      prev_old_valid_q <= 1'b0;
+      prev_old_addr_q <= '0;
+      prev_old_data_q <= '0;
+      next_old_valid_q <= 1'b0;
+      next_old_addr_q <= '0;
+      next_old_data_q <= '0;
     end else begin
       count_q <= count_d;
       head_q <= head_d;
@@ -272,17 +386,27 @@ module fk_lru
       next_fwd_addr_q <= next_waddr;
       next_fwd_data_q <= next_wdata;
 
+      prev_old_valid_q <= prev_fwd_valid_q;
+      prev_old_addr_q <= prev_fwd_addr_q;
+      prev_old_data_q <= prev_fwd_data_q;
+      next_old_valid_q <= next_fwd_valid_q;
+      next_old_addr_q <= next_fwd_addr_q;
+      next_old_data_q <= next_fwd_data_q;
     end
   end
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
   assign empty_o = (count_q == '0);
-  assign parked_high_o = (32'(prev_level) > HoldParked) || (32'(next_level) > HoldParked);
 
+  `FK_ASSERT_INIT(
+      banks_fill_pages,
+      LinkBanks == 1 || (LinkBanks * BankPages == NumPages && (1 << BankW) == LinkBanks))
   `FK_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `FK_ASSERT(unlink_not_empty, req_valid_i && req_i.op == LRU_UNLINK && !a_drop |-> count_q != '0)
-  `FK_ASSERT(insert_not_full, req_valid_i && req_i.op == LRU_INSERT |-> 32'(count_q) < NumPages)
+  `FK_ASSERT(
+      insert_not_full,
+      req_valid_i && (req_i.op == LRU_INSERT || req_i.op == LRU_INSERT_HEAD) |-> 32'(count_q) < NumPages)
   `FK_ASSERT(page_in_range, req_valid_i |-> 32'(req_i.page) < NumPages)
   `FK_ASSERT(pop_answer_latency, req_valid_i && req_i.op == LRU_POP |-> ##LruPopLat rsp_valid_o)
 

@@ -71,22 +71,26 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   fails), a command's allocations by eviction and a FREE's removals of
   unfilled nodes take cycles that follow other tenants' tree contents (`make
   test-top-appendevict-small` and `-freeremove-small` fail), and release
-  walks run at a rate that other work moves. A fixed schedule of the page
-  records was built and not taken in, because single-port record banks leave
-  commands about one operation a period at the period it needs. The reviews
+  walks run at a rate that other work moves. The page records, charge sets
+  and LRU links sit on two-port RAMs that take a read and a write at any
+  address in every cycle, and the fixed schedule of the page records that
+  they allow is not built yet. The reviews
   of the isolation work found V1 to V10 and W1 to W19
   (`doc/design_review.rst`); V6 to V10 are fixed.
-- Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
-  fk_btc and fk_kvdma meet every target on this tree's RTL, and fk_sched,
-  fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
+- Layout (`make pnr-unit`, `make pnr-report`): fk_lru meets every target on
+  this tree's RTL at a core utilization of 45% (`FK_UTILIZATION_fk_lru=45`
+  on the command line, where `syn/units.mk` gives 60), fk_rtree, fk_cmdq,
+  fk_btc and fk_kvdma on the RTL of commit 7056890, and fk_sched, fk_smx,
+  fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
   fk_csr has gained the `DOMAIN_SPLIT` register and fk_sched's settings port
   carries that field unused, and neither has been laid out again. fk_pgm
-  (small build) routes cleanly but misses setup by 177.0 ps and hold by
-  3.3 ps, its best of four attempts, on paths through the banked RAM
-  wrappers' parked writes. `make pnr` has not been run as one target on one
-  commit.
+  (small build) routed cleanly but missed setup by 177.0 ps and hold by
+  3.3 ps, its best of four attempts, on paths through the parked writes of
+  the banked RAM wrappers that the two-port store has replaced, and it has
+  not been laid out on the two-port store. `make pnr` has not been run as
+  one target on one commit.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
-  fk_rtree, fk_cmdq and fk_kvdma from this tree's layouts, and of fk_csr,
+  fk_rtree, fk_cmdq and fk_kvdma from the layouts above, and of fk_csr,
   fk_smx and fk_qk from those of commit 5e5541e, are proved equal to their
   RTL. The checks of fk_sched and fk_pv from reset on
   ran out of their budget with 4 and 20 compare points open, and fk_pgm's
@@ -320,9 +324,10 @@ against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
 modules so that each is counted on its own. The last run of `make synth`, of
 the RTL at commit 7056890 (the RTL of this tree), gave 2,833,497 cells and
 526,112 registers and met the clock with 33 ps to spare by the synthesis
-estimate of the layout. The latest path runs from the state of fk_pgm's
+estimate of the layout. The latest path ran from the state of fk_pgm's
 APPEND engine (fk_pgm_spec) to the drain register of the page records'
-banked RAM wrapper. That run took 29 minutes with two threads at the lowest
+banked RAM wrapper, which the two-port record store has since replaced. That
+run took 29 minutes with two threads at the lowest
 priority beside CI. The table below is of the run before it, at commit
 5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
 with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
@@ -350,9 +355,9 @@ array. fk_pv holds the pass accumulators and their snapshot (two sets of
 1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
 its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
 elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
-pages of scores. In fk_pgm most registers are the per-sequence lengths
+pages of scores. In fk_pgm most registers were the per-sequence lengths
 (speculative, pinned, committed) and the parked-write buffers of the banked
-RAMs, in fk_kvdma the write queues in front of each lane's page-buffer banks,
+RAMs, which are gone, in fk_kvdma the write queues in front of each lane's page-buffer banks,
 and in fk_csr the shadow and active settings.
 
 ### Layout
@@ -391,6 +396,14 @@ make equiv UNIT=fk_rtree EQUIV_THREADS=2    # and fk_cmdq, fk_lru, fk_btc
 make equiv BUILD=small UNIT=fk_kvdma EQUIV_THREADS=2
 make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
 SYNTH_THREADS=2 make synth
+```
+
+fk_lru was laid out and proved again on the two-port link RAMs with:
+
+```
+make pnr-unit UNIT=fk_lru PNR_THREADS=2 FK_UTILIZATION_fk_lru=45
+make pnr-report UNIT=fk_lru
+make equiv UNIT=fk_lru BUILD=large EQUIV_THREADS=2
 ```
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
@@ -433,7 +446,7 @@ head or the merge keeps the depth it has with all eight. The one exception is
 the row select of fk_pv's snapshot, which is narrower, because the rows of
 the heads that are not built read zero. fk_csr's floorplan is set at 15%
 utilization so that its 7,224 pins fit along the edge of the die, and most
-of fk_lru's area is its 64 RAM macros.
+of fk_lru's area is its 256 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
 each unit. The times are wall-clock minutes of the flow. Cells are the
@@ -444,7 +457,8 @@ at a time, on the shared 8-core machine. The first four ran at load averages
 between 20 and 38, so their times are far above those of an idle machine, and
 fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run.
 fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma (its second row) were
-laid out on the RTL of commit 7056890 with two threads each. fk_rtree,
+laid out on the RTL of commit 7056890 with two threads each, and fk_lru again
+on the two-port store (commit 280f12b). fk_rtree,
 fk_cmdq and fk_pgm ran at the lowest priority beside a CI run and a
 synthesis of the whole build, the other three afterwards on a quieter
 machine. fk_kvdma's first row is of the RTL of commit 0b2530b, in which the
@@ -457,6 +471,7 @@ comparison, and the text below describes the fk_pgm rows.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fk_lru | full | 33,524 | 256 | 76,223 | 46.5% | 155.7 | 0.0 | 7.1 | 0 | 0 | 10.7 | 280f12b | pass |
 | fk_lru | full | 24,672 | 64 | 222,271 | 61.1% | 139.0 | 0.0 | 15.9 | 0 | 0 | 5.5 | 7056890 | pass |
 | fk_btc | full | 30,116 | 2 | 7,166 | 48.7% | 151.9 | 0.0 | 12.3 | 0 | 0 | 3.6 | 7056890 | pass |
 | fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 47.0 | 5e5541e | pass |
@@ -472,6 +487,21 @@ comparison, and the text below describes the fk_pgm rows.
 | fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
 | fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
 
+fk_lru has two rows. The first is its layout on the two-port link RAMs, in
+16 banks of 8 fakeregfile_128x64 macros each, at a core utilization of 45%
+with two threads at a load average of about 6. The second is its layout on
+the banked single-port RAMs of commit 7056890. On the two-port RAMs the
+first three attempts at 60% missed setup by tens of nanoseconds after
+placement, because single nets ran to hundreds or thousands of macro pins
+(one write-mask lane to 2,048 pins, then one write data bit to 512), which
+the timing repair left far over the slew and capacitance limits. The RTL now
+gates the mask by macro row, writes the links a cycle late from registers
+and gives each bank its own copy of those registers. The fourth attempt, at
+60%, met setup after global routing (+104.5 ps) but ended the detailed route
+with 124 violations at macro pins, and its final report was refused because
+of the shorts among them. Its routed netlist was nevertheless proved
+equivalent (35,900 cells, 6 s).
+
 fk_btc was laid out under an earlier version of the SDC, which timed the
 ports against a virtual clock holding both the earliest (fast corner) and the
 latest (slow corner) arrival of the tree, a stricter check than the present
@@ -482,7 +512,9 @@ fk_cmdq now meet every target with the macro alignment of
 without a DRC violation. At commit 7056890, with its node step registered at
 its input, it misses setup by 177.0 ps at the slow corner, on paths from the
 reset input and from the charge-set macros through the banked RAM wrappers'
-parked writes, and hold by 3.3 ps at the fast corner. At commit 224f50d it
+parked writes, and hold by 3.3 ps at the fast corner. The two-port record
+store has since replaced the banked wrappers, and fk_pgm has not been laid
+out on it. At commit 224f50d it
 missed setup by 222.0 ps, on the path from the input `step_valid_i` through
 the page records' banked RAM wrapper to a macro's address. At commit 9fae4cf
 (an intermediate merge that is not kept in this history), which registers
@@ -543,6 +575,7 @@ parameters on both sides.
 | unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
 |---|---|---|---|---|---|---|
 | fk_lru | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
+| fk_lru (two-port links, 280f12b) |  | not run |  | 33,780 | equivalent (exit 0) | 8 s |
 | fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
 | fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 528 s |
 | fk_smx | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
