@@ -18,10 +18,11 @@ FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL NumHeads=1
 
 FK_UTILIZATION_DEFAULT := 45
 FK_UTILIZATION_fk_csr := 15
-FK_UTILIZATION_fk_lru := 60
 FK_UTILIZATION_fk_rtree := 40
 FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
+# fk_lru's 256 two-port link macros left 124 routing violations at their pins at 60%, so it takes
+# the default, at which the route is clean
 
 # fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
 # detailed routing, which moved wires that hold repair had timed from the global route
