@@ -12,6 +12,9 @@ rtl/fk_cmdq_ring.sv
 rtl/fk_cmdq.sv
 rtl/fk_pgm_pkg.sv
 rtl/fk_pgm_alloc.sv
+rtl/fk_pgm_sched.sv
+rtl/fk_pgm_units.sv
+rtl/fk_pgm_node.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv
 rtl/fk_pgm_decode.sv

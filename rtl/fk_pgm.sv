@@ -116,18 +116,9 @@ module fk_pgm
   localparam int unsigned TenantIdxW = $clog2(NumTenants);
   localparam int unsigned NumGroups = NumTenants / 8;
   localparam int unsigned SumW = PageCountW + 7;
-  localparam int unsigned QueueDepth = 16;
-  localparam int unsigned NodeDepth = 8;
   localparam int unsigned MapAhead = 7;
   localparam int unsigned PostCountW = $clog2(PostDepth + 1);
   localparam int unsigned PostEntryW = SeqW + BlockW + PageW;
-
-  // the same threshold is fk_lru's HoldParked
-  localparam int unsigned HoldParked = 2;
-
-  // release share of the record pipeline, a power of two
-  localparam int unsigned ReleaseEvery = 4;
-  localparam int unsigned ReleaseTurnW = $clog2(ReleaseEvery);
 
   typedef logic [SumW-1:0] sum_t;
 
@@ -161,6 +152,7 @@ module fk_pgm
   logic pipe_rsp_valid;
   uop_rsp_t pipe_rsp;
   logic free_push;
+  logic pipe_free_push;
   page_t free_page;
   logic node_push;
   node_cmd_t node_push_data;
@@ -180,7 +172,6 @@ module fk_pgm
   page_counts_t counts;
   logic sweeping;
   logic [ParkedW-1:0] pipe_parked;
-  logic parked_hold_q;
   logic sweep_done_q;
   logic engine_cmd_ready;
   logic engine_teardown_ready;
@@ -191,16 +182,17 @@ module fk_pgm
   logic reserve_valid;
   page_t reserve_page;
   logic reserve_fresh;
-  logic reserve_short;
-  logic spare_take;
+  logic [$clog2(LookupReserveDepth+1)-1:0] reserve_count;
   logic cmd_spare_take;
-  logic step_spare_take;
   logic step_page_valid;
+  logic source_empty;
+  page_count_t source_count;
+
   logic spare_valid;
   page_t spare_page;
   logic spare_fresh;
-  logic source_empty;
-  page_count_t source_count;
+  page_count_t free_total;
+  page_count_t pages_available;
 
   // command engine
   logic cmd_uop_offer;
@@ -216,7 +208,6 @@ module fk_pgm
   map_req_t cmd_map;
   logic cmd_map_rsp_valid;
   logic evict_request;
-  logic spare_from_reserve;
   tenant_t acct_tenant;
   logic acct_valid;
   tenant_t acct_delta_tenant;
@@ -232,10 +223,7 @@ module fk_pgm
   hold_t hold;
   logic lookup_done_full;
   logic fill_full;
-  logic child_full;
-  logic node_full;
   logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
-  logic [$clog2(QueueDepth+1)-1:0] child_count_unused;
   logic [$clog2(8+1)-1:0] fill_count_unused;
   logic [PostCountW-1:0] step_map_count;
   logic [$clog2(MapAhead+2)-1:0] tag_count;
@@ -266,23 +254,11 @@ module fk_pgm
   sum_t pool;
   logic [2:0] settle_q;
 
-  // eviction
-  logic evict_mode_q;
-  logic evict_busy_q;
-  logic evict_pending_q;
-  page_t evict_page_q;
-  logic want_evict;
-
   // queues
-  logic child_pop;
-  logic child_empty;
-  logic [PageW:0] child_head;
   logic fill_pop;
   logic fill_empty;
   fill_done_t fill_head;
   logic node_empty;
-  logic [$clog2(NodeDepth+1)-1:0] node_count;
-  logic node_room;
   logic step_map_pop;
   logic step_map_empty;
   map_req_t step_map_head;
@@ -303,11 +279,11 @@ module fk_pgm
   step_rsp_t step_out_q;
   step_rsp_t step_answer;
 
-  // a node step enters the record pipeline through a register
-  logic step_uop_valid;
-  uop_t step_uop;
-  logic step_uop_valid_q;
-  uop_t step_uop_q;
+  // record pipeline schedule
+  rec_turn_t turn;
+  rec_turn_t turn_write;
+  node_turn_t node_turn;
+  logic refill_busy;
 
   fk_pgm_pipe #(
       .Build    (Build),
@@ -324,7 +300,7 @@ module fk_pgm
       .lru_req_o,
       .lru_rsp_valid_i,
       .lru_rsp_i,
-      .free_push_o        (free_push),
+      .free_push_o        (pipe_free_push),
       .free_page_o        (free_page),
       .node_cmd_push_o    (node_push),
       .node_cmd_o         (node_push_data),
@@ -364,12 +340,7 @@ module fk_pgm
       .reserve_valid_o     (reserve_valid),
       .reserve_page_o      (reserve_page),
       .reserve_fresh_o     (reserve_fresh),
-      .reserve_short_o     (reserve_short),
-      .spare_from_reserve_i(spare_from_reserve),
-      .spare_take_i        (spare_take),
-      .spare_valid_o       (spare_valid),
-      .spare_page_o        (spare_page),
-      .spare_fresh_o       (spare_fresh),
+      .reserve_count_o     (reserve_count),
       .source_empty_o      (source_empty),
       .source_count_o      (source_count)
   );
@@ -458,7 +429,7 @@ module fk_pgm
       .copy_o,
       .copy_done_valid_i,
       .copy_done_error_i,
-      .spare_valid_i      (spare_valid && !step_spare_take),
+      .spare_valid_i      (spare_valid),
       .spare_page_i       (spare_page),
       .spare_fresh_i      (spare_fresh),
       .spare_take_o       (cmd_spare_take),
@@ -469,7 +440,7 @@ module fk_pgm
       .acct_settled_i     (acct_settled),
       .excess_sum_i       (excess_sum_q),
       .pool_i             (pool),
-      .pages_available_i  (counts.free_pages + counts.evictable),
+      .pages_available_i  (pages_available),
       .acct_valid_o       (acct_valid),
       .acct_delta_tenant_o(acct_delta_tenant),
       .acct_delta_o       (acct_delta),
@@ -514,28 +485,6 @@ module fk_pgm
       .shared_i       (shared)
   );
 
-  // secondary queues
-  logic child_fifo_in_ready;
-  logic child_fifo_out_valid;
-
-  fk_fifo #(
-      .Width(PageW + 1),
-      .Depth(QueueDepth)
-  ) u_child_fifo (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (child_push),
-      .in_ready_o (child_fifo_in_ready),
-      .in_data_i  ({child_inc, child_page}),
-      .out_valid_o(child_fifo_out_valid),
-      .out_ready_i(child_pop),
-      .out_data_o (child_head),
-      .count_o    (child_count_unused)
-  );
-
-  assign child_empty = !child_fifo_out_valid || !node_room;
-  assign child_full  = !child_fifo_in_ready;
-
   logic fill_fifo_in_ready;
   logic fill_fifo_out_valid;
 
@@ -557,33 +506,8 @@ module fk_pgm
   assign fill_empty = !fill_fifo_out_valid;
   assign fill_full  = !fill_fifo_in_ready;
 
-  logic node_fifo_in_ready;
-  logic node_fifo_out_valid;
-
-  fk_fifo #(
-      .Width($bits(node_cmd_t)),
-      .Depth(NodeDepth)
-  ) u_node_fifo (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (node_push),
-      .in_ready_o (node_fifo_in_ready),
-      .in_data_i  (node_push_data),
-      .out_valid_o(node_fifo_out_valid),
-      .out_ready_i(node_cmd_valid_o && node_cmd_ready_i),
-      .out_data_o (node_cmd_o),
-      .count_o    (node_count)
-  );
-
-  assign node_empty = !node_fifo_out_valid;
-  assign node_full  = !node_fifo_in_ready;
-
-  // Every source that can push a node command (an eviction, a filled bit, or a release, command
-  // or child decrement that removes an unfilled node) waits for room in the node queue for itself
-  // and the two operations ahead of it in the record pipeline.
-  assign node_room = 32'(node_count) + 3 <= NodeDepth;
-  assign cmd_uop_valid = cmd_uop_offer && node_room;
-  assign rel_uop_valid = rel_uop_offer && node_room;
+  assign cmd_uop_valid = cmd_uop_offer;
+  assign rel_uop_valid = rel_uop_offer;
 
   // block-table writes of node steps; fk_pgm_cmd holds a lookup's start until the queue has
   // room for every block it can map
@@ -622,189 +546,84 @@ module fk_pgm
     end
   end
 
-  assign node_cmd_valid_o = !node_empty && sweep_done_q;
 
-  // record pipeline arbitration; a step always takes its own cycle
-  logic issue_child;
-  logic issue_evict;
-  logic issue_fill;
-  logic issue_cmd;
-  logic issue_pop;
-  logic issue_rel;
-  logic [ReleaseTurnW-1:0] release_turn_q;
-  logic release_share;
+  fk_pgm_sched u_sched (
+      .clk_i,
+      .rst_ni,
+      .frame_i,
+      .turn_o     (turn),
+      .node_turn_o(node_turn)
+  );
 
-  assign want_evict = evict_mode_q || (reserve_short && source_empty) ||
-      (evict_request && source_empty);
+  fk_pgm_units #(
+      .NumPages    (NumPages),
+      .ReserveDepth(LookupReserveDepth)
+  ) u_units (
+      .clk_i,
+      .rst_ni,
+      .turn_i           (turn),
+      .reserve_target_i (reserve_target_q),
+      .low_watermark_i  (low_watermark_q),
+      .high_watermark_i (high_watermark_q),
+      .free_pages_i     (counts.free_pages),
+      .step_valid_i,
+      .step_i,
+      .step_page_valid_o(step_page_valid),
+      .cmd_uop_valid_i  (cmd_uop_valid),
+      .cmd_uop_ready_o  (cmd_uop_ready),
+      .cmd_uop_i        (cmd_uop),
+      .rel_uop_valid_i  (rel_uop_valid),
+      .rel_uop_ready_o  (rel_uop_ready),
+      .rel_uop_i        (rel_uop),
+      .fill_valid_i     (!fill_empty),
+      .fill_pop_o       (fill_pop),
+      .fill_i           (fill_head),
+      .lru_rsp_valid_i,
+      .lru_rsp_i,
+      .lru_empty_i,
+      .pipe_free_push_i (pipe_free_push),
+      .pipe_free_page_i (free_page),
+      .evict_done_i     (evict_done),
+      .child_push_i     (child_push),
+      .child_inc_i      (child_inc),
+      .child_page_i     (child_page),
+      .child_lookup_i   (pipe_rsp.lookup),
+      .reserve_valid_i  (reserve_valid),
+      .reserve_page_i   (reserve_page),
+      .reserve_fresh_i  (reserve_fresh),
+      .reserve_count_i  (reserve_count),
+      .source_count_i   (source_count),
+      .reserve_pop_o    (reserve_pop),
+      .free_push_o      (free_push),
+      .spare_take_i     (cmd_spare_take),
+      .spare_valid_o    (spare_valid),
+      .spare_page_o     (spare_page),
+      .spare_fresh_o    (spare_fresh),
+      .uop_valid_o      (uop_valid),
+      .uop_o            (uop),
+      .turn_write_o     (turn_write),
+      .free_total_o     (free_total),
+      .refill_busy_o    (refill_busy)
+  );
 
-  // Every source but the steps waits while more than HoldParked writes are parked in one of
-  // the banked RAMs, so that the banks drain between the step runs of the lookup schedule.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parked_hold_q <= 1'b0;
-    end else begin
-      parked_hold_q <= (32'(pipe_parked) > HoldParked) || lru_parked_high_i;
-    end
-  end
+  // node removals and filled bits, each class in its own node-command cycles
+  fk_pgm_node u_node (
+      .clk_i,
+      .rst_ni,
+      .node_turn_i     (node_turn),
+      .sweep_done_i    (sweep_done_q),
+      .push_i          (node_push),
+      .push_cmd_i      (node_push_data),
+      .turn_write_i    (turn_write),
+      .node_cmd_valid_o,
+      .node_cmd_ready_i,
+      .node_cmd_o,
+      .empty_o         (node_empty)
+  );
 
-  // The release share is one cycle in ReleaseEvery, kept free whether or not a release runs,
-  // so a release never moves the cycles that other work gets.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_turn_q <= '0;
-    end else begin
-      release_turn_q <= release_turn_q + ReleaseTurnW'(1);
-    end
-  end
-
-  assign release_share = release_turn_q == '1;
-
-  always_comb begin
-    issue_child = 1'b0;
-    issue_evict = 1'b0;
-    issue_fill  = 1'b0;
-    issue_cmd   = 1'b0;
-    issue_pop   = 1'b0;
-    issue_rel   = 1'b0;
-    if (!step_uop_valid_q && !parked_hold_q && release_share) begin
-      issue_rel = rel_uop_valid;
-    end else if (!step_uop_valid_q && !parked_hold_q) begin
-      if (!child_empty) begin
-        issue_child = 1'b1;
-      end else if (evict_pending_q && node_room) begin
-        issue_evict = 1'b1;
-      end else if (!fill_empty && node_room) begin
-        issue_fill = 1'b1;
-      end else if (cmd_uop_valid) begin
-        issue_cmd = 1'b1;
-      end else if (want_evict && !evict_busy_q && !lru_empty_i && node_room) begin
-        issue_pop = 1'b1;
-      end
-    end
-  end
-
-  assign child_pop = issue_child;
-  assign fill_pop = issue_fill;
-  assign cmd_uop_ready = issue_cmd;
-  assign rel_uop_ready = issue_rel;
-  // A miss takes the command spare once the lookup reserve is empty, because it may fail only
-  // when no page is FREE. The spare is hidden from the command engine in that cycle.
-  assign reserve_pop = step_valid_i && step_i.op == STEP_ALLOC && reserve_valid;
-  assign step_spare_take = step_valid_i && step_i.op == STEP_ALLOC && !reserve_valid && spare_valid;
-  assign step_page_valid = reserve_valid || spare_valid;
-  assign spare_take = cmd_spare_take || step_spare_take;
-
-  always_comb begin
-    step_uop_valid = 1'b0;
-    step_uop = '0;
-    step_uop.src = SRC_STEP;
-    step_uop.lookup = step_i.lookup;
-    step_uop.tenant = step_i.tenant;
-    step_uop.gen = step_i.gen;
-    step_uop.seq = step_i.seq;
-    step_uop.block = step_i.block;
-    unique case (step_i.op)
-      STEP_ACQUIRE: begin
-        step_uop_valid = step_valid_i;
-        step_uop.page = step_i.page;
-        step_uop.acquire = 1'b1;
-        step_uop.ref_inc = 1'b1;
-        step_uop.charge_inc = 1'b1;
-      end
-      STEP_ALLOC: begin
-        step_uop_valid = step_valid_i && step_page_valid;
-        step_uop.page = reserve_valid ? reserve_page : spare_page;
-        step_uop.alloc = 1'b1;
-        step_uop.fresh = reserve_valid ? reserve_fresh : spare_fresh;
-        step_uop.ref_inc = 1'b1;
-        step_uop.charge_inc = 1'b1;
-      end
-      default: begin
-        step_uop_valid = step_valid_i;
-        step_uop.page = step_i.page;
-        step_uop.insert = 1'b1;
-        step_uop.loc = step_i.loc;
-        step_uop.has_parent = step_i.has_parent;
-        step_uop.parent = step_i.parent;
-      end
-    endcase
-  end
-
-  // The step is registered before it reaches the RAMs, so no path runs from the step port to
-  // a macro pin, and it has the pipeline's input in the cycle after it arrives. The answer
-  // line below is one stage shorter for it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_uop_valid_q <= 1'b0;
-      step_uop_q <= '0;
-    end else begin
-      step_uop_valid_q <= step_uop_valid;
-      if (step_uop_valid) begin
-        step_uop_q <= step_uop;
-      end
-    end
-  end
-
-  always_comb begin
-    uop_valid = 1'b0;
-    uop = '0;
-    if (step_uop_valid_q) begin
-      uop_valid = 1'b1;
-      uop = step_uop_q;
-    end else if (issue_child) begin
-      uop_valid = 1'b1;
-      uop.page = child_head[PageW-1:0];
-      uop.child_inc = child_head[PageW];
-      uop.child_dec = !child_head[PageW];
-    end else if (issue_evict) begin
-      uop_valid = 1'b1;
-      uop.page  = evict_page_q;
-      uop.evict = 1'b1;
-    end else if (issue_fill) begin
-      uop_valid = !fill_head.error;
-      uop.page = fill_head.page;
-      uop.set_filled = 1'b1;
-    end else if (issue_cmd) begin
-      uop_valid = 1'b1;
-      uop = cmd_uop;
-    end else if (issue_rel) begin
-      uop_valid = 1'b1;
-      uop = rel_uop;
-    end else if (issue_pop) begin
-      uop_valid = 1'b1;
-      uop.pop   = 1'b1;
-    end
-  end
-
-  // eviction between the watermarks; a command takes a reserve page only when nothing is left
-  assign spare_from_reserve = evict_request && source_empty && lru_empty_i && !evict_busy_q &&
-      !evict_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evict_mode_q <= 1'b0;
-      evict_busy_q <= 1'b0;
-      evict_pending_q <= 1'b0;
-      evict_page_q <= '0;
-    end else begin
-      if (counts.free_pages < low_watermark_q) begin
-        evict_mode_q <= 1'b1;
-      end else if (counts.free_pages >= high_watermark_q) begin
-        evict_mode_q <= 1'b0;
-      end
-      if (issue_pop) begin
-        evict_busy_q <= 1'b1;
-      end else if (evict_done || (lru_rsp_valid_i && lru_rsp_i.empty)) begin
-        evict_busy_q <= 1'b0;
-      end
-      if (lru_rsp_valid_i && !lru_rsp_i.empty) begin
-        evict_pending_q <= 1'b1;
-        evict_page_q <= lru_rsp_i.page;
-      end else if (issue_evict) begin
-        evict_pending_q <= 1'b0;
-      end
-    end
-  end
+  // what a command's checks may count on: free pages outside the stages, the spare and the
+  // EVICTABLE pages
+  assign pages_available = free_total + page_count_t'(spare_valid) + counts.evictable;
 
   // block-table port: checks first, then step writes, then commands; a request that waits for
   // ready keeps the port, and a place in the tag queue is kept for a check. step writes are
@@ -1006,7 +825,8 @@ module fk_pgm
   assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
                            global_cfg_i.domain_split,
                            global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
-                           source_count,
+                           source_empty, evict_request, pipe_parked, lru_parked_high_i, refill_busy,
+                           node_empty,
                            acct_tenant, acct_delta_tenant};
   assign tenant_usage_o = usage_q;
   assign tenant_pinned_o = pinned_q;
@@ -1021,30 +841,16 @@ module fk_pgm
   `FK_ASSERT(
       step_answer_aligned,
       step_line_valid_q[2] && !step_line_no_page_q[2] |-> pipe_rsp_valid && pipe_rsp.src == SRC_STEP)
-  `FK_ASSERT(spare_one_taker, !(cmd_spare_take && step_spare_take))
-  `FK_ASSERT(held_while_parked, parked_hold_q |-> !uop_valid || step_uop_valid_q)
   `FK_ASSERT(step_answer_latency, step_valid_i |-> ##PgmStepLat step_rsp_valid_o)
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
   `FK_ASSERT(fill_done_no_overflow, fill_done_valid_i |-> !fill_full)
-  `FK_ASSERT(child_no_overflow, child_push |-> !child_full)
   `FK_ASSERT(step_map_no_overflow, step_map_push |-> 32'(step_map_count) < PostDepth)
   `FK_ASSERT(step_map_posts_only, step_map_push |-> step_map.op == MAP_POST)
-  `FK_ASSERT(node_no_overflow, node_push |-> !node_full)
   `FK_ASSERT(usage_within_used,
              1'b1 |-> usage_q[acct_tenant[TenantIdxW-1:0]] <= used_q[acct_tenant[TenantIdxW-1:0]])
 
-  // the release share runs on its own count, not on the period frame
-  logic frame_unused;
-  assign frame_unused = ^frame_i;
-
-  // the release share carries releases alone
-  `FK_ASSERT(
-      release_share_kept,
-      release_share |-> !(issue_child || issue_evict || issue_fill || issue_cmd || issue_pop))
-  `FK_ASSERT(release_share_only, issue_rel |-> release_share && !step_uop_valid_q)
-  `FK_ASSERT(release_share_served,
-             release_share && rel_uop_valid && !step_uop_valid_q && !parked_hold_q |-> rel_uop_ready)
-  `FK_ASSERT(release_uop_source, rel_uop_valid |-> rel_uop.src == SRC_REL)
+  `FK_ASSERT(insert_from_step, child_push && child_inc |-> pipe_rsp_valid &&
+                               pipe_rsp.src == SRC_STEP)
 
 endmodule

@@ -18,19 +18,12 @@ module fk_pgm_alloc
     input logic  push_valid_i,
     input page_t push_page_i,
 
-    // lookup reserve, taken by ALLOC steps
-    input  logic  reserve_pop_i,
-    output logic  reserve_valid_o,
-    output page_t reserve_page_o,
-    output logic  reserve_fresh_o,
-    output logic  reserve_short_o,
-
-    // one spare page for commands, from the lookup reserve once nothing else is left
-    input  logic  spare_from_reserve_i,
-    input  logic  spare_take_i,
-    output logic  spare_valid_o,
-    output page_t spare_page_o,
-    output logic  spare_fresh_o,
+    // free pages read ahead of the list, taken by the refills of stages and spare
+    input  logic                     reserve_pop_i,
+    output logic                     reserve_valid_o,
+    output page_t                    reserve_page_o,
+    output logic                     reserve_fresh_o,
+    output logic [ReserveCountW-1:0] reserve_count_o,
 
     output logic        source_empty_o,
     output page_count_t source_count_o
@@ -82,14 +75,9 @@ module fk_pgm_alloc
 
   // refill in flight
   logic fill_valid_q;
-  logic fill_to_reserve_q;
   logic fill_fresh_q;
   page_t fill_page_q;
 
-  logic spare_valid_q;
-  slot_t spare_q;
-
-  logic reserve_to_spare;
   logic reserve_push;
   slot_t reserve_push_data;
   slot_t reserve_head;
@@ -97,14 +85,11 @@ module fk_pgm_alloc
   logic reserve_full;
   logic [ReserveCountW-1:0] reserve_count;
   logic [4:0] stage_target;
-  logic reserve_excess;
 
   logic list_available;
   logic fresh_available;
   logic want_reserve;
-  logic want_spare;
   logic start_fill;
-  logic start_to_reserve;
   slot_t fill_slot;
 
   // A line is written in the cycle its odd page arrives, and reads take the other cycles. Lines
@@ -166,7 +151,7 @@ module fk_pgm_alloc
       .in_ready_o (reserve_in_ready),
       .in_data_i  (reserve_push_data),
       .out_valid_o(reserve_out_valid),
-      .out_ready_i(reserve_pop_i || reserve_to_spare),
+      .out_ready_i(reserve_pop_i),
       .out_data_o (reserve_head),
       .count_o    (reserve_count)
   );
@@ -174,34 +159,25 @@ module fk_pgm_alloc
   assign reserve_empty  = !reserve_out_valid;
   assign reserve_full   = !reserve_in_ready;
 
-  // Lookup misses take their pages from this fifo, and the spare only once it is empty, so it is
-  // kept filled to StageMin pages even below LOOKUP_RESERVE. Pages above LOOKUP_RESERVE still
-  // count as free for commands.
-  assign stage_target   = (32'(reserve_target_i) < StageMin) ? 5'(StageMin) : reserve_target_i;
-  assign reserve_excess = 32'(reserve_count) > 32'(reserve_target_i);
+  // The fifo holds the head of the free list, so a refill never waits for a line read. Its
+  // pages still count as free.
+  assign stage_target = (32'(reserve_target_i) < StageMin) ? 5'(StageMin) : reserve_target_i;
 
   // refill choice
   always_comb begin
     list_available = (list_count_q != '0);
     fresh_available = (32'(fresh_next_q) < NumPages);
-    want_reserve = (32'(reserve_count) + 32'(fill_valid_q && fill_to_reserve_q)) <
+    want_reserve = (32'(reserve_count) + 32'(fill_valid_q)) <
         32'(stage_target);
-    want_spare = !spare_valid_q && !(fill_valid_q && !fill_to_reserve_q);
-    start_to_reserve = want_reserve;
     // a recycled page goes first, and one whose line is still being read waits for it
-    start_fill = (want_reserve || want_spare) &&
-        (list_ready || (!list_available && fresh_available));
+    start_fill = want_reserve && (list_ready || (!list_available && fresh_available));
     list_re = start_fill && list_available;
-
-    // a lookup's own pop goes first
-    reserve_to_spare = want_spare && !list_available && !fresh_available &&
-        (spare_from_reserve_i || reserve_excess) && !reserve_empty && !reserve_pop_i;
   end
 
   always_comb begin
     fill_slot.fresh = fill_fresh_q;
     fill_slot.page = fill_page_q;
-    reserve_push = fill_valid_q && fill_to_reserve_q;
+    reserve_push = fill_valid_q;
     reserve_push_data = fill_slot;
   end
 
@@ -212,7 +188,6 @@ module fk_pgm_alloc
       list_count_q <= '0;
       fresh_next_q <= '0;
       fill_valid_q <= 1'b0;
-      fill_to_reserve_q <= 1'b0;
       fill_fresh_q <= 1'b0;
       fill_page_q <= '0;
       tail_q <= '0;
@@ -221,8 +196,6 @@ module fk_pgm_alloc
       last_q <= '0;
       head_valid_q <= 1'b0;
       head_line_q <= '0;
-      spare_valid_q <= 1'b0;
-      spare_q <= '0;
     end else begin
       if (push_valid_i) begin
         list_write_ptr_q <= list_write_ptr_q + AddrW'(1);
@@ -248,41 +221,25 @@ module fk_pgm_alloc
       end
 
       fill_valid_q <= start_fill;
-      fill_to_reserve_q <= start_to_reserve;
       fill_fresh_q <= !list_available;
       fill_page_q <= list_available ? list_page : page_t'(fresh_next_q);
       if (start_fill && !list_available) begin
         fresh_next_q <= fresh_next_q + page_count_t'(1);
       end
 
-      if (fill_valid_q && !fill_to_reserve_q) begin
-        spare_valid_q <= 1'b1;
-        spare_q <= fill_slot;
-      end else if (reserve_to_spare) begin
-        spare_valid_q <= 1'b1;
-        spare_q <= reserve_head;
-      end else if (spare_take_i) begin
-        spare_valid_q <= 1'b0;
-      end
     end
   end
 
   assign reserve_valid_o = !reserve_empty;
   assign reserve_page_o = reserve_head.page;
   assign reserve_fresh_o = reserve_head.fresh;
-  assign reserve_short_o = 32'(reserve_count) < 32'(reserve_target_i);
-  assign spare_valid_o = spare_valid_q;
-  assign spare_page_o = spare_q.page;
-  assign spare_fresh_o = spare_q.fresh;
-  assign source_empty_o = !list_available && !fresh_available && !reserve_excess;
+  assign reserve_count_o = reserve_count;
+  assign source_empty_o = !list_available && !fresh_available;
   assign source_count_o = list_count_q + (page_count_t'(NumPages) - fresh_next_q);
 
   `FK_ASSERT(list_no_overflow, push_valid_i |-> 32'(list_count_q) < NumPages)
   `FK_ASSERT(reserve_no_overflow, reserve_push |-> !reserve_full)
   `FK_ASSERT(reserve_pop_valid, reserve_pop_i |-> !reserve_empty)
-  `FK_ASSERT(spare_take_valid, spare_take_i |-> spare_valid_q)
-  `FK_ASSERT(reserve_to_spare_empty_source,
-             reserve_to_spare |-> !list_available && !fresh_available)
   `FK_ASSERT(list_pop_ready, list_re |-> list_ready)
   `FK_ASSERT(tail_page_not_in_line, from_tail |-> !from_last && !from_head)
   `FK_ASSERT(list_port_one_access, !(line_write && line_read))

@@ -191,6 +191,7 @@ module fk_pgm_pipe
   page_state_e new_state;
   logic acquire_hit;
   logic evict_ok;
+  logic evict_relist;
   logic remove_unfilled;
   logic charge_hit;
   logic slot_hit;
@@ -373,7 +374,11 @@ module fk_pgm_pipe
 
     still_popped = popped_valid_q && (popped_page_q == s1_q.page) &&
         !(s2_valid_q && s2_lru_insert_q && s2_q.page == s1_q.page);
-    evict_ok = (old_state == PS_EVICTABLE) && still_popped;
+    // A popped page whose child decrement is still on its way goes back to the tail of the
+    // list instead, because the schedule pops before every queued decrement has landed.
+    evict_ok = (old_state == PS_EVICTABLE) && still_popped && old_rec.rec.children == '0;
+    evict_relist = s1_valid_q && s1_q.evict && (old_state == PS_EVICTABLE) && still_popped &&
+        old_rec.rec.children != '0;
 
     apply = s1_valid_q && !s1_q.pop && !charge_full && (!s1_q.acquire || acquire_hit) &&
         (!s1_q.evict || evict_ok);
@@ -422,12 +427,14 @@ module fk_pgm_pipe
       new_rec.charge_valid = (base.charge_count != ChargeCountW'(1));
     end
 
-    // An unfilled node never hits, so a decrement that leaves one unreferenced, unpinned and
-    // without children removes it instead of putting it on the lru list. A parent whose child
-    // decrement lands after its own release is removed by that decrement.
-    remove_unfilled = (s1_q.ref_dec || s1_q.pin_dec || s1_q.child_dec) && new_rec.rec.tree &&
-        !new_rec.rec.filled && new_rec.rec.refs == '0 && new_rec.rec.pins == '0 &&
-        new_rec.rec.children == '0;
+    // A release that leaves an unfilled node unreferenced, unpinned and without children
+    // removes it, in the release's own node-command cycle. A command's last release lists such
+    // a node for the next eviction instead, and a child-count decrement leaves an unfilled
+    // parent on the list, where it is evicted as a leaf in its turn. Neither then costs more
+    // than its reserved cycles.
+    remove_unfilled = s1_q.src == SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) &&
+        new_rec.rec.tree && !new_rec.rec.filled && new_rec.rec.refs == '0 &&
+        new_rec.rec.pins == '0 && new_rec.rec.children == '0;
     if (remove_unfilled) begin
       new_rec.rec.tree = 1'b0;
     end
@@ -643,7 +650,8 @@ module fk_pgm_pipe
         // an allocation refused for want of a charge entry returns its page
         s2_free_push_q <= (apply && new_state == PS_FREE && old_state != PS_FREE) ||
             (!apply && s1_q.alloc);
-        s2_lru_insert_q <= apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE;
+        s2_lru_insert_q <= (apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE) ||
+            evict_relist;
         s2_lru_unlink_q <= apply && old_state == PS_EVICTABLE && new_state != PS_EVICTABLE &&
             !s1_q.evict;
         s2_evicted_q <= apply && s1_q.evict;
@@ -795,8 +803,8 @@ module fk_pgm_pipe
   `FK_ASSERT(removed_unfilled_freed,
              s1_valid_q && apply && remove_unfilled |-> new_state == PS_FREE && !new_rec.rec.filled)
   `FK_ASSERT(
-      no_unfilled_leaf_listed,
-      s1_valid_q && apply && new_state == PS_EVICTABLE && (s1_q.ref_dec || s1_q.pin_dec || s1_q.child_dec) |-> new_rec.rec.filled || new_rec.rec.children != '0)
+      no_unfilled_leaf_listed_by_release,
+      s1_valid_q && apply && new_state == PS_EVICTABLE && s1_q.src == SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) |-> new_rec.rec.filled || new_rec.rec.children != '0)
   `FK_ASSERT(removal_not_evict, s2_valid_q && s2_removed_q |-> !s2_q.evict && !s2_q.insert)
   `FK_ASSERT(one_lru_side_effect, s2_valid_q |-> !(s2_lru_insert_q && s2_lru_unlink_q))
 

@@ -71,6 +71,49 @@ package fk_pgm_pkg;
     page_rec_t rec;
   } uop_rsp_t;
 
+  // the evict operation follows its pop by the pop's answer time through the pipeline
+  localparam int unsigned RecEvictAfterPop = RecGroup + 1;
+
+  // owner of a node-command cycle
+  typedef enum logic [1:0] {
+    NODE_CLASS_NONE = 2'd0,
+    NODE_CLASS_SLOT = 2'd1,
+    NODE_CLASS_UNIT = 2'd2,
+    NODE_CLASS_REL  = 2'd3
+  } node_class_e;
+
+  typedef struct packed {
+    node_class_e owner;
+    lookup_t slot;
+  } node_turn_t;
+
+  typedef enum logic [1:0] {
+    UNIT_SLOT = 2'd0,
+    UNIT_BACK = 2'd1,
+    UNIT_CMD  = 2'd2,
+    UNIT_REL  = 2'd3
+  } rec_unit_e;
+
+  typedef enum logic [3:0] {
+    TURN_IDLE       = 4'd0,
+    TURN_POP        = 4'd1,
+    TURN_EVICT      = 4'd2,
+    TURN_SLOT_INC   = 4'd3,
+    TURN_SLOT_DEC   = 4'd4,
+    TURN_BACK_CHILD = 4'd5,
+    TURN_FILL       = 4'd6,
+    TURN_CMD_OP     = 4'd7,
+    TURN_CMD_CHILD  = 4'd8,
+    TURN_REL_OP     = 4'd9,
+    TURN_REL_CHILD  = 4'd10
+  } rec_turn_e;
+
+  typedef struct packed {
+    rec_turn_e kind;
+    rec_unit_e unit;
+    lookup_t slot;
+  } rec_turn_t;
+
   // block walks of FREE, FORK, PIN and UNPIN
   typedef enum logic [1:0] {
     WALK_FREE  = 2'd0,

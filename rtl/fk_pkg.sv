@@ -443,8 +443,38 @@ package fk_pkg;
   localparam int unsigned PeriodOpenBeats = 2 * PeriodLookupStarts * HostTokBeats +
       PeriodDescReads * HostDescBeats;
   localparam int unsigned HostPeriodMin = NumLookups * HostTokBeats + PeriodOpenBeats;
-  localparam int unsigned NodePeriodMin = 80;
-  localparam int unsigned RecordPeriodMin = 48;
+
+  // Node-command cycles, every other cycle from NodeCmdFirst in a period: one per slot for its
+  // eviction, then the filled bits and the evictions of the background and command units, then
+  // the removals of releases. A longer period gives its even cycles up to NodeTail before its
+  // end to filled bits and unit evictions as well.
+  localparam int unsigned NodeCmdFirst = 2 * NumLookups - 2;
+  localparam int unsigned NodeUnitCmds = 10;
+  localparam int unsigned NodeReleaseCmds = 16;
+  localparam int unsigned NodeCmds = NumLookups + NodeUnitCmds + NodeReleaseCmds;
+  localparam int unsigned NodeTail = 10;
+  localparam int unsigned NodePeriodMin = NodeCmdFirst + 2 * NodeCmds + NodeTail;
+
+  // Record pipeline schedule. Node steps own the cycles from RecStepLead before the period's
+  // end to RecFirst. Then come units of RecGroup cycles (pop, evict operation of the previous
+  // unit, own operation, parent decrement of the unit two back): one per slot, the background
+  // units and the command units, and two groups that end the last evictions. The release units
+  // follow, each with an operation and a parent decrement, and command operations take every
+  // cycle left before the next steps but one in RecFillEvery, which takes a filled bit.
+  localparam int unsigned RecFirst = 25;
+  localparam int unsigned RecGroup = 4;
+  localparam int unsigned RecBackUnits = 3;
+  localparam int unsigned RecFillEvery = 16;
+  localparam int unsigned RecCmdUnits = 4;
+  localparam int unsigned RecUnits = NumLookups + RecBackUnits + RecCmdUnits;
+  localparam int unsigned RecUnitCycles = RecGroup * (RecUnits + 2);
+  localparam int unsigned RecReleases = 16;
+  localparam int unsigned RecReleaseFirst = RecFirst + RecUnitCycles;
+  localparam int unsigned RecReleaseCycles = 2 * RecReleases + 4;
+  localparam int unsigned RecCmdFirst = RecReleaseFirst + RecReleaseCycles;
+  localparam int unsigned RecCmdMin = 8;
+  localparam int unsigned RecStepLead = 16;
+  localparam int unsigned RecordPeriodMin = RecCmdFirst + RecCmdMin + RecStepLead;
   localparam int unsigned MinPeriod = (HostPeriodMin > NodePeriodMin) ?
       ((HostPeriodMin > RecordPeriodMin) ? HostPeriodMin : RecordPeriodMin) :
       ((NodePeriodMin > RecordPeriodMin) ? NodePeriodMin : RecordPeriodMin);
@@ -467,6 +497,12 @@ package fk_pkg;
       return frame.period - frame.down + period_t'(lead);
     end
     return period_t'(lead) - frame.down;
+  endfunction
+
+  // node-command cycle of fk_rtree, a cycle of the period in progress
+  function automatic logic node_cycle(period_t period, period_t at);
+    return !at[0] && (32'(at) >= NodeCmdFirst) &&
+        ((32'(at) < NodeCmdFirst + 2 * NodeCmds) || (32'(at) + NodeTail < 32'(period)));
   endfunction
 
   // Host read issue cycles. Slot s presents its token read in cycle HostSlotFirst + 2 s of every

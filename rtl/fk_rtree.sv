@@ -138,8 +138,7 @@ module fk_rtree
   logic node_slot;
 
   assign period_cycle = period_q - down_q;
-  assign node_slot = (period_cycle >= period_t'(NodeCmdFirst)) &&
-      (period_cycle < period_t'(NodeCmdFirst + 2 * NodeCmds)) && !period_cycle[0];
+  assign node_slot = node_cycle(period_q, period_cycle);
 
   assign lookup_accept = lookup_valid_i && lookup_ready_o;
 

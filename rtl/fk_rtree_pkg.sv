@@ -15,12 +15,6 @@ package fk_rtree_pkg;
   // 40, and below NodePeriodMin the node-command cycles reach the lookups' table cycles
   localparam int unsigned MinVerifyWait = MinPeriod - 2;
 
-  // node-command cycles, every other cycle from NodeCmdFirst in a period: the slots'
-  // evictions, then filled bits and the removals of releases
-  localparam int unsigned NodeFillCmds = 2;
-  localparam int unsigned NodeReleaseCmds = 2;
-  localparam int unsigned NodeCmds = NumLookups + NodeFillCmds + NodeReleaseCmds;
-  localparam int unsigned NodeCmdFirst = 2 * NumLookups - 2;
 
   // cycles before a slot's next table read at which each late part of a node step is decided
   localparam int unsigned AheadStart = 1;

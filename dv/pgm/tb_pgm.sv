@@ -82,6 +82,17 @@ module tb;
   logic [NumTenants-1:0][PageCountW-1:0] tenant_usage;
   logic [NumTenants-1:0][PageCountW-1:0] tenant_pinned;
 
+  // step period of the lookup schedule at its shortest, counted as fk_rtree counts it
+  frame_t frame;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+    end else begin
+      frame.down <= (frame.down == period_t'(1)) ? period_t'(MinPeriod) : frame.down - 1'b1;
+    end
+  end
+
   fk_pgm #(
       .Build(Build)
   ) dut (
@@ -90,7 +101,7 @@ module tb;
       .tenant_cfg_i(tenant_cfg),
       .global_cfg_i(global_cfg),
       .sweep_done_i(sweep_done),
-      .frame_i('0),
+      .frame_i(frame),
       .teardown_valid_i(teardown_valid),
       .teardown_ready_o(teardown_ready),
       .teardown_tenant_i(teardown_tenant),
@@ -468,8 +479,9 @@ module tb;
     return 0;
   endfunction
 
+  // fk_rtree takes a node command in every node-command cycle
   always @(negedge clk) begin
-    node_cmd_ready <= ($urandom % 100) >= backpressure;
+    node_cmd_ready <= node_cycle(frame.period, frame.period - frame.down);
   end
 
   always @(posedge clk) begin
@@ -497,19 +509,44 @@ module tb;
 
   // node steps, one a cycle, answered PgmStepLat cycles later in order
   step_req_t step_queue[$];
+  bit step_retry_queue[$];
   int step_owner_queue[$];
   int step_wait_owner[$];
   int unsigned step_issue_cycle[$];
   step_rsp_t step_answers[int];
   int step_serial;
 
+  // A slot steps only in its two cycles of the period, as fk_rtree's slots do: the first step
+  // of a block in the main cycle, and an allocation after a failed acquire or an insert in the
+  // retry cycle seven cycles later. Each slot's steps keep their order.
+  function automatic bit slot_steps_now(int unsigned slot, bit retry);
+    period_t ahead;
+    ahead = slot_ahead(frame.down, frame.period, slot);
+    return ahead == period_t'(retry ? fk_rtree_pkg::AheadRetry - 1 : fk_rtree_pkg::AheadStep - 1);
+  endfunction
+
   always @(negedge clk) begin
     step_valid <= 1'b0;
-    if (rst_n && step_queue.size() > 0) begin
-      step_valid <= 1'b1;
-      step <= step_queue.pop_front();
-      step_wait_owner.push_back(step_owner_queue.pop_front());
-      step_issue_cycle.push_back(cycle);
+    if (rst_n) begin
+      foreach (step_queue[i]) begin
+        if (slot_steps_now(int'(step_queue[i].lookup), step_retry_queue[i])) begin
+          bit earlier;
+          earlier = 0;
+          for (int j = 0; j < i; j++) begin
+            if (step_queue[j].lookup == step_queue[i].lookup) earlier = 1;
+          end
+          if (!earlier) begin
+            step_valid <= 1'b1;
+            step <= step_queue[i];
+            step_wait_owner.push_back(step_owner_queue[i]);
+            step_issue_cycle.push_back(cycle);
+            step_queue.delete(i);
+            step_retry_queue.delete(i);
+            step_owner_queue.delete(i);
+            break;
+          end
+        end
+      end
     end
   end
 
@@ -526,10 +563,11 @@ module tb;
     end
   end
 
-  task automatic do_step(input step_req_t request, output step_rsp_t answer);
+  task automatic do_step(input step_req_t request, input bit retry, output step_rsp_t answer);
     int ticket;
     ticket = step_serial++;
     step_queue.push_back(request);
+    step_retry_queue.push_back(retry);
     step_owner_queue.push_back(ticket);
     while (!step_answers.exists(ticket)) @(posedge clk);
     answer = step_answers[ticket];
@@ -604,6 +642,7 @@ module tb;
       step_req_t request_step;
       step_rsp_t answer;
       bit full;
+      bit acquired;
       repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
@@ -619,6 +658,7 @@ module tb;
           has_parent ? parent : NoPage,
           (longint'(request.address) >> TokenBlockShift) + i
       );
+      acquired = 0;
       request_step = '0;
       request_step.lookup = request.lookup;
       request_step.tenant = request.tenant;
@@ -632,7 +672,7 @@ module tb;
           // The acquire meets the pop of its page, race_delay cycles after the pop's issue. A
           // step enters the pipeline a cycle after it arrives, so it is presented a cycle earlier.
           race_waiting = 1;
-          @(negedge clk iff dut.issue_pop);
+          @(negedge clk iff dut.u_units.issue_pop);
           race_waiting = 0;
           repeat (race_delay - 1) @(posedge clk);
           race_delay = 0;
@@ -646,7 +686,8 @@ module tb;
             present_full_sets();
           join_none
         end
-        do_step(request_step, answer);
+        do_step(request_step, 0, answer);
+        acquired = 1;
         if ($test$plusargs("verbose")) begin
           $display("%0d: lookup %0d t%0d s%0d block %0d acquires page %0d: hit %0d", cycle,
                    request.lookup, request.tenant, request.seq, i, request_step.page, answer.hit);
@@ -660,9 +701,9 @@ module tb;
           continue;
         end
       end
-      missed = 1;
       request_step.op = STEP_ALLOC;
-      do_step(request_step, answer);
+      do_step(request_step, acquired, answer);
+      missed = 1;
       if ($test$plusargs("verbose")) begin
         $display("%0d: lookup %0d t%0d s%0d block %0d allocates page %0d: no space %0d", cycle,
                  request.lookup, request.tenant, request.seq, i, answer.page, answer.no_space);
@@ -689,7 +730,7 @@ module tb;
           request_step.loc = node.loc;
           // the key is taken before the step, as the table write would take it
           nodes[key] = node;
-          do_step(request_step, ignored);
+          do_step(request_step, 1, ignored);
         end
       end else begin
         inserting = 0;
@@ -792,6 +833,11 @@ module tb;
     return model_refs.exists(page) ? model_refs[page] : 0;
   endfunction
 
+  // a stage or spare refill between its pop and the write of its eviction
+  function automatic bit refill_in_flight();
+    return dut.refill_busy;
+  endfunction
+
   // compare counts, usage and pins with the model
   task automatic compare_state(string where);
     /*verilator no_inline_task*/
@@ -802,7 +848,7 @@ module tb;
     int pins[NumTenants];
     // A background eviction between its pop and the page's return to FREE, or a node removal
     // still queued, keeps the LRU list, the counts and the tree apart for a few cycles.
-    while (dut.evict_busy_q || dut.evict_pending_q || !dut.node_empty) @(posedge clk);
+    while (refill_in_flight() || !dut.node_empty) @(posedge clk);
     model_pages();
     pinned = 0;
     referenced = 0;
@@ -1275,8 +1321,14 @@ module tb;
     model_prefix_done(tenant, seq, count, id, response);
   endtask
 
+  // A FILL packet has 2 + 64 H beats, so completions come at most one per 66 cycles.
+  localparam int unsigned FillGap = 66;
+  int unsigned last_fill_cycle;
+
   task automatic fill(page_t page);
     /*verilator no_inline_task*/
+    while (cycle < last_fill_cycle + FillGap) @(negedge clk);
+    last_fill_cycle = cycle;
     @(negedge clk);
     fill_done_valid <= 1'b1;
     fill_done.page  <= page;
@@ -1492,6 +1544,8 @@ module tb;
     end
     global_cfg.low_watermark  = page_count_t'(NumPages);
     global_cfg.high_watermark = page_count_t'(NumPages);
+    // background eviction takes two pages a period
+    repeat (3 * MinPeriod) @(posedge clk);
     settle();
     if (page_counts.evictable != 0) fail("eviction left evictable pages");
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
@@ -1508,7 +1562,7 @@ module tb;
     for (int b = 0; b < 4; b++) begin
       request.page = pages[b];
       request.gen  = gens[b];
-      do_step(request, answer);
+      do_step(request, 0, answer);
       if (answer.hit) fail("acquire with a stale generation hit");
     end
     model_free(0, 0);
@@ -1888,7 +1942,6 @@ module tb;
   // Acquires that fail, on pages of record bank 0, fill 32 step cycles of every 44 while random
   // commands, walks, fills and checks run. The pages are below 1,024, which case_check_bound has
   // allocated, and a tree page gets a stale generation, so the acquires change nothing.
-  localparam int unsigned BankPeriod = 44;
   localparam int unsigned BankSteps = 32;
   localparam int unsigned BankPages = 128;
   localparam int unsigned RecordBound = 16;
@@ -1898,7 +1951,7 @@ module tb;
   int unsigned held_waiting;
 
   always @(posedge clk) begin
-    if (rst_n && dut.parked_hold_q && dut.cmd_uop_valid) begin
+    if (rst_n && dut.cmd_uop_valid && !dut.cmd_uop_ready) begin
       held_waiting++;
     end
   end
@@ -1929,19 +1982,11 @@ module tb;
         next = (next + 1) % BankPages;
         ticket = step_serial++;
         step_queue.push_back(request);
+        step_retry_queue.push_back(slot >= NumLookups);
         step_owner_queue.push_back(ticket);
         tickets.push_back(ticket);
       end
-      // every fourth period the level is forced above the threshold, as a bank's traffic
-      // would raise it, so that the hold of the other sources is seen at work
-      if (next % (4 * BankSteps) == 0) begin
-        force dut.pipe_parked = '1;
-        repeat (BankPeriod / 2) @(posedge clk);
-        release dut.pipe_parked;
-        repeat (BankPeriod - BankPeriod / 2) @(posedge clk);
-      end else begin
-        repeat (BankPeriod) @(posedge clk);
-      end
+      repeat (MinPeriod) @(posedge clk);
     end
     foreach (tickets[i]) begin
       while (!step_answers.exists(tickets[i])) @(posedge clk);
@@ -1964,9 +2009,6 @@ module tb;
     wait (bank_steps_done);
     if (peak_parked[0] > RecordBound) begin
       fail($sformatf("%0d record writes parked, above %0d", peak_parked[0], RecordBound));
-    end
-    if (held_waiting == 0) begin
-      fail("no command uop was held in the bank case");
     end
     $display("tb_pgm: bank case, records parked at most %0d, command uops held %0d cycles",
              peak_parked[0], held_waiting);

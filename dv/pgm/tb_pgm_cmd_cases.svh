@@ -37,12 +37,12 @@
     settle();
   endtask
 
-  // cycles in which the parked-write hold stops every source but the steps
+  // cycles in which a command operation waits for its turn
   int unsigned parked_hold_cycles = 0;
   int unsigned held_before;
 
   always @(posedge clk) begin
-    if (rst_n && dut.parked_hold_q) parked_hold_cycles++;
+    if (rst_n && dut.cmd_uop_valid && !dut.cmd_uop_ready) parked_hold_cycles++;
   end
 
   // a command of another tenant, timed from its offer to its acceptance and to its completion

@@ -6,8 +6,12 @@ rtl/fk_ram_1rw.sv
 rtl/fk_ram_1r1w.sv
 rtl/fk_ram_1r1w_banked.sv
 rtl/fk_pgm_pkg.sv
+rtl/fk_rtree_pkg.sv
 rtl/fk_fifo.sv
 rtl/fk_pgm_alloc.sv
+rtl/fk_pgm_sched.sv
+rtl/fk_pgm_units.sv
+rtl/fk_pgm_node.sv
 rtl/fk_pgm_pipe.sv
 rtl/fk_pgm_check.sv
 rtl/fk_pgm_decode.sv
