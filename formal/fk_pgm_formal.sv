@@ -135,12 +135,15 @@ module fk_pgm_formal
     global_cfg.lookup_reserve = 5'(lookup_reserve_q);
   end
 
-  // step period of fk_rtree at its shortest length
+  // Step period of fk_rtree at its shortest length. Reset leaves it a group ahead of the command
+  // units, so that the bounded depth reaches the refill of the spare and command operations.
+  localparam int unsigned ResetCycle = RecFirst + RecGroup * (NumLookups + RecBackUnits - 1);
+
   frame_t frame;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+      frame <= '{down: period_t'(MinPeriod - ResetCycle), period: period_t'(MinPeriod)};
     end else if (frame.down == period_t'(1)) begin
       frame.down <= period_t'(MinPeriod);
     end else begin
@@ -493,6 +496,7 @@ module fk_pgm_formal
       .step_o             (step),
       .step_rsp_valid_i   (step_rsp_valid),
       .step_rsp_i         (step_rsp),
+      .step_window_i      (dut.turn.kind == TURN_IDLE),
       .lookup_ready_i,
       .step_go_i,
       .step_hit_i,

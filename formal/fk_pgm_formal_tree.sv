@@ -25,6 +25,9 @@ module fk_pgm_formal_tree
     input  logic      step_rsp_valid_i,
     input  step_rsp_t step_rsp_i,
 
+    // steps only in the cycles that the record schedule leaves them
+    input logic step_window_i,
+
     // free choices of the environment
     input logic                lookup_ready_i,
     input logic [ NumSeqs-1:0] step_go_i,
@@ -90,7 +93,7 @@ module fk_pgm_formal_tree
     step_take = 1'b0;
     step_slot = '0;
     for (int s = NumSeqs - 1; s >= 0; s--) begin
-      if (want_step[s] && step_go_i[s]) begin
+      if (want_step[s] && step_go_i[s] && step_window_i) begin
         step_take = 1'b1;
         step_slot = SeqIdxW'(s);
       end

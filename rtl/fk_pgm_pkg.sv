@@ -71,8 +71,10 @@ package fk_pgm_pkg;
     page_rec_t rec;
   } uop_rsp_t;
 
-  // the evict operation follows its pop by the pop's answer time through the pipeline
-  localparam int unsigned RecEvictAfterPop = RecGroup + 1;
+  // The evict operation follows its pop by the pop's answer time through the pipeline and a
+  // register, so its parent decrement, three cycles later, lands before the next unit's evict
+  // operation reads the parent.
+  localparam int unsigned RecEvictAfterPop = 2 * RecGroup - 2;
 
   // owner of a node-command cycle
   typedef enum logic [1:0] {

@@ -15,7 +15,7 @@ module fk_pgm_sched
 );
 
   localparam int unsigned GroupW = $clog2(RecUnits + 2);
-  localparam int unsigned ReleaseW = $clog2(RecReleases + 2);
+  localparam int unsigned ReleaseW = $clog2(RecReleases + 1);
   localparam int unsigned FillW = $clog2(RecFillEvery);
 
   typedef logic [GroupW-1:0] group_t;
@@ -27,6 +27,24 @@ module fk_pgm_sched
   rec_turn_t turn_next;
   node_turn_t node_turn_q;
   node_turn_t node_turn_next;
+
+  // place in the release groups, counted from their first cycle
+  logic [1:0] release_phase_q;
+  logic [1:0] release_phase_next;
+  logic [ReleaseW-1:0] release_index_q;
+  logic [ReleaseW-1:0] release_index_next;
+
+  always_comb begin
+    release_phase_next = release_phase_q + 2'd1;
+    release_index_next = release_index_q;
+    if (32'(cycle_next) == RecReleaseFirst) begin
+      release_phase_next = '0;
+      release_index_next = '0;
+    end else if (32'(release_phase_q) == RecReleaseGroup - 1) begin
+      release_phase_next = '0;
+      release_index_next = release_index_q + ReleaseW'(1);
+    end
+  end
 
   // period cycle of this cycle and of the next one
   assign cycle = frame_i.period - frame_i.down;
@@ -60,19 +78,15 @@ module fk_pgm_sched
   // record turn of a period cycle; a phase that no unit holds goes to commands
   always_comb begin
     logic [PeriodW-1:0] unit_offset;
-    logic [PeriodW-1:0] release_offset;
     logic [FillW-1:0] command_offset;
     group_t group;
     logic [1:0] phase;
-    logic [ReleaseW-1:0] release_index;
     group_t owner;
 
     unit_offset = cycle_next - period_t'(RecFirst);
-    release_offset = cycle_next - period_t'(RecReleaseFirst);
     command_offset = FillW'(cycle_next - period_t'(RecCmdFirst));
     group = group_t'(unit_offset >> 2);
     phase = unit_offset[1:0];
-    release_index = ReleaseW'(release_offset >> 1);
     owner = group;
 
     turn_next.kind = TURN_IDLE;
@@ -85,19 +99,19 @@ module fk_pgm_sched
       turn_next.kind = TURN_CMD_OP;
       unique case (phase)
         2'd0: begin
-          if (32'(group) < RecUnits) begin
-            turn_next.kind = TURN_POP;
+          owner = group - group_t'(2);
+          if (32'(group) >= 2) begin
+            turn_next.kind = TURN_EVICT;
           end
         end
         2'd1: begin
-          owner = group - group_t'(1);
-          if (group != '0 && 32'(group) <= RecUnits) begin
-            turn_next.kind = TURN_EVICT;
+          if (32'(group) < RecUnits) begin
+            turn_next.kind = op_of(unit_of(group));
           end
         end
         2'd2: begin
           if (32'(group) < RecUnits) begin
-            turn_next.kind = op_of(unit_of(group));
+            turn_next.kind = TURN_POP;
           end
         end
         default: begin
@@ -111,10 +125,10 @@ module fk_pgm_sched
       turn_next.slot = lookup_t'(owner);
     end else if (32'(cycle_next) < RecCmdFirst) begin
       turn_next.kind = TURN_CMD_OP;
-      if (!release_offset[0] && 32'(release_index) < RecReleases) begin
+      if (release_phase_next == 2'd0 && 32'(release_index_next) < RecReleases) begin
         turn_next.kind = TURN_REL_OP;
         turn_next.unit = UNIT_REL;
-      end else if (release_offset[0] && 32'(release_index) >= 2) begin
+      end else if (release_phase_next == 2'd1 && release_index_next != '0) begin
         turn_next.kind = TURN_REL_CHILD;
         turn_next.unit = UNIT_REL;
       end
@@ -151,7 +165,13 @@ module fk_pgm_sched
     if (!rst_ni) begin
       turn_q <= '{kind: TURN_IDLE, unit: UNIT_CMD, slot: '0};
       node_turn_q <= '{owner: NODE_CLASS_NONE, slot: '0};
+      release_phase_q <= '0;
+      release_index_q <= '0;
     end else begin
+      release_phase_q <= release_phase_next;
+      if (32'(release_index_next) <= RecReleases) begin
+        release_index_q <= release_index_next;
+      end
       turn_q <= turn_next;
       node_turn_q <= node_turn_next;
     end

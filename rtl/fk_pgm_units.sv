@@ -94,15 +94,15 @@ module fk_pgm_units
   logic spare_fresh_q;
   logic spare_pending_q;
 
-  // child-count updates of each slot's insert and eviction, one of each a period
+  // child-count increment of each slot's insert, one a period
   logic [NumLookups-1:0] slot_inc_valid_q;
   page_t [NumLookups-1:0] slot_inc_page_q;
-  logic [NumLookups-1:0] slot_dec_valid_q;
-  page_t [NumLookups-1:0] slot_dec_page_q;
 
-  // parent decrement of a background or command eviction, and of a release's removal
-  logic unit_dec_valid_q;
-  page_t unit_dec_page_q;
+  // popped page, held for its evict operation
+  logic popped_valid_q;
+  page_t popped_page_q;
+
+  // parent decrement of a release's removal
   logic rel_dec_valid_q;
   page_t rel_dec_page_q;
 
@@ -117,23 +117,28 @@ module fk_pgm_units
 
   page_count_t free_total;
   page_count_t free_claimed;
+  page_count_t back_pending;
   logic free_left;
   logic free_low;
 
   logic issue_pop;
   logic issue_evict;
   logic issue_slot_inc;
-  logic issue_slot_dec;
-  logic issue_unit_dec;
+  logic issue_evict_dec;
+  logic evict_parent_push;
   logic issue_fill;
   logic issue_cmd;
   logic issue_rel;
   logic issue_rel_dec;
+  logic rel_parent_push;
+  logic rel_merge;
   logic evict_ready;
   logic refill_captured;
   logic refill_from_free;
   page_t refill_page;
   logic refill_fresh;
+
+  logic evict_busy;
 
   logic uop_valid;
   uop_t uop;
@@ -149,8 +154,11 @@ module fk_pgm_units
   // is empty.
   always_comb begin
     free_claimed = '0;
+    back_pending = '0;
     for (int i = 0; i < RefillLat; i++) begin
       free_claimed = free_claimed + page_count_t'(refill_q[i].valid && refill_q[i].take_free);
+      back_pending = back_pending + page_count_t'(refill_q[i].valid &&
+                                                  refill_q[i].unit == UNIT_BACK);
     end
     free_total = source_count_i + page_count_t'(reserve_count_i);
     free_left = free_total > free_claimed;
@@ -165,7 +173,8 @@ module fk_pgm_units
     refill_new.slot = turn_i.slot;
     unique case (turn_i.unit)
       UNIT_SLOT: need = !stage_valid_q[turn_i.slot];
-      UNIT_BACK: need = evict_mode_q;
+      // a background eviction stops at the high watermark, counting those in flight
+      UNIT_BACK: need = evict_mode_q && (free_pages_i + back_pending < high_watermark_i);
       UNIT_CMD:  need = !spare_valid_q && !spare_pending_q;
       default:   need = 1'b0;
     endcase
@@ -176,16 +185,17 @@ module fk_pgm_units
     end
   end
 
-  assign evict_ready = refill_evict.valid && refill_evict.evict && lru_rsp_valid_i &&
-      !lru_rsp_i.empty;
+  assign evict_ready = refill_evict.valid && refill_evict.evict && popped_valid_q;
+
+  // an eviction's parent decrement, taken from its write stage
+  assign evict_parent_push = child_push_i && !child_inc_i && turn_write.kind == TURN_EVICT;
 
   // issue in the turn of each class; a step takes the cycles of the lookup schedule
   always_comb begin
     issue_pop = 1'b0;
     issue_evict = 1'b0;
     issue_slot_inc = 1'b0;
-    issue_slot_dec = 1'b0;
-    issue_unit_dec = 1'b0;
+    issue_evict_dec = 1'b0;
     issue_fill = 1'b0;
     issue_cmd = 1'b0;
     issue_rel = 1'b0;
@@ -195,8 +205,7 @@ module fk_pgm_units
         TURN_POP: issue_pop = refill_new.valid && refill_new.evict;
         TURN_EVICT: issue_evict = evict_ready;
         TURN_SLOT_INC: issue_slot_inc = slot_inc_valid_q[turn_i.slot];
-        TURN_SLOT_DEC: issue_slot_dec = slot_dec_valid_q[turn_i.slot];
-        TURN_BACK_CHILD, TURN_CMD_CHILD: issue_unit_dec = unit_dec_valid_q;
+        TURN_SLOT_DEC, TURN_BACK_CHILD, TURN_CMD_CHILD: issue_evict_dec = evict_parent_push;
         TURN_FILL: issue_fill = fill_valid_i;
         TURN_CMD_OP: issue_cmd = cmd_uop_valid_i;
         TURN_REL_OP: issue_rel = rel_uop_valid_i;
@@ -205,6 +214,12 @@ module fk_pgm_units
       endcase
     end
   end
+
+  // A release's parent is most often the next block that the walk releases, one group later.
+  // Its decrement then goes with that release, so the parent's last release sees its child
+  // gone and removes it too.
+  assign rel_parent_push = child_push_i && !child_inc_i && turn_write.kind == TURN_REL_OP;
+  assign rel_merge = issue_rel && rel_parent_push && child_page_i == rel_uop_i.page;
 
   assign fill_pop_o = issue_fill;
   assign cmd_uop_ready_o = issue_cmd;
@@ -253,19 +268,15 @@ module fk_pgm_units
       uop.pop = 1'b1;
     end else if (issue_evict) begin
       uop_valid = 1'b1;
-      uop.page = lru_rsp_i.page;
+      uop.page = popped_page_q;
       uop.evict = 1'b1;
     end else if (issue_slot_inc) begin
       uop_valid = 1'b1;
       uop.page = slot_inc_page_q[turn_i.slot];
       uop.child_inc = 1'b1;
-    end else if (issue_slot_dec) begin
+    end else if (issue_evict_dec) begin
       uop_valid = 1'b1;
-      uop.page = slot_dec_page_q[turn_i.slot];
-      uop.child_dec = 1'b1;
-    end else if (issue_unit_dec) begin
-      uop_valid = 1'b1;
-      uop.page = unit_dec_page_q;
+      uop.page = child_page_i;
       uop.child_dec = 1'b1;
     end else if (issue_rel_dec) begin
       uop_valid = 1'b1;
@@ -281,6 +292,7 @@ module fk_pgm_units
     end else if (issue_rel) begin
       uop_valid = 1'b1;
       uop = rel_uop_i;
+      uop.child_dec = rel_merge;
     end
   end
 
@@ -323,10 +335,8 @@ module fk_pgm_units
       spare_pending_q <= 1'b0;
       slot_inc_valid_q <= '0;
       slot_inc_page_q <= '0;
-      slot_dec_valid_q <= '0;
-      slot_dec_page_q <= '0;
-      unit_dec_valid_q <= 1'b0;
-      unit_dec_page_q <= '0;
+      popped_valid_q <= 1'b0;
+      popped_page_q <= '0;
       rel_dec_valid_q <= 1'b0;
       rel_dec_page_q <= '0;
       evict_mode_q <= 1'b0;
@@ -365,26 +375,14 @@ module fk_pgm_units
         slot_inc_valid_q[child_lookup_i] <= 1'b1;
         slot_inc_page_q[child_lookup_i] <= child_page_i;
       end
-      if (issue_slot_dec) begin
-        slot_dec_valid_q[turn_i.slot] <= 1'b0;
-      end
-      if (child_push_i && !child_inc_i && turn_write.kind == TURN_EVICT &&
-          turn_write.unit == UNIT_SLOT) begin
-        slot_dec_valid_q[turn_write.slot] <= 1'b1;
-        slot_dec_page_q[turn_write.slot] <= child_page_i;
-      end
-      if (issue_unit_dec) begin
-        unit_dec_valid_q <= 1'b0;
-      end
-      if (child_push_i && !child_inc_i && turn_write.kind == TURN_EVICT &&
-          turn_write.unit != UNIT_SLOT) begin
-        unit_dec_valid_q <= 1'b1;
-        unit_dec_page_q <= child_page_i;
+      popped_valid_q <= lru_rsp_valid_i && !lru_rsp_i.empty;
+      if (lru_rsp_valid_i) begin
+        popped_page_q <= lru_rsp_i.page;
       end
       if (issue_rel_dec) begin
         rel_dec_valid_q <= 1'b0;
       end
-      if (child_push_i && !child_inc_i && turn_write.kind == TURN_REL_OP) begin
+      if (rel_parent_push && !rel_merge) begin
         rel_dec_valid_q <= 1'b1;
         rel_dec_page_q <= child_page_i;
       end
@@ -400,8 +398,10 @@ module fk_pgm_units
 
   always_comb begin
     refill_busy_o = 1'b0;
+    evict_busy = 1'b0;
     for (int i = 0; i < RefillLat; i++) begin
       refill_busy_o = refill_busy_o || refill_q[i].valid;
+      evict_busy = evict_busy || (refill_q[i].valid && refill_q[i].evict);
     end
   end
 
@@ -422,11 +422,10 @@ module fk_pgm_units
   `FK_ASSERT(step_in_free_cycle, step_valid_i |-> turn_i.kind == TURN_IDLE)
   `FK_ASSERT(pop_in_own_turn, issue_pop |-> turn_i.kind == TURN_POP)
   `FK_ASSERT(evict_in_own_turn, issue_evict |-> turn_i.kind == TURN_EVICT)
-  `FK_ASSERT(slot_child_in_own_turn, (issue_slot_inc |-> turn_i.kind == TURN_SLOT_INC) and
-                                     (issue_slot_dec |-> turn_i.kind == TURN_SLOT_DEC))
-  `FK_ASSERT(unit_in_own_turn, (issue_unit_dec |-> turn_i.kind == TURN_BACK_CHILD ||
-                                                   turn_i.kind == TURN_CMD_CHILD) and
-                               (issue_fill |-> turn_i.kind == TURN_FILL))
+  `FK_ASSERT(slot_child_in_own_turn, issue_slot_inc |-> turn_i.kind == TURN_SLOT_INC)
+  `FK_ASSERT(evict_dec_in_own_turn, issue_evict_dec |-> turn_i.kind == TURN_SLOT_DEC ||
+                                    turn_i.kind == TURN_BACK_CHILD || turn_i.kind == TURN_CMD_CHILD)
+  `FK_ASSERT(fill_in_own_turn, issue_fill |-> turn_i.kind == TURN_FILL)
   `FK_ASSERT(cmd_in_own_turn, issue_cmd |-> turn_i.kind == TURN_CMD_OP)
   `FK_ASSERT(rel_in_own_turn, (issue_rel |-> turn_i.kind == TURN_REL_OP) and
                               (issue_rel_dec |-> turn_i.kind == TURN_REL_CHILD))
@@ -435,7 +434,11 @@ module fk_pgm_units
 
   // every pop gets its evict operation, and a refill lands at the write of its own eviction
   `FK_ASSERT(evict_answer_expected, refill_evict.valid && refill_evict.evict |->
-                                    turn_i.kind == TURN_EVICT && lru_rsp_valid_i && !step_valid_i)
+                                    turn_i.kind == TURN_EVICT && popped_valid_q && !step_valid_i)
+  // a pop commits its page, because no step can acquire it between the pop and its eviction
+  `FK_ASSERT(no_step_while_popped, evict_busy |-> !step_valid_i)
+  `FK_ASSERT(pop_answer_at_its_time, lru_rsp_valid_i |-> refill_q[RecEvictAfterPop-2].valid &&
+                                     refill_q[RecEvictAfterPop-2].evict)
   `FK_ASSERT(refill_lands_at_evict_write,
              refill_land.valid && refill_land.evict |-> turn_write.kind == TURN_EVICT)
   `FK_ASSERT(stage_not_overwritten, refill_land.valid && refill_land.unit == UNIT_SLOT |->
@@ -451,14 +454,9 @@ module fk_pgm_units
   `FK_ASSERT(slot_inc_not_overwritten, child_push_i && child_inc_i |->
                                        !slot_inc_valid_q[child_lookup_i] ||
                                        (issue_slot_inc && turn_i.slot == child_lookup_i))
-  `FK_ASSERT(slot_dec_not_overwritten, child_push_i && !child_inc_i && turn_write.kind == TURN_EVICT &&
-                                       turn_write.unit == UNIT_SLOT |->
-                                       !slot_dec_valid_q[turn_write.slot])
-  `FK_ASSERT(unit_dec_not_overwritten, child_push_i && !child_inc_i && turn_write.kind == TURN_EVICT &&
-                                       turn_write.unit != UNIT_SLOT |-> !unit_dec_valid_q)
-  `FK_ASSERT(rel_dec_not_overwritten, child_push_i && !child_inc_i &&
-                                      turn_write.kind == TURN_REL_OP |-> !rel_dec_valid_q ||
-                                      issue_rel_dec)
+  `FK_ASSERT(evict_dec_taken, evict_parent_push |-> issue_evict_dec)
+  `FK_ASSERT(rel_dec_not_overwritten, rel_parent_push && !rel_merge |-> !rel_dec_valid_q)
+  `FK_ASSERT(rel_dec_before_next_release, issue_rel |-> !rel_dec_valid_q)
   `FK_ASSERT(parent_dec_source, child_push_i && !child_inc_i |->
                                 turn_write.kind == TURN_EVICT || turn_write.kind == TURN_REL_OP)
 

@@ -456,11 +456,13 @@ package fk_pkg;
   localparam int unsigned NodePeriodMin = NodeCmdFirst + 2 * NodeCmds + NodeTail;
 
   // Record pipeline schedule. Node steps own the cycles from RecStepLead before the period's
-  // end to RecFirst. Then come units of RecGroup cycles (pop, evict operation of the previous
-  // unit, own operation, parent decrement of the unit two back): one per slot, the background
-  // units and the command units, and two groups that end the last evictions. The release units
-  // follow, each with an operation and a parent decrement, and command operations take every
-  // cycle left before the next steps but one in RecFillEvery, which takes a filled bit.
+  // end to RecFirst. Then come groups of RecGroup cycles. Group g holds the evict operation of
+  // unit g - 2, the own operation and the pop of unit g, and the parent decrement of unit
+  // g - 2, taken from the evict operation's write stage. The units are one per slot, the
+  // background units and the command units, and two more groups end the last evictions. The release units
+  // follow in groups of three cycles (operation, parent decrement of the unit before, command
+  // operation), and command operations take every cycle left before the next steps but one in
+  // RecFillEvery, which takes a filled bit.
   localparam int unsigned RecFirst = 25;
   localparam int unsigned RecGroup = 4;
   localparam int unsigned RecBackUnits = 3;
@@ -470,9 +472,10 @@ package fk_pkg;
   localparam int unsigned RecUnitCycles = RecGroup * (RecUnits + 2);
   localparam int unsigned RecReleases = 16;
   localparam int unsigned RecReleaseFirst = RecFirst + RecUnitCycles;
-  localparam int unsigned RecReleaseCycles = 2 * RecReleases + 4;
+  localparam int unsigned RecReleaseGroup = 3;
+  localparam int unsigned RecReleaseCycles = RecReleaseGroup * RecReleases + 2;
   localparam int unsigned RecCmdFirst = RecReleaseFirst + RecReleaseCycles;
-  localparam int unsigned RecCmdMin = 8;
+  localparam int unsigned RecCmdMin = 4;
   localparam int unsigned RecStepLead = 16;
   localparam int unsigned RecordPeriodMin = RecCmdFirst + RecCmdMin + RecStepLead;
   localparam int unsigned MinPeriod = (HostPeriodMin > NodePeriodMin) ?

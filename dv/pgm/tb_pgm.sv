@@ -1,11 +1,15 @@
 module tb;
   import fk_pkg::*;
+  import fk_pgm_pkg::TURN_CMD_OP;
+  import fk_pgm_pkg::TURN_REL_OP;
+  import fk_pgm_pkg::TURN_POP;
+  import fk_pgm_pkg::UNIT_SLOT;
 
   localparam build_e Build = DefaultBuild;
   localparam int unsigned NumTenants = num_tenants(Build);
   localparam int unsigned NumSeqs = num_seqs(Build);
   localparam int unsigned NumPages = num_pages(Build);
-  localparam int unsigned MaxCycles = 3000000;
+  localparam int unsigned MaxCycles = 12000000;
   localparam int unsigned TestSeqs = 48;
   localparam int unsigned RandomSeqs = 12;
   localparam int unsigned TestTenants = 3;
@@ -1099,10 +1103,14 @@ module tb;
     response = check_rsp;
   endtask
 
+  // Filled bits, node commands and the refills of stages and spare wait for their own cycles,
+  // up to a period each.
   task automatic settle();
     /*verilator no_inline_task*/
     repeat (40) @(posedge clk);
     while (walks_active != 0 || done_queue.size() != 0) @(posedge clk);
+    repeat (MinPeriod) @(posedge clk);
+    while (!dut.fill_empty || dut.refill_busy || !dut.node_empty) @(posedge clk);
     repeat (40) @(posedge clk);
   endtask
 
@@ -1544,8 +1552,9 @@ module tb;
     end
     global_cfg.low_watermark  = page_count_t'(NumPages);
     global_cfg.high_watermark = page_count_t'(NumPages);
-    // background eviction takes two pages a period
+    // background eviction takes RecBackUnits pages a period
     repeat (3 * MinPeriod) @(posedge clk);
+    while (page_counts.evictable != 0) @(posedge clk);
     settle();
     if (page_counts.evictable != 0) fail("eviction left evictable pages");
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
@@ -2042,7 +2051,8 @@ module tb;
     for (int i = 0; i < 4; i++) begin
       start = cycle;
       model_append(0, 26, 16, 0);
-      if (cycle - start > 150) begin
+      // its page waits at most a period for the spare
+      if (cycle - start > MinPeriod + 46) begin
         fail($sformatf("APPEND beside a lookup took %0d cycles", cycle - start));
       end
     end
@@ -2086,8 +2096,9 @@ module tb;
     for (int i = 0; i < NumLookups; i++) begin
       model_open((i + 1) % NumLookups, FirstSeq + 1 + i);
     end
-    post_ack_min = 300;
-    post_ack_max = 400;
+    // acknowledgements three to four periods late
+    post_ack_min = 3 * MinPeriod;
+    post_ack_max = 4 * MinPeriod;
     post_queue_peak = 0;
     start = cycle;
     for (int i = 0; i < NumLookups; i++) begin
@@ -2202,7 +2213,9 @@ module tb;
     model_append(0, 24, 20, 0);
     model_fork(0, 24, 25);
     settle();
-    left = int'(page_counts.free_pages) + int'(page_counts.evictable);
+    // the slots' staged pages are FREE and never go to commands
+    left = int'(page_counts.free_pages) + int'(page_counts.evictable) -
+        $countones(dut.u_units.stage_valid_q);
     fill_pages = left - 7;
     seq = 26;
     while (fill_pages > 0) begin
@@ -2215,7 +2228,8 @@ module tb;
     end
     settle();
     compare_state("pool filled");
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != 7) begin
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) -
+        $countones(dut.u_units.stage_valid_q) != 7) begin
       fail($sformatf("%0d pages left after the fill", page_counts.free_pages));
     end
     model_open(1, 44);
@@ -2234,14 +2248,28 @@ module tb;
     run_prefix(1, 45, 16, 43000, response);
     settle();
     compare_state("PREFIX at the edge");
-    if (page_counts.free_pages != 0) fail("pages left after the edge");
+    // what is left is in the slots' stages and the command spare
+    if (int'(page_counts.free_pages) != $countones(dut.u_units.stage_valid_q) +
+        int'(dut.spare_valid)) begin
+      fail("pages left after the edge outside the stages and the spare");
+    end
+    // a miss takes only its own slot's staged page, so it may still succeed
     model_open(1, 46);
     begin
       cmd_id_t id;
-      send(OP_PREFIX, 1, 46, 16, 0, 0, 44000 << TokenBlockShift, id);
+      model_prefix(1, 46, 16, 44000, id);
       wait_completion(id, response);
-      expect_status("PREFIX with no page left", response, ST_NO_SPACE);
+      if (response.status == ST_OK) begin
+        model[46].committed = 16;
+        model[46].spec = 16;
+      end else if (response.status != ST_NO_SPACE) begin
+        fail($sformatf("PREFIX with no page left: status %s", response.status.name()));
+      end
     end
+    settle();
+    compare_state("PREFIX with no page left");
+    // commands never take a staged page
+    if (dut.spare_valid) model_append(1, 44, 16, 0);
     run(OP_APPEND, 1, 44, 16, 0, 0, response);
     expect_status("APPEND with no page left", response, ST_NO_SPACE);
     model_append(0, 25, 0, 0);
@@ -2263,8 +2291,12 @@ module tb;
     int unsigned completed_at;
     if (Build != BUILD_SMALL) return;
     global_cfg.lookup_reserve = 0;
+    evict_all();
     settle();
-    fill_pages = int'(page_counts.free_pages) + int'(page_counts.evictable) - 40;
+    // Four pages stay outside the stages: the command spare and three on the free list. The LRU
+    // list is empty. Another tenant's APPEND beside the lookup takes the spare, whose refill
+    // takes one of the three, so the lookup's slot gets two refills and its fourth miss fails.
+    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 4;
     seq = 26;
     while (fill_pages > 0) begin
       int pages;
@@ -2274,30 +2306,22 @@ module tb;
       fill_pages -= pages;
       seq++;
     end
-
-    // lookup misses never evict, so all but three of the pages left are made evictable; the
-    // nodes are filled, as a FREE removes unfilled ones
     settle();
-    for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
-      int blocks;
-      blocks = int'(page_counts.free_pages) - 3;
-      model_open(0, 45);
-      run_prefix(0, 45, blocks * 16, 60000 + 1000 * round, response);
-      for (int b = 0; b < blocks; b++) fill(bt_page(45, b));
-      settle();
-      model_free(0, 45);
-      settle();
-    end
-    compare_state("pool filled to three free pages");
-    if (page_counts.free_pages != 3) begin
-      fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
+    compare_state("pool filled to four free pages outside the stages");
+    if (int'(dut.free_total) != 3 || !dut.spare_valid || page_counts.evictable != 0) begin
+      fail($sformatf("%0d free pages outside the stages before the failed PREFIX",
+                     dut.free_total));
     end
     evictable = int'(page_counts.evictable);
     nodes_before = nodes.num();
 
     model_open(1, 46);
+    model_open(2, 47);
     released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
+    fork
+      model_append(2, 47, 16, 0);
+    join_none
     wait_completion(id, response);
     completed_at = cycle;
     expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
@@ -2310,11 +2334,11 @@ module tb;
     // the three mapped pages are still held at the completion, and the sequence stays busy
     if (!response.seq_hold) fail("failed PREFIX with mapped blocks completed without seq_hold");
     if (released_at.exists(46)) fail("failed PREFIX released before its completion");
-    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable ||
+    if (dut.free_total != 0 || int'(page_counts.evictable) != evictable ||
         tenant_usage[1] != 3) begin
       fail($sformatf(
            "failed PREFIX completed with %0d free, %0d evictable, usage %0d, not 0, %0d and 3",
-           page_counts.free_pages,
+           dut.free_total,
            page_counts.evictable,
            tenant_usage[1],
            evictable
@@ -2333,13 +2357,13 @@ module tb;
     end
     settle();
     compare_state("failed PREFIX after its release");
-    // every FREE page is mapped before the miss that finds none, and the release removes the
-    // three unfilled nodes, so all three pages return to FREE
-    if (page_counts.free_pages != 3 || int'(page_counts.evictable) != evictable ||
-        nodes.num() != nodes_before) begin
+    // every free page is mapped before the miss that finds none, and the release removes the
+    // three unfilled nodes, so all three pages return to FREE and one refills the slot's stage
+    if (int'(dut.free_total) + $countones(dut.u_units.stage_valid_q) != NumLookups + 2 ||
+        int'(page_counts.evictable) != evictable || nodes.num() != nodes_before) begin
       fail($sformatf(
-           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 3, %0d and 0",
-           page_counts.free_pages,
+           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 2, %0d and 0",
+           dut.free_total,
            page_counts.evictable,
            nodes.num() - nodes_before,
            evictable
@@ -2389,7 +2413,8 @@ module tb;
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
   endtask
 
-  // FREE of a sequence whose last blocks are unfilled nodes removes those nodes
+  // FREE of a sequence whose last blocks are unfilled nodes lists those nodes for eviction, and
+  // eviction removes them
   task automatic case_free_unfilled();
     cmd_rsp_t response;
     page_t pages[8];
@@ -2407,12 +2432,12 @@ module tb;
     settle();
     compare_state("FREE of unfilled last blocks");
     for (int b = 0; b < 4; b++) begin
-      if (page_is_node(pages[b]) != (b < 2)) begin
-        fail($sformatf("unfilled case: block %0d node %0d after FREE", b, page_is_node(pages[b])));
+      if (!page_is_node(pages[b])) begin
+        fail($sformatf("unfilled case: block %0d not a node after FREE", b));
       end
     end
-    if (page_counts.evictable != 2) begin
-      fail($sformatf("unfilled case: %0d evictable pages, expected 2", page_counts.evictable));
+    if (page_counts.evictable != 4) begin
+      fail($sformatf("unfilled case: %0d evictable pages, expected 4", page_counts.evictable));
     end
     evict_all();
     if (nodes.num() != 0) fail("unfilled case: eviction left nodes in the tree");
@@ -2426,10 +2451,12 @@ module tb;
     model_free(1, 44);
     settle();
     compare_state("FREE of an unfilled chain");
-    if (nodes.num() != 0 || page_counts.evictable != 0) begin
-      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages left", nodes.num(),
+    if (nodes.num() != 8 || page_counts.evictable != 8) begin
+      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages after FREE", nodes.num(),
                      page_counts.evictable));
     end
+    evict_all();
+    if (nodes.num() != 0) fail("unfilled chain: eviction left nodes in the tree");
 
     // the same prompt inserts again and a later lookup shares the filled nodes
     model_open(0, 43);
@@ -2447,8 +2474,8 @@ module tb;
     evict_all();
   endtask
 
-  // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
-  // the pipeline already knows the popped page
+  // A lookup acquires the LRU head after eviction pops it. Pops and their evictions lie outside
+  // the steps' cycles, so the pop commits its page and the acquire misses.
   task automatic case_lru_race();
     cmd_rsp_t response;
     for (int delay = 1; delay <= 3; delay++) begin
@@ -2474,12 +2501,12 @@ module tb;
       model_prefix_done(1, 30, 16, id, response);
       global_cfg.low_watermark  = '0;
       global_cfg.high_watermark = '0;
-      if (response.hits != 1 || bt_page(30, 0) != page) begin
-        fail($sformatf("acquire %0d cycles after the pop missed", delay));
+      if (response.hits != 0 || bt_page(30, 0) == page) begin
+        fail($sformatf("acquire %0d cycles after the pop hit the popped page", delay));
       end
       settle();
       compare_state($sformatf("acquire %0d cycles after the pop", delay));
-      if (int'(lru_unlinks_dropped) != dropped + (delay < 3 ? 1 : 0)) begin
+      if (int'(lru_unlinks_dropped) != dropped) begin
         fail($sformatf(
              "acquire %0d cycles after the pop: %0d unlinks dropped",
              delay,
@@ -2715,46 +2742,79 @@ module tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_shared_charges", cycle);
     case_shared_charges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_basic", cycle);
     case_basic();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_command_args", cycle);
     case_command_args();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_shared_page", cycle);
     case_shared_page();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_pins", cycle);
     case_pins();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_speculation", cycle);
     case_speculation();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix", cycle);
     case_prefix();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_free_superseded_node", cycle);
     case_free_superseded_node();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_free_unfilled", cycle);
     case_free_unfilled();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_quota", cycle);
     case_quota();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_teardown", cycle);
     case_teardown();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_copy_error", cycle);
     case_copy_error();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_charge_full", cycle);
     case_charge_full();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_walk_errors", cycle);
     case_walk_errors();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_late_acks", cycle);
     case_late_acks();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_lru_race", cycle);
     case_lru_race();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_check_bound", cycle);
     case_check_bound();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_release_race", cycle);
     case_release_race();
     free_all();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_edges", cycle);
     case_edges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix_release", cycle);
     case_prefix_release();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_slot_turns", cycle);
     case_slot_turns();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_release_beside_commands", cycle);
     case_release_beside_commands();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_worst_schedule", cycle);
+    case_worst_schedule();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_teardown_parked", cycle);
     case_teardown_parked();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_stop_returns", cycle);
     case_stop_returns();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_lookup_end_beside_free", cycle);
     case_lookup_end_beside_free();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(200);
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_bank_steps", cycle);
     case_bank_steps();
     free_all();
     backpressure = 0;
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(100);
     free_all();
     backpressure = 30;
     global_cfg.low_watermark = page_count_t'(NumPages);
     global_cfg.high_watermark = page_count_t'(NumPages);
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(120);
     free_all();
     global_cfg.low_watermark  = '0;
     global_cfg.high_watermark = '0;
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_long_lookups", cycle);
     case_long_lookups();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_reset", cycle);
     case_reset();
 
     if (errors == 0) begin

@@ -414,10 +414,11 @@
     walking = ended_while_walking[int'(id)];
   endtask
 
-  // A lookup that ends while another tenant's FREE removes 64 unfilled nodes completes as many
-  // cycles after its end as one that ends with the command engine idle.
+  // A lookup that ends while another tenant's FREE of 256 unfilled nodes walks completes as
+  // many cycles after its end as one that ends with the command engine idle.
   task automatic case_lookup_end_beside_free();
     localparam int unsigned FreeSeq = 40;
+    localparam int unsigned FreeBlocks = 256;
     localparam int unsigned Blocks = 4;
     cmd_rsp_t response;
     int unsigned idle_delay;
@@ -427,7 +428,7 @@
     post_ack_max = 6;
     walk_gap = 8;
     model_open(1, FreeSeq);
-    run_prefix(1, FreeSeq, 16 * 64, 104000, response);
+    run_prefix(1, FreeSeq, 16 * FreeBlocks, 104000, response);
     settle();
 
     model_open(0, 41);
@@ -452,4 +453,184 @@
     model_free(0, 41);
     model_free(0, 42);
     settle();
+  endtask
+
+  // command cycles of a period at the shortest period, as the specification counts them, and
+  // the blocks a release walk frees a period beside lookups
+  localparam int unsigned PeriodCmdTurns = 34;
+  localparam int unsigned ReleaseRate = 10;
+
+  // Record schedule, counted per period: the cycles of each class, and the operations waiting
+  // in them that did not issue.
+  int unsigned sched_cmd_turns;
+  int unsigned sched_rel_turns;
+  int unsigned sched_cmd_issued;
+  int unsigned sched_rel_issued;
+  int unsigned sched_cmd_missed;
+  int unsigned sched_rel_missed;
+  int unsigned sched_free_refills;
+  int unsigned sched_empty_refills;
+  int unsigned sched_periods;
+  bit sched_counting;
+  bit sched_rates_wrong;
+  int unsigned sched_cmd_peak;
+
+  always @(posedge clk) begin
+    if (rst_n && sched_counting) begin
+      if (dut.turn.kind == TURN_CMD_OP) begin
+        sched_cmd_turns++;
+        if (dut.cmd_uop_valid && !dut.cmd_uop_ready) sched_cmd_missed++;
+        if (dut.cmd_uop_ready) sched_cmd_issued++;
+      end
+      if (dut.turn.kind == TURN_REL_OP) begin
+        sched_rel_turns++;
+        if (dut.rel_uop_valid && !dut.rel_uop_ready) sched_rel_missed++;
+        if (dut.rel_uop_ready) sched_rel_issued++;
+      end
+      if (dut.turn.kind == TURN_POP && dut.u_units.refill_new.valid &&
+          dut.u_units.refill_new.take_free) begin
+        sched_free_refills++;
+      end
+      if (dut.turn.kind == TURN_POP && dut.turn.unit == UNIT_SLOT &&
+          !dut.u_units.stage_valid_q[dut.turn.slot] && !dut.u_units.refill_new.valid) begin
+        sched_empty_refills++;
+      end
+      if (frame.down == period_t'(1)) begin
+        if (sched_cmd_turns != PeriodCmdTurns || sched_rel_turns != RecReleases) begin
+          if (!sched_rates_wrong) begin
+            $display("tb_pgm: period with %0d command and %0d release cycles", sched_cmd_turns,
+                     sched_rel_turns);
+          end
+          sched_rates_wrong = 1;
+        end
+        if (sched_cmd_issued > sched_cmd_peak) sched_cmd_peak = sched_cmd_issued;
+        sched_cmd_turns = 0;
+        sched_rel_turns = 0;
+        sched_cmd_issued = 0;
+        sched_periods++;
+      end
+    end
+  end
+
+  // Worst case of the record schedule at the shortest period (small build). The free list is
+  // empty and 640 pages are EVICTABLE. Fifteen lookups miss every block, so every refill
+  // evicts, beside the release of a failed PREFIX of 200 blocks and another tenant's FORK of
+  // 1,024 blocks. Every command and release cycle with an operation waiting takes it, each
+  // period has its stated command and release cycles, and no miss fails.
+  task automatic case_worst_schedule();
+    localparam int unsigned ListSeq = 0;
+    localparam int unsigned ListBlocks = 40;
+    localparam int unsigned MissSeq = 0;
+    localparam int unsigned MissBlocks = 24;
+    localparam int unsigned FailSeq = 43;
+    localparam int unsigned ErrorBlock = 200;
+    localparam int unsigned ForkSrc = 26;
+    localparam int unsigned ForkDst = 42;
+    cmd_id_t ids[NumLookups];
+    cmd_rsp_t response;
+    int fill_pages;
+    int seq;
+    int unsigned fail_completed_at;
+    int unsigned release_periods;
+    if (Build != BUILD_SMALL) return;
+    free_all();
+    global_cfg.lookup_reserve = 0;
+    evict_all();
+    seed_prompt();
+
+    // unfilled chains of 16 lookups, freed onto the LRU list
+    for (int i = 0; i < NumLookups; i++) model_open(i, ListSeq + i);
+    for (int i = 0; i < NumLookups; i++) begin
+      model_prefix(i, ListSeq + i, 16 * ListBlocks, 300000 + 1000 * i, ids[i]);
+    end
+    for (int i = 0; i < NumLookups; i++) begin
+      model_prefix_done(i, ListSeq + i, 16 * ListBlocks, ids[i], response);
+    end
+    settle();
+    for (int i = 0; i < NumLookups; i++) model_free(i, ListSeq + i);
+    settle();
+
+    // the free list emptied, the command spare kept
+    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 1;
+    seq = ForkSrc;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+    settle();
+    compare_state("worst case: pool filled");
+    if (dut.free_total != 0 || int'(page_counts.evictable) < NumLookups * ListBlocks) begin
+      fail($sformatf("worst case: %0d free outside the stages and %0d evictable",
+                     dut.free_total, page_counts.evictable));
+    end
+
+    sched_cmd_turns = 0;
+    sched_rel_turns = 0;
+    sched_cmd_issued = 0;
+    sched_cmd_missed = 0;
+    sched_rel_missed = 0;
+    sched_free_refills = 0;
+    sched_empty_refills = 0;
+    sched_periods = 0;
+    sched_rates_wrong = 0;
+    sched_cmd_peak = 0;
+    @(posedge clk iff frame.down == period_t'(1));
+    @(negedge clk);
+    sched_counting = 1;
+
+    // the failed PREFIX first, so that its release walks beside the misses
+    model_open(2, FailSeq);
+    released_at.delete(FailSeq);
+    error_tenant = 2;
+    error_block = ErrorBlock;
+    send_unheld(OP_PREFIX, 2, FailSeq, 16 * LongBlocks, LongAddress, ids[0]);
+    wait_completion(ids[0], response);
+    fail_completed_at = cycle;
+    error_tenant = -1;
+    expect_status("worst case: PREFIX with an error at block 200", response, ST_MEM_ERROR);
+
+    for (int i = 1; i < NumLookups; i++) model_open((i + 2) % NumLookups, MissSeq + i);
+    for (int i = 1; i < NumLookups; i++) begin
+      model_prefix((i + 2) % NumLookups, MissSeq + i, 16 * MissBlocks, 400000 + 1000 * i,
+                   ids[i]);
+    end
+    model_open(2, ForkDst);
+    model_fork(2, ForkSrc, ForkDst);
+    for (int i = 1; i < NumLookups; i++) begin
+      model_prefix_done((i + 2) % NumLookups, MissSeq + i, 16 * MissBlocks, ids[i], response);
+      if (response.hits != 0) fail($sformatf("worst case: lookup %0d hit", i));
+    end
+    while (!released_at.exists(FailSeq)) @(posedge clk);
+    release_periods = (released_at[FailSeq] - fail_completed_at + MinPeriod - 1) / MinPeriod;
+    sched_counting = 0;
+
+    $display(
+        "tb_pgm: worst case over %0d periods: release of %0d blocks in %0d periods, at most %0d command operations a period, %0d refills from the free list, %0d stages left empty",
+        sched_periods, ErrorBlock, release_periods, sched_cmd_peak, sched_free_refills,
+        sched_empty_refills);
+    if (sched_rates_wrong) fail("worst case: a period without its command or release cycles");
+    if (sched_cmd_missed != 0 || sched_rel_missed != 0) begin
+      fail($sformatf("worst case: %0d command and %0d release operations missed their cycles",
+                     sched_cmd_missed, sched_rel_missed));
+    end
+    if (sched_cmd_peak > PeriodCmdTurns) fail("worst case: more command operations than cycles");
+    if (sched_free_refills != 0 || sched_empty_refills != 0) begin
+      fail("worst case: a refill did not evict");
+    end
+    // The walk keeps four block-table reads outstanding, which the release units of a period
+    // use up faster than the reads come back, so it releases about 11 blocks a period here.
+    if (release_periods > (ErrorBlock + ReleaseRate - 1) / ReleaseRate + 2) begin
+      fail($sformatf("worst case: release of %0d blocks took %0d periods", ErrorBlock,
+                     release_periods));
+    end
+    settle();
+    compare_state("worst case");
+    model_free(2, FailSeq);
+    model_free(0, SeedSeq);
+    free_all();
+    global_cfg.lookup_reserve = 4;
   endtask
