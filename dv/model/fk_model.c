@@ -855,28 +855,29 @@ static void free_push(int page) {
   restate(page);
 }
 
-/* an unfilled node never hits, so one left without reference, pin or child is removed */
+/* set while a failed PREFIX releases its blocks, the only release that removes unfilled nodes */
+static int g_release_removes;
+
+/* an unfilled node never hits, so a release that leaves one without reference, pin or child
+   removes it; its parent is not removed with it */
 static void unfilled_remove(int page) {
   page_rec_t *rec;
-  int parent;
 
-  while (page != ROOT) {
-    rec = &g_page[page];
-    if (!rec->node || rec->filled || rec->refs || rec->pins || rec->children) {
-      return;
-    }
-    parent = rec->parent;
-    lru_unlink(page);
-    node_remove(page);
-    rec->gen = (rec->gen + 1) & 0xff;
-    free_push(page);
-    page = parent;
+  if (page == ROOT) {
+    return;
   }
+  rec = &g_page[page];
+  if (!rec->node || rec->filled || rec->refs || rec->pins || rec->children) {
+    return;
+  }
+  lru_unlink(page);
+  node_remove(page);
+  rec->gen = (rec->gen + 1) & 0xff;
+  free_push(page);
 }
 
 static void evict_head(void) {
   int page = g_lru_head;
-  int parent;
   page_rec_t *rec;
 
   if (page == NIL) {
@@ -886,7 +887,6 @@ static void evict_head(void) {
   if (rec->children != 0) {
     internal_error("lru head is not a leaf", page, rec->children);
   }
-  parent = rec->node ? rec->parent : ROOT;
   lru_unlink(page);
   if (rec->node) {
     node_remove(page);
@@ -894,7 +894,6 @@ static void evict_head(void) {
   rec->gen = (rec->gen + 1) & 0xff;
   g_evictions++;
   free_push(page);
-  unfilled_remove(parent);
 }
 
 /* the watermarks give hysteresis; the lookup reserve is a floor kept at all times */
@@ -994,7 +993,7 @@ static void release_check(int page) {
     internal_error("reference or pin count below zero", page, rec->refs);
   }
   if (rec->refs == 0 && rec->pins == 0) {
-    if (rec->node && !rec->filled && rec->children == 0) {
+    if (g_release_removes && rec->node && !rec->filled && rec->children == 0) {
       unfilled_remove(page);
     } else if (rec->node) {
       lru_insert(page);
@@ -1400,7 +1399,9 @@ static void prefix_unwind(seq_rec_t *seq, const int *inserted, int count) {
   while (count > 0) {
     node_remove(inserted[--count]);
   }
+  g_release_removes = 1;
   release_blocks(seq);
+  g_release_removes = 0;
 }
 
 static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
@@ -1419,7 +1420,9 @@ static int cmd_prefix(seq_rec_t *seq, int seq_index, int tenant, int tokens) {
   /* hits up to the first miss */
   for (block = 0; block < full; block++) {
     if (block == g_stop_block) {
+      g_release_removes = 1;
       release_blocks(seq);
+      g_release_removes = 0;
       return g_stop_status;
     }
     page = node_find(domain, parent, (uint64_t)fk_tok_fingerprint(block));

@@ -513,7 +513,7 @@ static void test_command_eviction(void) {
   CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
 }
 
-/* an unfilled leaf node is removed at its last release, and a parent with it */
+/* a FREE lists unfilled leaf nodes for eviction instead of removing them */
 static void test_unfilled_release(void) {
   int pages[4];
   int block;
@@ -530,10 +530,10 @@ static void test_unfilled_release(void) {
   fk_pkt_fill(0, 1, 1);
   CHECK_EQ(FREE(0, 1), FK_ST_OK);
   invariants(__LINE__);
-  CHECK_EQ(fk_tree_nodes(), 2);
-  CHECK_EQ(fk_lru_len(), 2);
-  CHECK_EQ(fk_page_state(pages[2]), FK_PS_FREE);
-  CHECK_EQ(fk_page_state(pages[3]), FK_PS_FREE);
+  CHECK_EQ(fk_tree_nodes(), 4);
+  CHECK_EQ(fk_lru_len(), 4);
+  CHECK_EQ(fk_page_state(pages[2]), FK_PS_EVICTABLE);
+  CHECK_EQ(fk_page_state(pages[3]), FK_PS_EVICTABLE);
   CHECK_EQ(fk_page_state(pages[1]), FK_PS_EVICTABLE);
 }
 

@@ -1003,6 +1003,7 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
                                   output int found);
   int best_steps = -1;
   string best_note = "";
+  longint unsigned best_slack = 0;
   found = -1;
   lookup.table_read.delete();
   lookup.late_blocks = 0;
@@ -1016,6 +1017,7 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
   // the one slot whose reads follow the schedule from the lookup's own token blocks
   foreach (slot_reads[slot]) begin
     longint unsigned steps[$];
+    longint unsigned slack = 0;
     int unsigned k = 0;
     string note = "";
     bit ok = 1'b1;
@@ -1046,6 +1048,7 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
         note = $sformatf("token block %0d read before step %0d ended", b, b - 2);
       end else begin
         steps.push_back(slot_reads[slot][k]);
+        slack += slot_reads[slot][k] - want;
         k++;
       end
     end
@@ -1054,10 +1057,14 @@ task automatic follow_lookup_slot(string what, int unsigned period, ref longint 
       ok = 1'b0;
       note = "the slot read again within two periods of the last step";
     end
+    // The reads of two slots can both fit a lookup whose verify reads all read page 0. The
+    // lookup's own slot reads soonest after its token blocks, whose reads take its own issue cycle.
     if (ok) begin
-      if (found >= 0) fail($sformatf("%s: lookup of %0d blocks fits two slots", what, lookup.blocks));
-      found = int'(slot);
-      lookup.table_read = steps;
+      if (found < 0 || slack < best_slack) begin
+        found = int'(slot);
+        best_slack = slack;
+        lookup.table_read = steps;
+      end
     end else if (int'(steps.size()) > best_steps) begin
       best_steps = steps.size();
       best_note  = note;

@@ -171,13 +171,14 @@ function automatic void pair_compare(string what, cpl_entry_t cpl[2], longint un
   if (cpl[0] != cpl[1]) fail($sformatf("%s: tenant 0 completed with %032h and %032h", what, cpl[0], cpl[1]));
 endfunction
 
-// F1 and V2: LOOKUP_RESERVE 0, nine pages FREE and thousands EVICTABLE. Tenant 1, at its quota, runs fifteen
-// lookups that miss in run 0 and hit in run 1, and tenant 0, within its reserve, misses in slot 15.
+// F1 and V2: LOOKUP_RESERVE 0, no page FREE but the slots' staged pages and the command spare, and thousands
+// EVICTABLE. Tenant 1, at its quota, runs fifteen lookups that miss in run 0 and hit in run 1, and tenant 0,
+// within its reserve, misses in slot 15.
 localparam int unsigned ReserveEvictSeqs = 10;
 localparam int unsigned ReserveEvictBlocks = 200;
 localparam int unsigned ReserveOtherBlocks = 48;
 localparam int unsigned ReserveOwnBlocks = 16;
-localparam int unsigned ReserveFree = 9;
+localparam int unsigned ReserveFree = NumLookups + 1;
 localparam int unsigned ReserveLow = 8;
 localparam int unsigned ReserveHigh = 16;
 
@@ -251,6 +252,7 @@ localparam int unsigned EvictOtherBlocks = 32;
 localparam int unsigned EvictAppendBlocks = 100;
 localparam int unsigned EvictOwnBlocks = 16;
 localparam int unsigned EvictReserve = 16;
+localparam int unsigned EvictFree = EvictReserve + NumLookups + 1;
 
 task automatic appendevict_run(int unsigned run, output cpl_entry_t own_cpl[2], output longint unsigned own_latency[2],
                                output bit [7:0] other_status[$], output bit [15:0] other_hits[$]);
@@ -270,10 +272,10 @@ task automatic appendevict_run(int unsigned run, output cpl_entry_t own_cpl[2], 
   fk_cfg_eviction(1);
   pair_filled_prompt(EvictOtherBlocks);
   pair_evictable(PairOther, EvictSeqs, EvictBlocks, 300);
-  pair_take_free(EvictReserve, free_pages, evictable);
+  pair_take_free(EvictFree, free_pages, evictable);
   $display("appendevict: %s run %0d, %0d pages FREE and %0d EVICTABLE before the commands, %0d cycles after reset",
            BuildName, run, free_pages, evictable, port_cycle - reset_release_cycle);
-  if (free_pages != EvictReserve || evictable < EvictSeqs * EvictBlocks) begin
+  if (free_pages != EvictFree || evictable < EvictSeqs * EvictBlocks) begin
     fail("appendevict: the page counts before the commands are not the ones intended");
   end
 
