@@ -11,8 +11,6 @@ module fk_pgm
     parameter int unsigned PostDepth = 4096,
     parameter int unsigned LookupReserveDepth = 32,
     parameter int unsigned LookupStageMin = 8,
-    localparam int unsigned RamBuffer = 24,
-    localparam int unsigned ParkedW = $clog2(RamBuffer + 1),
     localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
@@ -66,7 +64,6 @@ module fk_pgm
     input  logic     lru_rsp_valid_i,
     input  lru_rsp_t lru_rsp_i,
     input  logic     lru_empty_i,
-    input  logic     lru_parked_high_i,
 
     // block-table map port
     output logic     map_req_valid_o,
@@ -171,7 +168,6 @@ module fk_pgm
   lookup_t lookup_charged_id;
   page_counts_t counts;
   logic sweeping;
-  logic [ParkedW-1:0] pipe_parked;
   logic sweep_done_q;
   logic engine_cmd_ready;
   logic engine_teardown_ready;
@@ -286,9 +282,8 @@ module fk_pgm
   logic refill_busy;
 
   fk_pgm_pipe #(
-      .Build    (Build),
-      .NumPages (NumPages),
-      .RamBuffer(RamBuffer)
+      .Build   (Build),
+      .NumPages(NumPages)
   ) u_pipe (
       .clk_i,
       .rst_ni,
@@ -320,7 +315,6 @@ module fk_pgm
       .shared_re_i        (shared_re),
       .shared_page_i      (shared_page),
       .shared_o           (shared),
-      .parked_o           (pipe_parked),
       .page_counts_o      (counts),
       .sweeping_o         (sweeping)
   );
@@ -825,7 +819,7 @@ module fk_pgm
   assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
                            global_cfg_i.domain_split,
                            global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
-                           source_empty, evict_request, pipe_parked, lru_parked_high_i, refill_busy,
+                           source_empty, evict_request, refill_busy,
                            node_empty,
                            acct_tenant, acct_delta_tenant};
   assign tenant_usage_o = usage_q;
