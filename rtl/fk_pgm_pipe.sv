@@ -124,6 +124,7 @@ module fk_pgm_pipe
   page_state_e s2_new_state_q;
   logic s2_free_push_q;
   logic s2_lru_insert_q;
+  logic s2_lru_head_q;
   logic s2_lru_unlink_q;
   logic s2_evicted_q;
   logic s2_removed_q;
@@ -558,6 +559,7 @@ module fk_pgm_pipe
       s2_new_state_q <= PS_FREE;
       s2_free_push_q <= 1'b0;
       s2_lru_insert_q <= 1'b0;
+      s2_lru_head_q <= 1'b0;
       s2_lru_unlink_q <= 1'b0;
       s2_evicted_q <= 1'b0;
       s2_removed_q <= 1'b0;
@@ -619,6 +621,10 @@ module fk_pgm_pipe
             (!apply && s1_q.alloc);
         s2_lru_insert_q <= (apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE) ||
             evict_relist;
+        // an unfilled leaf that a command leaves unreferenced is the next page evicted
+        s2_lru_head_q <= apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE &&
+            s1_q.src != SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) && !new_rec.rec.filled &&
+            new_rec.rec.children == '0;
         s2_lru_unlink_q <= apply && old_state == PS_EVICTABLE && new_state != PS_EVICTABLE &&
             !s1_q.evict;
         s2_evicted_q <= apply && s1_q.evict;
@@ -690,7 +696,8 @@ module fk_pgm_pipe
     unlink_hidden = popped_valid_q && popped_page_q == s2_q.page;
     lru_req_valid_o = s2_valid_q && (s2_q.pop || s2_lru_insert_q ||
         (s2_lru_unlink_q && !unlink_hidden));
-    lru_req_o.op = s2_q.pop ? LRU_POP : (s2_lru_insert_q ? LRU_INSERT : LRU_UNLINK);
+    lru_req_o.op = s2_q.pop ? LRU_POP :
+        (s2_lru_insert_q ? (s2_lru_head_q ? LRU_INSERT_HEAD : LRU_INSERT) : LRU_UNLINK);
     lru_req_o.page = s2_q.page;
 
     free_push_o = s2_valid_q && s2_free_push_q;

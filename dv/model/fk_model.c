@@ -685,6 +685,26 @@ static void lru_insert(int page) {
   g_lru_len++;
 }
 
+/* an unfilled leaf that a command leaves unreferenced goes to the head, to be evicted next */
+static void lru_insert_head(int page) {
+  page_rec_t *rec = &g_page[page];
+
+  if (rec->on_lru) {
+    internal_error("lru insert of a listed page", page, 0);
+    return;
+  }
+  rec->on_lru = 1;
+  rec->lru_prev = NIL;
+  rec->lru_next = g_lru_head;
+  if (g_lru_head != NIL) {
+    g_page[g_lru_head].lru_prev = page;
+  } else {
+    g_lru_tail = page;
+  }
+  g_lru_head = page;
+  g_lru_len++;
+}
+
 static void lru_unlink(int page) {
   page_rec_t *rec = &g_page[page];
 
@@ -995,6 +1015,9 @@ static void release_check(int page) {
   if (rec->refs == 0 && rec->pins == 0) {
     if (g_release_removes && rec->node && !rec->filled && rec->children == 0) {
       unfilled_remove(page);
+    } else if (rec->node && !rec->filled && rec->children == 0) {
+      lru_insert_head(page);
+      restate(page);
     } else if (rec->node) {
       lru_insert(page);
       restate(page);
