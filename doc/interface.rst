@@ -561,7 +561,7 @@ A reserved period takes the cycles from T0 + 2 to T0 + 66 from the other
 writes, and a 16-beat burst must end before them, so at most P - 65 cycles
 of the period carry appends, FILL bursts, copies and command block-table
 writes, and 16-beat bursts begin only in the first P - 80 of those. At
-P_min = 104 these are 39 and 24 cycles, and at P = 258 (the reset value of
+P_min = 195 these are 130 and 115 cycles, and at P = 258 (the reset value of
 ``VERIFY_WAIT``) 193 and 178. A period with no lookup in flight in the cycle
 before it begins reserves nothing, and the header beats and entry writes then
 take turns with the other writes at burst boundaries, a header beat ahead of
@@ -1453,65 +1453,66 @@ allocation of a tenant within its reserve fail.
 Allocation and eviction
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The lookup reserve is a level of ``LOOKUP_RESERVE`` free pages that background
-eviction keeps available for lookup misses. It is a level only, and no page
-is set aside for it. A ``LOOKUP_RESERVE`` of 0 is legal and means that
-background eviction keeps no extra pages.
+Every lookup slot has a staged page, and commands have one spare page. In
+every period, whether or not a lookup holds the slot, the slot's unit on the
+page records refills an empty stage with the first of these that exists:
 
-A lookup miss (see `Lookup`_) takes a free page while the free list is not
-empty, and otherwise the page that the eviction of the LRU head returns. It
-ends its PREFIX with NO_SPACE only when no page is FREE and the LRU list is
-empty, so the misses of other tenants never make it fail while a page is
-EVICTABLE.
+#. a free page, while more than ``LOOKUP_RESERVE`` pages are on the free list;
+#. the head of the LRU list, which it evicts;
+#. a free page, once the LRU list is empty.
+
+A lookup miss (see `Lookup`_) takes its own slot's staged page and no other
+page. A slot misses at most once a period and its unit refills the stage in
+the same period, so a miss ends its PREFIX with NO_SPACE only when the free
+list and the LRU list were both empty at its unit's last refill. The misses
+of other tenants therefore never make it fail while a page is EVICTABLE. The
+16 staged pages count as FREE in ``PAGES_FREE``, and commands never take them.
 
 Every other allocation is made by a command: the new blocks of an APPEND and
-the page of a copy-on-write. A command allocation takes the first of these
-that exists:
+the page of a copy-on-write. It takes the spare page, which the four command
+units of every period refill in the same order as a stage. A command
+allocation therefore waits at most one period for its page, whether the page
+comes from the free list or by eviction, and the command units take at most
+four pages a period.
 
-#. a free page, while more than ``LOOKUP_RESERVE`` pages are free;
-#. the head of the LRU list, which it evicts;
-#. a free page from the lookup reserve, once the LRU list is empty.
+An APPEND checks at its start that the FREE and EVICTABLE pages outside the
+stages together are at least its charge c, and otherwise ends with NO_SPACE.
+A refused APPEND therefore changes nothing, and NO_SPACE never waits.
 
-An APPEND checks at its start that the FREE and EVICTABLE pages together are
-at least its charge c, and otherwise ends with NO_SPACE. A refused APPEND
-therefore changes nothing, and NO_SPACE never waits. Pages in use never exceed
-the charges, and the charge check keeps the usage of all tenants plus their
-reserved charges within P, so the FREE and EVICTABLE pages always cover the
-charges reserved by commands in flight. A command that has passed its checks
-therefore always finds its pages, if need be in the lookup reserve, and an
-APPEND of a tenant within its reserve always finds its pages.
+The LRU list holds the EVICTABLE pages in the order in which they became
+evictable, the oldest at the head. A page leaves the list when a lookup hits
+it (it becomes REFERENCED) or when it is evicted. Eviction takes the head. A
+parent node always has as many references as its children or more, and FREE
+releases the deepest pages first, so a parent enters the list after its
+children. A superseded page belongs to the last committed block, and the
+recorded blocks after it hold new pages, which are never tree nodes. FREE
+therefore releases the superseded pages before every block. A popped head
+whose child-count decrement has not yet been applied goes back to the tail.
 
-The LRU list holds the EVICTABLE pages in the exact order in which they
-became evictable, the oldest at the head. A page leaves the list when a lookup
-hits it (it becomes REFERENCED) or when it is evicted. Eviction always takes
-the head, which is always a leaf. A parent node always has as many references
-as its children or more, and FREE releases the deepest pages first, so a
-parent enters the list after its children. A superseded page belongs to the
-last committed block, and the recorded blocks after it hold new pages, which
-are never tree nodes. FREE therefore releases the superseded pages before
-every block.
-
-Background eviction evicts from the head while the list is not empty and
-either fewer than ``LOOKUP_RESERVE`` pages are FREE, or the FREE count has
-fallen below ``LOW_WATERMARK`` and not yet reached ``HIGH_WATERMARK`` again.
-It uses the cycles that lookups leave, so a run of misses can empty the free
-list before it catches up.
+Three background units a period evict from the head while the list is not
+empty and the FREE count has fallen below ``LOW_WATERMARK`` and not yet
+reached ``HIGH_WATERMARK`` again. Their cycles are reserved whether or not
+they evict. ``LOOKUP_RESERVE`` is the level of free pages below which a
+refill evicts instead of taking a free page. A ``LOOKUP_RESERVE`` of 0 is
+legal.
 
 An eviction removes the page's node from the tree, lowers the parent node's
 child count, and returns the page to FREE. The page's generation advances, so
-a lookup that matched the old node can no longer hit the page.
+a lookup that matched the old node can no longer hit the page. A pop commits
+its page: every popped page is evicted in its unit, and no lookup step runs
+between the pop and the eviction.
 
-An unfilled node never hits, so it never enters the LRU list as a leaf. A
-release (the reference decrement of a FREE, of a failed PREFIX's release or of
-a COMMIT, and an unpin) that leaves an unfilled node with no reference, no pin
-and no child removes it in the same way as an eviction: its node leaves the
-tree, the parent's child count is lowered, the generation advances and the
-page returns to FREE without entering the LRU list. When that lowering leaves
-the parent an unfilled node with no reference, pin or child, the parent is
-removed in turn and leaves the LRU list. A node is never replaced in place.
-Because FREE and a failed PREFIX release the deepest blocks first, every
-unfilled node at the end of a sequence is removed, and the filled nodes above
-them enter the list at their last release as before.
+An unfilled node never hits. The release of a failed PREFIX that leaves an
+unfilled node with no reference, pin or child removes it in the same way as
+an eviction, and the parent's child count is lowered with the release of the
+parent's own block when that block is the next one released. A reference
+decrement of a FREE or a COMMIT and an unpin that leave an unfilled node with
+no reference, pin or child do not remove it. The page enters the LRU list,
+and the next eviction that reaches it removes the node in that eviction's
+reserved cycles, so the length of a FREE follows only its block count. A
+child-count decrement never removes a node. An unfilled parent that loses its
+last child is already on the LRU list and is evicted in its turn as a leaf.
+A node is never replaced in place.
 
 Block-table writes of lookups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1663,22 +1664,39 @@ host read port   return beats, one a cycle: 4 x 16 beats of the slots' token 104
                  blocks, 4 x 8 beats of the reads of blocks 0 and 1 of the
                  four lookups that may start in a period, 2 x 4 beats of
                  the four descriptor reads of a period
-node table       38 cycles that hold the slots' 16 reads and 16 inserts, 2    80
-                 cycles for each of 20 node commands (16 removals of evicted
-                 nodes, one a slot, 2 filled bits and 2 removals of unfilled
-                 nodes that releases make) and 2 cycles of their pipeline
-page records     every reserved operation of every slot in the worst bank,   48
-                 counting the read and write cycles of the RAM as built, and
-                 the fixed share of commands
+node table       38 cycles that hold the slots' 16 reads and 16 inserts, 2    124
+                 cycles for each of 42 node commands (16 removals of evicted
+                 nodes, one a slot, 10 for filled bits and the evictions of
+                 the background and command units, and 16 removals of
+                 unfilled nodes that releases make) and 2 cycles of their
+                 pipeline
+page records     the node steps' 41 cycles, units of 4 cycles (pop, evict    195
+                 operation, own operation, parent decrement) for the 16
+                 slots, 3 background units and 4 command units, 8 cycles
+                 that end the last evictions, 16 release units of 3 cycles
+                 and 2 that end them, and 4 cycles of commands
 ================ =========================================================== ======
 
 As a formula, P_min = max(4 x 16 + 8 S + 2 D, 40 + 2 N, R), with S = 4
-lookup starts and D = 4 descriptor reads a period, N = 20 node commands a
-period and R the budget of the page records. The node table takes one access
-a cycle, a read of both banks or a write to one, so its budget counts every
-access and is the same for either bank. With the budgets above P_min is 104.
-A longer period carries more lookup starts and descriptor reads in its open
-window of the host read port (see `Token blocks`_).
+lookup starts and D = 4 descriptor reads a period, N = 42 node commands a
+period and R = 41 + 4 (16 + b + a + 2) + 3 r + 2 + C the budget of the page
+records, with b = 3 background units, a = 4 command units, r = 16 release
+units and C = 4 further command cycles. The node table takes one access a
+cycle, a read of both banks or a write to one, so its budget counts every
+access and is the same for either bank. The page records take one operation
+a cycle at any address. With the budgets above P_min is 195, set by the page
+records. A longer period carries more lookup starts and descriptor reads in
+its open window of the host read port (see `Token blocks`_), gives the even
+cycles after the 42 node commands up to 10 cycles before its end to filled
+bits and unit evictions, and gives the page-record cycles after R to commands,
+with one in 16 of them taking a filled bit.
+
+The page records give each period, at P = P_min, 16 release operations, 34
+command operations and 4 command allocations. A command operation is one
+reference, pin or charge change of one block (one block of FREE, COMMIT,
+FORK, PIN or UNPIN), and an allocation takes the spare page (see `Allocation
+and eviction`_). A FREE of 1,024 blocks took 6,471 cycles at P_min in ``make
+test-pgm`` (small build, seed 3), about 32 blocks a period.
 At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
 node step still takes its two table cycles and one verify read and no budget
 sets the period.
@@ -1843,8 +1861,8 @@ reads return: 8k token blocks of 4 beats and 4k descriptor reads of 2 beats.
 The scale k is 1 below P = 144, 2 from P = 144 and 4 from P = 256. These are
 the shortest periods that hold the slots' 64 beats and the window's 40k
 beats, and whose window holds a cycle for each of its reads and one between
-two lookups. The window holds no owned cycle, and at P_min = 104 it is 32
-cycles long.
+two lookups. The window holds no owned cycle, and at P_min = 195 (k = 2) it
+is 83 cycles long.
 
 The reads of blocks 0 and 1 go ahead of descriptor reads. Lookups take the
 window in the order in which they were started. A lookup's read of block 1 is
@@ -1951,27 +1969,30 @@ When the lookup of a failed PREFIX has mapped blocks, the PREFIX completes
 when its lookup ends, at the cycle at which it would complete without the
 failure, with 0 hits and anchor 0xFFFF, and its slot is freed then. Its
 sequence stays busy until the release of those blocks has ended. The release
-runs afterwards, from the last mapped block to the first, in the release
-share of the page records (one cycle in four, which only node steps and
-releases use) and in one block-table port cycle of every four, which
-commands never use. Releases run one at a time, in the order in which their
+runs afterwards, from the last mapped block to the first, in the 16 release
+units of every period on the page records, which no other work uses, and in
+one block-table port cycle of every four, which commands never use. The
+release units take at most 16 blocks a period. The walk keeps four
+block-table reads outstanding, and beside 15 lookups that miss every block
+``make test-pgm`` measured a release of 200 blocks in 19 periods at P_min,
+about 10.5 blocks a period. Releases run one at a time, in the order in which their
 lookups ended, and commands of other tenants do not wait for them. A failed
 PREFIX whose lookup mapped nothing leaves its sequence free at its
 completion, as one that succeeds does.
 
-The nodes that the lookup inserted are unfilled and have no children, so the
-release removes each of them and returns its page to FREE (see `Allocation
-and eviction`_). When the release ends, the tree holds none of them, and a
+The nodes that the lookup inserted are unfilled, and the release removes
+each of them and returns its page to FREE (see `Allocation and eviction`_).
+The parent's child count is lowered with the release of the parent's block,
+so the parent has no child left at its own release. When the release ends, the tree holds none of them, and a
 later PREFIX of the same prompt misses at the first of those blocks, inserts
 it again and can share it once it is filled.
 
-The pages of misses come from the FREE pages, on which the misses of every
-tenant draw. ``LOOKUP_RESERVE`` and background eviction keep them (see
-`Allocation and eviction`_), and check 10 counts charges, not pages, so a
-PREFIX that has passed its checks is not promised a page for each miss.
-Background eviction runs one eviction at a time, in page-record cycles that
-no lookup step, child-count update, eviction in progress, filled bit or
-command takes.
+The page of a miss is its slot's staged page, which the slot's own unit
+refills every period from the free list or by eviction (see `Allocation and
+eviction`_). Check 10 counts charges, not pages, so a PREFIX that has passed
+its checks is not promised a page for each miss, but a miss fails only when
+no page was FREE outside the stages and none was EVICTABLE at its unit's
+refill.
 
 Isolation
 ^^^^^^^^^
@@ -1988,15 +2009,19 @@ resource           schedule
 ================== ============================================================
 node table         each slot's read and insert cycles; one removal cycle a
                    slot for the node of the page that the slot's eviction
-                   takes; two cycles for filled bits and two for removals of
+                   takes; 10 cycles for filled bits and the evictions of the
+                   background and command units and 16 for removals of
                    unfilled nodes by releases, at fixed places
-page records and   each slot's two node steps and one eviction (pop the LRU
-LRU links          head, remove its node, advance its generation, decrement
-                   its parent's child count), used by a miss that takes a
-                   staged page and left idle by a hit; a fixed share for
-                   commands and releases (see `Allocation and eviction`_)
-free-page supply   one eviction a slot, so the staged pages of misses are
-                   refilled at the rate at which misses take them
+page records and   the node steps' cycles; a unit of each slot (pop the LRU
+LRU links          head, evict it, increment the child count of the slot's
+                   insert, decrement the evicted page's parent), used by a
+                   miss that takes the staged page and left idle by a hit;
+                   3 background units, 4 command units, 16 release units and
+                   the command cycles, each class at places that the period
+                   fixes (see `Lookup timing`_)
+free-page supply   one refill a slot, so the staged pages of misses are
+                   refilled at the rate at which misses take them; commands
+                   never take a staged page
 host read port     one issue cycle a slot for its reads of block 2 and later;
                    the reads of blocks 0 and 1 and the descriptor reads in the
                    open window after the slots' cycles, at most 8k and 4k
@@ -2347,8 +2372,12 @@ lookups of t walk to their ends. No command of any tenant starts from the
 start of step 4 until its end. ``TEARDOWN.BUSY`` therefore falls after the
 longest of: the command running when the write came, plus 8 cycles; the end
 of every lookup of t already in a slot, S + (B + 1 + D) x P after its start,
-and the releases of failed PREFIX commands; then the frees of step 4, one
-FREE for each open sequence of t. A lookup of t that fk_rtree had not yet
+and the releases of failed PREFIX commands, 16 blocks a period one after
+the other in the order in which their lookups ended; then the frees of step
+4, one FREE for each open sequence of t, at most 34 blocks a period at P_min
+(see `Lookup timing`_). Each block that t has mapped thus adds at least
+P / 16 cycles for its release and P / 34 for its free at P_min, and about
+P / 10 and P / 32 in ``make test-pgm``. A lookup of t that fk_rtree had not yet
 taken at the write starts only if it was offered to fk_rtree by the cycle
 after the write, and it stops at block 0, so the bound follows only from
 lookups that were started or offered by then.

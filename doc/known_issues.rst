@@ -25,23 +25,62 @@ Features and checks not yet in place
   revision (doc/design_review.rst, Isolation revision) found ten faults, V1
   to V10, of which V6 to V10 are fixed, and the review of the plan that
   completes it found W1 to W19 (same document).
-* Not built: the fixed schedule of the page records with one reserved
-  eviction for each node step (F1, V1 to V3, W1 to W4), the page-record term
-  of the shortest period (``RecordPeriodMin`` stays 48, which counts the node
-  steps alone) and the assertion in fk_pgm that no reserved cycle is taken by
-  other work. A schedule of fixed six-cycle units on the earlier single-port
-  record banks was built and run but not taken into the design, because at
-  the period it needed (187 cycles) it left one command operation and one
-  release operation a period. The page records, the charge sets and the LRU
-  links now sit on two-port RAMs that take a read and a write at any address
-  in every cycle, so a record operation takes one pipeline cycle whatever its
-  address and no write is parked, which also retires W7. fk_lru takes an
-  insert at the head of the list, which fk_pgm does not send yet. The budget
-  row of the page records in the specification still speaks of the worst
-  bank. Also not built: FREE walks of a fixed length (W6, ``make
-  test-top-freeremove-small`` fails), commands whose allocations by eviction
-  take fixed cycles (V3, ``make test-top-appendevict-small`` fails) and
-  release walks of a fixed rate that no other source moves (V4, V5).
+* The page records follow a fixed schedule per period (F1, V1 to V5, W1 to
+  W6 in doc/design_review.rst): a unit of four cycles for every slot, three
+  background units, four command units, 16 release units and the command
+  cycles left, node-command cycles owned by class, and a staged page for
+  every slot. The page records, the charge sets and the LRU links sit on
+  two-port RAMs that take a read and a write at any address in every cycle,
+  so a record operation takes one pipeline cycle whatever its address and
+  no write is parked, which also retires W7.
+* The shortest period is now 195 cycles, set by the page records
+  (``RecordPeriodMin``), against 104 before. Every block of a lookup costs a
+  period, so lookups at the shortest period take about 1.9 times as long as
+  before. Figures elsewhere in this document and in the README that were
+  measured at P = 104 have not been measured again.
+* A command allocation takes the spare page, which the four command units
+  refill, so commands allocate at most four pages a period, whether the
+  free list holds pages or not (V3). An APPEND of 1,024 new blocks then
+  takes at least 256 periods (about 50,000 cycles at P_min), against about
+  2,000 cycles before, and filling the pool of the small build with APPENDs
+  takes about 800,000 cycles. The unit bench's cycle watchdog was raised
+  from 3 to 12 million cycles for its cases that fill the pool.
+* A release walk keeps four block-table reads outstanding, and the 16
+  release units of a period come in one run of 48 cycles, so the walk
+  releases about 10.5 blocks a period beside lookups (200 blocks in 19
+  periods at P_min in ``make test-pgm``), short of the 16 a period at which
+  16 failing lookups map blocks. Under a long run of such failures the
+  release queue can still fill and delay lookup ends (V4, W1).
+* The 16 staged pages count as FREE but are never given to commands. A
+  PREFIX miss takes only its own slot's staged page, so it can end with
+  NO_SPACE while other slots' stages hold FREE pages, and the pool that
+  commands can use is 17 pages smaller than ``NUM_PAGES`` (16 stages and
+  the spare), which the charge check does not count: a tenant whose reserve
+  needs those pages can be refused with NO_SPACE within its reserve. This
+  was found by a review and is not tested.
+* A FREE of an unfilled chain puts its deepest node at the head of the LRU
+  list and every node above it at the tail, because each still has a child
+  at its own release. The parents stay in the tree until eviction reaches
+  them, and a PREFIX of the same prompt cannot insert its blocks meanwhile.
+  ``make test-pgm`` evicts every page after such a FREE before it inserts
+  the prompt again. This was found by a review.
+* A filled bit waits for a filled-bit cycle (three a period at P_min, one in
+  16 of the command cycles of a longer period) and carries no generation.
+  A FREE of the page, its eviction and its reallocation to another tenant's
+  insert can come first, and the late bit then marks the new node filled.
+  This was found by a review and is not tested.
+* A popped LRU head whose child-count decrement is still in flight goes back
+  to the list's tail, and its unit's refill then takes a free page or none.
+  The schedule applies every eviction's decrement before the next unit's
+  evict operation, so a chain released in order does not meet it, but a
+  parent whose child was evicted two units earlier can.
+* The charge check still waits three cycles after every usage change, and a
+  release decrement changes usage only when it drops the tenant's last
+  mapping of a page, so another tenant's check can start up to three cycles
+  later in one run than in another (found by a review, not tested).
+* The fk_pgm proof runs at 8 pages, and the 16 stages take all of them, so
+  the proof reaches no command allocation. Its frame starts a group ahead of
+  the command units.
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
   fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
   RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,

@@ -170,14 +170,13 @@ Page manager
 ------------
 
 fk_pgm is built from the modules below. Every change to a page record passes
-through the record pipeline, which takes one operation a cycle. A node step
-from fk_rtree is registered as it arrives and always has the pipeline's input
-in the next cycle, so no path runs from the step port to a RAM macro. The
-step's answer leaves the write stage through one register, which keeps the
-answer ``PgmStepLat`` cycles after the step. One cycle in four is the
-release share, which only the release operations of failed lookups take. In
-the other cycles the remaining sources are served in this order: parent child
-counts, evictions, filled bits, commands and background pops.
+through the record pipeline, which takes one operation a cycle. The input
+cycle of the pipeline in every period belongs to one class, which fk_pgm_sched
+derives from the period frame alone (see Record schedule below), and each
+class issues only in its own cycles. Every operation is registered before the
+pipeline's input, so no path runs from the step port or a command engine to a
+RAM macro. A step's answer leaves the write stage through one register, which
+keeps the answer ``PgmStepLat`` cycles after the step.
 
 ================== ===============================================================
 module             contents
@@ -205,7 +204,13 @@ fk_pgm_walk        block walks of FREE, FORK, PIN, UNPIN and failed lookups
 fk_pgm_spec        APPEND with copy-on-write, COMMIT and the speculative record
 fk_pgm_check       packet checks
 fk_pgm_pipe        page records, charge pairs, shared bits, page-state counts
-fk_pgm_alloc       free list, never-used pages, lookup reserve, spare page
+fk_pgm_alloc       free list, never-used pages, a FIFO of free pages read ahead
+fk_pgm_sched       owner of every record-pipeline input cycle and of every
+                   node-command cycle, from the period frame
+fk_pgm_units       staged pages, spare page, refills, child-count registers of
+                   the units, issue of every class in its own cycles
+fk_pgm_node        node commands, one register a slot and a FIFO each for the
+                   units and the releases, each served in its own cycles
 fk_pgm_post_queue  block-table entries of node steps on their way to fk_btc
 ================== ===============================================================
 
@@ -229,7 +234,9 @@ read, so they reach the record pipeline ahead of every block. A write that
 fails goes back to the write queue. fk_pgm_spec sends a failed write again in
 the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
-blocks, with its block-table model answering in one to four cycles.
+blocks at P = 104 before the record schedule. With the schedule it measured
+6,471 cycles (``make test-pgm``, small build, seed 3), about 32 blocks a
+period at P_min, the command cycles of the period.
 
 A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
 completes like any other, behind its block-table entry writes, with
@@ -243,33 +250,29 @@ node that the lookup inserted has lost its children when its own block is
 released. fk_pgm_walk asserts this order. When the walk ends, the sequence is
 named on ``seq_release``.
 
-fk_pgm_pipe removes an unfilled node at the operation that leaves it without
-reference, pin or child, instead of inserting it into the LRU list. The
-operation is a reference or pin decrement of a FREE, a COMMIT or a release,
-or a child-count decrement. Stage one clears the record's tree bit, so the
-page moves to FREE in that operation with the generation advanced and the
-state counts moved in the write stage. The write stage pushes NODE_REMOVE with
-the record's ``loc`` and a child-count decrement for the parent, as an
-eviction does, and the page goes to the free list. A parent whose child
-decrement is applied after its own last release (a walk issues the next block
-before the child queue has drained) is on the LRU list then, and the
-decrement removes it and unlinks it. A page that background eviction has
-already popped is then refused by the evict operation, as a page taken by a
-hit is. Commands, releases and child counts can now push a node command, so
-each waits for the same node-queue room that evictions and filled bits wait
-for. Assertions check that a removed page ends FREE and that no decrement
-leaves an unfilled leaf on the list.
+fk_pgm_pipe removes an unfilled node only at a release operation (source
+``SRC_REL``) that leaves it without reference, pin or child. Stage one clears
+the record's tree bit, so the page moves to FREE in that operation with the
+generation advanced and the state counts moved in the write stage. The write
+stage pushes NODE_REMOVE with the record's ``loc`` and a child-count decrement
+for the parent, as an eviction does, and the page goes to the free list. The
+release walker issues the next block in the next release unit, three cycles
+later, when the decrement is at the write stage. fk_pgm_units then merges the
+decrement into that release operation if its page is the parent, so the
+parent's own last release sees no child and removes it too. Otherwise the
+decrement is issued in the next release unit's decrement cycle. A reference
+decrement of a command and a child-count decrement never remove a node. An
+unfilled node that a command's decrement leaves without reference, pin or
+child becomes EVICTABLE and enters the LRU list, and an unfilled parent that
+loses its last child stays on the list. Each is then removed by the eviction
+that pops it, in that eviction's reserved cycles.
 
 The release walker has fixed cycles of its own on both shared ports, taken
 whether or not a release runs, so a release never moves the cycles of another
 tenant's commands. On the block-table port it has one cycle in four, which
 commands never use. A request that the port has not accepted keeps its cycle
-until it is taken. In the record pipeline, fk_pgm gives it the release share,
-one cycle in four counted from reset. A node step arriving in that cycle
-keeps it, and the release operation waits for the next share.
-Assertions in fk_pgm check that no other source issues in the release share
-and that a waiting release operation is taken in every share that no step
-claims. Answers come back on the common record answer with source
+until it is taken. In the record pipeline it has the 16 release units of
+every period. Answers come back on the common record answer with source
 ``SRC_REL``, which fk_pgm_pipe carries through, and fk_pgm hands them to the
 release walker alone.
 
@@ -301,17 +304,11 @@ lookup ends is returned with the rest of its reservation.
 An APPEND first reads the record of its partly filled last page, so that the
 charge of a copy is reserved only when the page is shared. The check at the
 start then covers every page the command takes. A command takes pages from
-the spare register, which is refilled from the free list, by eviction, or from
-the lookup reserve once the free list and the LRU list are empty.
+the spare register, which the command units refill.
 
-Lookup misses take their pages from a FIFO of staged free pages, which
-fk_pgm_alloc keeps at ``LOOKUP_RESERVE`` pages or at eight, whichever is
-more, while the free list holds pages. Staged pages above ``LOOKUP_RESERVE``
-still count as free for commands, and a command takes one of them into its
-spare register before it evicts. A miss that finds the FIFO empty takes the
-page in the spare register, which is hidden from the command engine in that
-cycle, so a miss fails only when no page is FREE. A command that loses the
-spare in this way refills it like any other.
+Every slot has a staged page in fk_pgm_units, and a miss takes only its own
+slot's page. The command engine sees only the free pages outside the stages,
+the spare and the EVICTABLE pages (``pages_available``).
 
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and
@@ -331,12 +328,64 @@ filled tree page) for every record it writes. The packet checks read these
 bits through a port of their own, with forwarding from the write stage and
 the previous write, so a check never waits for a pipeline slot.
 
-The record pipeline does not reserve cycles in the step period.
-``frame_i`` is not used, because the release share runs on its own count.
-Steps take their own cycles, releases the release share, and every other
-source (child counts, evictions, filled bits, commands and LRU pops) takes
-the cycles that steps and the release share leave, in that order of
-priority.
+Record schedule
+~~~~~~~~~~~~~~~
+
+fk_pgm_sched registers the owner of the next cycle from the period frame
+(``frame_i``), so the owner of every input cycle of the record pipeline is a
+function of the period cycle c and the period length P alone. The constants
+are in fk_pkg.
+
+==================== ============================================================
+cycles               owner
+==================== ============================================================
+P - 16 to 24         node steps (``RecStepLead``, ``RecFirst``); every other
+                     class is idle
+25 to 124            25 groups of four cycles. Group g takes the evict operation
+                     of unit g - 2, the own operation and the pop of unit g,
+                     and the parent decrement of unit g - 2. Units 0 to
+                     15 are the slots (own operation: child-count increment of
+                     the slot's insert), 16 to 18 the background units (own
+                     operation: a filled bit) and 19 to 22 the command units
+                     (own operation: a command operation). Groups 23 and 24
+                     end the last evictions, and every phase that no unit
+                     holds is a command cycle.
+125 to 174           16 release groups of three cycles: the release operation,
+                     the parent decrement of the release before, a command
+                     cycle; then one more decrement
+175 to P - 17        command cycles, every 16th a filled bit
+==================== ============================================================
+
+The LRU answer to a pop arrives 5 cycles after the pop and is held in a
+register, and the evict operation comes 6 cycles after the pop
+(``RecEvictAfterPop``). The refill decided at the pop lands at the evict
+operation's write stage, 9 cycles after the pop. The eviction's parent
+decrement is taken from that write stage in the same cycle and enters the
+pipeline one cycle before the next unit's evict operation, whose read of the
+parent it reaches through the forwarding of the write stage, so a parent
+popped right after its child is already a leaf. A unit's decision at its
+pop: a slot unit refills an empty stage and a command unit an empty spare, by
+eviction when the free pages outside the stages would fall to
+``LOOKUP_RESERVE`` and the LRU list is not empty, and from the free list
+otherwise. A background unit evicts while the watermark rule holds and the
+FREE count with the evictions in flight stays below ``HIGH_WATERMARK``. Every
+pop and its eviction fall between two step spans, so no step can acquire a
+popped page, and a pop commits its page.
+
+Node commands are kept per class in fk_pgm_node and presented only in the
+class's node-command cycles, which fk_pgm_sched also gives: cycle
+``NodeCmdFirst`` + 2k belongs to slot k for k below 16, to the units
+(filled bits and the evictions of the background and command units) for the
+next 10, and to the releases for the 16 after those. In a longer period the
+even cycles after them, up to ``NodeTail`` cycles before the period's end,
+belong to the units. A slot's eviction lands after the slot's node-command
+cycle of the period, so its removal is presented in the next period's.
+
+Assertions in fk_pgm_units check that a step arrives only in a step cycle,
+that every class issues only in its own cycles, that an idle cycle stays idle,
+that every pop's LRU answer arrives at its evict operation, and that no
+register of a unit is overwritten before its cycle. fk_pgm_node checks that
+every node command has a class and that the node table takes it in its cycle.
 
 Page manager RAMs
 -----------------

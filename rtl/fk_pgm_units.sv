@@ -173,8 +173,11 @@ module fk_pgm_units
     refill_new.slot = turn_i.slot;
     unique case (turn_i.unit)
       UNIT_SLOT: need = !stage_valid_q[turn_i.slot];
-      // a background eviction stops at the high watermark, counting those in flight
-      UNIT_BACK: need = evict_mode_q && (free_pages_i + back_pending < high_watermark_i);
+      // Background eviction keeps LOOKUP_RESERVE pages FREE, and between the watermarks stops
+      // at the high one. Both count the evictions in flight.
+      UNIT_BACK:
+      need = (evict_mode_q && (free_pages_i + back_pending < high_watermark_i)) ||
+          (free_pages_i + back_pending < page_count_t'(reserve_target_i));
       UNIT_CMD:  need = !spare_valid_q && !spare_pending_q;
       default:   need = 1'b0;
     endcase

@@ -934,6 +934,11 @@ module tb;
               fail($sformatf("page %0d inserted twice in the LRU", lru_req.page));
             lru_model.push_back(lru_req.page);
           end
+          LRU_INSERT_HEAD: begin
+            if (found.size() != 0)
+              fail($sformatf("page %0d inserted twice in the LRU", lru_req.page));
+            lru_model.push_front(lru_req.page);
+          end
           LRU_UNLINK: begin
             if (found.size() != 0) begin
               lru_model.delete(found[0]);

@@ -65,18 +65,15 @@ software is `sw/fk_regs.h`.
 This tree is not release 1.0, and no version register marks a release. The
 checks that hold it, each listed in `doc/known_issues.rst`:
 
-- Tenant isolation is built in part. The page records reserve no eviction
-  cycles for the lookup slots, so other tenants' misses can make a lookup
-  end with NO_SPACE while pages are EVICTABLE (`make test-top-missreserve-small`
-  fails), a command's allocations by eviction and a FREE's removals of
-  unfilled nodes take cycles that follow other tenants' tree contents (`make
-  test-top-appendevict-small` and `-freeremove-small` fail), and release
-  walks run at a rate that other work moves. The page records, charge sets
-  and LRU links sit on two-port RAMs that take a read and a write at any
-  address in every cycle, and the fixed schedule of the page records that
-  they allow is not built yet. The reviews
+- Tenant isolation is built in part. The page records follow a fixed
+  schedule per step period on two-port RAMs, with a staged page and an
+  eviction for every slot, command and release units and node-command
+  cycles owned by class, which sets the shortest period to 195 cycles.
+  Commands allocate at most four pages a period, and a release walk frees
+  about 10 blocks a period against the 16 it needs. The reviews
   of the isolation work found V1 to V10 and W1 to W19
-  (`doc/design_review.rst`); V6 to V10 are fixed.
+  (`doc/design_review.rst`); V6 to V10 are fixed, and the state of the
+  others is in `doc/known_issues.rst`.
 - Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
   fk_btc and fk_kvdma meet every target on this tree's RTL, and fk_sched,
   fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
