@@ -8,8 +8,8 @@ bind fk_pgm_alloc fk_pgm_alloc_props #(
     .push_page_i,
     .reserve_pop_i,
     .reserve_page_i     (reserve_page_o),
-    .spare_take_i,
-    .spare_page_i       (spare_page_o),
+    .spare_take_i       (1'b0),
+    .spare_page_i       ('0),
     .list_read_ptr_i    (list_read_ptr_q),
     .list_write_ptr_i   (list_write_ptr_q),
     .list_count_i       (list_count_q),
@@ -23,12 +23,12 @@ bind fk_pgm_alloc fk_pgm_alloc_props #(
     .head_line_i        (head_line_q),
     .head_i             (head_rdata),
     .fill_valid_i       (fill_valid_q),
-    .fill_to_reserve_i  (fill_to_reserve_q),
+    .fill_to_reserve_i  (1'b1),
     .fill_page_i        (fill_page_q),
     .reserve_mem_i      (u_reserve.mem_q),
     .reserve_read_ptr_i (u_reserve.g_binary_read.rd_ptr_q),
     .reserve_write_ptr_i(u_reserve.wr_ptr_q),
     .reserve_count_i    (reserve_count),
-    .spare_valid_i      (spare_valid_q),
-    .spare_page_held_i  (spare_q.page)
+    .spare_valid_i      (1'b0),
+    .spare_page_held_i  ('0)
 );

@@ -6,9 +6,7 @@ module fk_pgm_alloc_formal
     input logic [4:0] reserve_target_i,
     input logic push_valid_i,
     input logic [2:0] push_index_i,
-    input logic reserve_pop_i,
-    input logic spare_from_reserve_i,
-    input logic spare_take_i
+    input logic reserve_pop_i
 );
 
   localparam int unsigned NumPages = 8;
@@ -16,16 +14,12 @@ module fk_pgm_alloc_formal
   logic reserve_valid;
   page_t reserve_page;
   logic reserve_fresh;
-  logic reserve_short;
-  logic spare_valid;
-  page_t spare_page;
-  logic spare_fresh;
+  logic [$clog2(32+1)-1:0] reserve_count;
   logic source_empty;
   page_count_t source_count;
   logic push_valid;
   page_t push_page;
   logic reserve_pop;
-  logic spare_take;
 
   // the first cycle is always in reset, later resets come at any time
   logic started_q = 1'b0;
@@ -39,7 +33,6 @@ module fk_pgm_alloc_formal
   assign push_page = page_t'(push_index_i);
   assign push_valid = push_valid_i && dut.u_props.out_q[push_index_i];
   assign reserve_pop = reserve_pop_i && reserve_valid;
-  assign spare_take = spare_take_i && spare_valid;
 
   fk_pgm_alloc #(
       .Build   (BUILD_SMALL),
@@ -54,17 +47,12 @@ module fk_pgm_alloc_formal
       .reserve_valid_o(reserve_valid),
       .reserve_page_o (reserve_page),
       .reserve_fresh_o(reserve_fresh),
-      .reserve_short_o(reserve_short),
-      .spare_from_reserve_i,
-      .spare_take_i   (spare_take),
-      .spare_valid_o  (spare_valid),
-      .spare_page_o   (spare_page),
-      .spare_fresh_o  (spare_fresh),
+      .reserve_count_o(reserve_count),
       .source_empty_o (source_empty),
       .source_count_o (source_count)
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{reserve_fresh, reserve_short, spare_fresh, source_empty, source_count};
+  assign unused_outputs = ^{reserve_fresh, reserve_count, source_empty, source_count};
 
 endmodule

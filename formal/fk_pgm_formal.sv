@@ -639,8 +639,10 @@ module fk_pgm_formal
 
   assign reserve_take = dut.reserve_pop;
   assign reserve_page = page_idx_t'(dut.reserve_page);
-  assign spare_take = dut.spare_take;
-  assign spare_page = page_idx_t'(dut.spare_page);
+  // The command spare is filled by the record schedule's units from the allocator's pops, so its
+  // page is already counted out at that pop.
+  assign spare_take = 1'b0;
+  assign spare_page = '0;
   assign free_push = dut.free_push;
   assign free_page = page_idx_t'(dut.free_page);
 
@@ -696,7 +698,7 @@ module fk_pgm_formal
 
   always_comb begin
     held = (PageIdxW + 2)'(dut.u_alloc.source_count_o) + (PageIdxW + 2)'(dut.u_alloc.fill_valid_q) +
-        (PageIdxW + 2)'(dut.u_alloc.reserve_count) + (PageIdxW + 2)'(dut.u_alloc.spare_valid_o);
+        (PageIdxW + 2)'(dut.u_alloc.reserve_count);
     handed_out = '0;
     free_records = '0;
     referenced_records = '0;

@@ -1459,7 +1459,8 @@ module tb;
     while (cycle < reset_end + IsoStart) @(posedge clk);
 
     check_timing = 0;
-    tok_gap = 8;
+    // 16 token blocks a period take more than the period
+    tok_gap = StepCycles / 13;
     tok_lat = 20;
     fetch_log.delete();
     if (!hit) begin
@@ -1598,7 +1599,7 @@ module tb;
         if (slack < inorder_slack) inorder_slack = slack;
       end
     end
-    if (window_starts_max != PeriodLookupStarts)
+    if (window_starts_max != host_open_starts(period_t'(StepCycles)))
       fail($sformatf("in-order host: at most %0d lookups started between openings of the window",
                      window_starts_max));
     if (extra == 0 && inorder_late[0] != 0)
