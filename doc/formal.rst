@@ -87,8 +87,12 @@ The code under proof is unchanged, but the stage is shallower than in the
 product.
 
 The harness drives ``frame_i`` as fk_rtree does at the shortest period
-(``MinPeriod``), counting down from 1 out of reset, so a schedule of the unit
-that follows the step period sees the frame of the product.
+(``MinPeriod``). Out of reset the frame stands one group ahead of the command
+units of the record schedule, so that the bounded depth reaches the refill of
+the command spare and command operations, and the harness presents a node
+step only in a cycle that the schedule leaves to the steps. With 8 pages the
+16 staged pages of the slots can hold the whole pool, so a command
+allocation may never find a page within the depth.
 
 The page records, the two charge sets and the LRU links are the product's
 ``fk_ram_1r1w``. None of them holds more than 4,096 bits in this
@@ -342,7 +346,8 @@ What is left out
 * The node table's sets and ways, sharing domains and token comparison, which
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.
-* The timing of lookups, whose fixed schedule the environment does not keep.
+* The timing of lookups, whose fixed schedule the environment keeps only in
+  placing node steps in the schedule's step cycles.
 
 LRU list
 --------

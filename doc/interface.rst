@@ -1480,7 +1480,9 @@ stages together are at least its charge c, and otherwise ends with NO_SPACE.
 A refused APPEND therefore changes nothing, and NO_SPACE never waits.
 
 The LRU list holds the EVICTABLE pages in the order in which they became
-evictable, the oldest at the head. A page leaves the list when a lookup hits
+evictable, the oldest at the head, with one exception given below: an
+unfilled node that a command leaves without reference, pin or child enters
+at the head. A page leaves the list when a lookup hits
 it (it becomes REFERENCED) or when it is evicted. Eviction takes the head. A
 parent node always has as many references as its children or more, and FREE
 releases the deepest pages first, so a parent enters the list after its
@@ -1490,9 +1492,10 @@ therefore releases the superseded pages before every block. A popped head
 whose child-count decrement has not yet been applied goes back to the tail.
 
 Three background units a period evict from the head while the list is not
-empty and the FREE count has fallen below ``LOW_WATERMARK`` and not yet
-reached ``HIGH_WATERMARK`` again. Their cycles are reserved whether or not
-they evict. ``LOOKUP_RESERVE`` is the level of free pages below which a
+empty and either fewer than ``LOOKUP_RESERVE`` pages are FREE, or the FREE
+count has fallen below ``LOW_WATERMARK`` and not yet reached
+``HIGH_WATERMARK`` again. Their cycles are reserved whether or not they
+evict. ``LOOKUP_RESERVE`` is also the level of free pages below which a
 refill evicts instead of taking a free page. A ``LOOKUP_RESERVE`` of 0 is
 legal.
 
@@ -1507,9 +1510,9 @@ unfilled node with no reference, pin or child removes it in the same way as
 an eviction, and the parent's child count is lowered with the release of the
 parent's own block when that block is the next one released. A reference
 decrement of a FREE or a COMMIT and an unpin that leave an unfilled node with
-no reference, pin or child do not remove it. The page enters the LRU list,
-and the next eviction that reaches it removes the node in that eviction's
-reserved cycles, so the length of a FREE follows only its block count. A
+no reference, pin or child do not remove it. The page enters the LRU list
+at its head, so the next eviction removes the node in that eviction's
+reserved cycles, and the length of a FREE follows only its block count. A
 child-count decrement never removes a node. An unfilled parent that loses its
 last child is already on the LRU list and is evicted in its turn as a leaf.
 A node is never replaced in place.

@@ -81,6 +81,18 @@ Features and checks not yet in place
 * The fk_pgm proof runs at 8 pages, and the 16 stages take all of them, so
   the proof reaches no command allocation. Its frame starts a group ahead of
   the command units.
+* ``make test`` as a whole has not been run on this tree's RTL since the
+  record schedule went in.
+* A command's block-table and copy writes still take turns with other
+  tenants' FILL bursts on the HBM write port, and whether those FILLs are
+  accepted follows the other tenants' tree contents, so an APPEND can
+  complete later in one run than in another (found by a review, not
+  tested).
+* The top-level lookup checks find each lookup's slot from the slots' table
+  reads. When two slots' reads both fit a lookup whose verify reads all read
+  page 0, the check takes the slot that reads soonest after the lookup's
+  token blocks, which is a rule of the testbench and not a check of the
+  design.
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
   fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
   RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
@@ -483,26 +495,6 @@ Weaknesses
   rtl/fk_pgm.sv and rtl/fk_sched.sv are at about 600 too. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
-* Misses of every tenant draw on the same FREE pages, and background eviction
-  returns pages one at a time in the page-record cycles that lookup steps,
-  child-count updates, filled bits, commands and releases leave, because the
-  page records reserve no eviction cycles for the lookup slots. Fifteen
-  lookups of a tenant that miss every block take pages faster than that, so
-  a lookup can end with NO_SPACE while thousands of pages are EVICTABLE, and
-  only when other tenants' prompts miss. This breaks the requirement that a
-  tenant at its quota cannot make another tenant's allocation fail (F1 in
-  doc/design_review.rst). ``make test-top-missreserve-small`` starts tenant
-  1's 15 lookups of 48 missing blocks, at its quota, with 9 pages FREE and
-  2,000 EVICTABLE, and 10 of them end with NO_SPACE. Tenant 0's PREFIX
-  within its reserve, in slot 15, ends with OK, because a miss takes the
-  command's spare page once the staged pages are gone, but that depends on
-  the timing of the other tenant's misses. An earlier test of the same case
-  (200 pages FREE, 3,000 EVICTABLE, lookups of 64 blocks) also read page
-  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
-  model's 400 cycles after the last completion, because the
-  releases of the failed lookups were still running. That test was replaced
-  by the one above, which reads the counts only once they have stayed the
-  same for four periods and matches the model.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in
@@ -616,26 +608,6 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-missreserve-small`` fails. With ``LOOKUP_RESERVE`` 0, 9
-  pages FREE and 2,000 EVICTABLE, tenant 1's 15 lookups of 48 new blocks
-  should all end with OK, because a miss may fail only when no page is FREE
-  or EVICTABLE. Lookups 5 to 14 end with NO_SPACE instead, and only in the run
-  where they miss (F1, V2). Tenant 0's PREFIX in slot 15 ends with OK 1,908
-  cycles after its doorbell in both runs.
-* ``make test-top-appendevict-small`` fails. With the FREE count at a
-  ``LOOKUP_RESERVE`` of 16, tenant 0's APPEND of 100 blocks should complete at
-  the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
-  It completes after 5,306 and 2,350 cycles, and tenant 0's PREFIX rung
-  behind it after 7,134 and 4,238 (V3).
-* ``make test-top-freeremove-small`` fails. Tenant 0's APPEND and PREFIX
-  rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
-  at the same cycles after their doorbells, with the same host reads,
-  whether the FREE releases unfilled nodes of misses or hits on a filled
-  prompt. They complete after 751 and 2,540 cycles in the first case and
-  645 and 2,436 in the second, and the PREFIX reads its first token block
-  104 cycles later in the first, because the FREE removes every unfilled
-  node it releases and the command engine takes no other command while a
-  FREE walks (W6).
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -218,16 +218,27 @@ well are named where the top level does not reach it in full.
      - unit test ``make test-cmdq``
      - none
    * - a failed PREFIX that completes with its mapped pages still held and
-       releases them in the release share before ``seq_release``
+       releases them in the release units before ``seq_release``
      - Stopped lookups
      - unit test ``make test-pgm``, prefixerr
      - none
-   * - a release that takes the last reference of an unfilled node removes
-       the node and frees its page: the nodes of a failed PREFIX, the
-       unfilled last blocks of a FREE and an unfilled chain, after which the
-       prompt inserts again and is shared
+   * - the release of a failed PREFIX removes the unfilled nodes it
+       inserted and frees their pages, and a FREE lists the unfilled last
+       blocks of a sequence and an unfilled chain for eviction, after which
+       the prompt inserts again and is shared
      - Allocation and eviction, Stopped lookups
      - unit test ``make test-pgm``, reinsert, prefixerr, treeisofast
+     - none
+   * - the record schedule at the shortest period: the free list empty, 15
+       lookups that miss every block so that every refill evicts, a failed
+       PREFIX's release of 200 blocks and a FORK of 1,024 blocks beside
+       them; every period has its 34 command and 16 release cycles, no
+       waiting operation misses its cycle, no refill takes a free page or
+       leaves a stage empty, and the release ends within the stated rate;
+       the assertions of fk_pgm_units and fk_pgm_node check every cycle's
+       owner
+     - Lookup timing, Allocation and eviction, Stopped lookups
+     - unit test ``make test-pgm`` (small build)
      - none
    * - a completion write error with many commands in flight while other
        tenants go on completing
@@ -580,7 +591,8 @@ given below.
    * - missreserve
      - Two runs from reset with the same doorbell cycles. ``LOOKUP_RESERVE``
        is 0 and the watermarks 8 and 16. Tenant 1 leaves 2,000 filled nodes
-       EVICTABLE, and tenant 2's APPENDs leave 9 pages FREE. Tenant 1, at
+       EVICTABLE, and tenant 2's APPENDs leave only the 16 staged pages and the
+       command spare FREE. Tenant 1, at
        its quota once its lookups have started, then rings 15 PREFIX
        commands of 48 blocks, which miss in the first run and hit its filled
        prompt in the second, and tenant 0, within its reserve, rings a
@@ -592,7 +604,8 @@ given below.
        the same for four periods.
    * - appendevict
      - The case of missreserve with 800 EVICTABLE pages, lookups of 32
-       blocks and the FREE count at a ``LOOKUP_RESERVE`` of 16, so that every
+       blocks and 16 pages on the free list, a ``LOOKUP_RESERVE`` of 16, beside
+       the staged pages and the spare, so that every
        page of a command allocation is evicted. Right after tenant 1's 15
        doorbells tenant 0 rings an APPEND of 100 new blocks and a PREFIX of
        16 new blocks on another sequence. Both must end with OK, each at the

@@ -23,12 +23,7 @@ module tb_pgm_alloc;
   logic reserve_valid;
   page_t reserve_page;
   logic reserve_fresh;
-  logic reserve_short;
-  logic spare_from_reserve;
-  logic spare_take;
-  logic spare_valid;
-  page_t spare_page;
-  logic spare_fresh;
+  logic [$clog2(32+1)-1:0] reserve_count;
   logic source_empty;
   page_count_t source_count;
 
@@ -45,12 +40,7 @@ module tb_pgm_alloc;
       .reserve_valid_o     (reserve_valid),
       .reserve_page_o      (reserve_page),
       .reserve_fresh_o     (reserve_fresh),
-      .reserve_short_o     (reserve_short),
-      .spare_from_reserve_i(spare_from_reserve),
-      .spare_take_i        (spare_take),
-      .spare_valid_o       (spare_valid),
-      .spare_page_o        (spare_page),
-      .spare_fresh_o       (spare_fresh),
+      .reserve_count_o     (reserve_count),
       .source_empty_o      (source_empty),
       .source_count_o      (source_count)
   );
@@ -58,10 +48,7 @@ module tb_pgm_alloc;
   // environment: rates drawn per phase, pages held by the environment returned at random
   int unsigned push_percent;
   int unsigned pop_percent;
-  int unsigned take_percent;
   logic want_pop_q;
-  logic want_take_q;
-  logic want_spare_q;
   logic [NumPages-1:0] held;
   page_t model_list[$];
   int unsigned fresh_next;
@@ -70,12 +57,9 @@ module tb_pgm_alloc;
   int unsigned starved;
 
   assign reserve_pop = want_pop_q && reserve_valid;
-  assign spare_take = want_take_q && spare_valid;
-  assign spare_from_reserve = want_spare_q && source_empty;
 
   function automatic int unsigned inside_count();
-    return int'(source_count) + int'(dut.fill_valid_q) + int'(dut.reserve_count) +
-        int'(spare_valid);
+    return int'(source_count) + int'(dut.fill_valid_q) + int'(reserve_count);
   endfunction
 
   task automatic fail(string message);
@@ -121,12 +105,6 @@ module tb_pgm_alloc;
         end
         held[reserve_page] = 1'b1;
       end
-      if (spare_take) begin
-        if (held[spare_page]) begin
-          fail($sformatf("spare page %0d handed out twice", spare_page));
-        end
-        held[spare_page] = 1'b1;
-      end
       if (push_valid) begin
         held[push_page] = 1'b0;
         model_list.push_back(push_page);
@@ -145,12 +123,9 @@ module tb_pgm_alloc;
     if (cycle % PhaseCycles == 0) begin
       push_percent = $urandom_range(100);
       pop_percent  = $urandom_range(100);
-      take_percent = $urandom_range(100);
       reserve_target <= 5'($urandom_range(12));
     end
     want_pop_q   <= ($urandom_range(99) < pop_percent);
-    want_take_q  <= ($urandom_range(99) < take_percent);
-    want_spare_q <= ($urandom_range(99) < 50);
     foreach (held[page]) begin
       if (held[page]) begin
         candidates.push_back(page_t'(page));
@@ -168,13 +143,10 @@ module tb_pgm_alloc;
     starved = 0;
     push_percent = 50;
     pop_percent = 50;
-    take_percent = 50;
     reserve_target = 5'd4;
     push_valid = 1'b0;
     push_page = '0;
     want_pop_q = 1'b0;
-    want_take_q = 1'b0;
-    want_spare_q = 1'b0;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
