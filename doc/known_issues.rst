@@ -608,6 +608,17 @@ Weaknesses
 Tests
 -----
 
+* ``make test-top-appendevict-small`` fails on the model only. Tenant 0's
+  APPEND of 100 blocks and its PREFIX complete 9,813 and 13,360 cycles after
+  their doorbells in both runs, as the test requires, but after the settle
+  the model has 118 pages FREE where the engine has 33. The model follows
+  the engine's evictions by evicting up to each allocated page in its own
+  LRU order, while the stages' refills evict ahead of the allocations that
+  take their pages. The cause has not been traced further.
+* ``make test-top-exhaustfull-small`` fails. It pins the whole pool with
+  APPENDs, which the staged pages and the command spare no longer allow,
+  and at four allocations a period it reaches its cycle watchdog of
+  2,000,000 cycles first.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The
