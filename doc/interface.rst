@@ -799,8 +799,9 @@ order of the table in `Command checks`_.
    * - 0x09
      - NO_SPACE
      - the worst-case charge does not fit the shared pool, an APPEND finds
-       too few free and evictable pages, or a lookup miss finds no page
-       that is FREE or EVICTABLE (see `Allocation and eviction`_); a hit
+       too few free and evictable pages outside the slots' stages, or a
+       lookup miss finds its slot's stage empty (see `Allocation and
+       eviction`_); a hit
        whose charge finds no free way in the charge table is a miss, not
        NO_SPACE
    * - 0x0A
@@ -1245,7 +1246,8 @@ order status           condition
 8     PIN_BUDGET       PIN over the tenant's pin budget
 9     QUOTA            worst-case charge over the quota
 10    NO_SPACE         worst-case charge outside the reserve and the shared
-                       pool; APPEND with fewer FREE and EVICTABLE pages than c
+                       pool; APPEND with fewer FREE and EVICTABLE pages
+                       outside the slots' stages than c
 ===== ================ =========================================================
 
 A command refused by these checks changes nothing. The checks reserve every
@@ -1448,7 +1450,9 @@ accepted when, with c added to U'_t,
 
 The reservation is returned when the command completes, and the charges it
 actually made remain in U. A tenant at its quota therefore cannot make the
-allocation of a tenant within its reserve fail.
+allocation of a tenant within its reserve fail, as long as the reserves
+leave the 17 pages of the slots' stages and the command spare (see
+`Allocation and eviction`_), which P here still counts.
 
 Allocation and eviction
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1501,9 +1505,10 @@ legal.
 
 An eviction removes the page's node from the tree, lowers the parent node's
 child count, and returns the page to FREE. The page's generation advances, so
-a lookup that matched the old node can no longer hit the page. A pop commits
-its page: every popped page is evicted in its unit, and no lookup step runs
-between the pop and the eviction.
+a lookup that matched the old node can no longer hit the page. No lookup
+step runs between a pop and its eviction, so no hit can take a popped page.
+Every popped page is evicted in its unit, except a popped parent whose
+child-count decrement is still in flight, which goes back to the tail.
 
 An unfilled node never hits. The release of a failed PREFIX that leaves an
 unfilled node with no reference, pin or child removes it in the same way as
@@ -1932,8 +1937,8 @@ unchanged.
 Stopped lookups
 ^^^^^^^^^^^^^^^
 
-A lookup is stopped by its first failure: a miss that finds no page that is
-FREE or EVICTABLE (NO_SPACE), a read error of a token block or of a verify read (MEM_ERROR), or
+A lookup is stopped by its first failure: a miss that finds its slot's stage
+empty (NO_SPACE), a read error of a token block or of a verify read (MEM_ERROR), or
 teardown of its tenant seen at the table-read cycle of a block (ABORTED). A
 stopped lookup maps, inserts and writes nothing more, but it keeps its slot
 and walks on to its last block on the schedule of `Lookup timing`_. It reads

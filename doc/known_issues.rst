@@ -76,8 +76,11 @@ Features and checks not yet in place
   parent whose child was evicted two units earlier can.
 * The charge check still waits three cycles after every usage change, and a
   release decrement changes usage only when it drops the tenant's last
-  mapping of a page, so another tenant's check can start up to three cycles
-  later in one run than in another (found by a review, not tested).
+  mapping of a page. Release operations every three cycles keep the wait
+  from ending during the 16 release units, so another tenant's check can
+  start tens of cycles later beside a release that credits than beside one
+  that does not (found by a review with a probe of 1 against 35 cycles, not
+  in the project's tests).
 * The fk_pgm proof runs at 8 pages, and the 16 stages take all of them, so
   the proof reaches no command allocation. Its frame starts a group ahead of
   the command units.

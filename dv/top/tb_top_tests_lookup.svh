@@ -604,7 +604,8 @@ endtask
 // the shortest period at a memory latency of 8 cycles
 task automatic test_tree_isolation_fast();
   iso_cmd_t cmds[$];
-  iso_setup_t setup = '{"treeisofast", 4, 12, ShortestWait, 8, 20000, 4, 1'b1};
+  // the set-up takes a number of periods, so its start follows the shortest period
+  iso_setup_t setup = '{"treeisofast", 4, 12, ShortestWait, 8, 200 * (ShortestWait + 2), 4, 1'b1};
   iso_fast_commands(cmds);
   iso_accept(setup, cmds);
   if (4 * 16 > MinPeriod && iso_late_blocks[0] + iso_late_blocks[1] == 0) begin
