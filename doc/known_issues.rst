@@ -83,7 +83,9 @@ Features and checks not yet in place
   in the project's tests).
 * The fk_pgm proof runs at 8 pages, and the 16 stages take all of them, so
   the proof reaches no command allocation. Its frame starts a group ahead of
-  the command units.
+  the command units. ``make test-pgm-props``, which drives the same harness
+  with random traffic, fails for the same reason: its lookups reach no hit
+  and no page hold.
 * ``make test`` as a whole has not been run on this tree's RTL since the
   record schedule went in.
 * A command's block-table and copy writes still take turns with other

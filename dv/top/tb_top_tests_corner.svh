@@ -1084,7 +1084,8 @@ task automatic test_shared1024();
   int unsigned hits_seen[int];
   cpl_entry_t cpl;
 
-  u_watchdog.arm(test_name, 2000000);
+  // the lookups take a period a block, and the budget was set at a shortest period of 104
+  u_watchdog.arm(test_name, 2000000 / 104 * MinPeriod);
   start_block(1);
   for (int unsigned t = 0; t < NumTenants; t++) begin
     configure_tenant(t, 1, Blocks * (PerTenant + 1), 0, 0, 0, 4);
