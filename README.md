@@ -218,10 +218,10 @@ it. Targets are those of the requirements.
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
 | read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
-| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
-| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 104, with eight lookups started around a period's boundary and four descriptor reads a window | 66 (at 67 steps are delayed) | 66 (at 67 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 66) | `make test-rtree` |
-| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
-| the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
+| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 195 / 10 | 197 and 197 / 195 and 195 | 197 and 197 / 195 and 195 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 195), hits equal to misses | `make test-rtree` |
+| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 195, with eight lookups started around a period's boundary and the descriptor reads of a window | 157 (at 158 steps are delayed) | 157 (at 158 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 157) | `make test-rtree` |
+| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 2287 and 2287 | 2324 and 2324 | identical | `make test-rtree` |
+| the same on a host port that returns one token block every 15 cycles, 16 lookups at P = 195, the others all hitting or all missing with four of them stopped early | 2060 and 2060, 18 periods lost to late blocks in each run | 1902 and 1902, 16 in each run | identical | `make test-rtree` |
 | the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / identical | identical / identical | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
