@@ -1703,8 +1703,9 @@ The page records give each period, at P = P_min, 16 release operations, 34
 command operations and 4 command allocations. A command operation is one
 reference, pin or charge change of one block (one block of FREE, COMMIT,
 FORK, PIN or UNPIN), and an allocation takes the spare page (see `Allocation
-and eviction`_). A FREE of 1,024 blocks took 6,471 cycles at P_min in ``make
-test-pgm`` (small build, seed 3), about 32 blocks a period.
+and eviction`_). A FREE of 1,024 blocks took 6,240 to 6,357 cycles at P_min
+in the six runs of ``make test-pgm``, about 32 blocks a period.
+
 At the memory latency of 200 cycles ``VERIFY_WAIT`` is at least 221, so a
 node step still takes its two table cycles and one verify read and no budget
 sets the period.

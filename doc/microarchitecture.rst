@@ -235,7 +235,7 @@ fails goes back to the write queue. fk_pgm_spec sends a failed write again in
 the same way. The unit test
 (``make test-pgm``) measured about two cycles a block for a FREE of 1,024
 blocks at P = 104 before the record schedule. With the schedule it measured
-6,471 cycles (``make test-pgm``, small build, seed 3), about 32 blocks a
+6,240 to 6,357 cycles in the six runs of ``make test-pgm``, about 32 blocks a
 period at P_min, the command cycles of the period.
 
 A lookup that ends with NO_SPACE, MEM_ERROR or ABORTED after mapping blocks
