@@ -90,9 +90,10 @@ The harness drives ``frame_i`` as fk_rtree does at the shortest period
 (``MinPeriod``). Out of reset the frame stands one group ahead of the command
 units of the record schedule, so that the bounded depth reaches the refill of
 the command spare and command operations, and the harness presents a node
-step only in a cycle that the schedule leaves to the steps. With 8 pages the
-16 staged pages of the slots can hold the whole pool, so a command
-allocation may never find a page within the depth.
+step only in a cycle that the schedule leaves to the steps. It gives staged
+pages to the two lowest slots only (``StageSlots``), the slots that its two
+sequences' lookups take, so that 8 pages leave pages for commands, and it
+takes a node command in every node-command cycle, as fk_rtree does.
 
 The page records, the two charge sets and the LRU links are the product's
 ``fk_ram_1r1w``. None of them holds more than 4,096 bits in this

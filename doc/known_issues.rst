@@ -81,11 +81,10 @@ Features and checks not yet in place
   start tens of cycles later beside a release that credits than beside one
   that does not (found by a review with a probe of 1 against 35 cycles, not
   in the project's tests).
-* The fk_pgm proof runs at 8 pages, and the 16 stages take all of them, so
-  the proof reaches no command allocation. Its frame starts a group ahead of
-  the command units. ``make test-pgm-props``, which drives the same harness
-  with random traffic, fails for the same reason: its lookups reach no hit
-  and no page hold.
+* The fk_pgm proof and ``make test-pgm-props`` run at 8 pages with staged
+  pages in the two slots that their two sequences' lookups can take
+  (``StageSlots``), not in all 16 as the product has them. The proof's frame
+  starts a group ahead of the command units.
 * ``make test`` as a whole has not been run on this tree's RTL since the
   record schedule went in.
 * A command's block-table and copy writes still take turns with other
@@ -623,7 +622,10 @@ Tests
 * ``make test-top-exhaustfull-small`` fails. It pins the whole pool with
   APPENDs, which the staged pages and the command spare no longer allow,
   and at four allocations a period it reaches its cycle watchdog of
-  2,000,000 cycles first.
+  2,000,000 cycles first. With the watchdog raised to 8,000,000 cycles (a
+  copy of the test, not committed) it ends, but its last APPEND of 1,024
+  blocks ends with NO_SPACE, so 1,024 pages stay FREE, and the model, which
+  knows no staged pages, expects OK.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

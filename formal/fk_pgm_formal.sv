@@ -141,6 +141,13 @@ module fk_pgm_formal
 
   frame_t frame;
 
+  // fk_rtree takes a node command in each of its node-command cycles
+  logic node_ready;
+  logic node_ready_unused;
+
+  assign node_ready = node_cycle(frame.period, frame.period - frame.down);
+  assign node_ready_unused = node_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame <= '{down: period_t'(MinPeriod - ResetCycle), period: period_t'(MinPeriod)};
@@ -537,7 +544,9 @@ module fk_pgm_formal
   // A PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back.
   // The lookup reserve is as deep as the pages, the least fk_pgm_alloc takes, and with targets
   // below the page count it never fills, as in the product. A stage of one page is the least
-  // that lets a miss find a page at a target of 0.
+  // that lets a miss find a page at a target of 0. At most one lookup a sequence runs, in the
+  // lowest free slots, so only those slots keep a staged page and the rest of the 8 pages stay
+  // for commands.
   fk_pgm #(
       .Build             (BUILD_SMALL),
       .NumTenants        (NumTenants),
@@ -545,7 +554,8 @@ module fk_pgm_formal
       .NumPages          (NumPages),
       .PostDepth         (16),
       .LookupReserveDepth(NumPages),
-      .LookupStageMin    (1)
+      .LookupStageMin    (1),
+      .StageSlots        (NumSeqs)
   ) dut (
       .clk_i,
       .rst_ni,
@@ -578,7 +588,7 @@ module fk_pgm_formal
       .step_rsp_valid_o   (step_rsp_valid),
       .step_rsp_o         (step_rsp),
       .node_cmd_valid_o   (node_cmd_valid),
-      .node_cmd_ready_i   (node_ready_i),
+      .node_cmd_ready_i   (node_ready),
       .node_cmd_o         (node_cmd),
       .lru_req_valid_o    (lru_req_valid),
       .lru_req_o          (lru_req),

@@ -11,6 +11,8 @@ module fk_pgm
     parameter int unsigned PostDepth = 4096,
     parameter int unsigned LookupReserveDepth = 32,
     parameter int unsigned LookupStageMin = 8,
+    // slots with a staged page; fewer than NumLookups only where fewer lookups run at once
+    parameter int unsigned StageSlots = NumLookups,
     localparam int unsigned WriteCountW = 8
 ) (
     input logic clk_i,
@@ -551,7 +553,8 @@ module fk_pgm
 
   fk_pgm_units #(
       .NumPages    (NumPages),
-      .ReserveDepth(LookupReserveDepth)
+      .ReserveDepth(LookupReserveDepth),
+      .StageSlots  (StageSlots)
   ) u_units (
       .clk_i,
       .rst_ni,

@@ -6,6 +6,8 @@ module fk_pgm_units
 #(
     parameter int unsigned NumPages = 1024,
     parameter int unsigned ReserveDepth = 32,
+    // slots that keep a staged page, the lowest first; a lookup in another slot finds none
+    parameter int unsigned StageSlots = NumLookups,
     localparam int unsigned ReserveCountW = $clog2(ReserveDepth + 1)
 ) (
     input logic clk_i,
@@ -172,7 +174,7 @@ module fk_pgm_units
     refill_new.unit = turn_i.unit;
     refill_new.slot = turn_i.slot;
     unique case (turn_i.unit)
-      UNIT_SLOT: need = !stage_valid_q[turn_i.slot];
+      UNIT_SLOT: need = (32'(turn_i.slot) < StageSlots) && !stage_valid_q[turn_i.slot];
       // Background eviction keeps LOOKUP_RESERVE pages FREE, and between the watermarks stops
       // at the high one. Both count the evictions in flight.
       UNIT_BACK:
@@ -434,6 +436,7 @@ module fk_pgm_units
                               (issue_rel_dec |-> turn_i.kind == TURN_REL_CHILD))
   `FK_ASSERT(idle_turn_idle, turn_i.kind == TURN_IDLE && !step_valid_i |-> !uop_valid)
   `FK_ASSERT(release_uop_source, rel_uop_valid_i |-> rel_uop_i.src == SRC_REL)
+  `FK_ASSERT_INIT(stage_slots_fit, StageSlots >= 1 && StageSlots <= NumLookups)
 
   // every pop gets its evict operation, and a refill lands at the write of its own eviction
   `FK_ASSERT(evict_answer_expected, refill_evict.valid && refill_evict.evict |->
