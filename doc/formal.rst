@@ -87,8 +87,13 @@ The code under proof is unchanged, but the stage is shallower than in the
 product.
 
 The harness drives ``frame_i`` as fk_rtree does at the shortest period
-(``MinPeriod``), counting down from 1 out of reset, so a schedule of the unit
-that follows the step period sees the frame of the product.
+(``MinPeriod``). Out of reset the frame stands one group ahead of the command
+units of the record schedule, so that the bounded depth reaches the refill of
+the command spare and command operations, and the harness presents a node
+step only in a cycle that the schedule leaves to the steps. It gives staged
+pages to the two lowest slots only (``StageSlots``), the slots that its two
+sequences' lookups take, so that 8 pages leave pages for commands, and it
+takes a node command in every node-command cycle, as fk_rtree does.
 
 The page records, the two charge sets and the LRU links are the product's
 ``fk_ram_1r1w``. None of them holds more than 4,096 bits in this
@@ -343,7 +348,8 @@ What is left out
 * The node table's sets and ways, sharing domains and token comparison, which
   the environment replaces by free choices.
 * Generation wrap, which needs 256 evictions of one page.
-* The timing of lookups, whose fixed schedule the environment does not keep.
+* The timing of lookups, whose fixed schedule the environment keeps only in
+  placing node steps in the schedule's step cycles.
 
 LRU list
 --------

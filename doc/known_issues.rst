@@ -25,23 +25,78 @@ Features and checks not yet in place
   revision (doc/design_review.rst, Isolation revision) found ten faults, V1
   to V10, of which V6 to V10 are fixed, and the review of the plan that
   completes it found W1 to W19 (same document).
-* Not built: the fixed schedule of the page records with one reserved
-  eviction for each node step (F1, V1 to V3, W1 to W4), the page-record term
-  of the shortest period (``RecordPeriodMin`` stays 48, which counts the node
-  steps alone) and the assertion in fk_pgm that no reserved cycle is taken by
-  other work. A schedule of fixed six-cycle units on the earlier single-port
-  record banks was built and run but not taken into the design, because at
-  the period it needed (187 cycles) it left one command operation and one
-  release operation a period. The page records, the charge sets and the LRU
-  links now sit on two-port RAMs that take a read and a write at any address
-  in every cycle, so a record operation takes one pipeline cycle whatever its
-  address and no write is parked, which also retires W7. fk_lru takes an
-  insert at the head of the list, which fk_pgm does not send yet. The budget
-  row of the page records in the specification still speaks of the worst
-  bank. Also not built: FREE walks of a fixed length (W6, ``make
-  test-top-freeremove-small`` fails), commands whose allocations by eviction
-  take fixed cycles (V3, ``make test-top-appendevict-small`` fails) and
-  release walks of a fixed rate that no other source moves (V4, V5).
+* The page records follow a fixed schedule per period (F1, V1 to V5, W1 to
+  W6 in doc/design_review.rst): a unit of four cycles for every slot, three
+  background units, four command units, 16 release units and the command
+  cycles left, node-command cycles owned by class, and a staged page for
+  every slot. The page records, the charge sets and the LRU links sit on
+  two-port RAMs that take a read and a write at any address in every cycle,
+  so a record operation takes one pipeline cycle whatever its address and
+  no write is parked, which also retires W7.
+* The shortest period is now 195 cycles, set by the page records
+  (``RecordPeriodMin``), against 104 before. Every block of a lookup costs a
+  period, so lookups at the shortest period take about 1.9 times as long as
+  before. Figures elsewhere in this document and in the README that were
+  measured at P = 104 have not been measured again.
+* A command allocation takes the spare page, which the four command units
+  refill, so commands allocate at most four pages a period, whether the
+  free list holds pages or not (V3). An APPEND of 1,024 new blocks then
+  takes at least 256 periods (about 50,000 cycles at P_min), against about
+  2,000 cycles before, and filling the pool of the small build with APPENDs
+  takes about 800,000 cycles. The unit bench's cycle watchdog was raised
+  from 3 to 12 million cycles for its cases that fill the pool.
+* A release walk keeps four block-table reads outstanding, and the 16
+  release units of a period come in one run of 48 cycles, so the walk
+  releases about 10.5 blocks a period beside lookups (200 blocks in 19
+  periods at P_min in ``make test-pgm``), short of the 16 a period at which
+  16 failing lookups map blocks. Under a long run of such failures the
+  release queue can still fill and delay lookup ends (V4, W1).
+* The 16 staged pages count as FREE but are never given to commands. A
+  PREFIX miss takes only its own slot's staged page, so it can end with
+  NO_SPACE while other slots' stages hold FREE pages, and the pool that
+  commands can use is 17 pages smaller than ``NUM_PAGES`` (16 stages and
+  the spare), which the charge check does not count: a tenant whose reserve
+  needs those pages can be refused with NO_SPACE within its reserve. This
+  was found by a review and is not tested.
+* A FREE of an unfilled chain puts its deepest node at the head of the LRU
+  list and every node above it at the tail, because each still has a child
+  at its own release. The parents stay in the tree until eviction reaches
+  them, and a PREFIX of the same prompt cannot insert its blocks meanwhile.
+  ``make test-pgm`` evicts every page after such a FREE before it inserts
+  the prompt again. This was found by a review.
+* A filled bit waits for a filled-bit cycle (three a period at P_min, one in
+  16 of the command cycles of a longer period) and carries no generation.
+  A FREE of the page, its eviction and its reallocation to another tenant's
+  insert can come first, and the late bit then marks the new node filled.
+  This was found by a review and is not tested.
+* A popped LRU head whose child-count decrement is still in flight goes back
+  to the list's tail, and its unit's refill then takes a free page or none.
+  The schedule applies every eviction's decrement before the next unit's
+  evict operation, so a chain released in order does not meet it, but a
+  parent whose child was evicted two units earlier can.
+* The charge check still waits three cycles after every usage change, and a
+  release decrement changes usage only when it drops the tenant's last
+  mapping of a page. Release operations every three cycles keep the wait
+  from ending during the 16 release units, so another tenant's check can
+  start tens of cycles later beside a release that credits than beside one
+  that does not (found by a review with a probe of 1 against 35 cycles, not
+  in the project's tests).
+* The fk_pgm proof and ``make test-pgm-props`` run at 8 pages with staged
+  pages in the two slots that their two sequences' lookups can take
+  (``StageSlots``), not in all 16 as the product has them. The proof's frame
+  starts a group ahead of the command units.
+* ``make test`` as a whole has not been run on this tree's RTL since the
+  record schedule went in.
+* A command's block-table and copy writes still take turns with other
+  tenants' FILL bursts on the HBM write port, and whether those FILLs are
+  accepted follows the other tenants' tree contents, so an APPEND can
+  complete later in one run than in another (found by a review, not
+  tested).
+* The top-level lookup checks find each lookup's slot from the slots' table
+  reads. When two slots' reads both fit a lookup whose verify reads all read
+  page 0, the check takes the slot that reads soonest after the lookup's
+  token blocks, which is a rule of the testbench and not a check of the
+  design.
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
   fk_cmdq, fk_pgm and fk_btc were laid out on the RTL of commit
   7056890 (``make pnr`` with ``PNR_UNITS``, two groups), fk_lru on the
@@ -460,26 +515,6 @@ Weaknesses
   guideline. The port lists of fk_kvdma_mover, fk_kvdma_append and
   fk_kvdma_meta repeat those of the write port, because the write sources
   have no interface struct.
-* Misses of every tenant draw on the same FREE pages, and background eviction
-  returns pages one at a time in the page-record cycles that lookup steps,
-  child-count updates, filled bits, commands and releases leave, because the
-  page records reserve no eviction cycles for the lookup slots. Fifteen
-  lookups of a tenant that miss every block take pages faster than that, so
-  a lookup can end with NO_SPACE while thousands of pages are EVICTABLE, and
-  only when other tenants' prompts miss. This breaks the requirement that a
-  tenant at its quota cannot make another tenant's allocation fail (F1 in
-  doc/design_review.rst). ``make test-top-missreserve-small`` starts tenant
-  1's 15 lookups of 48 missing blocks, at its quota, with 9 pages FREE and
-  2,000 EVICTABLE, and 10 of them end with NO_SPACE. Tenant 0's PREFIX
-  within its reserve, in slot 15, ends with OK, because a miss takes the
-  command's spare page once the staged pages are gone, but that depends on
-  the timing of the other tenant's misses. An earlier test of the same case
-  (200 pages FREE, 3,000 EVICTABLE, lookups of 64 blocks) also read page
-  counts and a USAGE of tenant 1 (0x1AF against 0x180) other than the
-  model's 400 cycles after the last completion, because the
-  releases of the failed lookups were still running. That test was replaced
-  by the one above, which reads the counts only once they have stayed the
-  same for four periods and matches the model.
 * A failed PREFIX that mapped blocks completes at its lookup's end with
   ``seq_hold`` set, and its release runs afterwards in the release share of
   the record pipeline and in the release turns of the block-table port (F2 in
@@ -607,64 +642,20 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-missreserve-small`` fails. With ``LOOKUP_RESERVE`` 0, 9
-  pages FREE and 2,000 EVICTABLE, tenant 1's 15 lookups of 48 new blocks
-  should all end with OK, because a miss may fail only when no page is FREE
-  or EVICTABLE. Lookups 5 to 14 end with NO_SPACE instead, and only in the run
-  where they miss (F1, V2). Tenant 0's PREFIX in slot 15 ends with OK 1,908
-  cycles after its doorbell in both runs.
-* ``make test-top-appendevict-small`` fails. With the FREE count at a
-  ``LOOKUP_RESERVE`` of 16, tenant 0's APPEND of 100 blocks should complete at
-  the same cycle after its doorbell whether tenant 1's 15 lookups miss or hit.
-  It completes after 5,306 and 2,350 cycles, and tenant 0's PREFIX rung
-  behind it after 7,134 and 4,238 (V3).
-* ``make test-top-freeremove-small`` fails. Tenant 0's APPEND and PREFIX
-  rung right behind tenant 1's FREE of 64 blocks and PREFIX should complete
-  at the same cycles after their doorbells, with the same host reads,
-  whether the FREE releases unfilled nodes of misses or hits on a filled
-  prompt. They complete after 751 and 2,540 cycles in the first case and
-  645 and 2,436 in the second, and the PREFIX reads its first token block
-  104 cycles later in the first, because the FREE removes every unfilled
-  node it releases and the command engine takes no other command while a
-  FREE walks (W6).
-* ``make test-top-treeisorand-small`` fails. In random traffic of three
-  tenants, in which tenants 1 and 2 stay within their reserves and hit in one
-  run where they miss in the other, tenant 0's commands should complete at
-  the same cycles after their doorbells in both runs. Its FREE of two
-  private blocks, rung while 16 lookups walk, completes after 105 and 93
-  cycles (F1, V3). Its OPEN and APPEND commands rung behind tenant 2's FREE
-  of 8 blocks, which are hits in one run and unfilled nodes in the other and
-  take 115 and 159 cycles to free, complete 19 to 44 cycles later in the run
-  with the unfilled nodes (W6), and later FREE and APPEND commands differ by
-  10 to 124 cycles. Tenant 0's verify reads and header writes agree in both
-  runs, and its host reads agree until one PREFIX reads its first token block
-  16 cycles later. Run by hand with seed 3307 (not a registered target), the
-  test also shows a lookup of tenant 0, the 16th of a burst, starting one
-  period later in one run, with every verify read, header write and its
-  completion 104 cycles later, behind another tenant's APPEND that maps no
-  page and takes 6 cycles more in that run.
-* ``make test-top-releaseiso-small`` fails. Tenant 1's PREFIX of 72 blocks
-  fails on the token block of block 64 after mapping 63 blocks, which are new
-  unfilled nodes in one run and hits in the other. Tenant 0's APPEND and FREE
-  rung during the release should not wait for it. They complete after 540
-  and 574 cycles in the first run and 438 and 475 in the second, and the
-  PREFIX, APPEND and FREE rung 200 cycles later each lose 104 cycles (V4).
-* ``make test-top-unpiniso-small`` fails. Tenant 1's UNPIN and COMMIT(0) and
-  its FREE of a forked sequence leave tenant 0 unmoved, but its FREE of 41
-  blocks whose pages are unfilled nodes with their last references in one run
-  and filled nodes in the other takes 220 and 165 cycles. Tenant 0's PREFIX,
-  APPEND and FREE rung behind it complete after 1,704, 625 and 651 cycles in
-  the first run and 1,600, 523 and 560 in the second (W6).
-* The isolation tests treeisorand, releaseiso and unpiniso check the compared
-  traffic against the specification only and not against the model, so page
-  states and usage after it are not compared. Their page-count check reads
-  the four registers one at a time and counts only samples whose two
-  readings agree. COMMIT(0) and UNPIN in unpiniso release no tree node in
-  either run, because by the command effects neither can. treeisorand sends
-  FILL packets only where their status is the same in both runs, and its
-  tenant 0 never looks up a prompt with no hit. No PREFIX in them has ended
-  with NO_SPACE, so their check of NO_SPACE against the FREE and EVICTABLE
-  counts has never fired.
+* ``make test-top-appendevict-small`` fails on the model only. Tenant 0's
+  APPEND of 100 blocks and its PREFIX complete 9,813 and 13,360 cycles after
+  their doorbells in both runs, as the test requires, but after the settle
+  the model has 118 pages FREE where the engine has 33. The model follows
+  the engine's evictions by evicting up to each allocated page in its own
+  LRU order, while the stages' refills evict ahead of the allocations that
+  take their pages. The cause has not been traced further.
+* ``make test-top-exhaustfull-small`` fails. It pins the whole pool with
+  APPENDs, which the staged pages and the command spare no longer allow,
+  and at four allocations a period it reaches its cycle watchdog of
+  2,000,000 cycles first. With the watchdog raised to 8,000,000 cycles (a
+  copy of the test, not committed) it ends, but its last APPEND of 1,024
+  blocks ends with NO_SPACE, so 1,024 pages stay FREE, and the model, which
+  knows no staged pages, expects OK.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -135,12 +135,22 @@ module fk_pgm_formal
     global_cfg.lookup_reserve = 5'(lookup_reserve_q);
   end
 
-  // step period of fk_rtree at its shortest length
+  // Step period of fk_rtree at its shortest length. Reset leaves it a group ahead of the command
+  // units, so that the bounded depth reaches the refill of the spare and command operations.
+  localparam int unsigned ResetCycle = RecFirst + RecGroup * (NumLookups + RecBackUnits - 1);
+
   frame_t frame;
+
+  // fk_rtree takes a node command in each of its node-command cycles
+  logic node_ready;
+  logic node_ready_unused;
+
+  assign node_ready = node_cycle(frame.period, frame.period - frame.down);
+  assign node_ready_unused = node_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+      frame <= '{down: period_t'(MinPeriod - ResetCycle), period: period_t'(MinPeriod)};
     end else if (frame.down == period_t'(1)) begin
       frame.down <= period_t'(MinPeriod);
     end else begin
@@ -493,6 +503,7 @@ module fk_pgm_formal
       .step_o             (step),
       .step_rsp_valid_i   (step_rsp_valid),
       .step_rsp_i         (step_rsp),
+      .step_window_i      (dut.turn.kind == TURN_IDLE),
       .lookup_ready_i,
       .step_go_i,
       .step_hit_i,
@@ -533,7 +544,9 @@ module fk_pgm_formal
   // A PREFIX here maps at most 16 blocks, so a 16-entry post queue never holds a lookup back.
   // The lookup reserve is as deep as the pages, the least fk_pgm_alloc takes, and with targets
   // below the page count it never fills, as in the product. A stage of one page is the least
-  // that lets a miss find a page at a target of 0.
+  // that lets a miss find a page at a target of 0. At most one lookup a sequence runs, in the
+  // lowest free slots, so only those slots keep a staged page and the rest of the 8 pages stay
+  // for commands.
   fk_pgm #(
       .Build             (BUILD_SMALL),
       .NumTenants        (NumTenants),
@@ -541,7 +554,8 @@ module fk_pgm_formal
       .NumPages          (NumPages),
       .PostDepth         (16),
       .LookupReserveDepth(NumPages),
-      .LookupStageMin    (1)
+      .LookupStageMin    (1),
+      .StageSlots        (NumSeqs)
   ) dut (
       .clk_i,
       .rst_ni,
@@ -574,7 +588,7 @@ module fk_pgm_formal
       .step_rsp_valid_o   (step_rsp_valid),
       .step_rsp_o         (step_rsp),
       .node_cmd_valid_o   (node_cmd_valid),
-      .node_cmd_ready_i   (node_ready_i),
+      .node_cmd_ready_i   (node_ready),
       .node_cmd_o         (node_cmd),
       .lru_req_valid_o    (lru_req_valid),
       .lru_req_o          (lru_req),
@@ -635,8 +649,10 @@ module fk_pgm_formal
 
   assign reserve_take = dut.reserve_pop;
   assign reserve_page = page_idx_t'(dut.reserve_page);
-  assign spare_take = dut.spare_take;
-  assign spare_page = page_idx_t'(dut.spare_page);
+  // The command spare is filled by the record schedule's units from the allocator's pops, so its
+  // page is already counted out at that pop.
+  assign spare_take = 1'b0;
+  assign spare_page = '0;
   assign free_push = dut.free_push;
   assign free_page = page_idx_t'(dut.free_page);
 
@@ -692,7 +708,7 @@ module fk_pgm_formal
 
   always_comb begin
     held = (PageIdxW + 2)'(dut.u_alloc.source_count_o) + (PageIdxW + 2)'(dut.u_alloc.fill_valid_q) +
-        (PageIdxW + 2)'(dut.u_alloc.reserve_count) + (PageIdxW + 2)'(dut.u_alloc.spare_valid_o);
+        (PageIdxW + 2)'(dut.u_alloc.reserve_count);
     handed_out = '0;
     free_records = '0;
     referenced_records = '0;

@@ -1,11 +1,15 @@
 module tb;
   import fk_pkg::*;
+  import fk_pgm_pkg::TURN_CMD_OP;
+  import fk_pgm_pkg::TURN_REL_OP;
+  import fk_pgm_pkg::TURN_POP;
+  import fk_pgm_pkg::UNIT_SLOT;
 
   localparam build_e Build = DefaultBuild;
   localparam int unsigned NumTenants = num_tenants(Build);
   localparam int unsigned NumSeqs = num_seqs(Build);
   localparam int unsigned NumPages = num_pages(Build);
-  localparam int unsigned MaxCycles = 3000000;
+  localparam int unsigned MaxCycles = 12000000;
   localparam int unsigned TestSeqs = 48;
   localparam int unsigned RandomSeqs = 12;
   localparam int unsigned TestTenants = 3;
@@ -81,6 +85,17 @@ module tb;
   logic [NumTenants-1:0][PageCountW-1:0] tenant_usage;
   logic [NumTenants-1:0][PageCountW-1:0] tenant_pinned;
 
+  // step period of the lookup schedule at its shortest, counted as fk_rtree counts it
+  frame_t frame;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame <= '{down: period_t'(1), period: period_t'(MinPeriod)};
+    end else begin
+      frame.down <= (frame.down == period_t'(1)) ? period_t'(MinPeriod) : frame.down - 1'b1;
+    end
+  end
+
   fk_pgm #(
       .Build(Build)
   ) dut (
@@ -89,7 +104,7 @@ module tb;
       .tenant_cfg_i(tenant_cfg),
       .global_cfg_i(global_cfg),
       .sweep_done_i(sweep_done),
-      .frame_i('0),
+      .frame_i(frame),
       .teardown_valid_i(teardown_valid),
       .teardown_ready_o(teardown_ready),
       .teardown_tenant_i(teardown_tenant),
@@ -448,8 +463,9 @@ module tb;
     return 0;
   endfunction
 
+  // fk_rtree takes a node command in every node-command cycle
   always @(negedge clk) begin
-    node_cmd_ready <= ($urandom % 100) >= backpressure;
+    node_cmd_ready <= node_cycle(frame.period, frame.period - frame.down);
   end
 
   always @(posedge clk) begin
@@ -477,19 +493,44 @@ module tb;
 
   // node steps, one a cycle, answered PgmStepLat cycles later in order
   step_req_t step_queue[$];
+  bit step_retry_queue[$];
   int step_owner_queue[$];
   int step_wait_owner[$];
   int unsigned step_issue_cycle[$];
   step_rsp_t step_answers[int];
   int step_serial;
 
+  // A slot steps only in its two cycles of the period, as fk_rtree's slots do: the first step
+  // of a block in the main cycle, and an allocation after a failed acquire or an insert in the
+  // retry cycle seven cycles later. Each slot's steps keep their order.
+  function automatic bit slot_steps_now(int unsigned slot, bit retry);
+    period_t ahead;
+    ahead = slot_ahead(frame.down, frame.period, slot);
+    return ahead == period_t'(retry ? fk_rtree_pkg::AheadRetry - 1 : fk_rtree_pkg::AheadStep - 1);
+  endfunction
+
   always @(negedge clk) begin
     step_valid <= 1'b0;
-    if (rst_n && step_queue.size() > 0) begin
-      step_valid <= 1'b1;
-      step <= step_queue.pop_front();
-      step_wait_owner.push_back(step_owner_queue.pop_front());
-      step_issue_cycle.push_back(cycle);
+    if (rst_n) begin
+      foreach (step_queue[i]) begin
+        if (slot_steps_now(int'(step_queue[i].lookup), step_retry_queue[i])) begin
+          bit earlier;
+          earlier = 0;
+          for (int j = 0; j < i; j++) begin
+            if (step_queue[j].lookup == step_queue[i].lookup) earlier = 1;
+          end
+          if (!earlier) begin
+            step_valid <= 1'b1;
+            step <= step_queue[i];
+            step_wait_owner.push_back(step_owner_queue[i]);
+            step_issue_cycle.push_back(cycle);
+            step_queue.delete(i);
+            step_retry_queue.delete(i);
+            step_owner_queue.delete(i);
+            break;
+          end
+        end
+      end
     end
   end
 
@@ -506,10 +547,11 @@ module tb;
     end
   end
 
-  task automatic do_step(input step_req_t request, output step_rsp_t answer);
+  task automatic do_step(input step_req_t request, input bit retry, output step_rsp_t answer);
     int ticket;
     ticket = step_serial++;
     step_queue.push_back(request);
+    step_retry_queue.push_back(retry);
     step_owner_queue.push_back(ticket);
     while (!step_answers.exists(ticket)) @(posedge clk);
     answer = step_answers[ticket];
@@ -584,6 +626,7 @@ module tb;
       step_req_t request_step;
       step_rsp_t answer;
       bit full;
+      bit acquired;
       repeat (1 + walk_gap) @(posedge clk);
       if (teardown_mask[request.tenant]) begin
         result.status = ST_ABORTED;
@@ -599,6 +642,7 @@ module tb;
           has_parent ? parent : NoPage,
           (longint'(request.address) >> TokenBlockShift) + i
       );
+      acquired = 0;
       request_step = '0;
       request_step.lookup = request.lookup;
       request_step.tenant = request.tenant;
@@ -612,7 +656,7 @@ module tb;
           // The acquire meets the pop of its page, race_delay cycles after the pop's issue. A
           // step enters the pipeline a cycle after it arrives, so it is presented a cycle earlier.
           race_waiting = 1;
-          @(negedge clk iff dut.issue_pop);
+          @(negedge clk iff dut.u_units.issue_pop);
           race_waiting = 0;
           repeat (race_delay - 1) @(posedge clk);
           race_delay = 0;
@@ -626,7 +670,8 @@ module tb;
             present_full_sets();
           join_none
         end
-        do_step(request_step, answer);
+        do_step(request_step, 0, answer);
+        acquired = 1;
         if ($test$plusargs("verbose")) begin
           $display("%0d: lookup %0d t%0d s%0d block %0d acquires page %0d: hit %0d", cycle,
                    request.lookup, request.tenant, request.seq, i, request_step.page, answer.hit);
@@ -640,9 +685,9 @@ module tb;
           continue;
         end
       end
-      missed = 1;
       request_step.op = STEP_ALLOC;
-      do_step(request_step, answer);
+      do_step(request_step, acquired, answer);
+      missed = 1;
       if ($test$plusargs("verbose")) begin
         $display("%0d: lookup %0d t%0d s%0d block %0d allocates page %0d: no space %0d", cycle,
                  request.lookup, request.tenant, request.seq, i, answer.page, answer.no_space);
@@ -669,7 +714,7 @@ module tb;
           request_step.loc = node.loc;
           // the key is taken before the step, as the table write would take it
           nodes[key] = node;
-          do_step(request_step, ignored);
+          do_step(request_step, 1, ignored);
         end
       end else begin
         inserting = 0;
@@ -772,6 +817,11 @@ module tb;
     return model_refs.exists(page) ? model_refs[page] : 0;
   endfunction
 
+  // a stage or spare refill between its pop and the write of its eviction
+  function automatic bit refill_in_flight();
+    return dut.refill_busy;
+  endfunction
+
   // compare counts, usage and pins with the model
   task automatic compare_state(string where);
     /*verilator no_inline_task*/
@@ -782,7 +832,7 @@ module tb;
     int pins[NumTenants];
     // A background eviction between its pop and the page's return to FREE, or a node removal
     // still queued, keeps the LRU list, the counts and the tree apart for a few cycles.
-    while (dut.evict_busy_q || dut.evict_pending_q || !dut.node_empty) @(posedge clk);
+    while (refill_in_flight() || !dut.node_empty) @(posedge clk);
     model_pages();
     pinned = 0;
     referenced = 0;
@@ -883,6 +933,11 @@ module tb;
             if (found.size() != 0)
               fail($sformatf("page %0d inserted twice in the LRU", lru_req.page));
             lru_model.push_back(lru_req.page);
+          end
+          LRU_INSERT_HEAD: begin
+            if (found.size() != 0)
+              fail($sformatf("page %0d inserted twice in the LRU", lru_req.page));
+            lru_model.push_front(lru_req.page);
           end
           LRU_UNLINK: begin
             if (found.size() != 0) begin
@@ -1033,10 +1088,14 @@ module tb;
     response = check_rsp;
   endtask
 
+  // Filled bits, node commands and the refills of stages and spare wait for their own cycles,
+  // up to a period each.
   task automatic settle();
     /*verilator no_inline_task*/
     repeat (40) @(posedge clk);
     while (walks_active != 0 || done_queue.size() != 0) @(posedge clk);
+    repeat (MinPeriod) @(posedge clk);
+    while (!dut.fill_empty || dut.refill_busy || !dut.node_empty) @(posedge clk);
     repeat (40) @(posedge clk);
   endtask
 
@@ -1255,8 +1314,14 @@ module tb;
     model_prefix_done(tenant, seq, count, id, response);
   endtask
 
+  // A FILL packet has 2 + 64 H beats, so completions come at most one per 66 cycles.
+  localparam int unsigned FillGap = 66;
+  int unsigned last_fill_cycle;
+
   task automatic fill(page_t page);
     /*verilator no_inline_task*/
+    while (cycle < last_fill_cycle + FillGap) @(negedge clk);
+    last_fill_cycle = cycle;
     @(negedge clk);
     fill_done_valid <= 1'b1;
     fill_done.page  <= page;
@@ -1472,6 +1537,9 @@ module tb;
     end
     global_cfg.low_watermark  = page_count_t'(NumPages);
     global_cfg.high_watermark = page_count_t'(NumPages);
+    // background eviction takes RecBackUnits pages a period
+    repeat (3 * MinPeriod) @(posedge clk);
+    while (page_counts.evictable != 0) @(posedge clk);
     settle();
     if (page_counts.evictable != 0) fail("eviction left evictable pages");
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
@@ -1488,7 +1556,7 @@ module tb;
     for (int b = 0; b < 4; b++) begin
       request.page = pages[b];
       request.gen  = gens[b];
-      do_step(request, answer);
+      do_step(request, 0, answer);
       if (answer.hit) fail("acquire with a stale generation hit");
     end
     model_free(0, 0);
@@ -1868,7 +1936,6 @@ module tb;
   // Acquires that fail, on every eighth page, fill 32 step cycles of every 44 while random
   // commands, walks, fills and checks run. The pages are below 1,024, which case_check_bound has
   // allocated, and a tree page gets a stale generation, so the acquires change nothing.
-  localparam int unsigned BankPeriod = 44;
   localparam int unsigned BankSteps = 32;
   localparam int unsigned BankPages = 128;
 
@@ -1901,10 +1968,11 @@ module tb;
         next = (next + 1) % BankPages;
         ticket = step_serial++;
         step_queue.push_back(request);
+        step_retry_queue.push_back(slot >= NumLookups);
         step_owner_queue.push_back(ticket);
         tickets.push_back(ticket);
       end
-      repeat (BankPeriod) @(posedge clk);
+      repeat (MinPeriod) @(posedge clk);
     end
     foreach (tickets[i]) begin
       while (!step_answers.exists(tickets[i])) @(posedge clk);
@@ -1957,7 +2025,8 @@ module tb;
     for (int i = 0; i < 4; i++) begin
       start = cycle;
       model_append(0, 26, 16, 0);
-      if (cycle - start > 150) begin
+      // its page waits at most a period for the spare
+      if (cycle - start > MinPeriod + 46) begin
         fail($sformatf("APPEND beside a lookup took %0d cycles", cycle - start));
       end
     end
@@ -2001,8 +2070,9 @@ module tb;
     for (int i = 0; i < NumLookups; i++) begin
       model_open((i + 1) % NumLookups, FirstSeq + 1 + i);
     end
-    post_ack_min = 300;
-    post_ack_max = 400;
+    // acknowledgements three to four periods late
+    post_ack_min = 3 * MinPeriod;
+    post_ack_max = 4 * MinPeriod;
     post_queue_peak = 0;
     start = cycle;
     for (int i = 0; i < NumLookups; i++) begin
@@ -2117,7 +2187,9 @@ module tb;
     model_append(0, 24, 20, 0);
     model_fork(0, 24, 25);
     settle();
-    left = int'(page_counts.free_pages) + int'(page_counts.evictable);
+    // the slots' staged pages are FREE and never go to commands
+    left = int'(page_counts.free_pages) + int'(page_counts.evictable) -
+        $countones(dut.u_units.stage_valid_q);
     fill_pages = left - 7;
     seq = 26;
     while (fill_pages > 0) begin
@@ -2130,7 +2202,8 @@ module tb;
     end
     settle();
     compare_state("pool filled");
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) != 7) begin
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) -
+        $countones(dut.u_units.stage_valid_q) != 7) begin
       fail($sformatf("%0d pages left after the fill", page_counts.free_pages));
     end
     model_open(1, 44);
@@ -2149,14 +2222,28 @@ module tb;
     run_prefix(1, 45, 16, 43000, response);
     settle();
     compare_state("PREFIX at the edge");
-    if (page_counts.free_pages != 0) fail("pages left after the edge");
+    // what is left is in the slots' stages and the command spare
+    if (int'(page_counts.free_pages) != $countones(dut.u_units.stage_valid_q) +
+        int'(dut.spare_valid)) begin
+      fail("pages left after the edge outside the stages and the spare");
+    end
+    // a miss takes only its own slot's staged page, so it may still succeed
     model_open(1, 46);
     begin
       cmd_id_t id;
-      send(OP_PREFIX, 1, 46, 16, 0, 0, 44000 << TokenBlockShift, id);
+      model_prefix(1, 46, 16, 44000, id);
       wait_completion(id, response);
-      expect_status("PREFIX with no page left", response, ST_NO_SPACE);
+      if (response.status == ST_OK) begin
+        model[46].committed = 16;
+        model[46].spec = 16;
+      end else if (response.status != ST_NO_SPACE) begin
+        fail($sformatf("PREFIX with no page left: status %s", response.status.name()));
+      end
     end
+    settle();
+    compare_state("PREFIX with no page left");
+    // commands never take a staged page
+    if (dut.spare_valid) model_append(1, 44, 16, 0);
     run(OP_APPEND, 1, 44, 16, 0, 0, response);
     expect_status("APPEND with no page left", response, ST_NO_SPACE);
     model_append(0, 25, 0, 0);
@@ -2178,8 +2265,12 @@ module tb;
     int unsigned completed_at;
     if (Build != BUILD_SMALL) return;
     global_cfg.lookup_reserve = 0;
+    evict_all();
     settle();
-    fill_pages = int'(page_counts.free_pages) + int'(page_counts.evictable) - 40;
+    // Four pages stay outside the stages: the command spare and three on the free list. The LRU
+    // list is empty. Another tenant's APPEND beside the lookup takes the spare, whose refill
+    // takes one of the three, so the lookup's slot gets two refills and its fourth miss fails.
+    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 4;
     seq = 26;
     while (fill_pages > 0) begin
       int pages;
@@ -2189,30 +2280,22 @@ module tb;
       fill_pages -= pages;
       seq++;
     end
-
-    // lookup misses never evict, so all but three of the pages left are made evictable; the
-    // nodes are filled, as a FREE removes unfilled ones
     settle();
-    for (int round = 0; round < 4 && page_counts.free_pages > 3; round++) begin
-      int blocks;
-      blocks = int'(page_counts.free_pages) - 3;
-      model_open(0, 45);
-      run_prefix(0, 45, blocks * 16, 60000 + 1000 * round, response);
-      for (int b = 0; b < blocks; b++) fill(bt_page(45, b));
-      settle();
-      model_free(0, 45);
-      settle();
-    end
-    compare_state("pool filled to three free pages");
-    if (page_counts.free_pages != 3) begin
-      fail($sformatf("%0d free pages before the failed PREFIX", page_counts.free_pages));
+    compare_state("pool filled to four free pages outside the stages");
+    if (int'(dut.free_total) != 3 || !dut.spare_valid || page_counts.evictable != 0) begin
+      fail($sformatf("%0d free pages outside the stages before the failed PREFIX",
+                     dut.free_total));
     end
     evictable = int'(page_counts.evictable);
     nodes_before = nodes.num();
 
     model_open(1, 46);
+    model_open(2, 47);
     released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
+    fork
+      model_append(2, 47, 16, 0);
+    join_none
     wait_completion(id, response);
     completed_at = cycle;
     expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
@@ -2225,11 +2308,11 @@ module tb;
     // the three mapped pages are still held at the completion, and the sequence stays busy
     if (!response.seq_hold) fail("failed PREFIX with mapped blocks completed without seq_hold");
     if (released_at.exists(46)) fail("failed PREFIX released before its completion");
-    if (page_counts.free_pages != 0 || int'(page_counts.evictable) != evictable ||
+    if (dut.free_total != 0 || int'(page_counts.evictable) != evictable ||
         tenant_usage[1] != 3) begin
       fail($sformatf(
            "failed PREFIX completed with %0d free, %0d evictable, usage %0d, not 0, %0d and 3",
-           page_counts.free_pages,
+           dut.free_total,
            page_counts.evictable,
            tenant_usage[1],
            evictable
@@ -2248,13 +2331,13 @@ module tb;
     end
     settle();
     compare_state("failed PREFIX after its release");
-    // every FREE page is mapped before the miss that finds none, and the release removes the
-    // three unfilled nodes, so all three pages return to FREE
-    if (page_counts.free_pages != 3 || int'(page_counts.evictable) != evictable ||
-        nodes.num() != nodes_before) begin
+    // every free page is mapped before the miss that finds none, and the release removes the
+    // three unfilled nodes, so all three pages return to FREE and one refills the slot's stage
+    if (int'(dut.free_total) + $countones(dut.u_units.stage_valid_q) != NumLookups + 2 ||
+        int'(page_counts.evictable) != evictable || nodes.num() != nodes_before) begin
       fail($sformatf(
-           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 3, %0d and 0",
-           page_counts.free_pages,
+           "failed PREFIX left %0d free and %0d evictable pages and %0d new nodes, expected 2, %0d and 0",
+           dut.free_total,
            page_counts.evictable,
            nodes.num() - nodes_before,
            evictable
@@ -2304,7 +2387,8 @@ module tb;
     if (nodes.num() != 0) fail("eviction left nodes in the tree");
   endtask
 
-  // FREE of a sequence whose last blocks are unfilled nodes removes those nodes
+  // FREE of a sequence whose last blocks are unfilled nodes lists those nodes for eviction, and
+  // eviction removes them
   task automatic case_free_unfilled();
     cmd_rsp_t response;
     page_t pages[8];
@@ -2322,12 +2406,12 @@ module tb;
     settle();
     compare_state("FREE of unfilled last blocks");
     for (int b = 0; b < 4; b++) begin
-      if (page_is_node(pages[b]) != (b < 2)) begin
-        fail($sformatf("unfilled case: block %0d node %0d after FREE", b, page_is_node(pages[b])));
+      if (!page_is_node(pages[b])) begin
+        fail($sformatf("unfilled case: block %0d not a node after FREE", b));
       end
     end
-    if (page_counts.evictable != 2) begin
-      fail($sformatf("unfilled case: %0d evictable pages, expected 2", page_counts.evictable));
+    if (page_counts.evictable != 4) begin
+      fail($sformatf("unfilled case: %0d evictable pages, expected 4", page_counts.evictable));
     end
     evict_all();
     if (nodes.num() != 0) fail("unfilled case: eviction left nodes in the tree");
@@ -2341,10 +2425,12 @@ module tb;
     model_free(1, 44);
     settle();
     compare_state("FREE of an unfilled chain");
-    if (nodes.num() != 0 || page_counts.evictable != 0) begin
-      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages left", nodes.num(),
+    if (nodes.num() != 8 || page_counts.evictable != 8) begin
+      fail($sformatf("unfilled chain: %0d nodes and %0d evictable pages after FREE", nodes.num(),
                      page_counts.evictable));
     end
+    evict_all();
+    if (nodes.num() != 0) fail("unfilled chain: eviction left nodes in the tree");
 
     // the same prompt inserts again and a later lookup shares the filled nodes
     model_open(0, 43);
@@ -2362,8 +2448,8 @@ module tb;
     evict_all();
   endtask
 
-  // a lookup acquires the LRU head as eviction pops it, one and two cycles later, and once
-  // the pipeline already knows the popped page
+  // A lookup acquires the LRU head after eviction pops it. Pops and their evictions lie outside
+  // the steps' cycles, so the pop commits its page and the acquire misses.
   task automatic case_lru_race();
     cmd_rsp_t response;
     for (int delay = 1; delay <= 3; delay++) begin
@@ -2389,12 +2475,12 @@ module tb;
       model_prefix_done(1, 30, 16, id, response);
       global_cfg.low_watermark  = '0;
       global_cfg.high_watermark = '0;
-      if (response.hits != 1 || bt_page(30, 0) != page) begin
-        fail($sformatf("acquire %0d cycles after the pop missed", delay));
+      if (response.hits != 0 || bt_page(30, 0) == page) begin
+        fail($sformatf("acquire %0d cycles after the pop hit the popped page", delay));
       end
       settle();
       compare_state($sformatf("acquire %0d cycles after the pop", delay));
-      if (int'(lru_unlinks_dropped) != dropped + (delay < 3 ? 1 : 0)) begin
+      if (int'(lru_unlinks_dropped) != dropped) begin
         fail($sformatf(
              "acquire %0d cycles after the pop: %0d unlinks dropped",
              delay,
@@ -2630,46 +2716,79 @@ module tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_shared_charges", cycle);
     case_shared_charges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_basic", cycle);
     case_basic();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_command_args", cycle);
     case_command_args();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_shared_page", cycle);
     case_shared_page();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_pins", cycle);
     case_pins();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_speculation", cycle);
     case_speculation();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix", cycle);
     case_prefix();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_free_superseded_node", cycle);
     case_free_superseded_node();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_free_unfilled", cycle);
     case_free_unfilled();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_quota", cycle);
     case_quota();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_teardown", cycle);
     case_teardown();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_copy_error", cycle);
     case_copy_error();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_charge_full", cycle);
     case_charge_full();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_walk_errors", cycle);
     case_walk_errors();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_late_acks", cycle);
     case_late_acks();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_lru_race", cycle);
     case_lru_race();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_check_bound", cycle);
     case_check_bound();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_release_race", cycle);
     case_release_race();
     free_all();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_edges", cycle);
     case_edges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix_release", cycle);
     case_prefix_release();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_slot_turns", cycle);
     case_slot_turns();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_release_beside_commands", cycle);
     case_release_beside_commands();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_worst_schedule", cycle);
+    case_worst_schedule();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_teardown_parked", cycle);
     case_teardown_parked();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_stop_returns", cycle);
     case_stop_returns();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_lookup_end_beside_free", cycle);
     case_lookup_end_beside_free();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(200);
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_bank_steps", cycle);
     case_bank_steps();
     free_all();
     backpressure = 0;
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(100);
     free_all();
     backpressure = 30;
     global_cfg.low_watermark = page_count_t'(NumPages);
     global_cfg.high_watermark = page_count_t'(NumPages);
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_random", cycle);
     case_random(120);
     free_all();
     global_cfg.low_watermark  = '0;
     global_cfg.high_watermark = '0;
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_long_lookups", cycle);
     case_long_lookups();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_reset", cycle);
     case_reset();
 
     if (errors == 0) begin

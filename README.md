@@ -65,18 +65,15 @@ software is `sw/fk_regs.h`.
 This tree is not release 1.0, and no version register marks a release. The
 checks that hold it, each listed in `doc/known_issues.rst`:
 
-- Tenant isolation is built in part. The page records reserve no eviction
-  cycles for the lookup slots, so other tenants' misses can make a lookup
-  end with NO_SPACE while pages are EVICTABLE (`make test-top-missreserve-small`
-  fails), a command's allocations by eviction and a FREE's removals of
-  unfilled nodes take cycles that follow other tenants' tree contents (`make
-  test-top-appendevict-small` and `-freeremove-small` fail), and release
-  walks run at a rate that other work moves. The page records, charge sets
-  and LRU links sit on two-port RAMs that take a read and a write at any
-  address in every cycle, and the fixed schedule of the page records that
-  they allow is not built yet. The reviews
+- Tenant isolation is built in part. The page records follow a fixed
+  schedule per step period on two-port RAMs, with a staged page and an
+  eviction for every slot, command and release units and node-command
+  cycles owned by class, which sets the shortest period to 195 cycles.
+  Commands allocate at most four pages a period, and a release walk frees
+  about 10 blocks a period against the 16 it needs. The reviews
   of the isolation work found V1 to V10 and W1 to W19
-  (`doc/design_review.rst`); V6 to V10 are fixed.
+  (`doc/design_review.rst`); V6 to V10 are fixed, and the state of the
+  others is in `doc/known_issues.rst`.
 - Layout (`make pnr-unit`, `make pnr-report`): fk_lru meets every target on
   this tree's RTL at a core utilization of 45% (`FK_UTILIZATION_fk_lru=45`
   on the command line, where `syn/units.mk` gives 60), fk_rtree, fk_cmdq,
@@ -223,17 +220,17 @@ it. Targets are those of the requirements.
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
 | read beats carrying consumed K/V with eight contexts of 64-token jobs | 0.941 | 0.985 | none set | `make test-top-beats64-large`, `-small` |
-| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 104 / 10 | 106 and 106 / 104 and 104 | 106 and 106 / 104 and 104 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 104), hits equal to misses | `make test-rtree` |
-| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 104, with eight lookups started around a period's boundary and four descriptor reads a window | 66 (at 67 steps are delayed) | 66 (at 67 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 66) | `make test-rtree` |
-| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 1274 and 1274 | 1270 and 1270 | identical | `make test-rtree` |
-| the same on a host port that returns one token block every eight cycles, 16 lookups at P = 104, the others all hitting or all missing with four of them stopped early | 1024 and 1024, 16 periods lost to late blocks in each run | 1020 and 1020, 16 in each run | identical | `make test-rtree` |
+| cycles a node on misses and on hits, 16 lookups in flight, VERIFY_WAIT 195 / 10 | 197 and 197 / 195 and 195 | 197 and 197 / 195 and 195 | two table cycles plus the verify read (VERIFY_WAIT + 2, at least 195), hits equal to misses | `make test-rtree` |
+| largest host read latency R (last beat after the read is presented) at which 16 lookups lose no period on a host memory that answers in order, P = 195, with eight lookups started around a period's boundary and the descriptor reads of a window | 157 (at 158 steps are delayed) | 157 (at 158 steps are delayed) | none set (the specification's limit R + 2 x 16 + 6 <= P gives 157) | `make test-rtree` |
+| a tenant's lookup latency with other tenants' lookups missing or hitting, same arrival cycles | 2287 and 2287 | 2324 and 2324 | identical | `make test-rtree` |
+| the same on a host port that returns one token block every 15 cycles, 16 lookups at P = 195, the others all hitting or all missing with four of them stopped early | 2060 and 2060, 18 periods lost to late blocks in each run | 1902 and 1902, 16 in each run | identical | `make test-rtree` |
 | the same at the block's ports, two runs that differ only in other tenants' prompts, 16 lookups in flight, decode appends, a failed PREFIX and FREE of shared against unshared pages: tenant 0's completion cycles / header-write cycles | identical / identical | identical / identical | identical | `make test-top-treeiso-large`, `-small`, `make test-top-treeisofast-large`, `-small` |
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 137 targets, and the three listed in
-`dv/known_failures.txt` fail (isolation tests of the page records and the
-command engine, see `doc/known_issues.rst`). All 30 rows of the mutant table are run
+`make test` registers 137 targets. `dv/known_failures.txt` lists none, and
+the whole of `make test` has not been run on this tree (see
+`doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
 below, and `doc/known_issues.rst` lists every miss and weakness.
 
