@@ -50,10 +50,10 @@ Features and checks not yet in place
   rate that no other source moves (V4, V5).
 * ``make pnr`` has not been run as one target on one commit. fk_rtree,
   fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on this tree's
-  RTL (``make pnr`` with ``PNR_UNITS``, two groups), and fk_sched, fk_smx,
-  fk_csr, fk_qk and fk_pv on the RTL of commit 5e5541e. fk_csr has since
-  gained the ``DOMAIN_SPLIT`` register and fk_sched's settings port carries
-  that field unused, and neither has been laid out again.
+  RTL (``make pnr`` with ``PNR_UNITS``, two groups), fk_csr, fk_sched and
+  fk_pv on it too (``make pnr-unit``, one unit at a time), and fk_smx and
+  fk_qk on the RTL of commit 5e5541e. The files of fk_smx and fk_qk have not
+  changed since, but rtl/fk_pkg.sv, which both import, has.
 * fk_pgm (small build) misses setup by 177.0 ps at the slow corner and hold
   by 3.3 ps at the fast corner on this tree's RTL, its best of four layout
   attempts, with every net routed and no DRC violation. The failing paths
@@ -88,13 +88,11 @@ Features and checks not yet in place
   looked into.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
-* The routed netlists of fk_rtree, fk_sched, fk_cmdq, fk_pgm and fk_pv have
-  not been proved equal to their RTL (``make equiv``), because the layout
-  had not written them or their check did not end with a proof. The synthesized
-  netlists of fk_kvdma and fk_pgm have no result of ``make equiv-synth``
-  either. Checks that ended without a proof: fk_sched, fk_pv and fk_kvdma
-  (README, Equivalence). A proof holds for the routed netlist that it read, so
-  a new layout run needs a new ``make equiv-all``.
+* The routed netlist of fk_pgm has not been proved equal to its RTL (``make
+  equiv``), because its check has not been run on the layout that misses its
+  targets. The synthesized netlists of fk_kvdma and fk_pgm have no result of
+  ``make equiv-synth`` either. A proof holds for the routed netlist that it
+  read, so a new layout run needs a new ``make equiv-all``.
 * ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
   fk_top at the large build's sizes, because each unit's ``Build`` parameter
   defaults to the large build whatever the file list defines. The
@@ -285,19 +283,19 @@ Targets
 Weaknesses
 ----------
 
-* The equivalence check of fk_sched's synthesized netlist ended with no answer
-  (exit 2) after 2,333 s. The checker found no relation between the registers
-  from every power-up state and asks for the reset to be named, because
-  synthesis may give a state machine other codes. The check of the routed
-  netlist of this tree's layout from reset on (``make equiv UNIT=fk_sched
-  EQUIV_RESET=rst_ni=0``, two threads, no hints) ran out of its budget of
-  3,600 s with 4 compare points open, and the same check of fk_pv (small
-  build, one head) with 20 open, both on the shared machine at load averages
-  of 15 to 38, where each checker got about an eighth of a core. A second
-  attempt of each, with a budget of 2,000 s at lower load, left the same
-  points open. Neither unit
-  is proved, and neither has been split into its submodules with their
-  netlists kept.
+* The proofs of fk_sched and fk_pv (small build, one head) need the stages
+  of ``make equiv-synth`` as hints. Without them, on the RTL of commit
+  5e5541e, the check of fk_sched's synthesized netlist from every power-up
+  state ended with no answer after 2,333 s, and the checks of both routed
+  netlists from reset on ran out of their budget twice with 4 and 20 compare
+  points open. The hints lead to the routed netlist only while ``make
+  equiv-synth`` and ``make pnr-unit`` synthesize the same netlist, which held
+  byte for byte on commit b792929, so after a change of the RTL or of the
+  synthesis settings ``make equiv-synth`` has to run again before ``make
+  equiv``. Neither unit has been proved submodule by submodule, as the hinted
+  checks did not need it. fk_pv is proved at the size of its layout only, and
+  its netlist with eight heads has not been checked since the hints were
+  used.
 * Gate-level simulation from x runs only the smoke and decode tests and a
   reset with idle neighbours on the small build's netlist (``make
   gate-smoke``, ``make gate-decode``, ``make gate-xreset``). A decision taken

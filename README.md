@@ -77,20 +77,18 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   of the isolation work found V1 to V10 and W1 to W19
   (`doc/design_review.rst`); V6 to V10 are fixed.
 - Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
-  fk_btc and fk_kvdma meet every target on this tree's RTL, and fk_sched,
-  fk_smx, fk_qk, fk_pv and fk_csr on the RTL of commit 5e5541e. Since then
-  fk_csr has gained the `DOMAIN_SPLIT` register and fk_sched's settings port
-  carries that field unused, and neither has been laid out again. fk_pgm
+  fk_btc, fk_kvdma, fk_csr, fk_sched and fk_pv meet every target on this
+  tree's RTL, and fk_smx and fk_qk on the RTL of commit 5e5541e. fk_pgm
   (small build) routes cleanly but misses setup by 177.0 ps and hold by
   3.3 ps, its best of four attempts, on paths through the banked RAM
   wrappers' parked writes. `make pnr` has not been run as one target on one
   commit.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
-  fk_rtree, fk_cmdq and fk_kvdma from this tree's layouts, and of fk_csr,
-  fk_smx and fk_qk from those of commit 5e5541e, are proved equal to their
-  RTL. The checks of fk_sched and fk_pv from reset on
-  ran out of their budget with 4 and 20 compare points open, and fk_pgm's
-  routed netlist has no proof.
+  fk_rtree, fk_cmdq, fk_kvdma, fk_csr, fk_sched and fk_pv from this tree's
+  layouts, and of fk_smx and fk_qk from those of commit 5e5541e, are proved
+  equal to their RTL from every power-up state, those of fk_sched and fk_pv
+  with the stages of synthesis as hints. fk_pgm's routed netlist has no
+  proof.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page.
 
@@ -393,6 +391,26 @@ make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
 SYNTH_THREADS=2 make synth
 ```
 
+fk_csr, fk_sched and fk_pv were laid out again on commit b792929 and proved
+with the commands below, each under `nice -n 19`, one layout at a time with
+at most one check beside it. The synthesis of `make equiv-synth` ran with
+`SYNTH_THREADS=1`, and the check of fk_pv from reset wrote into a folder of
+its own (`EQUIV_DIR`), with a copy of the stages of synthesis, so that it
+could run beside the check from power-up.
+
+```
+make pnr-unit UNIT=fk_csr PNR_THREADS=2     # then make pnr-report UNIT=fk_csr; the same for fk_sched and fk_pv
+make equiv UNIT=fk_csr EQUIV_THREADS=1 EQUIV_WALL_S=2400
+make equiv-synth UNIT=fk_csr EQUIV_THREADS=1 EQUIV_WALL_S=2400
+make equiv-synth UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0    # and fk_pv
+make equiv UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0
+make equiv UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400
+make equiv UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
+make equiv UNIT=fk_pv EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0 EQUIV_DIR=build/equiv-reset/large
+make equiv-synth UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400
+make equiv-synth UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
+```
+
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
 tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
 M4 power rails begin 24 nm behind the pins, and where a track ran through the
@@ -432,39 +450,40 @@ merge lanes and output of fk_pv do not grow with them, so a path through a
 head or the merge keeps the depth it has with all eight. The one exception is
 the row select of fk_pv's snapshot, which is narrower, because the rows of
 the heads that are not built read zero. fk_csr's floorplan is set at 15%
-utilization so that its 7,224 pins fit along the edge of the die, and most
+utilization so that its 7,227 pins fit along the edge of the die, and most
 of fk_lru's area is its 64 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
 each unit. The times are wall-clock minutes of the flow. Cells are the
-standard cells of the routed unit without taps and fill. fk_sched, fk_pv,
-fk_csr, fk_smx and fk_qk were laid out on the RTL and layout settings of
-commit 5e5541e, with three threads each (`PNR_THREADS=3`), at most two units
-at a time, on the shared 8-core machine. The first four ran at load averages
-between 20 and 38, so their times are far above those of an idle machine, and
-fk_qk at 7 to 20. Each unit's synthesis took under a minute of its run.
-fk_rtree, fk_cmdq, fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the
-RTL of commit 7056890, the RTL of this tree, with two threads each. fk_rtree,
-fk_cmdq and fk_pgm ran at the lowest priority beside a CI run and a
-synthesis of the whole build, the other three afterwards on a quieter
-machine. The older fk_pgm rows are kept for comparison, and the text below
-describes them.
+standard cells of the routed unit without taps and fill. fk_smx and fk_qk
+were laid out on the RTL and layout settings of commit 5e5541e, with three
+threads each (`PNR_THREADS=3`), at most two units at a time, on the shared
+8-core machine, fk_smx at load averages between 20 and 38 and fk_qk at 7 to
+20. Each unit's synthesis took under a minute of its run. fk_rtree, fk_cmdq,
+fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the RTL of commit
+7056890, with two threads each. fk_rtree, fk_cmdq and fk_pgm ran at the
+lowest priority beside a CI run and a synthesis of the whole build, the
+other three afterwards on a quieter machine. fk_csr, fk_sched and fk_pv were
+laid out on commit b792929, whose RTL and layout settings are those of
+7056890, one unit at a time with two threads each at the lowest priority, at
+load averages between 6 and 17. The older fk_pgm rows are kept for
+comparison, and the text below describes them.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | fk_lru | full | 24,672 | 64 | 222,271 | 61.1% | 139.0 | 0.0 | 15.9 | 0 | 0 | 5.5 | 7056890 | pass |
 | fk_btc | full | 30,116 | 2 | 7,166 | 48.7% | 151.9 | 0.0 | 12.3 | 0 | 0 | 3.6 | 7056890 | pass |
-| fk_csr | full | 45,407 | 0 | 6,577 | 19.0% | 272.4 | 0.0 | 9.3 | 0 | 0 | 47.0 | 5e5541e | pass |
+| fk_csr | full | 43,554 | 0 | 6,390 | 18.5% | 175.4 | 0.0 | 4.1 | 0 | 0 | 3.4 | b792929 | pass |
 | fk_smx | full | 55,651 | 0 | 8,618 | 48.2% | 378.0 | 0.0 | 7.0 | 0 | 0 | 46.9 | 5e5541e | pass |
 | fk_rtree | full | 87,669 | 116 | 340,484 | 40.4% | 121.2 | 0.0 | 9.6 | 0 | 0 | 31.4 | 7056890 | pass |
-| fk_sched | full | 95,458 | 10 | 40,308 | 46.9% | 75.7 | 0.0 | 11.0 | 0 | 0 | 24.1 | 5e5541e | pass |
+| fk_sched | full | 98,559 | 10 | 40,594 | 47.2% | 86.6 | 0.0 | 12.8 | 0 | 0 | 13.8 | b792929 | pass |
 | fk_cmdq | full | 129,683 | 29 | 26,938 | 48.7% | 42.8 | 0.0 | 4.3 | 0 | 0 | 30.8 | 7056890 | pass |
 | fk_pgm | small build | 257,862 | 84 | 171,968 | 31.3% | -177.0 | -63,544.8 | -3.3 | 0 | 0 | 44.7 | 7056890 | setup and hold missed |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
 | fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
 | fk_kvdma | small build | 153,815 | 72 | 42,225 | 42.7% | 290.0 | 0.0 | 5.8 | 0 | 0 | 9.2 | 7056890 | pass |
 | fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
-| fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 30.2 | 5e5541e | pass |
+| fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 18.6 | b792929 | pass |
 
 fk_btc was laid out under an earlier version of the SDC, which timed the
 ports against a virtual clock holding both the earliest (fast corner) and the
@@ -495,8 +514,9 @@ cells, setup met by 302.3 ps and a clean route in 19.8 minutes. The second
 run's timing repair aimed for 30 ps of hold slack (`FK_HOLD_MARGIN_fk_pv` in
 `syn/units.mk`) and inserted 35,249 hold buffers in the clock tree step, so it
 had 33,161 cells more than the first and met every target (206,419 cells,
-setup +274.9 ps, hold +8.8 ps). Its row above is the run on this tree's RTL,
-with the same margin.
+setup +274.9 ps, hold +8.8 ps). Its row above is the run on commit b792929,
+with the same margin, whose figures are those of the run on 5e5541e, as
+fk_pv's own files have not changed between the two.
 
 ### Equivalence
 
@@ -511,47 +531,58 @@ the target, which returns the checker's exit code.
 
 `make equiv-synth` synthesizes the unit as `make synth-unit` does and keeps
 the stages of synthesis, which guide the search; `make equiv` then proves the
-routed netlist of the layout with the same stages as hints. Fill, tap and
-decap cells, which carry no logic, are left out of the copy that is proved.
-`EQUIV_RESET=rst_ni=0` compares from reset on instead, which says less, and
-`EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any value; each result
-line names the settings it ran with. The table below used neither, except
-where a row says "from reset". Both targets ran with a budget of 3,600 s and
-6 GB, the older rows with one thread. The routed rows of fk_csr, fk_smx,
-fk_qk, fk_sched, fk_pv, fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma are of
-the layouts in the table above, each against the RTL it was laid out from, proved without
-the stages of synthesis as hints and with two threads (`EQUIV_THREADS=2`),
-at load averages of 7 to 38. fk_sched and fk_pv were checked from reset on
-(`EQUIV_RESET=rst_ni=0`), because the earlier checks from every power-up
-state had ended without an answer and the checker had asked for the reset
-to be named. Both ran out of the wall-clock budget twice (3,600 s, then 2,000 s at
-lower load), each time with the same compare points open: 4 in fk_sched and 20
-in fk_pv, all in the first frame after reset. A unit
-that the layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
+routed netlist of the layout with the same stages as hints, where they
+exist. Such hints lead to the routed netlist only if both targets synthesize
+the same netlist, which held byte for byte for fk_csr, fk_sched and fk_pv.
+Fill, tap and decap cells, which carry no logic, are left out of the copy
+that is proved. `EQUIV_RESET=rst_ni=0` compares from reset on instead, which
+says less, and `EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any
+value; each result line names the settings it ran with. The table below used
+neither.
+
+The RTL column gives the commit that each routed netlist was laid out from
+and is proved against. The rows of fk_csr, fk_sched and fk_pv ran on commit
+b792929 with the commands of the layout section, a budget of 2,400 s and
+6 GB and one thread, but two for both checks of fk_pv from power-up, at load
+averages of 8 to 17. Each of their checks had the stages of `make
+equiv-synth` as hints, except that of fk_csr's routed netlist. The routed rows of
+fk_smx, fk_qk, fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma were proved
+without hints, with a budget of 3,600 s and two threads, at load averages of
+7 to 38, and their synthesized rows are of older runs with one thread.
+
+Without hints the earlier checks of fk_sched and fk_pv had ended without an
+answer: fk_sched's synthesized netlist from every power-up state after
+2,333 s, that of fk_pv with all eight heads (456,767 cells) after 3,586 s,
+and both routed netlists from reset on twice (3,600 s, then 2,000 s), each
+time with the same 4 and 20 compare points open in the first frame after
+reset. With hints both are proved from every power-up state, and
+from reset on as well (synthesized in 205 s and 512 s, routed in 479 s and
+343 s), which the table does not list. A unit that the layout takes at a
+reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
 
-| unit | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
-|---|---|---|---|---|---|---|
-| fk_lru | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
-| fk_btc | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
-| fk_csr | 30,481 | equivalent (exit 0) | 237 s | 45,407 | equivalent (exit 0) | 528 s |
-| fk_smx | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
-| fk_rtree | 60,777 | equivalent (exit 0) | 233 s | 87,785 | equivalent (exit 0) | 273 s |
-| fk_sched | 77,281 | no answer (exit 2) | 2333 s | 95,468 | no answer (exit 2), from reset | 3793 s |
-| fk_cmdq | 122,061 | equivalent (exit 0) | 649 s | 129,712 | equivalent (exit 0) | 368 s |
-| fk_kvdma (small sizes) |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
-| fk_pgm (small sizes) |  | not run |  |  | not run |  |
-| fk_qk (small sizes) | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
-| fk_pv (small sizes) | 456,767 | no answer (exit 2) | 3586 s | 210,035 | no answer (exit 2), from reset | 3784 s |
+| unit | RTL | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
+|---|---|---|---|---|---|---|---|
+| fk_lru | 7056890 | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
+| fk_btc | 7056890 | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
+| fk_csr | b792929 | 30,555 | equivalent (exit 0) | 164 s | 43,554 | equivalent (exit 0) | 107 s |
+| fk_smx | 5e5541e | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
+| fk_rtree | 7056890 | 60,777 | equivalent (exit 0) | 233 s | 87,785 | equivalent (exit 0) | 273 s |
+| fk_sched | b792929 | 79,739 | equivalent (exit 0) | 328 s | 98,569 | equivalent (exit 0) | 570 s |
+| fk_cmdq | 7056890 | 122,061 | equivalent (exit 0) | 649 s | 129,712 | equivalent (exit 0) | 368 s |
+| fk_kvdma (small sizes) | 7056890 |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
+| fk_pgm (small sizes) |  |  | not run |  |  | not run |  |
+| fk_qk (small sizes) | 5e5541e | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
+| fk_pv (small sizes, one head) | b792929 | 158,013 | equivalent (exit 0) | 268 s | 210,035 | equivalent (exit 0) | 242 s |
 
 Cells are those of the netlist that was proved, buffers and tie cells
 included. The routed netlists came from a layout run of the same RTL with
 the layout's constraints. A unit whose row reads "not run" had no routed
 netlist yet, or its check had not been run, when these figures were taken;
-such a unit is not proved. The check of fk_sched and the reads that can
-pass the end of an array, which put x into the reference, are listed in
-`doc/known_issues.rst`.
+such a unit is not proved. The hints that the proofs of fk_sched and fk_pv
+need, and the reads that can pass the end of an array, which put x into the
+reference, are listed in `doc/known_issues.rst`.
 
 ### Gate-level simulation
 
