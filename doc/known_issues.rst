@@ -293,9 +293,10 @@ Weaknesses
   byte for byte on commit b792929, so after a change of the RTL or of the
   synthesis settings ``make equiv-synth`` has to run again before ``make
   equiv``. Neither unit has been proved submodule by submodule, as the hinted
-  checks did not need it. fk_pv is proved at the size of its layout only, and
-  its netlist with eight heads has not been checked since the hints were
-  used.
+  checks did not need it. fk_pv is proved at the size of its layout only.
+  Its synthesized netlist with eight heads (small build, 460,102 cells) ended
+  with no answer after its budget of 2,400 s even with the stages as hints,
+  which the checker had not finished reading when time ran out.
 * Gate-level simulation from x runs only the smoke and decode tests and a
   reset with idle neighbours on the small build's netlist (``make
   gate-smoke``, ``make gate-decode``, ``make gate-xreset``). A decision taken

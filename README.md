@@ -409,6 +409,7 @@ make equiv UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
 make equiv UNIT=fk_pv EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0 EQUIV_DIR=build/equiv-reset/large
 make equiv-synth UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400
 make equiv-synth UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
+make equiv-synth UNIT=fk_pv FK_PARAMS_fk_pv=Build=fk_pkg::BUILD_SMALL EQUIV_DIR=build/equiv-heads8/large EQUIV_THREADS=2 EQUIV_WALL_S=2400
 ```
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
@@ -557,7 +558,9 @@ and both routed netlists from reset on twice (3,600 s, then 2,000 s), each
 time with the same 4 and 20 compare points open in the first frame after
 reset. With hints both are proved from every power-up state, and
 from reset on as well (synthesized in 205 s and 512 s, routed in 479 s and
-343 s), which the table does not list. A unit that the layout takes at a
+343 s), which the table does not list. fk_pv's synthesized netlist with all
+eight heads (460,102 cells on this tree) still ended with no answer after
+2,400 s with two threads and the hints. A unit that the layout takes at a
 reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
 at the small build's sizes) is proved at that size, with the same
 parameters on both sides.
