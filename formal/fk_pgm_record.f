@@ -10,7 +10,6 @@ rtl/fk_pgm_check.sv
 rtl/fk_pgm_post_queue.sv
 rtl/fk_pgm.sv
 rtl/fk_lru.sv
-formal/fk_ram_1r1w_banked.sv
 formal/fk_pgm_cmd_model.sv
 formal/fk_pgm_alloc_props.sv
 formal/fk_pgm_alloc_bind.sv
