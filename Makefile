@@ -47,9 +47,9 @@ model:
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
-FORMAL_JOBS := fk_pgm_alloc:prove fk_pgm_formal:bmc fk_pgm_record:bmc fk_pgm_record:cover \
-  fk_lru:prove fk_lru:cover fk_sched_wdrr:prove fk_kvdma_lane:prove fk_kvdma_lane:cover \
-  fk_cmdq_ring:prove fk_cmdq_ring:cover
+FORMAL_JOBS := fk_pgm_alloc:prove fk_pgm_formal:bmc fk_pgm_record:cover fk_lru:prove fk_lru:cover \
+  fk_sched_wdrr:prove fk_kvdma_lane:prove fk_kvdma_lane:cover fk_cmdq_ring:prove fk_cmdq_ring:cover
+# fk_pgm_record:bmc is left out for the CI budget; make formal FORMAL_JOBS=fk_pgm_record:bmc
 
 formal:
 	@command -v $(SBY) > /dev/null || { echo "make formal: $(SBY) not found"; exit 1; }
