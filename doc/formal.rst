@@ -4,17 +4,21 @@ Formal Proofs
 Page conservation and the allocation rules of the page manager are checked
 with SymbiYosys on the RTL as it ships, in a small configuration of 8 pages.
 The free list is proved for every reachable state. The whole unit is checked
-by bounded model checking. ``make formal`` runs every proof job listed in the
-Makefile's ``FORMAL_JOBS``. A job that fails, ends undecided, runs past its
-time limit or cannot start fails the target. A passed job is reported with its
-depth when bounded, and with its method and induction depth when unbounded.
+by bounded model checking, and so is the unit with a model of its command
+engine, to a bound that holds two complete free-and-reallocate cycles of one
+page. ``make formal`` runs every proof job listed in the Makefile's
+``FORMAL_JOBS``. A job that fails, ends undecided, runs past its time limit or
+cannot start fails the target. A passed job is reported with its depth when
+bounded, and with its method and induction depth when unbounded.
 
 Each harness reads its sources from one file list, ``formal/fk_pgm_alloc.f``
-for the free list and ``formal/fk_pgm_formal.f`` for the unit. The property
-bench (``dv/pgm_props``) reads the second list too, so a source file added to
-fk_pgm is added there once. The lists name files from the top of the
-repository, and each proof job copies ``rtl`` and ``formal`` into its work
-folder, so the same paths hold there.
+for the free list, ``formal/fk_pgm_formal.f`` for the unit and
+``formal/fk_pgm_record.f`` for the unit with the command engine's model. The
+property bench (``dv/pgm_props``) reads the second list too. A source file
+added to fk_pgm goes into the second list, and into the third unless it
+belongs to fk_pgm_cmd. The lists name files from the top of the repository,
+and each proof job copies ``rtl`` and ``formal`` into its work folder, so the
+same paths hold there.
 
 Free list
 ---------
@@ -274,16 +278,20 @@ checked in simulation only. In the free list they are covered by its unbounded
 proof, under the assumption that only handed-out pages come back, which the
 unit's bounded job and the property bench check.
 
-A bounded proof of the unit that reaches two complete free-and-reallocate
-cycles of one page has not been made. The cover task, run by hand with the
-harness values above and a depth of 40, found the first return of a page to
-the free list at step 28, the shortest trace that has one, after 8.4 minutes.
-It had found no reuse of a returned page up to step 27 when it was stopped
-after 14 minutes with step 28 of the other two covers unfinished. With the
+A bounded proof of the unit harness that reaches two complete
+free-and-reallocate cycles of one page has not been made (see Page reuse for
+the job that reaches them with a model of the command engine). The cover task,
+run by hand with the harness values above and a depth of 40, found the first
+return of a page to the free list at step 28 after 8.4 minutes. It had found
+no reuse of a returned page up to step 27 when it was stopped after 14 minutes
+with step 28 of the other two covers unfinished. Run again with the return as
+its only cover and a depth of 30, it found no return within the 30 steps, in
+7.7 minutes of process time with the banked RAM model at a load average of
+about 5, and in 8.7 minutes on the two-port RAMs at about 10. With the
 product's values the return was not found within 33 cycles (above). Each added
 cycle of the bounded job costs about half as much again, so the depth that two
-returns and two reuses of one page need is far beyond the budget of
-``make formal``.
+returns and two reuses of one page need in this harness is far beyond the
+budget of ``make formal``.
 
 Two more runs by hand tested whether a narrower environment brings that
 depth within reach. They used a copy of the harness with a reserve depth of 16
@@ -311,6 +319,94 @@ properties depend on would need an invariant of its own, as the free list has.
 abc pdr (task ``pdr``) was stopped after 30 minutes at frame 17, with no
 property proved or refuted. An earlier PDR run, before the map port took
 POSTs, was stopped after 40 minutes at frame 20.
+
+Page reuse
+----------
+
+The unit harness returns no page within its bound, so a second job checks the
+same properties on traffic that frees and reuses pages within a few cycles.
+It runs ``formal/fk_pgm_formal.sv`` unchanged, with the file list
+``formal/fk_pgm_record.f``, in which ``formal/fk_pgm_cmd_model.sv`` takes the
+place of fk_pgm_cmd and its submodules (decode, walks, speculation, lookups,
+releases and completions). The rest of the unit is the shipped RTL: fk_pgm
+with the arbitration of the record pipeline, the release share, eviction and
+the step path, and fk_pgm_pipe, fk_pgm_alloc, fk_pgm_check, the post queue and
+fk_lru, at 8 pages and 2 tenants, with the harness settings and the
+environment of the unit harness on every other port.
+
+The model has the ports of fk_pgm_cmd and sends record operations as the
+command engine does. At every cycle it may start one, a free choice of the
+proof, when the counts it keeps allow it. It counts the references that each
+tenant holds on each page (at most 3) and the pins of each page (at most 3).
+
+============== ============== ===============================================
+operation      port           allowed when
+============== ============== ===============================================
+allocation     command        the spare page is valid. The model takes it with
+                              a reference and a charge of the chosen tenant,
+                              as a new block of an APPEND does. Without a
+                              spare page it raises the eviction request.
+reference      command        the page holds a reference and no command
+                              operation is waiting or in the pipeline. It
+                              counts once the pipeline answers it with success,
+                              because its charge may find no place.
+release        command        the tenant holds a reference on the page, and the
+                              pins stay at most the references. A release may
+                              take a pin with it.
+release        release share  as on the command port, without a pin, and only
+                              while no command operation is waiting or in the
+                              pipeline, because the share can pass them
+pin            command        the pins are fewer than the references
+unpin          command        the page holds a pin
+============== ============== ===============================================
+
+An operation is held at its port until it is taken. The other outputs of the
+model are idle: it takes no command, sends no completion, lookup, block-table
+request, fence or copy, and raises no hold.
+
+The ``bmc`` task of ``formal/fk_pgm_record.sby`` checks every property of
+the unit harness (Properties) and of the allocator checker on every trace of
+up to 20 cycles from reset. Its ``cover`` task reaches the first return of a
+page 8 cycles after reset, the reuse of a returned page after 11, and a page
+handed out after its second return, which ends two complete
+free-and-reallocate cycles of that page, after 19. The bound of 20 therefore
+holds the whole of that trace. The same task also reaches a release in the
+release share, a reference that found its charge, a pin and a release that
+takes a pin.
+
+=================== ========== =============================== ======= =======
+job                 target     result                          wall    CPU
+=================== ========== =============================== ======= =======
+fk_pgm_record bmc   none       no failure in steps 0 to 18,    >36 min >31 min
+                               step 19 not finished
+fk_pgm_record cover ``formal`` pass, every cover by step 19    3.7 min 3.5 min
+=================== ========== =============================== ======= =======
+
+The first row is a run of the task by hand at a load average of about 13, with
+the process time that sby reports as CPU time. The second is one run of
+``make formal FORMAL_JOBS=fk_pgm_record:cover`` at about 10, with user and
+system time as CPU time. Both ran on the two-port RAMs. The time of the
+bounded task grows by half or more with each added cycle past 15. It would
+take ``make formal``, which used 12.1 CPU minutes of CI's budget before, past
+that budget, so it is not in ``FORMAL_JOBS`` and runs as
+``make formal FORMAL_JOBS=fk_pgm_record:bmc``. The cover task is in
+``FORMAL_JOBS``, so CI fails if a change to the unit moves the second reuse
+past the bound. Runs by hand looked for an unbounded proof of this job.
+k-induction at k = 6 failed in about a minute, on ``used_page_was_handed_out``
+with the banked RAM model and on ``environment_in_model`` on the two-port
+RAMs, from start states that the properties alone do not exclude. abc pdr, on
+the two-port RAMs, had proved 8 of its 25 properties and refuted none at frame
+16 when it was stopped after 6.5 minutes.
+
+The job leaves out what the model does not send. No lookup runs, so no ALLOC
+step takes the lookup reserve, no page becomes a tree node, and no page is
+evicted. The reserve can give a page only to the spare page, when nothing else
+is left, and no cover shows that the job reaches that case. The rule that the
+model stands for (a command allocates only the spare page, releases only
+references it holds, and keeps the pins at most the references) is checked for
+fk_pgm_cmd only by the unit harness within its bound and by the unit's
+assertions in the property bench (``no_ref_underflow``, ``no_pin_underflow``
+and ``release_has_charge`` among them).
 
 Simulation of the properties
 ----------------------------

@@ -106,28 +106,36 @@ Features and checks not yet in place
   them is counted. These lines stay in the figures as missed, and fk_sched
   still meets the target.
 * The page manager's conservation and no double allocation are proved for
-  every reachable state only in the free list (fk_pgm_alloc, k-induction). The
-  unit harness is bounded at depth 22 (``make formal``, doc/formal.rst), and
-  the shortest trace of that harness that returns a page to the free list is
-  28 cycles long, so in the unit the properties are proved only for first
-  hand-outs. Returns and reuse in the unit are checked in simulation (``make
-  test-pgm-props``). k-induction of the unit failed at once on a state that no
-  run reaches, because only the free list has an inductive invariant, and abc
-  pdr did not finish (doc/formal.rst, Unbounded proof of the unit). A bounded
-  proof deep enough for two complete free-and-reallocate cycles of one page
-  has not been made, and no unbounded proof of the unit either. The harness
-  lowers the lookup reserve's depth to 8, the least fk_pgm_alloc takes at 8
-  pages, and its staging minimum to 1. A cover run found no reuse of a
-  returned page up to step 27 before it was stopped, and runs limited to
-  OPEN, APPEND and FREE commands found no return up to step 26 (cover) and
-  proved nothing in 11.6 minutes (abc pdr). Each added cycle of the bounded
-  job costs about half as much again. The harness drives ``frame_i`` at the
-  shortest period, which fk_pgm does not yet use. Once the record pipeline
-  follows the period, a command's record operation can wait up to one period
-  for its share, and a depth of 22 may then reach none. The proof and the
-  property bench read the two-port RAM wrapper itself, which builds from
-  flops at their sizes, so its macro branch is checked only by ``make
-  test-ram``.
+  every reachable state only in the free list (fk_pgm_alloc, k-induction). No
+  unbounded proof of the unit has been made. k-induction of the unit failed at
+  once on a state that no run reaches, because only the free list has an
+  inductive invariant, and abc pdr did not finish (doc/formal.rst, Unbounded
+  proof of the unit).
+* The unit harness is bounded at depth 22 (``make formal``) and returns no
+  page within that bound. Its cover task found no return of a page within 30
+  cycles, so with the whole command engine the properties are proved only for
+  first hand-outs, and returns and reuse are checked in simulation
+  (``make test-pgm-props``). Each added cycle of that job costs about half as
+  much again.
+* Two complete free-and-reallocate cycles of one page are proved only with a
+  model in place of fk_pgm_cmd (``fk_pgm_record``, doc/formal.rst, Page
+  reuse), bounded at depth 20 with the second reuse covered at step 19. That
+  bounded task costs too much CPU time for CI and is not in ``make formal``'s
+  default jobs, and only its cover task runs there. The model sends
+  allocations, references, pins and releases as the command engine may, but no
+  lookup, so ALLOC steps, tree nodes, the LRU list and eviction are not
+  exercised in that job, and the reserve can give pages only to the spare
+  page. That the real command engine keeps to the model's rule is checked only
+  within the unit harness's bound and in simulation. The model copies
+  fk_pgm_cmd's port list and must follow changes to it.
+* The unit harness lowers the lookup reserve's depth to 8, the least
+  fk_pgm_alloc takes at 8 pages, and its staging minimum to 1, and drives
+  ``frame_i`` at the shortest period, which fk_pgm does not yet use. Once the
+  record pipeline follows the period, a command's record operation can wait up
+  to one period for its share, and both bounds may then reach less.
+* The proofs of the unit and the property bench read the two-port RAM wrapper
+  itself, which builds from flops at their sizes, so its macro branch is
+  checked only by ``make test-ram``.
 * The landing proof of fk_kvdma (doc/formal.rst) covers one lane of the
   small build with 4 segments and K/V bursts only. Scale, metadata and verify
   reads and appended-token overrides are off in it, and the page buffer's
