@@ -377,26 +377,28 @@ takes a pin.
 =================== ========== =============================== ======= =======
 job                 target     result                          wall    CPU
 =================== ========== =============================== ======= =======
-fk_pgm_record bmc   none       no failure in steps 0 to 18,    >36 min >31 min
-                               step 19 not finished
+fk_pgm_record bmc   none       pass, bounded at depth 20       50 min  45 min
 fk_pgm_record cover ``formal`` pass, every cover by step 19    3.7 min 3.5 min
 =================== ========== =============================== ======= =======
 
-The first row is a run of the task by hand at a load average of about 13, with
-the process time that sby reports as CPU time. The second is one run of
+The first row is a run of the task by hand at a load average of about 7 to 17,
+with the process time that sby reports as CPU time. The second is one run of
 ``make formal FORMAL_JOBS=fk_pgm_record:cover`` at about 10, with user and
 system time as CPU time. Both ran on the two-port RAMs. The time of the
-bounded task grows by half or more with each added cycle past 15. It would
-take ``make formal``, which used 12.1 CPU minutes of CI's budget before, past
-that budget, so it is not in ``FORMAL_JOBS`` and runs as
-``make formal FORMAL_JOBS=fk_pgm_record:bmc``. The cover task is in
+bounded task grows by half or more with each added cycle past 15, and its last
+step alone took 16 minutes. It would take ``make formal`` past CI's budget, so
+it is not in ``FORMAL_JOBS`` and runs as
+``make formal FORMAL_JOBS=fk_pgm_record:bmc``, close to the target's limit of
+3,600 seconds a job (``FORMAL_TIMEOUT``). The cover task is in
 ``FORMAL_JOBS``, so CI fails if a change to the unit moves the second reuse
-past the bound. Runs by hand looked for an unbounded proof of this job.
-k-induction at k = 6 failed in about a minute, on ``used_page_was_handed_out``
-with the banked RAM model and on ``environment_in_model`` on the two-port
-RAMs, from start states that the properties alone do not exclude. abc pdr, on
-the two-port RAMs, had proved 8 of its 25 properties and refuted none at frame
-16 when it was stopped after 6.5 minutes.
+past the bound. With it, one run of ``make formal`` took 13.1 minutes and 13.4
+CPU minutes at a load average of about 8, against 12.1 CPU minutes in the last
+CI run. Runs by hand looked for an unbounded proof of this job. k-induction at
+k = 6 failed in about a minute, on ``used_page_was_handed_out`` with the
+banked RAM model and on ``environment_in_model`` on the two-port RAMs, from
+start states that the properties alone do not exclude. abc pdr, on the
+two-port RAMs, had proved 8 of its 25 properties and refuted none at frame 16
+when it was stopped after 6.5 minutes.
 
 The job leaves out what the model does not send. No lookup runs, so no ALLOC
 step takes the lookup reserve, no page becomes a tree node, and no page is

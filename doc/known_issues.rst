@@ -120,14 +120,14 @@ Features and checks not yet in place
 * Two complete free-and-reallocate cycles of one page are proved only with a
   model in place of fk_pgm_cmd (``fk_pgm_record``, doc/formal.rst, Page
   reuse), bounded at depth 20 with the second reuse covered at step 19. That
-  bounded task costs too much CPU time for CI and is not in ``make formal``'s
-  default jobs, and only its cover task runs there. The model sends
-  allocations, references, pins and releases as the command engine may, but no
-  lookup, so ALLOC steps, tree nodes, the LRU list and eviction are not
-  exercised in that job, and the reserve can give pages only to the spare
-  page. That the real command engine keeps to the model's rule is checked only
-  within the unit harness's bound and in simulation. The model copies
-  fk_pgm_cmd's port list and must follow changes to it.
+  bounded task took 45 CPU minutes in one run, too much for CI, so it is not
+  in ``make formal``'s default jobs, and only its cover task runs there. The
+  model sends allocations, references, pins and releases as the command engine
+  may, but no lookup, so ALLOC steps, tree nodes, the LRU list and eviction
+  are not exercised in that job, and the reserve can give pages only to the
+  spare page. That the real command engine keeps to the model's rule is
+  checked only within the unit harness's bound and in simulation. The model
+  copies fk_pgm_cmd's port list and must follow changes to it.
 * The unit harness lowers the lookup reserve's depth to 8, the least
   fk_pgm_alloc takes at 8 pages, and its staging minimum to 1, and drives
   ``frame_i`` at the shortest period, which fk_pgm does not yet use. Once the
