@@ -147,10 +147,14 @@ module tb;
 
   // Slot s presents its token read in period cycle 2 + 2 s, counted from 0 where down equals the
   // period. A descriptor read is presented first only in the open window, from the cycle after
-  // slot 15's to the cycle in which down is the beats of a period's open reads (eight token
-  // blocks and four descriptor reads), and at most PeriodDescReads are presented in one window.
+  // slot 15's to the cycle in which down is the beats of a period's open reads (8k token blocks
+  // and 4k descriptor reads), and at most 4k are presented in one window. The scale k is 1 below
+  // a period of 144, 2 from 144 and 4 from 256.
   localparam int unsigned OpenFirst = 2 + 2 * NumLookups - 1;
-  localparam int unsigned OpenBeats = 2 * PeriodLookupStarts * 4 + PeriodDescReads * 2;
+
+  function automatic int open_scale(int period);
+    return (period >= 256) ? 4 : ((period >= 144) ? 2 : 1);
+  endfunction
 
   bit ar_prev_valid;
   bit ar_prev_ready;
@@ -160,14 +164,16 @@ module tb;
 
   always @(posedge clk) begin
     automatic int at = int'(frame.period) - int'(frame.down);
-    automatic bit window = (at >= OpenFirst) && (int'(frame.down) >= OpenBeats);
+    automatic int scale = open_scale(int'(frame.period));
+    automatic int open_beats = scale * (2 * PeriodLookupStarts * 4 + PeriodDescReads * 2);
+    automatic bit window = (at >= OpenFirst) && (int'(frame.down) >= open_beats);
     automatic bit new_read = arvalid && !(ar_prev_valid && !ar_prev_ready);
     if (!window) desc_in_window = 0;
     if (rst_n && new_read && araddr < 64'h3_0000_0000) begin
       desc_placed++;
       if (!window) fail($sformatf("descriptor read presented in period cycle %0d, outside the open window", at));
       desc_in_window++;
-      if (desc_in_window > PeriodDescReads)
+      if (desc_in_window > scale * PeriodDescReads)
         fail($sformatf("%0d descriptor reads presented in one window", desc_in_window));
       if (desc_in_window > desc_in_window_max) desc_in_window_max = desc_in_window;
     end
