@@ -395,11 +395,15 @@ bounded task grows by half or more with each added cycle past 15, and its last
 step alone took 16 minutes. It would take ``make formal`` past CI's budget, so
 it is not in ``FORMAL_JOBS`` and runs as
 ``make formal FORMAL_JOBS=fk_pgm_record:bmc``, close to the target's limit of
-3,600 seconds a job (``FORMAL_TIMEOUT``). The cover task is in
-``FORMAL_JOBS``, so CI fails if a change to the unit moves the second reuse
-past the bound. With it, one run of ``make formal`` took 13.1 minutes and 13.4
-CPU minutes at a load average of about 8, against 12.1 CPU minutes in the last
-CI run. Runs by hand looked for an unbounded proof of this job. k-induction at
+3,600 seconds a job (``FORMAL_TIMEOUT``). Both rows are of the RTL before
+the fixed schedule of the page records. On that schedule a command operation
+and a release take only their own cycles of the step period, which begin
+about 100 cycles into a period of 195, so the cover task no longer reaches
+the reuse covers within its depth (``make formal
+FORMAL_JOBS=fk_pgm_record:cover`` failed with the reuse covers and the
+covers of the model's reference unreached). Neither task is in
+``FORMAL_JOBS``, and the page manager's proofs on the shipped RTL reach no
+reuse of a page. Runs by hand looked for an unbounded proof of this job. k-induction at
 k = 6 failed in about a minute, on ``used_page_was_handed_out`` with the
 banked RAM model and on ``environment_in_model`` on the two-port RAMs, from
 start states that the properties alone do not exclude. abc pdr, on the
