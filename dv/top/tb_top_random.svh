@@ -374,7 +374,7 @@ task automatic test_random();
 
   // the small build maps all but 820 pages to one more tenant, which leaves room for every quota, and evicts once
   // the random traffic holds about 80 pages; the large build raises the watermarks instead, so it evicts from
-  // about 110 pages on
+  // about 120 pages on
   if (Build == BUILD_SMALL) begin
     configure_tenant(Ballast, 1, NumPages, 0, Ballast, 0, 1);
     setup_ring(Ballast, 3, 1'b0);
@@ -382,9 +382,9 @@ task automatic test_random();
     reg_write(RegLowWatermark, 700);
     fk_cfg_global(int'(heads), 700, 760, 16);
   end else begin
-    reg_write(RegLowWatermark, NumPages - 150);
-    reg_write(RegHighWatermark, NumPages - 100);
-    fk_cfg_global(int'(heads), int'(NumPages) - 150, int'(NumPages) - 100, 16);
+    reg_write(RegLowWatermark, NumPages - 120);
+    reg_write(RegHighWatermark, NumPages - 70);
+    fk_cfg_global(int'(heads), int'(NumPages) - 120, int'(NumPages) - 70, 16);
   end
   fk_cfg_eviction(1);
   for (int unsigned t = 0; t < RandTenants; t++) begin
