@@ -618,7 +618,7 @@ endtask
 // the model's.
 task automatic test_verify_late();
   iso_cmd_t cmds[$];
-  iso_setup_t setup = '{"verifylate", 4, 12, ShortestWait, 8, 20000, 4, 1'b0};
+  iso_setup_t setup = '{"verifylate", 4, 12, ShortestWait, 8, 200 * (ShortestWait + 2), 4, 1'b0};
   longint unsigned worst;
   int unsigned late;
   iso_fast_commands(cmds);
