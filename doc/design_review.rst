@@ -1219,3 +1219,277 @@ The check found one more case.
        or let a waiting entry go ahead of every burst but the header beats
        outside the window.
      - none
+
+Review of the record store and schedule plan
+--------------------------------------------
+
+The plan to move the page records, the charge sets and the LRU links to
+two-port register files and to give the record pipeline a fixed schedule per
+step period (a unit for every slot, background, command and release class,
+node-command cycles owned by class, LRU head insertion of unfilled nodes and
+no removal by a child-count decrement) was reviewed before its design work.
+Every case was worked by reading, with the figures computed by hand, through
+the plan, the specification, the microarchitecture, the earlier cases of this
+document and these files as they stood before the change: ``fk_pgm.sv``,
+``fk_pgm_pipe.sv``, ``fk_pgm_pkg.sv``, ``fk_lru.sv``, ``fk_ram_1r1w.sv``,
+``fk_pkg.sv``, ``fk_rtree_pkg.sv``, the reservation states of
+``fk_pgm_cmd.sv``, the ports of ``fk_pgm_alloc.sv``, the filled-bit output of
+``fk_sched.sv`` and the harness of the fk_pgm proof. The lookup schedule of
+fk_rtree was taken from its description, and fk_btc, fk_kvdma, the walkers
+and the banked RAM wrapper were not read. Cases X15 to X18 were found in the
+schedule change as it landed. The runs named in the last column were made on
+a copy of that change, and the probe cases among them were added to a copy of
+the unit testbench for this review only and are not in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - X1
+     - Small build, every reserve 1,024, so the shared pool is 0. Tenants 1
+       to 15 hold 1,024 pages each and tenant 0 holds 1,008. The 16 FREE
+       pages all sit in the slot stages, which every slot's unit refills
+       whether or not a lookup holds the slot, and the free list and the LRU
+       list are empty. Tenant 0's APPEND of 16 blocks passes the charge
+       check. Commands never take staged pages, so in the plan it waits for
+       ever, and in the schedule change it ends NO_SPACE within its reserve.
+       Tenant 0's PREFIX of 16 missing blocks takes slot 0's page for block
+       0, the refill finds nothing, and block 1 ends NO_SPACE while 15 pages
+       are FREE in other stages.
+     - high
+     - None yet. The 16 staged pages stay outside the charges. Check 10
+       uses P - 16 in place of P, and the APPEND page check counts the FREE
+       and EVICTABLE pages less the staged ones. The free list and the LRU
+       list then hold at least the reserved unmapped charges plus one page
+       for every empty stage, so every refill and every checked command
+       finds a page.
+     - ``make test-top-missreserve-small`` and ``-appendevict-small`` on the
+       schedule change: commands cannot take PAGES_FREE below 17, and an
+       APPEND of 16 pages with 32 FREE ends NO_SPACE. The directed case at
+       full reserves is not yet written.
+   * - X2
+     - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
+       the sequence is freed before any FILL. Block 7 enters the LRU list
+       (at the head in the plan, at the tail in the change). Blocks 6 to 0
+       still have a child at their release and enter at the tail. Nothing
+       removes them before each reaches the head, and with no miss and the
+       FREE count above the high watermark no eviction runs at all.
+       Meanwhile every PREFIX of the prompt finds block 0's key unfilled,
+       misses and inserts nothing, so the prompt is never shared again until
+       then.
+     - medium
+     - None yet. Unfilled nodes released by FREE are removed in a removal
+       share of fixed rate, or each eviction unit that leaves its parent an
+       unfilled leaf moves the parent to the head of the list. The
+       specification states the bound.
+     - ``make test-pgm`` (its check of an unfilled chain fails on the
+       change), ``make test-top-freeremove-small`` (64 unfilled nodes stay
+       EVICTABLE against the model)
+   * - X3
+     - T's FILL of page p ends, and its filled bit waits for a filled-bit
+       cycle behind others (two a period in the plan, three in the change).
+       T's FREE passes its fence at once and releases p, still unfilled.
+       The next eviction takes p, advances its generation and stages it, and
+       another tenant's miss allocates p and inserts a node for its own
+       block. The queued bit then lands. It carries the page only, so it
+       sets the new node filled, and the next PREFIX of that prompt hits and
+       decodes over T's K/V. Today the filled bits rank above commands in
+       the record pipeline, so the bit always lands first.
+     - high
+     - None yet. The filled bit carries the page's generation from the
+       packet check and applies only to a tree node of that generation, or
+       the fence of FREE and teardown waits for the sequence's queued
+       filled bits.
+     - A probe case on a copy of the unit testbench, run on the schedule
+       change (small build): tenant 0's page 23 is freed while its filled
+       bit waits behind seven others, is evicted, allocated and inserted by
+       tenant 1's lookup at another location, and then gets the filled bit
+       and a NODE_SET_FILLED for tenant 1's node. No test of the suite.
+   * - X4
+     - A unit's pop reaches the LRU list two cycles after its issue, is
+       answered two cycles later, and its evict follows in the fifth cycle.
+       An acquire of the head page whose stage one falls in that window
+       takes the reference, because the pipeline does not know the popped
+       page yet. An evict that is never refused would then free a page that
+       the acquiring lookup maps.
+     - high
+     - Held in the change by placement. Pops and evicts run from cycle 25
+       of the period, after the last step has left the pipeline, and end by
+       cycle 121, long before the next steps. No assertion keeps pops out of
+       the step cycles.
+     - none: by reading
+   * - X5
+     - The plan gives node-command classes to slots, filled bits and
+       releases only. Background and command evictions also remove nodes,
+       and releases need 16 removal cycles a period, not 2.
+     - medium
+     - Fixed in the change. Ten cycles serve filled bits and background and
+       command evictions, sixteen serve releases, and a longer period gives
+       its later even cycles to the unit class (``NodePeriodMin`` 124).
+     - ``make test-pgm``, whose assertions check every node command in its
+       class's cycle (the run fails on other cases)
+   * - X6
+     - Record budget. The step span takes 38 cycles, 16 slot units 64 with
+       the pop in a pipeline cycle of its own, 16 release units 32, and the
+       background units, filled bits and drain about 12, so about 146
+       before any command. The plan gives no figure for the command share.
+       In the change P_min is 185 and commands get 24 cycles a period.
+       A FREE of 1,024 blocks took 9,585 cycles, against about 2,000 before,
+       so a teardown that frees 16,384 blocks keeps every tenant's commands
+       from starting for about 150,000 cycles.
+     - medium
+     - None yet. The specification gives the command share, the FREE,
+       APPEND and release rates per block, and the teardown bound from
+       them.
+     - ``make test-pgm`` on the change prints the FREE and release times
+   * - X7
+     - A failed PREFIX inserted blocks 5 to 9. Its release removes block 9
+       and queues the parent decrement of block 8, which the change issues
+       five cycles later. The release operation of block 8 comes two cycles
+       after block 9's and still sees a child, so block 8 enters the LRU
+       tail. A child-count decrement no longer removes a node, so blocks 8
+       to 5 stay in the tree, and the same prompt cannot be inserted again.
+     - medium
+     - None yet. Each release's parent decrement is written before the next
+       release operation reads, or the walker issues the next block only
+       after it.
+     - ``make test-top-reinsert-small`` fails on the change (9 nodes
+       inserted, 8 left EVICTABLE), and ``make test-top-treeiso-small``
+       fails on the model after two MEM_ERROR releases
+   * - X8
+     - Every reservation check waits until the charge counters settle,
+       three cycles after any usage decrement. U's PREFIX fails with
+       MEM_ERROR at the same block in both runs and releases 200 blocks.
+       Where U's blocks missed, each release decrement credits U and starts
+       the wait again. Where they hit pages that another of U's sequences
+       maps, none does. T's PREFIX checked during the release starts up to 3
+       cycles later at P = 104 (about 33 in the change), and a start that
+       moves past the last cycle reaching the open window makes T's PREFIX
+       complete a period later.
+     - high
+     - None yet. The wait starts again in every reserved release and
+       command decrement cycle whether or not it credits, or the checks read
+       the counters only in cycles that the frame gives.
+     - A probe case on a copy of the unit testbench, run on the schedule
+       change: an APPEND rung at a fixed cycle of the period waits 1 cycle
+       for its check beside a release that credits nothing and up to 12
+       beside one that credits. No test of the suite.
+   * - X9
+     - A FILL with H = 1 is 66 beats, so FILLs can complete every 66 cycles
+       when no lookup is in flight, 2.2 to 2.6 a period at the plan's
+       periods and 3.4 at P = 223, against two filled-bit cycles. The
+       8-entry queue of filled bits has no back-pressure.
+     - medium
+     - Fixed in the change. Filled bits take the three background units'
+       cycles and one command cycle in 16 beyond them, 3 a period at P = 185
+       and 5 at P = 223.
+     - ``make test-pgm`` spaces its FILLs 66 cycles apart. No run at
+       P = 223.
+   * - X10
+     - With a registered read the step answer comes a cycle later. Kept two
+       cycles before the next table read, the two steps move to 2c - 15 and
+       2c - 7 and the insert's table write to 2c - 8, a cycle of the slots'
+       table reads, so two lookups meet on the node table. Forwarding needs
+       a third written word, and an LRU pop right after a pop or after an
+       unlink of the head needs a head that has not been read yet, so fk_lru
+       can no longer take one operation a cycle.
+     - medium
+     - None yet. If the second read cycle is needed, the slot schedule
+       moves by two cycles, a third forward is added and pops and head
+       changes are placed two cycles apart, with the changed limits in the
+       specification.
+     - none
+   * - X11
+     - The specification and the model keep the LRU list in the exact order
+       in which pages became evictable, and the plan inserts unfilled leaves
+       at the head.
+     - low
+     - None yet. The specification and the model state the exception.
+     - none: ``make test-top-lruorder-large`` has no FREE of an unfilled
+       chain
+   * - X12
+     - The fk_pgm proof runs at 8 pages, which 16 slot stages can hold
+       entirely, so no command allocates. In the change the harness drives
+       the period at 185 cycles with a depth of 22, and the first unit comes
+       at cycle 25, so the proof reaches no record operation but the steps.
+     - medium
+     - None yet. The slot count and a short proof period become parameters,
+       and the documents say what the proof leaves out.
+     - none: ``make formal`` not run
+   * - X13
+     - The worst fk_pgm layout path today runs from the step input to a
+       macro address. The two-port store drives the address and enables of
+       256 macros in the small build and 1,024 in the large build, and the
+       plan's timing check names only the read multiplexer.
+     - low
+     - None yet. Synthesis and layout report the address path as well.
+     - none: ``make synth-unit UNIT=fk_pgm`` not run
+   * - X14
+     - U's FILL of a filled tree page is refused and writes nothing, and of
+       its own unfilled page it is accepted and asks the write port for
+       16-beat bursts. T's APPEND writes a block-table entry for each new
+       block in turn with those bursts, so an APPEND of 100 blocks can
+       complete about 1,800 cycles later where U's FILLs are accepted, and
+       while all four completion slots are held the page manager takes no
+       command or lookup end. Worked from the specification's write-port
+       rule, not from fk_kvdma.
+     - medium
+     - None yet. Outside this plan. Command writes need a write-port share
+       of fixed cycles, or the isolation claim is limited to lookups with
+       completion slots per tenant.
+     - none
+   * - X15
+     - Schedule change. Unit g pops in cycle x, and its parent decrement is
+       written at x + 14, while unit g + 1's evict reads its page at x + 11.
+       When that page is the parent of unit g's page, the evict sees one
+       child, refuses and puts the page at the tail, and the unit's refill
+       gets no page. A FREE of a filled chain lists 63 to 0 in that order.
+       In one period unit 0 evicts 63, units 1 to 15 relist 62 to 48, which
+       also puts parents that still have children at the head, and 15
+       stages stay empty. With ``LOOKUP_RESERVE`` 0 the next 15 misses end
+       NO_SPACE with thousands of pages EVICTABLE, and the chain then gives
+       one page per pass of the list.
+     - high
+     - None yet. The evict counts the parent decrements still pending and
+       cancels them. Spacing the units so that each decrement lands first
+       needs about 6 cycles a unit and a P_min of about 231, past 223.
+     - ``make test-top-missreserve-small`` on the change: tenant 1's 15
+       lookups and tenant 0's PREFIX end NO_SPACE with 1,295 pages
+       EVICTABLE, made by FREE of filled chains, and tenant 0's ends OK in
+       the other run. ``make test-pgm``: a released 4-page chain keeps a
+       page after three periods of background eviction. A probe case on a
+       copy of the unit testbench: 40 periods of background eviction take 2
+       pages of a released 64-page chain and refuse 118 evicts.
+   * - X16
+     - Schedule change. The background units evict only between the
+       watermarks, so with ``LOW_WATERMARK`` below ``LOOKUP_RESERVE`` the
+       FREE count stays below ``LOOKUP_RESERVE`` while pages are EVICTABLE,
+       against the specification.
+     - low
+     - None yet. A background unit also evicts while fewer than
+       ``LOOKUP_RESERVE`` pages are free.
+     - none
+   * - X17
+     - Schedule change. The 16 release units sit in cycles 125 to 155, and
+       the walker keeps at most 4 block-table reads outstanding on one map
+       cycle in four, so it has about 12 operations ready for them. ``make
+       test-pgm`` released 200 blocks in 3,645 cycles, 10 a period, where
+       16 failing lookups map 16.
+     - medium
+     - None yet. The release units are spread over the period, or the
+       walker reads 16 blocks ahead.
+     - ``make test-pgm`` prints the release time
+   * - X18
+     - Schedule change. The hold on parked writes is gone while the
+       records, charge sets and links are still banked single-port RAMs. In
+       V1's worst bank a period of 185 cycles carries about 150 record
+       operations, about 300 accesses of one bank, so the 24-entry buffer
+       overflows in the first period.
+     - medium
+     - None yet. The schedule lands with the two-port store.
+     - none: the bank case of ``make test-pgm`` writes nothing
