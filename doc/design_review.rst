@@ -1227,7 +1227,7 @@ The plan to move the page records, the charge sets and the LRU links to
 two-port register files and to give the record pipeline a fixed schedule per
 step period (a unit for every slot, background, command and release class,
 node-command cycles owned by class, LRU head insertion of unfilled nodes and
-no removal by a child-count decrement) was reviewed before its design work.
+no removal by a child-count decrement) was reviewed as its design work began.
 Every case was worked by reading, with the figures computed by hand, through
 the plan, the specification, the microarchitecture, the earlier cases of this
 document and these files as they stood before the change: ``fk_pgm.sv``,
@@ -1236,10 +1236,12 @@ document and these files as they stood before the change: ``fk_pgm.sv``,
 ``fk_pgm_cmd.sv``, the ports of ``fk_pgm_alloc.sv``, the filled-bit output of
 ``fk_sched.sv`` and the harness of the fk_pgm proof. The lookup schedule of
 fk_rtree was taken from its description, and fk_btc, fk_kvdma, the walkers
-and the banked RAM wrapper were not read. Cases X15 to X18 were found in the
-schedule change as it landed. The runs named in the last column were made on
-a copy of that change, and the probe cases among them were added to a copy of
-the unit testbench for this review only and are not in the repository.
+and the banked RAM wrapper were not read. Cases X15 to X21 were found in the
+changes as they landed. The runs in the last column were made on copies of
+the changes, and the probe cases among them were added to a copy of the unit
+testbench for this review only and are not in the repository. The fix column
+gives the state of the changes read last (the schedule branch with the
+two-port store merged, and the store branch's later fk_lru change).
 
 .. list-table::
    :header-rows: 1
@@ -1251,184 +1253,186 @@ the unit testbench for this review only and are not in the repository.
      - fix
      - covering test or run
    * - X1
-     - Small build, every reserve 1,024, so the shared pool is 0. Tenants 1
-       to 15 hold 1,024 pages each and tenant 0 holds 1,008. The 16 FREE
-       pages all sit in the slot stages, which every slot's unit refills
-       whether or not a lookup holds the slot, and the free list and the LRU
-       list are empty. Tenant 0's APPEND of 16 blocks passes the charge
-       check. Commands never take staged pages, so in the plan it waits for
-       ever, and in the schedule change it ends NO_SPACE within its reserve.
-       Tenant 0's PREFIX of 16 missing blocks takes slot 0's page for block
-       0, the refill finds nothing, and block 1 ends NO_SPACE while 15 pages
-       are FREE in other stages.
+     - Small build, every reserve and quota 1,024, so the shared pool is 0.
+       Tenants 1 to 15 hold 1,024 pages each, at their quotas, and tenant 0
+       holds 1,008. The 16 FREE pages all sit in the slot stages, which
+       every slot's unit refills whether or not a lookup holds the slot, and
+       the free list and the LRU list are empty. Tenant 0's APPEND of 16
+       blocks passes the charge check, and commands never take staged pages,
+       so in the plan it waits for ever, and in the changes it ends NO_SPACE
+       within its reserve. Tenant 0's PREFIX of 16 missing blocks takes slot
+       0's page for block 0, the refill finds nothing, and block 1 ends
+       NO_SPACE while 15 pages are FREE in other stages. Tenants at their
+       quotas thus make a tenant within its reserve fail.
      - high
-     - None yet. The 16 staged pages stay outside the charges. Check 10
-       uses P - 16 in place of P, and the APPEND page check counts the FREE
-       and EVICTABLE pages less the staged ones. The free list and the LRU
-       list then hold at least the reserved unmapped charges plus one page
-       for every empty stage, so every refill and every checked command
-       finds a page.
+     - None yet. The changes state the miss rule and the APPEND check for
+       pages outside the stages and list the case in the known issues. The
+       fix is to leave the 16 staged pages out of the charges: check 10 uses
+       P - 16 in place of P and the APPEND check counts FREE and EVICTABLE
+       pages less the staged ones. The free list and the LRU list then hold
+       at least the reserved unmapped charges plus one page for every empty
+       stage, so every refill and every checked command finds a page.
      - ``make test-top-missreserve-small`` and ``-appendevict-small`` on the
-       schedule change: commands cannot take PAGES_FREE below 17, and an
-       APPEND of 16 pages with 32 FREE ends NO_SPACE. The directed case at
-       full reserves is not yet written.
+       first schedule change: commands cannot take PAGES_FREE below 17, and
+       an APPEND of 16 pages with 32 FREE ends NO_SPACE. The directed case
+       at full reserves is not yet written.
    * - X2
      - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
-       the sequence is freed before any FILL. Block 7 enters the LRU list
-       (at the head in the plan, at the tail in the change). Blocks 6 to 0
-       still have a child at their release and enter at the tail. Nothing
-       removes them before each reaches the head, and with no miss and the
-       FREE count above the high watermark no eviction runs at all.
-       Meanwhile every PREFIX of the prompt finds block 0's key unfilled,
-       misses and inserts nothing, so the prompt is never shared again until
-       then.
+       the sequence is freed before any FILL. Block 7 enters the LRU list.
+       Blocks 6 to 0 still have a child at their release and enter at the
+       tail. Nothing removes them before each reaches the head, and with no
+       miss and the FREE count above the high watermark no eviction runs at
+       all. Meanwhile every PREFIX of the prompt finds block 0's key
+       unfilled, misses and inserts nothing, so the prompt is not shared
+       again until then.
      - medium
-     - None yet. Unfilled nodes released by FREE are removed in a removal
-       share of fixed rate, or each eviction unit that leaves its parent an
-       unfilled leaf moves the parent to the head of the list. The
-       specification states the bound.
-     - ``make test-pgm`` (its check of an unfilled chain fails on the
-       change), ``make test-top-freeremove-small`` (64 unfilled nodes stay
-       EVICTABLE against the model)
+     - None yet, listed in the known issues. Unfilled nodes released by FREE
+       could be removed in a removal share of fixed rate, or each eviction
+       unit that leaves its parent an unfilled leaf could move the parent to
+       the head, with the bound in the specification.
+     - ``make test-pgm`` now evicts every page before it inserts the prompt
+       again, and it failed its earlier check of this case on the first
+       schedule change
    * - X3
      - T's FILL of page p ends, and its filled bit waits for a filled-bit
-       cycle behind others (two a period in the plan, three in the change).
+       cycle behind others (two a period in the plan, three in the changes).
        T's FREE passes its fence at once and releases p, still unfilled.
        The next eviction takes p, advances its generation and stages it, and
        another tenant's miss allocates p and inserts a node for its own
        block. The queued bit then lands. It carries the page only, so it
        sets the new node filled, and the next PREFIX of that prompt hits and
-       decodes over T's K/V. Today the filled bits rank above commands in
-       the record pipeline, so the bit always lands first.
+       decodes over T's K/V. Before the changes the filled bits ranked above
+       commands in the record pipeline, so the bit always landed first.
      - high
-     - None yet. The filled bit carries the page's generation from the
-       packet check and applies only to a tree node of that generation, or
-       the fence of FREE and teardown waits for the sequence's queued
-       filled bits.
-     - A probe case on a copy of the unit testbench, run on the schedule
-       change (small build): tenant 0's page 23 is freed while its filled
-       bit waits behind seven others, is evicted, allocated and inserted by
-       tenant 1's lookup at another location, and then gets the filled bit
-       and a NODE_SET_FILLED for tenant 1's node. No test of the suite.
+     - None yet, listed in the known issues. The filled bit should carry the
+       page's generation from the packet check and apply only to a tree node
+       of that generation, or the fence of FREE and teardown should wait for
+       the sequence's queued filled bits.
+     - A probe case, run on the first and the last schedule change (small
+       build): page 23 of tenant 0 is freed while its filled bit waits
+       behind seven others, evicted, allocated and inserted by tenant 1's
+       lookup at another location, and then gets the filled bit and a
+       NODE_SET_FILLED for tenant 1's node. No test of the suite.
    * - X4
-     - A unit's pop reaches the LRU list two cycles after its issue, is
-       answered two cycles later, and its evict follows in the fifth cycle.
-       An acquire of the head page whose stage one falls in that window
-       takes the reference, because the pipeline does not know the popped
-       page yet. An evict that is never refused would then free a page that
-       the acquiring lookup maps.
+     - A unit's pop reaches the LRU list two cycles after its issue and is
+       answered two cycles later. An acquire of the head page whose stage
+       one falls before the evict takes the reference, because the pipeline
+       does not know the popped page yet, and an evict that is never refused
+       would then free a page that the acquiring lookup maps.
      - high
-     - Held in the change by placement. Pops and evicts run from cycle 25
-       of the period, after the last step has left the pipeline, and end by
-       cycle 121, long before the next steps. No assertion keeps pops out of
-       the step cycles.
-     - none: by reading
+     - Fixed by placement. Pops and evicts lie in cycles that no step uses,
+       and an assertion checks that no step arrives while a pop waits for its
+       evict.
+     - ``make test-pgm`` (assertion ``no_step_while_popped``)
    * - X5
      - The plan gives node-command classes to slots, filled bits and
        releases only. Background and command evictions also remove nodes,
        and releases need 16 removal cycles a period, not 2.
      - medium
-     - Fixed in the change. Ten cycles serve filled bits and background and
-       command evictions, sixteen serve releases, and a longer period gives
-       its later even cycles to the unit class (``NodePeriodMin`` 124).
-     - ``make test-pgm``, whose assertions check every node command in its
-       class's cycle (the run fails on other cases)
+     - Fixed. Ten cycles serve filled bits and background and command
+       evictions, sixteen serve releases, and a longer period gives its later
+       even cycles to the unit class (``NodePeriodMin`` 124).
+     - ``make test-pgm`` assertions of owned node-command cycles
    * - X6
      - Record budget. The step span takes 38 cycles, 16 slot units 64 with
        the pop in a pipeline cycle of its own, 16 release units 32, and the
-       background units, filled bits and drain about 12, so about 146
-       before any command. The plan gives no figure for the command share.
-       In the change P_min is 185 and commands get 24 cycles a period.
-       A FREE of 1,024 blocks took 9,585 cycles, against about 2,000 before,
-       so a teardown that frees 16,384 blocks keeps every tenant's commands
-       from starting for about 150,000 cycles.
+       background units, filled bits and drain about 12, so about 146 before
+       any command, and the plan gives no figure for the command share. The
+       first schedule change had P_min 185 and 24 command cycles a period,
+       and a FREE of 1,024 blocks took 9,585 cycles against about 2,000
+       before.
      - medium
-     - None yet. The specification gives the command share, the FREE,
-       APPEND and release rates per block, and the teardown bound from
-       them.
-     - ``make test-pgm`` on the change prints the FREE and release times
+     - Fixed in the specification. P_min is 195, set by the page records,
+       with 34 command operations and 4 allocations a period, and the
+       teardown bound adds P / 16 and P / 34 cycles for every mapped block. A
+       FREE of 1,024 blocks takes 6,471 cycles and lookups take about 1.9
+       times as long at the shortest period as before.
+     - ``make test-pgm`` prints the FREE and release times
    * - X7
      - A failed PREFIX inserted blocks 5 to 9. Its release removes block 9
-       and queues the parent decrement of block 8, which the change issues
-       five cycles later. The release operation of block 8 comes two cycles
-       after block 9's and still sees a child, so block 8 enters the LRU
-       tail. A child-count decrement no longer removes a node, so blocks 8
-       to 5 stay in the tree, and the same prompt cannot be inserted again.
+       and queues the parent decrement of block 8, which the first schedule
+       change issued five cycles later, after the release operation of block
+       8. Block 8 then still had a child and entered the LRU tail, and since
+       a child-count decrement no longer removes a node, blocks 8 to 5
+       stayed in the tree and the prompt could not be inserted again.
      - medium
-     - None yet. Each release's parent decrement is written before the next
-       release operation reads, or the walker issues the next block only
-       after it.
-     - ``make test-top-reinsert-small`` fails on the change (9 nodes
-       inserted, 8 left EVICTABLE), and ``make test-top-treeiso-small``
-       fails on the model after two MEM_ERROR releases
+     - Fixed. A release's parent decrement goes with the parent's own
+       release when that is the next one, and otherwise before the next
+       release.
+     - ``make test-top-reinsert-small``: failed on the first schedule change
+       (9 nodes inserted, 8 left EVICTABLE), passes on the last
    * - X8
      - Every reservation check waits until the charge counters settle,
        three cycles after any usage decrement. U's PREFIX fails with
-       MEM_ERROR at the same block in both runs and releases 200 blocks.
+       MEM_ERROR at the same block in both runs and releases 99 blocks.
        Where U's blocks missed, each release decrement credits U and starts
        the wait again. Where they hit pages that another of U's sequences
-       maps, none does. T's PREFIX checked during the release starts up to 3
-       cycles later at P = 104 (about 33 in the change), and a start that
-       moves past the last cycle reaching the open window makes T's PREFIX
-       complete a period later.
+       maps, none does. T's command checked during the release therefore
+       starts later in one run than in the other, and a PREFIX start that
+       moves past the last cycle reaching the open window completes a period
+       later.
      - high
-     - None yet. The wait starts again in every reserved release and
-       command decrement cycle whether or not it credits, or the checks read
-       the counters only in cycles that the frame gives.
-     - A probe case on a copy of the unit testbench, run on the schedule
-       change: an APPEND rung at a fixed cycle of the period waits 1 cycle
-       for its check beside a release that credits nothing and up to 12
-       beside one that credits. No test of the suite.
+     - None yet. The known issues give the difference as up to three
+       cycles, which the probe disproves. The wait should start again in
+       every reserved release and command decrement cycle whether or not it
+       credits, or the checks should read the counters only in cycles that
+       the frame gives.
+     - A probe case on the last schedule change: an APPEND rung at a fixed
+       cycle of the period waits 1 cycle for its check beside a release that
+       credits nothing and up to 35 beside one that credits. No test of the
+       suite.
    * - X9
      - A FILL with H = 1 is 66 beats, so FILLs can complete every 66 cycles
        when no lookup is in flight, 2.2 to 2.6 a period at the plan's
        periods and 3.4 at P = 223, against two filled-bit cycles. The
        8-entry queue of filled bits has no back-pressure.
      - medium
-     - Fixed in the change. Filled bits take the three background units'
-       cycles and one command cycle in 16 beyond them, 3 a period at P = 185
-       and 5 at P = 223.
-     - ``make test-pgm`` spaces its FILLs 66 cycles apart. No run at
-       P = 223.
+     - Fixed. Filled bits take the three background units' cycles and one
+       command cycle in 16 beyond them, 3 a period at P_min.
+     - ``make test-pgm`` spaces its FILLs 66 cycles apart. No run at long
+       periods.
    * - X10
      - With a registered read the step answer comes a cycle later. Kept two
        cycles before the next table read, the two steps move to 2c - 15 and
        2c - 7 and the insert's table write to 2c - 8, a cycle of the slots'
        table reads, so two lookups meet on the node table. Forwarding needs
        a third written word, and an LRU pop right after a pop or after an
-       unlink of the head needs a head that has not been read yet, so fk_lru
-       can no longer take one operation a cycle.
+       unlink of the head needs a head that has not been read yet.
      - medium
-     - None yet. If the second read cycle is needed, the slot schedule
-       moves by two cycles, a third forward is added and pops and head
-       changes are placed two cycles apart, with the changed limits in the
-       specification.
-     - none
+     - Not needed. The store keeps one read cycle, and its synthesis of the
+       large build gives the record read path 53 ps of slack.
+     - ``make synth-unit UNIT=fk_pgm BUILD=large``, as reported with the
+       store (not run for this review)
    * - X11
-     - The specification and the model keep the LRU list in the exact order
-       in which pages became evictable, and the plan inserts unfilled leaves
-       at the head.
+     - The specification keeps the LRU list in the order in which pages
+       became evictable, and the changes insert a command's unfilled leaf at
+       the head.
      - low
-     - None yet. The specification and the model state the exception.
-     - none: ``make test-top-lruorder-large`` has no FREE of an unfilled
-       chain
+     - Fixed. The specification states the exception, and the RTL and the
+       model insert such a node at the head.
+     - none
    * - X12
      - The fk_pgm proof runs at 8 pages, which 16 slot stages can hold
-       entirely, so no command allocates. In the change the harness drives
-       the period at 185 cycles with a depth of 22, and the first unit comes
-       at cycle 25, so the proof reaches no record operation but the steps.
+       entirely, so no command allocates. The harness drives the period at
+       P_min with a depth of 22, and the first unit comes at cycle 25, so
+       the proof reaches no record operation but the steps.
      - medium
-     - None yet. The slot count and a short proof period become parameters,
-       and the documents say what the proof leaves out.
+     - None yet, listed in the known issues. The slot count and a short
+       proof period should become parameters.
      - none: ``make formal`` not run
    * - X13
-     - The worst fk_pgm layout path today runs from the step input to a
-       macro address. The two-port store drives the address and enables of
-       256 macros in the small build and 1,024 in the large build, and the
-       plan's timing check names only the read multiplexer.
-     - low
-     - None yet. Synthesis and layout report the address path as well.
-     - none: ``make synth-unit UNIT=fk_pgm`` not run
+     - The worst fk_pgm layout path before the changes ran from the step
+       input to a macro address. The two-port store drives the address, the
+       write mask and the write data of every macro row (230 record macros
+       in the small build, 920 in the large build), and the plan's timing
+       check names only the read multiplexer. The first layout of fk_lru on
+       the store missed setup by tens of nanoseconds on the mask and on the
+       write data.
+     - medium
+     - Fixed for fk_lru on the store branch (mask gated by row, link writes a
+       cycle late with two forwards). None yet for fk_pgm, which has not been
+       laid out on the store.
+     - none: ``make pnr-unit UNIT=fk_pgm`` not run
    * - X14
      - U's FILL of a filled tree page is refused and writes nothing, and of
        its own unfilled page it is accepted and asks the write port for
@@ -1444,52 +1448,159 @@ the unit testbench for this review only and are not in the repository.
        completion slots per tenant.
      - none
    * - X15
-     - Schedule change. Unit g pops in cycle x, and its parent decrement is
-       written at x + 14, while unit g + 1's evict reads its page at x + 11.
-       When that page is the parent of unit g's page, the evict sees one
-       child, refuses and puts the page at the tail, and the unit's refill
-       gets no page. A FREE of a filled chain lists 63 to 0 in that order.
-       In one period unit 0 evicts 63, units 1 to 15 relist 62 to 48, which
-       also puts parents that still have children at the head, and 15
-       stages stay empty. With ``LOOKUP_RESERVE`` 0 the next 15 misses end
-       NO_SPACE with thousands of pages EVICTABLE, and the chain then gives
-       one page per pass of the list.
+     - First schedule change. Unit g's parent decrement was written at
+       x + 14, while unit g + 1's evict read its page at x + 11. When that
+       page was the parent of unit g's page, the evict saw one child,
+       refused and put the page at the tail, and the unit's refill got no
+       page. A FREE of a filled chain lists 63 to 0 in that order, so one
+       period evicted 63 and relisted 62 to 48, and with ``LOOKUP_RESERVE``
+       0 the next 15 misses ended NO_SPACE with thousands of pages
+       EVICTABLE.
      - high
-     - None yet. The evict counts the parent decrements still pending and
-       cancels them. Spacing the units so that each decrement lands first
-       needs about 6 cycles a unit and a P_min of about 231, past 223.
-     - ``make test-top-missreserve-small`` on the change: tenant 1's 15
-       lookups and tenant 0's PREFIX end NO_SPACE with 1,295 pages
-       EVICTABLE, made by FREE of filled chains, and tenant 0's ends OK in
-       the other run. ``make test-pgm``: a released 4-page chain keeps a
-       page after three periods of background eviction. A probe case on a
-       copy of the unit testbench: 40 periods of background eviction take 2
-       pages of a released 64-page chain and refuse 118 evicts.
+     - Fixed. Each eviction's parent decrement is taken from its write stage
+       and lands before the next unit's evict reads.
+     - ``make test-top-missreserve-small``: NO_SPACE for tenant 0 with 1,295
+       pages EVICTABLE on the first change, pass on the last. A probe case:
+       40 periods of background eviction took 2 pages of a released 64-page
+       chain on the first change, and all 64 in 22 periods on the last.
    * - X16
-     - Schedule change. The background units evict only between the
+     - First schedule change. The background units evicted only between the
        watermarks, so with ``LOW_WATERMARK`` below ``LOOKUP_RESERVE`` the
-       FREE count stays below ``LOOKUP_RESERVE`` while pages are EVICTABLE,
-       against the specification.
+       FREE count stayed below ``LOOKUP_RESERVE`` while pages were
+       EVICTABLE.
      - low
-     - None yet. A background unit also evicts while fewer than
-       ``LOOKUP_RESERVE`` pages are free.
+     - Fixed. A background unit also evicts while fewer than
+       ``LOOKUP_RESERVE`` pages are FREE.
      - none
    * - X17
-     - Schedule change. The 16 release units sit in cycles 125 to 155, and
-       the walker keeps at most 4 block-table reads outstanding on one map
-       cycle in four, so it has about 12 operations ready for them. ``make
-       test-pgm`` released 200 blocks in 3,645 cycles, 10 a period, where
-       16 failing lookups map 16.
+     - The 16 release units of a period come in one run, and the walker
+       keeps at most 4 block-table reads outstanding on one map cycle in
+       four, so it has about 12 operations ready for them. A release of 200
+       blocks took 19 periods, about 10.5 blocks a period, where 16 failing
+       lookups map 16.
      - medium
-     - None yet. The release units are spread over the period, or the
-       walker reads 16 blocks ahead.
+     - None yet, listed in the known issues. The release units could be
+       spread over the period, or the walker could read 16 blocks ahead.
      - ``make test-pgm`` prints the release time
    * - X18
-     - Schedule change. The hold on parked writes is gone while the
-       records, charge sets and links are still banked single-port RAMs. In
-       V1's worst bank a period of 185 cycles carries about 150 record
+     - First schedule change. The hold on parked writes was gone while the
+       records, charge sets and links were still banked single-port RAMs. In
+       V1's worst bank a period of 185 cycles carried about 150 record
        operations, about 300 accesses of one bank, so the 24-entry buffer
-       overflows in the first period.
+       overflowed in the first period.
      - medium
-     - None yet. The schedule lands with the two-port store.
-     - none: the bank case of ``make test-pgm`` writes nothing
+     - Fixed by the merge of the two-port store into the schedule branch.
+     - none: the bank case of ``make test-pgm`` wrote nothing
+   * - X19
+     - ``fk_ram_1r1w`` states that a read of the line under write takes the
+       macro's old line, and the forwards of fk_pgm_pipe and fk_lru rely on
+       it for every other word of that line. The macro file in the
+       repository is a port stub, simulation builds the RAM from flops, and
+       the platform's behavioural model of fakeregfile_128x64 has a single
+       address port that matches neither its Liberty nor its LEF pins, so
+       nothing fixes what the macro returns. With 64 records a line, a read
+       meets a write of its line whenever the two pages lie in one group of
+       64, not only when they are the same page.
+     - low
+     - None yet. The read-during-write behaviour should come from the
+       macro's documentation and be stated in the wrapper, or reads and
+       writes of one line should be kept apart.
+     - none
+   * - X20
+     - The specification contradicts itself. The status table, the failures
+       under Command checks and Stopped lookups let a miss fail only when no
+       page is FREE or EVICTABLE, and check 10 counts FREE and EVICTABLE
+       pages for an APPEND, while Allocation and eviction lets a miss fail
+       with FREE pages in other stages and counts only pages outside them.
+       The same section says that every popped page is evicted in its unit
+       and that a popped head goes back to the tail, and Usage and charges
+       still says that a tenant at its quota cannot make another tenant's
+       allocation fail.
+     - low
+     - None yet.
+     - none: specification text
+   * - X21
+     - ``make test-top-appendevict-small`` fails on the last schedule change
+       with 3 errors at its final page counts (PAGES_FREE 33 against 118 in
+       the model, PAGES_EVICTABLE 684 against 599), although tenant 0's
+       completion cycles match in both runs, and the change takes the test
+       off ``dv/known_failures.txt``.
+     - medium
+     - None yet. The cause, in the engine or in the model, was not worked.
+       The test stays listed until it passes.
+     - ``make test-top-appendevict-small`` on the last schedule change
+
+Check of the record changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes were read as they landed on the store and schedule branches, and
+V1 to V5 and W1 to W7 were worked again through the changed RTL and
+specification. The runs named below were made on a copy of the schedule
+branch with the two-port store merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 12 60
+
+   * - case
+     - change read
+     - result
+     - case worked through the change
+   * - V1, W1, W7
+     - record store, record schedule
+     - fixed
+     - The records, charge sets and links take a read and a write at any
+       address in every cycle, so no write is parked and no bank is worst,
+       and ``RecordPeriodMin`` (195) counts every unit of the schedule, the
+       16 release units at fixed places and the command cycles.
+   * - V2, W3
+     - record schedule
+     - fixed in the test, X1 open
+     - Every slot has its own stage, refilled by its own unit in every period
+       from the free list or by eviction. ``make test-top-missreserve-small``
+       passes: tenant 0's PREFIX completes 3,600 cycles after its doorbell
+       in both runs. At full reserves the staged pages still fail a tenant
+       within its reserve (X1).
+   * - V3
+     - record schedule
+     - fixed in timing
+     - A command allocation takes the spare page, which four command units
+       of fixed cost refill every period. In ``make
+       test-top-appendevict-small`` tenant 0's APPEND and PREFIX complete
+       9,813 and 13,360 cycles after their doorbells in both runs. The test
+       still fails on the page counts against the model at its end (X21).
+   * - V4
+     - record schedule
+     - fixed, at a lower rate
+     - Releases take 16 release units of their own and no hold, and other
+       tenants' commands do not wait for them. The walk reaches about 10.5
+       blocks a period (X17).
+   * - V5
+     - specification
+     - fixed
+     - The teardown bound gives P / 16 and P / 34 cycles for each mapped
+       block at P_min.
+   * - W2
+     - record schedule
+     - fixed
+     - A child-count decrement removes no node, so an eviction costs its
+       unit only, and the release of a failed PREFIX still removes the
+       nodes it inserted (X7).
+   * - W4
+     - record schedule
+     - fixed
+     - Pops and evicts lie outside the steps' cycles, so no acquire meets a
+       popped page, and each eviction's parent decrement lands before the
+       next unit evicts (X15). A popped head with a pending decrement still
+       goes back to the tail as a safeguard.
+   * - W5
+     - record schedule
+     - fixed
+     - Each slot has a node-command register served in its own cycle, and
+       the unit and release classes have queues served in theirs.
+   * - W6
+     - record schedule
+     - fixed
+     - FREE removes no node, so its length follows its block count. ``make
+       test-top-freeremove-small`` passes: tenant 0's APPEND and PREFIX
+       complete 2,135 and 5,698 cycles after their doorbells in both runs.
