@@ -1265,17 +1265,18 @@ two-port store merged, and the store branch's later fk_lru change).
        NO_SPACE while 15 pages are FREE in other stages. Tenants at their
        quotas thus make a tenant within its reserve fail.
      - high
-     - None yet. The changes state the miss rule and the APPEND check for
-       pages outside the stages and list the case in the known issues. The
-       fix is to leave the 16 staged pages out of the charges: check 10 uses
-       P - 16 in place of P and the APPEND check counts FREE and EVICTABLE
-       pages less the staged ones. The free list and the LRU list then hold
-       at least the reserved unmapped charges plus one page for every empty
+     - None yet. The specification now limits the guarantee to reserves
+       that leave the 17 pages of the stages and the command spare, but the
+       registers accept reserves that sum to P and check 10 still counts P.
+       The fix is to leave those pages out of the charges: check 10 uses
+       P - 17 in place of P. The free list and the LRU list then hold at
+       least the reserved unmapped charges plus one page for every empty
        stage, so every refill and every checked command finds a page.
-     - ``make test-top-missreserve-small`` and ``-appendevict-small`` on the
-       first schedule change: commands cannot take PAGES_FREE below 17, and
-       an APPEND of 16 pages with 32 FREE ends NO_SPACE. The directed case
-       at full reserves is not yet written.
+     - A probe case on the last schedule change: with reserves and quotas of
+       64 and P - 64, the second tenant at its quota, the first tenant's
+       APPEND of 64 blocks within its reserve ends NO_SPACE with 64 pages
+       FREE. ``make test-top-exhaustfull-small`` is a listed failure for the
+       same pages. No test of the suite covers the case.
    * - X2
      - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
        the sequence is freed before any FILL. Block 7 enters the LRU list.
@@ -1372,11 +1373,10 @@ two-port store merged, and the store branch's later fk_lru change).
        moves past the last cycle reaching the open window completes a period
        later.
      - high
-     - None yet. The known issues give the difference as up to three
-       cycles, which the probe disproves. The wait should start again in
-       every reserved release and command decrement cycle whether or not it
-       credits, or the checks should read the counters only in cycles that
-       the frame gives.
+     - None yet, listed in the known issues with the probe's figure. The
+       wait should start again in every reserved release and command
+       decrement cycle whether or not it credits, or the checks should read
+       the counters only in cycles that the frame gives.
      - A probe case on the last schedule change: an APPEND rung at a fixed
        cycle of the period waits 1 cycle for its check beside a release that
        credits nothing and up to 35 beside one that credits. No test of the
@@ -1423,15 +1423,17 @@ two-port store merged, and the store branch's later fk_lru change).
    * - X13
      - The worst fk_pgm layout path before the changes ran from the step
        input to a macro address. The two-port store drives the address, the
-       write mask and the write data of every macro row (230 record macros
-       in the small build, 920 in the large build), and the plan's timing
-       check names only the read multiplexer. The first layout of fk_lru on
-       the store missed setup by tens of nanoseconds on the mask and on the
-       write data.
+       write mask and the write data of every macro row, and the plan's
+       timing check names only the read multiplexer. The first layouts of
+       fk_lru on the store missed setup by tens and then by several
+       nanoseconds, on the mask and on write-data bits that each drove 512
+       macro pins. The record RAM repeats its 115-bit word 64 times across a
+       line, so each of its write-data bits drives 64 pins in every macro row,
+       512 in the large build and 128 in the small build.
      - medium
      - Fixed for fk_lru on the store branch (mask gated by row, link writes a
-       cycle late with two forwards). None yet for fk_pgm, which has not been
-       laid out on the store.
+       cycle late, banks of 4,096 pages with their own write registers). None
+       yet for fk_pgm, which has not been laid out on the store.
      - none: ``make pnr-unit UNIT=fk_pgm`` not run
    * - X14
      - U's FILL of a filled tree page is refused and writes nothing, and of
@@ -1517,7 +1519,10 @@ two-port store merged, and the store branch's later fk_lru change).
        still says that a tenant at its quota cannot make another tenant's
        allocation fail.
      - low
-     - None yet.
+     - Mostly fixed. The status table, check 10, Stopped lookups and the
+       eviction text now agree with the stages, and the guarantee is limited
+       as in X1. The failures listed under Command checks still let a miss
+       fail only when no page is FREE or EVICTABLE.
      - none: specification text
    * - X21
      - ``make test-top-appendevict-small`` fails on the last schedule change
@@ -1526,8 +1531,8 @@ two-port store merged, and the store branch's later fk_lru change).
        completion cycles match in both runs, and the change takes the test
        off ``dv/known_failures.txt``.
      - medium
-     - None yet. The cause, in the engine or in the model, was not worked.
-       The test stays listed until it passes.
+     - Listed again in ``dv/known_failures.txt`` and the known issues. The
+       cause, in the engine or in the model, has not been traced.
      - ``make test-top-appendevict-small`` on the last schedule change
 
 Check of the record changes
