@@ -1418,7 +1418,9 @@ two-port store merged, and the store branch's later fk_lru change).
        the proof reaches no record operation but the steps.
      - medium
      - None yet, listed in the known issues. The slot count and a short
-       proof period should become parameters.
+       proof period should become parameters. ``make test-pgm-props``, which
+       drives the same harness and passed before the change, now fails for
+       the same reason and is listed as a known failure.
      - none: ``make formal`` not run
    * - X13
      - The worst fk_pgm layout path before the changes ran from the step
@@ -1603,6 +1605,13 @@ branch with the two-port store merged.
      - fixed
      - Each slot has a node-command register served in its own cycle, and
        the unit and release classes have queues served in theirs.
+   * - isolation at P_min
+     - record schedule
+     - holds in the tests run
+     - ``make test-top-treeisofast-small`` and ``make
+       test-top-hostorder-small`` pass at P = 195, the first with no
+       difference of tenant 0 between its runs. X8 and X14 are cases these
+       tests do not contain.
    * - W6
      - record schedule
      - fixed
