@@ -1346,8 +1346,9 @@ two-port store merged, and the store branch's later fk_lru change).
      - Fixed in the specification. P_min is 195, set by the page records,
        with 34 command operations and 4 allocations a period, and the
        teardown bound adds P / 16 and P / 34 cycles for every mapped block. A
-       FREE of 1,024 blocks takes 6,471 cycles and lookups take about 1.9
-       times as long at the shortest period as before.
+       FREE of 1,024 blocks takes about 6,300 cycles in the unit test, and
+       lookups take about 1.9 times as long at the shortest period as
+       before.
      - ``make test-pgm`` prints the FREE and release times
    * - X7
      - A failed PREFIX inserted blocks 5 to 9. Its release removes block 9
