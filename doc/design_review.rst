@@ -1276,7 +1276,8 @@ two-port store merged, and the store branch's later fk_lru change).
        64 and P - 64, the second tenant at its quota, the first tenant's
        APPEND of 64 blocks within its reserve ends NO_SPACE with 64 pages
        FREE. ``make test-top-exhaustfull-small`` is a listed failure for the
-       same pages. No test of the suite covers the case.
+       same pages (its last APPEND of 1,024 blocks ends NO_SPACE with 1,024
+       pages FREE). No test of the suite covers the case.
    * - X2
      - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
        the sequence is freed before any FILL. Block 7 enters the LRU list.
@@ -1418,11 +1419,12 @@ two-port store merged, and the store branch's later fk_lru change).
        P_min with a depth of 22, and the first unit comes at cycle 25, so
        the proof reaches no record operation but the steps.
      - medium
-     - None yet, listed in the known issues. The slot count and a short
-       proof period should become parameters. ``make test-pgm-props``, which
-       drives the same harness and passed before the change, now fails for
-       the same reason and is listed as a known failure.
-     - none: ``make formal`` not run
+     - Fixed for the proof configuration. A parameter gives staged pages to
+       the two slots that the harness's lookups take, and the harness's
+       frame starts ahead of the command units. The proof does not cover 16
+       stages.
+     - ``make test-pgm-props`` passes on the last change. ``make formal``
+       not run.
    * - X13
      - The worst fk_pgm layout path before the changes ran from the step
        input to a macro address. The two-port store drives the address, the
