@@ -1437,8 +1437,9 @@ two-port store merged, and the store branch's later fk_lru change).
        512 in the large build and 128 in the small build.
      - medium
      - Fixed for fk_lru on the store branch (mask gated by row, link writes a
-       cycle late, banks of 4,096 pages with their own write registers). None
-       yet for fk_pgm, which has not been laid out on the store.
+       cycle late, banks of 4,096 pages with their own write registers), whose
+       layout now meets every target by its documents. None yet for fk_pgm,
+       which has not been laid out on the store.
      - none: ``make pnr-unit UNIT=fk_pgm`` not run
    * - X14
      - U's FILL of a filled tree page is refused and writes nothing, and of
