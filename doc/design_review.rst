@@ -1225,3 +1225,406 @@ The check found one more case.
        entry cycle, while 16 slots map every period beside FILL bursts that
        always wait and appends, both builds; fails on the round robin,
        passes with the entry write ahead)
+
+Review of the record store and schedule plan
+--------------------------------------------
+
+The plan to move the page records, the charge sets and the LRU links to
+two-port register files and to give the record pipeline a fixed schedule per
+step period (a unit for every slot, background, command and release class,
+node-command cycles owned by class, LRU head insertion of unfilled nodes and
+no removal by a child-count decrement) was reviewed as its design work began.
+Every case was worked by reading, with the figures computed by hand, through
+the plan, the specification, the microarchitecture, the earlier cases of this
+document and these files as they stood before the change: ``fk_pgm.sv``,
+``fk_pgm_pipe.sv``, ``fk_pgm_pkg.sv``, ``fk_lru.sv``, ``fk_ram_1r1w.sv``,
+``fk_pkg.sv``, ``fk_rtree_pkg.sv``, the reservation states of
+``fk_pgm_cmd.sv``, the ports of ``fk_pgm_alloc.sv``, the filled-bit output of
+``fk_sched.sv`` and the harness of the fk_pgm proof. The lookup schedule of
+fk_rtree was taken from its description, and fk_btc, fk_kvdma, the walkers
+and the banked RAM wrapper were not read. Cases X15 to X21 were found in the
+changes as they landed. The runs in the last column were made on copies of
+the changes, and the probe cases among them were added to a copy of the unit
+testbench for this review only and are not in the repository. The fix column
+gives the state of the changes read last (the schedule branch with the
+two-port store merged, and the store branch's later fk_lru change).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - X1
+     - Small build, every reserve and quota 1,024, so the shared pool is 0.
+       Tenants 1 to 15 hold 1,024 pages each, at their quotas, and tenant 0
+       holds 1,008. The 16 FREE pages all sit in the slot stages, which
+       every slot's unit refills whether or not a lookup holds the slot, and
+       the free list and the LRU list are empty. Tenant 0's APPEND of 16
+       blocks passes the charge check, and commands never take staged pages,
+       so in the plan it waits for ever, and in the changes it ends NO_SPACE
+       within its reserve. Tenant 0's PREFIX of 16 missing blocks takes slot
+       0's page for block 0, the refill finds nothing, and block 1 ends
+       NO_SPACE while 15 pages are FREE in other stages. Tenants at their
+       quotas thus make a tenant within its reserve fail.
+     - high
+     - None yet. The specification now limits the guarantee to reserves
+       that leave the 17 pages of the stages and the command spare, but the
+       registers accept reserves that sum to P and check 10 still counts P.
+       The fix is to leave those pages out of the charges: check 10 uses
+       P - 17 in place of P. The free list and the LRU list then hold at
+       least the reserved unmapped charges plus one page for every empty
+       stage, so every refill and every checked command finds a page.
+     - A probe case on the last schedule change: with reserves and quotas of
+       64 and P - 64, the second tenant at its quota, the first tenant's
+       APPEND of 64 blocks within its reserve ends NO_SPACE with 64 pages
+       FREE. ``make test-top-exhaustfull-small`` is a listed failure for the
+       same pages (its last APPEND of 1,024 blocks ends NO_SPACE with 1,024
+       pages FREE). No test of the suite covers the case.
+   * - X2
+     - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
+       the sequence is freed before any FILL. Block 7 enters the LRU list.
+       Blocks 6 to 0 still have a child at their release and enter at the
+       tail. Nothing removes them before each reaches the head, and with no
+       miss and the FREE count above the high watermark no eviction runs at
+       all. Meanwhile every PREFIX of the prompt finds block 0's key
+       unfilled, misses and inserts nothing, so the prompt is not shared
+       again until then.
+     - medium
+     - None yet, listed in the known issues. Unfilled nodes released by FREE
+       could be removed in a removal share of fixed rate, or each eviction
+       unit that leaves its parent an unfilled leaf could move the parent to
+       the head, with the bound in the specification.
+     - ``make test-pgm`` now evicts every page before it inserts the prompt
+       again, and it failed its earlier check of this case on the first
+       schedule change
+   * - X3
+     - T's FILL of page p ends, and its filled bit waits for a filled-bit
+       cycle behind others (two a period in the plan, three in the changes).
+       T's FREE passes its fence at once and releases p, still unfilled.
+       The next eviction takes p, advances its generation and stages it, and
+       another tenant's miss allocates p and inserts a node for its own
+       block. The queued bit then lands. It carries the page only, so it
+       sets the new node filled, and the next PREFIX of that prompt hits and
+       decodes over T's K/V. Before the changes the filled bits ranked above
+       commands in the record pipeline, so the bit always landed first.
+     - high
+     - None yet, listed in the known issues. The filled bit should carry the
+       page's generation from the packet check and apply only to a tree node
+       of that generation, or the fence of FREE and teardown should wait for
+       the sequence's queued filled bits.
+     - A probe case, run on the first and the last schedule change (small
+       build): page 23 of tenant 0 is freed while its filled bit waits
+       behind seven others, evicted, allocated and inserted by tenant 1's
+       lookup at another location, and then gets the filled bit and a
+       NODE_SET_FILLED for tenant 1's node. No test of the suite.
+   * - X4
+     - A unit's pop reaches the LRU list two cycles after its issue and is
+       answered two cycles later. An acquire of the head page whose stage
+       one falls before the evict takes the reference, because the pipeline
+       does not know the popped page yet, and an evict that is never refused
+       would then free a page that the acquiring lookup maps.
+     - high
+     - Fixed by placement. Pops and evicts lie in cycles that no step uses,
+       and an assertion checks that no step arrives while a pop waits for its
+       evict.
+     - ``make test-pgm`` (assertion ``no_step_while_popped``)
+   * - X5
+     - The plan gives node-command classes to slots, filled bits and
+       releases only. Background and command evictions also remove nodes,
+       and releases need 16 removal cycles a period, not 2.
+     - medium
+     - Fixed. Ten cycles serve filled bits and background and command
+       evictions, sixteen serve releases, and a longer period gives its later
+       even cycles to the unit class (``NodePeriodMin`` 124).
+     - ``make test-pgm`` assertions of owned node-command cycles
+   * - X6
+     - Record budget. The step span takes 38 cycles, 16 slot units 64 with
+       the pop in a pipeline cycle of its own, 16 release units 32, and the
+       background units, filled bits and drain about 12, so about 146 before
+       any command, and the plan gives no figure for the command share. The
+       first schedule change had P_min 185 and 24 command cycles a period,
+       and a FREE of 1,024 blocks took 9,585 cycles against about 2,000
+       before.
+     - medium
+     - Fixed in the specification. P_min is 195, set by the page records,
+       with 34 command operations and 4 allocations a period, and the
+       teardown bound adds P / 16 and P / 34 cycles for every mapped block. A
+       FREE of 1,024 blocks takes about 6,300 cycles in the unit test, and
+       lookups take about 1.9 times as long at the shortest period as
+       before.
+     - ``make test-pgm`` prints the FREE and release times
+   * - X7
+     - A failed PREFIX inserted blocks 5 to 9. Its release removes block 9
+       and queues the parent decrement of block 8, which the first schedule
+       change issued five cycles later, after the release operation of block
+       8. Block 8 then still had a child and entered the LRU tail, and since
+       a child-count decrement no longer removes a node, blocks 8 to 5
+       stayed in the tree and the prompt could not be inserted again.
+     - medium
+     - Fixed. A release's parent decrement goes with the parent's own
+       release when that is the next one, and otherwise before the next
+       release.
+     - ``make test-top-reinsert-small``: failed on the first schedule change
+       (9 nodes inserted, 8 left EVICTABLE), passes on the last
+   * - X8
+     - Every reservation check waits until the charge counters settle,
+       three cycles after any usage decrement. U's PREFIX fails with
+       MEM_ERROR at the same block in both runs and releases 99 blocks.
+       Where U's blocks missed, each release decrement credits U and starts
+       the wait again. Where they hit pages that another of U's sequences
+       maps, none does. T's command checked during the release therefore
+       starts later in one run than in the other, and a PREFIX start that
+       moves past the last cycle reaching the open window completes a period
+       later.
+     - high
+     - None yet, listed in the known issues with the probe's figure. The
+       wait should start again in every reserved release and command
+       decrement cycle whether or not it credits, or the checks should read
+       the counters only in cycles that the frame gives.
+     - A probe case on the last schedule change: an APPEND rung at a fixed
+       cycle of the period waits 1 cycle for its check beside a release that
+       credits nothing and up to 35 beside one that credits. No test of the
+       suite.
+   * - X9
+     - A FILL with H = 1 is 66 beats, so FILLs can complete every 66 cycles
+       when no lookup is in flight, 2.2 to 2.6 a period at the plan's
+       periods and 3.4 at P = 223, against two filled-bit cycles. The
+       8-entry queue of filled bits has no back-pressure.
+     - medium
+     - Fixed. Filled bits take the three background units' cycles and one
+       command cycle in 16 beyond them, 3 a period at P_min.
+     - ``make test-pgm`` spaces its FILLs 66 cycles apart. No run at long
+       periods.
+   * - X10
+     - With a registered read the step answer comes a cycle later. Kept two
+       cycles before the next table read, the two steps move to 2c - 15 and
+       2c - 7 and the insert's table write to 2c - 8, a cycle of the slots'
+       table reads, so two lookups meet on the node table. Forwarding needs
+       a third written word, and an LRU pop right after a pop or after an
+       unlink of the head needs a head that has not been read yet.
+     - medium
+     - Not needed. The store keeps one read cycle, and its synthesis of the
+       large build gives the record read path 53 ps of slack.
+     - ``make synth-unit UNIT=fk_pgm BUILD=large``, as reported with the
+       store (not run for this review)
+   * - X11
+     - The specification keeps the LRU list in the order in which pages
+       became evictable, and the changes insert a command's unfilled leaf at
+       the head.
+     - low
+     - Fixed. The specification states the exception, and the RTL and the
+       model insert such a node at the head.
+     - none
+   * - X12
+     - The fk_pgm proof runs at 8 pages, which 16 slot stages can hold
+       entirely, so no command allocates. The harness drives the period at
+       P_min with a depth of 22, and the first unit comes at cycle 25, so
+       the proof reaches no record operation but the steps.
+     - medium
+     - Fixed for the proof configuration. A parameter gives staged pages to
+       the two slots that the harness's lookups take, and the harness's
+       frame starts ahead of the command units. The proof does not cover 16
+       stages.
+     - ``make test-pgm-props`` passes on the last change. ``make formal``
+       not run.
+   * - X13
+     - The worst fk_pgm layout path before the changes ran from the step
+       input to a macro address. The two-port store drives the address, the
+       write mask and the write data of every macro row, and the plan's
+       timing check names only the read multiplexer. The first layouts of
+       fk_lru on the store missed setup by tens and then by several
+       nanoseconds, on the mask and on write-data bits that each drove 512
+       macro pins. The record RAM repeats its 115-bit word 64 times across a
+       line, so each of its write-data bits drives 64 pins in every macro row,
+       512 in the large build and 128 in the small build.
+     - medium
+     - Fixed for fk_lru on the store branch (mask gated by row, link writes a
+       cycle late, banks of 4,096 pages with their own write registers), whose
+       layout now meets every target by its documents. None yet for fk_pgm,
+       which has not been laid out on the store.
+     - none: ``make pnr-unit UNIT=fk_pgm`` not run
+   * - X14
+     - U's FILL of a filled tree page is refused and writes nothing, and of
+       its own unfilled page it is accepted and asks the write port for
+       16-beat bursts. T's APPEND writes a block-table entry for each new
+       block in turn with those bursts, so an APPEND of 100 blocks can
+       complete about 1,800 cycles later where U's FILLs are accepted, and
+       while all four completion slots are held the page manager takes no
+       command or lookup end. Worked from the specification's write-port
+       rule, not from fk_kvdma.
+     - medium
+     - None yet. Outside this plan. Command writes need a write-port share
+       of fixed cycles, or the isolation claim is limited to lookups with
+       completion slots per tenant.
+     - none
+   * - X15
+     - First schedule change. Unit g's parent decrement was written at
+       x + 14, while unit g + 1's evict read its page at x + 11. When that
+       page was the parent of unit g's page, the evict saw one child,
+       refused and put the page at the tail, and the unit's refill got no
+       page. A FREE of a filled chain lists 63 to 0 in that order, so one
+       period evicted 63 and relisted 62 to 48, and with ``LOOKUP_RESERVE``
+       0 the next 15 misses ended NO_SPACE with thousands of pages
+       EVICTABLE.
+     - high
+     - Fixed. Each eviction's parent decrement is taken from its write stage
+       and lands before the next unit's evict reads.
+     - ``make test-top-missreserve-small``: NO_SPACE for tenant 0 with 1,295
+       pages EVICTABLE on the first change, pass on the last. A probe case:
+       40 periods of background eviction took 2 pages of a released 64-page
+       chain on the first change, and all 64 in 22 periods on the last.
+   * - X16
+     - First schedule change. The background units evicted only between the
+       watermarks, so with ``LOW_WATERMARK`` below ``LOOKUP_RESERVE`` the
+       FREE count stayed below ``LOOKUP_RESERVE`` while pages were
+       EVICTABLE.
+     - low
+     - Fixed. A background unit also evicts while fewer than
+       ``LOOKUP_RESERVE`` pages are FREE.
+     - none
+   * - X17
+     - The 16 release units of a period come in one run, and the walker
+       keeps at most 4 block-table reads outstanding on one map cycle in
+       four, so it has about 12 operations ready for them. A release of 200
+       blocks took 19 periods, about 10.5 blocks a period, where 16 failing
+       lookups map 16.
+     - medium
+     - None yet, listed in the known issues. The release units could be
+       spread over the period, or the walker could read 16 blocks ahead.
+     - ``make test-pgm`` prints the release time
+   * - X18
+     - First schedule change. The hold on parked writes was gone while the
+       records, charge sets and links were still banked single-port RAMs. In
+       V1's worst bank a period of 185 cycles carried about 150 record
+       operations, about 300 accesses of one bank, so the 24-entry buffer
+       overflowed in the first period.
+     - medium
+     - Fixed by the merge of the two-port store into the schedule branch.
+     - none: the bank case of ``make test-pgm`` wrote nothing
+   * - X19
+     - ``fk_ram_1r1w`` states that a read of the line under write takes the
+       macro's old line, and the forwards of fk_pgm_pipe and fk_lru rely on
+       it for every other word of that line. The macro file in the
+       repository is a port stub, simulation builds the RAM from flops, and
+       the platform's behavioural model of fakeregfile_128x64 has a single
+       address port that matches neither its Liberty nor its LEF pins, so
+       nothing fixes what the macro returns. With 64 records a line, a read
+       meets a write of its line whenever the two pages lie in one group of
+       64, not only when they are the same page.
+     - low
+     - None yet. The read-during-write behaviour should come from the
+       macro's documentation and be stated in the wrapper, or reads and
+       writes of one line should be kept apart.
+     - none
+   * - X20
+     - The specification contradicts itself. The status table, the failures
+       under Command checks and Stopped lookups let a miss fail only when no
+       page is FREE or EVICTABLE, and check 10 counts FREE and EVICTABLE
+       pages for an APPEND, while Allocation and eviction lets a miss fail
+       with FREE pages in other stages and counts only pages outside them.
+       The same section says that every popped page is evicted in its unit
+       and that a popped head goes back to the tail, and Usage and charges
+       still says that a tenant at its quota cannot make another tenant's
+       allocation fail.
+     - low
+     - Mostly fixed. The status table, check 10, Stopped lookups and the
+       eviction text now agree with the stages, and the guarantee is limited
+       as in X1. The failures listed under Command checks still let a miss
+       fail only when no page is FREE or EVICTABLE.
+     - none: specification text
+   * - X21
+     - ``make test-top-appendevict-small`` fails on the last schedule change
+       with 3 errors at its final page counts (PAGES_FREE 33 against 118 in
+       the model, PAGES_EVICTABLE 684 against 599), although tenant 0's
+       completion cycles match in both runs, and the change takes the test
+       off ``dv/known_failures.txt``.
+     - medium
+     - Listed again in ``dv/known_failures.txt`` and the known issues. The
+       cause, in the engine or in the model, has not been traced.
+     - ``make test-top-appendevict-small`` on the last schedule change
+
+Check of the record changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes were read as they landed on the store and schedule branches, and
+V1 to V5 and W1 to W7 were worked again through the changed RTL and
+specification. The runs named below were made on a copy of the schedule
+branch with the two-port store merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 12 60
+
+   * - case
+     - change read
+     - result
+     - case worked through the change
+   * - V1, W1, W7
+     - record store, record schedule
+     - fixed
+     - The records, charge sets and links take a read and a write at any
+       address in every cycle, so no write is parked and no bank is worst,
+       and ``RecordPeriodMin`` (195) counts every unit of the schedule, the
+       16 release units at fixed places and the command cycles.
+   * - V2, W3
+     - record schedule
+     - fixed in the test, X1 open
+     - Every slot has its own stage, refilled by its own unit in every period
+       from the free list or by eviction. ``make test-top-missreserve-small``
+       passes: tenant 0's PREFIX completes 3,600 cycles after its doorbell
+       in both runs. At full reserves the staged pages still fail a tenant
+       within its reserve (X1).
+   * - V3
+     - record schedule
+     - fixed in timing
+     - A command allocation takes the spare page, which four command units
+       of fixed cost refill every period. In ``make
+       test-top-appendevict-small`` tenant 0's APPEND and PREFIX complete
+       9,813 and 13,360 cycles after their doorbells in both runs. The test
+       still fails on the page counts against the model at its end (X21).
+   * - V4
+     - record schedule
+     - fixed, at a lower rate
+     - Releases take 16 release units of their own and no hold, and other
+       tenants' commands do not wait for them. The walk reaches about 10.5
+       blocks a period (X17).
+   * - V5
+     - specification
+     - fixed
+     - The teardown bound gives P / 16 and P / 34 cycles for each mapped
+       block at P_min.
+   * - W2
+     - record schedule
+     - fixed
+     - A child-count decrement removes no node, so an eviction costs its
+       unit only, and the release of a failed PREFIX still removes the
+       nodes it inserted (X7).
+   * - W4
+     - record schedule
+     - fixed
+     - Pops and evicts lie outside the steps' cycles, so no acquire meets a
+       popped page, and each eviction's parent decrement lands before the
+       next unit evicts (X15). A popped head with a pending decrement still
+       goes back to the tail as a safeguard.
+   * - W5
+     - record schedule
+     - fixed
+     - Each slot has a node-command register served in its own cycle, and
+       the unit and release classes have queues served in theirs.
+   * - isolation at P_min
+     - record schedule
+     - holds in the tests run
+     - ``make test-top-treeisofast-small`` and ``make
+       test-top-hostorder-small`` pass at P = 195, the first with no
+       difference of tenant 0 between its runs. X8 and X14 are cases these
+       tests do not contain.
+   * - W6
+     - record schedule
+     - fixed
+     - FREE removes no node, so its length follows its block count. ``make
+       test-top-freeremove-small`` passes: tenant 0's APPEND and PREFIX
+       complete 2,135 and 5,698 cycles after their doorbells in both runs.
