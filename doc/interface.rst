@@ -374,6 +374,13 @@ A FILL of a page that is not a tree node (a private page, or the partial last
 block of a prompt) is allowed and only writes the page. A FILL of an unfilled
 tree node with one reference writes the page and then fills the node.
 
+The filled bit is queued when the FILL's last write is acknowledged and is
+applied in a later filled-bit cycle. It applies only to the node that held
+the page when the FILL completed. A page that leaves for FREE first (a FREE or
+teardown of the sequence, then the node's removal or eviction) drops its
+queued bit, so a node that a later insert places on the same page stays
+unfilled until a FILL of its own.
+
 Checks and running commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -64,11 +64,6 @@ Features and checks not yet in place
   them, and a PREFIX of the same prompt cannot insert its blocks meanwhile.
   ``make test-pgm`` evicts every page after such a FREE before it inserts
   the prompt again. This was found by a review.
-* A filled bit waits for a filled-bit cycle (three a period at P_min, one in
-  16 of the command cycles of a longer period) and carries no generation.
-  A FREE of the page, its eviction and its reallocation to another tenant's
-  insert can come first, and the late bit then marks the new node filled.
-  This was found by a review and is not tested.
 * A popped LRU head whose child-count decrement is still in flight goes back
   to the list's tail, and its unit's refill then takes a free page or none.
   The schedule applies every eviction's decrement before the next unit's

@@ -268,6 +268,15 @@ child becomes EVICTABLE and enters the LRU list, and an unfilled parent that
 loses its last child stays on the list. Each is then removed by the eviction
 that pops it, in that eviction's reserved cycles.
 
+fk_pgm holds up to eight filled bits in a queue of registers. Every page that
+the write stage sends to FREE clears the live bit of each queued entry for the
+same page, and an entry whose live bit is clear is dropped at the head without
+taking a filled-bit cycle. A page leaves for FREE before it can be staged or
+allocated again, so a bit never reaches a node inserted after its FILL. The
+queue needs no generation, because the FILL's job slot is freed two cycles
+after ``fill_done`` and a FREE or teardown of the sequence waits at its fence
+until then.
+
 The release walker has fixed cycles of its own on both shared ports, taken
 whether or not a release runs, so a release never moves the cycles of another
 tenant's commands. On the block-table port it has one cycle in four, which

@@ -222,7 +222,6 @@ module fk_pgm
   logic lookup_done_full;
   logic fill_full;
   logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
-  logic [$clog2(8+1)-1:0] fill_count_unused;
   logic [PostCountW-1:0] step_map_count;
   logic [$clog2(MapAhead+2)-1:0] tag_count;
   logic map_wait_q;
@@ -481,26 +480,56 @@ module fk_pgm
       .shared_i       (shared)
   );
 
-  logic fill_fifo_in_ready;
-  logic fill_fifo_out_valid;
+  // filled bits wait here for their cycles. A page that leaves for FREE drops its waiting bits,
+  // because a bit applied after the page's next insert would mark another prompt's node filled.
+  localparam int unsigned FillDepth = 8;
+  localparam int unsigned FillPtrW = $clog2(FillDepth);
 
-  fk_fifo #(
-      .Width($bits(fill_done_t)),
-      .Depth(8)
-  ) u_fill_fifo (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (fill_done_valid_i),
-      .in_ready_o (fill_fifo_in_ready),
-      .in_data_i  (fill_done_i),
-      .out_valid_o(fill_fifo_out_valid),
-      .out_ready_i(fill_pop),
-      .out_data_o (fill_head),
-      .count_o    (fill_count_unused)
-  );
+  fill_done_t fill_entry_q[FillDepth];
+  logic [FillDepth-1:0] fill_live_q;
+  logic [FillPtrW-1:0] fill_rd_q;
+  logic [FillPtrW-1:0] fill_wr_q;
+  logic [FillPtrW:0] fill_count_q;
+  logic fill_push;
+  logic fill_drop;
+  logic fill_advance;
+  logic fill_head_live;
 
-  assign fill_empty = !fill_fifo_out_valid;
-  assign fill_full  = !fill_fifo_in_ready;
+  assign fill_push = fill_done_valid_i && !fill_full;
+  assign fill_head_live = fill_count_q != '0 && fill_live_q[fill_rd_q];
+  assign fill_drop = fill_count_q != '0 && !fill_live_q[fill_rd_q];
+  assign fill_advance = fill_pop || fill_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_live_q <= '0;
+      fill_rd_q <= '0;
+      fill_wr_q <= '0;
+      fill_count_q <= '0;
+      for (int i = 0; i < FillDepth; i++) begin
+        fill_entry_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < FillDepth; i++) begin
+        if (pipe_free_push && fill_entry_q[i].page == free_page) begin
+          fill_live_q[i] <= 1'b0;
+        end
+      end
+      if (fill_push) begin
+        fill_entry_q[fill_wr_q] <= fill_done_i;
+        fill_live_q[fill_wr_q] <= !(pipe_free_push && fill_done_i.page == free_page);
+        fill_wr_q <= fill_wr_q + FillPtrW'(1);
+      end
+      if (fill_advance) begin
+        fill_rd_q <= fill_rd_q + FillPtrW'(1);
+      end
+      fill_count_q <= fill_count_q + (FillPtrW + 1)'(fill_push) - (FillPtrW + 1)'(fill_advance);
+    end
+  end
+
+  assign fill_head = fill_entry_q[fill_rd_q];
+  assign fill_empty = !fill_head_live;
+  assign fill_full = fill_count_q == (FillPtrW + 1)'(FillDepth);
 
   assign cmd_uop_valid = cmd_uop_offer;
   assign rel_uop_valid = rel_uop_offer;
@@ -842,6 +871,7 @@ module fk_pgm
   `FK_ASSERT(map_rsp_expected, map_rsp_valid_i |-> !tag_empty)
   `FK_ASSERT(lookup_done_no_overflow, lookup_done_valid_i |-> !lookup_done_full)
   `FK_ASSERT(fill_done_no_overflow, fill_done_valid_i |-> !fill_full)
+  `FK_ASSERT(fill_pop_live, fill_pop |-> fill_head_live)
   `FK_ASSERT(step_map_no_overflow, step_map_push |-> 32'(step_map_count) < PostDepth)
   `FK_ASSERT(step_map_posts_only, step_map_push |-> step_map.op == MAP_POST)
   `FK_ASSERT(usage_within_used,

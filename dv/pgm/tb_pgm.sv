@@ -2652,6 +2652,56 @@ module tb;
     settle();
   endtask
 
+  // A filled bit held in its queue past the FREE of its sequence, the eviction of its page and
+  // the page's next insert by another tenant. The hold is longer than the filled-bit cycles
+  // allow, so the case does not depend on where they fall.
+  task automatic case_late_fill();
+    cmd_rsp_t response;
+    page_t page;
+    int block;
+    do_reset();
+
+    model_open(0, 45);
+    run_prefix(0, 45, 16, 85000, response);
+    if (response.hits != 0) fail("late fill: first prefix hit");
+    page = bt_page(45, 0);
+    force dut.fill_empty = 1'b1;
+    fill(page);
+    model_free(0, 45);
+    settle();
+    evict_all();
+    if (page_is_node(page)) fail("late fill: page still a node after eviction");
+
+    // the next tenant's prompt takes the recycled page
+    model_open(1, 46);
+    run_prefix(1, 46, 512, 86000, response);
+    block = -1;
+    for (int b = 0; b < 32; b++) begin
+      if (bt_page(46, b) == page) block = b;
+    end
+    if (block < 0) fail("late fill: recycled page not allocated again");
+    release dut.fill_empty;
+    for (int b = 0; b < block; b++) fill(bt_page(46, b));
+    settle();
+    foreach (nodes[key]) begin
+      if (nodes[key].page == page && nodes[key].filled) begin
+        fail($sformatf("late fill: block %0d of the new prompt marked filled", block));
+      end
+    end
+
+    model_open(1, 47);
+    run_prefix(1, 47, 512, 86000, response);
+    if (response.hits != block) begin
+      fail($sformatf("late fill: second prefix hit %0d blocks, expected %0d", response.hits,
+                     block));
+    end
+    model_free(1, 46);
+    model_free(1, 47);
+    settle();
+    compare_state("late filled bit");
+    evict_all();
+  endtask
+
   `include "tb_pgm_cmd_cases.svh"
 
   initial begin
@@ -2790,6 +2840,8 @@ module tb;
     case_long_lookups();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_reset", cycle);
     case_reset();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_late_fill", cycle);
+    case_late_fill();
 
     if (errors == 0) begin
       $display("tb_pgm: PASS, %0d cycles, %0d copies, %0d removals", cycle, copies, removals);
