@@ -64,6 +64,13 @@ Features and checks not yet in place
   them, and a PREFIX of the same prompt cannot insert its blocks meanwhile.
   ``make test-pgm`` evicts every page after such a FREE before it inserts
   the prompt again. This was found by a review.
+* A queued filled bit is dropped when its page leaves for FREE. The unit
+  case in ``make test-pgm`` holds the queue by force past a FREE, an eviction
+  and another tenant's insert of the page, longer than the filled-bit cycles
+  allow, and no top-level test makes a filled bit wait past such a sequence.
+  The rule also relies on the FILL's job slot holding the FREE or teardown
+  fence until the bit is queued, which was read in fk_sched for FREE and not
+  traced for teardown.
 * A popped LRU head whose child-count decrement is still in flight goes back
   to the list's tail, and its unit's refill then takes a free page or none.
   The schedule applies every eviction's decrement before the next unit's
