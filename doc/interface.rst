@@ -2002,13 +2002,14 @@ sequence stays busy until the release of those blocks has ended. The release
 runs afterwards, from the last mapped block to the first, in the 16 release
 units of every period on the page records, which no other work uses, and in
 one block-table port cycle of every four, which commands never use. The
-release units take at most 16 blocks a period. The walk keeps four
-block-table reads outstanding, and beside 15 lookups that miss every block
-``make test-pgm`` measured a release of 200 blocks in 19 periods at P_min,
-about 10.5 blocks a period. Releases run one at a time, in the order in which their
-lookups ended, and commands of other tenants do not wait for them. A failed
-PREFIX whose lookup mapped nothing leaves its sequence free at its
-completion, as one that succeeds does.
+release units take 16 blocks a period. The walk reads the pages of up to 32
+blocks ahead of them, with at most four block-table reads outstanding, so
+every unit finds its block. Beside 15 lookups that miss every block ``make
+test-pgm`` measured a release of 200 blocks in 13 periods at P_min. Releases
+run one at a time, in the order in which their lookups ended, and commands
+of other tenants do not wait for them. A failed PREFIX whose lookup mapped
+nothing leaves its sequence free at its completion, as one that succeeds
+does.
 
 The nodes that the lookup inserted are unfilled, and the release removes
 each of them and returns its page to FREE (see `Allocation and eviction`_).
@@ -2407,7 +2408,7 @@ the other in the order in which their lookups ended; then the frees of step
 4, one FREE for each open sequence of t, at most 34 blocks a period at P_min
 (see `Lookup timing`_). Each block that t has mapped thus adds at least
 P / 16 cycles for its release and P / 34 for its free at P_min, and about
-P / 10 and P / 32 in ``make test-pgm``. A lookup of t that fk_rtree had not yet
+P / 16 and P / 32 in ``make test-pgm``. A lookup of t that fk_rtree had not yet
 taken at the write starts only if it was offered to fk_rtree by the cycle
 after the write, and it stops at block 0, so the bound follows only from
 lookups that were started or offered by then.

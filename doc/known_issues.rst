@@ -45,12 +45,12 @@ Features and checks not yet in place
   2,000 cycles before, and filling the pool of the small build with APPENDs
   takes about 800,000 cycles. The unit bench's cycle watchdog was raised
   from 3 to 12 million cycles for its cases that fill the pool.
-* A release walk keeps four block-table reads outstanding, and the 16
-  release units of a period come in one run of 48 cycles, so the walk
-  releases about 10.5 blocks a period beside lookups (200 blocks in 19
-  periods at P_min in ``make test-pgm``), short of the 16 a period at which
-  16 failing lookups map blocks. Under a long run of such failures the
-  release queue can still fill and delay lookup ends (V4, W1).
+* A release walk reads up to 32 blocks ahead of the 16 release units of a
+  period with four block-table reads outstanding, and releases 16 blocks a
+  period beside lookups (200 blocks in 13 periods at P_min in ``make
+  test-pgm``). Only the small build's worst case measures the rate, and
+  whether it holds where block-table lines miss the block-table cache at a
+  longer memory latency has not been measured.
 * The 16 staged pages count as FREE but are never given to commands. A
   PREFIX miss takes only its own slot's staged page, so it can end with
   NO_SPACE while other slots' stages hold FREE pages, and the pool that

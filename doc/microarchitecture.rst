@@ -227,7 +227,12 @@ fk_rtree keeps its slot, because the end can free a lower one.
 
 A walk keeps up to four block-table requests outstanding. Each read answer
 becomes one record operation, in block order, and a FORK also writes the
-destination's entry. A read that fails is issued again: the walker drops the
+destination's entry. The answers wait in a queue that holds only the page
+and the pin bit of each block, the rest of the operation coming from the
+walk's request. A command's walk queues four of them. The release walker
+queues 32, two periods of release units, because its units come in one run
+of 48 cycles each period and four reads outstanding return only about 12
+answers in that run. A read that fails is issued again: the walker drops the
 answers of the reads issued after it and resumes at the failed block, so
 releases keep their order from the last block to the first. A FREE queues
 the superseded pages of the speculative record before it issues the first

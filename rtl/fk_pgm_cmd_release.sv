@@ -49,6 +49,11 @@ module fk_pgm_cmd_release
 
   localparam int unsigned TurnW = $clog2(TurnEvery);
 
+  // The walk reads ahead of the release units, which come in one run each period, so that every
+  // unit finds its block. Its block-table reads in flight stay as few as a command's.
+  localparam int unsigned ReleaseAhead = 2 * RecReleases;
+  localparam int unsigned ReleaseReads = 4;
+
   typedef struct packed {
     seq_t seq;
     tenant_t tenant;
@@ -104,7 +109,9 @@ module fk_pgm_cmd_release
   end
 
   fk_pgm_walk #(
-      .Build(Build)
+      .Build         (Build),
+      .MaxOutstanding(ReleaseAhead),
+      .MaxReads      (ReleaseReads)
   ) u_walk (
       .clk_i,
       .rst_ni,

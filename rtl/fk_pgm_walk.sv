@@ -5,7 +5,8 @@ module fk_pgm_walk
   import fk_pgm_pkg::*;
 #(
     parameter build_e Build = BUILD_LARGE,
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned MaxOutstanding = 4,
+    parameter int unsigned MaxReads = MaxOutstanding
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +31,7 @@ module fk_pgm_walk
 );
 
   localparam int unsigned CountW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
 
   typedef logic [BlockW:0] block_count_t;
   typedef logic [CountW-1:0] out_count_t;
@@ -45,6 +47,12 @@ module fk_pgm_walk
     block_t block;
     page_t  page;
   } write_t;
+
+  // operation waiting for the pipeline, completed from the request at its issue
+  typedef struct packed {
+    page_t page;
+    logic  pin;
+  } pending_t;
 
   logic active_q;
   walk_req_t req_q;
@@ -75,14 +83,15 @@ module fk_pgm_walk
   logic sent_in_ready;
   logic sent_out_valid;
   sent_t sent_head;
-  out_count_t sent_count;
+  logic [ReadCountW-1:0] sent_count;
   out_count_t reads_in_flight_q;
   logic [CountW:0] reads_total;
 
   // operations waiting for the pipeline and FORK entries waiting for the map port
   logic uop_in_valid;
   logic uop_in_ready;
-  uop_t uop_in;
+  pending_t uop_in;
+  pending_t uop_head;
   logic uop_out_valid;
   out_count_t uop_count;
   logic write_in_valid;
@@ -106,9 +115,9 @@ module fk_pgm_walk
   assign slot_free = !pend_valid_q || map_ready_i;
   assign load_write = active_q && slot_free && write_out_valid;
   assign load_read = active_q && slot_free && !write_out_valid && !rsp_read_failed &&
-      !(|old_left_q) && issued_q < req_q.count && 32'(sent_count) + 32'(pend_valid_q) < MaxOutstanding &&
+      !(|old_left_q) && issued_q < req_q.count && 32'(sent_count) + 32'(pend_valid_q) < MaxReads &&
       32'(reads_total) + 32'(uop_count) < MaxOutstanding &&
-      32'(sent_count) + 32'(pend_valid_q) + 32'(write_count) < MaxOutstanding;
+      32'(sent_count) + 32'(pend_valid_q) + 32'(write_count) < MaxReads;
 
   assign map_valid_o = pend_valid_q;
   assign map_o.op = pend_q.read ? MAP_READ : MAP_WRITE;
@@ -119,7 +128,7 @@ module fk_pgm_walk
 
   fk_fifo #(
       .Width($bits(sent_t)),
-      .Depth(MaxOutstanding)
+      .Depth(MaxReads)
   ) u_sent (
       .clk_i,
       .rst_ni,
@@ -153,32 +162,17 @@ module fk_pgm_walk
   assign old_push = active_q && (|old_left_q) && 32'(uop_count) < MaxOutstanding;
 
   always_comb begin
-    uop_in = '0;
-    uop_in.src = SRC_CMD;
-    uop_in.tenant = req_q.tenant;
     uop_in.page = map_rsp_i.page;
-    unique case (req_q.op)
-      WALK_FREE: begin
-        uop_in.ref_dec = 1'b1;
-        uop_in.charge_dec = 1'b1;
-        uop_in.pin_dec = block_count_t'(sent_head.block) < req_q.pinned_blocks;
-      end
-      WALK_FORK: begin
-        uop_in.ref_inc = 1'b1;
-        uop_in.charge_inc = 1'b1;
-      end
-      WALK_PIN: uop_in.pin_inc = 1'b1;
-      default:  uop_in.pin_dec = 1'b1;
-    endcase
+    uop_in.pin  = block_count_t'(sent_head.block) < req_q.pinned_blocks;
     if (old_push) begin
       uop_in.page = req_q.spec[old_index].old_page;
-      uop_in.pin_dec = 1'b0;
+      uop_in.pin  = 1'b0;
     end
   end
   assign uop_in_valid = rsp_read_ok || old_push;
 
   fk_fifo #(
-      .Width($bits(uop_t)),
+      .Width($bits(pending_t)),
       .Depth(MaxOutstanding)
   ) u_uops (
       .clk_i,
@@ -188,9 +182,30 @@ module fk_pgm_walk
       .in_data_i  (uop_in),
       .out_valid_o(uop_out_valid),
       .out_ready_i(uop_ready_i),
-      .out_data_o (uop_o),
+      .out_data_o (uop_head),
       .count_o    (uop_count)
   );
+
+  // the request stays unchanged for the whole walk
+  always_comb begin
+    uop_o = '0;
+    uop_o.src = SRC_CMD;
+    uop_o.tenant = req_q.tenant;
+    uop_o.page = uop_head.page;
+    unique case (req_q.op)
+      WALK_FREE: begin
+        uop_o.ref_dec = 1'b1;
+        uop_o.charge_dec = 1'b1;
+        uop_o.pin_dec = uop_head.pin;
+      end
+      WALK_FORK: begin
+        uop_o.ref_inc = 1'b1;
+        uop_o.charge_inc = 1'b1;
+      end
+      WALK_PIN: uop_o.pin_inc = 1'b1;
+      default:  uop_o.pin_dec = 1'b1;
+    endcase
+  end
 
   assign uop_valid_o = uop_out_valid;
   assign uop_fire = uop_valid_o && uop_ready_i;

@@ -454,7 +454,7 @@
   // command cycles of a period at the shortest period, as the specification counts them, and
   // the blocks a release walk frees a period beside lookups
   localparam int unsigned PeriodCmdTurns = 34;
-  localparam int unsigned ReleaseRate = 10;
+  localparam int unsigned ReleaseRate = 16;
 
   // Record schedule, counted per period: the cycles of each class, and the operations waiting
   // in them that did not issue.
@@ -617,9 +617,8 @@
     if (sched_free_refills != 0 || sched_empty_refills != 0) begin
       fail("worst case: a refill did not evict");
     end
-    // The walk keeps four block-table reads outstanding, which the release units of a period
-    // use up faster than the reads come back, so it releases about 11 blocks a period here.
-    if (release_periods > (ErrorBlock + ReleaseRate - 1) / ReleaseRate + 2) begin
+    // one period more for the walk's start after the completion
+    if (release_periods > (ErrorBlock + ReleaseRate - 1) / ReleaseRate + 1) begin
       fail($sformatf("worst case: release of %0d blocks took %0d periods", ErrorBlock,
                      release_periods));
     end
