@@ -221,6 +221,8 @@ module fk_pgm
   hold_t hold;
   logic lookup_done_full;
   logic fill_full;
+  logic fill_pending;
+  page_t pipe_s1_page;
   logic [$clog2(NumLookups+1)-1:0] lookup_done_count_unused;
   logic [PostCountW-1:0] step_map_count;
   logic [$clog2(MapAhead+2)-1:0] tag_count;
@@ -317,7 +319,9 @@ module fk_pgm
       .shared_page_i      (shared_page),
       .shared_o           (shared),
       .page_counts_o      (counts),
-      .sweeping_o         (sweeping)
+      .sweeping_o         (sweeping),
+      .s1_page_o          (pipe_s1_page),
+      .fill_pending_i     (fill_pending)
   );
 
   fk_pgm_alloc #(
@@ -524,6 +528,17 @@ module fk_pgm
         fill_rd_q <= fill_rd_q + FillPtrW'(1);
       end
       fill_count_q <= fill_count_q + (FillPtrW + 1)'(fill_push) - (FillPtrW + 1)'(fill_advance);
+    end
+  end
+
+  // a waiting bit of the page in the pipeline's stage one, for the release decisions there
+  always_comb begin
+    fill_pending = 1'b0;
+    for (int i = 0; i < FillDepth; i++) begin
+      if ({1'b0, FillPtrW'(FillPtrW'(i) - fill_rd_q)} < fill_count_q && fill_live_q[i] &&
+          !fill_entry_q[i].error && fill_entry_q[i].page == pipe_s1_page) begin
+        fill_pending = 1'b1;
+      end
     end
   end
 

@@ -52,7 +52,11 @@ module fk_pgm_pipe
     output logic  shared_o,
 
     output page_counts_t page_counts_o,
-    output logic         sweeping_o
+    output logic         sweeping_o,
+
+    // page of stage one, and whether a filled bit of it still waits for its cycle
+    output page_t s1_page_o,
+    input  logic  fill_pending_i
 );
 
   // a pool under 16 pages keeps two sets, so the set address never has zero width
@@ -183,6 +187,9 @@ module fk_pgm_pipe
   logic evict_ok;
   logic evict_relist;
   logic remove_unfilled;
+  // A node whose FILL has ended is filled for releases even while its filled bit still waits for
+  // its cycle, because the bit can wait most of a period and a FREE may pass its fence before it.
+  logic filled_now;
   logic charge_hit;
   logic slot_hit;
   logic table_hit;
@@ -263,6 +270,8 @@ module fk_pgm_pipe
       .raddr_i(PageAddrW'(shared_page_i)),
       .rdata_o(shared_rdata)
   );
+
+  assign s1_page_o = s1_q.page;
 
   always_comb begin
     shared_o = shared_rdata;
@@ -400,8 +409,9 @@ module fk_pgm_pipe
     // a node for the next eviction instead, and a child-count decrement leaves an unfilled
     // parent on the list, where it is evicted as a leaf in its turn. Neither then costs more
     // than its reserved cycles.
+    filled_now = new_rec.rec.filled || fill_pending_i;
     remove_unfilled = s1_q.src == SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) &&
-        new_rec.rec.tree && !new_rec.rec.filled && new_rec.rec.refs == '0 &&
+        new_rec.rec.tree && !filled_now && new_rec.rec.refs == '0 &&
         new_rec.rec.pins == '0 && new_rec.rec.children == '0;
     if (remove_unfilled) begin
       new_rec.rec.tree = 1'b0;
@@ -623,7 +633,7 @@ module fk_pgm_pipe
             evict_relist;
         // an unfilled leaf that a command leaves unreferenced is the next page evicted
         s2_lru_head_q <= apply && new_state == PS_EVICTABLE && old_state != PS_EVICTABLE &&
-            s1_q.src != SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) && !new_rec.rec.filled &&
+            s1_q.src != SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) && !filled_now &&
             new_rec.rec.children == '0;
         s2_lru_unlink_q <= apply && old_state == PS_EVICTABLE && new_state != PS_EVICTABLE &&
             !s1_q.evict;
@@ -778,7 +788,7 @@ module fk_pgm_pipe
              s1_valid_q && apply && remove_unfilled |-> new_state == PS_FREE && !new_rec.rec.filled)
   `FK_ASSERT(
       no_unfilled_leaf_listed_by_release,
-      s1_valid_q && apply && new_state == PS_EVICTABLE && s1_q.src == SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) |-> new_rec.rec.filled || new_rec.rec.children != '0)
+      s1_valid_q && apply && new_state == PS_EVICTABLE && s1_q.src == SRC_REL && (s1_q.ref_dec || s1_q.pin_dec) |-> filled_now || new_rec.rec.children != '0)
   `FK_ASSERT(removal_not_evict, s2_valid_q && s2_removed_q |-> !s2_q.evict && !s2_q.insert)
   `FK_ASSERT(one_lru_side_effect, s2_valid_q |-> !(s2_lru_insert_q && s2_lru_unlink_q))
 
