@@ -365,6 +365,17 @@ Targets
 Weaknesses
 ----------
 
+* The isolation tests treeisorand, releaseiso and unpiniso, which failed on
+  the RTL before the fixed record schedule and pass on it, check the compared
+  traffic against the specification only and not against the model, so page
+  states and usage after it are not compared. Their page-count check reads
+  the four registers one at a time and counts only samples whose two
+  readings agree. COMMIT(0) and UNPIN in unpiniso release no tree node in
+  either run, because by the command effects neither can. treeisorand sends
+  FILL packets only where their status is the same in both runs, and its
+  tenant 0 never looks up a prompt with no hit. No PREFIX in them has ended
+  with NO_SPACE, so their check of NO_SPACE against the FREE and EVICTABLE
+  counts has never fired.
 * The proofs of fk_sched and fk_pv (small build, one head) need the stages
   of ``make equiv-synth`` as hints. Without them, on the RTL of commit
   5e5541e, the check of fk_sched's synthesized netlist from every power-up
