@@ -638,13 +638,12 @@ Weaknesses
   (commit 0b2530b), with one read port. The large build's fk_kvdma has not
   been laid out. fk_btc's queue of eight READs and WRITEs and its entry path
   met timing in fk_btc's layout at full size (commit 7056890).
-* An unfilled node is removed, and its page returned to FREE, at the release
-  that takes its last reference. A FILL completion that arrives after that
-  release sets the filled bit of whatever node then holds the page, which can
-  be a new node of another prompt. Before the removal rule this needed the
-  page to be evicted first. Whether every FILL burst of a sequence completes
-  before a FREE or a failed PREFIX's release of that sequence was not checked.
-  This was found by reasoning and is not tested.
+* A release treats a node as filled while its filled bit waits in fk_pgm's
+  queue for its cycle, so a FREE rung right after a FILL ends lists the page
+  at the tail of the LRU list, and a failed PREFIX's release keeps such a
+  node (``make test-top-appendevict-small``, which failed while the waiting
+  bit was not counted). No unit case of ``make test-pgm`` covers the
+  failed PREFIX's release of such a node.
 * The removal of unfilled nodes adds a compare of the new reference, pin and
   child counts to stage one of the record pipeline. fk_pgm has not been
   synthesized since, so its timing at 400 MHz with this path is not known.
@@ -662,13 +661,6 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-appendevict-small`` fails on the model only. Tenant 0's
-  APPEND of 100 blocks and its PREFIX complete 9,813 and 13,360 cycles after
-  their doorbells in both runs, as the test requires, but after the settle
-  the model has 118 pages FREE where the engine has 33. The model follows
-  the engine's evictions by evicting up to each allocated page in its own
-  LRU order, while the stages' refills evict ahead of the allocations that
-  take their pages. The cause has not been traced further.
 * ``make test-top-exhaustfull-small`` fails. It pins the whole pool with
   APPENDs, which the staged pages and the command spare no longer allow,
   and at four allocations a period it reaches its cycle watchdog of
