@@ -826,7 +826,8 @@ order of the table in `Command checks`_.
    * - 0x09
      - NO_SPACE
      - the worst-case charge does not fit the shared pool, an APPEND finds
-       too few free and evictable pages outside the slots' stages, or a
+       too few free and evictable pages outside the slots' stages and the
+       command spare, or a
        lookup miss finds its slot's stage empty (see `Allocation and
        eviction`_); a hit
        whose charge finds no free way in the charge table is a miss, not
@@ -1274,7 +1275,7 @@ order status           condition
 9     QUOTA            worst-case charge over the quota
 10    NO_SPACE         worst-case charge outside the reserve and the shared
                        pool; APPEND with fewer FREE and EVICTABLE pages
-                       outside the slots' stages than c
+                       than c + 17
 ===== ================ =========================================================
 
 A command refused by these checks changes nothing. The checks reserve every
@@ -1472,14 +1473,18 @@ flight, Q_s its quota and V_s its reserve. The command of tenant t is
 accepted when, with c added to U'_t,
 
 * U'_t is at most Q_t (otherwise QUOTA), and
-* the sum over all tenants of max(0, U'_s - V_s) is at most P minus the sum
-  of all V_s (otherwise NO_SPACE).
+* the sum over all tenants of max(0, U'_s - V_s) is at most P - 17 minus the
+  sum of all V_s (otherwise NO_SPACE).
 
 The reservation is returned when the command completes, and the charges it
-actually made remain in U. A tenant at its quota therefore cannot make the
-allocation of a tenant within its reserve fail, as long as the reserves
-leave the 17 pages of the slots' stages and the command spare (see
-`Allocation and eviction`_), which P here still counts.
+actually made remain in U. The 17 pages are the 16 staged pages of the slots
+and the command spare (see `Allocation and eviction`_), which count as FREE in
+``PAGES_FREE`` but are outside the pool that charges are checked against. A
+tenant at its quota therefore cannot make the allocation of a tenant within
+its reserve fail. Software must keep the sum of all V_s at most P - 17, and a
+larger sum is an error of its settings, under which a tenant within its
+reserve can be refused with NO_SPACE. No register holds P - 17, and P is the
+value of ``PAGES_FREE`` after reset.
 
 Allocation and eviction
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1506,8 +1511,9 @@ allocation therefore waits at most one period for its page, whether the page
 comes from the free list or by eviction, and the command units take at most
 four pages a period.
 
-An APPEND checks at its start that the FREE and EVICTABLE pages outside the
-stages together are at least its charge c, and otherwise ends with NO_SPACE.
+An APPEND checks at its start that the FREE and EVICTABLE pages together,
+less the 17 pages of the stages and the spare, are at least its charge c, and
+otherwise ends with NO_SPACE.
 A refused APPEND therefore changes nothing, and NO_SPACE never waits.
 
 The LRU list holds the EVICTABLE pages in the order in which they became

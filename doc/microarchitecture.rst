@@ -322,8 +322,12 @@ start then covers every page the command takes. A command takes pages from
 the spare register, which the command units refill.
 
 Every slot has a staged page in fk_pgm_units, and a miss takes only its own
-slot's page. The command engine sees only the free pages outside the stages,
-the spare and the EVICTABLE pages (``pages_available``).
+slot's page. The command engine counts the FREE and EVICTABLE pages less
+``HeldPages`` (the stages and the spare, 17 in either build) as
+``pages_available``, whether the stages are full or being refilled, and the
+pool of the charge check is ``NumPages - HeldPages`` less the reserves. The
+free pages and EVICTABLE pages outside the stages therefore cover every empty
+stage and every reserved charge not yet mapped, so each refill finds a page.
 
 Each page record holds the charge pair of one tenant. An allocation always
 finds that place empty. A second tenant's pair goes to the charge table, and

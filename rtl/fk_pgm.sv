@@ -253,6 +253,10 @@ module fk_pgm
   sum_t pool;
   logic [2:0] settle_q;
 
+  // the stages and the spare are outside the pool that charges are checked against
+  localparam int unsigned HeldPages = StageSlots + 1;
+  localparam int unsigned ChargePool = NumPages - HeldPages;
+
   // queues
   logic fill_pop;
   logic fill_empty;
@@ -662,9 +666,13 @@ module fk_pgm
       .empty_o         (node_empty)
   );
 
-  // what a command's checks may count on: free pages outside the stages, the spare and the
-  // EVICTABLE pages
-  assign pages_available = free_total + page_count_t'(spare_valid) + counts.evictable;
+  // FREE and EVICTABLE pages less every stage and the spare, whether held or being refilled
+  always_comb begin
+    page_count_t countable;
+    countable = counts.free_pages + counts.evictable;
+    pages_available = (countable > page_count_t'(HeldPages)) ?
+        countable - page_count_t'(HeldPages) : '0;
+  end
 
   // block-table port: checks first, then step writes, then commands; a request that waits for
   // ready keeps the port, and a place in the tag queue is kept for a check. step writes are
@@ -857,7 +865,7 @@ module fk_pgm
     end
   end
 
-  assign pool = (reserve_sum_q >= sum_t'(NumPages)) ? '0 : sum_t'(NumPages) - reserve_sum_q;
+  assign pool = (reserve_sum_q >= sum_t'(ChargePool)) ? '0 : sum_t'(ChargePool) - reserve_sum_q;
 
   assign page_counts_o = counts;
 
@@ -866,7 +874,7 @@ module fk_pgm
   assign inputs_unused = ^{global_cfg_i.kv_base, global_cfg_i.hdr_base, global_cfg_i.bt_base,
                            global_cfg_i.domain_split,
                            global_cfg_i.heads, global_cfg_i.verify_wait, account_tenant,
-                           source_empty, evict_request, refill_busy,
+                           source_empty, evict_request, refill_busy, free_total,
                            node_empty,
                            acct_tenant, acct_delta_tenant};
   assign tenant_usage_o = usage_q;

@@ -2187,9 +2187,8 @@ module tb;
     model_append(0, 24, 20, 0);
     model_fork(0, 24, 25);
     settle();
-    // the slots' staged pages are FREE and never go to commands
-    left = int'(page_counts.free_pages) + int'(page_counts.evictable) -
-        $countones(dut.u_units.stage_valid_q);
+    // the slots' staged pages and the spare are FREE and outside the commands' count
+    left = int'(page_counts.free_pages) + int'(page_counts.evictable) - (int'(NumLookups) + 1);
     fill_pages = left - 7;
     seq = 26;
     while (fill_pages > 0) begin
@@ -2202,8 +2201,8 @@ module tb;
     end
     settle();
     compare_state("pool filled");
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) -
-        $countones(dut.u_units.stage_valid_q) != 7) begin
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) - (int'(NumLookups) + 1) != 7)
+    begin
       fail($sformatf("%0d pages left after the fill", page_counts.free_pages));
     end
     model_open(1, 44);
@@ -2242,8 +2241,7 @@ module tb;
     end
     settle();
     compare_state("PREFIX with no page left");
-    // commands never take a staged page
-    if (dut.spare_valid) model_append(1, 44, 16, 0);
+    // commands count neither the staged pages nor the spare
     run(OP_APPEND, 1, 44, 16, 0, 0, response);
     expect_status("APPEND with no page left", response, ST_NO_SPACE);
     model_append(0, 25, 0, 0);
@@ -2702,6 +2700,47 @@ module tb;
     evict_all();
   endtask
 
+  // Reserves that fill the pool less the stages and the spare. A tenant above its reserve is
+  // refused there, so a tenant within its reserve still finds every page it was promised.
+  task automatic case_reserve_pool();
+    cmd_rsp_t response;
+    int reserve;
+    int fill_pages;
+    int seq;
+    if (Build != BUILD_SMALL) return;
+    reserve = int'(NumPages) - (int'(NumLookups) + 1) - 32;
+    tenant_cfg[1].reserve = page_count_t'(32);
+    tenant_cfg[2].reserve = page_count_t'(reserve);
+    settle();
+    fill_pages = reserve;
+    seq = 26;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+    settle();
+    compare_state("reserve filled");
+
+    model_open(2, seq);
+    run(OP_APPEND, 2, seq, 16 * 16, 0, 0, response);
+    expect_status("APPEND above the reserve with only the held pages left", response, ST_NO_SPACE);
+    model_open(1, 44);
+    model_append(1, 44, 16 * 16, 0);
+    model_open(1, 45);
+    run_prefix(1, 45, 16 * 16, 47000, response);
+    if (response.hits != 0) fail("reserve pool: PREFIX of a new prompt hit");
+    settle();
+    compare_state("allocations within the reserve");
+    free_all();
+    tenant_cfg[1].reserve = '0;
+    tenant_cfg[2].reserve = '0;
+    settle();
+  endtask
+
   `include "tb_pgm_cmd_cases.svh"
 
   initial begin
@@ -2805,6 +2844,8 @@ module tb;
     free_all();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_edges", cycle);
     case_edges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_reserve_pool", cycle);
+    case_reserve_pool();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix_release", cycle);
     case_prefix_release();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_slot_turns", cycle);
