@@ -944,8 +944,14 @@ static int hint_for(int seq, int block) {
   return NIL;
 }
 
+/* the slots' staged pages and the command spare, never given to commands */
+#define HELD_PAGES 17
+
 /* pages a command can still obtain, by taking or by evicting */
-static int command_pages(void) { return g_free_len + g_lru_len; }
+static int command_pages(void) {
+  int pages = g_free_len + g_lru_len - HELD_PAGES;
+  return pages > 0 ? pages : 0;
+}
 
 static int take_page(int page, int tenant) {
   page_rec_t *rec = &g_page[page];
@@ -975,7 +981,7 @@ static int alloc_page(int tenant, int seq, int block, int lookup) {
       evict_head();
     }
   }
-  if (command_pages() == 0) {
+  if (g_free_len + g_lru_len == 0) {
     return NIL;
   }
   if (hint >= 0 && hint < g_pages) {
@@ -1086,7 +1092,7 @@ static int charge_check(int tenant, int charge) {
       over += usage - g_cfg[t].reserve;
     }
   }
-  return over <= (long long)g_pages - reserves ? FK_ST_OK : FK_ST_NO_SPACE;
+  return over <= (long long)g_pages - HELD_PAGES - reserves ? FK_ST_OK : FK_ST_NO_SPACE;
 }
 
 /* block-table mappings */

@@ -472,7 +472,7 @@ static void test_lru_and_eviction(void) {
 static void test_command_eviction(void) {
   int seq;
 
-  /* a command takes free pages above the lookup reserve, then evicts, then takes the reserve */
+  /* a command takes free pages above the lookup reserve, then evicts, and never takes the 17 held pages */
   setup("command allocation", FK_BUILD_SMALL);
   fk_cfg_global(1, 0, 0, 16);
   fk_cfg_tenant(0, 1, fk_num_pages() + 10, 0, 0, 0);
@@ -496,21 +496,20 @@ static void test_command_eviction(void) {
   CHECK_EQ(fk_evictions(), 2);
   CHECK_EQ(fk_lru_len(), 2);
   CHECK_EQ(fk_pages(FK_PS_FREE), 16);
-  CHECK_EQ(APPEND(0, 16, 48), FK_ST_OK);
-  CHECK_EQ(fk_evictions(), 4);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 15);
-  CHECK_EQ(APPEND(0, 16, 15 * 16), FK_ST_OK);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
-  CHECK_EQ(fk_tenant_usage(0), fk_num_pages());
+  CHECK_EQ(APPEND(0, 16, 16), FK_ST_OK);
+  CHECK_EQ(fk_evictions(), 3);
+  CHECK_EQ(fk_lru_len(), 1);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 16);
+  CHECK_EQ(fk_tenant_usage(0), fk_num_pages() - 17);
 
-  /* nothing left: refused at the start, and nothing changes */
+  /* only the held pages left: refused at the start, and nothing changes */
   CHECK_EQ(APPEND(0, 17, 1), FK_ST_NO_SPACE);
   CHECK_EQ(fk_seq_spec_len(17), 0);
-  CHECK_EQ(fk_tenant_usage(0), fk_num_pages());
+  CHECK_EQ(fk_tenant_usage(0), fk_num_pages() - 17);
   stage_prompt(4, 16);
   CHECK_EQ(PREFIX(0, 17, 16), FK_ST_NO_SPACE);
   CHECK_EQ(FREE(0, 1), FK_ST_OK);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 1040);
 }
 
 /* a FREE lists unfilled leaf nodes for eviction instead of removing them */
@@ -587,17 +586,17 @@ static void test_lookup_reserve_zero(void) {
   /* misses take any free page, then evict the LRU head; background eviction is off here */
   setup("lookup reserve 0", FK_BUILD_SMALL);
   fk_cfg_global(1, 0, 0, 0);
-  stage_prompt(4, 64);
+  stage_prompt(4, 20 * 16);
   CHECK_EQ(OPEN(0, 0), FK_ST_OK);
-  CHECK_EQ(PREFIX(0, 0, 64), FK_ST_OK);
+  CHECK_EQ(PREFIX(0, 0, 20 * 16), FK_ST_OK);
   fill_all(0, 0);
   CHECK_EQ(FREE(0, 0), FK_ST_OK);
   for (seq = 1; seq <= 16; seq++) {
     CHECK_EQ(OPEN(0, seq), FK_ST_OK);
-    CHECK_EQ(APPEND(0, seq, seq < 16 ? 16384 : 1018 * 16), FK_ST_OK);
+    CHECK_EQ(APPEND(0, seq, seq < 16 ? 16384 : 1002 * 16), FK_ST_OK);
   }
   CHECK_EQ(fk_pages(FK_PS_FREE), 2);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 4);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 20);
   stage_prompt(5, 16);
   CHECK_EQ(OPEN(0, 17), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 17, 16), FK_ST_OK);
@@ -611,16 +610,16 @@ static void test_lookup_reserve_zero(void) {
   CHECK_EQ(fk_seq_spec_len(18), 48);
   CHECK_EQ(fk_evictions(), 2);
   CHECK_EQ(fk_pages(FK_PS_FREE), 0);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 2);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 18);
 
-  /* the last two evictable pages go to misses, and the charge check then refuses a further PREFIX */
+  /* one more miss evicts, and the charge check then refuses a further PREFIX with 17 pages left */
   fk_cfg_tenant(0, 1, fk_num_pages() + 10, 0, 0, 0);
-  stage_prompt(7, 32);
+  stage_prompt(7, 16);
   CHECK_EQ(OPEN(0, 19), FK_ST_OK);
-  CHECK_EQ(PREFIX(0, 19, 32), FK_ST_OK);
-  CHECK_EQ(fk_evictions(), 4);
+  CHECK_EQ(PREFIX(0, 19, 16), FK_ST_OK);
+  CHECK_EQ(fk_evictions(), 3);
   CHECK_EQ(fk_pages(FK_PS_FREE), 0);
-  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 0);
+  CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 17);
   stage_prompt(8, 16);
   CHECK_EQ(OPEN(0, 20), FK_ST_OK);
   CHECK_EQ(PREFIX(0, 20, 16), FK_ST_NO_SPACE);
@@ -639,17 +638,17 @@ static void test_pool_exhaustion_pinned(void) {
   fk_cfg_tenant(0, 1, fk_num_pages() + 10, 0, 0, fk_num_pages());
   for (seq = 0; seq < 16; seq++) {
     CHECK_EQ(OPEN(0, seq), FK_ST_OK);
-    CHECK_EQ(APPEND(0, seq, 16384), FK_ST_OK);
-    CHECK_EQ(PIN(0, seq, 16384), FK_ST_OK);
+    CHECK_EQ(APPEND(0, seq, seq < 15 ? 16384 : 1007 * 16), FK_ST_OK);
+    CHECK_EQ(PIN(0, seq, seq < 15 ? 16384 : 1007 * 16), FK_ST_OK);
   }
-  CHECK_EQ(fk_pages(FK_PS_PINNED), fk_num_pages());
+  CHECK_EQ(fk_pages(FK_PS_PINNED), fk_num_pages() - 17);
   CHECK_EQ(OPEN(0, 16), FK_ST_OK);
   CHECK_EQ(APPEND(0, 16, 1), FK_ST_NO_SPACE);
   stage_prompt(5, 16);
   CHECK_EQ(PREFIX(0, 16, 16), FK_ST_NO_SPACE);
   CHECK_EQ(fk_seq_spec_len(16), 0);
   CHECK_EQ(FREE(0, 3), FK_ST_OK);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 1024);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 1041);
 }
 
 static void test_pins(void) {
@@ -899,13 +898,13 @@ static void test_quota_isolation(void) {
   CHECK_EQ(FREE(1, 1), FK_ST_OK);
   CHECK_EQ(fk_pages(FK_PS_EVICTABLE), 64);
   CHECK_EQ(OPEN(1, 2), FK_ST_OK);
-  CHECK_EQ(APPEND(1, 2, 320 * 16), FK_ST_OK);
+  CHECK_EQ(APPEND(1, 2, 303 * 16), FK_ST_OK);
   CHECK_EQ(OPEN(1, 1), FK_ST_OK);
   CHECK_EQ(PREFIX(1, 1, 64 * 16), FK_ST_OK);
   CHECK_EQ(fk_cpl_hits(), 64);
-  CHECK_EQ(fk_tenant_usage(1), 384);
+  CHECK_EQ(fk_tenant_usage(1), 367);
   CHECK_EQ(APPEND(1, 2, 16), FK_ST_NO_SPACE);
-  CHECK_EQ(fk_tenant_usage(1), 384);
+  CHECK_EQ(fk_tenant_usage(1), 367);
   for (seq = 10; seq < 25; seq++) {
     CHECK_EQ(OPEN(0, seq), FK_ST_OK);
     CHECK_EQ(APPEND(0, seq, 16384), FK_ST_OK);
@@ -913,17 +912,17 @@ static void test_quota_isolation(void) {
   CHECK_EQ(OPEN(0, 25), FK_ST_OK);
   CHECK_EQ(APPEND(0, 25, (pages - 384 - 15 * 1024 - 16) * 16), FK_ST_OK);
 
-  /* with nothing evictable A takes the lookup reserve, up to its own reserve exactly */
-  CHECK_EQ(fk_pages(FK_PS_FREE), 16);
+  /* with nothing evictable A reaches its own reserve exactly, and the 17 held pages stay free */
+  CHECK_EQ(fk_pages(FK_PS_FREE), 33);
   CHECK_EQ(fk_lru_len(), 0);
   CHECK_EQ(fk_tenant_usage(0), pages - 384 - 16);
   CHECK_EQ(APPEND(0, 25, 16 * 16), FK_ST_OK);
-  CHECK_EQ(fk_pages(FK_PS_FREE), 0);
+  CHECK_EQ(fk_pages(FK_PS_FREE), 17);
   CHECK_EQ(fk_tenant_usage(0), pages - 384);
   CHECK_EQ(OPEN(0, 26), FK_ST_OK);
   CHECK_EQ(APPEND(0, 26, 1), FK_ST_NO_SPACE);
   CHECK_EQ(fk_tenant_usage(0), pages - 384);
-  CHECK_EQ(fk_charge_pairs(), pages);
+  CHECK_EQ(fk_charge_pairs(), pages - 17);
 }
 
 static void test_prefix_failure(void) {
