@@ -2265,10 +2265,16 @@ module tb;
     global_cfg.lookup_reserve = 0;
     evict_all();
     settle();
-    // Four pages stay outside the stages: the command spare and three on the free list. The LRU
-    // list is empty. Another tenant's APPEND beside the lookup takes the spare, whose refill
-    // takes one of the three, so the lookup's slot gets two refills and its fourth miss fails.
-    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 4;
+    // Four pages stay on the free list beside the stages and the spare, and the LRU list is
+    // empty. Another tenant's APPEND of two pages beside the lookup takes the spare twice, whose
+    // refills take two of the four, so the lookup's slot gets two refills and its fourth miss
+    // fails. Both commands pass the page check, which does not count what the other will take.
+    // The reserves sum to more than the pool less the held pages, a setting error, so that both
+    // also pass the charge check.
+    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 5;
+    tenant_cfg[1].reserve = page_count_t'(4);
+    tenant_cfg[2].reserve = page_count_t'(fill_pages + 2);
+    settle();
     seq = 26;
     while (fill_pages > 0) begin
       int pages;
@@ -2279,8 +2285,8 @@ module tb;
       seq++;
     end
     settle();
-    compare_state("pool filled to four free pages outside the stages");
-    if (int'(dut.free_total) != 3 || !dut.spare_valid || page_counts.evictable != 0) begin
+    compare_state("pool filled to four free pages outside the stages and the spare");
+    if (int'(dut.free_total) != 4 || !dut.spare_valid || page_counts.evictable != 0) begin
       fail($sformatf("%0d free pages outside the stages before the failed PREFIX",
                      dut.free_total));
     end
@@ -2292,11 +2298,11 @@ module tb;
     released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
     fork
-      model_append(2, 47, 16, 0);
+      model_append(2, 47, 32, 0);
     join_none
     wait_completion(id, response);
     completed_at = cycle;
-    expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
+    expect_status("PREFIX of four misses beside a two-page APPEND", response, ST_NO_SPACE);
     if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
     if (!dut.u_cmd.u_seq.valid_q[46] || dut.u_cmd.u_seq.committed_q[46] != '0 ||
         dut.u_cmd.u_seq.spec_q[46] != '0) begin
@@ -2342,7 +2348,10 @@ module tb;
            ));
     end
     free_all();
+    tenant_cfg[1].reserve = '0;
+    tenant_cfg[2].reserve = '0;
     global_cfg.lookup_reserve = 4;
+    settle();
   endtask
 
   // FREE of a sequence whose draft copied a shared tree page below the page of block 0
