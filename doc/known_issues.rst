@@ -51,13 +51,16 @@ Features and checks not yet in place
   test-pgm``). Only the small build's worst case measures the rate, and
   whether it holds where block-table lines miss the block-table cache at a
   longer memory latency has not been measured.
-* The 16 staged pages count as FREE but are never given to commands. A
-  PREFIX miss takes only its own slot's staged page, so it can end with
-  NO_SPACE while other slots' stages hold FREE pages, and the pool that
-  commands can use is 17 pages smaller than ``NUM_PAGES`` (16 stages and
-  the spare), which the charge check does not count: a tenant whose reserve
-  needs those pages can be refused with NO_SPACE within its reserve. This
-  was found by a review and is not tested.
+* The 16 staged pages and the command spare count as FREE but are never
+  given to commands. A PREFIX miss takes only its own slot's staged page, so
+  it can end with NO_SPACE while other slots' stages hold FREE pages. The
+  charge check and the page check of a command count the pool less these 17
+  pages, so commands use at most ``NUM_PAGES`` - 17 pages. The page check
+  counts the pages present at a command's start and not those that commands
+  already in flight will take, so two concurrent commands can pass it and one
+  of them fail while running, which the charge check rules out only while the
+  reserves sum to at most ``NUM_PAGES`` - 17 (case_prefix_release in ``make
+  test-pgm`` sets a larger sum to reach it).
 * A FREE of an unfilled chain puts its deepest node at the head of the LRU
   list and every node above it at the tail, because each still has a child
   at its own release. The parents stay in the tree until eviction reaches
@@ -529,7 +532,7 @@ Weaknesses
   fk_pgm, but at the ports the page counts are compared with the model only
   at quiet points of the random traffic. The large build's random traffic
   starts eviction by raising the watermarks, and only the small build pins
-  the whole pool (``make test-top-exhaustfull-small``).
+  the pool less the 17 held pages (``make test-top-exhaustfull-small``).
 * rtl/fk_pgm.sv and rtl/fk_sched.sv have about 600 lines of logic (lines
   that are not blank, comments, declarations or assertions), at the 600-line
   guideline. The port lists of fk_kvdma_mover, fk_kvdma_append and
@@ -661,13 +664,6 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-exhaustfull-small`` fails. It pins the whole pool with
-  APPENDs, which the staged pages and the command spare no longer allow,
-  and at four allocations a period it reaches its cycle watchdog of
-  2,000,000 cycles first. With the watchdog raised to 8,000,000 cycles (a
-  copy of the test, not committed) it ends, but its last APPEND of 1,024
-  blocks ends with NO_SPACE, so 1,024 pages stay FREE, and the model, which
-  knows no staged pages, expects OK.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

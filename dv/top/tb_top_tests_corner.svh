@@ -51,14 +51,15 @@ endtask
 
 // pool exhausted with every page a tenant can reach pinned
 task automatic test_exhaust();
-  localparam int unsigned Shared = 96;
+  localparam int unsigned HeldPages = 17;
+  localparam int unsigned Shared = 79;
   cpl_entry_t cpl;
   bit [31:0] data;
 
   start_block(1);
   set_eviction(0, 0, 0);
   configure_tenant(0, 1, 2 * Shared, 0, 0, 2 * Shared, 8);
-  configure_tenant(1, 1, 64, NumPages - Shared - 32, 1, 0, 8);
+  configure_tenant(1, 1, 64, NumPages - HeldPages - Shared - 32, 1, 0, 8);
   configure_tenant(2, 1, 64, 0, 2, 0, 8);
   configure_tenant(3, 1, 64, 32, 3, 0, 8);
   for (int unsigned t = 0; t < 4; t++) setup_ring(t, 4, 1'b1);
@@ -1174,26 +1175,33 @@ task automatic test_cmdargs();
   check_page_counts();
 endtask
 
-// the whole pool pinned by one tenant: every other allocation ends at once, and pinned work goes on
+// the pool less the held pages pinned by one tenant: every other allocation ends at once, and
+// pinned work goes on
 task automatic test_exhaustfull();
+  localparam int unsigned HeldPages = 17;
+  localparam int unsigned Pool = NumPages - HeldPages;
   localparam int unsigned SeqTokens = 16 * MaxBlocks - 8;
+  localparam int unsigned LastTokens = SeqTokens - 16 * HeldPages;
   int unsigned seqs = NumPages / MaxBlocks;
   cpl_entry_t  cpl;
 
-  u_watchdog.arm(test_name, 2000000);
+  // commands take at most four pages a period, and the budget allows ten periods for four pages
+  u_watchdog.arm(test_name, 10 * Pool / 4 * MinPeriod);
   start_block(1);
-  configure_tenant(0, 1, NumPages, 0, 0, NumPages, 8);
+  configure_tenant(0, 1, Pool, 0, 0, NumPages, 8);
   configure_tenant(1, 1, 64, 0, 1, 0, 8);
   setup_ring(0, 6, 1'b0);
   setup_ring(1, 4, 1'b1);
   apply_settings();
   for (int unsigned s = 0; s < seqs; s++) begin
+    int unsigned tokens = (s == seqs - 1) ? LastTokens : SeqTokens;
     cmd_expect(0, OP_OPEN, 0, s, 0, 0, ST_OK);
-    cmd_expect(0, OP_APPEND, 0, s, 0, SeqTokens, ST_OK);
-    cmd_expect(0, OP_PIN, 0, s, 0, SeqTokens, ST_OK);
+    cmd_expect(0, OP_APPEND, 0, s, 0, tokens, ST_OK);
+    cmd_expect(0, OP_PIN, 0, s, 0, tokens, ST_OK);
   end
-  reg_expect(RegPagesFree, 0, "PAGES_FREE with the pool pinned");
-  reg_expect(RegPagesPinned, NumPages, "PAGES_PINNED with the pool pinned");
+  $display("exhaustfull: pool pinned at %0t", $time);
+  reg_expect(RegPagesFree, HeldPages, "PAGES_FREE with the pool pinned");
+  reg_expect(RegPagesPinned, Pool, "PAGES_PINNED with the pool pinned");
   check_pinned(0);
 
   // nothing is left to allocate, take or evict
