@@ -1274,7 +1274,7 @@ order status           condition
 8     PIN_BUDGET       PIN over the tenant's pin budget
 9     QUOTA            worst-case charge over the quota
 10    NO_SPACE         worst-case charge outside the reserve and the shared
-                       pool; APPEND with fewer FREE and EVICTABLE pages
+                       pool; c > 0 with fewer FREE and EVICTABLE pages
                        than c + 17
 ===== ================ =========================================================
 
@@ -1511,10 +1511,11 @@ allocation therefore waits at most one period for its page, whether the page
 comes from the free list or by eviction, and the command units take at most
 four pages a period.
 
-An APPEND checks at its start that the FREE and EVICTABLE pages together,
-less the 17 pages of the stages and the spare, are at least its charge c, and
-otherwise ends with NO_SPACE.
-A refused APPEND therefore changes nothing, and NO_SPACE never waits.
+A command checks at its start that the FREE and EVICTABLE pages together,
+less the 17 pages of the stages and the spare, are at least its worst-case
+charge c, and otherwise ends with NO_SPACE. The check counts the pages present
+at the start and not those that commands already in flight will take.
+A refused command therefore changes nothing, and NO_SPACE never waits.
 
 The LRU list holds the EVICTABLE pages in the order in which they became
 evictable, the oldest at the head, with one exception given below: an
