@@ -2187,9 +2187,8 @@ module tb;
     model_append(0, 24, 20, 0);
     model_fork(0, 24, 25);
     settle();
-    // the slots' staged pages are FREE and never go to commands
-    left = int'(page_counts.free_pages) + int'(page_counts.evictable) -
-        $countones(dut.u_units.stage_valid_q);
+    // the slots' staged pages and the spare are FREE and outside the commands' count
+    left = int'(page_counts.free_pages) + int'(page_counts.evictable) - (int'(NumLookups) + 1);
     fill_pages = left - 7;
     seq = 26;
     while (fill_pages > 0) begin
@@ -2202,8 +2201,8 @@ module tb;
     end
     settle();
     compare_state("pool filled");
-    if (int'(page_counts.free_pages) + int'(page_counts.evictable) -
-        $countones(dut.u_units.stage_valid_q) != 7) begin
+    if (int'(page_counts.free_pages) + int'(page_counts.evictable) - (int'(NumLookups) + 1) != 7)
+    begin
       fail($sformatf("%0d pages left after the fill", page_counts.free_pages));
     end
     model_open(1, 44);
@@ -2242,8 +2241,7 @@ module tb;
     end
     settle();
     compare_state("PREFIX with no page left");
-    // commands never take a staged page
-    if (dut.spare_valid) model_append(1, 44, 16, 0);
+    // commands count neither the staged pages nor the spare
     run(OP_APPEND, 1, 44, 16, 0, 0, response);
     expect_status("APPEND with no page left", response, ST_NO_SPACE);
     model_append(0, 25, 0, 0);
@@ -2267,10 +2265,16 @@ module tb;
     global_cfg.lookup_reserve = 0;
     evict_all();
     settle();
-    // Four pages stay outside the stages: the command spare and three on the free list. The LRU
-    // list is empty. Another tenant's APPEND beside the lookup takes the spare, whose refill
-    // takes one of the three, so the lookup's slot gets two refills and its fourth miss fails.
-    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 4;
+    // Four pages stay on the free list beside the stages and the spare, and the LRU list is
+    // empty. Another tenant's APPEND of two pages beside the lookup takes the spare twice, whose
+    // refills take two of the four, so the lookup's slot gets two refills and its fourth miss
+    // fails. Both commands pass the page check, which does not count what the other will take.
+    // The reserves sum to more than the pool less the held pages, a setting error, so that both
+    // also pass the charge check.
+    fill_pages = int'(page_counts.free_pages) - $countones(dut.u_units.stage_valid_q) - 5;
+    tenant_cfg[1].reserve = page_count_t'(4);
+    tenant_cfg[2].reserve = page_count_t'(fill_pages + 2);
+    settle();
     seq = 26;
     while (fill_pages > 0) begin
       int pages;
@@ -2281,8 +2285,8 @@ module tb;
       seq++;
     end
     settle();
-    compare_state("pool filled to four free pages outside the stages");
-    if (int'(dut.free_total) != 3 || !dut.spare_valid || page_counts.evictable != 0) begin
+    compare_state("pool filled to four free pages outside the stages and the spare");
+    if (int'(dut.free_total) != 4 || !dut.spare_valid || page_counts.evictable != 0) begin
       fail($sformatf("%0d free pages outside the stages before the failed PREFIX",
                      dut.free_total));
     end
@@ -2294,11 +2298,11 @@ module tb;
     released_at.delete(46);
     send(OP_PREFIX, 1, 46, 4 * 16, 0, 0, 46000 << TokenBlockShift, id);
     fork
-      model_append(2, 47, 16, 0);
+      model_append(2, 47, 32, 0);
     join_none
     wait_completion(id, response);
     completed_at = cycle;
-    expect_status("PREFIX of four misses with three free pages", response, ST_NO_SPACE);
+    expect_status("PREFIX of four misses beside a two-page APPEND", response, ST_NO_SPACE);
     if (response.hits != 0 || response.anchor != NoPage) fail("failed PREFIX reports a hit");
     if (!dut.u_cmd.u_seq.valid_q[46] || dut.u_cmd.u_seq.committed_q[46] != '0 ||
         dut.u_cmd.u_seq.spec_q[46] != '0) begin
@@ -2344,7 +2348,10 @@ module tb;
            ));
     end
     free_all();
+    tenant_cfg[1].reserve = '0;
+    tenant_cfg[2].reserve = '0;
     global_cfg.lookup_reserve = 4;
+    settle();
   endtask
 
   // FREE of a sequence whose draft copied a shared tree page below the page of block 0
@@ -2702,6 +2709,47 @@ module tb;
     evict_all();
   endtask
 
+  // Reserves that fill the pool less the stages and the spare. A tenant above its reserve is
+  // refused there, so a tenant within its reserve still finds every page it was promised.
+  task automatic case_reserve_pool();
+    cmd_rsp_t response;
+    int reserve;
+    int fill_pages;
+    int seq;
+    if (Build != BUILD_SMALL) return;
+    reserve = int'(NumPages) - (int'(NumLookups) + 1) - 32;
+    tenant_cfg[1].reserve = page_count_t'(32);
+    tenant_cfg[2].reserve = page_count_t'(reserve);
+    settle();
+    fill_pages = reserve;
+    seq = 26;
+    while (fill_pages > 0) begin
+      int pages;
+      pages = (fill_pages > 1024) ? 1024 : fill_pages;
+      model_open(2, seq);
+      model_append(2, seq, pages * 16, 0);
+      fill_pages -= pages;
+      seq++;
+    end
+    settle();
+    compare_state("reserve filled");
+
+    model_open(2, seq);
+    run(OP_APPEND, 2, seq, 16 * 16, 0, 0, response);
+    expect_status("APPEND above the reserve with only the held pages left", response, ST_NO_SPACE);
+    model_open(1, 44);
+    model_append(1, 44, 16 * 16, 0);
+    model_open(1, 45);
+    run_prefix(1, 45, 16 * 16, 47000, response);
+    if (response.hits != 0) fail("reserve pool: PREFIX of a new prompt hit");
+    settle();
+    compare_state("allocations within the reserve");
+    free_all();
+    tenant_cfg[1].reserve = '0;
+    tenant_cfg[2].reserve = '0;
+    settle();
+  endtask
+
   `include "tb_pgm_cmd_cases.svh"
 
   initial begin
@@ -2805,6 +2853,8 @@ module tb;
     free_all();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_edges", cycle);
     case_edges();
+    if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_reserve_pool", cycle);
+    case_reserve_pool();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_prefix_release", cycle);
     case_prefix_release();
     if ($test$plusargs("cases")) $display("tb_pgm: %0d: case_slot_turns", cycle);
