@@ -1271,19 +1271,18 @@ two-port store merged, and the store branch's later fk_lru change).
        NO_SPACE while 15 pages are FREE in other stages. Tenants at their
        quotas thus make a tenant within its reserve fail.
      - high
-     - None yet. The specification now limits the guarantee to reserves
-       that leave the 17 pages of the stages and the command spare, but the
-       registers accept reserves that sum to P and check 10 still counts P.
-       The fix is to leave those pages out of the charges: check 10 uses
-       P - 17 in place of P. The free list and the LRU list then hold at
-       least the reserved unmapped charges plus one page for every empty
-       stage, so every refill and every checked command finds a page.
+     - Fixed after the review. Check 10 uses P - 17 in place of P, and the
+       page check of a command counts the FREE and EVICTABLE pages less the
+       17 held in the stages and the command spare, so every checked command
+       finds its pages. The specification states that reserves summing above
+       P - 17 are a settings error.
      - A probe case on the last schedule change: with reserves and quotas of
        64 and P - 64, the second tenant at its quota, the first tenant's
        APPEND of 64 blocks within its reserve ends NO_SPACE with 64 pages
        FREE. ``make test-top-exhaustfull-small`` is a listed failure for the
        same pages (its last APPEND of 1,024 blocks ends NO_SPACE with 1,024
-       pages FREE). No test of the suite covers the case.
+       pages FREE). After the fix ``make test-pgm`` (``case_reserve_pool``)
+       and ``make test-top-exhaustfull-small`` pass.
    * - X2
      - A PREFIX of a new 8-block prompt inserts unfilled nodes 0 to 7, and
        the sequence is freed before any FILL. Block 7 enters the LRU list.
@@ -1312,10 +1311,12 @@ two-port store merged, and the store branch's later fk_lru change).
        decodes over T's K/V. Before the changes the filled bits ranked above
        commands in the record pipeline, so the bit always landed first.
      - high
-     - None yet, listed in the known issues. The filled bit should carry the
-       page's generation from the packet check and apply only to a tree node
-       of that generation, or the fence of FREE and teardown should wait for
-       the sequence's queued filled bits.
+     - Fixed after the review. A queued filled bit is dropped when its page
+       leaves for FREE, where its generation advances, so it never reaches a
+       later node of the page. A release also treats a node whose bit still
+       waits as filled. ``make test-pgm`` (``case_late_fill``, which holds
+       the bit past the FREE, the eviction and another tenant's insert)
+       fails before the fix and passes after it.
      - A probe case, run on the first and the last schedule change (small
        build): page 23 of tenant 0 is freed while its filled bit waits
        behind seven others, evicted, allocated and inserted by tenant 1's
@@ -1493,9 +1494,11 @@ two-port store merged, and the store branch's later fk_lru change).
        blocks took 19 periods, about 10.5 blocks a period, where 16 failing
        lookups map 16.
      - medium
-     - None yet, listed in the known issues. The release units could be
-       spread over the period, or the walker could read 16 blocks ahead.
-     - ``make test-pgm`` prints the release time
+     - Fixed after the review. The release walker holds the answers of up
+       to 32 blocks, so every release unit finds its block, and 200 blocks
+       take 13 periods.
+     - ``make test-pgm`` (``case_worst_schedule`` checks at least 16 blocks
+       a period; it fails at 19 periods before the fix)
    * - X18
      - First schedule change. The hold on parked writes was gone while the
        records, charge sets and links were still banked single-port RAMs. In
@@ -1543,9 +1546,13 @@ two-port store merged, and the store branch's later fk_lru change).
        completion cycles match in both runs, and the change takes the test
        off ``dv/known_failures.txt``.
      - medium
-     - Listed again in ``dv/known_failures.txt`` and the known issues. The
-       cause, in the engine or in the model, has not been traced.
-     - ``make test-top-appendevict-small`` on the last schedule change
+     - Fixed after the review. The cause was in the engine: a FREE rung
+       right after a FILL released the page while its filled bit still
+       waited for its cycle, and listed it at the LRU head as unfilled. A
+       release now treats such a node as filled, as the specification and
+       the model do.
+     - ``make test-top-appendevict-small`` (fails before the fix, passes
+       after it)
 
 Check of the record changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

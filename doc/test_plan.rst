@@ -309,7 +309,7 @@ well are named where the top level does not reach it in full.
      - Usage and charges
      - quota, quotawm
      - ``completion_quota``
-   * - pool exhaustion with every remaining page pinned
+   * - pool exhaustion with every page that commands can get pinned
      - Allocation and eviction
      - exhaust, exhaustfull
      - ``completion_no_space``, ``pages_free_zero``
