@@ -118,10 +118,30 @@ Features and checks not yet in place
   by 3.3 ps at the fast corner on the RTL of commit 7056890, its best of four
   layout attempts, with every net routed and no DRC violation. The failing
   paths ran through the parked writes of the banked RAM wrappers, which the
-  two-port record store has replaced. fk_pgm has not been laid out on the
-  two-port store, whose small build has 310 macros (302 of them
-  fakeregfile_128x64) where the banked store's layout had 84, and its routed
-  netlist has no proof of equivalence.
+  two-port record store has replaced. Its routed netlist has no proof of
+  equivalence.
+* fk_pgm (small build) has no finished layout on the two-port record store,
+  whose small build has 310 macros (302 of them fakeregfile_128x64) where
+  the banked store's layout had 84. Two attempts were made (``make pnr-unit
+  UNIT=fk_pgm BUILD=small``), both on the RTL of the record schedule before
+  the fixes of the filled bit, the charge pool and the release walk, which
+  change the page manager's logic but not its RAMs. The first, with the
+  RAMs written directly, met setup after the clock tree (+98.3 ps) and
+  setup and hold after the repair on the global route (+102.0 ps, +7.7 ps,
+  874 hold buffers), and global routing ended, but detailed routing stayed
+  at about 10,000 violations (9,671 to 10,350 over its later passes, most of
+  them M4 spacing) and was stopped after 71 minutes. The second wrote the
+  record, charge-set and shared-bit RAMs a cycle late from a kept copy of
+  the write registers for every group of 8 macro columns, as fk_lru's links
+  are written, in a version of ``fk_ram_1r1w`` that is not in this tree. It
+  met setup after the clock tree (+61.1 ps) and after the repair on the
+  global route (+65.9 ps, hold +0.1 ps with 7,177 hold buffers), and global
+  routing stopped after 43.1 minutes because the congestion was too high
+  (up to 146% of the tracks asked for near columns 104 to 113 of the record
+  RAM). ``make pnr-report UNIT=fk_pgm BUILD=small`` has no final report of
+  either. The floorplan (30% utilization), the macro placement and the
+  pin access of the record RAM's 230 macros were not changed for a third
+  attempt.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -285,8 +305,8 @@ Targets
   unit run.
 * fk_lru meets every layout target on the two-port link RAMs (``make
   pnr-report UNIT=fk_lru``, commit 280f12b) only at a core utilization of
-  45%, given on the command line (``FK_UTILIZATION_fk_lru=45``) because
-  ``syn/units.mk`` still sets 60: setup +155.7 ps at the slow corner, hold
+  45%, then given on the command line (``FK_UTILIZATION_fk_lru=45``) and now
+  the default of ``syn/units.mk``: setup +155.7 ps at the slow corner, hold
   +7.1 ps at the fast corner, no DRC violation and no unrouted net, in 10.7
   minutes. At 60% the same RTL met setup after global routing (+104.5 ps) but
   the detailed route left 124 violations at macro pins, 28 of them shorts,

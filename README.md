@@ -390,7 +390,8 @@ make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
 SYNTH_THREADS=2 make synth
 ```
 
-fk_lru was laid out and proved again on the two-port link RAMs with:
+fk_lru was laid out and proved again on the two-port link RAMs with the
+commands below, at the utilization that `syn/units.mk` now gives it:
 
 ```
 make pnr-unit UNIT=fk_lru PNR_THREADS=2 FK_UTILIZATION_fk_lru=45
@@ -486,6 +487,7 @@ comparison, and the text below describes them.
 | fk_smx | full | 55,651 | 0 | 8,618 | 48.2% | 378.0 | 0.0 | 7.0 | 0 | 0 | 46.9 | 5e5541e | pass |
 | fk_rtree | full | 87,669 | 116 | 340,484 | 40.4% | 121.2 | 0.0 | 9.6 | 0 | 0 | 31.4 | 7056890 | pass |
 | fk_sched | full | 98,559 | 10 | 40,594 | 47.2% | 86.6 | 0.0 | 12.8 | 0 | 0 | 13.8 | b792929 | pass |
+| fk_cmdq | full | 129,433 | 29 | 26,950 | 48.8% | 67.9 | 0.0 | 9.5 | 0 | 0 | 10.5 | 448614e | pass |
 | fk_cmdq | full | 129,683 | 29 | 26,938 | 48.7% | 42.8 | 0.0 | 4.3 | 0 | 0 | 30.8 | 7056890 | pass |
 | fk_pgm | small build | 257,862 | 84 | 171,968 | 31.3% | -177.0 | -63,544.8 | -3.3 | 0 | 0 | 44.7 | 7056890 | setup and hold missed |
 | fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
@@ -510,6 +512,15 @@ with 124 violations at macro pins, and its final report was refused because
 of the shorts among them. Its routed netlist was nevertheless proved
 equivalent (35,900 cells, 6 s).
 
+fk_cmdq's first row is its layout on commit 448614e (`make pnr-unit
+UNIT=fk_cmdq PNR_THREADS=2` at the lowest priority, then `make pnr-report
+UNIT=fk_cmdq`), whose command queue RTL is that of this tree. Its routed
+netlist is not equal to this tree's RTL (`make equiv UNIT=fk_cmdq
+BUILD=large`: not equivalent, at the write masks of the pending-command
+RAM's macros), because the two-port RAM wrapper gates its write mask by
+macro row since a later commit. The same holds for every unit laid out
+before that change whose two-port arrays have more than one macro row.
+
 fk_btc was laid out under an earlier version of the SDC, which timed the
 ports against a virtual clock holding both the earliest (fast corner) and the
 latest (slow corner) arrival of the tree, a stricter check than the present
@@ -521,8 +532,8 @@ without a DRC violation. At commit 7056890, with its node step registered at
 its input, it misses setup by 177.0 ps at the slow corner, on paths from the
 reset input and from the charge-set macros through the banked RAM wrappers'
 parked writes, and hold by 3.3 ps at the fast corner. The two-port record
-store has since replaced the banked wrappers, and fk_pgm has not been laid
-out on it. At commit 224f50d it
+store has since replaced the banked wrappers, and two layouts of fk_pgm on
+it did not finish (`doc/known_issues.rst`). At commit 224f50d it
 missed setup by 222.0 ps, on the path from the input `step_valid_i` through
 the page records' banked RAM wrapper to a macro's address. At commit 9fae4cf
 (an intermediate merge that is not kept in this history), which registers
