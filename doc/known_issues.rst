@@ -9,22 +9,25 @@ reported there without failing it.
 Features and checks not yet in place
 ------------------------------------
 
-* The isolation revision of the specification is built in part. Built: the
-  step period's frame seen by the units that reserve cycles in it, the
-  shortest period as the largest of three budgets (104 cycles, set by the
-  host read port), the slots' own host issue cycles with the reads of blocks
-  0 and 1 and the descriptor reads in an open window after them, the node
-  commands in fixed node-table cycles, a header cycle and an entry cycle of
-  each slot on the HBM write port, the stop of a lookup reported at its step
-  with its charges returned there, a failed PREFIX that completes at its
-  unstopped cycle and releases afterwards in a release share, the removal of
-  unfilled nodes at their last release, PREFIX commands parked per tenant
-  with slots granted in turn, the teardown of a parked PREFIX at once, 16
-  command ids of each tenant's own, the node table divided by sharing domain
-  (``DOMAIN_SPLIT``) and the charge table by tenant. The review of the
-  revision (doc/design_review.rst, Isolation revision) found ten faults, V1
-  to V10, of which V6 to V10 are fixed, and the review of the plan that
-  completes it found W1 to W19 (same document).
+* The isolation revision of the specification is built, with the limits
+  listed below. Built: the step period's frame seen by the units that
+  reserve cycles in it, the shortest period as the largest of three budgets
+  (195 cycles, set by the page records), the slots' own host issue cycles
+  with the reads of blocks 0 and 1 and the descriptor reads in an open
+  window after them, the node commands in node-table cycles owned by class,
+  a header cycle and an entry cycle of each slot on the HBM write port, the
+  stop of a lookup reported at its step with its charges returned there, a
+  failed PREFIX that completes at its unstopped cycle and releases
+  afterwards in release units of its own, the removal of a failed PREFIX's
+  unfilled nodes at its release, PREFIX commands parked per tenant with
+  slots granted in turn, the teardown of a parked PREFIX at once, 16 command
+  ids of each tenant's own, the node table divided by sharing domain
+  (``DOMAIN_SPLIT``), the charge table by tenant, and the fixed schedule of
+  the page records below. The reviews of the revision found V1 to V10, W1
+  to W19 and X1 to X21 (doc/design_review.rst). Two leaks of other
+  tenants' work into a tenant's cycles are not fixed: the charge check's
+  wait after a usage change (X8) and the command writes that take turns with
+  other tenants' FILL bursts (X14), both below.
 * The page records follow a fixed schedule per period (F1, V1 to V5, W1 to
   W6 in doc/design_review.rst): a unit of four cycles for every slot, three
   background units, four command units, 16 release units and the command
@@ -84,18 +87,16 @@ Features and checks not yet in place
   mapping of a page. Release operations every three cycles keep the wait
   from ending during the 16 release units, so another tenant's check can
   start tens of cycles later beside a release that credits than beside one
-  that does not (found by a review with a probe of 1 against 35 cycles, not
-  in the project's tests).
+  that does not (X8, found by a review with a probe of 1 against 35 cycles,
+  not in the project's tests).
 * The fk_pgm proof and ``make test-pgm-props`` run at 8 pages with staged
   pages in the two slots that their two sequences' lookups can take
   (``StageSlots``), not in all 16 as the product has them. The proof's frame
   starts a group ahead of the command units.
-* ``make test`` as a whole has not been run on this tree's RTL since the
-  record schedule went in.
 * A command's block-table and copy writes still take turns with other
   tenants' FILL bursts on the HBM write port, and whether those FILLs are
   accepted follows the other tenants' tree contents, so an APPEND can
-  complete later in one run than in another (found by a review, not
+  complete later in one run than in another (X14, found by a review, not
   tested).
 * The top-level lookup checks find each lookup's slot from the slots' table
   reads. When two slots' reads both fit a lookup whose verify reads all read

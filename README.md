@@ -65,30 +65,38 @@ software is `sw/fk_regs.h`.
 This tree is not release 1.0, and no version register marks a release. The
 checks that hold it, each listed in `doc/known_issues.rst`:
 
-- Tenant isolation is built in part. The page records follow a fixed
-  schedule per step period on two-port RAMs, with a staged page and an
-  eviction for every slot, command and release units and node-command
-  cycles owned by class, which sets the shortest period to 195 cycles.
-  Commands allocate at most four pages a period, and a release walk frees
-  about 10 blocks a period against the 16 it needs. The reviews
-  of the isolation work found V1 to V10 and W1 to W19
-  (`doc/design_review.rst`); V6 to V10 are fixed, and the state of the
-  others is in `doc/known_issues.rst`.
-- Layout (`make pnr-unit`, `make pnr-report`): fk_rtree, fk_cmdq, fk_lru,
-  fk_btc, fk_kvdma, fk_csr, fk_sched and fk_pv meet every target on this
-  tree's RTL, and fk_smx and fk_qk on the RTL of commit 5e5541e. fk_pgm
-  (small build) routes cleanly but misses setup by 177.0 ps and hold by
-  3.3 ps, its best of four attempts, on paths through the banked RAM
-  wrappers' parked writes. `make pnr` has not been run as one target on one
-  commit.
+- Tenant isolation: the page records, charge sets and LRU links sit on
+  two-port RAMs and follow a fixed schedule per step period, with a staged
+  page and an eviction unit for every slot, command and release units and
+  node-command cycles owned by class, which sets the shortest period to 195
+  cycles. The isolation tests pass (`make test-top-treeiso-*`,
+  `-treeisofast-*`, `-treeisorand-small`, `-releaseiso-small`,
+  `-unpiniso-small`, `-missreserve-small`, `-appendevict-small`,
+  `-freeremove-small`). Two leaks found by review are not fixed: the charge
+  check's wait after another tenant's usage change (X8) and command writes
+  that take turns with other tenants' FILL bursts (X14). Commands allocate
+  at most four pages a period. The reviews found V1 to V10, W1 to W19 and X1
+  to X21 (`doc/design_review.rst`).
+- Layout (`make pnr-unit`, `make pnr-report`): fk_csr, fk_sched and fk_pv
+  meet every target on the RTL of commit b792929, fk_lru, fk_kvdma and
+  fk_cmdq on that of commits 280f12b, 0b2530b and 448614e, fk_rtree and
+  fk_btc on that of commit 7056890, and fk_smx and fk_qk on that of commit
+  5e5541e. The two-port RAM wrapper has changed since
+  most of them, and `make pnr` has not been run as one target on one commit.
+  fk_pgm (small build) has no finished layout on the two-port store: of two
+  attempts, one stopped in global routing by congestion and the other left
+  about 10,000 detailed-routing violations.
 - Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
-  fk_rtree, fk_cmdq, fk_kvdma, fk_csr, fk_sched and fk_pv from this tree's
-  layouts, and of fk_smx and fk_qk from those of commit 5e5541e, are proved
-  equal to their RTL from every power-up state, those of fk_sched and fk_pv
+  fk_rtree, fk_kvdma, fk_csr, fk_sched, fk_pv, fk_smx and fk_qk, and of
+  fk_cmdq from its layout on commit 7056890, are proved equal to the RTL
+  each was laid out from, from every power-up state, those of fk_sched and fk_pv
   with the stages of synthesis as hints. fk_pgm's routed netlist has no
   proof.
 - The proof of the page manager as a unit is bounded at depth 22, short of
-  two complete reuse cycles of one page.
+  two complete reuse cycles of one page, and the reuse job with a model of
+  the command engine reaches no reuse on the fixed record schedule.
+- Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) and the
+  whole-build synthesis (`make synth`) have not been run on this tree's RTL.
 
 ## Building and testing
 
