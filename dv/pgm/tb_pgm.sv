@@ -1775,6 +1775,25 @@ module tb;
     model_free(0, 1);
     settle();
     compare_state("copy error released");
+
+    // a speculative append whose copy fails records no draft, so a rollback after it keeps the
+    // shared last page
+    model_open(0, 0);
+    model_open(0, 1);
+    model_append(0, 0, 20, 0);
+    model_fork(0, 0, 1);
+    copy_fail_next = 1;
+    run(OP_APPEND, 0, 0, 1, 1, 0, response);
+    expect_status("speculative append with a failed copy", response, ST_MEM_ERROR);
+    settle();
+    compare_state("failed speculative copy");
+    model_commit(0, 0, 0);
+    settle();
+    compare_state("rollback after a failed speculative copy");
+    model_free(0, 0);
+    model_free(0, 1);
+    settle();
+    compare_state("speculative copy error released");
   endtask
 
 
