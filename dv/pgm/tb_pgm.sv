@@ -1768,6 +1768,10 @@ module tb;
     expect_status("append with a failed copy", response, ST_MEM_ERROR);
     settle();
     compare_state("failed copy");
+    if (dut.u_cmd.u_seq.committed_q[0] != 20 || dut.u_cmd.u_seq.spec_q[0] != 20) begin
+      fail($sformatf("failed copy: length %0d, speculative %0d, expected 20",
+                     dut.u_cmd.u_seq.committed_q[0], dut.u_cmd.u_seq.spec_q[0]));
+    end
     model_append(0, 0, 1, 0);
     settle();
     compare_state("copy retried");
@@ -1787,6 +1791,10 @@ module tb;
     expect_status("speculative append with a failed copy", response, ST_MEM_ERROR);
     settle();
     compare_state("failed speculative copy");
+    if (dut.u_cmd.u_seq.committed_q[0] != 20 || dut.u_cmd.u_seq.spec_q[0] != 20) begin
+      fail($sformatf("failed speculative copy: length %0d, speculative %0d, expected 20",
+                     dut.u_cmd.u_seq.committed_q[0], dut.u_cmd.u_seq.spec_q[0]));
+    end
     model_commit(0, 0, 0);
     settle();
     compare_state("rollback after a failed speculative copy");
