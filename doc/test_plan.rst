@@ -108,8 +108,8 @@ same cover properties for the coverage run.
      - a single-beat write of header beat 0 (a PREFIX allocation)
    * - ``page_copy_read``
      - a header read of more than one beat (a page copy)
-   * - ``pages_free_zero``
-     - ``PAGES_FREE`` reads 0
+   * - ``pages_free_held``
+     - ``PAGES_FREE`` reads 17, the staged pages and the command spare only
    * - ``pages_evictable``, ``pages_pinned``
      - ``PAGES_EVICTABLE`` or ``PAGES_PINNED`` reads above 0
    * - ``domain_shared``
@@ -303,7 +303,7 @@ well are named where the top level does not reach it in full.
    * - page conservation and state counts against the model
      - Page states
      - every test that ends with the page counts, lrurace
-     - ``pages_evictable``, ``pages_pinned``, ``pages_free_zero``
+     - ``pages_evictable``, ``pages_pinned``, ``pages_free_held``
    * - quota, reserve and the shared pool; a tenant at its quota cannot make
        another's allocation fail
      - Usage and charges
@@ -312,7 +312,7 @@ well are named where the top level does not reach it in full.
    * - pool exhaustion with every page that commands can get pinned
      - Allocation and eviction
      - exhaust, exhaustfull
-     - ``completion_no_space``, ``pages_free_zero``
+     - ``completion_no_space``, ``pages_free_held``
    * - LRU order, leaf-first eviction, watermarks, lookup reserve of 0
      - Allocation and eviction
      - lruorder, quotawm, lookupzero
@@ -936,7 +936,7 @@ It is generated from the runs' logs by ``dv/top/cover_table.py``
    * - ``page_copy_read``
      - 103
      - 17
-   * - ``pages_free_zero``
+   * - ``pages_free_held``
      - 2
      - 1
    * - ``pages_evictable``

@@ -56,7 +56,7 @@ string cover_name[CoverNames] = '{
     "same_token_block_twice",
     "header_token_write",
     "page_copy_read",
-    "pages_free_zero",
+    "pages_free_held",
     "pages_evictable",
     "pages_pinned",
     "domain_shared",
@@ -408,10 +408,11 @@ always @(posedge clk_i or negedge rst_ni) begin
 end
 
 // registers, teardown and reset
-pages_free_zero :
+// the 16 staged pages and the command spare stay FREE, so commands exhaust the pool at 17
+pages_free_held :
 cover property (@(posedge clk_i) disable iff (!rst_ni)
-    psel && penable && pready && !pwrite && paddr == RegPagesFree && prdata == 0)
-  cover_hit("pages_free_zero");
+    psel && penable && pready && !pwrite && paddr == RegPagesFree && prdata == NumLookups + 1)
+  cover_hit("pages_free_held");
 pages_evictable :
 cover property (@(posedge clk_i) disable iff (!rst_ni)
     psel && penable && pready && !pwrite && paddr == RegPagesEvictable && prdata != 0)
