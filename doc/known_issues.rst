@@ -155,11 +155,17 @@ Features and checks not yet in place
   but the row select of fk_pv's snapshot reads only the rows of one head,
   and the placement and wire lengths of eight heads side by side have not
   been seen in a layout.
-* ``.ci/run`` took 141 of its 150 CPU minutes with its default of four jobs
-  (README, Building and testing), 89 of them in ``make test``, which spends
-  most of its time simulating the top-level tests. Their C model is now
-  compiled once for all of them, but ``make test`` has not been run whole
-  since, so the README's figures are those of the earlier tree. The
+* ``.ci/run`` took 158 CPU minutes with its default of four jobs on this
+  tree (README, Building and testing), above its budget of 150, and 142 in
+  the run before it on a tree that differed only in one unit-bench check and
+  one cover point, so the time varies by about a tenth from run to run. Of
+  the 158, 98 were in ``make test``, which spends most of its time simulating
+  the top-level tests. The shortest period of 195 cycles, against 104 before,
+  lengthened every lookup-heavy test, and commands allocate at most four
+  pages a period, which lengthens the tests that fill the pool (``make
+  test-pgm`` 389 CPU seconds, ``make test-top-exhaustfull-small`` about 110).
+  It has not been timed on a machine of two cores. The C model of the
+  top-level tests is compiled once for all of them. The
   top-level testbench is still built once for each test, because the
   simulator keeps no build of a testbench that calls C. Every top-level test
   begins with the node table's sweep after reset (8,192 cycles in the large

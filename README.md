@@ -143,26 +143,26 @@ checks of the model have run.
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-One `.ci/run` on a clean clone of this tree (commit 7056890, from an empty
+One `.ci/run` on a clean clone of this tree (commit 8eb83fe, from an empty
 environment, with the default of four jobs and the proofs beside them)
-passed in 25.8 minutes and 141 CPU minutes on a machine of 8 cores. Three
-layouts and a synthesis of the whole build ran beside it at the lowest
-priority, and the load average rose from 2 to 12. CI must finish within 120
-minutes on a machine of as few as 2 cores, so the CPU time of the whole run
-is kept under 150 minutes. Every simulation runs on one thread
-(`SIM_THREADS`), which took `make test` from 120 to 81 CPU minutes on an
-earlier tree. The coverage step reads the cover counts of the test plan from
-`make test`'s logs of the same runs instead of running them again.
+passed in 35.5 minutes and 158 CPU minutes on a machine of 8 cores, at load
+averages of 2 to 4. That is above the budget of 150 CPU minutes that CI's
+limit of 120 minutes on a machine of 2 cores sets, and is listed in
+`doc/known_issues.rst`. The run before it, on a tree that differed only in one
+check of the page manager's bench and one cover point, took 142 CPU minutes
+(its coverage step failed on that cover point). Every simulation runs on one
+thread (`SIM_THREADS`). The coverage step reads the cover counts of the test
+plan from `make test`'s logs of the same runs instead of running them again.
 
 | step | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint`, both builds | 67 s | 67 s |
+| `make lint`, both builds | 55 s | 55 s |
 | `make elab`, both builds | 6 s | 6 s |
-| `make test`, 137 targets (134 pass, 3 listed as known failures) | 14.2 min | 89.4 min |
-| `make coverage`, Verilator builds and runs of the unit and top-level benches | 7.0 min | 20.8 min |
-| `make mutants`, 30 rows | 3.4 min | 17.7 min |
-| `make formal`, 9 proof and cover jobs, beside the steps above | 12.3 min | 12.1 min |
-| whole run | 25.8 min | 141 min |
+| `make test`, 140 targets, all pass | 15.0 min | 98.3 min |
+| `make coverage`, Verilator builds and runs of the unit and top-level benches | 12.3 min | 24.4 min |
+| `make mutants`, 30 rows | 7.2 min | 23.6 min |
+| `make formal`, 9 proof and cover jobs, beside the steps above | 11.2 min | 11.2 min |
+| whole run | 35.5 min | 158 min |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 
