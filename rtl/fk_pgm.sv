@@ -490,6 +490,7 @@ module fk_pgm
 
   // filled bits wait here for their cycles. A page that leaves for FREE drops its waiting bits,
   // because a bit applied after the page's next insert would mark another prompt's node filled.
+  // An entry is live from its push until it is taken or dropped.
   localparam int unsigned FillDepth = 8;
   localparam int unsigned FillPtrW = $clog2(FillDepth);
 
@@ -529,6 +530,7 @@ module fk_pgm
         fill_wr_q <= fill_wr_q + FillPtrW'(1);
       end
       if (fill_advance) begin
+        fill_live_q[fill_rd_q] <= 1'b0;
         fill_rd_q <= fill_rd_q + FillPtrW'(1);
       end
       fill_count_q <= fill_count_q + (FillPtrW + 1)'(fill_push) - (FillPtrW + 1)'(fill_advance);
@@ -539,8 +541,7 @@ module fk_pgm
   always_comb begin
     fill_pending = 1'b0;
     for (int i = 0; i < FillDepth; i++) begin
-      if ({1'b0, FillPtrW'(FillPtrW'(i) - fill_rd_q)} < fill_count_q && fill_live_q[i] &&
-          !fill_entry_q[i].error && fill_entry_q[i].page == pipe_s1_page) begin
+      if (fill_live_q[i] && !fill_entry_q[i].error && fill_entry_q[i].page == pipe_s1_page) begin
         fill_pending = 1'b1;
       end
     end
