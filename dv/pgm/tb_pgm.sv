@@ -1756,22 +1756,28 @@ module tb;
     teardown_mask[2] <= 1'b0;
   endtask
 
-  // a failed copy leaves the sequence and its pages as they were
-  task automatic case_copy_error();
+  // an append of one token to a shared last page of 20 tokens whose copy fails, checked against
+  // the model and the sequence's lengths
+  task automatic failed_copy(bit speculative, string what);
     cmd_rsp_t response;
     model_open(0, 0);
     model_open(0, 1);
     model_append(0, 0, 20, 0);
     model_fork(0, 0, 1);
     copy_fail_next = 1;
-    run(OP_APPEND, 0, 0, 1, 0, 0, response);
-    expect_status("append with a failed copy", response, ST_MEM_ERROR);
+    run(OP_APPEND, 0, 0, 1, speculative, 0, response);
+    expect_status($sformatf("%s with a failed copy", what), response, ST_MEM_ERROR);
     settle();
-    compare_state("failed copy");
+    compare_state($sformatf("failed copy of %s", what));
     if (dut.u_cmd.u_seq.committed_q[0] != 20 || dut.u_cmd.u_seq.spec_q[0] != 20) begin
-      fail($sformatf("failed copy: length %0d, speculative %0d, expected 20",
+      fail($sformatf("failed copy of %s: length %0d, speculative %0d, expected 20", what,
                      dut.u_cmd.u_seq.committed_q[0], dut.u_cmd.u_seq.spec_q[0]));
     end
+  endtask
+
+  // a failed copy leaves the sequence and its pages as they were
+  task automatic case_copy_error();
+    failed_copy(0, "append");
     model_append(0, 0, 1, 0);
     settle();
     compare_state("copy retried");
@@ -1782,19 +1788,7 @@ module tb;
 
     // a speculative append whose copy fails records no draft, so a rollback after it keeps the
     // shared last page
-    model_open(0, 0);
-    model_open(0, 1);
-    model_append(0, 0, 20, 0);
-    model_fork(0, 0, 1);
-    copy_fail_next = 1;
-    run(OP_APPEND, 0, 0, 1, 1, 0, response);
-    expect_status("speculative append with a failed copy", response, ST_MEM_ERROR);
-    settle();
-    compare_state("failed speculative copy");
-    if (dut.u_cmd.u_seq.committed_q[0] != 20 || dut.u_cmd.u_seq.spec_q[0] != 20) begin
-      fail($sformatf("failed speculative copy: length %0d, speculative %0d, expected 20",
-                     dut.u_cmd.u_seq.committed_q[0], dut.u_cmd.u_seq.spec_q[0]));
-    end
+    failed_copy(1, "speculative append");
     model_commit(0, 0, 0);
     settle();
     compare_state("rollback after a failed speculative copy");
