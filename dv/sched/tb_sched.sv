@@ -384,6 +384,9 @@ module tb;
   // fairness counters
   longint groups_by_tenant[MaxFairTenants];
   int fair_tenants;
+  // with +order, weights out of ascending order and jobs of 32 blocks
+  bit fair_order;
+  int unsigned order_weights[MaxFairTenants] = '{8, 3, 4, 2, 6, 7, 5, 1};
   int kv_budget;
 
   function automatic logic [StreamDataW-1:0] rand_beat(int tag, int beat);
@@ -496,6 +499,16 @@ module tb;
       15: if (p.kind == KindFill) p.block = 1024 + $urandom_range(0, 60000);
       default: ;
     endcase
+  endfunction
+
+  // In fair mode a header waits until some tenant has credit, because a header without credit
+  // holds q_in for every tenant and the shares would then measure the source.
+  function automatic bit may_send();
+    if (!fair_mode) return 1'b1;
+    for (int t = 0; t < fair_tenants; t++) begin
+      if (q_credit[t]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic gen_packet();
@@ -795,6 +808,7 @@ module tb;
     fair_mode = $test$plusargs("fair");
     directed_mode = $test$plusargs("directed");
     fair_tenants = $test$plusargs("batch") ? 4 : MaxFairTenants;
+    fair_order = fair_mode && $test$plusargs("order");
     hold_send = 1'b0;
     hold_tasks = 1'b0;
     hold_wr = 1'b0;
@@ -823,6 +837,7 @@ module tb;
     for (int t = 0; t < NumT; t++) begin
       tenant_cfg[t] = '0;
       tenant_cfg[t].weight = fair_mode ? 8'(t + 1) : 8'($urandom_range(1, 8));
+      if (fair_order) tenant_cfg[t].weight = 8'(order_weights[t]);
       tenant_cfg[t].job_limit = fair_mode ? 6'(num_job_slots(Build) / fair_tenants) :
           6'($urandom_range(1, 6));
       if (directed_mode) begin
@@ -840,6 +855,10 @@ module tb;
         seq_shared[s] = 1'b0;
         seq_group[s] = s / 2;
         seq_depth[s] = ((s / 2) % 2 == ($test$plusargs("batch") ? 0 : 1)) ? 64 : 0;
+        if (fair_order) begin
+          seq_len[s]   = 512;
+          seq_depth[s] = 0;
+        end
       end
     end else begin
       for (int s = 0; s < NumDecSeqs; s++) begin
@@ -1001,7 +1020,7 @@ module tb;
     end
     if (directed_mode) begin
       if (!drv_busy && send_queue.size() > 0 && !hold_send) start_next_packet();
-    end else if (!drv_busy && now < run_cycles && rnd(fair_mode ? 100 : 30)) begin
+    end else if (!drv_busy && now < run_cycles && rnd(fair_mode ? 100 : 30) && may_send()) begin
       if (!fair_mode && now >= teardown_at && teardown_at >= 0 && !teardown_mask[teardown_tenant]) begin
         teardown_mask[teardown_tenant] <= 1'b1;
         teardown_cycle = now;
@@ -1643,16 +1662,17 @@ module tb;
   task automatic report_fairness();
     longint total = 0;
     real worst = 0.0;
-    int weight_sum = fair_tenants * (fair_tenants + 1) / 2;
+    int weight_sum = 0;
     for (int t = 0; t < fair_tenants; t++) total += groups_by_tenant[t];
+    for (int t = 0; t < fair_tenants; t++) weight_sum += int'(tenant_cfg[t].weight);
     for (int t = 0; t < fair_tenants; t++) begin
       real share = real'(groups_by_tenant[t]) / real'(total);
-      real want = real'(t + 1) / real'(weight_sum);
+      real want = real'(tenant_cfg[t].weight) / real'(weight_sum);
       real dev = (share - want) / want;
       if (dev < 0) dev = -dev;
       if (dev > worst) worst = dev;
       $display("fair: tenant %0d weight %0d groups %0d share %0.4f target %0.4f deviation %0.2f%%",
-               t, t + 1, groups_by_tenant[t], share, want, dev * 100.0);
+               t, tenant_cfg[t].weight, groups_by_tenant[t], share, want, dev * 100.0);
     end
     $display(
         "fair: %0d groups in %0d cycles, %0d of them shared, worst deviation %0.2f%% (limit 3%%)",

@@ -1,10 +1,10 @@
 # Unit testbench of fk_sched with fk_btc: mixed traffic with faults, teardown and a reset in
 # mid-traffic on three seeds; the directed cases (batch formation, deficit carry-over, check
-# order); weighted shares of eight backlogged tenants, and of four of which two batch; on both
-# builds.
+# order); weighted shares of eight backlogged tenants, of the same eight weighted 8, 3, 4, 2, 6,
+# 7, 5, 1 with jobs of 32 blocks, and of four of which two batch; on both builds.
 
 SCHED_SEEDS := 1 2 3
-SCHED_MODES := +fair +fair,+batch +directed
+SCHED_MODES := +fair +fair,+order +fair,+batch +directed
 comma := ,
 
 TESTS += test-sched
