@@ -385,7 +385,7 @@ well are named where the top level does not reach it in full.
      - ``command_long_prefix``
    * - weighted deficit round robin within 3% of the weight shares
      - Deficit round robin
-     - fairness, batchfair, batchperf
+     - fairness, fairorder, batchfair, batchperf
      - ``eight_tenants_active``
    * - batches of up to four, members of different lengths
      - Admission and batches

@@ -566,23 +566,33 @@ task automatic test_fairness();
       localparam int unsigned Window = 50000;
       longint unsigned bytes[8];
       longint unsigned total = 0;
+      int unsigned weight[8] = '{1, 2, 3, 4, 5, 6, 7, 8};
+      int unsigned tokens = 1024;
+      int unsigned depth = 3;
+
+      // with +fair_order, weights out of ascending order, jobs of 32 blocks and four queued
+      if ($test$plusargs("fair_order")) begin
+        weight = '{8, 3, 4, 2, 6, 7, 5, 1};
+        tokens = 512;
+        depth  = 4;
+      end
 
       start_block(1);
       fk_share_reset();
       for (int unsigned t = 0; t < 8; t++) begin
-        standard_tenant(t, t + 1, 64 + 16, JobSlots / 8);
-        fk_share_tenant(int'(t), int'(t + 1), 1);
+        standard_tenant(t, weight[t], 64 + 16, JobSlots / 8);
+        fk_share_tenant(int'(t), int'(weight[t]), 1);
       end
       apply_settings();
       u_hbm.set_ordering(1'b0, 1'b0);
       u_hbm.set_latency(1'b0, 200, 200, 200);
-      for (int unsigned t = 0; t < 8; t++) long_sequences(t, 70 + t, 1, 1024);
+      for (int unsigned t = 0; t < 8; t++) long_sequences(t, 70 + t, 1, tokens);
 
       feeding = 1'b1;
       for (int unsigned t = 0; t < 8; t++) begin
         fork
           automatic int unsigned tenant = t;
-          feed(tenant, 70 + tenant, 1024, 3, 32'hffff_ffff);
+          feed(tenant, 70 + tenant, tokens, depth, 32'hffff_ffff);
         join_none
       end
       cycles(8000);
@@ -596,7 +606,7 @@ task automatic test_fairness();
       foreach (bytes[t]) total += bytes[t];
       if (total == 0) fail("fairness: no K/V was fetched");
       for (int t = 0; t < 8; t++) begin
-        $display("fairness: %s tenant %0d weight %0d share %0.4f expected %0.4f", BuildName, t, t + 1,
+        $display("fairness: %s tenant %0d weight %0d share %0.4f expected %0.4f", BuildName, t, weight[t],
                  (total == 0) ? 0.0 : real'(bytes[t]) / real'(total), fk_share_expected(t));
         if (total != 0 && !fk_share_check(t, bytes[t], total, 0.03)) begin
           fail($sformatf("fairness: tenant %0d share is not within 3%% of its weight share", t));

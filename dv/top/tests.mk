@@ -121,6 +121,14 @@ TOP_SEED_treeisorand := 207
 TOP_SEED_releaseiso := 208
 TOP_SEED_unpiniso := 209
 
+# the fairness test with weights 8, 3, 4, 2, 6, 7, 5, 1 and jobs of 32 blocks, on the seeds of the fairness test
+define top_fairorder
+TESTS += test-top-fairorder-$(1)
+.PHONY: test-top-fairorder-$(1)
+test-top-fairorder-$(1): $$(TOP_MODEL_LIB)
+	$$(call sim_test_random_state,dv/top/tb_$(1).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(2),fk_top,+test=fairness +fair_order)
+endef
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
@@ -140,4 +148,6 @@ endef
 
 $(foreach name,$(TOP_TESTS_LARGE),$(eval $(call top_test,$(name),large,$(TOP_SEED_$(name)))))
 $(foreach name,$(TOP_TESTS_SMALL),$(eval $(call top_test,$(name),small,2$(TOP_SEED_$(name)))))
+$(eval $(call top_fairorder,large,$(TOP_SEED_fairness)))
+$(eval $(call top_fairorder,small,2$(TOP_SEED_fairness)))
 
