@@ -2169,9 +2169,9 @@ A tenant waits for a context when all eight are held, for example by jobs
 that have issued their last request and wait for their data. The turn of such
 a tenant passes at once, so the tenants that hold contexts are served many
 short turns in a row. The owed credit gives those turns back once the waiting
-tenants hold contexts again, so shares hold whether or not a tenant holds a
-context, and the cap of four quanta bounds the time for which a returning
-tenant keeps the read ports from the others.
+tenants hold contexts again, and until it has been spent the tenants that
+held contexts are ahead of their weight shares. The cap of four quanta bounds
+the time for which a returning tenant keeps the read ports from the others.
 
 Over 50,000 cycles, a backlogged tenant's share of the fetched K/V bytes is
 within 3% of its weight's share of the weights of all backlogged tenants.
