@@ -629,9 +629,9 @@ module fk_cmdq
     if (!rst_ni) begin
       err_o <= '0;
     end else begin
-      err_o.mem_read_error <= tok_error || land_fault;
+      err_o.mem_read_error <= ReadErrorsW'(tok_error) + ReadErrorsW'(land_fault);
       err_o.mem_write_error <= b_done && b_error;
-      err_o.ring_fault <= land_fault || (b_done && b_error);
+      err_o.ring_fault <= RingFaultsW'(land_fault) + RingFaultsW'(b_done && b_error);
       err_o.packet_error <= 1'b0;
     end
   end

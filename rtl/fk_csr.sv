@@ -483,21 +483,21 @@ module fk_csr
   assign teardown_mask_o   = teardown_mask_q;
 
   // error status and counters
-  logic [NumCounters-1:0][1:0] event_count;
+  logic [NumCounters-1:0][ErrorSumW-1:0] event_count;
   logic [NumErrBits-1:0] err_events;
   logic [NumErrBits-1:0] err_clear;
 
   always_comb begin
-    event_count[CNT_MEM_READ] = 2'(kvdma_err_i.mem_read_error) + 2'(cmdq_err_i.mem_read_error)
-        + 2'(sched_err_i.mem_read_error);
-    event_count[CNT_MEM_WRITE] = 2'(kvdma_err_i.mem_write_error)
-        + 2'(cmdq_err_i.mem_write_error) + 2'(sched_err_i.mem_write_error);
-    event_count[CNT_RING_FAULT] = 2'(kvdma_err_i.ring_fault) + 2'(cmdq_err_i.ring_fault)
-        + 2'(sched_err_i.ring_fault);
-    event_count[CNT_PACKET] = 2'(kvdma_err_i.packet_error) + 2'(cmdq_err_i.packet_error)
-        + 2'(sched_err_i.packet_error);
+    event_count[CNT_MEM_READ] = ErrorSumW'(kvdma_err_i.mem_read_error)
+        + ErrorSumW'(cmdq_err_i.mem_read_error) + ErrorSumW'(sched_err_i.mem_read_error);
+    event_count[CNT_MEM_WRITE] = ErrorSumW'(kvdma_err_i.mem_write_error)
+        + ErrorSumW'(cmdq_err_i.mem_write_error) + ErrorSumW'(sched_err_i.mem_write_error);
+    event_count[CNT_RING_FAULT] = ErrorSumW'(kvdma_err_i.ring_fault)
+        + ErrorSumW'(cmdq_err_i.ring_fault) + ErrorSumW'(sched_err_i.ring_fault);
+    event_count[CNT_PACKET] = ErrorSumW'(kvdma_err_i.packet_error)
+        + ErrorSumW'(cmdq_err_i.packet_error) + ErrorSumW'(sched_err_i.packet_error);
     for (int i = 0; i < NumCounters; i++) begin
-      err_events[i] = (event_count[i] != 2'd0);
+      err_events[i] = (event_count[i] != '0);
     end
     err_events[ErrTeardownDone] = teardown_done_i;
     err_clear = (do_write && sel_q == SEL_ERR_STATUS) ? pwdata_i[NumErrBits-1:0] : '0;

@@ -421,9 +421,9 @@ module fk_kvdma
       if (meta_line_beat) begin
         line_rd_rsp_o <= '{tag: line_tag_head, error: md_beat_error[0], data: md_beat_data[0]};
       end
-      err_o.mem_read_error <= |read_error;
+      err_o.mem_read_error <= ReadErrorsW'($countones(read_error));
       err_o.mem_write_error <= write_error;
-      err_o.ring_fault <= 1'b0;
+      err_o.ring_fault <= '0;
       err_o.packet_error <= 1'b0;
     end
   end

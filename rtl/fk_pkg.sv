@@ -327,11 +327,17 @@ package fk_pkg;
     logic error;
   } ring_reg_rsp_t;
 
-  // error events, one cycle each, counted by fk_csr
+  // error events of a unit in one cycle, counted by fk_csr
+  // Read errors and ring faults are counts, because every read port can end a burst in the
+  // same cycle, and a descriptor read can fail beside a token read or a completion write.
+  localparam int unsigned ReadErrorsW = $clog2(num_lanes(BUILD_LARGE) + 1);
+  localparam int unsigned RingFaultsW = 2;
+  localparam int unsigned ErrorSumW = ReadErrorsW + 2;
+
   typedef struct packed {
-    logic mem_read_error;
+    logic [ReadErrorsW-1:0] mem_read_error;
     logic mem_write_error;
-    logic ring_fault;
+    logic [RingFaultsW-1:0] ring_fault;
     logic packet_error;
   } err_events_t;
 
