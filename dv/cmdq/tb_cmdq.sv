@@ -670,8 +670,8 @@ module tb;
   int read_errors = 0;
 
   always @(posedge clk) begin
-    if (rst_n && err.ring_fault) ring_faults++;
-    if (rst_n && err.mem_read_error) read_errors++;
+    if (rst_n) ring_faults += int'(err.ring_fault);
+    if (rst_n) read_errors += int'(err.mem_read_error);
   end
 
   // reads outstanding on the host port, by kind

@@ -215,7 +215,9 @@ module tb;
   end
 
   // apb manager; called and returns at a falling edge
-  logic [31:0] inject_events;
+  err_events_t inject_kvdma;
+  err_events_t inject_cmdq;
+  err_events_t inject_sched;
   bit inject_on_access;
 
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
@@ -232,7 +234,9 @@ module tb;
     penable = 1'b1;
     waits   = 0;
     if (inject_on_access) begin
-      {kvdma_err, cmdq_err, sched_err} = inject_events[11:0];
+      kvdma_err = inject_kvdma;
+      cmdq_err  = inject_cmdq;
+      sched_err = inject_sched;
     end
     while (!pready) begin
       @(negedge clk);
@@ -565,20 +569,40 @@ module tb;
     check(teardown_mask == '0, "teardown mask held after done");
   endtask
 
+  // a unit reports up to the full range of each count field in a cycle
+  function automatic err_events_t random_events();
+    err_events_t e;
+    e = '0;
+    if ($urandom_range(3, 0) == 0) e = err_events_t'($bits(err_events_t)'($urandom));
+    return e;
+  endfunction
+
+  function automatic int event_total(err_events_t e, int counter);
+    case (counter)
+      0: return int'(e.mem_read_error);
+      1: return int'(e.mem_write_error);
+      2: return int'(e.ring_fault);
+      default: return int'(e.packet_error);
+    endcase
+  endfunction
+
+  task automatic count_events();
+    for (int i = 0; i < 4; i++) begin
+      automatic int events = event_total(kvdma_err, i) + event_total(cmdq_err, i) +
+          event_total(sched_err, i);
+      exp_count[i] = (33'(exp_count[i]) + 33'(events) > 33'hffff_ffff) ? '1 :
+          exp_count[i] + 32'(events);
+      if (events != 0) exp_err_status[i] = 1'b1;
+    end
+  endtask
+
   task automatic drive_events(int cycles);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
-      kvdma_err = ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'd0;
-      cmdq_err  = ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'd0;
-      sched_err = ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'd0;
-      for (int i = 0; i < 4; i++) begin
-        // bit 3 of the struct is the first field, mem_read_error
-        automatic int bit_index = 3 - i;
-        automatic int events = kvdma_err[bit_index] + cmdq_err[bit_index] + sched_err[bit_index];
-        exp_count[i] = (33'(exp_count[i]) + 33'(events) > 33'hffff_ffff) ? '1 :
-            exp_count[i] + 32'(events);
-        if (events != 0) exp_err_status[i] = 1'b1;
-      end
+      kvdma_err = random_events();
+      cmdq_err  = random_events();
+      sched_err = random_events();
+      count_events();
     end
     @(negedge clk);
     kvdma_err = '0;
@@ -627,17 +651,50 @@ module tb;
     exp_err_enable = 5'h1f;
     write_reg(AddrErrEnable, 32'h1f);
     inject_on_access = 1'b1;
-    inject_events = {4'b1000, 4'b1000, 4'b0000};
+    inject_kvdma = '0;
+    inject_cmdq = '0;
+    inject_sched = '0;
+    inject_kvdma.mem_read_error = 1;
+    inject_cmdq.mem_read_error = 1;
     write_reg(16'h0048, '0);
     exp_count[0] = 32'd2;
     exp_err_status[0] = 1'b1;
     check_counters("clear meets an event");
     inject_on_access = 1'b1;
-    inject_events = {4'b0100, 4'b0000, 4'b0100};
+    inject_kvdma = '0;
+    inject_cmdq = '0;
+    inject_kvdma.mem_write_error = 1'b1;
+    inject_sched.mem_write_error = 1'b1;
     write_reg(AddrErrStatus, 32'h1f);
     exp_err_status = 5'b00010;
     exp_count[1] += 2;
     check_counters("status clear meets an event");
+
+    // counts of several events of one unit in a cycle are added whole
+    write_reg(AddrErrStatus, 32'h1f);
+    for (int i = 0; i < 4; i++) begin
+      write_reg(16'h0048 + 16'(4 * i), '0);
+      exp_count[i] = '0;
+    end
+    @(negedge clk);
+    kvdma_err = '0;
+    cmdq_err = '0;
+    sched_err = '0;
+    kvdma_err.mem_read_error = ReadErrorsW'(num_lanes(Build));
+    cmdq_err.mem_read_error = 2;
+    cmdq_err.mem_write_error = 1'b1;
+    cmdq_err.ring_fault = 2;
+    sched_err.packet_error = 1'b1;
+    @(negedge clk);
+    kvdma_err = '0;
+    cmdq_err = '0;
+    sched_err = '0;
+    exp_count[0] = 32'(num_lanes(Build)) + 2;
+    exp_count[1] = 32'd1;
+    exp_count[2] = 32'd2;
+    exp_count[3] = 32'd1;
+    exp_err_status = 5'b01111;
+    check_counters("several events of one unit in a cycle");
     write_reg(AddrErrStatus, 32'h1f);
     exp_err_status = '0;
     check_counters("status cleared");
@@ -824,7 +881,9 @@ module tb;
     cmdq_err = '0;
     sched_err = '0;
     inject_on_access = 1'b0;
-    inject_events = '0;
+    inject_kvdma = '0;
+    inject_cmdq = '0;
+    inject_sched = '0;
     reset_model();
 
     repeat (4) @(negedge clk);

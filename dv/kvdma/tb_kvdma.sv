@@ -227,6 +227,7 @@ module tb;
   int read_gap_pct;
   int qbuf_ready_pct;
   bit error_mode;
+  bit block_errors;
   int active_contexts;
   int append_pct;
   bit gen_enable;
@@ -289,7 +290,9 @@ module tb;
     else return longint'(token) * 256 + longint'(chunk) * 64;
   endfunction
 
+  // block errors fail every read of a 4 KiB block, so the bursts of one group fail on every lane
   function automatic bit bad_read(longint unsigned addr);
+    if (block_errors) return error_mode && ((addr >> 12) % 7 == 3);
     return error_mode && ((addr >> 10) % 29 == 3);
   endfunction
 
@@ -1520,18 +1523,55 @@ module tb;
   end
 
   // ---------------------------------------------------------------- reset and error checks
-  longint read_error_pulses;
-  longint write_error_pulses;
+  longint read_error_events;
+  longint write_error_events;
+  longint read_error_bursts;
+  longint write_error_bursts;
+  longint multi_error_cycles;
+  bit r_error_open[NL][int];
+  int r_error_ends;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
       if (|arvalid || awvalid || wvalid) fail("AXI valid during reset");
+      for (int l = 0; l < NL; l++) r_error_open[l].delete();
     end else begin
-      if (err.mem_read_error) read_error_pulses++;
-      if (err.mem_write_error) write_error_pulses++;
+      read_error_events += longint'(err.mem_read_error);
+      write_error_events += longint'(err.mem_write_error);
+
+      // bursts with an error on any beat, counted at their last beat
+      r_error_ends = 0;
+      for (int l = 0; l < NL; l++) begin
+        if (rvalid[l] && rready[l]) begin
+          automatic int id = int'(rid[l]);
+          automatic bit error = (rresp[l] != 2'b00) ||
+              (r_error_open[l].exists(id) && r_error_open[l][id]);
+          if (rlast[l]) begin
+            r_error_open[l].delete(id);
+            if (error) r_error_ends++;
+          end else begin
+            r_error_open[l][id] = error;
+          end
+        end
+      end
+      read_error_bursts += longint'(r_error_ends);
+      if (r_error_ends > 1) multi_error_cycles++;
+      if (bvalid && bready && bresp != 2'b00) write_error_bursts++;
     end
   end
+
+  task automatic check_error_counts(string name);
+    $display("%s: failed reads %0d counted %0d, failed writes %0d counted %0d, %0d cycles of several",
+             name, read_error_bursts, read_error_events, write_error_bursts, write_error_events,
+             multi_error_cycles);
+    if (read_error_events != read_error_bursts)
+      fail($sformatf("%s: %0d read errors counted for %0d failed bursts", name,
+                     read_error_events, read_error_bursts));
+    if (write_error_events != write_error_bursts)
+      fail($sformatf("%s: %0d write errors counted for %0d failed bursts", name,
+                     write_error_events, write_error_bursts));
+  endtask
 
   // ---------------------------------------------------------------- phases
   function automatic bit drained();
@@ -1701,8 +1741,12 @@ module tb;
     md_tag = 0;
     measuring = 1'b0;
     gen_enable = 1'b0;
-    read_error_pulses = 0;
-    write_error_pulses = 0;
+    read_error_events = 0;
+    write_error_events = 0;
+    read_error_bursts = 0;
+    write_error_bursts = 0;
+    multi_error_cycles = 0;
+    block_errors = 1'b0;
     kv_ars = 0;
     r_stall_cycles = 0;
     allow_r_stall = 1'b0;
@@ -1723,6 +1767,19 @@ module tb;
 
     // the performance target: one context, then eight contexts of two tenants and of eight
     // tenants whose burst groups interleave, then eight contexts picked at random
+    // failed bursts of one group that end together on every lane each count once
+    if ($test$plusargs("errlanes")) begin
+      full_rate_mode(NumContexts);
+      error_mode   = 1'b1;
+      block_errors = 1'b1;
+      start_counts(400, 0, 0, 0, 0);
+      run_phase("error bursts ending together", 400000);
+      check_error_counts("error bursts ending together");
+      if (read_error_bursts == 0) fail("no failed read burst");
+      if (NL > 1 && multi_error_cycles == 0) fail("no cycle with failed bursts on several lanes");
+      finish_test("error bursts ending together");
+    end
+
     if ($test$plusargs("perf")) begin
       measure_full_rate("1 context", 1, PICK_RANDOM, 1, 1'b1);
       measure_full_rate("8 contexts of 2 tenants", NumContexts, PICK_TENANTS, 2, 1'b1);
@@ -1897,14 +1954,14 @@ module tb;
     set_random_mode(1'b0);
     start_counts(300, 40, 4, 3, 60);
     run_phase("random", 400000);
-    if (read_error_pulses != 0 || write_error_pulses != 0) fail("error pulses without errors");
+    if (read_error_events != 0 || write_error_events != 0) fail("error events without errors");
 
     // error responses
     set_random_mode(1'b1);
     start_counts(200, 30, 3, 3, 60);
     run_phase("errors", 400000);
-    if (read_error_pulses == 0 || write_error_pulses == 0) fail("no error pulses seen");
-    $display("error pulses: read %0d write %0d", read_error_pulses, write_error_pulses);
+    if (read_error_events == 0 || write_error_events == 0) fail("no error events seen");
+    check_error_counts("errors");
 
     // reset in mid-traffic, then traffic from the first cycle after reset
     set_random_mode(1'b0);

@@ -3,7 +3,8 @@
 # data interleaved beat by beat across every due burst, readers that keep one bank busy,
 # batched tasks of four members, header beats on a busy write port, header beats and entry
 # writes in the reserved cycles of the lookup slots under FILL traffic, entries held past their
-# entry cycles beside FILL bursts that always wait, and a random initial state.
+# entry cycles beside FILL bursts that always wait, failed bursts that end together on every
+# lane, and a random initial state.
 
 TESTS += test-kvdma test-kvdma-perf
 
@@ -22,6 +23,8 @@ test-kvdma:
 	$(call sim_test,dv/kvdma/kvdma_small.f,,tb,47,+resv)
 	$(call sim_test,dv/kvdma/kvdma_large.f,,tb,48,+entryhold)
 	$(call sim_test,dv/kvdma/kvdma_small.f,,tb,49,+entryhold)
+	$(call sim_test,dv/kvdma/kvdma_large.f,,tb,50,+errlanes)
+	$(call sim_test,dv/kvdma/kvdma_small.f,,tb,51,+errlanes)
 	$(call sim_test_random_state,dv/kvdma/kvdma_large.f,,tb,33,fk_kvdma,)
 	$(call sim_test_random_state,dv/kvdma/kvdma_small.f,,tb,34,fk_kvdma,)
 
