@@ -204,6 +204,31 @@ module tb;
   int rd_delay_min = 4;
   int rd_delay_max = 40;
 
+  // In pair mode the last beat of a failed descriptor read and a failed write response wait
+  // for each other and are presented in the same cycle. The choice is made at the falling
+  // edge, so the read and write subordinates see the same one.
+  bit pair_faults = 0;
+  bit pair_ready;
+  int pair_index;
+
+  function automatic bit failing_desc_end(int i);
+    return rd_q[i].addr < 64'h3_0000_0000 && bad_read.exists(rd_q[i].addr >> 6) &&
+        rd_q[i].beat == rd_q[i].beats - 1;
+  endfunction
+
+  always @(negedge clk) begin
+    pair_ready = 0;
+    pair_index = -1;
+    if (pair_faults && b_due.size() != 0 && b_resp[0] != 2'b00 && b_due[0] <= cycle) begin
+      for (int i = 0; i < rd_q.size() && pair_index < 0; i++) begin
+        automatic bit older_same_id = 0;
+        for (int j = 0; j < i; j++) if (rd_q[j].id == rd_q[i].id) older_same_id = 1;
+        if (!older_same_id && rd_q[i].due <= cycle && failing_desc_end(i)) pair_index = i;
+      end
+      pair_ready = pair_index >= 0;
+    end
+  end
+
   always @(posedge clk) begin
     arready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
     awready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
@@ -236,10 +261,13 @@ module tb;
         automatic int pick = -1;
         rvalid <= 1'b0;
         // the oldest burst of a random ID that is due
-        if ($urandom_range(0, 3) != 0) begin
+        if (pair_ready && (!bvalid || bready)) begin
+          pick = pair_index;
+        end else if ($urandom_range(0, 3) != 0) begin
           for (int i = 0; i < rd_q.size(); i++) begin
             automatic bit older_same_id = 0;
             for (int j = 0; j < i; j++) if (rd_q[j].id == rd_q[i].id) older_same_id = 1;
+            if (pair_faults && failing_desc_end(i)) continue;
             if (!older_same_id && rd_q[i].due <= cycle && (pick < 0 || $urandom_range(0, 1)))
               pick = i;
           end
@@ -302,7 +330,8 @@ module tb;
         if (early_visible && !bad_write.exists(a >> 4)) mem[a>>4] = d;
       end
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_due.size() != 0 && b_due[0] <= cycle) begin
+      if ((!bvalid || bready) && b_due.size() != 0 && b_due[0] <= cycle &&
+          (!pair_faults || b_resp[0] == 2'b00 || (pair_ready && (!rvalid || rready)))) begin
         bvalid <= 1'b1;
         bid <= '0;
         bresp <= b_resp[0];
@@ -669,9 +698,14 @@ module tb;
   int ring_faults = 0;
   int read_errors = 0;
 
+  int pairs_met = 0;
+
   always @(posedge clk) begin
     if (rst_n) ring_faults += int'(err.ring_fault);
     if (rst_n) read_errors += int'(err.mem_read_error);
+    if (rst_n && rvalid && rready && rlast && rresp != 2'b00 && rid == HostIdW'(0) && bvalid &&
+        bready && bresp != 2'b00)
+      pairs_met++;
   end
 
   // reads outstanding on the host port, by kind
@@ -1079,6 +1113,47 @@ module tb;
       void'(put_desc(0, OP_FREE, 70));
       doorbell(0);
       wait_all_done(5000);
+    end
+
+    // a descriptor read fault of one tenant and a completion write error of another in one
+    // cycle are two ring faults
+    $display("cmdq: ring faults of two tenants in one cycle");
+    begin
+      automatic int faults = ring_faults;
+      automatic int reads = read_errors;
+      automatic int written;
+      automatic int failed;
+      pair_faults = 1;
+      b_delay_min = 30;
+      b_delay_max = 40;
+      bad_write[(cq_base[0]>>4)+cq_head[0]] = 1;
+      written = put_desc(0, OP_OPEN, 90);
+      doorbell(0);
+      // both descriptor reads use one ID, so the failed one must come after tenant 0's
+      while (!descs[written].reached_pgm) @(posedge clk);
+      failed = put_desc(5, OP_OPEN, 91);
+      bad_read[(sq_base[5]+64*descs[failed].index)>>6] = 1;
+      doorbell(5);
+      wait_status(5, StFault, StFault, 5000, "no descriptor read fault beside a write error");
+      wait_status(0, '1, StFault | StHold | StIdle, 5000,
+                  "no completion write error beside a read fault");
+      pair_faults = 0;
+      b_delay_min = 2;
+      b_delay_max = 20;
+      if (pairs_met != 1) fail($sformatf("the faults met in %0d cycles, expected 1", pairs_met));
+      if (ring_faults != faults + 2)
+        fail($sformatf("%0d ring faults counted for two in one cycle", ring_faults - faults));
+      if (read_errors != reads + 1)
+        fail($sformatf("%0d read errors counted for one failed descriptor read",
+                       read_errors - reads));
+      if (descs[failed].reached_pgm) fail("descriptor of a failed read reached fk_pgm");
+      descs.delete(failed);
+      bad_read.delete();
+      bad_write.delete();
+      setup_ring(5, 3);
+      setup_ring(0, 3);
+      wait_all_done(5000);
+      if (!descs[written].completed) fail("held completion not written after RING_SIZE");
     end
 
     // an entry seen by its phase bit may be consumed before CQ_TAIL passes it
