@@ -674,15 +674,20 @@ Ring faults
 
 A read error on a descriptor fetch or a write error on a completion write is
 a ring fault. It sets ``RING_STATUS.FAULT``, counts once in
-``RING_FAULT_COUNT`` and sets ``ERR_STATUS.RING_FAULT``. From then on the
+``RING_FAULT_COUNT`` and sets ``ERR_STATUS.RING_FAULT``. It also counts as a
+memory error. Its failed descriptor read counts once in ``MEM_ERR_COUNT`` and
+sets ``ERR_STATUS.MEM_READ``, and its failed completion write counts once in
+``WR_ERR_COUNT`` and sets ``ERR_STATUS.MEM_WRITE``. From then on the
 tenant's ring fetches no descriptor until ``RING_SIZE`` is written. Every
 command whose descriptor was fetched before the fault still runs to its end,
 so every command either has not been fetched or gets exactly one completion
 entry. The descriptor whose read failed was not fetched, and ``SQ_HEAD``
 stays at its index. Reads of later descriptors of the tenant that are
 outstanding at the fault are discarded when their data returns, and those
-descriptors count as not fetched. Only the first failed read counts as the
-ring fault.
+descriptors count as not fetched. A read of a later descriptor can still be
+first presented up to the cycle after the failed read's last beat. It is
+discarded in the same way, and its descriptor is not fetched. Only the first
+failed read counts as the ring fault and in ``MEM_ERR_COUNT``.
 
 After a descriptor read error the completion ring works as usual. After a
 completion write error the tenant's completions are held instead:
@@ -870,7 +875,10 @@ APB access
 Every register outside the ring window completes with no wait state: PREADY is
 high in the first cycle of the access phase. An access to the ring window
 (tenant offsets 0x40 to 0x6C) is passed to the ring logic and takes at least
-one wait state. The APB is available from the first cycle after reset.
+one wait state. An access refused for its address, for a read-only register
+or for PSTRB completes with no wait state, also in the ring window, and a
+write refused for its value waits like any ring access. The APB is available
+from the first cycle after reset.
 
 An access completes with PSLVERR high, and changes nothing, when:
 
@@ -2376,8 +2384,11 @@ and a test must accept each of them.
        command wrote no entry waits only for such earlier writes.
    * - APB and the rings
      - A doorbell is seen by the ring logic when its APB access completes.
-       ``CQ_TAIL`` advances only after the completion write is acknowledged,
-       and the interrupt follows ``CQ_TAIL``. A ``CQ_HEAD`` write and a
+       A ``CQ_HEAD`` write takes effect in the wait states of its access, so
+       a descriptor read presented in the cycle of PREADY can already use
+       the completion space that it frees. ``CQ_TAIL`` advances in the
+       cycle after the B handshake of the completion write, and ``irq_o``
+       follows ``CQ_TAIL`` one cycle later. A ``CQ_HEAD`` write and a
        completion write of the same entry may meet in any order.
    * - ring fault and commands in flight
      - Commands fetched before the fault complete. Which of them are written
