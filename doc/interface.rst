@@ -1280,10 +1280,14 @@ order status           condition
 7     BAD_LENGTH       the new length would exceed 16,384, the drafts would
                        exceed eight, or PIN beyond C
 8     PIN_BUDGET       PIN over the tenant's pin budget
-9     QUOTA            worst-case charge over the quota
-10    NO_SPACE         worst-case charge outside the reserve and the shared
-                       pool; c > 0 with fewer FREE and EVICTABLE pages
-                       than c + 17
+9     QUOTA            PREFIX or APPEND, also with c = 0, whose worst-case
+                       charge is over the quota (an APPEND(0) is refused
+                       while U'_t is above Q_t, and other opcodes skip the
+                       check)
+10    NO_SPACE         PREFIX or APPEND, also with c = 0, whose worst-case
+                       charge is outside the reserve and the shared pool
+                       (other opcodes skip the check); c > 0 with fewer FREE
+                       and EVICTABLE pages than c + 17
 ===== ================ =========================================================
 
 A command refused by these checks changes nothing. The checks reserve every
@@ -1355,11 +1359,12 @@ Command effects
        sequence's reference until COMMIT.
    * - COMMIT(k)
      - Keeps the first k drafts: C = C + k and L = C. A recorded block that
-       holds at least one kept token keeps its new page, and its superseded
-       page, if any, is released. A recorded block that holds no kept token
-       is unmapped and its new page released, and a superseded page is mapped
-       back (restoring its block-table entry) with the pin moved back to it
-       if the block is pinned. The record is then empty. COMMIT(0) rolls
+       holds at least one kept draft token keeps its new page, and its
+       superseded page, if any, is released. A recorded block that holds no
+       kept draft token is unmapped and its new page released, and a
+       superseded page is mapped back (restoring its block-table entry)
+       with the pin moved back to it if the block is pinned. The record is
+       then empty. COMMIT(0) rolls
        every draft back and so undoes a speculative copy-on-write.
    * - FORK(src, dst)
      - Copies the source's block-table entries 0 to ceil(L / 16) - 1 to the
@@ -1517,7 +1522,7 @@ the page of a copy-on-write. It takes the spare page, which the four command
 units of every period refill in the same order as a stage. A command
 allocation therefore waits at most one period for its page, whether the page
 comes from the free list or by eviction, and the command units take at most
-four pages a period.
+four pages a period. At P_min an APPEND maps two new pages a period.
 
 A command checks at its start that the FREE and EVICTABLE pages together,
 less the 17 pages of the stages and the spare, are at least its worst-case

@@ -43,11 +43,12 @@ Features and checks not yet in place
   measured at P = 104 have not been measured again.
 * A command allocation takes the spare page, which the four command units
   refill, so commands allocate at most four pages a period, whether the
-  free list holds pages or not (V3). An APPEND of 1,024 new blocks then
-  takes at least 256 periods (about 50,000 cycles at P_min), against about
-  2,000 cycles before, and filling the pool of the small build with APPENDs
-  takes about 800,000 cycles. The unit bench's cycle watchdog was raised
-  from 3 to 12 million cycles for its cases that fill the pool.
+  free list holds pages or not (V3). An APPEND maps two new pages a period
+  at P_min, so one of 1,024 new blocks takes about 512 periods (about
+  100,000 cycles), against about 2,000 cycles before, and filling the pool
+  of the small build with APPENDs takes about 800,000 cycles. The unit
+  bench's cycle watchdog was raised from 3 to 12 million cycles for its
+  cases that fill the pool.
 * A release walk reads up to 32 blocks ahead of the 16 release units of a
   period with four block-table reads outstanding, and releases 16 blocks a
   period beside lookups (200 blocks in 13 periods at P_min in ``make
