@@ -238,7 +238,8 @@ K/V layout. The scale beat holds the K scale of head h as BF16 at bytes 4h and
 4h + 1 and the V scale at bytes 4h + 2 and 4h + 3, and it is written whole.
 
 When every write of a FILL has been acknowledged and the page is a tree node,
-the node becomes filled and later lookups can hit it (see `Radix tree`_).
+the node's filled bit is queued, and once the bit is applied (see
+`Packet checks`_) lookups can hit the node (see `Radix tree`_).
 
 Result packet
 ~~~~~~~~~~~~~
@@ -366,8 +367,10 @@ sequence that belongs to another tenant returns BAD_SEQ, and a DECODE of 20
 beats with an unknown ``head`` returns BAD_LENGTH.
 
 Note that a FILL whose beats have already been written when an early TLAST
-ends it returns BAD_LENGTH with the page's K/V partly written. The node's
-filled bit is not set in that case. An APPEND whose length check fails writes
+ends it returns BAD_LENGTH with the page's K/V partly written. A FILL that
+passes the other checks and whose TLAST comes late has written the whole page
+when it is refused, and it also returns BAD_LENGTH. The node's filled bit is
+not set in either case. An APPEND whose length check fails writes
 nothing, because its write starts only after its last beat.
 
 A FILL of a page that is not a tree node (a private page, or the partial last
@@ -375,7 +378,9 @@ block of a prompt) is allowed and only writes the page. A FILL of an unfilled
 tree node with one reference writes the page and then fills the node.
 
 The filled bit is queued when the FILL's last write is acknowledged and is
-applied in a later filled-bit cycle. It applies only to the node that held
+applied in a later filled-bit cycle, at the latest P + 16 cycles after the
+FILL's result, with P the step period of `Lookup timing`_. Until then checks
+can see the page as unfilled, and lookups can miss on it. It applies only to the node that held
 the page when the FILL completed. A page that leaves for FREE first (a FREE or
 teardown of the sequence, then the node's removal or eviction) drops its
 queued bit, so a node that a later insert places on the same page stays
@@ -553,7 +558,10 @@ The header write of a node step that ends in the period (slot c's step ends
 at T0 + 2c) is presented on AW in slot c's header cycle and its W beat in the
 next cycle. A hit leaves the cycle unused. The block-table entry writes of the
 lookups take the entry cycles in the order in which the steps mapped the
-blocks, one in each, whichever slot mapped them. One node step maps at most
+blocks, one in each, whichever slot mapped them. An entry that is queued
+before the reserved cycles begin can instead be presented before T0 + 2 at a
+burst boundary, by the rule for writes outside the reserved cycles below, and
+the bound of T0 + 66 holds either way. One node step maps at most
 one block, so the entry writes of the steps that end in a period are all
 presented by T0 + 66, and their W beats taken by T0 + 67, that is at most
 67 - 2c cycles after the end of slot c's step.
@@ -1687,8 +1695,9 @@ The completion of a PREFIX carries the number of hits m and the anchor, the
 page of block m - 1 (0xFFFF when m is 0). The sequence's anchor is set to the
 same page.
 
-A node becomes filled when a FILL of its page has had all of its writes
-acknowledged without error. Until then it causes misses.
+A node becomes filled when the filled bit of a FILL of its page, whose writes
+were all acknowledged without error, is applied (see `Packet checks`_). Until
+then it causes misses.
 
 Lookup timing
 ~~~~~~~~~~~~~
@@ -2352,7 +2361,8 @@ and a test must accept each of them.
        APPEND of position p, with ``ctx_len`` above p, uses that token. Writes
        of two packets to one page (two appends to one position, or an append
        and a FILL) are made in acceptance order, so the later packet's data
-       remains.
+       remains. A DECODE accepted before an APPEND that rewrites one of its
+       tokens may read the old or the new K/V of that token.
    * - packets of one sequence, different heads
      - Independent.
    * - FILL and a DECODE of the same sequence
@@ -2369,6 +2379,9 @@ and a test must accept each of them.
    * - lookup and eviction of the node's page
      - If the page is evicted before the lookup's acquire, the block misses,
        even if the page has been reallocated and holds the same tokens.
+       Whether that block and the later ones are then inserted is free,
+       because it depends on whether the evicted node's entry has left the
+       table.
    * - lookup and release of the node's page
      - Either order. A hit on an EVICTABLE page takes it off the LRU list.
    * - charges of two tenants on one page
@@ -2501,7 +2514,8 @@ Every output element y must satisfy::
     abs(y - o) <= max(2 ulp(o), 2^-12 x Vmax)
 
 where ulp(o) is the BF16 spacing at o, 2^(e - 7) for 2^e <= abs(o) <
-2^(e + 1), and Vmax is the largest magnitude of vs_t x v_t[d] over all tokens
+2^(e + 1) with e at least -126 and 2^-133 for abs(o) < 2^-126, and Vmax is
+the largest magnitude of vs_t x v_t[d] over all tokens
 t < L and all dimensions d of the row. A row with L = 0 returns +0.0 in every element.
 
 The engine computes scores in the base-2 domain (s_t x log2(e)) with a
@@ -2550,7 +2564,8 @@ After ``rst_ni`` rises:
 * every register holds its reset value, no sequence is open, every page is
   FREE, the LRU list is empty and every ring is idle with its indices at 0;
 * the APB accepts accesses from the first cycle;
-* the node table is swept clear, which ends within P / 4 cycles;
+* the node table is swept clear, one set a cycle, which takes 8,192 cycles
+  in the large build and 2,048 in the small build;
   ``STATUS.SWEEP_DONE`` reads 1 from then on;
 * until the sweep ends, ``q_in_tready_o`` and ``q_credit_o`` stay low and no
   ring is fetched. Doorbells written in that time are kept and served after
