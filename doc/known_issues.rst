@@ -688,9 +688,24 @@ Weaknesses
   them for up to 1,025 periods each. Slots are granted in turn over the
   tenants with a PREFIX parked, but another tenant's PREFIX still waits for
   the first slot that is freed.
+* fk_cmdq counts a failed token-block read and a failed descriptor read that
+  land in one cycle as two read errors, but no case makes them land
+  together. The fk_cmdq bench (``make test-cmdq``) makes only a descriptor
+  read fault and a completion write error meet in one cycle.
 
 Tests
 -----
+
+* No test checks the filled-bit bound of P + 16 cycles after a FILL's
+  result, the cycles of ``CQ_TAIL`` and ``irq_o`` after a completion's B
+  handshake, or the last cycle in which a descriptor read can be presented
+  after a ring fault. The first two were seen by probes outside the suite
+  (the node table took the bit at most P + 10 cycles after the result at
+  P = 195 in the large build's shared1024 case, and ``CQ_TAIL`` and
+  ``irq_o`` moved one and two cycles after the handshake in the fk_cmdq
+  bench). The third
+  is read from fk_cmdq's fetch path, and the bench's random cases never
+  issue a read in that cycle.
 
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
