@@ -105,6 +105,7 @@ module fk_sched
   logic ing_alloc_valid;
   job_slot_t ing_alloc_slot;
   job_hdr_t ing_alloc_hdr;
+  job_echo_t ing_alloc_echo;
   logic ing_done_valid;
   ingress_done_t ing_done;
   logic ing_err_valid;
@@ -151,6 +152,7 @@ module fk_sched
       .alloc_valid_o(ing_alloc_valid),
       .alloc_slot_o(ing_alloc_slot),
       .alloc_hdr_o(ing_alloc_hdr),
+      .alloc_echo_o(ing_alloc_echo),
       .done_valid_o(ing_done_valid),
       .done_o(ing_done),
       .qbuf_wr_valid_o(qbuf_wr_valid),
@@ -200,6 +202,7 @@ module fk_sched
   // job slots
   slot_state_e slot_state_q[NumJobSlots];
   job_hdr_t slot_hdr_q[NumJobSlots];
+  job_echo_t slot_echo_q[NumJobSlots];
   // writes outstanding per head, where head 0 of a FILL also counts its scale beat
   logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
   logic [MaxHeads-1:0][1:0] alloc_pend;
@@ -483,6 +486,8 @@ module fk_sched
       .finish_hdr_i(slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
       .result_i(|result_vec),
       .result_hdr_i(slot_hdr_q[result_idx]),
+      .finish_echo_i(slot_echo_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
+      .result_echo_i(slot_echo_q[result_idx]),
       .result_status_i(slot_status_q[result_idx]),
       .ing_err_valid_i(ing_err_valid),
       .ing_err_ready_o(ing_err_ready),
@@ -537,6 +542,7 @@ module fk_sched
       .alloc_valid_i(ing_alloc_valid),
       .alloc_slot_i(ing_alloc_slot),
       .alloc_hdr_i(ing_alloc_hdr),
+      .alloc_echo_i(ing_alloc_echo),
       .alloc_pend_i(alloc_pend),
       .done_valid_i(ing_done_valid),
       .done_i(ing_done),
@@ -556,6 +562,7 @@ module fk_sched
       .free_idx_i(done_idx),
       .slot_state_o(slot_state_q),
       .slot_hdr_o(slot_hdr_q),
+      .slot_echo_o(slot_echo_q),
       .slot_pend_o(slot_pend_q),
       .slot_status_o(slot_status_q),
       .slot_page_o(slot_page_q),

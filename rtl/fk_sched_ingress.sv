@@ -44,6 +44,7 @@ module fk_sched_ingress
     output logic          alloc_valid_o,
     output job_slot_t     alloc_slot_o,
     output job_hdr_t      alloc_hdr_o,
+    output job_echo_t     alloc_echo_o,
     output logic          done_valid_o,
     output ingress_done_t done_o,
 
@@ -288,6 +289,12 @@ module fk_sched_ingress
     alloc_hdr_o.v_scale = hdr_in.v_scale;
     alloc_hdr_o.writes = hdr_writes;
   end
+
+  assign alloc_echo_o = '{
+          head: hdr_in.head[7:HeadW],
+          ctx_len: hdr_in.ctx_len[15:LenW],
+          block: hdr_in.block[15:BlockW]
+      };
 
   assign alloc_valid_o = (state_q == ING_IDLE) && beat_fire && !hdr_refused;
   assign alloc_slot_o  = free_slot_i;

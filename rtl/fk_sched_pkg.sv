@@ -28,6 +28,17 @@ package fk_sched_pkg;
     logic [MaxHeads-1:0] writes;
   } job_hdr_t;
 
+  // header bits above the job fields, kept only for the echo in the result
+  localparam int unsigned EchoHeadW = 8 - HeadW;
+  localparam int unsigned EchoLenW = 16 - LenW;
+  localparam int unsigned EchoBlockW = 16 - BlockW;
+
+  typedef struct packed {
+    logic [EchoHeadW-1:0] head;
+    logic [EchoLenW-1:0] ctx_len;
+    logic [EchoBlockW-1:0] block;
+  } job_echo_t;
+
   // end of ingress for a slot, with the sequence's anchor and its depth for batching
   typedef struct packed {
     job_slot_t slot;

@@ -17,6 +17,8 @@ module fk_sched_result
     input job_hdr_t  finish_hdr_i,
     input job_hdr_t  result_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input job_echo_t finish_echo_i,
+    input job_echo_t result_echo_i,
 
     // a job slot whose header-only result is due, and a packet refused at ingress
     input  logic     result_i,
@@ -62,22 +64,22 @@ module fk_sched_result
     finish_res.pkt_type = PKT_DECODE;
     finish_res.status = finish_error_i ? ST_MEM_ERROR : ST_OK;
     finish_res.tenant = 8'(finish_hdr_i.tenant);
-    finish_res.head = 8'(finish_hdr_i.head);
+    finish_res.head = {finish_echo_i.head, finish_hdr_i.head};
     finish_res.seq = 16'(finish_hdr_i.seq);
     finish_res.position = 16'(finish_hdr_i.position);
-    finish_res.ctx_len = 16'(finish_hdr_i.ctx_len);
-    finish_res.block = 16'(finish_hdr_i.block);
+    finish_res.ctx_len = {finish_echo_i.ctx_len, finish_hdr_i.ctx_len};
+    finish_res.block = {finish_echo_i.block, finish_hdr_i.block};
     finish_res.tag = finish_hdr_i.tag;
 
     slot_res = '0;
     slot_res.pkt_type = result_hdr_i.fill ? PKT_FILL : PKT_DECODE;
     slot_res.status = result_status_i;
     slot_res.tenant = 8'(result_hdr_i.tenant);
-    slot_res.head = 8'(result_hdr_i.head);
+    slot_res.head = {result_echo_i.head, result_hdr_i.head};
     slot_res.seq = 16'(result_hdr_i.seq);
     slot_res.position = 16'(result_hdr_i.position);
-    slot_res.ctx_len = 16'(result_hdr_i.ctx_len);
-    slot_res.block = 16'(result_hdr_i.block);
+    slot_res.ctx_len = {result_echo_i.ctx_len, result_hdr_i.ctx_len};
+    slot_res.block = {result_echo_i.block, result_hdr_i.block};
     slot_res.tag = result_hdr_i.tag;
   end
 

@@ -22,6 +22,7 @@ module fk_sched_slots
     input logic                              alloc_valid_i,
     input job_slot_t                         alloc_slot_i,
     input job_hdr_t                          alloc_hdr_i,
+    input job_echo_t                         alloc_echo_i,
     input logic          [MaxHeads-1:0][1:0] alloc_pend_i,
     input logic                              done_valid_i,
     input ingress_done_t                     done_i,
@@ -46,6 +47,7 @@ module fk_sched_slots
 
     output slot_state_e                        slot_state_o [NumJobSlots],
     output job_hdr_t                           slot_hdr_o   [NumJobSlots],
+    output job_echo_t                          slot_echo_o  [NumJobSlots],
     output logic        [   MaxHeads-1:0][1:0] slot_pend_o  [NumJobSlots],
     output status_e                            slot_status_o[NumJobSlots],
     output page_t                              slot_page_o  [NumJobSlots],
@@ -61,6 +63,7 @@ module fk_sched_slots
 
   slot_state_e slot_state_q[NumJobSlots];
   job_hdr_t slot_hdr_q[NumJobSlots];
+  job_echo_t slot_echo_q[NumJobSlots];
   logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
   status_e slot_status_q[NumJobSlots];
   page_t slot_page_q[NumJobSlots];
@@ -85,6 +88,7 @@ module fk_sched_slots
       for (int i = 0; i < NumJobSlots; i++) begin
         slot_state_q[i] <= SLOT_FREE;
         slot_hdr_q[i] <= '0;
+        slot_echo_q[i] <= '0;
         slot_pend_q[i] <= '0;
         slot_status_q[i] <= ST_OK;
         slot_page_q[i] <= '0;
@@ -103,6 +107,7 @@ module fk_sched_slots
         if (alloc_valid_i && (alloc_slot_i == job_slot_t'(i))) begin
           slot_state_q[i] <= SLOT_INGRESS;
           slot_hdr_q[i] <= alloc_hdr_i;
+          slot_echo_q[i] <= alloc_echo_i;
           slot_pend_q[i] <= alloc_pend_i;
           slot_status_q[i] <= ST_OK;
           slot_wr_err_q[i] <= 1'b0;
@@ -183,6 +188,7 @@ module fk_sched_slots
 
   assign slot_state_o = slot_state_q;
   assign slot_hdr_o = slot_hdr_q;
+  assign slot_echo_o = slot_echo_q;
   assign slot_pend_o = slot_pend_q;
   assign slot_status_o = slot_status_q;
   assign slot_page_o = slot_page_q;

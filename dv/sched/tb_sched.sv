@@ -582,10 +582,14 @@ module tb;
       apply_fault(p, fault);
       if ($urandom_range(0, 3) == 0) apply_fault(p, $urandom_range(1, 15));
     end
+    // fields that the packet type does not use carry any value and are echoed
     if (p.kind == KindFill) begin
       p.append   = 1'b0;
-      p.ctx_len  = 0;
-      p.position = 0;
+      p.head     = $urandom_range(0, 255);
+      p.ctx_len  = $urandom_range(0, 65535);
+      p.position = $urandom_range(0, 65535);
+    end else begin
+      p.block = $urandom_range(0, 65535);
     end
     p.nbeats = expected_beats(p);
     if (fault == 4 || fault == 10) p.nbeats = $urandom_range(1, p.nbeats - 1);
@@ -702,8 +706,9 @@ module tb;
     end
     if (int'(r.pkt_type) != p.type_byte || int'(r.tenant) != p.tenant || int'(r.seq) != p.seq ||
         int'(r.head) != p.head || int'(r.position) != p.position ||
-        int'(r.ctx_len) != p.ctx_len) begin
-      fail($sformatf("tag %0d: result header fields differ", tag));
+        int'(r.ctx_len) != p.ctx_len || int'(r.block) != p.block) begin
+      fail($sformatf("tag %0d: result header fields differ (head %0h ctx_len %0h block %0h)", tag,
+                     r.head, r.ctx_len, r.block));
     end
     if (from_finish && (p.type_byte != PKT_DECODE || (r.status != ST_OK && r.status != ST_MEM_ERROR))) begin
       fail($sformatf("tag %0d: a full result for a packet that expects a header only", tag));
