@@ -269,9 +269,14 @@ module fk_sched_ingress
     err_o.tag = raw_q.tag;
   end
 
-  // a failed table read is a memory error, not a refused packet
+  // A failed table read is a memory error, not a refused packet. A FILL that has passed its
+  // table check and is refused for its length ends in its job slot, not in ING_ERROR.
+  logic slot_refused;
+
   assign err_valid_o = state_q == ING_ERROR;
-  assign packet_error_o = err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR);
+  assign slot_refused = done_valid_o && !done_o.release_slot && (done_o.status != ST_OK);
+  assign packet_error_o = (err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR)) ||
+      slot_refused;
 
   // slot allocation at the header
   always_comb begin
@@ -515,6 +520,8 @@ module fk_sched_ingress
   `FK_ASSERT(check_rsp_expected, check_rsp_valid_i |-> check_pend_q)
   `FK_ASSERT(check_idle_between_packets, (state_q == ING_IDLE) |-> !check_open)
   `FK_ASSERT(alloc_has_slot, alloc_valid_o |-> free_slot_valid_i)
+  `FK_ASSERT(slot_refused_fill_length,
+             slot_refused |-> hdr_q.fill && (done_o.status == ST_BAD_LENGTH))
   `FK_ASSERT(payload_in_slot, qbuf_wr_valid_o |-> (beat_q < pkt_beat_t'(QbufBeats)))
   `FK_ASSERT_KNOWN(q_in_tvalid_known, q_in_tvalid_i)
   `FK_ASSERT_KNOWN(check_rsp_valid_known, check_rsp_valid_i)

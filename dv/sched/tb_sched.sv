@@ -298,6 +298,9 @@ module tb;
   logic [StreamDataW-1:0] payload[int][$];
   bit result_seen[int];
   int status_count[16];
+  // results of packets refused by checks 1 to 8, and fk_sched's packet error events
+  int refusals;
+  int packet_errors;
   int next_tag;
 
   // driver
@@ -710,6 +713,10 @@ module tb;
       fail($sformatf("tag %0d: result header fields differ (head %0h ctx_len %0h block %0h)", tag,
                      r.head, r.ctx_len, r.block));
     end
+    // an accepted job that the teardown answers before admission was not refused by a check
+    if (spec_rank(int'(r.status)) <= 8 && !(int'(r.status) == ST_TORN_DOWN && p.body_ok)) begin
+      refusals++;
+    end
     if (from_finish && (p.type_byte != PKT_DECODE || (r.status != ST_OK && r.status != ST_MEM_ERROR))) begin
       fail($sformatf("tag %0d: a full result for a packet that expects a header only", tag));
     end
@@ -789,6 +796,8 @@ module tb;
     foreach (pkts[t]) if (!result_seen.exists(t)) tags.push_back(t);
     foreach (tags[i]) pkts.delete(tags[i]);
     drv_busy = 1'b0;
+    refusals = 0;
+    packet_errors = 0;
     chain_left = 0;
     map_busy = 1'b0;
     last_wr_due = 0;
@@ -1393,6 +1402,10 @@ module tb;
     end
   endtask
 
+  always @(posedge clk) begin
+    if (rst_n && sched_err.packet_error) packet_errors++;
+  end
+
   // translations held by a block-table line miss, measured in the fairness window
   int miss_wait_cycles;
   int miss_events;
@@ -1621,6 +1634,9 @@ module tb;
       wait_map_idle();
       repeat (40) @(posedge clk);
       check_counts_drained();
+    end
+    if (packet_errors != refusals) begin
+      fail($sformatf("%0d packet errors for %0d refused packets", packet_errors, refusals));
     end
     $display(
         "tb: results OK %0d, BAD_SEQ %0d, BAD_POSITION %0d, BAD_LENGTH %0d, SHARED_PAGE %0d, BAD_ARG %0d, BAD_TYPE %0d, TORN_DOWN %0d, MEM_ERROR %0d",

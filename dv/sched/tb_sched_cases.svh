@@ -543,6 +543,27 @@ task automatic case_echo();
   $display("directed: echo of unused fields");
 endtask
 
+// a FILL that passes its table check and is refused for its length alone is counted once
+task automatic case_fill_length();
+  pkt_t p;
+  int counted;
+  int lengths[3];
+  p = dir_fill(240, 30, 1);
+  lengths = '{3, p.nbeats + 1, p.nbeats + 3};
+  foreach (lengths[i]) begin
+    p = dir_fill(240 + i, 30, 1);
+    p.nbeats = lengths[i];
+    counted = packet_errors;
+    queue_packet(p);
+    wait_idle();
+    if (packet_errors != counted + 1) begin
+      fail($sformatf("fill length: %0d beats counted %0d times", lengths[i], packet_errors - counted
+           ));
+    end
+  end
+  $display("directed: FILL refused for its length counted");
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -556,5 +577,6 @@ task automatic run_directed();
   case_page_hold();
   case_late_ack();
   case_echo();
+  case_fill_length();
   directed_done = 1'b1;
 endtask
