@@ -1064,6 +1064,9 @@ they arrive.
 Each job slot moves through INGRESS, READY, ACTIVE (in a context) and DONE, or
 FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
 before admission. A slot keeps the anchor and depth returned by its check.
+The bits of ``head``, ``ctx_len`` and ``block`` above the widths of the job
+record are kept in a small store beside the slot table, read only to form the
+slot's result header.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
 a leader only when its tenant has no context with requests left. Beside each

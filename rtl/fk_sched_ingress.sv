@@ -293,13 +293,10 @@ module fk_sched_ingress
     alloc_hdr_o.k_scale = hdr_in.k_scale;
     alloc_hdr_o.v_scale = hdr_in.v_scale;
     alloc_hdr_o.writes = hdr_writes;
+    alloc_echo_o.head = hdr_in.head[7:HeadW];
+    alloc_echo_o.ctx_len = hdr_in.ctx_len[15:LenW];
+    alloc_echo_o.block = hdr_in.block[15:BlockW];
   end
-
-  assign alloc_echo_o = '{
-          head: hdr_in.head[7:HeadW],
-          ctx_len: hdr_in.ctx_len[15:LenW],
-          block: hdr_in.block[15:BlockW]
-      };
 
   assign alloc_valid_o = (state_q == ING_IDLE) && beat_fire && !hdr_refused;
   assign alloc_slot_o  = free_slot_i;

@@ -34,8 +34,8 @@ package fk_sched_pkg;
   localparam int unsigned EchoBlockW = 16 - BlockW;
 
   typedef struct packed {
-    logic [EchoHeadW-1:0] head;
-    logic [EchoLenW-1:0] ctx_len;
+    logic [EchoHeadW-1:0]  head;
+    logic [EchoLenW-1:0]   ctx_len;
     logic [EchoBlockW-1:0] block;
   } job_echo_t;
 
