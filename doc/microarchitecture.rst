@@ -278,9 +278,9 @@ the write stage sends to FREE clears the live bit of each queued entry for the
 same page, and an entry whose live bit is clear is dropped at the head without
 taking a filled-bit cycle. A page leaves for FREE before it can be staged or
 allocated again, so a bit never reaches a node inserted after its FILL. The
-queue needs no generation, because the FILL's job slot is freed two cycles
-after ``fill_done`` and a FREE or teardown of the sequence waits at its fence
-until then.
+queue needs no generation, because the FILL's job slot is freed only after
+its result has left att_out, which follows ``fill_done``, and a FREE or
+teardown of the sequence waits at its fence until then.
 
 The release walker has fixed cycles of its own on both shared ports, taken
 whether or not a release runs, so a release never moves the cycles of another
@@ -552,6 +552,7 @@ release           pv to sched     the last item of a finished context's packet
                                   context can take a new job
 result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
+err_result_done   pv to sched     a packet of err_result has left att_out
 ================= =============== ==============================================
 
 Lookup schedule
@@ -1062,11 +1063,13 @@ before its first payload beat, because its beats are written to the page as
 they arrive.
 
 Each job slot moves through INGRESS, READY, ACTIVE (in a context) and DONE, or
-FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
-before admission. A slot keeps the anchor and depth returned by its check.
-The bits of ``head``, ``ctx_len`` and ``block`` above the widths of the job
-record are kept in a small store beside the slot table, read only to form the
-slot's result header.
+FILL_WAIT, RESULT and SENT for a FILL, and RESULT and SENT for a job that is
+torn down before admission. A packet refused after its header goes from
+INGRESS to SENT. A slot in SENT waits for its header-only result to leave
+att_out, and a slot in DONE is freed. A slot keeps the anchor and depth
+returned by its check. The bits of ``head``, ``ctx_len`` and ``block`` above
+the widths of the job record are kept in a small store beside the slot table,
+read only to form the slot's result header.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
 a leader only when its tenant has no context with requests left. Beside each
@@ -1104,7 +1107,10 @@ context is held until no more than those 11 beats remain to be sent. A new job
 in the context cannot overwrite the sums before its first page has been read
 from HBM. Results leave in the order of their finishes, so the slots of the
 results in flight wait in a queue of 16 in that order, and ``finish`` waits
-while the queue is full.
+while the queue is full. Header-only results on ``err_result`` leave in the
+order in which they are sent, and ``err_result_done`` reports each of them.
+A second queue of 16 keeps them in that order with the job slot that each
+holds, if any, and a result waits while it is full.
 
 With eight contexts of 64-token jobs, K/V is on the read ports in 0.941 of
 the cycles in the large build (``make test-top-beats64-large``) and 0.985 in

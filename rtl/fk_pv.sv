@@ -40,6 +40,7 @@ module fk_pv
     input  logic     err_result_valid_i,
     output logic     err_result_ready_o,
     input  res_hdr_t err_result_i,
+    output logic     err_result_done_valid_o,
 
     // att_out
     output logic                   att_out_tvalid_o,
@@ -656,7 +657,8 @@ module fk_pv
       .release_valid_o,
       .release_ctx_o,
       .result_done_valid_o,
-      .result_done_ctx_o
+      .result_done_ctx_o,
+      .err_result_done_valid_o
   );
 
   logic unused_bits;

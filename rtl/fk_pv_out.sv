@@ -40,7 +40,8 @@ module fk_pv_out
     output logic                   release_valid_o,
     output ctx_t                   release_ctx_o,
     output logic                   result_done_valid_o,
-    output ctx_t                   result_done_ctx_o
+    output ctx_t                   result_done_ctx_o,
+    output logic                   err_result_done_valid_o
 );
 
   localparam int unsigned FifoDepth = 8;
@@ -403,19 +404,23 @@ module fk_pv_out
   // att_out_tready_i to result_done_valid_o
   logic done_valid_q;
   ctx_t done_ctx_q;
+  logic err_done_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
-      done_ctx_q   <= '0;
+      done_ctx_q <= '0;
+      err_done_valid_q <= 1'b0;
     end else begin
       done_valid_q <= fifo_pop && fifo_q[fifo_rd_q].last && fifo_q[fifo_rd_q].done;
-      done_ctx_q   <= fifo_q[fifo_rd_q].ctx;
+      done_ctx_q <= fifo_q[fifo_rd_q].ctx;
+      err_done_valid_q <= fifo_pop && fifo_q[fifo_rd_q].last && !fifo_q[fifo_rd_q].done;
     end
   end
 
   assign result_done_valid_o = done_valid_q;
-  assign result_done_ctx_o   = done_ctx_q;
+  assign result_done_ctx_o = done_ctx_q;
+  assign err_result_done_valid_o = err_done_valid_q;
 
   logic unused_bits;
 

@@ -94,6 +94,7 @@ module fk_sched
     output logic     err_result_valid_o,
     input  logic     err_result_ready_i,
     output res_hdr_t err_result_o,
+    input  logic     err_result_done_valid_i,
 
     output err_events_t err_o
 );
@@ -111,6 +112,8 @@ module fk_sched
   logic ing_err_valid;
   logic ing_err_ready;
   res_hdr_t ing_err;
+  logic ing_err_held;
+  job_slot_t ing_err_slot;
   logic ing_packet_error;
   logic qbuf_wr_valid;
   logic qbuf_wr_ready;
@@ -169,6 +172,8 @@ module fk_sched
       .err_valid_o(ing_err_valid),
       .err_ready_i(ing_err_ready),
       .err_o(ing_err),
+      .err_held_o(ing_err_held),
+      .err_slot_o(ing_err_slot),
       .packet_error_o(ing_packet_error)
   );
 
@@ -240,6 +245,8 @@ module fk_sched
   ctx_t finish_fire_ctx;
   logic result_load;
   job_slot_t result_done_slot;
+  logic err_done_held;
+  job_slot_t err_done_slot;
 
   // registered outputs
   logic group_valid_q;
@@ -485,6 +492,7 @@ module fk_sched
       .finish_slot_i(ctx_q[finish_ctx].slot),
       .finish_hdr_i(slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
       .result_i(|result_vec),
+      .result_slot_i(job_slot_t'(result_idx)),
       .result_hdr_i(slot_hdr_q[result_idx]),
       .finish_echo_i(slot_echo_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
       .result_echo_i(slot_echo_q[result_idx]),
@@ -492,6 +500,8 @@ module fk_sched
       .ing_err_valid_i(ing_err_valid),
       .ing_err_ready_o(ing_err_ready),
       .ing_err_i(ing_err),
+      .ing_err_held_i(ing_err_held),
+      .ing_err_slot_i(ing_err_slot),
       .finish_load_o(finish_load),
       .finish_fire_o(finish_fire),
       .finish_fire_ctx_o(finish_fire_ctx),
@@ -504,7 +514,10 @@ module fk_sched
       .err_result_o,
       .result_done_valid_i,
       .result_done_ctx_i,
-      .result_done_slot_o(result_done_slot)
+      .result_done_slot_o(result_done_slot),
+      .err_done_valid_i(err_result_done_valid_i),
+      .err_done_held_o(err_done_held),
+      .err_done_slot_o(err_done_slot)
   );
 
   logic fill_sel;
@@ -553,6 +566,8 @@ module fk_sched
       .enter_idx_i(enter_idx),
       .result_done_i(result_done_valid_i),
       .result_done_slot_i(result_done_slot),
+      .err_done_i(err_done_held),
+      .err_done_slot_i(err_done_slot),
       .fill_i(fill_sel),
       .fill_idx_i(fill_idx),
       .fill_status_i(fill_status),

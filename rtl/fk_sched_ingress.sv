@@ -64,10 +64,12 @@ module fk_sched_ingress
     output fill_beat_t fill_o,
 
     // header-only results of rejected packets
-    output logic     err_valid_o,
-    input  logic     err_ready_i,
-    output res_hdr_t err_o,
-    output logic     packet_error_o
+    output logic      err_valid_o,
+    input  logic      err_ready_i,
+    output res_hdr_t  err_o,
+    output logic      err_held_o,
+    output job_slot_t err_slot_o,
+    output logic      packet_error_o
 );
 
   typedef enum logic [3:0] {
@@ -274,7 +276,9 @@ module fk_sched_ingress
   logic slot_refused;
 
   assign err_valid_o = state_q == ING_ERROR;
-  assign slot_refused = done_valid_o && !done_o.release_slot && (done_o.status != ST_OK);
+  assign err_held_o = has_slot_q;
+  assign err_slot_o = slot_q;
+  assign slot_refused = done_valid_o && !done_o.ingress_result && (done_o.status != ST_OK);
   assign packet_error_o = (err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR)) ||
       slot_refused;
 
@@ -431,7 +435,7 @@ module fk_sched_ingress
             state_d = ING_IDLE;
           end else begin
             done_valid_o = has_slot_q;
-            done_o.release_slot = 1'b1;
+            done_o.ingress_result = 1'b1;
             state_d = ING_ERROR;
           end
         end

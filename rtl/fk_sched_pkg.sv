@@ -39,10 +39,11 @@ package fk_sched_pkg;
     logic [EchoBlockW-1:0] block;
   } job_echo_t;
 
-  // end of ingress for a slot, with the sequence's anchor and its depth for batching
+  // end of ingress for a slot, with the sequence's anchor and its depth for batching;
+  // ingress_result marks a packet refused after its header, whose result the ingress sends
   typedef struct packed {
     job_slot_t slot;
-    logic release_slot;
+    logic ingress_result;
     status_e status;
     page_t page;
     page_t anchor;
@@ -56,7 +57,8 @@ package fk_sched_pkg;
     SLOT_ACTIVE = 3'd3,
     SLOT_FILL_WAIT = 3'd4,
     SLOT_RESULT = 3'd5,
-    SLOT_DONE = 3'd6
+    SLOT_DONE = 3'd6,
+    SLOT_SENT = 3'd7
   } slot_state_e;
 
   typedef enum logic [1:0] {
@@ -128,6 +130,12 @@ package fk_sched_pkg;
     ctx_t ctx;
     job_slot_t slot;
   } result_sent_t;
+
+  // a header-only result that has not yet left att_out, and the job slot that it holds if any
+  typedef struct packed {
+    logic held;
+    job_slot_t slot;
+  } err_sent_t;
 
   // header rules of q_in packets; the caller passes the torn-down bit of the header's tenant
   localparam int unsigned PacketMaxTokens = MaxBlocks * PageTokens;

@@ -20,12 +20,16 @@ module fk_sched_result
     input job_echo_t finish_echo_i,
     input job_echo_t result_echo_i,
 
-    // a job slot whose header-only result is due, and a packet refused at ingress
-    input  logic     result_i,
-    input  status_e  result_status_i,
-    input  logic     ing_err_valid_i,
-    output logic     ing_err_ready_o,
-    input  res_hdr_t ing_err_i,
+    // a job slot whose header-only result is due, and a packet refused at ingress with the
+    // job slot that it holds if any
+    input  logic      result_i,
+    input  job_slot_t result_slot_i,
+    input  status_e   result_status_i,
+    input  logic      ing_err_valid_i,
+    output logic      ing_err_ready_o,
+    input  res_hdr_t  ing_err_i,
+    input  logic      ing_err_held_i,
+    input  job_slot_t ing_err_slot_i,
 
     output logic finish_load_o,
     output logic finish_fire_o,
@@ -43,16 +47,23 @@ module fk_sched_result
     // a result packet has left att_out
     input  logic      result_done_valid_i,
     input  ctx_t      result_done_ctx_i,
-    output job_slot_t result_done_slot_o
+    output job_slot_t result_done_slot_o,
+
+    // a header-only result packet has left att_out, and the job slot that it held
+    input  logic      err_done_valid_i,
+    output logic      err_done_held_o,
+    output job_slot_t err_done_slot_o
 );
 
   localparam int unsigned SentDepth = 2 * NumContexts;
+  localparam int unsigned ErrSentDepth = 16;
 
   logic finish_valid_q;
   finish_t finish_q;
   logic err_valid_q;
   res_hdr_t err_q;
   logic sent_ready;
+  logic err_sent_ready;
   logic err_free;
 
   // result headers
@@ -86,7 +97,7 @@ module fk_sched_result
   assign finish_fire_o = finish_valid_q && finish_ready_i;
   assign finish_fire_ctx_o = finish_q.ctx;
   assign finish_load_o = (!finish_valid_q || finish_ready_i) && finish_i && sent_ready;
-  assign err_free = !err_valid_q || err_result_ready_i;
+  assign err_free = (!err_valid_q || err_result_ready_i) && err_sent_ready;
   assign ing_err_ready_o = err_free;
   assign result_load_o = err_free && !ing_err_valid_i && result_i;
 
@@ -119,6 +130,42 @@ module fk_sched_result
   );
 
   assign result_done_slot_o = sent_head.slot;
+
+  // A header-only result holds its job slot until it has left att_out as well. These results
+  // leave in the order in which they are loaded here, and the queue takes one at every load, so
+  // a load waits while it is full.
+  logic err_push;
+  err_sent_t err_sent_in;
+  logic err_sent_valid;
+  err_sent_t err_sent_head;
+  // the queue's own count is not needed beside its ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ErrSentDepth + 1)-1:0] err_sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign err_push = (err_free && ing_err_valid_i) || result_load_o;
+  assign err_sent_in = ing_err_valid_i ?
+      '{held: ing_err_held_i, slot: ing_err_slot_i} :
+      '{held: 1'b1, slot: result_slot_i};
+
+  fk_fifo #(
+      .Width($bits(err_sent_t)),
+      .Depth(ErrSentDepth),
+      .AcceptOnPop(1'b0)
+  ) u_err_sent (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(err_push),
+      .in_ready_o(err_sent_ready),
+      .in_data_i(err_sent_in),
+      .out_valid_o(err_sent_valid),
+      .out_ready_i(err_done_valid_i),
+      .out_data_o(err_sent_head),
+      .count_o(err_sent_count)
+  );
+
+  assign err_done_held_o = err_done_valid_i && err_sent_head.held;
+  assign err_done_slot_o = err_sent_head.slot;
 
   // output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,5 +204,7 @@ module fk_sched_result
   `FK_ASSERT_HANDSHAKE(err_result_hs, err_result_valid_o, err_result_ready_i, err_result_o)
   `FK_ASSERT(result_done_expected,
              result_done_valid_i |-> sent_valid && (sent_head.ctx == result_done_ctx_i))
+  `FK_ASSERT(err_done_expected, err_done_valid_i |-> err_sent_valid)
+  `FK_ASSERT_KNOWN(err_done_valid_known, err_done_valid_i)
 
 endmodule

@@ -37,6 +37,8 @@ module fk_sched_slots
     input logic      [SlotIdxW-1:0] enter_idx_i,
     input logic                     result_done_i,
     input job_slot_t                result_done_slot_i,
+    input logic                     err_done_i,
+    input job_slot_t                err_done_slot_i,
     input logic                     fill_i,
     input logic      [SlotIdxW-1:0] fill_idx_i,
     input status_e                  fill_status_i,
@@ -123,9 +125,9 @@ module fk_sched_slots
               slot_anchor_q[i] <= done_i.anchor;
               slot_shared_q[i] <= done_i.shared_blocks;
               slot_status_q[i] <= done_i.status;
-              if (done_i.release_slot) begin
+              if (done_i.ingress_result) begin
                 slot_pend_q[i]  <= '0;
-                slot_state_q[i] <= SLOT_DONE;
+                slot_state_q[i] <= SLOT_SENT;
               end else if (slot_hdr_q[i].fill) begin
                 slot_state_q[i] <= SLOT_FILL_WAIT;
               end else begin
@@ -154,6 +156,11 @@ module fk_sched_slots
           end
           SLOT_RESULT: begin
             if (result_i && (result_idx_i == SlotIdxW'(i))) begin
+              slot_state_q[i] <= SLOT_SENT;
+            end
+          end
+          SLOT_SENT: begin
+            if (err_done_i && (err_done_slot_i == job_slot_t'(i))) begin
               slot_state_q[i] <= SLOT_DONE;
             end
           end
@@ -201,6 +208,10 @@ module fk_sched_slots
   `FK_ASSERT(alloc_slot_free, alloc_valid_i |-> !used[alloc_slot_i[SlotIdxW-1:0]])
   `FK_ASSERT(enter_ready_slot, enter_i |-> slot_state_q[enter_idx_i] == SLOT_READY)
   `FK_ASSERT(free_done_slot, free_i |-> slot_state_q[free_idx_i] == SLOT_DONE)
+  `FK_ASSERT(err_done_sent_slot,
+             err_done_i |-> slot_state_q[err_done_slot_i[SlotIdxW-1:0]] == SLOT_SENT)
+  `FK_ASSERT(result_done_active_slot,
+             result_done_i |-> slot_state_q[result_done_slot_i[SlotIdxW-1:0]] == SLOT_ACTIVE)
   `FK_ASSERT(wr_done_single, $onehot0(wr_sel_i))
 
 endmodule

@@ -274,6 +274,7 @@ module fk_top
   logic err_result_valid;
   logic err_result_ready;
   res_hdr_t err_result;
+  logic err_result_done_valid;
 
   fk_csr #(
       .Build(Build)
@@ -560,6 +561,7 @@ module fk_top
       .err_result_valid_o(err_result_valid),
       .err_result_ready_i(err_result_ready),
       .err_result_o(err_result),
+      .err_result_done_valid_i(err_result_done_valid),
       .err_o(sched_err)
   );
 
@@ -763,6 +765,7 @@ module fk_top
       .err_result_valid_i(err_result_valid),
       .err_result_ready_o(err_result_ready),
       .err_result_i(err_result),
+      .err_result_done_valid_o(err_result_done_valid),
       .att_out_tvalid_o,
       .att_out_tready_i,
       .att_out_tdata_o,

@@ -97,6 +97,7 @@ module tb;
   ctx_t result_done_ctx;
   logic err_result_valid, err_result_ready;
   res_hdr_t err_result;
+  logic err_result_done_valid;
   logic att_tvalid, att_tready, att_tlast;
   logic [StreamDataW-1:0] att_tdata;
   logic [StreamKeepW-1:0] att_tkeep;
@@ -160,6 +161,7 @@ module tb;
       .err_result_valid_i(err_result_valid),
       .err_result_ready_o(err_result_ready),
       .err_result_i(err_result),
+      .err_result_done_valid_o(err_result_done_valid),
       .att_out_tvalid_o(att_tvalid),
       .att_out_tready_i(att_tready),
       .att_out_tdata_o(att_tdata),
@@ -749,23 +751,28 @@ module tb;
   bit done_due;
   bit done_last;
   int done_last_ctx;
+  bit err_done_due;
+  bit err_done_last;
   int pkt_bad;
 
   initial begin
     att_tready = 1'b0;
     in_packet  = 1'b0;
     done_last  = 1'b0;
+    err_done_last = 1'b0;
     forever begin
       @(negedge clk);
       if (in_reset) begin
         att_tready = 1'b0;
         in_packet  = 1'b0;
         done_last  = 1'b0;
+        err_done_last = 1'b0;
         continue;
       end
       att_tready = rnd(0, 99) >= backpressure;
       #1;
       done_due = 1'b0;
+      err_done_due = 1'b0;
       if (att_tvalid && att_tready) begin
         if (att_tkeep != '1) begin
           $error("tb: TKEEP not all ones");
@@ -780,6 +787,7 @@ module tb;
             pkt_err_result = 1'b1;
             pkt_ctx = -1;
             err_seen++;
+            err_done_due = 1'b1;
             if (hdr.status != ST_BAD_SEQ || !att_tlast) begin
               $error("tb: header-only result malformed");
               errors++;
@@ -856,6 +864,12 @@ module tb;
       end
       done_last = done_due && pkt_ctx >= 0;
       done_last_ctx = pkt_ctx;
+      // and the end of a header-only result from err_result likewise
+      if (err_result_done_valid != err_done_last) begin
+        $error("tb: err_result_done %0b, expected %0b", err_result_done_valid, err_done_last);
+        errors++;
+      end
+      err_done_last = err_done_due;
     end
   end
 

@@ -86,6 +86,7 @@ module tb;
   logic err_result_valid;
   logic err_result_ready;
   res_hdr_t err_result;
+  logic err_result_done_valid;
   err_events_t sched_err;
   logic page_hold_valid;
   seq_t page_hold_seq;
@@ -178,6 +179,7 @@ module tb;
       .err_result_valid_o(err_result_valid),
       .err_result_ready_i(err_result_ready),
       .err_result_o(err_result),
+      .err_result_done_valid_i(err_result_done_valid),
       .err_o(sched_err)
   );
 
@@ -230,6 +232,9 @@ module tb;
   bit hold_tasks;
   bit hold_wr;
   bit hold_check;
+  bit hold_err_done;
+  bit credit_watch;
+  int credit_watch_tenant;
   bit hold_map_traffic;
   bit late_next_write;
   int late_ack_delay;
@@ -340,6 +345,9 @@ module tb;
   } ev_t;
   ev_t ev_task_done[$];
   ev_t ev_result_done[$];
+  ev_t ev_err_done[$];
+  // job slots held by each tenant, from its header until its result has left att_out
+  int slots_held[NumT];
   ev_t ev_release[$];
   ev_t ev_wr_done[$];
   ev_t ev_check[$];
@@ -766,6 +774,18 @@ module tb;
     ctx_tasks[c].delete();
   endfunction
 
+  function automatic void slot_result_left(int tag);
+    if (pkts.exists(tag) && pkts[tag].needs_slot) slots_held[pkts[tag].tenant]--;
+  endfunction
+
+  // a tenant's credit stays low while it holds JOB_LIMIT slots
+  always @(posedge clk) begin
+    if (rst_n && credit_watch && q_credit[credit_watch_tenant]) begin
+      fail($sformatf("credit of tenant %0d while its slot waits for its result to leave",
+                     credit_watch_tenant));
+    end
+  end
+
   function automatic bit rnd(int pct);
     return $urandom_range(0, 99) < pct;
   endfunction
@@ -775,6 +795,8 @@ module tb;
     int tags[$];
     ev_task_done.delete();
     ev_result_done.delete();
+    ev_err_done.delete();
+    foreach (slots_held[t]) slots_held[t] = 0;
     ev_release.delete();
     ev_wr_done.delete();
     ev_check.delete();
@@ -813,6 +835,9 @@ module tb;
     hold_tasks = 1'b0;
     hold_wr = 1'b0;
     hold_check = 1'b0;
+    hold_err_done = 1'b0;
+    credit_watch = 1'b0;
+    credit_watch_tenant = 0;
     hold_map_traffic = 1'b0;
     late_next_write = 1'b0;
     late_ack_delay = 0;
@@ -908,6 +933,7 @@ module tb;
     finish_ready = 1'b0;
     result_done_valid = 1'b0;
     result_done_ctx = '0;
+    err_result_done_valid = 1'b0;
     release_valid = 1'b0;
     release_ctx = '0;
     err_result_ready = 1'b0;
@@ -955,6 +981,7 @@ module tb;
       wr_done_valid <= 1'b0;
       task_done_valid <= 1'b0;
       result_done_valid <= 1'b0;
+      err_result_done_valid <= 1'b0;
       release_valid <= 1'b0;
       line_rd_rsp_valid <= 1'b0;
       line_wr_rsp_valid <= 1'b0;
@@ -998,6 +1025,13 @@ module tb;
             spec_rank(p.exp_status) > 4 && !(p.type_byte == PKT_FILL && p.body_ok);
         pkts[drv_tag] = p;
         if (p.needs_slot && !credit_prev[p.tenant]) fail("header taken without credit");
+        if (p.needs_slot) begin
+          if (slots_held[p.tenant] >= int'(tenant_cfg[p.tenant].job_limit)) begin
+            fail($sformatf("header taken while tenant %0d holds %0d job slots", p.tenant,
+                           slots_held[p.tenant]));
+          end
+          slots_held[p.tenant]++;
+        end
         if (p.type_byte == PKT_FILL && p.body_ok) begin
           fill_tags.push_back(drv_tag);
         end
@@ -1256,10 +1290,16 @@ module tb;
         if (ev_result_done.size() > 0 && ev_result_done[$].due > done_due)
           done_due = ev_result_done[$].due;
         ev_release.push_back('{release_due, c, 0, 0});
-        ev_result_done.push_back('{done_due, c, 0, 0});
+        ev_result_done.push_back('{done_due, c, int'(finish.hdr.tag), 0});
       end
     end
-    if (err_result_valid && err_result_ready) check_result(err_result, 1'b0);
+    // a header-only result leaves att_out later, in the order taken
+    if (err_result_valid && err_result_ready) begin
+      int done_due = now + $urandom_range(1, 30);
+      check_result(err_result, 1'b0);
+      if (ev_err_done.size() > 0 && ev_err_done[$].due > done_due) done_due = ev_err_done[$].due;
+      ev_err_done.push_back('{done_due, int'(err_result.tag), 0, 0});
+    end
     release_valid <= 1'b0;
     if (ev_release.size() > 0 && ev_release[0].due <= now) begin
       release_valid <= 1'b1;
@@ -1270,7 +1310,14 @@ module tb;
     if (ev_result_done.size() > 0 && ev_result_done[0].due <= now) begin
       result_done_valid <= 1'b1;
       result_done_ctx   <= ctx_t'(ev_result_done[0].a);
+      slot_result_left(ev_result_done[0].b);
       void'(ev_result_done.pop_front());
+    end
+    err_result_done_valid <= 1'b0;
+    if (ev_err_done.size() > 0 && ev_err_done[0].due <= now && !hold_err_done) begin
+      err_result_done_valid <= 1'b1;
+      slot_result_left(ev_err_done[0].a);
+      void'(ev_err_done.pop_front());
     end
 
     // block-table lines in HBM
@@ -1615,6 +1662,7 @@ module tb;
       if (directed_mode && directed_done) break;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
+          ev_err_done.size() == 0 &&
           expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.map_valid_q &&
           !u_btc.post_valid && !u_btc.retire_valid_q && !u_btc.line_wr_valid_q) begin
         break;

@@ -1,5 +1,6 @@
-// Directed cases of the fk_sched bench (+directed): batch formation, the deficit carry-over
-// and the order of packet checks found in different units. Included in module tb.
+// Directed cases of the fk_sched bench (+directed): batch formation, the deficit carry-over,
+// the order of packet checks found in different units, the echo of unused header fields, the
+// count of FILLs refused for their length and the life of a job slot. Included in module tb.
 
 localparam int DirSeqBase = 20;
 
@@ -83,7 +84,8 @@ task automatic wait_idle();
   do
     @(posedge clk);
   while (drv_busy || send_queue.size() != 0 || pending_results() != 0 || ev_task_done.size() != 0 ||
-         ev_result_done.size() != 0 || ev_wr_done.size() != 0 || expected_fill_done.size() != 0 ||
+         ev_result_done.size() != 0 || ev_err_done.size() != 0 || ev_wr_done.size() != 0 ||
+         expected_fill_done.size() != 0 ||
          ev_check.size() != 0);
   repeat (20) @(posedge clk);
 endtask
@@ -564,6 +566,82 @@ task automatic case_fill_length();
   $display("directed: FILL refused for its length counted");
 endtask
 
+// A packet that holds a job slot keeps it until its result has left att_out. With a job limit
+// of 1 and the ends of header-only results held back, the tenant's credit stays low.
+task automatic watch_until_result(int label, int extra);
+  wait_accepted(label);
+  repeat (4) @(posedge clk);
+  credit_watch_tenant = pkts[tag_of(label)].tenant;
+  credit_watch = 1'b1;
+  while (!result_seen.exists(tag_of(label))) @(posedge clk);
+  repeat (extra) @(posedge clk);
+  credit_watch = 1'b0;
+endtask
+
+task automatic release_err_done(int tenant);
+  int waited = 0;
+  hold_err_done = 1'b0;
+  while (!q_credit[tenant]) begin
+    @(posedge clk);
+    if (++waited == 40) begin
+      fail($sformatf("slot until sent: no credit for tenant %0d after the results left", tenant));
+      break;
+    end
+  end
+endtask
+
+task automatic case_slot_until_sent();
+  pkt_t p;
+  int limits[2];
+  int taken;
+  limits = '{tenant_cfg[0].job_limit, tenant_cfg[1].job_limit};
+  tenant_cfg[0].job_limit = 6'd1;
+  tenant_cfg[1].job_limit = 6'd1;
+  repeat (5) @(posedge clk);
+
+  // a DECODE that the sequence table refuses after its header
+  hold_err_done = 1'b1;
+  queue_packet(dir_decode(250, 77, 0, 5));
+  watch_until_result(250, 200);
+  release_err_done(0);
+  wait_idle();
+
+  // a FILL whose writes are acknowledged 1,500 cycles late
+  hold_err_done = 1'b1;
+  hold_wr = 1'b1;
+  queue_packet(dir_fill(251, 30, 1));
+  wait_accepted(251);
+  fork
+    begin
+      repeat (1500) @(posedge clk);
+      hold_wr = 1'b0;
+    end
+  join_none
+  watch_until_result(251, 200);
+  release_err_done(0);
+  wait_idle();
+
+  // refused packets of two tenants take one slot each until their results leave
+  hold_err_done = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    p = dir_decode(252 + i, 77, 0, 5);
+    p.tenant = i % 2;
+    queue_packet(p);
+  end
+  repeat (600) @(posedge clk);
+  taken = 0;
+  for (int i = 0; i < 4; i++) begin
+    foreach (pkts[t]) if (pkts[t].label == 252 + i && pkts[t].accepted) taken++;
+  end
+  if (taken != 2) fail($sformatf("slot until sent: %0d refused packets taken, expected 2", taken));
+  hold_err_done = 1'b0;
+  wait_idle();
+
+  tenant_cfg[0].job_limit = 6'(limits[0]);
+  tenant_cfg[1].job_limit = 6'(limits[1]);
+  $display("directed: job slots held until the result has left");
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -578,5 +656,6 @@ task automatic run_directed();
   case_late_ack();
   case_echo();
   case_fill_length();
+  case_slot_until_sent();
   directed_done = 1'b1;
 endtask

@@ -1,7 +1,7 @@
 # Unit testbench of fk_sched with fk_btc: mixed traffic with faults, teardown and a reset in
 # mid-traffic on three seeds; the directed cases (batch formation, deficit carry-over, check
-# order); weighted shares of eight backlogged tenants, and of four of which two batch; on both
-# builds.
+# order, echoed fields, FILL length refusals, job slots held until the result leaves); weighted
+# shares of eight backlogged tenants, and of four of which two batch; on both builds.
 
 SCHED_SEEDS := 1 2 3
 SCHED_MODES := +fair +fair,+batch +directed
