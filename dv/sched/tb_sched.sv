@@ -233,6 +233,7 @@ module tb;
   bit hold_wr;
   bit hold_check;
   bit hold_err_done;
+  int drive_stop_at;
   bit credit_watch;
   int credit_watch_tenant;
   bit hold_map_traffic;
@@ -710,6 +711,9 @@ module tb;
     end
     result_seen[tag] = 1'b1;
     status_count[int'(r.status)]++;
+    if (drv_busy && tag == drv_tag) begin
+      fail($sformatf("tag %0d: result before the packet's TLAST", tag));
+    end
     p = pkts[tag];
     if (!(int'(r.status) == p.exp_status || (p.may_tear && int'(r.status) == ST_TORN_DOWN) ||
           (p.may_memerr && int'(r.status) == ST_MEM_ERROR))) begin
@@ -836,6 +840,7 @@ module tb;
     hold_wr = 1'b0;
     hold_check = 1'b0;
     hold_err_done = 1'b0;
+    drive_stop_at = -1;
     credit_watch = 1'b0;
     credit_watch_tenant = 0;
     hold_map_traffic = 1'b0;
@@ -1056,7 +1061,8 @@ module tb;
       end
       gen_packet();
     end
-    if (drv_busy && (fair_mode || rnd(85))) begin
+    if (drv_busy && (fair_mode || rnd(85)) &&
+        !(drive_stop_at >= 0 && drv_idx >= drive_stop_at)) begin
       q_in_tvalid <= 1'b1;
       q_in_tdata  <= drv_data[drv_idx];
       q_in_tkeep  <= drv_keep[drv_idx];

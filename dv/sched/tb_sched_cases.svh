@@ -566,6 +566,24 @@ task automatic case_fill_length();
   $display("directed: FILL refused for its length counted");
 endtask
 
+// the result of a FILL longer than its page waits for the packet's TLAST
+task automatic case_fill_tail();
+  pkt_t p;
+  int counted;
+  p = dir_fill(245, 30, 2);
+  drive_stop_at = p.nbeats;
+  p.nbeats = p.nbeats + 2;
+  counted = packet_errors;
+  queue_packet(p);
+  wait_accepted(245);
+  repeat (3000) @(posedge clk);
+  if (result_seen.exists(tag_of(245))) fail("fill tail: result before the packet ended");
+  drive_stop_at = -1;
+  wait_idle();
+  if (packet_errors != counted + 1) fail("fill tail: not counted once as a packet error");
+  $display("directed: result of a long FILL after its TLAST");
+endtask
+
 // A packet that holds a job slot keeps it until its result has left att_out. With a job limit
 // of 1 and the ends of header-only results held back, the tenant's credit stays low.
 task automatic watch_until_result(int label, int extra);
@@ -656,6 +674,7 @@ task automatic run_directed();
   case_late_ack();
   case_echo();
   case_fill_length();
+  case_fill_tail();
   case_slot_until_sent();
   directed_done = 1'b1;
 endtask
