@@ -391,10 +391,9 @@ module fk_sched_ingress
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
           if (last_expected) begin
-            done_valid_o = in_last;
-            done_o.status = ST_OK;
+            len_bad_d = !in_last;
             owe_result_d = 1'b0;
-            state_d = in_last ? ING_IDLE : ING_DROP;
+            state_d = in_last ? ING_FINISH : ING_DROP;
           end else if (in_last) begin
             state_d = ING_PAD;
           end
@@ -413,26 +412,28 @@ module fk_sched_ingress
       end
 
       // The beat count goes on, so a packet refused early still gets its length checked. A FILL
-      // longer than its page owes no header-only result but ends its slot's ingress only at its
-      // TLAST, so that its result cannot leave before the packet has ended.
+      // longer than its page ends its slot's ingress only after its TLAST, so that its result
+      // cannot leave before the packet has ended.
       ING_DROP: begin
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
           if (in_last) begin
             len_bad_d = len_bad_q || !last_expected;
-            done_valid_o = !owe_result_q;
-            done_o.status = ST_BAD_LENGTH;
-            state_d = owe_result_q ? ING_FINISH : ING_IDLE;
+            state_d   = ING_FINISH;
           end else if (last_expected) begin
             len_bad_d = 1'b1;
           end
         end
       end
 
+      // a FILL that has written its page owes no header-only result and ends in its slot
       ING_FINISH: begin
         if (!check_open) begin
           status_d = final_status;
-          if (has_slot_q && (final_status == ST_OK) && hdr_q.append) begin
+          if (!owe_result_q) begin
+            done_valid_o = 1'b1;
+            state_d = ING_IDLE;
+          end else if (has_slot_q && (final_status == ST_OK) && hdr_q.append) begin
             state_d = ING_APPEND;
           end else if (has_slot_q && (final_status == ST_OK)) begin
             done_valid_o = 1'b1;
@@ -525,7 +526,8 @@ module fk_sched_ingress
   `FK_ASSERT(check_rsp_expected, check_rsp_valid_i |-> check_pend_q)
   `FK_ASSERT(check_idle_between_packets, (state_q == ING_IDLE) |-> !check_open)
   `FK_ASSERT(alloc_has_slot, alloc_valid_o |-> free_slot_valid_i)
-  `FK_ASSERT(fill_tail_in_slot, (state_q == ING_DROP) && !owe_result_q |-> hdr_q.fill && has_slot_q)
+  `FK_ASSERT(fill_end_in_slot,
+             (state_q == ING_FINISH) && !owe_result_q |-> hdr_q.fill && has_slot_q)
   `FK_ASSERT(slot_refused_fill_length,
              slot_refused |-> hdr_q.fill && (done_o.status == ST_BAD_LENGTH))
   `FK_ASSERT(payload_in_slot, qbuf_wr_valid_o |-> (beat_q < pkt_beat_t'(QbufBeats)))

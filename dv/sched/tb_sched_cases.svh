@@ -671,10 +671,11 @@ task automatic run_directed();
   case_check_order();
   case_torn_down();
   case_page_hold();
-  case_late_ack();
   case_echo();
   case_fill_length();
   case_fill_tail();
   case_slot_until_sent();
+  // last, as it leaves the map port idle for the end-of-run check of the block tables
+  case_late_ack();
   directed_done = 1'b1;
 endtask
