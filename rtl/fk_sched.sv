@@ -94,6 +94,7 @@ module fk_sched
     output logic     err_result_valid_o,
     input  logic     err_result_ready_i,
     output res_hdr_t err_result_o,
+    input  logic     err_result_done_valid_i,
 
     output err_events_t err_o
 );
@@ -105,11 +106,14 @@ module fk_sched
   logic ing_alloc_valid;
   job_slot_t ing_alloc_slot;
   job_hdr_t ing_alloc_hdr;
+  job_echo_t ing_alloc_echo;
   logic ing_done_valid;
   ingress_done_t ing_done;
   logic ing_err_valid;
   logic ing_err_ready;
   res_hdr_t ing_err;
+  logic ing_err_held;
+  job_slot_t ing_err_slot;
   logic ing_packet_error;
   logic qbuf_wr_valid;
   logic qbuf_wr_ready;
@@ -151,6 +155,7 @@ module fk_sched
       .alloc_valid_o(ing_alloc_valid),
       .alloc_slot_o(ing_alloc_slot),
       .alloc_hdr_o(ing_alloc_hdr),
+      .alloc_echo_o(ing_alloc_echo),
       .done_valid_o(ing_done_valid),
       .done_o(ing_done),
       .qbuf_wr_valid_o(qbuf_wr_valid),
@@ -167,6 +172,8 @@ module fk_sched
       .err_valid_o(ing_err_valid),
       .err_ready_i(ing_err_ready),
       .err_o(ing_err),
+      .err_held_o(ing_err_held),
+      .err_slot_o(ing_err_slot),
       .packet_error_o(ing_packet_error)
   );
 
@@ -200,6 +207,7 @@ module fk_sched
   // job slots
   slot_state_e slot_state_q[NumJobSlots];
   job_hdr_t slot_hdr_q[NumJobSlots];
+  job_echo_t slot_echo_q[NumJobSlots];
   // writes outstanding per head, where head 0 of a FILL also counts its scale beat
   logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
   logic [MaxHeads-1:0][1:0] alloc_pend;
@@ -237,6 +245,8 @@ module fk_sched
   ctx_t finish_fire_ctx;
   logic result_load;
   job_slot_t result_done_slot;
+  logic err_done_held;
+  job_slot_t err_done_slot;
 
   // registered outputs
   logic group_valid_q;
@@ -482,11 +492,16 @@ module fk_sched
       .finish_slot_i(ctx_q[finish_ctx].slot),
       .finish_hdr_i(slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
       .result_i(|result_vec),
+      .result_slot_i(job_slot_t'(result_idx)),
       .result_hdr_i(slot_hdr_q[result_idx]),
+      .finish_echo_i(slot_echo_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
+      .result_echo_i(slot_echo_q[result_idx]),
       .result_status_i(slot_status_q[result_idx]),
       .ing_err_valid_i(ing_err_valid),
       .ing_err_ready_o(ing_err_ready),
       .ing_err_i(ing_err),
+      .ing_err_held_i(ing_err_held),
+      .ing_err_slot_i(ing_err_slot),
       .finish_load_o(finish_load),
       .finish_fire_o(finish_fire),
       .finish_fire_ctx_o(finish_fire_ctx),
@@ -499,7 +514,10 @@ module fk_sched
       .err_result_o,
       .result_done_valid_i,
       .result_done_ctx_i,
-      .result_done_slot_o(result_done_slot)
+      .result_done_slot_o(result_done_slot),
+      .err_done_valid_i(err_result_done_valid_i),
+      .err_done_held_o(err_done_held),
+      .err_done_slot_o(err_done_slot)
   );
 
   logic fill_sel;
@@ -537,6 +555,7 @@ module fk_sched
       .alloc_valid_i(ing_alloc_valid),
       .alloc_slot_i(ing_alloc_slot),
       .alloc_hdr_i(ing_alloc_hdr),
+      .alloc_echo_i(ing_alloc_echo),
       .alloc_pend_i(alloc_pend),
       .done_valid_i(ing_done_valid),
       .done_i(ing_done),
@@ -547,6 +566,8 @@ module fk_sched
       .enter_idx_i(enter_idx),
       .result_done_i(result_done_valid_i),
       .result_done_slot_i(result_done_slot),
+      .err_done_i(err_done_held),
+      .err_done_slot_i(err_done_slot),
       .fill_i(fill_sel),
       .fill_idx_i(fill_idx),
       .fill_status_i(fill_status),
@@ -556,6 +577,7 @@ module fk_sched
       .free_idx_i(done_idx),
       .slot_state_o(slot_state_q),
       .slot_hdr_o(slot_hdr_q),
+      .slot_echo_o(slot_echo_q),
       .slot_pend_o(slot_pend_q),
       .slot_status_o(slot_status_q),
       .slot_page_o(slot_page_q),
