@@ -2485,7 +2485,7 @@ Every output element y must satisfy::
     abs(y - o) <= max(2 ulp(o), 2^-12 x Vmax)
 
 where ulp(o) is the BF16 spacing at o, 2^(e - 7) for 2^e <= abs(o) <
-2^(e + 1), and Vmax is the largest magnitude of vs_t x v_t[d] over all tokens
+2^(e + 1) and 2^-133 below 2^-126, and Vmax is the largest magnitude of vs_t x v_t[d] over all tokens
 t < L and all dimensions d of the row. A row with L = 0 returns +0.0 in every element.
 
 The engine computes scores in the base-2 domain (s_t x log2(e)) with a

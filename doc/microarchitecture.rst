@@ -793,7 +793,7 @@ waits for it, while POSTs to other lines go past it.
 Output sums
 -----------
 
-fk_pv keeps the FP32 running sums of the eight contexts (eight heads by 128
+fk_pv keeps the running sums of the eight contexts (eight heads by 128
 dimensions each, 256 Kbit in all) in four single-port banks, selected by the
 two low bits of the merge row. A merge row holds 64 sums in the large build
 (one chunk of two heads) and 16 in the small build (half a chunk of one head).
@@ -848,7 +848,8 @@ stage work
 3, 4  leading zeros of the scaled page sum, then normalization
 5     page and old sum ordered by magnitude
 6     smaller value aligned and added to the larger
-7, 8  leading zeros of the sum, then normalization and rounding to FP32
+7, 8  leading zeros of the sum, then normalization and rounding to nearest
+      even
 ===== ==========================================================================
 
 A negative page sum enters the product as its ones' complement, with v_scale
@@ -860,6 +861,29 @@ drive the multipliers of all lanes.
 The products of p and v that feed the pass sums take the same form. A
 negative product is held as the ones' complement of its magnitude, and the
 pass sum adds the missing 1 as the carry into its low half.
+
+The running sums and l are 32-bit floats with an exponent of 9 bits (bias 255)
+and a fraction of 22 bits. Their normal range, 2^-254 to 2^257, holds every
+sum from a single token of V at 2^-9 with a V scale of 2^-133 up to 65,535
+tokens of 448 at the largest V scale. The lanes therefore saturate no sum and
+flush only sums below 2^-254, which lie far under the smallest BF16
+subnormal. An exponent of 0 is zero.
+
+The result pipeline of fk_pv_out takes four stages after the read of the
+sums:
+
+===== ==========================================================================
+stage work
+===== ==========================================================================
+1     sums registered from the banks
+2     product of the sum's top 16 significand bits and 1 / l, and its exponent
+3     product normalized, and its distance below 2^-126 (at most 9)
+4     product shifted to the subnormal position, rounded to nearest even
+===== ==========================================================================
+
+A subnormal result is rounded once, at its own bit position, and one that
+rounds up to 2^-126 carries into the exponent field. A nonzero result that
+rounds to zero keeps its sign.
 
 Q load
 ------
@@ -1095,9 +1119,9 @@ still carried is fenced by a write.
 A finished context is freed by ``release``, once fk_pv has read the last item
 of its result packet from the output sums, and its job slot is freed by
 ``result_done``, once the packet has left att_out. The output queue of fk_pv
-holds 8 beats, and three more are in its pipeline, so the release comes about
-ten cycles before the last beat leaves, and under backpressure on att_out the
-context is held until no more than those 11 beats remain to be sent. A new job
+holds 8 beats, and four more are in its pipeline, so the release comes about
+eleven cycles before the last beat leaves, and under backpressure on att_out the
+context is held until no more than those 12 beats remain to be sent. A new job
 in the context cannot overwrite the sums before its first page has been read
 from HBM. Results leave in the order of their finishes, so the slots of the
 results in flight wait in a queue of 16 in that order, and ``finish`` waits

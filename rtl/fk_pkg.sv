@@ -139,7 +139,19 @@ package fk_pkg;
   typedef logic [HostAddrW-1:0] host_addr_t;
   typedef logic [15:0] bf16_t;
   typedef logic [7:0] fp8_t;
-  typedef logic [31:0] fp32_t;
+
+  // Running sums of fk_pv take two exponent bits from FP32's fraction, so that sums at
+  // subnormal V scales and long rows at the largest scales stay in range. The exponent's
+  // bias is 255, and an exponent of 0 is zero.
+  localparam int unsigned PvExpW = 9;
+  localparam int unsigned PvFracW = 22;
+  localparam int unsigned PvBias = 255;
+
+  typedef struct packed {
+    logic sign;
+    logic [PvExpW-1:0] exponent;
+    logic [PvFracW-1:0] fraction;
+  } pv_sum_t;
 
   // status codes, shared by result packets and completions
   typedef enum logic [7:0] {

@@ -309,7 +309,7 @@ module fk_pv
     end
   end
 
-  // merge into the FP32 running sums over the next pass time
+  // merge into the running sums over the next pass time
   logic merge_active_q;
   logic [RowW-1:0] merge_row_q;
   logic merge_row_last;
@@ -509,9 +509,9 @@ module fk_pv
 
   // merge lanes, plus one for l on the first eight rows
   logic [BankW-1:0] old_row_q;
-  fp32_t [MergeLanes-1:0] lane_sum;
-  fp32_t l_sum;
-  fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_q;
+  pv_sum_t [MergeLanes-1:0] lane_sum;
+  pv_sum_t l_sum;
+  pv_sum_t [NumContexts-1:0][QHeadsPerKv-1:0] l_q;
   head_t l_head;
 
   always_ff @(posedge clk_i) begin
@@ -542,7 +542,7 @@ module fk_pv
         .scale_i     (lane_scale_q[k]),
         .page_shift_i(row_info_2_q.page_shift[lane_head]),
         .page_clear_i(row_info_2_q.page_clear[lane_head]),
-        .old_i       (old_row_q[32*k+:32]),
+        .old_i       (pv_sum_t'(old_row_q[32*k+:32])),
         .old_shift_i (row_info_2_q.old_shift[lane_head]),
         .old_clear_i (row_info_2_q.old_clear[lane_head]),
         .sum_o       (lane_sum[k])
@@ -598,7 +598,7 @@ module fk_pv
   assign task_done_o = '{ctx: write_tag.ctx, error: write_tag.error};
 
   // result packets
-  fp32_t [ElemsPerBeat-1:0] out_data;
+  pv_sum_t [ElemsPerBeat-1:0] out_data;
   logic [4:0] out_beat_q;
   logic [RowW-1:0] out_row_q;
   logic unused_out;

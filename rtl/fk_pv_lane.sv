@@ -1,6 +1,6 @@
 `include "fk_assert.svh"
 
-// The page sum is in units of 2^-26 of v. Subnormal FP32 values are flushed to zero.
+// The page sum is in units of 2^-26 of v. Sums below 2^-254 are flushed to zero.
 module fk_pv_lane
   import fk_pkg::*;
 #(
@@ -9,19 +9,22 @@ module fk_pv_lane
 ) (
     input logic clk_i,
 
-    input logic  [   InW-1:0] page_i,
-    input bf16_t              scale_i,
-    input logic  [ShiftW-1:0] page_shift_i,
-    input logic               page_clear_i,
-    input fp32_t              old_i,
-    input logic  [ShiftW-1:0] old_shift_i,
-    input logic               old_clear_i,
+    input logic    [   InW-1:0] page_i,
+    input bf16_t                scale_i,
+    input logic    [ShiftW-1:0] page_shift_i,
+    input logic                 page_clear_i,
+    input pv_sum_t              old_i,
+    input logic    [ShiftW-1:0] old_shift_i,
+    input logic                 old_clear_i,
 
-    output fp32_t sum_o
+    output pv_sum_t sum_o
 );
 
   localparam int unsigned ExpW = 11;
   localparam int unsigned MantW = 24;
+  localparam int unsigned SumMantW = PvFracW + 1;
+  // the product's top bit, bit 47, weighs 2^(v_scale exponent - 113)
+  localparam int unsigned PageExpBase = PvBias - 113;
   localparam int unsigned ScaledW = InW + 8;
   localparam int unsigned WorkW = MantW + 3;
   localparam int unsigned SumW = WorkW + 1;
@@ -85,12 +88,12 @@ module fk_pv_lane
     page_sign_q <= page_negative ^ scale_i[15];
     page_zero_q <= page_clear_i || page_i == '0 || scale_i[14:0] == '0;
     scale_exp = (scale_i[14:7] == 8'd0) ? 8'd1 : scale_i[14:7];
-    page_exp_base_q <= exp_t'(scale_exp) + exp_t'(14) - exp_t'(page_shift_i);
-    old_exp = exp_t'(old_i[30:23]) - exp_t'(old_shift_i);
-    old_1_q.sign <= old_i[31];
-    old_1_q.zero <= old_clear_i || old_i[30:23] == 8'd0 || old_exp <= 0;
+    page_exp_base_q <= exp_t'(scale_exp) + exp_t'(PageExpBase) - exp_t'(page_shift_i);
+    old_exp = exp_t'(old_i.exponent) - exp_t'(old_shift_i);
+    old_1_q.sign <= old_i.sign;
+    old_1_q.zero <= old_clear_i || old_i.exponent == '0;
     old_1_q.exponent <= old_exp;
-    old_1_q.mant <= {1'b1, old_i[22:0]};
+    old_1_q.mant <= {1'b1, old_i.fraction, 1'b0};
   end
 
   // stage 2: high part of the product, with the carry of the low part
@@ -197,7 +200,7 @@ module fk_pv_lane
   logic sum_sign_7_q, sum_zero_7_q;
   exp_t sum_exp_7_q;
   logic [SumW-1:0] sum_normal;
-  fp32_t sum_q8;
+  pv_sum_t sum_q8;
 
   always_comb begin
     sum_lead = '0;
@@ -219,21 +222,23 @@ module fk_pv_lane
   assign sum_normal = sum_7_q << sum_lead_q;
 
   always_ff @(posedge clk_i) begin
-    logic [MantW:0] rounded;
+    logic [SumMantW:0] rounded;
     logic guard, sticky;
     exp_t result_exp;
-    guard = sum_normal[SumW-1-MantW];
-    sticky = |sum_normal[SumW-2-MantW:0];
-    rounded = (MantW + 1)'(sum_normal[SumW-1-:MantW])
-        + (MantW + 1)'(guard && (sticky || sum_normal[SumW-MantW]));
-    result_exp = sum_exp_7_q + exp_t'(rounded[MantW]);
+    guard = sum_normal[SumW-1-SumMantW];
+    sticky = |sum_normal[SumW-2-SumMantW:0];
+    rounded = (SumMantW + 1)'(sum_normal[SumW-1-:SumMantW])
+        + (SumMantW + 1)'(guard && (sticky || sum_normal[SumW-SumMantW]));
+    result_exp = sum_exp_7_q + exp_t'(rounded[SumMantW]);
     if (sum_zero_7_q || result_exp <= 0) begin
       sum_q8 <= '0;
-    end else if (result_exp >= exp_t'(255)) begin
-      sum_q8 <= {sum_sign_7_q, 8'hfe, 23'h7fffff};
+    end else if (result_exp >= exp_t'(2 ** PvExpW - 1)) begin
+      sum_q8 <= '{sign: sum_sign_7_q, exponent: PvExpW'(2 ** PvExpW - 2), fraction: '1};
     end else begin
-      sum_q8 <= {
-        sum_sign_7_q, result_exp[7:0], rounded[MantW] ? rounded[MantW-1:1] : rounded[MantW-2:0]
+      sum_q8 <= '{
+          sign: sum_sign_7_q,
+          exponent: result_exp[PvExpW-1:0],
+          fraction: rounded[SumMantW] ? rounded[SumMantW-1:1] : rounded[SumMantW-2:0]
       };
     end
   end

@@ -20,16 +20,16 @@ module fk_pv_out
     input  res_hdr_t err_result_i,
 
     // context state
-    input logic  [NumContexts-1:0]                  ctx_error_i,
-    input logic  [NumContexts-1:0]                  ctx_data_i,
-    input fp32_t [NumContexts-1:0][QHeadsPerKv-1:0] l_i,
+    input logic    [NumContexts-1:0]                  ctx_error_i,
+    input logic    [NumContexts-1:0]                  ctx_data_i,
+    input pv_sum_t [NumContexts-1:0][QHeadsPerKv-1:0] l_i,
 
     // output sums, data one cycle after the request; a beat waits until its banks are free
-    output logic                     rd_valid_o,
-    output ctx_t                     rd_ctx_o,
-    output logic  [             4:0] rd_beat_o,
-    input  logic                     rd_free_i,
-    input  fp32_t [ElemsPerBeat-1:0] rd_data_i,
+    output logic                       rd_valid_o,
+    output ctx_t                       rd_ctx_o,
+    output logic    [             4:0] rd_beat_o,
+    input  logic                       rd_free_i,
+    input  pv_sum_t [ElemsPerBeat-1:0] rd_data_i,
 
     // att_out
     output logic                   att_out_tvalid_o,
@@ -134,7 +134,7 @@ module fk_pv_out
   logic [5:0] beat_q;
   logic stream_zero_q;
   logic [CountW-1:0] fifo_count_q;
-  logic [1:0] inflight;
+  logic [2:0] inflight;
   logic credit;
   item_t issue;
   logic pick_fin, pick_err;
@@ -146,9 +146,9 @@ module fk_pv_out
   logic recip_valid_out;
   head_t recip_tag_out;
   logic [16:0] recip_out;
-  logic [7:0] recip_exp_out;
+  logic [PvExpW-1:0] recip_exp_out;
   logic [QHeadsPerKv-1:0][16:0] recip_q;
-  logic [QHeadsPerKv-1:0][7:0] recip_exp_q;
+  logic [QHeadsPerKv-1:0][PvExpW-1:0] recip_exp_q;
 
   always_comb begin
     issue = '0;
@@ -277,18 +277,20 @@ module fk_pv_out
   assign rd_beat_o  = 5'(beat_q - 1'b1);
 
   // stage 1: the read data is registered as it leaves the RAM banks
-  item_t item_1_q, item_2_q, item_3_q;
-  fp32_t [ElemsPerBeat-1:0] rd_data_q;
+  item_t item_1_q, item_2_q, item_3_q, item_4_q;
+  pv_sum_t [ElemsPerBeat-1:0] rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       item_1_q <= '0;
       item_2_q <= '0;
       item_3_q <= '0;
+      item_4_q <= '0;
     end else begin
       item_1_q <= issue;
       item_2_q <= item_1_q;
       item_3_q <= item_2_q;
+      item_4_q <= item_3_q;
     end
   end
 
@@ -297,8 +299,14 @@ module fk_pv_out
   end
 
   // stage 2: products with 1 / l
-  logic [ElemsPerBeat-1:0][32:0] prod_q;
-  logic [ElemsPerBeat-1:0][ 9:0] exp_1_q;
+  localparam int unsigned ExpW = 11;
+  localparam int unsigned SumMantW = 16;
+  localparam int unsigned ProdW = 33;
+
+  typedef logic signed [ExpW-1:0] exp_t;
+
+  logic [ElemsPerBeat-1:0][ProdW-1:0] prod_q;
+  exp_t [ElemsPerBeat-1:0] exp_1_q;
   logic [ElemsPerBeat-1:0] sign_1_q, zero_1_q;
   result_beat_t item_2_beat;
   head_t beat_head;
@@ -312,59 +320,95 @@ module fk_pv_out
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < ElemsPerBeat; i++) begin
-      prod_q[i]   <= 33'({1'b1, rd_data_q[i][22:8]}) * 33'(recip_q[beat_head]);
-      exp_1_q[i]  <= 10'(rd_data_q[i][30:23]) - 10'(recip_exp_q[beat_head]) + 10'd127;
-      sign_1_q[i] <= rd_data_q[i][31] && !item_2_q.zero;
-      zero_1_q[i] <= item_2_q.zero || rd_data_q[i][30:23] == 8'd0;
+      prod_q[i] <= ProdW'({1'b1, rd_data_q[i].fraction[PvFracW-1-:SumMantW-1]})
+          * ProdW'(recip_q[beat_head]);
+      exp_1_q[i] <= exp_t'(rd_data_q[i].exponent) - exp_t'(recip_exp_q[beat_head]) + exp_t'(127);
+      sign_1_q[i] <= rd_data_q[i].sign && !item_2_q.zero;
+      zero_1_q[i] <= item_2_q.zero || rd_data_q[i].exponent == '0;
     end
   end
 
-  // stage 3: round to BF16, nearest even
+  // stage 3: normalize the product, and the distance below the normal range
+  localparam int unsigned WindowW = 9;
+  localparam int unsigned MaxDistance = 9;
+  localparam int unsigned DistanceW = $clog2(MaxDistance + 1);
+
+  logic [ElemsPerBeat-1:0][WindowW-1:0] window_q;
+  logic [ElemsPerBeat-1:0][DistanceW-1:0] distance_q;
+  exp_t [ElemsPerBeat-1:0] exp_2_q;
+  logic [ElemsPerBeat-1:0] sticky_q, sign_2_q, zero_2_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ElemsPerBeat; i++) begin
+      exp_t exponent;
+      if (prod_q[i][31]) begin
+        window_q[i] <= prod_q[i][31-:WindowW];
+        sticky_q[i] <= |prod_q[i][31-WindowW:0];
+        exponent = exp_1_q[i];
+      end else begin
+        window_q[i] <= prod_q[i][30-:WindowW];
+        sticky_q[i] <= |prod_q[i][30-WindowW:0];
+        exponent = exp_1_q[i] - exp_t'(1);
+      end
+      exp_2_q[i] <= exponent;
+      if (exponent > 0) begin
+        distance_q[i] <= '0;
+      end else if (exponent <= exp_t'(1) - exp_t'(MaxDistance)) begin
+        distance_q[i] <= DistanceW'(MaxDistance);
+      end else begin
+        distance_q[i] <= DistanceW'(exp_t'(1) - exponent);
+      end
+      sign_2_q[i] <= sign_1_q[i];
+      zero_2_q[i] <= zero_1_q[i];
+    end
+  end
+
+  // stage 4: round to BF16, nearest even, once. A result below 2^-126 is shifted to the
+  // subnormal position before the rounding, and one that rounds up to 2^-126 carries into
+  // the exponent field.
   logic [StreamDataW-1:0] beat_data;
 
   always_comb begin
     for (int i = 0; i < ElemsPerBeat; i++) begin
+      logic [WindowW+MaxDistance-1:0] shifted;
       logic [8:0] mant;
       logic guard, sticky;
-      logic signed [9:0] exponent;
-      if (prod_q[i][31]) begin
-        mant = {1'b0, prod_q[i][31:24]};
-        guard = prod_q[i][23];
-        sticky = |prod_q[i][22:0];
-        exponent = $signed(exp_1_q[i]);
-      end else begin
-        mant = {1'b0, prod_q[i][30:23]};
-        guard = prod_q[i][22];
-        sticky = |prod_q[i][21:0];
-        exponent = $signed(exp_1_q[i]) - 10'sd1;
-      end
+      exp_t exponent;
+      shifted = {window_q[i], MaxDistance'(0)} >> distance_q[i];
+      mant = {1'b0, shifted[WindowW+MaxDistance-1-:8]};
+      guard = shifted[MaxDistance];
+      sticky = sticky_q[i] || |shifted[MaxDistance-1:0];
       mant = mant + 9'(guard && (sticky || mant[0]));
+      exponent = exp_2_q[i];
       if (mant[8]) begin
         mant = mant >> 1;
-        exponent = exponent + 10'sd1;
+        exponent = exponent + exp_t'(1);
       end
-      if (zero_1_q[i] || exponent <= 0) begin
+      if (zero_2_q[i]) begin
         beat_data[16*i+:16] = 16'h0000;
-      end else if (exponent >= 10'sd255) begin
-        beat_data[16*i+:16] = {sign_1_q[i], 8'hff, 7'd0};
+      end else if (exponent <= 0) begin
+        beat_data[16*i+:16] = {sign_2_q[i], 7'd0, mant[7:0]};
+      end else if (exponent >= exp_t'(255)) begin
+        beat_data[16*i+:16] = {sign_2_q[i], 8'hff, 7'd0};
       end else begin
-        beat_data[16*i+:16] = {sign_1_q[i], exponent[7:0], mant[6:0]};
+        beat_data[16*i+:16] = {sign_2_q[i], exponent[7:0], mant[6:0]};
       end
     end
   end
 
   logic [StreamDataW-1:0] push_data;
 
-  assign push_data = item_3_q.header ? StreamDataW'(item_3_q.hdr) : beat_data;
+  assign push_data = item_4_q.header ? StreamDataW'(item_4_q.hdr) : beat_data;
 
-  assign inflight  = 2'(item_1_q.valid) + 2'(item_2_q.valid) + 2'(item_3_q.valid);
+  assign inflight = 3'(item_1_q.valid) + 3'(item_2_q.valid) + 3'(item_3_q.valid)
+      + 3'(item_4_q.valid);
 
   // output queue
   entry_t [FifoDepth-1:0] fifo_q;
   logic [$clog2(FifoDepth)-1:0] fifo_wr_q, fifo_rd_q;
   logic fifo_push, fifo_pop;
 
-  assign fifo_push = item_3_q.valid;
+  assign fifo_push = item_4_q.valid;
   assign fifo_pop  = att_out_tvalid_o && att_out_tready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,9 +431,9 @@ module fk_pv_out
     if (fifo_push) begin
       fifo_q[fifo_wr_q] <= '{
           data: push_data,
-          last: item_3_q.last,
-          done: item_3_q.done,
-          ctx: item_3_q.ctx
+          last: item_4_q.last,
+          done: item_4_q.done,
+          ctx: item_4_q.ctx
       };
     end
   end
@@ -419,7 +463,7 @@ module fk_pv_out
 
   logic unused_bits;
 
-  assign unused_bits = ^{item_3_q.beat, item_3_q.zero};
+  assign unused_bits = ^{item_4_q.beat, item_4_q.zero};
 
   // checks
   `FK_ASSERT_HANDSHAKE(finish_handshake, finish_valid_i, finish_ready_o, finish_i)

@@ -1,8 +1,8 @@
 `include "fk_assert.svh"
 
-// 1 / l for a positive FP32 l: a 64-entry seed and two Newton steps.
+// 1 / l for a positive running sum l: a 64-entry seed and two Newton steps.
 // recip_o is 1 / mantissa(l) in 1.16 fixed point, in (1/2, 1]; the result is
-// recip_o x 2^(127 - exponent_o).
+// recip_o x 2^(255 - exponent_o).
 module fk_pv_recip
   import fk_pkg::*;
 #(
@@ -12,14 +12,14 @@ module fk_pv_recip
     input logic clk_i,
     input logic rst_ni,
 
-    input logic              valid_i,
-    input logic  [ItemW-1:0] tag_i,
-    input fp32_t             value_i,
+    input logic                valid_i,
+    input logic    [ItemW-1:0] tag_i,
+    input pv_sum_t             value_i,
 
-    output logic             valid_o,
-    output logic [ItemW-1:0] tag_o,
-    output logic [     16:0] recip_o,
-    output logic [      7:0] exponent_o
+    output logic              valid_o,
+    output logic [ ItemW-1:0] tag_o,
+    output logic [      16:0] recip_o,
+    output logic [PvExpW-1:0] exponent_o
 );
 
   localparam int unsigned FixW = 20;
@@ -103,7 +103,7 @@ module fk_pv_recip
   // control
   logic [Latency-1:0] valid_q;
   logic [Latency-1:0][ItemW-1:0] tag_q;
-  logic [Latency-1:0][7:0] exp_q;
+  logic [Latency-1:0][PvExpW-1:0] exp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,7 +115,7 @@ module fk_pv_recip
 
   always_ff @(posedge clk_i) begin
     tag_q <= {tag_q[Latency-2:0], tag_i};
-    exp_q <= {exp_q[Latency-2:0], value_i[30:23]};
+    exp_q <= {exp_q[Latency-2:0], value_i.exponent};
   end
 
   // seed, then y = y x (2 - x y) twice, in 1.19 fixed point
@@ -132,8 +132,8 @@ module fk_pv_recip
   assign y7_full = (2 * FixW + 1)'(y6_q) * (2 * FixW + 1)'(e6_q);
 
   always_ff @(posedge clk_i) begin
-    x1_q <= {1'b1, value_i[22:4]};
-    y1_q <= FixW'({seed(value_i[22:17]), 3'b000});
+    x1_q <= {1'b1, value_i.fraction[PvFracW-1-:FixW-1]};
+    y1_q <= FixW'({seed(value_i.fraction[PvFracW-1-:6]), 3'b000});
     t2_q <= (2 * FixW)'(x1_q) * (2 * FixW)'(y1_q);
     x2_q <= x1_q;
     y2_q <= y1_q;
@@ -157,6 +157,6 @@ module fk_pv_recip
 
   logic unused_bits;
 
-  assign unused_bits = ^{value_i[31], value_i[3:0]};
+  assign unused_bits = ^{value_i.sign, value_i.fraction[PvFracW-FixW:0]};
 
 endmodule

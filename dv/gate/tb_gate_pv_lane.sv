@@ -14,12 +14,12 @@ module tb_gate_pv_lane;
   bf16_t scale;
   logic [ShiftW-1:0] page_shift;
   logic page_clear;
-  fp32_t old_known;
-  fp32_t old_gate;
+  pv_sum_t old_known;
+  pv_sum_t old_gate;
   logic [ShiftW-1:0] old_shift;
   logic old_clear;
-  fp32_t sum_rtl;
-  fp32_t sum_gate;
+  pv_sum_t sum_rtl;
+  pv_sum_t sum_gate;
 
   fk_pv_lane #(
       .Latency(Latency)
@@ -54,7 +54,7 @@ module tb_gate_pv_lane;
     scale = {1'b0, 8'($urandom_range(100, 150)), 7'($urandom)};
     page_shift = ShiftW'($urandom_range(3) == 0 ? $urandom_range(40) : 0);
     page_clear = $urandom_range(15) == 0;
-    old_known = {$urandom_range(1), 8'($urandom_range(100, 160)), 23'($urandom)};
+    old_known = {$urandom_range(1), PvExpW'($urandom_range(80, 320)), PvFracW'($urandom)};
     old_shift = ShiftW'($urandom_range(3) == 0 ? $urandom_range(40) : 0);
     old_clear = $urandom_range(2) == 0;
     old_gate = old_clear ? 'x : old_known;
