@@ -161,6 +161,11 @@ well are named where the top level does not reach it in full.
      - Numerics, Score range
      - accuracy, scorerange
      - ``decode_ok``
+   * - outputs below 2^-126 down to the smallest subnormal, exact where the
+       result is a BF16 value, and running sums above the FP32 range
+     - Numerics
+     - unit test ``make test-array``
+     - none
    * - FILL of a node and its filled bit
      - FILL packet, Lookup
      - prefix, r2, nodestep

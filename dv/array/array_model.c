@@ -121,7 +121,8 @@ double am_result(int ctx, int index)
     return contexts[ctx].out[index];
 }
 
-/* 0 when got is within 2 BF16 ulps of the reference or 2^-12 of the largest |V| */
+/* 0 when got is within 2 BF16 ulps of the reference or 2^-12 of the largest |V|; the ulp is
+   2^-133 below 2^-126, as BF16 spacing is */
 int am_check(int ctx, int index, int got_bits)
 {
     struct context *c = &contexts[ctx];
@@ -129,7 +130,7 @@ int am_check(int ctx, int index, int got_bits)
     double got = am_bf16(got_bits);
     double ulp = 0.0;
     if (want != 0.0)
-        ulp = ldexp(1.0, ilogb(want) - 7);
+        ulp = ldexp(1.0, (ilogb(want) < -126 ? -126 : ilogb(want)) - 7);
     double bound = fmax(2.0 * ulp, ldexp(c->vmax, -12));
     double error = fabs(got - want);
     if (((got_bits >> 7) & 0xff) == 0xff)

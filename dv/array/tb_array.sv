@@ -54,7 +54,10 @@ module tb;
     ModeBelowLimit,
     ModeAboveLimit,
     ModeFarAbove,
-    ModeError
+    ModeError,
+    ModeTiny,
+    ModeTinyRandom,
+    ModeTop
   } mode_e;
 
   typedef struct {
@@ -190,9 +193,11 @@ module tb;
   bit ctx_loaded[NumContexts];
   bit ctx_admitted[NumContexts];
   logic [15:0] ctx_tag[NumContexts];
+  logic [15:0] ctx_exact[NumContexts];
   logic [15:0] q_data[NumContexts][QHeadsPerKv*HeadDim];
 
   int batch_mode[int];
+  logic [15:0] batch_v_scale[int];
   task_t pending[$];
   int admit_queue[$];
   int finish_queue[$];
@@ -279,6 +284,7 @@ module tb;
         return 8'h00;
       end
       ModeUnderflow: return (page == 0) ? 8'h00 : 8'h7e;
+      ModeTop: return 8'h00;
       ModeSaturate: return (token == 0) ? 8'h7e : 8'h00;
       ModeBelowLimit, ModeAboveLimit, ModeFarAbove: begin
         if (dim == 0) return 8'h7e;
@@ -294,6 +300,10 @@ module tb;
 
   function automatic logic [7:0] gen_v(int mode, int token, int dim);
     if (mode == ModeCancel) return (token == 0) ? 8'h60 : 8'he0;
+    if (mode == ModeTiny) return 8'h38;
+    if (mode == ModeTop) return 8'h7e;
+    // below 1, so that 2 ulp and not 2^-12 of the largest |V| bounds the subnormal outputs
+    if (mode == ModeTinyRandom) return {1'($urandom), 4'(rnd(0, 6)), 3'($urandom)};
     return gen_fp8();
   endfunction
 
@@ -306,13 +316,22 @@ module tb;
     endcase
   endfunction
 
-  function automatic logic [15:0] gen_v_scale();
-    return {1'b0, 8'(124 + rnd(0, 2)), 7'($urandom)};
+  // V scales at the bottom of the BF16 range, subnormals included, and 2^115 for sums above
+  // the FP32 range
+  function automatic logic [15:0] gen_v_scale(int mode, int batch);
+    case (mode)
+      ModeTiny: return batch_v_scale[batch];
+      ModeTinyRandom: return {1'b0, 8'(rnd(0, 1)), 7'(rnd(1, 127))};
+      ModeTop: return {1'b0, 8'(127 + 115), 7'd0};
+      default: return {1'b0, 8'(124 + rnd(0, 2)), 7'($urandom)};
+    endcase
   endfunction
 
   function automatic int gen_len(int mode);
     case (mode)
-      ModeSingle: return 1;
+      ModeSingle, ModeTiny: return 1;
+      ModeTinyRandom: return rnd(1, 40);
+      ModeTop: return 32;
       ModeEmpty: return 0;
       ModePartial: return 37;
       ModeUnderflow: return 32;
@@ -353,6 +372,7 @@ module tb;
       if (lens[m] > max_len) max_len = lens[m];
       ctx_busy[c] = 1'b1;
       ctx_mode[c] = mode;
+      if (mode == ModeTiny) ctx_exact[c] = batch_v_scale[batch];
       ctx_len[c] = lens[m];
       ctx_expected[c] = 0;
       ctx_done[c] = 0;
@@ -535,7 +555,7 @@ module tb;
           pending.delete(pick);
           mode = batch_mode[slot_task.batch];
           k_scale = gen_k_scale(mode);
-          v_scale = gen_v_scale();
+          v_scale = gen_v_scale(mode, slot_task.batch);
           slot_busy[free] = 1'b1;
           for (int t = 0; t < PageTokens; t++) begin
             for (int d = 0; d < HeadDim; d++) begin
@@ -824,6 +844,12 @@ module tb;
               end else if (am_check(pkt_ctx, index, bits) != 0) begin
                 errors++;
                 pkt_bad++;
+              end else if (ctx_mode[pkt_ctx] == ModeTiny && bits != int'(ctx_exact[pkt_ctx])) begin
+                // the exact result is a BF16 value, which rounding must return unchanged
+                $error("tb: context %0d gave %0h at %0d, exactly %0h expected", pkt_ctx, bits,
+                       index, ctx_exact[pkt_ctx]);
+                errors++;
+                pkt_bad++;
               end
             end
           end
@@ -942,6 +968,18 @@ module tb;
     launch(ModeAboveLimit, 2, batch++);
     launch(ModeFarAbove, 1, batch++);
     launch(ModeBatch, 4, batch++);
+    wait_idle();
+
+    // one token of V = 1.0 at a V scale of 2^e, from the normal range down to the smallest
+    // subnormal, then random rows at the bottom of the range and a sum above the FP32 range
+    for (int e = -125; e >= -133; e--) begin
+      batch_v_scale[batch] = (e >= -126) ? {1'b0, 8'(e + 127), 7'd0} : 16'(1 << (e + 133));
+      launch(ModeTiny, 1, batch++);
+    end
+    for (int j = 0; j < 8; j++) begin
+      launch(ModeTinyRandom, rnd(1, 2), batch++);
+    end
+    launch(ModeTop, 1, batch++);
     wait_idle();
 
     // one context alone, then two sharing pages, with pages in order and passes of a
