@@ -161,8 +161,9 @@ well are named where the top level does not reach it in full.
      - Numerics, Score range
      - accuracy, scorerange
      - ``decode_ok``
-   * - outputs below 2^-126 down to the smallest subnormal, exact where the
-       result is a BF16 value, and running sums above the FP32 range
+   * - outputs below 2^-126 down to the smallest subnormal, rounded once to
+       nearest even (ties, a round up to 2^-126, -0) in one-token rows, and
+       running sums above the FP32 range
      - Numerics
      - unit test ``make test-array``
      - none

@@ -145,6 +145,25 @@ int am_check(int ctx, int index, int got_bits)
     return 0;
 }
 
+/* the reference rounded to BF16, nearest even, with subnormals, as BF16 bits */
+int am_nearest(int ctx, int index)
+{
+    double want = contexts[ctx].out[index];
+    int sign = signbit(want) ? 0x8000 : 0;
+    double mag = fabs(want);
+    if (mag < ldexp(1.0, -126))
+        return sign | (int)rint(ldexp(mag, 133));
+    int exponent = ilogb(mag);
+    int mant = (int)rint(ldexp(mag, 7 - exponent));
+    if (mant == 256) {
+        mant = 128;
+        exponent++;
+    }
+    if (exponent > 127)
+        return sign | 0x7f80;
+    return sign | ((exponent + 127) << 7) | (mant - 128);
+}
+
 double am_worst_ratio(void)
 {
     return worst_ratio;

@@ -36,6 +36,10 @@ module tb;
     input int index,
     input int got_bits
   );
+  import "DPI-C" function int am_nearest(
+    input int ctx,
+    input int index
+  );
   import "DPI-C" function real am_worst_ratio();
 
   typedef enum int {
@@ -57,7 +61,8 @@ module tb;
     ModeError,
     ModeTiny,
     ModeTinyRandom,
-    ModeTop
+    ModeTop,
+    ModeRound
   } mode_e;
 
   typedef struct {
@@ -193,7 +198,6 @@ module tb;
   bit ctx_loaded[NumContexts];
   bit ctx_admitted[NumContexts];
   logic [15:0] ctx_tag[NumContexts];
-  logic [15:0] ctx_exact[NumContexts];
   logic [15:0] q_data[NumContexts][QHeadsPerKv*HeadDim];
 
   int batch_mode[int];
@@ -284,7 +288,7 @@ module tb;
         return 8'h00;
       end
       ModeUnderflow: return (page == 0) ? 8'h00 : 8'h7e;
-      ModeTop: return 8'h00;
+      ModeTop, ModeRound: return 8'h00;
       ModeSaturate: return (token == 0) ? 8'h7e : 8'h00;
       ModeBelowLimit, ModeAboveLimit, ModeFarAbove: begin
         if (dim == 0) return 8'h7e;
@@ -302,6 +306,7 @@ module tb;
     if (mode == ModeCancel) return (token == 0) ? 8'h60 : 8'he0;
     if (mode == ModeTiny) return 8'h38;
     if (mode == ModeTop) return 8'h7e;
+    if (mode == ModeRound) return RoundV[dim%16];
     // below 1, so that 2 ulp and not 2^-12 of the largest |V| bounds the subnormal outputs
     if (mode == ModeTinyRandom) return {1'($urandom), 4'(rnd(0, 6)), 3'($urandom)};
     return gen_fp8();
@@ -316,11 +321,39 @@ module tb;
     endcase
   endfunction
 
+  // V of the rounding rows by dimension, and their V scales (units of 2^-133)
+  localparam logic [7:0] RoundV[16] = '{
+      8'h30,
+      8'hb0,
+      8'h3c,
+      8'h42,
+      8'h34,
+      8'h2e,
+      8'h38,
+      8'hbc,
+      8'h01,
+      8'h00,
+      8'h7e,
+      8'h31,
+      8'h2f,
+      8'hc2,
+      8'h28,
+      8'h3f
+  };
+  localparam logic [15:0] RoundScale[6] = '{
+      16'h0001,
+      16'h0003,
+      16'h00ff,
+      16'h007f,
+      16'h0080,
+      16'h0081
+  };
+
   // V scales at the bottom of the BF16 range, subnormals included, and 2^115 for sums above
   // the FP32 range
   function automatic logic [15:0] gen_v_scale(int mode, int batch);
     case (mode)
-      ModeTiny: return batch_v_scale[batch];
+      ModeTiny, ModeRound: return batch_v_scale[batch];
       ModeTinyRandom: return {1'b0, 8'(rnd(0, 1)), 7'(rnd(1, 127))};
       ModeTop: return {1'b0, 8'(127 + 115), 7'd0};
       default: return {1'b0, 8'(124 + rnd(0, 2)), 7'($urandom)};
@@ -329,7 +362,7 @@ module tb;
 
   function automatic int gen_len(int mode);
     case (mode)
-      ModeSingle, ModeTiny: return 1;
+      ModeSingle, ModeTiny, ModeRound: return 1;
       ModeTinyRandom: return rnd(1, 40);
       ModeTop: return 32;
       ModeEmpty: return 0;
@@ -372,7 +405,6 @@ module tb;
       if (lens[m] > max_len) max_len = lens[m];
       ctx_busy[c] = 1'b1;
       ctx_mode[c] = mode;
-      if (mode == ModeTiny) ctx_exact[c] = batch_v_scale[batch];
       ctx_len[c] = lens[m];
       ctx_expected[c] = 0;
       ctx_done[c] = 0;
@@ -834,8 +866,11 @@ module tb;
             for (int i = 0; i < ElemsPerBeat; i++) begin
               int index;
               int bits;
+              bit exact;
               index = ElemsPerBeat * pkt_beat + i;
               bits  = int'(att_tdata[16*i+:16]);
+              // p and l are exactly 1 in these rows, so the result is the reference rounded once
+              exact = ctx_mode[pkt_ctx] inside {ModeTiny, ModeRound};
               if (ctx_len[pkt_ctx] == 0) begin
                 if (bits != 0) begin
                   $error("tb: context %0d of length 0 gave %0h at %0d", pkt_ctx, bits, index);
@@ -844,10 +879,9 @@ module tb;
               end else if (am_check(pkt_ctx, index, bits) != 0) begin
                 errors++;
                 pkt_bad++;
-              end else if (ctx_mode[pkt_ctx] == ModeTiny && bits != int'(ctx_exact[pkt_ctx])) begin
-                // the exact result is a BF16 value, which rounding must return unchanged
-                $error("tb: context %0d gave %0h at %0d, exactly %0h expected", pkt_ctx, bits,
-                       index, ctx_exact[pkt_ctx]);
+              end else if (exact && bits != am_nearest(pkt_ctx, index)) begin
+                $error("tb: context %0d gave %0h at %0d, %0h expected", pkt_ctx, bits, index,
+                       am_nearest(pkt_ctx, index));
                 errors++;
                 pkt_bad++;
               end
@@ -980,6 +1014,14 @@ module tb;
       launch(ModeTinyRandom, rnd(1, 2), batch++);
     end
     launch(ModeTop, 1, batch++);
+    wait_idle();
+
+    // single roundings at the subnormal position: ties to even, 127.5 x 2^-133 up to 2^-126,
+    // a negative half ulp to -0, and ties just above 2^-126
+    foreach (RoundScale[i]) begin
+      batch_v_scale[batch] = RoundScale[i];
+      launch(ModeRound, 1, batch++);
+    end
     wait_idle();
 
     // one context alone, then two sharing pages, with pages in order and passes of a
