@@ -1635,3 +1635,37 @@ branch with the two-port store merged.
      - FREE removes no node, so its length follows its block count. ``make
        test-top-freeremove-small`` passes: tenant 0's APPEND and PREFIX
        complete 2,135 and 5,698 cycles after their doorbells in both runs.
+
+Review of the running-sum format
+--------------------------------
+
+The plan to hold fk_pv's running sums and l with a 9-bit exponent and a
+22-bit fraction, and to round results below 2^-126 at their subnormal
+position in a fourth stage of fk_pv_out, was reviewed before its RTL was
+written and again on the committed changes. The cases worked were an exact
+2^-126, a round up from the largest subnormal, ties at 0.5 and 1.5 units of
+2^-133, a tiny sum over an l just below 1, the final l of at least 1/2, the
+range from 2^-159 to 2^151, rescales that underflow, a fully masked row, a
+cleared old sum with an unknown sign and the error budget of the shorter
+fraction. All of them held. The one finding was a gap in the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - P1
+     - A rounding fault at the subnormal position, such as 127.5 units of
+       2^-133 giving 0x007f or a half unit giving 0x0001, stays within the
+       bound of 2 ulp, and the planned rows of V = 1.0 at 2^e have no guard
+       or sticky bit.
+     - low
+     - One-token rows with p and l of exactly 1 are compared bit for bit
+       with the reference rounded to nearest even, for ties, a round up to
+       2^-126, -0 and ties just above 2^-126.
+     - ``make test-array``, whose rounding rows fail on a copy of fk_pv_out
+       that rounds ties up

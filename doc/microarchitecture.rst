@@ -864,7 +864,7 @@ pass sum adds the missing 1 as the carry into its low half.
 
 The running sums and l are 32-bit floats with an exponent of 9 bits (bias 255)
 and a fraction of 22 bits. Their normal range, 2^-254 to 2^257, holds every
-sum from a single token of V at 2^-9 with a V scale of 2^-133 up to 65,535
+sum from a single token of V at 2^-9 with a V scale of 2^-133 up to 16,384
 tokens of 448 at the largest V scale. The lanes therefore saturate no sum and
 flush only sums below 2^-254, which lie far under the smallest BF16
 subnormal. An exponent of 0 is zero.
