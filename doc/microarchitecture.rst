@@ -278,9 +278,9 @@ the write stage sends to FREE clears the live bit of each queued entry for the
 same page, and an entry whose live bit is clear is dropped at the head without
 taking a filled-bit cycle. A page leaves for FREE before it can be staged or
 allocated again, so a bit never reaches a node inserted after its FILL. The
-queue needs no generation, because the FILL's job slot is freed two cycles
-after ``fill_done`` and a FREE or teardown of the sequence waits at its fence
-until then.
+queue needs no generation, because the FILL's job slot is freed only after
+its result has left att_out, which follows ``fill_done``, and a FREE or
+teardown of the sequence waits at its fence until then.
 
 The release walker has fixed cycles of its own on both shared ports, taken
 whether or not a release runs, so a release never moves the cycles of another
@@ -552,6 +552,7 @@ release           pv to sched     the last item of a finished context's packet
                                   context can take a new job
 result_done       pv to sched     the context's result packet has left att_out
 err_result        sched to pv     a header-only result packet
+err_result_done   pv to sched     a packet of err_result has left att_out
 ================= =============== ==============================================
 
 Lookup schedule
@@ -793,7 +794,7 @@ waits for it, while POSTs to other lines go past it.
 Output sums
 -----------
 
-fk_pv keeps the FP32 running sums of the eight contexts (eight heads by 128
+fk_pv keeps the running sums of the eight contexts (eight heads by 128
 dimensions each, 256 Kbit in all) in four single-port banks, selected by the
 two low bits of the merge row. A merge row holds 64 sums in the large build
 (one chunk of two heads) and 16 in the small build (half a chunk of one head).
@@ -848,7 +849,8 @@ stage work
 3, 4  leading zeros of the scaled page sum, then normalization
 5     page and old sum ordered by magnitude
 6     smaller value aligned and added to the larger
-7, 8  leading zeros of the sum, then normalization and rounding to FP32
+7, 8  leading zeros of the sum, then normalization and rounding to nearest
+      even
 ===== ==========================================================================
 
 A negative page sum enters the product as its ones' complement, with v_scale
@@ -860,6 +862,29 @@ drive the multipliers of all lanes.
 The products of p and v that feed the pass sums take the same form. A
 negative product is held as the ones' complement of its magnitude, and the
 pass sum adds the missing 1 as the carry into its low half.
+
+The running sums and l are 32-bit floats with an exponent of 9 bits (bias 255)
+and a fraction of 22 bits. Their normal range, 2^-254 to 2^257, holds every
+sum from a single token of V at 2^-9 with a V scale of 2^-133 up to 16,384
+tokens of 448 at the largest V scale. The lanes therefore saturate no sum and
+flush only sums below 2^-254, which lie far under the smallest BF16
+subnormal. An exponent of 0 is zero.
+
+The result pipeline of fk_pv_out takes four stages after the read of the
+sums:
+
+===== ==========================================================================
+stage work
+===== ==========================================================================
+1     sums registered from the banks
+2     product of the sum's top 16 significand bits and 1 / l, and its exponent
+3     product normalized, and its distance below 2^-126 (at most 9)
+4     product shifted to the subnormal position, rounded to nearest even
+===== ==========================================================================
+
+A subnormal result is rounded once, at its own bit position, and one that
+rounds up to 2^-126 carries into the exponent field. A nonzero result that
+rounds to zero keeps its sign.
 
 Q load
 ------
@@ -1062,8 +1087,13 @@ before its first payload beat, because its beats are written to the page as
 they arrive.
 
 Each job slot moves through INGRESS, READY, ACTIVE (in a context) and DONE, or
-FILL_WAIT and RESULT for a FILL and for a job that is refused or torn down
-before admission. A slot keeps the anchor and depth returned by its check.
+FILL_WAIT, RESULT and SENT for a FILL, and RESULT and SENT for a job that is
+torn down before admission. A packet refused after its header goes from
+INGRESS to SENT. A slot in SENT waits for its header-only result to leave
+att_out, and a slot in DONE is freed. A slot keeps the anchor and depth
+returned by its check. The bits of ``head``, ``ctx_len`` and ``block`` above
+the widths of the job record are kept in a small store beside the slot table,
+read only to form the slot's result header.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
 a leader only when its tenant has no context with requests left. Beside each
@@ -1095,13 +1125,16 @@ still carried is fenced by a write.
 A finished context is freed by ``release``, once fk_pv has read the last item
 of its result packet from the output sums, and its job slot is freed by
 ``result_done``, once the packet has left att_out. The output queue of fk_pv
-holds 8 beats, and three more are in its pipeline, so the release comes about
-ten cycles before the last beat leaves, and under backpressure on att_out the
-context is held until no more than those 11 beats remain to be sent. A new job
+holds 8 beats, and four more are in its pipeline, so the release comes about
+eleven cycles before the last beat leaves, and under backpressure on att_out the
+context is held until no more than those 12 beats remain to be sent. A new job
 in the context cannot overwrite the sums before its first page has been read
 from HBM. Results leave in the order of their finishes, so the slots of the
 results in flight wait in a queue of 16 in that order, and ``finish`` waits
-while the queue is full.
+while the queue is full. Header-only results on ``err_result`` leave in the
+order in which they are sent, and ``err_result_done`` reports each of them.
+A second queue of 16 keeps them in that order with the job slot that each
+holds, if any, and a result waits while it is full.
 
 With eight contexts of 64-token jobs, K/V is on the read ports in 0.941 of
 the cycles in the large build (``make test-top-beats64-large``) and 0.985 in

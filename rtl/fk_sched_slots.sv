@@ -22,6 +22,7 @@ module fk_sched_slots
     input logic                              alloc_valid_i,
     input job_slot_t                         alloc_slot_i,
     input job_hdr_t                          alloc_hdr_i,
+    input job_echo_t                         alloc_echo_i,
     input logic          [MaxHeads-1:0][1:0] alloc_pend_i,
     input logic                              done_valid_i,
     input ingress_done_t                     done_i,
@@ -36,6 +37,8 @@ module fk_sched_slots
     input logic      [SlotIdxW-1:0] enter_idx_i,
     input logic                     result_done_i,
     input job_slot_t                result_done_slot_i,
+    input logic                     err_done_i,
+    input job_slot_t                err_done_slot_i,
     input logic                     fill_i,
     input logic      [SlotIdxW-1:0] fill_idx_i,
     input status_e                  fill_status_i,
@@ -46,6 +49,7 @@ module fk_sched_slots
 
     output slot_state_e                        slot_state_o [NumJobSlots],
     output job_hdr_t                           slot_hdr_o   [NumJobSlots],
+    output job_echo_t                          slot_echo_o  [NumJobSlots],
     output logic        [   MaxHeads-1:0][1:0] slot_pend_o  [NumJobSlots],
     output status_e                            slot_status_o[NumJobSlots],
     output page_t                              slot_page_o  [NumJobSlots],
@@ -61,6 +65,7 @@ module fk_sched_slots
 
   slot_state_e slot_state_q[NumJobSlots];
   job_hdr_t slot_hdr_q[NumJobSlots];
+  job_echo_t slot_echo_q[NumJobSlots];
   logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
   status_e slot_status_q[NumJobSlots];
   page_t slot_page_q[NumJobSlots];
@@ -85,6 +90,7 @@ module fk_sched_slots
       for (int i = 0; i < NumJobSlots; i++) begin
         slot_state_q[i] <= SLOT_FREE;
         slot_hdr_q[i] <= '0;
+        slot_echo_q[i] <= '0;
         slot_pend_q[i] <= '0;
         slot_status_q[i] <= ST_OK;
         slot_page_q[i] <= '0;
@@ -103,6 +109,7 @@ module fk_sched_slots
         if (alloc_valid_i && (alloc_slot_i == job_slot_t'(i))) begin
           slot_state_q[i] <= SLOT_INGRESS;
           slot_hdr_q[i] <= alloc_hdr_i;
+          slot_echo_q[i] <= alloc_echo_i;
           slot_pend_q[i] <= alloc_pend_i;
           slot_status_q[i] <= ST_OK;
           slot_wr_err_q[i] <= 1'b0;
@@ -118,9 +125,9 @@ module fk_sched_slots
               slot_anchor_q[i] <= done_i.anchor;
               slot_shared_q[i] <= done_i.shared_blocks;
               slot_status_q[i] <= done_i.status;
-              if (done_i.release_slot) begin
+              if (done_i.ingress_result) begin
                 slot_pend_q[i]  <= '0;
-                slot_state_q[i] <= SLOT_DONE;
+                slot_state_q[i] <= SLOT_SENT;
               end else if (slot_hdr_q[i].fill) begin
                 slot_state_q[i] <= SLOT_FILL_WAIT;
               end else begin
@@ -149,6 +156,11 @@ module fk_sched_slots
           end
           SLOT_RESULT: begin
             if (result_i && (result_idx_i == SlotIdxW'(i))) begin
+              slot_state_q[i] <= SLOT_SENT;
+            end
+          end
+          SLOT_SENT: begin
+            if (err_done_i && (err_done_slot_i == job_slot_t'(i))) begin
               slot_state_q[i] <= SLOT_DONE;
             end
           end
@@ -183,6 +195,7 @@ module fk_sched_slots
 
   assign slot_state_o = slot_state_q;
   assign slot_hdr_o = slot_hdr_q;
+  assign slot_echo_o = slot_echo_q;
   assign slot_pend_o = slot_pend_q;
   assign slot_status_o = slot_status_q;
   assign slot_page_o = slot_page_q;
@@ -195,6 +208,10 @@ module fk_sched_slots
   `FK_ASSERT(alloc_slot_free, alloc_valid_i |-> !used[alloc_slot_i[SlotIdxW-1:0]])
   `FK_ASSERT(enter_ready_slot, enter_i |-> slot_state_q[enter_idx_i] == SLOT_READY)
   `FK_ASSERT(free_done_slot, free_i |-> slot_state_q[free_idx_i] == SLOT_DONE)
+  `FK_ASSERT(err_done_sent_slot,
+             err_done_i |-> slot_state_q[err_done_slot_i[SlotIdxW-1:0]] == SLOT_SENT)
+  `FK_ASSERT(result_done_active_slot,
+             result_done_i |-> slot_state_q[result_done_slot_i[SlotIdxW-1:0]] == SLOT_ACTIVE)
   `FK_ASSERT(wr_done_single, $onehot0(wr_sel_i))
 
 endmodule

@@ -36,6 +36,10 @@ module tb;
     input int index,
     input int got_bits
   );
+  import "DPI-C" function int am_nearest(
+    input int ctx,
+    input int index
+  );
   import "DPI-C" function real am_worst_ratio();
 
   typedef enum int {
@@ -54,7 +58,11 @@ module tb;
     ModeBelowLimit,
     ModeAboveLimit,
     ModeFarAbove,
-    ModeError
+    ModeError,
+    ModeTiny,
+    ModeTinyRandom,
+    ModeTop,
+    ModeRound
   } mode_e;
 
   typedef struct {
@@ -97,6 +105,7 @@ module tb;
   ctx_t result_done_ctx;
   logic err_result_valid, err_result_ready;
   res_hdr_t err_result;
+  logic err_result_done_valid;
   logic att_tvalid, att_tready, att_tlast;
   logic [StreamDataW-1:0] att_tdata;
   logic [StreamKeepW-1:0] att_tkeep;
@@ -160,6 +169,7 @@ module tb;
       .err_result_valid_i(err_result_valid),
       .err_result_ready_o(err_result_ready),
       .err_result_i(err_result),
+      .err_result_done_valid_o(err_result_done_valid),
       .att_out_tvalid_o(att_tvalid),
       .att_out_tready_i(att_tready),
       .att_out_tdata_o(att_tdata),
@@ -193,6 +203,7 @@ module tb;
   logic [15:0] q_data[NumContexts][QHeadsPerKv*HeadDim];
 
   int batch_mode[int];
+  logic [15:0] batch_v_scale[int];
   task_t pending[$];
   int admit_queue[$];
   int finish_queue[$];
@@ -279,6 +290,7 @@ module tb;
         return 8'h00;
       end
       ModeUnderflow: return (page == 0) ? 8'h00 : 8'h7e;
+      ModeTop, ModeRound: return 8'h00;
       ModeSaturate: return (token == 0) ? 8'h7e : 8'h00;
       ModeBelowLimit, ModeAboveLimit, ModeFarAbove: begin
         if (dim == 0) return 8'h7e;
@@ -294,6 +306,11 @@ module tb;
 
   function automatic logic [7:0] gen_v(int mode, int token, int dim);
     if (mode == ModeCancel) return (token == 0) ? 8'h60 : 8'he0;
+    if (mode == ModeTiny) return 8'h38;
+    if (mode == ModeTop) return 8'h7e;
+    if (mode == ModeRound) return RoundV[dim%16];
+    // below 1, so that 2 ulp and not 2^-12 of the largest |V| bounds the subnormal outputs
+    if (mode == ModeTinyRandom) return {1'($urandom), 4'(rnd(0, 6)), 3'($urandom)};
     return gen_fp8();
   endfunction
 
@@ -306,13 +323,50 @@ module tb;
     endcase
   endfunction
 
-  function automatic logic [15:0] gen_v_scale();
-    return {1'b0, 8'(124 + rnd(0, 2)), 7'($urandom)};
+  // V of the rounding rows by dimension, and their V scales (units of 2^-133)
+  localparam logic [7:0] RoundV[16] = '{
+      8'h30,
+      8'hb0,
+      8'h3c,
+      8'h42,
+      8'h34,
+      8'h2e,
+      8'h38,
+      8'hbc,
+      8'h01,
+      8'h00,
+      8'h7e,
+      8'h31,
+      8'h2f,
+      8'hc2,
+      8'h28,
+      8'h3f
+  };
+  localparam logic [15:0] RoundScale[6] = '{
+      16'h0001,
+      16'h0003,
+      16'h00ff,
+      16'h007f,
+      16'h0080,
+      16'h0081
+  };
+
+  // V scales at the bottom of the BF16 range, subnormals included, and 2^115 for sums above
+  // the FP32 range
+  function automatic logic [15:0] gen_v_scale(int mode, int batch);
+    case (mode)
+      ModeTiny, ModeRound: return batch_v_scale[batch];
+      ModeTinyRandom: return {1'b0, 8'(rnd(0, 1)), 7'(rnd(1, 127))};
+      ModeTop: return {1'b0, 8'(127 + 115), 7'd0};
+      default: return {1'b0, 8'(124 + rnd(0, 2)), 7'($urandom)};
+    endcase
   endfunction
 
   function automatic int gen_len(int mode);
     case (mode)
-      ModeSingle: return 1;
+      ModeSingle, ModeTiny, ModeRound: return 1;
+      ModeTinyRandom: return rnd(1, 40);
+      ModeTop: return 32;
       ModeEmpty: return 0;
       ModePartial: return 37;
       ModeUnderflow: return 32;
@@ -535,7 +589,7 @@ module tb;
           pending.delete(pick);
           mode = batch_mode[slot_task.batch];
           k_scale = gen_k_scale(mode);
-          v_scale = gen_v_scale();
+          v_scale = gen_v_scale(mode, slot_task.batch);
           slot_busy[free] = 1'b1;
           for (int t = 0; t < PageTokens; t++) begin
             for (int d = 0; d < HeadDim; d++) begin
@@ -749,23 +803,28 @@ module tb;
   bit done_due;
   bit done_last;
   int done_last_ctx;
+  bit err_done_due;
+  bit err_done_last;
   int pkt_bad;
 
   initial begin
     att_tready = 1'b0;
     in_packet  = 1'b0;
     done_last  = 1'b0;
+    err_done_last = 1'b0;
     forever begin
       @(negedge clk);
       if (in_reset) begin
         att_tready = 1'b0;
         in_packet  = 1'b0;
         done_last  = 1'b0;
+        err_done_last = 1'b0;
         continue;
       end
       att_tready = rnd(0, 99) >= backpressure;
       #1;
       done_due = 1'b0;
+      err_done_due = 1'b0;
       if (att_tvalid && att_tready) begin
         if (att_tkeep != '1) begin
           $error("tb: TKEEP not all ones");
@@ -780,6 +839,7 @@ module tb;
             pkt_err_result = 1'b1;
             pkt_ctx = -1;
             err_seen++;
+            err_done_due = 1'b1;
             if (hdr.status != ST_BAD_SEQ || !att_tlast) begin
               $error("tb: header-only result malformed");
               errors++;
@@ -814,14 +874,22 @@ module tb;
             for (int i = 0; i < ElemsPerBeat; i++) begin
               int index;
               int bits;
+              bit exact;
               index = ElemsPerBeat * pkt_beat + i;
               bits  = int'(att_tdata[16*i+:16]);
+              // p and l are exactly 1 in these rows, so the result is the reference rounded once
+              exact = ctx_mode[pkt_ctx] inside {ModeTiny, ModeRound};
               if (ctx_len[pkt_ctx] == 0) begin
                 if (bits != 0) begin
                   $error("tb: context %0d of length 0 gave %0h at %0d", pkt_ctx, bits, index);
                   errors++;
                 end
               end else if (am_check(pkt_ctx, index, bits) != 0) begin
+                errors++;
+                pkt_bad++;
+              end else if (exact && bits != am_nearest(pkt_ctx, index)) begin
+                $error("tb: context %0d gave %0h at %0d, %0h expected", pkt_ctx, bits, index,
+                       am_nearest(pkt_ctx, index));
                 errors++;
                 pkt_bad++;
               end
@@ -856,6 +924,12 @@ module tb;
       end
       done_last = done_due && pkt_ctx >= 0;
       done_last_ctx = pkt_ctx;
+      // and the end of a header-only result from err_result likewise
+      if (err_result_done_valid != err_done_last) begin
+        $error("tb: err_result_done %0b, expected %0b", err_result_done_valid, err_done_last);
+        errors++;
+      end
+      err_done_last = err_done_due;
     end
   end
 
@@ -942,6 +1016,26 @@ module tb;
     launch(ModeAboveLimit, 2, batch++);
     launch(ModeFarAbove, 1, batch++);
     launch(ModeBatch, 4, batch++);
+    wait_idle();
+
+    // one token of V = 1.0 at a V scale of 2^e, from the normal range down to the smallest
+    // subnormal, then random rows at the bottom of the range and a sum above the FP32 range
+    for (int e = -125; e >= -133; e--) begin
+      batch_v_scale[batch] = (e >= -126) ? {1'b0, 8'(e + 127), 7'd0} : 16'(1 << (e + 133));
+      launch(ModeTiny, 1, batch++);
+    end
+    for (int j = 0; j < 8; j++) begin
+      launch(ModeTinyRandom, rnd(1, 2), batch++);
+    end
+    launch(ModeTop, 1, batch++);
+    wait_idle();
+
+    // single roundings at the subnormal position: ties to even, 127.5 x 2^-133 up to 2^-126,
+    // a negative half ulp to -0, and ties just above 2^-126
+    foreach (RoundScale[i]) begin
+      batch_v_scale[batch] = RoundScale[i];
+      launch(ModeRound, 1, batch++);
+    end
     wait_idle();
 
     // one context alone, then two sharing pages, with pages in order and passes of a

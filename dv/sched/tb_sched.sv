@@ -86,6 +86,7 @@ module tb;
   logic err_result_valid;
   logic err_result_ready;
   res_hdr_t err_result;
+  logic err_result_done_valid;
   err_events_t sched_err;
   logic page_hold_valid;
   seq_t page_hold_seq;
@@ -178,6 +179,7 @@ module tb;
       .err_result_valid_o(err_result_valid),
       .err_result_ready_i(err_result_ready),
       .err_result_o(err_result),
+      .err_result_done_valid_i(err_result_done_valid),
       .err_o(sched_err)
   );
 
@@ -230,6 +232,10 @@ module tb;
   bit hold_tasks;
   bit hold_wr;
   bit hold_check;
+  bit hold_err_done;
+  int drive_stop_at;
+  bit credit_watch;
+  int credit_watch_tenant;
   bit hold_map_traffic;
   bit late_next_write;
   int late_ack_delay;
@@ -298,6 +304,9 @@ module tb;
   logic [StreamDataW-1:0] payload[int][$];
   bit result_seen[int];
   int status_count[16];
+  // results of packets refused by checks 1 to 8, and fk_sched's packet error events
+  int refusals;
+  int packet_errors;
   int next_tag;
 
   // driver
@@ -337,6 +346,9 @@ module tb;
   } ev_t;
   ev_t ev_task_done[$];
   ev_t ev_result_done[$];
+  ev_t ev_err_done[$];
+  // job slots held by each tenant, from its header until its result has left att_out
+  int slots_held[NumT];
   ev_t ev_release[$];
   ev_t ev_wr_done[$];
   ev_t ev_check[$];
@@ -595,10 +607,14 @@ module tb;
       apply_fault(p, fault);
       if ($urandom_range(0, 3) == 0) apply_fault(p, $urandom_range(1, 15));
     end
+    // fields that the packet type does not use carry any value and are echoed
     if (p.kind == KindFill) begin
       p.append   = 1'b0;
-      p.ctx_len  = 0;
-      p.position = 0;
+      p.head     = $urandom_range(0, 255);
+      p.ctx_len  = $urandom_range(0, 65535);
+      p.position = $urandom_range(0, 65535);
+    end else begin
+      p.block = $urandom_range(0, 65535);
     end
     p.nbeats = expected_beats(p);
     if (fault == 4 || fault == 10) p.nbeats = $urandom_range(1, p.nbeats - 1);
@@ -708,6 +724,9 @@ module tb;
     end
     result_seen[tag] = 1'b1;
     status_count[int'(r.status)]++;
+    if (drv_busy && tag == drv_tag) begin
+      fail($sformatf("tag %0d: result before the packet's TLAST", tag));
+    end
     p = pkts[tag];
     if (!(int'(r.status) == p.exp_status || (p.may_tear && int'(r.status) == ST_TORN_DOWN) ||
           (p.may_memerr && int'(r.status) == ST_MEM_ERROR))) begin
@@ -715,8 +734,13 @@ module tb;
     end
     if (int'(r.pkt_type) != p.type_byte || int'(r.tenant) != p.tenant || int'(r.seq) != p.seq ||
         int'(r.head) != p.head || int'(r.position) != p.position ||
-        int'(r.ctx_len) != p.ctx_len) begin
-      fail($sformatf("tag %0d: result header fields differ", tag));
+        int'(r.ctx_len) != p.ctx_len || int'(r.block) != p.block) begin
+      fail($sformatf("tag %0d: result header fields differ (head %0h ctx_len %0h block %0h)", tag,
+                     r.head, r.ctx_len, r.block));
+    end
+    // an accepted job that the teardown answers before admission was not refused by a check
+    if (spec_rank(int'(r.status)) <= 8 && !(int'(r.status) == ST_TORN_DOWN && p.body_ok)) begin
+      refusals++;
     end
     if (from_finish && (p.type_byte != PKT_DECODE || (r.status != ST_OK && r.status != ST_MEM_ERROR))) begin
       fail($sformatf("tag %0d: a full result for a packet that expects a header only", tag));
@@ -767,6 +791,18 @@ module tb;
     ctx_tasks[c].delete();
   endfunction
 
+  function automatic void slot_result_left(int tag);
+    if (pkts.exists(tag) && pkts[tag].needs_slot) slots_held[pkts[tag].tenant]--;
+  endfunction
+
+  // a tenant's credit stays low while it holds JOB_LIMIT slots
+  always @(posedge clk) begin
+    if (rst_n && credit_watch && q_credit[credit_watch_tenant]) begin
+      fail($sformatf("credit of tenant %0d while its slot waits for its result to leave",
+                     credit_watch_tenant));
+    end
+  end
+
   function automatic bit rnd(int pct);
     return $urandom_range(0, 99) < pct;
   endfunction
@@ -776,6 +812,8 @@ module tb;
     int tags[$];
     ev_task_done.delete();
     ev_result_done.delete();
+    ev_err_done.delete();
+    foreach (slots_held[t]) slots_held[t] = 0;
     ev_release.delete();
     ev_wr_done.delete();
     ev_check.delete();
@@ -797,6 +835,8 @@ module tb;
     foreach (pkts[t]) if (!result_seen.exists(t)) tags.push_back(t);
     foreach (tags[i]) pkts.delete(tags[i]);
     drv_busy = 1'b0;
+    refusals = 0;
+    packet_errors = 0;
     chain_left = 0;
     map_busy = 1'b0;
     last_wr_due = 0;
@@ -813,6 +853,10 @@ module tb;
     hold_tasks = 1'b0;
     hold_wr = 1'b0;
     hold_check = 1'b0;
+    hold_err_done = 1'b0;
+    drive_stop_at = -1;
+    credit_watch = 1'b0;
+    credit_watch_tenant = 0;
     hold_map_traffic = 1'b0;
     late_next_write = 1'b0;
     late_ack_delay = 0;
@@ -913,6 +957,7 @@ module tb;
     finish_ready = 1'b0;
     result_done_valid = 1'b0;
     result_done_ctx = '0;
+    err_result_done_valid = 1'b0;
     release_valid = 1'b0;
     release_ctx = '0;
     err_result_ready = 1'b0;
@@ -960,6 +1005,7 @@ module tb;
       wr_done_valid <= 1'b0;
       task_done_valid <= 1'b0;
       result_done_valid <= 1'b0;
+      err_result_done_valid <= 1'b0;
       release_valid <= 1'b0;
       line_rd_rsp_valid <= 1'b0;
       line_wr_rsp_valid <= 1'b0;
@@ -1003,6 +1049,13 @@ module tb;
             spec_rank(p.exp_status) > 4 && !(p.type_byte == PKT_FILL && p.body_ok);
         pkts[drv_tag] = p;
         if (p.needs_slot && !credit_prev[p.tenant]) fail("header taken without credit");
+        if (p.needs_slot) begin
+          if (slots_held[p.tenant] >= int'(tenant_cfg[p.tenant].job_limit)) begin
+            fail($sformatf("header taken while tenant %0d holds %0d job slots", p.tenant,
+                           slots_held[p.tenant]));
+          end
+          slots_held[p.tenant]++;
+        end
         if (p.type_byte == PKT_FILL && p.body_ok) begin
           fill_tags.push_back(drv_tag);
         end
@@ -1027,7 +1080,8 @@ module tb;
       end
       gen_packet();
     end
-    if (drv_busy && (fair_mode || rnd(85))) begin
+    if (drv_busy && (fair_mode || rnd(85)) &&
+        !(drive_stop_at >= 0 && drv_idx >= drive_stop_at)) begin
       q_in_tvalid <= 1'b1;
       q_in_tdata  <= drv_data[drv_idx];
       q_in_tkeep  <= drv_keep[drv_idx];
@@ -1261,10 +1315,16 @@ module tb;
         if (ev_result_done.size() > 0 && ev_result_done[$].due > done_due)
           done_due = ev_result_done[$].due;
         ev_release.push_back('{release_due, c, 0, 0});
-        ev_result_done.push_back('{done_due, c, 0, 0});
+        ev_result_done.push_back('{done_due, c, int'(finish.hdr.tag), 0});
       end
     end
-    if (err_result_valid && err_result_ready) check_result(err_result, 1'b0);
+    // a header-only result leaves att_out later, in the order taken
+    if (err_result_valid && err_result_ready) begin
+      int done_due = now + $urandom_range(1, 30);
+      check_result(err_result, 1'b0);
+      if (ev_err_done.size() > 0 && ev_err_done[$].due > done_due) done_due = ev_err_done[$].due;
+      ev_err_done.push_back('{done_due, int'(err_result.tag), 0, 0});
+    end
     release_valid <= 1'b0;
     if (ev_release.size() > 0 && ev_release[0].due <= now) begin
       release_valid <= 1'b1;
@@ -1275,7 +1335,14 @@ module tb;
     if (ev_result_done.size() > 0 && ev_result_done[0].due <= now) begin
       result_done_valid <= 1'b1;
       result_done_ctx   <= ctx_t'(ev_result_done[0].a);
+      slot_result_left(ev_result_done[0].b);
       void'(ev_result_done.pop_front());
+    end
+    err_result_done_valid <= 1'b0;
+    if (ev_err_done.size() > 0 && ev_err_done[0].due <= now && !hold_err_done) begin
+      err_result_done_valid <= 1'b1;
+      slot_result_left(ev_err_done[0].a);
+      void'(ev_err_done.pop_front());
     end
 
     // block-table lines in HBM
@@ -1406,6 +1473,10 @@ module tb;
       map_req <= m;
     end
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && sched_err.packet_error) packet_errors++;
+  end
 
   // translations held by a block-table line miss, measured in the fairness window
   int miss_wait_cycles;
@@ -1616,6 +1687,7 @@ module tb;
       if (directed_mode && directed_done) break;
       if (cycle > run_cycles + 100 && !drv_busy && pending_results() == 0 &&
           ev_wr_done.size() == 0 && ev_task_done.size() == 0 && ev_result_done.size() == 0 &&
+          ev_err_done.size() == 0 &&
           expected_fill_done.size() == 0 && !map_busy && !map_req_valid && !u_btc.map_valid_q &&
           !u_btc.post_valid && !u_btc.retire_valid_q && !u_btc.line_wr_valid_q) begin
         break;
@@ -1635,6 +1707,9 @@ module tb;
       wait_map_idle();
       repeat (40) @(posedge clk);
       check_counts_drained();
+    end
+    if (packet_errors != refusals) begin
+      fail($sformatf("%0d packet errors for %0d refused packets", packet_errors, refusals));
     end
     $display(
         "tb: results OK %0d, BAD_SEQ %0d, BAD_POSITION %0d, BAD_LENGTH %0d, SHARED_PAGE %0d, BAD_ARG %0d, BAD_TYPE %0d, TORN_DOWN %0d, MEM_ERROR %0d",
