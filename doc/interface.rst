@@ -2187,13 +2187,18 @@ issues at most 4 x ``WEIGHT`` burst groups in a row before another backlogged
 tenant is served, and it makes up the missed turns at up to three extra
 quanta a turn.
 
-A tenant waits for a context when all eight are held, for example by jobs
-that have issued their last request and wait for their data. The turn of such
-a tenant passes at once, so the tenants that hold contexts are served many
-short turns in a row. The owed credit gives those turns back once the waiting
-tenants hold contexts again, and until it has been spent the tenants that
-held contexts are ahead of their weight shares. The cap of four quanta bounds
-the time for which a returning tenant keeps the read ports from the others.
+A tenant waits for a context when all eight are held. If one of them is held
+by a job that has issued its last request, and so will be freed without
+another turn, a tenant whose turn comes while it waits only for a context
+keeps the turn, admits its job into the first context freed and spends its
+deficit on it. No burst group of another tenant is issued meanwhile, although
+the read ports may then idle. If every held context still has requests to
+issue, the turn passes at once, so the tenants that hold contexts are served
+many short turns in a row. The owed credit gives those turns back once the
+waiting tenants hold contexts again, and until it has been spent the tenants
+that held contexts are ahead of their weight shares. The cap of four quanta
+bounds the time for which a returning tenant keeps the read ports from the
+others.
 
 Over 50,000 cycles, a backlogged tenant's share of the fetched K/V bytes is
 within 3% of its weight's share of the weights of all backlogged tenants.

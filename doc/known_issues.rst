@@ -383,13 +383,6 @@ Targets
   routing. The margin inserted 35,249 hold buffers, about a fifth of the
   unit's cells, because many paths have less than 30 ps of hold slack at the
   fast corner. A smaller margin has not been tried.
-* ``make test-top-fairness-large`` passes with one tenant 2.9% under its
-  weight share, against the 3% limit.
-* ``make test-top-fairorder-large`` fails: with weights 8, 3, 4, 2, 6, 7, 5
-  and 1 and jobs of 32 blocks, tenant 1 (weight 3) gets 4.2% more than its
-  weight share and tenants 5 and 6 2.9% less, against the 3% limit. The
-  small build passes (``make test-top-fairorder-small``, largest deviation
-  0.6%). The cause is under Weaknesses.
 * With eight contexts of 64-token jobs the large build reaches 0.941 of the
   read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
   the small build). The query buffer's single RAM port limits it: parser
@@ -435,18 +428,17 @@ Weaknesses
   subtraction. Such a decision elsewhere is found only where one of these
   runs reaches it.
 
-* Shares over 50,000 cycles can miss the 3% limit when every tenant's jobs
-  have the same length. A tenant of weight w then completes exactly w jobs
-  every 32 rounds, so once the deficits are even the tenants' last requests
-  fall into one round, and for 400 to 900 cycles every context is held by a
-  job that waits for its data. The turns of the waiting tenants pass at once,
-  a tenant whose job is not at its end issues at the full port rate, and the
-  waiting tenants gain about six quanta of owed credit each, which they spend
-  over the next two or three turns. A window that ends within that time shows
-  the tenant out of phase several percent over its share. The choice of the
-  tenant that gets a freed context does not change this, because at such an
-  event every context is draining and a waiting tenant gains a quantum a
-  round whatever its weight.
+* A tenant whose turn comes while it waits only for a context keeps the turn
+  until a draining context is freed, and no other tenant issues meanwhile, so
+  the read ports can idle for up to a drain (the memory latency and the
+  array's queue, 400 to 900 cycles at a 200-cycle latency) while other
+  tenants hold contexts with requests left. This keeps the shares within the
+  limit when the tenants' jobs end together, at the cost of read-port cycles
+  under such loads: with eight tenants and jobs of 32 blocks, ``make
+  test-sched`` (large build, ``+fair +order``) issues 2,833 burst groups in
+  its 50,000-cycle window, where the ascending case with longer jobs issues
+  2,940. The single-tenant and two-tenant read-beat figures are unchanged
+  (``make test-top-perf-large``, ``make test-top-perfmix-large``).
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load
   from many tenants a shared page is fetched once per query. The limit keeps

@@ -1096,7 +1096,11 @@ the widths of the job record are kept in a small store beside the slot table,
 read only to form the slot's result header.
 
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
-a leader only when its tenant has no context with requests left. Beside each
+a leader only when its tenant has no context with requests left. The turn does
+not advance while its tenant has a ready job, no free context and at least one
+context that has issued its last request. The two context conditions are
+taken from registers a cycle old, which keeps them off the path of the deficit
+update. Beside each
 tenant's deficit it keeps the owed credit, which is reset with the deficit.
 The sum of deficit, quantum and owed credit at the start of a turn takes one
 add of three terms, and the part above the cap of four quanta becomes the new

@@ -349,6 +349,7 @@ module fk_sched
   logic do_join;
   logic form_end;
   logic do_advance;
+  logic wait_context;
 
   assign backlogged = ready_vec_q | work_vec;
 
@@ -378,7 +379,34 @@ module fk_sched
   assign do_issue = issue_ok && out_free;
   assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
       !form_q.active;
-  assign do_advance = !issue_ok && !do_admit && !ctx_settling && !form_q.active;
+  assign do_advance = !issue_ok && !do_admit && !ctx_settling && !form_q.active && !wait_context;
+
+  // A tenant whose turn comes while every context is held keeps the turn until one is freed, as
+  // long as some context will be freed without another turn. Passing the turn would hand its
+  // quantum to the tenants that still hold contexts.
+  logic [NumContexts-1:0] ctx_draining;
+  logic none_free_q;
+  logic any_draining_q;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_draining[c] = (ctx_q[c].state != CTX_FREE) && !((ctx_q[c].state == CTX_RUN) &&
+          ((ctx_q[c].next_block != ctx_q[c].blocks) || (ctx_q[c].shared_left != '0)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      none_free_q <= 1'b0;
+      any_draining_q <= 1'b0;
+    end else begin
+      none_free_q <= !(|ctx_free);
+      any_draining_q <= |ctx_draining;
+    end
+  end
+
+  assign wait_context = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && none_free_q &&
+      any_draining_q && !(|ctx_free);
 
   // admission record, of a leader or of a joining member
   logic [SlotIdxW-1:0] enter_idx;
@@ -728,6 +756,7 @@ module fk_sched
   `FK_ASSERT_HANDSHAKE(group_hs, group_valid_o, group_ready_i, group_o)
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
+  `FK_ASSERT(hold_without_issue, wait_context |-> !do_issue && !do_advance)
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)

@@ -217,9 +217,9 @@ it. Targets are those of the requirements.
 | the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
 | with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V (the fewer of fk_qk's K reads and fk_pv's V reads from the page buffer), read beats that carry K/V the array consumes | 1.000, 0.985 | 1.000, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
 | the same workload: read-port cycles that carry K/V, beside the bound of the batches that formed (the array runs a shared page once a member) | 0.814 (bound 0.824) | 0.789 (bound 0.830) | none set | `make test-top-batchperf-large`, `-small` |
-| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 2.2% | 1.7% | within 3% | `make test-top-fairness-large`, `-small` |
-| the same with weights 8, 3, 4, 2, 6, 7, 5, 1 and 512-token jobs | 4.2% (missed) | 0.6% | within 3% | `make test-top-fairorder-large`, `-small` |
-| the same with four sequences a tenant on a shared prefix | 2.2% | 1.4% | within 3% | `make test-top-batchfair-large`, `-small` |
+| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 0.2% | 0.4% | within 3% | `make test-top-fairness-large`, `-small` |
+| the same with weights 8, 3, 4, 2, 6, 7, 5, 1 and 512-token jobs | 1.1% | 0.3% | within 3% | `make test-top-fairorder-large`, `-small` |
+| the same with four sequences a tenant on a shared prefix | 0.7% | 0.7% | within 3% | `make test-top-batchfair-large`, `-small` |
 | page-head fetches of a batch compared with the model's count, 324 blocks | 0 differ | 0 differ | one fetch a batch | `make test-top-batch-large`, `-small` |
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
@@ -232,8 +232,7 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 142 targets. `dv/known_failures.txt` lists
-`test-top-fairorder-large`, and
+`make test` registers 142 targets. `dv/known_failures.txt` lists none, and
 the whole of `make test` has not been run on this tree (see
 `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
