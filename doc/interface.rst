@@ -2189,10 +2189,12 @@ quanta a turn.
 
 A tenant waits for a context when all eight are held. If one of them is held
 by a job that has issued its last request, and so will be freed without
-another turn, a tenant whose turn comes while it waits only for a context
+another turn, a tenant whose turn starts while it waits only for a context
 keeps the turn, admits its job into the first context freed and spends its
 deficit on it. No burst group of another tenant is issued meanwhile, although
-the read ports may then idle. If every held context still has requests to
+the read ports may then idle. A tenant that comes to wait for a context only
+after it has admitted a job or issued a burst group in the turn passes the
+turn and keeps its deficit. If every held context still has requests to
 issue, the turn passes at once, so the tenants that hold contexts are served
 many short turns in a row. The owed credit gives those turns back once the
 waiting tenants hold contexts again, and until it has been spent the tenants

@@ -428,17 +428,28 @@ Weaknesses
   subtraction. Such a decision elsewhere is found only where one of these
   runs reaches it.
 
-* A tenant whose turn comes while it waits only for a context keeps the turn
+* A tenant whose turn starts while it waits only for a context keeps the turn
   until a draining context is freed, and no other tenant issues meanwhile, so
   the read ports can idle for up to a drain (the memory latency and the
   array's queue, 400 to 900 cycles at a 200-cycle latency) while other
   tenants hold contexts with requests left. This keeps the shares within the
   limit when the tenants' jobs end together, at the cost of read-port cycles
-  under such loads: with eight tenants and jobs of 32 blocks, ``make
-  test-sched`` (large build, ``+fair +order``) issues 2,833 burst groups in
-  its 50,000-cycle window, where the ascending case with longer jobs issues
-  2,940. The single-tenant and two-tenant read-beat figures are unchanged
-  (``make test-top-perf-large``, ``make test-top-perfmix-large``).
+  under such loads, and a hold can follow the end of every job, so shorter
+  jobs cost more. With weights 8, 3, 4, 2, 6, 7, 5 and 1, the read beats that
+  carry K/V are 0.985 of the window's port cycles with 512-token jobs and
+  0.981 with 256-token jobs in the large build (``make
+  test-top-fairorder-large``, and the same with ``FAIR_TOKENS=256``), and
+  0.953 and 0.934 in the small build (``make test-top-fairorder-small``). With
+  weights 1 to 8 and 1,024-token jobs they are 0.985 and 0.961 (``make
+  test-top-fairness-large``, ``-small``). One and two tenants reach 0.985 and
+  0.984 (``make test-top-perf-large``, ``make test-top-perfmix-large``). In
+  fk_sched's unit bench, eight tenants in the order above with jobs of 32
+  blocks are issued 2,884 burst groups in the 50,000-cycle window, and eight
+  tenants weighted 1 to 8 in ascending order with longer jobs 2,941 (``make
+  test-sched``, large build, ``+fair +order`` and ``+fair``). No test holds a
+  turn while batches take every context with requests left and another
+  tenant has a ready job. The assertion ``hold_with_drain`` checks in every
+  run that a context is draining while a turn is held.
 * Batches of four form only while at most two tenants are backlogged,
   batches of two while three or four are, and none with more, so under load
   from many tenants a shared page is fetched once per query. The limit keeps

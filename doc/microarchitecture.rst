@@ -1098,9 +1098,11 @@ read only to form the slot's result header.
 The round robin (``fk_sched_wdrr``) charges one unit per burst group and admits
 a leader only when its tenant has no context with requests left. The turn does
 not advance while its tenant has a ready job, no free context and at least one
-context that has issued its last request. The two context conditions are
-taken from registers a cycle old, which keeps them off the path of the deficit
-update. Beside each
+context that has issued its last request, provided that the tenant has neither
+admitted a job nor issued a burst group in the turn. The two context
+conditions are taken from registers a cycle old, which keeps them off the path
+of the deficit update. The flag that the turn has not yet admitted or issued is
+a register as well, set when the turn advances. Beside each
 tenant's deficit it keeps the owed credit, which is reset with the deficit.
 The sum of deficit, quantum and owed credit at the start of a turn takes one
 add of three terms, and the part above the cap of four quanta becomes the new

@@ -383,10 +383,14 @@ module fk_sched
 
   // A tenant whose turn comes while every context is held keeps the turn until one is freed, as
   // long as some context will be freed without another turn. Passing the turn would hand its
-  // quantum to the tenants that still hold contexts.
+  // quantum to the tenants that still hold contexts. The hold is taken only before the tenant's
+  // first admission or issue in the turn. A tenant whose own job has just issued its last request
+  // passes the turn and keeps its deficit instead, since holding would idle the read ports for the
+  // rest of a drain.
   logic [NumContexts-1:0] ctx_draining;
   logic none_free_q;
   logic any_draining_q;
+  logic turn_fresh_q;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
@@ -399,14 +403,20 @@ module fk_sched
     if (!rst_ni) begin
       none_free_q <= 1'b0;
       any_draining_q <= 1'b0;
+      turn_fresh_q <= 1'b1;
     end else begin
       none_free_q <= !(|ctx_free);
       any_draining_q <= |ctx_draining;
+      if (do_advance) begin
+        turn_fresh_q <= 1'b1;
+      end else if (do_issue || do_admit) begin
+        turn_fresh_q <= 1'b0;
+      end
     end
   end
 
   assign wait_context = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && none_free_q &&
-      any_draining_q && !(|ctx_free);
+      any_draining_q && turn_fresh_q && !(|ctx_free);
 
   // admission record, of a leader or of a joining member
   logic [SlotIdxW-1:0] enter_idx;
@@ -757,6 +767,7 @@ module fk_sched
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
   `FK_ASSERT(hold_without_issue, wait_context |-> !do_issue && !do_advance)
+  `FK_ASSERT(hold_with_drain, wait_context |-> |ctx_draining)
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)

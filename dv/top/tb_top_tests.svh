@@ -576,6 +576,7 @@ task automatic test_fairness();
         tokens = 512;
         depth  = 4;
       end
+      void'($value$plusargs("fair_tokens=%d", tokens));
 
       start_block(1);
       fk_share_reset();
@@ -599,6 +600,8 @@ task automatic test_fairness();
       u_hbm.clear_stats(KvBase, KvBase + longint'(NumPages) * PageHeadBytes);
       cycles(Window);
       feeding = 1'b0;
+      $display("fairness: %s kv_beat_fraction=%0.3f tokens=%0d", BuildName,
+               real'(u_hbm.window_beats) / real'(NumLanes * Window), tokens);
 
       foreach (u_hbm.page_beats[page]) begin
         if (page_owner.exists(page)) bytes[page_owner[page]] += 64 * u_hbm.page_beats[page];

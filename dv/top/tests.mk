@@ -121,12 +121,14 @@ TOP_SEED_treeisorand := 207
 TOP_SEED_releaseiso := 208
 TOP_SEED_unpiniso := 209
 
-# the fairness test with weights 8, 3, 4, 2, 6, 7, 5, 1 and jobs of 32 blocks, on the seeds of the fairness test
+# the fairness test with weights 8, 3, 4, 2, 6, 7, 5, 1 and jobs of 32 blocks (FAIR_TOKENS=N for
+# another length), on the seeds of the fairness test
+FAIR_TOKENS ?=
 define top_fairorder
 TESTS += test-top-fairorder-$(1)
 .PHONY: test-top-fairorder-$(1)
 test-top-fairorder-$(1): $$(TOP_MODEL_LIB)
-	$$(call sim_test_random_state,dv/top/tb_$(1).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(2),fk_top,+test=fairness +fair_order)
+	$$(call sim_test_random_state,dv/top/tb_$(1).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(2),fk_top,+test=fairness +fair_order $$(if $$(FAIR_TOKENS),+fair_tokens=$$(FAIR_TOKENS)))
 endef
 
 # The C model is compiled once into a library that every top-level run loads, at the level of

@@ -217,9 +217,10 @@ it. Targets are those of the requirements.
 | the same in fk_kvdma's unit bench, eight contexts of two tenants | 0.988 | 0.988 | at least 0.90 | `make test-kvdma-perf` |
 | with batches of four on a 256-token prefix of 1,024-token contexts: cycles in which the array consumes K/V (the fewer of fk_qk's K reads and fk_pv's V reads from the page buffer), read beats that carry K/V the array consumes | 1.000, 0.985 | 1.000, 0.985 | at least 0.90 each (specification, Performance) | `make test-top-batchperf-large`, `-small` |
 | the same workload: read-port cycles that carry K/V, beside the bound of the batches that formed (the array runs a shared page once a member) | 0.814 (bound 0.824) | 0.789 (bound 0.830) | none set | `make test-top-batchperf-large`, `-small` |
-| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 0.2% | 0.4% | within 3% | `make test-top-fairness-large`, `-small` |
-| the same with weights 8, 3, 4, 2, 6, 7, 5, 1 and 512-token jobs | 1.1% | 0.3% | within 3% | `make test-top-fairorder-large`, `-small` |
-| the same with four sequences a tenant on a shared prefix | 0.7% | 0.7% | within 3% | `make test-top-batchfair-large`, `-small` |
+| largest deviation of a tenant's fetched bytes from its weight share, weights 1 to 8, 50,000 cycles | 0.7% | 0.7% | within 3% | `make test-top-fairness-large`, `-small` |
+| the same with weights 8, 3, 4, 2, 6, 7, 5, 1 and 512-token jobs | 0.7% | 1.1% | within 3% | `make test-top-fairorder-large`, `-small` |
+| the same with four sequences a tenant on a shared prefix | 0.5% | 0.6% | within 3% | `make test-top-batchfair-large`, `-small` |
+| read beats carrying K/V in the fair-share run with weights 8, 3, 4, 2, 6, 7, 5, 1, 512-token / 256-token jobs | 0.985 / 0.981 | 0.953 / 0.934 | none set | `make test-top-fairorder-large`, `-small`, with `FAIR_TOKENS=256` for 256 tokens |
 | page-head fetches of a batch compared with the model's count, 324 blocks | 0 differ | 0 differ | one fetch a batch | `make test-top-batch-large`, `-small` |
 | worst output error, as a fraction of the accuracy bound (2 BF16 ulps or 2^-12 of max abs V), scores on both sides of the saturation limit included | 0.269 | 0.262 | at most 1 | `make test-array` |
 | cycles from a DECODE's last q_in beat to its first K/V AR, 200-cycle memory, line cache cold / warm | 188 / 18 | 190 / 20 | none set | `make test-top-latency-large`, `-small` |
