@@ -47,6 +47,18 @@ set_input_delay -min $input_early -clock clk {*}$reference_option $data_inputs
 set_output_delay -max $output_budget -clock clk {*}$reference_option [all_outputs]
 set_output_delay -min $output_early -clock clk {*}$reference_option [all_outputs]
 
+# Port loads. The wire between two units is taken as 250 um of M4 or M5, at the 0.17 to
+# 0.19 fF/um of the platform's RC settings about 45 fF, and the neighbour's side as four cell
+# inputs of about 0.5 fF (BUFx2, DFFHQNx1). An output drives the wire and those pins (47 fF). An
+# input is driven through the same wire by the neighbour's buffer (BUFx4), so its transition and
+# the buffer's delay are those of the loaded wire. The values are in the library's unit (1 fF)
+# and hold at both corners, the buffer taking each corner's own view.
+set port_wire_load 45
+set port_pin_load 2
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+set_load $port_wire_load $data_inputs
+set_load [expr {$port_wire_load + $port_pin_load}] [all_outputs]
+
 # The asynchronous reset is not timed until the layout has buffered it. The clock tree step
 # takes this exception back and times rst_ni as an input from then on.
 set_false_path -from [get_ports rst_ni]
