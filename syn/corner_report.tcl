@@ -1,6 +1,6 @@
-# Slack by corner for make pnr-report: setup at the slow corner, hold at the fast corner. Each
+# Slack by corner for make pnr-report: setup and hold at the slow and the fast corner. Each
 # section holds the endpoint table of report_checks, worst first, between its two marker lines.
-# The negative section lists every endpoint that fails setup, for the total negative slack.
+# The negative sections list every endpoint that fails setup, for the total negative slack.
 proc fk_corner_section { file title arguments } {
   set channel [open $file a]
   puts $channel "section $title"
@@ -13,10 +13,14 @@ proc fk_corner_section { file title arguments } {
 
 set fk_report $::env(REPORTS_DIR)/6_corners.rpt
 file delete $fk_report
-fk_corner_section $fk_report "setup WC worst" {-path_delay max -corner WC -group_path_count 1}
-fk_corner_section $fk_report "setup WC negative" \
-  {-path_delay max -corner WC -group_path_count 1000000 -slack_max 0}
-fk_corner_section $fk_report "hold BC worst" {-path_delay min -corner BC -group_path_count 1}
+foreach corner {WC BC} {
+  fk_corner_section $fk_report "setup $corner worst" \
+    [list -path_delay max -corner $corner -group_path_count 1]
+  fk_corner_section $fk_report "setup $corner negative" \
+    [list -path_delay max -corner $corner -group_path_count 1000000 -slack_max 0]
+  fk_corner_section $fk_report "hold $corner worst" \
+    [list -path_delay min -corner $corner -group_path_count 1]
+}
 
 # signal nets of two or more pins that have no wire
 set fk_unrouted 0

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Per-unit results of make pnr, read from the flow's reports; exits 1 on any miss.
 
+Setup and hold are judged at the slow (WC) and the fast (BC) corner alike.
+
 Cells are the standard cells of the routed unit without taps and fill, macros apart.
 """
 
@@ -17,6 +19,7 @@ STAGE_METRICS = {
     "area": "finish__design__instance__area",
     "utilization": "finish__design__instance__utilization",
 }
+CORNERS = ("WC", "BC")
 NUMBER = r"(-?\d+(?:\.\d+)?)"
 SLACK_LINE = re.compile(rf"^(\S+)(?:\s+\([^)]*\))?\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s*\((MET|VIOLATED)\)$")
 TABLE_LINE = re.compile(r"^((max|min)_delay/\w+ group \S+|Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$")
@@ -44,7 +47,11 @@ def read_sections(path):
     current = None
     for line in path.read_text().splitlines():
         if line.startswith("section "):
+            if current is not None:
+                raise ReportError(f"{path}: section '{current}' has no end line")
             current = line[len("section "):]
+            if current in sections:
+                raise ReportError(f"{path}: section '{current}' given twice")
             sections[current] = []
         elif line.startswith("end "):
             if current != line[len("end "):]:
@@ -56,6 +63,8 @@ def read_sections(path):
             sections[current].append(line)
         elif line.strip():
             raise ReportError(f"{path}: line outside a section '{line}'")
+    if current is not None:
+        raise ReportError(f"{path}: section '{current}' has no end line")
     if unrouted is None:
         raise ReportError(f"{path}: no unrouted net count")
     return sections, unrouted
@@ -109,14 +118,20 @@ def unit_result(work, nickname):
 
     corners = reports / "6_corners.rpt"
     sections, result["unrouted"] = read_sections(corners)
-    worst_setup = slacks(section(sections, "setup WC worst", corners), "setup WC worst", corners)
-    negative = slacks(section(sections, "setup WC negative", corners), "setup WC negative", corners)
-    worst_hold = slacks(section(sections, "hold BC worst", corners), "hold BC worst", corners)
-    if not worst_setup or not worst_hold:
-        raise ReportError(f"{corners}: no timed endpoint")
-    result["setup_wns"] = min(worst_setup)
-    result["setup_tns"] = sum(value for value in negative if value < 0)
-    result["hold_wns"] = min(worst_hold)
+    for corner in CORNERS:
+        worst_setup = slacks(section(sections, f"setup {corner} worst", corners), f"setup {corner} worst", corners)
+        negative = slacks(section(sections, f"setup {corner} negative", corners), f"setup {corner} negative",
+                          corners)
+        worst_hold = slacks(section(sections, f"hold {corner} worst", corners), f"hold {corner} worst", corners)
+        if not worst_setup or not worst_hold:
+            raise ReportError(f"{corners}: no timed endpoint at corner {corner}")
+        result[f"setup_wns_{corner}"] = min(worst_setup)
+        result[f"setup_tns_{corner}"] = sum(value for value in negative if value < 0)
+        result[f"hold_wns_{corner}"] = min(worst_hold)
+    unknown = set(sections) - {f"{check} {corner} {kind}" for corner in CORNERS
+                               for check, kind in (("setup", "worst"), ("setup", "negative"), ("hold", "worst"))}
+    if unknown:
+        raise ReportError(f"{corners}: unexpected section '{sorted(unknown)[0]}'")
     result["drc"] = drc_count(reports / "5_route_drc.rpt")
 
     seconds = work / f"{nickname}.seconds"
@@ -128,10 +143,11 @@ def unit_result(work, nickname):
 
 def misses(result):
     found = []
-    if result["setup_wns"] < 0:
-        found.append("setup")
-    if result["hold_wns"] < 0:
-        found.append("hold")
+    for corner in CORNERS:
+        if result[f"setup_wns_{corner}"] < 0:
+            found.append(f"setup {corner}")
+        if result[f"hold_wns_{corner}"] < 0:
+            found.append(f"hold {corner}")
     if result["drc"]:
         found.append("drc")
     if result["unrouted"]:
@@ -148,8 +164,8 @@ def main():
     args = parser.parse_args()
 
     params = unit_params(args.units_mk)
-    header = ("unit", "size", "cells", "macros", "area um2", "util %", "WNS WC ps", "TNS WC ps",
-              "hold BC ps", "DRC", "unrouted", "minutes", "RTL", "result")
+    header = ("unit", "size", "cells", "macros", "area um2", "util %", "setup WC ps", "TNS WC ps", "hold WC ps",
+              "setup BC ps", "TNS BC ps", "hold BC ps", "DRC", "unrouted", "minutes", "RTL", "result")
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
     failed = False
@@ -165,9 +181,12 @@ def main():
         missed = misses(result)
         failed = failed or bool(missed)
         minutes = f"{result['minutes']:.1f}" if result["minutes"] is not None else "not timed"
+        timing = []
+        for corner in CORNERS:
+            timing += [f"{result[f'setup_wns_{corner}']:.1f}", f"{result[f'setup_tns_{corner}']:.1f}",
+                       f"{result[f'hold_wns_{corner}']:.1f}"]
         row = (unit, size, f"{result['cells']:.0f}", f"{result['macros']:.0f}", f"{result['area']:.0f}",
-               f"{result['utilization'] * 100:.1f}", f"{result['setup_wns']:.1f}", f"{result['setup_tns']:.1f}",
-               f"{result['hold_wns']:.1f}", str(result["drc"]), str(result["unrouted"]), minutes,
+               f"{result['utilization'] * 100:.1f}", *timing, str(result["drc"]), str(result["unrouted"]), minutes,
                result["commit"], "FAIL: " + ", ".join(missed) if missed else "pass")
         print("| " + " | ".join(row) + " |")
     return 1 if failed else 0
