@@ -62,9 +62,15 @@ check-tools:
 # on a netlist of synthesis. The flow's own synthesis step is marked as done (-o), so each call
 # goes on from the netlist and SDC that the caller has copied into the results folder.
 PNR_THREADS ?= 4
+# The router's tree builder spends skew on timing unless -max_skew bounds it. Unbounded, fk_lru's
+# tree reached its macros' clock pins 390 ps before its flip-flops, which cost that much on the
+# paths from its inputs to the macros and took 2,400 hold buffers between the macros' read data
+# and the flip-flops. The first two options are the flow's own defaults, which CTS_ARGS replaces.
+PNR_CTS_MAX_SKEW ?= 100
+pnr_cts_args = -sink_clustering_enable -repair_clock_nets -max_skew $(PNR_CTS_MAX_SKEW)
 pnr_results = $(abspath $(2))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
-  -o $(call pnr_results,$(4),$(2))/1_2_yosys.v -o $(call pnr_results,$(4),$(2))/1_2_yosys.sdc $(3)
+  CTS_ARGS="$(pnr_cts_args)" -o $(call pnr_results,$(4),$(2))/1_2_yosys.v -o $(call pnr_results,$(4),$(2))/1_2_yosys.sdc $(3)
 
 ROUTER_VERSION_CMD = $(ROUTER) --version
