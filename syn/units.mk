@@ -27,3 +27,5 @@ FK_UTILIZATION_fk_kvdma := 40
 # fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
 # detailed routing, which moved wires that hold repair had timed from the global route
 FK_HOLD_MARGIN_fk_pv := 30
+# fk_rtree missed hold at the fast corner by 1.1 ps after detailed routing
+FK_HOLD_MARGIN_fk_rtree := 10
