@@ -59,6 +59,11 @@ set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
 set_load $port_wire_load $data_inputs
 set_load [expr {$port_wire_load + $port_pin_load}] [all_outputs]
 
+# A RAM wrapper's write mask can reach hundreds of macro pins on one net, which the repair after
+# placement left unbuffered (2.7 pF on one buffer in fk_kvdma's copy buffer). The fanout limit
+# has such nets split into a tree.
+set_max_fanout 32 [current_design]
+
 # The asynchronous reset is not timed until the layout has buffered it. The clock tree step
 # takes this exception back and times rst_ni as an input from then on.
 set_false_path -from [get_ports rst_ni]
