@@ -139,7 +139,19 @@ package fk_pkg;
   typedef logic [HostAddrW-1:0] host_addr_t;
   typedef logic [15:0] bf16_t;
   typedef logic [7:0] fp8_t;
-  typedef logic [31:0] fp32_t;
+
+  // Running sums of fk_pv take two exponent bits from FP32's fraction, so that sums at
+  // subnormal V scales and long rows at the largest scales stay in range. The exponent's
+  // bias is 255, and an exponent of 0 is zero.
+  localparam int unsigned PvExpW = 9;
+  localparam int unsigned PvFracW = 22;
+  localparam int unsigned PvBias = 255;
+
+  typedef struct packed {
+    logic sign;
+    logic [PvExpW-1:0] exponent;
+    logic [PvFracW-1:0] fraction;
+  } pv_sum_t;
 
   // status codes, shared by result packets and completions
   typedef enum logic [7:0] {
@@ -327,11 +339,17 @@ package fk_pkg;
     logic error;
   } ring_reg_rsp_t;
 
-  // error events, one cycle each, counted by fk_csr
+  // error events of a unit in one cycle, counted by fk_csr
+  // Read errors and ring faults are counts, because every read port can end a burst in the
+  // same cycle, and a descriptor read can fail beside a token read or a completion write.
+  localparam int unsigned ReadErrorsW = $clog2(num_lanes(BUILD_LARGE) + 1);
+  localparam int unsigned RingFaultsW = 2;
+  localparam int unsigned ErrorSumW = ReadErrorsW + 2;
+
   typedef struct packed {
-    logic mem_read_error;
+    logic [ReadErrorsW-1:0] mem_read_error;
     logic mem_write_error;
-    logic ring_fault;
+    logic [RingFaultsW-1:0] ring_fault;
     logic packet_error;
   } err_events_t;
 

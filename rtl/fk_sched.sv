@@ -94,6 +94,7 @@ module fk_sched
     output logic     err_result_valid_o,
     input  logic     err_result_ready_i,
     output res_hdr_t err_result_o,
+    input  logic     err_result_done_valid_i,
 
     output err_events_t err_o
 );
@@ -105,11 +106,14 @@ module fk_sched
   logic ing_alloc_valid;
   job_slot_t ing_alloc_slot;
   job_hdr_t ing_alloc_hdr;
+  job_echo_t ing_alloc_echo;
   logic ing_done_valid;
   ingress_done_t ing_done;
   logic ing_err_valid;
   logic ing_err_ready;
   res_hdr_t ing_err;
+  logic ing_err_held;
+  job_slot_t ing_err_slot;
   logic ing_packet_error;
   logic qbuf_wr_valid;
   logic qbuf_wr_ready;
@@ -151,6 +155,7 @@ module fk_sched
       .alloc_valid_o(ing_alloc_valid),
       .alloc_slot_o(ing_alloc_slot),
       .alloc_hdr_o(ing_alloc_hdr),
+      .alloc_echo_o(ing_alloc_echo),
       .done_valid_o(ing_done_valid),
       .done_o(ing_done),
       .qbuf_wr_valid_o(qbuf_wr_valid),
@@ -167,6 +172,8 @@ module fk_sched
       .err_valid_o(ing_err_valid),
       .err_ready_i(ing_err_ready),
       .err_o(ing_err),
+      .err_held_o(ing_err_held),
+      .err_slot_o(ing_err_slot),
       .packet_error_o(ing_packet_error)
   );
 
@@ -200,6 +207,7 @@ module fk_sched
   // job slots
   slot_state_e slot_state_q[NumJobSlots];
   job_hdr_t slot_hdr_q[NumJobSlots];
+  job_echo_t slot_echo_q[NumJobSlots];
   // writes outstanding per head, where head 0 of a FILL also counts its scale beat
   logic [MaxHeads-1:0][1:0] slot_pend_q[NumJobSlots];
   logic [MaxHeads-1:0][1:0] alloc_pend;
@@ -237,6 +245,8 @@ module fk_sched
   ctx_t finish_fire_ctx;
   logic result_load;
   job_slot_t result_done_slot;
+  logic err_done_held;
+  job_slot_t err_done_slot;
 
   // registered outputs
   logic group_valid_q;
@@ -339,6 +349,7 @@ module fk_sched
   logic do_join;
   logic form_end;
   logic do_advance;
+  logic wait_context;
 
   assign backlogged = ready_vec_q | work_vec;
 
@@ -368,7 +379,34 @@ module fk_sched
   assign do_issue = issue_ok && out_free;
   assign do_admit = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && (|ctx_free) &&
       !form_q.active;
-  assign do_advance = !issue_ok && !do_admit && !ctx_settling && !form_q.active;
+  assign do_advance = !issue_ok && !do_admit && !ctx_settling && !form_q.active && !wait_context;
+
+  // A tenant whose turn comes while every context is held keeps the turn until one is freed, as
+  // long as some context will be freed without another turn. Passing the turn would hand its
+  // quantum to the tenants that still hold contexts.
+  logic [NumContexts-1:0] ctx_draining;
+  logic none_free_q;
+  logic any_draining_q;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_draining[c] = (ctx_q[c].state != CTX_FREE) && !((ctx_q[c].state == CTX_RUN) &&
+          ((ctx_q[c].next_block != ctx_q[c].blocks) || (ctx_q[c].shared_left != '0)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      none_free_q <= 1'b0;
+      any_draining_q <= 1'b0;
+    end else begin
+      none_free_q <= !(|ctx_free);
+      any_draining_q <= |ctx_draining;
+    end
+  end
+
+  assign wait_context = deficit_pos && !work_vec[cur_tenant] && (|ready_cur_vec) && none_free_q &&
+      any_draining_q && !(|ctx_free);
 
   // admission record, of a leader or of a joining member
   logic [SlotIdxW-1:0] enter_idx;
@@ -482,11 +520,16 @@ module fk_sched
       .finish_slot_i(ctx_q[finish_ctx].slot),
       .finish_hdr_i(slot_hdr_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
       .result_i(|result_vec),
+      .result_slot_i(job_slot_t'(result_idx)),
       .result_hdr_i(slot_hdr_q[result_idx]),
+      .finish_echo_i(slot_echo_q[ctx_q[finish_ctx].slot[SlotIdxW-1:0]]),
+      .result_echo_i(slot_echo_q[result_idx]),
       .result_status_i(slot_status_q[result_idx]),
       .ing_err_valid_i(ing_err_valid),
       .ing_err_ready_o(ing_err_ready),
       .ing_err_i(ing_err),
+      .ing_err_held_i(ing_err_held),
+      .ing_err_slot_i(ing_err_slot),
       .finish_load_o(finish_load),
       .finish_fire_o(finish_fire),
       .finish_fire_ctx_o(finish_fire_ctx),
@@ -499,7 +542,10 @@ module fk_sched
       .err_result_o,
       .result_done_valid_i,
       .result_done_ctx_i,
-      .result_done_slot_o(result_done_slot)
+      .result_done_slot_o(result_done_slot),
+      .err_done_valid_i(err_result_done_valid_i),
+      .err_done_held_o(err_done_held),
+      .err_done_slot_o(err_done_slot)
   );
 
   logic fill_sel;
@@ -537,6 +583,7 @@ module fk_sched
       .alloc_valid_i(ing_alloc_valid),
       .alloc_slot_i(ing_alloc_slot),
       .alloc_hdr_i(ing_alloc_hdr),
+      .alloc_echo_i(ing_alloc_echo),
       .alloc_pend_i(alloc_pend),
       .done_valid_i(ing_done_valid),
       .done_i(ing_done),
@@ -547,6 +594,8 @@ module fk_sched
       .enter_idx_i(enter_idx),
       .result_done_i(result_done_valid_i),
       .result_done_slot_i(result_done_slot),
+      .err_done_i(err_done_held),
+      .err_done_slot_i(err_done_slot),
       .fill_i(fill_sel),
       .fill_idx_i(fill_idx),
       .fill_status_i(fill_status),
@@ -556,6 +605,7 @@ module fk_sched
       .free_idx_i(done_idx),
       .slot_state_o(slot_state_q),
       .slot_hdr_o(slot_hdr_q),
+      .slot_echo_o(slot_echo_q),
       .slot_pend_o(slot_pend_q),
       .slot_status_o(slot_status_q),
       .slot_page_o(slot_page_q),
@@ -706,6 +756,7 @@ module fk_sched
   `FK_ASSERT_HANDSHAKE(group_hs, group_valid_o, group_ready_i, group_o)
   `FK_ASSERT(wr_done_matches, wr_done_valid_q |-> |wr_cand)
   `FK_ASSERT(admit_single, do_admit |-> $onehot(admit_sel))
+  `FK_ASSERT(hold_without_issue, wait_context |-> !do_issue && !do_advance)
   `FK_ASSERT(join_single, do_join |-> $onehot(join_sel))
   `FK_ASSERT_KNOWN(task_done_valid_known, task_done_valid_i)
   `FK_ASSERT_KNOWN(result_done_valid_known, result_done_valid_i)

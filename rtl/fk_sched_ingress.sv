@@ -44,6 +44,7 @@ module fk_sched_ingress
     output logic          alloc_valid_o,
     output job_slot_t     alloc_slot_o,
     output job_hdr_t      alloc_hdr_o,
+    output job_echo_t     alloc_echo_o,
     output logic          done_valid_o,
     output ingress_done_t done_o,
 
@@ -63,10 +64,12 @@ module fk_sched_ingress
     output fill_beat_t fill_o,
 
     // header-only results of rejected packets
-    output logic     err_valid_o,
-    input  logic     err_ready_i,
-    output res_hdr_t err_o,
-    output logic     packet_error_o
+    output logic      err_valid_o,
+    input  logic      err_ready_i,
+    output res_hdr_t  err_o,
+    output logic      err_held_o,
+    output job_slot_t err_slot_o,
+    output logic      packet_error_o
 );
 
   typedef enum logic [3:0] {
@@ -268,9 +271,16 @@ module fk_sched_ingress
     err_o.tag = raw_q.tag;
   end
 
-  // a failed table read is a memory error, not a refused packet
+  // A failed table read is a memory error, not a refused packet. A FILL that has passed its
+  // table check and is refused for its length ends in its job slot, not in ING_ERROR.
+  logic slot_refused;
+
   assign err_valid_o = state_q == ING_ERROR;
-  assign packet_error_o = err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR);
+  assign err_held_o = has_slot_q;
+  assign err_slot_o = slot_q;
+  assign slot_refused = done_valid_o && !done_o.ingress_result && (done_o.status != ST_OK);
+  assign packet_error_o = (err_valid_o && err_ready_i && (status_q != ST_MEM_ERROR)) ||
+      slot_refused;
 
   // slot allocation at the header
   always_comb begin
@@ -287,6 +297,9 @@ module fk_sched_ingress
     alloc_hdr_o.k_scale = hdr_in.k_scale;
     alloc_hdr_o.v_scale = hdr_in.v_scale;
     alloc_hdr_o.writes = hdr_writes;
+    alloc_echo_o.head = hdr_in.head[7:HeadW];
+    alloc_echo_o.ctx_len = hdr_in.ctx_len[15:LenW];
+    alloc_echo_o.block = hdr_in.block[15:BlockW];
   end
 
   assign alloc_valid_o = (state_q == ING_IDLE) && beat_fire && !hdr_refused;
@@ -378,10 +391,9 @@ module fk_sched_ingress
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
           if (last_expected) begin
-            done_valid_o = 1'b1;
-            done_o.status = in_last ? ST_OK : ST_BAD_LENGTH;
+            len_bad_d = !in_last;
             owe_result_d = 1'b0;
-            state_d = in_last ? ING_IDLE : ING_DROP;
+            state_d = in_last ? ING_FINISH : ING_DROP;
           end else if (in_last) begin
             state_d = ING_PAD;
           end
@@ -399,30 +411,36 @@ module fk_sched_ingress
         end
       end
 
-      // the beat count goes on, so a packet refused early still gets its length checked
+      // The beat count goes on, so a packet refused early still gets its length checked. A FILL
+      // longer than its page ends its slot's ingress only after its TLAST, so that its result
+      // cannot leave before the packet has ended.
       ING_DROP: begin
         if (beat_fire) begin
           beat_d = beat_q + 1'b1;
           if (in_last) begin
             len_bad_d = len_bad_q || !last_expected;
-            state_d   = owe_result_q ? ING_FINISH : ING_IDLE;
+            state_d   = ING_FINISH;
           end else if (last_expected) begin
             len_bad_d = 1'b1;
           end
         end
       end
 
+      // a FILL that has written its page owes no header-only result and ends in its slot
       ING_FINISH: begin
         if (!check_open) begin
           status_d = final_status;
-          if (has_slot_q && (final_status == ST_OK) && hdr_q.append) begin
+          if (!owe_result_q) begin
+            done_valid_o = 1'b1;
+            state_d = ING_IDLE;
+          end else if (has_slot_q && (final_status == ST_OK) && hdr_q.append) begin
             state_d = ING_APPEND;
           end else if (has_slot_q && (final_status == ST_OK)) begin
             done_valid_o = 1'b1;
             state_d = ING_IDLE;
           end else begin
             done_valid_o = has_slot_q;
-            done_o.release_slot = 1'b1;
+            done_o.ingress_result = 1'b1;
             state_d = ING_ERROR;
           end
         end
@@ -508,6 +526,10 @@ module fk_sched_ingress
   `FK_ASSERT(check_rsp_expected, check_rsp_valid_i |-> check_pend_q)
   `FK_ASSERT(check_idle_between_packets, (state_q == ING_IDLE) |-> !check_open)
   `FK_ASSERT(alloc_has_slot, alloc_valid_o |-> free_slot_valid_i)
+  `FK_ASSERT(fill_end_in_slot,
+             (state_q == ING_FINISH) && !owe_result_q |-> hdr_q.fill && has_slot_q)
+  `FK_ASSERT(slot_refused_fill_length,
+             slot_refused |-> hdr_q.fill && (done_o.status == ST_BAD_LENGTH))
   `FK_ASSERT(payload_in_slot, qbuf_wr_valid_o |-> (beat_q < pkt_beat_t'(QbufBeats)))
   `FK_ASSERT_KNOWN(q_in_tvalid_known, q_in_tvalid_i)
   `FK_ASSERT_KNOWN(check_rsp_valid_known, check_rsp_valid_i)
