@@ -104,23 +104,29 @@ Features and checks not yet in place
   page 0, the check takes the slot that reads soonest after the lookup's
   token blocks, which is a rule of the testbench and not a check of the
   design.
-* ``make pnr`` has not been run as one target on one commit. fk_rtree,
-  fk_cmdq, fk_pgm and fk_btc were laid out on the RTL of commit 7056890
-  (``make pnr`` with ``PNR_UNITS``, two groups), fk_lru on the two-port
-  store (commit 280f12b), fk_kvdma on the RTL of commit 0b2530b (``make
-  pnr-unit UNIT=fk_kvdma BUILD=small`` with two threads, 14.9 minutes, then
-  ``make pnr-report UNIT=fk_kvdma BUILD=small``: 153,936 cells, setup met by
-  336.3 ps at the slow corner and hold by 5.8 ps at the fast corner, no DRC
-  violation or unrouted net; ``make equiv UNIT=fk_kvdma BUILD=small``:
-  equivalent in 451 s), fk_csr, fk_sched and fk_pv on commit b792929
-  (``make pnr-unit``, one unit at a time), and fk_smx and fk_qk on the RTL
-  of commit 5e5541e. The files of fk_smx and fk_qk have not changed since,
-  but rtl/fk_pkg.sv, which both import, has.
+* ``make pnr`` has not been run as one target on one commit. The units of
+  the layout table (README, Layout) were laid out with ``make pnr-unit``,
+  at most two at a time, under the port drive and loads, the fanout limit
+  and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
+  fk_pgm, fk_qk and fk_pv on commit 30e437d and fk_sched on commit 4325398,
+  which hold the final RTL, and fk_lru and fk_rtree were laid out on
+  commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
+  fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
+  in types that neither unit uses. Their routed netlists are proved equal
+  to the final RTL.
+* fk_pgm (small build) meets every layout target under the present
+  constraints on commit 30e437d with 6.1 ps of setup slack at the slow corner
+  and 4.9 ps of hold slack at the fast corner (``make pnr-report
+  UNIT=fk_pgm``, 29.1 minutes), and its routed netlist is proved equivalent.
+  The items below describe its earlier layouts, under the earlier
+  constraints, which had no drive on inputs or load on outputs, judged setup
+  at the slow corner and hold at the fast corner only and left the clock
+  tree's skew unbounded.
 * fk_pgm (small build) missed setup by 177.0 ps at the slow corner and hold
   by 3.3 ps at the fast corner on the RTL of commit 7056890, its best of four
   layout attempts, with every net routed and no DRC violation. The failing
   paths ran through the parked writes of the banked RAM wrappers, which the
-  two-port record store has replaced. Its routed netlist has no proof of
+  two-port record store has replaced. That routed netlist has no proof of
   equivalence.
 * fk_pgm (small build) has no finished layout on the two-port record store,
   whose small build has 310 macros (302 of them fakeregfile_128x64) where
@@ -188,11 +194,9 @@ Features and checks not yet in place
   in every cycle. It has not been rewritten or run on this RTL.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
-* The routed netlist of fk_pgm has not been proved equal to its RTL (``make
-  equiv``), because its check has not been run on the layout that misses its
-  targets. The synthesized netlists of fk_kvdma and fk_pgm have no result of
-  ``make equiv-synth`` either. A proof holds for the routed netlist that it
-  read, so a new layout run needs a new ``make equiv-all``.
+* The synthesized netlists of fk_kvdma and fk_pgm have no result of ``make
+  equiv-synth``. A proof holds for the routed netlist that it read, so a new
+  layout run needs a new ``make equiv-all``.
 * ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
   fk_top at the large build's sizes, because each unit's ``Build`` parameter
   defaults to the large build whatever the file list defines. The
@@ -290,15 +294,17 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) meets the 2.5 ns clock with
-  33 ps to spare, by the synthesis estimate of the layout only, because the
+* ``make synth`` (whole large build, slow corner) met the 2.5 ns clock with
+  33 ps to spare, in a run before the port drive and loads of
+  ``syn/fk.sdc``, by the synthesis estimate of the layout only, because the
   whole build is not placed and routed. Synthesis gives the spare time of a
   path up for area, so the figure says little about the margin left for the
   layout. The latest path ran from the state of fk_pgm's APPEND engine to
   the drain register of the page records' banked RAM wrapper, which the
   two-port record store has since replaced. The whole build has not been
   synthesized on the two-port store.
-* Unit runs (``make synth-unit``, large build) meet the clock: fk_pgm by
+* Unit runs (``make synth-unit``, large build), all made before the port
+  drive and loads of ``syn/fk.sdc``, met the clock: fk_pgm by
   11 ps and fk_lru by 41 ps on the two-port record store, fk_cmdq by 36 ps,
   fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps, fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
   fk_cmdq and fk_rtree were run again after their token reads moved to the
@@ -311,39 +317,51 @@ Targets
   states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
   ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
   unit run.
-* fk_lru meets every layout target on the two-port link RAMs (``make
-  pnr-report UNIT=fk_lru``, commit 280f12b) only at a core utilization of
-  45%, then given on the command line (``FK_UTILIZATION_fk_lru=45``) and now
-  the default of ``syn/units.mk``: setup +155.7 ps at the slow corner, hold
-  +7.1 ps at the fast corner, no DRC violation and no unrouted net, in 10.7
-  minutes. At 60% the same RTL met setup after global routing (+104.5 ps) but
-  the detailed route left 124 violations at macro pins, 28 of them shorts,
-  and the final report stopped on them. Each link bank's macros are
-  fakeregfile_128x64, so the M4 pins and rails that ``syn/macro_tracks.tcl``
-  aligns are there 256 times.
-* fk_rtree meets every layout target (``make pnr-report UNIT=fk_rtree``) at
-  commit bea6656, which registers the token beat at its port ahead of the
-  tail mask and the CRC: setup +156.2 ps at the slow corner, hold +8.0 ps at
-  the fast corner, no DRC violation and no unrouted net. It was laid out
-  without the macro alignment of ``syn/macro_tracks.tcl``, and the unit's RTL
-  changed after that commit (the token fetch address added 16 bits at a time,
-  the node commands' own forward dropped), so this tree's fk_rtree has not
-  been laid out. The runs before the registered beat missed setup by up to
-  678 ps on the path from ``tok_data_i`` through the tail mask into the CRC.
-* fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``) since
-  the macros are aligned to the routing tracks after placement: setup
-  +69.0 ps at the slow corner, hold +11.5 ps at the fast corner, no DRC
-  violation and no unrouted net, at commit 224f50d. The same RTL without the
-  alignment ended with 715 routing DRC violations, all at the pins of the
-  seven fakeregfile_128x64 macros of the pending-command RAM (685 of them on
-  M4), where a via on an M3 or M5 track through the inner half of a pin met
-  the macro's M4 power rail. fk_cmdq's RTL changed after that commit
-  (descriptor reads placed in the period, per-tenant command ids, sequence
-  and command holds, and the tables of the 1,024 ids as RAMs), and this tree's
-  fk_cmdq has not been laid out.
-* fk_pgm, laid out with the small build's parameters (``make pnr-unit
-  UNIT=fk_pgm``, then ``make pnr-report UNIT=fk_pgm``), routes cleanly but
-  misses setup after three attempts this time. The best figure is the second
+* fk_lru misses its layout targets (``make pnr-unit UNIT=fk_lru``, then
+  ``make pnr-report UNIT=fk_lru``) in three runs on the RTL of commit
+  36b4529, because detailed routing leaves violations at its 256
+  fakeregfile_128x64 link macros, which the router puts down to wires over
+  the macros. The final report then stops at extraction on the shorts, so
+  no run has final slack figures. The first run, with the clock tree's
+  skew unbounded, also missed setup by 320.9 ps after the repair on the
+  global route, from ``req_i`` to the macros' read addresses, whose clock
+  pins the tree reached up to 394 ps before the flip-flops, and was stopped
+  in detailed routing with 9,256 violations after its fourth pass. The
+  second, with the skew bounded to 100 ps, met setup (+18.3 ps) and hold
+  (+10.9 ps) after the repair on the global route and ended with 528
+  violations (198 shorts). The third, under the present constraints with
+  the fanout limit, met setup (+273.8 ps) and hold (+3.1 ps) there and ended
+  with 64 violations (11 shorts, 35 cut spacing). Its routed netlist is
+  proved equal to the final RTL. The unit's last clean route was on commit
+  280f12b under the earlier constraints, at 45% utilization. Moving the
+  macros apart or turning them so that buses go round them has not been
+  tried.
+* fk_rtree misses setup at the slow corner under the present constraints
+  (``make pnr-report UNIT=fk_rtree``): by 335.3 ps (-126.0 ns) in its third
+  run, with the fanout limit, at the header queue (``u_mem.u_hdr.mem_q``),
+  the contexts' match registers and the verify RAM's read address. After
+  the repair on the global route its worst path ran from the input
+  ``verify_rsp_i`` to that read address. Hold is met
+  at both corners, and the route has no DRC violation or unrouted net. Its
+  second run, before the fanout limit and with hold repaired to 10 ps
+  (``FK_HOLD_MARGIN_fk_rtree``), missed setup by 58.5 ps (-11.4 ns over 287
+  endpoints), all at ``u_mem.u_hdr.mem_q``. The first, with neither and the
+  tree unbounded, met setup by 18.4 ps and missed hold at the fast corner by
+  1.1 ps after detailed routing. The input paths carry the port's drive and
+  wire load on top of half the period, and registering the responses at
+  the unit's inputs has not been tried.
+* fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``,
+  commit 30e437d) with 6.4 ps of setup slack at the slow corner, the least
+  of the units that meet. Its macros are aligned to the routing tracks after
+  placement. Without the alignment, its RTL of commit 224f50d ended with 715
+  routing DRC violations, all at the pins of the seven fakeregfile_128x64
+  macros of the pending-command RAM (685 of them on M4), where a via on an
+  M3 or M5 track through the inner half of a pin met the macro's M4 power
+  rail.
+* fk_pgm, laid out under the earlier constraints with the small build's
+  parameters (``make pnr-unit UNIT=fk_pgm``, then ``make pnr-report
+  UNIT=fk_pgm``), routed cleanly but missed setup in three attempts on the
+  banked record store. The best figure is the second
   attempt's, at commit 224f50d: -222.0 ps at the slow corner (-524 ns in
   total over 4,292 endpoints), hold +3.1 ps at the fast corner, no DRC
   violation and no unrouted net, in 53.3 minutes, with the worst path from
@@ -378,11 +396,13 @@ Targets
   2,088 routing violations.
 * fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
   with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
-  ``syn/units.mk``). Without it the first run missed hold at the fast corner
-  by 10.5 ps at ``wd_in[20]`` of the macro of output bank 0, after detailed
-  routing. The margin inserted 35,249 hold buffers, about a fifth of the
-  unit's cells, because many paths have less than 30 ps of hold slack at the
-  fast corner. A smaller margin has not been tried.
+  ``syn/units.mk``). Without it a run on commit 5e5541e, under the earlier
+  constraints, missed hold at the fast corner by 10.5 ps at ``wd_in[20]`` of
+  the macro of output bank 0, after detailed routing. In the run on commit
+  30e437d the margin inserted 36,017 hold buffers (34,747 of them in the
+  clock tree step), about a sixth of the unit's cells, because many paths
+  have less than 30 ps of hold slack at the fast corner. A smaller margin
+  has not been tried under the present constraints.
 * With eight contexts of 64-token jobs the large build reaches 0.941 of the
   read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
   the small build). The query buffer's single RAM port limits it: parser
@@ -675,9 +695,9 @@ Weaknesses
   soon as it was mapped.
 * The room compare and the entry priority of fk_kvdma_mover's grant met
   timing at 400 MHz only in fk_kvdma's layout at the small build's sizes
-  (commit 0b2530b), with one read port. The large build's fk_kvdma has not
+  (commit 30e437d), with one read port. The large build's fk_kvdma has not
   been laid out. fk_btc's queue of eight READs and WRITEs and its entry path
-  met timing in fk_btc's layout at full size (commit 7056890).
+  met timing in fk_btc's layout at full size (commit 30e437d).
 * A release treats a node as filled while its filled bit waits in fk_pgm's
   queue for its cycle, so a FREE rung right after a FILL ends lists the page
   at the tail of the LRU list, and a failed PREFIX's release keeps such a

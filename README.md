@@ -77,21 +77,18 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   that take turns with other tenants' FILL bursts (X14). Commands allocate
   at most four pages a period. The reviews found V1 to V10, W1 to W19 and X1
   to X21 (`doc/design_review.rst`).
-- Layout (`make pnr-unit`, `make pnr-report`): fk_csr, fk_sched and fk_pv
-  meet every target on the RTL of commit b792929, fk_lru, fk_kvdma and
-  fk_cmdq on that of commits 280f12b, 0b2530b and 448614e, fk_rtree and
-  fk_btc on that of commit 7056890, and fk_smx and fk_qk on that of commit
-  5e5541e. The two-port RAM wrapper has changed since
-  most of them, and `make pnr` has not been run as one target on one commit.
-  fk_pgm (small build) has no finished layout on the two-port store: of two
-  attempts, one stopped in global routing by congestion and the other left
-  about 10,000 detailed-routing violations.
-- Equivalence (`make equiv`): the routed netlists of fk_lru, fk_btc,
-  fk_rtree, fk_kvdma, fk_csr, fk_sched, fk_pv, fk_smx and fk_qk, and of
-  fk_cmdq from its layout on commit 7056890, are proved equal to the RTL
-  each was laid out from, from every power-up state, those of fk_sched and fk_pv
-  with the stages of synthesis as hints. fk_pgm's routed netlist has no
-  proof.
+- Layout (`make pnr-unit`, `make pnr-report`), under the port drive and
+  loads of `syn/fk.sdc` with setup and hold judged at both corners: fk_btc,
+  fk_csr, fk_smx, fk_sched, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet
+  every target on this tree's final RTL (commits 30e437d and 4325398), the
+  last four at reduced sizes. fk_lru leaves 64 routing violations at its
+  link macros and fk_rtree misses setup at the slow corner by 335.3 ps, both
+  laid out on commit 11cb47a, whose RTL of these units differs from the
+  final one only in package types they do not use. `make pnr` has not been
+  run as one target on one commit.
+- Equivalence (`make equiv`): the routed netlist of every unit is proved
+  equal to this tree's final RTL from every power-up state, those of
+  fk_sched and fk_pv with the stages of synthesis as hints.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
@@ -332,7 +329,7 @@ run took 29 minutes with two threads at the lowest
 priority beside CI. The table below is of the run before it, at commit
 5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
 with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
-RTL before the isolation work of this tree.
+RTL before the isolation work of this tree. Both runs predate the port drive and loads and the fanout limit of `syn/fk.sdc`.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
@@ -371,62 +368,28 @@ to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
 `make pnr-report UNIT=fk_lru`). `syn/config.mk` selects the unit by
 `FK_UNIT` and the build by `FK_BUILD`, every unit is constrained by
 `syn/fk.sdc`, and `syn/units.mk` holds the order of the units, their
-floorplan utilization and the parameters of the units laid out at a reduced
-size (`FK_PARAMS_<unit>`). The routed netlist of a unit is
-`build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make pnr-report`
-reads the flow's reports and fails on a missing report, a line it cannot
-parse, negative setup slack at the slow corner (WC), negative hold slack at
-the fast corner (BC), a routing DRC violation or an unrouted net. `make
-pnr-unit` records the commit of the RTL it ran on (with `-modified` when
-`rtl/` or `syn/` had changes not yet committed), and the report gives it.
+floorplan utilization, their hold repair margin and the parameters of the
+units laid out at a reduced size (`FK_PARAMS_<unit>`). The routed netlist of
+a unit is `build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make
+pnr-report` reads the flow's reports and fails on a missing report or
+section, a line it cannot parse, negative setup or hold slack at the slow
+corner (WC) or at the fast corner (BC), a routing DRC violation or an
+unrouted net. `make pnr-unit` records the commit of the RTL it ran on (with
+`-modified` when `rtl/` or `syn/` had changes not yet committed), and the
+report gives it.
 
 `make pnr` takes the units of `PNR_UNITS` (every unit unless given) in the
 order given, runs `PNR_PARALLEL` of them at a time (one unless given), each
 with `PNR_THREADS` threads (four unless given) and its make output in
-`build/pnr/<unit>_large.make.log`, and then reports on those units. The units
-of this tree whose RTL changed with the isolation work were laid out and
-proved, and the whole large build synthesized, with the commands below
-(fk_pgm and fk_kvdma at the small build's sizes):
+`build/pnr/<unit>_large.make.log`, and then reports on those units. The
+layouts and proofs of the tables below ran with the commands below, at most
+two layouts at a time, on the shared 8-core machine:
 
 ```
-make pnr PNR_UNITS="fk_rtree fk_cmdq" PNR_PARALLEL=2 PNR_THREADS=2
-make pnr BUILD=small PNR_UNITS=fk_pgm PNR_THREADS=2
-make pnr PNR_UNITS="fk_lru fk_btc" PNR_PARALLEL=2 PNR_THREADS=2
-make pnr BUILD=small PNR_UNITS=fk_kvdma PNR_THREADS=2
-make equiv UNIT=fk_rtree EQUIV_THREADS=2    # and fk_cmdq, fk_lru, fk_btc
-make equiv BUILD=small UNIT=fk_kvdma EQUIV_THREADS=2
-make equiv BUILD=small UNIT=fk_pgm EQUIV_THREADS=4 EQUIV_WALL_S=1500
-SYNTH_THREADS=2 make synth
-```
-
-fk_lru was laid out and proved again on the two-port link RAMs with the
-commands below, at the utilization that `syn/units.mk` now gives it:
-
-```
-make pnr-unit UNIT=fk_lru PNR_THREADS=2 FK_UTILIZATION_fk_lru=45
-make pnr-report UNIT=fk_lru
-make equiv UNIT=fk_lru BUILD=large EQUIV_THREADS=2
-```
-
-fk_csr, fk_sched and fk_pv were laid out again on commit b792929 and proved
-with the commands below, each under `nice -n 19`, one layout at a time with
-at most one check beside it. The synthesis of `make equiv-synth` ran with
-`SYNTH_THREADS=1`, and the check of fk_pv from reset wrote into a folder of
-its own (`EQUIV_DIR`), with a copy of the stages of synthesis, so that it
-could run beside the check from power-up.
-
-```
-make pnr-unit UNIT=fk_csr PNR_THREADS=2     # then make pnr-report UNIT=fk_csr; the same for fk_sched and fk_pv
-make equiv UNIT=fk_csr EQUIV_THREADS=1 EQUIV_WALL_S=2400
-make equiv-synth UNIT=fk_csr EQUIV_THREADS=1 EQUIV_WALL_S=2400
-make equiv-synth UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0    # and fk_pv
-make equiv UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0
-make equiv UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400
-make equiv UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
-make equiv UNIT=fk_pv EQUIV_THREADS=1 EQUIV_WALL_S=2400 EQUIV_RESET=rst_ni=0 EQUIV_DIR=build/equiv-reset/large
-make equiv-synth UNIT=fk_sched EQUIV_THREADS=1 EQUIV_WALL_S=2400
-make equiv-synth UNIT=fk_pv EQUIV_THREADS=2 EQUIV_WALL_S=2400
-make equiv-synth UNIT=fk_pv FK_PARAMS_fk_pv=Build=fk_pkg::BUILD_SMALL EQUIV_DIR=build/equiv-heads8/large EQUIV_THREADS=2 EQUIV_WALL_S=2400
+make pnr-unit UNIT=fk_lru PNR_THREADS=2     # and each other unit of the table
+make pnr-report UNIT=fk_lru                 # the same
+make equiv UNIT=fk_lru BUILD=large          # the same, but see below for fk_sched and fk_pv
+make equiv-synth UNIT=fk_sched BUILD=large  # and fk_pv, before make equiv
 ```
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
@@ -443,127 +406,98 @@ uncertainty. Every input and output gets half the period as its late budget,
 so that a path between two units with logic on both sides still meets the
 clock, and the early budgets are 30 ps on inputs and -20 ps on outputs. Port
 delays count from the clock's arrival at one flip-flop of the unit, at each
-corner, because the neighbours' registers sit behind the same tree. The reset
-is not timed before placement, as it is not yet buffered. From the clock
-tree on, rst_ni is timed as an input at the recovery and removal checks of
-every register.
+corner, because the neighbours' registers sit behind the same tree. The wire
+between two units is taken as 250 um of M4 or M5, about 45 fF at the 0.17 to
+0.19 fF/um of the platform's RC values, and the neighbour's side as four
+cell inputs of about 0.5 fF. Every output drives 47 fF, and every input is
+driven by a BUFx4 through the 45 fF of wire, so both sides of a path between
+units carry the wire. The drive and loads hold at both corners, where the
+buffer takes the corner's own Liberty view. A fanout limit of 32 has the
+repair after placement split nets such as a RAM wrapper's write mask, which
+can reach hundreds of macro pins and was otherwise left unbuffered (2.7 pF on
+one buffer in fk_kvdma's copy buffer). The reset is not timed before
+placement, as it is not yet buffered. From the clock tree on, rst_ni is
+timed as an input at the recovery and removal checks of every register.
+
+The RAM macros have one Liberty view for both corners, with a fixed
+clock-to-output time, while the cells and the clock tree slow down at the
+slow corner. Hold from a macro's read data to a register, such as the path
+through one multiplexer into `hold_q` of `fk_ram_1r1w` and `fk_ram_1rw`, is
+therefore tightest at the slow corner, where the tree reaches the
+flip-flops later than the macros. The flow's hold repair works on both
+corners, and `make pnr-report` judges setup and hold at both. The skew of
+the clock tree is bounded to 100 ps (`PNR_CTS_MAX_SKEW`,
+`tools/README.rst`). Without the bound, fk_lru's tree reached its macros'
+clock pins at 348 ps and its flip-flops at up to 742 ps. That left the
+paths from its request input to the macros' read addresses 321 ps short
+after the repair on the global route, and hold repair took 2,358 buffers,
+whose worst ends were `hold_q` registers.
 
 fk_kvdma, fk_pgm, fk_qk and fk_pv are laid out with the small build's
 parameters (`Build = BUILD_SMALL`), because at full size (307,000 to
 1,011,000 cells) a run would take well past the 30 minutes that a unit may
-take on the shared 8-core machine at four threads (`make pnr-unit
-UNIT=fk_kvdma` took 9 to 15 minutes at the small size, as the table below gives). fk_kvdma then has one read port where the
+take on the shared 8-core machine. fk_kvdma then has one read port where the
 large build has four, fk_qk and fk_pv one lane where it has four, and fk_pgm
 16 tenants, 256 sequences and 16,384 pages. Paths that select among ports,
 lanes, tenants or table entries are shallower there than at full size, so a
 reduced layout says less about them.
 
 At the small build's size fk_qk and fk_pv still synthesize to 307,630 and
-456,767 cells (`make equiv-synth`, in the equivalence table below), so they
-are also laid out with fewer heads (`NumHeads` in `syn/units.mk`), two of the
-eight in fk_qk and one in fk_pv, which leaves the routed cells of the table
-below. The heads are identical copies side by side. They
-take the same K or V data and controls, and the score output of fk_qk and the
-merge lanes and output of fk_pv do not grow with them, so a path through a
-head or the merge keeps the depth it has with all eight. The one exception is
-the row select of fk_pv's snapshot, which is narrower, because the rows of
-the heads that are not built read zero. fk_csr's floorplan is set at 15%
-utilization so that its 7,227 pins fit along the edge of the die, and most
-of fk_lru's area is its 64 RAM macros.
+456,767 cells (`make equiv-synth` on commit 5e5541e), so they are also laid
+out with fewer heads (`NumHeads` in `syn/units.mk`), two of the eight in
+fk_qk and one in fk_pv, which leaves the routed cells of the table below.
+The heads are identical copies side by side. They take the same K or V data
+and controls, and the score output of fk_qk and the merge lanes and output
+of fk_pv do not grow with them, so a path through a head or the merge keeps
+the depth it has with all eight. The one exception is the row select of
+fk_pv's snapshot, which is narrower, because the rows of the heads that are
+not built read zero. fk_csr's floorplan is set at 15% utilization so that
+its 7,227 pins fit along the edge of the die, and most of fk_lru's area is
+its 256 RAM macros.
 
 The results below are those of `make pnr-report` after `make pnr-unit` of
-each unit. The times are wall-clock minutes of the flow. Cells are the
-standard cells of the routed unit without taps and fill. fk_smx and fk_qk
-were laid out on the RTL and layout settings of commit 5e5541e, with three
-threads each (`PNR_THREADS=3`), at most two units at a time, on the shared
-8-core machine, fk_smx at load averages between 20 and 38 and fk_qk at 7 to
-20. Each unit's synthesis took under a minute of its run. fk_rtree, fk_cmdq,
-fk_pgm, fk_lru, fk_btc and fk_kvdma were laid out on the RTL of commit
-7056890, with two threads each. fk_rtree, fk_cmdq and fk_pgm ran at the
-lowest priority beside a CI run and a synthesis of the whole build, the
-other three afterwards on a quieter machine. fk_csr, fk_sched and fk_pv were
-laid out on commit b792929, whose RTL and layout settings are those of
-7056890, one unit at a time with two threads each at the lowest priority, at
-load averages between 6 and 17. The older fk_pgm rows are kept for
-comparison, and the text below describes them.
+each unit, with the port drive and loads and the bounded clock tree. Cells
+are the standard cells of the routed unit without taps and fill. The times
+are wall-clock minutes of the flow, with two threads each at load averages
+of about 4 to 18. TNS is the total negative setup slack.
 
-| unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full | 33,524 | 256 | 76,223 | 46.5% | 155.7 | 0.0 | 7.1 | 0 | 0 | 10.7 | 280f12b | pass |
-| fk_lru | full | 24,672 | 64 | 222,271 | 61.1% | 139.0 | 0.0 | 15.9 | 0 | 0 | 5.5 | 7056890 | pass |
-| fk_btc | full | 30,116 | 2 | 7,166 | 48.7% | 151.9 | 0.0 | 12.3 | 0 | 0 | 3.6 | 7056890 | pass |
-| fk_csr | full | 43,554 | 0 | 6,390 | 18.5% | 175.4 | 0.0 | 4.1 | 0 | 0 | 3.4 | b792929 | pass |
-| fk_smx | full | 55,651 | 0 | 8,618 | 48.2% | 378.0 | 0.0 | 7.0 | 0 | 0 | 46.9 | 5e5541e | pass |
-| fk_rtree | full | 87,669 | 116 | 340,484 | 40.4% | 121.2 | 0.0 | 9.6 | 0 | 0 | 31.4 | 7056890 | pass |
-| fk_sched | full | 98,559 | 10 | 40,594 | 47.2% | 86.6 | 0.0 | 12.8 | 0 | 0 | 13.8 | b792929 | pass |
-| fk_cmdq | full | 129,433 | 29 | 26,950 | 48.8% | 67.9 | 0.0 | 9.5 | 0 | 0 | 10.5 | 448614e | pass |
-| fk_cmdq | full | 129,683 | 29 | 26,938 | 48.7% | 42.8 | 0.0 | 4.3 | 0 | 0 | 30.8 | 7056890 | pass |
-| fk_pgm | small build | 257,862 | 84 | 171,968 | 31.3% | -177.0 | -63,544.8 | -3.3 | 0 | 0 | 44.7 | 7056890 | setup and hold missed |
-| fk_pgm | small build | 236,959 | 84 | 168,693 | 31.1% | -222.0 | -523,703.0 | 3.1 | 0 | 0 | 53.3 | 224f50d | setup missed |
-| fk_pgm | small build | 258,149 | 84 | 172,106 | 31.2% | -520.6 | -1,249,624.2 | 10.2 | 0 | 0 | 19.3 | 9fae4cf | setup missed |
-| fk_kvdma | small build | 153,936 | 72 | 42,274 | 42.8% | 336.3 | 0.0 | 5.8 | 0 | 0 | 14.9 | 0b2530b | pass |
-| fk_kvdma | small build | 153,815 | 72 | 42,225 | 42.7% | 290.0 | 0.0 | 5.8 | 0 | 0 | 9.2 | 7056890 | pass |
-| fk_qk | small build, two heads | 105,570 | 7 | 24,660 | 46.9% | 658.8 | 0.0 | 8.2 | 0 | 0 | 11.8 | 5e5541e | pass |
-| fk_pv | small build, one head | 210,003 | 32 | 38,856 | 51.5% | 303.0 | 0.0 | 19.1 | 0 | 0 | 18.6 | b792929 | pass |
+| unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fk_lru | full |  | 256 |  |  |  |  |  |  |  |  | 64 |  | 5.0 | 11cb47a | routing violations, no final report |
+| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 1.5 | 30e437d | pass |
+| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.0 | 30e437d | pass |
+| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 1.8 | 30e437d | pass |
+| fk_rtree | full | 91,854 | 116 | 341,439 | 40.6% | -335.3 | -125,993.7 | 44.9 | 221.0 | 0.0 | 9.9 | 0 | 0 | 5.4 | 11cb47a | setup missed at WC |
+| fk_sched | full | 100,425 | 10 | 41,027 | 47.1% | 84.8 | 0.0 | 52.2 | 633.9 | 0.0 | 12.8 | 0 | 0 | 5.5 | 4325398 | pass |
+| fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 10.1 | 30e437d | pass |
+| fk_kvdma | small build | 150,251 | 72 | 42,096 | 42.3% | 273.0 | 0.0 | 44.4 | 731.9 | 0.0 | 9.1 | 0 | 0 | 4.7 | 30e437d | pass |
+| fk_pgm | small build | 212,690 | 310 | 135,608 | 31.7% | 6.1 | 0.0 | 43.3 | 505.5 | 0.0 | 4.9 | 0 | 0 | 29.1 | 30e437d | pass |
+| fk_qk | small build, two heads | 104,632 | 7 | 24,610 | 46.7% | 630.4 | 0.0 | 42.3 | 890.8 | 0.0 | 5.0 | 0 | 0 | 3.5 | 30e437d | pass |
+| fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 30e437d | pass |
 
-fk_lru has two rows. The first is its layout on the two-port link RAMs, in
-16 banks of 8 fakeregfile_128x64 macros each, at a core utilization of 45%
-with two threads at a load average of about 6. The second is its layout on
-the banked single-port RAMs of commit 7056890. On the two-port RAMs the
-first three attempts at 60% missed setup by tens of nanoseconds after
-placement, because single nets ran to hundreds or thousands of macro pins
-(one write-mask lane to 2,048 pins, then one write data bit to 512), which
-the timing repair left far over the slew and capacitance limits. The RTL now
-gates the mask by macro row, writes the links a cycle late from registers
-and gives each bank its own copy of those registers. The fourth attempt, at
-60%, met setup after global routing (+104.5 ps) but ended the detailed route
-with 124 violations at macro pins, and its final report was refused because
-of the shorts among them. Its routed netlist was nevertheless proved
-equivalent (35,900 cells, 6 s).
+The RTL column gives the commit that each unit was laid out on. Commits 30e437d and 4325398 hold this tree's final RTL of every unit (4325398 changes only the tools' notes).
+fk_lru and fk_rtree were laid out on commit 11cb47a, before the merge of the
+final RTL of fk_csr, fk_kvdma, fk_cmdq and fk_pv, which changed only
+`rtl/fk_pkg.sv` among their files, in types that neither unit uses. Their
+routed netlists are proved equal to the final RTL (Equivalence below).
 
-fk_cmdq's first row is its layout on commit 448614e (`make pnr-unit
-UNIT=fk_cmdq PNR_THREADS=2` at the lowest priority, then `make pnr-report
-UNIT=fk_cmdq`), whose command queue RTL is that of this tree. Its routed
-netlist is not equal to this tree's RTL (`make equiv UNIT=fk_cmdq
-BUILD=large`: not equivalent, at the write masks of the pending-command
-RAM's macros), because the two-port RAM wrapper gates its write mask by
-macro row since a later commit. The same holds for every unit laid out
-before that change whose two-port arrays have more than one macro row.
+fk_lru and fk_rtree miss their targets after three runs each, and
+`doc/known_issues.rst` gives every run. fk_lru's row is its third run, whose
+detailed route ended with 64 violations at its link macros (11 of them
+shorts), so the final report stopped at extraction and gives no final
+slack. After the repair on the global route that run met setup by 273.8 ps
+and hold by 3.1 ps. fk_rtree's row is its third run, which misses setup at
+the slow corner on paths from its response inputs.
 
-fk_btc was laid out under an earlier version of the SDC, which timed the
-ports against a virtual clock holding both the earliest (fast corner) and the
-latest (slow corner) arrival of the tree, a stricter check than the present
-one. fk_smx, which had met every target under that SDC with 69,604 cells and
-253.7 ps of setup slack, now has 55,651 cells and 378.0 ps. fk_rtree and
-fk_cmdq now meet every target with the macro alignment of
-`syn/macro_tracks.tcl`. fk_pgm (small build) has three rows, each routed
-without a DRC violation. At commit 7056890, with its node step registered at
-its input, it misses setup by 177.0 ps at the slow corner, on paths from the
-reset input and from the charge-set macros through the banked RAM wrappers'
-parked writes, and hold by 3.3 ps at the fast corner. The two-port record
-store has since replaced the banked wrappers, and two layouts of fk_pgm on
-it did not finish (`doc/known_issues.rst`). At commit 224f50d it
-missed setup by 222.0 ps, on the path from the input `step_valid_i` through
-the page records' banked RAM wrapper to a macro's address. At commit 9fae4cf
-(an intermediate merge that is not kept in this history), which registers
-the wrapper's search and adds the parked PREFIX commands, it missed setup by
-more, on paths from `cmd_i` and `teardown_mask_i` to output ports with no
-register between them, which are now registered. At commit 89d7fe7, before
-these changes, it missed setup by 323.8 ps after global routing and was
-stopped with 3,320 routing violations, most of them at the pins of sixteen
-fakeregfile_128x64 macros of the shared bits, which now take two. These units are described in
-`doc/known_issues.rst`. The earlier runs of fk_qk and fk_pv ran with four
-threads each on the shared machine, their first runs side by side at load averages between 30
-and 46. The first run of fk_pv (`make pnr-unit UNIT=fk_pv`, then `make
-pnr-report UNIT=fk_pv`) missed hold at the fast corner by 10.5 ps, on a
-data input of an output bank's macro (`wd_in[20]` of bank 0), with 173,258
-cells, setup met by 302.3 ps and a clean route in 19.8 minutes. The second
-run's timing repair aimed for 30 ps of hold slack (`FK_HOLD_MARGIN_fk_pv` in
-`syn/units.mk`) and inserted 35,249 hold buffers in the clock tree step, so it
-had 33,161 cells more than the first and met every target (206,419 cells,
-setup +274.9 ps, hold +8.8 ps). Its row above is the run on commit b792929,
-with the same margin, whose figures are those of the run on 5e5541e, as
-fk_pv's own files have not changed between the two.
+fk_pgm (small build) meets every target on the two-port record store, with
+6.1 ps of setup slack at the slow corner. Its earlier layouts, under the
+earlier constraints (no drive on inputs or load on outputs, setup judged at
+the slow corner and hold at the fast corner only, the clock tree's skew
+unbounded), are described in `doc/known_issues.rst`.
+
+With the bounded tree, hold is tighter at the fast corner than at the slow
+one in every unit of the table, whose worst hold slack at the slow corner
+lies between 41.2 and 61.4 ps.
 
 ### Equivalence
 
@@ -580,60 +514,39 @@ the target, which returns the checker's exit code.
 the stages of synthesis, which guide the search; `make equiv` then proves the
 routed netlist of the layout with the same stages as hints, where they
 exist. Such hints lead to the routed netlist only if both targets synthesize
-the same netlist, which held byte for byte for fk_csr, fk_sched and fk_pv.
-Fill, tap and decap cells, which carry no logic, are left out of the copy
-that is proved. `EQUIV_RESET=rst_ni=0` compares from reset on instead, which
-says less, and `EQUIV_GOLDEN_X=dont_care` lets an x of the RTL match any
-value; each result line names the settings it ran with. The table below used
-neither.
+the same netlist. Fill, tap and decap cells, which carry no logic, are left
+out of the copy that is proved. `EQUIV_RESET=rst_ni=0` compares from reset
+on instead, which says less, and `EQUIV_GOLDEN_X=dont_care` lets an x of the
+RTL match any value; each result line names the settings it ran with. The
+table below used neither.
 
-The RTL column gives the commit that each routed netlist was laid out from
-and is proved against. The rows of fk_csr, fk_sched and fk_pv ran on commit
-b792929 with the commands of the layout section, a budget of 2,400 s and
-6 GB and one thread, but two for both checks of fk_pv from power-up, at load
-averages of 8 to 17. Each of their checks had the stages of `make
-equiv-synth` as hints, except that of fk_csr's routed netlist. The routed rows of
-fk_smx, fk_qk, fk_rtree, fk_cmdq, fk_lru, fk_btc and fk_kvdma were proved
-without hints, with a budget of 3,600 s and two threads, at load averages of
-7 to 38, and their synthesized rows are of older runs with one thread.
+The table gives the routed netlist of each layout in the layout table,
+proved with the default budget of 3,600 s, 6 GB and two threads against
+this tree's final RTL. For fk_lru and fk_rtree that RTL differs from the
+one they were laid out on only in package types that they do not use.
+The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, whose synthesis wrote the same netlist as that of `make pnr-unit` (compared byte for byte), and both synthesized netlists are proved too (85,333 cells in 75 s and 168,048 cells in 85 s). A unit that the
+layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
+small build's sizes) is proved at that size, with the same parameters on
+both sides.
 
-Without hints the earlier checks of fk_sched and fk_pv had ended without an
-answer: fk_sched's synthesized netlist from every power-up state after
-2,333 s, that of fk_pv with all eight heads (456,767 cells) after 3,586 s,
-and both routed netlists from reset on twice (3,600 s, then 2,000 s), each
-time with the same 4 and 20 compare points open in the first frame after
-reset. With hints both are proved from every power-up state, and
-from reset on as well (synthesized in 205 s and 512 s, routed in 479 s and
-343 s), which the table does not list. fk_pv's synthesized netlist with all
-eight heads (460,102 cells on this tree) still ended with no answer after
-2,400 s with two threads and the hints. A unit that the layout takes at a
-reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv,
-at the small build's sizes) is proved at that size, with the same
-parameters on both sides.
-
-| unit | RTL | synthesized cells | `make equiv-synth` | run time | routed cells | `make equiv` | run time |
-|---|---|---|---|---|---|---|---|
-| fk_lru | 7056890 | 14,506 | equivalent (exit 0) | 27 s | 24,736 | equivalent (exit 0) | 17 s |
-| fk_lru (two-port links) | 280f12b |  | not run |  | 33,780 | equivalent (exit 0) | 8 s |
-| fk_btc | 7056890 | 20,719 | equivalent (exit 0) | 48 s | 30,118 | equivalent (exit 0) | 21 s |
-| fk_csr | b792929 | 30,555 | equivalent (exit 0) | 164 s | 43,554 | equivalent (exit 0) | 107 s |
-| fk_smx | 5e5541e | 50,596 | equivalent (exit 0) | 161 s | 55,651 | equivalent (exit 0) | 182 s |
-| fk_rtree | 7056890 | 60,777 | equivalent (exit 0) | 233 s | 87,785 | equivalent (exit 0) | 273 s |
-| fk_sched | b792929 | 79,739 | equivalent (exit 0) | 328 s | 98,569 | equivalent (exit 0) | 570 s |
-| fk_cmdq | 7056890 | 122,061 | equivalent (exit 0) | 649 s | 129,712 | equivalent (exit 0) | 368 s |
-| fk_kvdma (small sizes) | 0b2530b |  | not run |  | 154,008 | equivalent (exit 0) | 451 s |
-| fk_kvdma (small sizes) | 7056890 |  | not run |  | 153,887 | equivalent (exit 0) | 141 s |
-| fk_pgm (small sizes) |  |  | not run |  |  | not run |  |
-| fk_qk (small sizes) | 5e5541e | 307,630 | equivalent (exit 0) | 462 s | 105,577 | equivalent (exit 0) | 157 s |
-| fk_pv (small sizes, one head) | b792929 | 158,013 | equivalent (exit 0) | 268 s | 210,035 | equivalent (exit 0) | 242 s |
+| unit | laid out on | proved against | routed cells | `make equiv` | run time |
+|---|---|---|---|---|---|
+| fk_lru | 11cb47a | 30e437d | 33,613 | equivalent (exit 0) | 3 s |
+| fk_btc | 30e437d | 30e437d | 30,431 | equivalent (exit 0) | 42 s |
+| fk_csr | 30e437d | 30e437d | 44,278 | equivalent (exit 0) | 25 s |
+| fk_smx | 30e437d | 30e437d | 56,092 | equivalent (exit 0) | 44 s |
+| fk_rtree | 11cb47a | 30e437d | 91,970 | equivalent (exit 0) | 41 s |
+| fk_sched | 4325398 | 4325398 | 100,435 | equivalent (exit 0), with hints | 91 s |
+| fk_cmdq | 30e437d | 30e437d | 127,703 | equivalent (exit 0) | 438 s |
+| fk_kvdma (small sizes) | 30e437d | 30e437d | 150,323 | equivalent (exit 0) | 61 s |
+| fk_pgm (small sizes) | 30e437d | 30e437d | 213,000 | equivalent (exit 0) | 192 s |
+| fk_qk (small sizes) | 30e437d | 30e437d | 104,639 | equivalent (exit 0) | 30 s |
+| fk_pv (small sizes, one head) | 30e437d | 30e437d | 214,950 | equivalent (exit 0), with hints | 90 s |
 
 Cells are those of the netlist that was proved, buffers and tie cells
-included. The routed netlists came from a layout run of the same RTL with
-the layout's constraints. A unit whose row reads "not run" had no routed
-netlist yet, or its check had not been run, when these figures were taken;
-such a unit is not proved. The hints that the proofs of fk_sched and fk_pv
-need, and the reads that can pass the end of an array, which put x into the
-reference, are listed in `doc/known_issues.rst`.
+included. The hints that the proofs of fk_sched and
+fk_pv need, and the reads that can pass the end of an array, which put x into
+the reference, are listed in `doc/known_issues.rst`.
 
 ### Gate-level simulation
 
