@@ -352,34 +352,27 @@ package fk_tb_pkg;
       if (status_count.exists(int'(h.status))) status_count[int'(h.status)]++;
       else status_count[int'(h.status)] = 1;
 
-      // echoed fields
-      if (h.pkt_type != 8'(e.pkt_type) || h.tenant != 8'(e.tenant) || h.seq != 16'(e.seq)) begin
+      // every header field is echoed whole, whether the packet type uses it or not
+      if (h.pkt_type != 8'(e.pkt_type) || h.tenant != 8'(e.tenant) || h.head != 8'(e.head) || h.seq != 16'(e.seq) ||
+          h.position != 16'(e.position) || h.ctx_len != 16'(e.ctx_len) || h.block != 16'(e.block)) begin
         fail($sformatf(
-             "tag %0d: echo type/tenant/seq %0d/%0d/%0d, expected %0d/%0d/%0d",
+             "tag %0d: echo type/tenant/head/seq/position/ctx_len/block %02h/%02h/%02h/%04h/%04h/%04h/%04h, expected %02h/%02h/%02h/%04h/%04h/%04h/%04h",
              e.tag,
              h.pkt_type,
              h.tenant,
-             h.seq,
-             e.pkt_type,
-             e.tenant,
-             e.seq
-             ));
-      end
-      if (e.pkt_type == PKT_DECODE &&
-          (h.head != 8'(e.head) || h.position != 16'(e.position) || h.ctx_len != 16'(e.ctx_len))) begin
-        fail($sformatf(
-             "tag %0d: echo head/position/ctx_len %0d/%0d/%0d, expected %0d/%0d/%0d",
-             e.tag,
              h.head,
+             h.seq,
              h.position,
              h.ctx_len,
-             e.head,
-             e.position,
-             e.ctx_len
+             h.block,
+             8'(e.pkt_type),
+             8'(e.tenant),
+             8'(e.head),
+             16'(e.seq),
+             16'(e.position),
+             16'(e.ctx_len),
+             16'(e.block)
              ));
-      end
-      if (e.pkt_type == PKT_FILL && h.block != 16'(e.block)) begin
-        fail($sformatf("tag %0d: echo block %0d, expected %0d", e.tag, h.block, e.block));
       end
       if (h.reserved != '0) begin
         fail($sformatf("tag %0d: reserved header bytes are not zero", e.tag));
