@@ -691,6 +691,33 @@ Weaknesses
 Tests
 -----
 
+* ``make test-top-echo-large`` and ``-small`` fail. A result echoes only
+  the low 10 bits of ``block`` (0x1400 from a DECODE returns 0x0000) and,
+  for a FILL, the low 3 bits of ``head`` and the low 15 bits of
+  ``ctx_len`` (0x34 and 0x9E00 return 0x04 and 0x1E00). Every header field
+  is echoed whole. Results of packets refused by their headers alone or by
+  the sequence table echo every field.
+* ``make test-top-slothold-large`` and ``-small`` fail. With att_out
+  stalled and a ``JOB_LIMIT`` of 1, credit rises 37 cycles after the
+  header of a DECODE that the sequence table refuses, and once the writes
+  of a FILL are acknowledged, although neither result has been taken. A
+  second header of the tenant is then taken, so the tenant holds two job
+  slots.
+* ``make test-top-creditlag-large`` and ``-small`` fail. Credit is still
+  high in the second cycle after a header that takes the tenant's last job
+  slot, one cycle later than it may be. A source that starts a header on
+  that credit holds back the whole stream until a slot is free.
+* ``make test-top-errcount-large`` fails. Read bursts that fail in the same
+  cycles on several lanes count once, so three DECODEs whose 12 K/V bursts
+  of one block answer SLVERR leave ``MEM_ERR_COUNT`` at 9.
+* ``make test-top-filllen-large`` and ``-small`` fail. A FILL refused with
+  BAD_LENGTH, its TLAST early or late, adds nothing to ``PKT_ERR_COUNT`` and
+  does not set ``ERR_STATUS.PACKET``.
+* The specification gives ``MEM_ERR_COUNT`` and ``WR_ERR_COUNT`` as counts
+  of host and HBM responses with an error, while its table of errors names
+  only ``RING_FAULT`` for a descriptor read or completion write error.
+  Whether a ring fault also counts in the first two is therefore open, and
+  errcount checks ``RING_FAULT_COUNT`` alone for it.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

@@ -167,7 +167,7 @@ well are named where the top level does not reach it in full.
      - ``fill_accepted``
    * - credit, headers without credit, TREADY inside a packet
      - Credit and acceptance
-     - smoke, checklat, every test with a job limit
+     - smoke, checklat, slothold, creditlag, every test with a job limit
      - ``header_waits_for_credit``, ``body_stall``
    * - att_out back-pressure
      - Streams
@@ -175,7 +175,7 @@ well are named where the top level does not reach it in full.
      - ``result_backpressure``
    * - packet checks, alone and two at a time, in the specification's order
      - Packet checks
-     - pktorder, decode, r5
+     - pktorder, decode, r5, filllen
      - ``result_bad_type`` to ``result_mem_error``
    * - check time while another tenant frees a long sequence
      - Check timing
@@ -405,7 +405,7 @@ well are named where the top level does not reach it in full.
      - ``teardown_started``, ``result_torn_down``, ``completion_aborted``
    * - read and write errors on every lane, the write port and the host port
      - Errors
-     - axierr, axilanes
+     - axierr, axilanes, errcount
      - ``hbm_read_error``, ``hbm_write_error``, ``host_read_error``,
        ``host_write_error``, ``error_irq``
    * - ring faults and recovery
@@ -727,6 +727,68 @@ this tree's RTL (run by hand, outside CI).
        B, UNPIN of A to 0, FREE of A and FREE of C, and tenant 0 rings a
        PREFIX of 12 blocks, an APPEND of 16 blocks and a FREE of 32 blocks 12,
        24 and 36 cycles after each.
+
+Result echo, job slots and error counts
+---------------------------------------
+
+These tests check rules of the stream ports and the error registers that a
+packet or burst can break without a wrong status or output. They run on both
+builds, except errcount, whose case needs the four lanes of the large build.
+Every result header is compared with the header that was sent, field by
+field and whole, in every top-level test. While a tenant holds its
+``JOB_LIMIT`` of the packets that slothold or creditlag marks, its credit is
+checked in every cycle until the last beat of a result is taken. creditlag
+checks it from the second cycle after the header, as the specification
+allows it to fall only in the cycle after. slothold starts one cycle later,
+so that it fails only where a slot is released too early.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - case and check
+   * - echo
+     - Sequence 3 holds 16 tokens. A DECODE with ``block`` 0x1400, a FILL
+       with ``head`` 0x34 and ``ctx_len`` 0x9E00, a DECODE and a FILL with
+       every unused field 0xFF or 0xFFFF, and an APPEND with ``block``
+       0xC3A5 must return OK with these fields echoed. Packets refused by
+       their headers alone (tenant 200, ``ctx_len`` 0x9E00, ``block``
+       0x1400 of a FILL, type 0x07) and by the sequence table (sequence 77)
+       must echo every field as well.
+   * - slothold
+     - Tenants 0 and 1 have a ``JOB_LIMIT`` of 1 and att_out_tready is held
+       low. Four cases follow, each released and drained before the next:
+       a DECODE of sequence 77, which is not open, refused with BAD_SEQ and
+       held 2,000 cycles; a FILL of block 1 of sequence 9 (40 tokens) whose
+       write responses come 1,500 cycles late, held 2,600 cycles; DECODEs,
+       refused DECODEs and FILLs of both tenants sent together; a two-beat
+       DECODE (BAD_LENGTH) followed at once by a DECODE of the same tenant.
+       Credit must stay low until each result has been taken, and no more
+       headers than the limit may be taken while att_out is stalled. Every
+       result is then checked.
+   * - creditlag
+     - Tenant 0 with a ``JOB_LIMIT`` of 1 and tenant 1 with 2 send four
+       DECODEs each. Credit must fall in the cycle after a header that takes
+       the tenant's last slot.
+   * - errcount
+     - Sequence 3 holds 64 tokens and H is 1. HBM answers after exactly 200
+       cycles, in order, so the four K/V bursts of a block return together.
+       Every beat of the four bursts of block 2 answers SLVERR, and three
+       DECODEs must end with MEM_ERROR and leave ``MEM_ERR_COUNT`` at 12.
+       Then two tenants' DECODEs fail together, and two PREFIX
+       token-block reads fail in the cycles of a DECODE's failing K/V bursts
+       (one from its first error beat, one 12 cycles later), and
+       ``MEM_ERR_COUNT`` must count every failed burst. Two tenants'
+       descriptor reads fail back to back and ``RING_FAULT_COUNT`` must be
+       2. Every burst of a FILL fails, its write responses held and released
+       in consecutive cycles, and ``WR_ERR_COUNT`` must count each.
+   * - filllen
+     - Sequence 5 holds 40 tokens. A DECODE of 20 beats and FILLs of block 1
+       of 3, 65, 67, 68 and 69 beats (66 is right at H = 1) must each
+       return BAD_LENGTH, add 1 to ``PKT_ERR_COUNT`` and set
+       ``ERR_STATUS.PACKET``. A whole FILL and a DECODE of the sequence must
+       then return OK, and ``PKT_ERR_COUNT`` must stay unchanged.
 
 Batched throughput
 ------------------

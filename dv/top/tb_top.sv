@@ -979,7 +979,7 @@ module tb;
   // builds, records and queues one DECODE; an appended token goes into the shadow first
   task automatic send_decode(int unsigned tenant, int unsigned seq, int unsigned head, int unsigned position,
                              int unsigned ctx_len, bit append, int unsigned mode, int unsigned seed,
-                             bit check_output = 1'b1);
+                             bit check_output = 1'b1, int unsigned block_field = 0);
     /*verilator no_inline_task*/
     fk_tb_packet p = new;
     fk_tb_expect e;
@@ -992,6 +992,7 @@ module tb;
     p.tag = tag;
     p.gap_percent = packet_gap;
     p.beats.push_back(decode_header(tenant, seq, head, position, ctx_len, tag, append, k_scale, v_scale));
+    p.beats[0][95:80] = 16'(block_field);
     for (int b = 0; b < 32; b++) p.beats.push_back(q_content(mode, seed * 31 + head, b));
     if (append) begin
       for (int c = 0; c < 4; c++) begin
@@ -1009,6 +1010,7 @@ module tb;
       end
     end
     e = decode_expect(tenant, seq, head, position, ctx_len, append, tag);
+    e.block = block_field;
     e.check_output = check_output;
     for (int b = 0; b < 32; b++) e.q[b] = p.beats[1+b];
     sb.add(e);
@@ -1017,7 +1019,8 @@ module tb;
 
   // FILL of one block with content by mode; H page-head blocks in the build's layout
   task automatic send_fill(int unsigned tenant, int unsigned seq, int unsigned block, int unsigned mode,
-                           int unsigned seed, int unsigned want_status);
+                           int unsigned seed, int unsigned want_status, int unsigned head_field = 0,
+                           int unsigned position_field = 0, int unsigned ctx_len_field = 0);
     /*verilator no_inline_task*/
     fk_tb_packet p = new;
     fk_tb_expect e = new;
@@ -1030,6 +1033,9 @@ module tb;
     p.tag = tag;
     p.gap_percent = packet_gap;
     p.beats.push_back(fill_header(tenant, seq, block, tag));
+    p.beats[0][31:24] = 8'(head_field);
+    p.beats[0][63:48] = 16'(position_field);
+    p.beats[0][79:64] = 16'(ctx_len_field);
     for (int unsigned h = 0; h < heads; h++) begin
       scale_beat[32*h+:32] = {vscale_content(mode, seed + h, block), kscale_content(mode, seed + h, block)};
     end
@@ -1046,6 +1052,9 @@ module tb;
     e.tenant = tenant;
     e.seq = seq;
     e.block = block;
+    e.head = head_field;
+    e.position = position_field;
+    e.ctx_len = ctx_len_field;
     e.tag = tag;
     e.status = want_status;
     if (model_on && !fill_fails) begin
@@ -1139,6 +1148,7 @@ module tb;
   `include "tb_top_tests_faults.svh"
   `include "tb_top_tests_iso.svh"
   `include "tb_top_tests_iso2.svh"
+  `include "tb_top_tests_ports.svh"
   `include "tb_top_cover.svh"
 
   initial begin
@@ -1175,6 +1185,7 @@ module tb;
       "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);
+      "echo", "slothold", "errcount", "filllen", "creditlag": run_ports_test(test_name);
       default: run_decode_test(test_name);
     endcase
 

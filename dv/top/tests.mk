@@ -121,6 +121,16 @@ TOP_SEED_treeisorand := 207
 TOP_SEED_releaseiso := 208
 TOP_SEED_unpiniso := 209
 
+# faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals
+PORT_TESTS := echo slothold filllen creditlag
+TOP_TESTS_LARGE += $(PORT_TESTS) errcount
+TOP_TESTS_SMALL += $(PORT_TESTS)
+TOP_SEED_echo := 211
+TOP_SEED_slothold := 212
+TOP_SEED_errcount := 213
+TOP_SEED_filllen := 214
+TOP_SEED_creditlag := 215
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
