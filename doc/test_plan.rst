@@ -733,7 +733,8 @@ Result echo, job slots and error counts
 
 These tests check rules of the stream ports and the error registers that a
 packet or burst can break without a wrong status or output. They run on both
-builds, except errcount, whose case needs the four lanes of the large build.
+builds. Only the large build returns the K/V bursts of errcount on four
+lanes in the same cycles.
 Every result header is compared with the header that was sent, field by
 field and whole, in every top-level test. While a tenant holds its
 ``JOB_LIMIT`` of the packets that slothold or creditlag marks, its credit is
@@ -766,7 +767,10 @@ so that it fails only where a slot is released too early.
        DECODE (BAD_LENGTH) followed at once by a DECODE of the same tenant.
        Credit must stay low until each result has been taken, and no more
        headers than the limit may be taken while att_out is stalled. Every
-       result is then checked.
+       result is then checked. Last, with att_out free, five packets that
+       their headers alone refuse are sent without credit while a FILL
+       holds the tenant's slot for its late write responses, and each must
+       be taken and answered before the FILL's result.
    * - creditlag
      - Tenant 0 with a ``JOB_LIMIT`` of 1 and tenant 1 with 2 send four
        DECODEs each. Credit must fall in the cycle after a header that takes
@@ -787,8 +791,11 @@ so that it fails only where a slot is released too early.
      - Sequence 5 holds 40 tokens. A DECODE of 20 beats and FILLs of block 1
        of 3, 65, 67, 68 and 69 beats (66 is right at H = 1) must each
        return BAD_LENGTH, add 1 to ``PKT_ERR_COUNT`` and set
-       ``ERR_STATUS.PACKET``. A whole FILL and a DECODE of the sequence must
-       then return OK, and ``PKT_ERR_COUNT`` must stay unchanged.
+       ``ERR_STATUS.PACKET``. Then 18 packets refused at the header, at the
+       last beat and by the sequence table follow one another at once, and
+       ``PKT_ERR_COUNT`` must reach 18. A whole FILL and a DECODE of the
+       sequence must then return OK, and ``PKT_ERR_COUNT`` must stay
+       unchanged.
 
 Batched throughput
 ------------------

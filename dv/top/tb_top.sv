@@ -469,15 +469,9 @@ module tb;
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       q_in_tvalid && q_in_tready && !in_packet && q_in_tdata[23:16] < NumTenants |->
       q_credit[q_in_tdata[23:16]] || credit_free_refusal(
-      q_in_tdata[23:16]
+      q_in_tdata, q_in_tlast
   ))
   else $error("q_in: header of tenant %0d accepted without credit", q_in_tdata[23:16]);
-
-  // tenants under teardown may be refused without credit
-  bit [NumTenants-1:0] teardown_tenants;
-  function automatic bit credit_free_refusal(logic [7:0] tenant);
-    return teardown_tenants[tenant[TenantW-1:0]];
-  endfunction
 
   // test state
   fk_tb_scoreboard sb;
@@ -488,6 +482,18 @@ module tb;
   bit model_on = 1'b1;
   int unsigned packet_gap;
   bit fill_fails;
+
+  // packets of tenants under teardown, and those whose headers alone show their refusal, are taken without credit
+  bit [NumTenants-1:0] teardown_tenants;
+  function automatic bit credit_free_refusal(logic [StreamDataW-1:0] beat, logic last);
+    q_hdr_t h = q_hdr_t'(beat[$bits(q_hdr_t)-1:0]);
+    bit append = h.flags[HdrFlagAppend];
+    if (teardown_tenants[h.tenant[TenantW-1:0]] || last || int'(h.seq) >= int'(NumSeqs)) return 1'b1;
+    if (h.pkt_type == PKT_FILL) return int'(h.block) >= int'(MaxBlocks);
+    if (h.pkt_type != PKT_DECODE || int'(h.head) >= int'(heads)) return 1'b1;
+    if (append) return int'(h.position) >= int'(MaxBlocks * PageTokens) || int'(h.ctx_len) != int'(h.position) + 1;
+    return int'(h.ctx_len) > int'(MaxBlocks * PageTokens);
+  endfunction
 
   // per-tenant rings
   int unsigned ring_entries[NumTenants];

@@ -162,6 +162,7 @@ endtask
 task automatic test_ports_slothold();
   beat_t header;
   int unsigned tag;
+  int unsigned waited;
 
   start_block(1);
   standard_tenant(0, 1, 256, 1);
@@ -250,6 +251,29 @@ task automatic test_ports_slothold();
     fail($sformatf("slothold (d): %0d headers of tenant 0 taken with att_out stalled and JOB_LIMIT 1", slot_taken[0]));
   end
   release_results(0, "slothold (d)");
+
+  // packets whose headers alone show their refusal are taken without credit and hold no slot
+  slot_case = "slothold (e)";
+  u_hbm.write_latency = 1500;
+  slot_taken[0] = 0;
+  slot_mark(next_tag);
+  send_fill(0, 9, 1, ModeRandom, 320, ST_OK);
+  wait_slot_taken(0, 1, "slothold (e)");
+  cycles(100);
+  send_raw(0, header_fields(PKT_DECODE, 0, 0, 3, 0, 16'h9e00, 0, take_tag()), 33, ST_BAD_LENGTH, 1'b0);
+  send_raw(0, header_fields(PKT_FILL, 0, 0, 9, 0, 0, 16'h1400, take_tag()), 2 + 64 * heads, ST_BAD_POSITION, 1'b0);
+  send_raw(0, header_fields(8'h07, 0, 0, 3, 0, 16, 0, take_tag()), 33, ST_BAD_TYPE, 1'b0);
+  send_raw(0, header_fields(PKT_DECODE, 0, heads, 3, 0, 16, 0, take_tag()), 33, ST_BAD_ARG, 1'b0);
+  send_raw(0, header_fields(PKT_DECODE, 0, 0, NumSeqs, 0, 16, 0, take_tag()), 33, ST_BAD_SEQ, 1'b0);
+  waited = 0;
+  while (sb.pending() > 1 && waited < 1200) begin
+    cycles(1);
+    waited++;
+  end
+  if (sb.pending() > 1) fail("slothold (e): refused packets not answered while a FILL held the tenant's slot");
+  if (slot_taken[0] != 1) fail("slothold (e): the FILL's slot was taken again");
+  release_results(0, "slothold (e)");
+  u_hbm.write_latency = 40;
   slot_watch = 1'b0;
   check_memory();
 endtask
@@ -513,6 +537,18 @@ task automatic test_ports_filllen();
     reg_read(RegErrStatus, data);
     if (!data[3]) fail($sformatf("filllen: ERR_STATUS.PACKET not set by a %s", what));
   end
+
+  // refusals back to back, found at the header, at the last beat and in the sequence table, each counted once
+  reg_write(RegPktErrCount, 0);
+  for (int k = 0; k < 4; k++) begin
+    send_raw(0, header_fields(PKT_DECODE, 0, 0, 77, 0, 5, 0, take_tag()), 33, ST_BAD_SEQ);
+    send_raw(0, header_fields(PKT_FILL, 0, 0, 5, 0, 0, 1, take_tag()), 3, ST_BAD_LENGTH);
+    for (int i = 0; i < k; i++) send_raw(0, header_fields(PKT_DECODE, 0, 0, 5, 0, 40, 0, take_tag()), 1, ST_BAD_LENGTH);
+    send_raw(0, header_fields(8'h07, 0, 0, 5, 0, 40, 0, take_tag()), 2, ST_BAD_TYPE);
+  end
+  drain("refusals back to back");
+  cycles(20);
+  reg_expect(RegPktErrCount, 18, "PKT_ERR_COUNT after 18 refusals back to back");
 
   // the stream stays in step and the page takes a whole FILL
   reg_write(RegPktErrCount, 0);

@@ -122,8 +122,8 @@ TOP_SEED_releaseiso := 208
 TOP_SEED_unpiniso := 209
 
 # faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals
-PORT_TESTS := echo slothold filllen creditlag
-TOP_TESTS_LARGE += $(PORT_TESTS) errcount
+PORT_TESTS := echo slothold filllen creditlag errcount
+TOP_TESTS_LARGE += $(PORT_TESTS)
 TOP_TESTS_SMALL += $(PORT_TESTS)
 TOP_SEED_echo := 211
 TOP_SEED_slothold := 212
