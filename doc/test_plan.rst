@@ -780,13 +780,16 @@ so that it fails only where a slot is released too early.
        cycles, in order, so the four K/V bursts of a block return together.
        Every beat of the four bursts of block 2 answers SLVERR, and three
        DECODEs must end with MEM_ERROR and leave ``MEM_ERR_COUNT`` at 12.
-       Then two tenants' DECODEs fail together, and two PREFIX
-       token-block reads fail in the cycles of a DECODE's failing K/V bursts
-       (one from its first error beat, one 12 cycles later), and
-       ``MEM_ERR_COUNT`` must count every failed burst. Two tenants'
-       descriptor reads fail back to back and ``RING_FAULT_COUNT`` must be
-       2. Every burst of a FILL fails, its write responses held and released
-       in consecutive cycles, and ``WR_ERR_COUNT`` must count each.
+       Then two tenants' DECODEs fail together, and ``MEM_ERR_COUNT`` must
+       count every failed burst. Two PREFIX token-block reads, and then two
+       tenants' descriptor reads, are held and answered SLVERR in the cycles
+       of a DECODE's failing K/V bursts, one from their first error beat and
+       one 12 cycles later. ``MEM_ERR_COUNT`` must count each failed read,
+       and ``RING_FAULT_COUNT`` must be 2. Last, the write responses of a
+       FILL whose bursts all fail and of two tenants' failing completion
+       writes are held and released in one cycle, and ``WR_ERR_COUNT`` must
+       count all six and ``RING_FAULT_COUNT`` must be 2 again. The test fails
+       if no host error meets an HBM error in one cycle.
    * - filllen
      - Sequence 5 holds 40 tokens. A DECODE of 20 beats and FILLs of block 1
        of 3, 65, 67, 68 and 69 beats (66 is right at H = 1) must each

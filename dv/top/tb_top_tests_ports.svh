@@ -306,20 +306,39 @@ task automatic test_ports_creditlag();
   if (slot_faults != 0) $display("creditlag: %0d cycles of credit high with every slot held", slot_faults);
 endtask
 
-// due cycle of a response that a memory model holds until the test releases it
+// cycles in which the host port and an HBM port both take an error response
+int unsigned errors_met_read;
+int unsigned errors_met_write;
+
+always @(posedge clk_i) begin
+  if (host_rvalid && host_rready && host_rresp == 2'(AxiSlverr) && hbm_error_beat()) errors_met_read++;
+  if (host_bvalid && host_bready && host_bresp == 2'(AxiSlverr) && hbm_wr_bvalid && hbm_wr_bready &&
+      hbm_wr_bresp == 2'(AxiSlverr)) begin
+    errors_met_write++;
+  end
+end
+
+// due cycle of a read that the host model holds until the test releases it
 localparam longint unsigned PortsHeldDue = 64'hffff_ffff_ffff_ffff;
 
-// held responses of both memory models are released in one cycle
+// Write responses are delayed by a million cycles, held in effect, and those of both memory models are
+// released in one cycle.
+localparam int unsigned PortsWriteHold = 1000000;
+
 task automatic release_held_writes();
   foreach (u_hbm.b_queue[i]) begin
-    if (u_hbm.b_queue[i].due == PortsHeldDue) u_hbm.b_queue[i].due = u_hbm.cycle;
+    if (u_hbm.b_queue[i].due > u_hbm.cycle + PortsWriteHold / 2) u_hbm.b_queue[i].due = u_hbm.cycle;
   end
-  u_hbm.hold_writes(0, 0);
+  foreach (u_host.b_queue[i]) begin
+    if (u_host.b_queue[i].due > u_host.cycle + PortsWriteHold / 2) u_host.b_queue[i].due = u_host.cycle;
+  end
+  u_hbm.delay_writes(0, 0, 0);
+  u_host.delay_writes(0, 0, 0);
 endtask
 
 function automatic int unsigned held_hbm_writes();
   int unsigned count = 0;
-  foreach (u_hbm.b_queue[i]) if (u_hbm.b_queue[i].due == PortsHeldDue) count++;
+  foreach (u_hbm.b_queue[i]) if (u_hbm.b_queue[i].due > u_hbm.cycle + PortsWriteHold / 2) count++;
   return count;
 endfunction
 
@@ -337,6 +356,12 @@ function automatic bit hbm_error_beat();
     if (hbm_rd_rvalid[l] && hbm_rd_rready[l] && hbm_rd_rresp[l] == 2'(AxiSlverr)) return 1'b1;
   end
   return 1'b0;
+endfunction
+
+function automatic int unsigned held_host_writes();
+  int unsigned count = 0;
+  foreach (u_host.b_queue[i]) if (u_host.b_queue[i].due > u_host.cycle + PortsWriteHold / 2) count++;
+  return count;
 endfunction
 
 function automatic int unsigned held_host_reads();
@@ -357,7 +382,7 @@ task automatic test_ports_errcount();
   bit [31:0] data;
 
   start_block(1);
-  for (int unsigned t = 0; t < 4; t++) standard_tenant(t, 1, 256, 8);
+  for (int unsigned t = 0; t < 6; t++) standard_tenant(t, 1, 256, 8);
   apply_settings();
   u_hbm.set_ordering(1'b0, 1'b0);
   u_hbm.set_latency(1'b0, 200, 200, 200);
@@ -457,7 +482,9 @@ task automatic test_ports_errcount();
   check_usage(0);
   check_usage(1);
 
-  // two tenants' descriptor reads fail back to back
+  // Two tenants' descriptor reads fail while a DECODE's K/V bursts do, released as the token reads were.
+  // Each is a ring fault and a failed read.
+  reg_write(RegMemErrCount, 0);
   reg_write(RegRingFaultCount, 0);
   u_host.hold_reads(SqBase + RingStride * 2, SqBase + RingStride * 4);
   u_host.inject_read_error(SqBase + RingStride * 2, SqBase + RingStride * 4, 2);
@@ -469,10 +496,21 @@ task automatic test_ports_errcount();
     waited += 8;
   end
   if (held_host_reads() < 2) fail("errcount: the descriptor reads of tenants 2 and 3 were not issued");
-  foreach (u_host.rd_sched.bursts[i]) begin
-    if (u_host.rd_sched.bursts[i].due == PortsHeldDue) u_host.rd_sched.bursts[i].due = u_host.cycle;
+  lo = kv_addr(Build, KvBase, heads, dut_page(3, 2), 0, 0, 0);
+  read_errors = u_hbm.read_errors;
+  u_hbm.inject_read_error(lo, lo + PageHeadBytes * heads, 1000);
+  send_decode(0, 3, 0, 0, 64, 1'b0, ModeRandom, 321);
+  sb.expected[int'(next_tag)-1].status = ST_MEM_ERROR;
+  waited = 0;
+  while (!hbm_error_beat() && waited < 5000) begin
+    cycles(1);
+    waited++;
   end
+  release_held_reads(1);
+  cycles(12);
+  release_held_reads(1);
   u_host.hold_reads(0, 0);
+  drain("descriptor and K/V read errors together");
   for (int unsigned t = 2; t < 4; t++) begin
     waited = 0;
     do begin
@@ -482,15 +520,34 @@ task automatic test_ports_errcount();
     end while (!data[1] && waited < 5000);
     if (!data[1]) fail($sformatf("errcount: RING_STATUS.FAULT of tenant %0d not set", t));
   end
-  reg_expect(RegRingFaultCount, 2, "RING_FAULT_COUNT after two descriptor read errors");
+  u_hbm.inject_read_error(0, 0, 0);
   u_host.inject_read_error(0, 0, 0);
+  cycles(20);
+  read_errors = u_hbm.read_errors - read_errors;
+  reg_expect(RegRingFaultCount, 2, "RING_FAULT_COUNT after two descriptor read errors");
+  $display("errcount: %s build, %0d cycles with error beats on the host and an HBM port together", BuildName,
+           errors_met_read);
+  if (errors_met_read == 0) fail("errcount: no host read error met an HBM read error in one cycle");
+  reg_expect(RegMemErrCount, 32'(read_errors) + 2, "MEM_ERR_COUNT after descriptor and K/V read errors together");
 
-  // every burst of a FILL fails, and the responses come in consecutive cycles
+  // Every burst of a FILL fails, and two tenants' completion writes fail. The responses are held and
+  // released in one cycle, so the two ports answer errors in the same cycles.
   reg_write(RegWrErrCount, 0);
+  reg_write(RegRingFaultCount, 0);
+  u_host.delay_writes(CqBase + RingStride * 4, CqBase + RingStride * 6, PortsWriteHold);
+  u_host.inject_write_error(CqBase + RingStride * 4, CqBase + RingStride * 6, 2);
+  submit(4, make_desc(OP_OPEN, 0, 60, 0, 0, 0, 64'h6004), index);
+  submit(5, make_desc(OP_OPEN, 0, 61, 0, 0, 0, 64'h6005), index);
+  waited = 0;
+  while (held_host_writes() < 2 && waited < 20000) begin
+    cycles(8);
+    waited += 8;
+  end
+  if (held_host_writes() < 2) fail("errcount: the completion writes of tenants 4 and 5 were not issued");
   lo = kv_addr(Build, KvBase, heads, dut_page(3, 0), 0, 0, 0);
   write_errors = u_hbm.write_errors;
   u_hbm.inject_write_error(lo, lo + PageHeadBytes * heads, 1000);
-  u_hbm.hold_writes(lo, lo + PageHeadBytes * heads);
+  u_hbm.delay_writes(lo, lo + PageHeadBytes * heads, PortsWriteHold);
   fill_fails = 1'b1;
   send_fill(0, 3, 0, ModeRandom, 323, ST_MEM_ERROR);
   fill_fails = 1'b0;
@@ -500,14 +557,27 @@ task automatic test_ports_errcount();
     waited += 4;
   end
   release_held_writes();
-  drain("fill with write errors");
+  drain("fill and completion write errors together");
+  for (int unsigned t = 4; t < 6; t++) begin
+    waited = 0;
+    do begin
+      cycles(16);
+      waited += 16;
+      reg_read(treg(t, TenRingStatus), data);
+    end while (!data[1] && waited < 5000);
+    if (!data[1]) fail($sformatf("errcount: RING_STATUS.FAULT of tenant %0d not set", t));
+  end
   u_hbm.inject_write_error(0, 0, 0);
+  u_host.inject_write_error(0, 0, 0);
   cycles(20);
   write_errors = u_hbm.write_errors - write_errors;
   $display("errcount: %s build, %0d HBM write bursts answered SLVERR for one FILL", BuildName, write_errors);
-  reg_expect(RegWrErrCount, 32'(write_errors), "WR_ERR_COUNT after a FILL whose bursts all fail");
+  reg_expect(RegRingFaultCount, 2, "RING_FAULT_COUNT after two completion write errors");
+  $display("errcount: %s build, %0d cycles with error responses on both write ports", BuildName, errors_met_write);
+  if (errors_met_write == 0) fail("errcount: no host write error met an HBM write error in one cycle");
+  reg_expect(RegWrErrCount, 32'(write_errors) + 2, "WR_ERR_COUNT after FILL and completion write errors together");
   reg_read(RegErrStatus, data);
-  if (!data[1]) fail("errcount: ERR_STATUS.MEM_WRITE not set");
+  if (data[2:0] != 3'b111) fail($sformatf("errcount: ERR_STATUS 0x%02h, MEM_READ, MEM_WRITE and RING_FAULT expected", data));
 endtask
 
 task automatic test_ports_filllen();
