@@ -131,6 +131,16 @@ test-top-fairorder-$(1): $$(TOP_MODEL_LIB)
 	$$(call sim_test_random_state,dv/top/tb_$(1).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(2),fk_top,+test=fairness +fair_order $$(if $$(FAIR_TOKENS),+fair_tokens=$$(FAIR_TOKENS)))
 endef
 
+# faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals
+PORT_TESTS := echo slothold filllen creditlag errcount
+TOP_TESTS_LARGE += $(PORT_TESTS)
+TOP_TESTS_SMALL += $(PORT_TESTS)
+TOP_SEED_echo := 211
+TOP_SEED_slothold := 212
+TOP_SEED_errcount := 213
+TOP_SEED_filllen := 214
+TOP_SEED_creditlag := 215
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
