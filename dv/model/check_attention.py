@@ -152,6 +152,11 @@ def directed_cases(rng):
         cases.append((name, bf16_codes(np.tile(q, HEADS)), fp8_from(k), fp8_from(v), bf16_codes([k_scale] * 2),
                       bf16_codes([1.0] * 2), 32))
 
+    # V scales at the bottom of BF16's range, so most outputs are subnormal
+    for name, scale in [("subnormal outputs", 2.0 ** -130), ("smallest V scale", 2.0 ** -133)]:
+        q, k, v, ks, vs = random_case(rng, 40)
+        cases.append((name, q, k, v, ks, bf16_codes([scale] * 3), 40))
+
     # single token, partly filled last page, masked row
     q, k, v, ks, vs = random_case(rng, 1)
     cases.append(("single token", q, k, v, ks, vs, 1))

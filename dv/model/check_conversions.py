@@ -137,6 +137,45 @@ def check_bf16(lib, rng):
         expect(bf16_code_same(got, want), f"bf16 from float64 {value!r}: {got:#06x} against {want:#06x}")
 
 
+def check_bf16_subnormal(lib):
+    """Outputs at the bottom of the range round to nearest even into subnormals and never flush."""
+    tiny = 2.0 ** -133
+    produced = set()
+    for sign in (1.0, -1.0):
+        sign_bit = 0x8000 if sign < 0 else 0
+        for m in range(129):
+            exact = sign * m * tiny
+            got = lib.fk_bf16_from_double(exact)
+            expect(got == sign_bit | m, f"bf16 from {m} x 2^-133: {got:#06x} against {sign_bit | m:#06x}")
+            if m == 128:
+                continue
+            middle = sign * (m + 0.5) * tiny
+            even = m + (m & 1)
+            inputs = [(middle, even), (np.nextafter(middle, 0.0), m), (np.nextafter(middle, sign), m + 1),
+                      (sign * (m + 0.25) * tiny, m), (sign * (m + 0.75) * tiny, m + 1)]
+            for value, want in inputs:
+                want_code = sign_bit | want if want else (sign_bit if sign < 0 else 0)
+                got = lib.fk_bf16_from_double(float(value))
+                expect(got == want_code, f"bf16 from float64 {value!r}: {got:#06x} against {want_code:#06x}")
+                expect(got == bf16_round_bits(value), f"bf16 from float64 {value!r}: {got:#06x} against the bit rounding")
+                ml = int(np.array([value], dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)[0])
+                if float(np.float32(value)) == value:
+                    expect(got == ml, f"bf16 from float32 {value!r}: {got:#06x} against ml-dtypes {ml:#06x}")
+                produced.add(got)
+    # every subnormal code of both signs, and 2^-126 from below
+    for code in list(range(0x0001, 0x0081)) + list(range(0x8001, 0x8081)):
+        expect(code in produced, f"bf16 code {code:#06x} is not produced by rounding")
+    # below half the smallest subnormal, and the smallest normal from just below
+    for value, want in [(2.0 ** -134, 0x0000), (np.nextafter(2.0 ** -134, 1.0), 0x0001), (2.0 ** -140, 0x0000),
+                        (-(2.0 ** -134), 0x8000), (np.nextafter(2.0 ** -126, 0.0), 0x0080),
+                        (2.0 ** -126 - 2.0 ** -135, 0x0080), (2.0 ** -126 - 2.0 ** -134, 0x0080),
+                        (2.0 ** -126 - 3 * 2.0 ** -135, 0x007F)]:
+        got = lib.fk_bf16_from_double(float(value))
+        expect(got == want, f"bf16 from float64 {value!r}: {got:#06x} against {want:#06x}")
+    expect(lib.fk_bf16_ulp(2.0 ** -127) == tiny and lib.fk_bf16_ulp(2.0 ** -126) == tiny
+           and lib.fk_bf16_ulp(2.0 ** -125) == 2.0 ** -132, "bf16 ulp at the bottom of the range")
+
+
 def check_crc(lib):
     text = np.frombuffer(b"123456789", dtype=np.uint8).copy()
     got = lib.fk_crc64(fk_model_lib.as_pointer(text), 9) & (2 ** 64 - 1)
@@ -149,6 +188,7 @@ def main():
     with np.errstate(invalid="ignore"):
         check_fp8(lib, rng)
         check_bf16(lib, rng)
+        check_bf16_subnormal(lib)
     check_crc(lib)
     shown = [text for text in FAILURES if text]
     for text in shown:
