@@ -395,6 +395,17 @@ Targets
 Weaknesses
 ----------
 
+* The Numerics section defines ulp(o) by the exponent of o alone, which
+  below 2^-126 gives a spacing finer than that of BF16. The model and the
+  tests take 2^-133, the spacing of BF16 subnormals, as ulp(o) for
+  abs(o) < 2^-126.
+* The share tests measure one window of 50,000 cycles, as the requirement
+  is read. Over consecutive windows the shares move by more than 3%: with
+  ``+share_windows=6``, ``make test-top-fairmixed-large`` finds tenant 1
+  (weight 3) 3.7% over and tenant 5 (weight 7) 3.1% under in the second
+  window and fails three of the six, and ``make test-top-fairdesc-large``
+  fails four of the six.
+
 * The isolation tests treeisorand, releaseiso and unpiniso, which failed on
   the RTL before the fixed record schedule and pass on it, check the compared
   traffic against the specification only and not against the model, so page
@@ -690,6 +701,12 @@ Weaknesses
 
 Tests
 -----
+
+* ``make test-top-subnormal-large`` and ``-small`` fail. Results below
+  2^-126 come out as +0, both where they are exact (2^-126 to 2^-133, and
+  -2^-130) and where they round between subnormals.
+* ``make test-top-fairdesc-large`` fails. With the weights 8 down to 1,
+  tenant 3 (weight 5) fetches 4.2% less than its weight share.
 
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build

@@ -161,6 +161,11 @@ well are named where the top level does not reach it in full.
      - Numerics, Score range
      - accuracy, scorerange
      - ``decode_ok``
+   * - outputs at the bottom of BF16's range, exact subnormal results and
+       rounding into and out of subnormals
+     - Numerics
+     - subnormal
+     - ``decode_single_token``
    * - FILL of a node and its filled bit
      - FILL packet, Lookup
      - prefix, r2, nodestep
@@ -385,7 +390,7 @@ well are named where the top level does not reach it in full.
      - ``command_long_prefix``
    * - weighted deficit round robin within 3% of the weight shares
      - Deficit round robin
-     - fairness, batchfair, batchperf
+     - fairness, fairmixed, fairdesc, fairinter, batchfair, batchperf
      - ``eight_tenants_active``
    * - batches of up to four, members of different lengths
      - Admission and batches
@@ -782,6 +787,97 @@ rule is that of the Performance section of the specification.
 The figures are those of ``make test-top-batchperf-large`` and
 ``make test-top-batchperf-small``. The bound is the page fetches per decoded
 block.
+
+Bottom of the BF16 range
+------------------------
+
+``subnormal`` sends DECODEs whose results lie at the bottom of BF16's range,
+on both builds. Every token of a case holds one FP8 value of V in all
+dimensions, and its page has a K scale of 1.0 and a V scale that is itself a
+normal or subnormal BF16 value. In the first cases one token of V 1.0 under
+the V scale 2^e gives the exact result 2^e in every element, and every
+element must equal its BF16 code bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - result
+     - BF16 code
+   * - 2^-124, 2^-125
+     - 0x0180, 0x0100
+   * - 2^-126
+     - 0x0080
+   * - 2^-127 to 2^-133
+     - 0x0040 down to 0x0001
+   * - -2^-130 (V of -1.0)
+     - 0x8008
+
+In the other cases K is zero, so every token has the same weight and the
+result is the mean of V under the scale. These results round between two
+subnormals or across 2^-126 and are held to the bound of the Numerics section
+against the model's float64 result. The model's own BF16 code must equal the
+value rounded to nearest even below, so a model that flushes subnormals fails
+the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 32 20 20
+
+   * - tokens
+     - V scale
+     - V
+     - result
+     - BF16 code
+   * - 16
+     - 2^-127
+     - 1.875 once, 2.0 otherwise
+     - 127.5 x 2^-133
+     - 0x0080
+   * - 32
+     - 2^-127
+     - 1.875 once, 2.0 otherwise
+     - 127.75 x 2^-133
+     - 0x0080
+   * - 32
+     - 2^-126
+     - 0.875 once, 1.0 otherwise
+     - 127.5 x 2^-133
+     - 0x0080
+   * - 3
+     - 2^-133
+     - 72 once, 64 otherwise
+     - 200/3 x 2^-133
+     - 0x0043
+   * - 2
+     - 2^-133
+     - 1.0, 2.0
+     - 1.5 x 2^-133
+     - 0x0002
+
+Shares in other tenant orders
+-----------------------------
+
+``fairmixed``, ``fairdesc`` and ``fairinter`` measure the shares of eight
+tenants weighted 1 to 8 with the weights in other tenant orders than that of
+``fairness``: 8, 3, 4, 2, 6, 7, 5, 1 (fairmixed), 8 down to 1 (fairdesc) and
+1, 8, 2, 7, 3, 6, 4, 5 (fairinter), for tenants 0 to 7. All three run on the
+large build, and fairmixed also runs on the small build. Every tenant has one
+sequence of 512 tokens with H = 1 and a ``JOB_LIMIT`` of 4 (2 in the small
+build, whose 16 job slots the eight tenants share), and keeps that many
+DECODEs of the whole sequence outstanding, sending the next one as each result
+arrives. HBM answers every read after 200 cycles, and no port applies
+backpressure.
+
+The testbench takes a tenant as backlogged from the ports, while the K/V
+beats requested on the read ports for the tenant's pages are fewer than 2,048
+for every DECODE whose last beat q_in has accepted. The window of 50,000
+cycles starts once all eight tenants have been backlogged together for 400
+cycles, and a tenant that is not backlogged in any cycle of the window fails
+the test. Fetched bytes are the K/V read beats by the owner of the page. Each
+tenant's share must be within 3% of its weight share, relative to that share,
+as in ``fairness``. The plusarg ``+share_windows=N`` measures N windows one
+after the other.
 
 Cover points hit
 ----------------

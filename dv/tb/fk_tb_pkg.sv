@@ -301,6 +301,9 @@ package fk_tb_pkg;
     int unsigned tag;
     bit check_output = 1'b1;
     bit any_status;
+    // BF16 code that every output element must equal, where the result is exact; -1 when unused
+    int exact_code = -1;
+    bit show_first;
     beat_t q[32];
     beat_t chunk[int];
     int unsigned k_scale[int];
@@ -436,6 +439,33 @@ package fk_tb_pkg;
                      el / 128, el % 128), fk_att_bound(el / 128, el % 128));
             shown++;
           end
+        end
+      end
+
+      if (e.show_first) begin
+        $display("scoreboard: tag %0d seq %0d: element 0 is 0x%04h, reference 0x%04h", e.tag, e.seq, r.beats[1][15:0],
+                 fk_att_out_bf16(0, 0));
+      end
+
+      // exact results, bit for bit
+      if (e.exact_code >= 0) begin
+        if (fk_att_out_bf16(0, 0) != e.exact_code) begin
+          fail($sformatf("tag %0d: model gives 0x%04h where the exact result is 0x%04h", e.tag, fk_att_out_bf16(0, 0),
+                         e.exact_code));
+        end
+        failures = 0;
+        shown = 0;
+        for (int el = 0; el < 1024; el++) begin
+          got = int'(r.beats[1+el/32][16*(el%32)+:16]);
+          if (got != e.exact_code) begin
+            if (shown < 4) $display("  element %0d: got 0x%04h, exact 0x%04h", el, got, e.exact_code);
+            shown++;
+            failures++;
+          end
+        end
+        if (failures != 0) begin
+          fail($sformatf("tag %0d: %0d of 1024 output elements differ from the exact result 0x%04h (seq %0d)", e.tag,
+                         failures, e.exact_code, e.seq));
         end
       end
     endfunction

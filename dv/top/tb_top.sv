@@ -1139,6 +1139,7 @@ module tb;
   `include "tb_top_tests_faults.svh"
   `include "tb_top_tests_iso.svh"
   `include "tb_top_tests_iso2.svh"
+  `include "tb_top_tests_numerics.svh"
   `include "tb_top_cover.svh"
 
   initial begin
@@ -1175,6 +1176,8 @@ module tb;
       "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);
+      "subnormal": test_subnormal();
+      "fairmixed", "fairdesc", "fairinter": test_fair_order(test_name);
       default: run_decode_test(test_name);
     endcase
 

@@ -121,6 +121,14 @@ TOP_SEED_treeisorand := 207
 TOP_SEED_releaseiso := 208
 TOP_SEED_unpiniso := 209
 
+# outputs at the bottom of BF16's range, and fair shares with the weights in other tenant orders
+TOP_TESTS_LARGE += subnormal fairmixed fairdesc fairinter
+TOP_TESTS_SMALL += subnormal fairmixed
+TOP_SEED_subnormal := 211
+TOP_SEED_fairmixed := 212
+TOP_SEED_fairdesc := 213
+TOP_SEED_fairinter := 214
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
