@@ -141,6 +141,14 @@ TOP_SEED_errcount := 213
 TOP_SEED_filllen := 214
 TOP_SEED_creditlag := 215
 
+# outputs at the bottom of BF16's range, and fair shares with the weights in other tenant orders
+TOP_TESTS_LARGE += subnormal fairmixed fairdesc fairinter
+TOP_TESTS_SMALL += subnormal fairmixed
+TOP_SEED_subnormal := 216
+TOP_SEED_fairmixed := 217
+TOP_SEED_fairdesc := 218
+TOP_SEED_fairinter := 219
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
