@@ -1669,3 +1669,151 @@ fraction. All of them held. The one finding was a gap in the tests.
        2^-126, -0 and ties just above 2^-126.
      - ``make test-array``, whose rounding rows fail on a copy of fk_pv_out
        that rounds ties up
+
+Review of the port faults and fair-share fixes
+----------------------------------------------
+
+Three plans were reviewed before their design work. The first holds a job
+slot until its header-only result has left att_out, echoes whole the header
+fields that a packet type does not use, and counts a FILL refused for its
+length as a packet error. The second grants a freed array context to the
+tenant furthest behind its weight share when contexts are scarce. The third
+rounds results below 2^-126 to BF16 subnormals and gives the running sums and
+l of fk_pv a 9-bit exponent. The plans were read with the specification, the
+microarchitecture and the RTL of fk_sched, fk_pv and their submodules. The
+committed changes were read on their branches, the first up to ff3ce1e, the
+second up to cb055e0 and the third up to 7f1b7d1. The second plan's rule was
+withdrawn after the review, so its branch changes only the unit bench, the
+top-level tests, the known issues and one sentence of the specification. The
+runs in the last column were made on copies of main and of the branches, some
+of them with probes added to the unit and top-level benches for this review
+only. The held turn of commit 3c717ba was also reviewed, in its merged form at
+6662ade, with runs on copies of main that carry probes in fk_sched and in the
+fairness test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Y1
+     - A FILL of two heads was sent with 132 beats, two more than its
+       length, and the source held the last two back. The slot's ingress
+       ended at the page's last beat with BAD_LENGTH, and the result was
+       sent about 2,780 cycles before the packet's TLAST was accepted,
+       although a result is sent only after the packet's last beat. With the
+       slot held until its result has left att_out, the slot and the
+       tenant's credit also came back before the packet had ended.
+     - medium
+     - Fixed. A FILL longer than its page drains to its TLAST with its slot
+       still in INGRESS and ends the slot there with BAD_LENGTH, and its
+       packet error is counted at that end.
+     - ``make test-sched``: the bench fails any result whose packet is
+       still being driven, and a directed case holds the last two beats of
+       a long FILL for 3,000 cycles (pass)
+   * - Y2
+     - The changes move the lines of five rows of the mutant table (m10,
+       m11, m15, m19 and m29) without changing their statements. The mutant
+       run then reports these rows as gone and drops them, and at one commit
+       the old line of m11 fell on another statement with the same text.
+     - low
+     - Fixed. The five rows name the new lines of their statements (570,
+       451, 199, 235 and 584).
+     - ``make mutants`` (the six rows whose lines moved or were drawn were
+       run alone with ``dv/mutants/run.py --ids``: five killed, m19 waived)
+   * - Y3
+     - The plan's failing case, weights 8, 3, 4, 2, 6, 7, 5 and 1 in the
+       unit bench with a tenant 13.7% under its share, came from the bench's
+       source. It presented a header without credit whenever every tenant
+       was at its JOB_LIMIT, and that header held q_in in 45,927 of the
+       50,000 cycles, so the tenant of weight 8 had no job for 8,416 of
+       them. The planned grant rule made the worst deviation 19.9%, where
+       main gave 16.3%.
+     - high
+     - Fixed in the bench. The grant rule was withdrawn, and admission stays
+       on the turns. The bench's source starts a header only while some
+       tenant has credit, as the top-level source does.
+     - ``make test-sched`` with ``+fair +order``: worst deviation 0.85% on
+       both builds with the RTL of main (pass)
+   * - Y4
+     - With a source that keeps every tenant backlogged, the top-level
+       fairness test with the same weights and 512-token jobs fails on the
+       large build, where tenant 1 is 4.2% over its share after a warm-up of
+       8,000 cycles. Every tenant was backlogged in every cycle of the
+       window. Tenant 1 had no credit left at either edge, while tenants 4,
+       5 and 6 ended the window with 18, 21 and 33 groups of credit earned
+       in it and not yet repaid. The planned grant rule gave 5.4% and left
+       the same credits at the end.
+     - high
+     - Fixed. A tenant whose turn starts while every context is held keeps
+       the turn while some held context has issued its last request, and
+       admits its job into the first context freed, so the tenants that hold
+       contexts no longer take its quantum. Y6 to Y8 are the review of this
+       change.
+     - ``make test-top-fairorder-large`` (1.1% before Y6's fix, 0.7% after
+       it), ``-small``, ``make test-top-fairdesc-large``, ``-fairmixed-*``
+       and ``-fairinter-large`` (pass)
+   * - Y5
+     - The top-level fairness test ran the ascending weights only, so the
+       order that had failed in the unit bench had no test at the level of
+       the acceptance criterion.
+     - medium
+     - Fixed. The top-level fairness test also runs with weights 8, 3, 4,
+       2, 6, 7, 5 and 1 and 512-token jobs on both builds, and in three more
+       orders (descending, 8, 3, 4, 2, 6, 7, 5, 1 with four queued jobs, and
+       one interleaved order).
+     - ``make test-top-fairorder-large`` and ``-small``
+   * - Y6
+     - A tenant that issues the last group of its only job with deficit left,
+       while no context is free, keeps the turn only if another context was
+       draining in the cycle of that issue, because the draining flag is a
+       cycle old. The specification holds the turn only for a tenant whose
+       turn comes while it waits. In the top-level fairness test with weights
+       8, 3, 4, 2, 6, 7, 5 and 1, such a tenant held in all 18 cases with
+       another context draining and passed in all 29 cases without one. One
+       of those holds lasted 495 cycles with 3 units of deficit left, and in
+       every cycle of every hold another tenant had a context with requests
+       left.
+     - medium
+     - Fixed. A hold requires a flag that is set when the turn advances and
+       cleared by the turn's first issue or admission. On a copy of main this
+       raised the read-beat fraction of that test from
+       0.912 to 0.985, and from 0.755 to 0.982 with 256-token jobs. No tenant
+       was more than 1.1% from its share in the fairness tests of either
+       build, and the unit bench passed.
+     - ``make test-top-fairorder-large``, which prints the read-beat fraction
+       (0.985), and with ``FAIR_TOKENS=256`` (0.981)
+   * - Y7
+     - The known issues give the cost of the hold as 2,833 burst groups
+       against 2,940 in the unit bench, but the second figure belongs to
+       another workload. On the same workload the unit bench issues 2,941
+       groups without the hold. At the top level the read-beat fraction of
+       the test with weights 8, 3, 4, 2, 6, 7, 5 and 1 falls from 0.985 to
+       0.912, and to 0.755 and 0.641 with 256-token and 128-token jobs. The
+       read-beat figures given as unchanged come from tests in which no hold
+       occurs.
+     - medium
+     - Fixed. The known issues and the README give the read-beat fractions
+       of the same workload, and the fairness test prints its fraction. No
+       floor is set on it, because no requirement gives one.
+     - ``make test-sched`` with ``+fair +order`` on a copy without the hold
+       (2,941 groups), and ``make test-top-fairorder-large`` with a probe
+       (0.912, or 0.985 without the hold)
+   * - Y8
+     - The assertion hold_without_issue cannot fail, because a context that
+       can issue puts its tenant among the working tenants, which ends the
+       hold, and the advance of the turn already excludes the hold. A copy
+       whose hold does not require a draining context passed every run of
+       the unit bench on both builds. Of the two top-level tests run on it,
+       only the batch fairness test failed, on its read-beat floor (0.847
+       against 0.90).
+     - low
+     - In part. The assertion hold_with_drain requires a draining context
+       in every cycle of a hold. No bench bounds the length of a hold, and no
+       case lets batches take all eight contexts with requests left while
+       another tenant waits (listed in the known issues).
+     - none

@@ -757,6 +757,9 @@ Tests
   bench). The third
   is read from fk_cmdq's fetch path, and the bench's random cases never
   issue a read in that cycle.
+* No test lets batches take all eight contexts with requests left while
+  another tenant waits for a context, and no bench bounds the length of a
+  held turn (review finding Y8 in doc/design_review.rst).
 * ``make test-top-creditlag-large`` and ``-small`` fail. Credit is still
   high in the second cycle after a header that takes the tenant's last job
   slot, one cycle later than it may be. A source that starts a header on
