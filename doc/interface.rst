@@ -280,9 +280,10 @@ that it will be refused (see `Packet checks`_).
 
 The header beat of a packet is accepted only while its tenant's credit is
 high. A source may present a header without credit, and the header then waits
-with ``q_in_tready_o`` low, which holds back the whole stream. Credit can fall
-in the cycle after a header is accepted, so a source must check it again
-before each packet.
+with ``q_in_tready_o`` low, which holds back the whole stream. When a header
+takes its tenant's last job slot or the last free slot, credit can still be
+high in the cycle after the header is accepted and is low from the next cycle
+on, so a source must check it again before each packet.
 
 A packet whose header alone shows that it will be refused is taken without
 credit and holds no job slot. It is drained to TLAST and answered by a

@@ -760,10 +760,6 @@ Tests
 * No test lets batches take all eight contexts with requests left while
   another tenant waits for a context, and no bench bounds the length of a
   held turn (review finding Y8 in doc/design_review.rst).
-* ``make test-top-creditlag-large`` and ``-small`` fail. Credit is still
-  high in the second cycle after a header that takes the tenant's last job
-  slot, one cycle later than it may be. A source that starts a header on
-  that credit holds back the whole stream until a slot is free.
 * Mutants m19 (fk_sched) and m26 (fk_pgm) are waived as equivalent. Each
   is proved equivalent to the RTL by eqy on its own unit of the small build
   (``make mutants-equiv``, doc/formal.rst), which is not part of CI. The

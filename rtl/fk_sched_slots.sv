@@ -176,6 +176,35 @@ module fk_sched_slots
   end
 
   // resident jobs and credits
+  //
+  // Credit follows the counts after this cycle's allocation and free. The allocation strobe
+  // comes late from the header checks, so it only selects among compares of registered counts.
+  logic [NumTenants-1:0] alloc_tenant;
+  logic [NumTenants-1:0] free_tenant;
+  logic [NumTenants-1:0] below_limit;
+  logic [NumTenants-1:0] below_limit_less_one;
+  logic [NumTenants-1:0] at_or_below_limit;
+  logic [NumTenants-1:0] below_limit_next;
+  logic slot_free_next;
+
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      alloc_tenant[t] = alloc_valid_i && (alloc_hdr_i.tenant == tenant_t'(t));
+      free_tenant[t] = free_i && (slot_hdr_q[free_idx_i].tenant == tenant_t'(t));
+      below_limit[t] = job_count_q[t] < tenant_cfg_i[t].job_limit;
+      below_limit_less_one[t] = (job_count_q[t] + 1'b1) < tenant_cfg_i[t].job_limit;
+      at_or_below_limit[t] = job_count_q[t] <= tenant_cfg_i[t].job_limit;
+      unique case ({alloc_tenant[t], free_tenant[t]})
+        2'b10: below_limit_next[t] = below_limit_less_one[t];
+        2'b01: below_limit_next[t] = at_or_below_limit[t];
+        default: below_limit_next[t] = below_limit[t];
+      endcase
+    end
+  end
+
+  // a freed slot is never the one allocated, which must be free already
+  assign slot_free_next = free_i || (alloc_valid_i ? !$onehot(~used) : !(&used));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < NumTenants; t++) begin
@@ -184,11 +213,8 @@ module fk_sched_slots
       credit_q <= '0;
     end else begin
       for (int t = 0; t < NumTenants; t++) begin
-        job_count_q[t] <= job_count_q[t] +
-            CountW'(alloc_valid_i && (alloc_hdr_i.tenant == tenant_t'(t))) -
-            CountW'(free_i && (slot_hdr_q[free_idx_i].tenant == tenant_t'(t)));
-        credit_q[t] <= sweep_done_i && free_valid_o && !teardown_mask_i[t] &&
-            (job_count_q[t] < tenant_cfg_i[t].job_limit);
+        job_count_q[t] <= job_count_q[t] + CountW'(alloc_tenant[t]) - CountW'(free_tenant[t]);
+        credit_q[t] <= sweep_done_i && slot_free_next && !teardown_mask_i[t] && below_limit_next[t];
       end
     end
   end
