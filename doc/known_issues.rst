@@ -108,8 +108,11 @@ Features and checks not yet in place
   the layout table (README, Layout) were laid out with ``make pnr-unit``,
   at most two at a time, under the port drive and loads, the fanout limit
   and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
-  fk_pgm, fk_qk and fk_pv on commit 30e437d and fk_sched on commit 4325398,
-  which hold the final RTL, and fk_lru and fk_rtree were laid out on
+  fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
+  and fk_sched on commit 4325398. The final RTL of fk_sched, with the held
+  turn limited to the start of a turn (2ca330c) and the credit taken after
+  the cycle's allocation and free, has no layout or proof of equivalence.
+  fk_lru and fk_rtree were laid out on
   commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
   fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
   in types that neither unit uses. Their routed netlists are proved equal
@@ -182,7 +185,7 @@ Features and checks not yet in place
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target
-  in every unit. Those 15 tests also run in ``make test``. In Verilator the
+  in every unit. Those 16 tests also run in ``make test``. In Verilator the
   cover point ``apb_error`` read 0 in the twelve top-level tests of the small
   build that were run there, among them smoke, where the simulator counts ten
   hits and the testbench sees every expected PSLVERR. The cause, probably
@@ -414,16 +417,9 @@ Targets
 Weaknesses
 ----------
 
-* The Numerics section defines ulp(o) by the exponent of o alone, which
-  below 2^-126 gives a spacing finer than that of BF16. The model and the
-  tests take 2^-133, the spacing of BF16 subnormals, as ulp(o) for
-  abs(o) < 2^-126.
 * The share tests measure one window of 50,000 cycles, as the requirement
-  is read. Over consecutive windows the shares move by more than 3%: with
-  ``+share_windows=6``, ``make test-top-fairmixed-large`` finds tenant 1
-  (weight 3) 3.7% over and tenant 5 (weight 7) 3.1% under in the second
-  window and fails three of the six, and ``make test-top-fairdesc-large``
-  fails four of the six.
+  is read. The shares over consecutive windows (``+share_windows=N``) have
+  not been measured on the RTL with the held turn.
 
 * The isolation tests treeisorand, releaseiso and unpiniso, which failed on
   the RTL before the fixed record schedule and pass on it, check the compared

@@ -79,16 +79,19 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   to X21 (`doc/design_review.rst`).
 - Layout (`make pnr-unit`, `make pnr-report`), under the port drive and
   loads of `syn/fk.sdc` with setup and hold judged at both corners: fk_btc,
-  fk_csr, fk_smx, fk_sched, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet
-  every target on this tree's final RTL (commits 30e437d and 4325398), the
-  last four at reduced sizes. fk_lru leaves 64 routing violations at its
+  fk_csr, fk_smx, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet every
+  target on their final RTL (commit 30e437d), the last four at reduced
+  sizes. fk_sched meets every target on the RTL of commit 4325398, which
+  precedes the final fk_sched (the held turn of 2ca330c and the credit
+  timing of `fk_sched_slots`). fk_lru leaves 64 routing violations at its
   link macros and fk_rtree misses setup at the slow corner by 335.3 ps, both
   laid out on commit 11cb47a, whose RTL of these units differs from the
   final one only in package types they do not use. `make pnr` has not been
   run as one target on one commit.
 - Equivalence (`make equiv`): the routed netlist of every unit is proved
-  equal to this tree's final RTL from every power-up state, those of
-  fk_sched and fk_pv with the stages of synthesis as hints.
+  equal to the RTL of the table's commit from every power-up state, those
+  of fk_sched and fk_pv with the stages of synthesis as hints. For every
+  unit but fk_sched that is the final RTL.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
@@ -230,7 +233,7 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 142 targets. `dv/known_failures.txt` lists none, and
+`make test` registers 158 targets. `dv/known_failures.txt` lists none, and
 the whole of `make test` has not been run on this tree (see
 `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
@@ -476,7 +479,10 @@ of about 4 to 18. TNS is the total negative setup slack.
 | fk_qk | small build, two heads | 104,632 | 7 | 24,610 | 46.7% | 630.4 | 0.0 | 42.3 | 890.8 | 0.0 | 5.0 | 0 | 0 | 3.5 | 30e437d | pass |
 | fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 30e437d | pass |
 
-The RTL column gives the commit that each unit was laid out on. Commits 30e437d and 4325398 hold this tree's final RTL of every unit (4325398 changes only the tools' notes).
+The RTL column gives the commit that each unit was laid out on. Commit
+30e437d holds the final RTL of every unit but fk_sched, whose layout on
+4325398 precedes the held turn of 2ca330c and the credit timing of
+`fk_sched_slots`.
 fk_lru and fk_rtree were laid out on commit 11cb47a, before the merge of the
 final RTL of fk_csr, fk_kvdma, fk_cmdq and fk_pv, which changed only
 `rtl/fk_pkg.sv` among their files, in types that neither unit uses. Their
@@ -523,7 +529,8 @@ table below used neither.
 
 The table gives the routed netlist of each layout in the layout table,
 proved with the default budget of 3,600 s, 6 GB and two threads against
-this tree's final RTL. For fk_lru and fk_rtree that RTL differs from the
+the RTL of the table's commit, which is the final RTL for every unit but
+fk_sched. For fk_lru and fk_rtree that RTL differs from the
 one they were laid out on only in package types that they do not use.
 The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, whose synthesis wrote the same netlist as that of `make pnr-unit` (compared byte for byte), and both synthesized netlists are proved too (85,333 cells in 75 s and 168,048 cells in 85 s). A unit that the
 layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
