@@ -109,9 +109,10 @@ Features and checks not yet in place
   at most two at a time, under the port drive and loads, the fanout limit
   and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
   fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
-  and fk_sched on commit 4325398. The final RTL of fk_sched, with the held
-  turn limited to the start of a turn (2ca330c) and the credit taken after
-  the cycle's allocation and free, has no layout or proof of equivalence.
+  and fk_sched on commit 47bc55f, which holds its final RTL. The routed
+  netlist of fk_sched's final layout has not been proved equal to its RTL.
+  fk_rtree was laid out again on this tree's final RTL and misses setup at
+  the slow corner by the same 335.3 ps (91,854 cells).
   fk_lru and fk_rtree were laid out on
   commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
   fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
@@ -743,6 +744,18 @@ Weaknesses
 Tests
 -----
 
+* ``make test-top-random3-small`` fails. Its fourth epoch takes 795,018
+  cycles, against 57,486 to 75,093 for the first three, and the test ends
+  at its cycle budget of 3,000,000 cycles. With the RTL of commit 36b4529
+  and this tree's testbench it fails the same way, so the long epoch is not
+  due to the fixes of the port faults, but its cause has not been found.
+  Whether it is a stall of the engine or a wait of the test is not known.
+* A header can be accepted in the cycle after a ``JOB_LIMIT`` lowered
+  through the shadow settings takes effect, while its tenant's credit is
+  already low, because the input buffer samples the credit a cycle ahead
+  of the handshake. The packet then waits in the buffer, holding back
+  q_in, until a slot of the tenant is freed. Found by reading the RTL; no
+  test drives it.
 * No test checks the filled-bit bound of P + 16 cycles after a FILL's
   result, the cycles of ``CQ_TAIL`` and ``irq_o`` after a completion's B
   handshake, or the last cycle in which a descriptor read can be presented

@@ -81,9 +81,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   loads of `syn/fk.sdc` with setup and hold judged at both corners: fk_btc,
   fk_csr, fk_smx, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet every
   target on their final RTL (commit 30e437d), the last four at reduced
-  sizes. fk_sched meets every target on the RTL of commit 4325398, which
-  precedes the final fk_sched (the held turn of 2ca330c and the credit
-  timing of `fk_sched_slots`). fk_lru leaves 64 routing violations at its
+  sizes. fk_sched meets every target on its final RTL (commit 47bc55f).
+  fk_lru leaves 64 routing violations at its
   link macros and fk_rtree misses setup at the slow corner by 335.3 ps, both
   laid out on commit 11cb47a, whose RTL of these units differs from the
   final one only in package types they do not use. `make pnr` has not been
@@ -91,7 +90,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
 - Equivalence (`make equiv`): the routed netlist of every unit is proved
   equal to the RTL of the table's commit from every power-up state, those
   of fk_sched and fk_pv with the stages of synthesis as hints. For every
-  unit but fk_sched that is the final RTL.
+  unit but fk_sched that is the final RTL. fk_sched's final layout
+  (47bc55f) has not been proved.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
@@ -472,7 +472,7 @@ of about 4 to 18. TNS is the total negative setup slack.
 | fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.0 | 30e437d | pass |
 | fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 1.8 | 30e437d | pass |
 | fk_rtree | full | 91,854 | 116 | 341,439 | 40.6% | -335.3 | -125,993.7 | 44.9 | 221.0 | 0.0 | 9.9 | 0 | 0 | 5.4 | 11cb47a | setup missed at WC |
-| fk_sched | full | 100,425 | 10 | 41,027 | 47.1% | 84.8 | 0.0 | 52.2 | 633.9 | 0.0 | 12.8 | 0 | 0 | 5.5 | 4325398 | pass |
+| fk_sched | full | 101,826 | 10 | 41,118 | 47.1% | 71.4 | 0.0 | 52.0 | 623.0 | 0.0 | 12.4 | 0 | 0 | 3.4 | 47bc55f | pass |
 | fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 10.1 | 30e437d | pass |
 | fk_kvdma | small build | 150,251 | 72 | 42,096 | 42.3% | 273.0 | 0.0 | 44.4 | 731.9 | 0.0 | 9.1 | 0 | 0 | 4.7 | 30e437d | pass |
 | fk_pgm | small build | 212,690 | 310 | 135,608 | 31.7% | 6.1 | 0.0 | 43.3 | 505.5 | 0.0 | 4.9 | 0 | 0 | 29.1 | 30e437d | pass |
@@ -480,9 +480,8 @@ of about 4 to 18. TNS is the total negative setup slack.
 | fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 30e437d | pass |
 
 The RTL column gives the commit that each unit was laid out on. Commit
-30e437d holds the final RTL of every unit but fk_sched, whose layout on
-4325398 precedes the held turn of 2ca330c and the credit timing of
-`fk_sched_slots`.
+30e437d holds the final RTL of every unit but fk_sched, and 47bc55f that
+of fk_sched.
 fk_lru and fk_rtree were laid out on commit 11cb47a, before the merge of the
 final RTL of fk_csr, fk_kvdma, fk_cmdq and fk_pv, which changed only
 `rtl/fk_pkg.sv` among their files, in types that neither unit uses. Their
@@ -529,8 +528,9 @@ table below used neither.
 
 The table gives the routed netlist of each layout in the layout table,
 proved with the default budget of 3,600 s, 6 GB and two threads against
-the RTL of the table's commit, which is the final RTL for every unit but
-fk_sched. For fk_lru and fk_rtree that RTL differs from the
+the RTL of the table's commit. That is the final RTL for every unit but
+fk_sched, whose proof is of its earlier layout on 4325398. Its final
+layout on 47bc55f has not been proved. For fk_lru and fk_rtree that RTL differs from the
 one they were laid out on only in package types that they do not use.
 The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, whose synthesis wrote the same netlist as that of `make pnr-unit` (compared byte for byte), and both synthesized netlists are proved too (85,333 cells in 75 s and 168,048 cells in 85 s). A unit that the
 layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
