@@ -233,9 +233,8 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 158 targets. `dv/known_failures.txt` lists none, and
-the whole of `make test` has not been run on this tree (see
-`doc/known_issues.rst`). All 30 rows of the mutant table are run
+`make test` registers 158 targets. `dv/known_failures.txt` lists one,
+`test-top-random3-small` (see `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
 below, and `doc/known_issues.rst` lists every miss and weakness.
 
