@@ -1817,3 +1817,39 @@ fairness test.
        case lets batches take all eight contexts with requests left while
        another tenant waits (listed in the known issues).
      - none
+
+Review of the credit timing
+---------------------------
+
+The change that takes each tenant's credit from its job count after the
+cycle's allocation and free (commit 47bc55f) was read with the sections on
+credit and acceptance, teardown, the reset sweep and the shadow settings,
+and with the RTL of fk_sched_slots, fk_sched_inbuf, fk_sched_ingress and
+the wiring of the slot moves in fk_sched. Allocation and free of one tenant
+or of two in one cycle, the last free slot taken while another is freed,
+JOB_LIMIT 0 and the largest limit, the count's width, a limit lowered while
+jobs are held, teardown in the same cycle and the input buffer's sampling
+of credit were worked cycle by cycle. No fault of the change was found, and
+no run was made for the review. One fault that predates it was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Z1
+     - Tenant t holds one job with JOB_LIMIT 2, and software lowers the
+       limit to 1 through the shadow settings. In the cycle in which the new
+       limit takes effect, the input buffer still sees the old credit for a
+       waiting header of t and takes it in the next cycle, while
+       ``q_credit_o[t]`` is already low. The header then waits in the
+       buffer, holding back q_in, until a slot of t is freed.
+     - low
+     - None yet. The packet is held as a header without credit would be,
+       but the handshake breaks the rule that a header is accepted only
+       while its tenant's credit is high. Listed in the known issues.
+     - none
