@@ -109,8 +109,7 @@ Features and checks not yet in place
   at most two at a time, under the port drive and loads, the fanout limit
   and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
   fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
-  and fk_sched on commit 47bc55f, which holds its final RTL. The routed
-  netlist of fk_sched's final layout has not been proved equal to its RTL.
+  and fk_sched on commit 47bc55f, which holds its final RTL.
   fk_rtree was laid out again on this tree's final RTL and misses setup at
   the slow corner by the same 335.3 ps (91,854 cells).
   fk_lru and fk_rtree were laid out on

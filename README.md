@@ -89,9 +89,8 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   run as one target on one commit.
 - Equivalence (`make equiv`): the routed netlist of every unit is proved
   equal to the RTL of the table's commit from every power-up state, those
-  of fk_sched and fk_pv with the stages of synthesis as hints. For every
-  unit but fk_sched that is the final RTL. fk_sched's final layout
-  (47bc55f) has not been proved.
+  of fk_sched and fk_pv with the stages of synthesis as hints. That is the
+  final RTL of every unit.
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
@@ -527,11 +526,9 @@ table below used neither.
 
 The table gives the routed netlist of each layout in the layout table,
 proved with the default budget of 3,600 s, 6 GB and two threads against
-the RTL of the table's commit. That is the final RTL for every unit but
-fk_sched, whose proof is of its earlier layout on 4325398. Its final
-layout on 47bc55f has not been proved. For fk_lru and fk_rtree that RTL differs from the
+the RTL of the table's commit, which is the final RTL of every unit. For fk_lru and fk_rtree that RTL differs from the
 one they were laid out on only in package types that they do not use.
-The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, whose synthesis wrote the same netlist as that of `make pnr-unit` (compared byte for byte), and both synthesized netlists are proved too (85,333 cells in 75 s and 168,048 cells in 85 s). A unit that the
+The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, and both synthesized netlists are proved too (86,767 cells in 55 s and 168,048 cells in 85 s). For fk_pv that synthesis wrote the same netlist as `make pnr-unit` (compared byte for byte); for fk_sched on 47bc55f the two netlists were not compared. A unit that the
 layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
 small build's sizes) is proved at that size, with the same parameters on
 both sides.
@@ -543,7 +540,7 @@ both sides.
 | fk_csr | 30e437d | 30e437d | 44,278 | equivalent (exit 0) | 25 s |
 | fk_smx | 30e437d | 30e437d | 56,092 | equivalent (exit 0) | 44 s |
 | fk_rtree | 11cb47a | 30e437d | 91,970 | equivalent (exit 0) | 41 s |
-| fk_sched | 4325398 | 4325398 | 100,435 | equivalent (exit 0), with hints | 91 s |
+| fk_sched | 47bc55f | 47bc55f | 101,836 | equivalent (exit 0), with hints | 60 s |
 | fk_cmdq | 30e437d | 30e437d | 127,703 | equivalent (exit 0) | 438 s |
 | fk_kvdma (small sizes) | 30e437d | 30e437d | 150,323 | equivalent (exit 0) | 61 s |
 | fk_pgm (small sizes) | 30e437d | 30e437d | 213,000 | equivalent (exit 0) | 192 s |
