@@ -110,13 +110,13 @@ Features and checks not yet in place
   and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
   fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
   and fk_sched on commit 47bc55f, which holds its final RTL.
-  fk_rtree was laid out again on this tree's final RTL and misses setup at
-  the slow corner by the same 335.3 ps (91,854 cells).
   fk_lru and fk_rtree were laid out on
   commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
   fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
   in types that neither unit uses. Their routed netlists are proved equal
-  to the final RTL.
+  to the final RTL. fk_rtree was laid out again on the final RTL (27bee0a)
+  and misses setup at the slow corner by the same 335.3 ps (91,854 cells).
+  That netlist was not proved.
 * fk_pgm (small build) meets every layout target under the present
   constraints on commit 30e437d with 6.1 ps of setup slack at the slow corner
   and 4.9 ps of hold slack at the fast corner (``make pnr-report
@@ -417,6 +417,12 @@ Targets
 Weaknesses
 ----------
 
+* A header can be accepted in the cycle after a ``JOB_LIMIT`` lowered
+  through the shadow settings takes effect, while its tenant's credit is
+  already low, because the input buffer samples the credit a cycle ahead
+  of the handshake. The packet then waits in the buffer, holding back
+  q_in, until a slot of the tenant is freed. Found by reading the RTL
+  (review finding Z1 in doc/design_review.rst), and no test drives it.
 * The share tests measure one window of 50,000 cycles, as the requirement
   is read. The shares over consecutive windows (``+share_windows=N``) have
   not been measured on the RTL with the held turn.
@@ -749,12 +755,6 @@ Tests
   and this tree's testbench it fails the same way, so the long epoch is not
   due to the fixes of the port faults, but its cause has not been found.
   Whether it is a stall of the engine or a wait of the test is not known.
-* A header can be accepted in the cycle after a ``JOB_LIMIT`` lowered
-  through the shadow settings takes effect, while its tenant's credit is
-  already low, because the input buffer samples the credit a cycle ahead
-  of the handshake. The packet then waits in the buffer, holding back
-  q_in, until a slot of the tenant is freed. Found by reading the RTL; no
-  test drives it.
 * No test checks the filled-bit bound of P + 16 cycles after a FILL's
   result, the cycles of ``CQ_TAIL`` and ``irq_o`` after a completion's B
   handshake, or the last cycle in which a descriptor read can be presented
