@@ -128,6 +128,7 @@ module fk_sched
   logic free_slot_valid;
   job_slot_t free_slot;
   logic [NumTenants-1:0] credit_q;
+  logic [NumTenants-1:0] credit_now;
 
   fk_sched_ingress #(
       .Build(Build)
@@ -136,7 +137,7 @@ module fk_sched
       .rst_ni,
       .sweep_done_i,
       .heads_i(global_cfg_i.heads),
-      .credit_i(credit_q),
+      .credit_now_i(credit_now),
       .teardown_mask_i,
       .free_slot_valid_i(free_slot_valid),
       .free_slot_i(free_slot),
@@ -624,7 +625,8 @@ module fk_sched
       .slot_wr_err_o(slot_wr_err_q),
       .older_o(older_q),
       .free_valid_o(free_slot_valid),
-      .credit_o(credit_q)
+      .credit_o(credit_q),
+      .credit_now_o(credit_now)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

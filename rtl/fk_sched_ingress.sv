@@ -14,7 +14,7 @@ module fk_sched_ingress
 
     input logic                       sweep_done_i,
     input logic      [           3:0] heads_i,
-    input logic      [NumTenants-1:0] credit_i,
+    input logic      [NumTenants-1:0] credit_now_i,
     input logic      [NumTenants-1:0] teardown_mask_i,
     input logic                       free_slot_valid_i,
     input job_slot_t                  free_slot_i,
@@ -105,6 +105,7 @@ module fk_sched_ingress
   logic in_ready;
   logic [StreamDataW-1:0] in_data;
   logic in_last;
+  hdr_decision_t in_decision;
 
   fk_sched_inbuf #(
       .Build(Build)
@@ -113,27 +114,28 @@ module fk_sched_ingress
       .rst_ni,
       .sweep_done_i,
       .heads_i,
-      .credit_i,
+      .credit_now_i,
       .teardown_mask_i,
-      .free_slot_valid_i,
-      .idle_i (state_q == ING_IDLE),
+      .idle_i(state_q == ING_IDLE),
       .q_in_tvalid_i,
       .q_in_tready_o,
       .q_in_tdata_i,
       .q_in_tlast_i,
       .valid_o(in_valid),
       .ready_i(in_ready),
-      .data_o (in_data),
-      .last_o (in_last)
+      .data_o(in_data),
+      .last_o(in_last),
+      .decision_o(in_decision)
   );
 
   q_hdr_t hdr_in;
   status_e hdr_refusal;
   status_e hdr_range;
+  status_e hdr_status;
+  logic hdr_check;
   logic hdr_refused;
   logic hdr_is_fill;
   logic hdr_append;
-  logic hdr_credit;
   logic [MaxHeads-1:0] fill_heads;
   logic [MaxHeads-1:0] hdr_writes;
   pkt_beat_t hdr_expect;
@@ -141,12 +143,25 @@ module fk_sched_ingress
   assign hdr_in = q_hdr_t'(in_data);
   assign hdr_is_fill = hdr_in.pkt_type == PKT_FILL;
   assign hdr_append = !hdr_is_fill && hdr_in.flags[HdrFlagAppend];
-  assign hdr_credit = credit_i[hdr_in.tenant[TenantIdxW-1:0]] && free_slot_valid_i;
   assign hdr_refusal = header_refusal(
       hdr_in, in_last, heads_i, teardown_mask_i[hdr_in.tenant[TenantIdxW-1:0]], NumTenants, NumSeqs
   );
   assign hdr_range = header_range(hdr_in);
-  assign hdr_refused = (hdr_refusal != ST_OK) || (hdr_range != ST_OK);
+
+  // The buffered header is checked again and can only lose the slot that its decision gave it. A
+  // teardown that starts after the decision then refuses it without a slot, and no header waits
+  // here for credit.
+  always_comb begin
+    if (in_decision.status != ST_OK) begin
+      hdr_status = in_decision.status;
+      hdr_check  = in_decision.check;
+    end else begin
+      hdr_status = (hdr_refusal != ST_OK) ? hdr_refusal : hdr_range;
+      hdr_check  = hdr_refusal == ST_OK;
+    end
+  end
+
+  assign hdr_refused = hdr_status != ST_OK;
 
   always_comb begin
     fill_heads = '0;
@@ -178,7 +193,8 @@ module fk_sched_ingress
   always_comb begin
     in_ready = 1'b0;
     unique case (state_q)
-      ING_IDLE: in_ready = sweep_done_i && (hdr_refused || hdr_credit);
+      // every header in the buffer was taken on its decision
+      ING_IDLE: in_ready = 1'b1;
       ING_PAYLOAD: in_ready = qbuf_wr_ready_i;
       ING_FILL: in_ready = fill_ready_i;
       ING_DROP: in_ready = 1'b1;
@@ -346,13 +362,13 @@ module fk_sched_ingress
           hdr_d = alloc_hdr_o;
           slot_d = free_slot_i;
           has_slot_d = !hdr_refused;
-          local_d = (hdr_refusal != ST_OK) ? hdr_refusal : hdr_range;
+          local_d = hdr_status;
           len_bad_d = in_last && type_known(hdr_in);
           beat_d = '0;
           expect_d = hdr_expect;
           owe_result_d = 1'b1;
-          check_valid_d = hdr_refusal == ST_OK;
-          check_sent_d = hdr_refusal == ST_OK;
+          check_valid_d = hdr_check;
+          check_sent_d = hdr_check;
           if (in_last) begin
             state_d = ING_FINISH;
           end else if (hdr_refused) begin

@@ -137,6 +137,13 @@ package fk_sched_pkg;
     job_slot_t slot;
   } err_sent_t;
 
+  // what the input buffer decided for a header it took: its refusal or range status, and whether
+  // the sequence table is asked
+  typedef struct packed {
+    status_e status;
+    logic check;
+  } hdr_decision_t;
+
   // header rules of q_in packets; the caller passes the torn-down bit of the header's tenant
   localparam int unsigned PacketMaxTokens = MaxBlocks * PageTokens;
 

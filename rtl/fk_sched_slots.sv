@@ -58,7 +58,8 @@ module fk_sched_slots
     output logic                               slot_wr_err_o[NumJobSlots],
     output logic        [NumJobSlots-1:0]      older_o      [NumJobSlots],
     output logic                               free_valid_o,
-    output logic        [ NumTenants-1:0]      credit_o
+    output logic        [ NumTenants-1:0]      credit_o,
+    output logic        [ NumTenants-1:0]      credit_now_o
 );
 
   localparam int unsigned CountW = JobSlotW + 1;
@@ -199,6 +200,14 @@ module fk_sched_slots
         2'b01: below_limit_next[t] = at_or_below_limit[t];
         default: below_limit_next[t] = below_limit[t];
       endcase
+    end
+  end
+
+  // credit of the registered counts and this cycle's settings, without this cycle's allocation
+  // and free, for the header decision
+  always_comb begin
+    for (int t = 0; t < NumTenants; t++) begin
+      credit_now_o[t] = sweep_done_i && free_valid_o && !teardown_mask_i[t] && below_limit[t];
     end
   end
 
