@@ -285,6 +285,15 @@ takes its tenant's last job slot or the last free slot, credit can still be
 high in the cycle after the header is accepted and is low from the next cycle
 on, so a source must check it again before each packet.
 
+A header is checked against the ``JOB_LIMIT`` and teardown state of the cycle
+before it is accepted, and credit follows a change of either one cycle late,
+as it follows the slot counts. A header accepted in the first cycle after an
+apply copy therefore counts against the former ``JOB_LIMIT``, and its tenant
+can hold one job slot more than its new limit until its jobs end. A packet
+accepted while its tenant's credit is high receives a job slot from its
+header, unless a teardown of its tenant has started since the cycle before
+(see `Teardown`_), and its body never waits for a slot.
+
 A packet whose header alone shows that it will be refused is taken without
 credit and holds no job slot. It is drained to TLAST and answered by a
 header-only result. Among these are a packet whose ``tenant`` is not below T
@@ -1203,7 +1212,9 @@ tenants in one cycle, at the next point where the scheduler is between page
 tasks, and ``APPLY.PENDING`` (and ``STATUS.APPLY_PENDING``) then reads 0. A
 shadow write made while an apply is pending is taken by that apply if it
 completes before the copy. Writing 1 while an apply is pending has no further
-effect. Commands and packets that start after the copy see the new settings.
+effect. Commands and packets that start after the copy see the new settings,
+except that a packet whose header is accepted in the first cycle after the
+copy is admitted on the former ``JOB_LIMIT`` (see `Credit and acceptance`_).
 A quota or reserve lowered below a tenant's usage refuses that tenant's new
 charges and never takes pages away.
 
@@ -2427,8 +2438,9 @@ Teardown
 Teardown of tenant t, started through the ``TEARDOWN`` register, removes all
 of t's state:
 
-#. ``q_credit_o[t]`` falls, and packets of t that start from then on are
-   refused with TORN_DOWN.
+#. Packets of t whose header is accepted in or after the cycle in which the
+   ``TEARDOWN`` write completes are refused with TORN_DOWN and hold no job
+   slot. ``q_credit_o[t]`` is low from the second cycle after that cycle.
 #. Packets of t that were accepted but have not entered an array context are
    answered with TORN_DOWN. Packets in an array context finish normally.
 #. Descriptors of t fetched from then on complete with TORN_DOWN. The ring
@@ -2445,7 +2457,9 @@ of t's state:
 #. Once every lookup of t has completed and no release of a failed PREFIX
    waits or runs, every open sequence of t is freed as by FREE, in
    ascending sequence number.
-#. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set.
+#. ``TEARDOWN.BUSY`` falls and ``ERR_STATUS.TEARDOWN_DONE`` is set. A
+   packet of t whose header is accepted in the first cycle in which ``BUSY``
+   reads 0 is still refused with TORN_DOWN.
 
 The command path takes the teardown once the command that it is running has
 ended. It ends a parked PREFIX of t within 8 cycles of the ``TEARDOWN`` write

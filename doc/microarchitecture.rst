@@ -1076,6 +1076,15 @@ headers, finish and err_result) and ``fk_sched_hint`` (the block-table hints).
 The top module selects jobs from the slots and drives the round robin. The header rules that both the input buffer and the
 parser apply are functions of ``fk_sched_pkg``.
 
+The input buffer decides each header in the cycle before it takes it, from
+the header rules and from a credit of the registered slot counts and that
+cycle's settings, and hands the decision to the parser with the header. No
+slot is allocated while the buffer is empty and a free only raises credit,
+so a header with credit is taken only while ``q_credit_o`` of its tenant is
+high. The parser checks the buffered header again, and this can only refuse
+a header that its decision admitted (after a teardown started in between),
+so the parser never waits for credit inside a packet.
+
 A header that shows on its own fields that its packet will be refused takes
 no job slot. Every other header takes a slot at once. The packet check is sent to fk_pgm in the
 cycle after the header, and for a DECODE the Q and K/V beats are written to
