@@ -180,6 +180,10 @@ well are named where the top level does not reach it in full.
      - Credit and acceptance
      - smoke, checklat, slothold, creditlag, every test with a job limit
      - ``header_waits_for_credit``, ``body_stall``
+   * - a header at each cycle around an APPLY that lowers ``JOB_LIMIT``
+     - Credit and acceptance, Shadow and apply
+     - applylimit
+     - ``header_waits_for_credit``, ``body_stall``
    * - att_out back-pressure
      - Streams
      - rstfirst
@@ -786,6 +790,23 @@ so that it fails only where a slot is released too early.
      - Tenant 0 with a ``JOB_LIMIT`` of 1 and tenant 1 with 2 send four
        DECODEs each. Credit must fall in the cycle after a header that takes
        the tenant's last slot.
+   * - applylimit
+     - Sequence 10 of tenant 0 and sequence 20 of tenant 1 hold 64 tokens,
+       and att_out_tready is held low. For each offset from -4 to 8 cycles,
+       tenant 0's ``JOB_LIMIT`` is set to 2 and applied, one DECODE of
+       tenant 0 is sent and its result left waiting, and the shadow
+       ``JOB_LIMIT`` is written as 1. A DECODE header of tenant 0 is then
+       presented, without regard to credit, at that offset from the setup
+       cycle of the write of 1 to ``APPLY.PENDING``, and two DECODEs of
+       tenant 1 follow it. Every header must be taken with its tenant's
+       credit high. ``q_in_tready_o`` must not stay low for more than 64
+       cycles inside a packet (the measured wait is 32, the Q read of one
+       admitted DECODE). While tenant 0 holds its ``JOB_LIMIT``, 2 before
+       ``APPLY.PENDING`` first reads 0 and 1 from then on, its credit must
+       be low from the second cycle on. If tenant 0's header was taken,
+       tenant 1's two headers must be taken within 1,000 cycles with att_out
+       stalled. att_out is then released, and every result is checked and
+       credit must return.
    * - errcount
      - Sequence 3 holds 64 tokens and H is 1. HBM answers after exactly 200
        cycles, in order, so the four K/V bursts of a block return together.

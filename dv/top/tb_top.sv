@@ -1155,6 +1155,7 @@ module tb;
   `include "tb_top_tests_iso.svh"
   `include "tb_top_tests_iso2.svh"
   `include "tb_top_tests_ports.svh"
+  `include "tb_top_tests_apply.svh"
   `include "tb_top_tests_numerics.svh"
   `include "tb_top_cover.svh"
 
@@ -1193,6 +1194,7 @@ module tb;
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);
       "echo", "slothold", "errcount", "filllen", "creditlag": run_ports_test(test_name);
+      "applylimit": run_apply_test(test_name);
       "subnormal": test_subnormal();
       "fairmixed", "fairdesc", "fairinter": test_fair_order(test_name);
       default: run_decode_test(test_name);

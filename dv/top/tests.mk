@@ -141,6 +141,11 @@ TOP_SEED_errcount := 213
 TOP_SEED_filllen := 214
 TOP_SEED_creditlag := 215
 
+# a header of a tenant at each cycle around the APPLY that lowers its job limit
+TOP_TESTS_LARGE += applylimit
+TOP_TESTS_SMALL += applylimit
+TOP_SEED_applylimit := 220
+
 # outputs at the bottom of BF16's range, and fair shares with the weights in other tenant orders
 TOP_TESTS_LARGE += subnormal fairmixed fairdesc fairinter
 TOP_TESTS_SMALL += subnormal fairmixed
