@@ -417,12 +417,6 @@ Targets
 Weaknesses
 ----------
 
-* A header can be accepted in the cycle after a ``JOB_LIMIT`` lowered
-  through the shadow settings takes effect, while its tenant's credit is
-  already low, because the input buffer samples the credit a cycle ahead
-  of the handshake. The packet then waits in the buffer, holding back
-  q_in, until a slot of the tenant is freed. Found by reading the RTL
-  (review finding Z1 in doc/design_review.rst), and no test drives it.
 * The share tests measure one window of 50,000 cycles, as the requirement
   is read. The shares over consecutive windows (``+share_windows=N``) have
   not been measured on the RTL with the held turn.

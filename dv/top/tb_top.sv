@@ -471,7 +471,7 @@ module tb;
       q_credit[q_in_tdata[23:16]] || credit_free_refusal(
       q_in_tdata, q_in_tlast
   ))
-  else $error("q_in: header of tenant %0d accepted without credit", q_in_tdata[23:16]);
+  else $error("q_in: header of tenant %0d accepted without credit", $sampled(q_in_tdata[23:16]));
 
   // test state
   fk_tb_scoreboard sb;
