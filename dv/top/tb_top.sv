@@ -1154,6 +1154,7 @@ module tb;
   `include "tb_top_tests_faults.svh"
   `include "tb_top_tests_iso.svh"
   `include "tb_top_tests_iso2.svh"
+  `include "tb_top_credit_check.svh"
   `include "tb_top_tests_ports.svh"
   `include "tb_top_tests_numerics.svh"
   `include "tb_top_cover.svh"
@@ -1163,6 +1164,7 @@ module tb;
     budget = 400000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("cycles=%d", budget));
+    if ($test$plusargs("credit_check")) credit_check_on = 1'b1;
     u_watchdog.arm(test_name, budget);
     errors = 0;
     $display("tb: test %s, %s build", test_name, BuildName);
@@ -1198,6 +1200,7 @@ module tb;
       default: run_decode_test(test_name);
     endcase
 
+    if (credit_check_on) credit_check_report();
     errors += sb.errors + check_errors;
     $display("tb: %0d results checked, %0d outputs compared, %0d protocol check failures", sb.matched,
              sb.output_checks, check_errors);

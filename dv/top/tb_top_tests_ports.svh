@@ -631,6 +631,7 @@ endtask
 
 task automatic run_ports_test(string name);
   longint unsigned first_cycle = port_cycle;
+  credit_check_on = 1'b1;
   case (name)
     "echo": test_ports_echo();
     "slothold": test_ports_slothold();
