@@ -178,7 +178,8 @@ well are named where the top level does not reach it in full.
      - ``fill_accepted``
    * - credit, headers without credit, TREADY inside a packet
      - Credit and acceptance
-     - smoke, checklat, slothold, creditlag, every test with a job limit
+     - smoke, checklat, slothold, creditlag, creditedge, every test with a
+       job limit
      - ``header_waits_for_credit``, ``body_stall``
    * - att_out back-pressure
      - Streams
@@ -412,7 +413,7 @@ well are named where the top level does not reach it in full.
      - ``hbm_every_lane_beat``
    * - teardown with lookups and packets in flight
      - Teardown
-     - teardown, tdlookup, pktorder
+     - teardown, tdlookup, pktorder, creditedge
      - ``teardown_started``, ``result_torn_down``, ``completion_aborted``
    * - read and write errors on every lane, the write port and the host port
      - Errors
@@ -754,6 +755,20 @@ checks it from the second cycle after the header, as the specification
 allows it to fall only in the cycle after. slothold starts one cycle later,
 so that it fails only where a slot is released too early.
 
+In these tests a port checker (``dv/top/tb_top_credit_check.svh``) also
+watches every header. A header that its fields alone do not refuse must be
+taken while its tenant's credit is high, or else while a teardown of the
+tenant is open, from the ``TEARDOWN`` write on APB until the credit is high
+again after it has fallen. Such a header must then be answered TORN_DOWN or
+BAD_LENGTH, the two checks that come first and that the fields cannot show.
+A TORN_DOWN answer needs a teardown that was open at the header or started
+before the result. Inside a DECODE, TREADY may stay low for at most 512
+cycles in a row, not counting cycles in which the HBM write port holds a
+beat. The specification sets no figure. The limit is twice the Q beats of
+all eight array contexts, since a Q read at admission is the known cause of
+such a wait, and the port tests see at most 32 cycles. Other tests turn the
+checker on with ``+credit_check``.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84
@@ -786,6 +801,24 @@ so that it fails only where a slot is released too early.
      - Tenant 0 with a ``JOB_LIMIT`` of 1 and tenant 1 with 2 send four
        DECODEs each. Credit must fall in the cycle after a header that takes
        the tenant's last slot.
+   * - creditedge
+     - Tenant 0 holds two DECODEs behind a stalled att_out. One process
+       counts cycles, starts the ``TEARDOWN`` write of tenant 0 and presents
+       a DECODE of the tenant at one offset from 4 cycles before the APB
+       setup cycle to 6 after, a trial for each offset. Then att_out is
+       released, every packet must be answered OK or TORN_DOWN and the
+       teardown must end. The same follows around the end of a teardown:
+       att_out is released at one phase of the lookup period, so the credit
+       returns in the same cycle of every trial, and the DECODE is
+       presented from 6 cycles before that cycle to 8 after. It must return
+       TORN_DOWN if it was taken without credit and BAD_SEQ, for the freed
+       sequence, if it was taken with credit. Last, tenants 2 and 3 hold
+       every job slot, first with DECODEs of a sequence that is not open,
+       which must all be taken, and then with DECODEs that pass. Headers of
+       tenants 4, 5 and 1 wait without credit, the first two of 2, 3, 4 or
+       33 beats, and one or two results are let out of att_out. Exactly as
+       many headers as freed slots must be taken, and every credit must be
+       low from the second cycle after the header that takes the last slot.
    * - errcount
      - Sequence 3 holds 64 tokens and H is 1. HBM answers after exactly 200
        cycles, in order, so the four K/V bursts of a block return together.

@@ -1156,6 +1156,7 @@ module tb;
   `include "tb_top_tests_iso2.svh"
   `include "tb_top_credit_check.svh"
   `include "tb_top_tests_ports.svh"
+  `include "tb_top_tests_creditedge.svh"
   `include "tb_top_tests_numerics.svh"
   `include "tb_top_cover.svh"
 
@@ -1195,6 +1196,7 @@ module tb;
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);
       "echo", "slothold", "errcount", "filllen", "creditlag": run_ports_test(test_name);
+      "creditedge": test_creditedge();
       "subnormal": test_subnormal();
       "fairmixed", "fairdesc", "fairinter": test_fair_order(test_name);
       default: run_decode_test(test_name);

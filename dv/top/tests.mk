@@ -131,8 +131,9 @@ test-top-fairorder-$(1): $$(TOP_MODEL_LIB)
 	$$(call sim_test_random_state,dv/top/tb_$(1).f,$$(call sim_c_library,$$(TOP_MODEL_LIB)),tb,$(2),fk_top,+test=fairness +fair_order $$(if $$(FAIR_TOKENS),+fair_tokens=$$(FAIR_TOKENS)))
 endef
 
-# faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals
-PORT_TESTS := echo slothold filllen creditlag errcount
+# faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals,
+# credit at the edges of a teardown and at the last free job slots
+PORT_TESTS := echo slothold filllen creditlag errcount creditedge
 TOP_TESTS_LARGE += $(PORT_TESTS)
 TOP_TESTS_SMALL += $(PORT_TESTS)
 TOP_SEED_echo := 211
@@ -140,6 +141,7 @@ TOP_SEED_slothold := 212
 TOP_SEED_errcount := 213
 TOP_SEED_filllen := 214
 TOP_SEED_creditlag := 215
+TOP_SEED_creditedge := 220
 
 # outputs at the bottom of BF16's range, and fair shares with the weights in other tenant orders
 TOP_TESTS_LARGE += subnormal fairmixed fairdesc fairinter
