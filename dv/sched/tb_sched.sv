@@ -233,6 +233,9 @@ module tb;
   bit hold_wr;
   bit hold_check;
   bit hold_err_done;
+  bit hold_finish;
+  bit drive_steady;
+  bit credit_rule_own;
   int drive_stop_at;
   bit credit_watch;
   int credit_watch_tenant;
@@ -854,6 +857,9 @@ module tb;
     hold_wr = 1'b0;
     hold_check = 1'b0;
     hold_err_done = 1'b0;
+    hold_finish = 1'b0;
+    drive_steady = 1'b0;
+    credit_rule_own = 1'b0;
     drive_stop_at = -1;
     credit_watch = 1'b0;
     credit_watch_tenant = 0;
@@ -1048,7 +1054,10 @@ module tb;
         p.may_tear = teardown_at >= 0 && p.tenant == teardown_tenant &&
             spec_rank(p.exp_status) > 4 && !(p.type_byte == PKT_FILL && p.body_ok);
         pkts[drv_tag] = p;
-        if (p.needs_slot && !credit_prev[p.tenant]) fail("header taken without credit");
+        // the credit of the cycle before the handshake; case_credit_change reads the handshake's own
+        if (p.needs_slot && !credit_prev[p.tenant] && !credit_rule_own) begin
+          fail("header taken without credit");
+        end
         if (p.needs_slot) begin
           if (slots_held[p.tenant] >= int'(tenant_cfg[p.tenant].job_limit)) begin
             fail($sformatf("header taken while tenant %0d holds %0d job slots", p.tenant,
@@ -1080,7 +1089,7 @@ module tb;
       end
       gen_packet();
     end
-    if (drv_busy && (fair_mode || rnd(85)) &&
+    if (drv_busy && (fair_mode || drive_steady || rnd(85)) &&
         !(drive_stop_at >= 0 && drv_idx >= drive_stop_at)) begin
       q_in_tvalid <= 1'b1;
       q_in_tdata  <= drv_data[drv_idx];
@@ -1299,7 +1308,7 @@ module tb;
     end
 
     // results
-    finish_ready <= rnd(fair_mode ? 100 : 60);
+    finish_ready <= rnd(fair_mode ? 100 : 60) && !hold_finish;
     err_result_ready <= rnd(fair_mode ? 100 : 60);
     if (finish_valid && finish_ready) begin
       int c = int'(finish.ctx);

@@ -1,6 +1,7 @@
 // Directed cases of the fk_sched bench (+directed): batch formation, the deficit carry-over,
 // the order of packet checks found in different units, the echo of unused header fields, the
-// count of FILLs refused for their length and the life of a job slot. Included in module tb.
+// count of FILLs refused for their length, the life of a job slot and credit while a job limit
+// or teardown mask changes. Included in module tb.
 
 localparam int DirSeqBase = 20;
 
@@ -660,6 +661,291 @@ task automatic case_slot_until_sent();
   $display("directed: job slots held until the result has left");
 endtask
 
+// Tenant 0 holds one job slot whose result is held back, and in cycle 0 its job limit falls
+// from 2 to 1, or its teardown mask is set or cleared, while a DECODE header of the tenant is
+// presented from cycle k, for k from -3 to 4.
+localparam int ChangeLimit = 0;
+localparam int ChangeTearSet = 1;
+localparam int ChangeTearClear = 2;
+localparam int ChangeRules = 7;
+// No other packet, Q load or appended K/V read uses the query buffer while the DECODE arrives,
+// so a wait inside it has no cause outside fk_sched's own pipeline.
+localparam int ChangeBeatWait = 8;
+// credit may come back up to two cycles after the tenant can take a slot again
+localparam int ChangeCreditRise = 2;
+localparam int ChangeHoldCycles = 200;
+
+bit change_watch;
+bit change_hold;
+int change_sweep;
+int change_offset;
+int change_cycle;
+int change_held;
+int change_slot_headers[$];
+bit change_in_packet;
+int change_beat;
+int change_wait;
+int change_longest_wait;
+int change_credit_due;
+bit change_last_mask;
+int change_reports;
+bit change_reported[ChangeRules];
+int change_rule_offsets[ChangeRules][$];
+bit change_stuck;
+
+function automatic string change_name(int sweep);
+  case (sweep)
+    ChangeLimit: return "job limit 2 to 1";
+    ChangeTearSet: return "teardown mask set";
+    default: return "teardown mask cleared";
+  endcase
+endfunction
+
+function automatic string change_rule_name(int rule);
+  case (rule)
+    0: return "header without credit";
+    1: return "wait inside a packet";
+    2: return "credit at the job limit";
+    3: return "credit in teardown";
+    4: return "no credit";
+    5: return "results missing";
+    default: return "packet error count";
+  endcase
+endfunction
+
+// the first break of each rule in a run
+function automatic void change_fail(int rule, string msg);
+  if (change_reported[rule]) return;
+  change_reported[rule] = 1'b1;
+  change_reports++;
+  change_rule_offsets[rule].push_back(change_offset);
+  fail($sformatf("credit change, %s, offset %0d, cycle %0d from the change: %s (%s)",
+                 change_name(change_sweep), change_offset, cycle - change_cycle, msg,
+                 change_rule_name(rule)));
+endfunction
+
+// q_in and the credit of tenant 0, sampled for the cycle that ends at this edge
+always @(posedge clk) begin
+  int held;
+  int due_held;
+  int limit;
+  if (rst_n && change_watch) begin
+    limit = int'(tenant_cfg[0].job_limit);
+    if (q_in_tvalid && q_in_tready) begin
+      if (!change_in_packet) begin
+        change_beat = 0;
+        if (!teardown_mask[0]) begin
+          if (!q_credit[0]) begin
+            change_fail(0, "header taken without credit, and its header does not refuse it");
+          end
+          change_slot_headers.push_back(cycle);
+        end
+      end
+      change_in_packet = !q_in_tlast;
+      change_beat++;
+      change_wait = 0;
+    end else if (change_in_packet && q_in_tvalid) begin
+      change_wait++;
+      if (change_wait > change_longest_wait) change_longest_wait = change_wait;
+      if (change_wait == ChangeBeatWait + 1) begin
+        change_fail(1, $sformatf("beat %0d of a taken packet waits from cycle %0d, over %0d cycles",
+                                 change_beat, cycle - ChangeBeatWait - change_cycle,
+                                 ChangeBeatWait));
+      end
+    end
+
+    // A header's slot counts against credit from the second cycle after it. Credit may fall in
+    // the cycle after the mask is set, as the specification gives no cycle for its fall.
+    if (change_hold) begin
+      held = change_held;
+      due_held = change_held;
+      foreach (change_slot_headers[i]) begin
+        if (change_slot_headers[i] <= cycle - 2) held++;
+        if (change_slot_headers[i] <= cycle - 1) due_held++;
+      end
+      if (q_credit[0] && held >= limit) begin
+        change_fail(2, $sformatf("credit while the tenant holds %0d job slots at a limit of %0d",
+                                 held, limit));
+      end
+      if (q_credit[0] && teardown_mask[0] && change_last_mask) begin
+        change_fail(3, "credit while the tenant is torn down");
+      end
+      change_credit_due = (!teardown_mask[0] && due_held < limit) ? change_credit_due + 1 : 0;
+      if (!q_credit[0] && change_credit_due > ChangeCreditRise) begin
+        change_fail(4, $sformatf("no credit while the tenant holds %0d job slots at a limit of %0d",
+                                 due_held, limit));
+      end
+    end
+    change_last_mask = teardown_mask[0];
+  end
+end
+
+task automatic credit_change_run(int sweep, int offset, int label);
+  int holder_tag;
+  int probe_tag;
+  int planned;
+  int unmatched_before;
+  int torn_before;
+  int waited;
+  bit changed;
+
+  unmatched_before = packet_errors - refusals;
+  torn_before = status_count[ST_TORN_DOWN];
+  tenant_cfg[0].job_limit = 6'd2;
+  change_sweep = sweep;
+  change_offset = offset;
+  change_cycle = cycle;
+  change_reported = '{default: 1'b0};
+
+  // a job of the tenant that holds its slot at finish
+  hold_finish = 1'b1;
+  hold_err_done = 1'b1;
+  queue_packet(dir_decode(label, 30, 1, 32));
+  wait_accepted(label);
+  holder_tag = tag_of(label);
+  waited = 0;
+  while (!(finish_valid && int'(finish.hdr.tag) == holder_tag) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 5000) begin
+    change_fail(5, "the holding job did not reach finish in 5000 cycles");
+    change_stuck = 1'b1;
+    return;
+  end
+  if (sweep == ChangeTearClear) teardown_mask[0] <= 1'b1;
+  repeat (10) @(posedge clk);
+
+  // the DECODE waits in the driver until its cycle, then is driven without gaps
+  drive_stop_at = 0;
+  drive_steady = 1'b1;
+  queue_packet(dir_decode(label + 1, 30, 0, 32));
+  while (!(drv_busy && pkts[drv_tag].label == label + 1)) @(posedge clk);
+  probe_tag = drv_tag;
+
+  change_held = 1;
+  change_slot_headers.delete();
+  change_in_packet = 1'b0;
+  change_wait = 0;
+  change_credit_due = 0;
+  change_last_mask = teardown_mask[0];
+  planned = cycle + 8;
+  change_cycle = planned;
+  change_watch = 1'b1;
+  change_hold = 1'b1;
+
+  // The job limit is copied only in a cycle that fk_sched allows, as the settings' apply does,
+  // so the change lands later if the allow is low.
+  changed = 1'b0;
+  do begin
+    @(posedge clk);
+    if (cycle == planned + offset - 2) drive_stop_at <= -1;
+    // a DECODE taken before the teardown may be answered TORN_DOWN or in full
+    if (sweep == ChangeTearSet && pkts[probe_tag].accepted) pkts[probe_tag].may_tear = 1'b1;
+    if (!changed && cycle >= planned - 1 && (sweep != ChangeLimit || apply_allow)) begin
+      changed = 1'b1;
+      change_cycle = cycle + 1;
+      change_offset = planned + offset - change_cycle;
+      case (sweep)
+        ChangeLimit: tenant_cfg[0].job_limit <= 6'd1;
+        ChangeTearSet: teardown_mask[0] <= 1'b1;
+        default: teardown_mask[0] <= 1'b0;
+      endcase
+      if (change_cycle != planned) begin
+        $display("directed: credit change, %s, offset %0d: settings applied %0d cycles late",
+                 change_name(sweep), offset, change_cycle - planned);
+      end
+    end
+  end while (!changed || cycle < change_cycle + ChangeHoldCycles);
+
+  // every packet is taken and answered once the results leave
+  change_hold = 1'b0;
+  hold_finish = 1'b0;
+  hold_err_done = 1'b0;
+  waited = 0;
+  while ((drv_busy || pending_results() != 0) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 5000) begin
+    change_fail(5, $sformatf("%0d results missing%s 5000 cycles after the results were released",
+                             pending_results(), drv_busy ? " and the DECODE not taken" : ""));
+    change_stuck = 1'b1;
+    return;
+  end
+  wait_idle();
+  change_watch = 1'b0;
+  drive_steady = 1'b0;
+  teardown_mask[0] <= 1'b0;
+  repeat (5) @(posedge clk);
+  // A DECODE taken just before the teardown can be refused by rule 4 while it still arrives,
+  // which counts it, or answered TORN_DOWN once it has arrived, which does not. The
+  // specification does not say where the one ends, so either count is taken.
+  if (sweep == ChangeTearSet && change_slot_headers.size() == 1 &&
+      status_count[ST_TORN_DOWN] == torn_before + 1 &&
+      packet_errors - refusals == unmatched_before + 1) begin
+    refusals++;
+    $display("directed: credit change, %s, offset %0d: DECODE taken before it counted as refused",
+             change_name(sweep), change_offset);
+  end
+  if (packet_errors - refusals != unmatched_before) begin
+    change_fail(6, $sformatf("%0d packet errors for %0d refused packets",
+                             packet_errors - unmatched_before, refusals));
+  end
+endtask
+
+task automatic case_credit_change();
+  int limit;
+  int failing[$];
+  int other[$];
+  int longest;
+  string list;
+  limit = tenant_cfg[0].job_limit;
+  credit_rule_own = 1'b1;
+  change_stuck = 1'b0;
+  for (int sweep = ChangeLimit; sweep <= ChangeTearClear && !change_stuck; sweep++) begin
+    failing.delete();
+    other.delete();
+    foreach (change_rule_offsets[rule]) change_rule_offsets[rule].delete();
+    longest = 0;
+    for (int k = -3; k <= 4 && !change_stuck; k++) begin
+      int errors_before = errors;
+      change_reports = 0;
+      change_longest_wait = 0;
+      credit_change_run(sweep, k, 300 + 100 * sweep + 2 * (k + 3));
+      if (change_longest_wait > longest) longest = change_longest_wait;
+      if (errors != errors_before) failing.push_back(k);
+      if (errors - errors_before > change_reports) other.push_back(k);
+    end
+    list = failing.size() ? "" : " none";
+    foreach (failing[i]) list = {list, $sformatf(" %0d", failing[i])};
+    foreach (change_rule_offsets[rule]) begin
+      if (change_rule_offsets[rule].size() == 0) continue;
+      list = {list, "; ", change_rule_name(rule), " at"};
+      foreach (change_rule_offsets[rule][i]) begin
+        list = {list, $sformatf(" %0d", change_rule_offsets[rule][i])};
+      end
+    end
+    if (other.size() != 0) begin
+      list = {list, "; other checks at"};
+      foreach (other[i]) list = {list, $sformatf(" %0d", other[i])};
+    end
+    $display("directed: credit change, %s: offsets failing%s; longest wait in a packet %0d cycles",
+             change_name(sweep), list, longest);
+  end
+  if (change_stuck) begin
+    fail("credit change: the remaining runs were left out");
+    change_watch = 1'b0;
+    change_hold = 1'b0;
+    hold_finish = 1'b0;
+    hold_err_done = 1'b0;
+    drive_steady = 1'b0;
+    drive_stop_at = -1;
+  end
+  credit_rule_own = 1'b0;
+  tenant_cfg[0].job_limit = 6'(limit);
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -675,6 +961,7 @@ task automatic run_directed();
   case_fill_length();
   case_fill_tail();
   case_slot_until_sent();
+  case_credit_change();
   // last, as it leaves the map port idle for the end-of-run check of the block tables
   case_late_ack();
   directed_done = 1'b1;
