@@ -285,14 +285,14 @@ takes its tenant's last job slot or the last free slot, credit can still be
 high in the cycle after the header is accepted and is low from the next cycle
 on, so a source must check it again before each packet.
 
-A header is checked against the ``JOB_LIMIT`` and teardown state of the cycle
-before it is accepted, and credit follows a change of either one cycle late,
-as it follows the slot counts. A header accepted in the first cycle after an
-apply copy therefore counts against the former ``JOB_LIMIT``, and its tenant
-can hold one job slot more than its new limit until its jobs end. A packet
-accepted while its tenant's credit is high receives a job slot from its
-header, unless a teardown of its tenant has started since the cycle before
-(see `Teardown`_), and its body never waits for a slot.
+A header is checked against the ``JOB_LIMIT`` of the cycle before it is
+accepted, and credit follows a change of ``JOB_LIMIT`` or of the teardown
+state one cycle late, as it follows the slot counts. A header accepted in the
+first cycle after an apply copy therefore counts against the former
+``JOB_LIMIT``, and its tenant can hold one job slot beyond what the new limit
+admits until its jobs end. A packet accepted while its tenant's credit is high
+receives a job slot from its header unless `Teardown`_ refuses it, and its
+body never waits for a slot.
 
 A packet whose header alone shows that it will be refused is taken without
 credit and holds no job slot. It is drained to TLAST and answered by a
@@ -1213,8 +1213,8 @@ tasks, and ``APPLY.PENDING`` (and ``STATUS.APPLY_PENDING``) then reads 0. A
 shadow write made while an apply is pending is taken by that apply if it
 completes before the copy. Writing 1 while an apply is pending has no further
 effect. Commands and packets that start after the copy see the new settings,
-except that a packet whose header is accepted in the first cycle after the
-copy is admitted on the former ``JOB_LIMIT`` (see `Credit and acceptance`_).
+except for the ``JOB_LIMIT`` of a packet accepted in the first cycle after the
+copy (see `Credit and acceptance`_).
 A quota or reserve lowered below a tenant's usage refuses that tenant's new
 charges and never takes pages away.
 

@@ -109,7 +109,7 @@ Features and checks not yet in place
   at most two at a time, under the port drive and loads, the fanout limit
   and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
   fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
-  and fk_sched on commit 47bc55f, which holds its final RTL.
+  and fk_sched on commit 533f8d6, which holds its final RTL.
   fk_lru and fk_rtree were laid out on
   commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
   fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
@@ -743,12 +743,23 @@ Weaknesses
 Tests
 -----
 
-* ``make test-top-random3-small`` fails. Its fourth epoch takes 795,018
-  cycles, against 57,486 to 75,093 for the first three, and the test ends
-  at its cycle budget of 3,000,000 cycles. With the RTL of commit 36b4529
-  and this tree's testbench it fails the same way, so the long epoch is not
-  due to the fixes of the port faults, but its cause has not been found.
-  Whether it is a stall of the engine or a wait of the test is not known.
+* ``make test-top-refusedslots-large`` and ``-small`` fail. With att_out
+  stalled, tenants 2 and 3 send one DECODE per job slot for a sequence that
+  is not open. Each is refused by the sequence table and holds its slot
+  until its header-only result has been sent, but only 11 are taken in
+  either build. The 12th header then waits with ``q_in_tready_o`` low while
+  its tenant's credit is high, holding back every tenant until att_out
+  drains. Read from the RTL, not probed: the parser holds the 11th packet's
+  header-only result until fk_sched_result has room for it and decides no
+  header meanwhile. The specification bounds no such wait, and the test
+  expects every job slot to be taken.
+* ``make test-top-random3-small`` passes on this RTL. On the RTL before the
+  single header decision its fourth epoch took 795,018 cycles, against
+  57,486 to 75,093 for the first three, and the test ended at its cycle
+  budget. The test applies its settings once and starts no teardown, so
+  that change is not known to be the cure: it moves the cycle in which
+  headers are taken, which changes the random traffic. The cause of the
+  long epoch was not found.
 * No test checks the filled-bit bound of P + 16 cycles after a FILL's
   result, the cycles of ``CQ_TAIL`` and ``irq_o`` after a completion's B
   handshake, or the last cycle in which a descriptor read can be presented

@@ -1199,6 +1199,7 @@ module tb;
       "echo", "slothold", "errcount", "filllen", "creditlag": run_ports_test(test_name);
       "applylimit": run_apply_test(test_name);
       "creditedge": test_creditedge();
+      "refusedslots": test_refusedslots();
       "subnormal": test_subnormal();
       "fairmixed", "fairdesc", "fairinter": test_fair_order(test_name);
       default: run_decode_test(test_name);

@@ -424,19 +424,24 @@ task automatic edge_slot_trial(int unsigned first_beats, int unsigned freed);
 endtask
 
 task automatic edge_last_slot();
-  bit full;
-  bit done;
-
-  // the slots held by refused packets count as held slots do
-  edge_fill_slots(1'b1, "creditedge (c) slots held by refused DECODEs", full);
-  u_sink.set_backpressure(100);
-  edge_wait_results("creditedge (c) slots held by refused DECODEs", done);
-
   if (!edge_stuck) edge_slot_trial(2, 1);
   if (!edge_stuck) edge_slot_trial(3, 1);
   if (!edge_stuck) edge_slot_trial(4, 1);
   if (!edge_stuck) edge_slot_trial(33, 1);
   if (!edge_stuck) edge_slot_trial(2, 2);
+endtask
+
+// the slots held by packets that the sequence table refuses count as held slots do, so every slot
+// can be taken with att_out stalled
+task automatic test_refusedslots();
+  bit full;
+  bit done;
+
+  credit_check_on = 1'b1;
+  edge_setup();
+  edge_fill_slots(1'b1, "refusedslots: slots held by refused DECODEs", full);
+  u_sink.set_backpressure(100);
+  edge_wait_results("refusedslots: slots held by refused DECODEs", done);
 endtask
 
 task automatic test_creditedge();

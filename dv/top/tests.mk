@@ -133,7 +133,7 @@ endef
 
 # faults at the ports: result echo, job slots held to the result, error counters, FILL length refusals,
 # credit at the edges of a teardown and at the last free job slots
-PORT_TESTS := echo slothold filllen creditlag errcount creditedge
+PORT_TESTS := echo slothold filllen creditlag errcount creditedge refusedslots
 TOP_TESTS_LARGE += $(PORT_TESTS)
 TOP_TESTS_SMALL += $(PORT_TESTS)
 TOP_SEED_echo := 211
@@ -142,6 +142,7 @@ TOP_SEED_errcount := 213
 TOP_SEED_filllen := 214
 TOP_SEED_creditlag := 215
 TOP_SEED_creditedge := 221
+TOP_SEED_refusedslots := 222
 
 # a header of a tenant at each cycle around the APPLY that lowers its job limit
 TOP_TESTS_LARGE += applylimit

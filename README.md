@@ -81,7 +81,7 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   loads of `syn/fk.sdc` with setup and hold judged at both corners: fk_btc,
   fk_csr, fk_smx, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet every
   target on their final RTL (commit 30e437d), the last four at reduced
-  sizes. fk_sched meets every target on its final RTL (commit 47bc55f).
+  sizes. fk_sched meets every target on its final RTL (commit 533f8d6).
   fk_lru leaves 64 routing violations at its
   link macros and fk_rtree misses setup at the slow corner by 335.3 ps, both
   laid out on commit 11cb47a, whose RTL of these units differs from the
@@ -232,8 +232,8 @@ it. Targets are those of the requirements.
 | 16 PREFIX commands rung together at the ports, host read latency 20: lookups in flight at once, and token blocks late, at P = 258 / at P = 104 (the shortest period) | 16, none late / 15, none late | 16, none late / 15, none late | one node a period, with every token-block deadline met at the shortest period | `make test-top-nodestep-large`, `-small` |
 | node-table inserts that fail at 50% / 75% load, worst seed | 0 / 1.3% | 0 / 1.2% | none set | `make test-rtree` |
 
-`make test` registers 158 targets. `dv/known_failures.txt` lists one,
-`test-top-random3-small` (see `doc/known_issues.rst`). All 30 rows of the mutant table are run
+`make test` registers 164 targets. `dv/known_failures.txt` lists two,
+`test-top-refusedslots-large` and `-small` (see `doc/known_issues.rst`). All 30 rows of the mutant table are run
 by `make mutants`. The layout, equivalence and gate-level results are given
 below, and `doc/known_issues.rst` lists every miss and weakness.
 
@@ -470,7 +470,7 @@ of about 4 to 18. TNS is the total negative setup slack.
 | fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.0 | 30e437d | pass |
 | fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 1.8 | 30e437d | pass |
 | fk_rtree | full | 91,854 | 116 | 341,439 | 40.6% | -335.3 | -125,993.7 | 44.9 | 221.0 | 0.0 | 9.9 | 0 | 0 | 5.4 | 11cb47a | setup missed at WC |
-| fk_sched | full | 101,826 | 10 | 41,118 | 47.1% | 71.4 | 0.0 | 52.0 | 623.0 | 0.0 | 12.4 | 0 | 0 | 3.4 | 47bc55f | pass |
+| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 3.2 | 533f8d6 | pass |
 | fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 10.1 | 30e437d | pass |
 | fk_kvdma | small build | 150,251 | 72 | 42,096 | 42.3% | 273.0 | 0.0 | 44.4 | 731.9 | 0.0 | 9.1 | 0 | 0 | 4.7 | 30e437d | pass |
 | fk_pgm | small build | 212,690 | 310 | 135,608 | 31.7% | 6.1 | 0.0 | 43.3 | 505.5 | 0.0 | 4.9 | 0 | 0 | 29.1 | 30e437d | pass |
@@ -478,7 +478,7 @@ of about 4 to 18. TNS is the total negative setup slack.
 | fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 30e437d | pass |
 
 The RTL column gives the commit that each unit was laid out on. Commit
-30e437d holds the final RTL of every unit but fk_sched, and 47bc55f that
+30e437d holds the final RTL of every unit but fk_sched, and 533f8d6 that
 of fk_sched.
 fk_lru and fk_rtree were laid out on commit 11cb47a, before the merge of the
 final RTL of fk_csr, fk_kvdma, fk_cmdq and fk_pv, which changed only
@@ -528,7 +528,7 @@ The table gives the routed netlist of each layout in the layout table,
 proved with the default budget of 3,600 s, 6 GB and two threads against
 the RTL of the table's commit, which is the final RTL of every unit. For fk_lru and fk_rtree that RTL differs from the
 one they were laid out on only in package types that they do not use.
-The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, and both synthesized netlists are proved too (86,767 cells in 55 s and 168,048 cells in 85 s). For fk_pv that synthesis wrote the same netlist as `make pnr-unit` (compared byte for byte); for fk_sched on 47bc55f the two netlists were not compared. A unit that the
+The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, and both synthesized netlists are proved too (86,338 cells in 63 s and 168,048 cells in 85 s). For fk_pv that synthesis wrote the same netlist as `make pnr-unit` (compared byte for byte); for fk_sched on 533f8d6 the two netlists were not compared. A unit that the
 layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
 small build's sizes) is proved at that size, with the same parameters on
 both sides.
@@ -540,7 +540,7 @@ both sides.
 | fk_csr | 30e437d | 30e437d | 44,278 | equivalent (exit 0) | 25 s |
 | fk_smx | 30e437d | 30e437d | 56,092 | equivalent (exit 0) | 44 s |
 | fk_rtree | 11cb47a | 30e437d | 91,970 | equivalent (exit 0) | 41 s |
-| fk_sched | 47bc55f | 47bc55f | 101,836 | equivalent (exit 0), with hints | 60 s |
+| fk_sched | 533f8d6 | 533f8d6 | 102,370 | equivalent (exit 0), with hints | 64 s |
 | fk_cmdq | 30e437d | 30e437d | 127,703 | equivalent (exit 0) | 438 s |
 | fk_kvdma (small sizes) | 30e437d | 30e437d | 150,323 | equivalent (exit 0) | 61 s |
 | fk_pgm (small sizes) | 30e437d | 30e437d | 213,000 | equivalent (exit 0) | 192 s |
