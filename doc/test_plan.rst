@@ -834,12 +834,16 @@ checker on with ``+credit_check``.
        presented from 6 cycles before that cycle to 8 after. It must return
        TORN_DOWN if it was taken without credit and BAD_SEQ, for the freed
        sequence, if it was taken with credit. Last, tenants 2 and 3 hold
-       every job slot, first with DECODEs of a sequence that is not open,
-       which must all be taken, and then with DECODEs that pass. Headers of
-       tenants 4, 5 and 1 wait without credit, the first two of 2, 3, 4 or
-       33 beats, and one or two results are let out of att_out. Exactly as
-       many headers as freed slots must be taken, and every credit must be
-       low from the second cycle after the header that takes the last slot.
+       every job slot with DECODEs that pass. Headers of tenants 4, 5 and 1
+       wait without credit, the first two of 2, 3, 4 or 33 beats, and one or
+       two results are let out of att_out. Exactly as many headers as freed
+       slots must be taken, and every credit must be low from the second
+       cycle after the header that takes the last slot.
+   * - refusedslots
+     - With att_out stalled, tenants 2 and 3 send one DECODE per job slot
+       for a sequence that is not open. Each holds its slot until its
+       header-only result has been sent, and every one must be taken within
+       5,000 cycles. Listed as failing (``doc/known_issues.rst``).
    * - errcount
      - Sequence 3 holds 64 tokens and H is 1. HBM answers after exactly 200
        cycles, in order, so the four K/V bursts of a block return together.
