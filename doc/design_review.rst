@@ -1849,7 +1849,96 @@ no run was made for the review. One fault that predates it was found.
        ``q_credit_o[t]`` is already low. The header then waits in the
        buffer, holding back q_in, until a slot of t is freed.
      - low
-     - None yet. The packet is held as a header without credit would be,
-       but the handshake breaks the rule that a header is accepted only
-       while its tenant's credit is high. Listed in the known issues.
+     - Fixed. The input buffer decides each header once, in the cycle
+       before it takes it, from a credit of the registered slot counts and
+       that cycle's settings, which is never above ``q_credit_o`` of the
+       next cycle, and hands the decision to the parser with the header. A
+       header taken with credit always gets its slot.
+     - ``make test-top-applylimit-large`` and ``-small`` (failed at the
+       headers taken 3 and 4 cycles after the APPLY write's setup cycle
+       before the fix, pass after it), ``make test-top-creditedge-large``
+       and ``-small`` (the end of a teardown failed before the fix)
+
+Review of the single header decision
+------------------------------------
+
+The fix of Z1 was reviewed twice. Before the RTL was written, its plan was
+worked cycle by cycle against the RTL of fk_sched, fk_csr and fk_top and
+against the sections on credit, packet checks, the shadow settings and
+teardown. The RTL was then read and run in the fk_sched bench with
+probes, random ``JOB_LIMIT`` changes on 16 seeds of both builds and a small
+directed bench of the cycles around one header, and synthesized and timed
+without wires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Z2
+     - The plan held the ok flag of a decision with its status. After a
+       header-only packet, or after the TLAST of any packet, TREADY would
+       then be high again at once, and the next header would be taken on
+       the earlier header's decision, with no credit of its own.
+     - high
+     - The ok flag is loaded in every cycle and set only by a decision, and
+       only the status and the check request are held. The assertion
+       header_decided checks that every flag comes from a decision.
+     - ``make test-sched``, ``make test-top-slothold-large`` and ``-small``
+       (a header-only packet followed by a DECODE)
+   * - Z3
+     - The plan took the teardown mask only from the decision. A header
+       decided in the cycle of the ``TEARDOWN`` write is taken in the first
+       cycle of the teardown and takes a job slot, the last free one in the
+       case worked, so every tenant's credit stays low until its
+       TORN_DOWN result leaves att_out.
+     - medium
+     - The parser checks the buffered header again, with the teardown mask
+       and ``HEADS`` of its own cycle, and can only refuse a header that the
+       decision admitted. Teardown step 1 gives the first refused header.
+     - ``make test-top-creditedge-large`` and ``-small``, a header at each
+       cycle around the write
+   * - Z4
+     - A header decided in the last cycle of a teardown is taken in the first
+       cycle in which ``TEARDOWN.BUSY`` reads 0 and refused with TORN_DOWN,
+       where the refusal for its freed sequence (BAD_SEQ) was expected.
+     - low
+     - None in the RTL, because admitting it would need a credit that was
+       not read. Teardown step 5 states the refusal.
+     - ``make test-top-creditedge-large`` and ``-small``, a header at each
+       cycle around the end of a teardown
+   * - Z5
+     - A source that changes TDATA between the decision and the handshake,
+       or a ``HEADS`` write while a header waits, could give a slot to a
+       header that the rules refuse.
+     - low
+     - The parser's second check refuses it. A changed TDATA breaks the
+       stream's handshake rule, which the assertion q_in_hs_hold reports in
+       simulation.
      - none
+   * - Z6
+     - The README and the known issues still gave fk_sched's layout and
+       proof on commit 47bc55f as those of its final RTL, and synthesis of
+       the changed RTL reported the clock missed by 0.2 ps on a path that the
+       change does not touch.
+     - medium
+     - fk_sched was laid out and proved again on commit 533f8d6, and the
+       README and the known issues give that run.
+     - ``make pnr-unit UNIT=fk_sched``, ``make pnr-report``, ``make
+       equiv-synth`` and ``make equiv`` (README, Layout and Equivalence)
+   * - Z7
+     - The specification said that a header is checked against the
+       teardown state of the cycle before it is accepted, which the parser's
+       second check contradicts, gave the ``JOB_LIMIT`` rule in two sections,
+       and counted the extra slot after a copy as one above the new limit,
+       which holds only where the tenant's usage equalled it.
+     - low
+     - The rule names only ``JOB_LIMIT``, refers to Teardown for the rest,
+       is stated once in Credit and acceptance, and speaks of one slot
+       beyond what the new limit admits.
+     - none
+
