@@ -236,6 +236,7 @@ module tb;
   bit hold_finish;
   bit drive_steady;
   bit credit_rule_own;
+  int hold_result_tag;
   int drive_stop_at;
   bit credit_watch;
   int credit_watch_tenant;
@@ -323,6 +324,11 @@ module tb;
   int fill_tag;
   int fill_tags[$];
   logic [NumT-1:0] credit_prev;
+  // teardown masks and job limits of the cycle before, against which a header is checked
+  logic [NumT-1:0] mask_prev;
+  int limit_prev[NumT];
+  int last_header_tag;
+  int last_header_cycle = -2;
   int chain_left;
   int chain_seq;
   int chain_head;
@@ -352,6 +358,8 @@ module tb;
   ev_t ev_err_done[$];
   // job slots held by each tenant, from its header until its result has left att_out
   int slots_held[NumT];
+  // the cycle from which the port sees that the result holding a slot has left
+  int slot_left_at[int];
   ev_t ev_release[$];
   ev_t ev_wr_done[$];
   ev_t ev_check[$];
@@ -795,7 +803,33 @@ module tb;
   endfunction
 
   function automatic void slot_result_left(int tag);
-    if (pkts.exists(tag) && pkts[tag].needs_slot) slots_held[pkts[tag].tenant]--;
+    if (pkts.exists(tag) && pkts[tag].needs_slot) begin
+      slots_held[pkts[tag].tenant]--;
+      slot_left_at[tag] = cycle + 1;
+    end
+  endfunction
+
+  // a header taken in the cycle before its tenant's teardown mask rises is refused as torn down
+  function automatic void refuse_torn_header(int tag);
+    pkt_t p = pkts[tag];
+    if (p.needs_slot) slots_held[p.tenant]--;
+    if (p.type_byte == PKT_FILL && p.body_ok) begin
+      foreach (fill_tags[i]) begin
+        if (fill_tags[i] == tag) begin
+          fill_tags.delete(i);
+          break;
+        end
+      end
+    end
+    for (int i = writes.size() - 1; i >= 0; i--) begin
+      if (writes[i].since == p.accept_cycle) writes.delete(i);
+    end
+    p.exp_status = spec_status(p, 1'b1, 1'b1);
+    if (directed_mode && p.forced_status >= 0) p.exp_status = p.forced_status;
+    p.needs_slot = 1'b0;
+    p.body_ok = 1'b0;
+    p.may_tear = 1'b0;
+    pkts[tag] = p;
   endfunction
 
   // a tenant's credit stays low while it holds JOB_LIMIT slots
@@ -860,6 +894,7 @@ module tb;
     hold_finish = 1'b0;
     drive_steady = 1'b0;
     credit_rule_own = 1'b0;
+    hold_result_tag = -1;
     drive_stop_at = -1;
     credit_watch = 1'b0;
     credit_watch_tenant = 0;
@@ -1037,6 +1072,11 @@ module tb;
     pkt_t p;
     bit   hdr_fire;
 
+    if (last_header_cycle == now - 1 && pkts.exists(last_header_tag)) begin
+      int t = pkts[last_header_tag].tenant;
+      if (t < NumT && teardown_mask[t] && !mask_prev[t]) refuse_torn_header(last_header_tag);
+    end
+
     // q_in driver
     hdr_fire = 1'b0;
     if (q_in_tvalid && q_in_tready) begin
@@ -1046,7 +1086,10 @@ module tb;
         p = pkts[drv_tag];
         p.accepted = 1'b1;
         p.accept_cycle = now;
-        torn = p.tenant < NumT && teardown_mask[p.tenant%NumT];
+        last_header_tag = drv_tag;
+        last_header_cycle = now;
+        // still refused in the first cycle after the mask falls
+        torn = p.tenant < NumT && (teardown_mask[p.tenant%NumT] || mask_prev[p.tenant%NumT]);
         p.exp_status = spec_status(p, torn, 1'b1);
         if (directed_mode && p.forced_status >= 0) p.exp_status = p.forced_status;
         p.needs_slot = !header_refused(p, torn);
@@ -1059,7 +1102,7 @@ module tb;
           fail("header taken without credit");
         end
         if (p.needs_slot) begin
-          if (slots_held[p.tenant] >= int'(tenant_cfg[p.tenant].job_limit)) begin
+          if (slots_held[p.tenant] >= limit_prev[p.tenant]) begin
             fail($sformatf("header taken while tenant %0d holds %0d job slots", p.tenant,
                            slots_held[p.tenant]));
           end
@@ -1099,6 +1142,8 @@ module tb;
       q_in_tvalid <= 1'b0;
     end
     credit_prev = q_credit;
+    mask_prev = teardown_mask;
+    foreach (limit_prev[t]) limit_prev[t] = int'(tenant_cfg[t].job_limit);
     if (teardown_mask[teardown_tenant] && now > teardown_cycle + 2 && q_credit[teardown_tenant]) begin
       fail("credit for a torn-down tenant");
     end
@@ -1341,14 +1386,16 @@ module tb;
       void'(ev_release.pop_front());
     end
     result_done_valid <= 1'b0;
-    if (ev_result_done.size() > 0 && ev_result_done[0].due <= now) begin
+    if (ev_result_done.size() > 0 && ev_result_done[0].due <= now &&
+        ev_result_done[0].b != hold_result_tag) begin
       result_done_valid <= 1'b1;
       result_done_ctx   <= ctx_t'(ev_result_done[0].a);
       slot_result_left(ev_result_done[0].b);
       void'(ev_result_done.pop_front());
     end
     err_result_done_valid <= 1'b0;
-    if (ev_err_done.size() > 0 && ev_err_done[0].due <= now && !hold_err_done) begin
+    if (ev_err_done.size() > 0 && ev_err_done[0].due <= now && !hold_err_done &&
+        ev_err_done[0].a != hold_result_tag) begin
       err_result_done_valid <= 1'b1;
       slot_result_left(ev_err_done[0].a);
       void'(ev_err_done.pop_front());

@@ -671,23 +671,34 @@ localparam int ChangeRules = 7;
 // No other packet, Q load or appended K/V read uses the query buffer while the DECODE arrives,
 // so a wait inside it has no cause outside fk_sched's own pipeline.
 localparam int ChangeBeatWait = 8;
-// credit may come back up to two cycles after the tenant can take a slot again
-localparam int ChangeCreditRise = 2;
 localparam int ChangeHoldCycles = 200;
+localparam int ChangeClearCycles = 20;
+localparam int ChangeReleaseCycles = 150;
+
+typedef struct {
+  int cycle;
+  int tag;
+} change_slot_t;
 
 bit change_watch;
 bit change_hold;
+bit change_need_credit;
 int change_sweep;
 int change_offset;
 int change_cycle;
-int change_held;
-int change_slot_headers[$];
+int change_holder_tag;
+int change_taken_at;
+change_slot_t change_slots[$];
+bit change_header_pending;
+change_slot_t change_header;
+bit change_header_credit;
+bit change_header_torn;
 bit change_in_packet;
 int change_beat;
 int change_wait;
 int change_longest_wait;
-int change_credit_due;
 bit change_last_mask;
+int change_last_limit;
 int change_reports;
 bit change_reported[ChangeRules];
 int change_rule_offsets[ChangeRules][$];
@@ -698,6 +709,16 @@ function automatic string change_name(int sweep);
     ChangeLimit: return "job limit 2 to 1";
     ChangeTearSet: return "teardown mask set";
     default: return "teardown mask cleared";
+  endcase
+endfunction
+
+// the cycle of the header that each sweep must reach: the first after the apply copy, the
+// last before the mask is seen, and the first with the mask low again
+function automatic int change_edge(int sweep);
+  case (sweep)
+    ChangeLimit: return 0;
+    ChangeTearSet: return -1;
+    default: return 0;
   endcase
 endfunction
 
@@ -724,22 +745,46 @@ function automatic void change_fail(int rule, string msg);
                  change_rule_name(rule)));
 endfunction
 
+function automatic bit change_slot_left(int tag, int at);
+  return slot_left_at.exists(tag) && slot_left_at[tag] <= at;
+endfunction
+
+// slots of tenant 0 from headers taken up to cycle upto whose results have not left by cycle at
+function automatic int change_held(int upto, int at);
+  int held = change_slot_left(change_holder_tag, at) ? 0 : 1;
+  foreach (change_slots[i]) begin
+    if (change_slots[i].cycle <= upto && !change_slot_left(change_slots[i].tag, at)) held++;
+  end
+  return held;
+endfunction
+
 // q_in and the credit of tenant 0, sampled for the cycle that ends at this edge
 always @(posedge clk) begin
-  int held;
-  int due_held;
+  bit mask;
   int limit;
+  int held;
   if (rst_n && change_watch) begin
+    mask = teardown_mask[0];
     limit = int'(tenant_cfg[0].job_limit);
+
+    // A header is refused while the mask is high in its own cycle, the one before or the one
+    // after, so whether it holds a slot is known a cycle after it is taken.
+    if (change_header_pending) begin
+      change_header_pending = 1'b0;
+      if (!change_header_torn && !mask) begin
+        if (!change_header_credit) begin
+          change_fail(0, "header taken without credit, and its header does not refuse it");
+        end
+        change_slots.push_back(change_header);
+      end
+    end
     if (q_in_tvalid && q_in_tready) begin
       if (!change_in_packet) begin
         change_beat = 0;
-        if (!teardown_mask[0]) begin
-          if (!q_credit[0]) begin
-            change_fail(0, "header taken without credit, and its header does not refuse it");
-          end
-          change_slot_headers.push_back(cycle);
-        end
+        change_header_pending = 1'b1;
+        change_header = '{cycle, int'(q_hdr_t'(q_in_tdata).tag)};
+        change_header_credit = q_credit[0];
+        change_header_torn = mask || change_last_mask;
       end
       change_in_packet = !q_in_tlast;
       change_beat++;
@@ -754,29 +799,27 @@ always @(posedge clk) begin
       end
     end
 
-    // A header's slot counts against credit from the second cycle after it. Credit may fall in
-    // the cycle after the mask is set, as the specification gives no cycle for its fall.
+    // Credit follows the mask, the job limit and the slots of the cycle before. It can still be
+    // high in the first cycle of a change that lowers it, and a slot counts against it from
+    // the second cycle after its header.
     if (change_hold) begin
-      held = change_held;
-      due_held = change_held;
-      foreach (change_slot_headers[i]) begin
-        if (change_slot_headers[i] <= cycle - 2) held++;
-        if (change_slot_headers[i] <= cycle - 1) due_held++;
+      held = change_held(cycle - 2, cycle);
+      if (q_credit[0] && change_last_mask) begin
+        change_fail(3, "credit in the cycle after one in which the tenant's mask was high");
       end
-      if (q_credit[0] && held >= limit) begin
+      if (q_credit[0] && held >= change_last_limit) begin
         change_fail(2, $sformatf("credit while the tenant holds %0d job slots at a limit of %0d",
+                                 held, change_last_limit));
+      end
+      held = change_held(cycle - 1, cycle);
+      if (!q_credit[0] && change_need_credit && !change_last_mask && !mask &&
+          held < change_last_limit && held < limit) begin
+        change_fail(4, $sformatf("no credit while the tenant holds %0d job slots at a limit of %0d",
                                  held, limit));
       end
-      if (q_credit[0] && teardown_mask[0] && change_last_mask) begin
-        change_fail(3, "credit while the tenant is torn down");
-      end
-      change_credit_due = (!teardown_mask[0] && due_held < limit) ? change_credit_due + 1 : 0;
-      if (!q_credit[0] && change_credit_due > ChangeCreditRise) begin
-        change_fail(4, $sformatf("no credit while the tenant holds %0d job slots at a limit of %0d",
-                                 due_held, limit));
-      end
     end
-    change_last_mask = teardown_mask[0];
+    change_last_mask = mask;
+    change_last_limit = limit;
   end
 end
 
@@ -785,16 +828,15 @@ task automatic credit_change_run(int sweep, int offset, int label);
   int probe_tag;
   int planned;
   int unmatched_before;
-  int torn_before;
   int waited;
   bit changed;
 
   unmatched_before = packet_errors - refusals;
-  torn_before = status_count[ST_TORN_DOWN];
   tenant_cfg[0].job_limit = 6'd2;
   change_sweep = sweep;
   change_offset = offset;
   change_cycle = cycle;
+  change_taken_at = 1000;
   change_reported = '{default: 1'b0};
 
   // a job of the tenant that holds its slot at finish
@@ -803,6 +845,7 @@ task automatic credit_change_run(int sweep, int offset, int label);
   queue_packet(dir_decode(label, 30, 1, 32));
   wait_accepted(label);
   holder_tag = tag_of(label);
+  change_holder_tag = holder_tag;
   waited = 0;
   while (!(finish_valid && int'(finish.hdr.tag) == holder_tag) && waited < 5000) begin
     @(posedge clk);
@@ -823,14 +866,15 @@ task automatic credit_change_run(int sweep, int offset, int label);
   while (!(drv_busy && pkts[drv_tag].label == label + 1)) @(posedge clk);
   probe_tag = drv_tag;
 
-  change_held = 1;
-  change_slot_headers.delete();
+  change_slots.delete();
+  change_header_pending = 1'b0;
   change_in_packet = 1'b0;
   change_wait = 0;
-  change_credit_due = 0;
   change_last_mask = teardown_mask[0];
+  change_last_limit = int'(tenant_cfg[0].job_limit);
   planned = cycle + 8;
   change_cycle = planned;
+  change_need_credit = 1'b1;
   change_watch = 1'b1;
   change_hold = 1'b1;
 
@@ -858,10 +902,22 @@ task automatic credit_change_run(int sweep, int offset, int label);
     end
   end while (!changed || cycle < change_cycle + ChangeHoldCycles);
 
-  // every packet is taken and answered once the results leave
-  change_hold = 1'b0;
+  // the mask falls again with every result held, so credit returns unless the DECODE holds a slot
+  if (sweep == ChangeTearSet) begin
+    teardown_mask[0] <= 1'b0;
+    repeat (ChangeClearCycles) @(posedge clk);
+  end
+
+  // every result but the DECODE's leaves, and a slot of the DECODE keeps credit low at limit 1
+  change_need_credit = 1'b0;
+  hold_result_tag = probe_tag;
   hold_finish = 1'b0;
   hold_err_done = 1'b0;
+  repeat (ChangeReleaseCycles) @(posedge clk);
+
+  // every packet is taken and answered once the results leave
+  change_hold = 1'b0;
+  hold_result_tag = -1;
   waited = 0;
   while ((drv_busy || pending_results() != 0) && waited < 5000) begin
     @(posedge clk);
@@ -878,16 +934,7 @@ task automatic credit_change_run(int sweep, int offset, int label);
   drive_steady = 1'b0;
   teardown_mask[0] <= 1'b0;
   repeat (5) @(posedge clk);
-  // A DECODE taken just before the teardown can be refused by rule 4 while it still arrives,
-  // which counts it, or answered TORN_DOWN once it has arrived, which does not. The
-  // specification does not say where the one ends, so either count is taken.
-  if (sweep == ChangeTearSet && change_slot_headers.size() == 1 &&
-      status_count[ST_TORN_DOWN] == torn_before + 1 &&
-      packet_errors - refusals == unmatched_before + 1) begin
-    refusals++;
-    $display("directed: credit change, %s, offset %0d: DECODE taken before it counted as refused",
-             change_name(sweep), change_offset);
-  end
+  change_taken_at = pkts[probe_tag].accept_cycle - change_cycle;
   if (packet_errors - refusals != unmatched_before) begin
     change_fail(6, $sformatf("%0d packet errors for %0d refused packets",
                              packet_errors - unmatched_before, refusals));
@@ -900,6 +947,8 @@ task automatic case_credit_change();
   int other[$];
   int longest;
   string list;
+  string taken;
+  bit edge_taken;
   limit = tenant_cfg[0].job_limit;
   credit_rule_own = 1'b1;
   change_stuck = 1'b0;
@@ -908,6 +957,8 @@ task automatic case_credit_change();
     other.delete();
     foreach (change_rule_offsets[rule]) change_rule_offsets[rule].delete();
     longest = 0;
+    taken = "";
+    edge_taken = 1'b0;
     for (int k = -3; k <= 4 && !change_stuck; k++) begin
       int errors_before = errors;
       change_reports = 0;
@@ -916,6 +967,8 @@ task automatic case_credit_change();
       if (change_longest_wait > longest) longest = change_longest_wait;
       if (errors != errors_before) failing.push_back(k);
       if (errors - errors_before > change_reports) other.push_back(k);
+      if (!change_stuck) taken = {taken, $sformatf(" %0d", change_taken_at)};
+      if (change_taken_at == change_edge(sweep)) edge_taken = 1'b1;
     end
     list = failing.size() ? "" : " none";
     foreach (failing[i]) list = {list, $sformatf(" %0d", failing[i])};
@@ -930,6 +983,12 @@ task automatic case_credit_change();
       list = {list, "; other checks at"};
       foreach (other[i]) list = {list, $sformatf(" %0d", other[i])};
     end
+    $display("directed: credit change, %s: DECODE headers taken at cycles%s", change_name(sweep),
+             taken);
+    if (!change_stuck && !edge_taken) begin
+      fail($sformatf("credit change, %s: no DECODE header taken in cycle %0d", change_name(sweep),
+                     change_edge(sweep)));
+    end
     $display("directed: credit change, %s: offsets failing%s; longest wait in a packet %0d cycles",
              change_name(sweep), list, longest);
   end
@@ -939,6 +998,7 @@ task automatic case_credit_change();
     change_hold = 1'b0;
     hold_finish = 1'b0;
     hold_err_done = 1'b0;
+    hold_result_tag = -1;
     drive_steady = 1'b0;
     drive_stop_at = -1;
   end
