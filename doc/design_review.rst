@@ -1857,7 +1857,9 @@ no run was made for the review. One fault that predates it was found.
      - ``make test-top-applylimit-large`` and ``-small`` (failed at the
        headers taken 3 and 4 cycles after the APPLY write's setup cycle
        before the fix, pass after it), ``make test-top-creditedge-large``
-       and ``-small`` (the end of a teardown failed before the fix)
+       and ``-small`` (the end of a teardown failed before the fix), and the
+       credit-change case of ``make test-sched`` (failed before the fix in
+       the limit and mask-cleared sweeps on both builds)
 
 Review of the single header decision
 ------------------------------------
@@ -1901,7 +1903,8 @@ without wires.
        and ``HEADS`` of its own cycle, and can only refuse a header that the
        decision admitted. Teardown step 1 gives the first refused header.
      - ``make test-top-creditedge-large`` and ``-small``, a header at each
-       cycle around the write
+       cycle around the write, and the mask sweeps of the credit-change
+       case in ``make test-sched``
    * - Z4
      - A header decided in the last cycle of a teardown is taken in the first
        cycle in which ``TEARDOWN.BUSY`` reads 0 and refused with TORN_DOWN,
@@ -1910,7 +1913,8 @@ without wires.
      - None in the RTL, because admitting it would need a credit that was
        not read. Teardown step 5 states the refusal.
      - ``make test-top-creditedge-large`` and ``-small``, a header at each
-       cycle around the end of a teardown
+       cycle around the end of a teardown, and the mask sweeps of the credit-change
+       case in ``make test-sched``
    * - Z5
      - A source that changes TDATA between the decision and the handshake,
        or a ``HEADS`` write while a header waits, could give a slot to a
