@@ -49,7 +49,8 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 FORMAL_JOBS := fk_pgm_alloc:prove fk_pgm_formal:bmc fk_lru:prove fk_lru:cover \
-  fk_sched_wdrr:prove fk_kvdma_lane:prove fk_kvdma_lane:cover fk_cmdq_ring:prove fk_cmdq_ring:cover
+  fk_sched_wdrr:prove fk_sched_ingress:prove fk_sched_ingress:cover fk_kvdma_lane:prove \
+  fk_kvdma_lane:cover fk_cmdq_ring:prove fk_cmdq_ring:cover
 # The record-path jobs (fk_pgm_record:bmc and fk_pgm_record:cover) are left out: the bounded job
 # costs about 45 CPU minutes, and on the fixed record schedule the cover no longer reaches a
 # page's reuse within its depth (doc/formal.rst, Page reuse).

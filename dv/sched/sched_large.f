@@ -18,4 +18,6 @@ rtl/fk_btc.sv
 dv/sched/fk_sched_wdrr_props.sv
 dv/sched/fk_sched_wdrr_props_all.sv
 dv/sched/fk_sched_wdrr_bind.sv
+dv/sched/fk_sched_ingress_props.sv
+dv/sched/fk_sched_ingress_bind.sv
 dv/sched/tb_sched.sv
