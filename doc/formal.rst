@@ -570,6 +570,134 @@ In ``make test-sched``, ``dv/sched/fk_sched_wdrr_bind.sv`` binds one checker
 for every tenant into the scheduler of both builds, with all seven properties
 as concurrent assertions.
 
+Packet acceptance
+-----------------
+
+fk_sched_inbuf decides each q_in header in the cycle before it takes it, from
+the header rules and from the credit of the registered job counts and that
+cycle's settings (``credit_now`` of fk_sched_slots). The parser takes the
+buffered header in ING_IDLE, checks the rules again and can only refuse the
+slot that the decision granted. ``formal/fk_sched_ingress_formal.sv`` drives
+fk_sched_ingress together with fk_sched_slots of the small build (16 tenants
+and 16 job slots), so the credit and the job counts are those of the product.
+Every input is a free choice within these rules:
+
+=========== ===================================================================
+input       environment
+=========== ===================================================================
+q_in        Any beat at any cycle, with any header fields, held with its TLAST
+            until it is taken.
+sweep_done  Rises at any cycle and stays high until the next reset.
+HEADS       1 to 8, any value at every cycle.
+JOB_LIMIT   0 to 16 for every tenant, any value at every cycle.
+teardown    One tenant at a time. The mask is set for any tenant while it is
+            clear and is cleared at any later cycle, and the torn flags follow
+            it one cycle late, as in fk_sched.
+slot moves  Entry to a context, result done, header-only result done, FILL
+            completion, result and free, at any cycle, each on any slot in the
+            state that fk_sched moves it from.
+free slot   Any free slot is offered for the next allocation.
+check       Ready at any cycle. Each request taken is answered once, at any
+            later cycle, with any status, page, anchor and depth.
+readies     Query buffer, FILL, append and error result ready at any cycle.
+reset       At any cycle.
+=========== ===================================================================
+
+The environment is looser than fk_sched in two places. Writes outstanding are
+not followed, so a slot can end its FILL or be freed before its writes are
+acknowledged. HEADS can change while a packet is in flight, which software
+must not do.
+
+``dv/sched/fk_sched_ingress_props.sv`` states the properties. The rules of a
+cycle are ``header_refusal`` and ``header_range`` of fk_sched_pkg with that
+cycle's HEADS and teardown mask.
+
+============================ ==================================================
+property                     statement, on every cycle out of reset
+============================ ==================================================
+header_taken_with_credit     a header taken on q_in that the rules of the
+                             cycle before do not refuse is taken only while
+                             q_credit_o of its tenant is high
+header_parsed_next_cycle     the parser takes every header in ING_IDLE in the
+                             cycle after q_in took it, with the same fields
+                             and TLAST
+alloc_only_after_header      alloc_valid_o is high only in the cycle after a
+                             header is taken
+granted_header_allocated     a header taken that the rules of the cycle before
+                             do not refuse is allocated in the next cycle
+                             unless the rules of that cycle refuse it
+refused_header_not_allocated a header taken that the rules of the cycle before
+                             refuse is not allocated
+alloc_with_free_slot         an allocation happens only while a slot is free,
+                             and names a FREE slot
+alloc_below_decided_limit    an allocation for tenant t finds t's job count
+                             below the JOB_LIMIT of the cycle before its
+                             header was taken
+job_count_within_limit       t's job count is at most its JOB_LIMIT, or, once
+                             the limit has been lowered, at most one more than
+                             the count that t held in the cycle of the last
+                             lowering
+job_count_matches_slots      t's job count equals the number of slots, not
+                             FREE, that hold jobs of t
+body_stall_bounded           between a header and its TLAST taken on q_in,
+                             q_in_tready_o is low for at most 4 consecutive
+                             cycles in which every downstream handshake is
+                             ready and every check response due is given
+============================ ==================================================
+
+The first property names the rules of the cycle before, because those are the
+ones the decision used. With the rules of the cycle in which the header is
+taken it does not hold: a header of tenant t taken in the first cycle after
+t's teardown ends is refused with TORN_DOWN by its decision, as the
+specification requires (interface, Teardown), while ``q_credit_o[t]`` is still
+low. A header is decided only while the input buffer is empty and the parser
+is idle, so no slot is allocated between the decision and the take, and a free
+only raises credit. A header with credit is therefore taken while
+``q_credit_o`` is high, and a slot that was free when it was decided is still
+free when it is allocated. The next four properties state that the parser
+never waits for credit inside a packet, and that only a teardown of the
+header's tenant started after the decision takes the slot away.
+
+An allocation decided on the former ``JOB_LIMIT`` can follow a lowered limit,
+and ``job_count_within_limit`` bounds its effect to one job. Without a lowered
+limit, a job count never exceeds ``JOB_LIMIT``. The three count properties
+are checked for one watched tenant t, loaded during reset and held after it.
+Since t is a free choice, they hold for every tenant. Tallying all 16 tenants
+in every cycle made the ``prove`` task take 2.5 to 3 minutes by itself.
+
+The stall bound is reached by a FILL. The parser waits in ING_CHECK for the
+packet check while the two entries of the input buffer fill. When
+``check_ready_i`` was low for the request, every handshake can be ready from
+the cycle in which the request is taken, and the request, its response, the
+move to ING_FILL and the first beat taken from the buffer then take four
+cycles with ``q_in_tready_o`` low. In every other parser state, a beat leaves
+the buffer in each cycle in which the state's handshake is ready.
+
+The harness also asserts that the input buffer's count, pointers and buffered
+TLAST flags, its header flag, the parser state, the check in flight and the
+sweep agree with each other and with the checker (``header_flag_agrees`` to
+``check_pend_agrees``), which makes the set inductive. The ``prove`` task
+proves every property for all time by k-induction at depth 4. The ``cover``
+task reaches a header taken as its tenant's teardown ends 4 cycles after
+reset, a granted slot taken away by a teardown after 5, a job count one above
+the count held at a lowered limit after 6, and a stall of 4 cycles after 10.
+With the input buffer deciding from the registered credit instead
+(``q_credit_o`` of the tenant and a free slot), on a copy of the RTL,
+``header_taken_with_credit`` fails 4 cycles after reset, on a header decided
+in the cycle in which its tenant's ``JOB_LIMIT`` is lowered.
+
+The SystemVerilog front end of Yosys refuses ``$onehot``, which fk_sched_slots
+uses once. Before it reads the sources, the job rewrites ``$onehot(~used)`` in
+its own copy of ``fk_sched_slots.sv`` as ``$countones(~used)==1``, which is the
+same function. The files in ``rtl`` are not changed.
+
+In ``make test-sched``, ``dv/sched/fk_sched_ingress_bind.sv`` binds the
+checker into fk_sched of both builds for every tenant, with the properties as
+concurrent assertions. The bench does not reach every case of the proof. In
+the small build's runs of seed 1 with mixed, fair and directed traffic, no
+granted slot was taken away, no job count exceeded its limit, and the longest
+stall was 3 cycles.
+
 K/V read landing
 ----------------
 
@@ -699,27 +827,32 @@ mutant passes only when eqy ends with PASS.
 Results
 -------
 
-===================== ================= =========================== ========
-job                   target            result                      time
-===================== ================= =========================== ========
-fk_lru prove          ``formal``        pass, unbounded             6 s
-fk_lru cover          ``formal``        pass, all covers by cycle 5 7 s
-fk_sched_wdrr prove   ``formal``        pass, unbounded             13 s
-fk_kvdma_lane prove   ``formal``        pass, unbounded             117 s
-fk_kvdma_lane cover   ``formal``        pass, both covers by 21     120 s
-fk_cmdq_ring prove    ``formal``        pass, unbounded             6 s
-fk_cmdq_ring cover    ``formal``        pass, both covers by 13     13 s
-fk_sched_wdrr grants  none              time-out after 300 s        300 s
-fk_lru prove, 8 pages none              time-out after 300 s        300 s
-m19 (eqy)             ``mutants-equiv`` pass, equivalent            7.7 min
-m26 (eqy)             ``mutants-equiv`` pass, equivalent            69 s
-===================== ================= =========================== ========
+====================== ================= =========================== ========
+job                    target            result                      time
+====================== ================= =========================== ========
+fk_lru prove           ``formal``        pass, unbounded             6 s
+fk_lru cover           ``formal``        pass, all covers by cycle 5 7 s
+fk_sched_wdrr prove    ``formal``        pass, unbounded             13 s
+fk_kvdma_lane prove    ``formal``        pass, unbounded             117 s
+fk_kvdma_lane cover    ``formal``        pass, both covers by 21     120 s
+fk_cmdq_ring prove     ``formal``        pass, unbounded             6 s
+fk_cmdq_ring cover     ``formal``        pass, both covers by 13     13 s
+fk_sched_ingress prove ``formal``        pass, unbounded             44 s
+fk_sched_ingress cover ``formal``        pass, all covers by 10      19 s
+fk_sched_wdrr grants   none              time-out after 300 s        300 s
+fk_lru prove, 8 pages  none              time-out after 300 s        300 s
+m19 (eqy)              ``mutants-equiv`` pass, equivalent            7.7 min
+m26 (eqy)              ``mutants-equiv`` pass, equivalent            69 s
+====================== ================= =========================== ========
 
 The times are wall-clock times on the shared machine. The first two rows are
 one run of ``make formal FORMAL_JOBS="fk_lru:prove fk_lru:cover"`` on the
 two-port link RAMs with their late writes and the insert at the head. The next five rows are one run
 of ``make formal`` with ``FORMAL_JOBS`` set to those jobs and the first two,
 on the banked link RAMs, which took 4.7 minutes and 2.9 CPU minutes. The K/V lane proof took 27 seconds in
-an earlier run on a less loaded machine. The last two rows are one run of
+an earlier run on a less loaded machine. The two fk_sched_ingress rows are one
+run of ``make formal FORMAL_JOBS="fk_sched_ingress:prove
+fk_sched_ingress:cover"``, which took 63 seconds at a load average of about 1.
+The last two rows are one run of
 ``make mutants-equiv`` with two eqy jobs, which took 8.8 minutes. The job of
 m19 has 3,564 partitions.
