@@ -1,6 +1,7 @@
 // Directed cases of the fk_sched bench (+directed): batch formation, the deficit carry-over,
 // the order of packet checks found in different units, the echo of unused header fields, the
-// count of FILLs refused for their length and the life of a job slot. Included in module tb.
+// count of FILLs refused for their length, the life of a job slot and credit while a job limit
+// or teardown mask changes. Included in module tb.
 
 localparam int DirSeqBase = 20;
 
@@ -660,6 +661,351 @@ task automatic case_slot_until_sent();
   $display("directed: job slots held until the result has left");
 endtask
 
+// Tenant 0 holds one job slot whose result is held back, and in cycle 0 its job limit falls
+// from 2 to 1, or its teardown mask is set or cleared, while a DECODE header of the tenant is
+// presented from cycle k, for k from -3 to 4.
+localparam int ChangeLimit = 0;
+localparam int ChangeTearSet = 1;
+localparam int ChangeTearClear = 2;
+localparam int ChangeRules = 7;
+// No other packet, Q load or appended K/V read uses the query buffer while the DECODE arrives,
+// so a wait inside it has no cause outside fk_sched's own pipeline.
+localparam int ChangeBeatWait = 8;
+localparam int ChangeHoldCycles = 200;
+localparam int ChangeClearCycles = 20;
+localparam int ChangeReleaseCycles = 150;
+
+typedef struct {
+  int cycle;
+  int tag;
+} change_slot_t;
+
+bit change_watch;
+bit change_hold;
+bit change_need_credit;
+int change_sweep;
+int change_offset;
+int change_cycle;
+int change_holder_tag;
+int change_taken_at;
+change_slot_t change_slots[$];
+bit change_header_pending;
+change_slot_t change_header;
+bit change_header_credit;
+bit change_header_torn;
+bit change_in_packet;
+int change_beat;
+int change_wait;
+int change_longest_wait;
+bit change_last_mask;
+int change_last_limit;
+int change_reports;
+bit change_reported[ChangeRules];
+int change_rule_offsets[ChangeRules][$];
+bit change_stuck;
+
+function automatic string change_name(int sweep);
+  case (sweep)
+    ChangeLimit: return "job limit 2 to 1";
+    ChangeTearSet: return "teardown mask set";
+    default: return "teardown mask cleared";
+  endcase
+endfunction
+
+// the cycle of the header that each sweep must reach: the first after the apply copy, the
+// last before the mask is seen, and the first with the mask low again
+function automatic int change_edge(int sweep);
+  case (sweep)
+    ChangeLimit: return 0;
+    ChangeTearSet: return -1;
+    default: return 0;
+  endcase
+endfunction
+
+function automatic string change_rule_name(int rule);
+  case (rule)
+    0: return "header without credit";
+    1: return "wait inside a packet";
+    2: return "credit at the job limit";
+    3: return "credit in teardown";
+    4: return "no credit";
+    5: return "results missing";
+    default: return "packet error count";
+  endcase
+endfunction
+
+// the first break of each rule in a run
+function automatic void change_fail(int rule, string msg);
+  if (change_reported[rule]) return;
+  change_reported[rule] = 1'b1;
+  change_reports++;
+  change_rule_offsets[rule].push_back(change_offset);
+  fail($sformatf("credit change, %s, offset %0d, cycle %0d from the change: %s (%s)",
+                 change_name(change_sweep), change_offset, cycle - change_cycle, msg,
+                 change_rule_name(rule)));
+endfunction
+
+function automatic bit change_slot_left(int tag, int at);
+  return slot_left_at.exists(tag) && slot_left_at[tag] <= at;
+endfunction
+
+// slots of tenant 0 from headers taken up to cycle upto whose results have not left by cycle at
+function automatic int change_held(int upto, int at);
+  int held = change_slot_left(change_holder_tag, at) ? 0 : 1;
+  foreach (change_slots[i]) begin
+    if (change_slots[i].cycle <= upto && !change_slot_left(change_slots[i].tag, at)) held++;
+  end
+  return held;
+endfunction
+
+// q_in and the credit of tenant 0, sampled for the cycle that ends at this edge
+always @(posedge clk) begin
+  bit mask;
+  int limit;
+  int held;
+  if (rst_n && change_watch) begin
+    mask = teardown_mask[0];
+    limit = int'(tenant_cfg[0].job_limit);
+
+    // A header is refused while the mask is high in its own cycle, the one before or the one
+    // after, so whether it holds a slot is known a cycle after it is taken.
+    if (change_header_pending) begin
+      change_header_pending = 1'b0;
+      if (!change_header_torn && !mask) begin
+        if (!change_header_credit) begin
+          change_fail(0, "header taken without credit, and its header does not refuse it");
+        end
+        change_slots.push_back(change_header);
+      end
+    end
+    if (q_in_tvalid && q_in_tready) begin
+      if (!change_in_packet) begin
+        change_beat = 0;
+        change_header_pending = 1'b1;
+        change_header = '{cycle, int'(q_hdr_t'(q_in_tdata).tag)};
+        change_header_credit = q_credit[0];
+        change_header_torn = mask || change_last_mask;
+      end
+      change_in_packet = !q_in_tlast;
+      change_beat++;
+      change_wait = 0;
+    end else if (change_in_packet && q_in_tvalid) begin
+      change_wait++;
+      if (change_wait > change_longest_wait) change_longest_wait = change_wait;
+      if (change_wait == ChangeBeatWait + 1) begin
+        change_fail(1, $sformatf("beat %0d of a taken packet waits from cycle %0d, over %0d cycles",
+                                 change_beat, cycle - ChangeBeatWait - change_cycle,
+                                 ChangeBeatWait));
+      end
+    end
+
+    // Credit follows the mask, the job limit and the slots of the cycle before. It can still be
+    // high in the first cycle of a change that lowers it, and a slot counts against it from
+    // the second cycle after its header.
+    if (change_hold) begin
+      held = change_held(cycle - 2, cycle);
+      if (q_credit[0] && change_last_mask) begin
+        change_fail(3, "credit in the cycle after one in which the tenant's mask was high");
+      end
+      if (q_credit[0] && held >= change_last_limit) begin
+        change_fail(2, $sformatf("credit while the tenant holds %0d job slots at a limit of %0d",
+                                 held, change_last_limit));
+      end
+      held = change_held(cycle - 1, cycle);
+      if (!q_credit[0] && change_need_credit && !change_last_mask && !mask &&
+          held < change_last_limit && held < limit) begin
+        change_fail(4, $sformatf("no credit while the tenant holds %0d job slots at a limit of %0d",
+                                 held, limit));
+      end
+    end
+    change_last_mask = mask;
+    change_last_limit = limit;
+  end
+end
+
+task automatic credit_change_run(int sweep, int offset, int label);
+  int holder_tag;
+  int probe_tag;
+  int planned;
+  int unmatched_before;
+  int waited;
+  bit changed;
+
+  unmatched_before = packet_errors - refusals;
+  tenant_cfg[0].job_limit = 6'd2;
+  change_sweep = sweep;
+  change_offset = offset;
+  change_cycle = cycle;
+  change_taken_at = 1000;
+  change_reported = '{default: 1'b0};
+
+  // a job of the tenant that holds its slot at finish
+  hold_finish = 1'b1;
+  hold_err_done = 1'b1;
+  queue_packet(dir_decode(label, 30, 1, 32));
+  wait_accepted(label);
+  holder_tag = tag_of(label);
+  change_holder_tag = holder_tag;
+  waited = 0;
+  while (!(finish_valid && int'(finish.hdr.tag) == holder_tag) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 5000) begin
+    change_fail(5, "the holding job did not reach finish in 5000 cycles");
+    change_stuck = 1'b1;
+    return;
+  end
+  if (sweep == ChangeTearClear) teardown_mask[0] <= 1'b1;
+  repeat (10) @(posedge clk);
+
+  // the DECODE waits in the driver until its cycle, then is driven without gaps
+  drive_stop_at = 0;
+  drive_steady = 1'b1;
+  queue_packet(dir_decode(label + 1, 30, 0, 32));
+  while (!(drv_busy && pkts[drv_tag].label == label + 1)) @(posedge clk);
+  probe_tag = drv_tag;
+
+  change_slots.delete();
+  change_header_pending = 1'b0;
+  change_in_packet = 1'b0;
+  change_wait = 0;
+  change_last_mask = teardown_mask[0];
+  change_last_limit = int'(tenant_cfg[0].job_limit);
+  planned = cycle + 8;
+  change_cycle = planned;
+  change_need_credit = 1'b1;
+  change_watch = 1'b1;
+  change_hold = 1'b1;
+
+  // The job limit is copied only in a cycle that fk_sched allows, as the settings' apply does,
+  // so the change lands later if the allow is low.
+  changed = 1'b0;
+  do begin
+    @(posedge clk);
+    if (cycle == planned + offset - 2) drive_stop_at <= -1;
+    // a DECODE taken before the teardown may be answered TORN_DOWN or in full
+    if (sweep == ChangeTearSet && pkts[probe_tag].accepted) pkts[probe_tag].may_tear = 1'b1;
+    if (!changed && cycle >= planned - 1 && (sweep != ChangeLimit || apply_allow)) begin
+      changed = 1'b1;
+      change_cycle = cycle + 1;
+      change_offset = planned + offset - change_cycle;
+      case (sweep)
+        ChangeLimit: tenant_cfg[0].job_limit <= 6'd1;
+        ChangeTearSet: teardown_mask[0] <= 1'b1;
+        default: teardown_mask[0] <= 1'b0;
+      endcase
+      if (change_cycle != planned) begin
+        $display("directed: credit change, %s, offset %0d: settings applied %0d cycles late",
+                 change_name(sweep), offset, change_cycle - planned);
+      end
+    end
+  end while (!changed || cycle < change_cycle + ChangeHoldCycles);
+
+  // the mask falls again with every result held, so credit returns unless the DECODE holds a slot
+  if (sweep == ChangeTearSet) begin
+    teardown_mask[0] <= 1'b0;
+    repeat (ChangeClearCycles) @(posedge clk);
+  end
+
+  // every result but the DECODE's leaves, and a slot of the DECODE keeps credit low at limit 1
+  change_need_credit = 1'b0;
+  hold_result_tag = probe_tag;
+  hold_finish = 1'b0;
+  hold_err_done = 1'b0;
+  repeat (ChangeReleaseCycles) @(posedge clk);
+
+  // every packet is taken and answered once the results leave
+  change_hold = 1'b0;
+  hold_result_tag = -1;
+  waited = 0;
+  while ((drv_busy || pending_results() != 0) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited == 5000) begin
+    change_fail(5, $sformatf("%0d results missing%s 5000 cycles after the results were released",
+                             pending_results(), drv_busy ? " and the DECODE not taken" : ""));
+    change_stuck = 1'b1;
+    return;
+  end
+  wait_idle();
+  change_watch = 1'b0;
+  drive_steady = 1'b0;
+  teardown_mask[0] <= 1'b0;
+  repeat (5) @(posedge clk);
+  change_taken_at = pkts[probe_tag].accept_cycle - change_cycle;
+  if (packet_errors - refusals != unmatched_before) begin
+    change_fail(6, $sformatf("%0d packet errors for %0d refused packets",
+                             packet_errors - unmatched_before, refusals));
+  end
+endtask
+
+task automatic case_credit_change();
+  int limit;
+  int failing[$];
+  int other[$];
+  int longest;
+  string list;
+  string taken;
+  bit edge_taken;
+  limit = tenant_cfg[0].job_limit;
+  credit_rule_own = 1'b1;
+  change_stuck = 1'b0;
+  for (int sweep = ChangeLimit; sweep <= ChangeTearClear && !change_stuck; sweep++) begin
+    failing.delete();
+    other.delete();
+    foreach (change_rule_offsets[rule]) change_rule_offsets[rule].delete();
+    longest = 0;
+    taken = "";
+    edge_taken = 1'b0;
+    for (int k = -3; k <= 4 && !change_stuck; k++) begin
+      int errors_before = errors;
+      change_reports = 0;
+      change_longest_wait = 0;
+      credit_change_run(sweep, k, 300 + 100 * sweep + 2 * (k + 3));
+      if (change_longest_wait > longest) longest = change_longest_wait;
+      if (errors != errors_before) failing.push_back(k);
+      if (errors - errors_before > change_reports) other.push_back(k);
+      if (!change_stuck) taken = {taken, $sformatf(" %0d", change_taken_at)};
+      if (change_taken_at == change_edge(sweep)) edge_taken = 1'b1;
+    end
+    list = failing.size() ? "" : " none";
+    foreach (failing[i]) list = {list, $sformatf(" %0d", failing[i])};
+    foreach (change_rule_offsets[rule]) begin
+      if (change_rule_offsets[rule].size() == 0) continue;
+      list = {list, "; ", change_rule_name(rule), " at"};
+      foreach (change_rule_offsets[rule][i]) begin
+        list = {list, $sformatf(" %0d", change_rule_offsets[rule][i])};
+      end
+    end
+    if (other.size() != 0) begin
+      list = {list, "; other checks at"};
+      foreach (other[i]) list = {list, $sformatf(" %0d", other[i])};
+    end
+    $display("directed: credit change, %s: DECODE headers taken at cycles%s", change_name(sweep),
+             taken);
+    if (!change_stuck && !edge_taken) begin
+      fail($sformatf("credit change, %s: no DECODE header taken in cycle %0d", change_name(sweep),
+                     change_edge(sweep)));
+    end
+    $display("directed: credit change, %s: offsets failing%s; longest wait in a packet %0d cycles",
+             change_name(sweep), list, longest);
+  end
+  if (change_stuck) begin
+    fail("credit change: the remaining runs were left out");
+    change_watch = 1'b0;
+    change_hold = 1'b0;
+    hold_finish = 1'b0;
+    hold_err_done = 1'b0;
+    hold_result_tag = -1;
+    drive_steady = 1'b0;
+    drive_stop_at = -1;
+  end
+  credit_rule_own = 1'b0;
+  tenant_cfg[0].job_limit = 6'(limit);
+endtask
+
 task automatic run_directed();
   wait (rst_n && sweep_done);
   repeat (10) @(posedge clk);
@@ -675,6 +1021,7 @@ task automatic run_directed();
   case_fill_length();
   case_fill_tail();
   case_slot_until_sent();
+  case_credit_change();
   // last, as it leaves the map port idle for the end-of-run check of the block tables
   case_late_ack();
   directed_done = 1'b1;
