@@ -691,6 +691,7 @@ int change_taken_at;
 change_slot_t change_slots[$];
 bit change_header_pending;
 change_slot_t change_header;
+q_hdr_t change_beat_header;
 bit change_header_credit;
 bit change_header_torn;
 bit change_in_packet;
@@ -782,7 +783,8 @@ always @(posedge clk) begin
       if (!change_in_packet) begin
         change_beat = 0;
         change_header_pending = 1'b1;
-        change_header = '{cycle, int'(q_hdr_t'(q_in_tdata).tag)};
+        change_beat_header = q_hdr_t'(q_in_tdata);
+        change_header = '{cycle, int'(change_beat_header.tag)};
         change_header_credit = q_credit[0];
         change_header_torn = mask || change_last_mask;
       end
