@@ -165,23 +165,14 @@ Features and checks not yet in place
   but the row select of fk_pv's snapshot reads only the rows of one head,
   and the placement and wire lengths of eight heads side by side have not
   been seen in a layout.
-* ``.ci/run`` took 158 CPU minutes with its default of four jobs on this
-  tree (README, Building and testing), above its budget of 150, and 142 in
-  the run before it on a tree that differed only in one unit-bench check and
-  one cover point, so the time varies by about a tenth from run to run. Of
-  the 158, 98 were in ``make test``, which spends most of its time simulating
-  the top-level tests. The shortest period of 195 cycles, against 104 before,
-  lengthened every lookup-heavy test, and commands allocate at most four
-  pages a period, which lengthens the tests that fill the pool (``make
-  test-pgm`` 389 CPU seconds, ``make test-top-exhaustfull-small`` about 110).
-  It has not been timed on a machine of two cores. The C model of the
-  top-level tests is compiled once for all of them. The
-  top-level testbench is still built once for each test, because the
-  simulator keeps no build of a testbench that calls C. Every top-level test
-  begins with the node table's sweep after reset (8,192 cycles in the large
-  build, 2,048 in the small), which a test cannot skip without a change to
-  the testbench, and a longer step period will lengthen every lookup-heavy
-  test. ``.ci/run`` has not been timed on a machine of two cores.
+* ``.ci/run`` took 81 CPU minutes and 17.7 minutes with its default of four
+  jobs on a machine of 8 cores (README, Building and testing), within the
+  budget of 150 CPU minutes, but it has not been timed on a machine of two
+  cores. Of the 81, 53 were in ``make test``, which spends most of its time
+  simulating the top-level tests. Each top-level test is built once, because
+  the simulator keeps no build of a testbench that calls C, and begins with
+  the node table's sweep after reset (8,192 cycles in the large build, 2,048
+  in the small).
 * ``make coverage`` counts the test plan's cover points in the simulator,
   from the 16 top-level tests of ``dv/coverage/top_runs.txt``, and runs no
   top-level test in Verilator, because the unit testbenches reach the target

@@ -142,26 +142,22 @@ checks of the model have run.
 | `make vl-top-large`, `make vl-top-small` | Verilator build of the top-level testbench, with line coverage; `make vl-test-top-NAME-BUILD` runs one test on it |
 | `make vl-test-top-all BUILD=large` | every top-level test of a build in Verilator and in the simulator, with a table of both results in `build/verilator/compare-large.txt` (outside CI) |
 
-One `.ci/run` on a clean clone of this tree (commit 8eb83fe, from an empty
+One `.ci/run` on a clean clone of this tree (commit 79659d9, from an empty
 environment, with the default of four jobs and the proofs beside them)
-passed in 35.5 minutes and 158 CPU minutes on a machine of 8 cores, at load
-averages of 2 to 4. That is above the budget of 150 CPU minutes that CI's
-limit of 120 minutes on a machine of 2 cores sets, and is listed in
-`doc/known_issues.rst`. The run before it, on a tree that differed only in one
-check of the page manager's bench and one cover point, took 142 CPU minutes
-(its coverage step failed on that cover point). Every simulation runs on one
-thread (`SIM_THREADS`). The coverage step reads the cover counts of the test
-plan from `make test`'s logs of the same runs instead of running them again.
+passed in 17.7 minutes and 81 CPU minutes on a machine of 8 cores, at load
+averages of 1 to 4. Every simulation runs on one thread (`SIM_THREADS`). The
+coverage step reads the cover counts of the test plan from `make test`'s logs
+of the same runs instead of running them again.
 
 | step | wall time | CPU time (user and system) |
 |---|---|---|
-| `make lint`, both builds | 55 s | 55 s |
-| `make elab`, both builds | 6 s | 6 s |
-| `make test`, 140 targets, all pass | 15.0 min | 98.3 min |
-| `make coverage`, Verilator builds and runs of the unit and top-level benches | 12.3 min | 24.4 min |
-| `make mutants`, 30 rows | 7.2 min | 23.6 min |
-| `make formal`, 9 proof and cover jobs, beside the steps above | 11.2 min | 11.2 min |
-| whole run | 35.5 min | 158 min |
+| `make lint`, both builds | 25 s | 25 s |
+| `make elab`, both builds | 3 s | 3 s |
+| `make test`, 164 targets, 162 pass and the 2 listed failures fail | 7.9 min | 52.9 min |
+| `make coverage`, Verilator builds and runs of the unit benches | 6.5 min | 12.6 min |
+| `make mutants`, 30 rows | 2.9 min | 9.6 min |
+| `make formal`, 11 proof and cover jobs, beside the steps above | 5.5 min | 5.5 min |
+| whole run | 17.7 min | 81 min |
 
 The tools and which one runs each step are listed in `tools/README.rst`.
 
@@ -254,8 +250,7 @@ fk_csr, fk_cmdq and fk_rtree benches, the allocator and property benches of
 fk_pgm, the RAM bench, three runs of fk_sched's small bench, two of fk_kvdma's
 large bench (whose four lanes have logic of their own) and one of the
 attention array's small bench. One run of fk_pgm's own bench is made as
-well. It fails in Verilator and is listed in `dv/coverage/known_failures.txt`
-(see `doc/known_issues.rst`), so it counts no coverage today. No top-level
+well. No top-level
 test runs in Verilator, because the unit testbenches reach the target
 without it. `make coverage-full` makes every unit run and every top-level
 test of both builds in Verilator.
@@ -274,30 +269,31 @@ treeisofast gave until it became a listed failure, and the head-of-line test
 (hol) gives sixteen verify reads in one period, which nodestep no longer
 reaches since four lookups start a period.
 
-The coverage figures below are those of the CI run above (commit d984982),
+The coverage figures below are those of the CI run above (commit 79659d9),
 which made 15 Verilator runs, all passing, among them one run of fk_pgm's own
-bench and both runs of fk_lru's bench, in 37.4 CPU minutes (Verilator builds
-25.5, their runs 6.0, the simulator runs of the cover points 5.9). Every unit
-met the target, and one cover point was not hit, as described above.
+bench and both runs of fk_lru's bench, in 12.6 CPU minutes (Verilator builds
+5.6, their runs 7.0), and read the cover points from the logs of `make test`.
+Every unit met the target, and all 57 cover points were hit.
 
 | unit | lines reached | lines | branch arms reached | branch arms | lines / arms excluded | 90% met |
 |---|---|---|---|---|---|---|
-| fk_btc | 287 of 288 | 99.7% | 111 of 112 | 99.1% | 0 / 0 | yes |
-| fk_cmdq | 376 of 376 | 100.0% | 148 of 148 | 100.0% | 0 / 0 | yes |
-| fk_csr | 255 of 255 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
-| fk_fifo | 27 of 27 | 100.0% | 12 of 12 | 100.0% | 0 / 0 | yes |
-| fk_kvdma | 855 of 874 | 97.8% | 310 of 327 | 94.8% | 0 / 0 | yes |
-| fk_lru | 107 of 109 | 98.2% | 26 of 26 | 100.0% | 0 / 0 | yes |
-| fk_pgm | 1,758 of 1,768 | 99.4% | 533 of 537 | 99.3% | 0 / 0 | yes |
-| fk_pv | 551 of 556 | 99.1% | 149 of 154 | 96.8% | 0 / 0 | yes |
+| fk_btc | 328 of 333 | 98.5% | 124 of 126 | 98.4% | 0 / 0 | yes |
+| fk_cmdq | 367 of 367 | 100.0% | 140 of 140 | 100.0% | 0 / 0 | yes |
+| fk_csr | 262 of 262 | 100.0% | 46 of 46 | 100.0% | 0 / 0 | yes |
+| fk_fifo | 54 of 54 | 100.0% | 28 of 28 | 100.0% | 0 / 0 | yes |
+| fk_kvdma | 892 of 916 | 97.4% | 329 of 351 | 93.7% | 0 / 0 | yes |
+| fk_lru | 157 of 159 | 98.7% | 42 of 42 | 100.0% | 0 / 0 | yes |
+| fk_pgm | 1,951 of 1,979 | 98.6% | 576 of 584 | 98.6% | 0 / 0 | yes |
+| fk_pv | 576 of 581 | 99.1% | 152 of 156 | 97.4% | 0 / 0 | yes |
 | fk_qk | 365 of 367 | 99.5% | 113 of 116 | 97.4% | 14 / 0 | yes |
-| fk_ram | 116 of 116 | 100.0% | 42 of 42 | 100.0% | 64 / 4 | yes |
+| fk_ram | 29 of 29 | 100.0% | 16 of 16 | 100.0% | 64 / 4 | yes |
 | fk_rr_pick | 9 of 9 | 100.0% | 6 of 6 | 100.0% | 0 / 0 | yes |
-| fk_rtree | 519 of 519 | 100.0% | 256 of 256 | 100.0% | 1 / 0 | yes |
-| fk_sched | 811 of 821 | 98.8% | 267 of 278 | 96.0% | 0 / 0 | yes |
+| fk_rtree | 521 of 521 | 100.0% | 256 of 256 | 100.0% | 1 / 0 | yes |
+| fk_sched | 861 of 871 | 98.9% | 280 of 287 | 97.6% | 0 / 0 | yes |
 | fk_smx | 244 of 245 | 99.6% | 48 of 48 | 100.0% | 0 / 0 | yes |
+| fk_window_count | 7 of 7 | 100.0% | 2 of 2 | 100.0% | 0 / 0 | yes |
 | fk_top | not measured | | not measured | | | no line or branch point |
-| whole RTL | 6,280 of 6,330 | 99.2% | 2,067 of 2,108 | 98.1% | 79 / 4 | yes |
+| whole RTL | 6,623 of 6,700 | 98.9% | 2,158 of 2,204 | 97.9% | 79 / 4 | yes |
 
 The excluded lines, each with its reason, are listed in
 `dv/coverage/exclusions.txt`. They are constant functions, which the
