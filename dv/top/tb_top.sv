@@ -485,14 +485,21 @@ module tb;
 
   // packets of tenants under teardown, and those whose headers alone show their refusal, are taken without credit
   bit [NumTenants-1:0] teardown_tenants;
-  function automatic bit credit_free_refusal(logic [StreamDataW-1:0] beat, logic last);
+  // a header whose own fields refuse it
+  function automatic bit refused_by_fields(logic [StreamDataW-1:0] beat, logic last);
     q_hdr_t h = q_hdr_t'(beat[$bits(q_hdr_t)-1:0]);
-    bit append = h.flags[HdrFlagAppend];
-    if (teardown_tenants[h.tenant[TenantW-1:0]] || last || int'(h.seq) >= int'(NumSeqs)) return 1'b1;
+    if (last || int'(h.tenant) >= int'(NumTenants) || int'(h.seq) >= int'(NumSeqs)) return 1'b1;
     if (h.pkt_type == PKT_FILL) return int'(h.block) >= int'(MaxBlocks);
     if (h.pkt_type != PKT_DECODE || int'(h.head) >= int'(heads)) return 1'b1;
-    if (append) return int'(h.position) >= int'(MaxBlocks * PageTokens) || int'(h.ctx_len) != int'(h.position) + 1;
+    if (h.flags[HdrFlagAppend]) begin
+      return int'(h.position) >= int'(MaxBlocks * PageTokens) || int'(h.ctx_len) != int'(h.position) + 1;
+    end
     return int'(h.ctx_len) > int'(MaxBlocks * PageTokens);
+  endfunction
+
+  function automatic bit credit_free_refusal(logic [StreamDataW-1:0] beat, logic last);
+    q_hdr_t h = q_hdr_t'(beat[$bits(q_hdr_t)-1:0]);
+    return teardown_tenants[h.tenant[TenantW-1:0]] || refused_by_fields(beat, last);
   endfunction
 
   // per-tenant rings

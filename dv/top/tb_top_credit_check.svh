@@ -42,17 +42,6 @@ int body_tag;
 int unsigned body_wait;
 bit result_body;
 
-function automatic bit refused_by_fields(logic [StreamDataW-1:0] beat, logic last);
-  q_hdr_t h = q_hdr_t'(beat[$bits(q_hdr_t)-1:0]);
-  if (last || int'(h.tenant) >= int'(NumTenants) || int'(h.seq) >= int'(NumSeqs)) return 1'b1;
-  if (h.pkt_type == PKT_FILL) return int'(h.block) >= int'(MaxBlocks);
-  if (h.pkt_type != PKT_DECODE || int'(h.head) >= int'(heads)) return 1'b1;
-  if (h.flags[HdrFlagAppend]) begin
-    return int'(h.position) >= int'(MaxBlocks * PageTokens) || int'(h.ctx_len) != int'(h.position) + 1;
-  end
-  return int'(h.ctx_len) > int'(MaxBlocks * PageTokens);
-endfunction
-
 function automatic void credit_fault(string text);
   credit_check_faults++;
   if (credit_check_faults <= 8) fail(text);
