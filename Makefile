@@ -289,46 +289,66 @@ coverage-units:
 # Place and route of each unit under the stock OpenROAD flow, from its own synthesis with the
 # parameters of syn/units.mk; outside CI. Every unit is run, and the report fails on any miss.
 # A unit's earlier results are removed first, because the flow is told (-o) that the netlist it
-# starts from is up to date.
+# starts from is up to date, and so that a run that stops early leaves nothing to report on.
 include syn/units.mk
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_BUILD = $(or $(BUILD),large)
 PNR_TARGET ?= finish
 pnr_nickname = $(1)_$(PNR_BUILD)
 pnr_netlist = $(PNR_DIR)/synth/$(call pnr_nickname,$(1))
+pnr_outputs = $(foreach folder,objects logs reports results,$(PNR_DIR)/$(folder)/asap7/$(call pnr_nickname,$(1))) \
+  $(addprefix $(PNR_DIR)/$(call pnr_nickname,$(1)),.commit .seconds .log) $(call pnr_netlist,$(1))
+
+# a unit of the small build without parameters of its own takes the small build's sizes
+pnr_params = $(or $(FK_PARAMS_$(1)),$(if $(filter small,$(PNR_BUILD)),Build=fk_pkg::BUILD_SMALL))
+
+# the commit of the RTL and the flow files, with -modified for changes not yet committed
+pnr_commit = $$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl syn tools Makefile)" || echo -modified)
 
 # PNR_UNITS picks the units of make pnr, and PNR_PARALLEL how many of them run at once, each with
 # PNR_THREADS threads and its make output in $(PNR_DIR)/<unit>_<build>.make.log
 PNR_UNITS ?= $(FK_UNITS)
 PNR_PARALLEL ?= 1
 
-.PHONY: pnr pnr-unit pnr-report
+.PHONY: pnr pnr-unit pnr-report pnr-inputs
 
-pnr:
+pnr-inputs:
+	@test -f rtl/fk_$(PNR_BUILD).f || { echo "pnr: BUILD is large or small"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	@for tool in $(SYNTH) $(ROUTER); do command -v $$tool > /dev/null || { echo "pnr: $$tool is not installed"; exit 1; }; done
+	@test "$${CLOCK_MARGIN:-0}" -ge 0 2> /dev/null || { echo "pnr: CLOCK_MARGIN must be a whole number of ps, not below 0"; exit 1; }
+
+pnr: pnr-inputs
+	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: PNR_UNITS is empty"; exit 1; }
 	@test -z "$(filter-out $(FK_UNITS),$(PNR_UNITS))" || { echo "pnr: PNR_UNITS are of $(FK_UNITS)"; exit 1; }
 	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/stopped.txt; \
+	rm -rf $(foreach unit,$(PNR_UNITS),$(call pnr_outputs,$(unit)) $(PNR_DIR)/$(call pnr_nickname,$(unit)).make.log); \
+	commit=$(pnr_commit); \
 	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_PARALLEL) -I {} sh -c \
 	  '$(MAKE) --no-print-directory pnr-unit UNIT={} > $(PNR_DIR)/{}_$(PNR_BUILD).make.log 2>&1 \
 	    && echo "make pnr: {} ran to its end" || { echo {} >> $(PNR_DIR)/stopped.txt; echo "make pnr: {} stopped"; }'; \
-	$(MAKE) --no-print-directory pnr-report UNIT="$(PNR_UNITS)"; report=$$?; \
+	runs=$$?; \
+	$(MAKE) --no-print-directory pnr-report UNIT="$(PNR_UNITS)" PNR_REPORT_COMMIT=$$commit; report=$$?; \
+	test $$runs -eq 0 || { echo "make pnr: the runs of the units ended with status $$runs"; exit 1; }; \
 	test ! -s $(PNR_DIR)/stopped.txt || { echo "make pnr: the flow stopped on:" $$(cat $(PNR_DIR)/stopped.txt); exit 1; }; \
 	exit $$report
 
-pnr-unit:
+pnr-unit: pnr-inputs
 	@test -n "$(filter $(UNIT),$(FK_UNITS))" || { echo "pnr-unit: UNIT is one of $(FK_UNITS)"; exit 1; }
-	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PARAMS="$(FK_PARAMS_$(UNIT))" \
+	rm -rf $(call pnr_outputs,$(UNIT))
+	SYNTH_THREADS=$(PNR_THREADS) SYNTH_PARAMS="$(call pnr_params,$(UNIT))" \
 	  tools/synth.sh $(UNIT) rtl/fk_$(PNR_BUILD).f $(call pnr_netlist,$(UNIT))
-	rm -rf $(foreach folder,objects logs reports results,$(PNR_DIR)/$(folder)/asap7/$(call pnr_nickname,$(UNIT)))
 	mkdir -p $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))
 	cp -p $(call pnr_netlist,$(UNIT))/$(UNIT).v $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.v
 	cp -p syn/fk.sdc $(call pnr_results,$(call pnr_nickname,$(UNIT)),$(PNR_DIR))/1_2_yosys.sdc
-	echo "$$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl syn)" || echo -modified)" \
-	  > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).commit
+	echo "$(pnr_commit)" > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).commit
 	start=$$(date +%s); \
 	$(call pnr_flow,syn/config.mk,$(PNR_DIR),FK_UNIT=$(UNIT) FK_BUILD=$(PNR_BUILD) $(PNR_TARGET),$(call pnr_nickname,$(UNIT))) \
 	  > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log 2>&1; status=$$?; \
 	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).seconds; \
 	tail -n 5 $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log; exit $$status
 
+# PNR_REPORT_COMMIT, which make pnr sets, has every unit's run checked against that commit
 pnr-report:
-	$(PYTHON) syn/pnr_report.py --work $(PNR_DIR) --build $(PNR_BUILD) $(or $(UNIT),$(FK_UNITS))
+	$(PYTHON) syn/pnr_report.py --work $(PNR_DIR) --build $(PNR_BUILD) \
+	  $(if $(PNR_REPORT_COMMIT),--commit $(PNR_REPORT_COMMIT)) $(or $(UNIT),$(FK_UNITS))
