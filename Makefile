@@ -302,8 +302,14 @@ pnr_outputs = $(foreach folder,objects logs reports results,$(PNR_DIR)/$(folder)
 # a unit of the small build without parameters of its own takes the small build's sizes
 pnr_params = $(or $(FK_PARAMS_$(1)),$(if $(filter small,$(PNR_BUILD)),Build=fk_pkg::BUILD_SMALL))
 
-# the commit of the RTL and the flow files, with -modified for changes not yet committed
-pnr_commit = $$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl syn tools Makefile)" || echo -modified)
+# The commit of the RTL and the flow files, with -modified for changes not yet committed and the
+# names of settings given on the command line, or of the clock tree's skew bound taken from the
+# environment, other than those of PNR_FREE, which pick units, folders and threads.
+PNR_FREE = UNIT BUILD BUILD_DIR PNR_UNITS PNR_PARALLEL PNR_THREADS PNR_REPORT_COMMIT SYNTH_THREADS
+pnr_overrides = $(filter-out $(PNR_FREE),$(sort $(foreach name,$(.VARIABLES),$(if $(filter command line,$(origin $(name))),$(name))) \
+  $(if $(filter environment,$(origin PNR_CTS_MAX_SKEW)),PNR_CTS_MAX_SKEW)))
+pnr_tree_commit = $$(git rev-parse --short HEAD)$$(test -z "$$(git status --porcelain -- rtl syn tools Makefile)" || echo -modified)
+pnr_commit = $(pnr_tree_commit)$(if $(pnr_overrides),-with-$(subst $(eval) ,-,$(pnr_overrides)))
 
 # PNR_UNITS picks the units of make pnr, and PNR_PARALLEL how many of them run at once, each with
 # PNR_THREADS threads and its make output in $(PNR_DIR)/<unit>_<build>.make.log
@@ -323,7 +329,7 @@ pnr: pnr-inputs
 	@test -z "$(filter-out $(FK_UNITS),$(PNR_UNITS))" || { echo "pnr: PNR_UNITS are of $(FK_UNITS)"; exit 1; }
 	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/stopped.txt; \
 	rm -rf $(foreach unit,$(PNR_UNITS),$(call pnr_outputs,$(unit)) $(PNR_DIR)/$(call pnr_nickname,$(unit)).make.log); \
-	commit=$(pnr_commit); \
+	commit=$(pnr_tree_commit); \
 	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_PARALLEL) -I {} sh -c \
 	  '$(MAKE) --no-print-directory pnr-unit UNIT={} > $(PNR_DIR)/{}_$(PNR_BUILD).make.log 2>&1 \
 	    && echo "make pnr: {} ran to its end" || { echo {} >> $(PNR_DIR)/stopped.txt; echo "make pnr: {} stopped"; }'; \
@@ -348,7 +354,8 @@ pnr-unit: pnr-inputs
 	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).seconds; \
 	tail -n 5 $(PNR_DIR)/$(call pnr_nickname,$(UNIT)).log; exit $$status
 
-# PNR_REPORT_COMMIT, which make pnr sets, has every unit's run checked against that commit
+# PNR_REPORT_COMMIT, which make pnr sets, has every unit's run checked against that commit, so
+# make pnr also fails on a unit laid out with settings changed on the command line
 pnr-report:
 	$(PYTHON) syn/pnr_report.py --work $(PNR_DIR) --build $(PNR_BUILD) \
 	  $(if $(PNR_REPORT_COMMIT),--commit $(PNR_REPORT_COMMIT)) $(or $(UNIT),$(FK_UNITS))
