@@ -1,4 +1,4 @@
-# Units of the layout, smaller ones first, and the settings that differ between them.
+# Units of the layout, roughly smaller ones first, and the settings that differ between them.
 # FK_PARAMS_<unit> is the parameter set of a unit laid out at a reduced size (empty at full size);
 # synthesis, the layout and the equivalence check of the routed netlist all read it from here.
 # FK_UTILIZATION_<unit> is the core utilization of the floorplan in percent, macros included.
@@ -21,8 +21,8 @@ FK_UTILIZATION_fk_csr := 15
 FK_UTILIZATION_fk_rtree := 40
 FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
-# fk_lru's 256 two-port link macros left 124 routing violations at their pins at 60%, so it takes
-# the default, at which the route is clean
+# fk_lru takes the default. Its 256 two-port link macros left 124 routing violations at their pins
+# at 60%, and 64 at the default in its latest runs.
 
 # fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
 # detailed routing, which moved wires that hold repair had timed from the global route

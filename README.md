@@ -359,29 +359,69 @@ and in fk_csr the shadow and active settings.
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.66 million cells in `make synth`) is far past the 40,000 cells that a whole-block layout
-may have. Each unit is synthesized again with its layout parameters and taken
-through the stock OpenROAD flow for ASAP7, run by the router, from floorplan
-to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
-`make pnr-report UNIT=fk_lru`). `syn/config.mk` selects the unit by
-`FK_UNIT` and the build by `FK_BUILD`, every unit is constrained by
-`syn/fk.sdc`, and `syn/units.mk` holds the order of the units, their
-floorplan utilization, their hold repair margin and the parameters of the
-units laid out at a reduced size (`FK_PARAMS_<unit>`). The routed netlist of
-a unit is `build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make
-pnr-report` reads the flow's reports and fails on a missing report or
-section, a line it cannot parse, negative setup or hold slack at the slow
-corner (WC) or at the fast corner (BC), a routing DRC violation or an
-unrouted net. `make pnr-unit` records the commit of the RTL it ran on (with
-`-modified` when `rtl/` or `syn/` had changes not yet committed), and the
-report gives it.
+(2.66 million cells in `make synth`) is far past the 40,000 cells that a
+whole-block layout may have. fk_top contains the eleven units and, outside
+them, only the AND gate that forms fk_kvdma's `lookup_start_i`
+(`doc/known_issues.rst`), which no layout contains. fk_lru, fk_btc, fk_csr,
+fk_smx, fk_rtree, fk_sched and fk_cmdq are laid out whole at the large
+build's sizes. fk_kvdma and fk_pgm are laid out with the small build's
+parameters, and fk_qk and fk_pv with the small build's parameters and fewer
+heads, for the reasons given below. Each unit is synthesized again with its
+layout parameters and taken through the stock OpenROAD flow for ASAP7, run
+by the router, from floorplan to routed layout and GDS. `syn/config.mk`
+selects the unit by `FK_UNIT` and the build by `FK_BUILD`, every unit is
+constrained by `syn/fk.sdc`, and `syn/units.mk` holds the order of the
+units, their floorplan utilization, their hold repair margin and the
+parameters of the units laid out at a reduced size (`FK_PARAMS_<unit>`). The
+routed netlist of a unit is
+`build/pnr/results/asap7/<unit>_large/base/6_final.v`.
+
+From a clean checkout, with `FLOW_HOME` naming the flow folder of
+OpenROAD-flow-scripts and synthesis and the router installed
+(`tools/README.rst`), the block is synthesized and laid out by:
+
+```
+make synth    # the whole large build, synthesized and timed
+make pnr      # every unit laid out, then make pnr-report on them
+```
 
 `make pnr` takes the units of `PNR_UNITS` (every unit unless given) in the
 order given, runs `PNR_PARALLEL` of them at a time (one unless given), each
 with `PNR_THREADS` threads (four unless given) and its make output in
-`build/pnr/<unit>_large.make.log`, and then reports on those units. The
-layouts and proofs of the tables below ran with the commands below, at most
-two layouts at a time, on the shared 8-core machine:
+`build/pnr/<unit>_large.make.log`, and then reports on those units. It first
+removes the earlier results of those units, so that a unit that stops leaves
+nothing to report on, and it fails when the flow of any unit stops or the
+report finds a miss. `make pnr-unit UNIT=fk_lru` lays out one unit and `make
+pnr-report UNIT=fk_lru` reports on it. `make pnr BUILD=small` lays out the
+small build, where a unit without parameters of its own takes the small
+build's sizes. It has not been run.
+
+`make pnr-report` reads the flow's reports and results and fails on any of
+these:
+
+- a missing report, section, metric or result (final netlist, parasitics or
+  GDS), or a line it cannot parse;
+- negative setup or hold slack, or an endpoint reported as violated, at the
+  slow corner (WC) or the fast corner (BC), timed on the extracted
+  parasitics;
+- a routing DRC violation, an antenna violation or an unrouted net (a signal
+  net of two or more pins without any wire);
+- an error counted by the flow's final report;
+- a final SDC of the run with a clock period other than that of
+  `syn/fk.sdc`, a data port without both a minimum and a maximum delay, or a
+  false path, a disabled timing arc or a case analysis;
+- under `make pnr`, a unit laid out on another commit than the one that
+  `make pnr` started on, or with settings changed on the command line.
+
+`make pnr-unit` records the commit it ran on, with `-modified` when `rtl/`,
+`syn/`, `tools/` or the Makefile had changes not yet committed, and with the
+names of the settings given on the command line other than those that pick
+units, folders and threads (`PNR_FREE` in the Makefile). The report gives
+it. The layout targets refuse a negative `CLOCK_MARGIN`, which would take
+time off the setup uncertainty. A net whose wires leave one of its pins
+unconnected is not counted as unrouted. The layouts and proofs of the tables
+below ran with the commands below, at most two layouts at a time, on the
+shared 8-core machine, and `make pnr` has not been run as one target:
 
 ```
 make pnr-unit UNIT=fk_lru PNR_THREADS=2     # and each other unit of the table
@@ -457,7 +497,10 @@ The results below are those of `make pnr-report` after `make pnr-unit` of
 each unit, with the port drive and loads and the bounded clock tree. Cells
 are the standard cells of the routed unit without taps and fill. The times
 are wall-clock minutes of the flow, with two threads each at load averages
-of about 4 to 18. TNS is the total negative setup slack.
+of about 4 to 18. TNS is the total negative setup slack. These runs were
+reported before `make pnr-report` read the run's final SDC, the
+parasitics and GDS files, the antenna report and the final report's error
+count, and they have not been read again with those checks.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
