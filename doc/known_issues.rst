@@ -299,15 +299,15 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) met the 2.5 ns clock with
-  33 ps to spare, in a run before the port drive and loads of
-  ``syn/fk.sdc``, by the synthesis estimate of the layout only, because the
-  whole build is not placed and routed. Synthesis gives the spare time of a
-  path up for area, so the figure says little about the margin left for the
-  layout. The latest path ran from the state of fk_pgm's APPEND engine to
-  the drain register of the page records' banked RAM wrapper, which the
-  two-port record store has since replaced. The whole build has not been
-  synthesized on the two-port store.
+* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock by
+  229 ps on the RTL of commit 6f13f69, by the synthesis estimate of the
+  layout. The latest path runs inside fk_pgm's record pipeline, from
+  ``u_pipe.s1_q`` through a chain of full adders to ``u_pipe.s2_charge0_q``.
+  The target still passes, because it prints the estimate's slack note and
+  fails only when synthesis fails or gives no such note. A note that the
+  clock is missed, by any amount, is not judged, and neither are the
+  warnings for SDC lines that synthesis could not apply. The earlier whole
+  build runs, which met the clock, predate the two-port record store.
 * Unit runs (``make synth-unit``, large build), all made before the port
   drive and loads of ``syn/fk.sdc``, met the clock: fk_pgm by
   11 ps and fk_lru by 41 ps on the two-port record store, fk_cmdq by 36 ps,

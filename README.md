@@ -94,8 +94,10 @@ checks that hold it, each listed in `doc/known_issues.rst`:
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
-- Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) and the
-  whole-build synthesis (`make synth`) have not been run on this tree's RTL.
+- Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) have not
+  been run on this tree's RTL. The whole-build synthesis (`make synth`)
+  misses the clock by 229 ps by its estimate, in fk_pgm's record pipeline,
+  and the target passes all the same.
 
 ## Building and testing
 
@@ -317,49 +319,48 @@ the figures above.
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The last run of `make synth`, of
-the RTL at commit 7056890 (the RTL of this tree), gave 2,833,497 cells and
-526,112 registers and met the clock with 33 ps to spare by the synthesis
-estimate of the layout. The latest path ran from the state of fk_pgm's
-APPEND engine (fk_pgm_spec) to the drain register of the page records'
-banked RAM wrapper, which the two-port record store has since replaced. That
-run took 29 minutes with two threads at the lowest
-priority beside CI. The table below is of the run before it, at commit
-5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
-with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
-RTL before the isolation work of this tree. Both runs predate the port drive and loads and the fanout limit of `syn/fk.sdc`.
+modules so that each is counted on its own. It prints the synthesis estimate
+of the layout's slack and fails only when synthesis fails or gives no slack
+note, so it passes a build that misses the clock (`doc/known_issues.rst`).
+The run of `make synth` on the RTL of this tree (commit 6f13f69, under the
+port drive and loads and the fanout limit of `syn/fk.sdc`) gave 2,868,090
+cells and 518,562 registers, and it misses the clock by 229 ps by that
+estimate. The latest path runs inside fk_pgm's record pipeline, from
+`u_pipe.s1_q` through a chain of full adders to `u_pipe.s2_charge0_q`. The
+run took 18 minutes with two threads at load averages of about 30, and the
+table below gives its cells by unit.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
-| fk_pv | 1,010,854 | 189,046 | 32 fakeram7_64x256 |
-| fk_qk | 614,908 | 79,375 | 7 fakeram7_64x256 |
-| fk_pgm | 339,280 | 78,080 | 146 fakeram7_2048x39, 8 fakeram_256x64, 72 fakeregfile_128x64 |
-| fk_kvdma | 307,141 | 90,146 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
-| fk_cmdq | 116,775 | 23,079 | 7 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| fk_sched | 87,458 | 14,566 | 10 fakeram7_256x256 |
-| fk_rtree | 61,543 | 11,868 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
-| fk_smx | 51,122 | 16,732 | none |
-| fk_csr | 30,625 | 9,537 | none |
-| fk_btc | 20,691 | 4,104 | 2 fakeram7_64x256 |
-| fk_lru | 16,586 | 1,571 | 64 fakeram7_2048x39 |
-| fk_top | 17 | 0 | none |
-| total | 2,657,000 | 518,104 | 674 |
+| fk_pv | 1,017,521 | 190,431 | 32 fakeram7_64x256 |
+| fk_qk | 620,101 | 79,247 | 7 fakeram7_64x256 |
+| fk_pgm | 506,518 | 74,204 | 18 fakeram7_2048x39, 8 fakeram_256x64, 1,208 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| fk_kvdma | 322,104 | 91,498 | 192 fakeram7_128x64, 24 fakeregfile_32x46 |
+| fk_cmdq | 115,688 | 20,582 | 4 fakeram_256x64, 25 fakeregfile_128x64 |
+| fk_sched | 88,458 | 15,665 | 10 fakeram7_256x256 |
+| fk_rtree | 67,304 | 13,461 | 96 fakeram7_2048x39, 12 fakeregfile_32x46, 8 fakeregfile_64x64 |
+| fk_smx | 52,555 | 16,732 | none |
+| fk_csr | 31,425 | 9,540 | none |
+| fk_btc | 26,304 | 5,325 | 2 fakeram7_64x256 |
+| fk_lru | 20,105 | 1,877 | 256 fakeregfile_128x64 |
+| fk_top | 7 | 0 | none |
+| total | 2,868,090 | 518,562 | 1,904 |
 
-Cells include the macros. The macro names give their shape as rows by bits
-(fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
-array. fk_pv holds the pass accumulators and their snapshot (two sets of
-1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
-its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
-elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
-pages of scores. In fk_pgm most registers were the per-sequence lengths
-(speculative, pinned, committed) and the parked-write buffers of the banked
-RAMs, which are gone, in fk_kvdma the write queues in front of each lane's page-buffer banks,
-and in fk_csr the shadow and active settings.
+Cells include the macros. fk_top's seven cells are the AND gate outside the
+units and six buffers and inverters that synthesis placed at its level. The
+macro names give their shape as rows by bits (fakeram7_64x256 is 64 rows of
+256 bits). Most registers sit in the attention array. fk_pv holds the pass
+accumulators and their snapshot (two sets of 1,024 sums of 40 bits), the
+1,024 signed products p x v and the pipelines of its 65 merge lanes. fk_qk
+holds the two Q buffers of its passes (2 x 8 x 128 elements of 14 bits) and
+the pipelines of its eight heads. fk_smx holds two pages of scores, fk_kvdma
+the write queues in front of each lane's page-buffer banks, and fk_csr the
+shadow and active settings.
 
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.66 million cells in `make synth`) is far past the 40,000 cells that a
+(2.87 million cells in `make synth`) is far past the 40,000 cells that a
 whole-block layout may have. fk_top contains the eleven units and, outside
 them, only the AND gate that forms fk_kvdma's `lookup_start_i`
 (`doc/known_issues.rst`), which no layout contains. fk_lru, fk_btc, fk_csr,
