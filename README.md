@@ -94,8 +94,10 @@ checks that hold it, each listed in `doc/known_issues.rst`:
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
-- Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) and the
-  whole-build synthesis (`make synth`) have not been run on this tree's RTL.
+- Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) have not
+  been run on this tree's RTL. The whole-build synthesis (`make synth`)
+  misses the clock by 229 ps by its estimate, in fk_pgm's record pipeline,
+  and the target passes all the same.
 
 ## Building and testing
 
@@ -317,71 +319,110 @@ the figures above.
 
 `make synth` synthesizes the whole large build at the ASAP7 slow corner
 against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. The last run of `make synth`, of
-the RTL at commit 7056890 (the RTL of this tree), gave 2,833,497 cells and
-526,112 registers and met the clock with 33 ps to spare by the synthesis
-estimate of the layout. The latest path ran from the state of fk_pgm's
-APPEND engine (fk_pgm_spec) to the drain register of the page records'
-banked RAM wrapper, which the two-port record store has since replaced. That
-run took 29 minutes with two threads at the lowest
-priority beside CI. The table below is of the run before it, at commit
-5755d8a, which gave 2,657,000 cells and 518,104 registers and met the clock
-with 28 ps to spare (12 minutes with four threads and 8.9 GB of memory), on
-RTL before the isolation work of this tree. Both runs predate the port drive and loads and the fanout limit of `syn/fk.sdc`.
+modules so that each is counted on its own. It prints the synthesis estimate
+of the layout's slack and fails only when synthesis fails or gives no slack
+note, so it passes a build that misses the clock (`doc/known_issues.rst`).
+The run of `make synth` on the RTL of this tree (commit 6f13f69, under the
+port drive and loads and the fanout limit of `syn/fk.sdc`) gave 2,868,090
+cells and 518,562 registers, and it misses the clock by 229 ps by that
+estimate. The latest path runs inside fk_pgm's record pipeline, from
+`u_pipe.s1_q` through a chain of full adders to `u_pipe.s2_charge0_q`. The
+run took 18 minutes with two threads at load averages of about 30, and the
+table below gives its cells by unit.
 
 | unit | cells | registers | RAM macros |
 |---|---|---|---|
-| fk_pv | 1,010,854 | 189,046 | 32 fakeram7_64x256 |
-| fk_qk | 614,908 | 79,375 | 7 fakeram7_64x256 |
-| fk_pgm | 339,280 | 78,080 | 146 fakeram7_2048x39, 8 fakeram_256x64, 72 fakeregfile_128x64 |
-| fk_kvdma | 307,141 | 90,146 | 192 fakeram7_128x64, 12 fakeregfile_32x46 |
-| fk_cmdq | 116,775 | 23,079 | 7 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| fk_sched | 87,458 | 14,566 | 10 fakeram7_256x256 |
-| fk_rtree | 61,543 | 11,868 | 96 fakeram7_2048x39, 24 fakeregfile_32x46 |
-| fk_smx | 51,122 | 16,732 | none |
-| fk_csr | 30,625 | 9,537 | none |
-| fk_btc | 20,691 | 4,104 | 2 fakeram7_64x256 |
-| fk_lru | 16,586 | 1,571 | 64 fakeram7_2048x39 |
-| fk_top | 17 | 0 | none |
-| total | 2,657,000 | 518,104 | 674 |
+| fk_pv | 1,017,521 | 190,431 | 32 fakeram7_64x256 |
+| fk_qk | 620,101 | 79,247 | 7 fakeram7_64x256 |
+| fk_pgm | 506,518 | 74,204 | 18 fakeram7_2048x39, 8 fakeram_256x64, 1,208 fakeregfile_128x64, 2 fakeregfile_64x64 |
+| fk_kvdma | 322,104 | 91,498 | 192 fakeram7_128x64, 24 fakeregfile_32x46 |
+| fk_cmdq | 115,688 | 20,582 | 4 fakeram_256x64, 25 fakeregfile_128x64 |
+| fk_sched | 88,458 | 15,665 | 10 fakeram7_256x256 |
+| fk_rtree | 67,304 | 13,461 | 96 fakeram7_2048x39, 12 fakeregfile_32x46, 8 fakeregfile_64x64 |
+| fk_smx | 52,555 | 16,732 | none |
+| fk_csr | 31,425 | 9,540 | none |
+| fk_btc | 26,304 | 5,325 | 2 fakeram7_64x256 |
+| fk_lru | 20,105 | 1,877 | 256 fakeregfile_128x64 |
+| fk_top | 7 | 0 | none |
+| total | 2,868,090 | 518,562 | 1,904 |
 
-Cells include the macros. The macro names give their shape as rows by bits
-(fakeram7_64x256 is 64 rows of 256 bits). Most registers sit in the attention
-array. fk_pv holds the pass accumulators and their snapshot (two sets of
-1,024 sums of 40 bits), the 1,024 signed products p x v and the pipelines of
-its 65 merge lanes. fk_qk holds the two Q buffers of its passes (2 x 8 x 128
-elements of 14 bits) and the pipelines of its eight heads. fk_smx holds two
-pages of scores. In fk_pgm most registers were the per-sequence lengths
-(speculative, pinned, committed) and the parked-write buffers of the banked
-RAMs, which are gone, in fk_kvdma the write queues in front of each lane's page-buffer banks,
-and in fk_csr the shadow and active settings.
+Cells include the macros. fk_top's seven cells are the AND gate outside the
+units and six buffers and inverters that synthesis placed at its level. The
+macro names give their shape as rows by bits (fakeram7_64x256 is 64 rows of
+256 bits). Most registers sit in the attention array. fk_pv holds the pass
+accumulators and their snapshot (two sets of 1,024 sums of 40 bits), the
+1,024 signed products p x v and the pipelines of its 65 merge lanes. fk_qk
+holds the two Q buffers of its passes (2 x 8 x 128 elements of 14 bits) and
+the pipelines of its eight heads. fk_smx holds two pages of scores, fk_kvdma
+the write queues in front of each lane's page-buffer banks, and fk_csr the
+shadow and active settings.
 
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.66 million cells in `make synth`) is far past the 40,000 cells that a whole-block layout
-may have. Each unit is synthesized again with its layout parameters and taken
-through the stock OpenROAD flow for ASAP7, run by the router, from floorplan
-to routed layout and GDS (`make pnr-unit UNIT=fk_lru` for one unit, then
-`make pnr-report UNIT=fk_lru`). `syn/config.mk` selects the unit by
-`FK_UNIT` and the build by `FK_BUILD`, every unit is constrained by
-`syn/fk.sdc`, and `syn/units.mk` holds the order of the units, their
-floorplan utilization, their hold repair margin and the parameters of the
-units laid out at a reduced size (`FK_PARAMS_<unit>`). The routed netlist of
-a unit is `build/pnr/results/asap7/<unit>_large/base/6_final.v`. `make
-pnr-report` reads the flow's reports and fails on a missing report or
-section, a line it cannot parse, negative setup or hold slack at the slow
-corner (WC) or at the fast corner (BC), a routing DRC violation or an
-unrouted net. `make pnr-unit` records the commit of the RTL it ran on (with
-`-modified` when `rtl/` or `syn/` had changes not yet committed), and the
-report gives it.
+(2.87 million cells in `make synth`) is far past the 40,000 cells that a
+whole-block layout may have. fk_top contains the eleven units and, outside
+them, only the AND gate that forms fk_kvdma's `lookup_start_i`
+(`doc/known_issues.rst`), which no layout contains. fk_lru, fk_btc, fk_csr,
+fk_smx, fk_rtree, fk_sched and fk_cmdq are laid out whole at the large
+build's sizes. fk_kvdma and fk_pgm are laid out with the small build's
+parameters, and fk_qk and fk_pv with the small build's parameters and fewer
+heads, for the reasons given below. Each unit is synthesized again with its
+layout parameters and taken through the stock OpenROAD flow for ASAP7, run
+by the router, from floorplan to routed layout and GDS. `syn/config.mk`
+selects the unit by `FK_UNIT` and the build by `FK_BUILD`, every unit is
+constrained by `syn/fk.sdc`, and `syn/units.mk` holds the order of the
+units, their floorplan utilization, their hold repair margin and the
+parameters of the units laid out at a reduced size (`FK_PARAMS_<unit>`). The
+routed netlist of a unit is
+`build/pnr/results/asap7/<unit>_large/base/6_final.v`.
+
+From a clean checkout, with `FLOW_HOME` naming the flow folder of
+OpenROAD-flow-scripts and synthesis and the router installed
+(`tools/README.rst`), the block is synthesized and laid out by:
+
+```
+make synth    # the whole large build, synthesized and timed
+make pnr      # every unit laid out, then make pnr-report on them
+```
 
 `make pnr` takes the units of `PNR_UNITS` (every unit unless given) in the
 order given, runs `PNR_PARALLEL` of them at a time (one unless given), each
 with `PNR_THREADS` threads (four unless given) and its make output in
-`build/pnr/<unit>_large.make.log`, and then reports on those units. The
-layouts and proofs of the tables below ran with the commands below, at most
-two layouts at a time, on the shared 8-core machine:
+`build/pnr/<unit>_large.make.log`, and then reports on those units. It first
+removes the earlier results of those units, so that a unit that stops leaves
+nothing to report on, and it fails when the flow of any unit stops or the
+report finds a miss. `make pnr-unit UNIT=fk_lru` lays out one unit and `make
+pnr-report UNIT=fk_lru` reports on it. `make pnr BUILD=small` lays out the
+small build, where a unit without parameters of its own takes the small
+build's sizes. It has not been run.
+
+`make pnr-report` reads the flow's reports and results and fails on any of
+these:
+
+- a missing report, section, metric or result (final netlist, parasitics or
+  GDS), or a line it cannot parse;
+- negative setup or hold slack, or an endpoint reported as violated, at the
+  slow corner (WC) or the fast corner (BC), timed on the extracted
+  parasitics;
+- a routing DRC violation, an antenna violation or an unrouted net (a signal
+  net of two or more pins without any wire);
+- an error counted by the flow's final report;
+- a final SDC of the run with a clock period other than that of
+  `syn/fk.sdc`, a data port without both a minimum and a maximum delay, or a
+  false path, a disabled timing arc or a case analysis;
+- under `make pnr`, a unit laid out on another commit than the one that
+  `make pnr` started on, or with settings changed on the command line.
+
+`make pnr-unit` records the commit it ran on, with `-modified` when `rtl/`,
+`syn/`, `tools/` or the Makefile had changes not yet committed, and with the
+names of the settings given on the command line other than those that pick
+units, folders and threads (`PNR_FREE` in the Makefile). The report gives
+it. The layout targets refuse a negative `CLOCK_MARGIN`, which would take
+time off the setup uncertainty. A net whose wires leave one of its pins
+unconnected is not counted as unrouted. The layouts and proofs of the tables
+below ran with the commands below, at most two layouts at a time, on the
+shared 8-core machine, and `make pnr` has not been run as one target:
 
 ```
 make pnr-unit UNIT=fk_lru PNR_THREADS=2     # and each other unit of the table
@@ -457,7 +498,10 @@ The results below are those of `make pnr-report` after `make pnr-unit` of
 each unit, with the port drive and loads and the bounded clock tree. Cells
 are the standard cells of the routed unit without taps and fill. The times
 are wall-clock minutes of the flow, with two threads each at load averages
-of about 4 to 18. TNS is the total negative setup slack.
+of about 4 to 18. TNS is the total negative setup slack. These runs were
+reported before `make pnr-report` read the run's final SDC, the
+parasitics and GDS files, the antenna report and the final report's error
+count, and they have not been read again with those checks.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
