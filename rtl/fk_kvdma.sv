@@ -12,9 +12,10 @@ module fk_kvdma
 
     input global_cfg_t global_cfg_i,
 
-    // step period of fk_rtree and its lookups in flight, for the write cycles of the slots
+    // step period of fk_rtree and the handshake and end of its lookups, for the slot write cycles
     input frame_t frame_i,
-    input logic   lookup_start_i,
+    input logic   lookup_valid_i,
+    input logic   lookup_ready_i,
     input logic   lookup_done_i,
 
     // HBM read ports
@@ -504,6 +505,9 @@ module fk_kvdma
   end
 
   // write port
+  logic lookup_start;
+
+  assign lookup_start = lookup_valid_i && lookup_ready_i;
 
   fk_kvdma_wr #(
       .Build(Build)
@@ -512,7 +516,7 @@ module fk_kvdma
       .rst_ni,
       .global_cfg_i(cfg_q),
       .frame_i,
-      .lookup_start_i,
+      .lookup_start_i(lookup_start),
       .lookup_done_i,
       .awvalid_o(hbm_wr_awvalid_o),
       .awready_i(hbm_wr_awready_i),

@@ -108,7 +108,8 @@ module tb;
   logic post_wr_rsp_valid;
   md_wr_rsp_t post_wr_rsp;
   frame_t frame;
-  logic lookup_start;
+  logic lookup_valid;
+  logic lookup_ready;
   logic lookup_done;
   logic copy_valid;
   logic copy_ready;
@@ -124,7 +125,8 @@ module tb;
       .rst_ni(rst_n),
       .global_cfg_i(cfg),
       .frame_i(frame),
-      .lookup_start_i(lookup_start),
+      .lookup_valid_i(lookup_valid),
+      .lookup_ready_i(lookup_ready),
       .lookup_done_i(lookup_done),
       .hbm_rd_arvalid_o(arvalid),
       .hbm_rd_arready_i(arready),
@@ -1667,6 +1669,17 @@ module tb;
     rst_n <= 1'b1;
   endtask
 
+  // a lookup offered before fk_rtree is ready, then taken, and a ready cycle with no offer
+  task automatic start_lookup();
+    lookup_valid <= 1'b1;
+    @(posedge clk);
+    lookup_ready <= 1'b1;
+    @(posedge clk);
+    lookup_valid <= 1'b0;
+    @(posedge clk);
+    lookup_ready <= 1'b0;
+  endtask
+
   task automatic full_rate_mode(int contexts);
     fixed_latency = 1'b1;
     lat_min = 200;
@@ -1760,7 +1773,8 @@ module tb;
     rotate_interleave = 1'b0;
     hdr_latency_max = 0;
     hdr_checked = 0;
-    lookup_start = 1'b0;
+    lookup_valid = 1'b0;
+    lookup_ready = 1'b0;
     lookup_done = 1'b0;
     post_due_seq = 0;
     do_reset(5);
@@ -1875,9 +1889,7 @@ module tb;
       w_ready_pct = 100;
       fill_pct = 100;
       append_on_fill_pct = 50;
-      lookup_start <= 1'b1;
-      @(posedge clk);
-      lookup_start <= 1'b0;
+      start_lookup();
       repeat (2 * MinPeriod) @(posedge clk);
       resv_check = 1'b1;
       resv_gen = 1'b1;
@@ -1917,9 +1929,7 @@ module tb;
       w_ready_pct = 100;
       fill_pct = 100;
       append_on_fill_pct = 100;
-      lookup_start <= 1'b1;
-      @(posedge clk);
-      lookup_start <= 1'b0;
+      start_lookup();
       repeat (2 * MinPeriod) @(posedge clk);
       resv_check = 1'b1;
       resv_gen = 1'b1;
