@@ -1251,10 +1251,11 @@ module tb;
           post_due.push_back('{cycle + rand_range(0, 8), period_index, post_due_seq});
           post_due_seq++;
         end
-        while (post_due.size() != 0 && post_due[0].due <= cycle) begin
-          post_pending.push_back('{cycle, period_index, post_due[0].id});
-          void'(post_due.pop_front());
-        end
+      end
+      // entries drawn in the last cycles of generation still come due after it stops
+      while (post_due.size() != 0 && post_due[0].due <= cycle) begin
+        post_pending.push_back('{cycle, period_index, post_due[0].id});
+        void'(post_due.pop_front());
       end
       if (post_pending.size() != 0 && (!post_wr_valid || post_wr_ready) &&
           !(post_pending[0].id == post_hold_id && cycle < post_hold_until)) begin
