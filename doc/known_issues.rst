@@ -117,12 +117,6 @@ Features and checks not yet in place
   to the final RTL. fk_rtree was laid out again on the final RTL (27bee0a)
   and misses setup at the slow corner by the same 335.3 ps (91,854 cells).
   That netlist was not proved.
-* fk_top forms fk_kvdma's ``lookup_start_i`` from fk_pgm's
-  ``lookup_valid_o`` and fk_rtree's ``lookup_ready_o`` with an AND gate of
-  its own, outside every unit. No layout contains that gate, and neither
-  side's half-period port budget includes its delay. With the AND inside
-  fk_kvdma, which would then take both signals, fk_top would hold instances
-  only.
 * ``make pnr-report`` does not judge the electrical limits that the flow's
   final report counts (maximum slew, capacitance and fanout, the last set to
   32 in ``syn/fk.sdc``), as the layout requirements name none, and the

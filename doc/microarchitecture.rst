@@ -99,8 +99,9 @@ frame             rtree to pgm,   the step period's down count (cycles to slot
                   cmdq, kvdma     0's next table read) and its length, both from
                                   registers; a unit that reserves cycles in the
                                   period places them from this count; kvdma
-                                  also sees the lookup handshake and
-                                  ``lookup_done`` to count the lookups in flight
+                                  also takes both signals of the lookup
+                                  handshake and ``lookup_done`` to count the
+                                  lookups in flight
 ================= =============== ==============================================
 
 Page state
@@ -1322,26 +1323,42 @@ copy              4      0       16-beat bursts of the page, then ``copy_done``
 entry             5      0       one beat with a two-byte strobe  ``post_wr_rsp``
 ================= ====== ======= ================================ ================
 
-``fk_kvdma_resv`` gives the mover the cycles of the lookup slots. It counts
-the lookups in flight from fk_pgm's lookup handshake and fk_rtree's
-completions, and at the last cycle of each period it decides from the count
-whether the next period is reserved. In a reserved period, counted from
-``frame.down`` equal to ``frame.period``, the grant cycles ``HdrResvFirst`` +
-2c (2 to 32) belong to the header source and ``PostResvFirst`` + 2c (34 to
-64) to the entry source. The header beat of slot c reaches fk_kvdma in cycle
-1 + 2c and its register in 2 + 2c, so it is granted in the cycle it asks. In
-a reserved cycle only its own source may be granted, and a source that does
-not ask leaves it idle. In every other cycle a burst of len L is granted only
-if L + 3 is at most ``room``, the number of cycles to the next reserved
-cycle, because a buffered source presents its first beat one cycle after the
-grant and the mover is busy up to L + 2 cycles after it. Outside the reserved
-cycles the header source is granted first when it fits, then the entry
-source, and the other sources that fit take turns round robin from the
-source after the one last granted among them, so neither a header or entry
-grant nor a reserved grant changes their order. ``room`` saturates at 63 and, while a lookup is in flight, counts
-to cycle 2 of the next period, which may be reserved. The module registers
-its outputs from the frame of the cycle before, so the frame from fk_rtree
-only reaches registers in fk_kvdma.
+``fk_kvdma_resv`` gives the mover the cycles of the lookup slots. fk_kvdma
+sees the lookups on the ports below. It takes both signals of the lookup
+handshake between fk_pgm and fk_rtree and forms the start itself, so that
+fk_top holds instances only.
+
+================== ================================= ==========================
+port               driven by                         meaning
+================== ================================= ==========================
+``frame_i``        fk_rtree ``frame_o``              step period's down count
+                                                     and length
+``lookup_valid_i`` fk_pgm ``lookup_valid_o``         a lookup is offered
+``lookup_ready_i`` fk_rtree ``lookup_ready_o``       fk_rtree can take a lookup
+``lookup_done_i``  fk_rtree ``lookup_done_valid_o``  a lookup has completed
+================== ================================= ==========================
+
+A lookup starts in every cycle in which ``lookup_valid_i`` and
+``lookup_ready_i`` are both high. ``fk_kvdma_resv`` counts the lookups in
+flight from these starts and the completions, and at the last cycle of each
+period it decides from the count whether the next period is reserved. In a
+reserved period, counted from ``frame.down`` equal to ``frame.period``, the
+grant cycles ``HdrResvFirst`` + 2c (2 to 32) belong to the header source and
+``PostResvFirst`` + 2c (34 to 64) to the entry source. The header beat of slot
+c reaches fk_kvdma in cycle 1 + 2c and its register in 2 + 2c, so it is
+granted in the cycle it asks. In a reserved cycle only its own source may be
+granted, and a source that does not ask leaves it idle. In every other cycle a
+burst of len L is granted only if L + 3 is at most ``room``, the number of
+cycles to the next reserved cycle, because a buffered source presents its
+first beat one cycle after the grant and the mover is busy up to L + 2 cycles
+after it. Outside the reserved cycles the header source is granted first when
+it fits, then the entry source, and the other sources that fit take turns
+round robin from the source after the one last granted among them, so neither
+a header or entry grant nor a reserved grant changes their order. ``room``
+saturates at 63 and, while a lookup is in flight, counts to cycle 2 of the
+next period, which may be reserved. The module registers its outputs from the
+frame of the cycle before, so the frame from fk_rtree only reaches registers
+in fk_kvdma.
 
 The entries do not belong to the slot whose cycle they take. They leave
 fk_btc in the order the steps mapped them, and since slot c's later answer

@@ -346,9 +346,10 @@ table below gives its cells by unit.
 | fk_top | 7 | 0 | none |
 | total | 2,868,090 | 518,562 | 1,904 |
 
-Cells include the macros. fk_top's seven cells are the AND gate outside the
-units and six buffers and inverters that synthesis placed at its level. The
-macro names give their shape as rows by bits (fakeram7_64x256 is 64 rows of
+Cells include the macros. fk_top holds instances only. Its seven cells were
+counted before fk_kvdma took in the gate that forms its lookup start, and are
+that gate and six buffers and inverters that synthesis placed at its level.
+The macro names give their shape as rows by bits (fakeram7_64x256 is 64 rows of
 256 bits). Most registers sit in the attention array. fk_pv holds the pass
 accumulators and their snapshot (two sets of 1,024 sums of 40 bits), the
 1,024 signed products p x v and the pipelines of its 65 merge lanes. fk_qk
@@ -361,13 +362,12 @@ shadow and active settings.
 
 `make pnr` lays out the large build unit by unit, because the whole block
 (2.87 million cells in `make synth`) is far past the 40,000 cells that a
-whole-block layout may have. fk_top contains the eleven units and, outside
-them, only the AND gate that forms fk_kvdma's `lookup_start_i`
-(`doc/known_issues.rst`), which no layout contains. fk_lru, fk_btc, fk_csr,
-fk_smx, fk_rtree, fk_sched and fk_cmdq are laid out whole at the large
-build's sizes. fk_kvdma and fk_pgm are laid out with the small build's
-parameters, and fk_qk and fk_pv with the small build's parameters and fewer
-heads, for the reasons given below. Each unit is synthesized again with its
+whole-block layout may have. fk_top holds instances only, the eleven units
+and their connections, so every gate of the block is in a unit's layout.
+fk_lru, fk_btc, fk_csr, fk_smx, fk_rtree, fk_sched and fk_cmdq are laid out
+whole at the large build's sizes. fk_kvdma and fk_pgm are laid out with the
+small build's parameters, and fk_qk and fk_pv with the small build's
+parameters and fewer heads, for the reasons given below. Each unit is synthesized again with its
 layout parameters and taken through the stock OpenROAD flow for ASAP7, run
 by the router, from floorplan to routed layout and GDS. `syn/config.mk`
 selects the unit by `FK_UNIT` and the build by `FK_BUILD`, every unit is
