@@ -22,6 +22,9 @@ FK_MACROS = $(basename $(notdir $(wildcard $(FK_ROOT)/rtl/macros/*.v)))
 export ADDITIONAL_LEFS = $(foreach macro,$(FK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(FK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
+ifneq ($(FK_MACRO_PLACEMENT_$(FK_UNIT)),)
+export MACRO_PLACEMENT_TCL = $(FK_ROOT)/syn/$(FK_MACRO_PLACEMENT_$(FK_UNIT))
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # The M4 pins of fakeregfile_128x64 lie 24 nm from its M4 rails, and a via on a track inside a

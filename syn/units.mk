@@ -2,6 +2,8 @@
 # FK_PARAMS_<unit> is the parameter set of a unit laid out at a reduced size (empty at full size);
 # synthesis, the layout and the equivalence check of the routed netlist all read it from here.
 # FK_UTILIZATION_<unit> is the core utilization of the floorplan in percent, macros included.
+# FK_MACRO_PLACEMENT_<unit> names a script in syn/ that places the unit's macros in place of the
+# flow's macro placer.
 # FK_HOLD_MARGIN_<unit> is the hold slack in ps that timing repair aims for (0 unless given).
 
 FK_UNITS := fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pgm fk_qk fk_pv
@@ -21,11 +23,16 @@ FK_UTILIZATION_fk_csr := 15
 FK_UTILIZATION_fk_rtree := 40
 FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
-# fk_lru's 256 two-port link macros left 124 routing violations at their pins at 60%, so it takes
-# the default, at which the route is clean
+# fk_lru's 256 link macros stand in a regular array of its own (syn/lru_macros.tcl), whose
+# three rows of groups need a core of at least 404 um and channels between them
+FK_UTILIZATION_fk_lru := 40
+FK_MACRO_PLACEMENT_fk_lru := lru_macros.tcl
 
 # fk_pv's output banks missed hold at the fast corner by 10.5 ps at a macro's data input after
 # detailed routing, which moved wires that hold repair had timed from the global route
 FK_HOLD_MARGIN_fk_pv := 30
 # fk_rtree missed hold at the fast corner by 1.1 ps after detailed routing
 FK_HOLD_MARGIN_fk_rtree := 10
+# fk_lru's paths from the write copies to its macros' write addresses lose 25 to 30 ps of hold at
+# the fast corner in detailed routing (-3.0 ps with no margin, -1.7 ps with 15)
+FK_HOLD_MARGIN_fk_lru := 40
