@@ -395,6 +395,17 @@ well are named where the top level does not reach it in full.
      - Latency
      - hdredge
      - ``header_token_write``
+   * - header and entry writes in their slot cycles with the write port
+       ready and stalled, reads of later blocks in the owned cycles of
+       adjacent slots, and a late step's reads and writes a period later
+     - Write cycles of the lookup slots, Token blocks, Latency
+     - slotcycles, and the slot-cycle checker in every run
+     - ``header_token_write``, ``verify_data_at_limit``
+   * - ``VERIFY_WAIT`` written in the last cycle of a period and in the
+       first cycle of one
+     - Lookup timing
+     - periodchange
+     - ``verify_read``
    * - 1,024 sequences on one shared prefix
      - Usage and charges, Lookup
      - shared1024
@@ -543,6 +554,60 @@ memory responses against these cycles.
        shortest ``VERIFY_WAIT`` and 74 and 254 cycles above it keeps every
        step in its period, and one cycle later every step waits exactly one
        period.
+   * - slotcycles
+     - At P = ``MinPeriod`` + 54 (249), with an in-order host memory of 20
+       cycles' latency and verify data exactly ``VERIFY_WAIT`` - 21 cycles
+       after each AR, one lookup of six blocks (four hits on a filled tree,
+       then two misses) runs alone in slot 0. Each of its port cycles is
+       checked against its own step: step b + 1 begins where step b ends,
+       the token block of block b + 2 is read 3 cycles after step b ends,
+       blocks 0 and 1 are read in consecutive cycles of an open window, step
+       0 is the first table read of the slot 5 or more cycles after the last
+       beat of block 0, the header write of a miss is presented 4 cycles
+       after its step ends with its W beat in the next cycle, a hit writes no
+       header, and each block-table entry is presented by T0 + 66 of the
+       period in which its step ends, with its W beat in the next cycle. The
+       lookup then runs with the verify data of block 2 one cycle past the
+       limit. Step 2 must end a period later, every later read and write
+       must move with it, and the completion must come exactly one period
+       later. Next the write port is stalled within the limits, AWREADY low
+       from 2 to 70 cycles after step 4 ends and WREADY low for five cycles
+       at the header W beat of block 5. The header write of block 4 must
+       still be presented at its cycle and taken when AWREADY rises, and the
+       completion must not move. Last, five lookups of five tenants are rung
+       together. They must take slots 0 to 4, their later blocks are read in
+       owned cycles 2 apart, and the entry writes that fall in the reserved
+       cycles of a period must take the entry cycles from T0 + 36 on, one
+       after another.
+   * - periodchange
+     - One lookup of ten misses runs in slot 0 at P = ``MinPeriod`` + 20
+       (215). ``VERIFY_WAIT`` is written for P = ``MinPeriod`` + 70 (265)
+       with its access phase in the last cycle before the period of step 2,
+       and written back with its access phase in the first cycle of the
+       period of step 4. Steps 2, 3 and 4 must last 265 cycles and the others
+       215, so a write takes effect at the next period boundary and a write
+       in the first cycle of a period waits for the boundary after it. Every
+       read and write of the lookup is checked against its step as in
+       slotcycles.
+
+Every top-level run also carries a checker of the slot cycles at the ports
+(``dv/top/tb_top_lookup_check.svh``). The ports do not show T0, so the
+checker keeps every sequence of period starts that all lookup events since
+reset fit, each sequence running on with the ``VERIFY_WAIT`` written over the
+APB, and the run fails once no sequence is left. Verify reads must fall at
+T0 + 6 + 2c. A header token-beat write must be presented at T0 + 4 + 2c of a
+slot whose last verify read came a period earlier, or earlier still when that
+read's data was late, and a token-block read of block 2 or later must fall in
+the owned cycle T0 + 3 + 2c of such a slot. The W beat of a header or
+block-table entry write must follow its AW by one cycle. The reads of blocks
+0 and 1 and the descriptor reads must fall in the open window, at most 8k
+and 4k of them a window. A period with a verify read in it or in the period
+before is reserved. There, no write other than a header in a header cycle and
+an entry in an entry cycle may be presented on AW from T0 + 2 to T0 + 66, and
+a burst presented before T0 + 2 must fit its beats before it. Because the
+cycles are exact only while the ports are ready, an event is checked only
+after two periods in which its port held nothing back. Each run prints the
+checker's counts in a line that begins ``lookup check:``.
 
 Isolation faults
 ----------------

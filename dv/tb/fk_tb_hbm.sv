@@ -72,6 +72,11 @@ module fk_tb_hbm
   int unsigned wr_delay_cycles;
   longint unsigned hold_lo;
   longint unsigned hold_hi;
+  // AWREADY and WREADY low in these cycles of the model's count, both bounds included
+  longint unsigned aw_stall_lo;
+  longint unsigned aw_stall_hi;
+  longint unsigned w_stall_lo;
+  longint unsigned w_stall_hi;
 
   // statistics
   longint unsigned cycle;
@@ -209,6 +214,14 @@ module fk_tb_hbm
     hold_hi = hi;
   endfunction
 
+  function automatic void stall_writes(longint unsigned aw_lo, longint unsigned aw_hi, longint unsigned w_lo,
+                                       longint unsigned w_hi);
+    aw_stall_lo = aw_lo;
+    aw_stall_hi = aw_hi;
+    w_stall_lo  = w_lo;
+    w_stall_hi  = w_hi;
+  endfunction
+
   function automatic int unsigned latency();
     if (random_latency) return $urandom_range(min_latency, max_latency);
     return fixed_latency;
@@ -321,8 +334,9 @@ module fk_tb_hbm
         w_strb.push_back(wstrb_i);
         w_last.push_back(wlast_i);
       end
-      awready_o <= chance(aw_ready_percent);
-      wready_o  <= chance(w_ready_percent);
+      // the ready given here holds in the next cycle
+      awready_o <= chance(aw_ready_percent) && !(cycle + 1 >= aw_stall_lo && cycle + 1 <= aw_stall_hi);
+      wready_o  <= chance(w_ready_percent) && !(cycle + 1 >= w_stall_lo && cycle + 1 <= w_stall_hi);
 
       // a burst with all its beats is written
       if (aw_queue.size() != 0 && w_data.size() > aw_queue[0].len) begin

@@ -1208,11 +1208,14 @@ module tb;
       "creditedge": test_creditedge();
       "refusedslots": test_refusedslots();
       "subnormal": test_subnormal();
+      "slotcycles": fork test_slot_cycles(); join
+      "periodchange": fork test_period_change(); join
       "fairmixed", "fairdesc", "fairinter": test_fair_order(test_name);
       default: run_decode_test(test_name);
     endcase
 
     if (credit_check_on) credit_check_report();
+    lookup_check_report();
     errors += sb.errors + check_errors;
     $display("tb: %0d results checked, %0d outputs compared, %0d protocol check failures", sb.matched,
              sb.output_checks, check_errors);
@@ -1227,5 +1230,8 @@ module tb;
 
   `include "tb_top_random.svh"
   `include "tb_top_tests_corner.svh"
+  // placed after the processes above, which keep their random seeds
+  `include "tb_top_lookup_check.svh"
+  `include "tb_top_tests_slots.svh"
 
 endmodule

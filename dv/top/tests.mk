@@ -157,6 +157,12 @@ TOP_SEED_fairmixed := 217
 TOP_SEED_fairdesc := 218
 TOP_SEED_fairinter := 219
 
+# every port cycle of lookup steps against their slots, and VERIFY_WAIT written at a period boundary
+TOP_TESTS_LARGE += slotcycles periodchange
+TOP_TESTS_SMALL += slotcycles periodchange
+TOP_SEED_slotcycles := 223
+TOP_SEED_periodchange := 224
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
