@@ -20,7 +20,12 @@ FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL NumHeads=1
 
 FK_UTILIZATION_DEFAULT := 45
 FK_UTILIZATION_fk_csr := 15
-FK_UTILIZATION_fk_rtree := 40
+# fk_rtree is nearly all node table macros (96 of fakeram7_2048x39). At 40% the macro placer spread
+# them over the die and left the lookup logic in narrow gaps between them, far from the ports and
+# the verify RAM, and the paths between them missed setup by 335 ps in chains of repeaters. At 55%
+# the macros stand in rows beside one channel that holds the logic. Setup was met by less at 50%
+# and 60%.
+FK_UTILIZATION_fk_rtree := 55
 FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
 # fk_lru's 256 link macros stand in a regular array of its own (syn/lru_macros.tcl), whose
