@@ -20,11 +20,9 @@ FK_PARAMS_fk_pv := Build=fk_pkg::BUILD_SMALL NumHeads=1
 
 FK_UTILIZATION_DEFAULT := 45
 FK_UTILIZATION_fk_csr := 15
-# fk_rtree is nearly all node table macros (96 of fakeram7_2048x39). At 40% the macro placer spread
-# them over the die and left the lookup logic in narrow gaps between them, far from the ports and
-# the verify RAM, and the paths between them missed setup by 335 ps in chains of repeaters. At 55%
-# the macros stand in rows beside one channel that holds the logic. Setup was met by less at 50%
-# and 60%.
+# fk_rtree is nearly all node table macros (96 of fakeram7_2048x39). At 40% the macro placer
+# spreads them over the die and leaves the lookup logic in narrow gaps far from the ports, and at
+# 55% the macros stand in rows beside one channel that holds the logic.
 FK_UTILIZATION_fk_rtree := 55
 FK_UTILIZATION_fk_pgm := 30
 FK_UTILIZATION_fk_kvdma := 40
