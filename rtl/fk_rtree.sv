@@ -101,7 +101,8 @@ module fk_rtree
   // lookups started since the last one opened.
   localparam int unsigned StartCountW = $clog2(HostStartsMax + 1);
 
-  frame_t frame_next;
+  frame_t frame_step;
+  logic boundary;
   logic open_window_q;
   logic open_begin_q;
   logic open_first_q;
@@ -113,9 +114,12 @@ module fk_rtree
   logic open_now;
   logic open_after;
 
-  assign frame_next = '{down: down_next, period: period_next};
-  assign open_now   = host_open_cycle(frame_next, HostFetchLead);
-  assign open_after = host_open_cycle(frame_next, HostFetchLead + 1);
+  // The flags look at the next cycle. The first cycle of a period is never in the window, so the
+  // period in progress is enough and the new length from global_cfg_i stays off these paths.
+  assign boundary   = down_q == period_t'(1);
+  assign frame_step = '{down: down_q - 1'b1, period: period_q};
+  assign open_now   = !boundary && host_open_cycle(frame_step, HostFetchLead);
+  assign open_after = !boundary && host_open_cycle(frame_step, HostFetchLead + 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,18 +131,23 @@ module fk_rtree
     end else begin
       open_window_q <= open_now;
       open_begin_q  <= open_now && open_after;
-      open_first_q  <= frame_cycle(frame_next, HostFetchLead) == period_t'(HostOpenFirst);
+      open_first_q  <= !boundary &&
+          (frame_cycle(frame_step, HostFetchLead) == period_t'(HostOpenFirst));
       starts_max_q  <= StartCountW'(host_open_starts(period_next));
       open_max_q    <= open_count_t'(2 * host_open_starts(period_next));
     end
   end
 
-  // node-command cycles of the period
-  period_t period_cycle;
-  logic node_slot;
+  // node-command cycles of the period, a cycle ahead; the first cycle of a period is never one
+  logic node_slot_q;
 
-  assign period_cycle = period_q - down_q;
-  assign node_slot = node_cycle(period_q, period_cycle);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_slot_q <= node_cycle(period_t'(MinVerifyWait + 2), period_t'(MinVerifyWait + 1));
+    end else begin
+      node_slot_q <= !boundary && node_cycle(period_q, period_q - down_q + 1'b1);
+    end
+  end
 
   assign lookup_accept = lookup_valid_i && lookup_ready_o;
 
@@ -189,9 +198,9 @@ module fk_rtree
   logic [NumLookups-1:0] ctx_fetch_start;
   logic [NumLookups-1:0] ctx_fetch_point;
   logic [NumLookups-1:0] ctx_hdr_push;
+  logic [1:0] ctx_hdr_blk[NumLookups];
   page_t ctx_hdr_page[NumLookups];
   logic [NumLookups-1:0] ctx_hdr_busy;
-  logic [1:0] ctx_blk_low[NumLookups];
   step_req_t ctx_step_req[NumLookups];
   logic [1:0] ctx_insert_way[NumLookups];
   set_idx_t ctx_insert_set[NumLookups];
@@ -203,11 +212,6 @@ module fk_rtree
   lookup_rsp_t ctx_done[NumLookups];
   lookup_stop_t ctx_stop_info[NumLookups];
   ctx_info_t ctx_info[NumLookups];
-  count_t ctx_blk[NumLookups];
-
-  for (genvar c = 0; c < NumLookups; c++) begin : g_blk_low
-    assign ctx_blk_low[c] = ctx_blk[c][1:0];
-  end
 
   // one starting, inserting, stepping or finishing lookup a cycle, by the slot schedule
   lookup_t start_ctx;
@@ -243,6 +247,8 @@ module fk_rtree
 
   // node table
   logic table_sweep_done;
+  logic match_valid;
+  lookup_t match_ctx;
   logic [1:0][NumWays-1:0] way_valid;
   logic [1:0][NumWays-1:0] way_match;
   logic match_filled;
@@ -265,6 +271,7 @@ module fk_rtree
       .sweep_done_o  (table_sweep_done),
       .domain_split_i(global_cfg_i.domain_split),
       .read_i        (|ctx_start),
+      .read_ctx_i    (start_ctx),
       .read_key_i    (ctx_key[start_ctx]),
       .read_fp_i     (ctx_fp[start_ctx]),
       .insert_i      (|ctx_insert),
@@ -272,10 +279,12 @@ module fk_rtree
       .insert_way_i  (ctx_insert_way[insert_ctx]),
       .insert_set_i  (ctx_insert_set[insert_ctx]),
       .insert_entry_i(ctx_insert_entry[insert_ctx]),
-      .node_slot_i   (node_slot),
+      .node_slot_i   (node_slot_q),
       .node_cmd_valid_i,
       .node_cmd_ready_o,
       .node_cmd_i,
+      .match_valid_o (match_valid),
+      .match_ctx_o   (match_ctx),
       .way_valid_o   (way_valid),
       .way_match_o   (way_match),
       .match_filled_o(match_filled),
@@ -326,7 +335,7 @@ module fk_rtree
   logic verify_issue;
   logic vrsp_valid;
   lookup_t vrsp_ctx;
-  logic vrsp_match;
+  logic [1:0] vrsp_match;
   logic vrsp_error;
   logic hq_pop;
   lookup_t hq_pop_ctx;
@@ -344,9 +353,11 @@ module fk_rtree
       .fetch_point_i (ctx_fetch_point),
       .fetch_i       (ctx_fetch),
       .info_i        (ctx_info),
-      .blk_low_i     (ctx_blk_low),
       .verify_req_i  (ctx_verify_req),
       .verify_page_i (ctx_verify_page),
+      .match_valid_i (match_valid),
+      .match_ctx_i   (match_ctx),
+      .match_page_i  (match_page),
       .fetch_load_o  (fetch_load),
       .fetch_ctx_o   (fetch_ctx),
       .tok_fetch_valid_o,
@@ -374,6 +385,7 @@ module fk_rtree
       .vrsp_match_o  (vrsp_match),
       .vrsp_error_o  (vrsp_error),
       .hdr_push_i    (ctx_hdr_push),
+      .hdr_blk_i     (ctx_hdr_blk),
       .hdr_page_i    (ctx_hdr_page),
       .hq_pop_o      (hq_pop),
       .hq_pop_ctx_o  (hq_pop_ctx),
@@ -455,7 +467,7 @@ module fk_rtree
     ) u_ctx (
         .clk_i,
         .rst_ni,
-        .down_next_i     (down_next),
+        .frame_i         (frame_o),
         .period_next_i   (period_next),
         .teardown_mask_i (teardown_q),
         .lookup_valid_i,
@@ -483,6 +495,8 @@ module fk_rtree
         .hq_pop_ctx_i    (hq_pop_ctx),
         .hdr_wr_rsp_valid_i,
         .hdr_wr_rsp_tag_i(hdr_wr_rsp_i.tag),
+        .match_valid_i   (match_valid),
+        .match_ctx_i     (match_ctx),
         .way_valid_i     (way_valid),
         .way_match_i     (way_match),
         .match_filled_i  (match_filled),
@@ -518,8 +532,8 @@ module fk_rtree
         .stop_o          (ctx_stop[c]),
         .stop_info_o     (ctx_stop_info[c]),
         .info_o          (ctx_info[c]),
-        .blk_o           (ctx_blk[c]),
         .hdr_push_o      (ctx_hdr_push[c]),
+        .hdr_blk_o       (ctx_hdr_blk[c]),
         .hdr_page_o      (ctx_hdr_page[c]),
         .hdr_busy_o      (ctx_hdr_busy[c])
     );
@@ -556,7 +570,15 @@ module fk_rtree
   `FK_ASSERT(point_read_own_cycle, point_fetch |-> frame_cycle(frame_o, HostFetchLead) == own_cycle)
   `FK_ASSERT(open_read_in_window, open_fetch |-> host_open_cycle(frame_o, HostFetchLead))
   `FK_ASSERT(open_read_off_slots, open_fetch |-> !host_slot_cycle(frame_o, HostFetchLead))
-  `FK_ASSERT(node_cmd_unowned, node_slot |-> !(|ctx_owned) && !(|ctx_insert))
+  `FK_ASSERT(node_cmd_unowned, node_slot_q |-> !(|ctx_owned) && !(|ctx_insert))
   `FK_ASSERT(node_cmd_wait, (node_wait_q == '0) || (node_wait_q < node_wait_limit_q))
+
+  // the flags taken a cycle ahead match the frame they stand for
+  `FK_ASSERT(node_slot_ahead, node_slot_q == node_cycle(period_q, period_q - down_q))
+  `FK_ASSERT(open_window_ahead, open_window_q == host_open_cycle(frame_o, HostFetchLead))
+  `FK_ASSERT(open_begin_ahead,
+             open_begin_q == (open_window_q && host_open_cycle(frame_o, HostFetchLead + 1)))
+  `FK_ASSERT(open_first_ahead,
+             open_first_q == (frame_cycle(frame_o, HostFetchLead) == period_t'(HostOpenFirst)))
 
 endmodule

@@ -13,8 +13,8 @@ module fk_rtree_ctx
     input logic clk_i,
     input logic rst_ni,
 
-    // step period, next cycle's values
-    input period_t                  down_next_i,
+    // step period, and the length of the next cycle's period
+    input frame_t                   frame_i,
     input period_t                  period_next_i,
     input logic    [NumTenants-1:0] teardown_mask_i,
 
@@ -44,7 +44,7 @@ module fk_rtree_ctx
     input logic    [LookupW-1:0] verify_tag_i,
     input logic                  vrsp_valid_i,
     input lookup_t               vrsp_ctx_i,
-    input logic                  vrsp_match_i,
+    input logic    [        1:0] vrsp_match_i,
     input logic                  vrsp_error_i,
 
     // header writes
@@ -53,7 +53,9 @@ module fk_rtree_ctx
     input logic                  hdr_wr_rsp_valid_i,
     input logic    [LookupW-1:0] hdr_wr_rsp_tag_i,
 
-    // node table compare and write
+    // node table compare of the read two cycles back, and the write of this cycle
+    input logic                                    match_valid_i,
+    input lookup_t                                 match_ctx_i,
     input logic         [        1:0][NumWays-1:0] way_valid_i,
     input logic         [        1:0][NumWays-1:0] way_match_i,
     input logic                                    match_filled_i,
@@ -92,23 +94,30 @@ module fk_rtree_ctx
     output lookup_stop_t                 stop_info_o,
 
     // walk state
-    output ctx_info_t info_o,
-    output count_t    blk_o,
-    output logic      hdr_push_o,
-    output page_t     hdr_page_o,
-    output logic      hdr_busy_o
+    output ctx_info_t       info_o,
+    output logic            hdr_push_o,
+    output logic      [1:0] hdr_blk_o,
+    output page_t           hdr_page_o,
+    output logic            hdr_busy_o
 );
 
   typedef logic [SetIdxW-1:0] set_idx_t;
 
-  // position in the step period
+  // Position in the step period, counted down to the slot's next table read. Slot 0 reloads
+  // with the new length at the boundary. Every other slot reloads inside a period, where the
+  // length cannot change, so it takes the register and keeps global_cfg_i off its counter.
   period_t ahead_q;
+  period_t ahead_reload;
+
+  assign ahead_reload = (Index == 0) ? period_next_i : frame_i.period;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= slot_ahead(period_t'(1), period_t'(MinVerifyWait + 2), Index);
+    end else if (ahead_q == period_t'(1)) begin
+      ahead_q <= ahead_reload;
     end else begin
-      ahead_q <= slot_ahead(down_next_i, period_next_i, Index);
+      ahead_q <= ahead_q - 1'b1;
     end
   end
 
@@ -149,8 +158,11 @@ module fk_rtree_ctx
   logic stop_sent_q;
   logic hdr_queued_q;
   logic [HdrOutW-1:0] hdr_out_q;
+  logic hdr_push_q;
+  logic [1:0] hdr_blk_q;
 
   // one node step
+  logic compared_q;
   logic cand_q;
   page_t match_page_q;
   gen_t match_gen_q;
@@ -246,9 +258,11 @@ module fk_rtree_ctx
   logic [NumWays-1:0] valid1_now;
   logic key_exists_now;
   logic write_snoop;
+  logic write_key;
 
   assign write_snoop = wr_en_i && ((state_q == CtxVerify) || (state_q == CtxVerifyWait) ||
                                    (state_q == CtxStep));
+  assign write_key = wr_valid_i && (wr_key_i == key) && (wr_fp_i == fp_q[cur]);
 
   always_comb begin
     valid0_now = valid0_q;
@@ -261,8 +275,31 @@ module fk_rtree_ctx
       if (wr_bank_i && (wr_set_i == set1_q)) begin
         valid1_now[wr_way_i] = wr_valid_i;
       end
-      if (wr_valid_i && (wr_key_i == key) && (wr_fp_i == fp_q[cur])) begin
+      if (write_key) begin
         key_exists_now = 1'b1;
+      end
+    end
+  end
+
+  // The compare result reaches the slot in its first CtxVerify cycle, a cycle after CtxCompare,
+  // and the snapshot is taken from it with the write of that cycle applied as well.
+  logic [NumWays-1:0] valid0_take;
+  logic [NumWays-1:0] valid1_take;
+  logic key_exists_take;
+
+  always_comb begin
+    valid0_take = way_valid_i[0];
+    valid1_take = way_valid_i[1];
+    key_exists_take = |way_match_i;
+    if (write_snoop) begin
+      if (!wr_bank_i && (wr_set_i == cmp_set_i[0])) begin
+        valid0_take[wr_way_i] = wr_valid_i;
+      end
+      if (wr_bank_i && (wr_set_i == cmp_set_i[1])) begin
+        valid1_take[wr_way_i] = wr_valid_i;
+      end
+      if (write_key) begin
+        key_exists_take = 1'b1;
       end
     end
   end
@@ -332,6 +369,7 @@ module fk_rtree_ctx
       stop_sent_q <= 1'b0;
       hdr_queued_q <= 1'b0;
       hdr_out_q <= '0;
+      hdr_push_q <= 1'b0;
     end else begin
       if (accept) begin
         blk_q <= '0;
@@ -372,6 +410,7 @@ module fk_rtree_ctx
         hdr_queued_q <= 1'b0;
       end
       hdr_out_q <= hdr_out_q + HdrOutW'(hdr_issue_here) - HdrOutW'(hdr_done_here);
+      hdr_push_q <= hdr_issue_here;
 
       // step outcome, the first failure kept
       if (status_q == ST_OK) begin
@@ -426,6 +465,7 @@ module fk_rtree_ctx
       inserted_q <= 1'b0;
       vissued_q <= 1'b0;
       varrived_q <= 1'b0;
+      compared_q <= 1'b0;
       cand_q <= 1'b0;
     end else begin
       if (ctx_start) begin
@@ -437,8 +477,9 @@ module fk_rtree_ctx
         varrived_q <= 1'b0;
       end
 
-      // compare result, with the write of the same cycle already applied
-      if (state_q == CtxCompare) begin
+      // compare result, with the write of the compare cycle already applied
+      compared_q <= state_q == CtxCompare;
+      if (compared_q) begin
         cand_q <= !miss_q && full_block && (|way_match_i) && match_filled_i;
       end
 
@@ -502,14 +543,14 @@ module fk_rtree_ctx
       fp_q[crc_tag_i[0]] <= crc_fp_i;
     end
 
-    if (state_q == CtxCompare) begin
+    if (compared_q) begin
       match_page_q <= match_page_i;
       match_gen_q <= match_gen_i;
       set0_q <= cmp_set_i[0];
       set1_q <= cmp_set_i[1];
-      valid0_q <= way_valid_i[0];
-      valid1_q <= way_valid_i[1];
-      key_exists_q <= |way_match_i;
+      valid0_q <= valid0_take;
+      valid1_q <= valid1_take;
+      key_exists_q <= key_exists_take;
     end else if (write_snoop) begin
       valid0_q <= valid0_now;
       valid1_q <= valid1_now;
@@ -521,13 +562,18 @@ module fk_rtree_ctx
       ins_way_q  <= insert_way;
     end
 
+    if (hdr_issue_here) begin
+      hdr_blk_q <= blk_q[1:0];
+    end
+
     if (rsp_here && pend_alloc_q) begin
       alloc_page_q <= step_rsp_i.page;
       alloc_gen_q  <= step_rsp_i.gen;
     end
 
+    // the compare against the token block of the slot's current parity
     if (vrsp_here) begin
-      vmatch_q <= vrsp_match_i;
+      vmatch_q <= vrsp_match_i[cur];
       verror_q <= vrsp_error_i;
     end
   end
@@ -632,9 +678,12 @@ module fk_rtree_ctx
   assign key_o = key;
   assign fp_o = fp_q[cur];
   assign info_o = info_q;
-  assign blk_o = blk_q;
-  assign hdr_push_o = hdr_issue_here;
-  assign hdr_page_o = (rsp_here && pend_alloc_q) ? step_rsp_i.page : alloc_page_q;
+
+  // The header beat is pushed from registers a cycle after the header cycle. The page of an
+  // allocation answered in the header cycle is in alloc_page_q by then.
+  assign hdr_push_o = hdr_push_q;
+  assign hdr_blk_o = hdr_blk_q;
+  assign hdr_page_o = alloc_page_q;
   assign hdr_busy_o = hdr_queued_q || (hdr_out_q != '0);
 
   `FK_ASSERT(rsp_expected, rsp_here |-> pend_alloc_q || pend_acquire_q || pend_insert_q)
@@ -645,6 +694,10 @@ module fk_rtree_ctx
   `FK_ASSERT(step_answered, step_o |-> !pend_alloc_q && !pend_acquire_q && !pend_insert_q)
   `FK_ASSERT(one_step_request, !(step_main && step_retry))
   `FK_ASSERT(ahead_in_period, ahead_q != '0)
+  `FK_ASSERT(result_to_slot, compared_q == (match_valid_i && (match_ctx_i == lookup_t'(Index))))
+  `FK_ASSERT(result_in_verify, compared_q |-> state_q == CtxVerify)
+  `FK_ASSERT(push_stage_queued, hdr_push_q |-> hdr_queued_q)
+  `FK_ASSERT(ahead_of_frame, ahead_q == slot_ahead(frame_i.down, frame_i.period, Index))
   // fk_kvdma takes every header beat within its bound, so a step never finds one waiting
   `FK_ASSERT(header_beat_gone, (state_q == CtxVerifyWait) && at_step |-> !hdr_queued_q)
   `FK_ASSERT(stop_before_finish, finish_o && (status_q != ST_OK) |-> stop_sent_q)

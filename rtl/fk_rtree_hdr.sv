@@ -17,7 +17,7 @@ module fk_rtree_hdr
     input logic      [LookupW+1:0] tok_waddr_i,
     input hbm_data_t               tok_wdata_i,
 
-    // a page allocated for a block of a lookup
+    // a page allocated for a block of a lookup, a cycle after the lookup's header cycle
     input logic          push_i,
     input lookup_t       push_ctx_i,
     input logic    [1:0] push_blk_i,
@@ -41,7 +41,10 @@ module fk_rtree_hdr
   hdr_item_t mem_q[Depth];
   logic [PtrW:0] wr_q;
   logic [PtrW:0] rd_q;
+  hdr_item_t push_item;
   hdr_item_t head;
+  logic empty;
+  logic pass;
   logic pop_q;
   page_t page_q;
   lookup_t ctx_q;
@@ -49,8 +52,13 @@ module fk_rtree_hdr
   md_wr_req_t hdr_q;
   hbm_data_t tokens;
 
-  assign head = mem_q[rd_q[PtrW-1:0]];
-  assign pop_o = (wr_q != rd_q) && !pop_q && (!valid_q || hdr_wr_ready_i);
+  // A push that finds the queue empty is the head at once and may leave in its own cycle, so
+  // its beat is offered when it would have been had it been queued a cycle earlier.
+  assign push_item = '{ctx: push_ctx_i, blk: push_blk_i, page: push_page_i};
+  assign empty = wr_q == rd_q;
+  assign head = empty ? push_item : mem_q[rd_q[PtrW-1:0]];
+  assign pop_o = (!empty || push_i) && !pop_q && (!valid_q || hdr_wr_ready_i);
+  assign pass = empty && pop_o;
   assign pop_ctx_o = head.ctx;
 
   fk_ram_1r1w #(
@@ -67,8 +75,8 @@ module fk_rtree_hdr
   );
 
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      mem_q[wr_q[PtrW-1:0]] <= '{ctx: push_ctx_i, blk: push_blk_i, page: push_page_i};
+    if (push_i && !pass) begin
+      mem_q[wr_q[PtrW-1:0]] <= push_item;
     end
     if (pop_o) begin
       page_q <= head.page;
@@ -83,8 +91,8 @@ module fk_rtree_hdr
       pop_q <= 1'b0;
       valid_q <= 1'b0;
     end else begin
-      wr_q  <= wr_q + (PtrW + 1)'(push_i);
-      rd_q  <= rd_q + (PtrW + 1)'(pop_o);
+      wr_q  <= wr_q + (PtrW + 1)'(push_i && !pass);
+      rd_q  <= rd_q + (PtrW + 1)'(pop_o && !pass);
       pop_q <= pop_o;
       if (pop_q) begin
         valid_q <= 1'b1;
@@ -108,6 +116,8 @@ module fk_rtree_hdr
   assign hdr_wr_o = hdr_q;
 
   `FK_ASSERT(queue_room, push_i |-> (wr_q - rd_q) != (PtrW + 1)'(Depth))
+  `FK_ASSERT(pass_is_push, pass |-> push_i)
+  `FK_ASSERT(pushes_apart, push_i |=> !push_i)
   `FK_ASSERT_HANDSHAKE(hdr_wr_hold, hdr_wr_valid_o, hdr_wr_ready_i, hdr_wr_o)
 
 endmodule

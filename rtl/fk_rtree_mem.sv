@@ -19,9 +19,13 @@ module fk_rtree_mem
     input logic           [NumLookups-1:0] fetch_point_i,
     input tok_fetch_req_t                  fetch_i      [NumLookups],
     input ctx_info_t                       info_i       [NumLookups],
-    input logic           [         1:0]   blk_low_i    [NumLookups],
     input logic           [NumLookups-1:0] verify_req_i,
     input page_t                           verify_page_i[NumLookups],
+
+    // node table result of the lookup read two cycles back, before its slot has taken it
+    input logic    match_valid_i,
+    input lookup_t match_ctx_i,
+    input page_t   match_page_i,
 
     // token fetch
     output logic    fetch_load_o,
@@ -55,13 +59,15 @@ module fk_rtree_mem
     input  logic       verify_rsp_valid_i,
     input  md_rd_rsp_t verify_rsp_i,
 
-    output logic    vrsp_valid_o,
-    output lookup_t vrsp_ctx_o,
-    output logic    vrsp_match_o,
-    output logic    vrsp_error_o,
+    // one compare for each parity of the block number
+    output logic          vrsp_valid_o,
+    output lookup_t       vrsp_ctx_o,
+    output logic    [1:0] vrsp_match_o,
+    output logic          vrsp_error_o,
 
     // token beats of new headers, for pages allocated by node steps
     input  logic    [NumLookups-1:0] hdr_push_i,
+    input  logic    [           1:0] hdr_blk_i    [NumLookups],
     input  page_t                    hdr_page_i   [NumLookups],
     output logic    hq_pop_o,
     output lookup_t hq_pop_ctx_o,
@@ -77,6 +83,7 @@ module fk_rtree_mem
   logic fetch_valid_q;
   open_count_t open_reads;
   logic open_load;
+  logic open_want;
   logic start_want;
   logic start_cont;
   tok_fetch_req_t fetch_q;
@@ -126,11 +133,14 @@ module fk_rtree_mem
   assign start_want = start_valid && fetch_start_i[start_ctx];
   assign start_cont = fetch_i[start_ctx].block != '0;
   assign start_pop = start_valid && !fetch_start_i[start_ctx];
-  assign open_load = !point_any && fetch_free && open_window_i && start_want &&
+  assign open_want = !point_any && open_window_i && start_want &&
       (start_cont ? (open_reads != open_max_i) :
                     (open_begin_i && (open_reads + open_count_t'(2) <= open_max_i)));
+  assign open_load = fetch_free && open_want;
   assign fetch_ctx = point_any ? point_ctx : start_ctx;
-  assign fetch_load_o = (point_any && fetch_free) || open_load;
+
+  // tok_fetch_ready_i enters at the last gate
+  assign fetch_load_o = fetch_free && (point_any || open_want);
   assign fetch_ctx_o = fetch_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,6 +238,8 @@ module fk_rtree_mem
   logic verify_valid_q;
   md_rd_req_t verify_q;
   lookup_t verify_ctx;
+  logic verify_fresh;
+  page_t verify_page;
 
   always_comb begin
     verify_ctx = '0;
@@ -237,6 +249,11 @@ module fk_rtree_mem
       end
     end
   end
+
+  // A slot requests its verify read in the cycle its compare result comes out of the node table,
+  // before the slot holds the page, so the page is taken from the result in that cycle.
+  assign verify_fresh = match_valid_i && (verify_ctx == match_ctx_i);
+  assign verify_page = verify_fresh ? match_page_i : verify_page_i[verify_ctx];
 
   assign verify_load_o  = (|verify_req_i) && (!verify_valid_q || verify_ready_i);
   assign verify_ctx_o   = verify_ctx;
@@ -254,7 +271,7 @@ module fk_rtree_mem
 
   always_ff @(posedge clk_i) begin
     if (verify_load_o) begin
-      verify_q.addr <= hdr_base_i + HbmAddrW'({verify_page_i[verify_ctx], 7'b0});
+      verify_q.addr <= hdr_base_i + HbmAddrW'({verify_page, 7'b0});
       verify_q.tag  <= verify_ctx;
     end
   end
@@ -267,7 +284,7 @@ module fk_rtree_mem
   lookup_t vrsp_ctx_q;
   logic vrsp_error_q;
   hbm_data_t vrsp_data_q;
-  hbm_data_t tok_verify;
+  hbm_data_t tok_verify[2];
   lookup_t vrsp_ctx;
 
   assign vrsp_ctx = lookup_t'(verify_rsp_i.tag);
@@ -288,23 +305,28 @@ module fk_rtree_mem
     end
   end
 
-  // a second copy of the token blocks in fk_rtree_hdr serves the header writes
-  fk_ram_1r1w #(
-      .Width(HbmDataW),
-      .Depth(2 * NumLookups)
-  ) u_tok_verify (
-      .clk_i,
-      .we_i   (tok_valid_q),
-      .waddr_i(tok_addr),
-      .wdata_i(tok_masked),
-      .re_i   (verify_rsp_valid_i),
-      .raddr_i({vrsp_ctx, blk_low_i[vrsp_ctx][0]}),
-      .rdata_o(tok_verify)
-  );
+  // One copy of the token blocks for each parity of the block number, both read by the tag
+  // alone, so no per-lookup select lies between verify_rsp_i and the read address. Each slot
+  // takes the compare of its own parity. A second copy in fk_rtree_hdr serves the header writes.
+  for (genvar p = 0; p < 2; p++) begin : g_verify
+    fk_ram_1r1w #(
+        .Width(HbmDataW),
+        .Depth(NumLookups)
+    ) u_tok_verify (
+        .clk_i,
+        .we_i   (tok_valid_q && (tok_q.block[0] == 1'(p))),
+        .waddr_i(tok_ctx),
+        .wdata_i(tok_masked),
+        .re_i   (verify_rsp_valid_i),
+        .raddr_i(vrsp_ctx),
+        .rdata_o(tok_verify[p])
+    );
+
+    assign vrsp_match_o[p] = vrsp_data_q == tok_verify[p];
+  end
 
   assign vrsp_valid_o = vrsp_valid_q;
   assign vrsp_ctx_o = vrsp_ctx_q;
-  assign vrsp_match_o = vrsp_data_q == tok_verify;
   assign vrsp_error_o = vrsp_error_q;
 
   // header token beats of allocated pages
@@ -331,7 +353,7 @@ module fk_rtree_mem
       .tok_wdata_i(tok_masked),
       .push_i     (hq_push),
       .push_ctx_i (hq_push_ctx),
-      .push_blk_i (blk_low_i[hq_push_ctx]),
+      .push_blk_i (hdr_blk_i[hq_push_ctx]),
       .push_page_i(hdr_page_i[hq_push_ctx]),
       .pop_o      (hq_pop_o),
       .pop_ctx_o  (hq_pop_ctx_o),

@@ -18,6 +18,7 @@ module fk_rtree_node
 
     // a lookup reads both candidate sets of its key next cycle
     input logic         read_i,
+    input lookup_t      read_ctx_i,
     input node_key_t    read_key_i,
     input fingerprint_t read_fp_i,
 
@@ -34,7 +35,9 @@ module fk_rtree_node
     output logic      node_cmd_ready_o,
     input  node_cmd_t node_cmd_i,
 
-    // compare of the read two cycles back
+    // compare of the lookup read two cycles back, from the entries registered after it
+    output logic                     match_valid_o,
+    output lookup_t                  match_ctx_o,
     output logic  [1:0][NumWays-1:0] way_valid_o,
     output logic  [1:0][NumWays-1:0] way_match_o,
     output logic                     match_filled_o,
@@ -110,30 +113,58 @@ module fk_rtree_node
       .rd_entry_o(rd_entry)
   );
 
+  // Every read's entries are registered in the cycle they leave the table, with the write of
+  // that cycle forwarded, and compared from the registers a cycle later.
+  logic data_q;
+  node_entry_t [1:0][NumWays-1:0] entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_q <= 1'b0;
+    end else begin
+      data_q <= rd_en_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_q) begin
+      entry_q <= rd_entry;
+    end
+  end
+
   // Node commands read their set when accepted and write back three cycles later. One that
   // follows two cycles behind another reads before that write, which the table forwards.
   logic nc_read;
   logic rd_nc_q;
   logic cmp_nc_q;
-  logic nc_write_q;
+  logic nc_check_q;
   node_cmd_t nc_rd_q;
   node_cmd_t nc_cmp_q;
-  node_loc_t nc_wr_loc_q;
-  node_entry_t nc_entry_q;
   node_entry_t nc_read_entry;
+  node_entry_t nc_entry;
   logic nc_change;
 
   assign node_cmd_ready_o = node_slot_i && sweep_done_o;
   assign nc_read = node_cmd_valid_i && node_cmd_ready_o;
 
-  assign nc_read_entry = rd_entry[nc_cmp_q.loc.bank][nc_cmp_q.loc.way];
-  assign nc_change = cmp_nc_q && nc_read_entry.valid && (nc_read_entry.page == nc_cmp_q.page);
+  // the next read's entries replace these at the earliest at the end of this cycle
+  assign nc_read_entry = entry_q[nc_cmp_q.loc.bank][nc_cmp_q.loc.way];
+  assign nc_change = nc_check_q && nc_read_entry.valid && (nc_read_entry.page == nc_cmp_q.page);
+
+  always_comb begin
+    nc_entry = nc_read_entry;
+    if (nc_cmp_q.op == NODE_REMOVE) begin
+      nc_entry.valid = 1'b0;
+    end else begin
+      nc_entry.filled = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nc_write_q <= 1'b0;
+      nc_check_q <= 1'b0;
     end else begin
-      nc_write_q <= nc_change;
+      nc_check_q <= cmp_nc_q;
     end
   end
 
@@ -144,20 +175,20 @@ module fk_rtree_node
     if (rd_nc_q) begin
       nc_cmp_q <= nc_rd_q;
     end
-    if (nc_change) begin
-      nc_wr_loc_q <= nc_cmp_q.loc;
-      nc_entry_q <= nc_read_entry;
-      if (nc_cmp_q.op == NODE_REMOVE) begin
-        nc_entry_q.valid <= 1'b0;
-      end else begin
-        nc_entry_q.filled <= 1'b1;
-      end
-    end
   end
 
-  // table read
+  // lookup read: key, sets and slot follow the read to the compare
+  logic rd_lookup_q;
+  logic data_lookup_q;
+  logic cmp_lookup_q;
+  lookup_t rd_ctx_q;
+  lookup_t data_ctx_q;
+  lookup_t cmp_ctx_q;
+  node_key_t rd_key_q;
+  fingerprint_t rd_fp_q;
   node_key_t cmp_key_q;
   fingerprint_t cmp_fp_q;
+  set_idx_t [1:0] data_set_q;
   set_idx_t [1:0] cmp_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,10 +196,16 @@ module fk_rtree_node
       rd_en_q  <= 1'b0;
       rd_nc_q  <= 1'b0;
       cmp_nc_q <= 1'b0;
+      rd_lookup_q <= 1'b0;
+      data_lookup_q <= 1'b0;
+      cmp_lookup_q <= 1'b0;
     end else begin
       rd_en_q  <= read_i || nc_read;
       rd_nc_q  <= nc_read;
       cmp_nc_q <= rd_nc_q;
+      rd_lookup_q <= read_i;
+      data_lookup_q <= rd_lookup_q;
+      cmp_lookup_q <= data_lookup_q;
     end
   end
 
@@ -176,14 +213,22 @@ module fk_rtree_node
     if (read_i) begin
       rd_set_q[0] <= bank0_set(read_key_i, read_fp_i[31:0], domain_split_i);
       rd_set_q[1] <= bank1_set(read_key_i, read_fp_i[63:32], domain_split_i);
-      cmp_key_q <= read_key_i;
-      cmp_fp_q <= read_fp_i;
+      rd_key_q <= read_key_i;
+      rd_fp_q <= read_fp_i;
+      rd_ctx_q <= read_ctx_i;
     end else if (nc_read) begin
       rd_set_q[0] <= set_idx_t'(node_cmd_i.loc.set);
       rd_set_q[1] <= set_idx_t'(node_cmd_i.loc.set);
     end
-    if (rd_en_q) begin
-      cmp_set_q <= rd_set_q;
+    if (rd_lookup_q) begin
+      data_set_q <= rd_set_q;
+      data_ctx_q <= rd_ctx_q;
+    end
+    if (data_lookup_q) begin
+      cmp_set_q <= data_set_q;
+      cmp_ctx_q <= data_ctx_q;
+      cmp_key_q <= rd_key_q;
+      cmp_fp_q <= rd_fp_q;
     end
   end
 
@@ -194,18 +239,20 @@ module fk_rtree_node
     match_gen_o = '0;
     for (int b = 0; b < 2; b++) begin
       for (int w = 0; w < NumWays; w++) begin
-        way_valid_o[b][w] = rd_entry[b][w].valid;
-        way_match_o[b][w] = rd_entry[b][w].valid && (rd_entry[b][w].key == cmp_key_q) &&
-            (rd_entry[b][w].fp == cmp_fp_q);
+        way_valid_o[b][w] = entry_q[b][w].valid;
+        way_match_o[b][w] = entry_q[b][w].valid && (entry_q[b][w].key == cmp_key_q) &&
+            (entry_q[b][w].fp == cmp_fp_q);
         if (way_match_o[b][w]) begin
-          match_filled_o = rd_entry[b][w].filled;
-          match_page_o = rd_entry[b][w].page;
-          match_gen_o = rd_entry[b][w].gen;
+          match_filled_o = entry_q[b][w].filled;
+          match_page_o = entry_q[b][w].page;
+          match_gen_o = entry_q[b][w].gen;
         end
       end
     end
   end
 
+  assign match_valid_o = cmp_lookup_q;
+  assign match_ctx_o = cmp_ctx_q;
   assign cmp_set_o = cmp_set_q;
 
   // table write, an insert or a node command
@@ -213,7 +260,7 @@ module fk_rtree_node
     if (!rst_ni) begin
       wr_en_q <= 1'b0;
     end else begin
-      wr_en_q <= insert_i || nc_write_q;
+      wr_en_q <= insert_i || nc_change;
     end
   end
 
@@ -223,11 +270,11 @@ module fk_rtree_node
       wr_way_q   <= insert_way_i;
       wr_set_q   <= insert_set_i;
       wr_entry_q <= insert_entry_i;
-    end else if (nc_write_q) begin
-      wr_bank_q  <= nc_wr_loc_q.bank;
-      wr_way_q   <= nc_wr_loc_q.way;
-      wr_set_q   <= set_idx_t'(nc_wr_loc_q.set);
-      wr_entry_q <= nc_entry_q;
+    end else if (nc_change) begin
+      wr_bank_q  <= nc_cmp_q.loc.bank;
+      wr_way_q   <= nc_cmp_q.loc.way;
+      wr_set_q   <= set_idx_t'(nc_cmp_q.loc.set);
+      wr_entry_q <= nc_entry;
     end
   end
 
@@ -242,7 +289,9 @@ module fk_rtree_node
   `FK_ASSERT_HANDSHAKE(node_cmd_hs, node_cmd_valid_i, node_cmd_ready_o, node_cmd_i)
   `FK_ASSERT(read_or_insert, !(read_i && insert_i))
   `FK_ASSERT(node_read_reserved, nc_read |-> !read_i && !insert_i)
-  `FK_ASSERT(node_write_reserved, nc_write_q |-> !read_i && !insert_i)
+  `FK_ASSERT(node_write_reserved, nc_change |-> !read_i && !insert_i)
+  `FK_ASSERT(lookup_data_is_read, data_lookup_q |-> data_q && !cmp_nc_q)
+  `FK_ASSERT(one_owner_of_entries, !(nc_check_q && cmp_lookup_q))
   `FK_ASSERT(table_one_access, !(rd_en_q && wr_en_q))
   `FK_ASSERT(no_access_in_sweep, !sweep_done_o |-> !read_i && !insert_i)
   `FK_ASSERT(split_in_range, 32'(domain_split_i) <= MaxDomainSplit)
