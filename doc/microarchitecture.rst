@@ -570,7 +570,8 @@ cycles, and no lookup waits on another.
 part of the node step of slot c      cycle, from the slot's table read t
 ==================================== ======================================
 table read of both candidate sets    t
-compare, node snapshot taken         t + 1
+entries registered                   t + 1
+compare, node snapshot taken         t + 2
 verify request to fk_kvdma           t + 3
 verify data at fk_rtree, at latest   t + P - 16
 ACQUIRE, or ALLOC on a miss          t + P - 13
@@ -585,17 +586,22 @@ Modulo P, the reads fall on cycles 2c, the writes on 2c - 7 and the two
 step-port cycles on 2c - 13 and 2c - 6. For P of 40 or more these are 64
 distinct cycles, so the table needs no arbitration between lookups and the
 step port to fk_pgm is never contended. A new ``VERIFY_WAIT`` is taken when
-the counter wraps. Each slot's position is derived from the one counter, so
-the slots stay apart when the period changes.
+the counter wraps. Each slot counts the cycles to its next table read down
+and reloads the count with the length of the period in progress, and slot
+0, whose reload falls on the wrap, with the new length. The slots therefore
+stay apart when the period changes, and an assertion checks every count
+against the one counter. The flags that look a cycle ahead (the open window
+and the node-command cycles) are formed from the period in progress, because
+the first cycle of a period is neither.
 
 Counted from the start of a period (the cycle in which ``frame.down`` equals
 ``frame.period``, the cycle after slot 0's read request), the table requests
 of the lookups fall in cycles P - 8 to 29, a cycle ahead of the RAM accesses. Node commands are accepted in the ``NodeCmds`` (20) even cycles from 30
 on, whether or not a lookup is active, and in no other cycle. Each command
-reads its set in the cycle of acceptance, compares the entry two cycles later
-and requests the write of the changed entry in the cycle after that, so the
-last write request falls in cycle 71 and the node table needs a period of at
-least 80 (``NodePeriodMin``). A command's read can come before the write of
+reads its set in the cycle of acceptance, registers the entry two cycles
+later, and compares it and requests the write of the changed entry in the
+cycle after that, so the last write request falls in cycle 71 and the node
+table needs a period of at least 80 (``NodePeriodMin``). A command's read can come before the write of
 the command accepted two cycles earlier, and the compare then takes that
 write's entry. fk_pgm places the removal for the eviction of slot c in
 command cycle 30 + 2c, the filled bits in cycles 62 and 64 and the removals
@@ -666,8 +672,11 @@ table read, whether the page came from the first allocation or from the one
 after a failed acquire. A hit leaves the cycle unused. The header cycles of
 the slots are 2 cycles apart and the queue issues one beat every two cycles,
 so while fk_kvdma takes each beat as it is offered, every beat is offered 3
-cycles after its header cycle whatever the other slots do. The header queue
-keeps its own copy of the token blocks, four a lookup by the two low bits of
+cycles after its header cycle whatever the other slots do. The slot hands
+its beat to the queue a cycle after the header cycle, from registers that
+hold the page of an allocation answered in that cycle, and a beat that finds
+the queue empty goes straight to its head, so it still leaves in the next
+cycle. The header queue keeps its own copy of the token blocks, four a lookup by the two low bits of
 the block number, so a beat that waits never holds back a token fetch.
 fk_kvdma grants every beat in its slot's own cycle of the write port (see
 `Write port`_), so the next step of the lookup never finds the beat still
@@ -688,12 +697,23 @@ read into that register in the cycle before a verify read arrives, so every
 verify read leaves at its slot's cycle whatever K/V, line or scale reads are
 queued on lane 0.
 
+The verify copy of the token blocks is held in two RAMs, one for each parity
+of the block number, and both are read at the response's tag, so nothing but
+the tag lies between ``verify_rsp_i`` and the read address. Both are compared
+with the response data in the next cycle, and each slot keeps the compare of
+its current block's parity.
+
 fk_rtree_node forms both candidate sets in the cycle before the table read,
 from the slot's key and fingerprint and from ``DOMAIN_SPLIT``. It holds one
 fold for each of the seven values of the split and selects one, so the
 address costs a 7-to-1 multiplexer beyond the fold, and the domain's low bits
 replace the upper bits of the address. A node command carries its set and
-does not depend on the split.
+does not depend on the split. The entries of both candidate sets are
+registered in the cycle they leave the table, with the write of that cycle
+forwarded, and compared from those registers a cycle later. The slot takes
+its snapshot of the compare in its first verify cycle, applying that cycle's
+write, and its verify request of that cycle takes the page from the compare
+directly.
 
 The unit is split into ``fk_rtree`` (period counter, slot arbitration, step
 port, completions), ``fk_rtree_ctx`` (one lookup slot), ``fk_rtree_node``
