@@ -697,6 +697,10 @@ module fk_rtree_ctx
   `FK_ASSERT(result_to_slot, compared_q == (match_valid_i && (match_ctx_i == lookup_t'(Index))))
   `FK_ASSERT(result_in_verify, compared_q |-> state_q == CtxVerify)
   `FK_ASSERT(push_stage_queued, hdr_push_q |-> hdr_queued_q)
+  // no table write falls in a compare cycle today; the snoop of the snapshot keeps it exact if one does
+  `FK_ASSERT(no_write_at_snapshot, !(compared_q && write_snoop))
+  // the parity taken in the cycle after a verify response is the one of the response cycle
+  `FK_ASSERT(parity_held_for_verify, (state_q == CtxVerifyWait) |=> $stable(blk_q))
   `FK_ASSERT(ahead_of_frame, ahead_q == slot_ahead(frame_i.down, frame_i.period, Index))
   // fk_kvdma takes every header beat within its bound, so a step never finds one waiting
   `FK_ASSERT(header_beat_gone, (state_q == CtxVerifyWait) && at_step |-> !hdr_queued_q)

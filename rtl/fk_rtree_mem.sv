@@ -368,5 +368,7 @@ module fk_rtree_mem
   `FK_ASSERT(one_point, $onehot0(fetch_point_i))
   `FK_ASSERT(start_order_room, start_i |-> start_ready)
   `FK_ASSERT(one_header_push, $onehot0(hdr_push_i))
+  `FK_ASSERT(verify_address_of_slot,
+             verify_load_o |=> verify_q.addr == hdr_base_i + HbmAddrW'({verify_page_i[verify_q.tag], 7'b0}))
 
 endmodule
