@@ -596,12 +596,12 @@ the first cycle of a period is neither.
 
 Counted from the start of a period (the cycle in which ``frame.down`` equals
 ``frame.period``, the cycle after slot 0's read request), the table requests
-of the lookups fall in cycles P - 8 to 29, a cycle ahead of the RAM accesses. Node commands are accepted in the ``NodeCmds`` (20) even cycles from 30
+of the lookups fall in cycles P - 8 to 29, a cycle ahead of the RAM accesses. Node commands are accepted in the ``NodeCmds`` (42) even cycles from 30
 on, whether or not a lookup is active, and in no other cycle. Each command
 reads its set in the cycle of acceptance, registers the entry two cycles
 later, and compares it and requests the write of the changed entry in the
-cycle after that, so the last write request falls in cycle 71 and the node
-table needs a period of at least 80 (``NodePeriodMin``). A command's read can come before the write of
+cycle after that, so the last write request falls in cycle 115 and the node
+table needs a period of at least 124 (``NodePeriodMin``). A command's read can come before the write of
 the command accepted two cycles earlier, and the compare then takes that
 write's entry. fk_pgm places the removal for the eviction of slot c in
 command cycle 30 + 2c, the filled bits in cycles 62 and 64 and the removals
