@@ -78,9 +78,12 @@ formal:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# synthesis at the slow corner: one unit of either build, or the whole large build
+# synthesis at the slow corner: one unit of either build (fk_top gives the whole design), or
+# every unit of the large build at full size, as it is laid out, in make synth
 SYNTH_DIR = $(BUILD_DIR)/synth
 SYNTH_BUILD = $(or $(BUILD),large)
+SYNTH_PARALLEL ?= 1
+SYNTH_THREADS ?= 2
 
 .PHONY: synth synth-unit
 
@@ -89,8 +92,20 @@ synth-unit:
 	@test -f rtl/fk_$(SYNTH_BUILD).f || { echo "synth-unit: BUILD is large or small"; exit 1; }
 	tools/synth.sh $(UNIT) rtl/fk_$(SYNTH_BUILD).f $(SYNTH_DIR)/$(SYNTH_BUILD)/$(UNIT)
 
+# Every unit runs to its end, then one table. A missed clock, an SDC line that was not applied or
+# a run that stopped fails the target.
 synth:
-	tools/synth.sh fk_top rtl/fk_large.f $(SYNTH_DIR)/large/fk_top
+	@mkdir -p $(SYNTH_DIR)/large; commit=$(pnr_tree_commit); \
+	printf '%s\n' $(FK_UNITS) | xargs -P $(SYNTH_PARALLEL) -I {} sh -c \
+	  'SYNTH_REQUIRE_CLOCK=1 SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PARAMS= SYNTH_KEEP= SYNTH_STAGES= \
+	    tools/synth.sh {} rtl/fk_large.f $(SYNTH_DIR)/large/{} > $(SYNTH_DIR)/large/{}.make.log 2>&1; status=$$?; echo "make synth: {} ended with status $$status"; exit $$status'; \
+	runs=$$?; \
+	for unit in $(FK_UNITS); do cat $(SYNTH_DIR)/large/$$unit/$$unit.result 2> /dev/null || \
+	  printf '%s\t-\t-\t-\t-\tFAIL (no result)\n' $$unit; done > $(SYNTH_DIR)/large/table.txt; \
+	awk -F '\t' 'BEGIN { printf "%-9s %10s %10s %7s %11s  %s\n", "unit", "cells", "registers", "macros", "slack (ps)", "result" } \
+	  { printf "%-9s %10s %10s %7s %11s  %s\n", $$1, $$2, $$3, $$4, $$5, $$6 }' $(SYNTH_DIR)/large/table.txt; \
+	echo "make synth: large build at commit $$commit, logs in $(SYNTH_DIR)/large/<unit>.make.log"; \
+	test $$runs -eq 0 && ! grep -q FAIL $(SYNTH_DIR)/large/table.txt || { echo "make synth: failed"; exit 1; }
 
 # Equivalence of each unit's netlist with its RTL, outside CI; only a proof passes. equiv takes
 # the routed netlist of the layout, equiv-synth synthesizes the unit itself and keeps the stages

@@ -293,15 +293,18 @@ Features and checks not yet in place
 Targets
 -------
 
-* ``make synth`` (whole large build, slow corner) misses the 2.5 ns clock by
-  229 ps on the RTL of commit 6f13f69, by the synthesis estimate of the
-  layout. The latest path runs inside fk_pgm's record pipeline, from
-  ``u_pipe.s1_q`` through a chain of full adders to ``u_pipe.s2_charge0_q``.
-  The target still passes, because it prints the estimate's slack note and
-  fails only when synthesis fails or gives no such note. A note that the
-  clock is missed, by any amount, is not judged, and neither are the
-  warnings for SDC lines that synthesis could not apply. The earlier whole
-  build runs, which met the clock, predate the two-port record store.
+* ``make synth`` fails on the RTL of commit bd0c147, because two of the
+  eleven units synthesized at full size miss the 2.5 ns clock by the
+  synthesis estimate of the layout. fk_pgm misses by 8.6 ps on the path from
+  ``u_pipe.s2_q[89]`` in its record pipeline to the output
+  ``lru_req_valid_o``, which has half the period as its budget. Its next
+  worst endpoints are the outputs ``cpl_o`` and ``lru_req_o``, which meet by
+  1.6 and 1.8 ps. fk_sched misses by 0.2 ps on the path from
+  ``u_ctx.ctx_q[5][166]`` to ``u_wdrr.owed_q[0][1]`` in its round robin, and
+  the other three of its four worst paths end at ``u_wdrr.owed_q`` too. The
+  estimate lists four paths of each kind, so endpoints behind those four are
+  not ranked. The other nine units meet the clock, fk_smx with the least
+  time to spare (2 ps). The figures are in the README (Synthesis).
 * Unit runs (``make synth-unit``, large build), all made before the port
   drive and loads of ``syn/fk.sdc``, met the clock: fk_pgm by
   11 ps and fk_lru by 41 ps on the two-port record store, fk_cmdq by 36 ps,

@@ -95,9 +95,9 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
 - Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) have not
-  been run on this tree's RTL. The whole-build synthesis (`make synth`)
-  misses the clock by 229 ps by its estimate, in fk_pgm's record pipeline,
-  and the target passes all the same.
+  been run on this tree's RTL. Synthesis of the units at full size (`make
+  synth`) fails, because fk_pgm misses the clock by 9 ps and fk_sched by
+  0.2 ps by the synthesis estimate.
 
 ## Building and testing
 
@@ -132,7 +132,7 @@ checks of the model have run.
 | `make formal` | SymbiYosys proofs of the page manager (free list unbounded, the unit bounded), the LRU list, the round robin's turn bounds, the K/V lane landing order and the command rings' completion slots, with cover tasks; each proof is reported as unbounded with its induction depth or as bounded with its depth |
 | `make model` | Murphi models of the page lifecycle and the record pipeline (outside CI, about six minutes) |
 | `make synth-unit UNIT=fk_qk BUILD=large` | synthesis of one unit at the slow corner; with `CLOCK_MARGIN=150` every path must keep 150 ps more |
-| `make synth` | synthesis of the whole large build (outside CI) |
+| `make synth` | synthesis of every unit at full size with a table of the results, failing on a missed clock (outside CI) |
 | `make mutants-equiv` | eqy's equivalence proofs of the waived mutants m19 and m26, each on its own unit (outside CI) |
 | `make equiv UNIT=fk_lru BUILD=large` | equivalence of one unit's routed netlist (under `PNR_RESULTS`, by default `build/pnr/results/asap7`) with its RTL; `make equiv-all` proves every unit and writes a table (outside CI) |
 | `make equiv-synth UNIT=fk_lru BUILD=large` | the same for a netlist that the target synthesizes itself; `make equiv-synth-all` for every unit (outside CI) |
@@ -317,51 +317,58 @@ the figures above.
 
 ### Synthesis
 
-`make synth` synthesizes the whole large build at the ASAP7 slow corner
-against the 2.5 ns clock, with the RAM macros, and keeps the eleven units as
-modules so that each is counted on its own. It prints the synthesis estimate
-of the layout's slack and fails only when synthesis fails or gives no slack
-note, so it passes a build that misses the clock (`doc/known_issues.rst`).
-The run of `make synth` on the RTL of this tree (commit 6f13f69, under the
-port drive and loads and the fanout limit of `syn/fk.sdc`) gave 2,868,090
-cells and 518,562 registers, and it misses the clock by 229 ps by that
-estimate. The latest path runs inside fk_pgm's record pipeline, from
-`u_pipe.s1_q` through a chain of full adders to `u_pipe.s2_charge0_q`. The
-run took 18 minutes with two threads at load averages of about 30, and the
-table below gives its cells by unit.
+`make synth` synthesizes each of the eleven units of `FK_UNITS`
+(`syn/units.mk`) at full size, with the large build's parameters and its RAM
+macros, at the ASAP7 slow corner against the 2.5 ns clock of `syn/fk.sdc`.
+fk_top holds only the instances of the units, and each unit's ports are timed
+against half the period as in its layout, so the timing of the full-size
+design is that of its units. Every unit is written to its own folder under
+`build/synth/large/` and runs to its end, `SYNTH_PARALLEL` at a time (one
+unless given) with `SYNTH_THREADS` threads each (two unless given). The target
+then prints one table and fails if a unit misses the clock by the synthesis
+estimate of the layout, if synthesis could not apply a line of the
+constraints, or if a run stops. The warnings that synthesis gives on the
+reference pin of the port delays are expected, and they are printed but not
+counted (`tools/README.rst`).
 
-| unit | cells | registers | RAM macros |
-|---|---|---|---|
-| fk_pv | 1,017,521 | 190,431 | 32 fakeram7_64x256 |
-| fk_qk | 620,101 | 79,247 | 7 fakeram7_64x256 |
-| fk_pgm | 506,518 | 74,204 | 18 fakeram7_2048x39, 8 fakeram_256x64, 1,208 fakeregfile_128x64, 2 fakeregfile_64x64 |
-| fk_kvdma | 322,104 | 91,498 | 192 fakeram7_128x64, 24 fakeregfile_32x46 |
-| fk_cmdq | 115,688 | 20,582 | 4 fakeram_256x64, 25 fakeregfile_128x64 |
-| fk_sched | 88,458 | 15,665 | 10 fakeram7_256x256 |
-| fk_rtree | 67,304 | 13,461 | 96 fakeram7_2048x39, 12 fakeregfile_32x46, 8 fakeregfile_64x64 |
-| fk_smx | 52,555 | 16,732 | none |
-| fk_csr | 31,425 | 9,540 | none |
-| fk_btc | 26,304 | 5,325 | 2 fakeram7_64x256 |
-| fk_lru | 20,105 | 1,877 | 256 fakeregfile_128x64 |
-| fk_top | 7 | 0 | none |
-| total | 2,868,090 | 518,562 | 1,904 |
+The run of `make synth SYNTH_THREADS=2` on the RTL, constraints and scripts
+of commit bd0c147 gave the table below. It took 10 minutes 21 seconds at load
+averages of 6 to 15.
 
-Cells include the macros. fk_top holds instances only. Its seven cells were
-counted before fk_kvdma took in the gate that forms its lookup start, and are
-that gate and six buffers and inverters that synthesis placed at its level.
-The macro names give their shape as rows by bits (fakeram7_64x256 is 64 rows of
-256 bits). Most registers sit in the attention array. fk_pv holds the pass
-accumulators and their snapshot (two sets of 1,024 sums of 40 bits), the
-1,024 signed products p x v and the pipelines of its 65 merge lanes. fk_qk
-holds the two Q buffers of its passes (2 x 8 x 128 elements of 14 bits) and
-the pipelines of its eight heads. fk_smx holds two pages of scores, fk_kvdma
-the write queues in front of each lane's page-buffer banks, and fk_csr the
-shadow and active settings.
+| unit | cells | registers | RAM macros | slack (ps) | result |
+|---|---|---|---|---|---|
+| fk_lru | 20,215 | 1,877 | 256 | 27 | pass |
+| fk_btc | 25,767 | 5,325 | 2 | 8 | pass |
+| fk_csr | 31,079 | 9,538 | 0 | 3 | pass |
+| fk_smx | 52,216 | 16,731 | 0 | 2 | pass |
+| fk_rtree | 65,911 | 13,461 | 116 | 51 | pass |
+| fk_sched | 86,338 | 15,601 | 10 | -0 | FAIL |
+| fk_cmdq | 110,341 | 20,582 | 29 | 12 | pass |
+| fk_kvdma | 315,668 | 91,496 | 216 | 30 | pass |
+| fk_pgm | 518,185 | 74,204 | 1,236 | -9 | FAIL |
+| fk_qk | 638,937 | 80,339 | 7 | 121 | pass |
+| fk_pv | 981,681 | 190,431 | 32 | 6 | pass |
+| total | 2,846,338 | 519,585 | 1,904 | | FAIL |
+
+Cells include the macros, and the slack is rounded to whole picoseconds.
+fk_sched misses by 0.2 ps, which rounds to -0, and fk_pgm by 8.6 ps. Both
+misses are described in `doc/known_issues.rst`. Most registers sit in the
+attention array. fk_pv holds the pass accumulators and their snapshot (two
+sets of 1,024 sums of 40 bits), the 1,024 signed products p x v and the
+pipelines of its 65 merge lanes. fk_qk holds the two Q buffers of its passes
+(2 x 8 x 128 elements of 14 bits) and the pipelines of its eight heads. fk_smx
+holds two pages of scores, fk_kvdma the write queues in front of each lane's
+page-buffer banks, and fk_csr the shadow and active settings.
+
+The whole design can still be synthesized flat, with its units kept as
+modules, by `make synth-unit UNIT=fk_top`. It is kept for comparison and
+does not judge the design, whose units are built and laid out apart. On
+commit 6f13f69 its estimate missed the clock by 229 ps.
 
 ### Layout
 
 `make pnr` lays out the large build unit by unit, because the whole block
-(2.87 million cells in `make synth`) is far past the 40,000 cells that a
+(2.85 million cells in `make synth`) is far past the 40,000 cells that a
 whole-block layout may have. fk_top holds instances only, the eleven units
 and their connections, so every gate of the block is in a unit's layout.
 fk_lru, fk_btc, fk_csr, fk_smx, fk_rtree, fk_sched and fk_cmdq are laid out
@@ -382,7 +389,7 @@ OpenROAD-flow-scripts and synthesis and the router installed
 (`tools/README.rst`), the block is synthesized and laid out by:
 
 ```
-make synth    # the whole large build, synthesized and timed
+make synth    # every unit at full size, synthesized and timed
 make pnr      # every unit laid out, then make pnr-report on them
 ```
 
