@@ -1066,6 +1066,8 @@ module tb;
     busy_run();
     $display("rtree: node commands in adjacent cycles");
     node_pipeline_run();
+    $display("rtree: node commands at the end of an odd period");
+    odd_period_node_run();
 
     // a short VERIFY_WAIT gives the shortest period, also with every context busy
     $display("rtree: VERIFY_WAIT below the minimum");
@@ -1228,6 +1230,81 @@ module tb;
     start_lookup(1, 230, 2, 1, 4 * 16);
     wait_done(1);
     check_done(1, ST_OK, 2, 2);
+  endtask
+
+  // Node commands offered in the last node-command cycle of an odd period, while slot 0 inserts a
+  // node in every period. The command's table write must not meet the insert of slot 0, which
+  // requests its write three cycles after that node-command cycle.
+  longint unsigned odd_offered[$];
+  longint unsigned odd_inserts[longint unsigned];
+
+  // the insert request of the node table is not seen at the ports
+  always @(posedge clk) begin
+    if (rst_n && dut.u_node.insert_i) odd_inserts[cycle] = 1;
+  end
+
+  task automatic odd_node_command(node_op_e op, key_t key);
+    int unsigned last = StepCycles - 11;
+    do @(posedge clk); while (int'(frame.period) - int'(frame.down) != last - 1);
+    @(negedge clk);
+    node_cmd_valid = 1'b1;
+    node_cmd.op = op;
+    node_cmd.page = page_t'(tree[key].page);
+    node_cmd.loc.bank = tree[key].bank[0];
+    node_cmd.loc.set = SetW'(tree[key].set);
+    node_cmd.loc.way = WayW'(tree[key].way);
+    @(posedge clk);
+    if (int'(frame.period) - int'(frame.down) != last)
+      fail($sformatf("odd period: command offered in period cycle %0d, not %0d",
+                     int'(frame.period) - int'(frame.down), last));
+    odd_offered.push_back(cycle);
+    while (!node_cmd_ready) @(posedge clk);
+    @(negedge clk);
+    node_cmd_valid = 1'b0;
+    if (op == NODE_SET_FILLED) begin
+      tree[key].filled = 1;
+    end else begin
+      occ[tree[key].bank*NumSets+tree[key].set][tree[key].way] = 1'b0;
+      tree.delete(key);
+    end
+  endtask
+
+  task automatic odd_period_node_run();
+    key_t filled_key;
+    key_t removed_key;
+    do_reset();
+    if (StepCycles % 2 == 0) fail($sformatf("odd period: P = %0d is even", StepCycles));
+    odd_offered.delete();
+    odd_inserts.delete();
+
+    void'(new_prompt(231, 2));
+    start_lookup(1, 231, 1, 1, 2 * 16);
+    wait_done(1);
+    check_done(1, ST_OK, 0, 2);
+    filled_key  = block_key(1, 0);
+    removed_key = block_key(1, 1);
+
+    // slot 0 misses on every block of a new prompt and inserts it
+    void'(new_prompt(232, 10));
+    start_lookup(0, 232, 2, 2, 10 * 16);
+    while (trk[0].inserted_of.num() < 2) @(posedge clk);
+    odd_node_command(NODE_SET_FILLED, filled_key);
+    while (trk[0].inserted_of.num() < 5) @(posedge clk);
+    odd_node_command(NODE_REMOVE, removed_key);
+    wait_done(0);
+    check_done(0, ST_OK, 0, 10);
+
+    // the case is reached only where an insert requests its write with the command
+    foreach (odd_offered[i]) begin
+      if (!odd_inserts.exists(odd_offered[i] + 3))
+        fail($sformatf("odd period: no insert three cycles after the command offered at %0d",
+                       odd_offered[i]));
+    end
+
+    // block 0 hits its filled node, block 1 misses on its removed key and is inserted again
+    start_lookup(2, 231, 3, 1, 2 * 16);
+    wait_done(2);
+    check_done(2, ST_OK, 1, 1);
   endtask
 
   task automatic busy_run();

@@ -1199,7 +1199,8 @@ module tb;
       "r5": test_r5();
       "teardown": test_teardown();
       "race": test_race();
-      "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue": run_edge_test(test_name);
+      "specnull", "commithold", "verifyedge", "hdredge", "rstfirst", "tokedge", "tokissue", "nodeodd":
+        run_edge_test(test_name);
       "failcycle", "reinsert", "tdabort", "stopcharge", "hol", "seqpair", "cplids": run_fault_test(test_name);
       "missreserve", "appendevict", "fillrefuse", "freeremove", "hostorder", "ringfaults": run_iso_test(test_name);
       "treeisorand", "releaseiso", "unpiniso": run_iso2_test(test_name);

@@ -853,6 +853,116 @@ task automatic test_reset_first();
   edge_after_reset(307);
 endtask
 
+// Filled bits in the last node-command cycles of an odd period while slot 0 inserts a node in every
+// period, and the previous round's tree evicted in the background meanwhile. At this VERIFY_WAIT a filled bit taken in the last fill cycle of the page records reaches
+// the node table in cycle P - 13, the latest at which a command's write stays clear of the insert.
+localparam int unsigned NodeOddWait = 205;
+localparam int unsigned NodeOddRounds = 4;
+localparam int unsigned NodeOddBlocks = 16;
+localparam int unsigned NodeOddWalk = 40;
+
+int unsigned node_odd_tail_fills;
+int unsigned node_odd_fills;
+int unsigned node_odd_removals;
+bit node_odd_walking;
+longint unsigned node_odd_inserts[longint unsigned];
+// cycles of slot 0's insert request in the periods of filled bits taken in the last two
+// node-command cycles
+longint unsigned node_odd_tail[$];
+
+// the table's insert request and the node commands are not seen at the ports
+always @(posedge clk_i) begin
+  if (rst_ni) begin
+    automatic int unsigned at = int'(u_dut.u_rtree.frame_o.period) - int'(u_dut.u_rtree.frame_o.down);
+    automatic int unsigned period = int'(u_dut.u_rtree.frame_o.period);
+    if (u_dut.u_rtree.u_node.insert_i && at == period - 8) node_odd_inserts[port_cycle] = 1;
+    if (u_dut.u_rtree.node_cmd_valid_i && u_dut.u_rtree.node_cmd_ready_o &&
+        u_dut.u_rtree.node_cmd_i.op == NODE_SET_FILLED) begin
+      node_odd_fills++;
+      if (at + 14 > period) node_odd_tail.push_back(port_cycle + period - 8 - at);
+    end
+    if (node_odd_walking && u_dut.u_rtree.node_cmd_valid_i && u_dut.u_rtree.node_cmd_ready_o &&
+        u_dut.u_rtree.node_cmd_i.op == NODE_REMOVE) begin
+      node_odd_removals++;
+    end
+  end
+end
+
+task automatic test_node_odd();
+  cpl_entry_t cpl;
+  int unsigned period;
+
+  period = step_period(NodeOddWait);
+  start_block(1);
+  standard_tenant(0, 1, 4096, 8);
+  apply_settings();
+  u_host.set_latency(20, 20);
+  u_hbm.set_latency(1'b0, 8, 8, 8);
+  reg_write(RegVerifyWait, NodeOddWait);
+  reg_write(RegLowWatermark, NumPages);
+  reg_write(RegHighWatermark, NumPages);
+  fk_cfg_global(1, int'(NumPages), int'(NumPages), 16);
+  cycles(3 * period);
+  if (period % 2 == 0) fail($sformatf("nodeodd: P = %0d is even", period));
+
+  for (int unsigned round = 0; round < NodeOddRounds; round++) begin
+    longint unsigned filled_prompt = TokBase + 64'h10000 * round;
+    longint unsigned walk_prompt = filled_prompt + 64'h8000;
+    int unsigned filled_seq = 40 + 3 * round;
+    int unsigned walk_seq = filled_seq + 1;
+    int unsigned hit_seq = filled_seq + 2;
+    int unsigned walk_index;
+
+    // a tree of unfilled nodes
+    cmd_expect(0, OP_OPEN, 0, filled_seq, 0, 0, ST_OK);
+    cmd_expect(0, OP_OPEN, 0, walk_seq, 0, 0, ST_OK);
+    cmd_expect(0, OP_OPEN, 0, hit_seq, 0, 0, ST_OK);
+    prompt_tokens(filled_prompt, 16 * NodeOddBlocks, 500 + round, 16 * NodeOddBlocks, 500 + round);
+    run_prefix(0, filled_seq, 16 * NodeOddBlocks, filled_prompt, 0, cpl);
+
+    // a walk of new blocks in slot 0, with the tree's FILLs completing in its periods
+    prompt_tokens(walk_prompt, 16 * NodeOddWalk, 600 + round, 16 * NodeOddWalk, 600 + round);
+    submit(0, make_desc(OP_PREFIX, 0, walk_seq, 0, 16 * NodeOddWalk, walk_prompt, 64'h0dd0_0000 + round),
+           walk_index);
+    node_odd_walking = 1'b1;
+    cycles(3 * period + 37 * round);
+
+    // the last round's filled tree becomes evictable, its walk's unfilled nodes are released
+    if (round != 0) begin
+      cmd_expect(0, OP_FREE, 0, filled_seq - 3, 0, 0, ST_OK);
+      cmd_expect(0, OP_FREE, 0, hit_seq - 3, 0, 0, ST_OK);
+      cmd_expect(0, OP_FREE, 0, walk_seq - 3, 0, 0, ST_OK);
+    end
+    for (int unsigned b = 0; b < NodeOddBlocks; b++) begin
+      send_fill(0, filled_seq, b, ModeRandom, 5000 + 100 * round + b, ST_OK);
+      cycles(period / 2 + 11 * b);
+    end
+    wait_cpl(0, walk_index, cpl);
+    node_odd_walking = 1'b0;
+    prompt_tokens(walk_prompt, 16 * NodeOddWalk, 600 + round, 16 * NodeOddWalk, 600 + round);
+    model_cmd(0, OP_PREFIX, 0, walk_seq, 0, 16 * NodeOddWalk, walk_prompt, cpl);
+    if (cpl.status != ST_OK || cpl.hits != 0) begin
+      fail($sformatf("nodeodd: walk of round %0d: status 0x%02h, %0d hits", round, cpl.status, cpl.hits));
+    end
+    drain("nodeodd fills");
+    cycles(2 * period);
+
+    // every node of the tree is filled and hits
+    prompt_tokens(filled_prompt, 16 * NodeOddBlocks, 500 + round, 16 * NodeOddBlocks, 500 + round);
+    run_prefix(0, hit_seq, 16 * NodeOddBlocks, filled_prompt, NodeOddBlocks, cpl);
+  end
+
+  foreach (node_odd_tail[i]) begin
+    if (node_odd_inserts.exists(node_odd_tail[i])) node_odd_tail_fills++;
+  end
+  $display("nodeodd: %s build, VERIFY_WAIT %0d (P = %0d), %0d filled bits, %0d in a last node-command cycle before an insert, %0d removals during walks (make test-top-nodeodd-%s)",
+           BuildName, NodeOddWait, period, node_odd_fills, node_odd_tail_fills, node_odd_removals, BuildName);
+  if (node_odd_removals == 0) fail("nodeodd: no node was removed while slot 0 inserted");
+  if (node_odd_tail_fills == 0) fail("nodeodd: no filled bit came in the last node-command cycles of a period with an insert");
+  cycles(200);
+  check_page_counts();
+endtask
+
 task automatic run_edge_test(string name);
   fork
     begin
@@ -864,6 +974,7 @@ task automatic run_edge_test(string name);
         "rstfirst": test_reset_first();
         "tokedge": test_token_edge();
         "tokissue": test_token_issue();
+        "nodeodd": test_node_odd();
         default: fail($sformatf("unknown test %s", name));
       endcase
     end

@@ -163,6 +163,11 @@ TOP_TESTS_SMALL += slotcycles periodchange
 TOP_SEED_slotcycles := 223
 TOP_SEED_periodchange := 224
 
+# filled bits in the last node-command cycles of an odd period, beside the inserts of slot 0
+TOP_TESTS_LARGE += nodeodd
+TOP_TESTS_SMALL += nodeodd
+TOP_SEED_nodeodd := 225
+
 # The C model is compiled once into a library that every top-level run loads, at the level of
 # optimization that a run gave its own compile before. It is renamed into place, so that targets
 # started together never load a half-written file.
