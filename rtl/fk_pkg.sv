@@ -465,7 +465,7 @@ package fk_pkg;
   // Node-command cycles, every other cycle from NodeCmdFirst in a period: one per slot for its
   // eviction, then the filled bits and the evictions of the background and command units, then
   // the removals of releases. A longer period gives its even cycles up to NodeTail before its
-  // end to filled bits and unit evictions as well.
+  // end, or NodeTail + 1 in an odd period, to filled bits and unit evictions as well.
   localparam int unsigned NodeCmdFirst = 2 * NumLookups - 2;
   localparam int unsigned NodeUnitCmds = 10;
   localparam int unsigned NodeReleaseCmds = 16;
@@ -520,10 +520,13 @@ package fk_pkg;
     return period_t'(lead) - frame.down;
   endfunction
 
-  // node-command cycle of fk_rtree, a cycle of the period in progress
+  // Node-command cycle of fk_rtree, a cycle of the period in progress. An odd period loses its
+  // last tail cycle, because a command taken there would write the table in cycle P - 7, which
+  // slot 0's insert holds when P is odd.
   function automatic logic node_cycle(period_t period, period_t at);
     return !at[0] && (32'(at) >= NodeCmdFirst) &&
-        ((32'(at) < NodeCmdFirst + 2 * NodeCmds) || (32'(at) + NodeTail < 32'(period)));
+        ((32'(at) < NodeCmdFirst + 2 * NodeCmds) ||
+         (32'(at) + NodeTail + 32'(period[0]) < 32'(period)));
   endfunction
 
   // Host read issue cycles. Slot s presents its token read in cycle HostSlotFirst + 2 s of every

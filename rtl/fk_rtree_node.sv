@@ -290,6 +290,7 @@ module fk_rtree_node
   `FK_ASSERT(read_or_insert, !(read_i && insert_i))
   `FK_ASSERT(node_read_reserved, nc_read |-> !read_i && !insert_i)
   `FK_ASSERT(node_write_reserved, nc_change |-> !read_i && !insert_i)
+  `FK_ASSERT(node_write_cycle_free, nc_check_q |-> !read_i && !insert_i)
   `FK_ASSERT(lookup_data_is_read, data_lookup_q |-> data_q && !cmp_nc_q)
   `FK_ASSERT(one_owner_of_entries, !(nc_check_q && cmp_lookup_q))
   `FK_ASSERT(table_one_access, !(rd_en_q && wr_en_q))
