@@ -1946,3 +1946,73 @@ without wires.
        beyond what the new limit admits.
      - none
 
+
+Review of the fk_rtree retiming
+-------------------------------
+
+The retiming of fk_rtree's long paths was reviewed against the RTL before it
+and the lookup timing of the specification. Its plan and its RTL were worked
+through case by case against both. A lockstep bench, which is not kept in the
+repository, bound the earlier fk_rtree beside the retimed one, gave both the
+same inputs and compared every output in every cycle after reset. It ran the
+cases of ``make test-rtree`` and 41 top-level tests of both builds with no
+mismatch at the ports. One fault that predates the retiming was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - At ``VERIFY_WAIT`` 195 (P = 197) a node command accepted in cycle 186
+       (P - 11) requested its table write in the cycle of slot 0's insert
+       request, and the insert took the write. The filled bit or removal was
+       lost, so a later lookup missed a filled node or found a removed one.
+       An even P is safe.
+     - high
+     - The node-command rule, which fk_rtree and fk_pgm both take from
+       fk_pkg, ends the tail at P - 13 when P is odd, and the Lookup timing
+       section states it. The assertion node_write_cycle_free checks that no
+       command's write cycle meets a read or an insert. At fk_top's ports no
+       unit command reached P - 11 in nodeodd, because a filled bit from the
+       last fill cycle of the page records reaches the table in cycle P - 13
+       at the latest.
+     - ``make test-rtree`` (a filled bit and a removal at the end of an odd
+       period), ``make test-top-nodeodd-large`` and ``-small``
+   * - R2
+     - A slot's verify address is taken from the node's result in its first
+       verify cycle and from its registered page afterwards. A wrong bypass
+       of a miss or a stopped lookup would only read a wrong header, which the
+       testbench cannot see.
+     - low
+     - The assertion verify_address_of_slot in fk_rtree_mem checks every
+       verify address against the page of the requesting slot.
+     - ``make test-rtree`` with assertions on
+   * - R3
+     - The retimed verify copy selects its parity from the block number one
+       cycle after the response, which is right only while the block number
+       holds through the verify wait.
+     - low
+     - The assertion parity_held_for_verify in fk_rtree_ctx checks that the
+       block number is stable through the verify wait.
+     - ``make test-rtree`` with assertions on
+   * - R4
+     - The edited node-command paragraph of the lookup schedule in the
+       Microarchitecture document kept 20 node commands, a last write request
+       in cycle 71, a shortest period of 80 and fk_pgm's command cycles 62
+       to 68.
+     - low
+     - The paragraph gives 42 commands, cycle 115, ``NodePeriodMin`` 124 and
+       the class cycles that fk_pgm_sched gives.
+     - none (document)
+   * - R5
+     - No table write can fall in a slot's compare cycle, so the write snoop
+       on the compare's snapshot is never used.
+     - low
+     - The snoop is kept, and the assertion no_write_at_snapshot in
+       fk_rtree_ctx checks that no write meets a snapshot.
+     - ``make test-rtree`` with assertions on

@@ -1764,9 +1764,13 @@ access and is the same for either bank. The page records take one operation
 a cycle at any address. With the budgets above P_min is 195, set by the page
 records. A longer period carries more lookup starts and descriptor reads in
 its open window of the host read port (see `Token blocks`_), gives the even
-cycles after the 42 node commands up to 10 cycles before its end to filled
-bits and unit evictions, and gives the page-record cycles after R to commands,
-with one in 16 of them taking a filled bit.
+cycles after the 42 node commands to filled bits and unit evictions, and
+gives the page-record cycles after R to commands, with one in 16 of them
+taking a filled bit. The last of those node-command cycles is cycle P - 12 of
+an even period and cycle P - 13 of an odd one, counted from 0 at the period's
+start. A node command writes the node table four cycles after its cycle, and
+this keeps the write clear of the inserts at the period's end, which write
+the table in every other cycle from P - 7 to P - 1, even cycles when P is odd.
 
 The page records give each period, at P = P_min, 16 release operations, 34
 command operations and 4 command allocations. A command operation is one

@@ -397,9 +397,10 @@ class's node-command cycles, which fk_pgm_sched also gives: cycle
 ``NodeCmdFirst`` + 2k belongs to slot k for k below 16, to the units
 (filled bits and the evictions of the background and command units) for the
 next 10, and to the releases for the 16 after those. In a longer period the
-even cycles after them, up to ``NodeTail`` cycles before the period's end,
-belong to the units. A slot's eviction lands after the slot's node-command
-cycle of the period, so its removal is presented in the next period's.
+even cycles after them belong to the units, up to ``NodeTail`` cycles before
+the period's end, or ``NodeTail`` + 1 in an odd period. A slot's eviction
+lands after the slot's node-command cycle of the period, so its removal is
+presented in the next period's.
 
 Assertions in fk_pgm_units check that a step arrives only in a step cycle,
 that every class issues only in its own cycles, that an idle cycle stays idle,
@@ -604,10 +605,15 @@ later, and compares it and requests the write of the changed entry in the
 cycle after that, so the last write request falls in cycle 115 and the node
 table needs a period of at least 124 (``NodePeriodMin``). A command's read can come before the write of
 the command accepted two cycles earlier, and the compare then takes that
-write's entry. fk_pgm places the removal for the eviction of slot c in
-command cycle 30 + 2c, the filled bits in cycles 62 and 64 and the removals
-of unfilled nodes by releases in cycles 66 and 68, so every command is
-accepted in the cycle it is presented.
+write's entry. A longer period adds the even cycles from 114 on while a
+command accepted there writes before cycle P - 7. The inserts at the period's
+end write in every other cycle from P - 7 to P - 1, even cycles when P is
+odd, so ``node_cycle`` ends the tail at cycle P - 13 of an odd period and at
+P - 12 of an even one. fk_pgm places the removal for the eviction of slot c in command
+cycle 30 + 2c, the filled bits and the evictions of the background and command
+units in cycles 62 to 80 and in the tail, and the removals of unfilled nodes
+by releases in cycles 82 to 112, so every command is accepted in the cycle it
+is presented.
 
 A lookup keeps two token-block buffers, one for each parity of the block
 number. Block b + 2 is fetched only in the slot's start cycle (one cycle

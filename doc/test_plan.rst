@@ -406,6 +406,11 @@ well are named where the top level does not reach it in full.
      - Lookup timing
      - periodchange
      - ``verify_read``
+   * - filled bits and removals in the last node-command cycles of an odd
+       period while slot 0 inserts
+     - Lookup timing
+     - nodeodd, and unit test ``make test-rtree``
+     - none
    * - 1,024 sequences on one shared prefix
      - Usage and charges, Lookup
      - shared1024
@@ -589,6 +594,18 @@ memory responses against these cycles.
        in the first cycle of a period waits for the boundary after it. Every
        read and write of the lookup is checked against its step as in
        slotcycles.
+   * - nodeodd
+     - Four rounds at ``VERIFY_WAIT`` 205 (P = 207). Each round inserts an
+       unfilled tree of 16 blocks, then walks a new prompt of 40 blocks in
+       slot 0 while the tree's blocks are filled and the previous round's
+       sequences are freed, so filled bits, evictions and release removals
+       reach the node table while slot 0 inserts in every period. A PREFIX
+       of the tree must then hit all 16 blocks, as the model expects. The run
+       fails unless some filled bit is taken in the last two node-command
+       cycles of a period with an insert of slot 0 and some removal is taken
+       during a walk. The unit test ``make test-rtree`` offers a filled bit
+       and a removal in cycle P - 11 of P = 197, which the node-command rule
+       no longer gives them, and checks the later lookup's hit and insert.
 
 Every top-level run also carries a checker of the slot cycles at the ports
 (``dv/top/tb_top_lookup_check.svh``). The ports do not show T0, so the
