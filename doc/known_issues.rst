@@ -104,60 +104,24 @@ Features and checks not yet in place
   page 0, the check takes the slot that reads soonest after the lookup's
   token blocks, which is a rule of the testbench and not a check of the
   design.
-* ``make pnr`` has not been run as one target on one commit. The units of
-  the layout table (README, Layout) were laid out with ``make pnr-unit``,
-  at most two at a time, under the port drive and loads, the fanout limit
-  and the bounded clock tree: fk_btc, fk_csr, fk_smx, fk_cmdq, fk_kvdma,
-  fk_pgm, fk_qk and fk_pv on commit 30e437d, which holds their final RTL,
-  and fk_sched on commit 533f8d6, which holds its final RTL.
-  fk_lru and fk_rtree were laid out on
-  commit 11cb47a, before the merge of the final RTL of fk_csr, fk_kvdma,
-  fk_cmdq and fk_pv, which changed only ``rtl/fk_pkg.sv`` among their files,
-  in types that neither unit uses. Their routed netlists are proved equal
-  to the final RTL. fk_rtree was laid out again on the final RTL (27bee0a)
-  and misses setup at the slow corner by the same 335.3 ps (91,854 cells).
-  That netlist was not proved.
+* ``make pnr`` fails on fk_pgm alone, in a run on a clean clone of commit
+  90dce5a (``make pnr PNR_PARALLEL=2``, 40 minutes on 8 cores). fk_pgm
+  (small build) misses setup at the slow corner by 41.5 ps (TNS -348.5 ps)
+  at the recovery checks of eight ``u_pipe.counts_q`` registers and one
+  ``step_out_q`` register, on paths from the input ``rst_ni``. Its hold,
+  routing and DRC figures pass. The other ten units meet every target
+  (README, Layout). fk_pgm met every target on commit 6f13f69 with 6.1 ps of
+  setup slack. The node-command cycle rule that keeps a command's table
+  write off slot 0's insert in an odd period changed ``node_cycle`` in
+  ``rtl/fk_pkg.sv``, which fk_pgm_sched reads, and the new placement of the
+  unit lost the margin on the reset's wires. The reset is timed as an input
+  with half the period as its budget, and no change to the reset's
+  distribution in fk_pgm has been made.
 * ``make pnr-report`` does not judge the electrical limits that the flow's
   final report counts (maximum slew, capacitance and fanout, the last set to
   32 in ``syn/fk.sdc``), as the layout requirements name none, and the
   layouts of the README's table were not checked for them. A net whose wires
   leave one of its pins unconnected is not counted as unrouted.
-* fk_pgm (small build) meets every layout target under the present
-  constraints on commit 30e437d with 6.1 ps of setup slack at the slow corner
-  and 4.9 ps of hold slack at the fast corner (``make pnr-report
-  UNIT=fk_pgm``, 29.1 minutes), and its routed netlist is proved equivalent.
-  The items below describe its earlier layouts, under the earlier
-  constraints, which had no drive on inputs or load on outputs, judged setup
-  at the slow corner and hold at the fast corner only and left the clock
-  tree's skew unbounded.
-* fk_pgm (small build) missed setup by 177.0 ps at the slow corner and hold
-  by 3.3 ps at the fast corner on the RTL of commit 7056890, its best of four
-  layout attempts, with every net routed and no DRC violation. The failing
-  paths ran through the parked writes of the banked RAM wrappers, which the
-  two-port record store has replaced. That routed netlist has no proof of
-  equivalence.
-* fk_pgm (small build) has no finished layout on the two-port record store,
-  whose small build has 310 macros (302 of them fakeregfile_128x64) where
-  the banked store's layout had 84. Two attempts were made (``make pnr-unit
-  UNIT=fk_pgm BUILD=small``), both on the RTL of the record schedule before
-  the fixes of the filled bit, the charge pool and the release walk, which
-  change the page manager's logic but not its RAMs. The first, with the
-  RAMs written directly, met setup after the clock tree (+98.3 ps) and
-  setup and hold after the repair on the global route (+102.0 ps, +7.7 ps,
-  874 hold buffers), and global routing ended, but detailed routing stayed
-  at about 10,000 violations (9,671 to 10,350 over its later passes, most of
-  them M4 spacing) and was stopped after 71 minutes. The second wrote the
-  record, charge-set and shared-bit RAMs a cycle late from a kept copy of
-  the write registers for every group of 8 macro columns, as fk_lru's links
-  are written, in a version of ``fk_ram_1r1w`` that is not in this tree. It
-  met setup after the clock tree (+61.1 ps) and after the repair on the
-  global route (+65.9 ps, hold +0.1 ps with 7,177 hold buffers), and global
-  routing stopped after 43.1 minutes because the congestion was too high
-  (up to 146% of the tracks asked for near columns 104 to 113 of the record
-  RAM). ``make pnr-report UNIT=fk_pgm BUILD=small`` has no final report of
-  either. The floorplan (30% utilization), the macro placement and the
-  pin access of the record RAM's 230 macros were not changed for a third
-  attempt.
 * fk_kvdma and fk_pgm were laid out with the small build's parameters only
   (``FK_PARAMS_<unit>`` in ``syn/units.mk``), because full-size runs would
   take well past the 30 minutes that a unit may take on the shared machine.
@@ -193,9 +157,9 @@ Features and checks not yet in place
   in every cycle. It has not been rewritten or run on this RTL.
 * fk_top gives Verilator no line or branch point (it holds only instances),
   so it has no coverage figure (``dv/coverage/misses.txt``).
-* The synthesized netlists of fk_kvdma and fk_pgm have no result of ``make
-  equiv-synth``. A proof holds for the routed netlist that it read, so a new
-  layout run needs a new ``make equiv-all``.
+* fk_pgm's synthesized netlist has no result of ``make equiv-synth``. A
+  proof holds for the routed netlist that it read, so a new layout run
+  needs a new ``make equiv-all``.
 * ``make synth-unit UNIT=NAME BUILD=small`` synthesizes a unit other than
   fk_top at the large build's sizes, because each unit's ``Build`` parameter
   defaults to the large build whatever the file list defines. The
@@ -305,106 +269,23 @@ Targets
   estimate lists four paths of each kind, so endpoints behind those four are
   not ranked. The other nine units meet the clock, fk_smx with the least
   time to spare (2 ps). The figures are in the README (Synthesis).
-* Unit runs (``make synth-unit``, large build), all made before the port
-  drive and loads of ``syn/fk.sdc``, met the clock: fk_pgm by
-  11 ps and fk_lru by 41 ps on the two-port record store, fk_cmdq by 36 ps,
-  fk_qk by 17 ps, fk_sched by 12 ps, fk_pv by 12 ps, fk_rtree by 7 ps (after its token beat was registered), fk_smx by 5 ps, fk_btc by 28 ps and fk_csr by 11 ps.
-  fk_cmdq and fk_rtree were run again after their token reads moved to the
-  slots' own cycles.
-  With ``CLOCK_MARGIN=150``, which asks every path for 150 ps more, fk_pv,
-  fk_qk, fk_smx, fk_btc and fk_csr still meet the clock (by 2, 51, 1, 25 and
-  9 ps). The ports of a unit are timed against half the period on each side,
-  and the worst unit paths of fk_smx (from ``score_i``) and fk_csr (from
-  ``paddr_i`` to ``prdata_q``, which the specification's reads without wait
-  states need) start at a port. fk_pv_out's paths to ``att_out_tdata_o``,
-  ``err_result_ready_o`` and ``finish_ready_o`` meet by 79 to 82 ps in the
-  unit run.
-* fk_lru misses its layout targets (``make pnr-unit UNIT=fk_lru``, then
-  ``make pnr-report UNIT=fk_lru``) in three runs on the RTL of commit
-  36b4529, because detailed routing leaves violations at its 256
-  fakeregfile_128x64 link macros, which the router puts down to wires over
-  the macros. The final report then stops at extraction on the shorts, so
-  no run has final slack figures. The first run, with the clock tree's
-  skew unbounded, also missed setup by 320.9 ps after the repair on the
-  global route, from ``req_i`` to the macros' read addresses, whose clock
-  pins the tree reached up to 394 ps before the flip-flops, and was stopped
-  in detailed routing with 9,256 violations after its fourth pass. The
-  second, with the skew bounded to 100 ps, met setup (+18.3 ps) and hold
-  (+10.9 ps) after the repair on the global route and ended with 528
-  violations (198 shorts). The third, under the present constraints with
-  the fanout limit, met setup (+273.8 ps) and hold (+3.1 ps) there and ended
-  with 64 violations (11 shorts, 35 cut spacing). Its routed netlist is
-  proved equal to the final RTL. The unit's last clean route was on commit
-  280f12b under the earlier constraints, at 45% utilization. Moving the
-  macros apart or turning them so that buses go round them has not been
-  tried.
-* fk_rtree misses setup at the slow corner under the present constraints
-  (``make pnr-report UNIT=fk_rtree``): by 335.3 ps (-126.0 ns) in its third
-  run, with the fanout limit, at the header queue (``u_mem.u_hdr.mem_q``),
-  the contexts' match registers and the verify RAM's read address. After
-  the repair on the global route its worst path ran from the input
-  ``verify_rsp_i`` to that read address. Hold is met
-  at both corners, and the route has no DRC violation or unrouted net. Its
-  second run, before the fanout limit and with hold repaired to 10 ps
-  (``FK_HOLD_MARGIN_fk_rtree``), missed setup by 58.5 ps (-11.4 ns over 287
-  endpoints), all at ``u_mem.u_hdr.mem_q``. The first, with neither and the
-  tree unbounded, met setup by 18.4 ps and missed hold at the fast corner by
-  1.1 ps after detailed routing. The input paths carry the port's drive and
-  wire load on top of half the period, and registering the responses at
-  the unit's inputs has not been tried.
-* fk_cmdq meets every layout target (``make pnr-report UNIT=fk_cmdq``,
-  commit 30e437d) with 6.4 ps of setup slack at the slow corner, the least
-  of the units that meet. Its macros are aligned to the routing tracks after
-  placement. Without the alignment, its RTL of commit 224f50d ended with 715
-  routing DRC violations, all at the pins of the seven fakeregfile_128x64
-  macros of the pending-command RAM (685 of them on M4), where a via on an
-  M3 or M5 track through the inner half of a pin met the macro's M4 power
-  rail.
-* fk_pgm, laid out under the earlier constraints with the small build's
-  parameters (``make pnr-unit UNIT=fk_pgm``, then ``make pnr-report
-  UNIT=fk_pgm``), routed cleanly but missed setup in three attempts on the
-  banked record store. The best figure is the second
-  attempt's, at commit 224f50d: -222.0 ps at the slow corner (-524 ns in
-  total over 4,292 endpoints), hold +3.1 ps at the fast corner, no DRC
-  violation and no unrouted net, in 53.3 minutes, with the worst path from
-  the input ``step_valid_i`` through the page records' banked wrapper to a
-  bank macro's address. The first attempt, at commit 89d7fe7, missed setup by
-  323.8 ps after global routing and was stopped after the router's first pass
-  with 3,320 violations, most of them at the pins of the sixteen
-  fakeregfile_128x64 macros of the shared bits, which the macro placer
-  stacked at the die's left edge. The second attempt packs 64 shared bits
-  into a macro line, so the 16,384 bits take two macros, and aligns the
-  macros to the routing tracks, and its route ended with no violation. The
-  third attempt, at commit 9fae4cf (an intermediate merge that is not kept in
-  this history) with the wrapper's registered search and
-  the parked PREFIX commands, routes cleanly (hold +10.2 ps, 19.3 minutes)
-  but misses setup by 520.6 ps (-1,249.6 ns over 6,662 endpoints). Its worst
-  paths run from an input port to an output port with no register between
-  them, which the unit's constraints cannot meet because each side of a unit
-  gets half the period: from ``cmd_i`` to ``cmd_hold_o`` (-520.6 ps) and to
-  ``cmd_ready_o`` (-485.2 ps), and from ``teardown_mask_i`` to
-  ``lookup_valid_o`` through the grant of a parked PREFIX (-429.1 ps). Paths
-  from ``step_i`` into the banked RAMs still miss, to the address of a macro
-  of charge set 0 (-371.7 ps) and to the drain register of the page records
-  (-362.8 ps). fk_pgm now registers the node step before the record
-  pipeline, so these paths end at that register. The unit has not been laid
-  out since that change. The clock tree reaches the macros' clock pins 415 to 730 ps
-  after the source and the flip-flops about 1,000 ps after it, and the port
-  delays count from a flip-flop's clock pin, so these paths lose about
-  300 ps to that spread. Paths between registers miss by up to 82.6 ps, from
-  ``u_cmd.u_lookup.stop_pend_q`` to ``used_q``, from ``u_pipe.s2_q`` to the
-  drain registers of the page records and in the packet check
-  (``u_check.state_q``). Earlier runs on older RTL ended with 2,380 and
-  2,088 routing violations.
-* fk_pv meets every layout target (``make pnr-report UNIT=fk_pv``) only
-  with hold repaired to a margin of 30 ps (``FK_HOLD_MARGIN_fk_pv`` in
-  ``syn/units.mk``). Without it a run on commit 5e5541e, under the earlier
-  constraints, missed hold at the fast corner by 10.5 ps at ``wd_in[20]`` of
-  the macro of output bank 0, after detailed routing. In the run on commit
-  30e437d the margin inserted 36,017 hold buffers (34,747 of them in the
-  clock tree step), about a sixth of the unit's cells, because many paths
-  have less than 30 ps of hold slack at the fast corner. A smaller margin
-  has not been tried under the present constraints.
+  ``make synth`` was not run again after the retiming of fk_rtree, the
+  node-command cycle rule in ``rtl/fk_pkg.sv`` and fk_kvdma's own lookup
+  start. A change that forms fk_pgm's ``lru_req_valid_o`` from a register
+  loaded one cycle earlier and takes fk_sched's next-tenant search off the
+  backlog's rotator was tried and is not in this tree, because it was not
+  verified: synthesis gave fk_sched 17 ps to spare and fk_pgm 1 ps, with
+  the worst path of fk_pgm moving to ``lru_req_o``.
+* fk_cmdq meets every layout target with 6.4 ps of setup slack at the slow
+  corner, the least of the units that meet (README, Layout). Its macros
+  must stay aligned to the routing tracks (``syn/macro_tracks.tcl``): a via
+  on an M3 or M5 track through the inner half of a fakeregfile_128x64 pin
+  meets the macro's M4 power rail.
+* fk_pv meets every layout target only with hold repaired to a margin of
+  30 ps (``FK_HOLD_MARGIN_fk_pv`` in ``syn/units.mk``). The margin inserts
+  about 36,000 hold buffers, a sixth of the unit's cells, because many paths
+  have less than 30 ps of hold slack at the fast corner. A smaller margin has
+  not been tried under the present constraints.
 * With eight contexts of 64-token jobs the large build reaches 0.941 of the
   read-port cycles carrying K/V (``make test-top-beats64-large``; 0.985 in
   the small build). The query buffer's single RAM port limits it: parser

@@ -77,27 +77,20 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   that take turns with other tenants' FILL bursts (X14). Commands allocate
   at most four pages a period. The reviews found V1 to V10, W1 to W19 and X1
   to X21 (`doc/design_review.rst`).
-- Layout (`make pnr-unit`, `make pnr-report`), under the port drive and
-  loads of `syn/fk.sdc` with setup and hold judged at both corners: fk_btc,
-  fk_csr, fk_smx, fk_cmdq, fk_kvdma, fk_pgm, fk_qk and fk_pv meet every
-  target on their final RTL (commit 30e437d), the last four at reduced
-  sizes. fk_sched meets every target on its final RTL (commit 533f8d6).
-  fk_lru leaves 64 routing violations at its
-  link macros and fk_rtree misses setup at the slow corner by 335.3 ps, both
-  laid out on commit 11cb47a, whose RTL of these units differs from the
-  final one only in package types they do not use. `make pnr` has not been
-  run as one target on one commit.
-- Equivalence (`make equiv`): the routed netlist of every unit is proved
-  equal to the RTL of the table's commit from every power-up state, those
-  of fk_sched and fk_pv with the stages of synthesis as hints. That is the
-  final RTL of every unit.
+- Layout (`make pnr`), under the port drive and loads of `syn/fk.sdc` with
+  setup and hold judged at both corners, on a clean clone of commit
+  90dce5a: ten units meet every target, fk_kvdma, fk_qk and fk_pv at
+  reduced sizes. fk_pgm (small build) misses setup at the slow corner by
+  41.5 ps at the reset's recovery checks, so `make pnr` fails.
+- Equivalence (`make equiv-all`): the routed netlists of that run are
+  proved equal to their RTL (Equivalence below).
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
 - Gate-level runs (`make gate-smoke`, `gate-decode`, `gate-xreset`) have not
   been run on this tree's RTL. Synthesis of the units at full size (`make
   synth`) fails, because fk_pgm misses the clock by 9 ps and fk_sched by
-  0.2 ps by the synthesis estimate.
+  0.2 ps by the synthesis estimate, on the RTL of commit bd0c147.
 
 ## Building and testing
 
@@ -427,16 +420,16 @@ names of the settings given on the command line other than those that pick
 units, folders and threads (`PNR_FREE` in the Makefile). The report gives
 it. The layout targets refuse a negative `CLOCK_MARGIN`, which would take
 time off the setup uncertainty. A net whose wires leave one of its pins
-unconnected is not counted as unrouted. The layouts and proofs of the tables
-below ran with the commands below, at most two layouts at a time, on the
-shared 8-core machine, and `make pnr` has not been run as one target:
+unconnected is not counted as unrouted. The layouts of the table below ran
+on a clean clone of commit 90dce5a with
 
 ```
-make pnr-unit UNIT=fk_lru PNR_THREADS=2     # and each other unit of the table
-make pnr-report UNIT=fk_lru                 # the same
-make equiv UNIT=fk_lru BUILD=large          # the same, but see below for fk_sched and fk_pv
-make equiv-synth UNIT=fk_sched BUILD=large  # and fk_pv, before make equiv
+make pnr PNR_PARALLEL=2      # two units at a time, four threads each
+make equiv-synth UNIT=fk_sched && make equiv-synth UNIT=fk_pv && make equiv-all
 ```
+
+in 40 minutes of wall time on the 8-core machine, and `make pnr` stopped
+with the report's failure of fk_pgm.
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
 tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
@@ -446,6 +439,18 @@ rules against the rails. `syn/macro_tracks.tcl`, run after macro placement
 (`POST_MACRO_PLACE_TCL` in `syn/config.mk`), moves every macro by less than
 144 nm, the common pitch of M3 and M5, so that the nearest M3 and M5 tracks
 lie just outside its pins and the pins sit on M4 tracks.
+
+fk_lru's 256 link macros are placed by `syn/lru_macros.tcl` in place of the
+macro placer (`FK_MACRO_PLACEMENT_fk_lru` in `syn/units.mk`). The eight
+macros of each of its 32 link RAMs stand in two stacks of four whose pin
+edges face one channel, which holds the RAM's read multiplexers and write
+fan-out, and the groups stand in three rows of eleven around an empty place
+in the middle for the list logic. Left to the macro placer, the macros
+formed uneven rows with gaps of a micron or two, the logic was squeezed into
+those gaps, and detailed routing ended with 64 violations over M6, the only
+horizontal layer over the macros. fk_rtree is nearly all node table macros
+and is laid out at 55% utilization, at which its macros stand in rows beside
+one channel that holds the lookup logic.
 
 The 2.5 ns clock carries 100 ps of setup uncertainty and 20 ps of hold
 uncertainty. Every input and output gets half the period as its late budget,
@@ -501,54 +506,32 @@ not built read zero. fk_csr's floorplan is set at 15% utilization so that
 its 7,227 pins fit along the edge of the die, and most of fk_lru's area is
 its 256 RAM macros.
 
-The results below are those of `make pnr-report` after `make pnr-unit` of
-each unit, with the port drive and loads and the bounded clock tree. Cells
-are the standard cells of the routed unit without taps and fill. The times
-are wall-clock minutes of the flow, with two threads each at load averages
-of about 4 to 18. TNS is the total negative setup slack. These runs were
-reported before `make pnr-report` read the run's final SDC, the
-parasitics and GDS files, the antenna report and the final report's error
-count, and they have not been read again with those checks.
+The results below are the report of that `make pnr`. Cells are the
+standard cells of the routed unit without taps and fill. The times are
+wall-clock minutes of each unit's flow, with four threads and two units at a
+time. TNS is the total negative setup slack.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full |  | 256 |  |  |  |  |  |  |  |  | 64 |  | 5.0 | 11cb47a | routing violations, no final report |
-| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 1.5 | 30e437d | pass |
-| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.0 | 30e437d | pass |
-| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 1.8 | 30e437d | pass |
-| fk_rtree | full | 91,854 | 116 | 341,439 | 40.6% | -335.3 | -125,993.7 | 44.9 | 221.0 | 0.0 | 9.9 | 0 | 0 | 5.4 | 11cb47a | setup missed at WC |
-| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 3.2 | 533f8d6 | pass |
-| fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 10.1 | 30e437d | pass |
-| fk_kvdma | small build | 150,251 | 72 | 42,096 | 42.3% | 273.0 | 0.0 | 44.4 | 731.9 | 0.0 | 9.1 | 0 | 0 | 4.7 | 30e437d | pass |
-| fk_pgm | small build | 212,690 | 310 | 135,608 | 31.7% | 6.1 | 0.0 | 43.3 | 505.5 | 0.0 | 4.9 | 0 | 0 | 29.1 | 30e437d | pass |
-| fk_qk | small build, two heads | 104,632 | 7 | 24,610 | 46.7% | 630.4 | 0.0 | 42.3 | 890.8 | 0.0 | 5.0 | 0 | 0 | 3.5 | 30e437d | pass |
-| fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 30e437d | pass |
+| fk_lru | full | 32,575 | 256 | 76,603 | 41.5% | 247.7 | 0.0 | 67.6 | 686.7 | 0.0 | 12.7 | 0 | 0 | 5.0 | 90dce5a | pass |
+| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 2.2 | 90dce5a | pass |
+| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.4 | 90dce5a | pass |
+| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 2.3 | 90dce5a | pass |
+| fk_rtree | full | 92,834 | 128 | 342,062 | 55.5% | 245.4 | 0.0 | 46.1 | 641.3 | 0.0 | 10.3 | 0 | 0 | 4.8 | 90dce5a | pass |
+| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 4.2 | 90dce5a | pass |
+| fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 9.2 | 90dce5a | pass |
+| fk_kvdma | small build | 150,402 | 72 | 42,077 | 42.3% | 189.0 | 0.0 | 36.3 | 696.5 | 0.0 | 6.6 | 0 | 0 | 7.2 | 90dce5a | pass |
+| fk_pgm | small build | 215,888 | 310 | 135,952 | 31.8% | -41.5 | -348.5 | 25.9 | 480.0 | 0.0 | 7.2 | 0 | 0 | 19.8 | 90dce5a | setup missed at WC |
+| fk_qk | small build, two heads | 104,632 | 7 | 24,610 | 46.7% | 630.4 | 0.0 | 42.3 | 890.8 | 0.0 | 5.0 | 0 | 0 | 4.2 | 90dce5a | pass |
+| fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 90dce5a | pass |
 
-The RTL column gives the commit that each unit was laid out on. Commit
-30e437d holds the final RTL of every unit but fk_sched, and 533f8d6 that
-of fk_sched.
-fk_lru and fk_rtree were laid out on commit 11cb47a, before the merge of the
-final RTL of fk_csr, fk_kvdma, fk_cmdq and fk_pv, which changed only
-`rtl/fk_pkg.sv` among their files, in types that neither unit uses. Their
-routed netlists are proved equal to the final RTL (Equivalence below).
-
-fk_lru and fk_rtree miss their targets after three runs each, and
-`doc/known_issues.rst` gives every run. fk_lru's row is its third run, whose
-detailed route ended with 64 violations at its link macros (11 of them
-shorts), so the final report stopped at extraction and gives no final
-slack. After the repair on the global route that run met setup by 273.8 ps
-and hold by 3.1 ps. fk_rtree's row is its third run, which misses setup at
-the slow corner on paths from its response inputs.
-
-fk_pgm (small build) meets every target on the two-port record store, with
-6.1 ps of setup slack at the slow corner. Its earlier layouts, under the
-earlier constraints (no drive on inputs or load on outputs, setup judged at
-the slow corner and hold at the fast corner only, the clock tree's skew
-unbounded), are described in `doc/known_issues.rst`.
+fk_pgm's failing ends are the recovery checks of eight `u_pipe.counts_q`
+registers and one `step_out_q` register, on paths from the input `rst_ni`
+(`doc/known_issues.rst`).
 
 With the bounded tree, hold is tighter at the fast corner than at the slow
 one in every unit of the table, whose worst hold slack at the slow corner
-lies between 41.2 and 61.4 ps.
+lies between 25.9 and 67.6 ps.
 
 ### Equivalence
 
