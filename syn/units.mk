@@ -4,6 +4,7 @@
 # FK_UTILIZATION_<unit> is the core utilization of the floorplan in percent, macros included.
 # FK_MACRO_PLACEMENT_<unit> names a script in syn/ that places the unit's macros in place of the
 # flow's macro placer.
+# FK_PLACE_DENSITY_<unit> is the target density of global placement (0.60 unless given).
 # FK_HOLD_MARGIN_<unit> is the hold slack in ps that timing repair aims for (0 unless given).
 
 FK_UNITS := fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_pgm fk_qk fk_pv
@@ -25,6 +26,9 @@ FK_UTILIZATION_fk_csr := 15
 # 55% the macros stand in rows beside one channel that holds the logic.
 FK_UTILIZATION_fk_rtree := 55
 FK_UTILIZATION_fk_pgm := 30
+# At the default density fk_pgm's cells spread over its 30% die, and the reset's wires to its page
+# counts grow too long for the recovery checks at the slow corner
+FK_PLACE_DENSITY_fk_pgm := 0.70
 FK_UTILIZATION_fk_kvdma := 40
 # fk_lru's 256 link macros stand in a regular array of its own (syn/lru_macros.tcl), whose
 # three rows of groups need a core of at least 404 um and channels between them
