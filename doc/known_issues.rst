@@ -644,7 +644,9 @@ Tests
   initial block, which seeds that block's random numbers differently, the
   small build's run settled three epochs and then ended at its budget of 3
   million cycles in the fourth. The checker now comes after that block, and
-  the run passes.
+  the run passes. ``make test-top-random2-small`` did the same in its fourth
+  epoch while the probe process of nodeodd was declared ahead of that block,
+  and the probe now comes after it too (``dv/top/tb_top_nodeodd_probe.svh``).
 * No test checks the filled-bit bound of P + 16 cycles after a FILL's
   result, the cycles of ``CQ_TAIL`` and ``irq_o`` after a completion's B
   handshake, or the last cycle in which a descriptor read can be presented

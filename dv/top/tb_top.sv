@@ -1233,6 +1233,7 @@ module tb;
   `include "tb_top_tests_corner.svh"
   // placed after the processes above, which keep their random seeds
   `include "tb_top_lookup_check.svh"
+  `include "tb_top_nodeodd_probe.svh"
   `include "tb_top_tests_slots.svh"
 
 endmodule
