@@ -104,19 +104,6 @@ Features and checks not yet in place
   page 0, the check takes the slot that reads soonest after the lookup's
   token blocks, which is a rule of the testbench and not a check of the
   design.
-* ``make pnr`` fails on fk_pgm alone, in a run on a clean clone of commit
-  90dce5a (``make pnr PNR_PARALLEL=2``, 40 minutes on 8 cores). fk_pgm
-  (small build) misses setup at the slow corner by 41.5 ps (TNS -348.5 ps)
-  at the recovery checks of eight ``u_pipe.counts_q`` registers and one
-  ``step_out_q`` register, on paths from the input ``rst_ni``. Its hold,
-  routing and DRC figures pass. The other ten units meet every target
-  (README, Layout). fk_pgm met every target on commit 6f13f69 with 6.1 ps of
-  setup slack. The node-command cycle rule that keeps a command's table
-  write off slot 0's insert in an odd period changed ``node_cycle`` in
-  ``rtl/fk_pkg.sv``, which fk_pgm_sched reads, and the new placement of the
-  unit lost the margin on the reset's wires. The reset is timed as an input
-  with half the period as its budget, and no change to the reset's
-  distribution in fk_pgm has been made.
 * ``make pnr-report`` does not judge the electrical limits that the flow's
   final report counts (maximum slew, capacitance and fanout, the last set to
   32 in ``syn/fk.sdc``), as the layout requirements name none, and the

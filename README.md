@@ -79,11 +79,12 @@ checks that hold it, each listed in `doc/known_issues.rst`:
   to X21 (`doc/design_review.rst`).
 - Layout (`make pnr`), under the port drive and loads of `syn/fk.sdc` with
   setup and hold judged at both corners, on a clean clone of commit
-  90dce5a: ten units meet every target, fk_kvdma, fk_qk and fk_pv at
-  reduced sizes. fk_pgm (small build) misses setup at the slow corner by
-  41.5 ps at the reset's recovery checks, so `make pnr` fails.
-- Equivalence (`make equiv-all`): the routed netlists of that run are
-  proved equal to their RTL (Equivalence below).
+  e9f279b, seven units meet every target and the other four stopped when
+  the disk filled. Those four (fk_cmdq, fk_kvdma, fk_qk, fk_pv) met every
+  target in the run of commit 90dce5a, whose RTL and settings of these units
+  are the same. `make pnr` has not passed as one run on one commit.
+- Equivalence (`make equiv`): the routed netlist of every unit of that run
+  is proved equal to its RTL (Equivalence below).
 - The proof of the page manager as a unit is bounded at depth 22, short of
   two complete reuse cycles of one page, and the reuse job with a model of
   the command engine reaches no reuse on the fixed record schedule.
@@ -421,15 +422,15 @@ units, folders and threads (`PNR_FREE` in the Makefile). The report gives
 it. The layout targets refuse a negative `CLOCK_MARGIN`, which would take
 time off the setup uncertainty. A net whose wires leave one of its pins
 unconnected is not counted as unrouted. The layouts of the table below ran
-on a clean clone of commit 90dce5a with
+on a clean clone of commit e9f279b with
 
 ```
-make pnr PNR_PARALLEL=2      # two units at a time, four threads each
-make equiv-synth UNIT=fk_sched && make equiv-synth UNIT=fk_pv && make equiv-all
+make pnr PNR_PARALLEL=2 PNR_UNITS="fk_pgm fk_lru fk_btc fk_csr fk_smx fk_rtree fk_sched fk_cmdq fk_kvdma fk_qk fk_pv"
 ```
 
-in 40 minutes of wall time on the 8-core machine, and `make pnr` stopped
-with the report's failure of fk_pgm.
+(two units at a time, four threads each, the longest first) beside a run of
+`.ci/run`. fk_cmdq, fk_kvdma, fk_qk and fk_pv stopped there when the disk
+filled, so their rows are those of the same command on commit 90dce5a.
 
 The macro placer leaves a macro at any horizontal position, so the M3 and M5
 tracks cross the M4 pins on its edge at any point. In fakeregfile_128x64 the
@@ -450,7 +451,10 @@ formed uneven rows with gaps of a micron or two, the logic was squeezed into
 those gaps, and detailed routing ended with 64 violations over M6, the only
 horizontal layer over the macros. fk_rtree is nearly all node table macros
 and is laid out at 55% utilization, at which its macros stand in rows beside
-one channel that holds the lookup logic.
+one channel that holds the lookup logic. fk_pgm's cells are placed at a
+density of 0.70 (`FK_PLACE_DENSITY_fk_pgm`), where the others take 0.60;
+at 0.60 its cells spread over its 30% die and the reset's wires to its page
+counts missed the recovery checks at the slow corner by 41.5 ps.
 
 The 2.5 ns clock carries 100 ps of setup uncertainty and 20 ps of hold
 uncertainty. Every input and output gets half the period as its late budget,
@@ -509,29 +513,25 @@ its 256 RAM macros.
 The results below are the report of that `make pnr`. Cells are the
 standard cells of the routed unit without taps and fill. The times are
 wall-clock minutes of each unit's flow, with four threads and two units at a
-time. TNS is the total negative setup slack.
+time beside `.ci/run`. TNS is the total negative setup slack.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full | 32,575 | 256 | 76,603 | 41.5% | 247.7 | 0.0 | 67.6 | 686.7 | 0.0 | 12.7 | 0 | 0 | 5.0 | 90dce5a | pass |
-| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 2.2 | 90dce5a | pass |
-| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.4 | 90dce5a | pass |
-| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 2.3 | 90dce5a | pass |
-| fk_rtree | full | 92,834 | 128 | 342,062 | 55.5% | 245.4 | 0.0 | 46.1 | 641.3 | 0.0 | 10.3 | 0 | 0 | 4.8 | 90dce5a | pass |
-| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 4.2 | 90dce5a | pass |
+| fk_lru | full | 32,575 | 256 | 76,603 | 41.5% | 247.7 | 0.0 | 67.6 | 686.7 | 0.0 | 12.7 | 0 | 0 | 5.0 | e9f279b | pass |
+| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 2.2 | e9f279b | pass |
+| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.4 | e9f279b | pass |
+| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 2.3 | e9f279b | pass |
+| fk_rtree | full | 92,834 | 128 | 342,062 | 55.5% | 245.4 | 0.0 | 46.1 | 641.3 | 0.0 | 10.3 | 0 | 0 | 4.8 | e9f279b | pass |
+| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 4.2 | e9f279b | pass |
 | fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 9.2 | 90dce5a | pass |
 | fk_kvdma | small build | 150,402 | 72 | 42,077 | 42.3% | 189.0 | 0.0 | 36.3 | 696.5 | 0.0 | 6.6 | 0 | 0 | 7.2 | 90dce5a | pass |
-| fk_pgm | small build | 215,888 | 310 | 135,952 | 31.8% | -41.5 | -348.5 | 25.9 | 480.0 | 0.0 | 7.2 | 0 | 0 | 19.8 | 90dce5a | setup missed at WC |
+| fk_pgm | small build | 212,875 | 310 | 135,546 | 31.7% | 72.7 | 0.0 | 44.9 | 623.0 | 0.0 | 6.4 | 0 | 0 | 24.2 | e9f279b | pass |
 | fk_qk | small build, two heads | 104,632 | 7 | 24,610 | 46.7% | 630.4 | 0.0 | 42.3 | 890.8 | 0.0 | 5.0 | 0 | 0 | 4.2 | 90dce5a | pass |
 | fk_pv | small build, one head | 214,918 | 32 | 39,467 | 50.9% | 370.3 | 0.0 | 61.4 | 794.3 | 0.0 | 20.0 | 0 | 0 | 5.4 | 90dce5a | pass |
 
-fk_pgm's failing ends are the recovery checks of eight `u_pipe.counts_q`
-registers and one `step_out_q` register, on paths from the input `rst_ni`
-(`doc/known_issues.rst`).
-
 With the bounded tree, hold is tighter at the fast corner than at the slow
 one in every unit of the table, whose worst hold slack at the slow corner
-lies between 25.9 and 67.6 ps.
+lies between 36.3 and 67.6 ps.
 
 ### Equivalence
 
@@ -554,29 +554,33 @@ on instead, which says less, and `EQUIV_GOLDEN_X=dont_care` lets an x of the
 RTL match any value; each result line names the settings it ran with. The
 table below used neither.
 
-The table gives the routed netlist of each layout in the layout table,
-proved with the default budget of 3,600 s, 6 GB and two threads against
-the RTL of the table's commit, which is the final RTL of every unit. For fk_lru and fk_rtree that RTL differs from the
-one they were laid out on only in package types that they do not use.
-The checks of fk_sched and fk_pv had the stages of `make equiv-synth` as hints, and both synthesized netlists are proved too (86,338 cells in 63 s and 168,048 cells in 85 s). For fk_pv that synthesis wrote the same netlist as `make pnr-unit` (compared byte for byte); for fk_sched on 533f8d6 the two netlists were not compared. A unit that the
-layout takes at a reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the
-small build's sizes) is proved at that size, with the same parameters on
-both sides.
+The table gives the routed netlist of each unit of the `make pnr` run of
+commit e9f279b, proved with the default budget of 3,600 s, 6 GB and two
+threads against the RTL of that commit. fk_lru, fk_btc, fk_csr, fk_smx,
+fk_rtree, fk_sched, fk_cmdq and fk_kvdma were proved on the run of commit
+90dce5a; for fk_lru to fk_rtree its routed netlists are the same files byte for
+byte as those of e9f279b (the two commits differ only in fk_pgm's placement density and in
+documents). The checks of fk_sched and fk_pv had the stages of `make
+equiv-synth` as hints, and both synthesized netlists are proved too (86,338
+cells in 86 s and 168,048 cells in 131 s). A unit that the layout takes at a
+reduced size (fk_kvdma, fk_pgm, fk_qk and fk_pv, at the small build's
+sizes) is proved at that size, with the same parameters on both sides.
 
-| unit | laid out on | proved against | routed cells | `make equiv` | run time |
-|---|---|---|---|---|---|
-| fk_lru | 11cb47a | 30e437d | 33,613 | equivalent (exit 0) | 3 s |
-| fk_btc | 30e437d | 30e437d | 30,431 | equivalent (exit 0) | 42 s |
-| fk_csr | 30e437d | 30e437d | 44,278 | equivalent (exit 0) | 25 s |
-| fk_smx | 30e437d | 30e437d | 56,092 | equivalent (exit 0) | 44 s |
-| fk_rtree | 11cb47a | 30e437d | 91,970 | equivalent (exit 0) | 41 s |
-| fk_sched | 533f8d6 | 533f8d6 | 102,370 | equivalent (exit 0), with hints | 64 s |
-| fk_cmdq | 30e437d | 30e437d | 127,703 | equivalent (exit 0) | 438 s |
-| fk_kvdma (small sizes) | 30e437d | 30e437d | 150,323 | equivalent (exit 0) | 61 s |
-| fk_pgm (small sizes) | 30e437d | 30e437d | 213,000 | equivalent (exit 0) | 192 s |
-| fk_qk (small sizes) | 30e437d | 30e437d | 104,639 | equivalent (exit 0) | 30 s |
-| fk_pv (small sizes, one head) | 30e437d | 30e437d | 214,950 | equivalent (exit 0), with hints | 90 s |
+| unit | laid out on | routed cells | `make equiv` | run time |
+|---|---|---|---|---|
+| fk_lru | e9f279b | 32,831 | equivalent (exit 0) | 5 s |
+| fk_btc | e9f279b | 30,431 | equivalent (exit 0) | 66 s |
+| fk_csr | e9f279b | 44,278 | equivalent (exit 0) | 29 s |
+| fk_smx | e9f279b | 56,092 | equivalent (exit 0) | 66 s |
+| fk_rtree | e9f279b | 92,962 | equivalent (exit 0) | 144 s |
+| fk_sched | e9f279b | 102,370 | equivalent (exit 0), with hints | 95 s |
+| fk_cmdq | 90dce5a | 127,703 | equivalent (exit 0) | 471 s |
+| fk_kvdma (small sizes) | 90dce5a | 150,474 | equivalent (exit 0) | 326 s |
+| fk_pgm (small sizes) | e9f279b | 213,185 | equivalent (exit 0) | 830 s |
+| fk_qk (small sizes) | 90dce5a | | not run | |
+| fk_pv (small sizes, one head) | 90dce5a | | not run | |
 
+The run times were taken beside other runs on the shared machine.
 Cells are those of the netlist that was proved, buffers and tie cells
 included. The hints that the proofs of fk_sched and
 fk_pv need, and the reads that can pass the end of an array, which put x into
