@@ -517,12 +517,12 @@ time beside `.ci/run`. TNS is the total negative setup slack.
 
 | unit | size | cells | macros | area (um2) | utilization | setup WNS, WC (ps) | setup TNS, WC (ps) | hold WNS, WC (ps) | setup WNS, BC (ps) | setup TNS, BC (ps) | hold WNS, BC (ps) | DRC | unrouted nets | minutes | RTL | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fk_lru | full | 32,575 | 256 | 76,603 | 41.5% | 247.7 | 0.0 | 67.6 | 686.7 | 0.0 | 12.7 | 0 | 0 | 5.0 | e9f279b | pass |
-| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 2.2 | e9f279b | pass |
-| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 2.4 | e9f279b | pass |
-| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 2.3 | e9f279b | pass |
-| fk_rtree | full | 92,834 | 128 | 342,062 | 55.5% | 245.4 | 0.0 | 46.1 | 641.3 | 0.0 | 10.3 | 0 | 0 | 4.8 | e9f279b | pass |
-| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 4.2 | e9f279b | pass |
+| fk_lru | full | 32,575 | 256 | 76,603 | 41.5% | 247.7 | 0.0 | 67.6 | 686.7 | 0.0 | 12.7 | 0 | 0 | 5.7 | e9f279b | pass |
+| fk_btc | full | 30,429 | 2 | 7,185 | 48.6% | 117.6 | 0.0 | 47.0 | 651.6 | 0.0 | 10.4 | 0 | 0 | 1.8 | e9f279b | pass |
+| fk_csr | full | 44,278 | 0 | 6,633 | 19.1% | 181.8 | 0.0 | 53.2 | 668.8 | 0.0 | 12.5 | 0 | 0 | 3.6 | e9f279b | pass |
+| fk_smx | full | 56,092 | 0 | 8,626 | 47.8% | 331.2 | 0.0 | 41.2 | 765.4 | 0.0 | 7.9 | 0 | 0 | 2.5 | e9f279b | pass |
+| fk_rtree | full | 92,834 | 128 | 342,062 | 55.5% | 245.4 | 0.0 | 46.1 | 641.3 | 0.0 | 10.3 | 0 | 0 | 7.1 | e9f279b | pass |
+| fk_sched | full | 102,360 | 10 | 41,187 | 47.2% | 65.4 | 0.0 | 52.0 | 629.7 | 0.0 | 9.2 | 0 | 0 | 13.3 | e9f279b | pass |
 | fk_cmdq | full | 127,674 | 29 | 26,803 | 48.5% | 6.4 | 0.0 | 48.0 | 562.0 | 0.0 | 9.4 | 0 | 0 | 9.2 | 90dce5a | pass |
 | fk_kvdma | small build | 150,402 | 72 | 42,077 | 42.3% | 189.0 | 0.0 | 36.3 | 696.5 | 0.0 | 6.6 | 0 | 0 | 7.2 | 90dce5a | pass |
 | fk_pgm | small build | 212,875 | 310 | 135,546 | 31.7% | 72.7 | 0.0 | 44.9 | 623.0 | 0.0 | 6.4 | 0 | 0 | 24.2 | e9f279b | pass |
@@ -558,7 +558,7 @@ The table gives the routed netlist of each unit of the `make pnr` run of
 commit e9f279b, proved with the default budget of 3,600 s, 6 GB and two
 threads against the RTL of that commit. fk_lru, fk_btc, fk_csr, fk_smx,
 fk_rtree, fk_sched, fk_cmdq and fk_kvdma were proved on the run of commit
-90dce5a; for fk_lru to fk_rtree its routed netlists are the same files byte for
+90dce5a; for fk_lru to fk_sched its routed netlists are the same files byte for
 byte as those of e9f279b (the two commits differ only in fk_pgm's placement density and in
 documents). The checks of fk_sched and fk_pv had the stages of `make
 equiv-synth` as hints, and both synthesized netlists are proved too (86,338
