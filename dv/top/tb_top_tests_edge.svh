@@ -870,7 +870,6 @@ longint unsigned node_odd_inserts[longint unsigned];
 // node-command cycles
 longint unsigned node_odd_tail[$];
 
-
 task automatic test_node_odd();
   cpl_entry_t cpl;
   int unsigned period;
